@@ -1,0 +1,1 @@
+rtl/tcm/od_tcm.sv
