@@ -1,0 +1,135 @@
+// od_flag_alu: value written to a static flag of the branch file by a custom-2 instruction.
+//
+// funct3 000 CMP.cond compares rs1 with rs2; funct3 001 CMPI.cond compares rs1 with the
+// rs2 field as a sign-extended 5-bit immediate (zero-extended for TST); cond (sub) is
+// 0 EQ, 1 NE, 2 LT, 3 GE, 4 LTU, 5 GEU, 6 TST (rs1 & rs2 != 0). funct3 010 combines flags:
+// sub 0 FAND, 1 FOR, 2 FXOR of f[rs1 field] and f[rs2 field], 3 FNOT of f[rs1 field],
+// 4 FSET, 5 FCLR. Reserved encodings are illegal in decode and give flag_o = 0 here.
+// One unsigned comparator serves both orderings (signed order flips the sign bits); equality
+// and TST use their own reduction trees so that they do not wait for the carry chain. The
+// flags Z, N and V are not changed by these instructions; the caller writes flag_o to
+// f[rd field].
+//
+// Combinational (E1, one cycle); no handshake.
+module od_flag_alu
+  import od_pkg::*;
+(
+  // operation: funct3 and sub of the custom-2 encoding
+  input  od_dsp_op_t            op_i,
+  // register operands rs1 and rs2 (after forwarding)
+  input  logic [31:0]           a_i,
+  input  logic [31:0]           b_i,
+  // encoding fields: flag indices (flag ops) and the 5-bit immediate (CMPI)
+  input  logic [4:0]            rs1_field_i,
+  input  logic [4:0]            rs2_field_i,
+  // static flags seen by the instruction (after forwarding)
+  input  logic [NUM_SFLAGS-1:0] sflags_i,
+  // value for f[rd field]
+  output logic                  flag_o
+);
+
+  // funct3 of the custom-2 table.
+  localparam logic [2:0] F3_CMP = 3'b000;
+  localparam logic [2:0] F3_CMPI = 3'b001;
+  localparam logic [2:0] F3_FLOP = 3'b010;
+
+  // Compare conditions (sub field).
+  localparam logic [2:0] COND_EQ = 3'd0;
+  localparam logic [2:0] COND_NE = 3'd1;
+  localparam logic [2:0] COND_LT = 3'd2;
+  localparam logic [2:0] COND_GE = 3'd3;
+  localparam logic [2:0] COND_LTU = 3'd4;
+  localparam logic [2:0] COND_GEU = 3'd5;
+  localparam logic [2:0] COND_TST = 3'd6;
+
+  // Flag operations (sub field).
+  localparam logic [2:0] FOP_AND = 3'd0;
+  localparam logic [2:0] FOP_OR = 3'd1;
+  localparam logic [2:0] FOP_XOR = 3'd2;
+  localparam logic [2:0] FOP_NOT = 3'd3;
+  localparam logic [2:0] FOP_SET = 3'd4;
+  localparam logic [2:0] FOP_CLR = 3'd5;
+
+  logic [31:0] opd_b;         // second compare operand: rs2 or the immediate
+  logic        cmp_signed;    // LT, GE order the operands as signed numbers
+  logic [31:0] ord_a;         // operands mapped so that unsigned order is the selected order
+  logic [31:0] ord_b;
+  logic        less;          // a < b in the selected order
+  logic        equal;
+  logic        test;          // a & b != 0
+  logic        cmp_flag;
+  logic        flag_a;        // f[rs1 field]
+  logic        flag_b;        // f[rs2 field]
+  logic        flop_flag;
+
+  // Second operand. TST zero-extends the immediate; every other condition sign-extends it.
+  always_comb begin
+    opd_b = b_i;
+    if (op_i.funct3 == F3_CMPI) begin
+      if (op_i.sub == COND_TST) begin
+        opd_b = {27'd0, rs2_field_i};
+      end else begin
+        opd_b = {{27{rs2_field_i[4]}}, rs2_field_i};
+      end
+    end
+  end
+
+  assign cmp_signed = (op_i.sub == COND_LT) || (op_i.sub == COND_GE);
+  assign ord_a = {a_i[31] ^ cmp_signed, a_i[30:0]};
+  assign ord_b = {opd_b[31] ^ cmp_signed, opd_b[30:0]};
+  assign less = (ord_a < ord_b);
+  assign equal = (a_i == opd_b);
+  assign test = |(a_i & opd_b);
+
+  always_comb begin
+    unique case (op_i.sub)
+      COND_EQ:  cmp_flag = equal;
+      COND_NE:  cmp_flag = !equal;
+      COND_LT:  cmp_flag = less;
+      COND_GE:  cmp_flag = !less;
+      COND_LTU: cmp_flag = less;
+      COND_GEU: cmp_flag = !less;
+      COND_TST: cmp_flag = test;
+      default:  cmp_flag = 1'b0;
+    endcase
+  end
+
+  // Decode checks that the upper bits of a flag index field are zero.
+  logic unused_rs1_field_hi;
+  assign unused_rs1_field_hi = ^rs1_field_i[4:3];
+
+  assign flag_a = sflags_i[rs1_field_i[2:0]];
+  assign flag_b = sflags_i[rs2_field_i[2:0]];
+
+  always_comb begin
+    unique case (op_i.sub)
+      FOP_AND: flop_flag = flag_a & flag_b;
+      FOP_OR:  flop_flag = flag_a | flag_b;
+      FOP_XOR: flop_flag = flag_a ^ flag_b;
+      FOP_NOT: flop_flag = !flag_a;
+      FOP_SET: flop_flag = 1'b1;
+      FOP_CLR: flop_flag = 1'b0;
+      default: flop_flag = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    unique case (op_i.funct3)
+      F3_CMP,
+      F3_CMPI: flag_o = cmp_flag;
+      F3_FLOP: flag_o = flop_flag;
+      default: flag_o = 1'b0;
+    endcase
+  end
+
+`ifdef OD_ASSERT_ON
+  // Combinational unit: immediate checks whenever an input changes.
+  always_comb begin
+    if (!$isunknown({op_i, a_i, b_i, rs1_field_i, rs2_field_i, sflags_i})) begin
+      assert (!$isunknown(flag_o))
+      else $error("od_flag_alu: unknown flag with known inputs");
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,61 @@
+// od_pred_eval: predicate evaluation of a DSP-extension instruction.
+//
+// enable_o is set when the instruction selected by pred_i executes: PRED_ALWAYS always,
+// PRED_F0..PRED_F7 when the static flag is set, PRED_Z/N/V when the dynamic flag is set,
+// PRED_NZ/NN/NV when it is clear. The reserved predicate is decoded as an illegal instruction
+// and gives enable_o = 0 here, so a reserved predicate never enables a side effect.
+// The caller passes the flags as seen by the instruction (with forwarding of a flag written
+// by an older instruction in E1, E2 or W).
+//
+// Combinational; no latency, no handshake.
+module od_pred_eval
+  import od_pkg::*;
+(
+  // predicate field of the instruction
+  input  od_pred_e              pred_i,
+  // branch-file flags seen by the instruction
+  input  logic [NUM_SFLAGS-1:0] sflags_i,
+  input  logic                  z_i,
+  input  logic                  n_i,
+  input  logic                  v_i,
+  // the instruction executes
+  output logic                  enable_o
+);
+
+  // Index of the static flag tested by PRED_F0..PRED_F7.
+  logic [2:0] sflag_sel;
+
+  assign sflag_sel = 3'(pred_i - PRED_F0);
+
+  always_comb begin
+    unique case (pred_i)
+      PRED_ALWAYS: enable_o = 1'b1;
+      PRED_F0,
+      PRED_F1,
+      PRED_F2,
+      PRED_F3,
+      PRED_F4,
+      PRED_F5,
+      PRED_F6,
+      PRED_F7:     enable_o = sflags_i[sflag_sel[2:0]];
+      PRED_Z:      enable_o = z_i;
+      PRED_N:      enable_o = n_i;
+      PRED_V:      enable_o = v_i;
+      PRED_NZ:     enable_o = !z_i;
+      PRED_NN:     enable_o = !n_i;
+      PRED_NV:     enable_o = !v_i;
+      default:     enable_o = 1'b0;
+    endcase
+  end
+
+`ifdef OD_ASSERT_ON
+  // Combinational unit: the checks are immediate and run whenever an input changes.
+  always_comb begin
+    if (!$isunknown(pred_i) && !$isunknown(sflags_i) && !$isunknown({z_i, n_i, v_i})) begin
+      assert (!$isunknown(enable_o))
+      else $error("od_pred_eval: unknown enable with known inputs");
+    end
+  end
+`endif
+
+endmodule

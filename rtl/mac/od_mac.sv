@@ -1,0 +1,418 @@
+// od_mac: MAC unit of the DSP extension (custom-0): two 16x16 or four 8x8 products, four
+// 40-bit accumulators with 8 guard bits, saturation, rounding and extraction.
+//
+// Pipeline, for an op entering with e1_valid_i in cycle t (E1):
+// - E1 (t): decode and products (od_mac_mult), registered into E2 when e1_en_i. While
+//   e1_en_i is low the op stays in E1 and the caller holds the E1 inputs.
+// - E2 (first cycle u >= t+1 with e2_en_i): accumulate, shift or extract (od_mac_acc) on the
+//   accumulators read from the file, or from the W register when W holds a write to the same
+//   one (back-to-back MACs every cycle); registered into W when e2_en_i and not e2_kill_i.
+//   With e2_en_i low the op stays in E2 and W takes a bubble.
+// - W (u+1, always exactly one cycle): w_acc_we_o / w_gpr_valid_o with the result and the
+//   flags Z, N, V; the accumulator file is written at the end of the cycle unless w_kill_i.
+//   Forwarding from W ignores w_kill_i: a kill in W also kills every younger op (e2_kill_i).
+// With no stall, an op in E1 at t commits at the end of t+2; ACC.EXT is in W at t+2.
+// The caller squashes an op in E1 by not asserting e1_valid_i (there is no E1 kill), and never
+// advances E1 into an occupied, stalled E2. acc_restore_i loads every accumulator (shadow-stack
+// return) at the end of the cycle and takes priority over a W commit. The accumulators reset
+// to zero.
+module od_mac
+  import od_pkg::*;
+(
+  input  logic               clk_i,
+  // the reset also disables the assertions, which sample it synchronously
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic               rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  // E1: operation entry (valid only for UNIT_MAC instructions whose predicate is true)
+  input  logic               e1_valid_i,
+  input  od_dsp_op_t         e1_op_i,
+  input  logic [1:0]         e1_acc_dst_i,
+  input  logic [1:0]         e1_acc_src_i,
+  input  logic [4:0]         e1_rs1_field_i,
+  input  logic [4:0]         e1_rs2_field_i,
+  input  logic [31:0]        e1_a_i,
+  input  logic [31:0]        e1_b_i,
+  // pipeline control: advance enables and squashes per stage
+  input  logic               e1_en_i,     // E1 -> E2 register enable
+  input  logic               e2_en_i,     // E2 -> W register enable
+  input  logic               e2_kill_i,   // squash the op in E2
+  input  logic               w_kill_i,    // squash the op in W (no commit)
+  // W: commit and results
+  output logic               w_gpr_valid_o,   // ACC.EXT result in W
+  output logic [31:0]        w_gpr_result_o,
+  output logic               w_acc_we_o,      // accumulator written at the end of this cycle
+  output logic               w_z_o,            // dynamic flags of the W op
+  output logic               w_n_o,
+  output logic               w_v_o,
+  // architectural accumulators (after commit), for the shadow stack and debug
+  output logic [ACC_W-1:0]   acc_o [NUM_ACC],
+  input  logic               acc_restore_i,   // load all accumulators (shadow-stack return)
+  input  logic [ACC_W-1:0]   acc_restore_data_i [NUM_ACC]
+);
+
+  localparam int unsigned PROD_W = 33;
+  localparam int unsigned RSEL_W = NUM_ACC + 1;  // read select: W register, then a3..a0
+
+  // funct3 of the custom-0 table.
+  localparam logic [2:0] F3_MAC = 3'b000;
+  localparam logic [2:0] F3_MACS = 3'b001;  // saturating accumulate
+  localparam logic [2:0] F3_ACC = 3'b010;
+  localparam logic [2:0] F3_EXT = 3'b011;
+
+  // sub of the multiply-accumulate family (sub 0 is MAC2.H).
+  localparam logic [2:0] MOP_MSU = 3'd1;
+  localparam logic [2:0] MOP_MUL = 3'd2;
+  localparam logic [2:0] MOP_MACQ = 3'd3;
+  localparam logic [2:0] MOP_MSUQ = 3'd4;
+  localparam logic [2:0] MOP_MULQ = 3'd5;
+  localparam logic [2:0] MOP_DOT = 3'd6;
+  localparam logic [2:0] MOP_DOTSU = 3'd7;
+
+  // sub of the accumulator operations and of ACC.EXT.
+  localparam logic [2:0] AOP_CLR = 3'd0;
+  localparam logic [2:0] AOP_WLO = 3'd1;
+  localparam logic [2:0] AOP_WHI = 3'd2;
+  localparam logic [2:0] AOP_SRA = 3'd3;
+  localparam logic [2:0] AOP_SLL = 3'd4;
+  localparam logic [2:0] AOP_ADD = 3'd5;
+  localparam logic [2:0] XOP_W32 = 3'd0;
+  localparam logic [2:0] XOP_W16 = 3'd1;
+
+  // Operation class, one-hot for a defined operation.
+  typedef enum logic [7:0] {
+    CLS_NONE = 8'b0000_0000,
+    CLS_MAC  = 8'b0000_0001,
+    CLS_CLR  = 8'b0000_0010,
+    CLS_WLO  = 8'b0000_0100,
+    CLS_WHI  = 8'b0000_1000,
+    CLS_SRA  = 8'b0001_0000,
+    CLS_SLL  = 8'b0010_0000,
+    CLS_ADD  = 8'b0100_0000,
+    CLS_EXT  = 8'b1000_0000
+  } cls_e;
+
+  // Control carried from E1 into E2.
+  typedef struct packed {
+    cls_e       cls;
+    logic       sub;        // MSU2
+    logic       zero_base;  // MUL2
+    logic       sat;        // saturating accumulate
+    logic [1:0] dst;        // accumulator written
+    logic [1:0] idx_a;      // read port A: destination, or the source of ACC.EXT
+    logic [1:0] idx_b;      // read port B: source of ACC.ADD
+    logic [4:0] shamt;
+    logic [1:0] rnd;
+    logic       ext_sat;
+    logic       ext_half;
+  } e2_ctrl_t;
+
+  // ------------------------------------------------------------------------------------------
+  // E1: decode
+  // ------------------------------------------------------------------------------------------
+  e2_ctrl_t e1_ctrl;
+  logic     e1_dot;
+  logic     e1_a_unsigned;
+  logic     e1_frac;
+
+  always_comb begin
+    e1_ctrl = '0;
+    e1_ctrl.cls = CLS_NONE;
+    e1_ctrl.dst = e1_acc_dst_i;
+    e1_ctrl.idx_a = e1_acc_dst_i;
+    e1_ctrl.idx_b = e1_acc_src_i;
+    e1_ctrl.shamt = e1_rs2_field_i;
+    e1_ctrl.rnd = e1_rs2_field_i[4:3];
+    e1_ctrl.ext_sat = e1_rs2_field_i[2];
+    unique case (e1_op_i.funct3)
+      F3_MAC, F3_MACS: begin
+        e1_ctrl.cls = CLS_MAC;
+        e1_ctrl.sat = (e1_op_i.funct3 == F3_MACS);
+        e1_ctrl.sub = (e1_op_i.sub == MOP_MSU) || (e1_op_i.sub == MOP_MSUQ);
+        e1_ctrl.zero_base = (e1_op_i.sub == MOP_MUL) || (e1_op_i.sub == MOP_MULQ);
+      end
+      F3_ACC: begin
+        unique case (e1_op_i.sub)
+          AOP_CLR: e1_ctrl.cls = CLS_CLR;
+          AOP_WLO: e1_ctrl.cls = CLS_WLO;
+          AOP_WHI: e1_ctrl.cls = CLS_WHI;
+          AOP_SRA: e1_ctrl.cls = CLS_SRA;
+          AOP_SLL: e1_ctrl.cls = CLS_SLL;
+          AOP_ADD: e1_ctrl.cls = CLS_ADD;
+          default: e1_ctrl.cls = CLS_NONE;
+        endcase
+      end
+      F3_EXT: begin
+        if ((e1_op_i.sub == XOP_W32) || (e1_op_i.sub == XOP_W16)) begin
+          e1_ctrl.cls = CLS_EXT;
+        end
+        e1_ctrl.idx_a = e1_acc_src_i;
+        e1_ctrl.shamt = e1_rs1_field_i;
+        e1_ctrl.ext_half = (e1_op_i.sub == XOP_W16);
+      end
+      default: e1_ctrl.cls = CLS_NONE;
+    endcase
+  end
+
+  assign e1_dot = (e1_op_i.sub == MOP_DOT) || (e1_op_i.sub == MOP_DOTSU);
+  assign e1_a_unsigned = (e1_op_i.sub == MOP_DOTSU);
+  assign e1_frac = (e1_op_i.sub == MOP_MACQ) || (e1_op_i.sub == MOP_MSUQ) ||
+                   (e1_op_i.sub == MOP_MULQ);
+
+  // ------------------------------------------------------------------------------------------
+  // E1: products
+  // ------------------------------------------------------------------------------------------
+  logic [PROD_W-1:0] e1_prod[2];
+
+  od_mac_mult #(
+    .ProdW(PROD_W)
+  ) u_mult (
+    .dot_i        (e1_dot),
+    .a_unsigned_i (e1_a_unsigned),
+    .frac_i       (e1_frac),
+    .a_i          (e1_a_i),
+    .b_i          (e1_b_i),
+    .prod_o       (e1_prod)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // E1 -> E2 register
+  // ------------------------------------------------------------------------------------------
+  logic              e2_valid_d;
+  logic              e2_valid_q;
+  logic              e2_load;     // E2 data registers take the E1 op
+  e2_ctrl_t          e2_ctrl_q;
+  logic [PROD_W-1:0] e2_prod_q [2];
+  logic [31:0]       e2_wdata_q;
+
+  // An op leaves E2 when e2_en_i is set or when it is killed; E1 fills E2 when e1_en_i is set.
+  always_comb begin
+    if (e1_en_i) begin
+      e2_valid_d = e1_valid_i;
+    end else if (e2_en_i || e2_kill_i) begin
+      e2_valid_d = 1'b0;
+    end else begin
+      e2_valid_d = e2_valid_q;
+    end
+  end
+
+  assign e2_load = e1_en_i && e1_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e2_valid_q <= 1'b0;
+    end else begin
+      e2_valid_q <= e2_valid_d;
+    end
+  end
+
+  // Datapath: loaded only with a valid op, no reset.
+  always_ff @(posedge clk_i) begin
+    if (e2_load) begin
+      e2_ctrl_q <= e1_ctrl;
+      e2_prod_q <= e1_prod;
+      e2_wdata_q <= e1_a_i;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // E2: accumulator read with forwarding from W
+  // ------------------------------------------------------------------------------------------
+  // The read selects are one-hot over {W register, a3..a0} and registered, so that no index
+  // compare sits in front of the E2 adder. An op entering E2 forwards from W when the op now
+  // in E2 writes its accumulator and moves to W in the same cycle (w_valid_d). While an op
+  // waits in E2, W takes bubbles and the file holds every older write: its selects turn to
+  // the file. Forwarding ignores w_kill_i: a kill in W also kills every younger op.
+  logic [ACC_W-1:0]  acc_q [NUM_ACC];
+  logic              w_valid_d;
+  logic              w_valid_q;
+  logic              w_acc_q;      // W op writes an accumulator
+  logic              w_gpr_q;      // W op is ACC.EXT
+  logic [1:0]        w_dst_q;
+  logic [ACC_W-1:0]  w_res_q;
+  logic              w_sat_q;
+  logic              e2_writes_acc;
+  logic [RSEL_W-1:0] e1_rsel_a;
+  logic [RSEL_W-1:0] e1_rsel_b;
+  logic [RSEL_W-1:0] e2_rsel_a_d;
+  logic [RSEL_W-1:0] e2_rsel_b_d;
+  logic [RSEL_W-1:0] e2_rsel_a_q;
+  logic [RSEL_W-1:0] e2_rsel_b_q;
+  logic              e2_rsel_en;
+  logic [ACC_W-1:0]  e2_acc_a;
+  logic [ACC_W-1:0]  e2_acc_b;
+
+  function automatic logic [RSEL_W-1:0] read_sel(input logic from_w, input logic [1:0] idx);
+    return from_w ? {1'b1, {NUM_ACC{1'b0}}} : {1'b0, NUM_ACC'(1) << idx};
+  endfunction
+
+  assign w_valid_d = e2_en_i && e2_valid_q && !e2_kill_i;
+  assign e2_writes_acc = (e2_ctrl_q.cls != CLS_EXT) && (e2_ctrl_q.cls != CLS_NONE);
+  assign e1_rsel_a = read_sel(w_valid_d && e2_writes_acc && (e2_ctrl_q.dst == e1_ctrl.idx_a),
+                              e1_ctrl.idx_a);
+  assign e1_rsel_b = read_sel(w_valid_d && e2_writes_acc && (e2_ctrl_q.dst == e1_ctrl.idx_b),
+                              e1_ctrl.idx_b);
+  assign e2_rsel_a_d = e2_load ? e1_rsel_a : read_sel(1'b0, e2_ctrl_q.idx_a);
+  assign e2_rsel_b_d = e2_load ? e1_rsel_b : read_sel(1'b0, e2_ctrl_q.idx_b);
+  assign e2_rsel_en = e2_load || (e2_valid_q && !e2_en_i);
+
+  always_ff @(posedge clk_i) begin
+    if (e2_rsel_en) begin
+      e2_rsel_a_q <= e2_rsel_a_d;
+      e2_rsel_b_q <= e2_rsel_b_d;
+    end
+  end
+
+  always_comb begin
+    e2_acc_a = {ACC_W{e2_rsel_a_q[NUM_ACC]}} & w_res_q;
+    e2_acc_b = {ACC_W{e2_rsel_b_q[NUM_ACC]}} & w_res_q;
+    for (int unsigned i = 0; i < NUM_ACC; i++) begin
+      e2_acc_a |= {ACC_W{e2_rsel_a_q[i]}} & acc_q[i];
+      e2_acc_b |= {ACC_W{e2_rsel_b_q[i]}} & acc_q[i];
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // E2: accumulate, shift, extract
+  // ------------------------------------------------------------------------------------------
+  logic [ACC_W-1:0] e2_res;
+  logic             e2_sat;
+
+  od_mac_acc #(
+    .ProdW(PROD_W)
+  ) u_acc (
+    .sel_mac_i   (e2_ctrl_q.cls[0]),
+    .sel_clr_i   (e2_ctrl_q.cls[1]),
+    .sel_wlo_i   (e2_ctrl_q.cls[2]),
+    .sel_whi_i   (e2_ctrl_q.cls[3]),
+    .sel_sra_i   (e2_ctrl_q.cls[4]),
+    .sel_sll_i   (e2_ctrl_q.cls[5]),
+    .sel_add_i   (e2_ctrl_q.cls[6]),
+    .sel_ext_i   (e2_ctrl_q.cls[7]),
+    .sub_i       (e2_ctrl_q.sub),
+    .zero_base_i (e2_ctrl_q.zero_base),
+    .sat_i       (e2_ctrl_q.sat),
+    .shamt_i     (e2_ctrl_q.shamt),
+    .rnd_i       (e2_ctrl_q.rnd),
+    .ext_sat_i   (e2_ctrl_q.ext_sat),
+    .ext_half_i  (e2_ctrl_q.ext_half),
+    .prod_i      (e2_prod_q),
+    .wdata_i     (e2_wdata_q),
+    .acc_a_i     (e2_acc_a),
+    .acc_b_i     (e2_acc_b),
+    .result_o    (e2_res),
+    .sat_o       (e2_sat)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // E2 -> W register
+  // ------------------------------------------------------------------------------------------
+  logic w_load;
+
+  assign w_load = w_valid_d;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_q <= 1'b0;
+    end else begin
+      w_valid_q <= w_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_load) begin
+      w_acc_q <= e2_writes_acc;
+      w_gpr_q <= (e2_ctrl_q.cls == CLS_EXT);
+      w_dst_q <= e2_ctrl_q.dst;
+      w_res_q <= e2_res;
+      w_sat_q <= e2_sat;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // W: commit and outputs
+  // ------------------------------------------------------------------------------------------
+  assign w_acc_we_o = w_valid_q && w_acc_q && !w_kill_i;
+  assign w_gpr_valid_o = w_valid_q && w_gpr_q && !w_kill_i;
+  assign w_gpr_result_o = w_res_q[31:0];
+  // An ACC.EXT result is held sign-extended, so bit 39 and the 40-bit zero test serve both.
+  assign w_z_o = (w_res_q == '0);
+  assign w_n_o = w_res_q[ACC_W-1];
+  assign w_v_o = w_sat_q;
+
+  // Accumulator file: architectural state, reset to zero.
+  for (genvar i = 0; i < NUM_ACC; i++) begin : gen_acc
+    logic acc_we;
+    assign acc_we = w_acc_we_o && (w_dst_q == 2'(i));
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        acc_q[i] <= '0;
+      end else if (acc_restore_i) begin
+        acc_q[i] <= acc_restore_data_i[i];
+      end else if (acc_we) begin
+        acc_q[i] <= w_res_q;
+      end
+    end
+    assign acc_o[i] = acc_q[i];
+  end
+
+`ifdef OD_ASSERT_ON
+  // Only defined custom-0 operations enter.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!e1_valid_i || (e1_ctrl.cls != CLS_NONE)))
+  else $error("od_mac: reserved operation entered E1");
+  // The source index of ACC.EXT and ACC.ADD comes from the fields the specification names.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!e1_valid_i || (e1_ctrl.cls != CLS_EXT) ||
+                    (e1_acc_src_i == e1_rs2_field_i[1:0])))
+  else $error("od_mac: ACC.EXT source is not rs2 field [1:0]");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!e1_valid_i || (e1_ctrl.cls != CLS_ADD) ||
+                    (e1_acc_src_i == e1_rs1_field_i[1:0])))
+  else $error("od_mac: ACC.ADD source is not rs1 field [1:0]");
+  // E1 never advances into an occupied E2 that does not advance.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!(e1_en_i && e2_valid_q && !e2_en_i && !e2_kill_i)))
+  else $error("od_mac: E1 advanced into a stalled E2");
+  // A kill in W also kills the younger op in E2 (forwarding from W ignores the kill).
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!(w_kill_i && w_valid_q && e2_valid_q) || e2_kill_i))
+  else $error("od_mac: W killed without killing E2");
+  // Accumulator write only for a valid, un-killed op that writes an accumulator.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!w_acc_we_o || (w_valid_q && w_acc_q && !w_kill_i)))
+  else $error("od_mac: accumulator write without a valid op");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(w_acc_we_o && w_gpr_valid_o)))
+  else $error("od_mac: W op writes both a GPR and an accumulator");
+  // A restore and a commit never coincide (the restore would drop the commit).
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(acc_restore_i && w_acc_we_o)))
+  else $error("od_mac: accumulator restore during a commit");
+  // One-hot operation class and accumulator read selects in E2.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!e2_valid_q || $onehot(e2_ctrl_q.cls)))
+  else $error("od_mac: E2 operation class is not one-hot");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!e2_valid_q || $onehot(e2_rsel_a_q)))
+  else $error("od_mac: E2 read select A is not one-hot");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!e2_valid_q || $onehot(e2_rsel_b_q)))
+  else $error("od_mac: E2 read select B is not one-hot");
+  // The registered forwarding select matches the W register contents.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!e2_valid_q || (e2_rsel_a_q[NUM_ACC] ==
+                                    (w_valid_q && w_acc_q && (w_dst_q == e2_ctrl_q.idx_a)))))
+  else $error("od_mac: E2 forwarding select A does not match W");
+  // Known outputs when valid.
+  logic w_result_known;
+  logic w_valid_known;
+  logic acc_known;
+  assign w_result_known = !$isunknown({w_gpr_result_o, w_z_o, w_n_o, w_v_o, w_dst_q});
+  assign w_valid_known = !$isunknown({w_acc_we_o, w_gpr_valid_o});
+  assign acc_known = !$isunknown({acc_o[0], acc_o[1], acc_o[2], acc_o[3]});
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (!(w_acc_we_o || w_gpr_valid_o) || w_result_known))
+  else $error("od_mac: unknown W result");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_valid_known)
+  else $error("od_mac: unknown W valid");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) acc_known)
+  else $error("od_mac: unknown accumulator");
+`endif
+
+endmodule

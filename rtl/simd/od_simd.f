@@ -1,0 +1,2 @@
+// Packed SIMD and saturating ALU. Needs rtl/pkg/od_pkg.sv first.
+rtl/simd/od_simd_alu.sv
