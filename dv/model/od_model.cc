@@ -1,0 +1,931 @@
+// od_model: base instruction set (RV32I, M, C), Zicsr, privileged architecture (machine and
+// user modes, traps, interrupts), memory map of the configuration, ELF loading and the DPI-C
+// functions. The F extension is in od_model_fp.cc and the DSP extension in od_model_dsp.cc.
+#include "od_model.h"
+
+#include <cstdio>
+#include <cstring>
+#include <fstream>
+#include <iterator>
+
+namespace od {
+
+namespace {
+
+// Memory map of the programmer's model.
+constexpr uint32_t kItcmBase = 0x80000000u;
+constexpr uint32_t kXdtcmBase = 0x80100000u;
+constexpr uint32_t kYdtcmBase = 0x80200000u;
+constexpr uint32_t kResetPc = 0x80000000u;
+
+// misa: MXL = 1 (RV32), extensions C, F, I, M, U and X (non-standard extension present).
+constexpr uint32_t kMisa = (1u << 30) | (1u << 2) | (1u << 5) | (1u << 8) | (1u << 12) |
+                           (1u << 20) | (1u << 23);
+constexpr uint32_t kMimpid = 0x00010000u;
+
+// mstatus fields
+constexpr uint32_t kMstatusMie = 1u << 3;
+constexpr uint32_t kMstatusMpie = 1u << 7;
+constexpr uint32_t kMstatusMppShift = 11;
+constexpr uint32_t kMstatusMppMask = 3u << kMstatusMppShift;
+
+// Writable bits of mie: MSIE, MTIE, MEIE and the platform interrupts 16..31.
+constexpr uint32_t kMieMask = 0xffff0888u;
+// Writable bits of mcounteren: CY and IR (no time CSR).
+constexpr uint32_t kMcounterenMask = 0x5u;
+
+constexpr uint32_t kPrivU = 0;
+constexpr uint32_t kPrivM = 3;
+
+inline uint32_t bits(uint32_t v, int hi, int lo) {
+  return (v >> lo) & ((hi - lo == 31) ? 0xffffffffu : ((1u << (hi - lo + 1)) - 1u));
+}
+inline int32_t sext(uint32_t v, int width) {
+  uint32_t m = 1u << (width - 1);
+  v &= (width == 32) ? 0xffffffffu : ((1u << width) - 1u);
+  return (int32_t)((v ^ m) - m);
+}
+
+}  // namespace
+
+// ---------------------------------------------------------------------------------------------
+// Construction and reset
+// ---------------------------------------------------------------------------------------------
+Model::Model() : config_(-1) { reset(); }
+
+void Model::reset() {
+  std::memset(x, 0, sizeof(x));
+  std::memset(f, 0, sizeof(f));
+  pc = kResetPc;
+  priv = kPrivM;
+  mstatus = 0;
+  mie = 0;
+  mip = 0;
+  mtvec = 0;
+  mscratch = 0;
+  mepc = 0;
+  mcause = 0;
+  mtval = 0;
+  mcounteren = 0;
+  mcycle = 0;
+  minstret = 0;
+  fflags = 0;
+  frm = 0;
+  sflags = 0;
+  flag_z = 0;
+  flag_n = 0;
+  flag_v = 0;
+  dspstat = 0;
+  for (int i = 0; i < 4; ++i) acc[i] = 0;
+  for (int i = 0; i < 8; ++i) {
+    ptr_p[i] = 0;
+    ptr_m[i] = 0;
+    ptr_b[i] = 0;
+    ptr_l[i] = 0;
+    ptr_mode[i] = 0;
+  }
+  for (int i = 0; i < 2; ++i) {
+    lp_start[i] = 0;
+    lp_end[i] = 0;
+    lp_count[i] = 0;
+  }
+  lbctl = 0;
+  csr_override_.clear();
+}
+
+int Model::init(int config) {
+  if (config != 0 && config != 1) return 1;
+  config_ = config;
+  reset();
+  uint32_t itcm_bytes = (config == 0) ? 64 * 1024 : 8 * 1024;
+  uint32_t dtcm_bytes = (config == 0) ? 64 * 1024 : 4 * 1024;
+  itcm_.base = kItcmBase;
+  itcm_.bytes = itcm_bytes;
+  itcm_.data.assign(itcm_bytes, 0);
+  xdtcm_.base = kXdtcmBase;
+  xdtcm_.bytes = dtcm_bytes;
+  xdtcm_.data.assign(dtcm_bytes, 0);
+  ydtcm_.base = kYdtcmBase;
+  ydtcm_.bytes = dtcm_bytes;
+  ydtcm_.data.assign(dtcm_bytes, 0);
+  symbols_.clear();
+  return 0;
+}
+
+// ---------------------------------------------------------------------------------------------
+// ELF32 little-endian loader: PT_LOAD segments into the TCMs, and the symbol table.
+// ---------------------------------------------------------------------------------------------
+namespace {
+inline uint32_t rd32(const std::vector<uint8_t>& b, size_t off) {
+  if (off + 4 > b.size()) return 0;
+  return b[off] | (b[off + 1] << 8) | (b[off + 2] << 16) | ((uint32_t)b[off + 3] << 24);
+}
+inline uint32_t rd16(const std::vector<uint8_t>& b, size_t off) {
+  if (off + 2 > b.size()) return 0;
+  return b[off] | (b[off + 1] << 8);
+}
+}  // namespace
+
+int Model::load_elf(const char* path) {
+  if (config_ < 0) return 1;
+  std::ifstream in(path, std::ios::binary);
+  if (!in) {
+    std::fprintf(stderr, "od_model: cannot open %s\n", path);
+    return 1;
+  }
+  std::vector<uint8_t> b((std::istreambuf_iterator<char>(in)), std::istreambuf_iterator<char>());
+  if (b.size() < 52 || b[0] != 0x7f || b[1] != 'E' || b[2] != 'L' || b[3] != 'F' || b[4] != 1 ||
+      b[5] != 1 || rd16(b, 18) != 243) {
+    std::fprintf(stderr, "od_model: %s is not a little-endian ELF32 RISC-V file\n", path);
+    return 1;
+  }
+  uint32_t phoff = rd32(b, 28);
+  uint32_t shoff = rd32(b, 32);
+  uint32_t phentsize = rd16(b, 42);
+  uint32_t phnum = rd16(b, 44);
+  uint32_t shentsize = rd16(b, 46);
+  uint32_t shnum = rd16(b, 48);
+  for (uint32_t i = 0; i < phnum; ++i) {
+    size_t ph = phoff + (size_t)i * phentsize;
+    if (rd32(b, ph) != 1) continue;  // PT_LOAD
+    uint32_t off = rd32(b, ph + 4);
+    uint32_t paddr = rd32(b, ph + 12);
+    uint32_t filesz = rd32(b, ph + 16);
+    uint32_t memsz = rd32(b, ph + 20);
+    if (memsz == 0) continue;
+    Region* r = nullptr;
+    for (Region* c : {&itcm_, &xdtcm_, &ydtcm_}) {
+      if (c->contains(paddr, memsz)) r = c;
+    }
+    if (r == nullptr) {
+      std::fprintf(stderr, "od_model: segment at 0x%08x (+0x%x) is outside the TCMs\n", paddr,
+                   memsz);
+      return 1;
+    }
+    if ((size_t)off + filesz > b.size()) return 1;
+    for (uint32_t k = 0; k < memsz; ++k) {
+      r->data[paddr - r->base + k] = (k < filesz) ? b[off + k] : 0;
+    }
+  }
+  // Symbol table
+  symbols_.clear();
+  for (uint32_t i = 0; i < shnum; ++i) {
+    size_t sh = shoff + (size_t)i * shentsize;
+    if (rd32(b, sh + 4) != 2) continue;  // SHT_SYMTAB
+    uint32_t off = rd32(b, sh + 16);
+    uint32_t size = rd32(b, sh + 20);
+    uint32_t link = rd32(b, sh + 24);
+    uint32_t entsize = rd32(b, sh + 36);
+    size_t strsh = shoff + (size_t)link * shentsize;
+    uint32_t stroff = rd32(b, strsh + 16);
+    if (entsize == 0) continue;
+    for (uint32_t k = 0; k + entsize <= size; k += entsize) {
+      uint32_t name = rd32(b, off + k);
+      uint32_t value = rd32(b, off + k + 4);
+      size_t p = (size_t)stroff + name;
+      std::string s;
+      while (p < b.size() && b[p] != 0) s.push_back((char)b[p++]);
+      if (!s.empty() && symbols_.find(s) == symbols_.end()) symbols_[s] = value;
+    }
+  }
+  return 0;
+}
+
+bool Model::symbol(const std::string& name, uint32_t* value) const {
+  auto it = symbols_.find(name);
+  if (it == symbols_.end()) return false;
+  *value = it->second;
+  return true;
+}
+
+// ---------------------------------------------------------------------------------------------
+// Memory
+// ---------------------------------------------------------------------------------------------
+uint32_t Model::read_mem32(uint32_t addr) const {
+  addr &= ~3u;
+  for (const Region* r : {&itcm_, &xdtcm_, &ydtcm_}) {
+    if (r->contains(addr, 4)) {
+      const uint8_t* p = &r->data[addr - r->base];
+      return p[0] | (p[1] << 8) | (p[2] << 16) | ((uint32_t)p[3] << 24);
+    }
+  }
+  return 0;
+}
+
+uint32_t Model::fetch16(uint32_t addr, bool* ok) const {
+  *ok = itcm_.contains(addr, 2);
+  if (!*ok) return 0;
+  const uint8_t* p = &itcm_.data[addr - itcm_.base];
+  return p[0] | (p[1] << 8);
+}
+
+// Data accesses reach the X and Y DTCMs only; the ITCM and everything else fault.
+Region* Model::data_region(uint32_t addr, uint32_t size) {
+  if (xdtcm_.contains(addr, size)) return &xdtcm_;
+  if (ydtcm_.contains(addr, size)) return &ydtcm_;
+  return nullptr;
+}
+
+void Model::exec_load(uint32_t addr, int size, bool is_unsigned, Commit* c, uint32_t* value) {
+  if ((addr & (size - 1)) != 0) throw TrapException{kExcLoadMisaligned, addr};
+  Region* r = data_region(addr, size);
+  if (r == nullptr) throw TrapException{kExcLoadAccess, addr};
+  const uint8_t* p = &r->data[addr - r->base];
+  uint32_t v = 0;
+  for (int i = 0; i < size; ++i) v |= (uint32_t)p[i] << (8 * i);
+  if (!is_unsigned && size < 4) v = (uint32_t)sext(v, 8 * size);
+  *value = v;
+  c->mem_addr = addr & ~3u;
+  c->mem_rmask = ((1u << size) - 1u) << (addr & 3u);
+}
+
+void Model::exec_store(uint32_t addr, int size, uint32_t value, Commit* c) {
+  if ((addr & (size - 1)) != 0) throw TrapException{kExcStoreMisaligned, addr};
+  Region* r = data_region(addr, size);
+  if (r == nullptr) throw TrapException{kExcStoreAccess, addr};
+  uint8_t* p = &r->data[addr - r->base];
+  for (int i = 0; i < size; ++i) p[i] = (uint8_t)(value >> (8 * i));
+  uint32_t lane = addr & 3u;
+  uint32_t mask = (size == 4) ? 0xffffffffu : ((1u << (8 * size)) - 1u);
+  c->mem_addr = addr & ~3u;
+  c->mem_wmask = ((1u << size) - 1u) << lane;
+  c->mem_wdata = (value & mask) << (8 * lane);
+}
+
+// ---------------------------------------------------------------------------------------------
+// Register writes (recorded in the commit)
+// ---------------------------------------------------------------------------------------------
+void Model::write_x(uint32_t rd, uint32_t value, Commit* c) {
+  if (rd == 0) return;
+  x[rd] = value;
+  c->rd_addr = rd;
+  c->rd_wdata = value;
+}
+
+void Model::write_x2(uint32_t rd, uint32_t value, Commit* c) {
+  if (rd == 0) return;
+  x[rd] = value;
+  c->rd2_addr = rd;
+  c->rd2_wdata = value;
+}
+
+void Model::write_f(uint32_t rd, uint32_t value, Commit* c) {
+  f[rd] = value;
+  c->frd_we = 1;
+  c->frd_addr = rd;
+  c->frd_wdata = value;
+}
+
+void Model::illegal(uint32_t insn) { throw TrapException{kExcIllegal, insn}; }
+
+// ---------------------------------------------------------------------------------------------
+// Traps
+// ---------------------------------------------------------------------------------------------
+void Model::take_trap(uint32_t cause, uint32_t tval, bool interrupt, uint32_t epc) {
+  mepc = epc & ~1u;
+  mcause = (interrupt ? 0x80000000u : 0u) | cause;
+  mtval = tval;
+  uint32_t mie_bit = (mstatus & kMstatusMie) ? 1u : 0u;
+  mstatus &= ~(kMstatusMie | kMstatusMpie | kMstatusMppMask);
+  mstatus |= (mie_bit ? kMstatusMpie : 0u) | (priv << kMstatusMppShift);
+  priv = kPrivM;
+  uint32_t base = mtvec & ~3u;
+  pc = (interrupt && (mtvec & 1u)) ? base + 4u * cause : base;
+}
+
+void Model::raise_irq(uint32_t cause) { take_trap(cause & 0x7fffffffu, 0, true, pc); }
+
+// ---------------------------------------------------------------------------------------------
+// CSRs
+// ---------------------------------------------------------------------------------------------
+// Reads a CSR without privilege checks; false for an address that does not exist.
+bool Model::csr_read(uint32_t addr, uint32_t* value) {
+  auto ov = csr_override_.find(addr);
+  uint32_t v = 0;
+  switch (addr) {
+    case 0x001: v = fflags; break;
+    case 0x002: v = frm; break;
+    case 0x003: v = (frm << 5) | fflags; break;
+    case 0x800: v = dspstat; break;
+    case 0x801: v = sflags | (flag_z << 8) | (flag_n << 9) | (flag_v << 10); break;
+    case 0x804: v = lp_start[0]; break;
+    case 0x805: v = lp_end[0]; break;
+    case 0x806: v = lp_count[0]; break;
+    case 0x808: v = lp_start[1]; break;
+    case 0x809: v = lp_end[1]; break;
+    case 0x80A: v = lp_count[1]; break;
+    case 0x80C: v = lbctl; break;
+    case 0xC00:
+    case 0xB00: v = (uint32_t)mcycle; break;
+    case 0xC80:
+    case 0xB80: v = (uint32_t)(mcycle >> 32); break;
+    case 0xC02:
+    case 0xB02: v = (uint32_t)minstret; break;
+    case 0xC82:
+    case 0xB82: v = (uint32_t)(minstret >> 32); break;
+    case 0x300: v = mstatus; break;
+    case 0x301: v = kMisa; break;
+    case 0x304: v = mie; break;
+    case 0x305: v = mtvec; break;
+    case 0x306: v = mcounteren; break;
+    case 0x310: v = 0; break;  // mstatush: no fields in this implementation
+    case 0x340: v = mscratch; break;
+    case 0x341: v = mepc; break;
+    case 0x342: v = mcause; break;
+    case 0x343: v = mtval; break;
+    case 0x344: v = mip; break;
+    case 0x7C0: v = 0; break;  // shadow-stack status: no entries until the interrupt unit
+    case 0xF11: v = 0; break;
+    case 0xF12: v = 0; break;
+    case 0xF13: v = kMimpid; break;
+    case 0xF14: v = 0; break;
+    default: return false;
+  }
+  *value = (ov != csr_override_.end()) ? ov->second : v;
+  return true;
+}
+
+// Writes a CSR (address known to exist and to be writable).
+bool Model::csr_write(uint32_t addr, uint32_t v) {
+  switch (addr) {
+    case 0x001: fflags = v & 0x1f; break;
+    case 0x002: frm = v & 0x7; break;
+    case 0x003:
+      fflags = v & 0x1f;
+      frm = (v >> 5) & 0x7;
+      break;
+    case 0x800: dspstat = v & 1u; break;
+    case 0x801:
+      sflags = v & 0xff;
+      flag_z = (v >> 8) & 1;
+      flag_n = (v >> 9) & 1;
+      flag_v = (v >> 10) & 1;
+      break;
+    case 0x804: lp_start[0] = v & ~1u; break;
+    case 0x805: lp_end[0] = v & ~1u; break;
+    case 0x806: lp_count[0] = v; break;
+    case 0x808: lp_start[1] = v & ~1u; break;
+    case 0x809: lp_end[1] = v & ~1u; break;
+    case 0x80A: lp_count[1] = v; break;
+    case 0x80C: lbctl = v & 1u; break;
+    case 0xB00:
+      mcycle = (mcycle & 0xffffffff00000000ull) | v;
+      mcycle_written_ = true;
+      break;
+    case 0xB80:
+      mcycle = (mcycle & 0xffffffffull) | ((uint64_t)v << 32);
+      mcycle_written_ = true;
+      break;
+    case 0xB02:
+      minstret = (minstret & 0xffffffff00000000ull) | v;
+      minstret_written_ = true;
+      break;
+    case 0xB82:
+      minstret = (minstret & 0xffffffffull) | ((uint64_t)v << 32);
+      minstret_written_ = true;
+      break;
+    case 0x300: {
+      uint32_t mpp = (v >> kMstatusMppShift) & 3u;
+      uint32_t old_mpp = (mstatus >> kMstatusMppShift) & 3u;
+      // MPP holds M or U only; another value leaves the field unchanged.
+      if (mpp != kPrivM && mpp != kPrivU) mpp = old_mpp;
+      mstatus = (v & (kMstatusMie | kMstatusMpie)) | (mpp << kMstatusMppShift);
+      break;
+    }
+    case 0x301: break;  // misa: not writable
+    case 0x304: mie = v & kMieMask; break;
+    case 0x305: mtvec = v & ~2u; break;  // modes 0 (direct) and 1 (vectored)
+    case 0x306: mcounteren = v & kMcounterenMask; break;
+    case 0x310: break;
+    case 0x340: mscratch = v; break;
+    case 0x341: mepc = v & ~1u; break;
+    case 0x342: mcause = v; break;
+    case 0x343: mtval = v; break;
+    case 0x344: break;  // mip: pending bits follow the interrupt lines
+    case 0x7C0: break;
+    default: return false;
+  }
+  return true;
+}
+
+uint32_t Model::csr_peek(uint32_t addr) {
+  uint32_t v = 0;
+  if (!csr_read(addr, &v)) return 0;
+  return v;
+}
+
+void Model::exec_csr(uint32_t insn, Commit* c) {
+  uint32_t funct3 = bits(insn, 14, 12);
+  uint32_t rd = bits(insn, 11, 7);
+  uint32_t rs1 = bits(insn, 19, 15);
+  uint32_t addr = bits(insn, 31, 20);
+  uint32_t src = (funct3 & 4) ? rs1 : x[rs1];
+  uint32_t op = funct3 & 3;
+  bool do_write = (op == 1) || (rs1 != 0);
+  // Privilege: addr[9:8] is the lowest mode allowed; addr[11:10] == 3 is read-only.
+  if (bits(addr, 9, 8) > priv) illegal(insn);
+  if (do_write && bits(addr, 11, 10) == 3) illegal(insn);
+  // User-mode counters need their mcounteren bit.
+  if (priv == kPrivU && (addr == 0xC00 || addr == 0xC80) && !(mcounteren & 1u)) illegal(insn);
+  if (priv == kPrivU && (addr == 0xC02 || addr == 0xC82) && !(mcounteren & 4u)) illegal(insn);
+  uint32_t old = 0;
+  if (!csr_read(addr, &old)) illegal(insn);
+  uint32_t nv = old;
+  if (op == 1) nv = src;
+  if (op == 2) nv = old | src;
+  if (op == 3) nv = old & ~src;
+  if (do_write) csr_write(addr, nv);
+  write_x(rd, old, c);
+}
+
+// ---------------------------------------------------------------------------------------------
+// Step
+// ---------------------------------------------------------------------------------------------
+Commit Model::step() {
+  Commit c;
+  c.pc = pc;
+  uint32_t next_pc = pc;
+  mcycle_written_ = false;
+  minstret_written_ = false;
+  bool retired = false;
+  try {
+    bool ok = false;
+    uint32_t lo = fetch16(pc, &ok);
+    if (!ok) throw TrapException{kExcInstrAccess, pc};
+    if ((lo & 3u) != 3u) {
+      c.insn = lo;
+      next_pc = pc + 2;
+      execute16(lo, &c, &next_pc);
+    } else {
+      uint32_t hi = fetch16(pc + 2, &ok);
+      if (!ok) throw TrapException{kExcInstrAccess, pc + 2};
+      c.insn = lo | (hi << 16);
+      next_pc = pc + 4;
+      execute32(c.insn, &c, &next_pc);
+    }
+    retired = true;
+  } catch (const TrapException& t) {
+    // A trapped instruction writes nothing: undo the register writes recorded so far.
+    c.rd_addr = c.rd_wdata = c.rd2_addr = c.rd2_wdata = 0;
+    c.frd_we = c.frd_addr = c.frd_wdata = 0;
+    c.mem_addr = c.mem_rmask = c.mem_wmask = c.mem_wdata = 0;
+    c.trap = 1;
+    c.cause = t.cause;
+    take_trap(t.cause, t.tval, false, c.pc);
+    c.pc_next = pc;
+  }
+  csr_override_.clear();
+  // A counter written by the instruction holds the written value (the write takes effect after
+  // the increment).
+  if (!mcycle_written_) ++mcycle;
+  if (retired) {
+    if (!minstret_written_) ++minstret;
+    // Hardware loops: the end instruction of a body decrements the count when it retires and
+    // branches back to the body start while the count was above one. Loop 0 is the inner loop.
+    uint32_t seq_pc = next_pc;
+    for (int i = 0; i < 2; ++i) {
+      if (lp_count[i] != 0 && c.pc == lp_end[i]) {
+        bool back = lp_count[i] > 1;
+        --lp_count[i];
+        if (back) {
+          if (next_pc == seq_pc) next_pc = lp_start[i];
+          break;
+        }
+      }
+    }
+    pc = next_pc;
+    c.pc_next = pc;
+  }
+  return c;
+}
+
+// ---------------------------------------------------------------------------------------------
+// 32-bit base instructions
+// ---------------------------------------------------------------------------------------------
+void Model::execute32(uint32_t insn, Commit* c, uint32_t* next_pc) {
+  uint32_t opcode = bits(insn, 6, 0);
+  uint32_t rd = bits(insn, 11, 7);
+  uint32_t funct3 = bits(insn, 14, 12);
+  uint32_t rs1 = bits(insn, 19, 15);
+  uint32_t rs2 = bits(insn, 24, 20);
+  uint32_t funct7 = bits(insn, 31, 25);
+  uint32_t a = x[rs1];
+  uint32_t b = x[rs2];
+  int32_t imm_i = sext(bits(insn, 31, 20), 12);
+  int32_t imm_s = sext((bits(insn, 31, 25) << 5) | bits(insn, 11, 7), 12);
+  int32_t imm_b = sext((bits(insn, 31, 31) << 12) | (bits(insn, 7, 7) << 11) |
+                           (bits(insn, 30, 25) << 5) | (bits(insn, 11, 8) << 1),
+                       13);
+  uint32_t imm_u = insn & 0xfffff000u;
+  int32_t imm_j = sext((bits(insn, 31, 31) << 20) | (bits(insn, 19, 12) << 12) |
+                           (bits(insn, 20, 20) << 11) | (bits(insn, 30, 21) << 1),
+                       21);
+  switch (opcode) {
+    case 0x37: write_x(rd, imm_u, c); break;
+    case 0x17: write_x(rd, c->pc + imm_u, c); break;
+    case 0x6F:
+      write_x(rd, c->pc + 4, c);
+      *next_pc = c->pc + imm_j;
+      break;
+    case 0x67:
+      if (funct3 != 0) illegal(insn);
+      *next_pc = (a + imm_i) & ~1u;
+      write_x(rd, c->pc + 4, c);
+      break;
+    case 0x63: {
+      bool t = false;
+      switch (funct3) {
+        case 0: t = a == b; break;
+        case 1: t = a != b; break;
+        case 4: t = (int32_t)a < (int32_t)b; break;
+        case 5: t = (int32_t)a >= (int32_t)b; break;
+        case 6: t = a < b; break;
+        case 7: t = a >= b; break;
+        default: illegal(insn);
+      }
+      if (t) *next_pc = c->pc + imm_b;
+      break;
+    }
+    case 0x03: {
+      uint32_t v = 0;
+      uint32_t addr = a + imm_i;
+      switch (funct3) {
+        case 0: exec_load(addr, 1, false, c, &v); break;
+        case 1: exec_load(addr, 2, false, c, &v); break;
+        case 2: exec_load(addr, 4, false, c, &v); break;
+        case 4: exec_load(addr, 1, true, c, &v); break;
+        case 5: exec_load(addr, 2, true, c, &v); break;
+        default: illegal(insn);
+      }
+      write_x(rd, v, c);
+      break;
+    }
+    case 0x23: {
+      uint32_t addr = a + imm_s;
+      switch (funct3) {
+        case 0: exec_store(addr, 1, b, c); break;
+        case 1: exec_store(addr, 2, b, c); break;
+        case 2: exec_store(addr, 4, b, c); break;
+        default: illegal(insn);
+      }
+      break;
+    }
+    case 0x13: {
+      uint32_t shamt = rs2;
+      uint32_t v = 0;
+      switch (funct3) {
+        case 0: v = a + imm_i; break;
+        case 2: v = (int32_t)a < imm_i; break;
+        case 3: v = a < (uint32_t)imm_i; break;
+        case 4: v = a ^ imm_i; break;
+        case 6: v = a | imm_i; break;
+        case 7: v = a & imm_i; break;
+        case 1:
+          if (funct7 != 0) illegal(insn);
+          v = a << shamt;
+          break;
+        case 5:
+          if (funct7 == 0x00) {
+            v = a >> shamt;
+          } else if (funct7 == 0x20) {
+            v = (uint32_t)((int32_t)a >> shamt);
+          } else {
+            illegal(insn);
+          }
+          break;
+      }
+      write_x(rd, v, c);
+      break;
+    }
+    case 0x33: {
+      uint32_t v = 0;
+      if (funct7 == 0x01) {
+        int64_t sa = (int32_t)a;
+        int64_t sb = (int32_t)b;
+        uint64_t ua = a;
+        uint64_t ub = b;
+        switch (funct3) {
+          case 0: v = a * b; break;
+          case 1: v = (uint32_t)((uint64_t)(sa * sb) >> 32); break;
+          case 2: v = (uint32_t)((uint64_t)(sa * (int64_t)ub) >> 32); break;
+          case 3: v = (uint32_t)((ua * ub) >> 32); break;
+          case 4:
+            if (b == 0) {
+              v = 0xffffffffu;
+            } else if (a == 0x80000000u && b == 0xffffffffu) {
+              v = a;
+            } else {
+              v = (uint32_t)((int32_t)a / (int32_t)b);
+            }
+            break;
+          case 5: v = (b == 0) ? 0xffffffffu : a / b; break;
+          case 6:
+            if (b == 0) {
+              v = a;
+            } else if (a == 0x80000000u && b == 0xffffffffu) {
+              v = 0;
+            } else {
+              v = (uint32_t)((int32_t)a % (int32_t)b);
+            }
+            break;
+          case 7: v = (b == 0) ? a : a % b; break;
+        }
+      } else if (funct7 == 0x00) {
+        switch (funct3) {
+          case 0: v = a + b; break;
+          case 1: v = a << (b & 31); break;
+          case 2: v = (int32_t)a < (int32_t)b; break;
+          case 3: v = a < b; break;
+          case 4: v = a ^ b; break;
+          case 5: v = a >> (b & 31); break;
+          case 6: v = a | b; break;
+          case 7: v = a & b; break;
+        }
+      } else if (funct7 == 0x20 && (funct3 == 0 || funct3 == 5)) {
+        v = (funct3 == 0) ? a - b : (uint32_t)((int32_t)a >> (b & 31));
+      } else {
+        illegal(insn);
+      }
+      write_x(rd, v, c);
+      break;
+    }
+    case 0x0F:
+      // FENCE and FENCE.I: no architectural effect on a single hart with TCMs.
+      if (funct3 != 0 && funct3 != 1) illegal(insn);
+      break;
+    case 0x73:
+      if (funct3 == 0) {
+        if (rd != 0 || rs1 != 0) illegal(insn);
+        uint32_t f12 = bits(insn, 31, 20);
+        if (f12 == 0x000) {
+          throw TrapException{priv == kPrivM ? kExcEcallM : kExcEcallU, 0};
+        } else if (f12 == 0x001) {
+          throw TrapException{kExcBreakpoint, 0};
+        } else if (f12 == 0x302) {
+          if (priv != kPrivM) illegal(insn);
+          uint32_t mpp = (mstatus >> kMstatusMppShift) & 3u;
+          uint32_t mpie = (mstatus & kMstatusMpie) ? 1u : 0u;
+          mstatus &= ~(kMstatusMie | kMstatusMppMask);
+          mstatus |= (mpie ? kMstatusMie : 0u) | kMstatusMpie;  // MPP = U
+          priv = mpp;
+          *next_pc = mepc;
+        } else if (f12 == 0x105) {
+          // WFI: retires; the wait for an interrupt is a timing matter.
+        } else {
+          illegal(insn);
+        }
+      } else if (funct3 == 4) {
+        illegal(insn);
+      } else {
+        exec_csr(insn, c);
+      }
+      break;
+    case 0x07:
+    case 0x27:
+    case 0x43:
+    case 0x47:
+    case 0x4B:
+    case 0x4F:
+    case 0x53: exec_fp(insn, c); break;
+    case 0x0B: exec_custom0(insn, c); break;
+    case 0x2B: exec_custom1(insn, c); break;
+    case 0x5B: exec_custom2(insn, c); break;
+    case 0x7B: exec_custom3(insn, c); break;
+    default: illegal(insn);
+  }
+}
+
+// ---------------------------------------------------------------------------------------------
+// 16-bit instructions (RV32C with F: C.FLW, C.FSW, C.FLWSP, C.FSWSP)
+// ---------------------------------------------------------------------------------------------
+void Model::execute16(uint32_t insn, Commit* c, uint32_t* next_pc) {
+  uint32_t op = insn & 3u;
+  uint32_t funct3 = bits(insn, 15, 13);
+  uint32_t rd = bits(insn, 11, 7);
+  uint32_t rs2 = bits(insn, 6, 2);
+  uint32_t rdp = 8 + bits(insn, 4, 2);   // rd' / rs2'
+  uint32_t rs1p = 8 + bits(insn, 9, 7);  // rs1' / rd'
+  // Immediates
+  uint32_t uimm_w = (bits(insn, 5, 5) << 6) | (bits(insn, 12, 10) << 3) | (bits(insn, 6, 6) << 2);
+  int32_t imm6 = sext((bits(insn, 12, 12) << 5) | bits(insn, 6, 2), 6);
+  if (op == 0) {
+    switch (funct3) {
+      case 0: {  // C.ADDI4SPN
+        uint32_t nz = (bits(insn, 10, 7) << 6) | (bits(insn, 12, 11) << 4) |
+                      (bits(insn, 5, 5) << 3) | (bits(insn, 6, 6) << 2);
+        if (nz == 0) illegal(insn);
+        write_x(rdp, x[2] + nz, c);
+        break;
+      }
+      case 2: {  // C.LW
+        uint32_t v = 0;
+        exec_load(x[rs1p] + uimm_w, 4, false, c, &v);
+        write_x(rdp, v, c);
+        break;
+      }
+      case 3: {  // C.FLW
+        uint32_t v = 0;
+        exec_load(x[rs1p] + uimm_w, 4, true, c, &v);
+        write_f(rdp, v, c);
+        break;
+      }
+      case 6: exec_store(x[rs1p] + uimm_w, 4, x[rdp], c); break;  // C.SW
+      case 7: exec_store(x[rs1p] + uimm_w, 4, f[rdp], c); break;  // C.FSW
+      default: illegal(insn);  // C.FLD, C.FSD and reserved
+    }
+  } else if (op == 1) {
+    switch (funct3) {
+      case 0: write_x(rd, x[rd] + imm6, c); break;  // C.ADDI (C.NOP, hints)
+      case 1:                                       // C.JAL
+      case 5: {                                     // C.J
+        int32_t off = sext((bits(insn, 12, 12) << 11) | (bits(insn, 8, 8) << 10) |
+                               (bits(insn, 10, 9) << 8) | (bits(insn, 6, 6) << 7) |
+                               (bits(insn, 7, 7) << 6) | (bits(insn, 2, 2) << 5) |
+                               (bits(insn, 11, 11) << 4) | (bits(insn, 5, 3) << 1),
+                           12);
+        if (funct3 == 1) write_x(1, c->pc + 2, c);
+        *next_pc = c->pc + off;
+        break;
+      }
+      case 2: write_x(rd, (uint32_t)imm6, c); break;  // C.LI
+      case 3:
+        if (rd == 2) {  // C.ADDI16SP
+          int32_t nz = sext((bits(insn, 12, 12) << 9) | (bits(insn, 4, 3) << 7) |
+                                (bits(insn, 5, 5) << 6) | (bits(insn, 2, 2) << 5) |
+                                (bits(insn, 6, 6) << 4),
+                            10);
+          if (nz == 0) illegal(insn);
+          write_x(2, x[2] + nz, c);
+        } else {  // C.LUI
+          if (imm6 == 0) illegal(insn);
+          write_x(rd, (uint32_t)imm6 << 12, c);
+        }
+        break;
+      case 4: {
+        uint32_t f2 = bits(insn, 11, 10);
+        uint32_t shamt = bits(insn, 6, 2);
+        uint32_t v = x[rs1p];
+        if (f2 == 0 || f2 == 1) {  // C.SRLI, C.SRAI
+          if (bits(insn, 12, 12)) illegal(insn);
+          v = (f2 == 0) ? v >> shamt : (uint32_t)((int32_t)v >> shamt);
+        } else if (f2 == 2) {  // C.ANDI
+          v &= (uint32_t)imm6;
+        } else {
+          if (bits(insn, 12, 12)) illegal(insn);  // C.SUBW, C.ADDW and reserved
+          uint32_t s = x[rdp];
+          switch (bits(insn, 6, 5)) {
+            case 0: v = v - s; break;
+            case 1: v = v ^ s; break;
+            case 2: v = v | s; break;
+            case 3: v = v & s; break;
+          }
+        }
+        write_x(rs1p, v, c);
+        break;
+      }
+      case 6:
+      case 7: {  // C.BEQZ, C.BNEZ
+        int32_t off = sext((bits(insn, 12, 12) << 8) | (bits(insn, 6, 5) << 6) |
+                               (bits(insn, 2, 2) << 5) | (bits(insn, 11, 10) << 3) |
+                               (bits(insn, 4, 3) << 1),
+                           9);
+        bool t = (funct3 == 6) ? (x[rs1p] == 0) : (x[rs1p] != 0);
+        if (t) *next_pc = c->pc + off;
+        break;
+      }
+    }
+  } else {  // op == 2
+    uint32_t uimm_lwsp = (bits(insn, 3, 2) << 6) | (bits(insn, 12, 12) << 5) |
+                         (bits(insn, 6, 4) << 2);
+    uint32_t uimm_swsp = (bits(insn, 8, 7) << 6) | (bits(insn, 12, 9) << 2);
+    switch (funct3) {
+      case 0:  // C.SLLI
+        if (bits(insn, 12, 12)) illegal(insn);
+        write_x(rd, x[rd] << rs2, c);
+        break;
+      case 2: {  // C.LWSP
+        if (rd == 0) illegal(insn);
+        uint32_t v = 0;
+        exec_load(x[2] + uimm_lwsp, 4, false, c, &v);
+        write_x(rd, v, c);
+        break;
+      }
+      case 3: {  // C.FLWSP
+        uint32_t v = 0;
+        exec_load(x[2] + uimm_lwsp, 4, true, c, &v);
+        write_f(rd, v, c);
+        break;
+      }
+      case 4:
+        if (!bits(insn, 12, 12)) {
+          if (rs2 == 0) {  // C.JR
+            if (rd == 0) illegal(insn);
+            *next_pc = x[rd] & ~1u;
+          } else {  // C.MV
+            write_x(rd, x[rs2], c);
+          }
+        } else {
+          if (rs2 == 0 && rd == 0) {  // C.EBREAK
+            throw TrapException{kExcBreakpoint, 0};
+          } else if (rs2 == 0) {  // C.JALR
+            uint32_t t = x[rd] & ~1u;
+            write_x(1, c->pc + 2, c);
+            *next_pc = t;
+          } else {  // C.ADD
+            write_x(rd, x[rd] + x[rs2], c);
+          }
+        }
+        break;
+      case 6: exec_store(x[2] + uimm_swsp, 4, x[rs2], c); break;  // C.SWSP
+      case 7: exec_store(x[2] + uimm_swsp, 4, f[rs2], c); break;  // C.FSWSP
+      default: illegal(insn);  // C.FLDSP, C.FSDSP
+    }
+  }
+}
+
+}  // namespace od
+
+// ---------------------------------------------------------------------------------------------
+// DPI-C functions
+// ---------------------------------------------------------------------------------------------
+namespace {
+od::Model g_model;
+bool g_ready = false;
+}  // namespace
+
+extern "C" {
+
+int od_model_init(const char* elf_path, int config) {
+  g_ready = false;
+  if (g_model.init(config) != 0) return 1;
+  if (elf_path != nullptr && elf_path[0] != 0 && g_model.load_elf(elf_path) != 0) return 1;
+  g_ready = true;
+  return 0;
+}
+
+int od_model_load_elf(const char* elf_path) {
+  if (!g_ready) return 1;
+  return g_model.load_elf(elf_path);
+}
+
+int od_model_step(unsigned int* pc, unsigned int* insn, unsigned int* rd_addr,
+                  unsigned int* rd_wdata, unsigned int* rd2_addr, unsigned int* rd2_wdata,
+                  unsigned int* frd_we, unsigned int* frd_addr, unsigned int* frd_wdata,
+                  unsigned int* mem_addr, unsigned int* mem_rmask, unsigned int* mem_wmask,
+                  unsigned int* mem_wdata, unsigned int* trap, unsigned int* pc_next) {
+  if (!g_ready) return 1;
+  od::Commit c = g_model.step();
+  *pc = c.pc;
+  *insn = c.insn;
+  *rd_addr = c.rd_addr;
+  *rd_wdata = c.rd_wdata;
+  *rd2_addr = c.rd2_addr;
+  *rd2_wdata = c.rd2_wdata;
+  *frd_we = c.frd_we;
+  *frd_addr = c.frd_addr;
+  *frd_wdata = c.frd_wdata;
+  *mem_addr = c.mem_addr;
+  *mem_rmask = c.mem_rmask;
+  *mem_wmask = c.mem_wmask;
+  *mem_wdata = c.mem_wdata;
+  *trap = c.trap;
+  *pc_next = c.pc_next;
+  return 0;
+}
+
+void od_model_set_csr(unsigned int addr, unsigned int value) {
+  g_model.set_csr_override(addr & 0xfffu, value);
+}
+
+void od_model_set_reg(unsigned int rd, unsigned int value) {
+  if (rd != 0 && rd < 32) g_model.x[rd] = value;
+}
+
+unsigned int od_model_read_mem(unsigned int addr) { return g_model.read_mem32(addr); }
+
+void od_model_raise_irq(unsigned int cause) { g_model.raise_irq(cause); }
+
+unsigned int od_model_get_reg(unsigned int r) { return (r < 32) ? g_model.x[r] : 0; }
+
+unsigned int od_model_get_pc(void) { return g_model.pc; }
+
+unsigned int od_model_get_freg(unsigned int r) { return (r < 32) ? g_model.f[r] : 0; }
+
+unsigned int od_model_get_csr(unsigned int addr) { return g_model.csr_peek(addr & 0xfffu); }
+
+unsigned int od_model_get_acc_lo(unsigned int a) {
+  return (a < 4) ? (uint32_t)(uint64_t)g_model.acc[a] : 0;
+}
+
+unsigned int od_model_get_acc_hi(unsigned int a) {
+  return (a < 4) ? (uint32_t)(((uint64_t)g_model.acc[a] >> 32) & 0xffu) : 0;
+}
+
+int od_model_elf_symbol(const char* name, unsigned int* value) {
+  uint32_t v = 0;
+  if (!g_model.symbol(name, &v)) return 0;
+  *value = v;
+  return 1;
+}
+
+}  // extern "C"

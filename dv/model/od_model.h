@@ -1,0 +1,239 @@
+// od_model: transaction-level reference model of the Omaha-DSP programmer's model.
+//
+// One instruction per call: RV32I, M, C, F, Zicsr, machine and user modes, precise traps, and
+// the DSP extension (predicates, branch file, accumulators, packed SIMD, pointer registers and
+// addressing modes, two nested hardware loops). Written from the specification: the RISC-V
+// unprivileged and privileged specifications and the Omaha-DSP programmer's model. No timing:
+// the loop buffer and the pipeline are invisible here.
+//
+// The C functions below form the DPI-C interface of the testbench scoreboard (see
+// od_model_dpi.svh for the matching SystemVerilog imports).
+#ifndef OD_MODEL_H_
+#define OD_MODEL_H_
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// Loads the ELF file into the model memory of configuration config (0 npu-control,
+// 1 sensor-hub) and resets the hart: pc = 0x8000_0000, machine mode. Returns 0 on success.
+int od_model_init(const char* elf_path, int config);
+
+// Loads an ELF file into the memory of the current configuration without a reset. 0 on success.
+int od_model_load_elf(const char* elf_path);
+
+// Executes one instruction, or takes the trap it raises (trap = 1, pc_next = handler).
+// Returns 0, or nonzero on an internal model error (model not initialised).
+int od_model_step(unsigned int* pc, unsigned int* insn, unsigned int* rd_addr,
+                  unsigned int* rd_wdata, unsigned int* rd2_addr, unsigned int* rd2_wdata,
+                  unsigned int* frd_we, unsigned int* frd_addr, unsigned int* frd_wdata,
+                  unsigned int* mem_addr, unsigned int* mem_rmask, unsigned int* mem_wmask,
+                  unsigned int* mem_wdata, unsigned int* trap, unsigned int* pc_next);
+
+// Overrides the value that a CSR read returns during the next instruction only.
+void od_model_set_csr(unsigned int addr, unsigned int value);
+
+// Overrides an integer register (x0 stays zero).
+void od_model_set_reg(unsigned int rd, unsigned int value);
+
+// 32-bit read of the model memory at addr & ~3 (0 outside the TCMs).
+unsigned int od_model_read_mem(unsigned int addr);
+
+// Takes interrupt cause before the next instruction: mepc = next pc,
+// mcause = 0x8000_0000 | cause, MPIE = MIE, MIE = 0, MPP = mode, mode = M,
+// pc = mtvec base (direct) or base + 4 * cause (vectored).
+void od_model_raise_irq(unsigned int cause);
+
+unsigned int od_model_get_reg(unsigned int r);
+unsigned int od_model_get_pc(void);
+
+// Extra accessors for checks and the command-line driver.
+unsigned int od_model_get_freg(unsigned int r);
+// CSR value as an instruction in machine mode would read it (0 for an unknown address).
+unsigned int od_model_get_csr(unsigned int addr);
+// Accumulator a (0..3): low 32 bits, and bits [39:32] zero-extended.
+unsigned int od_model_get_acc_lo(unsigned int a);
+unsigned int od_model_get_acc_hi(unsigned int a);
+// Address of an ELF symbol of the last loaded file; returns 1 and writes *value when found.
+int od_model_elf_symbol(const char* name, unsigned int* value);
+
+#ifdef __cplusplus
+}  // extern "C"
+#endif
+
+#ifdef __cplusplus
+#include <map>
+#include <string>
+#include <vector>
+
+namespace od {
+
+// One retired instruction or trap, as reported to the scoreboard.
+struct Commit {
+  uint32_t pc = 0;
+  uint32_t insn = 0;  // 16-bit encodings in [15:0], upper half zero
+  uint32_t rd_addr = 0;
+  uint32_t rd_wdata = 0;
+  uint32_t rd2_addr = 0;
+  uint32_t rd2_wdata = 0;
+  uint32_t frd_we = 0;
+  uint32_t frd_addr = 0;
+  uint32_t frd_wdata = 0;
+  uint32_t mem_addr = 0;  // word aligned
+  uint32_t mem_rmask = 0;
+  uint32_t mem_wmask = 0;
+  uint32_t mem_wdata = 0;  // aligned in the 32-bit word
+  uint32_t trap = 0;
+  uint32_t pc_next = 0;
+  uint32_t cause = 0;  // mcause of a trap (diagnostics)
+};
+
+// Synchronous exception raised while executing an instruction.
+struct TrapException {
+  uint32_t cause;
+  uint32_t tval;
+};
+
+// Memory region of the configuration.
+struct Region {
+  uint32_t base = 0;
+  uint32_t bytes = 0;
+  std::vector<uint8_t> data;
+  bool contains(uint32_t addr, uint32_t size) const {
+    return addr >= base && (uint64_t)addr + size <= (uint64_t)base + bytes;
+  }
+};
+
+// Exception causes (mcause).
+enum : uint32_t {
+  kExcInstrAccess = 1,
+  kExcIllegal = 2,
+  kExcBreakpoint = 3,
+  kExcLoadMisaligned = 4,
+  kExcLoadAccess = 5,
+  kExcStoreMisaligned = 6,
+  kExcStoreAccess = 7,
+  kExcEcallU = 8,
+  kExcEcallM = 11,
+  kExcHwloopSetup = 25
+};
+
+// IEEE 754 exception flags in fflags order.
+enum : uint32_t { kFlagNX = 1, kFlagUF = 2, kFlagOF = 4, kFlagDZ = 8, kFlagNV = 16 };
+
+// Single-precision arithmetic with exact integer methods. Each function takes the rounding
+// mode (0 RNE, 1 RTZ, 2 RDN, 3 RUP, 4 RMM), returns the result bits and ORs the raised flags
+// into *flags. NaN results are the canonical NaN 0x7fc00000.
+namespace fp {
+uint32_t add(uint32_t a, uint32_t b, int rm, uint32_t* flags);
+uint32_t sub(uint32_t a, uint32_t b, int rm, uint32_t* flags);
+uint32_t mul(uint32_t a, uint32_t b, int rm, uint32_t* flags);
+uint32_t div(uint32_t a, uint32_t b, int rm, uint32_t* flags);
+uint32_t sqrt(uint32_t a, int rm, uint32_t* flags);
+// a * b + c with one rounding; neg_prod negates the product, neg_add negates c.
+uint32_t fma(uint32_t a, uint32_t b, uint32_t c, bool neg_prod, bool neg_add, int rm,
+             uint32_t* flags);
+uint32_t min(uint32_t a, uint32_t b, uint32_t* flags);
+uint32_t max(uint32_t a, uint32_t b, uint32_t* flags);
+uint32_t eq(uint32_t a, uint32_t b, uint32_t* flags);
+uint32_t lt(uint32_t a, uint32_t b, uint32_t* flags);
+uint32_t le(uint32_t a, uint32_t b, uint32_t* flags);
+uint32_t classify(uint32_t a);
+uint32_t to_i32(uint32_t a, int rm, uint32_t* flags);
+uint32_t to_u32(uint32_t a, int rm, uint32_t* flags);
+uint32_t from_i32(uint32_t v, int rm, uint32_t* flags);
+uint32_t from_u32(uint32_t v, int rm, uint32_t* flags);
+}  // namespace fp
+
+// Architectural state and instruction semantics.
+class Model {
+ public:
+  Model();
+  int init(int config);
+  int load_elf(const char* path);
+  Commit step();
+  void raise_irq(uint32_t cause);
+  void set_csr_override(uint32_t addr, uint32_t value) { csr_override_[addr] = value; }
+  uint32_t read_mem32(uint32_t addr) const;
+  uint32_t csr_peek(uint32_t addr);
+  bool symbol(const std::string& name, uint32_t* value) const;
+
+  // Architectural state (public for the driver and DPI accessors).
+  uint32_t x[32];
+  uint32_t f[32];
+  uint32_t pc;
+  uint32_t priv;  // 3 machine, 0 user
+  // Machine CSRs
+  uint32_t mstatus;  // MIE [3], MPIE [7], MPP [12:11]
+  uint32_t mie;
+  uint32_t mip;
+  uint32_t mtvec;
+  uint32_t mscratch;
+  uint32_t mepc;
+  uint32_t mcause;
+  uint32_t mtval;
+  uint32_t mcounteren;
+  uint64_t mcycle;
+  uint64_t minstret;
+  // F
+  uint32_t fflags;
+  uint32_t frm;
+  // DSP extension
+  uint32_t sflags;  // f0..f7
+  uint32_t flag_z;
+  uint32_t flag_n;
+  uint32_t flag_v;
+  uint32_t dspstat;  // SV [0]
+  int64_t acc[4];    // 40-bit values, sign-extended
+  uint32_t ptr_p[8];
+  uint32_t ptr_m[8];
+  uint32_t ptr_b[8];
+  uint32_t ptr_l[8];
+  uint32_t ptr_mode[8];
+  uint32_t lp_start[2];
+  uint32_t lp_end[2];
+  uint32_t lp_count[2];
+  uint32_t lbctl;  // lock-on-fill [0]
+
+  int config_;
+  Region itcm_;
+  Region xdtcm_;
+  Region ydtcm_;
+
+ private:
+  void reset();
+  void take_trap(uint32_t cause, uint32_t tval, bool interrupt, uint32_t epc);
+  uint32_t fetch16(uint32_t addr, bool* ok) const;
+  void execute32(uint32_t insn, Commit* c, uint32_t* next_pc);
+  void execute16(uint32_t insn, Commit* c, uint32_t* next_pc);
+  void exec_load(uint32_t addr, int size, bool is_unsigned, Commit* c, uint32_t* value);
+  void exec_store(uint32_t addr, int size, uint32_t value, Commit* c);
+  void exec_fp(uint32_t insn, Commit* c);
+  void exec_csr(uint32_t insn, Commit* c);
+  void exec_custom0(uint32_t insn, Commit* c);
+  void exec_custom1(uint32_t insn, Commit* c);
+  void exec_custom2(uint32_t insn, Commit* c);
+  void exec_custom3(uint32_t insn, Commit* c);
+  bool pred_true(uint32_t pred) const;
+  void set_dyn_flags(uint32_t z, uint32_t n, uint32_t v);
+  uint32_t ptr_update(int p) const;
+  bool csr_read(uint32_t addr, uint32_t* value);
+  bool csr_write(uint32_t addr, uint32_t value);
+  void write_x(uint32_t rd, uint32_t value, Commit* c);
+  void write_x2(uint32_t rd, uint32_t value, Commit* c);
+  void write_f(uint32_t rd, uint32_t value, Commit* c);
+  Region* data_region(uint32_t addr, uint32_t size);
+  [[noreturn]] static void illegal(uint32_t insn);
+
+  std::map<uint32_t, uint32_t> csr_override_;
+  bool mcycle_written_ = false;    // the current instruction wrote mcycle(h)
+  bool minstret_written_ = false;  // the current instruction wrote minstret(h)
+  std::map<std::string, uint32_t> symbols_;
+};
+
+}  // namespace od
+#endif  // __cplusplus
+
+#endif  // OD_MODEL_H_

@@ -1,0 +1,40 @@
+// od_model_dpi.svh: SystemVerilog imports of the reference model's DPI-C functions.
+//
+// Include inside the package or class scope that calls the model. The C side is
+// od_model.h; every output is a 32-bit unsigned value. od_model_step executes one instruction
+// (or takes the trap it raises) and returns 0, nonzero on an internal model error.
+`ifndef OD_MODEL_DPI_SVH_
+`define OD_MODEL_DPI_SVH_
+
+import "DPI-C" function int od_model_init(input string elf_path, input int cfg);
+import "DPI-C" function int od_model_load_elf(input string elf_path);
+import "DPI-C" function int od_model_step(
+  output int unsigned pc,
+  output int unsigned insn,
+  output int unsigned rd_addr,
+  output int unsigned rd_wdata,
+  output int unsigned rd2_addr,
+  output int unsigned rd2_wdata,
+  output int unsigned frd_we,
+  output int unsigned frd_addr,
+  output int unsigned frd_wdata,
+  output int unsigned mem_addr,
+  output int unsigned mem_rmask,
+  output int unsigned mem_wmask,
+  output int unsigned mem_wdata,
+  output int unsigned trap,
+  output int unsigned pc_next
+);
+import "DPI-C" function void od_model_set_csr(input int unsigned addr, input int unsigned value);
+import "DPI-C" function void od_model_set_reg(input int unsigned rd, input int unsigned value);
+import "DPI-C" function int unsigned od_model_read_mem(input int unsigned addr);
+import "DPI-C" function void od_model_raise_irq(input int unsigned cause);
+import "DPI-C" function int unsigned od_model_get_reg(input int unsigned r);
+import "DPI-C" function int unsigned od_model_get_pc();
+import "DPI-C" function int unsigned od_model_get_freg(input int unsigned r);
+import "DPI-C" function int unsigned od_model_get_csr(input int unsigned addr);
+import "DPI-C" function int unsigned od_model_get_acc_lo(input int unsigned a);
+import "DPI-C" function int unsigned od_model_get_acc_hi(input int unsigned a);
+import "DPI-C" function int od_model_elf_symbol(input string name, output int unsigned value);
+
+`endif  // OD_MODEL_DPI_SVH_

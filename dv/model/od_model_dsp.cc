@@ -1,0 +1,482 @@
+// od_model: DSP extension of the programmer's model. Format XR: [31:28] predicate,
+// [27:25] sub-operation, [24:20] rs2, [19:15] rs1, [14:12] funct3, [11:7] rd, [6:0] opcode.
+// custom-0 MAC unit and accumulators, custom-1 packed SIMD and saturating ALU, custom-2 branch
+// file, custom-3 pointer registers, addressing modes, hardware loops and loop-buffer control.
+// A predicated-off instruction retires with no side effect; a reserved predicate or a nonzero
+// must-be-zero field is an illegal instruction.
+#include "od_model.h"
+
+namespace od {
+
+namespace {
+
+constexpr int64_t kAcc40Mask = (int64_t)0xffffffffffll;
+
+inline uint32_t field(uint32_t v, int hi, int lo) {
+  return (v >> lo) & ((1u << (hi - lo + 1)) - 1u);
+}
+
+// Wraps to 40 bits, sign-extended.
+inline int64_t wrap40(int64_t v) {
+  uint64_t u = (uint64_t)v & (uint64_t)kAcc40Mask;
+  return (int64_t)(u << 24) >> 24;
+}
+
+inline int64_t clamp(int64_t v, int64_t lo, int64_t hi, bool* sat) {
+  if (v < lo) {
+    *sat = true;
+    return lo;
+  }
+  if (v > hi) {
+    *sat = true;
+    return hi;
+  }
+  return v;
+}
+
+inline int32_t lane_h(uint32_t v, int i) { return (int16_t)(v >> (16 * i)); }
+inline int32_t lane_b(uint32_t v, int i) { return (int8_t)(v >> (8 * i)); }
+inline uint32_t lane_bu(uint32_t v, int i) { return (v >> (8 * i)) & 0xff; }
+
+// Arithmetic shift right of a signed value by s (0..63) with rounding mode rnd:
+// 0 truncate, 1 add half then truncate, 2 round half to even.
+inline int64_t shift_round(int64_t v, uint32_t s, uint32_t rnd) {
+  if (s == 0) return v;
+  int64_t q = v >> s;  // floor
+  int64_t rem = v - (q << s);
+  int64_t half = (int64_t)1 << (s - 1);
+  if (rnd == 1) {
+    if (rem >= half) ++q;
+  } else if (rnd == 2) {
+    if (rem > half || (rem == half && (q & 1))) ++q;
+  }
+  return q;
+}
+
+}  // namespace
+
+bool Model::pred_true(uint32_t pred) const {
+  if (pred == 0) return true;
+  if (pred <= 8) return (sflags >> (pred - 1)) & 1u;
+  switch (pred) {
+    case 9: return flag_z != 0;
+    case 10: return flag_n != 0;
+    case 11: return flag_v != 0;
+    case 12: return flag_z == 0;
+    case 13: return flag_n == 0;
+    case 14: return flag_v == 0;
+    default: return false;
+  }
+}
+
+void Model::set_dyn_flags(uint32_t z, uint32_t n, uint32_t v) {
+  flag_z = z;
+  flag_n = n;
+  flag_v = v;
+  if (v) dspstat |= 1u;
+}
+
+// ---------------------------------------------------------------------------------------------
+// custom-0: MAC unit
+// ---------------------------------------------------------------------------------------------
+void Model::exec_custom0(uint32_t insn, Commit* c) {
+  uint32_t pred = field(insn, 31, 28);
+  uint32_t sub = field(insn, 27, 25);
+  uint32_t rs2 = field(insn, 24, 20);
+  uint32_t rs1 = field(insn, 19, 15);
+  uint32_t funct3 = field(insn, 14, 12);
+  uint32_t rd = field(insn, 11, 7);
+  if (pred == 15) illegal(insn);
+  uint32_t a = x[rs1];
+  uint32_t b = x[rs2];
+  if (funct3 == 0 || funct3 == 1) {
+    if (field(rd, 4, 2) != 0) illegal(insn);
+    if (!pred_true(pred)) return;
+    int64_t sum = 0;
+    uint32_t kind = sub;
+    if (kind <= 5) {
+      int64_t p0 = (int64_t)lane_h(a, 0) * lane_h(b, 0);
+      int64_t p1 = (int64_t)lane_h(a, 1) * lane_h(b, 1);
+      if (kind >= 3) {
+        p0 <<= 1;
+        p1 <<= 1;
+      }
+      sum = p0 + p1;
+    } else {
+      for (int i = 0; i < 4; ++i) {
+        int64_t x8 = (kind == 6) ? (int64_t)lane_b(a, i) : (int64_t)lane_bu(a, i);
+        sum += x8 * lane_b(b, i);
+      }
+    }
+    int64_t& acc_r = acc[rd & 3];
+    int64_t r = 0;
+    switch (kind % 3) {
+      case 0: r = acc_r + sum; break;
+      case 1: r = acc_r - sum; break;
+      case 2: r = sum; break;
+    }
+    if (kind >= 6) r = acc_r + sum;  // DOT4.B and DOT4.BSU accumulate
+    r = wrap40(r);
+    bool sat = false;
+    if (funct3 == 1) r = clamp(r, INT32_MIN, INT32_MAX, &sat);
+    acc_r = r;
+    set_dyn_flags(r == 0, (uint32_t)((r >> 39) & 1), sat);
+    return;
+  }
+  if (funct3 == 2) {
+    if (field(rd, 4, 2) != 0) illegal(insn);
+    switch (sub) {
+      case 0: if (rs1 != 0 || rs2 != 0) illegal(insn); break;
+      case 1:
+      case 2: if (rs2 != 0) illegal(insn); break;
+      case 3:
+      case 4: if (rs1 != 0) illegal(insn); break;
+      case 5: if (rs2 != 0 || field(rs1, 4, 2) != 0) illegal(insn); break;
+      default: illegal(insn);
+    }
+    if (!pred_true(pred)) return;
+    int64_t& acc_r = acc[rd & 3];
+    int64_t r = 0;
+    switch (sub) {
+      case 0: r = 0; break;
+      case 1: r = (int32_t)a; break;
+      case 2: r = wrap40((acc_r & 0xffffffffll) | ((int64_t)(a & 0xff) << 32)); break;
+      case 3: r = acc_r >> rs2; break;
+      case 4: r = wrap40((int64_t)((uint64_t)acc_r << rs2)); break;
+      case 5: r = wrap40(acc_r + acc[rs1 & 3]); break;
+    }
+    acc_r = r;
+    set_dyn_flags(r == 0, (uint32_t)((r >> 39) & 1), 0);
+    return;
+  }
+  if (funct3 == 3) {  // ACC.EXT
+    uint32_t rnd = field(rs2, 4, 3);
+    uint32_t sat_en = field(rs2, 2, 2);
+    if (sub > 1 || rnd == 3) illegal(insn);
+    if (!pred_true(pred)) return;
+    int64_t v = shift_round(acc[rs2 & 3], rs1, rnd);
+    bool sat = false;
+    uint32_t r = 0;
+    if (sub == 0) {
+      if (sat_en) v = clamp(v, INT32_MIN, INT32_MAX, &sat);
+      r = (uint32_t)v;
+    } else {
+      if (sat_en) v = clamp(v, INT16_MIN, INT16_MAX, &sat);
+      r = (uint32_t)(int32_t)(int16_t)v;
+    }
+    write_x(rd, r, c);
+    set_dyn_flags(r == 0, r >> 31, sat);
+    return;
+  }
+  illegal(insn);
+}
+
+// ---------------------------------------------------------------------------------------------
+// custom-1: packed SIMD and saturating ALU
+// ---------------------------------------------------------------------------------------------
+void Model::exec_custom1(uint32_t insn, Commit* c) {
+  uint32_t pred = field(insn, 31, 28);
+  uint32_t sub = field(insn, 27, 25);
+  uint32_t rs2 = field(insn, 24, 20);
+  uint32_t rs1 = field(insn, 19, 15);
+  uint32_t funct3 = field(insn, 14, 12);
+  uint32_t rd = field(insn, 11, 7);
+  if (pred == 15) illegal(insn);
+  // Legality
+  switch (funct3) {
+    case 0:
+    case 1:
+      if (funct3 == 1 && sub == 7) illegal(insn);
+      if (sub == 4 && rs2 != 0) illegal(insn);
+      break;
+    case 2:
+      if (sub >= 4 && field(rs2, 4, 4) != 0) illegal(insn);
+      break;
+    case 3:
+      if (sub >= 4 && field(rs2, 4, 3) != 0) illegal(insn);
+      break;
+    case 4:
+      if (sub >= 4) illegal(insn);
+      if (sub == 2 && rs2 != 0) illegal(insn);
+      break;
+    case 5:
+      if (sub >= 4) illegal(insn);
+      break;
+    default: illegal(insn);
+  }
+  if (!pred_true(pred)) return;
+  uint32_t a = x[rs1];
+  uint32_t b = x[rs2];
+  uint32_t r = 0;
+  bool sat = false;
+  if (funct3 == 0 || funct3 == 1) {
+    int lanes = (funct3 == 0) ? 2 : 4;
+    int w = 32 / lanes;
+    int64_t lo = -((int64_t)1 << (w - 1));
+    int64_t hi = ((int64_t)1 << (w - 1)) - 1;
+    uint32_t lmask = (1u << w) - 1u;
+    if (funct3 == 0 && sub == 7) {
+      r = (b << 16) | (a & 0xffffu);
+    } else {
+      for (int i = 0; i < lanes; ++i) {
+        int64_t xa = (w == 16) ? lane_h(a, i) : lane_b(a, i);
+        int64_t xb = (w == 16) ? lane_h(b, i) : lane_b(b, i);
+        int64_t v = 0;
+        switch (sub) {
+          case 0: v = xa + xb; break;
+          case 1: v = xa - xb; break;
+          case 2: v = clamp(xa + xb, lo, hi, &sat); break;
+          case 3: v = clamp(xa - xb, lo, hi, &sat); break;
+          case 4: v = clamp(xa < 0 ? -xa : xa, lo, hi, &sat); break;
+          case 5: v = xa < xb ? xa : xb; break;
+          case 6: v = xa > xb ? xa : xb; break;
+        }
+        r |= ((uint32_t)v & lmask) << (w * i);
+      }
+    }
+  } else if (funct3 == 2 || funct3 == 3) {
+    int w = (funct3 == 2) ? 16 : 8;
+    int lanes = 32 / w;
+    uint32_t amt = (sub >= 4) ? rs2 : b;
+    amt &= (w == 16) ? 15u : 7u;
+    int64_t lo = -((int64_t)1 << (w - 1));
+    int64_t hi = ((int64_t)1 << (w - 1)) - 1;
+    uint32_t lmask = (1u << w) - 1u;
+    for (int i = 0; i < lanes; ++i) {
+      int64_t xs = (w == 16) ? lane_h(a, i) : lane_b(a, i);
+      uint32_t xu = (a >> (w * i)) & lmask;
+      uint32_t v = 0;
+      switch (sub & 3) {
+        case 0: v = xu << amt; break;
+        case 1: v = xu >> amt; break;
+        case 2: v = (uint32_t)(xs >> amt); break;
+        case 3: v = (uint32_t)clamp(xs * ((int64_t)1 << amt), lo, hi, &sat); break;
+      }
+      r |= (v & lmask) << (w * i);
+    }
+  } else if (funct3 == 4) {
+    int64_t sa = (int32_t)a;
+    int64_t sb = (int32_t)b;
+    switch (sub) {
+      case 0: r = (uint32_t)clamp(sa + sb, INT32_MIN, INT32_MAX, &sat); break;
+      case 1: r = (uint32_t)clamp(sa - sb, INT32_MIN, INT32_MAX, &sat); break;
+      case 2: r = (uint32_t)clamp(sa < 0 ? -sa : sa, INT32_MIN, INT32_MAX, &sat); break;
+      case 3: r = (uint32_t)clamp(sa * ((int64_t)1 << (b & 31)), INT32_MIN, INT32_MAX, &sat); break;
+    }
+  } else {  // funct3 5
+    int64_t sa = (int32_t)a;
+    uint32_t n = rs2;
+    switch (sub) {
+      case 0: r = (uint32_t)clamp(sa, -((int64_t)1 << n), ((int64_t)1 << n) - 1, &sat); break;
+      case 1: r = (uint32_t)clamp(sa, 0, ((int64_t)1 << n) - 1, &sat); break;
+      case 2: r = (uint32_t)shift_round(sa, n, 1); break;
+      case 3: r = (uint32_t)shift_round(sa, n, 2); break;
+    }
+  }
+  write_x(rd, r, c);
+  set_dyn_flags(r == 0, r >> 31, sat);
+}
+
+// ---------------------------------------------------------------------------------------------
+// custom-2: branch file
+// ---------------------------------------------------------------------------------------------
+void Model::exec_custom2(uint32_t insn, Commit* c) {
+  (void)c;
+  uint32_t pred = field(insn, 31, 28);
+  uint32_t sub = field(insn, 27, 25);
+  uint32_t rs2 = field(insn, 24, 20);
+  uint32_t rs1 = field(insn, 19, 15);
+  uint32_t funct3 = field(insn, 14, 12);
+  uint32_t rd = field(insn, 11, 7);
+  if (pred == 15) illegal(insn);
+  if (field(rd, 4, 3) != 0) illegal(insn);
+  uint32_t fd = rd & 7;
+  if (funct3 == 0 || funct3 == 1) {
+    if (sub == 7) illegal(insn);
+    if (!pred_true(pred)) return;
+    uint32_t a = x[rs1];
+    uint32_t b = 0;
+    if (funct3 == 0) {
+      b = x[rs2];
+    } else {
+      b = (sub == 6) ? rs2 : (uint32_t)(((int32_t)(rs2 << 27)) >> 27);
+    }
+    bool t = false;
+    switch (sub) {
+      case 0: t = a == b; break;
+      case 1: t = a != b; break;
+      case 2: t = (int32_t)a < (int32_t)b; break;
+      case 3: t = (int32_t)a >= (int32_t)b; break;
+      case 4: t = a < b; break;
+      case 5: t = a >= b; break;
+      case 6: t = (a & b) != 0; break;
+    }
+    sflags = (sflags & ~(1u << fd)) | ((t ? 1u : 0u) << fd);
+    return;
+  }
+  if (funct3 == 2) {
+    if (sub >= 6) illegal(insn);
+    if (field(rs1, 4, 3) != 0 || field(rs2, 4, 3) != 0) illegal(insn);
+    if (sub == 3 && rs2 != 0) illegal(insn);
+    if (sub >= 4 && (rs1 != 0 || rs2 != 0)) illegal(insn);
+    if (!pred_true(pred)) return;
+    uint32_t fa = (sflags >> (rs1 & 7)) & 1u;
+    uint32_t fb = (sflags >> (rs2 & 7)) & 1u;
+    uint32_t t = 0;
+    switch (sub) {
+      case 0: t = fa & fb; break;
+      case 1: t = fa | fb; break;
+      case 2: t = fa ^ fb; break;
+      case 3: t = fa ^ 1u; break;
+      case 4: t = 1; break;
+      case 5: t = 0; break;
+    }
+    sflags = (sflags & ~(1u << fd)) | (t << fd);
+    return;
+  }
+  illegal(insn);
+}
+
+// ---------------------------------------------------------------------------------------------
+// custom-3: address generation, hardware loops, loop buffer
+// ---------------------------------------------------------------------------------------------
+// Pointer p after one modify by its modifier, in the pointer's addressing mode.
+uint32_t Model::ptr_update(int p) const {
+  uint32_t ptr = ptr_p[p];
+  uint32_t m = ptr_m[p];
+  uint32_t b = ptr_b[p];
+  uint32_t l = ptr_l[p];
+  uint32_t mode = ptr_mode[p];
+  if (mode == 1 && l != 0) {
+    uint32_t t = ptr + m;
+    if (t >= b + l) t -= l;
+    if (t < b) t += l;
+    return t;
+  }
+  if (mode == 2 && l != 0) {
+    // Reversed-carry addition over the bits below l (a power of two; otherwise its highest
+    // set bit gives the width).
+    int k = 31 - __builtin_clz(l);
+    uint32_t mask = (k == 0) ? 0 : ((1u << k) - 1u);
+    uint32_t off = ptr - b;
+    auto rev = [k](uint32_t v) {
+      uint32_t r = 0;
+      for (int i = 0; i < k; ++i) r |= ((v >> i) & 1u) << (k - 1 - i);
+      return r;
+    };
+    uint32_t sum = rev((rev(off & mask) + rev(m & mask)) & mask);
+    return b + ((off & ~mask) | sum);
+  }
+  return ptr + m;
+}
+
+void Model::exec_custom3(uint32_t insn, Commit* c) {
+  uint32_t pred = field(insn, 31, 28);
+  uint32_t sub = field(insn, 27, 25);
+  uint32_t rs2 = field(insn, 24, 20);
+  uint32_t rs1 = field(insn, 19, 15);
+  uint32_t funct3 = field(insn, 14, 12);
+  uint32_t rd = field(insn, 11, 7);
+  if (pred == 15) illegal(insn);
+  switch (funct3) {
+    case 0:
+    case 1: {  // PLW, PLH
+      if (sub >= 4 || field(rs1, 4, 3) != 0) illegal(insn);
+      if (sub != 3 && rs2 != 0) illegal(insn);
+      if (!pred_true(pred)) return;
+      int p = rs1 & 7;
+      uint32_t upd = ptr_update(p);
+      uint32_t addr = ptr_p[p];
+      if (sub == 2) addr = upd;
+      if (sub == 3) addr = ptr_p[p] + x[rs2];
+      uint32_t v = 0;
+      exec_load(addr, funct3 == 0 ? 4 : 2, false, c, &v);
+      if (sub == 1 || sub == 2) ptr_p[p] = upd;
+      write_x(rd, v, c);
+      set_dyn_flags(v == 0, v >> 31, 0);
+      return;
+    }
+    case 2:
+    case 3: {  // PSW, PSH
+      if (sub >= 3 || field(rd, 4, 3) != 0 || rs1 != 0) illegal(insn);
+      if (!pred_true(pred)) return;
+      int p = rd & 7;
+      uint32_t upd = ptr_update(p);
+      uint32_t addr = (sub == 2) ? upd : ptr_p[p];
+      exec_store(addr, funct3 == 2 ? 4 : 2, x[rs2], c);
+      if (sub != 0) ptr_p[p] = upd;
+      return;
+    }
+    case 4: {  // PLXY
+      if (field(rs1, 4, 4) != 0 || field(sub, 2, 2) != 0 || rd == rs2) illegal(insn);
+      if (!pred_true(pred)) return;
+      int px = rs1 & 3;
+      int py = 4 + ((rs1 >> 2) & 3);
+      uint32_t ax = ptr_p[px];
+      uint32_t ay = ptr_p[py];
+      if (ax & 3u) throw TrapException{kExcLoadMisaligned, ax};
+      if (!xdtcm_.contains(ax, 4)) throw TrapException{kExcLoadAccess, ax};
+      if (ay & 3u) throw TrapException{kExcLoadMisaligned, ay};
+      if (!ydtcm_.contains(ay, 4)) throw TrapException{kExcLoadAccess, ay};
+      uint32_t vy = 0;
+      Commit scratch;
+      exec_load(ay, 4, false, &scratch, &vy);
+      uint32_t vx = 0;
+      exec_load(ax, 4, false, c, &vx);
+      uint32_t ux = ptr_update(px);
+      uint32_t uy = ptr_update(py);
+      if (sub & 1u) ptr_p[px] = ux;
+      if (sub & 2u) ptr_p[py] = uy;
+      write_x(rd, vx, c);
+      write_x2(rs2, vy, c);
+      set_dyn_flags(vx == 0, vx >> 31, 0);
+      return;
+    }
+    case 5: {  // PSET, MSET, BSET, LSET, PMODE, PGET
+      if (sub >= 6 || rs2 != 0) illegal(insn);
+      if (sub <= 4 && field(rd, 4, 3) != 0) illegal(insn);
+      if (sub == 5 && field(rs1, 4, 3) != 0) illegal(insn);
+      if (!pred_true(pred)) return;
+      uint32_t v = x[rs1];
+      int p = rd & 7;
+      switch (sub) {
+        case 0: ptr_p[p] = v; break;
+        case 1: ptr_m[p] = v; break;
+        case 2: ptr_b[p] = v; break;
+        case 3: ptr_l[p] = v; break;
+        case 4: ptr_mode[p] = ((v & 3u) == 3u) ? 0u : (v & 3u); break;
+        case 5: {
+          uint32_t r = ptr_p[rs1 & 7];
+          write_x(rd, r, c);
+          set_dyn_flags(r == 0, r >> 31, 0);
+          break;
+        }
+      }
+      return;
+    }
+    case 6: {  // LP.SETUP
+      if (field(rd, 4, 1) != 0) illegal(insn);
+      if (!pred_true(pred)) return;
+      uint32_t n = field(insn, 27, 20);
+      uint32_t idx = rd & 1u;
+      uint32_t count = x[rs1];
+      uint32_t start = c->pc + 4;
+      uint32_t end = c->pc + 2 * n;
+      bool bad = (count == 0) || (n < 2);
+      if (idx == 0 && lp_count[1] != 0 && !(start >= lp_start[1] && end <= lp_end[1])) bad = true;
+      if (bad) throw TrapException{kExcHwloopSetup, 0};
+      lp_start[idx] = start;
+      lp_end[idx] = end;
+      lp_count[idx] = count;
+      return;
+    }
+    case 7: {  // LB.LOCK, LB.UNLOCK
+      if (sub >= 2 || rd != 0 || rs1 != 0 || rs2 != 0) illegal(insn);
+      if (!pred_true(pred)) return;
+      lbctl = (sub == 0) ? 1u : 0u;
+      return;
+    }
+  }
+}
+
+}  // namespace od

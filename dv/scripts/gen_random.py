@@ -1,0 +1,597 @@
+#!/usr/bin/env python3
+"""Constrained-random instruction-stream generator for the base ISA and the F extension.
+
+Writes a self-contained assembly test: a function `main` (called by the start-up code, returns
+0) that enables the FPU, initializes every register it uses, runs COUNT random instructions
+of the chosen kind and returns. Loads and stores stay aligned inside a scratch buffer in
+.data; branches go forward to local labels or close short loops with a bounded count, so the
+program always terminates. No counter CSR is read, so an instruction-set simulator and the
+reference model agree exactly. The same seed always gives the same file.
+
+Kinds: hazard (dense register dependences, load-use, multiply and divide chains), branch
+(forward branches, jumps, bounded loops), mem (loads and stores of every size), mixed (all
+integer kinds), compressed (explicit 16-bit encodings), fp (F extension, every rounding
+mode, special values, fflags reads), dsp (the DSP extension through .insn: MAC and
+accumulator operations, packed SIMD, compares and flag logic, predicates, pointer loads and
+stores in linear and modulo addressing, dual X/Y loads, hardware loops; for comparison with
+the reference model only, since other simulators do not know the extension).
+
+Usage: gen_random.py --seed N --kind KIND --count N -o out.S
+"""
+
+import argparse
+import random
+import struct
+import sys
+
+# Registers the stream may write. x1 (ra), x2 (sp), x3 (gp), x4 (tp) are left to the calling
+# convention, x8 (s0) holds the scratch-buffer base and x9 (s1) the loop counter.
+POOL = [5, 6, 7] + list(range(10, 18)) + list(range(18, 28)) + list(range(28, 32))
+# Registers that 16-bit register-prime encodings can name (x8..x15), minus the reserved ones.
+POOL_C = [10, 11, 12, 13, 14, 15]
+BASE = 8
+LOOP = 9
+BUF_BYTES = 256
+FRAME = 128  # stack frame of main; C.LWSP and C.SWSP address it
+
+ALU_RR = ["add", "sub", "and", "or", "xor", "sll", "srl", "sra", "slt", "sltu"]
+ALU_RI = ["addi", "andi", "ori", "xori", "slti", "sltiu"]
+SHIFT_I = ["slli", "srli", "srai"]
+MUL = ["mul", "mulh", "mulhsu", "mulhu"]
+DIV = ["div", "divu", "rem", "remu"]
+BRANCH = ["beq", "bne", "blt", "bge", "bltu", "bgeu"]
+LOADS = [("lw", 4), ("lh", 2), ("lhu", 2), ("lb", 1), ("lbu", 1)]
+STORES = [("sw", 4), ("sh", 2), ("sb", 1)]
+RMS = ["rne", "rtz", "rdn", "rup", "rmm", "dyn"]
+
+SPECIAL_INT = [0, 1, 0xFFFFFFFF, 0x80000000, 0x7FFFFFFF, 2, 0xFFFFFFFE, 0x8000, 0xFFFF, 0x7FFF]
+SPECIAL_FP = [
+    0x00000000, 0x80000000, 0x3F800000, 0xBF800000, 0x7F800000, 0xFF800000, 0x7FC00000,
+    0x7F800001, 0xFFC00001, 0x7FA00000, 0x00000001, 0x80000001, 0x007FFFFF, 0x00800000,
+    0x80800000, 0x7F7FFFFF, 0xFF7FFFFF, 0x3F000000, 0x4B000000, 0x4F000000, 0xCF000000,
+    0x4F800000, 0x3FC00000, 0x40490FDB, 0x33800000, 0x34000000, 0x00400000, 0x0C000000,
+    # small magnitudes whose products and quotients land in the subnormal range
+    0x00000003, 0x00012345, 0x01000000, 0x1F800000, 0x20000001, 0x1FC00000, 0x9F800001,
+    0x5F000000, 0x60000000,
+]
+
+
+def xreg(r):
+    return "x%d" % r
+
+
+def freg(r):
+    return "f%d" % r
+
+
+class Gen:
+    def __init__(self, seed, kind, count):
+        self.rng = random.Random(seed)
+        self.kind = kind
+        self.count = count
+        self.lines = []
+        self.label = 0
+        self.emitted = 0
+        self.recent = []  # recently written registers, for dependences
+        self.protect = set()  # registers that must keep their value (hardware-loop counts)
+
+    # -- helpers -------------------------------------------------------------------------
+    def emit(self, text, counts=True):
+        self.lines.append("  " + text)
+        if counts:
+            self.emitted += 1
+
+    def new_label(self, stem):
+        self.label += 1
+        return ".L%s_%d" % (stem, self.label)
+
+    def rand_int(self):
+        r = self.rng.random()
+        if r < 0.3:
+            return self.rng.choice(SPECIAL_INT)
+        if r < 0.6:
+            return self.rng.randrange(-64, 64) & 0xFFFFFFFF
+        return self.rng.getrandbits(32)
+
+    def src(self, pool=POOL):
+        # Prefer a recently written register to create read-after-write dependences.
+        cand = [r for r in self.recent if r in pool]
+        if cand and self.rng.random() < (0.8 if self.kind == "hazard" else 0.4):
+            return self.rng.choice(cand)
+        return self.rng.choice(pool)
+
+    def dst(self, pool=POOL):
+        pool = [r for r in pool if r not in self.protect]
+        if self.kind == "hazard":
+            pool = [r for r in pool if r in (5, 6, 7, 10, 11, 12)] or pool
+        r = self.rng.choice(pool)
+        self.recent = ([r] + [x for x in self.recent if x != r])[:4]
+        return r
+
+    # -- instruction classes -------------------------------------------------------------
+    def alu(self):
+        k = self.rng.random()
+        if k < 0.45:
+            op = self.rng.choice(ALU_RR)
+            s1, s2 = self.src(), self.src()
+            self.emit("%s %s, %s, %s" % (op, xreg(self.dst()), xreg(s1), xreg(s2)))
+        elif k < 0.75:
+            op = self.rng.choice(ALU_RI)
+            s1 = self.src()
+            self.emit("%s %s, %s, %d" % (op, xreg(self.dst()), xreg(s1),
+                                         self.rng.randrange(-2048, 2048)))
+        elif k < 0.9:
+            op = self.rng.choice(SHIFT_I)
+            s1 = self.src()
+            self.emit("%s %s, %s, %d" % (op, xreg(self.dst()), xreg(s1), self.rng.randrange(32)))
+        elif k < 0.97:
+            self.emit("lui %s, 0x%x" % (xreg(self.dst()), self.rng.getrandbits(20)))
+        else:
+            self.emit("auipc %s, 0x%x" % (xreg(self.dst()), self.rng.getrandbits(20)))
+
+    def muldiv(self):
+        if self.rng.random() < 0.7:
+            op = self.rng.choice(MUL)
+        else:
+            op = self.rng.choice(DIV)
+        s1, s2 = self.src(), self.src()
+        self.emit("%s %s, %s, %s" % (op, xreg(self.dst()), xreg(s1), xreg(s2)))
+
+    def mem(self):
+        if self.rng.random() < 0.5:
+            op, size = self.rng.choice(LOADS)
+            off = self.rng.randrange(0, BUF_BYTES // size) * size
+            if self.rng.random() < 0.3:
+                # Address through a register: a dependence of the load on an ALU result.
+                t = self.dst()
+                self.emit("addi %s, %s, %d" % (xreg(t), xreg(BASE), off))
+                self.emit("%s %s, 0(%s)" % (op, xreg(self.dst()), xreg(t)))
+            else:
+                self.emit("%s %s, %d(%s)" % (op, xreg(self.dst()), off, xreg(BASE)))
+        else:
+            op, size = self.rng.choice(STORES)
+            off = self.rng.randrange(0, BUF_BYTES // size) * size
+            self.emit("%s %s, %d(%s)" % (op, xreg(self.src()), off, xreg(BASE)))
+            if self.rng.random() < 0.4:
+                # Load back from the same place: store-to-load forwarding.
+                lop = {4: "lw", 2: self.rng.choice(["lh", "lhu"]),
+                       1: self.rng.choice(["lb", "lbu"])}[size]
+                self.emit("%s %s, %d(%s)" % (lop, xreg(self.dst()), off, xreg(BASE)))
+
+    def body_insn(self, allow_branch):
+        k = self.kind
+        if k == "compressed":
+            return self.compressed()
+        if k == "fp":
+            return self.fp()
+        if k == "dsp":
+            return self.dsp(allow_branch)
+        r = self.rng.random()
+        if k == "hazard":
+            if r < 0.45:
+                self.alu()
+            elif r < 0.7:
+                self.muldiv()
+            else:
+                self.mem()
+        elif k == "mem":
+            if r < 0.75:
+                self.mem()
+            else:
+                self.alu()
+        elif k == "branch":
+            if r < 0.5 and allow_branch:
+                self.branch()
+            else:
+                self.alu()
+        else:  # mixed
+            if r < 0.4:
+                self.alu()
+            elif r < 0.55:
+                self.muldiv()
+            elif r < 0.8:
+                self.mem()
+            elif allow_branch:
+                self.branch()
+            else:
+                self.alu()
+
+    def branch(self):
+        r = self.rng.random()
+        if r < 0.55:
+            # Forward conditional branch over a few instructions.
+            lab = self.new_label("fwd")
+            op = self.rng.choice(BRANCH)
+            self.emit("%s %s, %s, %s" % (op, xreg(self.src()), xreg(self.src()), lab))
+            for _ in range(self.rng.randrange(0, 4)):
+                self.body_insn(False)
+            self.lines.append("%s:" % lab)
+        elif r < 0.7:
+            lab = self.new_label("jal")
+            self.emit("jal %s, %s" % (xreg(self.dst()), lab))
+            for _ in range(self.rng.randrange(0, 3)):
+                self.body_insn(False)
+            self.lines.append("%s:" % lab)
+        elif r < 0.8:
+            lab = self.new_label("jalr")
+            t = self.dst()
+            self.emit("la %s, %s" % (xreg(t), lab))
+            self.emit("jalr %s, 0(%s)" % (xreg(self.dst()), xreg(t)))
+            for _ in range(self.rng.randrange(0, 3)):
+                self.body_insn(False)
+            self.lines.append("%s:" % lab)
+        else:
+            # Short loop with a bounded count held in the reserved loop register.
+            lab = self.new_label("loop")
+            self.emit("li %s, %d" % (xreg(LOOP), self.rng.randrange(1, 6)))
+            self.lines.append("%s:" % lab)
+            for _ in range(self.rng.randrange(1, 5)):
+                self.body_insn(False)
+            self.emit("addi %s, %s, -1" % (xreg(LOOP), xreg(LOOP)))
+            self.emit("bnez %s, %s" % (xreg(LOOP), lab))
+
+    def compressed(self):
+        r = self.rng.random()
+        rd = self.dst(POOL_C)
+        s = self.src(POOL_C)
+        if r < 0.08:
+            self.emit("c.li %s, %d" % (xreg(rd), self.rng.randrange(-32, 32)))
+        elif r < 0.16:
+            self.emit("c.addi %s, %d" % (xreg(rd), self.rng.choice(
+                [i for i in range(-32, 32) if i != 0])))
+        elif r < 0.22:
+            self.emit("c.lui %s, %d" % (xreg(rd), self.rng.choice(
+                list(range(1, 32)) + list(range(0xFFFE0, 0x100000)))))
+        elif r < 0.3:
+            self.emit("c.mv %s, %s" % (xreg(rd), xreg(s)))
+        elif r < 0.38:
+            self.emit("c.add %s, %s" % (xreg(rd), xreg(s)))
+        elif r < 0.5:
+            op = self.rng.choice(["c.sub", "c.xor", "c.or", "c.and"])
+            self.emit("%s %s, %s" % (op, xreg(rd), xreg(s)))
+        elif r < 0.55:
+            self.emit("c.andi %s, %d" % (xreg(rd), self.rng.randrange(-32, 32)))
+        elif r < 0.63:
+            op = self.rng.choice(["c.srli", "c.srai", "c.slli"])
+            self.emit("%s %s, %d" % (op, xreg(rd), self.rng.randrange(1, 32)))
+        elif r < 0.7:
+            self.emit("c.lw %s, %d(%s)" % (xreg(rd), 4 * self.rng.randrange(32), xreg(BASE)))
+        elif r < 0.76:
+            self.emit("c.sw %s, %d(%s)" % (xreg(s), 4 * self.rng.randrange(32), xreg(BASE)))
+        elif r < 0.81:
+            self.emit("c.lwsp %s, %d(sp)" % (xreg(self.dst()), 4 * self.rng.randrange(FRAME // 4)))
+        elif r < 0.86:
+            self.emit("c.swsp %s, %d(sp)" % (xreg(self.src()), 4 * self.rng.randrange(FRAME // 4)))
+        elif r < 0.9:
+            self.emit("c.addi4spn %s, sp, %d" % (xreg(rd), 4 * self.rng.randrange(1, 256)))
+        elif r < 0.92:
+            # Forward jumps through C.JAL, C.JR and C.JALR (x1 is restored from the frame at
+            # the end of main).
+            lab = self.new_label("cjal")
+            how = self.rng.choice(["c.jal", "c.jr", "c.jalr"])
+            if how == "c.jal":
+                self.emit("c.jal %s" % lab)
+            else:
+                t = self.dst(POOL_C)
+                self.emit("la %s, %s" % (xreg(t), lab))
+                self.emit("%s %s" % (how, xreg(t)))
+            for _ in range(self.rng.randrange(0, 3)):
+                self.compressed_simple()
+            self.lines.append("%s:" % lab)
+        elif r < 0.95:
+            lab = self.new_label("cb")
+            op = self.rng.choice(["c.beqz", "c.bnez"])
+            self.emit("%s %s, %s" % (op, xreg(s), lab))
+            for _ in range(self.rng.randrange(0, 3)):
+                self.compressed_simple()
+            self.lines.append("%s:" % lab)
+        else:
+            lab = self.new_label("cj")
+            self.emit("c.j %s" % lab)
+            for _ in range(self.rng.randrange(0, 3)):
+                self.compressed_simple()
+            self.lines.append("%s:" % lab)
+
+    def compressed_simple(self):
+        rd = self.dst(POOL_C)
+        self.emit("c.addi %s, %d" % (xreg(rd), self.rng.choice([1, -1, 3, 7, -5])))
+
+    # -- DSP extension -------------------------------------------------------------------
+    # Format XR through .insn r: funct7 = predicate[3:0] : sub[2:0].
+    def xr(self, opc, f3, sub, rd, rs1, rs2, pred=None):
+        if pred is None:
+            pred = 0 if self.rng.random() < 0.7 else self.rng.randrange(1, 15)
+        self.emit(".insn r 0x%02x, %d, %d, x%d, x%d, x%d" % (opc, f3, (pred << 3) | sub, rd,
+                                                           rs1, rs2))
+
+    def dsp_simple(self):
+        """One extension instruction without control flow or pointer accesses."""
+        r = self.rng.random()
+        if r < 0.25:  # MAC, MSU, MUL, DOT4, plain and saturating
+            self.xr(0x0B, self.rng.randrange(2), self.rng.randrange(8), self.rng.randrange(4),
+                    self.src(), self.src())
+        elif r < 0.35:  # accumulator operations
+            sub = self.rng.randrange(6)
+            acc = self.rng.randrange(4)
+            if sub == 0:
+                self.xr(0x0B, 2, 0, acc, 0, 0)
+            elif sub in (1, 2):
+                self.xr(0x0B, 2, sub, acc, self.src(), 0)
+            elif sub in (3, 4):
+                self.xr(0x0B, 2, sub, acc, 0, self.rng.randrange(32))
+            else:
+                self.xr(0x0B, 2, 5, acc, self.rng.randrange(4), 0)
+        elif r < 0.45:  # ACC.EXT
+            field = (self.rng.randrange(3) << 3) | (self.rng.randrange(2) << 2) | \
+                self.rng.randrange(4)
+            self.xr(0x0B, 3, self.rng.randrange(2), self.dst(), self.rng.randrange(32), field)
+        elif r < 0.75:  # custom-1
+            f3 = self.rng.choice([0, 0, 1, 2, 3, 4, 5])
+            sub = self.rng.randrange(8)
+            if f3 == 1:
+                sub = self.rng.randrange(7)
+            if f3 in (4, 5):
+                sub = self.rng.randrange(4)
+            if f3 in (0, 1) and sub == 4 or f3 == 4 and sub == 2:
+                rs2 = 0
+            elif f3 == 2 and sub >= 4:
+                rs2 = self.rng.randrange(16)
+            elif f3 == 3 and sub >= 4:
+                rs2 = self.rng.randrange(8)
+            elif f3 == 5:
+                rs2 = self.rng.randrange(32)
+            else:
+                rs2 = self.src()
+            self.xr(0x2B, f3, sub, self.dst(), self.src(), rs2)
+        elif r < 0.9:  # compares
+            f3 = self.rng.randrange(2)
+            rs2 = self.src() if f3 == 0 else self.rng.randrange(32)
+            self.xr(0x5B, f3, self.rng.randrange(7), self.rng.randrange(8), self.src(), rs2)
+        else:  # flag logic
+            sub = self.rng.randrange(6)
+            fa = self.rng.randrange(8) if sub <= 3 else 0
+            fb = self.rng.randrange(8) if sub <= 2 else 0
+            self.xr(0x5B, 2, sub, self.rng.randrange(8), fa, fb)
+
+    def dsp(self, allow_branch):
+        r = self.rng.random()
+        if r < 0.55:
+            self.dsp_simple()
+        elif r < 0.62:
+            # PLW, PLH: [p], post, pre, [p + x9]
+            amode = self.rng.randrange(4)
+            self.xr(0x7B, self.rng.randrange(2), amode, self.dst(), self.rng.randrange(8),
+                    LOOP if amode == 3 else 0)
+        elif r < 0.68:  # PSW, PSH
+            self.xr(0x7B, self.rng.randrange(2, 4), self.rng.randrange(3), self.rng.randrange(8),
+                    0, self.src())
+        elif r < 0.73:  # PLXY
+            rdx = self.dst()
+            rdy = self.dst()
+            while rdy == rdx:
+                rdy = self.dst()
+            self.xr(0x7B, 4, self.rng.randrange(4), rdx, self.rng.randrange(16), rdy)
+        elif r < 0.76:  # PGET
+            self.xr(0x7B, 5, 5, self.dst(), self.rng.randrange(8), 0)
+        elif r < 0.79:  # new modifier for a pointer
+            t = self.dst()
+            self.emit("li %s, %d" % (xreg(t), 4 * self.rng.randrange(-16, 17)))
+            self.xr(0x7B, 5, 1, self.rng.randrange(8), t, 0, pred=0)
+        elif r < 0.81:
+            self.xr(0x7B, 7, self.rng.randrange(2), 0, 0, 0)  # LB.LOCK, LB.UNLOCK
+        elif r < 0.83:
+            t = self.dst()
+            if self.rng.random() < 0.5:
+                self.emit("csrr %s, 0x801" % xreg(t))
+            else:
+                self.emit("csrw 0x801, %s" % xreg(self.src()))
+        elif r < 0.93 and allow_branch:
+            self.hwloop()
+        else:
+            self.alu()
+
+    def hwloop_body(self, n):
+        for _ in range(n):
+            if self.rng.random() < 0.7:
+                self.dsp_simple()
+            else:
+                self.alu()
+
+    def hwloop(self):
+        """A hardware loop (loop 0 or 1), sometimes with loop 0 nested in loop 1. 32-bit
+        encodings only inside, so the end offset is known."""
+        self.lines.append("  .option push")
+        self.lines.append("  .option norvc")
+        t = self.dst()
+        if self.rng.random() < 0.3:
+            t2 = self.dst()
+            while t2 == t:
+                t2 = self.dst()
+            inner = self.rng.randrange(1, 4)
+            tail = self.rng.randrange(1, 3)
+            self.emit("li %s, %d" % (xreg(t), self.rng.randrange(1, 4)))
+            self.emit("li %s, %d" % (xreg(t2), self.rng.randrange(1, 4)))
+            self.emit(".insn i 0x7B, 6, x1, %s, %d" % (xreg(t), 2 * (1 + inner + tail)))
+            self.emit(".insn i 0x7B, 6, x0, %s, %d" % (xreg(t2), 2 * inner))
+            # The outer body sets up the inner loop again on every iteration: its count
+            # register must keep its value.
+            self.protect = {t2}
+            self.hwloop_body(inner)
+            self.hwloop_body(tail)
+            self.protect = set()
+        else:
+            body = self.rng.randrange(1, 6)
+            self.emit("li %s, %d" % (xreg(t), self.rng.randrange(1, 5)))
+            self.emit(".insn i 0x7B, 6, x%d, %s, %d" % (self.rng.randrange(2), xreg(t), 2 * body))
+            self.hwloop_body(body)
+        self.lines.append("  .option pop")
+
+    def fp_rm(self):
+        return self.rng.choice(RMS)
+
+    def fp(self):
+        r = self.rng.random()
+        fd = self.rng.randrange(32)
+        fa = self.rng.randrange(32)
+        fb = self.rng.randrange(32)
+        fc = self.rng.randrange(32)
+        if r < 0.3:
+            op = self.rng.choice(["fadd.s", "fsub.s", "fmul.s", "fdiv.s"])
+            self.emit("%s %s, %s, %s, %s" % (op, freg(fd), freg(fa), freg(fb), self.fp_rm()))
+        elif r < 0.4:
+            op = self.rng.choice(["fmadd.s", "fmsub.s", "fnmsub.s", "fnmadd.s"])
+            self.emit("%s %s, %s, %s, %s, %s" % (op, freg(fd), freg(fa), freg(fb), freg(fc),
+                                                 self.fp_rm()))
+        elif r < 0.45:
+            self.emit("fsqrt.s %s, %s, %s" % (freg(fd), freg(fa), self.fp_rm()))
+        elif r < 0.52:
+            op = self.rng.choice(["fsgnj.s", "fsgnjn.s", "fsgnjx.s", "fmin.s", "fmax.s"])
+            self.emit("%s %s, %s, %s" % (op, freg(fd), freg(fa), freg(fb)))
+        elif r < 0.6:
+            op = self.rng.choice(["fcvt.w.s", "fcvt.wu.s"])
+            self.emit("%s %s, %s, %s" % (op, xreg(self.dst()), freg(fa), self.fp_rm()))
+        elif r < 0.66:
+            op = self.rng.choice(["fcvt.s.w", "fcvt.s.wu"])
+            self.emit("%s %s, %s, %s" % (op, freg(fd), xreg(self.src()), self.fp_rm()))
+        elif r < 0.73:
+            op = self.rng.choice(["feq.s", "flt.s", "fle.s"])
+            self.emit("%s %s, %s, %s" % (op, xreg(self.dst()), freg(fa), freg(fb)))
+        elif r < 0.76:
+            self.emit("fclass.s %s, %s" % (xreg(self.dst()), freg(fa)))
+        elif r < 0.8:
+            self.emit("fmv.x.w %s, %s" % (xreg(self.dst()), freg(fa)))
+        elif r < 0.84:
+            t = self.dst()
+            self.emit("li %s, 0x%08x" % (xreg(t), self.rng.choice(SPECIAL_FP)
+                                          if self.rng.random() < 0.5 else self.rng.getrandbits(32)))
+            self.emit("fmv.w.x %s, %s" % (freg(fd), xreg(t)))
+        elif r < 0.88:
+            off = 4 * self.rng.randrange(BUF_BYTES // 4)
+            k = self.rng.randrange(6)
+            if k == 0:
+                self.emit("flw %s, %d(%s)" % (freg(fd), off, xreg(BASE)))
+            elif k == 1:
+                self.emit("fsw %s, %d(%s)" % (freg(fa), off, xreg(BASE)))
+            elif k == 2:
+                self.emit("c.flw %s, %d(%s)" % (freg(8 + fd % 8), off % 128, xreg(BASE)))
+            elif k == 3:
+                self.emit("c.fsw %s, %d(%s)" % (freg(8 + fa % 8), off % 128, xreg(BASE)))
+            elif k == 4:
+                self.emit("c.flwsp %s, %d(sp)" % (freg(fd), off % FRAME))
+            else:
+                self.emit("c.fswsp %s, %d(sp)" % (freg(fa), off % FRAME))
+        elif r < 0.95:
+            self.emit("frflags %s" % xreg(self.dst()))
+        elif r < 0.98:
+            self.emit("fsrmi %s, %d" % (xreg(self.dst()), self.rng.randrange(5)))
+        else:
+            self.emit("fsflags %s, %s" % (xreg(self.dst()), xreg(self.src())))
+        if self.rng.random() < 0.05:
+            self.alu()
+
+    # -- program -------------------------------------------------------------------------
+    def program(self):
+        out = []
+        out.append("# Generated by gen_random.py: seed %s, kind %s, count %d." % (
+            self.seed_text, self.kind, self.count))
+        out.append("# Self-contained: main initializes its registers and returns 0.")
+        out.append("  .text")
+        out.append("  .globl main")
+        out.append("  .type main, @function")
+        out.append("  .align 2")
+        out.append("main:")
+        head = []
+        head.append("addi sp, sp, -%d" % (FRAME + 16))
+        head.append("sw ra, %d(sp)" % (FRAME + 12))
+        head.append("sw s0, %d(sp)" % (FRAME + 8))
+        head.append("sw s1, %d(sp)" % (FRAME + 4))
+        # Enable the FPU (mstatus.FS = initial) for instruction-set simulators that check it.
+        head.append("li t0, 0x2000")
+        head.append("csrs mstatus, t0")
+        head.append("la %s, rnd_buf" % xreg(BASE))
+        head.append("li %s, 0" % xreg(LOOP))
+        for r in POOL:
+            head.append("li %s, 0x%08x" % (xreg(r), self.rand_int()))
+        for k in range(FRAME // 4):
+            head.append("sw %s, %d(sp)" % (xreg(self.rng.choice(POOL)), 4 * k))
+        if self.kind == "fp":
+            head.append("fsrmi 0")
+            head.append("fsflags zero")
+            for r in range(32):
+                v = self.rng.choice(SPECIAL_FP) if self.rng.random() < 0.6 else \
+                    self.rng.getrandbits(32)
+                head.append("li t0, 0x%08x" % v)
+                head.append("fmv.w.x %s, t0" % freg(r))
+            head.append("li t0, 0x%08x" % self.rand_int())
+        if self.kind == "dsp":
+            # Pointers p0..p3 in the X buffer and p4..p7 in the Y buffer, modulo addressing
+            # over the whole buffer so that every access stays inside it; x9 is the index of
+            # [p + rs2] accesses.
+            head.append("la t1, rnd_ybuf")
+            head.append("li t2, %d" % BUF_BYTES)
+            head.append("li t3, 1")
+            for p in range(8):
+                base = "s0" if p < 4 else "t1"
+                head.append("addi t0, %s, %d" % (base, 4 * self.rng.randrange(BUF_BYTES // 4)))
+                head.append(".insn r 0x7B, 5, 0, x%d, t0, x0" % p)     # PSET
+                head.append(".insn r 0x7B, 5, 2, x%d, %s, x0" % (p, base))  # BSET
+                head.append(".insn r 0x7B, 5, 3, x%d, t2, x0" % p)     # LSET
+                head.append(".insn r 0x7B, 5, 4, x%d, t3, x0" % p)     # PMODE modulo
+                head.append("li t0, %d" % (4 * self.rng.randrange(-16, 17)))
+                head.append(".insn r 0x7B, 5, 1, x%d, t0, x0" % p)     # MSET
+            head.append("li %s, %d" % (xreg(LOOP), 4 * self.rng.randrange(4)))
+            for r in POOL:
+                head.append("li %s, 0x%08x" % (xreg(r), self.rand_int()))
+        out += ["  " + h for h in head]
+        while self.emitted < self.count:
+            self.body_insn(True)
+        out += self.lines
+        tail = ["lw ra, %d(sp)" % (FRAME + 12), "lw s0, %d(sp)" % (FRAME + 8),
+                "lw s1, %d(sp)" % (FRAME + 4), "addi sp, sp, %d" % (FRAME + 16),
+                "li a0, 0", "ret"]
+        out += ["  " + t for t in tail]
+        out.append("  .size main, .-main")
+        out.append("")
+        out.append("  .data")
+        out.append("  .align 3")
+        out.append("rnd_buf:")
+        words = []
+        for _ in range(BUF_BYTES // 4):
+            if self.kind == "fp" and self.rng.random() < 0.5:
+                words.append(self.rng.choice(SPECIAL_FP))
+            else:
+                words.append(self.rand_int())
+        for i in range(0, len(words), 8):
+            out.append("  .word " + ", ".join("0x%08x" % w for w in words[i:i + 8]))
+        if self.kind == "dsp":
+            out.append("")
+            out.append("  .section .ydata, \"aw\"")
+            out.append("  .align 3")
+            out.append("rnd_ybuf:")
+            words = [self.rand_int() for _ in range(BUF_BYTES // 4)]
+            for i in range(0, len(words), 8):
+                out.append("  .word " + ", ".join("0x%08x" % w for w in words[i:i + 8]))
+        out.append("")
+        return "\n".join(out)
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    ap.add_argument("--seed", type=int, required=True)
+    ap.add_argument("--kind", required=True,
+                    choices=["hazard", "branch", "mem", "mixed", "compressed", "fp", "dsp"])
+    ap.add_argument("--count", type=int, required=True)
+    ap.add_argument("-o", "--output", required=True)
+    args = ap.parse_args()
+    if args.count < 1:
+        ap.error("--count must be at least 1")
+    g = Gen(args.seed, args.kind, args.count)
+    g.seed_text = str(args.seed)
+    text = g.program()
+    with open(args.output, "w") as f:
+        f.write(text)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
