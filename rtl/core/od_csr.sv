@@ -1,0 +1,333 @@
+// od_csr: machine and user CSRs of the base core, trap entry and return.
+//
+// All accesses happen at W. The CSR instruction in W (csr_valid_i, alone in its pair) reads
+// csr_rdata_o combinationally; csr_illegal_o flags an unknown CSR, a write to a read-only CSR,
+// an access above the current privilege and a user counter read not enabled in mcounteren.
+// The write takes effect at the end of the cycle when the instruction is not illegal.
+// Trap entry (trap_i) and mret (mret_i) update mstatus, mepc, mcause, mtval and the mode at
+// the end of the cycle; trap_pc_o (mtvec, direct or vectored for interrupts) and mepc_o are
+// combinational from the registers for the redirect of the same cycle.
+// mcycle counts every cycle; minstret counts the instructions retired by both slots
+// (instret_inc_i). A CSR write to a counter takes precedence over its increment.
+// fflags, frm and fcsr are held here; the FPU's flag accrual lands with the FPU.
+module od_csr
+  import od_pkg::*;
+#(
+  parameter od_cfg_t Cfg = OD_CFG_NPU_CONTROL
+) (
+  input  logic          clk_i,
+  input  logic          rst_ni,
+  // CSR instruction in W
+  input  logic          csr_valid_i,
+  input  od_csr_op_e    csr_op_i,
+  input  logic [11:0]   csr_addr_i,
+  input  logic [31:0]   csr_wdata_i,    // rs1 value or zero-extended immediate
+  input  logic          csr_write_i,    // CSRRW, or CSRRS/CSRRC with a non-zero source field
+  output logic [31:0]   csr_rdata_o,
+  output logic          csr_illegal_o,
+  // trap entry and return at W
+  input  logic          trap_i,
+  input  logic          trap_irq_i,     // the trap is an interrupt
+  input  logic [4:0]    trap_cause_i,
+  input  logic [31:0]   trap_tval_i,
+  input  logic [31:0]   trap_epc_i,
+  input  logic          mret_i,
+  output logic [31:0]   trap_pc_o,
+  output logic [31:0]   mepc_o,
+  output od_priv_e      priv_o,
+  // counters
+  input  logic [1:0]    instret_inc_i
+);
+
+  // mstatus fields
+  localparam int unsigned MstatusMie = 3;
+  localparam int unsigned MstatusMpie = 7;
+  localparam int unsigned MstatusMppLo = 11;
+  localparam int unsigned MstatusMppHi = 12;
+  // mie bits that exist: software, timer, external and the platform interrupts 16..31
+  localparam logic [31:0] MieMask = 32'hFFFF_0888;
+  // mcounteren bits: CY and IR (there is no time CSR)
+  localparam logic [31:0] McounterenMask = 32'h0000_0005;
+  localparam int unsigned CntCy = 0;
+  localparam int unsigned CntIr = 2;
+
+  // ------------------------------------------------------------------------------------------
+  // Registers
+  // ------------------------------------------------------------------------------------------
+  od_priv_e    priv_q;
+  od_priv_e    priv_d;
+  logic        mie_bit_q;
+  logic        mie_bit_d;
+  logic        mpie_q;
+  logic        mpie_d;
+  od_priv_e    mpp_q;
+  od_priv_e    mpp_d;
+  logic [31:0] mie_q;
+  logic [31:0] mie_d;
+  logic [31:0] mtvec_q;
+  logic [31:0] mtvec_d;
+  logic [31:0] mscratch_q;
+  logic [31:0] mscratch_d;
+  logic [31:0] mepc_q;
+  logic [31:0] mepc_d;
+  logic [31:0] mcause_q;
+  logic [31:0] mcause_d;
+  logic [31:0] mtval_q;
+  logic [31:0] mtval_d;
+  logic [31:0] mcounteren_q;
+  logic [31:0] mcounteren_d;
+  logic [63:0] mcycle_q;
+  logic [63:0] mcycle_d;
+  logic [63:0] minstret_q;
+  logic [63:0] minstret_d;
+  logic [4:0]  fflags_q;
+  logic [4:0]  fflags_d;
+  logic [2:0]  frm_q;
+  logic [2:0]  frm_d;
+
+  // ------------------------------------------------------------------------------------------
+  // Read and access checks
+  // ------------------------------------------------------------------------------------------
+  logic        exists;
+  logic        read_only;
+  logic        priv_fail;
+  logic        counter_fail;
+  logic [31:0] mstatus_value;
+
+  assign mstatus_value = (32'(mie_bit_q) << MstatusMie) | (32'(mpie_q) << MstatusMpie) |
+                         (32'(mpp_q) << MstatusMppLo);
+
+  always_comb begin
+    exists = 1'b1;
+    counter_fail = 1'b0;
+    csr_rdata_o = '0;
+    unique case (csr_addr_i)
+      CSR_FFLAGS:     csr_rdata_o = 32'(fflags_q);
+      CSR_FRM:        csr_rdata_o = 32'(frm_q);
+      CSR_FCSR:       csr_rdata_o = 32'({frm_q, fflags_q});
+      CSR_CYCLE: begin
+        csr_rdata_o = mcycle_q[31:0];
+        counter_fail = !mcounteren_q[CntCy];
+      end
+      CSR_CYCLEH: begin
+        csr_rdata_o = mcycle_q[63:32];
+        counter_fail = !mcounteren_q[CntCy];
+      end
+      CSR_INSTRET: begin
+        csr_rdata_o = minstret_q[31:0];
+        counter_fail = !mcounteren_q[CntIr];
+      end
+      CSR_INSTRETH: begin
+        csr_rdata_o = minstret_q[63:32];
+        counter_fail = !mcounteren_q[CntIr];
+      end
+      CSR_MSTATUS:    csr_rdata_o = mstatus_value;
+      CSR_MSTATUSH:   csr_rdata_o = '0;
+      CSR_MISA:       csr_rdata_o = MISA_VALUE;
+      CSR_MIE:        csr_rdata_o = mie_q;
+      CSR_MIP:        csr_rdata_o = '0;
+      CSR_MTVEC:      csr_rdata_o = mtvec_q;
+      CSR_MCOUNTEREN: csr_rdata_o = mcounteren_q;
+      CSR_MSCRATCH:   csr_rdata_o = mscratch_q;
+      CSR_MEPC:       csr_rdata_o = mepc_q;
+      CSR_MCAUSE:     csr_rdata_o = mcause_q;
+      CSR_MTVAL:      csr_rdata_o = mtval_q;
+      CSR_MCYCLE:     csr_rdata_o = mcycle_q[31:0];
+      CSR_MCYCLEH:    csr_rdata_o = mcycle_q[63:32];
+      CSR_MINSTRET:   csr_rdata_o = minstret_q[31:0];
+      CSR_MINSTRETH:  csr_rdata_o = minstret_q[63:32];
+      CSR_MVENDORID:  csr_rdata_o = MVENDORID_VALUE;
+      CSR_MARCHID:    csr_rdata_o = MARCHID_VALUE;
+      CSR_MIMPID:     csr_rdata_o = MIMPID_VALUE;
+      CSR_MHARTID:    csr_rdata_o = '0;
+      // Shadow-stack status: no entries until the interrupt unit lands; writes are ignored.
+      CSR_SHSTAT:     csr_rdata_o = '0;
+      default:        exists = 1'b0;
+    endcase
+  end
+
+  // addr[11:10] = 11: read-only; addr[9:8]: lowest privilege allowed.
+  assign read_only = (csr_addr_i[11:10] == 2'b11);
+  assign priv_fail = (priv_q == PRIV_U) && (csr_addr_i[9:8] != 2'b00);
+  assign csr_illegal_o = csr_valid_i &&
+                         (!exists || (read_only && csr_write_i) || priv_fail ||
+                          ((priv_q == PRIV_U) && counter_fail));
+
+  // ------------------------------------------------------------------------------------------
+  // Write value
+  // ------------------------------------------------------------------------------------------
+  logic        wr_en;
+  logic [31:0] wr_value;
+
+  assign wr_en = csr_valid_i && csr_write_i && !csr_illegal_o;
+
+  always_comb begin
+    unique case (csr_op_i)
+      CSR_RS: wr_value = csr_rdata_o | csr_wdata_i;
+      CSR_RC: wr_value = csr_rdata_o & ~csr_wdata_i;
+      default: wr_value = csr_wdata_i;
+    endcase
+  end
+
+  function automatic logic wr_hit(input logic [11:0] addr);
+    return wr_en && (csr_addr_i == addr);
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Next state: status, trap entry and return
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    priv_d = priv_q;
+    mie_bit_d = mie_bit_q;
+    mpie_d = mpie_q;
+    mpp_d = mpp_q;
+    mepc_d = mepc_q;
+    mcause_d = mcause_q;
+    mtval_d = mtval_q;
+    if (trap_i) begin
+      priv_d = PRIV_M;
+      mie_bit_d = 1'b0;
+      mpie_d = mie_bit_q;
+      mpp_d = priv_q;
+      mepc_d = trap_epc_i & ~32'h1;
+      mcause_d = {trap_irq_i, 26'h0, trap_cause_i};
+      mtval_d = trap_tval_i;
+    end else if (mret_i) begin
+      priv_d = mpp_q;
+      mie_bit_d = mpie_q;
+      mpie_d = 1'b1;
+      mpp_d = PRIV_U;
+    end else begin
+      if (wr_hit(CSR_MSTATUS)) begin
+        mie_bit_d = wr_value[MstatusMie];
+        mpie_d = wr_value[MstatusMpie];
+        // WARL: only M and U exist; another encoding leaves the field unchanged.
+        if (wr_value[MstatusMppHi:MstatusMppLo] == PRIV_M) begin
+          mpp_d = PRIV_M;
+        end else if (wr_value[MstatusMppHi:MstatusMppLo] == PRIV_U) begin
+          mpp_d = PRIV_U;
+        end
+      end
+      if (wr_hit(CSR_MEPC)) begin
+        mepc_d = {wr_value[31:1], 1'b0};
+      end
+      if (wr_hit(CSR_MCAUSE)) begin
+        mcause_d = wr_value;
+      end
+      if (wr_hit(CSR_MTVAL)) begin
+        mtval_d = wr_value;
+      end
+    end
+  end
+
+  // Plain read/write registers
+  always_comb begin
+    mie_d = wr_hit(CSR_MIE) ? (wr_value & MieMask) : mie_q;
+    // mtvec: modes 0 (direct) and 1 (vectored); bit 1 reads as zero.
+    mtvec_d = wr_hit(CSR_MTVEC) ? {wr_value[31:2], 1'b0, wr_value[0]} : mtvec_q;
+    mscratch_d = wr_hit(CSR_MSCRATCH) ? wr_value : mscratch_q;
+    mcounteren_d = wr_hit(CSR_MCOUNTEREN) ? (wr_value & McounterenMask) : mcounteren_q;
+    fflags_d = fflags_q;
+    frm_d = frm_q;
+    if (wr_hit(CSR_FFLAGS)) begin
+      fflags_d = wr_value[4:0];
+    end
+    if (wr_hit(CSR_FRM)) begin
+      frm_d = wr_value[2:0];
+    end
+    if (wr_hit(CSR_FCSR)) begin
+      fflags_d = wr_value[4:0];
+      frm_d = wr_value[7:5];
+    end
+  end
+
+  // Counters
+  always_comb begin
+    mcycle_d = mcycle_q + 64'd1;
+    if (wr_hit(CSR_MCYCLE)) begin
+      mcycle_d[31:0] = wr_value;
+    end
+    if (wr_hit(CSR_MCYCLEH)) begin
+      mcycle_d[63:32] = wr_value;
+    end
+    minstret_d = minstret_q + 64'(instret_inc_i);
+    if (wr_hit(CSR_MINSTRET)) begin
+      minstret_d = {minstret_q[63:32], wr_value};
+    end
+    if (wr_hit(CSR_MINSTRETH)) begin
+      minstret_d = {wr_value, minstret_q[31:0]};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      priv_q <= PRIV_M;
+      mie_bit_q <= 1'b0;
+      mpie_q <= 1'b0;
+      mpp_q <= PRIV_M;
+      mie_q <= '0;
+      mtvec_q <= '0;
+      mscratch_q <= '0;
+      mepc_q <= '0;
+      mcause_q <= '0;
+      mtval_q <= '0;
+      mcounteren_q <= '0;
+      mcycle_q <= '0;
+      minstret_q <= '0;
+      fflags_q <= '0;
+      frm_q <= '0;
+    end else begin
+      priv_q <= priv_d;
+      mie_bit_q <= mie_bit_d;
+      mpie_q <= mpie_d;
+      mpp_q <= mpp_d;
+      mie_q <= mie_d;
+      mtvec_q <= mtvec_d;
+      mscratch_q <= mscratch_d;
+      mepc_q <= mepc_d;
+      mcause_q <= mcause_d;
+      mtval_q <= mtval_d;
+      mcounteren_q <= mcounteren_d;
+      mcycle_q <= mcycle_d;
+      minstret_q <= minstret_d;
+      fflags_q <= fflags_d;
+      frm_q <= frm_d;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Outputs
+  // ------------------------------------------------------------------------------------------
+  // Vectored mode applies to interrupts only: exceptions enter at the base.
+  assign trap_pc_o = (mtvec_q[0] && trap_irq_i) ?
+                     ({mtvec_q[31:2], 2'b00} + {25'h0, trap_cause_i, 2'b00}) :
+                     {mtvec_q[31:2], 2'b00};
+  assign mepc_o = mepc_q;
+  assign priv_o = priv_q;
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+  // The PMP regions of the trap unit are CSRs pmpcfg0..3 and pmpaddr0..15 when they land.
+  if (Cfg.pmp_regions > 16) begin : gen_cfg_check
+    $fatal(1, "od_csr: Cfg.pmp_regions must be at most 16");
+  end
+
+`ifdef OD_ASSERT_ON
+  // The reset is the asynchronous reset of the flops and the disable of the checks.
+  /* verilator lint_off SYNCASYNCNET */
+  // Trap entry and return are exclusive; neither coincides with a CSR write.
+  a_trap_mret_excl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(trap_i && mret_i)));
+  a_trap_no_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(trap_i && wr_en)));
+  // Only the two implemented modes are ever held.
+  a_priv_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((priv_q == PRIV_M) || (priv_q == PRIV_U)));
+  a_mpp_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((mpp_q == PRIV_M) || (mpp_q == PRIV_U)));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule

@@ -1,0 +1,260 @@
+// od_issue: D-stage issue of the two decoded instructions into the two execution pipes.
+//
+// Combinational. d_instr_i[0] is the older instruction. Pipe 0 takes LSU, BRANCH, ALU, CSR and
+// SYS (and every instruction that traps in D); pipe 1 takes ALU, MUL and DIV. The units of the
+// DSP extension and the FPU are not in this release: their instructions trap as illegal.
+// Two instructions pair when both are valid, one fits each pipe, neither issues alone, the
+// younger neither reads nor writes a register (integer, FP, accumulator, flags) the older
+// writes, and neither is blocked. A DIV pairs only as the older one, so an older partner never
+// waits for a divide. If the older cannot issue, nothing issues (in order).
+// Scoreboard: one row per register of each class (32 integer, 32 FP, 4 accumulators, the
+// branch file). A row is busy while an instruction in E1 or E2 will write it with a result
+// that cannot be forwarded to an E1 consumer in the next cycle (wr_* inputs, pre-qualified by
+// the core: load and MUL results in E1, results that reach only the register file).
+// Store-buffer space: a store issues only when an entry is free counting a store in E1.
+// FENCE and FENCE.I issue only when the store buffer is empty and E1 holds no store.
+// issue_count_o is 0 while E1 holds or a redirect flushes D in this cycle.
+module od_issue
+  import od_pkg::*;
+#(
+  parameter int unsigned NumWr = 4
+) (
+  // D stage
+  input  od_decoded_t       d_instr_i [NUM_SLOTS],
+  // pipeline control
+  input  logic              e1_hold_i,    // E1 does not advance this cycle
+  input  logic              flush_i,      // D is flushed this cycle
+  // scoreboard writers (E1 and E2 of both pipes)
+  input  logic [NumWr-1:0]  wr_rd_i,      // writes rd of class wr_rd_class_i
+  input  od_reg_class_e     wr_rd_class_i [NumWr],
+  input  logic [4:0]        wr_rd_addr_i  [NumWr],
+  input  logic [NumWr-1:0]  wr_acc_i,     // writes accumulator wr_acc_addr_i
+  input  logic [1:0]        wr_acc_addr_i [NumWr],
+  input  logic [NumWr-1:0]  wr_flags_i,   // writes the branch file
+  // store buffer
+  input  logic              e1_store_i,   // E1 holds a store not yet allocated
+  input  logic              sb_empty_i,
+  input  logic              sb_full_i,
+  input  logic              sb_almost_full_i,
+  // issue
+  output logic [1:0]        issue_count_o,
+  output logic [NUM_SLOTS-1:0] pipe_valid_o,  // pipe p receives an instruction
+  output logic [NUM_SLOTS-1:0] pipe_sel_o,    // index of the D instruction for pipe p
+  output logic              p1_older_o,       // pipe 1 holds the older (or only) instruction
+  // traps detected in D
+  output logic [NUM_SLOTS-1:0] d_exc_o,
+  output od_exc_cause_e     d_cause_o [NUM_SLOTS],
+  output logic [31:0]       d_tval_o  [NUM_SLOTS]
+);
+
+  // ------------------------------------------------------------------------------------------
+  // Classification per D instruction
+  // ------------------------------------------------------------------------------------------
+  logic [NUM_SLOTS-1:0] supported;
+  logic [NUM_SLOTS-1:0] fits0;
+  logic [NUM_SLOTS-1:0] fits1;
+  logic [NUM_SLOTS-1:0] alone;
+  logic [NUM_SLOTS-1:0] is_store;
+  logic [NUM_SLOTS-1:0] is_fence;
+
+  for (genvar i = 0; i < NUM_SLOTS; i++) begin : gen_class
+    // The decoded struct carries the fields of every unit; issue reads the ones it checks.
+    /* verilator lint_off UNUSEDSIGNAL */
+    od_decoded_t d;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign d = d_instr_i[i];
+
+    always_comb begin
+      unique case (d.unit)
+        UNIT_ALU, UNIT_BRANCH, UNIT_MUL, UNIT_DIV, UNIT_CSR, UNIT_SYS: supported[i] = 1'b1;
+        // Pointer modes and the dual X/Y load arrive with the AGU.
+        UNIT_LSU: supported[i] = (d.amode == AMODE_BASE_IMM) && !d.mem_dual;
+        default: supported[i] = 1'b0;
+      endcase
+    end
+
+    always_comb begin
+      d_exc_o[i] = 1'b0;
+      d_cause_o[i] = EXC_ILLEGAL;
+      d_tval_o[i] = d.instr;
+      if (d.fetch_fault) begin
+        d_exc_o[i] = 1'b1;
+        d_cause_o[i] = EXC_INSTR_ACCESS;
+        d_tval_o[i] = d.pc;
+      end else if (d.illegal || !supported[i]) begin
+        d_exc_o[i] = 1'b1;
+      end
+    end
+
+    assign fits0[i] = d_exc_o[i] || (d.unit inside {UNIT_ALU, UNIT_BRANCH, UNIT_LSU, UNIT_CSR,
+                                                   UNIT_SYS});
+    assign fits1[i] = !d_exc_o[i] && (d.unit inside {UNIT_ALU, UNIT_MUL, UNIT_DIV});
+    assign alone[i] = d_exc_o[i] || d.issue_alone || (d.unit inside {UNIT_CSR, UNIT_SYS});
+    assign is_store[i] = !d_exc_o[i] && (d.unit == UNIT_LSU) && d.mem_store;
+    assign is_fence[i] = !d_exc_o[i] && (d.unit == UNIT_SYS) &&
+                         (d.sys_op inside {SYS_FENCE, SYS_FENCE_I});
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Scoreboard rows
+  // ------------------------------------------------------------------------------------------
+  logic [31:0]        busy_int;
+  logic [31:0]        busy_fp;
+  logic [NUM_ACC-1:0] busy_acc;
+  logic               busy_flags;
+
+  always_comb begin
+    busy_int = '0;
+    busy_fp = '0;
+    busy_acc = '0;
+    busy_flags = 1'b0;
+    for (int unsigned w = 0; w < NumWr; w++) begin
+      if (wr_rd_i[w] && (wr_rd_class_i[w] == RC_INT)) begin
+        busy_int[wr_rd_addr_i[w]] = 1'b1;
+      end
+      if (wr_rd_i[w] && (wr_rd_class_i[w] == RC_FP)) begin
+        busy_fp[wr_rd_addr_i[w]] = 1'b1;
+      end
+      if (wr_acc_i[w]) begin
+        busy_acc[wr_acc_addr_i[w]] = 1'b1;
+      end
+      if (wr_flags_i[w]) begin
+        busy_flags = 1'b1;
+      end
+    end
+    // x0 is never written.
+    busy_int[0] = 1'b0;
+  end
+
+  function automatic logic reg_busy(input od_reg_class_e cls, input logic [4:0] addr,
+                                    input logic [31:0] b_int, input logic [31:0] b_fp);
+    unique case (cls)
+      RC_INT: return b_int[addr];
+      RC_FP: return b_fp[addr];
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // An instruction is blocked by the scoreboard, the store buffer or a fence.
+  logic [NUM_SLOTS-1:0] blocked;
+
+  for (genvar i = 0; i < NUM_SLOTS; i++) begin : gen_block
+    // Only the source operands and unit fields are read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    od_decoded_t d;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic        sb_block;
+    logic        fence_block;
+    logic        raw;
+    assign d = d_instr_i[i];
+    assign raw = (d.rs1_used && reg_busy(d.rs1_class, d.rs1, busy_int, busy_fp)) ||
+                 (d.rs2_used && reg_busy(d.rs2_class, d.rs2, busy_int, busy_fp)) ||
+                 (d.rs3_used && busy_fp[d.rs3]) ||
+                 (d.acc_rd && busy_acc[d.acc_src]) ||
+                 (d.flags_rd && busy_flags);
+    assign sb_block = is_store[i] && (e1_store_i ? sb_almost_full_i : sb_full_i);
+    assign fence_block = is_fence[i] && (!sb_empty_i || e1_store_i);
+    assign blocked[i] = !d_exc_o[i] && (raw || sb_block || fence_block);
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Dependences between the two D instructions
+  // ------------------------------------------------------------------------------------------
+  // Only the register fields are compared between the two instructions.
+  /* verilator lint_off UNUSEDSIGNAL */
+  od_decoded_t older;
+  od_decoded_t younger;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        younger_div;
+  logic        reads_older;
+  logic        same_dest;
+
+  assign older = d_instr_i[0];
+  assign younger = d_instr_i[1];
+  assign younger_div = !d_exc_o[1] && (younger.unit == UNIT_DIV);
+
+  // Only the source fields of the consumer are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic reads_reg(input od_decoded_t c, input od_reg_class_e cls,
+                                     input logic [4:0] addr);
+    /* verilator lint_on UNUSEDSIGNAL */
+    return (c.rs1_used && (c.rs1_class == cls) && (c.rs1 == addr)) ||
+           (c.rs2_used && (c.rs2_class == cls) && (c.rs2 == addr)) ||
+           (c.rs3_used && (cls == RC_FP) && (c.rs3 == addr));
+  endfunction
+
+  assign reads_older =
+      (older.rd_we && reads_reg(younger, older.rd_class, older.rd)) ||
+      (older.rd2_we && reads_reg(younger, RC_INT, older.rd2)) ||
+      (older.acc_we && younger.acc_rd && (younger.acc_src == older.acc_dst)) ||
+      ((older.flag_we || older.dflags_we) && younger.flags_rd);
+
+  assign same_dest =
+      (older.rd_we && younger.rd_we && (older.rd_class == younger.rd_class) &&
+       (older.rd == younger.rd)) ||
+      (older.rd_we && younger.rd2_we && (older.rd_class == RC_INT) && (older.rd == younger.rd2)) ||
+      (older.rd2_we && younger.rd_we && (younger.rd_class == RC_INT) &&
+       (older.rd2 == younger.rd)) ||
+      (older.rd2_we && younger.rd2_we && (older.rd2 == younger.rd2)) ||
+      (older.acc_we && younger.acc_we && (older.acc_dst == younger.acc_dst)) ||
+      (older.flag_we && younger.flag_we && (older.flag_dst == younger.flag_dst)) ||
+      (older.dflags_we && younger.dflags_we);
+
+  // ------------------------------------------------------------------------------------------
+  // Pairing and steering
+  // ------------------------------------------------------------------------------------------
+  logic issue_older;
+  logic pair_straight;  // older to pipe 0, younger to pipe 1
+  logic pair_crossed;   // older to pipe 1, younger to pipe 0
+  logic pair;
+
+  assign issue_older = older.valid && !blocked[0] && !e1_hold_i && !flush_i;
+  assign pair_straight = fits0[0] && fits1[1];
+  assign pair_crossed = fits1[0] && fits0[1];
+  assign pair = issue_older && younger.valid && !alone[0] && !alone[1] &&
+                (pair_straight || pair_crossed) && !reads_older && !same_dest &&
+                !blocked[1] && !younger_div;
+
+  always_comb begin
+    pipe_valid_o = '0;
+    pipe_sel_o = '0;
+    p1_older_o = 1'b0;
+    issue_count_o = 2'd0;
+    if (pair) begin
+      issue_count_o = 2'd2;
+      pipe_valid_o = 2'b11;
+      if (pair_straight) begin
+        pipe_sel_o = 2'b10;
+      end else begin
+        pipe_sel_o = 2'b01;
+        p1_older_o = 1'b1;
+      end
+    end else if (issue_older) begin
+      issue_count_o = 2'd1;
+      if (fits0[0]) begin
+        pipe_valid_o = 2'b01;
+      end else begin
+        pipe_valid_o = 2'b10;
+        p1_older_o = 1'b1;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+`ifdef OD_ASSERT_ON
+  // Every D instruction fits at least one pipe.
+  always_comb begin
+    if (older.valid) begin
+      a_older_fits : assert (fits0[0] || fits1[0]);
+    end
+    if (younger.valid) begin
+      a_younger_fits : assert (fits0[1] || fits1[1]);
+      a_in_order : assert (older.valid);
+    end
+    a_count_le_valid : assert (issue_count_o <= 2'(older.valid) + 2'(younger.valid));
+  end
+`endif
+
+endmodule

@@ -1,0 +1,291 @@
+// od_lsu: load-store unit of slot 0 with the store buffer and the X and Y DTCM ports.
+//
+// E1: address generation (rs1 + imm), misalignment and range checks, store-buffer lookup,
+// DTCM read request (the address is registered into the RAM at the end of E1) or store-buffer
+// allocation. A load whose bytes are all in the store buffer takes them from there and does
+// not read the TCM; a load that finds only some of its bytes there holds E1 until those
+// entries drain. A load holds E1 while its TCM does not grant. The request is raised only when
+// no other unit holds E1 (e1_hold_other_i), so a granted read always moves to E2 next cycle.
+// E2: the TCM word returns (rvalid one cycle after the grant), forwarded bytes are merged,
+// the lane is aligned and sign or zero extended (e2_rdata_o); rvalid with err is a precise
+// load access fault (e2_err_o), taken at W.
+// W: w_commit_i marks the oldest uncommitted store committed; flush_i squashes the rest.
+// Committed stores drain in order to their TCM in cycles where the load path does not use it.
+// The pointer address modes and the dual X/Y load are decoded as illegal in this release;
+// the Y port therefore carries only drains and ordinary loads and stores to the Y DTCM.
+module od_lsu
+  import od_pkg::*;
+#(
+  parameter od_cfg_t Cfg = OD_CFG_NPU_CONTROL,
+  parameter type tcm_req_t = od_tcm_req_t,
+  parameter type tcm_rsp_t = od_tcm_rsp_t
+) (
+  input  logic           clk_i,
+  input  logic           rst_ni,
+  // E1: operation of slot 0 (valid only for an LSU instruction with no earlier exception)
+  input  logic           e1_valid_i,
+  input  logic           e1_store_i,
+  input  od_mem_size_e   e1_size_i,
+  input  logic           e1_unsigned_i,
+  input  logic [31:0]    e1_base_i,       // rs1, forwarded
+  input  logic [31:0]    e1_imm_i,
+  input  logic [31:0]    e1_store_data_i, // rs2, forwarded
+  input  logic           e1_hold_other_i, // another unit holds E1 this cycle
+  input  logic           e1_adv_i,        // E1 moves to E2 at the end of this cycle
+  input  logic           e1_kill_i,       // the instruction in E1 is squashed this cycle
+  output logic           e1_hold_o,       // the LSU holds E1 this cycle
+  output logic           e1_exc_o,
+  output od_exc_cause_e  e1_cause_o,
+  output logic [31:0]    e1_addr_o,       // byte address (mtval)
+  output logic [3:0]     e1_be_o,         // bytes of the word accessed
+  output logic [31:0]    e1_lane_data_o,  // store data in its byte lanes, other bytes zero
+  // E2: load result
+  output logic [31:0]    e2_rdata_o,      // aligned and extended
+  output logic [31:0]    e2_word_o,       // the 32-bit word after forwarding
+  output logic           e2_err_o,
+  // W: commit and flush
+  input  logic           w_commit_i,
+  input  logic           flush_i,
+  // store-buffer status for issue
+  output logic           sb_empty_o,
+  output logic           sb_full_o,
+  output logic           sb_almost_full_o,
+  // X and Y DTCM ports
+  output tcm_req_t       xdtcm_req_o,
+  input  tcm_rsp_t       xdtcm_rsp_i,
+  output tcm_req_t       ydtcm_req_o,
+  input  tcm_rsp_t       ydtcm_rsp_i
+);
+
+  localparam logic TcmX = 1'b0;
+  localparam logic TcmY = 1'b1;
+
+  // ------------------------------------------------------------------------------------------
+  // E1: address, byte enables, checks
+  // ------------------------------------------------------------------------------------------
+  logic [31:0] addr;
+  logic [3:0]  be;
+  logic        misaligned;
+  logic        in_x;
+  logic        in_y;
+  logic        tcm_sel;
+
+  assign addr = e1_base_i + e1_imm_i;
+  assign in_x = od_in_region(addr, Cfg.xdtcm_base, Cfg.xdtcm_bytes);
+  assign in_y = od_in_region(addr, Cfg.ydtcm_base, Cfg.ydtcm_bytes);
+  assign tcm_sel = in_y ? TcmY : TcmX;
+
+  always_comb begin
+    unique case (e1_size_i)
+      MEM_B: begin
+        be = 4'b0001 << addr[1:0];
+        misaligned = 1'b0;
+        e1_lane_data_o = {4{e1_store_data_i[7:0]}};
+      end
+      MEM_H: begin
+        be = 4'b0011 << {addr[1], 1'b0};
+        misaligned = addr[0];
+        e1_lane_data_o = {2{e1_store_data_i[15:0]}};
+      end
+      default: begin
+        be = 4'b1111;
+        misaligned = (addr[1:0] != 2'b00);
+        e1_lane_data_o = e1_store_data_i;
+      end
+    endcase
+    for (int unsigned b = 0; b < 4; b++) begin
+      if (!be[b]) begin
+        e1_lane_data_o[8*b+:8] = 8'h00;
+      end
+    end
+  end
+
+  // Misalignment is reported before the access fault, as on the reference simulator.
+  always_comb begin
+    e1_exc_o = 1'b0;
+    e1_cause_o = EXC_LOAD_ACCESS;
+    if (misaligned) begin
+      e1_exc_o = e1_valid_i;
+      e1_cause_o = e1_store_i ? EXC_STORE_MISALIGNED : EXC_LOAD_MISALIGNED;
+    end else if (!in_x && !in_y) begin
+      e1_exc_o = e1_valid_i;
+      e1_cause_o = e1_store_i ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+    end
+  end
+
+  assign e1_addr_o = addr;
+  assign e1_be_o = be;
+
+  // ------------------------------------------------------------------------------------------
+  // Store buffer
+  // ------------------------------------------------------------------------------------------
+  logic        load_ok;
+  logic        store_ok;
+  logic        sb_alloc;
+  logic        sb_drain_valid;
+  logic        sb_drain_tcm;
+  logic [29:0] sb_drain_waddr;
+  logic [3:0]  sb_drain_be;
+  logic [31:0] sb_drain_wdata;
+  logic        sb_drain_ack;
+  logic        sb_hit;
+  logic        sb_partial;
+  logic [31:0] sb_fwd_data;
+
+  assign load_ok = e1_valid_i && !e1_store_i && !e1_exc_o;
+  assign store_ok = e1_valid_i && e1_store_i && !e1_exc_o;
+  assign sb_alloc = store_ok && e1_adv_i && !e1_kill_i;
+
+  od_store_buffer #(
+    .Cfg(Cfg)
+  ) u_store_buffer (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .alloc_i          (sb_alloc),
+    .alloc_tcm_i      (tcm_sel),
+    .alloc_waddr_i    (addr[31:2]),
+    .alloc_be_i       (be),
+    .alloc_wdata_i    (e1_lane_data_o),
+    .commit_i         (w_commit_i),
+    .squash_i         (flush_i),
+    .drain_valid_o    (sb_drain_valid),
+    .drain_tcm_o      (sb_drain_tcm),
+    .drain_waddr_o    (sb_drain_waddr),
+    .drain_be_o       (sb_drain_be),
+    .drain_wdata_o    (sb_drain_wdata),
+    .drain_ack_i      (sb_drain_ack),
+    .lookup_tcm_i     (tcm_sel),
+    .lookup_waddr_i   (addr[31:2]),
+    .lookup_be_i      (be),
+    .lookup_hit_o     (sb_hit),
+    .lookup_partial_o (sb_partial),
+    .lookup_wdata_o   (sb_fwd_data),
+    .empty_o          (sb_empty_o),
+    .full_o           (sb_full_o),
+    .almost_full_o    (sb_almost_full_o)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // TCM requests. The load of E1 has priority over the drain on its TCM.
+  // ------------------------------------------------------------------------------------------
+  logic load_req;
+  logic load_req_x;
+  logic load_req_y;
+  logic drain_req_x;
+  logic drain_req_y;
+  logic load_gnt;
+
+  assign load_req = load_ok && !sb_hit && !sb_partial && !e1_hold_other_i;
+  assign load_req_x = load_req && (tcm_sel == TcmX);
+  assign load_req_y = load_req && (tcm_sel == TcmY);
+  assign drain_req_x = sb_drain_valid && (sb_drain_tcm == TcmX) && !load_req_x;
+  assign drain_req_y = sb_drain_valid && (sb_drain_tcm == TcmY) && !load_req_y;
+  assign load_gnt = load_req_x ? xdtcm_rsp_i.gnt : ydtcm_rsp_i.gnt;
+  assign sb_drain_ack = (drain_req_x && xdtcm_rsp_i.gnt) || (drain_req_y && ydtcm_rsp_i.gnt);
+
+  assign e1_hold_o = load_ok && !e1_hold_other_i && (sb_partial || (load_req && !load_gnt));
+
+  // The store buffer holds a 32-bit word; the TCM word is 64 bits with byte enables.
+  function automatic tcm_req_t tcm_request(
+      input logic load, input logic drain, input logic [29:0] load_waddr,
+      input logic [29:0] drain_waddr, input logic [3:0] drain_be, input logic [31:0] drain_wdata);
+    tcm_req_t req;
+    req = '0;
+    req.req = load || drain;
+    req.we = !load && drain;
+    req.addr = load ? {load_waddr, 2'b00} : {drain_waddr, 2'b00};
+    req.wdata = {2{drain_wdata}};
+    if (load) begin
+      req.be = '1;
+    end else begin
+      req.be = drain_waddr[0] ? {drain_be, 4'b0000} : {4'b0000, drain_be};
+    end
+    return req;
+  endfunction
+
+  assign xdtcm_req_o = tcm_request(load_req_x, drain_req_x, addr[31:2], sb_drain_waddr,
+                                   sb_drain_be, sb_drain_wdata);
+  assign ydtcm_req_o = tcm_request(load_req_y, drain_req_y, addr[31:2], sb_drain_waddr,
+                                   sb_drain_be, sb_drain_wdata);
+
+  // ------------------------------------------------------------------------------------------
+  // E2 registers: what the load in E2 needs to pick and align its data
+  // ------------------------------------------------------------------------------------------
+  logic         e2_read_q;   // a TCM read was granted for the load now in E2
+  logic         e2_tcm_q;
+  logic [2:0]   e2_offset_q;
+  od_mem_size_e e2_size_q;
+  logic         e2_unsigned_q;
+  logic         e2_fwd_q;
+  logic [31:0]  e2_fwd_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e2_read_q <= 1'b0;
+    end else begin
+      e2_read_q <= load_req && load_gnt;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (e1_adv_i && load_ok) begin
+      e2_tcm_q <= tcm_sel;
+      e2_offset_q <= addr[2:0];
+      e2_size_q <= e1_size_i;
+      e2_unsigned_q <= e1_unsigned_i;
+      e2_fwd_q <= sb_hit;
+      e2_fwd_data_q <= sb_fwd_data;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // E2: data return, merge, alignment, extension
+  // ------------------------------------------------------------------------------------------
+  logic [63:0] rdata64;
+  logic        rvalid;
+  logic        rerr;
+  logic [31:0] word;
+  logic [31:0] shifted;
+
+  assign rdata64 = (e2_tcm_q == TcmY) ? ydtcm_rsp_i.rdata : xdtcm_rsp_i.rdata;
+  assign rvalid = (e2_tcm_q == TcmY) ? ydtcm_rsp_i.rvalid : xdtcm_rsp_i.rvalid;
+  assign rerr = (e2_tcm_q == TcmY) ? ydtcm_rsp_i.err : xdtcm_rsp_i.err;
+
+  assign word = e2_fwd_q ? e2_fwd_data_q : (e2_offset_q[2] ? rdata64[63:32] : rdata64[31:0]);
+  assign shifted = word >> {e2_offset_q[1:0], 3'b000};
+  assign e2_word_o = word;
+  assign e2_err_o = e2_read_q && rvalid && rerr;
+
+  always_comb begin
+    unique case (e2_size_q)
+      MEM_B: e2_rdata_o = {{24{shifted[7] && !e2_unsigned_q}}, shifted[7:0]};
+      MEM_H: e2_rdata_o = {{16{shifted[15] && !e2_unsigned_q}}, shifted[15:0]};
+      default: e2_rdata_o = shifted;
+    endcase
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+`ifdef OD_ASSERT_ON
+  // The reset is the asynchronous reset of the flops and the disable of the checks.
+  /* verilator lint_off SYNCASYNCNET */
+  // A granted read returns its data in the next cycle.
+  a_read_returns :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!e2_read_q || rvalid));
+  // A granted read always moves to E2 with the pipeline.
+  a_gnt_advances :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!(load_req && load_gnt) || e1_adv_i || flush_i || e1_kill_i));
+  // A load and a drain never share one TCM port in a cycle.
+  a_port_x_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(load_req_x && drain_req_x)));
+  a_port_y_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(load_req_y && drain_req_y)));
+  // Drains never reach an address outside the TCMs, so a write never returns an error.
+  a_no_alloc_fault :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!sb_alloc || in_x || in_y));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
