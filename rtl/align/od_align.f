@@ -1,0 +1,2 @@
+// Align unit: fetch queue and realignment. Needs rtl/pkg/od_pkg.sv first.
+rtl/align/od_align.sv

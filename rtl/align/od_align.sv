@@ -1,0 +1,337 @@
+// od_align: fetch queue and realignment of the front end (D stage).
+//
+// Fetch queue: Cfg.fq_lines entries of one 64-bit line each, with the line address, the valid
+// halfword range (first to last), the fault flag and the predicted-taken branch that ends the
+// line with its target. A line is written at the end of F2 (line_*_i from od_fetch, same
+// meaning as there) and is visible in D the next cycle. fq_count_o is the registered number of
+// occupied entries; fetch never presents a line when the queue is full.
+// Realignment: the valid halfwords of the head line, followed by those of the next line, form
+// the instruction stream in program order. instr_o[0] starts at the first unconsumed halfword;
+// instr_o[1] follows it. A halfword with instr[1:0] != 2'b11 is a 16-bit instruction (upper half
+// of instr zero); a 32-bit one may straddle the two lines and is valid only when both halves
+// are present. After a predicted-taken instruction the rest of its line is not valid, so the
+// next instruction comes from the target line. An instruction with a halfword in a faulting
+// line has fetch_fault set; a faulting line holds zero data (each halfword a 16-bit instruction).
+// Fields other than valid are undefined in a slot that is not valid; pred_target is zero
+// unless pred_taken. Consumption: issue_count_i (0..2, in the same cycle) removes that many
+// instructions; a line leaves the queue when its last valid halfword is consumed.
+// Flush: redirect_i.valid empties the queue at the end of the cycle and drops that cycle's
+// line; consumption in that cycle has no effect.
+module od_align
+  import od_pkg::*;
+#(
+  parameter od_cfg_t Cfg = OD_CFG_NPU_CONTROL,
+  localparam int unsigned LineOffW = $clog2(FETCH_BYTES),
+  localparam int unsigned HwIdxW = $clog2(FETCH_HALFWORDS),
+  localparam int unsigned FqCntW = od_clog2(Cfg.fq_lines + 1)
+) (
+  input  logic                clk_i,
+  input  logic                rst_ni,
+  // flush from the back end
+  input  od_redirect_t        redirect_i,
+  // fetch line from od_fetch (end of F2) and the occupancy returned to it
+  input  logic                line_valid_i,
+  input  logic [31:0]         line_pc_i,
+  input  logic [FETCH_W-1:0]  line_data_i,
+  input  logic                line_fault_i,
+  input  logic                line_taken_i,
+  input  logic [HwIdxW-1:0]   line_last_i,
+  input  logic [31:0]         line_target_i,
+  output logic [FqCntW-1:0]   fq_count_o,
+  // D stage: two instructions in program order and the number issued this cycle
+  output od_fetch_instr_t     instr_o [NUM_SLOTS],
+  input  logic [1:0]          issue_count_i
+);
+
+  localparam int unsigned Lines = Cfg.fq_lines;
+  localparam int unsigned PtrW = od_clog2(Lines);
+  localparam int unsigned HwCntW = HwIdxW + 1;  // a count of 0..FETCH_HALFWORDS
+  localparam int unsigned WinHw = 2 * NUM_SLOTS;  // halfwords that two instructions span
+  localparam int unsigned SrcHw = 2 * FETCH_HALFWORDS;  // halfwords of the head and next line
+  localparam int unsigned WinCntW = $clog2(SrcHw + 1);  // a count of 0..SrcHw
+
+  typedef struct packed {
+    logic [31:LineOffW]  line;    // line address
+    logic [HwIdxW-1:0]   last;    // last valid halfword
+    logic                taken;   // the instruction ending at last is predicted taken
+    logic [31:1]         target;  // its predicted target
+    logic                fault;   // instruction access fault
+    logic [FETCH_W-1:0]  data;
+  } fq_entry_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Declarations
+  // ------------------------------------------------------------------------------------------
+  fq_entry_t          fq_q    [Lines];
+  logic [HwIdxW-1:0]  first_q [Lines];   // first unconsumed halfword of each entry
+  logic [PtrW-1:0]    head_q;
+  logic [PtrW-1:0]    head_d;
+  logic [PtrW-1:0]    tail_q;
+  logic [PtrW-1:0]    tail_d;
+  logic [FqCntW-1:0]  cnt_q;
+  logic [FqCntW-1:0]  cnt_d;
+  // write side
+  logic               wr_valid;
+  fq_entry_t          wr_entry;
+  logic [HwIdxW-1:0]  wr_first;
+  // window over the head line (line 0) and the next line (line 1)
+  logic [PtrW-1:0]    head_next;
+  fq_entry_t          ln0;
+  fq_entry_t          ln1;
+  logic [HwIdxW-1:0]  ln0_first;
+  logic [HwIdxW-1:0]  ln1_first;
+  logic               ln0_valid;
+  logic               ln1_valid;
+  logic [HwCntW-1:0]  ln0_cnt;           // valid halfwords left in line 0 (1..4)
+  logic [HwCntW-1:0]  ln1_cnt;
+  logic [15:0]        src_hw   [SrcHw];
+  logic [SrcHw-1:0]   win_sel  [WinHw];  // one-hot source of each window halfword
+  logic [15:0]        win_hw   [WinHw];
+  logic [WinHw-1:0]   win_valid;
+  logic [WinHw-1:0]   win_in_ln1;        // window halfword comes from line 1
+  logic [WinHw-1:0]   win_fault;
+  logic [WinHw-1:0]   win_taken;         // last halfword of a predicted-taken instruction
+  logic [31:1]        win_pc   [WinHw];
+  // instructions
+  logic [NUM_SLOTS-1:0] slot_valid;
+  logic [NUM_SLOTS-1:0] slot_is32;
+  logic [HwCntW-1:0]    slot_len [NUM_SLOTS];
+  // consumption
+  logic [WinCntW-1:0] cons_hw;           // halfwords consumed this cycle
+  logic [1:0]         free_lines;
+  logic               upd0;              // line 0 stays, its first halfword moves
+  logic               upd1;              // line 0 leaves, line 1's first halfword moves
+  logic [HwIdxW-1:0]  upd0_first;
+  logic [HwIdxW-1:0]  upd1_first;
+
+  // ------------------------------------------------------------------------------------------
+  // Fetch-line source. The loop buffer's hit line joins here as a second source, selected
+  // instead of the ITCM line of od_fetch; the queue behind this point does not change.
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    wr_valid        = line_valid_i && !redirect_i.valid;
+    wr_entry.line   = line_pc_i[31:LineOffW];
+    wr_entry.last   = line_last_i;
+    wr_entry.taken  = line_taken_i;
+    wr_entry.target = line_target_i[31:1];
+    wr_entry.fault  = line_fault_i;
+    wr_entry.data   = line_data_i;
+    wr_first        = line_pc_i[LineOffW-1:1];
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Window: the head line and the next one
+  // ------------------------------------------------------------------------------------------
+  assign head_next = head_q + 1'b1;
+  assign ln0       = fq_q[head_q];
+  assign ln1       = fq_q[head_next];
+  assign ln0_first = first_q[head_q];
+  assign ln1_first = first_q[head_next];
+  assign ln0_valid = (cnt_q != '0);
+  assign ln1_valid = (cnt_q > FqCntW'(1));
+  assign ln0_cnt   = HwCntW'(ln0.last) - HwCntW'(ln0_first) + 1'b1;
+  assign ln1_cnt   = HwCntW'(ln1.last) - HwCntW'(ln1_first) + 1'b1;
+
+  for (genvar h = 0; h < FETCH_HALFWORDS; h++) begin : gen_src
+    assign src_hw[h]                   = ln0.data[16*h+:16];
+    assign src_hw[FETCH_HALFWORDS + h] = ln1.data[16*h+:16];
+  end
+
+  // Window halfword w is line 0's halfword first0 + w while w < cnt0, else line 1's halfword
+  // first1 + (w - cnt0) while that is below cnt1.
+  for (genvar w = 0; w < WinHw; w++) begin : gen_win
+    logic              in_ln0;
+    logic [HwCntW-1:0] pos0;
+    logic [HwCntW-1:0] pos1;
+    logic              in_ln1;
+
+    assign in_ln0 = ln0_valid && (HwCntW'(w) < ln0_cnt);
+    assign pos0   = HwCntW'(ln0_first) + HwCntW'(w);
+    assign pos1   = HwCntW'(ln1_first) + (HwCntW'(w) - ln0_cnt);
+    assign in_ln1 = ln0_valid && ln1_valid && (HwCntW'(w) >= ln0_cnt) &&
+                    ((HwCntW'(w) - ln0_cnt) < ln1_cnt);
+
+    for (genvar h = 0; h < FETCH_HALFWORDS; h++) begin : gen_sel
+      assign win_sel[w][h]                   = in_ln0 && (pos0 == HwCntW'(h));
+      assign win_sel[w][FETCH_HALFWORDS + h] = in_ln1 && (pos1 == HwCntW'(h));
+    end
+
+    always_comb begin
+      win_hw[w] = '0;
+      for (int unsigned s = 0; s < SrcHw; s++) begin
+        win_hw[w] = win_hw[w] | ({16{win_sel[w][s]}} & src_hw[s]);
+      end
+    end
+
+    assign win_valid[w]  = in_ln0 || in_ln1;
+    assign win_in_ln1[w] = !in_ln0;
+    assign win_fault[w]  = (in_ln0 && ln0.fault) || (in_ln1 && ln1.fault);
+    assign win_taken[w]  = (in_ln0 && ln0.taken && (pos0 == HwCntW'(ln0.last))) ||
+                           (in_ln1 && ln1.taken && (pos1 == HwCntW'(ln1.last)));
+    assign win_pc[w]     = in_ln0 ? {ln0.line, pos0[HwIdxW-1:0]} : {ln1.line, pos1[HwIdxW-1:0]};
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Instructions: slot 0 starts at window halfword 0, slot 1 right after slot 0
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    int unsigned b;  // first window halfword of the slot
+    b = 0;
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      slot_is32[s]  = (win_hw[b][1:0] == 2'b11);
+      slot_len[s]   = slot_is32[s] ? HwCntW'(2) : HwCntW'(1);
+      slot_valid[s] = win_valid[b] && (!slot_is32[s] || win_valid[b+1]);
+      if (s > 0) begin
+        slot_valid[s] = slot_valid[s] && slot_valid[s-1];
+      end
+      instr_o[s].valid       = slot_valid[s];
+      instr_o[s].pc          = {win_pc[b], 1'b0};
+      instr_o[s].instr       = slot_is32[s] ? {win_hw[b+1], win_hw[b]} : {16'h0, win_hw[b]};
+      instr_o[s].compressed  = !slot_is32[s];
+      instr_o[s].fetch_fault = win_fault[b] || (slot_is32[s] && win_fault[b+1]);
+      instr_o[s].pred_taken  = win_taken[b] || (slot_is32[s] && win_taken[b+1]);
+      // The target is that of the line holding the predicted instruction's last halfword.
+      if (!instr_o[s].pred_taken) begin
+        instr_o[s].pred_target = '0;
+      end else if ((win_taken[b] ? win_in_ln1[b] : win_in_ln1[b+1])) begin
+        instr_o[s].pred_target = {ln1.target, 1'b0};
+      end else begin
+        instr_o[s].pred_target = {ln0.target, 1'b0};
+      end
+      b = b + (slot_is32[s] ? 2 : 1);
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Consumption: lines freed and the new first halfword
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    cons_hw = '0;
+    if (issue_count_i != 2'd0) begin
+      cons_hw = WinCntW'(slot_len[0]);
+    end
+    if (issue_count_i == 2'd2) begin
+      cons_hw = cons_hw + WinCntW'(slot_len[1]);
+    end
+  end
+
+  always_comb begin
+    free_lines = 2'd0;
+    upd0       = 1'b0;
+    upd1       = 1'b0;
+    upd0_first = ln0_first + HwIdxW'(cons_hw);
+    upd1_first = ln1_first + HwIdxW'(cons_hw - WinCntW'(ln0_cnt));
+    if (cons_hw == '0) begin
+      free_lines = 2'd0;
+    end else if (cons_hw < WinCntW'(ln0_cnt)) begin
+      upd0 = 1'b1;
+    end else if (cons_hw == WinCntW'(ln0_cnt)) begin
+      free_lines = 2'd1;
+    end else if (cons_hw < (WinCntW'(ln0_cnt) + WinCntW'(ln1_cnt))) begin
+      free_lines = 2'd1;
+      upd1       = 1'b1;
+    end else begin
+      free_lines = 2'd2;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Pointers and occupancy; a flush overrides consumption and the write
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    if (redirect_i.valid) begin
+      head_d = '0;
+      tail_d = '0;
+      cnt_d  = '0;
+    end else begin
+      head_d = head_q + PtrW'(free_lines);
+      tail_d = tail_q + PtrW'(wr_valid);
+      cnt_d  = cnt_q - FqCntW'(free_lines) + FqCntW'(wr_valid);
+    end
+  end
+
+  assign fq_count_o = cnt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
+      cnt_q  <= '0;
+    end else begin
+      head_q <= head_d;
+      tail_q <= tail_d;
+      cnt_q  <= cnt_d;
+    end
+  end
+
+  // Entries: the write goes to the free tail entry; the first-halfword update goes to an
+  // occupied entry, so the two never meet.
+  for (genvar e = 0; e < Lines; e++) begin : gen_entry
+    always_ff @(posedge clk_i) begin
+      if (wr_valid && (tail_q == PtrW'(e))) begin
+        fq_q[e] <= wr_entry;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (wr_valid && (tail_q == PtrW'(e))) begin
+        first_q[e] <= wr_first;
+      end else if (upd0 && (head_q == PtrW'(e))) begin
+        first_q[e] <= upd0_first;
+      end else if (upd1 && (head_next == PtrW'(e))) begin
+        first_q[e] <= upd1_first;
+      end
+    end
+  end
+
+  // Bit 0 of instruction addresses is always zero; a flush does not need the redirect target.
+  logic unused_bits;
+  assign unused_bits = ^{line_pc_i[0], line_target_i[0], redirect_i.pc};
+
+  // ------------------------------------------------------------------------------------------
+  // Parameter checks and assertions
+  // ------------------------------------------------------------------------------------------
+  if ((Lines < 2) || ((Lines & (Lines - 1)) != 0)) begin : gen_cfg_check
+    $fatal(1, "od_align: Cfg.fq_lines must be a power of two, at least 2");
+  end
+
+`ifdef OD_ASSERT_ON
+  // The queue never overflows: a line arrives only when an entry is free.
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!line_valid_i || (cnt_q < FqCntW'(Lines))));
+  a_cnt_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (cnt_q <= FqCntW'(Lines)));
+  a_cnt_ptrs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((cnt_q == '0) || (cnt_q == FqCntW'(Lines)) ||
+       (PtrW'(tail_q - head_q) == PtrW'(cnt_q))));
+  // issue_count never exceeds the valid instructions.
+  a_issue_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (32'(issue_count_i) <= 32'(instr_o[0].valid) + 32'(instr_o[1].valid)));
+  a_slot_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!instr_o[1].valid || instr_o[0].valid));
+  // Consumption stays inside the window.
+  a_cons_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (redirect_i.valid || (free_lines <= 2'(cnt_q > FqCntW'(1) ? 2 : cnt_q))));
+  // Each window halfword has at most one source.
+  for (genvar w = 0; w < WinHw; w++) begin : gen_sel_assert
+    a_win_sel_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ($onehot0(win_sel[w])));
+  end
+  // The write and the first-halfword update never address the same entry.
+  a_wr_upd0_excl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!(wr_valid && upd0 && (tail_q == head_q))));
+  a_wr_upd1_excl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!(wr_valid && upd1 && (tail_q == head_next))));
+  // A line's valid halfword range is never empty.
+  a_line_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!line_valid_i || (line_last_i >= line_pc_i[LineOffW-1:1])));
+`endif
+
+endmodule

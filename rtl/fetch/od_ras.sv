@@ -1,0 +1,139 @@
+// od_ras: return-address stack of the fetch unit, Cfg.ras_depth entries in flops.
+//
+// Two pointer sets share one circular array. The speculative side is moved by predictions in
+// F2 (spec_push_i on a predicted call, spec_pop_i on a predicted return); top_o and empty_o
+// show its top, combinationally. The resolved side is moved by branch resolution in E1
+// (res_push_i on any resolved call, res_pop_i on any resolved return). On a redirect
+// (restore_i) the speculative pointers are restored to the resolved ones, including that
+// cycle's resolution, so wrong-path pushes and pops are undone. A call that resolves with a
+// mispredict (res_write_i, the same cycle as its redirect) writes its return address at the
+// resolved push position: a call that the BTB missed then still leaves the stack correct.
+// The pointer wraps: a push onto a full stack overwrites the oldest entry; a pop of an empty
+// stack leaves it empty. Updates are visible in the following cycle.
+module od_ras
+  import od_pkg::*;
+#(
+  parameter od_cfg_t Cfg = OD_CFG_NPU_CONTROL
+) (
+  input  logic        clk_i,
+  input  logic        rst_ni,
+  // speculative side (F2)
+  input  logic        spec_push_i,
+  input  logic [31:1] spec_push_addr_i,
+  input  logic        spec_pop_i,
+  output logic [31:1] top_o,
+  output logic        empty_o,
+  // resolved side (E1) and restore (redirect)
+  input  logic        res_push_i,
+  input  logic        res_pop_i,
+  input  logic        res_write_i,
+  input  logic [31:1] res_write_addr_i,
+  input  logic        restore_i
+);
+
+  localparam int unsigned Depth = Cfg.ras_depth;
+  localparam int unsigned PtrW = od_clog2(Depth);
+  localparam int unsigned CntW = od_clog2(Depth + 1);
+
+  logic [31:1]     stack_q [Depth];
+  logic [PtrW-1:0] spec_ptr_q;   // next free position of the speculative stack
+  logic [PtrW-1:0] spec_ptr_d;
+  logic [CntW-1:0] spec_cnt_q;   // valid entries of the speculative stack, saturating at Depth
+  logic [CntW-1:0] spec_cnt_d;
+  logic [PtrW-1:0] res_ptr_q;
+  logic [PtrW-1:0] res_ptr_d;
+  logic [CntW-1:0] res_cnt_q;
+  logic [CntW-1:0] res_cnt_d;
+
+  assign top_o   = stack_q[spec_ptr_q - 1'b1];
+  assign empty_o = (spec_cnt_q == '0);
+
+  // ------------------------------------------------------------------------------------------
+  // Resolved pointers
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    res_ptr_d = res_ptr_q;
+    res_cnt_d = res_cnt_q;
+    if (res_push_i) begin
+      res_ptr_d = res_ptr_q + 1'b1;
+      if (res_cnt_q != CntW'(Depth)) begin
+        res_cnt_d = res_cnt_q + 1'b1;
+      end
+    end else if (res_pop_i && (res_cnt_q != '0)) begin
+      res_ptr_d = res_ptr_q - 1'b1;
+      res_cnt_d = res_cnt_q - 1'b1;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Speculative pointers: a restore overrides that cycle's prediction
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    spec_ptr_d = spec_ptr_q;
+    spec_cnt_d = spec_cnt_q;
+    if (restore_i) begin
+      spec_ptr_d = res_ptr_d;
+      spec_cnt_d = res_cnt_d;
+    end else if (spec_push_i) begin
+      spec_ptr_d = spec_ptr_q + 1'b1;
+      if (spec_cnt_q != CntW'(Depth)) begin
+        spec_cnt_d = spec_cnt_q + 1'b1;
+      end
+    end else if (spec_pop_i && (spec_cnt_q != '0)) begin
+      spec_ptr_d = spec_ptr_q - 1'b1;
+      spec_cnt_d = spec_cnt_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spec_ptr_q <= '0;
+      spec_cnt_q <= '0;
+      res_ptr_q  <= '0;
+      res_cnt_q  <= '0;
+    end else begin
+      spec_ptr_q <= spec_ptr_d;
+      spec_cnt_q <= spec_cnt_d;
+      res_ptr_q  <= res_ptr_d;
+      res_cnt_q  <= res_cnt_d;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Entries: the resolved write comes with a restore, which discards that cycle's prediction,
+  // so it takes priority over a speculative push.
+  // ------------------------------------------------------------------------------------------
+  for (genvar e = 0; e < Depth; e++) begin : gen_entry
+    always_ff @(posedge clk_i) begin
+      if (res_write_i && (res_ptr_q == PtrW'(e))) begin
+        stack_q[e] <= res_write_addr_i;
+      end else if (spec_push_i && !restore_i && (spec_ptr_q == PtrW'(e))) begin
+        stack_q[e] <= spec_push_addr_i;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Parameter checks and assertions
+  // ------------------------------------------------------------------------------------------
+  if ((Depth < 2) || ((Depth & (Depth - 1)) != 0)) begin : gen_cfg_check
+    $fatal(1, "od_ras: Cfg.ras_depth must be a power of two, at least 2");
+  end
+
+`ifdef OD_ASSERT_ON
+  // One prediction per cycle: never a push and a pop together.
+  a_spec_excl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(spec_push_i && spec_pop_i)));
+  a_res_excl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(res_push_i && res_pop_i)));
+  // A resolved write belongs to a resolved call that redirects.
+  a_res_write_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!res_write_i || (res_push_i && restore_i)));
+  a_spec_cnt_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (spec_cnt_q <= CntW'(Depth)));
+  a_res_cnt_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (res_cnt_q <= CntW'(Depth)));
+`endif
+
+endmodule
