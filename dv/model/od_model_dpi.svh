@@ -6,7 +6,10 @@
 `ifndef OD_MODEL_DPI_SVH_
 `define OD_MODEL_DPI_SVH_
 
-import "DPI-C" function int od_model_init(input string elf_path, input int cfg);
+import "DPI-C" function int od_model_init(
+  input string elf_path,
+  input int cfg
+);
 import "DPI-C" function int od_model_load_elf(input string elf_path);
 import "DPI-C" function int od_model_step(
   output int unsigned pc,
@@ -25,8 +28,14 @@ import "DPI-C" function int od_model_step(
   output int unsigned trap,
   output int unsigned pc_next
 );
-import "DPI-C" function void od_model_set_csr(input int unsigned addr, input int unsigned value);
-import "DPI-C" function void od_model_set_reg(input int unsigned rd, input int unsigned value);
+import "DPI-C" function void od_model_set_csr(
+  input int unsigned addr,
+  input int unsigned value
+);
+import "DPI-C" function void od_model_set_reg(
+  input int unsigned rd,
+  input int unsigned value
+);
 import "DPI-C" function int unsigned od_model_read_mem(input int unsigned addr);
 import "DPI-C" function void od_model_raise_irq(input int unsigned cause);
 import "DPI-C" function int unsigned od_model_get_reg(input int unsigned r);
@@ -35,6 +44,9 @@ import "DPI-C" function int unsigned od_model_get_freg(input int unsigned r);
 import "DPI-C" function int unsigned od_model_get_csr(input int unsigned addr);
 import "DPI-C" function int unsigned od_model_get_acc_lo(input int unsigned a);
 import "DPI-C" function int unsigned od_model_get_acc_hi(input int unsigned a);
-import "DPI-C" function int od_model_elf_symbol(input string name, output int unsigned value);
+import "DPI-C" function int od_model_elf_symbol(
+  input string name,
+  output int unsigned value
+);
 
 `endif  // OD_MODEL_DPI_SVH_

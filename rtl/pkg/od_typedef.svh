@@ -112,14 +112,14 @@
   } name``_resp_t;
 
 // AXI4 response codes
-`define OD_AXI_RESP_OKAY   2'b00
+`define OD_AXI_RESP_OKAY 2'b00
 `define OD_AXI_RESP_EXOKAY 2'b01
 `define OD_AXI_RESP_SLVERR 2'b10
 `define OD_AXI_RESP_DECERR 2'b11
 
 // AXI4 burst types
 `define OD_AXI_BURST_FIXED 2'b00
-`define OD_AXI_BURST_INCR  2'b01
-`define OD_AXI_BURST_WRAP  2'b10
+`define OD_AXI_BURST_INCR 2'b01
+`define OD_AXI_BURST_WRAP 2'b10
 
 `endif  // OD_TYPEDEF_SVH

@@ -1,0 +1,11 @@
+// File list of the Omaha-DSP core complex, in dependency order. Paths from the repository
+// root; use with +incdir+rtl/pkg.
+rtl/pkg/od_pkg.sv
+rtl/pkg/od_bus_pkg.sv
+-f rtl/common/od_common.f
+-f rtl/tcm/od_tcm.f
+-f rtl/fetch/od_fetch.f
+-f rtl/align/od_align.f
+-f rtl/core/od_core.f
+rtl/top/od_top.sv
+rtl/top/od_top_sensor_hub.sv

@@ -1,0 +1,266 @@
+// od_top: the Omaha-DSP core complex.
+//
+// Instances every unit at its final boundary: the front end (od_fetch: F1, F2; od_align: fetch
+// queue and realignment for D), the back end (od_core: D issue, E1, E2, W), the ITCM and the
+// X and Y DTCMs (od_tcm, each with its core/slave bank arbiter). The AXI4 master and slave
+// ports, the APB debug port and the interrupt inputs are the final ports of the complex; the
+// units behind them are not in this release and the ports are driven to the idle values listed
+// below (doc/integration.rst, "Ports not yet connected").
+//
+// Clocks and resets: clk_i (core and AXI, 400 MHz) with rst_ni; dbg_clk_i (APB, 100 MHz) with
+// dbg_rst_ni. Both resets are active low, asserted asynchronously and released through a
+// reset synchronizer in their own clock domain.
+//
+// Idle values of the ports whose units are not in this release: AXI master: no valid, no
+// ready. AXI slave: no ready, no valid (a master that starts a transaction waits). APB:
+// pready = 1 with pslverr = 1 and prdata = 0 for every access. irq_i is not sampled.
+// core_halted_o = 0, bus_error_o = 0.
+module od_top
+  import od_pkg::*;
+#(
+  parameter od_cfg_t Cfg = OD_CFG_NPU_CONTROL,
+  parameter type axi_mst_req_t = od_bus_pkg::od_axi_mst_req_t,
+  parameter type axi_mst_resp_t = od_bus_pkg::od_axi_mst_resp_t,
+  parameter type axi_slv_req_t = od_bus_pkg::od_axi_slv_req_t,
+  parameter type axi_slv_resp_t = od_bus_pkg::od_axi_slv_resp_t,
+  parameter type apb_req_t = od_bus_pkg::od_apb_req_t,
+  parameter type apb_resp_t = od_bus_pkg::od_apb_resp_t
+) (
+  // core and AXI clock domain
+  input  logic                       clk_i,
+  input  logic                       rst_ni,
+  // debug clock domain
+  input  logic                       dbg_clk_i,
+  input  logic                       dbg_rst_ni,
+  // boot
+  input  logic [31:0]                boot_addr_i,     // first fetch address after reset
+  input  logic                       fetch_enable_i,  // fetch starts when high
+  // AXI4 master: fetch and data outside the TCMs
+  output axi_mst_req_t               axi_mst_req_o,
+  input  axi_mst_resp_t              axi_mst_resp_i,
+  // AXI4 slave: access to the ITCM and the X and Y DTCMs
+  input  axi_slv_req_t               axi_slv_req_i,
+  output axi_slv_resp_t              axi_slv_resp_o,
+  // APB debug slave, dbg_clk_i domain
+  input  apb_req_t                   apb_req_i,
+  output apb_resp_t                  apb_resp_o,
+  // interrupt sources, asynchronous to clk_i
+  input  logic [Cfg.irq_sources-1:0] irq_i,
+  // status
+  output logic                       core_halted_o,    // halted by the debug unit
+  output logic                       core_sleeping_o,  // waiting in WFI
+  output logic                       bus_error_o,      // imprecise store bus error pending
+  // retirement, one channel per slot, program order
+  output od_rvfi_t                   rvfi_o [NUM_SLOTS]
+);
+
+  // ------------------------------------------------------------------------------------------
+  // Resets
+  // ------------------------------------------------------------------------------------------
+  logic rst_core_n;
+  logic rst_dbg_n;
+
+  od_reset_sync u_rst_sync_core (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .rst_no (rst_core_n)
+  );
+
+  od_reset_sync u_rst_sync_dbg (
+    .clk_i  (dbg_clk_i),
+    .rst_ni (dbg_rst_ni),
+    .rst_no (rst_dbg_n)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Front end: F1, F2 and the align unit (D)
+  // ------------------------------------------------------------------------------------------
+  od_tcm_req_t     itcm_req;
+  od_tcm_rsp_t     itcm_rsp;
+  od_fetch_instr_t instr [NUM_SLOTS];
+  logic [1:0]      issue_count;
+  od_redirect_t    redirect;
+  od_bp_update_t   bp_update;
+
+  localparam int unsigned HwIdxW = $clog2(FETCH_HALFWORDS);
+  localparam int unsigned FqCntW = od_clog2(Cfg.fq_lines + 1);
+
+  // fetch line from F2 into the fetch queue
+  logic               line_valid;
+  logic [31:0]        line_pc;
+  logic [FETCH_W-1:0] line_data;
+  logic               line_fault;
+  logic               line_taken;
+  logic [HwIdxW-1:0]  line_last;
+  logic [31:0]        line_target;
+  logic [FqCntW-1:0]  fq_count;
+
+  od_fetch #(
+    .Cfg       (Cfg),
+    .tcm_req_t (od_tcm_req_t),
+    .tcm_rsp_t (od_tcm_rsp_t)
+  ) u_fetch (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_core_n),
+    .fetch_enable_i (fetch_enable_i),
+    .boot_addr_i    (boot_addr_i),
+    .redirect_i     (redirect),
+    .bp_update_i    (bp_update),
+    .itcm_req_o     (itcm_req),
+    .itcm_rsp_i     (itcm_rsp),
+    .line_valid_o   (line_valid),
+    .line_pc_o      (line_pc),
+    .line_data_o    (line_data),
+    .line_fault_o   (line_fault),
+    .line_taken_o   (line_taken),
+    .line_last_o    (line_last),
+    .line_target_o  (line_target),
+    .fq_count_i     (fq_count)
+  );
+
+  od_align #(
+    .Cfg(Cfg)
+  ) u_align (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_core_n),
+    .redirect_i    (redirect),
+    .line_valid_i  (line_valid),
+    .line_pc_i     (line_pc),
+    .line_data_i   (line_data),
+    .line_fault_i  (line_fault),
+    .line_taken_i  (line_taken),
+    .line_last_i   (line_last),
+    .line_target_i (line_target),
+    .fq_count_o    (fq_count),
+    .instr_o       (instr),
+    .issue_count_i (issue_count)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Back end: issue, E1, E2, W
+  // ------------------------------------------------------------------------------------------
+  od_tcm_req_t xdtcm_req;
+  od_tcm_rsp_t xdtcm_rsp;
+  od_tcm_req_t ydtcm_req;
+  od_tcm_rsp_t ydtcm_rsp;
+
+  od_core #(
+    .Cfg       (Cfg),
+    .tcm_req_t (od_tcm_req_t),
+    .tcm_rsp_t (od_tcm_rsp_t)
+  ) u_core (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_core_n),
+    .instr_i       (instr),
+    .issue_count_o (issue_count),
+    .redirect_o    (redirect),
+    .bp_update_o   (bp_update),
+    .xdtcm_req_o   (xdtcm_req),
+    .xdtcm_rsp_i   (xdtcm_rsp),
+    .ydtcm_req_o   (ydtcm_req),
+    .ydtcm_rsp_i   (ydtcm_rsp),
+    .sleeping_o    (core_sleeping_o),
+    .rvfi_o        (rvfi_o)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // TCMs. The slave-side ports belong to the AXI slave, which is not in this release.
+  // ------------------------------------------------------------------------------------------
+  od_tcm_req_t itcm_slv_req;
+  od_tcm_rsp_t itcm_slv_rsp;
+  od_tcm_req_t xdtcm_slv_req;
+  od_tcm_rsp_t xdtcm_slv_rsp;
+  od_tcm_req_t ydtcm_slv_req;
+  od_tcm_rsp_t ydtcm_slv_rsp;
+
+  assign itcm_slv_req = '0;
+  assign xdtcm_slv_req = '0;
+  assign ydtcm_slv_req = '0;
+
+  od_tcm #(
+    .Cfg   (Cfg),
+    .Base  (Cfg.itcm_base),
+    .Bytes (Cfg.itcm_bytes),
+    .req_t (od_tcm_req_t),
+    .rsp_t (od_tcm_rsp_t)
+  ) u_itcm (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_core_n),
+    .core_req_i (itcm_req),
+    .core_rsp_o (itcm_rsp),
+    .slv_req_i  (itcm_slv_req),
+    .slv_rsp_o  (itcm_slv_rsp)
+  );
+
+  od_tcm #(
+    .Cfg   (Cfg),
+    .Base  (Cfg.xdtcm_base),
+    .Bytes (Cfg.xdtcm_bytes),
+    .req_t (od_tcm_req_t),
+    .rsp_t (od_tcm_rsp_t)
+  ) u_xdtcm (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_core_n),
+    .core_req_i (xdtcm_req),
+    .core_rsp_o (xdtcm_rsp),
+    .slv_req_i  (xdtcm_slv_req),
+    .slv_rsp_o  (xdtcm_slv_rsp)
+  );
+
+  od_tcm #(
+    .Cfg   (Cfg),
+    .Base  (Cfg.ydtcm_base),
+    .Bytes (Cfg.ydtcm_bytes),
+    .req_t (od_tcm_req_t),
+    .rsp_t (od_tcm_rsp_t)
+  ) u_ydtcm (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_core_n),
+    .core_req_i (ydtcm_req),
+    .core_rsp_o (ydtcm_rsp),
+    .slv_req_i  (ydtcm_slv_req),
+    .slv_rsp_o  (ydtcm_slv_rsp)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Ports whose units are not in this release: documented idle values
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    axi_mst_req_o = '0;
+  end
+
+  always_comb begin
+    axi_slv_resp_o = '0;
+  end
+
+  // The debug domain answers every APB access with an error until the debug unit lands.
+  always_comb begin
+    apb_resp_o = '0;
+    apb_resp_o.pready = 1'b1;
+    apb_resp_o.pslverr = 1'b1;
+  end
+
+  assign core_halted_o = 1'b0;
+  assign bus_error_o = 1'b0;
+
+  // Inputs of the units not in this release.
+  logic unused_inputs;
+  assign unused_inputs = ^{axi_mst_resp_i, axi_slv_req_i, apb_req_i, irq_i, rst_dbg_n,
+                           itcm_slv_rsp, xdtcm_slv_rsp, ydtcm_slv_rsp};
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+  if (Cfg.irq_sources < 1 || Cfg.irq_sources > 64) begin : gen_check_irq_sources
+    $fatal(1, "od_top: Cfg.irq_sources must be 1 to 64");
+  end
+
+`ifdef OD_ASSERT_ON
+
+  // The retirement channels are filled in program order: slot 1 never retires alone.
+  a_rvfi_order :
+  assert property (@(posedge clk_i) disable iff (!rst_core_n)
+      (!rvfi_o[1].valid || rvfi_o[0].valid));
+`endif
+
+endmodule
