@@ -1,0 +1,129 @@
+# Omaha-DSP core complex: lint, elaboration, simulation and tests.
+#
+#   make lint              Verilator -Wall and slang on both configurations, Verible format check
+#   make elab              Yosys (read_slang) elaboration of both configurations: hierarchy,
+#                          processes, netlist check and no latches
+#   make test              every program of dv/tests/cases/tests.list on its configurations with
+#                          the scoreboard, the QEMU comparisons and random streams
+#   make sim PROG=x.elf CONFIG=npu-control|sensor-hub   one program (default: alu_reg)
+#   make format            rewrite rtl/ and dv/ SystemVerilog in the project's format
+#   make clean
+BUILD_DIR ?= build
+CONFIG    ?= npu-control
+CONFIGS   := npu-control sensor-hub
+PYTHON    ?= python3
+
+cfg_sel_npu-control := 0
+cfg_sel_sensor-hub  := 1
+top_npu-control     := od_top
+top_sensor-hub      := od_top_sensor_hub
+
+# ---------------------------------------------------------------------------------------------
+# Sources
+# ---------------------------------------------------------------------------------------------
+RTL_F     := rtl/od_top.f
+RTL_INC   := +incdir+rtl/pkg
+DV_INC    := +incdir+dv/env +incdir+dv/tb +incdir+dv/model
+DV_SV     := $(wildcard dv/env/*_if.sv) dv/env/od_env_pkg.sv dv/tb/od_tb_top.sv
+DV_DEPS   := $(wildcard dv/env/*.sv dv/env/*.svh dv/tb/*.sv dv/tb/*.svh dv/model/*.svh)
+MODEL_CC  := $(filter-out dv/model/od_model_main.cc,$(wildcard dv/model/*.cc))
+TB_CC     := dv/tb/od_tb_elf.cc $(MODEL_CC)
+SV_FILES   = $(shell find rtl dv -name '*.sv' -o -name '*.svh')
+RTL_DEPS   = $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
+
+# ---------------------------------------------------------------------------------------------
+# Verilator simulation models, one per configuration
+# ---------------------------------------------------------------------------------------------
+VERILATOR       ?= verilator
+VERILATOR_FLAGS := --binary --timing --assert -DOD_ASSERT_ON -j 0 \
+                   --x-initial unique --x-assign unique --timescale 1ps/1ps \
+                   lint/verilator.vlt -CFLAGS "-O1 -std=c++17" --top-module od_tb_top
+SIM_ARGS        := +verilator+rand+reset+2
+
+sim_bin = $(BUILD_DIR)/sim/$(1)/Vod_tb_top
+
+define SIM_RULE
+$(call sim_bin,$(1)): $(RTL_DEPS) $(DV_DEPS) $(TB_CC) lint/verilator.vlt
+	@mkdir -p $(BUILD_DIR)/sim/$(1)
+	$(VERILATOR) $(VERILATOR_FLAGS) -GCfgSel=$(cfg_sel_$(1)) $(RTL_INC) $(DV_INC) \
+	  -f $(RTL_F) $(DV_SV) $(abspath $(TB_CC)) --Mdir $(BUILD_DIR)/sim/$(1) -o Vod_tb_top \
+	  > $(BUILD_DIR)/sim/$(1)/build.log 2>&1 || (tail -40 $(BUILD_DIR)/sim/$(1)/build.log; false)
+endef
+$(foreach c,$(CONFIGS),$(eval $(call SIM_RULE,$(c))))
+
+# ---------------------------------------------------------------------------------------------
+# Programs: dv/tests/cases/NAME.S or NAME.c, linked per configuration
+# ---------------------------------------------------------------------------------------------
+RV_CC     ?= riscv64-unknown-elf-gcc
+RV_ARCH   := -march=rv32imfc_zicsr -mabi=ilp32f
+RV_CFLAGS := $(RV_ARCH) -O2 -g -static -nostdlib -nostartfiles -ffreestanding \
+             -fno-builtin -Isw/include -Idv/tests/cases
+SW_DEPS   := sw/crt0.S $(wildcard sw/include/*.h dv/tests/cases/*.h)
+TESTS_LIST := dv/tests/cases/tests.list
+
+define PROG_RULE
+$(BUILD_DIR)/sw/$(1)/%.elf: dv/tests/cases/%.S $(SW_DEPS) sw/link/$(1).ld
+	@mkdir -p $$(@D)
+	$(RV_CC) $(RV_CFLAGS) -T sw/link/$(1).ld sw/crt0.S $$< -o $$@ -lgcc
+$(BUILD_DIR)/sw/$(1)/%.elf: dv/tests/cases/%.c $(SW_DEPS) sw/link/$(1).ld
+	@mkdir -p $$(@D)
+	$(RV_CC) $(RV_CFLAGS) -T sw/link/$(1).ld sw/crt0.S $$< -o $$@ -lgcc
+$(BUILD_DIR)/sw/$(1)/%.elf: $(BUILD_DIR)/sw/gen/%.S $(SW_DEPS) sw/link/$(1).ld
+	@mkdir -p $$(@D)
+	$(RV_CC) $(RV_CFLAGS) -T sw/link/$(1).ld sw/crt0.S $$< -o $$@ -lgcc
+endef
+$(foreach c,$(CONFIGS),$(eval $(call PROG_RULE,$(c))))
+
+# Constrained-random instruction streams on fixed seeds: random_KIND_SEED
+RANDOM_STREAMS := mixed_1 hazard_2 branch_3 mem_4 compressed_5
+RANDOM_COUNT   := 400
+$(BUILD_DIR)/sw/gen/random_%.S: dv/scripts/gen_random.py
+	@mkdir -p $(@D)
+	$(PYTHON) dv/scripts/gen_random.py --kind $(word 1,$(subst _, ,$*)) \
+	  --seed $(word 2,$(subst _, ,$*)) --count $(RANDOM_COUNT) -o $@
+
+TEST_ELFS = $(shell awk '!/^\#/ && NF {n = split($$2, c, ","); \
+  for (i = 1; i <= n; i++) print "$(BUILD_DIR)/sw/" c[i] "/" $$1 ".elf"}' $(TESTS_LIST))
+RANDOM_ELFS = $(foreach s,$(RANDOM_STREAMS),$(BUILD_DIR)/sw/npu-control/random_$(s).elf)
+
+# ---------------------------------------------------------------------------------------------
+# Targets
+# ---------------------------------------------------------------------------------------------
+.PHONY: lint elab test sim format clean
+.SECONDARY:
+
+PROG ?= $(BUILD_DIR)/sw/$(CONFIG)/alu_reg.elf
+sim: $(call sim_bin,$(CONFIG)) $(PROG)
+	$(call sim_bin,$(CONFIG)) $(SIM_ARGS) +elf=$(PROG) $(SIM_PLUSARGS)
+
+test: $(foreach c,$(CONFIGS),$(call sim_bin,$(c))) $(TEST_ELFS) $(RANDOM_ELFS)
+	$(PYTHON) dv/scripts/run_tests.py --build-dir $(BUILD_DIR) --list $(TESTS_LIST) \
+	  --random "$(RANDOM_STREAMS)"
+
+TOPS := $(foreach c,$(CONFIGS),$(top_$(c)))
+
+lint: $(BUILD_DIR)/verible.flags
+	@set -e; for top in $(TOPS); do \
+	  echo "verilator --lint-only -Wall: $$top"; \
+	  $(VERILATOR) --lint-only -Wall -DOD_ASSERT_ON lint/verilator.vlt $(RTL_INC) \
+	    -f $(RTL_F) --top-module $$top; \
+	  echo "slang: $$top"; \
+	  slang -q -DOD_ASSERT_ON -Irtl/pkg -f $(RTL_F) --top $$top; \
+	done
+	@bad=0; for f in $(SV_FILES); do \
+	  verible-verilog-format --flagfile=$(BUILD_DIR)/verible.flags --verify $$f > /dev/null 2>&1 \
+	    || { echo "not in the project format: $$f"; bad=1; }; \
+	done; test $$bad = 0 || { echo "verible format check failed: run make format"; false; }
+
+$(BUILD_DIR)/verible.flags: lint/verible.format
+	@mkdir -p $(@D)
+	grep -v '^#' $< > $@
+
+elab:
+	@set -e; for top in $(TOPS); do sh dv/scripts/elab.sh $$top $(RTL_F) $(BUILD_DIR)/elab; done
+
+format: $(BUILD_DIR)/verible.flags
+	verible-verilog-format --flagfile=$(BUILD_DIR)/verible.flags --inplace $(SV_FILES)
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,34 @@
+// od_env: the top-level verification environment. Builds the retirement monitor, the
+// scoreboard against the reference model, the coverage collector and the four port agents,
+// connects them to the testbench's interfaces and starts their processes.
+class od_env;
+  od_scoreboard sb;
+  od_coverage cov;
+  od_rvfi_monitor mon;
+  od_axi_slave_agent axi_mem;
+  od_axi_master_agent axi_mst;
+  od_apb_agent apb;
+  od_irq_agent irq;
+
+  function new(virtual od_rvfi_if rvfi_vif, virtual od_axi_mst_if axi_mst_vif,
+               virtual od_axi_slv_if axi_slv_vif, virtual od_apb_if apb_vif,
+               virtual od_irq_if irq_vif);
+    sb = new();
+    cov = new();
+    mon = new(rvfi_vif, sb, cov);
+    axi_mem = new(axi_mst_vif);
+    axi_mst = new(axi_slv_vif);
+    apb = new(apb_vif);
+    irq = new(irq_vif);
+  endfunction
+
+  task run();
+    fork
+      mon.run();
+      axi_mem.run();
+      axi_mst.run();
+      apb.reset();
+      irq.reset();
+    join_none
+  endtask
+endclass

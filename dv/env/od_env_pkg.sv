@@ -1,0 +1,24 @@
+// od_env_pkg: the class-based verification environment of od_top, one class per file.
+//
+// Holds the DPI-C imports of the reference model and of the ELF loader, then the classes
+// in dependency order: transaction, scoreboard, coverage, monitor, the four port agents,
+// environment and tests.
+`include "od_typedef.svh"
+
+package od_env_pkg;
+  timeunit 1ps; timeprecision 1ps;
+
+  `include "od_model_dpi.svh"
+  `include "od_tb_elf_dpi.svh"
+  `include "od_rvfi_txn.svh"
+  `include "od_scoreboard.svh"
+  `include "od_coverage.svh"
+  `include "od_rvfi_monitor.svh"
+  `include "od_axi_slave_agent.svh"
+  `include "od_axi_master_agent.svh"
+  `include "od_apb_agent.svh"
+  `include "od_irq_agent.svh"
+  `include "od_env.svh"
+  `include "od_test_base.svh"
+  `include "od_test_program.svh"
+endpackage

@@ -1,0 +1,25 @@
+// od_test_program: runs one program to its end with every agent idle: the core executes
+// from the TCMs, each retired instruction is checked against the reference model, and the
+// program's own checks decide pass or fail through tohost. Plusargs:
+//   +axi_mem_latency=MIN,MAX   latency of the memory behind the AXI master port
+//   +axi_mem_ready=PCT         ready percentage of that memory (backpressure)
+// They take effect once the bus interface unit drives the master port.
+class od_test_program extends od_test_base;
+  function new(od_env env, string elf_path, int config_sel);
+    super.new(env, elf_path, config_sel);
+  endfunction
+
+  virtual function void configure();
+    int unsigned lo;
+    int unsigned hi;
+    int unsigned pct;
+    string s;
+    if ($value$plusargs("axi_mem_latency=%s", s)) begin
+      if ($sscanf(s, "%d,%d", lo, hi) == 2) begin
+        env.axi_mem.min_latency = lo;
+        env.axi_mem.max_latency = hi;
+      end
+    end
+    if ($value$plusargs("axi_mem_ready=%d", pct)) env.axi_mem.ready_pct = pct;
+  endfunction
+endclass

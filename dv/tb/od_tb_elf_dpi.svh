@@ -1,0 +1,8 @@
+// DPI-C imports of the testbench ELF loader (od_tb_elf.cc).
+import "DPI-C" function int od_tb_elf_load(input string path);
+import "DPI-C" function int od_tb_elf_word(
+  input int unsigned addr,
+  output int unsigned data
+);
+import "DPI-C" function int unsigned od_tb_elf_symbol(input string name);
+import "DPI-C" function int unsigned od_tb_elf_entry();

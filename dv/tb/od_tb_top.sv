@@ -1,0 +1,276 @@
+// od_tb_top: top level of the od_top verification environment.
+//
+// Generates the core clock (400 MHz, 2.5 ns) and the debug clock (100 MHz), holds both
+// resets for ResetCycles core cycles, loads the program (+elf=PATH) into the ITCM and the
+// X and Y DTCM RAM models by backdoor while reset is asserted (only words the ELF file
+// covers; the rest keeps the simulator's random initial value), then starts the test. The
+// test ends at the first retired store to the program's tohost word ((code << 1) | 1: code 0
+// passes), at the first scoreboard mismatch, or when the cycle watchdog (+watchdog=N, in
+// core cycles after reset) fires. It prints "cycles=N retired=N compared=N" and PASS or
+// FAIL, and a failure ends with $fatal so that the simulator exits non-zero.
+// Plusargs: +elf=PATH (required), +watchdog=N, +trace=FILE (commit trace).
+// CfgSel selects the configuration: 0 npu-control, 1 sensor-hub.
+module od_tb_top #(
+  parameter int CfgSel = 0
+);
+  import od_pkg::*;
+  import od_env_pkg::*;
+
+  timeunit 1ps; timeprecision 1ps;
+
+  localparam od_cfg_t Cfg = (CfgSel == 1) ? OD_CFG_SENSOR_HUB : OD_CFG_NPU_CONTROL;
+  localparam int unsigned CoreHalfPeriodPs = 1250;
+  localparam int unsigned DebugHalfPeriodPs = 5000;
+  localparam int unsigned ResetCycles = 10;
+  localparam longint unsigned WatchdogDefault = 2_000_000;
+  localparam logic [31:0] BootAddr = 32'h8000_0000;
+
+  if (CfgSel != 0 && CfgSel != 1) begin : gen_check_cfg_sel
+    $fatal(1, "od_tb_top: CfgSel must be 0 (npu-control) or 1 (sensor-hub)");
+  end
+  if (Cfg.tcm_banks != 2) begin : gen_check_banks
+    $fatal(1, "od_tb_top: the program loader writes two TCM banks");
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Clocks and resets
+  // ------------------------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+  logic dbg_clk;
+  logic dbg_rst_n;
+  logic fetch_enable;
+
+  initial begin
+    clk = 1'b0;
+    forever #(CoreHalfPeriodPs) clk = ~clk;
+  end
+
+  initial begin
+    dbg_clk = 1'b0;
+    forever #(DebugHalfPeriodPs) dbg_clk = ~dbg_clk;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Interfaces and the design
+  // ------------------------------------------------------------------------------------------
+  od_rvfi_if u_rvfi_if (
+    .clk_i  (clk),
+    .rst_ni (rst_n)
+  );
+  od_axi_mst_if u_axi_mst_if (
+    .clk_i  (clk),
+    .rst_ni (rst_n)
+  );
+  od_axi_slv_if u_axi_slv_if (
+    .clk_i  (clk),
+    .rst_ni (rst_n)
+  );
+  od_apb_if u_apb_if (
+    .clk_i  (dbg_clk),
+    .rst_ni (dbg_rst_n)
+  );
+  od_irq_if u_irq_if (
+    .clk_i  (clk),
+    .rst_ni (rst_n)
+  );
+
+  od_rvfi_t rvfi [NUM_SLOTS];
+  logic     core_halted;
+  logic     core_sleeping;
+  logic     bus_error;
+
+  od_top #(
+    .Cfg(Cfg)
+  ) u_top (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .dbg_clk_i       (dbg_clk),
+    .dbg_rst_ni      (dbg_rst_n),
+    .boot_addr_i     (BootAddr),
+    .fetch_enable_i  (fetch_enable),
+    .axi_mst_req_o   (u_axi_mst_if.req),
+    .axi_mst_resp_i  (u_axi_mst_if.resp),
+    .axi_slv_req_i   (u_axi_slv_if.req),
+    .axi_slv_resp_o  (u_axi_slv_if.resp),
+    .apb_req_i       (u_apb_if.req),
+    .apb_resp_o      (u_apb_if.resp),
+    .irq_i           (u_irq_if.irq[Cfg.irq_sources-1:0]),
+    .core_halted_o   (core_halted),
+    .core_sleeping_o (core_sleeping),
+    .bus_error_o     (bus_error),
+    .rvfi_o          (rvfi)
+  );
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : gen_rvfi
+    assign u_rvfi_if.rvfi[s] = rvfi[s];
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Program load: TCM word w of bank b holds the TCM's 64-bit word w * banks + b.
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned ItcmWords = od_bank_words(Cfg.itcm_bytes, Cfg.tcm_banks);
+  localparam int unsigned XdtcmWords = od_bank_words(Cfg.xdtcm_bytes, Cfg.tcm_banks);
+  localparam int unsigned YdtcmWords = od_bank_words(Cfg.ydtcm_bytes, Cfg.tcm_banks);
+
+  int unsigned words_loaded;
+  string       elf_path;
+
+  // Reads the ELF image's 64-bit word at addr; returns 1 if the ELF file covers any of it.
+  function automatic bit elf_dword(input logic [31:0] addr, output logic [63:0] data);
+    int unsigned lo;
+    int unsigned hi;
+    bit          found;
+    found = 1'b0;
+    if (od_tb_elf_word(addr, lo) != 0) found = 1'b1;
+    if (od_tb_elf_word(addr + 32'd4, hi) != 0) found = 1'b1;
+    data = {hi, lo};
+    return found;
+  endfunction
+
+  // Writes every word the ELF file covers into the RAM models (non-blocking, like the RAM's
+  // own write port, while reset holds the core).
+  task automatic load_program();
+    logic [63:0] data;
+    words_loaded = 0;
+    for (int unsigned w = 0; w < ItcmWords; w++) begin
+      if (elf_dword(Cfg.itcm_base + 16 * w, data)) begin
+        u_top.u_itcm.gen_bank[0].u_ram.mem_q[w] <= data;
+        words_loaded++;
+      end
+      if (elf_dword(Cfg.itcm_base + 16 * w + 8, data)) begin
+        u_top.u_itcm.gen_bank[1].u_ram.mem_q[w] <= data;
+        words_loaded++;
+      end
+    end
+    if (words_loaded == 0) $fatal(1, "%s has nothing in the ITCM", elf_path);
+    for (int unsigned w = 0; w < XdtcmWords; w++) begin
+      if (elf_dword(Cfg.xdtcm_base + 16 * w, data)) begin
+        u_top.u_xdtcm.gen_bank[0].u_ram.mem_q[w] <= data;
+        words_loaded++;
+      end
+      if (elf_dword(Cfg.xdtcm_base + 16 * w + 8, data)) begin
+        u_top.u_xdtcm.gen_bank[1].u_ram.mem_q[w] <= data;
+        words_loaded++;
+      end
+    end
+    for (int unsigned w = 0; w < YdtcmWords; w++) begin
+      if (elf_dword(Cfg.ydtcm_base + 16 * w, data)) begin
+        u_top.u_ydtcm.gen_bank[0].u_ram.mem_q[w] <= data;
+        words_loaded++;
+      end
+      if (elf_dword(Cfg.ydtcm_base + 16 * w + 8, data)) begin
+        u_top.u_ydtcm.gen_bank[1].u_ram.mem_q[w] <= data;
+        words_loaded++;
+      end
+    end
+    $display("[tb] loaded %0d 64-bit words", words_loaded);
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // End of test: a store to tohost, seen on the retirement channels (sampled between edges)
+  // ------------------------------------------------------------------------------------------
+  logic [31:0] tohost_addr;
+  logic        tohost_hit;
+  logic [31:0] tohost_value;
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b1 && !tohost_hit) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (!tohost_hit && rvfi[s].valid === 1'b1 && rvfi[s].trap === 1'b0 &&
+            rvfi[s].mem_wmask != 4'h0 && rvfi[s].mem_addr == tohost_addr) begin
+          tohost_hit = 1'b1;
+          tohost_value = rvfi[s].mem_wdata;
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Test flow
+  // ------------------------------------------------------------------------------------------
+  od_env           env;
+  od_test_program  test;
+  string           trace_path;
+  longint unsigned watchdog;
+  longint unsigned cycles;
+
+  function automatic string cfg_name();
+    if (CfgSel == 1) return "sensor-hub";
+    return "npu-control";
+  endfunction
+
+  task automatic finish_test(input bit pass, input string reason);
+    // Let the monitor see the instructions of the last cycle.
+    @(posedge clk);
+    #1;
+    env.mon.close();
+    $display("cycles=%0d retired=%0d compared=%0d", cycles, env.mon.retired, env.sb.compared);
+    if (pass && !env.sb.failed) begin
+      $display("PASS");
+      $finish;
+    end else begin
+      $display("FAIL: %s", env.sb.failed ? env.sb.fail_msg : reason);
+      $fatal(1, "test failed");
+    end
+  endtask
+
+  initial begin
+    // Both resets fall shortly after time 0, so that every asynchronous reset sees an edge
+    // whatever the random initial state, before the first clock edge.
+    rst_n = 1'b1;
+    dbg_rst_n = 1'b1;
+    fetch_enable = 1'b0;
+    #100;
+    rst_n = 1'b0;
+    dbg_rst_n = 1'b0;
+    tohost_hit = 1'b0;
+    tohost_value = '0;
+    cycles = 0;
+
+    if (!$value$plusargs("elf=%s", elf_path)) $fatal(1, "missing +elf=PATH");
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = WatchdogDefault;
+    if (od_tb_elf_load(elf_path) != 0) $fatal(1, "cannot load %s", elf_path);
+    tohost_addr = od_tb_elf_symbol("tohost");
+    if (tohost_addr == 32'h0) $fatal(1, "%s has no tohost symbol", elf_path);
+    $display("[tb] config %s, program %s, tohost %08x, watchdog %0d cycles", cfg_name(), elf_path,
+             tohost_addr, watchdog);
+
+    env = new(u_rvfi_if, u_axi_mst_if, u_axi_slv_if, u_apb_if, u_irq_if);
+    test = new(env, elf_path, CfgSel);
+    env.mon.tohost_addr = tohost_addr;
+    if ($value$plusargs("trace=%s", trace_path)) env.mon.open_trace(trace_path);
+
+    // Backdoor load while reset is asserted.
+    repeat (2) @(posedge clk);
+    load_program();
+
+    fork
+      test.run();
+    join_none
+    repeat (ResetCycles) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    dbg_rst_n = 1'b1;
+    fetch_enable = 1'b1;
+
+    forever begin
+      @(negedge clk);
+      cycles++;
+      if (env.sb.failed) begin
+        finish_test(1'b0, "scoreboard mismatch");
+      end else if (tohost_hit) begin
+        if (tohost_value == 32'h1) begin
+          finish_test(1'b1, "");
+        end else begin
+          finish_test(
+              1'b0, $sformatf(
+              "program reported failure code %0d (tohost %08x)", tohost_value >> 1, tohost_value));
+        end
+      end else if (cycles >= watchdog) begin
+        finish_test(1'b0, $sformatf("watchdog: no end of test after %0d cycles", cycles));
+      end
+    end
+  end
+
+endmodule

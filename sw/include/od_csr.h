@@ -1,0 +1,143 @@
+/* od_csr.h: control and status register addresses of the Omaha-DSP core and access macros.
+ *
+ * Addresses follow the specification's programmer's model: the RISC-V machine and user CSRs
+ * the core implements and the DSP extension's CSRs in the custom ranges. The macros take the
+ * CSR as a name or number known to the assembler (for example OD_CSR_MCYCLE or 0xB00).
+ * Usable from C and from assembly (only the defines are visible to the assembler).
+ */
+#ifndef OD_CSR_H
+#define OD_CSR_H
+
+/* Floating point */
+#define OD_CSR_FFLAGS     0x001
+#define OD_CSR_FRM        0x002
+#define OD_CSR_FCSR       0x003
+/* DSP extension, user read/write */
+#define OD_CSR_DSPSTAT    0x800 /* bit 0 SV: sticky saturation */
+#define OD_CSR_DSPFLAGS   0x801 /* f0..f7 [7:0], Z [8], N [9], V [10] */
+#define OD_CSR_LPSTART0   0x804
+#define OD_CSR_LPEND0     0x805
+#define OD_CSR_LPCOUNT0   0x806
+#define OD_CSR_LPSTART1   0x808
+#define OD_CSR_LPEND1     0x809
+#define OD_CSR_LPCOUNT1   0x80A
+#define OD_CSR_LBCTL      0x80C /* loop-buffer lock control */
+/* User counters */
+#define OD_CSR_CYCLE      0xC00
+#define OD_CSR_INSTRET    0xC02
+#define OD_CSR_CYCLEH     0xC80
+#define OD_CSR_INSTRETH   0xC82
+/* Machine mode */
+#define OD_CSR_MSTATUS    0x300
+#define OD_CSR_MISA       0x301
+#define OD_CSR_MIE        0x304
+#define OD_CSR_MTVEC      0x305
+#define OD_CSR_MCOUNTEREN 0x306
+#define OD_CSR_MSTATUSH   0x310
+#define OD_CSR_MSCRATCH   0x340
+#define OD_CSR_MEPC       0x341
+#define OD_CSR_MCAUSE     0x342
+#define OD_CSR_MTVAL      0x343
+#define OD_CSR_MIP        0x344
+#define OD_CSR_PMPCFG0    0x3A0
+#define OD_CSR_PMPCFG1    0x3A1
+#define OD_CSR_PMPADDR0   0x3B0
+#define OD_CSR_SHSTAT     0x7C0 /* shadow-stack depth and overflow */
+#define OD_CSR_MCYCLE     0xB00
+#define OD_CSR_MINSTRET   0xB02
+#define OD_CSR_MCYCLEH    0xB80
+#define OD_CSR_MINSTRETH  0xB82
+#define OD_CSR_MVENDORID  0xF11
+#define OD_CSR_MARCHID    0xF12
+#define OD_CSR_MIMPID     0xF13
+#define OD_CSR_MHARTID    0xF14
+
+/* mstatus fields */
+#define OD_MSTATUS_MIE      0x00000008u
+#define OD_MSTATUS_MPIE     0x00000080u
+#define OD_MSTATUS_MPP_MASK 0x00001800u
+#define OD_MSTATUS_MPP_M    0x00001800u
+#define OD_MSTATUS_MPP_U    0x00000000u
+#define OD_MSTATUS_FS_MASK  0x00006000u
+#define OD_MSTATUS_FS_INIT  0x00002000u
+
+/* mtvec modes */
+#define OD_MTVEC_DIRECT   0u
+#define OD_MTVEC_VECTORED 1u
+
+/* mcause values */
+#define OD_MCAUSE_INTR              0x80000000u
+#define OD_EXC_INSTR_MISALIGNED     0u
+#define OD_EXC_INSTR_ACCESS         1u
+#define OD_EXC_ILLEGAL              2u
+#define OD_EXC_BREAKPOINT           3u
+#define OD_EXC_LOAD_MISALIGNED      4u
+#define OD_EXC_LOAD_ACCESS          5u
+#define OD_EXC_STORE_MISALIGNED     6u
+#define OD_EXC_STORE_ACCESS         7u
+#define OD_EXC_ECALL_U              8u
+#define OD_EXC_ECALL_M              11u
+#define OD_EXC_SHADOW_OVERFLOW      24u
+#define OD_EXC_HWLOOP_SETUP         25u
+#define OD_IRQ_M_SOFT               3u
+#define OD_IRQ_M_TIMER              7u
+#define OD_IRQ_M_EXT                11u
+#define OD_IRQ_BUS_ERROR            16u
+
+/* DSPFLAGS fields */
+#define OD_DSPFLAGS_Z 0x100u
+#define OD_DSPFLAGS_N 0x200u
+#define OD_DSPFLAGS_V 0x400u
+
+#ifndef __ASSEMBLER__
+#include <stdint.h>
+
+#define OD_STR_(x) #x
+#define OD_STR(x) OD_STR_(x)
+
+/* Read a CSR. */
+#define od_csr_read(csr)                                              \
+  ({                                                                  \
+    uint32_t od_v_;                                                   \
+    __asm__ volatile("csrr %0, " OD_STR(csr) : "=r"(od_v_)::"memory"); \
+    od_v_;                                                            \
+  })
+
+/* Write a CSR. */
+#define od_csr_write(csr, val) \
+  __asm__ volatile("csrw " OD_STR(csr) ", %0" ::"r"((uint32_t)(val)) : "memory")
+
+/* Set bits of a CSR. */
+#define od_csr_set(csr, val) \
+  __asm__ volatile("csrs " OD_STR(csr) ", %0" ::"r"((uint32_t)(val)) : "memory")
+
+/* Clear bits of a CSR. */
+#define od_csr_clear(csr, val) \
+  __asm__ volatile("csrc " OD_STR(csr) ", %0" ::"r"((uint32_t)(val)) : "memory")
+
+/* Swap: write val, return the old value. */
+#define od_csr_swap(csr, val)                                       \
+  ({                                                                \
+    uint32_t od_v_;                                                 \
+    __asm__ volatile("csrrw %0, " OD_STR(csr) ", %1"                \
+                     : "=r"(od_v_)                                  \
+                     : "r"((uint32_t)(val))                         \
+                     : "memory");                                   \
+    od_v_;                                                          \
+  })
+
+/* 64-bit cycle counter read, consistent across a carry into the high half. */
+static inline uint64_t od_read_mcycle64(void) {
+  uint32_t hi;
+  uint32_t lo;
+  uint32_t hi2;
+  do {
+    hi = od_csr_read(OD_CSR_MCYCLEH);
+    lo = od_csr_read(OD_CSR_MCYCLE);
+    hi2 = od_csr_read(OD_CSR_MCYCLEH);
+  } while (hi != hi2);
+  return ((uint64_t)hi << 32) | lo;
+}
+#endif /* __ASSEMBLER__ */
+
+#endif /* OD_CSR_H */

@@ -1,0 +1,62 @@
+/* Linker script of the sensor-hub configuration.
+ *
+ * Memory map of the specification's programmer's model: code in the ITCM; constants, data,
+ * .bss, the stack and the host-communication words in the X DTCM; the section .ydata in the
+ * Y DTCM. Data accesses to the ITCM are not supported, so .rodata goes to the X DTCM too.
+ * The stack starts at the top of the X DTCM and grows down.
+ */
+OUTPUT_ARCH("riscv")
+ENTRY(_start)
+
+MEMORY
+{
+  ITCM  (rx)  : ORIGIN = 0x80000000, LENGTH = 8K
+  XDTCM (rw)  : ORIGIN = 0x80100000, LENGTH = 4K
+  YDTCM (rw)  : ORIGIN = 0x80200000, LENGTH = 4K
+}
+
+SECTIONS
+{
+  .text : {
+    KEEP(*(.text.init))
+    *(.text .text.*)
+  } > ITCM
+
+  .tohost : ALIGN(8) {
+    KEEP(*(.tohost))
+  } > XDTCM
+
+  .rodata : ALIGN(8) {
+    *(.rodata .rodata.*)
+    *(.srodata .srodata.*)
+  } > XDTCM
+
+  .data : ALIGN(8) {
+    *(.data .data.*)
+  } > XDTCM
+
+  .sdata : ALIGN(8) {
+    __global_pointer$ = . + 0x800;
+    *(.sdata .sdata.*)
+  } > XDTCM
+
+  .bss (NOLOAD) : ALIGN(8) {
+    __bss_start = .;
+    *(.sbss .sbss.*)
+    *(.bss .bss.*)
+    *(COMMON)
+    . = ALIGN(8);
+    __bss_end = .;
+  } > XDTCM
+
+  .ydata : ALIGN(8) {
+    *(.ydata .ydata.*)
+  } > YDTCM
+
+  __stack_top = ORIGIN(XDTCM) + LENGTH(XDTCM);
+
+  /DISCARD/ : {
+    *(.eh_frame .eh_frame_hdr)
+    *(.comment)
+  }
+}
