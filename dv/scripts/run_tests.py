@@ -6,7 +6,8 @@ then prints "N passed, M failed" and exits non-zero if a test not listed as a kn
 failed.
 
 tests.list columns: name, configurations (comma-separated), qemu (yes/no), expect
-(pass, or known-fail with the reason in a trailing comment).
+(pass, or known-fail with the reason in a trailing comment). units.list columns: unit folder,
+top module, configuration, seed, expect; each names one run of a unit testbench binary.
 """
 import argparse
 import os
@@ -36,6 +37,20 @@ def parse_list(path):
     return tests
 
 
+def parse_units(path):
+    runs = []
+    with open(path, encoding="utf-8") as f:
+        for lineno, line in enumerate(f, 1):
+            text = line.split("#", 1)[0].split()
+            if not text:
+                continue
+            if len(text) != 5 or text[2] not in CONFIGS or not text[3].isdigit() or \
+                    text[4] not in ("pass", "known-fail"):
+                sys.exit(f"{path}:{lineno}: expected 'unit top configuration seed expect'")
+            runs.append((text[0], text[1], text[2], int(text[3]), text[4] == "known-fail"))
+    return runs
+
+
 def run(cmd, log):
     with open(log, "w", encoding="utf-8") as out:
         try:
@@ -61,6 +76,7 @@ def main():
     ap.add_argument("--build-dir", default="build")
     ap.add_argument("--list", default="dv/tests/cases/tests.list")
     ap.add_argument("--random", default="", help="random streams KIND_SEED")
+    ap.add_argument("--units", default="", help="unit testbench run list")
     args = ap.parse_args()
     bdir = args.build_dir
     logdir = os.path.join(bdir, "logs")
@@ -93,13 +109,23 @@ def main():
                 add_sim(cfg, name, known, None)
     for stream in args.random.split():
         add_qemu("npu-control", f"random_{stream}", False)
+    if args.units:
+        for unit, top, cfg, seed, known in parse_units(args.units):
+            cmd = [os.path.join(bdir, "unit", unit, cfg, "V" + top), "+verilator+rand+reset+2",
+                   f"+verilator+seed+{seed}", f"+seed={seed}"]
+            jobs.append((f"unit {unit} {cfg} seed{seed}", cmd, known, "unit"))
 
     passed = failed = known_failed = 0
     for label, cmd, known, kind in jobs:
         log = os.path.join(logdir, label.replace(" ", "_") + ".log")
         rc, lines = run(cmd, log)
         ok = rc == 0 and (kind != "sim" or "PASS" in lines)
-        detail = summary_line(lines) if kind == "sim" else (lines[-1] if lines else "")
+        if kind == "sim":
+            detail = summary_line(lines)
+        else:
+            # the last line the run printed that is not the simulator's own report
+            own = [x for x in lines if x.strip() and not x.startswith("- ")]
+            detail = own[-1] if own else ""
         if ok:
             passed += 1
             status = "XPASS" if known else "PASS"

@@ -2,17 +2,17 @@
 //
 // Instances every unit at its final boundary: the front end (od_fetch: F1, F2; od_align: fetch
 // queue and realignment for D), the back end (od_core: D issue, E1, E2, W), the ITCM and the
-// X and Y DTCMs (od_tcm, each with its core/slave bank arbiter). The AXI4 master and slave
-// ports, the APB debug port and the interrupt inputs are the final ports of the complex; the
-// units behind them are not in this release and the ports are driven to the idle values listed
-// below (doc/integration.rst, "Ports not yet connected").
+// X and Y DTCMs (od_tcm, each with its core/slave bank arbiter) and the AXI4 slave into them
+// (od_axi_slave). The AXI4 master port, the APB debug port and the interrupt inputs are final
+// ports of the complex whose units are not in this release; they are driven to the idle values
+// listed below (doc/integration.rst, "Ports not yet connected").
 //
 // Clocks and resets: clk_i (core and AXI, 400 MHz) with rst_ni; dbg_clk_i (APB, 100 MHz) with
 // dbg_rst_ni. Both resets are active low, asserted asynchronously and released through a
 // reset synchronizer in their own clock domain.
 //
 // Idle values of the ports whose units are not in this release: AXI master: no valid, no
-// ready. AXI slave: no ready, no valid (a master that starts a transaction waits). APB:
+// ready. APB:
 // pready = 1 with pslverr = 1 and prdata = 0 for every access. irq_i is not sampled.
 // core_halted_o = 0, bus_error_o = 0.
 module od_top
@@ -164,7 +164,7 @@ module od_top
   );
 
   // ------------------------------------------------------------------------------------------
-  // TCMs. The slave-side ports belong to the AXI slave, which is not in this release.
+  // AXI4 slave into the TCMs, and the TCMs
   // ------------------------------------------------------------------------------------------
   od_tcm_req_t itcm_slv_req;
   od_tcm_rsp_t itcm_slv_rsp;
@@ -173,9 +173,24 @@ module od_top
   od_tcm_req_t ydtcm_slv_req;
   od_tcm_rsp_t ydtcm_slv_rsp;
 
-  assign itcm_slv_req = '0;
-  assign xdtcm_slv_req = '0;
-  assign ydtcm_slv_req = '0;
+  od_axi_slave #(
+    .Cfg       (Cfg),
+    .axi_req_t (axi_slv_req_t),
+    .axi_resp_t(axi_slv_resp_t),
+    .tcm_req_t (od_tcm_req_t),
+    .tcm_rsp_t (od_tcm_rsp_t)
+  ) u_axi_slave (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_core_n),
+    .axi_req_i  (axi_slv_req_i),
+    .axi_resp_o (axi_slv_resp_o),
+    .itcm_req_o (itcm_slv_req),
+    .itcm_rsp_i (itcm_slv_rsp),
+    .xdtcm_req_o(xdtcm_slv_req),
+    .xdtcm_rsp_i(xdtcm_slv_rsp),
+    .ydtcm_req_o(ydtcm_slv_req),
+    .ydtcm_rsp_i(ydtcm_slv_rsp)
+  );
 
   od_tcm #(
     .Cfg   (Cfg),
@@ -229,10 +244,6 @@ module od_top
     axi_mst_req_o = '0;
   end
 
-  always_comb begin
-    axi_slv_resp_o = '0;
-  end
-
   // The debug domain answers every APB access with an error until the debug unit lands.
   always_comb begin
     apb_resp_o = '0;
@@ -245,8 +256,7 @@ module od_top
 
   // Inputs of the units not in this release.
   logic unused_inputs;
-  assign unused_inputs = ^{axi_mst_resp_i, axi_slv_req_i, apb_req_i, irq_i, rst_dbg_n,
-                           itcm_slv_rsp, xdtcm_slv_rsp, ydtcm_slv_rsp};
+  assign unused_inputs = ^{axi_mst_resp_i, apb_req_i, irq_i, rst_dbg_n};
 
   // ------------------------------------------------------------------------------------------
   // Assertions
