@@ -7,6 +7,7 @@
 #                          the scoreboard, the QEMU comparisons and random streams
 #   make sim PROG=x.elf CONFIG=npu-control|sensor-hub   one program (default: alu_reg)
 #   make format            rewrite rtl/ and dv/ SystemVerilog in the project's format
+#   make synth             npu-control synthesized for ASAP7 and timed at the slow corner
 #   make clean
 BUILD_DIR ?= build
 CONFIG    ?= npu-control
@@ -87,6 +88,32 @@ TEST_ELFS = $(shell awk '!/^\#/ && NF {n = split($$2, c, ","); \
 RANDOM_ELFS = $(foreach s,$(RANDOM_STREAMS),$(BUILD_DIR)/sw/npu-control/random_$(s).elf)
 
 # ---------------------------------------------------------------------------------------------
+# Unit testbenches. Each dv/unit/UNIT/TOP.f lists the RTL it needs and the testbench; TOP takes
+# the configuration as parameter CfgSel. UNIT_TBS names UNIT:TOP pairs, built for both
+# configurations; dv/unit/units.list names the runs (seeds, plusargs).
+# ---------------------------------------------------------------------------------------------
+UNIT_TBS    := axi_slave:od_axi_slave_tb
+UNIT_LIST   := dv/unit/units.list
+UNIT_VFLAGS := --binary --timing --assert -DOD_ASSERT_ON -j 0 --x-initial unique \
+               --x-assign unique --timescale 1ps/1ps lint/verilator.vlt -CFLAGS "-O1 -std=c++17"
+
+unit_bin = $(BUILD_DIR)/unit/$(1)/$(3)/V$(2)
+
+# $(1) unit folder, $(2) top module, $(3) configuration
+define UNIT_RULE
+$(call unit_bin,$(1),$(2),$(3)): $(RTL_DEPS) $(wildcard dv/unit/$(1)/*) $(MODEL_CC) \
+    lint/verilator.vlt
+	@mkdir -p $$(@D)
+	$(VERILATOR) $(UNIT_VFLAGS) -GCfgSel=$(cfg_sel_$(3)) $(RTL_INC) +incdir+dv/unit/$(1) \
+	  +incdir+dv/model -f dv/unit/$(1)/$(2).f --top-module $(2) --Mdir $$(@D) -o V$(2) \
+	  > $$(@D)/build.log 2>&1 || (tail -40 $$(@D)/build.log; false)
+endef
+$(foreach t,$(UNIT_TBS),$(foreach c,$(CONFIGS),$(eval $(call UNIT_RULE,$(firstword \
+  $(subst :, ,$(t))),$(lastword $(subst :, ,$(t))),$(c)))))
+UNIT_BINS := $(foreach t,$(UNIT_TBS),$(foreach c,$(CONFIGS),$(call unit_bin,$(firstword \
+  $(subst :, ,$(t))),$(lastword $(subst :, ,$(t))),$(c))))
+
+# ---------------------------------------------------------------------------------------------
 # Targets
 # ---------------------------------------------------------------------------------------------
 .PHONY: lint elab test sim format clean
@@ -96,9 +123,9 @@ PROG ?= $(BUILD_DIR)/sw/$(CONFIG)/alu_reg.elf
 sim: $(call sim_bin,$(CONFIG)) $(PROG)
 	$(call sim_bin,$(CONFIG)) $(SIM_ARGS) +elf=$(PROG) $(SIM_PLUSARGS)
 
-test: $(foreach c,$(CONFIGS),$(call sim_bin,$(c))) $(TEST_ELFS) $(RANDOM_ELFS)
+test: $(foreach c,$(CONFIGS),$(call sim_bin,$(c))) $(TEST_ELFS) $(RANDOM_ELFS) $(UNIT_BINS)
 	$(PYTHON) dv/scripts/run_tests.py --build-dir $(BUILD_DIR) --list $(TESTS_LIST) \
-	  --random "$(RANDOM_STREAMS)"
+	  --units $(UNIT_LIST) --random "$(RANDOM_STREAMS)"
 
 TOPS := $(foreach c,$(CONFIGS),$(top_$(c)))
 
@@ -127,3 +154,26 @@ format: $(BUILD_DIR)/verible.flags
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# ---------------------------------------------------------------------------------------------
+# make synth: npu-control through the stock OpenROAD flow's synthesis (Yosys, slang front end,
+# TCMs on the ASAP7 RAM macros), then static timing at the slow corner (syn/timing.tcl) and the
+# per-unit area and cell count (syn/summary.sh). Not part of CI.
+# ---------------------------------------------------------------------------------------------
+FLOW_HOME   ?= /opt/orfs/flow
+SYN_DIR      = $(abspath $(BUILD_DIR))/syn
+SYN_RESULTS  = $(SYN_DIR)/results/asap7/od_npu_control/base
+SYN_REPORTS  = $(SYN_DIR)/reports/asap7/od_npu_control/base
+SYN_FLOW     = env -u MAKEFLAGS -u MAKELEVEL TMPDIR=/tmp $(MAKE) --no-print-directory \
+  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/flow.mk WORK_HOME=$(SYN_DIR) \
+  OD_ROOT=$(CURDIR) OD_TOP=od_top OD_NICKNAME=od_npu_control \
+  OD_VERILOG_FILES="$(addprefix $(CURDIR)/,$(shell sh syn/flist.sh $(RTL_F)))"
+
+.PHONY: synth
+synth:
+	@mkdir -p $(SYN_DIR)
+	$(SYN_FLOW) synth
+	OD_LIBS="$$($(SYN_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	  OD_ODB=$(SYN_RESULTS)/1_synth.odb OD_SDC=$(CURDIR)/syn/od_top.sdc \
+	  openroad -no_splash -exit syn/timing.tcl > $(SYN_DIR)/timing.rpt
+	sh syn/summary.sh $(SYN_REPORTS)/synth_stat.txt $(SYN_DIR)/timing.rpt

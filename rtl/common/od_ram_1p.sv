@@ -6,10 +6,10 @@
 // (the last lane is partial when Width is not a multiple of 8). No reset of the contents.
 //
 // Technology: the behavioural model keeps its array in mem_q (logic [Width-1:0]
-// mem_q [Depth]) so a testbench can load and inspect it hierarchically, for example from
-// an initial block before reset. Setting TechAsap7 (or defining OD_TECH_ASAP7) selects the
-// ASAP7 macro mapping, which is NOT YET MAPPED: elaboration stops with a fatal error rather
-// than falling back to the behavioural model.
+// mem_q [Depth]) so a testbench can load and inspect it hierarchically. Setting TechAsap7
+// (or defining OD_TECH_ASAP7) maps the array onto ASAP7 fakeram_512x8 macros: one macro per
+// byte lane and per 512 words, so byte writes need no mask; a read holds rdata_o only for
+// the cycle after it. The mapping needs Width to be a multiple of 8.
 module od_ram_1p #(
   parameter int unsigned Depth = 256,
   parameter int unsigned Width = 64,
@@ -46,12 +46,55 @@ module od_ram_1p #(
   end
 
   if (UseAsap7) begin : gen_asap7
-    // Stop at elaboration, and again at time 0 for a simulator that was told to continue
-    // past elaboration errors: this branch has no model and must never run.
-    $fatal(1, "od_ram_1p: the ASAP7 macro mapping is not yet implemented");
-    initial begin
-      $fatal(1, "od_ram_1p: the ASAP7 macro mapping is not yet implemented");
+    localparam int unsigned MacroDepth = 512;
+    localparam int unsigned MacroAw = 9;
+    localparam int unsigned Tiles = (Depth + MacroDepth - 1) / MacroDepth;
+    localparam int unsigned TileW = (Tiles > 1) ? $clog2(Tiles) : 1;
+
+    logic [  TileW-1:0] tile;
+    logic [  TileW-1:0] tile_q;
+    logic [MacroAw-1:0] macro_addr;
+    logic [  Width-1:0] tile_rdata[Tiles];
+
+    if ((Width % 8) != 0) begin : gen_width8_check
+      $fatal(1, "od_ram_1p: the ASAP7 mapping needs Width to be a multiple of 8");
     end
+
+    if (Tiles > 1) begin : gen_tiles
+      assign tile = addr_i[AddrW-1:MacroAw];
+      assign macro_addr = addr_i[MacroAw-1:0];
+    end else begin : gen_one_tile
+      assign tile = '0;
+      assign macro_addr = MacroAw'(addr_i);
+    end
+
+    // Tile of the last read, selecting the read data in the following cycle.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tile_q <= '0;
+      end else if (req_i && !we_i) begin
+        tile_q <= tile;
+      end
+    end
+
+    for (genvar t = 0; t < Tiles; t++) begin : gen_tile
+      for (genvar l = 0; l < BeW; l++) begin : gen_lane
+        logic ce;
+        // A lane of a write is enabled only where its byte enable is set.
+        assign ce = req_i && (tile == TileW'(t)) && (!we_i || be_i[l]);
+
+        fakeram_512x8 u_macro (
+          .clk    (clk_i),
+          .ce_in  (ce),
+          .we_in  (we_i),
+          .addr_in(macro_addr),
+          .wd_in  (wdata_i[8*l+:8]),
+          .rd_out (tile_rdata[t][8*l+:8])
+        );
+      end
+    end
+
+    assign rdata_q = tile_rdata[tile_q];
   end else begin : gen_behav
     // Bit mask of the enabled byte lanes.
     logic [Width-1:0] wmask;

@@ -1,0 +1,33 @@
+# Settings of the stock OpenROAD flow (OpenROAD-flow-scripts) for the Omaha-DSP core complex on
+# ASAP7, shared by both configurations. The Makefile passes OD_ROOT (the repository), OD_TOP
+# (od_top or od_top_sensor_hub), OD_NICKNAME and OD_VERILOG_FILES (the file list of rtl/od_top.f
+# with the ASAP7 RAM macro model left out: the flow takes the macro from its Liberty view).
+export PLATFORM               = asap7
+export DESIGN_NAME            = $(OD_TOP)
+export DESIGN_NICKNAME        = $(OD_NICKNAME)
+
+export SYNTH_HDL_FRONTEND     = slang
+export VERILOG_FILES          = $(OD_VERILOG_FILES)
+export VERILOG_INCLUDE_DIRS   = $(OD_ROOT)/rtl/pkg
+# The TCM banks map onto fakeram_512x8 macros through the RAM technology wrapper.
+export VERILOG_DEFINES        = -D OD_TECH_ASAP7
+export SDC_FILE               = $(OD_ROOT)/syn/od_top.sdc
+
+# Keep the unit hierarchy so that area and timing can be reported per unit; no ABC mapping of
+# arithmetic (the flow's adder mapping is left empty, as the platform notes advise).
+export SYNTH_HIERARCHICAL     = 1
+export SYNTH_ARGS             = -noabc
+export ADDER_MAP_FILE         =
+
+export ADDITIONAL_LEFS        = $(PLATFORM_DIR)/lef/fakeram_512x8.lef
+export ADDITIONAL_LIBS        = $(PLATFORM_DIR)/lib/NLDM/fakeram_512x8.lib
+
+# Slow corner for setup, fast corner for hold.
+export CORNER                 = WC
+export CORNERS                = WC BC
+export WC_LIB_FILES           = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION       = 40
+export PLACE_DENSITY          = 0.55
+export MACRO_PLACE_HALO       = 2 2

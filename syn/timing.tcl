@@ -1,0 +1,23 @@
+# Static timing of the synthesized netlist at the ASAP7 slow corner, before placement (OpenROAD,
+# with OpenSTA inside). Clocks are ideal and there is no wire parasitic yet. High-fanout nets
+# (resets, TCM macro address and data buses) are unbuffered after synthesis, so repair_design
+# buffers them first; no cell is resized for timing. Paths to data pins only: recovery and
+# removal checks of the asynchronous resets are left to the placed design. Reads the
+# environment set by the Makefile: OD_LIBS (Liberty files), OD_ODB (netlist database of the
+# flow's synthesis step), OD_SDC.
+foreach lib $::env(OD_LIBS) {
+  read_liberty $lib
+}
+read_db $::env(OD_ODB)
+read_sdc $::env(OD_SDC)
+repair_design
+
+puts "section: endpoints of the worst setup paths, core clock"
+report_checks -path_group core_clk -path_delay max -format end -group_path_count 20
+puts "section: worst setup path, core clock"
+report_checks -path_group core_clk -path_delay max -digits 1 -fields {fanout}
+puts "section: worst setup path, debug clock"
+report_checks -path_group dbg_clk -path_delay max -digits 1
+puts "section: worst hold slack"
+report_worst_slack -min -digits 1
+puts "section: end"
