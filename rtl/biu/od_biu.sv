@@ -1,0 +1,548 @@
+// od_biu: bus interface unit, the AXI4 64-bit master of instruction fetch and data accesses.
+//
+// Requests (od_tcm_req_t shape): gnt is combinational in the request cycle, from req and
+// registers only (never from an AXI input); an accepted request is on AR, or AW and W, from
+// the next cycle, out of spill registers (no path from AXI ready to valid). Single beats, len
+// 0, INCR: fetch size 3 at addr[31:3], ARID 0; data ARID/AWID 1, size and low address bits
+// from be (byte, half, word, double; any other pattern: size 3 at addr[31:3], same strobes).
+// Credits: Cfg.axi_max_reads reads (fetch and data together) and Cfg.axi_max_writes writes,
+// each held from the grant to the R or B handshake. Fetch and data reads alternate on a
+// conflict. r_ready and b_ready are always high: an R handshake in cycle c gives rvalid,
+// rdata (the whole beat; lanes outside be undefined) and err (SLVERR or DECERR) in c+1 on the
+// side of its ID, in request order per side. Data accesses take effect in request order: a
+// data read waits until no write is outstanding, a write until no data read is outstanding.
+// Flush: no fetch grant while ifetch_flush_i is high; a fetch read granted earlier gives no
+// rvalid from the flush cycle on (its AXI read completes, its data is dropped).
+// Writes are posted; wr_pending_o is high from a write's grant to its B. A B error in cycle c
+// sets bus_error_o from c+1 and, when none was pending, loads bus_error_addr_o (valid while
+// bus_error_o is high) with the write's address; bus_error_clear_i (write-1-to-clear pulse)
+// clears the flag, a new error in the same cycle wins.
+module od_biu
+  import od_pkg::*;
+#(
+  parameter od_cfg_t Cfg = OD_CFG_NPU_CONTROL,
+  parameter type axi_req_t = od_bus_pkg::od_axi_mst_req_t,
+  parameter type axi_resp_t = od_bus_pkg::od_axi_mst_resp_t,
+  parameter type req_t = od_tcm_req_t,
+  parameter type rsp_t = od_tcm_rsp_t
+) (
+  input  logic        clk_i,
+  // the reset also disables the assertions, which sample it synchronously
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic        rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  // instruction side: 64-bit line reads, in-order responses
+  input  req_t        ifetch_req_i,
+  output rsp_t        ifetch_rsp_o,
+  input  logic        ifetch_flush_i,     // drop the data of every outstanding fetch read
+  // data side: reads with in-order responses, posted writes
+  input  req_t        data_req_i,
+  output rsp_t        data_rsp_o,
+  // imprecise store error: sticky flag, address of the first failing write, W1C pulse
+  output logic        bus_error_o,
+  output logic [31:0] bus_error_addr_o,
+  input  logic        bus_error_clear_i,
+  // status: a write is outstanding (FENCE waits until it falls)
+  output logic        wr_pending_o,
+  // AXI4 master
+  output axi_req_t    axi_req_o,
+  input  axi_resp_t   axi_resp_i
+);
+
+  localparam int unsigned MaxReads = Cfg.axi_max_reads;
+  localparam int unsigned MaxWrites = Cfg.axi_max_writes;
+  localparam int unsigned RdCntW = od_clog2(MaxReads + 1);
+  localparam int unsigned WrCntW = od_clog2(MaxWrites + 1);
+  localparam int unsigned IdW = $bits(axi_resp_i.r.id);
+  localparam int unsigned AxiDataW = $bits(axi_req_o.w.data);
+  localparam int unsigned AxiRDataW = $bits(axi_resp_i.r.data);
+  localparam int unsigned AxiAddrW = $bits(axi_req_o.ar.addr);
+  localparam logic [IdW-1:0] IdFetch = IdW'(0);
+  localparam logic [IdW-1:0] IdData = IdW'(1);
+  localparam logic [RdCntW-1:0] RdLimit = RdCntW'(MaxReads);
+  localparam logic [WrCntW-1:0] WrLimit = WrCntW'(MaxWrites);
+  localparam logic [2:0] SizeDouble = 3'd3;
+  localparam logic [1:0] BurstIncr = 2'b01;
+  localparam logic [3:0] CacheRead = 4'b0010;  // modifiable
+  localparam logic [3:0] CacheWrite = 4'b0011;  // modifiable, bufferable
+  localparam logic [2:0] ProtFetch = 3'b101;  // instruction, secure, privileged
+  localparam logic [2:0] ProtData = 3'b001;  // data, secure, privileged
+
+  // ------------------------------------------------------------------------------------------
+  // Parameter checks
+  // ------------------------------------------------------------------------------------------
+  if ((MaxReads < 1) || (MaxWrites < 1)) begin : gen_limit_check
+    $fatal(1, "od_biu: Cfg.axi_max_reads and Cfg.axi_max_writes must be at least 1");
+  end
+  if (IdW < 1) begin : gen_id_check
+    $fatal(1, "od_biu: the AXI ID needs at least one bit");
+  end
+  if ((AxiDataW != FETCH_W) || (AxiRDataW != FETCH_W) || (AxiAddrW != 32)) begin : gen_width_check
+    $fatal(1, "od_biu: the AXI port must have 64-bit data and 32-bit addresses");
+  end
+
+  typedef struct packed {
+    logic        is_data;  // data read (ID, protection), else a fetch
+    logic [31:0] addr;
+    logic [2:0]  size;
+  } ar_entry_t;
+
+  typedef struct packed {
+    logic [31:0] addr;
+    logic [2:0]  size;
+  } aw_entry_t;
+
+  typedef struct packed {
+    logic [FETCH_W-1:0]     data;
+    logic [FETCH_BYTES-1:0] strb;
+  } w_entry_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Data access size and first byte from the byte enables
+  // ------------------------------------------------------------------------------------------
+  logic [2:0]  data_size;
+  logic [2:0]  data_offset;
+  logic [31:0] data_addr;
+
+  // Naturally aligned byte, half and word patterns give their size and offset; anything else
+  // is one double-word access whose strobes select the bytes.
+  always_comb begin
+    data_size   = SizeDouble;
+    data_offset = 3'd0;
+    for (int unsigned i = 0; i < 8; i++) begin
+      if (data_req_i.be == 8'(8'h01 << i)) begin
+        data_size   = 3'd0;
+        data_offset = 3'(i);
+      end
+    end
+    for (int unsigned i = 0; i < 4; i++) begin
+      if (data_req_i.be == 8'(8'h03 << (2 * i))) begin
+        data_size   = 3'd1;
+        data_offset = 3'(2 * i);
+      end
+    end
+    for (int unsigned i = 0; i < 2; i++) begin
+      if (data_req_i.be == 8'(8'h0F << (4 * i))) begin
+        data_size   = 3'd2;
+        data_offset = 3'(4 * i);
+      end
+    end
+  end
+
+  assign data_addr = {data_req_i.addr[31:3], data_offset};
+
+  // ------------------------------------------------------------------------------------------
+  // Credits and grants
+  // ------------------------------------------------------------------------------------------
+  logic              ar_in_ready;
+  logic              aw_in_ready;
+  logic              w_in_ready;
+  logic [RdCntW-1:0] rd_out_q;        // reads granted, R not yet received
+  logic [RdCntW-1:0] rd_out_d;
+  logic [RdCntW-1:0] fetch_out_q;     // of these, fetch reads
+  logic [RdCntW-1:0] fetch_out_d;
+  logic [RdCntW-1:0] data_rd_out_q;   // of these, data reads
+  logic [RdCntW-1:0] data_rd_out_d;
+  logic [RdCntW-1:0] discard_q;       // oldest fetch reads whose data is dropped
+  logic [RdCntW-1:0] discard_d;
+  logic [WrCntW-1:0] wr_out_q;        // writes granted, B not yet received
+  logic [WrCntW-1:0] wr_out_d;
+  logic              data_prio_q;     // the data read wins the next conflict
+  logic              data_prio_d;
+  logic              rd_credit;
+  logic              wr_credit;
+  logic              fetch_want;
+  logic              data_rd_want;
+  logic              data_wr_want;
+  logic              fetch_gnt;
+  logic              data_rd_gnt;
+  logic              data_wr_gnt;
+  logic              rd_gnt;
+  logic              r_hs;
+  logic              r_fetch;
+  logic              r_data;
+  logic              r_err;
+  logic              b_hs;
+  logic              b_err;
+
+  assign rd_credit = (rd_out_q != RdLimit);
+  assign wr_credit = (wr_out_q != WrLimit);
+
+  // A fetch is never granted in a flush cycle: it would belong to the dropped path. A data
+  // read waits until every write has its B response, a write until every data read has its
+  // R beat, so the slave sees the data accesses in request order.
+  assign fetch_want = ifetch_req_i.req && !ifetch_flush_i && rd_credit && ar_in_ready;
+  assign data_rd_want = data_req_i.req && !data_req_i.we && rd_credit && ar_in_ready &&
+                        (wr_out_q == '0);
+  assign data_wr_want = data_req_i.req && data_req_i.we && wr_credit && aw_in_ready &&
+                        w_in_ready && (data_rd_out_q == '0);
+
+  // Fetch and data reads share AR; on a conflict the winner gives the priority to the other.
+  assign fetch_gnt = fetch_want && (!data_rd_want || !data_prio_q);
+  assign data_rd_gnt = data_rd_want && (!fetch_want || data_prio_q);
+  assign data_wr_gnt = data_wr_want;
+  assign rd_gnt = fetch_gnt || data_rd_gnt;
+
+  always_comb begin
+    data_prio_d = data_prio_q;
+    if (fetch_want && data_rd_want) begin
+      data_prio_d = !data_prio_q;
+    end
+  end
+
+  // Responses: r_ready and b_ready are always high, so every valid is a handshake.
+  assign r_hs = axi_resp_i.r_valid;
+  assign r_fetch = r_hs && (axi_resp_i.r.id == IdFetch);
+  assign r_data = r_hs && (axi_resp_i.r.id == IdData);
+  assign r_err = axi_resp_i.r.resp[1];
+  assign b_hs = axi_resp_i.b_valid;
+  assign b_err = b_hs && axi_resp_i.b.resp[1];
+
+  always_comb begin
+    rd_out_d = rd_out_q;
+    if (rd_gnt && !r_hs) begin
+      rd_out_d = rd_out_q + 1'b1;
+    end else if (r_hs && !rd_gnt) begin
+      rd_out_d = rd_out_q - 1'b1;
+    end
+  end
+
+  always_comb begin
+    fetch_out_d = fetch_out_q;
+    if (fetch_gnt && !r_fetch) begin
+      fetch_out_d = fetch_out_q + 1'b1;
+    end else if (r_fetch && !fetch_gnt) begin
+      fetch_out_d = fetch_out_q - 1'b1;
+    end
+  end
+
+  always_comb begin
+    data_rd_out_d = data_rd_out_q;
+    if (data_rd_gnt && !r_data) begin
+      data_rd_out_d = data_rd_out_q + 1'b1;
+    end else if (r_data && !data_rd_gnt) begin
+      data_rd_out_d = data_rd_out_q - 1'b1;
+    end
+  end
+
+  always_comb begin
+    wr_out_d = wr_out_q;
+    if (data_wr_gnt && !b_hs) begin
+      wr_out_d = wr_out_q + 1'b1;
+    end else if (b_hs && !data_wr_gnt) begin
+      wr_out_d = wr_out_q - 1'b1;
+    end
+  end
+
+  // Fetch R beats return in grant order (one ID), so dropping the data of the reads that were
+  // outstanding at a flush is a count of the next fetch beats. A beat received in the flush
+  // cycle is dropped at once and not counted; no fetch is granted in that cycle.
+  always_comb begin
+    discard_d = discard_q;
+    if (ifetch_flush_i) begin
+      discard_d = fetch_out_q - RdCntW'(r_fetch);
+    end else if (r_fetch && (discard_q != '0)) begin
+      discard_d = discard_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_out_q      <= '0;
+      fetch_out_q   <= '0;
+      data_rd_out_q <= '0;
+      discard_q     <= '0;
+      wr_out_q      <= '0;
+      data_prio_q   <= 1'b0;
+    end else begin
+      rd_out_q      <= rd_out_d;
+      fetch_out_q   <= fetch_out_d;
+      data_rd_out_q <= data_rd_out_d;
+      discard_q     <= discard_d;
+      wr_out_q      <= wr_out_d;
+      data_prio_q   <= data_prio_d;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Request channels: AR, AW and W spill registers
+  // ------------------------------------------------------------------------------------------
+  ar_entry_t ar_in;
+  ar_entry_t ar_out;
+  logic      ar_out_valid;
+  aw_entry_t aw_in;
+  aw_entry_t aw_out;
+  logic      aw_out_valid;
+  w_entry_t  w_in;
+  w_entry_t  w_out;
+  logic      w_out_valid;
+
+  assign ar_in.is_data = data_rd_gnt;
+  assign ar_in.addr = data_rd_gnt ? data_addr : {ifetch_req_i.addr[31:3], 3'b000};
+  assign ar_in.size = data_rd_gnt ? data_size : SizeDouble;
+  assign aw_in.addr = data_addr;
+  assign aw_in.size = data_size;
+  assign w_in.data = data_req_i.wdata;
+  assign w_in.strb = data_req_i.be;
+
+  od_spill_reg #(
+    .dtype(ar_entry_t)
+  ) u_ar_reg (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .in_valid_i  (rd_gnt),
+    .in_ready_o  (ar_in_ready),
+    .in_data_i   (ar_in),
+    .out_valid_o (ar_out_valid),
+    .out_ready_i (axi_resp_i.ar_ready),
+    .out_data_o  (ar_out)
+  );
+
+  od_spill_reg #(
+    .dtype(aw_entry_t)
+  ) u_aw_reg (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .in_valid_i  (data_wr_gnt),
+    .in_ready_o  (aw_in_ready),
+    .in_data_i   (aw_in),
+    .out_valid_o (aw_out_valid),
+    .out_ready_i (axi_resp_i.aw_ready),
+    .out_data_o  (aw_out)
+  );
+
+  od_spill_reg #(
+    .dtype(w_entry_t)
+  ) u_w_reg (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .in_valid_i  (data_wr_gnt),
+    .in_ready_o  (w_in_ready),
+    .in_data_i   (w_in),
+    .out_valid_o (w_out_valid),
+    .out_ready_i (axi_resp_i.w_ready),
+    .out_data_o  (w_out)
+  );
+
+  always_comb begin
+    axi_req_o           = '0;
+    axi_req_o.ar_valid  = ar_out_valid;
+    axi_req_o.ar.id     = ar_out.is_data ? IdData : IdFetch;
+    axi_req_o.ar.addr   = ar_out.addr;
+    axi_req_o.ar.len    = 8'd0;
+    axi_req_o.ar.size   = ar_out.size;
+    axi_req_o.ar.burst  = BurstIncr;
+    axi_req_o.ar.cache  = CacheRead;
+    axi_req_o.ar.prot   = ar_out.is_data ? ProtData : ProtFetch;
+    axi_req_o.r_ready   = 1'b1;
+    axi_req_o.aw_valid  = aw_out_valid;
+    axi_req_o.aw.id     = IdData;
+    axi_req_o.aw.addr   = aw_out.addr;
+    axi_req_o.aw.len    = 8'd0;
+    axi_req_o.aw.size   = aw_out.size;
+    axi_req_o.aw.burst  = BurstIncr;
+    axi_req_o.aw.cache  = CacheWrite;
+    axi_req_o.aw.prot   = ProtData;
+    axi_req_o.w_valid   = w_out_valid;
+    axi_req_o.w.data    = w_out.data;
+    axi_req_o.w.strb    = w_out.strb;
+    axi_req_o.w.last    = 1'b1;
+    axi_req_o.b_ready   = 1'b1;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Read responses, one cycle after the R handshake
+  // ------------------------------------------------------------------------------------------
+  logic               fetch_rvalid_q;
+  logic               fetch_rvalid_d;
+  logic               data_rvalid_q;
+  logic [FETCH_W-1:0] rdata_q;
+  logic               rerr_q;
+
+  assign fetch_rvalid_d = r_fetch && !ifetch_flush_i && (discard_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_rvalid_q <= 1'b0;
+      data_rvalid_q  <= 1'b0;
+    end else begin
+      fetch_rvalid_q <= fetch_rvalid_d;
+      data_rvalid_q  <= r_data;
+    end
+  end
+
+  // One data register serves both sides: at most one R beat arrives per cycle.
+  always_ff @(posedge clk_i) begin
+    if (r_hs) begin
+      rdata_q <= axi_resp_i.r.data;
+      rerr_q  <= r_err;
+    end
+  end
+
+  // The response presented in a flush cycle belongs to a dropped read.
+  always_comb begin
+    ifetch_rsp_o        = '0;
+    ifetch_rsp_o.gnt    = fetch_gnt;
+    ifetch_rsp_o.rvalid = fetch_rvalid_q && !ifetch_flush_i;
+    ifetch_rsp_o.rdata  = rdata_q;
+    ifetch_rsp_o.err    = rerr_q;
+  end
+
+  always_comb begin
+    data_rsp_o        = '0;
+    data_rsp_o.gnt    = data_rd_gnt || data_wr_gnt;
+    data_rsp_o.rvalid = data_rvalid_q;
+    data_rsp_o.rdata  = rdata_q;
+    data_rsp_o.err    = rerr_q;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Imprecise write error
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned WrFifoCntW = $clog2(MaxWrites + 1);
+
+  logic                  bus_error_q;
+  logic                  bus_error_d;
+  logic                  bus_error_load;
+  logic [          31:0] bus_error_addr_q;
+  logic [          31:0] wr_addr_head;
+  logic                  wr_addr_valid;
+  logic                  wr_addr_ready;
+  logic [WrFifoCntW-1:0] wr_addr_usage;
+
+  // Addresses of the outstanding writes, in order: B responses return in AW order (one ID).
+  od_fifo #(
+    .Depth (MaxWrites),
+    .dtype (logic [31:0])
+  ) u_wr_addr_fifo (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (1'b0),
+    .in_valid_i  (data_wr_gnt),
+    .in_ready_o  (wr_addr_ready),
+    .in_data_i   (data_addr),
+    .out_valid_o (wr_addr_valid),
+    .out_ready_i (b_hs),
+    .out_data_o  (wr_addr_head),
+    .usage_o     (wr_addr_usage)
+  );
+
+  assign bus_error_d = b_err || (bus_error_q && !bus_error_clear_i);
+  assign bus_error_load = b_err && (!bus_error_q || bus_error_clear_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bus_error_q <= 1'b0;
+    end else begin
+      bus_error_q <= bus_error_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bus_error_load) begin
+      bus_error_addr_q <= wr_addr_head;
+    end
+  end
+
+  assign bus_error_o = bus_error_q;
+  assign bus_error_addr_o = bus_error_addr_q;
+  assign wr_pending_o = (wr_out_q != '0);
+
+  // Fields of the request and response structs the unit does not use.
+  logic unused_bits;
+  assign unused_bits = ^{ifetch_req_i.addr[2:0], ifetch_req_i.we, ifetch_req_i.wdata,
+                         ifetch_req_i.be, axi_resp_i.r.last, axi_resp_i.r.resp[0],
+                         axi_resp_i.r.user, axi_resp_i.b.id, axi_resp_i.b.resp[0],
+                         axi_resp_i.b.user, wr_addr_valid, wr_addr_ready, wr_addr_usage};
+
+`ifdef OD_ASSERT_ON
+  logic      ar_hold_q;
+  logic      aw_hold_q;
+  logic      w_hold_q;
+  logic      bus_error_hold_q;
+  logic [$bits(axi_req_o.ar)-1:0] ar_prev_q;
+  logic [$bits(axi_req_o.aw)-1:0] aw_prev_q;
+  logic [$bits(axi_req_o.w)-1:0]  w_prev_q;
+
+  // Previous-cycle state for the channel stability and sticky-flag checks.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_hold_q        <= 1'b0;
+      aw_hold_q        <= 1'b0;
+      w_hold_q         <= 1'b0;
+      bus_error_hold_q <= 1'b0;
+    end else begin
+      ar_hold_q        <= axi_req_o.ar_valid && !axi_resp_i.ar_ready;
+      aw_hold_q        <= axi_req_o.aw_valid && !axi_resp_i.aw_ready;
+      w_hold_q         <= axi_req_o.w_valid && !axi_resp_i.w_ready;
+      bus_error_hold_q <= bus_error_q && !bus_error_clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ar_prev_q <= axi_req_o.ar;
+    aw_prev_q <= axi_req_o.aw;
+    w_prev_q  <= axi_req_o.w;
+  end
+
+  // Credit counters stay within the limits, and the per-side counts add up to the total.
+  a_rd_credit_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_out_q <= RdLimit));
+  a_wr_credit_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (wr_out_q <= WrLimit));
+  a_rd_credit_sum :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((RdCntW + 1)'(rd_out_q) == (RdCntW + 1)'(fetch_out_q) + (RdCntW + 1)'(data_rd_out_q)));
+  a_rd_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!rd_gnt || rd_credit));
+  a_wr_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!data_wr_gnt || wr_credit));
+  a_discard_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (discard_q <= fetch_out_q));
+  a_wr_fifo_in_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (32'(wr_addr_usage) == 32'(wr_out_q)));
+  // Grants: one AR source per cycle, ordering rules, no fetch grant in a flush cycle.
+  a_rd_gnt_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(fetch_gnt && data_rd_gnt)));
+  a_fetch_gnt_no_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(fetch_gnt && ifetch_flush_i)));
+  a_rd_after_writes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!data_rd_gnt || (wr_out_q == '0)));
+  a_wr_after_reads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!data_wr_gnt || (data_rd_out_q == '0)));
+  // Requester obligations: aligned fetch reads, data requests with at least one byte.
+  a_fetch_req_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!ifetch_req_i.req || ((ifetch_req_i.addr[2:0] == 3'b000) && !ifetch_req_i.we)));
+  a_data_req_be :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!data_req_i.req || (data_req_i.be != '0)));
+  // Slave obligations: responses only for outstanding transactions, known IDs, single beats.
+  a_r_id_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!r_hs || r_fetch || r_data));
+  a_r_fetch_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!r_fetch || (fetch_out_q != '0)));
+  a_r_data_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!r_data || (data_rd_out_q != '0)));
+  a_r_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!r_hs || axi_resp_i.r.last));
+  a_b_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!b_hs || (wr_out_q != '0)));
+  a_b_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!b_hs || (axi_resp_i.b.id == IdData)));
+  // AXI handshakes: a valid stays high with a stable payload until ready.
+  a_ar_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!ar_hold_q || (axi_req_o.ar_valid && (axi_req_o.ar == ar_prev_q))));
+  a_aw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!aw_hold_q || (axi_req_o.aw_valid && (axi_req_o.aw == aw_prev_q))));
+  a_w_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!w_hold_q || (axi_req_o.w_valid && (axi_req_o.w == w_prev_q))));
+  // The bus error stays set until cleared.
+  a_bus_error_sticky :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!bus_error_hold_q || bus_error_q));
+`endif
+
+endmodule
