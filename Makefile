@@ -92,7 +92,7 @@ RANDOM_ELFS = $(foreach s,$(RANDOM_STREAMS),$(BUILD_DIR)/sw/npu-control/random_$
 # the configuration as parameter CfgSel. UNIT_TBS names UNIT:TOP pairs, built for both
 # configurations; dv/unit/units.list names the runs (seeds, plusargs).
 # ---------------------------------------------------------------------------------------------
-UNIT_TBS    := axi_slave:od_axi_slave_tb biu:od_biu_tb
+UNIT_TBS    := axi_slave:od_axi_slave_tb biu:od_biu_tb irq:od_irq_tb mac:od_mac_tb
 UNIT_LIST   := dv/unit/units.list
 UNIT_VFLAGS := --binary --timing --assert -DOD_ASSERT_ON -j 0 --x-initial unique \
                --x-assign unique --timescale 1ps/1ps lint/verilator.vlt -CFLAGS "-O1 -std=c++17"

@@ -1,0 +1,382 @@
+// od_irq_model: cycle-level transaction model of the interrupt controller, written from its
+// specification (the header and register map of od_irq_ctrl), not from its implementation.
+//
+// Use, once per clock cycle t: expect_*() give the outputs the controller must show in t
+// (from the model state of t and the inputs of t); step() takes every input of t and moves
+// the state to t+1. A register request of t is performed in t+1: expect_rsp() in t+1 gives
+// its response (read data: the state of t+1), and a write changes the state for t+2.
+// State of cycle t: the synchronizer (two flops), the registers, the morph counters, the
+// winners sampled in t-1 and t-2, and the acks of t-1 and t-2.
+class od_irq_model;
+  localparam int unsigned MaxSrc = 64;
+  localparam int unsigned Latency = 3;
+
+  int unsigned num_src;
+
+  // synchronizer flops and the previous synchronized value (edge detection)
+  bit          meta      [MaxSrc];
+  bit          sync      [MaxSrc];
+  bit          sync_prev [MaxSrc];
+  // per-source registers
+  bit          ie        [MaxSrc];
+  bit          trig      [MaxSrc];
+  bit          pend      [MaxSrc];
+  bit          active    [MaxSrc];
+  int unsigned prio      [MaxSrc];
+  int unsigned mlimit    [MaxSrc];
+  int unsigned mstep     [MaxSrc];
+  bit          mdir      [MaxSrc];
+  bit          men       [MaxSrc];
+  int unsigned mperiod   [MaxSrc];
+  int unsigned eff       [MaxSrc];
+  int unsigned mcount    [MaxSrc];
+  // global control
+  bit          en;
+  int unsigned thresh;
+  // winners sampled one (index 0) and two (index 1) cycles ago
+  bit          win_valid [2];
+  int unsigned win_id    [2];
+  int unsigned win_level [2];
+  // acks one (index 0) and two (index 1) cycles ago
+  bit          ack_valid [2];
+  int unsigned ack_id    [2];
+  // register request of the previous cycle, performed in this one
+  bit          acc_req;
+  bit          acc_we;
+  bit [31:0]   acc_addr;
+  bit [63:0]   acc_wdata;
+  bit [7:0]    acc_be;
+  // morph steps seen (for the report of step times)
+  int unsigned morph_steps;
+
+  function new(int unsigned sources);
+    num_src = sources;
+    reset();
+  endfunction
+
+  function void reset();
+    for (int i = 0; i < MaxSrc; i++) begin
+      meta[i] = 0;
+      sync[i] = 0;
+      sync_prev[i] = 0;
+      ie[i] = 0;
+      trig[i] = 0;
+      pend[i] = 0;
+      active[i] = 0;
+      prio[i] = 0;
+      mlimit[i] = 0;
+      mstep[i] = 0;
+      mdir[i] = 0;
+      men[i] = 0;
+      mperiod[i] = 0;
+      eff[i] = 0;
+      mcount[i] = 0;
+    end
+    en = 0;
+    thresh = 0;
+    for (int k = 0; k < 2; k++) begin
+      win_valid[k] = 0;
+      win_id[k] = 0;
+      win_level[k] = 0;
+      ack_valid[k] = 0;
+      ack_id[k] = 0;
+    end
+    acc_req = 0;
+    acc_we = 0;
+    acc_addr = '0;
+    acc_wdata = '0;
+    acc_be = '0;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Outputs of the current cycle
+  // ------------------------------------------------------------------------------------------
+  function bit expect_present();
+    if (!win_valid[1]) return 0;
+    for (int k = 0; k < 2; k++) begin
+      if (ack_valid[k] && (ack_id[k] == win_id[1])) return 0;
+    end
+    return 1;
+  endfunction
+
+  function bit expect_valid(int unsigned cur_level);
+    return expect_present() && en && (win_level[1] > thresh) && (win_level[1] > cur_level);
+  endfunction
+
+  function int unsigned expect_id();
+    return win_id[1];
+  endfunction
+
+  function int unsigned expect_level();
+    return win_level[1];
+  endfunction
+
+  function bit eligible(int unsigned i);
+    return pend[i] && ie[i] && !active[i] && (eff[i] != 0);
+  endfunction
+
+  // Linear scan: the highest effective priority; the first (lowest) source keeps a tie.
+  function void winner(output bit valid, output int unsigned id, output int unsigned level);
+    valid = 0;
+    id = 0;
+    level = 0;
+    for (int unsigned i = 0; i < num_src; i++) begin
+      if (eligible(i) && (!valid || (eff[i] > level))) begin
+        valid = 1;
+        id = i;
+        level = eff[i];
+      end
+    end
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Registers
+  // ------------------------------------------------------------------------------------------
+  // Offset kinds: -1 unmapped.
+  function int reg_kind(int unsigned off);
+    if (off == 'h0000) return 0;  // IC_INFO
+    if (off == 'h0004) return 1;  // IC_CTRL
+    if (off == 'h0008) return 2;  // IC_STATUS
+    if ((off >= 'h0100) && (off < 'h0130)) return 3;  // banked vectors
+    if ((off >= 'h0200) && (off < 'h0220)) return 4;  // EFFPRIO
+    if ((off >= 'h1000) && (off < 'h1100)) return 5;  // SRC_CFG
+    return -1;
+  endfunction
+
+  function bit [31:0] vec_word(int unsigned which, int unsigned word);
+    bit [31:0] value;
+    value = '0;
+    for (int unsigned b = 0; b < 32; b++) begin
+      int unsigned i;
+      i = word * 32 + b;
+      if (i < num_src) begin
+        case (which)
+          0: value[b] = ie[i];
+          1: value[b] = pend[i];
+          4: value[b] = trig[i];
+          5: value[b] = active[i];
+          default: value[b] = 0;
+        endcase
+      end
+    end
+    return value;
+  endfunction
+
+  function bit [31:0] read_reg(int unsigned off);
+    bit [31:0] value;
+    int unsigned i;
+    value = '0;
+    case (reg_kind(
+        off
+    ))
+      0: value = (Latency << 12) | (4 << 8) | num_src;
+      1: value = (thresh << 4) | 32'(en);
+      2: begin
+        value[5:0] = 6'(expect_id());
+        value[11:8] = 4'(expect_level());
+        value[30] = expect_present();
+        value[31] = expect_present() && en && (win_level[1] > thresh);
+      end
+      3: value = vec_word((off - 'h100) / 8, ((off - 'h100) / 4) % 2);
+      4: begin
+        for (int unsigned j = 0; j < 8; j++) begin
+          i = ((off - 'h200) / 4) * 8 + j;
+          if (i < num_src) value[4*j+:4] = 4'(eff[i]);
+        end
+      end
+      5: begin
+        i = (off - 'h1000) / 4;
+        if (i < num_src) begin
+          value = (mperiod[i] << 16) | (32'(men[i]) << 13) | (32'(mdir[i]) << 12) |
+                  (mstep[i] << 8) |
+                  (mlimit[i] << 4) | prio[i];
+        end
+      end
+      default: value = '0;
+    endcase
+    return value;
+  endfunction
+
+  // The access requested in the previous cycle: offset, write word, kind, and whether it is a
+  // legal access (aligned, its 32-bit lane, exactly that lane for a write, a mapped offset).
+  function void decode(output int unsigned off, output bit [31:0] wd, output int kind,
+                       output bit ok);
+    bit       hi;
+    bit [3:0] lane;
+    bit [3:0] other;
+    off = 32'(acc_addr[15:0]);
+    hi = acc_addr[2];
+    lane = hi ? acc_be[7:4] : acc_be[3:0];
+    other = hi ? acc_be[3:0] : acc_be[7:4];
+    wd = hi ? acc_wdata[63:32] : acc_wdata[31:0];
+    kind = reg_kind(off);
+    ok = (acc_addr[1:0] == 0) && (lane == 4'hF) && (!acc_we || (other == 4'h0)) && (kind >= 0);
+  endfunction
+
+  // Response of the register port in this cycle.
+  function void expect_rsp(output bit valid, output bit err, output bit [31:0] data);
+    int unsigned off;
+    bit [31:0]   wd;
+    int          kind;
+    bit          ok;
+    decode(off, wd, kind, ok);
+    valid = acc_req && (!acc_we || !ok);
+    err = acc_req && !ok;
+    data = (acc_req && !acc_we && ok) ? read_reg(off) : '0;
+  endfunction
+
+  // The next effective priority after one morph step.
+  function int unsigned morph_step(int unsigned i);
+    int unsigned target;
+    int signed lowered;
+    if (!mdir[i]) begin
+      target = (mlimit[i] > 15) ? 15 : mlimit[i];
+      if (eff[i] >= target) return eff[i];
+      return (eff[i] + mstep[i] > target) ? target : eff[i] + mstep[i];
+    end
+    target = (mlimit[i] < 1) ? 1 : mlimit[i];
+    if (eff[i] <= target) return eff[i];
+    lowered = int'(eff[i]) - int'(mstep[i]);
+    return (lowered < int'(target)) ? target : int'(lowered);
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // One clock edge: every input of the current cycle
+  // ------------------------------------------------------------------------------------------
+  function void step(input bit raw[MaxSrc], input bit req, input bit we, input bit [31:0] addr,
+                     input bit [63:0] wdata, input bit [7:0] be, input bit ack,
+                     input int unsigned ack_src, input bit done, input int unsigned done_src);
+    bit          n_pend   [MaxSrc];
+    bit          n_active [MaxSrc];
+    bit          n_ie     [MaxSrc];
+    bit          n_trig   [MaxSrc];
+    int unsigned n_eff    [MaxSrc];
+    int unsigned n_count  [MaxSrc];
+    bit          set_sw   [MaxSrc];
+    bit          clr_sw   [MaxSrc];
+    bit          cfg_wr   [MaxSrc];
+    bit [31:0]   wd;
+    int unsigned off;
+    int          kind;
+    bit          ok;
+    bit          wv;
+    int unsigned wid;
+    int unsigned wlevel;
+
+    // register access requested in the previous cycle
+    decode(off, wd, kind, ok);
+    for (int i = 0; i < MaxSrc; i++) begin
+      set_sw[i] = 0;
+      clr_sw[i] = 0;
+      cfg_wr[i] = 0;
+      n_ie[i] = ie[i];
+      n_trig[i] = trig[i];
+    end
+    if (acc_req && acc_we && ok) begin
+      case (kind)
+        1: begin
+          en = wd[0];
+          thresh = 32'(wd[7:4]);
+        end
+        3: begin
+          int unsigned which;
+          int unsigned word;
+          which = (off - 'h100) / 8;
+          word = ((off - 'h100) / 4) % 2;
+          for (int unsigned b = 0; b < 32; b++) begin
+            int unsigned i;
+            i = word * 32 + b;
+            if (i < num_src) begin
+              case (which)
+                0: n_ie[i] = wd[b];
+                1: begin
+                  set_sw[i] = wd[b];
+                  clr_sw[i] = !wd[b];
+                end
+                2: set_sw[i] = wd[b];
+                3: clr_sw[i] = wd[b];
+                4: n_trig[i] = wd[b];
+                default: ;
+              endcase
+            end
+          end
+        end
+        5: begin
+          int unsigned i;
+          i = (off - 'h1000) / 4;
+          if (i < num_src) cfg_wr[i] = 1;
+        end
+        default: ;
+      endcase
+    end
+
+    // the resolution samples the eligible set of this cycle
+    winner(wv, wid, wlevel);
+
+    for (int unsigned i = 0; i < num_src; i++) begin
+      bit hit_ack;
+      bit rise;
+      hit_ack = ack && (ack_src == i);
+      rise = sync[i] && !sync_prev[i];
+      // pending
+      if (trig[i]) begin
+        n_pend[i] = (pend[i] && !hit_ack && !clr_sw[i]) || set_sw[i] || rise;
+      end else begin
+        n_pend[i] = sync[i];
+      end
+      // active
+      n_active[i] = hit_ack ? 1'b1 : (done && (done_src == i)) ? 1'b0 : active[i];
+      // morphing
+      n_eff[i] = prio[i];
+      n_count[i] = 0;
+      if (cfg_wr[i]) begin
+        n_eff[i] = 32'(wd[3:0]);
+      end else if (pend[i] && ie[i] && !active[i] && !hit_ack && men[i] && (mperiod[i] != 0) &&
+                   (prio[i] != 0)) begin
+        if (mcount[i] + 1 == mperiod[i]) begin
+          n_eff[i] = morph_step(i);
+          morph_steps++;
+        end else begin
+          n_count[i] = mcount[i] + 1;
+          n_eff[i] = eff[i];
+        end
+      end
+    end
+
+    // commit the next state
+    for (int unsigned i = 0; i < num_src; i++) begin
+      sync_prev[i] = sync[i];
+      sync[i] = meta[i];
+      meta[i] = raw[i];
+      pend[i] = n_pend[i];
+      active[i] = n_active[i];
+      ie[i] = n_ie[i];
+      trig[i] = n_trig[i];
+      eff[i] = n_eff[i];
+      mcount[i] = n_count[i];
+      if (cfg_wr[i]) begin
+        prio[i] = 32'(wd[3:0]);
+        mlimit[i] = 32'(wd[7:4]);
+        mstep[i] = 32'(wd[11:8]);
+        mdir[i] = wd[12];
+        men[i] = wd[13];
+        mperiod[i] = 32'(wd[31:16]);
+      end
+    end
+    win_valid[1] = win_valid[0];
+    win_id[1] = win_id[0];
+    win_level[1] = win_level[0];
+    win_valid[0] = wv;
+    win_id[0] = wid;
+    win_level[0] = wlevel;
+    ack_valid[1] = ack_valid[0];
+    ack_id[1] = ack_id[0];
+    ack_valid[0] = ack;
+    ack_id[0] = ack_src;
+    acc_req = req;
+    acc_we = we;
+    acc_addr = addr;
+    acc_wdata = wdata;
+    acc_be = be;
+  endfunction
+endclass

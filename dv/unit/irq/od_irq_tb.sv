@@ -1,0 +1,577 @@
+// od_irq_tb: unit testbench of the interrupt controller (od_irq_ctrl), self-checking against
+// the transaction-level model od_irq_model in every cycle: irq_valid_o, irq_id_o,
+// irq_level_o and the register responses must match exactly.
+//
+// Phases: reset from random state; directed latency measurement (level and edge sources,
+// synchronizer output to irq_valid_o and pin to irq_valid_o); directed morph step times
+// (raise and lower, against the cycle numbers of the specification); random traffic
+// (sources toggling, register writes and reads, errors, acks, handler completions, running
+// level changes) with a reset under traffic half-way. Plusargs: +seed=n (default 1),
+// +CYCLES=n random cycles (default 200000). Parameter CfgSel: 0 npu-control, 1 sensor-hub.
+// Inputs change at the falling edge of clk; outputs are sampled 1 ns after it.
+module od_irq_tb
+  import od_pkg::*;
+  import od_irq_tb_pkg::*;
+#(
+  parameter int unsigned CfgSel = 0
+);
+  localparam od_cfg_t Cfg = (CfgSel == 0) ? OD_CFG_NPU_CONTROL : OD_CFG_SENSOR_HUB;
+  localparam int unsigned NumSrc = Cfg.irq_sources;
+  localparam int unsigned MaxSrc = 64;
+  localparam int unsigned SpecLatency = 3;
+  localparam logic [31:0] Base = Cfg.periph_base;
+
+  logic                clk;
+  logic                rst_n;
+  logic [NumSrc-1:0]   irq;
+  od_tcm_req_t         reg_req;
+  od_tcm_rsp_t         reg_rsp;
+  logic                irq_valid;
+  logic [5:0]          irq_id;
+  logic [3:0]          irq_level;
+  logic [3:0]          cur_level;
+  logic                ack;
+  logic [5:0]          ack_id;
+  logic                done;
+  logic [5:0]          done_id;
+
+  od_irq_ctrl #(
+    .Cfg      (Cfg),
+    .reg_req_t(od_tcm_req_t),
+    .reg_rsp_t(od_tcm_rsp_t)
+  ) u_dut (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .irq_i        (irq),
+    .reg_req_i    (reg_req),
+    .reg_rsp_o    (reg_rsp),
+    .irq_valid_o  (irq_valid),
+    .irq_id_o     (irq_id),
+    .irq_level_o  (irq_level),
+    .cur_level_i  (cur_level),
+    .irq_ack_i    (ack),
+    .irq_ack_id_i (ack_id),
+    .irq_done_i   (done),
+    .irq_done_id_i(done_id)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Stimulus of the next cycle, set by the phases before each call of run_cycle
+  // ------------------------------------------------------------------------------------------
+  od_irq_model model;
+  bit          raw         [MaxSrc];
+  bit          next_rst_n;
+  od_tcm_req_t next_req;
+  int unsigned next_level;
+  bit          next_done;
+  bit [5:0]    next_done_id;
+  int unsigned ack_pct;       // chance of an ack of a valid request, in percent
+  longint      cycle;
+  int unsigned errors;
+  int unsigned acks;
+  int unsigned dones;
+  int unsigned reads;
+  int unsigned writes;
+  int unsigned reg_errors;
+  int unsigned valid_cycles;
+  int unsigned last_ack_level;
+  // corner cases seen (reported at the end)
+  int unsigned seen_ack_and_done;
+  int unsigned seen_edge_rise_at_ack;
+  int unsigned seen_suppressed;
+  int unsigned seen_cfg_write_counting;
+  int unsigned seen_below_level;
+  bit          last_ack;
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // One clock cycle: drive, sample, decide the ack, check against the model, advance it.
+  task automatic run_cycle();
+    bit          exp_valid;
+    int unsigned exp_id;
+    int unsigned exp_level;
+    bit          exp_rvalid;
+    bit          exp_err;
+    bit [31:0]   exp_rdata;
+    @(negedge clk);
+    rst_n = next_rst_n;
+    for (int unsigned i = 0; i < NumSrc; i++) begin
+      irq[i] = raw[i];
+    end
+    reg_req = next_req;
+    cur_level = 4'(next_level);
+    done = next_done;
+    done_id = next_done_id[5:0];
+    ack = 1'b0;
+    ack_id = '0;
+    #1;
+    if (irq_valid && ($urandom_range(99) < ack_pct)) begin
+      ack = 1'b1;
+      ack_id = irq_id;
+    end
+    #1;
+    if (!rst_n) begin
+      model.reset();
+    end else begin
+      exp_valid = model.expect_valid(next_level);
+      exp_id = model.expect_id();
+      exp_level = model.expect_level();
+      if ((irq_valid !== exp_valid) || (32'(irq_id) != exp_id) ||
+          (32'(irq_level) != exp_level)) begin
+        fail($sformatf(
+             "output valid %0b id %0d level %0d, expected valid %0b id %0d level %0d",
+             irq_valid,
+             irq_id,
+             irq_level,
+             exp_valid,
+             exp_id,
+             exp_level
+             ));
+      end
+      if (reg_rsp.gnt !== reg_req.req) begin
+        fail("gnt differs from req");
+      end
+      model.expect_rsp(exp_rvalid, exp_err, exp_rdata);
+      if (reg_rsp.rvalid !== exp_rvalid) begin
+        fail($sformatf("rvalid %0b, expected %0b", reg_rsp.rvalid, exp_rvalid));
+      end else if (exp_rvalid) begin
+        if ((reg_rsp.err !== exp_err) || (reg_rsp.rdata !== {2{exp_rdata}})) begin
+          fail($sformatf(
+               "read response err %0b data %h, expected err %0b data %h",
+               reg_rsp.err,
+               reg_rsp.rdata,
+               exp_err,
+               exp_rdata
+               ));
+        end
+      end
+      if (irq_valid) valid_cycles++;
+      if (ack) begin
+        acks++;
+        last_ack = 1;
+        last_ack_level = 32'(irq_level);
+      end
+      if (done) dones++;
+      if (ack && done) seen_ack_and_done++;
+      if (ack && model.trig[ack_id] && model.sync[ack_id] && !model.sync_prev[ack_id]) begin
+        seen_edge_rise_at_ack++;
+      end
+      if (model.win_valid[1] && !model.expect_present()) seen_suppressed++;
+      if (model.expect_present() && model.en && !exp_valid) seen_below_level++;
+      if (reg_req.req && reg_req.we && (reg_req.addr[15:8] == 8'h10) &&
+          (model.mcount[reg_req.addr[7:2]] != 0)) begin
+        seen_cfg_write_counting++;
+      end
+      if (reg_req.req) begin
+        if (reg_req.we) writes++;
+        else reads++;
+      end
+      model.step(raw, reg_req.req, reg_req.we, reg_req.addr, reg_req.wdata, reg_req.be, ack,
+                 32'(ack_id), done, 32'(done_id));
+      if (reg_rsp.rvalid && reg_rsp.err) reg_errors++;
+    end
+    cycle++;
+    next_req = '0;
+    next_done = 0;
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // Register accesses
+  // ------------------------------------------------------------------------------------------
+  function automatic od_tcm_req_t make_req(bit we, int unsigned off, bit [31:0] data);
+    od_tcm_req_t req;
+    bit [31:0]   other;
+    req = '0;
+    other = $urandom();
+    req.req = 1'b1;
+    req.we = we;
+    req.addr = Base + off;
+    req.wdata = off[2] ? {data, other} : {other, data};
+    if (we) begin
+      req.be = off[2] ? 8'hF0 : 8'h0F;
+    end else begin
+      req.be = ($urandom_range(1) != 0) ? 8'hFF : (off[2] ? 8'hF0 : 8'h0F);
+    end
+    return req;
+  endfunction
+
+  task automatic reg_write(int unsigned off, bit [31:0] data);
+    next_req = make_req(1'b1, off, data);
+    run_cycle();
+  endtask
+
+  // A read; the data is checked by run_cycle against the model in the next cycle.
+  task automatic reg_read(int unsigned off, output bit [31:0] data);
+    next_req = make_req(1'b0, off, '0);
+    run_cycle();
+    run_cycle();
+    data = reg_rsp.rdata[31:0];
+  endtask
+
+  function automatic bit [31:0] cfg_word(int unsigned prio, int unsigned limit, int unsigned step,
+                                         bit dir, bit men, int unsigned period);
+    return (period << 16) | (32'(men) << 13) | (32'(dir) << 12) | (step << 8) | (limit << 4) | prio;
+  endfunction
+
+  task automatic idle(int unsigned n);
+    repeat (n) run_cycle();
+  endtask
+
+  task automatic apply_reset(int unsigned n);
+    next_rst_n = 0;
+    idle(n);
+    next_rst_n = 1;
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // Directed: latency from the synchronized input and from the pin to irq_valid_o
+  // ------------------------------------------------------------------------------------------
+  task automatic measure_latency(int unsigned src, bit edge_trig);
+    longint t_pin;
+    longint t_sync;
+    longint t_valid;
+    bit [31:0] rd;
+    reg_write('h1000 + 4 * src, cfg_word(9, 0, 0, 0, 0, 0));
+    reg_write('h0100 + 4 * (src / 32), 32'(1) << (src % 32));
+    reg_write('h0120 + 4 * (src / 32), 32'(edge_trig) << (src % 32));
+    reg_write('h0004, 32'h1);
+    idle(4);
+    raw[src] = 1;
+    t_pin = cycle;
+    t_sync = -1;
+    t_valid = -1;
+    for (int k = 0; k < 20; k++) begin
+      run_cycle();
+      if ((t_sync < 0) && u_dut.irq_sync[src]) t_sync = cycle - 1;
+      if ((t_valid < 0) && irq_valid) t_valid = cycle - 1;
+    end
+    $display("latency %s source %0d: pin at cycle %0d, synchronized at %0d, irq_valid_o at %0d",
+             edge_trig ? "edge " : "level", src, t_pin, t_sync, t_valid);
+    $display("  pin -> synchronized %0d, synchronized -> irq_valid_o %0d, pin -> irq_valid_o %0d",
+             t_sync - t_pin, t_valid - t_sync, t_valid - t_pin);
+    if ((t_sync < 0) || (t_valid - t_sync != longint'(SpecLatency))) begin
+      fail($sformatf(
+           "latency synchronized -> valid %0d, specified %0d", t_valid - t_sync, SpecLatency));
+    end
+    reg_read('h0008, rd);
+    if (!rd[31] || (32'(rd[5:0]) != src) || (rd[11:8] != 4'd9)) begin
+      fail($sformatf("IC_STATUS %h after the latency test of source %0d", rd, src));
+    end
+    raw[src] = 0;
+    reg_write('h0100 + 4 * (src / 32), 0);
+    reg_write('h0118 + 4 * (src / 32), 32'(1) << (src % 32));
+    reg_write('h1000 + 4 * src, 0);
+    idle(6);
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // Directed: morph step times, expected from the specification's cycle numbers
+  // ------------------------------------------------------------------------------------------
+  task automatic check_morph(int unsigned src, int unsigned prio, int unsigned limit,
+                             int unsigned step, bit dir, int unsigned period,
+                             int unsigned expect_levels[$]);
+    longint      t_sync;
+    longint      t_change[$];
+    int unsigned levels[$];
+    int unsigned prev;
+    reg_write('h1000 + 4 * src, cfg_word(prio, limit, step, dir, 1, period));
+    reg_write('h0100 + 4 * (src / 32), 32'(1) << (src % 32));
+    reg_write('h0004, 32'h1);
+    idle(3);
+    raw[src] = 1;
+    t_sync = -1;
+    prev = 0;
+    for (int k = 0; k < (expect_levels.size() + 2) * period + 10; k++) begin
+      run_cycle();
+      if ((t_sync < 0) && u_dut.irq_sync[src]) t_sync = cycle - 1;
+      if (irq_valid && (32'(irq_level) != prev)) begin
+        t_change.push_back(cycle - 1);
+        levels.push_back(32'(irq_level));
+        prev = 32'(irq_level);
+      end
+    end
+    $display("morph source %0d %s prio %0d limit %0d step %0d period %0d, synchronized at %0d",
+             src, dir ? "lower" : "raise", prio, limit, step, period, t_sync);
+    foreach (levels[k]) begin
+      $display("  level %0d presented at cycle %0d (synchronized + %0d)", levels[k], t_change[k],
+               t_change[k] - t_sync);
+    end
+    if (levels.size() != expect_levels.size()) begin
+      fail($sformatf("morph levels %p, expected %p", levels, expect_levels));
+    end else begin
+      for (int k = 0; k < levels.size(); k++) begin
+        // the first level shows at SpecLatency, each step period cycles after the previous
+        if ((levels[k] != expect_levels[k]) ||
+            (t_change[k] != t_sync + longint'(SpecLatency) + longint'(k * period))) begin
+          fail($sformatf(
+               "morph step %0d: level %0d at cycle %0d, expected %0d at %0d",
+               k,
+               levels[k],
+               t_change[k],
+               expect_levels[k],
+               t_sync + longint'(SpecLatency) + longint'(k * period)
+               ));
+        end
+      end
+    end
+    raw[src] = 0;
+    reg_write('h0100 + 4 * (src / 32), 0);
+    reg_write('h1000 + 4 * src, 0);
+    idle(6);
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // Random traffic
+  // ------------------------------------------------------------------------------------------
+  function automatic bit [31:0] random_cfg();
+    int unsigned prio;
+    int unsigned period;
+    prio = ($urandom_range(5) == 0) ? 0 : $urandom_range(15, 1);
+    case ($urandom_range(
+        9
+    ))
+      0: period = 0;
+      1: period = $urandom_range(200, 13);
+      2: period = $urandom_range(65535, 60000);
+      default: period = $urandom_range(12, 1);
+    endcase
+    return cfg_word(
+        prio,
+        $urandom_range(
+            15
+        ),
+        $urandom_range(
+            4
+        ),
+        1'($urandom_range(
+            1
+        )),
+        $urandom_range(
+            9
+        ) < 7,
+        period
+    ) | (32'($urandom_range(
+        3
+    )) << 14);
+  endfunction
+
+  function automatic int unsigned random_src();
+    return ($urandom_range(15) == 0) ? $urandom_range(MaxSrc - 1) : $urandom_range(NumSrc - 1);
+  endfunction
+
+  function automatic od_tcm_req_t random_access();
+    int unsigned pick;
+    int unsigned src;
+    od_tcm_req_t req;
+    pick = $urandom_range(99);
+    src = random_src();
+    if (pick < 25) begin
+      req = make_req(1'b1, 'h1000 + 4 * src, random_cfg());
+    end else if (pick < 30) begin
+      req = make_req(1'b1, 'h0100 + 4 * $urandom_range(1),
+                     $urandom_range(3) != 0 ? 32'hFFFF_FFFF : $urandom());
+    end else if (pick < 36) begin
+      req = make_req(1'b1, 'h0120 + 4 * $urandom_range(1), $urandom());
+    end else if (pick < 44) begin
+      req = make_req(1'b1, 'h0108 + 8 * $urandom_range(2) + 4 * $urandom_range(1),
+                     $urandom() & $urandom());
+    end else if (pick < 47) begin
+      req = make_req(
+          1'b1,
+          'h0004,
+          32'($urandom_range(
+              9
+          ) != 0) | (($urandom_range(
+              4
+          ) == 0) ? ($urandom_range(
+              15) << 4) : 0) | ($urandom() & 32'hFFFF_FF0E)
+      );
+    end else if (pick < 50) begin
+      // writes to read-only registers are ignored
+      case ($urandom_range(
+          3
+      ))
+        0: req = make_req(1'b1, 'h0000, $urandom());
+        1: req = make_req(1'b1, 'h0008, $urandom());
+        2: req = make_req(1'b1, 'h0128 + 4 * $urandom_range(1), $urandom());
+        default: req = make_req(1'b1, 'h0200 + 4 * $urandom_range(7), $urandom());
+      endcase
+    end else if (pick < 90) begin
+      case ($urandom_range(
+          6
+      ))
+        0: req = make_req(1'b0, 4 * $urandom_range(2), 0);
+        1: req = make_req(1'b0, 'h0100 + 4 * $urandom_range(11), 0);
+        2, 3: req = make_req(1'b0, 'h0200 + 4 * $urandom_range(7), 0);
+        4: req = make_req(1'b0, 'h0008, 0);
+        default: req = make_req(1'b0, 'h1000 + 4 * src, 0);
+      endcase
+    end else begin
+      // errors: unmapped offsets, misaligned addresses, sub-word or two-lane writes
+      case ($urandom_range(
+          4
+      ))
+        0: begin
+          int unsigned offs[6] = '{'h000C, 'h0130, 'h0220, 'h1100, 'h2000, 'hFFFC};
+          req = make_req(1'($urandom_range(1)), offs[$urandom_range(5)], $urandom());
+        end
+        1: begin
+          req = make_req(1'($urandom_range(1)), 'h1000 + 4 * src, $urandom());
+          req.addr = req.addr + $urandom_range(3, 1);
+        end
+        2: begin
+          req = make_req(1'b1, 'h0100, $urandom());
+          req.be = 8'hFF;
+        end
+        3: begin
+          req = make_req(1'($urandom_range(1)), 'h1000 + 4 * src, $urandom());
+          req.be = req.addr[2] ? 8'h30 : 8'h03;
+        end
+        default: begin
+          req = make_req(1'b0, 'h0004, 0);
+          req.be = 8'h00;
+        end
+      endcase
+    end
+    return req;
+  endfunction
+
+  task automatic configure_all();
+    for (int unsigned i = 0; i < NumSrc; i++) begin
+      reg_write('h1000 + 4 * i, random_cfg());
+    end
+    reg_write('h0100, 32'hFFFF_FFFF);
+    reg_write('h0104, 32'hFFFF_FFFF);
+    reg_write('h0120, $urandom());
+    reg_write('h0124, $urandom());
+    reg_write('h0004, 32'h1);
+  endtask
+
+  task automatic random_phase(int unsigned n, int unsigned reset_at);
+    int unsigned flip_range;
+    flip_range = NumSrc * 2;
+    ack_pct = 35;
+    for (int unsigned k = 0; k < n; k++) begin
+      if (k == reset_at) begin
+        $display("reset under traffic at cycle %0d", cycle);
+        next_rst_n = 0;
+        for (int unsigned r = 0; r < 3; r++) begin
+          for (int unsigned i = 0; i < NumSrc; i++) begin
+            if ($urandom_range(flip_range - 1) == 0) raw[i] = !raw[i];
+          end
+          next_req = '0;
+          run_cycle();
+        end
+        next_rst_n = 1;
+        configure_all();
+      end
+      for (int unsigned i = 0; i < NumSrc; i++) begin
+        if ($urandom_range(flip_range - 1) == 0) raw[i] = !raw[i];
+      end
+      if ($urandom_range(99) < 30) next_req = random_access();
+      if (last_ack && ($urandom_range(1) == 0)) begin
+        next_level = last_ack_level;
+      end else if ($urandom_range(99) < 3) begin
+        next_level = ($urandom_range(2) == 0) ? 0 : $urandom_range(15);
+      end
+      last_ack = 0;
+      if ($urandom_range(99) < 6) begin
+        int unsigned start;
+        start = $urandom_range(NumSrc - 1);
+        for (int unsigned j = 0; j < NumSrc; j++) begin
+          if (!next_done && model.active[(start+j)%NumSrc]) begin
+            next_done = 1;
+            next_done_id = 6'((start + j) % NumSrc);
+          end
+        end
+      end
+      run_cycle();
+    end
+    ack_pct = 0;
+    next_level = 0;
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // Test sequence
+  // ------------------------------------------------------------------------------------------
+  initial begin
+    int unsigned seed;
+    int unsigned n_cycles;
+    bit [31:0]   rd;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("CYCLES=%d", n_cycles)) n_cycles = 200000;
+    void'($urandom(seed));
+    model = new(NumSrc);
+    for (int i = 0; i < MaxSrc; i++) raw[i] = 0;
+    next_req = '0;
+    next_level = 0;
+    next_done = 0;
+    next_done_id = 0;
+    ack_pct = 0;
+    cycle = 0;
+    rst_n = 0;
+    irq = '0;
+    reg_req = '0;
+    cur_level = '0;
+    ack = 0;
+    ack_id = '0;
+    done = 0;
+    done_id = '0;
+    $display("od_irq_tb: %0d sources, seed %0d, %0d random cycles", NumSrc, seed, n_cycles);
+    apply_reset(3);
+    idle(2);
+
+    // identification
+    reg_read('h0000, rd);
+    if (rd != ((SpecLatency << 12) | (4 << 8) | NumSrc)) fail($sformatf("IC_INFO %h", rd));
+
+    // a read in the cycle right after a write returns the written value
+    next_req = make_req(1'b1, 'h1000 + 4 * (NumSrc - 1), 32'h1234_f5a7);
+    run_cycle();
+    reg_read('h1000 + 4 * (NumSrc - 1), rd);
+    if (rd != 32'h1234_35a7) fail($sformatf("SRC_CFG read after write %h", rd));
+    reg_write('h1000 + 4 * (NumSrc - 1), 0);
+
+    // latency, first and last source, level and edge
+    measure_latency(0, 0);
+    measure_latency(NumSrc - 1, 0);
+    measure_latency(NumSrc / 2, 1);
+
+    // morph step times
+    check_morph(1, 3, 11, 2, 0, 7, '{3, 5, 7, 9, 11});
+    check_morph(NumSrc - 2, 12, 2, 3, 1, 5, '{12, 9, 6, 3, 2});
+    check_morph(2, 14, 15, 4, 0, 1, '{14, 15});
+    check_morph(3, 2, 0, 5, 1, 3, '{2, 1});
+
+    // random traffic with a reset half-way
+    configure_all();
+    random_phase(n_cycles, n_cycles / 2);
+    idle(4);
+
+    $display("od_irq_tb: %0d cycles, %0d acks, %0d dones, %0d cycles with irq_valid_o", cycle,
+             acks, dones, valid_cycles);
+    $display("od_irq_tb: %0d morph steps, %0d reads, %0d writes, %0d error responses",
+             model.morph_steps, reads, writes, reg_errors);
+    $display("od_irq_tb: corner cases: %0d ack with done, %0d edge at its ack, %0d suppressed",
+             seen_ack_and_done, seen_edge_rise_at_ack, seen_suppressed);
+    $display("od_irq_tb: %0d SRC_CFG writes while counting, %0d presented below level",
+             seen_cfg_write_counting, seen_below_level);
+    if (errors == 0) begin
+      $display("PASS");
+      $finish;
+    end else begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1, "od_irq_tb failed");
+    end
+  end
+endmodule

@@ -1,0 +1,126 @@
+// od_irq_morph: priority morphing of one interrupt source (effective priority and its counter).
+//
+// In a cycle with count_i high (the source is pending, enabled and not active), morphing on
+// (men_i, period_i != 0, prio_i != 0) and neither restart_i nor cfg_we_i, the counter adds
+// one; the cycle in which it would reach period_i it restarts from zero instead and the
+// effective priority moves by step_i towards limit_i: raise (dir_i = 0) to at most
+// min(limit_i, 15), never down; lower (dir_i = 1) to at least max(limit_i, 1), never up.
+// In any other cycle the counter clears and the effective priority returns to prio_i; a
+// configuration write (cfg_we_i) loads cfg_prio_i instead. Every change shows in eff_o one
+// cycle later, so a source counted from cycle t0 on steps first in eff_o at t0 + period_i and
+// then every period_i cycles. prio_i = 0 (never taken) gives eff_o = 0. Reset: eff_o = 0.
+module od_irq_morph
+  import od_pkg::*;
+#(
+  parameter int unsigned PeriodW = 16
+) (
+  input  logic                  clk_i,
+  // the reset also disables the assertions, which sample it synchronously
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic                  rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  // programmed configuration of the source
+  input  logic [IRQ_PRIO_W-1:0] prio_i,      // programmed priority, 0 = never taken
+  input  logic [IRQ_PRIO_W-1:0] limit_i,     // level the morphing moves towards
+  input  logic [IRQ_PRIO_W-1:0] step_i,      // levels moved per period
+  input  logic                  dir_i,       // 0 raise, 1 lower
+  input  logic                  men_i,       // morphing enable
+  input  logic [PeriodW-1:0]    period_i,    // cycles per step, 0 = no morphing
+  // configuration write in this cycle, with the new programmed priority
+  input  logic                  cfg_we_i,
+  input  logic [IRQ_PRIO_W-1:0] cfg_prio_i,
+  // source state in this cycle
+  input  logic                  count_i,     // pending, enabled and not active
+  input  logic                  restart_i,   // taken (acknowledged) in this cycle
+  // effective priority
+  output logic [IRQ_PRIO_W-1:0] eff_o
+);
+
+  localparam int unsigned SumW = IRQ_PRIO_W + 1;
+  localparam logic [IRQ_PRIO_W-1:0] MinLevel = IRQ_PRIO_W'(1);
+
+  logic [PeriodW-1:0]    count_q;
+  logic [PeriodW-1:0]    count_d;
+  logic [PeriodW-1:0]    count_inc;
+  logic [IRQ_PRIO_W-1:0] eff_q;
+  logic [IRQ_PRIO_W-1:0] eff_d;
+  logic [IRQ_PRIO_W-1:0] eff_stepped;
+  logic                  counting;
+  logic                  period_done;
+
+  // The counter runs only while every condition of the header holds.
+  assign counting = count_i && !restart_i && !cfg_we_i && men_i && (period_i != '0) &&
+                  (prio_i != '0);
+  assign count_inc = count_q + PeriodW'(1);
+  assign period_done = (count_inc == period_i);
+
+  // One step towards the limit, clamped to the range of levels a configured source may have.
+  always_comb begin
+    logic [SumW-1:0]       sum;
+    logic [SumW-1:0]       diff;
+    logic [IRQ_PRIO_W-1:0] floor_level;
+    sum = SumW'(eff_q) + SumW'(step_i);
+    diff = SumW'(eff_q) - SumW'(step_i);
+    floor_level = (limit_i > MinLevel) ? limit_i : MinLevel;
+    eff_stepped = eff_q;
+    if (!dir_i) begin
+      if (limit_i > eff_q) begin
+        eff_stepped = (sum > SumW'(limit_i)) ? limit_i : sum[IRQ_PRIO_W-1:0];
+      end
+    end else begin
+      // diff is negative (its top bit set) when the step passes below zero
+      if (floor_level < eff_q) begin
+        eff_stepped = (diff[SumW-1] || (diff < SumW'(floor_level))) ? floor_level :
+                      diff[IRQ_PRIO_W-1:0];
+      end
+    end
+  end
+
+  always_comb begin
+    count_d = '0;
+    eff_d = prio_i;
+    if (cfg_we_i) begin
+      eff_d = cfg_prio_i;
+    end else if (counting) begin
+      if (period_done) begin
+        eff_d = eff_stepped;
+      end else begin
+        count_d = count_inc;
+        eff_d = eff_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      eff_q <= '0;
+    end else begin
+      count_q <= count_d;
+      eff_q <= eff_d;
+    end
+  end
+
+  assign eff_o = eff_q;
+
+  // ------------------------------------------------------------------------------------------
+  // Parameter checks and assertions
+  // ------------------------------------------------------------------------------------------
+  if ((PeriodW < 1) || (PeriodW > 16)) begin : gen_param_check
+    $fatal(1, "od_irq_morph: PeriodW must be 1..16");
+  end
+
+`ifdef OD_ASSERT_ON
+  // The counter stays below a non-zero period; a configured source keeps a level of 1..15.
+  a_count_below_period :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((period_i == '0) || (count_q < period_i) || !men_i || (prio_i == '0)));
+  a_configured_level :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((prio_i == '0) == (eff_q == '0)));
+  a_step_within_bounds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!counting || !period_done || (eff_q == '0) ||
+     (dir_i ? (eff_stepped <= eff_q) && (eff_stepped != '0) : (eff_stepped >= eff_q))));
+`endif
+
+endmodule
