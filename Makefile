@@ -127,6 +127,12 @@ test: $(foreach c,$(CONFIGS),$(call sim_bin,$(c))) $(TEST_ELFS) $(RANDOM_ELFS) $
 	$(PYTHON) dv/scripts/run_tests.py --build-dir $(BUILD_DIR) --list $(TESTS_LIST) \
 	  --units $(UNIT_LIST) --random "$(RANDOM_STREAMS)"
 
+BENCH_PROGS := bench_fir bench_fir_rv32
+.PHONY: bench
+bench: $(call sim_bin,npu-control) \
+    $(foreach p,$(BENCH_PROGS),$(BUILD_DIR)/sw/npu-control/$(p).elf)
+	$(PYTHON) dv/scripts/bench.py --build-dir $(BUILD_DIR) --config npu-control
+
 TOPS := $(foreach c,$(CONFIGS),$(top_$(c)))
 
 lint: $(BUILD_DIR)/verible.flags

@@ -14,7 +14,8 @@ integer kinds), compressed (explicit 16-bit encodings), fp (F extension, every r
 mode, special values, fflags reads), dsp (the DSP extension through .insn: MAC and
 accumulator operations, packed SIMD, compares and flag logic, predicates, pointer loads and
 stores in linear and modulo addressing, dual X/Y loads, hardware loops; for comparison with
-the reference model only, since other simulators do not know the extension).
+the reference model only, since other simulators do not know the extension), dspcore (dsp
+without hardware loops and loop-buffer control).
 
 Usage: gen_random.py --seed N --kind KIND --count N -o out.S
 """
@@ -164,8 +165,8 @@ class Gen:
             return self.compressed()
         if k == "fp":
             return self.fp()
-        if k == "dsp":
-            return self.dsp(allow_branch)
+        if k in ("dsp", "dspcore"):
+            return self.dsp(allow_branch and k == "dsp")
         r = self.rng.random()
         if k == "hazard":
             if r < 0.45:
@@ -377,7 +378,7 @@ class Gen:
             t = self.dst()
             self.emit("li %s, %d" % (xreg(t), 4 * self.rng.randrange(-16, 17)))
             self.xr(0x7B, 5, 1, self.rng.randrange(8), t, 0, pred=0)
-        elif r < 0.81:
+        elif r < 0.81 and self.kind == "dsp":
             self.xr(0x7B, 7, self.rng.randrange(2), 0, 0, 0)  # LB.LOCK, LB.UNLOCK
         elif r < 0.83:
             t = self.dst()
@@ -523,7 +524,7 @@ class Gen:
                 head.append("li t0, 0x%08x" % v)
                 head.append("fmv.w.x %s, t0" % freg(r))
             head.append("li t0, 0x%08x" % self.rand_int())
-        if self.kind == "dsp":
+        if self.kind in ("dsp", "dspcore"):
             # Pointers p0..p3 in the X buffer and p4..p7 in the Y buffer, modulo addressing
             # over the whole buffer so that every access stays inside it; x9 is the index of
             # [p + rs2] accesses.
@@ -563,7 +564,7 @@ class Gen:
                 words.append(self.rand_int())
         for i in range(0, len(words), 8):
             out.append("  .word " + ", ".join("0x%08x" % w for w in words[i:i + 8]))
-        if self.kind == "dsp":
+        if self.kind in ("dsp", "dspcore"):
             out.append("")
             out.append("  .section .ydata, \"aw\"")
             out.append("  .align 3")
@@ -579,7 +580,8 @@ def main():
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     ap.add_argument("--seed", type=int, required=True)
     ap.add_argument("--kind", required=True,
-                    choices=["hazard", "branch", "mem", "mixed", "compressed", "fp", "dsp"])
+                    choices=["hazard", "branch", "mem", "mixed", "compressed", "fp", "dsp",
+                             "dspcore"])
     ap.add_argument("--count", type=int, required=True)
     ap.add_argument("-o", "--output", required=True)
     args = ap.parse_args()

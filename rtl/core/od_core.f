@@ -1,7 +1,18 @@
-// Back end of the core: decode, issue, E1, E2, W. Needs rtl/pkg/od_pkg.sv first.
+// Back end of the core: decode, issue, E1, E2, W, with the DSP-extension units. Needs
+// rtl/pkg/od_pkg.sv first.
 -f rtl/core/od_core_units.f
+-f rtl/bfile/od_bfile.f
+-f rtl/mac/od_mac.f
+-f rtl/simd/od_simd.f
+rtl/core/od_core_pkg.sv
 rtl/core/od_store_buffer.sv
 rtl/core/od_lsu.sv
+rtl/core/od_agu.sv
+rtl/core/od_flag_pipe.sv
+rtl/core/od_dsp_pipe.sv
+rtl/core/od_fwd.sv
+rtl/core/od_retire.sv
 rtl/core/od_csr.sv
+rtl/core/od_commit.sv
 rtl/core/od_issue.sv
 rtl/core/od_core.sv

@@ -1,22 +1,25 @@
 // od_core: back end of the Omaha-DSP pipeline: D-stage decode and issue, E1, E2 and W.
 //
 // D: two decoders, the register file read (write-through from W) and od_issue, which returns
-// issue_count_o (0..2) to the align unit in the same cycle. Pipe 0 takes LSU, branch, ALU,
-// CSR and system instructions; pipe 1 takes ALU, MUL and DIV; a program-order bit travels
-// with the pair. E1: operands are forwarded from the E2 and W result registers; ALUs, branch
-// resolution (pipe 0), LSU address and DTCM request or store-buffer allocation, MUL stage 1,
-// the iterative divider (holds E1 for 34 cycles). E2: load data, MUL stage 2. W: exceptions
-// are taken (precise), results written, stores committed, CSRs read and written.
-// Latencies: an ALU result feeds the next instruction with no stall; a load or MUL result
-// feeds a consumer one cycle later (one stall at distance 1); a CSR read result reaches only
-// the register file (two stalls at distance 1). A mispredict in E1 redirects the front end
-// in the same cycle (redirect_o, registered by fetch), a trap, mret or FENCE.I at W likewise.
-// Only D and E1 stall; E2 and W always advance (a bubble enters E2 while E1 holds).
+// issue_count_o (0..2) to the align unit in the same cycle. Pipe 0 takes LSU (with pointer
+// accesses and the dual X/Y load), branch, ALU, CSR, system, flag and pointer set-up; pipe 1
+// ALU, MUL, DIV, MAC, SIMD and flag instructions; a program-order bit travels with the pair.
+// E1: operands (od_fwd) and flags (od_flag_pipe) forwarded from E2 and W; the predicate of an
+// extension instruction is evaluated: a false one squashes every effect of the instruction,
+// which still retires with the same timing. ALUs, compares, branch resolution (pipe 0),
+// pointer addressing (od_agu) and the LSU request or store-buffer allocation, MUL stage 1,
+// MAC products and SIMD (od_dsp_pipe), the divider (holds E1 for 34 cycles). E2: load data,
+// MUL stage 2, MAC accumulate. W (od_commit): precise exceptions; results, flags, pointers,
+// accumulators and stores committed; CSRs. Latencies: ALU, SIMD and flag results feed the
+// next instruction with no stall; load, MUL and ACC.EXT results and the dynamic flags of loads
+// and MAC-unit instructions one cycle later (one stall at distance 1); MAC to MAC on one
+// accumulator no stall; a CSR read two stalls. A mispredict in E1 redirects the front end in
+// the same cycle (redirect_o), a trap, mret or FENCE.I at W likewise. Only D and E1 stall.
 // WFI retires as a no-operation (no interrupt sources exist yet): sleeping_o stays 0.
-// rvfi_o is registered: it reports the instructions that left W in the previous cycle,
-// rvfi_o[0] the older one.
+// rvfi_o (od_retire) reports the instructions that left W in the previous cycle.
 module od_core
   import od_pkg::*;
+  import od_core_pkg::*;
 #(
   parameter od_cfg_t Cfg = OD_CFG_NPU_CONTROL,
   parameter type tcm_req_t = od_tcm_req_t,
@@ -42,37 +45,6 @@ module od_core
 
   localparam int unsigned NumRead = 4;
   localparam int unsigned NumWrite = 3;
-  localparam int unsigned NumWr = 4;  // scoreboard writers: E1 and E2 of both pipes
-
-  // State of an instruction after E1 (E2 and W pipeline registers).
-  typedef struct packed {
-    logic [31:0]   pc;
-    logic [31:0]   insn;
-    od_unit_e      unit;
-    logic          load;
-    logic          store;
-    logic          rd_we;
-    logic [4:0]    rd;
-    logic [31:0]   result;
-    logic          exc;
-    od_exc_cause_e cause;
-    logic [31:0]   tval;
-    logic [31:0]   next_pc;
-    od_sys_op_e    sys_op;
-    od_csr_op_e    csr_op;
-    logic [11:0]   csr_addr;
-    logic [31:0]   csr_wdata;
-    logic          csr_write;
-    logic [4:0]    rs1_addr;
-    logic [4:0]    rs2_addr;
-    logic [31:0]   rs1_rdata;
-    logic [31:0]   rs2_rdata;
-    logic [31:0]   mem_addr;
-    logic [3:0]    mem_rmask;
-    logic [3:0]    mem_wmask;
-    logic [31:0]   mem_wdata;
-    logic [31:0]   mem_rdata;
-  } ex_t;
 
   // ------------------------------------------------------------------------------------------
   // Signals crossing stages
@@ -133,36 +105,7 @@ module od_core
   od_exc_cause_e        e1_cause_q [NUM_SLOTS];
   logic [31:0]          e1_tval_q  [NUM_SLOTS];
   logic [NUM_SLOTS-1:0] e2_valid_q;
-  ex_t                  e2_q [NUM_SLOTS];
-
-  // Scoreboard writers: results that an E1 consumer of the next cycle cannot take from the
-  // forwarding network. Loads and MULs in E1 deliver from W; CSR reads only through the
-  // register file, so they block from E1 and E2.
-  logic [NumWr-1:0]     wr_rd;
-  od_reg_class_e        wr_rd_class [NumWr];
-  logic [4:0]           wr_rd_addr  [NumWr];
-  logic [NumWr-1:0]     wr_acc;
-  logic [1:0]           wr_acc_addr [NumWr];
-  logic [NumWr-1:0]     wr_flags;
-
-  for (genvar p = 0; p < NUM_SLOTS; p++) begin : gen_sb_writers
-    logic late;
-    assign late = ((e1_dec_q[p].unit == UNIT_LSU) && !e1_dec_q[p].mem_store) ||
-                  (e1_dec_q[p].unit == UNIT_MUL) || (e1_dec_q[p].unit == UNIT_CSR);
-    assign wr_rd[p] = e1_valid_q[p] && !e1_exc_q[p] && e1_dec_q[p].rd_we && late;
-    assign wr_rd_class[p] = e1_dec_q[p].rd_class;
-    assign wr_rd_addr[p] = e1_dec_q[p].rd;
-    assign wr_rd[NUM_SLOTS+p] = e2_valid_q[p] && e2_q[p].rd_we && (e2_q[p].unit == UNIT_CSR);
-    assign wr_rd_class[NUM_SLOTS+p] = RC_INT;
-    assign wr_rd_addr[NUM_SLOTS+p] = e2_q[p].rd;
-    // The accumulator and flag writers arrive with the MAC unit and the branch file.
-    assign wr_acc[p] = 1'b0;
-    assign wr_acc[NUM_SLOTS+p] = 1'b0;
-    assign wr_acc_addr[p] = e1_dec_q[p].acc_dst;
-    assign wr_acc_addr[NUM_SLOTS+p] = '0;
-    assign wr_flags[p] = 1'b0;
-    assign wr_flags[NUM_SLOTS+p] = 1'b0;
-  end
+  od_ex_t                  e2_q [NUM_SLOTS];
 
   logic                 e1_store;
   logic                 sb_empty;
@@ -178,18 +121,24 @@ module od_core
 
   assign e1_store = e1_valid_q[0] && (e1_dec_q[0].unit == UNIT_LSU) && e1_dec_q[0].mem_store;
 
-  od_issue #(
-    .NumWr(NumWr)
-  ) u_issue (
+  // CSR instructions in E2: their result reaches only the register file, and they may write
+  // DSPFLAGS at W.
+  logic [NUM_SLOTS-1:0] e2_csr;
+  logic [4:0]           e2_csr_rd [NUM_SLOTS];
+
+  for (genvar p = 0; p < NUM_SLOTS; p++) begin : gen_e2_csr
+    assign e2_csr[p] = e2_valid_q[p] && (e2_q[p].unit == UNIT_CSR);
+    assign e2_csr_rd[p] = e2_q[p].rd_we ? e2_q[p].rd : 5'd0;
+  end
+
+  od_issue u_issue (
     .d_instr_i        (dec),
     .e1_hold_i        (!e1_adv),
     .flush_i          (flush_w || e1_redirect),
-    .wr_rd_i          (wr_rd),
-    .wr_rd_class_i    (wr_rd_class),
-    .wr_rd_addr_i     (wr_rd_addr),
-    .wr_acc_i         (wr_acc),
-    .wr_acc_addr_i    (wr_acc_addr),
-    .wr_flags_i       (wr_flags),
+    .e1_dec_i         (e1_dec_q),
+    .e1_live_i        (e1_valid_q & ~e1_exc_q),
+    .e2_csr_i         (e2_csr),
+    .e2_csr_rd_i      (e2_csr_rd),
     .e1_store_i       (e1_store),
     .sb_empty_i       (sb_empty),
     .sb_full_i        (sb_full),
@@ -206,35 +155,37 @@ module od_core
   assign issue_count_o = issue_count;
 
   // ------------------------------------------------------------------------------------------
-  // E1: operand forwarding. W first, then E2, so that the younger result wins.
+  // E1: operand forwarding from W and E2 (od_fwd)
   // ------------------------------------------------------------------------------------------
   logic [NUM_SLOTS-1:0] w_valid_q;
-  ex_t                  w_q [NUM_SLOTS];
+  od_ex_t                  w_q [NUM_SLOTS];
+  logic [31:0]          w_result [NUM_SLOTS];  // W result, with ACC.EXT from the MAC unit
   logic [31:0]          e1_rs1 [NUM_SLOTS];
   logic [31:0]          e1_rs2 [NUM_SLOTS];
 
-  always_comb begin
-    for (int unsigned p = 0; p < NUM_SLOTS; p++) begin
-      e1_rs1[p] = e1_rs1_q[p];
-      e1_rs2[p] = e1_rs2_q[p];
-      for (int unsigned q = 0; q < NUM_SLOTS; q++) begin
-        if (w_valid_q[q] && w_q[q].rd_we && (w_q[q].rd == e1_dec_q[p].rs1)) begin
-          e1_rs1[p] = w_q[q].result;
-        end
-        if (w_valid_q[q] && w_q[q].rd_we && (w_q[q].rd == e1_dec_q[p].rs2)) begin
-          e1_rs2[p] = w_q[q].result;
-        end
-      end
-      for (int unsigned q = 0; q < NUM_SLOTS; q++) begin
-        if (e2_valid_q[q] && e2_q[q].rd_we && (e2_q[q].rd == e1_dec_q[p].rs1)) begin
-          e1_rs1[p] = e2_q[q].result;
-        end
-        if (e2_valid_q[q] && e2_q[q].rd_we && (e2_q[q].rd == e1_dec_q[p].rs2)) begin
-          e1_rs2[p] = e2_q[q].result;
-        end
-      end
-    end
+  logic [4:0]           e1_rs1_addr [NUM_SLOTS];
+  logic [4:0]           e1_rs2_addr [NUM_SLOTS];
+
+  for (genvar p = 0; p < NUM_SLOTS; p++) begin : gen_fwd_addr
+    assign e1_rs1_addr[p] = e1_dec_q[p].rs1;
+    assign e1_rs2_addr[p] = e1_dec_q[p].rs2;
   end
+
+  od_fwd u_fwd (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .e1_rs1_addr_i (e1_rs1_addr),
+    .e1_rs2_addr_i (e1_rs2_addr),
+    .e1_rs1_i      (e1_rs1_q),
+    .e1_rs2_i      (e1_rs2_q),
+    .e2_valid_i    (e2_valid_q),
+    .e2_i          (e2_q),
+    .w_valid_i     (w_valid_q),
+    .w_i           (w_q),
+    .w_result_i    (w_result),
+    .e1_rs1_o      (e1_rs1),
+    .e1_rs2_o      (e1_rs2)
+  );
 
   // E1 registers. While E1 holds, the operands are re-captured from the forwarding network,
   // because the producers move on through E2 and W.
@@ -298,6 +249,57 @@ module od_core
       .result_o (alu_result[p])
     );
   end
+
+  // Branch file: flags forwarded to E1, predicates, compares and flag logic of both pipes.
+  // e1_en: the E1 instruction executes (no exception from D and a true predicate).
+  logic [NUM_SLOTS-1:0] e1_en;
+  logic                 pred_en   [NUM_SLOTS];
+  logic                 flag_val  [NUM_SLOTS];
+  od_pred_e             e1_pred   [NUM_SLOTS];
+  od_dsp_op_t           e1_op     [NUM_SLOTS];
+  logic [4:0]           e1_f_rs1  [NUM_SLOTS];
+  logic [4:0]           e1_f_rs2  [NUM_SLOTS];
+  od_flag_wr_t          e2_fwr    [NUM_SLOTS];
+  od_flag_wr_t          w_fwr     [NUM_SLOTS];
+  logic                 e2_p1_older_q;
+  logic                 w_p1_older_q;
+  logic                 retire_u  [NUM_SLOTS];
+  logic                 dspstat_we;
+  logic                 dspflags_we;
+  logic [31:0]          dsp_wdata;
+  logic [31:0]          dspstat;
+  logic [31:0]          dspflags;
+
+  for (genvar p = 0; p < NUM_SLOTS; p++) begin : gen_flag_in
+    assign e1_pred[p] = e1_dec_q[p].pred;
+    assign e1_op[p] = e1_dec_q[p].dsp_op;
+    assign e1_f_rs1[p] = e1_dec_q[p].rs1;
+    assign e1_f_rs2[p] = e1_dec_q[p].rs2;
+    assign e1_en[p] = e1_ok[p] && pred_en[p];
+  end
+
+  od_flag_pipe u_flag_pipe (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .e1_pred_i         (e1_pred),
+    .e1_op_i           (e1_op),
+    .e1_a_i            (e1_rs1),
+    .e1_b_i            (alu_b),
+    .e1_rs1_field_i    (e1_f_rs1),
+    .e1_rs2_field_i    (e1_f_rs2),
+    .e1_enable_o       (pred_en),
+    .e1_flag_o         (flag_val),
+    .e2_wr_i           (e2_fwr),
+    .e2_p1_older_i     (e2_p1_older_q),
+    .w_wr_i            (w_fwr),
+    .w_p1_older_i      (w_p1_older_q),
+    .w_retire_i        (retire_u),
+    .csr_flags_we_i    (dspflags_we),
+    .csr_stat_we_i     (dspstat_we),
+    .csr_wdata_i       (dsp_wdata),
+    .csr_flags_rdata_o (dspflags),
+    .csr_stat_rdata_o  (dspstat)
+  );
 
   od_branch_unit u_branch_unit (
     .op_i         (e1_dec_q[0].br_op),
@@ -419,7 +421,36 @@ module od_core
   logic          lsu_err;
   logic          w_commit;
 
-  assign lsu_valid = e1_ok[0] && (e1_dec_q[0].unit == UNIT_LSU);
+  logic          lsu_ptr;
+  logic [31:0]   lsu_tval;
+  logic [31:0]   lsu_word_y;
+  logic [31:0]   agu_addr_x;
+  logic [31:0]   agu_addr_y;
+  logic [31:0]   agu_pget;
+
+  assign lsu_valid = e1_en[0] && (e1_dec_q[0].unit == UNIT_LSU);
+  assign lsu_ptr = (e1_dec_q[0].amode != AMODE_BASE_IMM);
+
+  // Pointer registers and address modes (pipe 0)
+  od_agu u_agu (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .e1_access_i (lsu_valid && lsu_ptr),
+    .e1_cfg_i    (e1_en[0] && (e1_dec_q[0].unit == UNIT_AGU)),
+    .e1_sub_i    (e1_dec_q[0].dsp_op.sub),
+    .e1_amode_i  (e1_dec_q[0].amode),
+    .e1_dual_i   (e1_dec_q[0].mem_dual),
+    .e1_ptr_x_i  (e1_dec_q[0].ptr_x),
+    .e1_ptr_y_i  (e1_dec_q[0].ptr_y),
+    .e1_rs1_i    (e1_rs1[0]),
+    .e1_rs2_i    (e1_rs2[0]),
+    .e1_fire_i   (e1_adv && !flush_w && !e1_kill[0]),
+    .e1_addr_x_o (agu_addr_x),
+    .e1_addr_y_o (agu_addr_y),
+    .e1_pget_o   (agu_pget),
+    .w_retire_i  (retire_u[0]),
+    .flush_i     (flush_w)
+  );
 
   od_lsu #(
     .Cfg       (Cfg),
@@ -434,6 +465,10 @@ module od_core
     .e1_unsigned_i    (e1_dec_q[0].mem_unsigned),
     .e1_base_i        (e1_rs1[0]),
     .e1_imm_i         (e1_dec_q[0].imm),
+    .e1_ptr_i         (lsu_ptr),
+    .e1_ptr_addr_i    (agu_addr_x),
+    .e1_dual_i        (e1_dec_q[0].mem_dual),
+    .e1_addr_y_i      (agu_addr_y),
     .e1_store_data_i  (e1_rs2[0]),
     .e1_hold_other_i  (div_hold),
     .e1_adv_i         (e1_adv),
@@ -442,11 +477,13 @@ module od_core
     .e1_exc_o         (lsu_exc),
     .e1_cause_o       (lsu_cause),
     .e1_addr_o        (lsu_addr),
+    .e1_tval_o        (lsu_tval),
     .e1_be_o          (lsu_be),
     .e1_lane_data_o   (lsu_lane_data),
     .e2_rdata_o       (lsu_rdata),
     .e2_word_o        (lsu_word),
     .e2_err_o         (lsu_err),
+    .e2_word_y_o      (lsu_word_y),
     .w_commit_i       (w_commit),
     .flush_i          (flush_w),
     .sb_empty_o       (sb_empty),
@@ -460,10 +497,47 @@ module od_core
 
   assign e1_adv = !(div_hold || lsu_hold);
 
+  // DSP datapath of pipe 1: SIMD in E1, MAC unit over E1, E2 and W
+  logic [31:0]      simd_result;
+  logic             simd_sat;
+  logic [31:0]      mac_gpr;
+  logic             mac_z;
+  logic             mac_n;
+  logic             mac_v;
+  logic [ACC_W-1:0] acc [NUM_ACC];
+
+  od_dsp_pipe u_dsp_pipe (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .e1_mac_i         (e1_en[1] && (e1_dec_q[1].unit == UNIT_MAC) && !e1_kill[1] && !flush_w),
+    .e1_op_i          (e1_dec_q[1].dsp_op),
+    .e1_acc_dst_i     (e1_dec_q[1].acc_dst),
+    .e1_acc_src_i     (e1_dec_q[1].acc_src),
+    .e1_rs1_field_i   (e1_dec_q[1].rs1),
+    .e1_rs2_field_i   (e1_dec_q[1].rs2),
+    .e1_a_i           (e1_rs1[1]),
+    .e1_b_i           (e1_rs2[1]),
+    .e1_adv_i         (e1_adv),
+    .e1_simd_result_o (simd_result),
+    .e1_simd_sat_o    (simd_sat),
+    .flush_i          (flush_w),
+    .w_valid_i        (w_valid_q[1]),
+    .w_retire_i       (retire_u[1]),
+    .w_gpr_o          (mac_gpr),
+    .w_z_o            (mac_z),
+    .w_n_o            (mac_n),
+    .w_v_o            (mac_v),
+    .acc_o            (acc)
+  );
+
+  // The architectural accumulators are for the shadow stack and debug, which land later.
+  logic unused_acc;
+  assign unused_acc = ^{acc[0], acc[1], acc[2], acc[3]};
+
   // ------------------------------------------------------------------------------------------
   // E1 -> E2
   // ------------------------------------------------------------------------------------------
-  ex_t e2_d[NUM_SLOTS];
+  od_ex_t e2_d[NUM_SLOTS];
 
   for (genvar p = 0; p < NUM_SLOTS; p++) begin : gen_e2_d
     // The decoded struct carries the fields of every unit; E1 uses those of its own units.
@@ -472,9 +546,23 @@ module od_core
     /* verilator lint_on UNUSEDSIGNAL */
     logic        exc;
     logic        mem;
+    logic        act;   // executes: no exception and a true predicate
+    logic [31:0] result;
     assign d = e1_dec_q[p];
     assign exc = e1_exc_q[p] || ((p == 0) && lsu_exc);
     assign mem = (p == 0) && lsu_valid && !lsu_exc;
+    assign act = !exc && pred_en[p];
+
+    always_comb begin
+      unique case (d.unit)
+        UNIT_ALU:    result = alu_result[p];
+        UNIT_BRANCH: result = br_link;
+        UNIT_DIV:    result = div_value;
+        UNIT_SIMD:   result = simd_result;
+        UNIT_AGU:    result = agu_pget;
+        default:     result = '0;
+      endcase
+    end
 
     always_comb begin
       e2_d[p] = '0;
@@ -483,11 +571,22 @@ module od_core
       e2_d[p].unit = d.unit;
       e2_d[p].load = mem && !d.mem_store;
       e2_d[p].store = mem && d.mem_store;
-      e2_d[p].rd_we = !exc && d.rd_we && (d.rd_class == RC_INT) && (d.rd != 5'd0);
+      e2_d[p].rd_we = act && d.rd_we && (d.rd_class == RC_INT) && (d.rd != 5'd0);
       e2_d[p].rd = d.rd;
+      e2_d[p].result = result;
+      e2_d[p].rd2_we = (p == 0) && act && d.rd2_we;
+      e2_d[p].rd2 = d.rd2;
+      // Flags of E1 results; loads and MAC-unit instructions get theirs in E2 and W.
+      e2_d[p].fwr.sflag_we = act && d.flag_we;
+      e2_d[p].fwr.sflag_idx = d.flag_dst;
+      e2_d[p].fwr.sflag_val = flag_val[p];
+      e2_d[p].fwr.dflags_we = act && d.dflags_we;
+      e2_d[p].fwr.z = (result == '0);
+      e2_d[p].fwr.n = result[31];
+      e2_d[p].fwr.v = (d.unit == UNIT_SIMD) && simd_sat;
       e2_d[p].exc = exc;
       e2_d[p].cause = e1_exc_q[p] ? e1_cause_q[p] : lsu_cause;
-      e2_d[p].tval = e1_exc_q[p] ? e1_tval_q[p] : lsu_addr;
+      e2_d[p].tval = e1_exc_q[p] ? e1_tval_q[p] : lsu_tval;
       e2_d[p].next_pc = next_pc[p];
       e2_d[p].sys_op = d.sys_op;
       e2_d[p].csr_op = d.csr_op;
@@ -503,16 +602,8 @@ module od_core
       e2_d[p].mem_rmask = (mem && !d.mem_store) ? lsu_be : 4'h0;
       e2_d[p].mem_wmask = (mem && d.mem_store) ? lsu_be : 4'h0;
       e2_d[p].mem_wdata = (mem && d.mem_store) ? lsu_lane_data : 32'h0;
-      unique case (d.unit)
-        UNIT_ALU:    e2_d[p].result = alu_result[p];
-        UNIT_BRANCH: e2_d[p].result = br_link;
-        UNIT_DIV:    e2_d[p].result = div_value;
-        default:     e2_d[p].result = '0;
-      endcase
     end
   end
-
-  logic e2_p1_older_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -534,24 +625,31 @@ module od_core
         e2_q[p] <= e2_d[p];
       end
     end
+    assign e2_fwr[p] = e2_valid_q[p] ? e2_q[p].fwr : '0;
   end
 
   // ------------------------------------------------------------------------------------------
-  // E2 -> W: load data and its precise fault (pipe 0), MUL result (pipe 1)
+  // E2 -> W: load data, its flags and its precise fault (pipe 0), MUL result (pipe 1)
   // ------------------------------------------------------------------------------------------
-  ex_t w_d[NUM_SLOTS];
+  od_ex_t w_d[NUM_SLOTS];
 
   always_comb begin
     w_d[0] = e2_q[0];
     w_d[1] = e2_q[1];
     if (e2_q[0].load) begin
       w_d[0].result = lsu_rdata;
+      w_d[0].result2 = lsu_word_y;
       w_d[0].mem_rdata = lsu_word;
+      w_d[0].fwr.z = (lsu_rdata == '0);
+      w_d[0].fwr.n = lsu_rdata[31];
+      w_d[0].fwr.v = 1'b0;
       if (lsu_err) begin
         w_d[0].exc = 1'b1;
         w_d[0].cause = EXC_LOAD_ACCESS;
         w_d[0].tval = e2_q[0].mem_addr;
         w_d[0].rd_we = 1'b0;
+        w_d[0].rd2_we = 1'b0;
+        w_d[0].fwr = '0;
         w_d[0].mem_rmask = 4'h0;
       end
     end
@@ -559,8 +657,6 @@ module od_core
       w_d[1].result = mul_result;
     end
   end
-
-  logic w_p1_older_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -580,123 +676,75 @@ module od_core
     end
   end
 
+  // W results and flags: a MAC-unit instruction in pipe 1 takes them from the MAC unit.
+  always_comb begin
+    w_result[0] = w_q[0].result;
+    w_result[1] = (w_q[1].unit == UNIT_MAC) ? mac_gpr : w_q[1].result;
+    w_fwr[0] = w_valid_q[0] ? w_q[0].fwr : '0;
+    w_fwr[1] = w_valid_q[1] ? w_q[1].fwr : '0;
+    if (w_q[1].unit == UNIT_MAC) begin
+      w_fwr[1].z = mac_z;
+      w_fwr[1].n = mac_n;
+      w_fwr[1].v = mac_v;
+    end
+  end
+
   // ------------------------------------------------------------------------------------------
-  // W: exceptions, retirement, CSRs, trap entry
+  // W: exceptions, retirement, CSRs, trap entry (od_commit)
   // ------------------------------------------------------------------------------------------
   od_priv_e             priv;
   logic [31:0]          csr_rdata;
-  logic                 csr_illegal;
-  logic                 csr_valid;
   logic [31:0]          trap_pc;
   logic [31:0]          mepc;
-  logic [NUM_SLOTS-1:0] w_exc;
-  od_exc_cause_e        w_cause [NUM_SLOTS];
-  logic [31:0]          w_tval  [NUM_SLOTS];
-  logic                 wo;         // pipe of the older W instruction
-  logic                 wy;
-  logic                 take_older;
-  logic                 take_younger;
   logic                 trap;
-  logic                 trap_pipe;
   logic [NUM_SLOTS-1:0] retire;
   logic [NUM_SLOTS-1:0] trapped;
   logic                 mret;
-  logic                 fence_i;
 
-  assign csr_valid = w_valid_q[0] && (w_q[0].unit == UNIT_CSR) && !w_q[0].exc;
-
-  // Exceptions known only at W: system calls, mret privilege, CSR access.
-  always_comb begin
-    for (int unsigned p = 0; p < NUM_SLOTS; p++) begin
-      w_exc[p] = w_q[p].exc;
-      w_cause[p] = w_q[p].cause;
-      w_tval[p] = w_q[p].tval;
-    end
-    if (!w_q[0].exc && (w_q[0].unit == UNIT_SYS)) begin
-      unique case (w_q[0].sys_op)
-        SYS_ECALL: begin
-          w_exc[0] = 1'b1;
-          w_cause[0] = (priv == PRIV_M) ? EXC_ECALL_M : EXC_ECALL_U;
-          w_tval[0] = '0;
-        end
-        SYS_EBREAK: begin
-          w_exc[0] = 1'b1;
-          w_cause[0] = EXC_BREAKPOINT;
-          w_tval[0] = '0;
-        end
-        SYS_MRET: begin
-          w_exc[0] = (priv != PRIV_M);
-          w_cause[0] = EXC_ILLEGAL;
-          w_tval[0] = w_q[0].insn;
-        end
-        default: ;
-      endcase
-    end
-    if (csr_illegal) begin
-      w_exc[0] = 1'b1;
-      w_cause[0] = EXC_ILLEGAL;
-      w_tval[0] = w_q[0].insn;
-    end
-  end
-
-  assign wo = w_p1_older_q;
-  assign wy = !w_p1_older_q;
-  assign take_older = w_valid_q[wo] && w_exc[wo];
-  assign take_younger = w_valid_q[wy] && w_exc[wy] && !take_older;
-  assign trap = take_older || take_younger;
-  assign trap_pipe = take_older ? wo : wy;
-
-  always_comb begin
-    retire = '0;
-    trapped = '0;
-    retire[wo] = w_valid_q[wo] && !w_exc[wo];
-    trapped[wo] = take_older;
-    retire[wy] = w_valid_q[wy] && !w_exc[wy] && !take_older;
-    trapped[wy] = take_younger;
-  end
-
-  assign mret = retire[0] && (w_q[0].unit == UNIT_SYS) && (w_q[0].sys_op == SYS_MRET);
-  assign fence_i = retire[0] && (w_q[0].unit == UNIT_SYS) && (w_q[0].sys_op == SYS_FENCE_I);
-  assign flush_w = trap || mret || fence_i;
-  assign flush_w_pc = trap ? trap_pc : (mret ? mepc : w_q[0].next_pc);
-  assign w_commit = retire[0] && w_q[0].store;
-
-  od_csr #(
+  od_commit #(
     .Cfg(Cfg)
-  ) u_csr (
+  ) u_commit (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .csr_valid_i   (csr_valid),
-    .csr_op_i      (w_q[0].csr_op),
-    .csr_addr_i    (w_q[0].csr_addr),
-    .csr_wdata_i   (w_q[0].csr_wdata),
-    .csr_write_i   (w_q[0].csr_write),
-    .csr_rdata_o   (csr_rdata),
-    .csr_illegal_o (csr_illegal),
-    .trap_i        (trap),
-    .trap_irq_i    (1'b0),
-    .trap_cause_i  (w_cause[trap_pipe]),
-    .trap_tval_i   (w_tval[trap_pipe]),
-    .trap_epc_i    (w_q[trap_pipe].pc),
-    .mret_i        (mret),
+    .w_i           (w_q),
+    .w_valid_i     (w_valid_q),
+    .w_p1_older_i  (w_p1_older_q),
+    .retire_o      (retire),
+    .trapped_o     (trapped),
+    .trap_o        (trap),
+    .mret_o        (mret),
+    .flush_o       (flush_w),
+    .flush_pc_o    (flush_w_pc),
     .trap_pc_o     (trap_pc),
     .mepc_o        (mepc),
+    .csr_rdata_o   (csr_rdata),
     .priv_o        (priv),
-    .instret_inc_i (2'(retire[0]) + 2'(retire[1]))
+    .dspstat_i     (dspstat),
+    .dspflags_i    (dspflags),
+    .dspstat_we_o  (dspstat_we),
+    .dspflags_we_o (dspflags_we),
+    .dsp_wdata_o   (dsp_wdata)
   );
+
+  assign w_commit = retire[0] && w_q[0].store;
 
   // Register file writes; the third port is the second destination of the dual X/Y load.
   logic [31:0] w_rd_data[NUM_SLOTS];
+  logic        trapped_u[NUM_SLOTS];
+  logic        rd_we_u[NUM_SLOTS];
 
   for (genvar p = 0; p < NUM_SLOTS; p++) begin : gen_rf_write
-    assign w_rd_data[p] = (w_q[p].unit == UNIT_CSR) ? csr_rdata : w_q[p].result;
+    assign retire_u[p] = retire[p];
+    assign trapped_u[p] = trapped[p];
+    assign rd_we_u[p] = rf_we[p];
+    assign w_rd_data[p] = (w_q[p].unit == UNIT_CSR) ? csr_rdata : w_result[p];
     assign rf_we[p] = retire[p] && w_q[p].rd_we;
     assign rf_waddr[p] = w_q[p].rd;
     assign rf_wdata[p] = w_rd_data[p];
   end
-  assign rf_we[2] = 1'b0;
-  assign rf_waddr[2] = '0;
-  assign rf_wdata[2] = '0;
+  assign rf_we[2] = retire[0] && w_q[0].rd2_we;
+  assign rf_waddr[2] = w_q[0].rd2;
+  assign rf_wdata[2] = w_q[0].result2;
 
   // ------------------------------------------------------------------------------------------
   // Front-end redirect: W has priority over E1 (it is older).
@@ -711,74 +759,23 @@ module od_core
   // ------------------------------------------------------------------------------------------
   // Retirement port
   // ------------------------------------------------------------------------------------------
-  od_rvfi_t    rvfi_pipe [NUM_SLOTS];
-  od_rvfi_t    rvfi_q    [NUM_SLOTS];
-  od_rvfi_t    rvfi_d    [NUM_SLOTS];
-  logic [63:0] order_q;
-  logic        intr_pending_q;
-  logic [1:0]  reported;
-
-  for (genvar p = 0; p < NUM_SLOTS; p++) begin : gen_rvfi
-    always_comb begin
-      rvfi_pipe[p] = '0;
-      rvfi_pipe[p].valid = retire[p] || trapped[p];
-      rvfi_pipe[p].insn = w_q[p].insn;
-      rvfi_pipe[p].trap = trapped[p];
-      rvfi_pipe[p].mode = priv;
-      rvfi_pipe[p].rs1_addr = w_q[p].rs1_addr;
-      rvfi_pipe[p].rs2_addr = w_q[p].rs2_addr;
-      rvfi_pipe[p].rs1_rdata = w_q[p].rs1_rdata;
-      rvfi_pipe[p].rs2_rdata = w_q[p].rs2_rdata;
-      rvfi_pipe[p].pc_rdata = w_q[p].pc;
-      if (trapped[p]) begin
-        rvfi_pipe[p].pc_wdata = trap_pc;
-      end else begin
-        rvfi_pipe[p].pc_wdata = ((p == 0) && mret) ? mepc : w_q[p].next_pc;
-        if (rf_we[p]) begin
-          rvfi_pipe[p].rd_addr = w_q[p].rd;
-          rvfi_pipe[p].rd_wdata = w_rd_data[p];
-        end
-        rvfi_pipe[p].mem_addr = {w_q[p].mem_addr[31:2], 2'b00};
-        rvfi_pipe[p].mem_rmask = w_q[p].mem_rmask;
-        rvfi_pipe[p].mem_wmask = w_q[p].mem_wmask;
-        rvfi_pipe[p].mem_rdata = (w_q[p].mem_rmask != '0) ? w_q[p].mem_rdata : 32'h0;
-        rvfi_pipe[p].mem_wdata = w_q[p].mem_wdata;
-        if ((w_q[p].mem_rmask == '0) && (w_q[p].mem_wmask == '0)) begin
-          rvfi_pipe[p].mem_addr = '0;
-        end
-      end
-    end
-  end
-
-  // Program order: the older pipe first; a lone younger cannot occur.
-  always_comb begin
-    rvfi_d[0] = rvfi_pipe[wo].valid ? rvfi_pipe[wo] : rvfi_pipe[wy];
-    rvfi_d[1] = (rvfi_pipe[wo].valid && rvfi_pipe[wy].valid) ? rvfi_pipe[wy] : '0;
-    reported = 2'(rvfi_d[0].valid) + 2'(rvfi_d[1].valid);
-    rvfi_d[0].order = order_q;
-    rvfi_d[1].order = order_q + 64'd1;
-    rvfi_d[0].intr = rvfi_d[0].valid && intr_pending_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rvfi_q[0] <= '0;
-      rvfi_q[1] <= '0;
-      order_q <= '0;
-      intr_pending_q <= 1'b0;
-    end else begin
-      rvfi_q[0] <= rvfi_d[0];
-      rvfi_q[1] <= rvfi_d[1];
-      order_q <= order_q + 64'(reported);
-      if (trap) begin
-        intr_pending_q <= 1'b1;
-      end else if (reported != 2'd0) begin
-        intr_pending_q <= 1'b0;
-      end
-    end
-  end
-
-  assign rvfi_o = rvfi_q;
+  od_retire u_retire (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .w_i          (w_q),
+    .w_p1_older_i (w_p1_older_q),
+    .retire_i     (retire_u),
+    .trapped_i    (trapped_u),
+    .rd_we_i      (rd_we_u),
+    .rd_wdata_i   (w_rd_data),
+    .rd2_we_i     (rf_we[2]),
+    .trap_i       (trap),
+    .trap_pc_i    (trap_pc),
+    .mret_i       (mret),
+    .mepc_i       (mepc),
+    .priv_i       (priv),
+    .rvfi_o       (rvfi_o)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -794,9 +791,6 @@ module od_core
   a_no_issue_redirect :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!redirect_o.valid || (issue_count_o == 2'd0)));
-  // Only pipe 0 holds instructions that may trap at W.
-  a_pipe1_no_trap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(w_valid_q[1] && w_exc[1])));
   // A lone instruction in a stage sits in the pipe its order bit names.
   a_e1_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -810,10 +804,11 @@ module od_core
   a_store_pipe0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!(e1_valid_q[1] && (e1_dec_q[1].unit inside {UNIT_LSU, UNIT_BRANCH, UNIT_CSR,
-                                                  UNIT_SYS}))));
-  // Retirement in program order with consecutive order numbers.
-  a_rvfi_pair :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!rvfi_o[1].valid || rvfi_o[0].valid));
+                                                  UNIT_SYS, UNIT_AGU}))));
+  // The two instructions of a W pair never write the same static flag.
+  a_sflag_pair_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!(w_fwr[0].sflag_we && w_fwr[1].sflag_we) || (w_fwr[0].sflag_idx != w_fwr[1].sflag_idx)));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

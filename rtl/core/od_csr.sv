@@ -10,6 +10,9 @@
 // mcycle counts every cycle; minstret counts the instructions retired by both slots
 // (instret_inc_i). A CSR write to a counter takes precedence over its increment.
 // fflags, frm and fcsr are held here; the FPU's flag accrual lands with the FPU.
+// DSPSTAT and DSPFLAGS of the DSP extension are held by the branch file: read through
+// dspstat_i/dspflags_i, written at the end of the cycle through dsp*_we_o and dsp_wdata_o.
+// The hardware-loop and loop-buffer CSRs arrive with the loop unit (illegal until then).
 module od_csr
   import od_pkg::*;
 #(
@@ -36,7 +39,13 @@ module od_csr
   output logic [31:0]   mepc_o,
   output od_priv_e      priv_o,
   // counters
-  input  logic [1:0]    instret_inc_i
+  input  logic [1:0]    instret_inc_i,
+  // DSP-extension CSRs of the branch file
+  input  logic [31:0]   dspstat_i,
+  input  logic [31:0]   dspflags_i,
+  output logic          dspstat_we_o,
+  output logic          dspflags_we_o,
+  output logic [31:0]   dsp_wdata_o
 );
 
   // mstatus fields
@@ -105,6 +114,8 @@ module od_csr
       CSR_FFLAGS:     csr_rdata_o = 32'(fflags_q);
       CSR_FRM:        csr_rdata_o = 32'(frm_q);
       CSR_FCSR:       csr_rdata_o = 32'({frm_q, fflags_q});
+      CSR_DSPSTAT:    csr_rdata_o = dspstat_i;
+      CSR_DSPFLAGS:   csr_rdata_o = dspflags_i;
       CSR_CYCLE: begin
         csr_rdata_o = mcycle_q[31:0];
         counter_fail = !mcounteren_q[CntCy];
@@ -240,6 +251,10 @@ module od_csr
       frm_d = wr_value[7:5];
     end
   end
+
+  assign dspstat_we_o = wr_hit(CSR_DSPSTAT);
+  assign dspflags_we_o = wr_hit(CSR_DSPFLAGS);
+  assign dsp_wdata_o = wr_value;
 
   // Counters
   always_comb begin

@@ -1,36 +1,34 @@
 // od_issue: D-stage issue of the two decoded instructions into the two execution pipes.
 //
-// Combinational. d_instr_i[0] is the older instruction. Pipe 0 takes LSU, BRANCH, ALU, CSR and
-// SYS (and every instruction that traps in D); pipe 1 takes ALU, MUL and DIV. The units of the
-// DSP extension and the FPU are not in this release: their instructions trap as illegal.
-// Two instructions pair when both are valid, one fits each pipe, neither issues alone, the
-// younger neither reads nor writes a register (integer, FP, accumulator, flags) the older
-// writes, and neither is blocked. A DIV pairs only as the older one, so an older partner never
-// waits for a divide. If the older cannot issue, nothing issues (in order).
-// Scoreboard: one row per register of each class (32 integer, 32 FP, 4 accumulators, the
-// branch file). A row is busy while an instruction in E1 or E2 will write it with a result
-// that cannot be forwarded to an E1 consumer in the next cycle (wr_* inputs, pre-qualified by
-// the core: load and MUL results in E1, results that reach only the register file).
+// Combinational. d_instr_i[0] is the older. Pipe 0 takes LSU (with pointer accesses and the
+// dual X/Y load), BRANCH, ALU, CSR, SYS, FLAG, AGU and every instruction that traps in D; pipe
+// 1 takes ALU, MUL, DIV, MAC, SIMD and FLAG. Loop-unit and FPU instructions trap as illegal.
+// Two instructions pair when one fits each pipe, neither issues alone, the younger neither
+// reads nor writes a register (integer, FP, accumulator, static flag) the older writes, and
+// neither is blocked; both may write the dynamic flags (applied at W in program order). A DIV
+// pairs only as the older one. If the older cannot issue, nothing issues.
+// Scoreboard: a row is busy while an E1 or E2 instruction will write it with a result that an
+// E1 consumer of the next cycle cannot take from forwarding: loads (both destinations of a
+// dual load), MUL and ACC.EXT in E1; CSR reads in E1 and E2; the dynamic flags of loads and
+// MAC-unit instructions in E1 (read by predicates on Z, N, V); any flag for a CSR in E1 or E2
+// (DSPFLAGS is written at W). Pointers need no row (pipe 0 only, updated at the end of E1);
+// accumulators neither (read only by the MAC unit in E2, which forwards from W).
 // Store-buffer space: a store issues only when an entry is free counting a store in E1.
 // FENCE and FENCE.I issue only when the store buffer is empty and E1 holds no store.
 // issue_count_o is 0 while E1 holds or a redirect flushes D in this cycle.
 module od_issue
   import od_pkg::*;
-#(
-  parameter int unsigned NumWr = 4
-) (
+(
   // D stage
   input  od_decoded_t       d_instr_i [NUM_SLOTS],
   // pipeline control
   input  logic              e1_hold_i,    // E1 does not advance this cycle
   input  logic              flush_i,      // D is flushed this cycle
-  // scoreboard writers (E1 and E2 of both pipes)
-  input  logic [NumWr-1:0]  wr_rd_i,      // writes rd of class wr_rd_class_i
-  input  od_reg_class_e     wr_rd_class_i [NumWr],
-  input  logic [4:0]        wr_rd_addr_i  [NumWr],
-  input  logic [NumWr-1:0]  wr_acc_i,     // writes accumulator wr_acc_addr_i
-  input  logic [1:0]        wr_acc_addr_i [NumWr],
-  input  logic [NumWr-1:0]  wr_flags_i,   // writes the branch file
+  // scoreboard sources: the instructions in E1 and the CSR instructions in E2
+  input  od_decoded_t       e1_dec_i [NUM_SLOTS],
+  input  logic [NUM_SLOTS-1:0] e1_live_i,  // valid with no exception from D
+  input  logic [NUM_SLOTS-1:0] e2_csr_i,   // CSR instruction in E2
+  input  logic [4:0]        e2_csr_rd_i [NUM_SLOTS],  // its destination (0: none)
   // store buffer
   input  logic              e1_store_i,   // E1 holds a store not yet allocated
   input  logic              sb_empty_i,
@@ -56,6 +54,8 @@ module od_issue
   logic [NUM_SLOTS-1:0] alone;
   logic [NUM_SLOTS-1:0] is_store;
   logic [NUM_SLOTS-1:0] is_fence;
+  logic [NUM_SLOTS-1:0] reads_sflags;
+  logic [NUM_SLOTS-1:0] reads_dflags;
 
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : gen_class
     // The decoded struct carries the fields of every unit; issue reads the ones it checks.
@@ -66,9 +66,10 @@ module od_issue
 
     always_comb begin
       unique case (d.unit)
-        UNIT_ALU, UNIT_BRANCH, UNIT_MUL, UNIT_DIV, UNIT_CSR, UNIT_SYS: supported[i] = 1'b1;
-        // Pointer modes and the dual X/Y load arrive with the AGU.
-        UNIT_LSU: supported[i] = (d.amode == AMODE_BASE_IMM) && !d.mem_dual;
+        UNIT_ALU, UNIT_BRANCH, UNIT_MUL, UNIT_DIV, UNIT_CSR, UNIT_SYS, UNIT_LSU, UNIT_MAC,
+        UNIT_SIMD, UNIT_FLAG, UNIT_AGU:
+        supported[i] = 1'b1;
+        // The hardware-loop unit and the FPU arrive later.
         default: supported[i] = 1'b0;
       endcase
     end
@@ -87,13 +88,60 @@ module od_issue
     end
 
     assign fits0[i] = d_exc_o[i] || (d.unit inside {UNIT_ALU, UNIT_BRANCH, UNIT_LSU, UNIT_CSR,
-                                                   UNIT_SYS});
-    assign fits1[i] = !d_exc_o[i] && (d.unit inside {UNIT_ALU, UNIT_MUL, UNIT_DIV});
+                                                   UNIT_SYS, UNIT_FLAG, UNIT_AGU});
+    assign fits1[i] = !d_exc_o[i] && (d.unit inside {UNIT_ALU, UNIT_MUL, UNIT_DIV, UNIT_MAC,
+                                                    UNIT_SIMD, UNIT_FLAG});
     assign alone[i] = d_exc_o[i] || d.issue_alone || (d.unit inside {UNIT_CSR, UNIT_SYS});
     assign is_store[i] = !d_exc_o[i] && (d.unit == UNIT_LSU) && d.mem_store;
     assign is_fence[i] = !d_exc_o[i] && (d.unit == UNIT_SYS) &&
                          (d.sys_op inside {SYS_FENCE, SYS_FENCE_I});
+    // FAND, FOR, FXOR and FNOT read static flags; FSET, FCLR and compares read none.
+    assign reads_sflags[i] = (d.flags_rd && (d.unit == UNIT_FLAG) &&
+                              (d.dsp_op.funct3 == 3'b010) && (d.dsp_op.sub <= 3'd3)) ||
+                             ((d.pred >= PRED_F0) && (d.pred <= PRED_F7));
+    assign reads_dflags[i] = (d.pred >= PRED_Z) && (d.pred <= PRED_NV);
   end
+
+  // ------------------------------------------------------------------------------------------
+  // Scoreboard writers: E1 of both pipes, E2 of both pipes, the second destination in E1
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned NumWr = 2 * NUM_SLOTS + 1;
+
+  logic [NumWr-1:0]     wr_rd;
+  od_reg_class_e        wr_rd_class [NumWr];
+  logic [4:0]           wr_rd_addr  [NumWr];
+  logic [NumWr-1:0]     wr_flags;
+  logic [NumWr-1:0]     wr_dflags;
+
+  for (genvar p = 0; p < NUM_SLOTS; p++) begin : gen_sb_writers
+    // Only the unit, destination and flag fields of the E1 instruction are read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    od_decoded_t e;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic        load;
+    logic        csr;
+    logic        late;
+    assign e = e1_dec_i[p];
+    assign load = (e.unit == UNIT_LSU) && !e.mem_store;
+    assign csr = (e.unit == UNIT_CSR);
+    assign late = load || csr || (e.unit inside {UNIT_MUL, UNIT_MAC});
+    assign wr_rd[p] = e1_live_i[p] && e.rd_we && late;
+    assign wr_rd_class[p] = e.rd_class;
+    assign wr_rd_addr[p] = e.rd;
+    assign wr_rd[NUM_SLOTS+p] = e2_csr_i[p] && (e2_csr_rd_i[p] != 5'd0);
+    assign wr_rd_class[NUM_SLOTS+p] = RC_INT;
+    assign wr_rd_addr[NUM_SLOTS+p] = e2_csr_rd_i[p];
+    assign wr_flags[p] = e1_live_i[p] && csr;
+    assign wr_flags[NUM_SLOTS+p] = e2_csr_i[p];
+    assign wr_dflags[p] = e1_live_i[p] && e.dflags_we && (load || (e.unit == UNIT_MAC));
+    assign wr_dflags[NUM_SLOTS+p] = 1'b0;
+  end
+
+  assign wr_rd[2*NUM_SLOTS] = e1_live_i[0] && e1_dec_i[0].rd2_we;
+  assign wr_rd_class[2*NUM_SLOTS] = RC_INT;
+  assign wr_rd_addr[2*NUM_SLOTS] = e1_dec_i[0].rd2;
+  assign wr_flags[2*NUM_SLOTS] = 1'b0;
+  assign wr_dflags[2*NUM_SLOTS] = 1'b0;
 
   // ------------------------------------------------------------------------------------------
   // Scoreboard rows
@@ -102,24 +150,27 @@ module od_issue
   logic [31:0]        busy_fp;
   logic [NUM_ACC-1:0] busy_acc;
   logic               busy_flags;
+  logic               busy_dflags;
 
   always_comb begin
     busy_int = '0;
     busy_fp = '0;
     busy_acc = '0;
     busy_flags = 1'b0;
+    busy_dflags = 1'b0;
     for (int unsigned w = 0; w < NumWr; w++) begin
-      if (wr_rd_i[w] && (wr_rd_class_i[w] == RC_INT)) begin
-        busy_int[wr_rd_addr_i[w]] = 1'b1;
+      if (wr_rd[w] && (wr_rd_class[w] == RC_INT)) begin
+        busy_int[wr_rd_addr[w]] = 1'b1;
       end
-      if (wr_rd_i[w] && (wr_rd_class_i[w] == RC_FP)) begin
-        busy_fp[wr_rd_addr_i[w]] = 1'b1;
+      if (wr_rd[w] && (wr_rd_class[w] == RC_FP)) begin
+        busy_fp[wr_rd_addr[w]] = 1'b1;
       end
-      if (wr_acc_i[w]) begin
-        busy_acc[wr_acc_addr_i[w]] = 1'b1;
-      end
-      if (wr_flags_i[w]) begin
+      if (wr_flags[w]) begin
         busy_flags = 1'b1;
+        busy_dflags = 1'b1;
+      end
+      if (wr_dflags[w]) begin
+        busy_dflags = 1'b1;
       end
     end
     // x0 is never written.
@@ -151,7 +202,7 @@ module od_issue
                  (d.rs2_used && reg_busy(d.rs2_class, d.rs2, busy_int, busy_fp)) ||
                  (d.rs3_used && busy_fp[d.rs3]) ||
                  (d.acc_rd && busy_acc[d.acc_src]) ||
-                 (d.flags_rd && busy_flags);
+                 (reads_sflags[i] && busy_flags) || (reads_dflags[i] && busy_dflags);
     assign sb_block = is_store[i] && (e1_store_i ? sb_almost_full_i : sb_full_i);
     assign fence_block = is_fence[i] && (!sb_empty_i || e1_store_i);
     assign blocked[i] = !d_exc_o[i] && (raw || sb_block || fence_block);
@@ -187,7 +238,7 @@ module od_issue
       (older.rd_we && reads_reg(younger, older.rd_class, older.rd)) ||
       (older.rd2_we && reads_reg(younger, RC_INT, older.rd2)) ||
       (older.acc_we && younger.acc_rd && (younger.acc_src == older.acc_dst)) ||
-      ((older.flag_we || older.dflags_we) && younger.flags_rd);
+      (older.flag_we && reads_sflags[1]) || (older.dflags_we && reads_dflags[1]);
 
   assign same_dest =
       (older.rd_we && younger.rd_we && (older.rd_class == younger.rd_class) &&
@@ -197,8 +248,7 @@ module od_issue
        (older.rd2 == younger.rd)) ||
       (older.rd2_we && younger.rd2_we && (older.rd2 == younger.rd2)) ||
       (older.acc_we && younger.acc_we && (older.acc_dst == younger.acc_dst)) ||
-      (older.flag_we && younger.flag_we && (older.flag_dst == younger.flag_dst)) ||
-      (older.dflags_we && younger.dflags_we);
+      (older.flag_we && younger.flag_we && (older.flag_dst == younger.flag_dst));
 
   // ------------------------------------------------------------------------------------------
   // Pairing and steering

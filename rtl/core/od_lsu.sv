@@ -1,18 +1,21 @@
 // od_lsu: load-store unit of slot 0 with the store buffer and the X and Y DTCM ports.
 //
-// E1: address generation (rs1 + imm), misalignment and range checks, store-buffer lookup,
-// DTCM read request (the address is registered into the RAM at the end of E1) or store-buffer
-// allocation. A load whose bytes are all in the store buffer takes them from there and does
-// not read the TCM; a load that finds only some of its bytes there holds E1 until those
-// entries drain. A load holds E1 while its TCM does not grant. The request is raised only when
-// no other unit holds E1 (e1_hold_other_i), so a granted read always moves to E2 next cycle.
+// E1: address (rs1 + imm, or the pointer address formed by od_agu), misalignment and range
+// checks, store-buffer lookup, DTCM read request (the address is registered into the RAM at
+// the end of E1) or store-buffer allocation. A dual X/Y load reads one word from the X DTCM
+// on the X port and one from the Y DTCM on the Y port in the same cycle, each with its own
+// store-buffer lookup; the X address outside the X DTCM or the Y address outside the Y DTCM
+// is a load access fault (checked X first, then Y; misalignment before range). A dual load
+// holds E1 until both ports grant in one cycle (a read granted alone is dropped and repeated).
+// A load whose bytes are all in the store buffer takes them from there and does not read the
+// TCM; one that finds only some there holds E1 until those entries drain, and one whose TCM
+// does not grant holds E1. The request is raised only when no other unit holds E1
+// (e1_hold_other_i), so a granted read always moves to E2 next cycle.
 // E2: the TCM word returns (rvalid one cycle after the grant), forwarded bytes are merged,
 // the lane is aligned and sign or zero extended (e2_rdata_o); rvalid with err is a precise
 // load access fault (e2_err_o), taken at W.
 // W: w_commit_i marks the oldest uncommitted store committed; flush_i squashes the rest.
 // Committed stores drain in order to their TCM in cycles where the load path does not use it.
-// The pointer address modes and the dual X/Y load are decoded as illegal in this release;
-// the Y port therefore carries only drains and ordinary loads and stores to the Y DTCM.
 module od_lsu
   import od_pkg::*;
 #(
@@ -29,6 +32,10 @@ module od_lsu
   input  logic           e1_unsigned_i,
   input  logic [31:0]    e1_base_i,       // rs1, forwarded
   input  logic [31:0]    e1_imm_i,
+  input  logic           e1_ptr_i,        // pointer access: the address is e1_ptr_addr_i
+  input  logic [31:0]    e1_ptr_addr_i,
+  input  logic           e1_dual_i,       // dual X/Y load: e1_ptr_addr_i is the X address
+  input  logic [31:0]    e1_addr_y_i,     // Y address of a dual load
   input  logic [31:0]    e1_store_data_i, // rs2, forwarded
   input  logic           e1_hold_other_i, // another unit holds E1 this cycle
   input  logic           e1_adv_i,        // E1 moves to E2 at the end of this cycle
@@ -36,13 +43,15 @@ module od_lsu
   output logic           e1_hold_o,       // the LSU holds E1 this cycle
   output logic           e1_exc_o,
   output od_exc_cause_e  e1_cause_o,
-  output logic [31:0]    e1_addr_o,       // byte address (mtval)
+  output logic [31:0]    e1_addr_o,       // byte address of the (X) access
+  output logic [31:0]    e1_tval_o,       // faulting address (mtval)
   output logic [3:0]     e1_be_o,         // bytes of the word accessed
   output logic [31:0]    e1_lane_data_o,  // store data in its byte lanes, other bytes zero
   // E2: load result
   output logic [31:0]    e2_rdata_o,      // aligned and extended
   output logic [31:0]    e2_word_o,       // the 32-bit word after forwarding
   output logic           e2_err_o,
+  output logic [31:0]    e2_word_y_o,     // Y word of a dual load
   // W: commit and flush
   input  logic           w_commit_i,
   input  logic           flush_i,
@@ -70,10 +79,15 @@ module od_lsu
   logic        in_y;
   logic        tcm_sel;
 
-  assign addr = e1_base_i + e1_imm_i;
+  logic        y_in_y;
+  logic        y_misaligned;
+
+  assign addr = e1_ptr_i ? e1_ptr_addr_i : (e1_base_i + e1_imm_i);
   assign in_x = od_in_region(addr, Cfg.xdtcm_base, Cfg.xdtcm_bytes);
   assign in_y = od_in_region(addr, Cfg.ydtcm_base, Cfg.ydtcm_bytes);
-  assign tcm_sel = in_y ? TcmY : TcmX;
+  assign tcm_sel = (in_y && !e1_dual_i) ? TcmY : TcmX;
+  assign y_in_y = od_in_region(e1_addr_y_i, Cfg.ydtcm_base, Cfg.ydtcm_bytes);
+  assign y_misaligned = (e1_addr_y_i[1:0] != 2'b00);
 
   always_comb begin
     unique case (e1_size_i)
@@ -104,12 +118,21 @@ module od_lsu
   always_comb begin
     e1_exc_o = 1'b0;
     e1_cause_o = EXC_LOAD_ACCESS;
+    e1_tval_o = addr;
     if (misaligned) begin
       e1_exc_o = e1_valid_i;
       e1_cause_o = e1_store_i ? EXC_STORE_MISALIGNED : EXC_LOAD_MISALIGNED;
-    end else if (!in_x && !in_y) begin
+    end else if (!in_x && (!in_y || e1_dual_i)) begin
       e1_exc_o = e1_valid_i;
       e1_cause_o = e1_store_i ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+    end else if (e1_dual_i && y_misaligned) begin
+      e1_exc_o = e1_valid_i;
+      e1_cause_o = EXC_LOAD_MISALIGNED;
+      e1_tval_o = e1_addr_y_i;
+    end else if (e1_dual_i && !y_in_y) begin
+      e1_exc_o = e1_valid_i;
+      e1_cause_o = EXC_LOAD_ACCESS;
+      e1_tval_o = e1_addr_y_i;
     end
   end
 
@@ -131,6 +154,9 @@ module od_lsu
   logic        sb_hit;
   logic        sb_partial;
   logic [31:0] sb_fwd_data;
+  logic        sb_hit_y;
+  logic        sb_partial_y;
+  logic [31:0] sb_fwd_data_y;
 
   assign load_ok = e1_valid_i && !e1_store_i && !e1_exc_o;
   assign store_ok = e1_valid_i && e1_store_i && !e1_exc_o;
@@ -160,6 +186,12 @@ module od_lsu
     .lookup_hit_o     (sb_hit),
     .lookup_partial_o (sb_partial),
     .lookup_wdata_o   (sb_fwd_data),
+    .lookup2_tcm_i    (TcmY),
+    .lookup2_waddr_i  (e1_addr_y_i[31:2]),
+    .lookup2_be_i     (4'b1111),
+    .lookup2_hit_o    (sb_hit_y),
+    .lookup2_partial_o(sb_partial_y),
+    .lookup2_wdata_o  (sb_fwd_data_y),
     .empty_o          (sb_empty_o),
     .full_o           (sb_full_o),
     .almost_full_o    (sb_almost_full_o)
@@ -169,21 +201,24 @@ module od_lsu
   // TCM requests. The load of E1 has priority over the drain on its TCM.
   // ------------------------------------------------------------------------------------------
   logic load_req;
+  logic load_partial;
   logic load_req_x;
   logic load_req_y;
   logic drain_req_x;
   logic drain_req_y;
   logic load_gnt;
 
-  assign load_req = load_ok && !sb_hit && !sb_partial && !e1_hold_other_i;
-  assign load_req_x = load_req && (tcm_sel == TcmX);
-  assign load_req_y = load_req && (tcm_sel == TcmY);
+  // The Y access of a dual load uses the second lookup; a single load uses the first only.
+  assign load_partial = sb_partial || (e1_dual_i && sb_partial_y);
+  assign load_req = load_ok && !load_partial && !e1_hold_other_i;
+  assign load_req_x = load_req && !sb_hit && (tcm_sel == TcmX);
+  assign load_req_y = load_req && (e1_dual_i ? !sb_hit_y : (!sb_hit && (tcm_sel == TcmY)));
   assign drain_req_x = sb_drain_valid && (sb_drain_tcm == TcmX) && !load_req_x;
   assign drain_req_y = sb_drain_valid && (sb_drain_tcm == TcmY) && !load_req_y;
-  assign load_gnt = load_req_x ? xdtcm_rsp_i.gnt : ydtcm_rsp_i.gnt;
+  assign load_gnt = (!load_req_x || xdtcm_rsp_i.gnt) && (!load_req_y || ydtcm_rsp_i.gnt);
   assign sb_drain_ack = (drain_req_x && xdtcm_rsp_i.gnt) || (drain_req_y && ydtcm_rsp_i.gnt);
 
-  assign e1_hold_o = load_ok && !e1_hold_other_i && (sb_partial || (load_req && !load_gnt));
+  assign e1_hold_o = load_ok && !e1_hold_other_i && (load_partial || !load_gnt);
 
   // The store buffer holds a 32-bit word; the TCM word is 64 bits with byte enables.
   function automatic tcm_req_t tcm_request(
@@ -205,13 +240,18 @@ module od_lsu
 
   assign xdtcm_req_o = tcm_request(load_req_x, drain_req_x, addr[31:2], sb_drain_waddr,
                                    sb_drain_be, sb_drain_wdata);
-  assign ydtcm_req_o = tcm_request(load_req_y, drain_req_y, addr[31:2], sb_drain_waddr,
+  assign ydtcm_req_o = tcm_request(load_req_y, drain_req_y,
+                                   e1_dual_i ? e1_addr_y_i[31:2] : addr[31:2], sb_drain_waddr,
                                    sb_drain_be, sb_drain_wdata);
 
   // ------------------------------------------------------------------------------------------
   // E2 registers: what the load in E2 needs to pick and align its data
   // ------------------------------------------------------------------------------------------
   logic         e2_read_q;   // a TCM read was granted for the load now in E2
+  logic         e2_read_y_q; // the Y read of a dual load was granted
+  logic         e2_offset_y_q;
+  logic         e2_fwd_y_q;
+  logic [31:0]  e2_fwd_data_y_q;
   logic         e2_tcm_q;
   logic [2:0]   e2_offset_q;
   od_mem_size_e e2_size_q;
@@ -222,8 +262,11 @@ module od_lsu
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       e2_read_q <= 1'b0;
+      e2_read_y_q <= 1'b0;
     end else begin
-      e2_read_q <= load_req && load_gnt;
+      // The read of the (X) access: X or Y port for a single load, X port for a dual load.
+      e2_read_q <= (e1_dual_i ? load_req_x : (load_req_x || load_req_y)) && load_gnt;
+      e2_read_y_q <= e1_dual_i && load_req_y && load_gnt;
     end
   end
 
@@ -235,6 +278,9 @@ module od_lsu
       e2_unsigned_q <= e1_unsigned_i;
       e2_fwd_q <= sb_hit;
       e2_fwd_data_q <= sb_fwd_data;
+      e2_offset_y_q <= e1_addr_y_i[2];
+      e2_fwd_y_q <= sb_hit_y;
+      e2_fwd_data_y_q <= sb_fwd_data_y;
     end
   end
 
@@ -254,7 +300,10 @@ module od_lsu
   assign word = e2_fwd_q ? e2_fwd_data_q : (e2_offset_q[2] ? rdata64[63:32] : rdata64[31:0]);
   assign shifted = word >> {e2_offset_q[1:0], 3'b000};
   assign e2_word_o = word;
-  assign e2_err_o = e2_read_q && rvalid && rerr;
+  assign e2_err_o = (e2_read_q && rvalid && rerr) ||
+                    (e2_read_y_q && ydtcm_rsp_i.rvalid && ydtcm_rsp_i.err);
+  assign e2_word_y_o = e2_fwd_y_q ? e2_fwd_data_y_q :
+                       (e2_offset_y_q ? ydtcm_rsp_i.rdata[63:32] : ydtcm_rsp_i.rdata[31:0]);
 
   always_comb begin
     unique case (e2_size_q)
@@ -273,10 +322,16 @@ module od_lsu
   // A granted read returns its data in the next cycle.
   a_read_returns :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!e2_read_q || rvalid));
+  a_read_y_returns :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!e2_read_y_q || ydtcm_rsp_i.rvalid));
   // A granted read always moves to E2 with the pipeline.
   a_gnt_advances :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!(load_req && load_gnt) || e1_adv_i || flush_i || e1_kill_i));
+  // A dual load's two accesses are in the X and the Y DTCM respectively.
+  a_dual_regions :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!(load_ok && e1_dual_i) || (in_x && y_in_y)));
   // A load and a drain never share one TCM port in a cycle.
   a_port_x_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(load_req_x && drain_req_x)));

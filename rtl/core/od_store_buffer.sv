@@ -6,9 +6,10 @@
 // its TCM in program order from the head once committed (drain_valid_o until drain_ack_i).
 // squash_i (a flush at W) drops every entry that is not committed after this cycle's commit;
 // committed entries always drain. Allocation and squash never fall in the same cycle.
-// Forwarding (lookup_*, combinational, E1): for each requested byte the youngest entry of the
-// same TCM and word that writes it supplies the data. lookup_hit_o: every requested byte is
-// covered; lookup_partial_o: some but not all are (the load waits until the entries drain).
+// Forwarding (lookup_* and, for the Y access of a dual load, lookup2_*; combinational, E1):
+// for each requested byte the youngest entry of the same TCM and word that writes it supplies
+// the data. lookup_hit_o: every requested byte is covered; lookup_partial_o: some but not all
+// are (the load waits until the entries drain).
 // Status: empty_o, full_o and almost_full_o (one entry free or none), registered.
 module od_store_buffer
   import od_pkg::*;
@@ -40,6 +41,12 @@ module od_store_buffer
   output logic        lookup_hit_o,
   output logic        lookup_partial_o,
   output logic [31:0] lookup_wdata_o,
+  input  logic        lookup2_tcm_i,
+  input  logic [29:0] lookup2_waddr_i,
+  input  logic [3:0]  lookup2_be_i,
+  output logic        lookup2_hit_o,
+  output logic        lookup2_partial_o,
+  output logic [31:0] lookup2_wdata_o,
   // status
   output logic        empty_o,
   output logic        full_o,
@@ -131,28 +138,36 @@ module od_store_buffer
   // Forwarding: entries are visited from the oldest to the youngest so that the youngest
   // writer of each byte wins. The loop is over a fixed number of flop entries.
   // ------------------------------------------------------------------------------------------
-  logic [3:0] covered;
-
-  always_comb begin
+  function automatic logic [35:0] lookup(input logic tcm, input logic [29:0] waddr);
+    logic [3:0]  covered;
+    logic [31:0] data;
     covered = '0;
-    lookup_wdata_o = '0;
+    data = '0;
     for (int unsigned k = 0; k < Entries; k++) begin
       idx_t idx;
       idx = head_q + idx_t'(k);
-      if ((cnt_t'(k) < count_q) && (tcm_q[idx] == lookup_tcm_i) &&
-          (waddr_q[idx] == lookup_waddr_i)) begin
+      if ((cnt_t'(k) < count_q) && (tcm_q[idx] == tcm) && (waddr_q[idx] == waddr)) begin
         for (int unsigned b = 0; b < 4; b++) begin
           if (be_q[idx][b]) begin
             covered[b] = 1'b1;
-            lookup_wdata_o[8*b+:8] = wdata_q[idx][8*b+:8];
+            data[8*b+:8] = wdata_q[idx][8*b+:8];
           end
         end
       end
     end
-  end
+    return {covered, data};
+  endfunction
+
+  logic [3:0] covered;
+  logic [3:0] covered2;
+
+  assign {covered, lookup_wdata_o} = lookup(lookup_tcm_i, lookup_waddr_i);
+  assign {covered2, lookup2_wdata_o} = lookup(lookup2_tcm_i, lookup2_waddr_i);
 
   assign lookup_hit_o = (lookup_be_i != '0) && ((lookup_be_i & ~covered) == '0);
   assign lookup_partial_o = ((lookup_be_i & covered) != '0) && !lookup_hit_o;
+  assign lookup2_hit_o = (lookup2_be_i != '0) && ((lookup2_be_i & ~covered2) == '0);
+  assign lookup2_partial_o = ((lookup2_be_i & covered2) != '0) && !lookup2_hit_o;
 
   // ------------------------------------------------------------------------------------------
   // Status

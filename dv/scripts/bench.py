@@ -1,0 +1,77 @@
+#!/usr/bin/env python3
+"""Runs the FIR benchmarks on one configuration and prints their figures.
+
+bench_fir (DSP extension) and bench_fir_rv32 (plain RV32IMC C) each leave, in t0..t3 at their
+symbol bench_report, the cycles and instructions of the inner loop and of the whole kernel
+(read with mcycle and minstret); the figures are taken from the commit trace of the run.
+Exits non-zero if a run fails or its figures are missing.
+"""
+import argparse
+import os
+import subprocess
+import sys
+
+TAPS = 64
+SAMPLES = 256
+# Inner loop of bench_fir as measured: two copies of the 60-instruction body, 30 MAC2.HQ each.
+DSP_INNER_MACS = 2 * 30 * 2
+RV32_INNER_MACS = TAPS
+
+
+def run(bdir, cfg, name):
+    elf = os.path.join(bdir, "sw", cfg, name + ".elf")
+    trace = os.path.join(bdir, "bench", name + ".trace")
+    log = os.path.join(bdir, "bench", name + ".log")
+    os.makedirs(os.path.dirname(trace), exist_ok=True)
+    cmd = [os.path.join(bdir, "sim", cfg, "Vod_tb_top"), "+verilator+rand+reset+2",
+           "+elf=" + elf, "+trace=" + trace]
+    with open(log, "w", encoding="utf-8") as out:
+        rc = subprocess.run(cmd, stdout=out, stderr=subprocess.STDOUT, check=False).returncode
+    with open(log, encoding="utf-8", errors="replace") as f:
+        lines = f.read().splitlines()
+    if rc != 0 or "PASS" not in lines:
+        sys.exit(f"{name}: run failed (see {log})")
+    nm = subprocess.run(["riscv64-unknown-elf-nm", elf], capture_output=True, text=True,
+                        check=True).stdout.split()
+    addr = int(nm[nm.index("bench_report") - 2], 16)
+    values = {}
+    with open(trace, encoding="utf-8") as f:
+        for line in f:
+            parts = line.split()
+            pc = int(parts[0], 16)
+            if addr <= pc < addr + 16 and len(parts) > 2:
+                values[(pc - addr) // 4] = int(parts[2].split("=")[1], 16)
+    if len(values) != 4:
+        sys.exit(f"{name}: figures missing in {trace}")
+    return [values[i] for i in range(4)]
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--build-dir", default="build")
+    ap.add_argument("--config", default="npu-control")
+    args = ap.parse_args()
+    dsp = run(args.build_dir, args.config, "bench_fir")
+    ref = run(args.build_dir, args.config, "bench_fir_rv32")
+    macs = TAPS * SAMPLES
+    print(f"FIR {TAPS} taps x {SAMPLES} samples, Q15, {args.config}")
+    print(f"bench_fir (DSP extension), inner loop (PLXY + MAC2.HQ, steady state): "
+          f"{dsp[1]} instructions in {dsp[0]} cycles: IPC {dsp[1] / dsp[0]:.2f}, "
+          f"{DSP_INNER_MACS / dsp[0]:.2f} MACs per cycle")
+    print(f"bench_fir kernel: {macs} MACs, {dsp[3]} instructions in {dsp[2]} cycles: "
+          f"IPC {dsp[3] / dsp[2]:.2f}, {macs / dsp[2]:.2f} MACs per cycle")
+    print("bench_fir ITCM reads in the inner loop: not measured (the loop buffer is not "
+          "built yet; every inner-loop fetch line is read from the ITCM)")
+    print(f"bench_fir_rv32 (RV32IMC), one output: {ref[1]} instructions in {ref[0]} cycles: "
+          f"IPC {ref[1] / ref[0]:.2f}, {RV32_INNER_MACS / ref[0]:.2f} MACs per cycle")
+    print(f"bench_fir_rv32 kernel: {ref[3]} instructions in {ref[2]} cycles: "
+          f"IPC {ref[3] / ref[2]:.2f}, {macs / ref[2]:.3f} MACs per cycle")
+    print(f"kernel cycles, RV32IMC / DSP extension: {ref[2] / dsp[2]:.1f}")
+    met = (DSP_INNER_MACS / dsp[0] >= 2.0) and (dsp[1] / dsp[0] >= 1.9)
+    print("requirement, inner loop: 2 MACs per cycle and IPC >= 1.9: " +
+          ("met" if met else "NOT met"))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

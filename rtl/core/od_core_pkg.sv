@@ -1,0 +1,81 @@
+// od_core_pkg: types shared by the back-end modules of the core (od_core, od_agu,
+// od_flag_pipe, od_retire): branch-file writes and pointer-register updates carried through
+// the E2 and W pipeline registers, and the E2/W pipeline register itself. No logic; no
+// latency.
+package od_core_pkg;
+
+  // Write of the branch file by one instruction: a static flag (compares and flag logic)
+  // and/or the dynamic flags Z, N, V (extension instructions that write a GPR or an
+  // accumulator). Applied at W in program order; forwarded to E1 from E2 and W.
+  typedef struct packed {
+    logic       sflag_we;
+    logic [2:0] sflag_idx;
+    logic       sflag_val;
+    logic       dflags_we;
+    logic       z;
+    logic       n;
+    logic       v;
+  } od_flag_wr_t;
+
+  // Field of a pointer register written by an update.
+  typedef enum logic [2:0] {
+    PF_P    = 3'd0,  // pointer
+    PF_M    = 3'd1,  // modifier
+    PF_B    = 3'd2,  // base
+    PF_L    = 3'd3,  // length
+    PF_MODE = 3'd4   // addressing mode
+  } od_ptr_field_e;
+
+  // Pointer-register update of one instruction: one field of pointer idx_x (pointer set-up,
+  // post/pre-modify of a pointer access, X pointer of a dual load) and the Y pointer of a
+  // dual load (post-modify only).
+  typedef struct packed {
+    logic          we_x;
+    logic [2:0]    idx_x;
+    od_ptr_field_e field_x;
+    logic [31:0]   val_x;
+    logic          we_y;
+    logic [2:0]    idx_y;
+    logic [31:0]   val_y;
+  } od_ptr_upd_t;
+
+  // Addressing modes of a pointer register (PMODE).
+  localparam logic [1:0] PMODE_LINEAR = 2'd0;
+  localparam logic [1:0] PMODE_MODULO = 2'd1;
+  localparam logic [1:0] PMODE_BITREV = 2'd2;
+
+  // State of an instruction after E1 (E2 and W pipeline registers of od_core).
+  typedef struct packed {
+    logic [31:0]          pc;
+    logic [31:0]          insn;
+    od_pkg::od_unit_e     unit;
+    logic                 load;
+    logic                 store;
+    logic                 rd_we;
+    logic [4:0]           rd;
+    logic [31:0]          result;
+    logic                 rd2_we;       // second destination of a dual X/Y load
+    logic [4:0]           rd2;
+    logic [31:0]          result2;
+    od_flag_wr_t          fwr;          // branch-file write
+    logic                 exc;
+    od_pkg::od_exc_cause_e cause;
+    logic [31:0]          tval;
+    logic [31:0]          next_pc;
+    od_pkg::od_sys_op_e   sys_op;
+    od_pkg::od_csr_op_e   csr_op;
+    logic [11:0]          csr_addr;
+    logic [31:0]          csr_wdata;
+    logic                 csr_write;
+    logic [4:0]           rs1_addr;
+    logic [4:0]           rs2_addr;
+    logic [31:0]          rs1_rdata;
+    logic [31:0]          rs2_rdata;
+    logic [31:0]          mem_addr;
+    logic [3:0]           mem_rmask;
+    logic [3:0]           mem_wmask;
+    logic [31:0]          mem_wdata;
+    logic [31:0]          mem_rdata;
+  } od_ex_t;
+
+endpackage
