@@ -10,7 +10,10 @@ foreach lib $::env(OD_LIBS) {
 }
 read_db $::env(OD_ODB)
 read_sdc $::env(OD_SDC)
-repair_design
+# Design rule of the flow: no net drives more than 16 pins, so that the high-fanout nets are
+# buffered before timing (the placed design repairs them again with wire parasitics).
+set_max_fanout 16 [current_design]
+repair_design -pre_placement
 
 puts "section: endpoints of the worst setup paths, core clock"
 report_checks -path_group core_clk -path_delay max -format end -group_path_count 20
