@@ -8,6 +8,7 @@
 #   make sim PROG=x.elf CONFIG=npu-control|sensor-hub   one program (default: alu_reg)
 #   make format            rewrite rtl/ and dv/ SystemVerilog in the project's format
 #   make synth             npu-control synthesized for ASAP7 and timed at the slow corner
+#   make formal            SymbiYosys proofs of the FIFO, spill register, arbiters and TCM
 #   make clean
 BUILD_DIR ?= build
 CONFIG    ?= npu-control
@@ -92,7 +93,8 @@ RANDOM_ELFS = $(foreach s,$(RANDOM_STREAMS),$(BUILD_DIR)/sw/npu-control/random_$
 # the configuration as parameter CfgSel. UNIT_TBS names UNIT:TOP pairs, built for both
 # configurations; dv/unit/units.list names the runs (seeds, plusargs).
 # ---------------------------------------------------------------------------------------------
-UNIT_TBS    := axi_slave:od_axi_slave_tb biu:od_biu_tb irq:od_irq_tb mac:od_mac_tb
+UNIT_TBS    := axi_slave:od_axi_slave_tb biu:od_biu_tb irq:od_irq_tb mac:od_mac_tb \
+               pmp:od_pmp_tb fpu:od_fpu_tb
 UNIT_LIST   := dv/unit/units.list
 UNIT_VFLAGS := --binary --timing --assert -DOD_ASSERT_ON -j 0 --x-initial unique \
                --x-assign unique --timescale 1ps/1ps lint/verilator.vlt -CFLAGS "-O1 -std=c++17"
@@ -113,6 +115,17 @@ $(foreach t,$(UNIT_TBS),$(foreach c,$(CONFIGS),$(eval $(call UNIT_RULE,$(firstwo
 UNIT_BINS := $(foreach t,$(UNIT_TBS),$(foreach c,$(CONFIGS),$(call unit_bin,$(firstword \
   $(subst :, ,$(t))),$(lastword $(subst :, ,$(t))),$(c))))
 
+# FPU unit-test vectors, with expected values from Berkeley SoftFloat (PyPI package softfloatpy,
+# in a virtual environment of the build folder).
+VENV        := $(BUILD_DIR)/venv
+FPU_VECTORS := $(BUILD_DIR)/unit/fpu/fpu_vectors.txt
+$(VENV)/bin/python:
+	$(PYTHON) -m venv $(VENV)
+	$(VENV)/bin/pip install --quiet --no-cache-dir softfloatpy==1.2.3.post1
+$(FPU_VECTORS): dv/unit/fpu/gen_vectors.py $(VENV)/bin/python
+	@mkdir -p $(@D)
+	$(VENV)/bin/python dv/unit/fpu/gen_vectors.py --out $@ --seed 1
+
 # ---------------------------------------------------------------------------------------------
 # Targets
 # ---------------------------------------------------------------------------------------------
@@ -123,7 +136,8 @@ PROG ?= $(BUILD_DIR)/sw/$(CONFIG)/alu_reg.elf
 sim: $(call sim_bin,$(CONFIG)) $(PROG)
 	$(call sim_bin,$(CONFIG)) $(SIM_ARGS) +elf=$(PROG) $(SIM_PLUSARGS)
 
-test: $(foreach c,$(CONFIGS),$(call sim_bin,$(c))) $(TEST_ELFS) $(RANDOM_ELFS) $(UNIT_BINS)
+test: $(foreach c,$(CONFIGS),$(call sim_bin,$(c))) $(TEST_ELFS) $(RANDOM_ELFS) $(UNIT_BINS) \
+    $(FPU_VECTORS)
 	$(PYTHON) dv/scripts/run_tests.py --build-dir $(BUILD_DIR) --list $(TESTS_LIST) \
 	  --units $(UNIT_LIST) --random "$(RANDOM_STREAMS)"
 
@@ -183,3 +197,18 @@ synth:
 	  OD_ODB=$(SYN_RESULTS)/1_synth.odb OD_SDC=$(CURDIR)/syn/od_top.sdc \
 	  openroad -no_splash -exit syn/timing.tcl > $(SYN_DIR)/timing.rpt
 	sh syn/summary.sh $(SYN_REPORTS)/synth_stat.txt $(SYN_DIR)/timing.rpt
+
+# ---------------------------------------------------------------------------------------------
+# make formal: SymbiYosys proofs of the small control blocks (dv/formal/*.sby); every proof
+# must end in PASS. Not yet part of CI.
+# ---------------------------------------------------------------------------------------------
+FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+.PHONY: formal
+formal:
+	@mkdir -p $(BUILD_DIR)/formal
+	@set -e; for p in $(FORMAL_PROOFS); do \
+	  TMPDIR=/tmp sby -f -d $(BUILD_DIR)/formal/$$p dv/formal/$$p.sby \
+	    > $(BUILD_DIR)/formal/$$p.log 2>&1 \
+	    || { tail -20 $(BUILD_DIR)/formal/$$p.log; echo "formal: $$p did not pass"; exit 1; }; \
+	  echo "formal: $$p PASS"; \
+	done

@@ -7,9 +7,11 @@ failed.
 
 tests.list columns: name, configurations (comma-separated), qemu (yes/no), expect
 (pass, or known-fail with the reason in a trailing comment). units.list columns: unit folder,
-top module, configuration, seed, expect; each names one run of a unit testbench binary.
+top module, configuration, seed, expect, then optional plusargs ({build} stands for the build
+folder); each names one run of a unit testbench binary.
 """
 import argparse
+import concurrent.futures
 import os
 import subprocess
 import sys
@@ -44,10 +46,11 @@ def parse_units(path):
             text = line.split("#", 1)[0].split()
             if not text:
                 continue
-            if len(text) != 5 or text[2] not in CONFIGS or not text[3].isdigit() or \
+            if len(text) < 5 or text[2] not in CONFIGS or not text[3].isdigit() or \
                     text[4] not in ("pass", "known-fail"):
-                sys.exit(f"{path}:{lineno}: expected 'unit top configuration seed expect'")
-            runs.append((text[0], text[1], text[2], int(text[3]), text[4] == "known-fail"))
+                sys.exit(f"{path}:{lineno}: expected 'unit top configuration seed expect [args]'")
+            runs.append((text[0], text[1], text[2], int(text[3]), text[4] == "known-fail",
+                         text[5:]))
     return runs
 
 
@@ -110,32 +113,50 @@ def main():
     for stream in args.random.split():
         add_qemu("npu-control", f"random_{stream}", False)
     if args.units:
-        for unit, top, cfg, seed, known in parse_units(args.units):
+        for unit, top, cfg, seed, known, extra in parse_units(args.units):
             cmd = [os.path.join(bdir, "unit", unit, cfg, "V" + top), "+verilator+rand+reset+2",
                    f"+verilator+seed+{seed}", f"+seed={seed}"]
+            cmd += [a.replace("{build}", bdir) for a in extra]
             jobs.append((f"unit {unit} {cfg} seed{seed}", cmd, known, "unit"))
 
+    # A QEMU job reads the trace its sim job writes: the two run in order as one chain; the
+    # chains run in parallel, one per processor.
+    chains = []
+    for job in jobs:
+        if job[3] == "qemu":
+            chains[-1].append(job)
+        else:
+            chains.append([job])
+
+    def run_chain(chain):
+        results = []
+        for label, cmd, known, kind in chain:
+            log = os.path.join(logdir, label.replace(" ", "_") + ".log")
+            rc, lines = run(cmd, log)
+            ok = rc == 0 and (kind != "sim" or "PASS" in lines)
+            if kind == "sim":
+                detail = summary_line(lines)
+            else:
+                # the last line the run printed that is not the simulator's own report
+                own = [x for x in lines if x.strip() and not x.startswith("- ")]
+                detail = own[-1] if own else ""
+            results.append((label, known, ok, detail, log))
+        return results
+
     passed = failed = known_failed = 0
-    for label, cmd, known, kind in jobs:
-        log = os.path.join(logdir, label.replace(" ", "_") + ".log")
-        rc, lines = run(cmd, log)
-        ok = rc == 0 and (kind != "sim" or "PASS" in lines)
-        if kind == "sim":
-            detail = summary_line(lines)
-        else:
-            # the last line the run printed that is not the simulator's own report
-            own = [x for x in lines if x.strip() and not x.startswith("- ")]
-            detail = own[-1] if own else ""
-        if ok:
-            passed += 1
-            status = "XPASS" if known else "PASS"
-        elif known:
-            known_failed += 1
-            status = "KNOWN-FAIL"
-        else:
-            failed += 1
-            status = "FAIL"
-        print(f"{status:10} {label:40} {detail}  ({log})", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count() or 1) as pool:
+        for results in pool.map(run_chain, chains):
+            for label, known, ok, detail, log in results:
+                if ok:
+                    passed += 1
+                    status = "XPASS" if known else "PASS"
+                elif known:
+                    known_failed += 1
+                    status = "KNOWN-FAIL"
+                else:
+                    failed += 1
+                    status = "FAIL"
+                print(f"{status:10} {label:40} {detail}  ({log})", flush=True)
     if known_failed:
         print(f"{known_failed} known failures (listed in {args.list}, not counted)")
     print(f"{passed} passed, {failed} failed")

@@ -11,7 +11,9 @@
 //     in_ready_o low in t..t+26 and high in t+27; result in t+29.
 // Handshake: in_valid_i stays high with the same operation and operands while in_ready_o is
 // low (in_ready_o is low only for FDIV.S/FSQRT.S before their hand-over, combinationally from
-// in_valid_i and op_i). stall_i holds all three stages (and the result in W). kill_i squashes
+// in_valid_i and op_i). stall_i holds the pipelined stages (and the result in W); an iterating
+// FDIV.S/FSQRT.S keeps iterating under stall_i (every cycle in E1 counts), and only its
+// hand-over out of E1 waits for a cycle without stall_i. kill_i squashes
 // the operations in E1 and E2 and the one in W at the end of the cycle (out_valid_o of that
 // cycle is still shown: the core discards it); kill_e1_i squashes only the operation in E1
 // (an iterating FDIV.S/FSQRT.S stops at once), E2 and W proceed. A killed operation never
