@@ -1,0 +1,623 @@
+// od_debug: debug unit; APB slave and register file in dbg_clk_i, od_debug_core in clk_i.
+//
+// APB (dbg_clk_i): setup, then access phase until pready. Registers held here (ID, CTRL.STEP
+// and EBREAK_HALT, STATUS, COUNT, ACMD, AADDR, ADATA, BP/WP copies, LB_*) answer in the first
+// access cycle: 2 cycles per transfer, no wait state. Accesses that need the core domain (CTRL
+// write, DPC, ACMD write, BP/WP write, LB_INDEX write) send one command through
+// od_handshake_cdc and hold pready low until the response has crossed back: 5 to 8 cycles per
+// transfer at 400/100 and 400/70 MHz with a core answering within 4 clk_i cycles, plus any
+// longer core time (register acknowledge, memory grant and data, fall of halted_i after a
+// resume or step). pslverr: unmapped address (beyond the map, paddr[1:0] != 0, a breakpoint
+// or watchpoint not configured), write strobe other than 4'hF, write to a read-only register,
+// invalid ACMD space or number, memory address not word aligned, LB_INDEX beyond the loop
+// buffer, CTRL with both HALT_REQ and RESUME_REQ, a command the core side rejects (register,
+// memory, DPC, resume or step while not halted; a register the core refuses; a memory
+// fault), or any access while the crossing is in reset; every pslverr sets STATUS.ERR.
+// Status (halted, cause, index, counts) arrives with every response and as updates from the
+// core side. Resets: rst_ni (clk_i), dbg_rst_ni (dbg_clk_i), each synchronized; either resets
+// both sides of every crossing (their AND through od_reset_sync into each domain). ACMD,
+// AADDR, ADATA, STATUS.ERR and the APB state reset with dbg_rst_ni only; all else with the
+// crossing. No other path joins the two domains.
+module od_debug
+  import od_pkg::*;
+  import od_debug_pkg::*;
+#(
+  parameter od_cfg_t Cfg = OD_CFG_NPU_CONTROL,
+  parameter type apb_req_t = od_bus_pkg::od_apb_req_t,
+  parameter type apb_resp_t = od_bus_pkg::od_apb_resp_t,
+  parameter type mem_req_t = od_tcm_req_t,
+  parameter type mem_rsp_t = od_tcm_rsp_t,
+  localparam int unsigned NumBp = Cfg.dbg_breakpoints,
+  localparam int unsigned NumWp = Cfg.dbg_watchpoints,
+  localparam int unsigned LbWayW = od_clog2(Cfg.lb_ways),
+  localparam int unsigned LbSetW = od_clog2(Cfg.lb_lines / Cfg.lb_ways),
+  localparam int unsigned LbTagW = 32 - $clog2(FETCH_BYTES) - LbSetW
+) (
+  // core clock domain
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
+  // debug clock domain
+  input  logic                 dbg_clk_i,
+  // the reset also disables the assertions, which sample it synchronously
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic                 dbg_rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  // APB slave (dbg_clk_i)
+  input  apb_req_t             apb_req_i,
+  output apb_resp_t            apb_resp_o,
+  // run control (clk_i; protocol in od_debug_core)
+  output logic                 halt_req_o,
+  output logic                 resume_req_o,
+  output logic                 step_req_o,
+  input  logic                 halted_i,
+  input  logic [31:0]          halted_pc_i,
+  input  od_dbg_cause_e        halt_cause_i,
+  input  logic [DBG_IDX_W-1:0] halt_index_i,
+  // register access (clk_i)
+  output logic                 reg_req_o,
+  output logic                 reg_we_o,
+  output od_dbg_space_e        reg_space_o,
+  output logic [11:0]          reg_addr_o,
+  output logic [31:0]          reg_wdata_o,
+  input  logic [31:0]          reg_rdata_i,
+  input  logic                 reg_ack_i,
+  input  logic                 reg_err_i,
+  // memory access (clk_i)
+  output mem_req_t             mem_req_o,
+  input  mem_rsp_t             mem_rsp_i,
+  // breakpoints and watchpoints (clk_i)
+  output logic [31:0]          bp_addr_o [NumBp],
+  output logic [NumBp-1:0]     bp_en_o,
+  output logic [31:0]          wp_addr_o [NumWp],
+  output logic [NumWp-1:0]     wp_en_o,
+  output logic [1:0]           wp_kind_o [NumWp],
+  output logic                 ebreak_halt_o,
+  // loop-buffer debug read port (clk_i)
+  output logic                 lb_dbg_req_o,
+  output logic [LbSetW-1:0]    lb_dbg_set_o,
+  output logic [LbWayW-1:0]    lb_dbg_way_o,
+  input  logic                 lb_dbg_valid_i,
+  input  logic                 lb_dbg_lock_i,
+  input  logic                 lb_dbg_exec_i,
+  input  logic [LbTagW-1:0]    lb_dbg_tag_i,
+  input  logic [FETCH_W-1:0]   lb_dbg_data_i
+);
+
+  typedef enum logic {
+    ST_IDLE,
+    ST_WAIT
+  } state_e;
+
+  if (NumBp < 1 || NumBp > DBG_MAX_BP) begin : gen_bp_check
+    $fatal(1, "od_debug: Cfg.dbg_breakpoints must be 1..4");
+  end
+  if (NumWp < 1 || NumWp > DBG_MAX_WP) begin : gen_wp_check
+    $fatal(1, "od_debug: Cfg.dbg_watchpoints must be 1..4");
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Declarations
+  // ------------------------------------------------------------------------------------------
+  logic               xrst_n;
+  logic               xrst_core_n;
+  logic               xrst_dbg_n;
+  state_e             state_q;
+  state_e             state_d;
+  logic               cmd_valid;
+  logic               cmd_ready;
+  od_dbg_cmd_t        cmd;
+  logic               core_cmd_valid;
+  logic               core_cmd_ready;
+  od_dbg_cmd_t        core_cmd;
+  logic               core_rsp_valid;
+  logic               core_rsp_ready;
+  od_dbg_rsp_t        core_rsp;
+  logic               rsp_valid;
+  od_dbg_rsp_t        rsp;
+  logic               rsp_done;
+  // APB decode
+  logic               access;
+  logic [7:0]         off;
+  logic               in_window;
+  logic [1:0]         idx;
+  logic               is_bp;
+  logic               is_wp;
+  logic               mapped;
+  logic               read_only;
+  logic               bad_strobe;
+  logic               bad_field;
+  logic               need_cmd;
+  logic               local_err;
+  logic               local_done;
+  logic [31:0]        local_rdata;
+  logic [15:0]        acmd_regno;
+  od_dbg_space_e      acmd_space;
+  logic               acmd_ok;
+  logic               start;
+  // pending command
+  logic [7:0]         pend_off_q;
+  logic               pend_write_q;
+  logic [31:0]        pend_wdata_q;
+  // registers
+  logic               ctrl_step_q;
+  logic               ctrl_ebreak_q;
+  od_dbg_status_t     status_q;
+  logic               err_q;
+  logic [24:0]        acmd_q;
+  logic [31:0]        aaddr_q;
+  logic [31:0]        adata_q;
+  logic [31:0]        bp_addr_q [NumBp];
+  logic [NumBp-1:0]   bp_en_q;
+  logic [31:0]        wp_addr_q [NumWp];
+  logic [2:0]         wp_ctrl_q [NumWp];
+  logic [7:0]         lb_index_q;
+  // the copies padded to the size of the register map, for the read multiplexer
+  logic [31:0]        bp_addr_rd [DBG_MAX_BP];
+  logic               bp_en_rd [DBG_MAX_BP];
+  logic [31:0]        wp_addr_rd [DBG_MAX_WP];
+  logic [2:0]         wp_ctrl_rd [DBG_MAX_WP];
+  logic [31:0]        lb_tag_q;
+  logic [31:0]        lb_data0_q;
+  logic [31:0]        lb_data1_q;
+  // completion
+  logic               done;
+  logic               done_err;
+  logic               cmd_ok;
+
+  // ------------------------------------------------------------------------------------------
+  // Crossing reset: either domain's reset, asserted at once, released in each domain's clock
+  // ------------------------------------------------------------------------------------------
+  assign xrst_n = rst_ni && dbg_rst_ni;
+
+  od_reset_sync u_xrst_sync_core (
+    .clk_i  (clk_i),
+    .rst_ni (xrst_n),
+    .rst_no (xrst_core_n)
+  );
+
+  od_reset_sync u_xrst_sync_dbg (
+    .clk_i  (dbg_clk_i),
+    .rst_ni (xrst_n),
+    .rst_no (xrst_dbg_n)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // APB decode (first access cycle)
+  // ------------------------------------------------------------------------------------------
+  assign access = apb_req_i.psel && apb_req_i.penable;
+  assign off = apb_req_i.paddr[7:0];
+  assign in_window = (apb_req_i.paddr[$bits(apb_req_i.paddr)-1:8] == '0) &&
+                     (apb_req_i.paddr[1:0] == 2'b00);
+  assign idx = off[4:3];
+  assign is_bp = (off[7:5] == REG_BP_BASE[7:5]) && (32'(idx) < NumBp);
+  assign is_wp = (off[7:5] == REG_WP_BASE[7:5]) && (32'(idx) < NumWp);
+  assign acmd_regno = apb_req_i.pwdata[15:0];
+  assign acmd_space = od_dbg_space_e'(apb_req_i.pwdata[19:16]);
+
+  always_comb begin
+    unique case (acmd_space)
+      SPACE_GPR, SPACE_FPR: acmd_ok = (acmd_regno < 16'd32);
+      SPACE_CSR: acmd_ok = (acmd_regno < 16'd4096);
+      SPACE_MEM: acmd_ok = (aaddr_q[1:0] == 2'b00);
+      SPACE_ACC_LO, SPACE_ACC_HI: acmd_ok = (acmd_regno < 16'(NUM_ACC));
+      SPACE_PTR, SPACE_MOD, SPACE_BASE, SPACE_LEN, SPACE_PMODE: begin
+        acmd_ok = (acmd_regno < 16'(NUM_PTR));
+      end
+      default: acmd_ok = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    mapped = 1'b0;
+    read_only = 1'b0;
+    need_cmd = 1'b0;
+    bad_field = 1'b0;
+    local_rdata = '0;
+    if (is_bp) begin
+      mapped = 1'b1;
+      need_cmd = apb_req_i.pwrite;
+      local_rdata = off[2] ? 32'(bp_en_rd[idx]) : bp_addr_rd[idx];
+    end else if (is_wp) begin
+      mapped = 1'b1;
+      need_cmd = apb_req_i.pwrite;
+      local_rdata = off[2] ? 32'(wp_ctrl_rd[idx]) : wp_addr_rd[idx];
+    end else begin
+      unique case (off)
+        REG_ID: begin
+          mapped = 1'b1;
+          read_only = 1'b1;
+          local_rdata = DBG_ID_VALUE;
+        end
+        REG_CTRL: begin
+          mapped = 1'b1;
+          need_cmd = apb_req_i.pwrite;
+          bad_field = apb_req_i.pwdata[CTRL_HALT] && apb_req_i.pwdata[CTRL_RESUME];
+          local_rdata = 32'({ctrl_ebreak_q, ctrl_step_q, 2'b00});
+        end
+        REG_STATUS: begin
+          mapped = 1'b1;
+          local_rdata = 32'({err_q, 3'b000, status_q.index, status_q.cause, status_q.halted});
+        end
+        REG_DPC: begin
+          mapped = 1'b1;
+          need_cmd = 1'b1;
+        end
+        REG_ACMD: begin
+          mapped = 1'b1;
+          need_cmd = apb_req_i.pwrite;
+          bad_field = !acmd_ok;
+          local_rdata = 32'(acmd_q);
+        end
+        REG_AADDR: begin
+          mapped = 1'b1;
+          local_rdata = aaddr_q;
+        end
+        REG_ADATA: begin
+          mapped = 1'b1;
+          local_rdata = adata_q;
+        end
+        REG_COUNT: begin
+          mapped = 1'b1;
+          read_only = 1'b1;
+          local_rdata = {status_q.step_count, status_q.halt_count};
+        end
+        REG_LB_INDEX: begin
+          mapped = 1'b1;
+          need_cmd = apb_req_i.pwrite;
+          bad_field = (apb_req_i.pwdata >= 32'(Cfg.lb_lines));
+          local_rdata = 32'(lb_index_q);
+        end
+        REG_LB_TAG: begin
+          mapped = 1'b1;
+          read_only = 1'b1;
+          local_rdata = lb_tag_q;
+        end
+        REG_LB_DATA0: begin
+          mapped = 1'b1;
+          read_only = 1'b1;
+          local_rdata = lb_data0_q;
+        end
+        REG_LB_DATA1: begin
+          mapped = 1'b1;
+          read_only = 1'b1;
+          local_rdata = lb_data1_q;
+        end
+        default: begin
+          mapped = 1'b0;
+        end
+      endcase
+    end
+  end
+
+  // The protection attributes do not change the access: the port has one privilege level.
+  logic unused_pprot;
+  assign unused_pprot = ^apb_req_i.pprot;
+
+  assign bad_strobe = apb_req_i.pwrite && (apb_req_i.pstrb != '1);
+  assign local_err = !xrst_dbg_n || !in_window || !mapped || bad_strobe ||
+                     (apb_req_i.pwrite && (read_only || bad_field));
+
+  // ------------------------------------------------------------------------------------------
+  // Command to the core domain
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    cmd.op = CMD_CFG;
+    cmd.we = apb_req_i.pwrite;
+    cmd.space = SPACE_PC;
+    cmd.addr = 32'(off);
+    cmd.wdata = apb_req_i.pwdata;
+    unique case (off)
+      REG_CTRL: cmd.op = CMD_CTRL;
+      REG_DPC: cmd.op = apb_req_i.pwrite ? CMD_REG : CMD_PC_RD;
+      REG_ACMD: begin
+        cmd.op = (acmd_space == SPACE_MEM) ? CMD_MEM : CMD_REG;
+        cmd.we = apb_req_i.pwdata[24];
+        cmd.space = acmd_space;
+        cmd.addr = (acmd_space == SPACE_MEM) ? aaddr_q : 32'(acmd_regno);
+        cmd.wdata = adata_q;
+      end
+      REG_LB_INDEX: begin
+        cmd.op = CMD_LB;
+        cmd.addr = 32'(apb_req_i.pwdata[7:0]);
+      end
+      default: begin
+        cmd.op = CMD_CFG;
+      end
+    endcase
+  end
+
+  // A command is offered in the first access cycle; while the previous crossing is still being
+  // acknowledged (cmd_ready low) the offer repeats with pready low.
+  assign local_done = (state_q == ST_IDLE) && access && (local_err || !need_cmd);
+  assign cmd_valid = (state_q == ST_IDLE) && access && !local_err && need_cmd;
+  assign start = cmd_valid && cmd_ready;
+
+  od_handshake_cdc #(
+    .dtype(od_dbg_cmd_t)
+  ) u_cmd_cdc (
+    .src_clk_i   (dbg_clk_i),
+    .src_rst_ni  (xrst_dbg_n),
+    .src_valid_i (cmd_valid),
+    .src_ready_o (cmd_ready),
+    .src_data_i  (cmd),
+    .dst_clk_i   (clk_i),
+    .dst_rst_ni  (xrst_core_n),
+    .dst_valid_o (core_cmd_valid),
+    .dst_ready_i (core_cmd_ready),
+    .dst_data_o  (core_cmd)
+  );
+
+  od_handshake_cdc #(
+    .dtype(od_dbg_rsp_t)
+  ) u_rsp_cdc (
+    .src_clk_i   (clk_i),
+    .src_rst_ni  (xrst_core_n),
+    .src_valid_i (core_rsp_valid),
+    .src_ready_o (core_rsp_ready),
+    .src_data_i  (core_rsp),
+    .dst_clk_i   (dbg_clk_i),
+    .dst_rst_ni  (xrst_dbg_n),
+    .dst_valid_o (rsp_valid),
+    .dst_ready_i (1'b1),
+    .dst_data_o  (rsp)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Completion
+  // ------------------------------------------------------------------------------------------
+  // The response of the pending command ends the transfer; a crossing reset ends it with an
+  // error (the command is lost with the reset of both sides).
+  assign rsp_done = (state_q == ST_WAIT) && rsp_valid && rsp.is_rsp;
+  assign done = local_done || (state_q == ST_WAIT && (rsp_done || !xrst_dbg_n));
+  assign done_err = local_done ? local_err : (!xrst_dbg_n || rsp.err);
+  assign cmd_ok = rsp_done && !rsp.err && xrst_dbg_n;
+
+  always_comb begin
+    state_d = state_q;
+    if (start) begin
+      state_d = ST_WAIT;
+    end else if (state_q == ST_WAIT && (rsp_done || !xrst_dbg_n)) begin
+      state_d = ST_IDLE;
+    end
+  end
+
+  always_comb begin
+    apb_resp_o = '0;
+    apb_resp_o.pready = done;
+    apb_resp_o.pslverr = done && done_err;
+    if (local_done && !local_err && !apb_req_i.pwrite) begin
+      apb_resp_o.prdata = local_rdata;
+    end else if (rsp_done && !rsp.err && !pend_write_q) begin
+      apb_resp_o.prdata = rsp.data0;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Registers of the APB side
+  // ------------------------------------------------------------------------------------------
+  always_ff @(posedge dbg_clk_i or negedge dbg_rst_ni) begin
+    if (!dbg_rst_ni) begin
+      state_q <= ST_IDLE;
+      err_q <= 1'b0;
+      acmd_q <= '0;
+      aaddr_q <= '0;
+      adata_q <= '0;
+    end else begin
+      state_q <= state_d;
+      if (done && done_err) begin
+        err_q <= 1'b1;
+      end else if (local_done && !local_err && apb_req_i.pwrite && (off == REG_STATUS) &&
+                   apb_req_i.pwdata[9]) begin
+        err_q <= 1'b0;
+      end
+      if (start && (off == REG_ACMD)) begin
+        acmd_q <= {apb_req_i.pwdata[24], 4'b0, apb_req_i.pwdata[19:0]};
+      end
+      if (local_done && !local_err && apb_req_i.pwrite && (off == REG_AADDR)) begin
+        aaddr_q <= apb_req_i.pwdata;
+      end
+      if (local_done && !local_err && apb_req_i.pwrite && (off == REG_ADATA)) begin
+        adata_q <= apb_req_i.pwdata;
+      end else if (cmd_ok && (pend_off_q == REG_ACMD) && !pend_wdata_q[24]) begin
+        adata_q <= rsp.data0;
+      end
+    end
+  end
+
+  always_ff @(posedge dbg_clk_i) begin
+    if (start) begin
+      pend_off_q <= off;
+      pend_write_q <= apb_req_i.pwrite;
+      pend_wdata_q <= apb_req_i.pwdata;
+    end
+  end
+
+  // Copies of core-side state, reset with the crossing and written when the core side has
+  // acknowledged the change.
+  always_ff @(posedge dbg_clk_i or negedge xrst_dbg_n) begin
+    if (!xrst_dbg_n) begin
+      ctrl_step_q <= 1'b0;
+      ctrl_ebreak_q <= 1'b0;
+      status_q <= '0;
+      lb_index_q <= '0;
+      lb_tag_q <= '0;
+      lb_data0_q <= '0;
+      lb_data1_q <= '0;
+    end else begin
+      if (rsp_valid) begin
+        status_q <= rsp.status;
+      end
+      if (cmd_ok && (pend_off_q == REG_CTRL)) begin
+        ctrl_step_q <= pend_wdata_q[CTRL_STEP];
+        ctrl_ebreak_q <= pend_wdata_q[CTRL_EBREAK];
+      end
+      if (cmd_ok && (pend_off_q == REG_LB_INDEX)) begin
+        lb_index_q <= pend_wdata_q[7:0];
+        lb_tag_q <= rsp.data0;
+        lb_data0_q <= rsp.data1;
+        lb_data1_q <= rsp.data2;
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NumBp; k++) begin : gen_bp
+    logic sel;
+    assign sel = cmd_ok && (pend_off_q[7:5] == REG_BP_BASE[7:5]) && (pend_off_q[4:3] == 2'(k));
+    always_ff @(posedge dbg_clk_i or negedge xrst_dbg_n) begin
+      if (!xrst_dbg_n) begin
+        bp_addr_q[k] <= '0;
+        bp_en_q[k] <= 1'b0;
+      end else if (sel) begin
+        if (pend_off_q[2]) begin
+          bp_en_q[k] <= pend_wdata_q[0];
+        end else begin
+          bp_addr_q[k] <= pend_wdata_q;
+        end
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NumWp; k++) begin : gen_wp
+    logic sel;
+    assign sel = cmd_ok && (pend_off_q[7:5] == REG_WP_BASE[7:5]) && (pend_off_q[4:3] == 2'(k));
+    always_ff @(posedge dbg_clk_i or negedge xrst_dbg_n) begin
+      if (!xrst_dbg_n) begin
+        wp_addr_q[k] <= '0;
+        wp_ctrl_q[k] <= '0;
+      end else if (sel) begin
+        if (pend_off_q[2]) begin
+          wp_ctrl_q[k] <= pend_wdata_q[2:0];
+        end else begin
+          wp_addr_q[k] <= pend_wdata_q;
+        end
+      end
+    end
+  end
+
+  for (genvar k = 0; k < DBG_MAX_BP; k++) begin : gen_bp_rd
+    if (k < NumBp) begin : gen_used
+      assign bp_addr_rd[k] = bp_addr_q[k];
+      assign bp_en_rd[k] = bp_en_q[k];
+    end else begin : gen_unused
+      assign bp_addr_rd[k] = '0;
+      assign bp_en_rd[k] = 1'b0;
+    end
+  end
+
+  for (genvar k = 0; k < DBG_MAX_WP; k++) begin : gen_wp_rd
+    if (k < NumWp) begin : gen_used
+      assign wp_addr_rd[k] = wp_addr_q[k];
+      assign wp_ctrl_rd[k] = wp_ctrl_q[k];
+    end else begin : gen_unused
+      assign wp_addr_rd[k] = '0;
+      assign wp_ctrl_rd[k] = '0;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Core-domain side
+  // ------------------------------------------------------------------------------------------
+  od_debug_core #(
+    .Cfg       (Cfg),
+    .mem_req_t (mem_req_t),
+    .mem_rsp_t (mem_rsp_t)
+  ) u_core (
+    .clk_i          (clk_i),
+    .rst_ni         (xrst_core_n),
+    .cmd_valid_i    (core_cmd_valid),
+    .cmd_ready_o    (core_cmd_ready),
+    .cmd_i          (core_cmd),
+    .rsp_valid_o    (core_rsp_valid),
+    .rsp_ready_i    (core_rsp_ready),
+    .rsp_o          (core_rsp),
+    .halt_req_o     (halt_req_o),
+    .resume_req_o   (resume_req_o),
+    .step_req_o     (step_req_o),
+    .halted_i       (halted_i),
+    .halted_pc_i    (halted_pc_i),
+    .halt_cause_i   (halt_cause_i),
+    .halt_index_i   (halt_index_i),
+    .reg_req_o      (reg_req_o),
+    .reg_we_o       (reg_we_o),
+    .reg_space_o    (reg_space_o),
+    .reg_addr_o     (reg_addr_o),
+    .reg_wdata_o    (reg_wdata_o),
+    .reg_rdata_i    (reg_rdata_i),
+    .reg_ack_i      (reg_ack_i),
+    .reg_err_i      (reg_err_i),
+    .mem_req_o      (mem_req_o),
+    .mem_rsp_i      (mem_rsp_i),
+    .bp_addr_o      (bp_addr_o),
+    .bp_en_o        (bp_en_o),
+    .wp_addr_o      (wp_addr_o),
+    .wp_en_o        (wp_en_o),
+    .wp_kind_o      (wp_kind_o),
+    .ebreak_halt_o  (ebreak_halt_o),
+    .lb_dbg_req_o   (lb_dbg_req_o),
+    .lb_dbg_set_o   (lb_dbg_set_o),
+    .lb_dbg_way_o   (lb_dbg_way_o),
+    .lb_dbg_valid_i (lb_dbg_valid_i),
+    .lb_dbg_lock_i  (lb_dbg_lock_i),
+    .lb_dbg_exec_i  (lb_dbg_exec_i),
+    .lb_dbg_tag_i   (lb_dbg_tag_i),
+    .lb_dbg_data_i  (lb_dbg_data_i)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+`ifdef OD_ASSERT_ON
+  logic   setup_q;
+  logic   wait_q;
+  logic [$bits(apb_req_i.paddr)-1:0]  paddr_q;
+  logic                               pwrite_q;
+  logic [$bits(apb_req_i.pwdata)-1:0] pwdata_q;
+  logic [$bits(apb_req_i.pstrb)-1:0]  pstrb_q;
+
+  always_ff @(posedge dbg_clk_i or negedge dbg_rst_ni) begin
+    if (!dbg_rst_ni) begin
+      setup_q <= 1'b0;
+      wait_q <= 1'b0;
+    end else begin
+      setup_q <= apb_req_i.psel && !apb_req_i.penable;
+      wait_q <= access && !apb_resp_o.pready;
+    end
+  end
+
+  always_ff @(posedge dbg_clk_i) begin
+    paddr_q <= apb_req_i.paddr;
+    pwrite_q <= apb_req_i.pwrite;
+    pwdata_q <= apb_req_i.pwdata;
+    pstrb_q <= apb_req_i.pstrb;
+  end
+
+  // APB: the access phase follows a setup phase or extends an access that had no pready; a
+  // setup phase is followed by the access phase; the transfer is stable while pready is low.
+  a_apb_penable_after_setup :
+  assert property (@(posedge dbg_clk_i) disable iff (!dbg_rst_ni) (!access || setup_q || wait_q));
+  a_apb_setup_then_access :
+  assert property (@(posedge dbg_clk_i) disable iff (!dbg_rst_ni) (!setup_q || access));
+  a_apb_stable_while_waiting :
+  assert property (@(posedge dbg_clk_i) disable iff (!dbg_rst_ni)
+    (!wait_q || (access && (apb_req_i.paddr == paddr_q) && (apb_req_i.pwrite == pwrite_q) &&
+                 (apb_req_i.pwdata == pwdata_q) && (apb_req_i.pstrb == pstrb_q))));
+  // pready and pslverr only in the access phase; pslverr only with pready.
+  a_apb_pready_in_access :
+  assert property (@(posedge dbg_clk_i) disable iff (!dbg_rst_ni) (!apb_resp_o.pready || access));
+  a_apb_pslverr_with_pready :
+  assert property (@(posedge dbg_clk_i) disable iff (!dbg_rst_ni)
+    (!apb_resp_o.pslverr || apb_resp_o.pready));
+  // One command at a time: a response arrives only for the pending command, a command is
+  // offered only from the idle state.
+  a_rsp_only_when_waiting :
+  assert property (@(posedge dbg_clk_i) disable iff (!xrst_dbg_n)
+    (!(rsp_valid && rsp.is_rsp) || (state_q == ST_WAIT)));
+  a_cmd_only_when_idle :
+  assert property (@(posedge dbg_clk_i) disable iff (!dbg_rst_ni)
+    (!cmd_valid || (state_q == ST_IDLE)));
+  a_done_onehot :
+  assert property (@(posedge dbg_clk_i) disable iff (!dbg_rst_ni)
+    (!(local_done && (state_q == ST_WAIT))));
+`endif
+
+endmodule
