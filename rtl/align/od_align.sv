@@ -1,29 +1,33 @@
-// od_align: fetch queue and realignment of the front end (D stage).
+// od_align: fetch queue, realignment and loop buffer of the front end (D stage).
 //
-// Fetch queue: Cfg.fq_lines entries of one 64-bit line each, with the line address, the valid
-// halfword range (first to last), the fault flag and the predicted-taken branch that ends the
-// line with its target. A line is written at the end of F2 (line_*_i from od_fetch, same
-// meaning as there) and is visible in D the next cycle. fq_count_o is the registered number of
-// occupied entries; fetch never presents a line when the queue is full.
-// Realignment: the valid halfwords of the head line, followed by those of the next line, form
-// the instruction stream in program order. instr_o[0] starts at the first unconsumed halfword;
-// instr_o[1] follows it. A halfword with instr[1:0] != 2'b11 is a 16-bit instruction (upper half
-// of instr zero); a 32-bit one may straddle the two lines and is valid only when both halves
-// are present. After a predicted-taken instruction the rest of its line is not valid, so the
-// next instruction comes from the target line. An instruction with a halfword in a faulting
-// line has fetch_fault set; a faulting line holds zero data (each halfword a 16-bit instruction).
-// Fields other than valid are undefined in a slot that is not valid; pred_target is zero
-// unless pred_taken. Consumption: issue_count_i (0..2, in the same cycle) removes that many
-// instructions; a line leaves the queue when its last valid halfword is consumed.
-// Flush: redirect_i.valid empties the queue at the end of the cycle and drops that cycle's
-// line; consumption in that cycle has no effect.
+// Fetch queue: Cfg.fq_lines entries of one 64-bit line each (line address, valid halfword
+// range, fault flag, the predicted-taken branch or loop back edge that ends the line and its
+// target, and the loop-buffer way of the line). A line is written at the end of F2 (line_*_i
+// from od_fetch) and is visible in D the next cycle; fq_count_o is the registered occupancy.
+// Realignment: the valid halfwords of the head line, then those of the next line, form the
+// instruction stream; instr_o[0] starts at the first unconsumed halfword, instr_o[1] follows.
+// instr[1:0] != 2'b11 is a 16-bit instruction (upper half zero); a 32-bit one may straddle the
+// two lines and is valid only when both halves are present. After a predicted-taken
+// instruction the next one comes from the target line. A halfword of a faulting line (zero
+// data) gives fetch_fault. Fields other than valid are undefined in an invalid slot;
+// pred_target is zero unless pred_taken. issue_count_i (0..2, same cycle) consumes that many
+// instructions; a line leaves when its last valid halfword is consumed. redirect_i.valid
+// empties the queue at the end of the cycle and drops that cycle's line.
+// Loop buffer (od_loop_buffer, see its header): looked up by fetch in F1 (lb_hit_o, same
+// cycle), read in F2 (lb_data_o); an ITCM line (line_itcm_i) fetched while a hardware loop was
+// active (line_in_loop_i) or lock-on-fill is on is filled at the end of F2. The lines of issued
+// instructions get their executed bit. Lock control from W; invalidation from ITCM writes; a
+// debug read port with no side effects.
 module od_align
   import od_pkg::*;
 #(
   parameter od_cfg_t Cfg = OD_CFG_NPU_CONTROL,
   localparam int unsigned LineOffW = $clog2(FETCH_BYTES),
   localparam int unsigned HwIdxW = $clog2(FETCH_HALFWORDS),
-  localparam int unsigned FqCntW = od_clog2(Cfg.fq_lines + 1)
+  localparam int unsigned FqCntW = od_clog2(Cfg.fq_lines + 1),
+  localparam int unsigned LbWayW = od_clog2(Cfg.lb_ways),
+  localparam int unsigned LbSetW = od_clog2(Cfg.lb_lines / Cfg.lb_ways),
+  localparam int unsigned LbTagW = 32 - LineOffW - LbSetW
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,
@@ -38,6 +42,28 @@ module od_align
   input  logic [HwIdxW-1:0]   line_last_i,
   input  logic [31:0]         line_target_i,
   output logic [FqCntW-1:0]   fq_count_o,
+  // loop buffer: F1 lookup and hit, F2 data and fill marking, from and to od_fetch
+  input  logic                lb_lookup_valid_i,
+  input  logic [31:LineOffW]  lb_lookup_line_i,
+  input  logic                lb_advance_i,
+  output logic                lb_hit_o,
+  output logic [FETCH_W-1:0]  lb_data_o,
+  input  logic                line_itcm_i,      // F2 line read from the ITCM without error
+  input  logic                line_in_loop_i,   // F2 line fetched with a hardware loop active
+  // loop-buffer invalidation: a write into the ITCM by the AXI slave
+  input  logic                lb_inv_valid_i,
+  input  logic [31:LineOffW]  lb_inv_line_i,
+  // loop-buffer lock control from the back end (W)
+  input  logic                lb_lock_on_fill_i,
+  input  logic                lb_unlock_all_i,
+  // loop-buffer debug read port (debug unit): one entry, no side effects
+  input  logic [LbSetW-1:0]   dbg_lb_set_i,
+  input  logic [LbWayW-1:0]   dbg_lb_way_i,
+  output logic                dbg_lb_valid_o,
+  output logic                dbg_lb_lock_o,
+  output logic                dbg_lb_exec_o,
+  output logic [LbTagW-1:0]   dbg_lb_tag_o,
+  output logic [FETCH_W-1:0]  dbg_lb_data_o,
   // D stage: two instructions in program order and the number issued this cycle
   output od_fetch_instr_t     instr_o [NUM_SLOTS],
   input  logic [1:0]          issue_count_i
@@ -56,6 +82,8 @@ module od_align
     logic                taken;   // the instruction ending at last is predicted taken
     logic [31:1]         target;  // its predicted target
     logic                fault;   // instruction access fault
+    logic                lb_valid;  // the line is held in the loop buffer, in way lb_way
+    logic [LbWayW-1:0]   lb_way;
     logic [FETCH_W-1:0]  data;
   } fq_entry_t;
 
@@ -103,20 +131,75 @@ module od_align
   logic               upd1;              // line 0 leaves, line 1's first halfword moves
   logic [HwIdxW-1:0]  upd0_first;
   logic [HwIdxW-1:0]  upd1_first;
+  // loop buffer
+  logic               lb_f2_hit;
+  logic [LbWayW-1:0]  lb_f2_way;
+  logic               lb_fill_done;
+  logic [LbWayW-1:0]  lb_fill_way;
+  logic               lb_exec_valid [NUM_SLOTS];
+  logic [31:LineOffW] lb_exec_line  [NUM_SLOTS];
+  logic [LbWayW-1:0]  lb_exec_way   [NUM_SLOTS];
 
   // ------------------------------------------------------------------------------------------
-  // Fetch-line source. The loop buffer's hit line joins here as a second source, selected
-  // instead of the ITCM line of od_fetch; the queue behind this point does not change.
+  // Fetch-line source: od_fetch presents the ITCM line or, on a loop-buffer hit, the buffer's
+  // line (lb_data_o); the queue behind this point does not see the difference.
   // ------------------------------------------------------------------------------------------
   always_comb begin
-    wr_valid        = line_valid_i && !redirect_i.valid;
-    wr_entry.line   = line_pc_i[31:LineOffW];
-    wr_entry.last   = line_last_i;
-    wr_entry.taken  = line_taken_i;
-    wr_entry.target = line_target_i[31:1];
-    wr_entry.fault  = line_fault_i;
-    wr_entry.data   = line_data_i;
-    wr_first        = line_pc_i[LineOffW-1:1];
+    wr_valid          = line_valid_i && !redirect_i.valid;
+    wr_entry.line     = line_pc_i[31:LineOffW];
+    wr_entry.last     = line_last_i;
+    wr_entry.taken    = line_taken_i;
+    wr_entry.target   = line_target_i[31:1];
+    wr_entry.fault    = line_fault_i;
+    wr_entry.lb_valid = lb_f2_hit || lb_fill_done;
+    wr_entry.lb_way   = lb_f2_hit ? lb_f2_way : lb_fill_way;
+    wr_entry.data     = line_data_i;
+    wr_first          = line_pc_i[LineOffW-1:1];
+  end
+
+  od_loop_buffer #(
+    .Cfg(Cfg)
+  ) u_loop_buffer (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .lookup_valid_i (lb_lookup_valid_i),
+    .lookup_line_i  (lb_lookup_line_i),
+    .lookup_hit_o   (lb_hit_o),
+    .advance_i      (lb_advance_i),
+    .f2_hit_o       (lb_f2_hit),
+    .f2_way_o       (lb_f2_way),
+    .f2_data_o      (lb_data_o),
+    .fill_valid_i   (line_itcm_i && (line_in_loop_i || lb_lock_on_fill_i)),
+    .fill_line_i    (line_pc_i[31:LineOffW]),
+    .fill_data_i    (line_data_i),
+    .fill_done_o    (lb_fill_done),
+    .fill_way_o     (lb_fill_way),
+    .exec_valid_i   (lb_exec_valid),
+    .exec_line_i    (lb_exec_line),
+    .exec_way_i     (lb_exec_way),
+    .inv_valid_i    (lb_inv_valid_i),
+    .inv_line_i     (lb_inv_line_i),
+    .lock_on_fill_i (lb_lock_on_fill_i),
+    .unlock_all_i   (lb_unlock_all_i),
+    .dbg_set_i      (dbg_lb_set_i),
+    .dbg_way_i      (dbg_lb_way_i),
+    .dbg_valid_o    (dbg_lb_valid_o),
+    .dbg_lock_o     (dbg_lb_lock_o),
+    .dbg_exec_o     (dbg_lb_exec_o),
+    .dbg_tag_o      (dbg_lb_tag_o),
+    .dbg_data_o     (dbg_lb_data_o)
+  );
+
+  // Executed marks: the head line when any of its halfwords issues, the next line when the
+  // issued halfwords reach into it.
+  always_comb begin
+    lb_exec_valid[0] = !redirect_i.valid && ln0_valid && ln0.lb_valid && (cons_hw != '0);
+    lb_exec_line[0]  = ln0.line;
+    lb_exec_way[0]   = ln0.lb_way;
+    lb_exec_valid[1] = !redirect_i.valid && ln1_valid && ln1.lb_valid &&
+                       (cons_hw > WinCntW'(ln0_cnt));
+    lb_exec_line[1]  = ln1.line;
+    lb_exec_way[1]   = ln1.lb_way;
   end
 
   // ------------------------------------------------------------------------------------------

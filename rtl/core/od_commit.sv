@@ -6,7 +6,9 @@
 // squashed; a younger one with an exception traps after the older retires. flush_o (trap,
 // mret or FENCE.I) squashes E2, E1, D and the front end in the same cycle and redirects
 // fetch to flush_pc_o. Combinational from the W registers; the CSR file updates at the end of
-// the cycle. The DSP-extension CSRs DSPSTAT and DSPFLAGS are held by the branch file.
+// the cycle. The DSP-extension CSRs DSPSTAT and DSPFLAGS are held by the branch file. The
+// exception flags of the FP instruction retiring in W go to fflags (fflags_acc_*); frm_o is
+// the dynamic rounding mode for issue and E1.
 module od_commit
   import od_pkg::*;
   import od_core_pkg::*;
@@ -15,6 +17,10 @@ module od_commit
 ) (
   input  logic                 clk_i,
   input  logic                 rst_ni,
+  // hardware-loop and loop-buffer CSRs, held by the hardware-loop unit
+  input  logic                 hwloop_hit_i,
+  input  logic [31:0]          hwloop_rdata_i,
+  output logic                 hwloop_we_o,
   // W registers
   input  od_ex_t               w_i [NUM_SLOTS],
   input  logic [NUM_SLOTS-1:0] w_valid_i,
@@ -35,7 +41,11 @@ module od_commit
   input  logic [31:0]          dspflags_i,
   output logic                 dspstat_we_o,
   output logic                 dspflags_we_o,
-  output logic [31:0]          dsp_wdata_o
+  output logic [31:0]          dsp_wdata_o,
+  // F extension: flags of the FP instruction retiring in W, dynamic rounding mode
+  input  logic                 fflags_acc_valid_i,
+  input  logic [4:0]           fflags_acc_i,
+  output logic [2:0]           frm_o
 );
 
   od_priv_e             priv;
@@ -120,6 +130,9 @@ module od_commit
   ) u_csr (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
+    .hwloop_hit_i   (hwloop_hit_i),
+    .hwloop_rdata_i (hwloop_rdata_i),
+    .hwloop_we_o    (hwloop_we_o),
     .csr_valid_i   (csr_valid),
     .csr_op_i      (w_i[0].csr_op),
     .csr_addr_i    (w_i[0].csr_addr),
@@ -137,6 +150,9 @@ module od_commit
     .mepc_o        (mepc),
     .priv_o        (priv),
     .instret_inc_i (2'(retire[0]) + 2'(retire[1])),
+    .fflags_acc_valid_i (fflags_acc_valid_i),
+    .fflags_acc_i  (fflags_acc_i),
+    .frm_o         (frm_o),
     .dspstat_i     (dspstat_i),
     .dspflags_i    (dspflags_i),
     .dspstat_we_o  (dspstat_we_o),

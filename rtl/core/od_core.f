@@ -4,6 +4,7 @@
 -f rtl/bfile/od_bfile.f
 -f rtl/mac/od_mac.f
 -f rtl/simd/od_simd.f
+-f rtl/fpu/od_fpu.f
 rtl/core/od_core_pkg.sv
 rtl/core/od_store_buffer.sv
 rtl/core/od_lsu.sv

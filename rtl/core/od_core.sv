@@ -1,21 +1,21 @@
 // od_core: back end of the Omaha-DSP pipeline: D-stage decode and issue, E1, E2 and W.
 //
-// D: two decoders, the register file read (write-through from W) and od_issue, which returns
-// issue_count_o (0..2) to the align unit in the same cycle. Pipe 0 takes LSU (with pointer
-// accesses and the dual X/Y load), branch, ALU, CSR, system, flag and pointer set-up; pipe 1
-// ALU, MUL, DIV, MAC, SIMD and flag instructions; a program-order bit travels with the pair.
-// E1: operands (od_fwd) and flags (od_flag_pipe) forwarded from E2 and W; the predicate of an
-// extension instruction is evaluated: a false one squashes every effect of the instruction,
-// which still retires with the same timing. ALUs, compares, branch resolution (pipe 0),
-// pointer addressing (od_agu) and the LSU request or store-buffer allocation, MUL stage 1,
-// MAC products and SIMD (od_dsp_pipe), the divider (holds E1 for 34 cycles). E2: load data,
-// MUL stage 2, MAC accumulate. W (od_commit): precise exceptions; results, flags, pointers,
-// accumulators and stores committed; CSRs. Latencies: ALU, SIMD and flag results feed the
-// next instruction with no stall; load, MUL and ACC.EXT results and the dynamic flags of loads
-// and MAC-unit instructions one cycle later (one stall at distance 1); MAC to MAC on one
-// accumulator no stall; a CSR read two stalls. A mispredict in E1 redirects the front end in
-// the same cycle (redirect_o), a trap, mret or FENCE.I at W likewise. Only D and E1 stall.
-// WFI retires as a no-operation (no interrupt sources exist yet): sleeping_o stays 0.
+// D: two decoders, the integer and FP register files read (write-through from W), od_issue,
+// which returns issue_count_o (0..2) to the align unit in the same cycle. Pipe 0: LSU (pointer
+// accesses, dual X/Y load, FLW, FSW), branch, ALU, CSR, system, flag, pointer set-up; pipe 1:
+// ALU, MUL, DIV, MAC, SIMD, flag, FPU; a program-order bit travels with the pair. E1: operands
+// (od_fwd) and flags (od_flag_pipe) forwarded from E2 and W; a false predicate squashes every
+// effect of an extension instruction, which still retires with the same timing. ALUs, branch
+// resolution (pipe 0), od_agu, LSU request or store-buffer allocation, MUL stage 1, MAC and
+// SIMD (od_dsp_pipe), the divider (holds E1 34 cycles), FPU stage 1 (od_fpu; FDIV.S/FSQRT.S
+// hold E1 28 cycles, the pipe-0 partner waits with them). E2: load data, MUL stage 2, MAC
+// accumulate, FPU stage 2. W (od_commit): precise exceptions; results, flags, pointers,
+// accumulators, FP registers, fflags and stores committed; CSRs. Latencies: ALU, SIMD, flag
+// results: no stall; load, MUL, ACC.EXT results and the dynamic flags of loads and MAC-unit
+// instructions: one stall at distance 1; MAC to MAC on one accumulator: none; CSR read: two;
+// FPU results (FP or integer, written at W, read in D): two. A mispredict in E1 redirects the
+// front end in the same cycle (redirect_o), a trap, mret or FENCE.I at W likewise. Only D and
+// E1 stall. WFI retires as a no-operation (no interrupt sources yet): sleeping_o stays 0.
 // rvfi_o (od_retire) reports the instructions that left W in the previous cycle.
 module od_core
   import od_pkg::*;
@@ -37,6 +37,11 @@ module od_core
   input  tcm_rsp_t        xdtcm_rsp_i,
   output tcm_req_t        ydtcm_req_o,
   input  tcm_rsp_t        ydtcm_rsp_i,
+  // hardware loops and loop buffer: loop state loaded by the front end with every redirect,
+  // loop-buffer lock control
+  output od_hwloop_pkg::od_lp_set_t lp_restore_o,
+  output logic            lb_lock_on_fill_o,
+  output logic            lb_unlock_all_o,
   // status
   output logic            sleeping_o,   // WFI
   // retirement
@@ -55,6 +60,13 @@ module od_core
   logic [31:0]          e1_redirect_pc;
   logic                 e1_adv;         // E1 moves to E2 at the end of the cycle
   logic [NUM_SLOTS-1:0] e1_kill;        // younger E1 instruction squashed by an older one
+  logic [2:0]           frm;            // dynamic rounding mode (CSR frm)
+  // Interrupt injection squashes D and E1 and replays them after the handler: it must also
+  // cancel the FPU operation in E1 (an iterating FDIV.S/FSQRT.S stops at once, E2 and W
+  // proceed), through the FPU's kill_e1_i. Driven by the interrupt unit; 0 until it lands.
+  logic                 irq_e1_kill;
+
+  assign irq_e1_kill = 1'b0;
 
   // ------------------------------------------------------------------------------------------
   // D: decode, register read, issue
@@ -66,6 +78,14 @@ module od_core
   logic                 rf_we    [NumWrite];
   logic [4:0]           rf_waddr [NumWrite];
   logic [31:0]          rf_wdata [NumWrite];
+  // FP register file: rs1, rs2 and rs3 of both D instructions; written at W by the FLW of pipe
+  // 0 and the FPU of pipe 1.
+  localparam int unsigned FpNumRead = 3 * NUM_SLOTS;
+  logic [4:0]           frf_raddr [FpNumRead];
+  logic [31:0]          frf_rdata [FpNumRead];
+  logic                 frf_we    [NUM_SLOTS];
+  logic [4:0]           frf_waddr [NUM_SLOTS];
+  logic [31:0]          frf_wdata [NUM_SLOTS];
 
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : gen_decode
     od_decoder u_decoder (
@@ -80,6 +100,9 @@ module od_core
 
     assign rf_raddr[2*i] = dec[i].rs1;
     assign rf_raddr[2*i+1] = dec[i].rs2;
+    assign frf_raddr[3*i] = dec[i].rs1;
+    assign frf_raddr[3*i+1] = dec[i].rs2;
+    assign frf_raddr[3*i+2] = dec[i].rs3;
   end
 
   od_regfile #(
@@ -95,17 +118,34 @@ module od_core
     .wdata_i (rf_wdata)
   );
 
+  od_regfile #(
+    .NumRead  (FpNumRead),
+    .NumWrite (NUM_SLOTS),
+    .ZeroReg  (1'b0)
+  ) u_fp_regfile (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .raddr_i (frf_raddr),
+    .rdata_o (frf_rdata),
+    .we_i    (frf_we),
+    .waddr_i (frf_waddr),
+    .wdata_i (frf_wdata)
+  );
+
   // E1 pipeline registers (declared here: the scoreboard reads them)
   logic [NUM_SLOTS-1:0] e1_valid_q;
   logic                 e1_p1_older_q;
   od_decoded_t          e1_dec_q  [NUM_SLOTS];
   logic [31:0]          e1_rs1_q  [NUM_SLOTS];
   logic [31:0]          e1_rs2_q  [NUM_SLOTS];
+  logic [31:0]          e1_rs3_q  [NUM_SLOTS];  // FP rs3 (fused multiply-add)
   logic [NUM_SLOTS-1:0] e1_exc_q;
   od_exc_cause_e        e1_cause_q [NUM_SLOTS];
   logic [31:0]          e1_tval_q  [NUM_SLOTS];
   logic [NUM_SLOTS-1:0] e2_valid_q;
   od_ex_t                  e2_q [NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] w_valid_q;
+  od_ex_t                  w_q [NUM_SLOTS];
 
   logic                 e1_store;
   logic                 sb_empty;
@@ -131,6 +171,28 @@ module od_core
     assign e2_csr_rd[p] = e2_q[p].rd_we ? e2_q[p].rd : 5'd0;
   end
 
+  // FPU instruction in E2 (pipe 1): its destination stays busy until W.
+  logic e2_fpu_wr;
+  assign e2_fpu_wr = e2_valid_q[1] && (e2_q[1].unit == UNIT_FPU) &&
+                     (e2_q[1].rd_we || e2_q[1].frd_we);
+
+  // A CSR instruction on frm or fcsr in E1, E2 or W (pipe 0): frm is written at the end of its
+  // W, so an FP instruction with dynamic rounding waits in D until it has left W.
+  logic frm_busy;
+
+  function automatic logic is_frm_csr(input logic [11:0] addr);
+    return (addr == CSR_FRM) || (addr == CSR_FCSR);
+  endfunction
+
+  logic e1_frm_csr;
+  logic e2_frm_csr;
+  logic w_frm_csr;
+
+  assign e1_frm_csr = (e1_dec_q[0].unit == UNIT_CSR) && is_frm_csr(e1_dec_q[0].csr_addr);
+  assign e2_frm_csr = e2_csr[0] && is_frm_csr(e2_q[0].csr_addr);
+  assign w_frm_csr = (w_q[0].unit == UNIT_CSR) && is_frm_csr(w_q[0].csr_addr);
+  assign frm_busy = (e1_valid_q[0] && e1_frm_csr) || e2_frm_csr || (w_valid_q[0] && w_frm_csr);
+
   od_issue u_issue (
     .d_instr_i        (dec),
     .e1_hold_i        (!e1_adv),
@@ -139,6 +201,11 @@ module od_core
     .e1_live_i        (e1_valid_q & ~e1_exc_q),
     .e2_csr_i         (e2_csr),
     .e2_csr_rd_i      (e2_csr_rd),
+    .e2_fpu_wr_i      (e2_fpu_wr),
+    .e2_fpu_rd_class_i(e2_q[1].frd_we ? RC_FP : RC_INT),
+    .e2_fpu_rd_i      (e2_q[1].rd),
+    .frm_i            (frm),
+    .frm_busy_i       (frm_busy),
     .e1_store_i       (e1_store),
     .sb_empty_i       (sb_empty),
     .sb_full_i        (sb_full),
@@ -157,18 +224,39 @@ module od_core
   // ------------------------------------------------------------------------------------------
   // E1: operand forwarding from W and E2 (od_fwd)
   // ------------------------------------------------------------------------------------------
-  logic [NUM_SLOTS-1:0] w_valid_q;
-  od_ex_t                  w_q [NUM_SLOTS];
   logic [31:0]          w_result [NUM_SLOTS];  // W result, with ACC.EXT from the MAC unit
   logic [31:0]          e1_rs1 [NUM_SLOTS];
   logic [31:0]          e1_rs2 [NUM_SLOTS];
+  logic [31:0]          e1_rs3 [NUM_SLOTS];
+  logic [31:0]          e1_rs1_int [NUM_SLOTS];
+  logic [31:0]          e1_rs2_int [NUM_SLOTS];
 
   logic [4:0]           e1_rs1_addr [NUM_SLOTS];
   logic [4:0]           e1_rs2_addr [NUM_SLOTS];
 
+  // FP operands bypass the integer network (address 0 never matches an integer producer).
+  // Their only producer still in flight when a consumer is in E1 is an FLW in W (load latency
+  // 2): FPU results are written at W and reach the consumer through the D-stage read.
+  logic       w_flw;     // an FLW in W (pipe 0) writes FP register w_q[0].rd
+  assign w_flw = w_valid_q[0] && w_q[0].frd_we;
+
+  function automatic logic flw_hit(input logic flw, input logic [4:0] rd, input logic [4:0] a);
+    return flw && (rd == a);
+  endfunction
+
   for (genvar p = 0; p < NUM_SLOTS; p++) begin : gen_fwd_addr
-    assign e1_rs1_addr[p] = e1_dec_q[p].rs1;
-    assign e1_rs2_addr[p] = e1_dec_q[p].rs2;
+    logic rs1_fp;
+    logic rs2_fp;
+    assign rs1_fp = (e1_dec_q[p].rs1_class == RC_FP);
+    assign rs2_fp = (e1_dec_q[p].rs2_class == RC_FP);
+    assign e1_rs1_addr[p] = rs1_fp ? 5'd0 : e1_dec_q[p].rs1;
+    assign e1_rs2_addr[p] = rs2_fp ? 5'd0 : e1_dec_q[p].rs2;
+    assign e1_rs1[p] = (rs1_fp && flw_hit(w_flw, w_q[0].rd, e1_dec_q[p].rs1)) ?
+                       w_q[0].result : e1_rs1_int[p];
+    assign e1_rs2[p] = (rs2_fp && flw_hit(w_flw, w_q[0].rd, e1_dec_q[p].rs2)) ?
+                       w_q[0].result : e1_rs2_int[p];
+    assign e1_rs3[p] = flw_hit(w_flw, w_q[0].rd, e1_dec_q[p].rs3) ? w_q[0].result :
+                       e1_rs3_q[p];
   end
 
   od_fwd u_fwd (
@@ -183,8 +271,8 @@ module od_core
     .w_valid_i     (w_valid_q),
     .w_i           (w_q),
     .w_result_i    (w_result),
-    .e1_rs1_o      (e1_rs1),
-    .e1_rs2_o      (e1_rs2)
+    .e1_rs1_o      (e1_rs1_int),
+    .e1_rs2_o      (e1_rs2_int)
   );
 
   // E1 registers. While E1 holds, the operands are re-captured from the forwarding network,
@@ -206,8 +294,11 @@ module od_core
       if (e1_adv) begin
         if (pipe_valid[p]) begin
           e1_dec_q[p] <= dec[pipe_sel[p]];
-          e1_rs1_q[p] <= rf_rdata[2*pipe_sel[p]];
-          e1_rs2_q[p] <= rf_rdata[2*pipe_sel[p]+1];
+          e1_rs1_q[p] <= (dec[pipe_sel[p]].rs1_class == RC_FP) ? frf_rdata[3*pipe_sel[p]] :
+                         rf_rdata[2*pipe_sel[p]];
+          e1_rs2_q[p] <= (dec[pipe_sel[p]].rs2_class == RC_FP) ? frf_rdata[3*pipe_sel[p]+1] :
+                         rf_rdata[2*pipe_sel[p]+1];
+          e1_rs3_q[p] <= frf_rdata[3*pipe_sel[p]+2];
           e1_exc_q[p] <= d_exc[pipe_sel[p]];
           e1_cause_q[p] <= d_cause[pipe_sel[p]];
           e1_tval_q[p] <= d_tval[pipe_sel[p]];
@@ -215,6 +306,7 @@ module od_core
       end else if (e1_valid_q[p]) begin
         e1_rs1_q[p] <= e1_rs1[p];
         e1_rs2_q[p] <= e1_rs2[p];
+        e1_rs3_q[p] <= e1_rs3[p];
       end
     end
   end
@@ -228,6 +320,7 @@ module od_core
   logic [31:0]          seq_pc [NUM_SLOTS];
   logic [31:0]          pred_pc [NUM_SLOTS];
   logic [31:0]          next_pc [NUM_SLOTS];
+  logic [31:0]          exec_pc [NUM_SLOTS];  // next pc before the hardware-loop back edge
   logic [NUM_SLOTS-1:0] e1_ok;          // valid with no exception from D
   logic [NUM_SLOTS-1:0] mispredict;
   logic                 br_taken;
@@ -319,11 +412,46 @@ module od_core
   logic o1;  // pipe of the older E1 instruction
   assign o1 = e1_p1_older_q;
   assign is_branch = e1_ok[0] && (e1_dec_q[0].unit == UNIT_BRANCH);
-  assign next_pc[0] = is_branch ? br_next_pc : seq_pc[0];
-  assign next_pc[1] = seq_pc[1];
+  assign exec_pc[0] = is_branch ? br_next_pc : seq_pc[0];
+  assign exec_pc[1] = seq_pc[1];
+
+  // Hardware loops: an instruction at the end of an active body continues at the loop start
+  // when it would otherwise continue sequentially; the front end predicted this back edge,
+  // so it is checked here like a branch target. An LP.SETUP always redirects to pc + 4 (the
+  // front end then fetches the body with the new loop state), unless it traps at W.
+  logic                 lp_setup_e1;
+  logic                 lp_setup_bad;
+  logic                 lp_setup_redirect;
+  logic [NUM_SLOTS-1:0] lp_back;
+  logic [31:0]          lp_target [NUM_SLOTS];
+  logic                 lp_w_setup;
+  logic                 lp_w_lock;
+  logic                 lp_w_unlock;
+  logic                 lp_csr_hit;
+  logic [31:0]          lp_csr_rdata;
+  logic                 lp_csr_we;
+  logic                 lp_w_back;
+  logic [31:0]          lp_w_target;
+  logic                 lp_flush;
+  logic [31:0]          lp_flush_pc;
+  logic [31:0]          lp_e1_pc [NUM_SLOTS];
+  logic                 commit_flush;      // trap, mret or FENCE.I from od_commit
+  logic [31:0]          commit_flush_pc;
+  logic [31:0]          lp_w_pc  [NUM_SLOTS];
+
+  assign lp_setup_e1 = e1_ok[0] && (e1_dec_q[0].unit == UNIT_LOOP) &&
+                       (e1_dec_q[0].dsp_op.funct3 == 3'b110);
+  assign lp_setup_redirect = lp_setup_e1 && !lp_setup_bad;
+  assign lp_e1_pc[0] = e1_dec_q[0].pc;
+  assign lp_e1_pc[1] = e1_dec_q[1].pc;
+
+  for (genvar p = 0; p < NUM_SLOTS; p++) begin : gen_loop_next
+    assign next_pc[p] = (lp_back[p] && (exec_pc[p] == seq_pc[p])) ? lp_target[p] : exec_pc[p];
+  end
 
   for (genvar p = 0; p < NUM_SLOTS; p++) begin : gen_resolve
-    assign mispredict[p] = e1_ok[p] && (next_pc[p] != pred_pc[p]);
+    assign mispredict[p] = e1_ok[p] && ((next_pc[p] != pred_pc[p]) ||
+                                        ((p == 0) && lp_setup_redirect));
     assign e1_kill[p] = (p != 32'(o1)) && mispredict[o1];
   end
 
@@ -408,6 +536,55 @@ module od_core
     end
   end
 
+  // FPU (pipe 1). Its E1, E2 and W stages run in step with the pipe, whose E2 and W never
+  // stall: a pipelined operation leaves E1 when the pipe advances (kill_e1_i keeps it in E1
+  // while the partner holds E1); FDIV.S/FSQRT.S hold E1 (fpu_hold) until their hand-over
+  // cycle, and the pair's instruction of pipe 0 waits with them so retirement stays in program
+  // order. Should the partner still hold E1 after the hand-over, stall_i keeps the hand-over
+  // state (the unit's E2 and W are empty by then: nothing younger entered it). A younger
+  // FPU operation paired with a mispredicting older instruction is cancelled at once
+  // (kill_e1_i); a flush at W cancels all three stages (kill_i). The W result is the pipe-1 W
+  // result (FP or integer register), its flags accrue in fflags when it retires.
+  logic        fpu_valid;
+  logic        fpu_divsqrt;
+  logic        fpu_ready;
+  logic        fpu_hold;
+  logic        fpu_kill_e1;
+  logic        fpu_stall;
+  logic [2:0]  fpu_rm;
+  logic        fpu_out_valid;
+  logic [31:0] fpu_result;
+  logic [4:0]  fpu_fflags;
+  logic        fpu_out_int;
+
+  assign fpu_valid = e1_ok[1] && (e1_dec_q[1].unit == UNIT_FPU);
+  assign fpu_divsqrt = e1_dec_q[1].fpu_op inside {FPU_DIV, FPU_SQRT};
+  // Dynamic rounding: frm is the value in program order (issue holds the instruction in D
+  // while a CSR instruction on frm or fcsr is in flight) and legal (checked in D).
+  assign fpu_rm = (e1_dec_q[1].fp_rm == 3'b111) ? frm : e1_dec_q[1].fp_rm;
+  assign fpu_hold = fpu_valid && !fpu_ready && !e1_kill[1] && !irq_e1_kill;
+  assign fpu_kill_e1 = e1_kill[1] || irq_e1_kill || (!e1_adv && !fpu_divsqrt);
+  assign fpu_stall = fpu_valid && fpu_divsqrt && fpu_ready && !e1_adv;
+
+  od_fpu u_fpu (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .in_valid_i   (fpu_valid),
+    .in_ready_o   (fpu_ready),
+    .op_i         (e1_dec_q[1].fpu_op),
+    .rm_i         (fpu_rm),
+    .a_i          (e1_rs1[1]),
+    .b_i          (e1_rs2[1]),
+    .c_i          (e1_rs3[1]),
+    .kill_i       (flush_w),
+    .kill_e1_i    (fpu_kill_e1),
+    .stall_i      (fpu_stall),
+    .out_valid_o  (fpu_out_valid),
+    .out_result_o (fpu_result),
+    .out_fflags_o (fpu_fflags),
+    .out_int_o    (fpu_out_int)
+  );
+
   // Load-store unit (pipe 0)
   logic          lsu_valid;
   logic          lsu_hold;
@@ -470,7 +647,7 @@ module od_core
     .e1_dual_i        (e1_dec_q[0].mem_dual),
     .e1_addr_y_i      (agu_addr_y),
     .e1_store_data_i  (e1_rs2[0]),
-    .e1_hold_other_i  (div_hold),
+    .e1_hold_other_i  (div_hold || fpu_hold),
     .e1_adv_i         (e1_adv),
     .e1_kill_i        (flush_w || e1_kill[0]),
     .e1_hold_o        (lsu_hold),
@@ -495,7 +672,7 @@ module od_core
     .ydtcm_rsp_i      (ydtcm_rsp_i)
   );
 
-  assign e1_adv = !(div_hold || lsu_hold);
+  assign e1_adv = !(div_hold || lsu_hold || fpu_hold);
 
   // DSP datapath of pipe 1: SIMD in E1, MAC unit over E1, E2 and W
   logic [31:0]      simd_result;
@@ -549,7 +726,7 @@ module od_core
     logic        act;   // executes: no exception and a true predicate
     logic [31:0] result;
     assign d = e1_dec_q[p];
-    assign exc = e1_exc_q[p] || ((p == 0) && lsu_exc);
+    assign exc = e1_exc_q[p] || ((p == 0) && (lsu_exc || lp_setup_bad));
     assign mem = (p == 0) && lsu_valid && !lsu_exc;
     assign act = !exc && pred_en[p];
 
@@ -572,6 +749,7 @@ module od_core
       e2_d[p].load = mem && !d.mem_store;
       e2_d[p].store = mem && d.mem_store;
       e2_d[p].rd_we = act && d.rd_we && (d.rd_class == RC_INT) && (d.rd != 5'd0);
+      e2_d[p].frd_we = act && d.rd_we && (d.rd_class == RC_FP);
       e2_d[p].rd = d.rd;
       e2_d[p].result = result;
       e2_d[p].rd2_we = (p == 0) && act && d.rd2_we;
@@ -585,9 +763,10 @@ module od_core
       e2_d[p].fwr.n = result[31];
       e2_d[p].fwr.v = (d.unit == UNIT_SIMD) && simd_sat;
       e2_d[p].exc = exc;
-      e2_d[p].cause = e1_exc_q[p] ? e1_cause_q[p] : lsu_cause;
-      e2_d[p].tval = e1_exc_q[p] ? e1_tval_q[p] : lsu_tval;
+      e2_d[p].cause = e1_exc_q[p] ? e1_cause_q[p] : (lsu_exc ? lsu_cause : EXC_HWLOOP_SETUP);
+      e2_d[p].tval = (e1_exc_q[p] || lsu_exc) ? (e1_exc_q[p] ? e1_tval_q[p] : lsu_tval) : '0;
       e2_d[p].next_pc = next_pc[p];
+      e2_d[p].loop_act = act && (d.unit == UNIT_LOOP);
       e2_d[p].sys_op = d.sys_op;
       e2_d[p].csr_op = d.csr_op;
       e2_d[p].csr_addr = d.csr_addr;
@@ -648,6 +827,7 @@ module od_core
         w_d[0].cause = EXC_LOAD_ACCESS;
         w_d[0].tval = e2_q[0].mem_addr;
         w_d[0].rd_we = 1'b0;
+        w_d[0].frd_we = 1'b0;
         w_d[0].rd2_we = 1'b0;
         w_d[0].fwr = '0;
         w_d[0].mem_rmask = 4'h0;
@@ -679,7 +859,12 @@ module od_core
   // W results and flags: a MAC-unit instruction in pipe 1 takes them from the MAC unit.
   always_comb begin
     w_result[0] = w_q[0].result;
-    w_result[1] = (w_q[1].unit == UNIT_MAC) ? mac_gpr : w_q[1].result;
+    w_result[1] = w_q[1].result;
+    if (w_q[1].unit == UNIT_MAC) begin
+      w_result[1] = mac_gpr;
+    end else if (w_q[1].unit == UNIT_FPU) begin
+      w_result[1] = fpu_result;
+    end
     w_fwr[0] = w_valid_q[0] ? w_q[0].fwr : '0;
     w_fwr[1] = w_valid_q[1] ? w_q[1].fwr : '0;
     if (w_q[1].unit == UNIT_MAC) begin
@@ -700,12 +885,18 @@ module od_core
   logic [NUM_SLOTS-1:0] retire;
   logic [NUM_SLOTS-1:0] trapped;
   logic                 mret;
+  logic                 fpu_accrue;     // the FP instruction of pipe 1 retires: accrue fflags
+
+  assign fpu_accrue = retire[1] && (w_q[1].unit == UNIT_FPU);
 
   od_commit #(
     .Cfg(Cfg)
   ) u_commit (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
+    .hwloop_hit_i   (lp_csr_hit),
+    .hwloop_rdata_i (lp_csr_rdata),
+    .hwloop_we_o    (lp_csr_we),
     .w_i           (w_q),
     .w_valid_i     (w_valid_q),
     .w_p1_older_i  (w_p1_older_q),
@@ -713,8 +904,8 @@ module od_core
     .trapped_o     (trapped),
     .trap_o        (trap),
     .mret_o        (mret),
-    .flush_o       (flush_w),
-    .flush_pc_o    (flush_w_pc),
+    .flush_o       (commit_flush),
+    .flush_pc_o    (commit_flush_pc),
     .trap_pc_o     (trap_pc),
     .mepc_o        (mepc),
     .csr_rdata_o   (csr_rdata),
@@ -723,10 +914,68 @@ module od_core
     .dspflags_i    (dspflags),
     .dspstat_we_o  (dspstat_we),
     .dspflags_we_o (dspflags_we),
-    .dsp_wdata_o   (dsp_wdata)
+    .dsp_wdata_o   (dsp_wdata),
+    .fflags_acc_valid_i (fpu_accrue),
+    .fflags_acc_i  (fpu_fflags),
+    .frm_o         (frm)
   );
 
   assign w_commit = retire[0] && w_q[0].store;
+
+  // LP.SETUP, LB.LOCK and LB.UNLOCK commit at W; LB control and writes of the loop CSRs
+  // refetch the next instruction so that fetch sees the new loop and lock state. They never
+  // coincide with a trap, mret or FENCE.I (all of them are pipe-0 instructions).
+  assign lp_w_setup = retire[0] && w_q[0].loop_act && (w_q[0].insn[14:12] == 3'b110);
+  assign lp_w_lock = retire[0] && w_q[0].loop_act && (w_q[0].insn[14:12] == 3'b111) &&
+                     (w_q[0].insn[27:25] == 3'd0);
+  assign lp_w_unlock = retire[0] && w_q[0].loop_act && (w_q[0].insn[14:12] == 3'b111) &&
+                       (w_q[0].insn[27:25] == 3'd1);
+  assign lp_flush = lp_w_lock || lp_w_unlock || lp_csr_we;
+  // LB.LOCK and LB.UNLOCK pair: when a younger pipe-1 instruction retires with them, the
+  // refetch starts after it.
+  assign lp_flush_pc = (retire[1] && !w_p1_older_q) ? w_q[1].next_pc :
+                       (lp_w_back ? lp_w_target : w_q[0].next_pc);
+  assign flush_w = commit_flush || lp_flush;
+  assign flush_w_pc = lp_flush ? lp_flush_pc : commit_flush_pc;
+  assign lp_w_pc[0] = w_q[0].pc;
+  assign lp_w_pc[1] = w_q[1].pc;
+
+  od_hwloop u_hwloop (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .e1_older_i        (e1_p1_older_q),
+    .e1_valid_i        (e1_ok),
+    .e1_pc_i           (lp_e1_pc),
+    .e1_setup_i        (lp_setup_e1 && pred_en[0]),
+    .e1_setup_idx_i    (e1_dec_q[0].hwloop_idx),
+    .e1_setup_offset_i (e1_dec_q[0].imm),
+    .e1_setup_count_i  (e1_rs1[0]),
+    .e1_setup_bad_o    (lp_setup_bad),
+    .e1_back_o         (lp_back),
+    .e1_target_o       (lp_target),
+    .e1_adv_i          (e1_adv),
+    .e1_kill_i         (e1_kill),
+    .w_older_i         (w_p1_older_q),
+    .w_retire_i        (retire),
+    .w_pc_i            (lp_w_pc),
+    .w_setup_i         (lp_w_setup),
+    .w_setup_idx_i     (w_q[0].insn[7]),
+    .w_setup_offset_i  ({23'h0, w_q[0].insn[27:20], 1'b0}),
+    .w_setup_count_i   (w_q[0].rs1_rdata),
+    .w_lb_lock_i       (lp_w_lock),
+    .w_lb_unlock_i     (lp_w_unlock),
+    .csr_addr_i        (w_q[0].csr_addr),
+    .csr_hit_o         (lp_csr_hit),
+    .csr_rdata_o       (lp_csr_rdata),
+    .csr_we_i          (lp_csr_we),
+    .csr_wdata_i       (dsp_wdata),
+    .w_back_o          (lp_w_back),
+    .w_target_o        (lp_w_target),
+    .flush_i           (flush_w),
+    .restore_o         (lp_restore_o),
+    .lb_lock_on_fill_o (lb_lock_on_fill_o),
+    .lb_unlock_all_o   (lb_unlock_all_o)
+  );
 
   // Register file writes; the third port is the second destination of the dual X/Y load.
   logic [31:0] w_rd_data[NUM_SLOTS];
@@ -743,6 +992,16 @@ module od_core
     assign rf_wdata[p] = w_rd_data[p];
   end
   assign rf_we[2] = retire[0] && w_q[0].rd2_we;
+
+  // FP register file writes: FLW data of pipe 0, FPU result of pipe 1.
+  logic frd_we_u[NUM_SLOTS];
+
+  for (genvar p = 0; p < NUM_SLOTS; p++) begin : gen_frf_write
+    assign frf_we[p] = retire[p] && w_q[p].frd_we;
+    assign frf_waddr[p] = w_q[p].rd;
+    assign frf_wdata[p] = w_result[p];
+    assign frd_we_u[p] = frf_we[p];
+  end
   assign rf_waddr[2] = w_q[0].rd2;
   assign rf_wdata[2] = w_q[0].result2;
 
@@ -769,6 +1028,8 @@ module od_core
     .rd_we_i      (rd_we_u),
     .rd_wdata_i   (w_rd_data),
     .rd2_we_i     (rf_we[2]),
+    .frd_we_i     (frd_we_u),
+    .frd_wdata_i  (frf_wdata),
     .trap_i       (trap),
     .trap_pc_i    (trap_pc),
     .mret_i       (mret),
@@ -806,6 +1067,17 @@ module od_core
     (!(e1_valid_q[1] && (e1_dec_q[1].unit inside {UNIT_LSU, UNIT_BRANCH, UNIT_CSR,
                                                   UNIT_SYS, UNIT_AGU}))));
   // The two instructions of a W pair never write the same static flag.
+  // The FPU delivers in W exactly for the FPU instruction of pipe 1 in W.
+  a_fpu_in_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (fpu_out_valid == (w_valid_q[1] && (w_q[1].unit == UNIT_FPU))));
+  a_fpu_int_dest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!fpu_out_valid || (fpu_out_int == !w_q[1].frd_we) || !(w_q[1].rd_we || w_q[1].frd_we)));
+  // FP results are written only by FLW (pipe 0) and the FPU (pipe 1).
+  a_frd_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((!frf_we[0] || w_q[0].load) && (!frf_we[1] || (w_q[1].unit == UNIT_FPU))));
   a_sflag_pair_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!(w_fwr[0].sflag_we && w_fwr[1].sflag_we) || (w_fwr[0].sflag_idx != w_fwr[1].sflag_idx)));

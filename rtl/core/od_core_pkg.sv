@@ -51,7 +51,8 @@ package od_core_pkg;
     od_pkg::od_unit_e     unit;
     logic                 load;
     logic                 store;
-    logic                 rd_we;
+    logic                 rd_we;        // integer register rd written
+    logic                 frd_we;       // FP register rd written (FLW, FPU)
     logic [4:0]           rd;
     logic [31:0]          result;
     logic                 rd2_we;       // second destination of a dual X/Y load
@@ -62,6 +63,7 @@ package od_core_pkg;
     od_pkg::od_exc_cause_e cause;
     logic [31:0]          tval;
     logic [31:0]          next_pc;
+    logic                 loop_act;     // LP.SETUP, LB.LOCK or LB.UNLOCK with a true predicate
     od_pkg::od_sys_op_e   sys_op;
     od_pkg::od_csr_op_e   csr_op;
     logic [11:0]          csr_addr;

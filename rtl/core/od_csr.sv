@@ -9,10 +9,16 @@
 // combinational from the registers for the redirect of the same cycle.
 // mcycle counts every cycle; minstret counts the instructions retired by both slots
 // (instret_inc_i). A CSR write to a counter takes precedence over its increment.
-// fflags, frm and fcsr are held here; the FPU's flag accrual lands with the FPU.
+// fflags, frm and fcsr are held here. The FP instruction retiring in W accrues its exception
+// flags (fflags_acc_valid_i, fflags_acc_i) into fflags at the end of the cycle, in program
+// order; it never shares W with a CSR instruction (CSR instructions issue alone). frm_o is the
+// dynamic rounding mode, read by the FP instruction in E1 and checked in D (issue holds an FP
+// instruction with dynamic rounding while a CSR instruction on frm or fcsr is in flight).
 // DSPSTAT and DSPFLAGS of the DSP extension are held by the branch file: read through
 // dspstat_i/dspflags_i, written at the end of the cycle through dsp*_we_o and dsp_wdata_o.
-// The hardware-loop and loop-buffer CSRs arrive with the loop unit (illegal until then).
+// The hardware-loop and loop-buffer CSRs (LPSTART0..LPCOUNT1, LBCTL) are held by the
+// hardware-loop unit: read through hwloop_rdata_i when hwloop_hit_i names one, written at the
+// end of the cycle through hwloop_we_o and dsp_wdata_o.
 module od_csr
   import od_pkg::*;
 #(
@@ -20,6 +26,10 @@ module od_csr
 ) (
   input  logic          clk_i,
   input  logic          rst_ni,
+  // hardware-loop and loop-buffer CSRs, held by the hardware-loop unit
+  input  logic          hwloop_hit_i,
+  input  logic [31:0]   hwloop_rdata_i,
+  output logic          hwloop_we_o,
   // CSR instruction in W
   input  logic          csr_valid_i,
   input  od_csr_op_e    csr_op_i,
@@ -40,6 +50,10 @@ module od_csr
   output od_priv_e      priv_o,
   // counters
   input  logic [1:0]    instret_inc_i,
+  // F extension: flag accrual at W and the dynamic rounding mode
+  input  logic          fflags_acc_valid_i,
+  input  logic [4:0]    fflags_acc_i,
+  output logic [2:0]    frm_o,
   // DSP-extension CSRs of the branch file
   input  logic [31:0]   dspstat_i,
   input  logic [31:0]   dspflags_i,
@@ -153,7 +167,10 @@ module od_csr
       CSR_MHARTID:    csr_rdata_o = '0;
       // Shadow-stack status: no entries until the interrupt unit lands; writes are ignored.
       CSR_SHSTAT:     csr_rdata_o = '0;
-      default:        exists = 1'b0;
+      default: begin
+        exists      = hwloop_hit_i;
+        csr_rdata_o = hwloop_rdata_i;
+      end
     endcase
   end
 
@@ -240,6 +257,9 @@ module od_csr
     mcounteren_d = wr_hit(CSR_MCOUNTEREN) ? (wr_value & McounterenMask) : mcounteren_q;
     fflags_d = fflags_q;
     frm_d = frm_q;
+    if (fflags_acc_valid_i) begin
+      fflags_d = fflags_q | fflags_acc_i;
+    end
     if (wr_hit(CSR_FFLAGS)) begin
       fflags_d = wr_value[4:0];
     end
@@ -255,6 +275,7 @@ module od_csr
   assign dspstat_we_o = wr_hit(CSR_DSPSTAT);
   assign dspflags_we_o = wr_hit(CSR_DSPFLAGS);
   assign dsp_wdata_o = wr_value;
+  assign hwloop_we_o = wr_en && hwloop_hit_i;
 
   // Counters
   always_comb begin
@@ -319,6 +340,7 @@ module od_csr
                      {mtvec_q[31:2], 2'b00};
   assign mepc_o = mepc_q;
   assign priv_o = priv_q;
+  assign frm_o = frm_q;
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -336,6 +358,9 @@ module od_csr
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(trap_i && mret_i)));
   a_trap_no_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(trap_i && wr_en)));
+  // FP flag accrual and a CSR instruction never share W.
+  a_accrue_no_csr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(fflags_acc_valid_i && csr_valid_i)));
   // Only the two implemented modes are ever held.
   a_priv_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -2,17 +2,18 @@
 //
 // Combinational. d_instr_i[0] is the older. Pipe 0 takes LSU (with pointer accesses and the
 // dual X/Y load), BRANCH, ALU, CSR, SYS, FLAG, AGU and every instruction that traps in D; pipe
-// 1 takes ALU, MUL, DIV, MAC, SIMD and FLAG. Loop-unit and FPU instructions trap as illegal.
+// 1 takes ALU, MUL, DIV, MAC, SIMD, FLAG and FPU. Loop-unit instructions trap as illegal.
 // Two instructions pair when one fits each pipe, neither issues alone, the younger neither
 // reads nor writes a register (integer, FP, accumulator, static flag) the older writes, and
 // neither is blocked; both may write the dynamic flags (applied at W in program order). A DIV
-// pairs only as the older one. If the older cannot issue, nothing issues.
-// Scoreboard: a row is busy while an E1 or E2 instruction will write it with a result that an
-// E1 consumer of the next cycle cannot take from forwarding: loads (both destinations of a
-// dual load), MUL and ACC.EXT in E1; CSR reads in E1 and E2; the dynamic flags of loads and
-// MAC-unit instructions in E1 (read by predicates on Z, N, V); any flag for a CSR in E1 or E2
-// (DSPFLAGS is written at W). Pointers need no row (pipe 0 only, updated at the end of E1);
-// accumulators neither (read only by the MAC unit in E2, which forwards from W).
+// pairs only as the older one; FDIV.S/FSQRT.S either way. If the older cannot issue, nothing
+// issues. Scoreboard: a row is busy while an E1 or E2 instruction will write it with a result
+// that an E1 consumer of the next cycle cannot take from forwarding: loads (both destinations
+// of a dual load, FLW), MUL and ACC.EXT in E1; FPU instructions in E1 and E2 (their results
+// are read in D during their W); CSR reads in E1 and E2; the dynamic flags of loads and
+// MAC-unit instructions in E1; any flag for a CSR in E1 or E2. Pointers and accumulators need
+// no row. An FP instruction with rm = 7 waits while a CSR instruction on frm or fcsr is in E1,
+// E2 or W (frm_busy_i), so frm is the one in program order; a reserved frm makes it illegal.
 // Store-buffer space: a store issues only when an entry is free counting a store in E1.
 // FENCE and FENCE.I issue only when the store buffer is empty and E1 holds no store.
 // issue_count_o is 0 while E1 holds or a redirect flushes D in this cycle.
@@ -29,6 +30,12 @@ module od_issue
   input  logic [NUM_SLOTS-1:0] e1_live_i,  // valid with no exception from D
   input  logic [NUM_SLOTS-1:0] e2_csr_i,   // CSR instruction in E2
   input  logic [4:0]        e2_csr_rd_i [NUM_SLOTS],  // its destination (0: none)
+  input  logic              e2_fpu_wr_i,        // FPU instruction in E2 (pipe 1) writing rd
+  input  od_reg_class_e     e2_fpu_rd_class_i,  // its destination class (FP or integer)
+  input  logic [4:0]        e2_fpu_rd_i,        // its destination
+  // F extension: dynamic rounding mode
+  input  logic [2:0]        frm_i,        // frm
+  input  logic              frm_busy_i,   // a CSR instruction on frm or fcsr is in E1, E2 or W
   // store buffer
   input  logic              e1_store_i,   // E1 holds a store not yet allocated
   input  logic              sb_empty_i,
@@ -56,6 +63,7 @@ module od_issue
   logic [NUM_SLOTS-1:0] is_fence;
   logic [NUM_SLOTS-1:0] reads_sflags;
   logic [NUM_SLOTS-1:0] reads_dflags;
+  logic [NUM_SLOTS-1:0] dyn_rm;     // FP instruction that rounds with rm = 7 (frm)
 
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : gen_class
     // The decoded struct carries the fields of every unit; issue reads the ones it checks.
@@ -67,12 +75,18 @@ module od_issue
     always_comb begin
       unique case (d.unit)
         UNIT_ALU, UNIT_BRANCH, UNIT_MUL, UNIT_DIV, UNIT_CSR, UNIT_SYS, UNIT_LSU, UNIT_MAC,
-        UNIT_SIMD, UNIT_FLAG, UNIT_AGU:
+        UNIT_SIMD, UNIT_FLAG, UNIT_AGU, UNIT_FPU:
         supported[i] = 1'b1;
-        // The hardware-loop unit and the FPU arrive later.
+        UNIT_LOOP: supported[i] = 1'b1;
         default: supported[i] = 1'b0;
       endcase
     end
+
+    // Operations that round (the others use the rm field as a function code).
+    assign dyn_rm[i] = (d.unit == UNIT_FPU) && (d.fp_rm == 3'b111) &&
+                       (d.fpu_op inside {FPU_ADD, FPU_SUB, FPU_MUL, FPU_DIV, FPU_SQRT, FPU_MADD,
+                                         FPU_MSUB, FPU_NMSUB, FPU_NMADD, FPU_CVT_W_S,
+                                         FPU_CVT_WU_S, FPU_CVT_S_W, FPU_CVT_S_WU});
 
     always_comb begin
       d_exc_o[i] = 1'b0;
@@ -82,15 +96,15 @@ module od_issue
         d_exc_o[i] = 1'b1;
         d_cause_o[i] = EXC_INSTR_ACCESS;
         d_tval_o[i] = d.pc;
-      end else if (d.illegal || !supported[i]) begin
+      end else if (d.illegal || !supported[i] || (dyn_rm[i] && (frm_i > 3'd4))) begin
         d_exc_o[i] = 1'b1;
       end
     end
 
     assign fits0[i] = d_exc_o[i] || (d.unit inside {UNIT_ALU, UNIT_BRANCH, UNIT_LSU, UNIT_CSR,
-                                                   UNIT_SYS, UNIT_FLAG, UNIT_AGU});
+                                                   UNIT_SYS, UNIT_FLAG, UNIT_AGU, UNIT_LOOP});
     assign fits1[i] = !d_exc_o[i] && (d.unit inside {UNIT_ALU, UNIT_MUL, UNIT_DIV, UNIT_MAC,
-                                                    UNIT_SIMD, UNIT_FLAG});
+                                                    UNIT_SIMD, UNIT_FLAG, UNIT_FPU});
     assign alone[i] = d_exc_o[i] || d.issue_alone || (d.unit inside {UNIT_CSR, UNIT_SYS});
     assign is_store[i] = !d_exc_o[i] && (d.unit == UNIT_LSU) && d.mem_store;
     assign is_fence[i] = !d_exc_o[i] && (d.unit == UNIT_SYS) &&
@@ -103,9 +117,10 @@ module od_issue
   end
 
   // ------------------------------------------------------------------------------------------
-  // Scoreboard writers: E1 of both pipes, E2 of both pipes, the second destination in E1
+  // Scoreboard writers: E1 of both pipes, E2 of both pipes (CSR), the second destination in
+  // E1, the FPU instruction in E2
   // ------------------------------------------------------------------------------------------
-  localparam int unsigned NumWr = 2 * NUM_SLOTS + 1;
+  localparam int unsigned NumWr = 2 * NUM_SLOTS + 2;
 
   logic [NumWr-1:0]     wr_rd;
   od_reg_class_e        wr_rd_class [NumWr];
@@ -124,7 +139,7 @@ module od_issue
     assign e = e1_dec_i[p];
     assign load = (e.unit == UNIT_LSU) && !e.mem_store;
     assign csr = (e.unit == UNIT_CSR);
-    assign late = load || csr || (e.unit inside {UNIT_MUL, UNIT_MAC});
+    assign late = load || csr || (e.unit inside {UNIT_MUL, UNIT_MAC, UNIT_FPU});
     assign wr_rd[p] = e1_live_i[p] && e.rd_we && late;
     assign wr_rd_class[p] = e.rd_class;
     assign wr_rd_addr[p] = e.rd;
@@ -142,6 +157,12 @@ module od_issue
   assign wr_rd_addr[2*NUM_SLOTS] = e1_dec_i[0].rd2;
   assign wr_flags[2*NUM_SLOTS] = 1'b0;
   assign wr_dflags[2*NUM_SLOTS] = 1'b0;
+
+  assign wr_rd[2*NUM_SLOTS+1] = e2_fpu_wr_i;
+  assign wr_rd_class[2*NUM_SLOTS+1] = e2_fpu_rd_class_i;
+  assign wr_rd_addr[2*NUM_SLOTS+1] = e2_fpu_rd_i;
+  assign wr_flags[2*NUM_SLOTS+1] = 1'b0;
+  assign wr_dflags[2*NUM_SLOTS+1] = 1'b0;
 
   // ------------------------------------------------------------------------------------------
   // Scoreboard rows
@@ -197,6 +218,7 @@ module od_issue
     logic        sb_block;
     logic        fence_block;
     logic        raw;
+    logic        frm_block;
     assign d = d_instr_i[i];
     assign raw = (d.rs1_used && reg_busy(d.rs1_class, d.rs1, busy_int, busy_fp)) ||
                  (d.rs2_used && reg_busy(d.rs2_class, d.rs2, busy_int, busy_fp)) ||
@@ -205,7 +227,9 @@ module od_issue
                  (reads_sflags[i] && busy_flags) || (reads_dflags[i] && busy_dflags);
     assign sb_block = is_store[i] && (e1_store_i ? sb_almost_full_i : sb_full_i);
     assign fence_block = is_fence[i] && (!sb_empty_i || e1_store_i);
-    assign blocked[i] = !d_exc_o[i] && (raw || sb_block || fence_block);
+    // Checked before the exception: a reserved frm seen in D counts only once frm is settled.
+    assign frm_block = dyn_rm[i] && frm_busy_i;
+    assign blocked[i] = (!d_exc_o[i] && (raw || sb_block || fence_block)) || frm_block;
   end
 
   // ------------------------------------------------------------------------------------------

@@ -3,7 +3,7 @@
 // For each pipe, the instruction leaving W this cycle (retire_i: retired, trapped_i: took its
 // exception) is described from its W register and the register-file writes of the cycle:
 // destination and data (rd_we_i/rd_wdata_i; the second destination of the dual X/Y load on
-// pipe 0), memory access in the word (masks select bytes; no access gives address 0), next pc
+// pipe 0; the FP destination frd_we_i/frd_wdata_i), memory access in the word (masks select bytes; no access gives address 0), next pc
 // (the trap handler for a trapped instruction, mepc for mret). The older pipe (w_p1_older_i)
 // goes to rvfi_o[0]. rvfi_o is registered: it reports the instructions that left W in the
 // previous cycle. order counts retired and trapped instructions from 0; the first instruction
@@ -22,6 +22,8 @@ module od_retire
   input  logic        rd_we_i      [NUM_SLOTS],
   input  logic [31:0] rd_wdata_i   [NUM_SLOTS],
   input  logic        rd2_we_i,                   // pipe 0 second destination written
+  input  logic        frd_we_i     [NUM_SLOTS],   // FP register rd written
+  input  logic [31:0] frd_wdata_i  [NUM_SLOTS],
   input  logic        trap_i,
   input  logic [31:0] trap_pc_i,
   input  logic        mret_i,
@@ -62,6 +64,11 @@ module od_retire
         if (rd_we_i[p]) begin
           rvfi_pipe[p].rd_addr = w_i[p].rd;
           rvfi_pipe[p].rd_wdata = rd_wdata_i[p];
+        end
+        if (frd_we_i[p]) begin
+          rvfi_pipe[p].frd_we = 1'b1;
+          rvfi_pipe[p].frd_addr = w_i[p].rd;
+          rvfi_pipe[p].frd_wdata = frd_wdata_i[p];
         end
         if ((p == 0) && rd2_we_i) begin
           rvfi_pipe[p].rd2_addr = w_i[p].rd2;

@@ -1,24 +1,26 @@
-// od_fetch: F1 and F2 of the front end, with branch prediction.
+// od_fetch: F1 and F2 of the front end, with branch prediction and hardware-loop back edges.
 //
-// F1: next-pc select, ITCM read request for the 64-bit line that holds pc, BTB and bimodal
-// lookup. F2: the ITCM data returns and the line, with its prediction, is presented to the
-// align unit (line_*_o, written into the fetch queue at the end of F2). A predicted-taken BTB
-// hit in F2 loads the target into F1 for the next cycle and drops the sequential F1 fetch of
-// its own cycle: one fetch bubble. A return takes its target from the return stack.
-// Redirect: redirect_i.valid in cycle t loads redirect_i.pc into F1 for t+1 and drops the F1
-// and F2 work of cycle t; the target line is presented in t+2 and its first instruction is in
-// D in t+3. ITCM: itcm_req_o is held, unchanged, while gnt is low, until the fetch address is
-// replaced by a redirect or a prediction; rdata arrives in the cycle after the grant. A pc
-// outside the ITCM gives a line with line_fault_o and zero data, without a request.
-// Fetch queue: F1 requests only when fq_count_i plus the line in F2 leaves room for one more,
-// so a granted line always has a free entry. Start: no request before fetch_enable_i; the
-// first request, for boot_addr_i, goes out one cycle after fetch_enable_i is first seen (its
-// first instruction is in D three cycles after it); a redirect before that is ignored.
-// Line to the align unit: line_pc_o is the pc of the first valid halfword; halfwords from its
-// offset to line_last_o are valid; line_taken_o marks a predicted-taken branch ending at
-// line_last_o with target line_target_o (line_last_o is the last offset otherwise).
+// F1: next-pc select, ITCM read request for the 64-bit line that holds pc (none when the
+// align unit's loop buffer hits, lb_hit_i in the same cycle), BTB and bimodal lookup, and the
+// hardware-loop end check (od_hwloop_fetch): a line holding the last instruction of an active
+// loop body with iterations left makes the loop start the next F1 line, at no fetch cycle.
+// F2: the ITCM data (or the loop-buffer line) returns and the line, with its prediction, is
+// presented to the align unit (line_*_o, written into the fetch queue at the end of F2). A
+// predicted-taken BTB hit in F2 loads the target into F1 for the next cycle and drops the
+// sequential F1 fetch of its own cycle: one fetch bubble. A return takes its target from the
+// return stack. Redirect: redirect_i.valid in cycle t loads redirect_i.pc into F1 for t+1,
+// drops the F1 and F2 work of cycle t and reloads the loop state from lp_restore_i; the target
+// line is presented in t+2, its first instruction is in D in t+3. ITCM: itcm_req_o is held
+// while gnt is low until a redirect or a prediction replaces the address; rdata arrives in the
+// cycle after the grant. A pc outside the ITCM gives a line with line_fault_o and zero data.
+// Fetch queue: F1 requests only when fq_count_i plus the line in F2 leaves room for one more.
+// Start: the first request, for boot_addr_i, goes out one cycle after fetch_enable_i is seen.
+// Line to the align unit: halfwords from line_pc_o's offset to line_last_o are valid;
+// line_taken_o marks a predicted-taken branch or a loop back edge ending at line_last_o, with
+// target line_target_o. line_itcm_o and line_in_loop_o feed the loop buffer's fill rule.
 module od_fetch
   import od_pkg::*;
+  import od_hwloop_pkg::*;
 #(
   parameter od_cfg_t Cfg = OD_CFG_NPU_CONTROL,
   parameter type tcm_req_t = od_tcm_req_t,
@@ -35,6 +37,7 @@ module od_fetch
   // back end: redirect (mispredict from E1, trap entry and return from W) and resolution (E1)
   input  od_redirect_t        redirect_i,
   input  od_bp_update_t       bp_update_i,
+  input  od_lp_set_t          lp_restore_i,     // loop state, loaded with every redirect
   // ITCM read port: gnt in the request cycle, rdata in the next
   output tcm_req_t            itcm_req_o,
   input  tcm_rsp_t            itcm_rsp_i,
@@ -46,16 +49,25 @@ module od_fetch
   output logic                line_taken_o,
   output logic [HwIdxW-1:0]   line_last_o,
   output logic [31:0]         line_target_o,
-  input  logic [FqCntW-1:0]   fq_count_i
+  input  logic [FqCntW-1:0]   fq_count_i,
+  // loop buffer in the align unit: F1 lookup and hit, F2 data, fill marking
+  output logic                lb_lookup_valid_o,
+  output logic [31:LineOffW]  lb_lookup_line_o,
+  output logic                lb_advance_o,
+  input  logic                lb_hit_i,
+  input  logic [FETCH_W-1:0]  lb_data_i,
+  output logic                line_itcm_o,
+  output logic                line_in_loop_o
 );
 
   // Next-pc sources, one-hot, highest priority first.
   localparam int unsigned NpcBoot = 0;  // before the first fetch: boot address
   localparam int unsigned NpcRedirect = 1;  // back-end redirect
-  localparam int unsigned NpcPredict = 2;  // predicted-taken branch in F2
-  localparam int unsigned NpcSeq = 3;  // next sequential line after an F1 fetch
-  localparam int unsigned NpcHold = 4;  // F1 stalls (no space, refused, disabled)
-  localparam int unsigned NpcSrcs = 5;
+  localparam int unsigned NpcPredict = 2;  // predicted-taken branch in F2, or F2 correction
+  localparam int unsigned NpcLoop = 3;  // hardware-loop back edge: the F1 line holds a loop end
+  localparam int unsigned NpcSeq = 4;  // next sequential line after an F1 fetch
+  localparam int unsigned NpcHold = 5;  // F1 stalls (no space, refused, disabled)
+  localparam int unsigned NpcSrcs = 6;
   localparam int unsigned BtbWays = 2;
 
   // ------------------------------------------------------------------------------------------
@@ -85,6 +97,7 @@ module od_fetch
   logic                                 f2_valid_q;
   logic                                 f2_valid_d;
   logic                                 f2_oor_q;    // outside the ITCM: no request was made
+  logic                                 f2_lb_q;     // loop-buffer hit: no request was made
   logic [31:1]                          f2_pc_q;
   logic [BtbWays-1:0]                   f2_btb_hit_q;
   logic [BtbWays-1:0]                   f2_btb_cond_q;
@@ -98,7 +111,11 @@ module od_fetch
   logic [HwIdxW-1:0]  f2_first;
   logic [BtbWays-1:0] f2_way_taken;   // way predicts a taken branch at or after the fetch pc
   logic [BtbWays-1:0] f2_way_sel;     // one-hot: the first of them in the line
-  logic               f2_taken;
+  logic               f2_btb_taken;   // a BTB way predicts a taken branch in the line
+  logic               f2_taken;       // the BTB prediction is followed
+  logic               f2_redirect;    // F2 replaces this cycle's F1 fetch with f2_npc
+  logic [31:1]        f2_npc;
+  logic [FETCH_W-1:0] f2_data;
   logic               f2_sel_call;
   logic               f2_sel_ret;
   logic [HwIdxW-1:0]  f2_sel_last;
@@ -111,6 +128,21 @@ module od_fetch
   logic [31:1]        ras_top;
   logic               ras_empty;
   logic [31:1]        res_link;
+  // hardware loop
+  logic               lp_f1_back;
+  logic [31:1]        lp_f1_target;
+  logic               lp_f2_hit;
+  logic               lp_f2_back;
+  logic [HwIdxW-1:0]  lp_f2_back_off;
+  logic [HwIdxW-1:0]  lp_f2_first_off;
+  logic [31:1]        lp_f2_target;
+  logic               lp_f2_active;
+  logic               lp_btb_first;   // a followed BTB branch lies before the first loop end
+  logic               lp_use_back;    // the F2 line takes the loop back edge
+  logic               lp_is32;        // the instruction taking it is 32-bit
+  logic               lp_cancel;      // ... and straddles into the next line: not marked
+  logic               lp_take;
+  logic               lp_accept;
 
   // ------------------------------------------------------------------------------------------
   // F1: fetch request
@@ -121,8 +153,13 @@ module od_fetch
   // of this cycle); entries freed by D this cycle are not counted, which keeps issue_count out
   // of this path.
   assign f1_space   = (32'(fq_count_i) + 32'(f2_valid_q)) < Cfg.fq_lines;
-  assign f1_req     = f1_active && f1_space && f1_in_itcm;
-  assign f1_advance = f1_active && f1_space && (!f1_in_itcm || itcm_rsp_i.gnt);
+  assign f1_req     = f1_active && f1_space && f1_in_itcm && !lb_hit_i;
+  assign f1_advance = f1_active && f1_space && (!f1_in_itcm || lb_hit_i || itcm_rsp_i.gnt);
+
+  // The loop-buffer lookup does not depend on the grant, so the hit can gate the request.
+  assign lb_lookup_valid_o = f1_active && f1_in_itcm;
+  assign lb_lookup_line_o  = pc_q[31:LineOffW];
+  assign lb_advance_o      = f1_advance;
   assign f1_seq_pc  = {pc_q[31:LineOffW] + 1'b1, {(LineOffW - 1) {1'b0}}};
 
   always_comb begin
@@ -160,6 +197,26 @@ module od_fetch
     .update_i      (bp_update_i)
   );
 
+  od_hwloop_fetch u_hwloop_fetch (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .restore_i       (redirect_i.valid),
+    .restore_state_i (lp_restore_i),
+    .f1_line_i       (pc_q[31:LineOffW]),
+    .f1_first_i      (pc_q[LineOffW-1:1]),
+    .f1_advance_i    (f1_advance),
+    .f1_back_o       (lp_f1_back),
+    .f1_target_o     (lp_f1_target),
+    .f2_valid_i      (f2_valid_q),
+    .f2_accept_i     (lp_accept),
+    .f2_hit_o        (lp_f2_hit),
+    .f2_back_o       (lp_f2_back),
+    .f2_back_off_o   (lp_f2_back_off),
+    .f2_first_off_o  (lp_f2_first_off),
+    .f2_target_o     (lp_f2_target),
+    .f2_active_o     (lp_f2_active)
+  );
+
   // ------------------------------------------------------------------------------------------
   // F1: next pc. Sources in priority order; the hardware-loop back edge (loop start when the
   // F1 line holds the loop end) enters between the prediction and the sequential line.
@@ -170,8 +227,10 @@ module od_fetch
       npc_sel[NpcBoot] = 1'b1;
     end else if (redirect_i.valid) begin
       npc_sel[NpcRedirect] = 1'b1;
-    end else if (f2_taken) begin
+    end else if (f2_redirect) begin
       npc_sel[NpcPredict] = 1'b1;
+    end else if (f1_advance && lp_f1_back) begin
+      npc_sel[NpcLoop] = 1'b1;
     end else if (f1_advance) begin
       npc_sel[NpcSeq] = 1'b1;
     end else begin
@@ -182,7 +241,8 @@ module od_fetch
   always_comb begin
     pc_d = ({31{npc_sel[NpcBoot]}} & boot_addr_i[31:1]) |
            ({31{npc_sel[NpcRedirect]}} & redirect_i.pc[31:1]) |
-           ({31{npc_sel[NpcPredict]}} & f2_target) |
+           ({31{npc_sel[NpcPredict]}} & f2_npc) |
+           ({31{npc_sel[NpcLoop]}} & lp_f1_target) |
            ({31{npc_sel[NpcSeq]}} & f1_seq_pc) |
            ({31{npc_sel[NpcHold]}} & pc_q);
   end
@@ -193,9 +253,10 @@ module od_fetch
   // F2: the line in F2 is dropped by a redirect; the F1 fetch of this cycle is dropped by a
   // redirect or by a predicted-taken branch in F2.
   // ------------------------------------------------------------------------------------------
-  assign f2_valid_d = f1_advance && !redirect_i.valid && !f2_taken;
+  assign f2_valid_d = f1_advance && !redirect_i.valid && !f2_redirect;
 
-  assign f2_fault = f2_oor_q || (itcm_rsp_i.rvalid && itcm_rsp_i.err);
+  assign f2_data  = f2_lb_q ? lb_data_i : itcm_rsp_i.rdata;
+  assign f2_fault = f2_oor_q || (!f2_lb_q && itcm_rsp_i.rvalid && itcm_rsp_i.err);
   assign f2_first = f2_pc_q[LineOffW-1:1];
   // A way predicts when its branch lies at or after the fetch pc in the line (an entry into
   // the line past the branch does not predict) and is unconditional or its counter says taken.
@@ -232,18 +293,45 @@ module od_fetch
     end
   end
 
-  assign f2_taken  = |f2_way_sel;
-  assign f2_target = (f2_sel_ret && !ras_empty) ? ras_top : f2_sel_target;
+  assign f2_btb_taken = |f2_way_sel;
+  assign f2_target    = (f2_sel_ret && !ras_empty) ? ras_top : f2_sel_target;
   // Return address of a predicted call: the halfword after the call's last halfword.
-  assign f2_link   = {f2_pc_q[31:LineOffW], f2_sel_last} + 1'b1;
+  assign f2_link      = {f2_pc_q[31:LineOffW], f2_sel_last} + 1'b1;
 
-  assign line_valid_o  = f2_valid_q && !redirect_i.valid;
-  assign line_pc_o     = {f2_pc_q, 1'b0};
-  assign line_data_o   = f2_fault ? '0 : itcm_rsp_i.rdata;
-  assign line_fault_o  = f2_fault;
-  assign line_taken_o  = f2_taken;
-  assign line_last_o   = f2_taken ? f2_sel_last : HwIdxW'(FETCH_HALFWORDS - 1);
-  assign line_target_o = {f2_target, 1'b0};
+  // Hardware-loop back edge against the BTB prediction of the same line. The back edge was
+  // already chosen in F1 (the loop start is in F1 now); a BTB branch before the first loop end
+  // overrides it, and a straddling last instruction is fetched sequentially instead.
+  assign lp_btb_first = f2_btb_taken && lp_f2_hit && (f2_sel_last < lp_f2_first_off);
+  assign lp_use_back  = f2_valid_q && lp_f2_hit && lp_f2_back && !lp_btb_first;
+  assign lp_is32      = (f2_data[16*lp_f2_back_off+:2] == 2'b11) && !f2_fault;
+  assign lp_cancel    = lp_use_back && lp_is32 && (lp_f2_back_off == HwIdxW'(FETCH_HALFWORDS - 1));
+  assign lp_take      = lp_use_back && !lp_cancel;
+  assign lp_accept    = f2_valid_q && !redirect_i.valid && lp_f2_hit && !lp_btb_first &&
+                        !lp_cancel;
+
+  assign f2_taken    = f2_btb_taken && !lp_use_back;
+  assign f2_redirect = f2_taken || lp_cancel;
+  assign f2_npc      = lp_cancel ? {f2_pc_q[31:LineOffW] + 1'b1, {(LineOffW - 1) {1'b0}}} :
+                                   f2_target;
+
+  always_comb begin
+    line_last_o = HwIdxW'(FETCH_HALFWORDS - 1);
+    if (lp_take) begin
+      line_last_o = lp_f2_back_off + HwIdxW'(lp_is32);
+    end else if (f2_taken) begin
+      line_last_o = f2_sel_last;
+    end
+  end
+
+  assign line_valid_o   = f2_valid_q && !redirect_i.valid;
+  assign line_pc_o      = {f2_pc_q, 1'b0};
+  assign line_data_o    = f2_fault ? '0 : f2_data;
+  assign line_fault_o   = f2_fault;
+  assign line_taken_o   = f2_taken || lp_take;
+  assign line_target_o  = lp_take ? {lp_f2_target, 1'b0} : {f2_target, 1'b0};
+  assign line_itcm_o    = f2_valid_q && !f2_oor_q && !f2_lb_q && itcm_rsp_i.rvalid &&
+                          !itcm_rsp_i.err;
+  assign line_in_loop_o = lp_f2_active;
 
   // ------------------------------------------------------------------------------------------
   // Return stack: speculative in F2, resolved from E1, restored on a redirect
@@ -290,6 +378,7 @@ module od_fetch
   always_ff @(posedge clk_i) begin
     if (f1_advance) begin
       f2_oor_q        <= !f1_in_itcm;
+      f2_lb_q         <= f1_in_itcm && lb_hit_i;
       f2_pc_q         <= pc_q;
       f2_btb_hit_q    <= btb_hit;
       f2_btb_cond_q   <= btb_cond;
@@ -328,7 +417,7 @@ module od_fetch
   logic        req_refused;
   logic        req_refused_q;
   logic [31:0] req_addr_q;
-  assign req_refused = itcm_req_o.req && !itcm_rsp_i.gnt && !redirect_i.valid && !f2_taken;
+  assign req_refused = itcm_req_o.req && !itcm_rsp_i.gnt && !redirect_i.valid && !f2_redirect;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_refused_q <= 1'b0;
@@ -340,11 +429,15 @@ module od_fetch
   end
   a_req_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!(req_refused_q && fetch_enable_i) || (itcm_req_o.req && (itcm_req_o.addr == req_addr_q))));
+      (!(req_refused_q && fetch_enable_i) || lb_hit_i ||
+       (itcm_req_o.req && (itcm_req_o.addr == req_addr_q))));
   // The ITCM returns data in the cycle after every grant.
   a_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!(f2_valid_q && !f2_oor_q) || itcm_rsp_i.rvalid));
+      (!(f2_valid_q && !f2_oor_q && !f2_lb_q) || itcm_rsp_i.rvalid));
+  // A loop-buffer hit makes no ITCM request.
+  a_lb_hit_no_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(lb_hit_i && itcm_req_o.req)));
   // The fetch queue never overflows: a line is presented only when an entry is free.
   a_fq_space :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

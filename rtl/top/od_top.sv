@@ -94,6 +94,27 @@ module od_top
   logic [HwIdxW-1:0]  line_last;
   logic [31:0]        line_target;
   logic [FqCntW-1:0]  fq_count;
+  // loop buffer (in the align unit) and hardware loops: front end to back end
+  logic                       lb_lookup_valid;
+  logic [31:3]                lb_lookup_line;
+  logic                       lb_advance;
+  logic                       lb_hit;
+  logic [FETCH_W-1:0]         lb_data;
+  logic                       line_itcm;
+  logic                       line_in_loop;
+  logic                       lb_inv_valid;
+  logic [31:3]                lb_inv_line;
+  logic                       lb_lock_on_fill;
+  logic                       lb_unlock_all;
+  od_hwloop_pkg::od_lp_set_t  lp_restore;
+  // loop-buffer debug read port: the debug unit is not in this release
+  logic                       dbg_lb_valid;
+  logic                       dbg_lb_lock;
+  logic                       dbg_lb_exec;
+  logic [31-3-od_clog2(Cfg.lb_lines / Cfg.lb_ways):0] dbg_lb_tag;
+  logic [FETCH_W-1:0]         dbg_lb_data;
+  logic                       unused_dbg_lb;
+  assign unused_dbg_lb = ^{dbg_lb_valid, dbg_lb_lock, dbg_lb_exec, dbg_lb_tag, dbg_lb_data};
 
   od_fetch #(
     .Cfg       (Cfg),
@@ -106,6 +127,7 @@ module od_top
     .boot_addr_i    (boot_addr_i),
     .redirect_i     (redirect),
     .bp_update_i    (bp_update),
+    .lp_restore_i   (lp_restore),
     .itcm_req_o     (itcm_req),
     .itcm_rsp_i     (itcm_rsp),
     .line_valid_o   (line_valid),
@@ -115,7 +137,14 @@ module od_top
     .line_taken_o   (line_taken),
     .line_last_o    (line_last),
     .line_target_o  (line_target),
-    .fq_count_i     (fq_count)
+    .fq_count_i     (fq_count),
+    .lb_lookup_valid_o (lb_lookup_valid),
+    .lb_lookup_line_o  (lb_lookup_line),
+    .lb_advance_o      (lb_advance),
+    .lb_hit_i          (lb_hit),
+    .lb_data_i         (lb_data),
+    .line_itcm_o       (line_itcm),
+    .line_in_loop_o    (line_in_loop)
   );
 
   od_align #(
@@ -132,6 +161,24 @@ module od_top
     .line_last_i   (line_last),
     .line_target_i (line_target),
     .fq_count_o    (fq_count),
+    .lb_lookup_valid_i (lb_lookup_valid),
+    .lb_lookup_line_i  (lb_lookup_line),
+    .lb_advance_i      (lb_advance),
+    .lb_hit_o          (lb_hit),
+    .lb_data_o         (lb_data),
+    .line_itcm_i       (line_itcm),
+    .line_in_loop_i    (line_in_loop),
+    .lb_inv_valid_i    (lb_inv_valid),
+    .lb_inv_line_i     (lb_inv_line),
+    .lb_lock_on_fill_i (lb_lock_on_fill),
+    .lb_unlock_all_i   (lb_unlock_all),
+    .dbg_lb_set_i      ('0),
+    .dbg_lb_way_i      ('0),
+    .dbg_lb_valid_o    (dbg_lb_valid),
+    .dbg_lb_lock_o     (dbg_lb_lock),
+    .dbg_lb_exec_o     (dbg_lb_exec),
+    .dbg_lb_tag_o      (dbg_lb_tag),
+    .dbg_lb_data_o     (dbg_lb_data),
     .instr_o       (instr),
     .issue_count_i (issue_count)
   );
@@ -155,6 +202,9 @@ module od_top
     .issue_count_o (issue_count),
     .redirect_o    (redirect),
     .bp_update_o   (bp_update),
+    .lp_restore_o      (lp_restore),
+    .lb_lock_on_fill_o (lb_lock_on_fill),
+    .lb_unlock_all_o   (lb_unlock_all),
     .xdtcm_req_o   (xdtcm_req),
     .xdtcm_rsp_i   (xdtcm_rsp),
     .ydtcm_req_o   (ydtcm_req),
@@ -168,6 +218,12 @@ module od_top
   // ------------------------------------------------------------------------------------------
   od_tcm_req_t itcm_slv_req;
   od_tcm_rsp_t itcm_slv_rsp;
+
+  // A slave write into the ITCM invalidates that line in the loop buffer in every cycle it is
+  // requested (the grant is not waited for: it depends on the fetch request, which depends on
+  // the loop-buffer hit), so a fill of the line read before the write is dropped.
+  assign lb_inv_valid = itcm_slv_req.req && itcm_slv_req.we;
+  assign lb_inv_line  = itcm_slv_req.addr[31:3];
   od_tcm_req_t xdtcm_slv_req;
   od_tcm_rsp_t xdtcm_slv_rsp;
   od_tcm_req_t ydtcm_slv_req;

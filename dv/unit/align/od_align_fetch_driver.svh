@@ -1,0 +1,87 @@
+// od_align_fetch_driver: line source acting as od_fetch. F1 requests a line only when the
+// registered fq_count plus the line in F2 leaves room for one more (the od_fetch flow
+// control); the requested line is presented in the next cycle (F2). A predicted-taken line in
+// F2 drops the sequential F1 request of its cycle (one fetch bubble). A redirect in cycle t
+// drops the F1 request of cycle t; F1 fetches the redirect pc in t+1 and its line is
+// presented in t+2. The line in F2 during a redirect cycle is presented or not at random (the
+// align unit drops it either way). Random grant stalls hold F1 for a cycle. Lines in script
+// are fetched before the generator's (directed sequences).
+class od_align_fetch_driver;
+  virtual od_align_if  vif;
+  od_align_stream_gen  gen;
+  int unsigned         lines;       // fetch-queue capacity
+  int unsigned         pct_stall;   // F1 request not granted this cycle
+  bit                  enable;      // fetch enabled
+  od_align_line        f2_line;     // line in F2 (presented this cycle), or null
+  od_align_line        presented;   // line presented this cycle, or null
+  od_align_line        script[$];   // lines to fetch before the generator's
+  int unsigned         flow_errors;
+
+  function new(virtual od_align_if vif_i, od_align_stream_gen gen_i, int unsigned lines_i);
+    vif = vif_i;
+    gen = gen_i;
+    lines = lines_i;
+    pct_stall = 10;
+    enable = 1'b1;
+    f2_line = null;
+    presented = null;
+    flow_errors = 0;
+  endfunction
+
+  function void idle_outputs();
+    vif.line_valid = 1'b0;
+    vif.line_pc = '0;
+    vif.line_data = '0;
+    vif.line_fault = 1'b0;
+    vif.line_taken = 1'b0;
+    vif.line_last = '0;
+    vif.line_target = '0;
+  endfunction
+
+  // Reset: F1 and F2 empty; fetch restarts at start_pc.
+  function void reset(logic [31:0] start_pc);
+    f2_line = null;
+    presented = null;
+    gen.restart(start_pc);
+    idle_outputs();
+  endfunction
+
+  // One cycle, called at the start of the cycle with this cycle's redirect. Drives line_*
+  // for this cycle and advances F1 into F2 for the next one.
+  function void step(bit redirect, logic [31:0] redirect_pc, int unsigned occupancy);
+    bit          room;
+    bit          request;
+    int unsigned f2_busy;
+    idle_outputs();
+    presented = null;
+    if ((f2_line != null) && (!redirect || ($urandom_range(1) == 1))) begin
+      presented = f2_line;
+      vif.line_valid = 1'b1;
+      vif.line_pc = f2_line.pc;
+      vif.line_data = f2_line.data;
+      vif.line_fault = f2_line.fault;
+      vif.line_taken = f2_line.taken;
+      vif.line_last = f2_line.last;
+      vif.line_target = f2_line.taken ? f2_line.target : 32'($urandom());
+      if (occupancy >= lines) begin
+        flow_errors++;
+      end
+    end
+    f2_busy = (f2_line != null) ? 1 : 0;
+    room = (32'(vif.fq_count) + f2_busy + 1) <= lines;
+    request = enable && room && ($urandom_range(99) >= pct_stall);
+    if ((f2_line != null) && f2_line.taken) begin
+      request = 1'b0;
+    end
+    if (redirect) begin
+      f2_line = null;
+      gen.restart(redirect_pc);
+    end else if (request && (script.size() > 0)) begin
+      f2_line = script.pop_front();
+    end else if (request) begin
+      f2_line = gen.next_line();
+    end else begin
+      f2_line = null;
+    end
+  endfunction
+endclass

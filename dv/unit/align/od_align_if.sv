@@ -1,0 +1,19 @@
+// od_align_if: the align unit's ports as seen by the testbench classes. fq_count is widened
+// to 8 bits so that the classes do not depend on the configuration.
+interface od_align_if;
+  import od_pkg::*;
+  // flush from the back end
+  od_redirect_t    redirect;
+  // fetch line (end of F2) and the occupancy returned to fetch
+  logic            line_valid;
+  logic [31:0]     line_pc;
+  logic [63:0]     line_data;
+  logic            line_fault;
+  logic            line_taken;
+  logic [1:0]      line_last;
+  logic [31:0]     line_target;
+  logic [7:0]      fq_count;
+  // D stage
+  od_fetch_instr_t instr [NUM_SLOTS];
+  logic [1:0]      issue_count;
+endinterface

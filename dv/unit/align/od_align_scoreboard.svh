@@ -1,0 +1,167 @@
+// od_align_scoreboard: checks the align unit against od_align_model in every cycle.
+// - fq_count equals the number of queue entries in use.
+// - instr[1].valid implies instr[0].valid.
+// - The valid count is exactly the number of complete instructions the queue holds, up to
+//   two (no bubble), counted within the head line and the line after it, which is the window
+//   the unit's specification realigns from; with strict_window, counted over the whole queue.
+// - Every valid slot shows the model's instruction at its position: pc, instr, compressed,
+//   fetch_fault, pred_taken and pred_target (zero unless pred_taken).
+// - Consumed instructions leave the model in order, so a lost or duplicated instruction shows
+//   as a mismatch of the next one.
+class od_align_scoreboard;
+  virtual od_align_if  vif;
+  od_align_model       model;
+  od_align_coverage    cov;
+  int unsigned         lines;
+  bit                  strict_window;
+  longint unsigned     cycle;
+  int unsigned         checked;        // consumed instructions compared with the model
+  int unsigned         compared;       // slot presentations compared with the model
+  int unsigned         mismatches;
+  int unsigned         window_limited; // cycles with fewer valid than the whole queue holds
+  int unsigned         flushed;        // instructions dropped by redirects
+  int unsigned         max_print;
+
+  function new(virtual od_align_if vif_i, int unsigned lines_i);
+    vif = vif_i;
+    lines = lines_i;
+    model = new();
+    cov = new();
+    strict_window = 1'b0;
+    cycle = 0;
+    checked = 0;
+    compared = 0;
+    mismatches = 0;
+    window_limited = 0;
+    flushed = 0;
+    max_print = 20;
+  endfunction
+
+  function void mismatch(string what);
+    mismatches++;
+    if (mismatches <= max_print) begin
+      $display("MISMATCH cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  function string fmt_exp(od_align_model::instr_t e);
+    return $sformatf(
+        "pc %08h instr %08h c %0b ff %0b pt %0b tgt %08h",
+        e.pc,
+        e.instr,
+        e.compressed,
+        e.fetch_fault,
+        e.pred_taken,
+        e.pred_target
+    );
+  endfunction
+
+  function string fmt_dut(od_fetch_instr_t o);
+    return $sformatf(
+        "pc %08h instr %08h c %0b ff %0b pt %0b tgt %08h",
+        o.pc,
+        o.instr,
+        o.compressed,
+        o.fetch_fault,
+        o.pred_taken,
+        o.pred_target
+    );
+  endfunction
+
+  // Number of valid slots the model expects this cycle.
+  function int unsigned expected_valid(od_align_model::instr_q_t exp, output bit limited);
+    int unsigned in_window;
+    in_window = 0;
+    foreach (exp[i]) begin
+      if (exp[i].span <= 2) begin
+        in_window++;
+      end
+    end
+    limited = (in_window < exp.size());
+    return strict_window ? exp.size() : in_window;
+  endfunction
+
+  // During reset: nothing valid, queue empty.
+  function void check_reset();
+    if (vif.instr[0].valid !== 1'b0 || vif.instr[1].valid !== 1'b0) begin
+      mismatch("instruction valid during reset");
+    end
+    if (vif.fq_count !== 8'd0) begin
+      mismatch($sformatf("fq_count %0d during reset", vif.fq_count));
+    end
+    model.flush();
+    cycle++;
+  endfunction
+
+  // One cycle: compare the outputs, then apply this cycle's consumption, line and redirect.
+  function void check_cycle(int unsigned issue, bit redirect, od_align_line pushed);
+    od_align_model::instr_q_t exp;
+    od_fetch_instr_t          o;
+    int unsigned              nvalid;
+    int unsigned              nexp;
+    int unsigned              occ;
+    int unsigned              taken;
+    bit                       limited;
+    bit                       half;
+    exp = model.parse(2);
+    occ = model.occupancy();
+    half = model.half_present();
+    nexp = expected_valid(exp, limited);
+    nvalid = 32'(vif.instr[0].valid) + 32'(vif.instr[1].valid);
+    if (32'(vif.fq_count) != occ) begin
+      mismatch($sformatf("fq_count %0d, expected %0d", vif.fq_count, occ));
+    end
+    if (vif.instr[1].valid && !vif.instr[0].valid) begin
+      mismatch("instr[1] valid without instr[0]");
+    end
+    if (nvalid != nexp) begin
+      mismatch($sformatf(
+               "%0d valid instructions, expected %0d (queue: %0d lines, %0d hw)",
+               nvalid,
+               nexp,
+               occ,
+               model.hwq.size()
+               ));
+    end
+    if (limited && (nvalid < exp.size())) begin
+      window_limited++;
+    end
+    for (int unsigned s = 0; s < 2; s++) begin
+      o = vif.instr[s];
+      if (!o.valid || (s >= exp.size())) begin
+        continue;
+      end
+      compared++;
+      if ((o.pc !== exp[s].pc) || (o.instr !== exp[s].instr) ||
+          (o.compressed !== exp[s].compressed) || (o.fetch_fault !== exp[s].fetch_fault) ||
+          (o.pred_taken !== exp[s].pred_taken) || (o.pred_target !== exp[s].pred_target)) begin
+        mismatch($sformatf("slot %0d: %s, expected %s", s, fmt_dut(o), fmt_exp(exp[s])));
+      end
+    end
+    cov.cg_cycle.sample(2'(issue), {2'(nvalid), 2'(issue)}, 3'((occ > 7) ? 7 : occ), occ >= lines,
+                        redirect, half, pushed != null, limited);
+    if (issue > nvalid) begin
+      mismatch($sformatf("testbench issued %0d of %0d valid", issue, nvalid));
+    end
+    if (!redirect) begin
+      for (int unsigned s = 0; (s < issue) && (s < exp.size()); s++) begin
+        cov.cg_instr.sample(exp[s].pc[2:1], exp[s].compressed, exp[s].straddle, exp[s].pred_taken,
+                            exp[s].fetch_fault, s[0]);
+      end
+      taken = model.consume(issue);
+      if (taken != issue) begin
+        mismatch($sformatf("%0d consumed, the model holds only %0d", issue, taken));
+      end
+      checked += taken;
+      if (pushed != null) begin
+        model.push_line(pushed);
+        cov.cg_line.sample({pushed.first(), pushed.last}, pushed.taken ? {1'b0, pushed.last} : 3'd4,
+                           pushed.fault, pushed.straddles);
+      end
+    end else begin
+      flushed += model.complete();
+      model.flush();
+    end
+    cycle++;
+  endfunction
+endclass

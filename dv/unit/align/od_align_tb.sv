@@ -1,0 +1,393 @@
+// od_align_tb: unit testbench of the align unit (od_align), self-checking in every cycle
+// against the transaction-level model od_align_model (see od_align_scoreboard).
+//
+// Phases: reset from random state; throughput at one line per cycle and issue_count 2 with
+// 32-bit instructions from a line-aligned pc and from halfword 1 (every instruction after the
+// first straddles), 16-bit only and a 16/32-bit mix (each must be exactly two instructions
+// per cycle once the first line is in D); random traffic in epochs of changing mix (16/32-bit,
+// predicted-taken cuts and targets at any halfword, faulting lines, fetch stalls, issue
+// counts, redirects at any time, more often while the queue is full or a straddling
+// instruction is half present) with a reset under traffic half-way; drain.
+// Inputs change at the falling edge of clk; issue_count is chosen 1 ns later from the valid
+// outputs, and outputs are checked 2 ns after the falling edge.
+// Plusargs: +seed=n or +SEED=n (default 1), +CYCLES=n random cycles (default 200000),
+// +STRICT_WINDOW (count available instructions over the whole queue, not the head line and the
+// next), +TRACE (one line per cycle).
+// Parameter CfgSel: 0 npu-control, 1 sensor-hub. Prints
+// "align: N instructions checked, M mismatches" and fails on a mismatch or too few checks.
+`timescale 1ns / 1ps
+module od_align_tb
+  import od_pkg::*;
+  import od_align_tb_pkg::*;
+#(
+  parameter int unsigned CfgSel = 0
+);
+  localparam od_cfg_t Cfg = (CfgSel == 0) ? OD_CFG_NPU_CONTROL : OD_CFG_SENSOR_HUB;
+  localparam int unsigned Lines = Cfg.fq_lines;
+  localparam int unsigned FqCntW = od_clog2(Lines + 1);
+  localparam int unsigned LbWayW = od_clog2(Cfg.lb_ways);
+  localparam int unsigned LbSetW = od_clog2(Cfg.lb_lines / Cfg.lb_ways);
+  localparam int unsigned LbTagW = 32 - $clog2(FETCH_BYTES) - LbSetW;
+  localparam int unsigned ThroughputCycles = 256;
+  localparam int unsigned EpochCycles = 2000;
+
+  logic              clk;
+  logic              rst_n;
+  logic [FqCntW-1:0] fq_count;
+  od_fetch_instr_t   instr [NUM_SLOTS];
+  // loop buffer: no lookups and no fills (lines are not marked as ITCM lines; the buffer's
+  // protocol with fetch is not under test here); lock control, invalidation and debug reads at
+  // random, which must not change the instruction stream
+  logic              lb_lookup_valid;
+  logic [31:3]       lb_lookup_line;
+  logic              lb_advance;
+  logic              lb_hit;
+  logic [63:0]       lb_data;
+  logic              line_itcm;
+  logic              line_in_loop;
+  logic              lb_lock_on_fill;
+  logic              lb_unlock_all;
+  logic              lb_inv_valid;
+  logic [31:3]       lb_inv_line;
+  logic [LbSetW-1:0] dbg_lb_set;
+  logic [LbWayW-1:0] dbg_lb_way;
+  logic              dbg_lb_valid;
+  logic              dbg_lb_lock;
+  logic              dbg_lb_exec;
+  logic [LbTagW-1:0] dbg_lb_tag;
+  logic [63:0]       dbg_lb_data;
+
+  od_align_if vif ();
+
+  od_align #(
+    .Cfg(Cfg)
+  ) u_dut (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .redirect_i       (vif.redirect),
+    .line_valid_i     (vif.line_valid),
+    .line_pc_i        (vif.line_pc),
+    .line_data_i      (vif.line_data),
+    .line_fault_i     (vif.line_fault),
+    .line_taken_i     (vif.line_taken),
+    .line_last_i      (vif.line_last),
+    .line_target_i    (vif.line_target),
+    .fq_count_o       (fq_count),
+    .lb_lookup_valid_i(lb_lookup_valid),
+    .lb_lookup_line_i (lb_lookup_line),
+    .lb_advance_i     (lb_advance),
+    .lb_hit_o         (lb_hit),
+    .lb_data_o        (lb_data),
+    .line_itcm_i      (line_itcm),
+    .line_in_loop_i   (line_in_loop),
+    .lb_lock_on_fill_i(lb_lock_on_fill),
+    .lb_unlock_all_i  (lb_unlock_all),
+    .lb_inv_valid_i   (lb_inv_valid),
+    .lb_inv_line_i    (lb_inv_line),
+    .dbg_lb_set_i     (dbg_lb_set),
+    .dbg_lb_way_i     (dbg_lb_way),
+    .dbg_lb_valid_o   (dbg_lb_valid),
+    .dbg_lb_lock_o    (dbg_lb_lock),
+    .dbg_lb_exec_o    (dbg_lb_exec),
+    .dbg_lb_tag_o     (dbg_lb_tag),
+    .dbg_lb_data_o    (dbg_lb_data),
+    .instr_o          (instr),
+    .issue_count_i    (vif.issue_count)
+  );
+
+  assign vif.fq_count = 8'(fq_count);
+  assign vif.instr[0] = instr[0];
+  assign vif.instr[1] = instr[1];
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  od_align_stream_gen     gen;
+  od_align_fetch_driver   drv;
+  od_align_issue_consumer cons;
+  od_align_flush_gen      flush;
+  od_align_scoreboard     sb;
+
+  bit          force_redirect;
+  logic [31:0] force_pc;
+  int unsigned meas_consumed;
+  int unsigned meas_full;
+  int unsigned tput_errors;
+  int unsigned redirects;
+  int unsigned last_nvalid;
+  bit          trace;
+
+  function automatic void drive_loop_buffer();
+    lb_lookup_valid = 1'b0;
+    lb_lookup_line = 29'($urandom());
+    lb_advance = 1'b0;
+    line_itcm = 1'b0;
+    line_in_loop = 1'b0;
+    lb_lock_on_fill = ($urandom_range(99) == 0);
+    lb_unlock_all = ($urandom_range(99) == 0);
+    lb_inv_valid = ($urandom_range(19) == 0);
+    lb_inv_line = 29'($urandom());
+    dbg_lb_set = LbSetW'($urandom());
+    dbg_lb_way = LbWayW'($urandom());
+  endfunction
+
+  // One clock cycle: redirect, fetch line, issue count, check and model update.
+  task automatic run_cycle();
+    bit          rd;
+    logic [31:0] rd_pc;
+    int unsigned nvalid;
+    int unsigned issue;
+    @(negedge clk);
+    if (force_redirect) begin
+      rd = 1'b1;
+      rd_pc = force_pc;
+      force_redirect = 1'b0;
+    end else begin
+      flush.decide(sb.model.occupancy() >= Lines, sb.model.half_present(), rd, rd_pc);
+    end
+    if (rd) begin
+      redirects++;
+    end
+    drv.step(rd, rd_pc, sb.model.occupancy());
+    vif.redirect.valid = rd;
+    vif.redirect.pc = rd ? rd_pc : $urandom();
+    vif.issue_count = 2'd0;
+    drive_loop_buffer();
+    #1;
+    nvalid = vif.instr[0].valid ? (vif.instr[1].valid ? 2 : 1) : 0;
+    issue = cons.pick(nvalid);
+    vif.issue_count = 2'(issue);
+    #1;
+    if (trace) begin
+      $display("cycle %0d: rd %0b fq %0d line %s | i0 %0b %08h %08h | i1 %0b %08h %08h | issue %0d",
+               sb.cycle, rd, vif.fq_count, (drv.presented != null) ? drv.presented.sprint() : "-",
+               vif.instr[0].valid, vif.instr[0].pc, vif.instr[0].instr, vif.instr[1].valid,
+               vif.instr[1].pc, vif.instr[1].instr, issue);
+    end
+    sb.check_cycle(issue, rd, drv.presented);
+    last_nvalid = nvalid;
+    if (!rd) begin
+      meas_consumed += issue;
+    end
+    if (nvalid == 2) begin
+      meas_full++;
+    end
+  endtask
+
+  task automatic reset_cycles(int unsigned n);
+    @(negedge clk);
+    rst_n = 1'b0;
+    drv.reset(gen.random_pc());
+    vif.redirect = '0;
+    vif.issue_count = 2'd0;
+    repeat (n) begin
+      @(negedge clk);
+      #2;
+      sb.check_reset();
+    end
+    rst_n = 1'b1;
+  endtask
+
+  // Throughput: redirect to start_pc, one line per cycle, issue everything valid; from the
+  // cycle the first line is in D on, exactly two instructions per cycle.
+  task automatic throughput(string name, logic [31:0] start_pc, int unsigned pct_16);
+    gen.pct_16 = pct_16;
+    gen.pct_taken = 0;
+    gen.pct_fault = 0;
+    drv.pct_stall = 0;
+    cons.pct_max = 100;
+    cons.pct_none = 0;
+    flush.permille = 0;
+    flush.permille_full = 0;
+    flush.permille_half = 0;
+    force_redirect = 1'b1;
+    force_pc = start_pc;
+    // redirect in t, line presented in t+2, first instruction in D in t+3; the first line
+    // may hold only one complete instruction, so the rate is measured from t+4 on
+    repeat (3) run_cycle();
+    meas_full = 0;
+    run_cycle();
+    if ((last_nvalid == 0) && !((start_pc[2:1] == 2'd3) && (pct_16 == 0))) begin
+      tput_errors++;
+      $display("MISMATCH throughput %s: no instruction in D three cycles after the redirect", name);
+    end
+    meas_consumed = 0;
+    meas_full = 0;
+    repeat (ThroughputCycles) run_cycle();
+    $display("throughput %s: %0d instructions in %0d cycles, %0d cycles with two valid", name,
+             meas_consumed, ThroughputCycles, meas_full);
+    if (meas_consumed != 2 * ThroughputCycles) begin
+      tput_errors++;
+      $display("MISMATCH throughput %s: %0d instructions, expected %0d", name, meas_consumed,
+               2 * ThroughputCycles);
+    end
+  endtask
+
+  function automatic od_align_line make_line(logic [31:0] pc, logic [63:0] data, bit taken,
+                                             bit [1:0] last, logic [31:0] target);
+    od_align_line l;
+    l = new();
+    l.id = gen.next_id;
+    gen.next_id++;
+    l.pc = pc;
+    l.data = data;
+    l.fault = 1'b0;
+    l.taken = taken;
+    l.last = last;
+    l.target = target;
+    l.straddles = (data[16*last+:2] == 2'b11) && !taken;
+    return l;
+  endfunction
+
+  // Directed: instr[0] is the predicted-taken last instruction of its line and instr[1] is a
+  // 32-bit instruction at halfword 3 of the target line, straddling into the line after it;
+  // all three lines are in the queue. The whole queue holds two instructions; the head line
+  // and the next line hold one.
+  task automatic directed_taken_to_hw3();
+    int unsigned  limited_before;
+    od_align_line line_a;
+    drv.pct_stall = 0;
+    flush.permille = 0;
+    flush.permille_full = 0;
+    flush.permille_half = 0;
+    force_redirect = 1'b1;
+    force_pc = 32'h8000_6000;
+    // line A: four 16-bit instructions, the last predicted taken to 0x8000_7006
+    line_a = make_line(32'h8000_6000, 64'h0005_0004_0001_0000, 1'b1, 2'd3, 32'h8000_7006);
+    drv.script.push_back(line_a);
+    // line B: halfword 3 is the lower half of a 32-bit instruction (halfwords 0..2 not valid)
+    drv.script.push_back(make_line(32'h8000_7006, 64'h0073_ffff_ffff_ffff, 1'b0, 2'd3, '0));
+    // line C: its upper half, then three 16-bit instructions
+    drv.script.push_back(make_line(32'h8000_7008, 64'h0009_0008_0004_1234, 1'b0, 2'd3, '0));
+    // redirect t; A in D t+3 (take 2), t+4 (take 1), B in t+5 (take 0), C in t+6 (take 2)
+    cons.script = '{0, 0, 0, 2, 1, 0, 2, 2, 2, 2, 2};
+    limited_before = sb.window_limited;
+    run_cycle();
+    gen.restart(32'h8000_7010);
+    repeat (11) run_cycle();
+    $display("directed taken to halfword 3: %0d cycle(s) with fewer valid than the queue holds",
+             sb.window_limited - limited_before);
+  endtask
+
+  function automatic int unsigned pick_of(int unsigned a, int unsigned b, int unsigned c,
+                                          int unsigned d);
+    int unsigned r;
+    r = $urandom_range(3);
+    case (r)
+      0: return a;
+      1: return b;
+      2: return c;
+      default: return d;
+    endcase
+  endfunction
+
+  // New stimulus mix for an epoch of random traffic.
+  function automatic void new_epoch();
+    int unsigned c;
+    gen.pct_16 = pick_of(0, 30, 60, 100);
+    gen.pct_taken = pick_of(0, 10, 30, 70);
+    gen.pct_fault = pick_of(0, 2, 5, 20);
+    gen.pct_target_hw3 = pick_of(0, 10, 30, 60);
+    drv.pct_stall = pick_of(0, 5, 20, 50);
+    c = $urandom_range(3);
+    cons.pct_max = (c == 0) ? 100 : (c == 1) ? 60 : (c == 2) ? 30 : 5;
+    cons.pct_none = (c == 0) ? 0 : (c == 1) ? 15 : (c == 2) ? 40 : 80;
+    flush.permille = pick_of(0, 3, 10, 30);
+    flush.permille_full = pick_of(0, 30, 100, 300);
+    flush.permille_half = pick_of(0, 30, 100, 300);
+  endfunction
+
+  initial begin
+    int unsigned seed;
+    int unsigned cycles;
+    int unsigned min_checked;
+    int unsigned drain;
+    bit          fail;
+    if (!$value$plusargs("seed=%d", seed) && !$value$plusargs("SEED=%d", seed)) begin
+      seed = 1;
+    end
+    if (!$value$plusargs("CYCLES=%d", cycles)) begin
+      cycles = 200000;
+    end
+    void'($urandom(seed));
+    gen = new();
+    drv = new(vif, gen, Lines);
+    cons = new();
+    flush = new(gen);
+    sb = new(vif, Lines);
+    sb.strict_window = $test$plusargs("STRICT_WINDOW");
+    trace = $test$plusargs("TRACE");
+    last_nvalid = 0;
+    force_redirect = 1'b0;
+    force_pc = '0;
+    tput_errors = 0;
+    redirects = 0;
+    meas_consumed = 0;
+    meas_full = 0;
+    $display("od_align_tb: config %s, seed %0d, %0d random cycles, %0d queue lines",
+             (CfgSel == 0) ? "npu-control" : "sensor-hub", seed, cycles, Lines);
+    rst_n = 1'b1;
+    drv.idle_outputs();
+    drive_loop_buffer();
+    vif.redirect = '0;
+    vif.issue_count = 2'd0;
+    #1;
+    rst_n = 1'b0;
+    reset_cycles(3);
+
+    throughput("32-bit aligned", 32'h8000_1000, 0);
+    throughput("32-bit from halfword 1", 32'h8000_2002, 0);
+    throughput("32-bit from halfword 3", 32'h8000_3006, 0);
+    throughput("16-bit", 32'h8000_4000, 100);
+    throughput("16/32-bit mix", 32'h8000_5004, 50);
+    directed_taken_to_hw3();
+
+    for (int unsigned c = 0; c < cycles; c++) begin
+      if ((c % EpochCycles) == 0) begin
+        new_epoch();
+      end
+      if (c == cycles / 2) begin
+        reset_cycles(2);
+      end
+      run_cycle();
+    end
+
+    // drain: no more fetch, no redirect, issue everything
+    drv.enable = 1'b0;
+    flush.permille = 0;
+    flush.permille_full = 0;
+    flush.permille_half = 0;
+    cons.pct_max = 100;
+    cons.pct_none = 0;
+    drain = 0;
+    while ((sb.model.complete() != 0) && (drain < 64)) begin
+      run_cycle();
+      drain++;
+    end
+    repeat (4) run_cycle();
+    if (sb.model.complete() != 0) begin
+      sb.mismatch($sformatf("%0d instructions left after the drain", sb.model.complete()));
+    end
+
+    min_checked = cycles / 5;
+    $display("lines %0d, redirects %0d, flushed instructions %0d, window-limited cycles %0d",
+             gen.made_lines, redirects, sb.flushed, sb.window_limited);
+    $display("align: %0d instructions checked, %0d mismatches", sb.checked,
+             sb.mismatches + tput_errors + drv.flow_errors);
+    fail = (sb.mismatches != 0) || (tput_errors != 0) || (drv.flow_errors != 0) ||
+           (sb.checked < min_checked);
+    if (drv.flow_errors != 0) begin
+      $display("MISMATCH: %0d lines presented to a full queue", drv.flow_errors);
+    end
+    if (sb.checked < min_checked) begin
+      $display("FAIL: fewer than %0d instructions checked", min_checked);
+    end
+    if (fail) begin
+      $fatal(1, "align: FAILED");
+    end
+    $display("align: PASSED");
+    $finish;
+  end
+endmodule

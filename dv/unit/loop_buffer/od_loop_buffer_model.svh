@@ -1,0 +1,89 @@
+// od_loop_buffer_model: transaction-level reference model of the loop buffer, written from
+// the loop-buffer unit page of the specification: lookup with fill forwarding, victim choice
+// (lowest invalid way, else the next unlocked executed way after the set's round-robin
+// pointer, else the lowest never-executed way, else no allocation), lock-on-fill, unlock-all,
+// executed marks with a tag check, and a debug read with no side effects.
+class od_loop_buffer_model #(
+  int unsigned Sets = 8,
+  int unsigned Ways = 4,
+  int unsigned TagW = 26
+);
+  bit              valid [Sets][Ways];
+  bit              lock  [Sets][Ways];
+  bit              exec  [Sets][Ways];
+  bit [TagW-1:0]   tag   [Sets][Ways];
+  bit [63:0]       data  [Sets][Ways];
+  int unsigned     rr    [Sets];
+
+  function void reset();
+    foreach (valid[s, w]) begin
+      valid[s][w] = 1'b0;
+      lock[s][w]  = 1'b0;
+      exec[s][w]  = 1'b0;
+    end
+    foreach (rr[s]) rr[s] = 0;
+  endfunction
+
+  // Victim way of a fill into set s; -1 when the set does not allocate.
+  function int victim(int unsigned s);
+    for (int w = 0; w < Ways; w++) begin
+      if (!valid[s][w]) return w;
+    end
+    for (int i = 0; i < Ways; i++) begin
+      int w;
+      w = (rr[s] + i) % Ways;
+      if (!lock[s][w] && exec[s][w]) return w;
+    end
+    for (int w = 0; w < Ways; w++) begin
+      if (!exec[s][w]) return w;
+    end
+    return -1;
+  endfunction
+
+  // Way holding (s, t) before this cycle's fill, or -1.
+  function int find(int unsigned s, bit [TagW-1:0] t);
+    for (int w = 0; w < Ways; w++) begin
+      if (valid[s][w] && tag[s][w] == t) return w;
+    end
+    return -1;
+  endfunction
+
+  // Lookup in the cycle of a fill of (fs, ft) into way fw (fw = -1: no fill): returns the way
+  // that hits or -1. A way being overwritten does not hit; the filled line itself does.
+  function int lookup(int unsigned s, bit [TagW-1:0] t, int unsigned fs, bit [TagW-1:0] ft, int fw);
+    int w;
+    if (fw >= 0 && fs == s && ft == t) return fw;
+    w = find(s, t);
+    if (w >= 0 && fw >= 0 && fs == s && fw == w) return -1;
+    return w;
+  endfunction
+
+  // End-of-cycle update: executed marks (before the fill, which clears its way's mark), the
+  // invalidation of a line written into the ITCM, the fill, then unlock-all. fw is the fill's
+  // way after the invalidation rule (-1 when dropped).
+  function void update(bit exec_v[2], int unsigned exec_s[2], bit [TagW-1:0] exec_t[2],
+                       int unsigned exec_w[2], int fw, int unsigned fs, bit [TagW-1:0] ft,
+                       bit [63:0] fd, bit lock_on_fill, bit unlock_all, bit inv_v,
+                       int unsigned inv_s, bit [TagW-1:0] inv_t);
+    if (inv_v) begin
+      for (int w = 0; w < Ways; w++) begin
+        if (tag[inv_s][w] == inv_t) valid[inv_s][w] = 1'b0;
+      end
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (exec_v[k] && valid[exec_s[k]][exec_w[k]] && tag[exec_s[k]][exec_w[k]] == exec_t[k])
+        exec[exec_s[k]][exec_w[k]] = 1'b1;
+    end
+    if (fw >= 0) begin
+      valid[fs][fw] = 1'b1;
+      lock[fs][fw]  = lock_on_fill;
+      exec[fs][fw]  = 1'b0;
+      tag[fs][fw]   = ft;
+      data[fs][fw]  = fd;
+      rr[fs]        = (fw + 1) % Ways;
+    end
+    if (unlock_all) begin
+      foreach (lock[s, w]) lock[s][w] = 1'b0;
+    end
+  endfunction
+endclass

@@ -1,0 +1,306 @@
+// od_loop_buffer_tb: unit testbench of the loop buffer (od_loop_buffer), self-checking in
+// every cycle against od_loop_buffer_model, which is written from the specification.
+//
+// Each cycle (inputs at the falling edge, checks 1 ns later): an F1 lookup of a line from a
+// pool of more tags than ways per set (so that sets overflow and lines are replaced), moved to
+// F2 with probability 3/4; a fill of the F2 line when it missed; executed marks of resident
+// lines (and of stale tags); invalidations of pool lines (an ITCM write), sometimes of the
+// line being filled; lock-on-fill toggling and unlock-all pulses; a debug read of a random
+// entry. Checked: lookup hit, F2 hit, way and data, fill allocation and way, and all
+// debug-port fields. Phases: random traffic; a reset under traffic; a debug-only phase that
+// reads every entry repeatedly and then proves, by a full debug-port dump before and after
+// and by the replacement decisions that follow, that debug reads change no state.
+// Plusargs: +CYCLES=n random cycles per phase (default 20000); the seed is the simulator's
+// (+verilator+seed+N). Parameter CfgSel: 0 npu-control, 1 sensor-hub. Prints
+// "loop_buffer: N checks, M mismatches" and fails on a mismatch or too few checks.
+`timescale 1ns / 1ps
+module od_loop_buffer_tb
+  import od_pkg::*;
+  import od_loop_buffer_tb_pkg::*;
+#(
+  parameter int unsigned CfgSel = 0
+);
+  localparam od_cfg_t Cfg = (CfgSel == 0) ? OD_CFG_NPU_CONTROL : OD_CFG_SENSOR_HUB;
+  localparam int unsigned Ways = Cfg.lb_ways;
+  localparam int unsigned Sets = Cfg.lb_lines / Cfg.lb_ways;
+  localparam int unsigned WayW = od_clog2(Ways);
+  localparam int unsigned SetW = od_clog2(Sets);
+  localparam int unsigned LineOffW = 3;
+  localparam int unsigned TagW = 32 - LineOffW - SetW;
+  localparam int unsigned PoolTags = Ways + 2;
+  localparam longint unsigned MinChecks = 100000;
+
+  typedef od_loop_buffer_model#(Sets, Ways, TagW) model_t;
+
+  logic               clk;
+  logic               rst_n;
+  logic               lookup_valid;
+  logic [31:LineOffW] lookup_line;
+  logic               lookup_hit;
+  logic               advance;
+  logic               f2_hit;
+  logic [WayW-1:0]    f2_way;
+  logic [FETCH_W-1:0] f2_data;
+  logic               fill_valid;
+  logic [31:LineOffW] fill_line;
+  logic [FETCH_W-1:0] fill_data;
+  logic               fill_done;
+  logic [WayW-1:0]    fill_way;
+  logic               exec_valid [NUM_SLOTS];
+  logic [31:LineOffW] exec_line  [NUM_SLOTS];
+  logic [WayW-1:0]    exec_way   [NUM_SLOTS];
+  logic               lock_on_fill;
+  logic               inv_valid;
+  logic [31:LineOffW] inv_line;
+  logic               unlock_all;
+  logic [SetW-1:0]    dbg_set;
+  logic [WayW-1:0]    dbg_way;
+  logic               dbg_valid;
+  logic               dbg_lock;
+  logic               dbg_exec;
+  logic [TagW-1:0]    dbg_tag;
+  logic [FETCH_W-1:0] dbg_data;
+
+  od_loop_buffer #(
+    .Cfg(Cfg)
+  ) u_dut (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .lookup_valid_i (lookup_valid),
+    .lookup_line_i  (lookup_line),
+    .lookup_hit_o   (lookup_hit),
+    .advance_i      (advance),
+    .f2_hit_o       (f2_hit),
+    .f2_way_o       (f2_way),
+    .f2_data_o      (f2_data),
+    .fill_valid_i   (fill_valid),
+    .fill_line_i    (fill_line),
+    .fill_data_i    (fill_data),
+    .fill_done_o    (fill_done),
+    .fill_way_o     (fill_way),
+    .exec_valid_i   (exec_valid),
+    .exec_line_i    (exec_line),
+    .exec_way_i     (exec_way),
+    .inv_valid_i    (inv_valid),
+    .inv_line_i     (inv_line),
+    .lock_on_fill_i (lock_on_fill),
+    .unlock_all_i   (unlock_all),
+    .dbg_set_i      (dbg_set),
+    .dbg_way_i      (dbg_way),
+    .dbg_valid_o    (dbg_valid),
+    .dbg_lock_o     (dbg_lock),
+    .dbg_exec_o     (dbg_exec),
+    .dbg_tag_o      (dbg_tag),
+    .dbg_data_o     (dbg_data)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  model_t          m;
+  longint unsigned checks;
+  longint unsigned mismatches;
+  // F2 state as the model sees it
+  bit              f2_valid_m;
+  bit              f2_hit_m;
+  int unsigned     f2_set_m;
+  int unsigned     f2_way_m;
+  bit [31:LineOffW] f2_line_m;
+
+  function automatic bit [31:LineOffW] make_line(int unsigned s, int unsigned t);
+    // Tag values spread over the upper bits so that they differ in more than one bit.
+    bit [TagW-1:0] tag;
+    tag = TagW'(t * 32'h0001_0013);
+    return {tag, SetW'(s)};
+  endfunction
+
+  function automatic int unsigned set_of(bit [31:LineOffW] line);
+    return int'(line[LineOffW+:SetW]);
+  endfunction
+
+  function automatic bit [TagW-1:0] tag_of(bit [31:LineOffW] line);
+    return line[31-:TagW];
+  endfunction
+
+  task automatic check(string what, logic [63:0] got, logic [63:0] exp);
+    checks++;
+    if (got !== exp) begin
+      mismatches++;
+      if (mismatches <= 20) begin
+        $display("[%0t] MISMATCH %s: got %0h expected %0h", $time, what, got, exp);
+      end
+    end
+  endtask
+
+  // One cycle. debug_only: lookups and debug reads only (no fill, mark or lock change).
+  task automatic cycle(bit debug_only);
+    int          fw;
+    int          hw;
+    int unsigned fs;
+    bit [TagW-1:0] ft;
+    bit          ev [2];
+    int unsigned es [2];
+    bit [TagW-1:0] et [2];
+    int unsigned ew [2];
+    @(negedge clk);
+    // F1 lookup
+    lookup_valid = ($urandom_range(0, 9) != 0);
+    lookup_line  = make_line($urandom_range(0, Sets - 1), $urandom_range(0, PoolTags - 1));
+    advance      = ($urandom_range(0, 3) != 0);
+    // F2 fill of a line that missed
+    fill_valid = !debug_only && f2_valid_m && !f2_hit_m && ($urandom_range(0, 9) < 8);
+    fill_line  = f2_line_m;
+    fill_data  = {$urandom(), $urandom()};
+    // executed marks: resident lines mostly, stale tags sometimes
+    for (int k = 0; k < 2; k++) begin
+      int unsigned s;
+      int unsigned w;
+      s = $urandom_range(0, Sets - 1);
+      w = $urandom_range(0, Ways - 1);
+      exec_valid[k] = !debug_only && ($urandom_range(0, 2) == 0);
+      exec_line[k]  = ($urandom_range(0, 4) != 0) ? {m.tag[s][w], SetW'(s)} :
+                                                    make_line(s, $urandom_range(0, PoolTags - 1));
+      exec_way[k]   = WayW'(w);
+    end
+    if (!debug_only && $urandom_range(0, 99) == 0) lock_on_fill = !lock_on_fill;
+    unlock_all = !debug_only && ($urandom_range(0, 299) == 0);
+    inv_valid  = !debug_only && ($urandom_range(0, 19) == 0);
+    inv_line   = ($urandom_range(0, 1) == 0) ? fill_line :
+                 make_line($urandom_range(0, Sets - 1), $urandom_range(0, PoolTags - 1));
+    dbg_set    = SetW'($urandom_range(0, Sets - 1));
+    dbg_way    = WayW'($urandom_range(0, Ways - 1));
+    #1;
+    // model of this cycle
+    fs = set_of(fill_line);
+    ft = tag_of(fill_line);
+    fw = fill_valid ? m.victim(fs) : -1;
+    if (inv_valid && inv_line == fill_line) fw = -1;
+    hw = m.lookup(set_of(lookup_line), tag_of(lookup_line), fs, ft, fw);
+    check("lookup_hit", 64'(lookup_hit), 64'(lookup_valid && hw >= 0));
+    check("f2_hit", 64'(f2_hit), 64'(f2_hit_m));
+    if (f2_hit_m) begin
+      check("f2_way", 64'(f2_way), 64'(f2_way_m));
+      check("f2_data", 64'(f2_data), 64'(m.data[f2_set_m][f2_way_m]));
+    end
+    if (fill_valid) begin
+      check("fill_done", 64'(fill_done), 64'(fw >= 0));
+      if (fw >= 0) check("fill_way", 64'(fill_way), 64'(fw));
+    end
+    check("dbg_valid", 64'(dbg_valid), 64'(m.valid[dbg_set][dbg_way]));
+    if (m.valid[dbg_set][dbg_way]) begin
+      check("dbg_lock", 64'(dbg_lock), 64'(m.lock[dbg_set][dbg_way]));
+      check("dbg_exec", 64'(dbg_exec), 64'(m.exec[dbg_set][dbg_way]));
+      check("dbg_tag", 64'(dbg_tag), 64'(m.tag[dbg_set][dbg_way]));
+      check("dbg_data", 64'(dbg_data), 64'(m.data[dbg_set][dbg_way]));
+    end
+    // end of cycle
+    for (int k = 0; k < 2; k++) begin
+      ev[k] = exec_valid[k];
+      es[k] = set_of(exec_line[k]);
+      et[k] = tag_of(exec_line[k]);
+      ew[k] = 32'(exec_way[k]);
+    end
+    // A line that was not looked up (outside the ITCM in the front end) is never filled.
+    if (advance) begin
+      f2_valid_m = lookup_valid;
+      f2_hit_m   = lookup_valid && hw >= 0;
+      f2_set_m   = set_of(lookup_line);
+      f2_way_m   = (hw >= 0) ? hw : 0;
+      f2_line_m  = lookup_line;
+    end else begin
+      f2_valid_m = 1'b0;
+    end
+    m.update(ev, es, et, ew, fw, fs, ft, fill_data, lock_on_fill, unlock_all, inv_valid, set_of(
+             inv_line), tag_of(inv_line));
+  endtask
+
+  // Every entry through the debug port, as a string (one dump compares the whole state).
+  task automatic dump(output string s);
+    s = "";
+    for (int st = 0; st < Sets; st++) begin
+      for (int w = 0; w < Ways; w++) begin
+        @(negedge clk);
+        lookup_valid = 1'b0;
+        advance      = 1'b0;
+        fill_valid   = 1'b0;
+        unlock_all   = 1'b0;
+        inv_valid    = 1'b0;
+        for (int k = 0; k < 2; k++) exec_valid[k] = 1'b0;
+        dbg_set = SetW'(st);
+        dbg_way = WayW'(w);
+        #1;
+        s = {
+          s,
+          $sformatf(
+              "%0b%0b%0b:%0h:%0h ",
+              dbg_valid,
+              dbg_lock,
+              dbg_exec,
+              dbg_valid ? dbg_tag : '0,
+              dbg_valid ? dbg_data : '0
+          )
+        };
+      end
+    end
+    f2_valid_m = 1'b0;
+  endtask
+
+  initial begin
+    int unsigned cycles;
+    string       state_before;
+    string       state_after;
+    if (CfgSel > 1) $fatal(1, "od_loop_buffer_tb: CfgSel must be 0 or 1");
+    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 20000;
+    m = new();
+    m.reset();
+    checks = 0;
+    mismatches = 0;
+    f2_valid_m = 1'b0;
+    f2_hit_m = 1'b0;
+    lookup_valid = 1'b0;
+    advance = 1'b0;
+    fill_valid = 1'b0;
+    lock_on_fill = 1'b0;
+    unlock_all = 1'b0;
+    inv_valid = 1'b0;
+    for (int k = 0; k < 2; k++) exec_valid[k] = 1'b0;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    // random traffic
+    repeat (cycles) cycle(1'b0);
+    // reset under traffic
+    @(negedge clk);
+    rst_n = 1'b0;
+    lookup_valid = 1'b0;
+    advance = 1'b0;
+    fill_valid = 1'b0;
+    unlock_all = 1'b0;
+    inv_valid = 1'b0;
+    for (int k = 0; k < 2; k++) exec_valid[k] = 1'b0;
+    m.reset();
+    f2_valid_m = 1'b0;
+    f2_hit_m = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (cycles) cycle(1'b0);
+    // debug reads change no state
+    dump(state_before);
+    repeat (cycles / 4) cycle(1'b1);
+    dump(state_after);
+    checks++;
+    if (state_before != state_after) begin
+      mismatches++;
+      $display("MISMATCH: loop-buffer state changed by debug reads");
+    end
+    repeat (cycles / 4) cycle(1'b0);
+    $display("loop_buffer: %0d checks, %0d mismatches", checks, mismatches);
+    if (mismatches != 0) $fatal(1, "FAIL: %0d mismatches", mismatches);
+    if (checks < MinChecks) $fatal(1, "FAIL: only %0d checks", checks);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,299 @@
+// od_loop_buffer: set-associative buffer of 64-bit fetch lines beside the ITCM (front end).
+//
+// Cfg.lb_lines lines in Cfg.lb_ways ways, in flops; each line has a tag (line address above
+// the set index), data, and valid, lock and executed bits. F1: lookup_line_i is compared with
+// every way of its set in parallel; lookup_hit_o (combinational) lets fetch suppress the ITCM
+// request. A fill written in the same cycle is forwarded (the line counts as a hit in its
+// victim way), and a way that the fill overwrites does not hit. F2: with advance_i the hit and
+// its way are registered; f2_data_o is that way's line. Fill (end of F2): fill_valid_i writes
+// the ITCM line into the victim way of its set, chosen as the lowest invalid way, else the
+// next unlocked executed way after the set's round-robin pointer, else the lowest way never
+// executed (a line fetched on a path that was not executed, locked or not); a set with none
+// of these does not allocate (fill_done_o = 0). The filled line is locked when lock_on_fill_i.
+// Executed: exec_valid_i marks the line at (set of exec_line_i, exec_way_i) executed when its
+// tag still matches (the align unit reports the lines of issued instructions). unlock_all_i
+// clears every lock bit, including that of a fill in the same cycle. Invalidation: inv_valid_i
+// (an AXI-slave write into the ITCM) clears the valid bit of the line inv_line_i, locked or
+// not, and drops a fill of that line in the same cycle. Debug port: dbg_*_o show one entry,
+// combinationally, and change no state.
+module od_loop_buffer
+  import od_pkg::*;
+#(
+  parameter od_cfg_t Cfg = OD_CFG_NPU_CONTROL,
+  localparam int unsigned Ways = Cfg.lb_ways,
+  localparam int unsigned Sets = Cfg.lb_lines / Cfg.lb_ways,
+  localparam int unsigned WayW = od_clog2(Ways),
+  localparam int unsigned SetW = od_clog2(Sets),
+  localparam int unsigned LineOffW = $clog2(FETCH_BYTES),
+  localparam int unsigned TagW = 32 - LineOffW - SetW,
+  localparam int unsigned NumExec = NUM_SLOTS
+) (
+  input  logic                clk_i,
+  input  logic                rst_ni,
+  // F1 lookup and the move of the F1 line to F2
+  input  logic                lookup_valid_i,
+  input  logic [31:LineOffW]  lookup_line_i,
+  output logic                lookup_hit_o,
+  input  logic                advance_i,
+  // F2: the registered hit and its line
+  output logic                f2_hit_o,
+  output logic [WayW-1:0]     f2_way_o,
+  output logic [FETCH_W-1:0]  f2_data_o,
+  // F2: fill with the ITCM line
+  input  logic                fill_valid_i,
+  input  logic [31:LineOffW]  fill_line_i,
+  input  logic [FETCH_W-1:0]  fill_data_i,
+  output logic                fill_done_o,
+  output logic [WayW-1:0]     fill_way_o,
+  // D: lines of issued instructions
+  input  logic                exec_valid_i [NumExec],
+  input  logic [31:LineOffW]  exec_line_i  [NumExec],
+  input  logic [WayW-1:0]     exec_way_i   [NumExec],
+  // invalidation by a write into the ITCM
+  input  logic                inv_valid_i,
+  input  logic [31:LineOffW]  inv_line_i,
+  // lock control from the back end (W)
+  input  logic                lock_on_fill_i,
+  input  logic                unlock_all_i,
+  // debug read port: no side effects
+  input  logic [SetW-1:0]     dbg_set_i,
+  input  logic [WayW-1:0]     dbg_way_i,
+  output logic                dbg_valid_o,
+  output logic                dbg_lock_o,
+  output logic                dbg_exec_o,
+  output logic [TagW-1:0]     dbg_tag_o,
+  output logic [FETCH_W-1:0]  dbg_data_o
+);
+
+  // ------------------------------------------------------------------------------------------
+  // Declarations
+  // ------------------------------------------------------------------------------------------
+  logic [Ways-1:0]     valid_q  [Sets];
+  logic [Ways-1:0]     valid_d  [Sets];
+  logic [Ways-1:0]     lock_q   [Sets];
+  logic [Ways-1:0]     lock_d   [Sets];
+  logic [Ways-1:0]     exec_q   [Sets];
+  logic [Ways-1:0]     exec_d   [Sets];
+  logic [WayW-1:0]     rr_q     [Sets];
+  logic [WayW-1:0]     rr_d     [Sets];
+  logic [TagW-1:0]     tag_q    [Sets][Ways];
+  logic [FETCH_W-1:0]  data_q   [Sets][Ways];
+  // lookup
+  logic [SetW-1:0]     lk_set;
+  logic [TagW-1:0]     lk_tag;
+  logic [Ways-1:0]     lk_match;
+  logic                lk_fwd;
+  logic [Ways-1:0]     lk_hit_way;
+  logic [WayW-1:0]     lk_way;
+  // F2
+  logic                f2_hit_q;
+  logic [SetW-1:0]     f2_set_q;
+  logic [WayW-1:0]     f2_way_q;
+  // fill
+  logic [SetW-1:0]     fl_set;
+  logic [TagW-1:0]     fl_tag;
+  logic [Ways-1:0]     fl_invalid;
+  logic [Ways-1:0]     fl_old;      // unlocked and executed
+  logic [Ways-1:0]     fl_unused;   // never executed
+  logic [Ways-1:0]     fl_old_rot;  // fl_old rotated so that the pointer's way is bit 0
+  logic                fl_any;
+  logic [WayW-1:0]     fl_way;
+
+  // Set index and tag of a line address: each function reads only its own field.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SetW-1:0] set_of(input logic [31:LineOffW] line);
+    return (Sets > 1) ? SetW'(line[LineOffW+:SetW]) : '0;
+  endfunction
+
+  function automatic logic [TagW-1:0] tag_of(input logic [31:LineOffW] line);
+    return line[31-:TagW];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Lowest set bit of a way vector.
+  function automatic logic [WayW-1:0] lowest(input logic [Ways-1:0] v);
+    logic [WayW-1:0] r;
+    r = '0;
+    for (int i = Ways - 1; i >= 0; i--) begin
+      if (v[i]) begin
+        r = WayW'(i);
+      end
+    end
+    return r;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Fill: victim selection in the set of the F2 line
+  // ------------------------------------------------------------------------------------------
+  assign fl_set = set_of(fill_line_i);
+  assign fl_tag = tag_of(fill_line_i);
+
+  for (genvar w = 0; w < Ways; w++) begin : gen_fl_cand
+    assign fl_invalid[w] = !valid_q[fl_set][w];
+    assign fl_old[w]     = valid_q[fl_set][w] && !lock_q[fl_set][w] && exec_q[fl_set][w];
+    assign fl_unused[w]  = valid_q[fl_set][w] && !exec_q[fl_set][w];
+    assign fl_old_rot[w] = fl_old[WayW'(32'(w) + 32'(rr_q[fl_set]))];
+  end
+
+  always_comb begin
+    fl_any = 1'b1;
+    if (fl_invalid != '0) begin
+      fl_way = lowest(fl_invalid);
+    end else if (fl_old != '0) begin
+      fl_way = WayW'(32'(lowest(fl_old_rot)) + 32'(rr_q[fl_set]));
+    end else if (fl_unused != '0) begin
+      fl_way = lowest(fl_unused);
+    end else begin
+      fl_way = '0;
+      fl_any = 1'b0;
+    end
+  end
+
+  assign fill_done_o = fill_valid_i && fl_any && !(inv_valid_i && (inv_line_i == fill_line_i));
+  assign fill_way_o  = fl_way;
+
+  // ------------------------------------------------------------------------------------------
+  // F1 lookup
+  // ------------------------------------------------------------------------------------------
+  assign lk_set = set_of(lookup_line_i);
+  assign lk_tag = tag_of(lookup_line_i);
+  assign lk_fwd = fill_done_o && (fill_line_i == lookup_line_i);
+
+  for (genvar w = 0; w < Ways; w++) begin : gen_lookup
+    logic overwritten;
+    assign overwritten = fill_done_o && (fl_set == lk_set) && (fl_way == WayW'(w));
+    assign lk_match[w] = valid_q[lk_set][w] && (tag_q[lk_set][w] == lk_tag) && !overwritten;
+  end
+
+  always_comb begin
+    lk_hit_way = lk_match;
+    if (lk_fwd) begin
+      lk_hit_way = '0;
+      lk_hit_way[fl_way] = 1'b1;
+    end
+  end
+
+  assign lk_way = lowest(lk_hit_way);
+  assign lookup_hit_o = lookup_valid_i && (lk_hit_way != '0);
+
+  // ------------------------------------------------------------------------------------------
+  // F2 read
+  // ------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f2_hit_q <= 1'b0;
+    end else if (advance_i) begin
+      f2_hit_q <= lookup_hit_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      f2_set_q <= lk_set;
+      f2_way_q <= lk_way;
+    end
+  end
+
+  assign f2_hit_o  = f2_hit_q;
+  assign f2_way_o  = f2_way_q;
+  assign f2_data_o = data_q[f2_set_q][f2_way_q];
+
+  // ------------------------------------------------------------------------------------------
+  // State update: fill, executed marks, locks, replacement pointers
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned s = 0; s < Sets; s++) begin
+      valid_d[s] = valid_q[s];
+      lock_d[s]  = lock_q[s];
+      exec_d[s]  = exec_q[s];
+      rr_d[s]    = rr_q[s];
+    end
+    for (int unsigned k = 0; k < NumExec; k++) begin
+      logic [SetW-1:0] es;
+      es = set_of(exec_line_i[k]);
+      if (exec_valid_i[k] && valid_q[es][exec_way_i[k]] && (tag_q[es][exec_way_i[k]] == tag_of(
+              exec_line_i[k]
+          ))) begin
+        exec_d[es][exec_way_i[k]] = 1'b1;
+      end
+    end
+    if (inv_valid_i) begin
+      for (int unsigned w = 0; w < Ways; w++) begin
+        if (tag_q[set_of(inv_line_i)][w] == tag_of(inv_line_i)) begin
+          valid_d[set_of(inv_line_i)][w] = 1'b0;
+        end
+      end
+    end
+    if (fill_done_o) begin
+      valid_d[fl_set][fl_way] = 1'b1;
+      lock_d[fl_set][fl_way]  = lock_on_fill_i;
+      exec_d[fl_set][fl_way]  = 1'b0;
+      rr_d[fl_set]            = fl_way + 1'b1;
+    end
+    if (unlock_all_i) begin
+      for (int unsigned s = 0; s < Sets; s++) begin
+        lock_d[s] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < Sets; s++) begin
+        valid_q[s] <= '0;
+        lock_q[s]  <= '0;
+        exec_q[s]  <= '0;
+        rr_q[s]    <= '0;
+      end
+    end else begin
+      for (int unsigned s = 0; s < Sets; s++) begin
+        valid_q[s] <= valid_d[s];
+        lock_q[s]  <= lock_d[s];
+        exec_q[s]  <= exec_d[s];
+        rr_q[s]    <= rr_d[s];
+      end
+    end
+  end
+
+  for (genvar s = 0; s < Sets; s++) begin : gen_set
+    for (genvar w = 0; w < Ways; w++) begin : gen_way
+      always_ff @(posedge clk_i) begin
+        if (fill_done_o && (fl_set == SetW'(s)) && (fl_way == WayW'(w))) begin
+          tag_q[s][w]  <= fl_tag;
+          data_q[s][w] <= fill_data_i;
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Debug read port
+  // ------------------------------------------------------------------------------------------
+  assign dbg_valid_o = valid_q[dbg_set_i][dbg_way_i];
+  assign dbg_lock_o  = lock_q[dbg_set_i][dbg_way_i];
+  assign dbg_exec_o  = exec_q[dbg_set_i][dbg_way_i];
+  assign dbg_tag_o   = tag_q[dbg_set_i][dbg_way_i];
+  assign dbg_data_o  = data_q[dbg_set_i][dbg_way_i];
+
+  // ------------------------------------------------------------------------------------------
+  // Parameter checks and assertions
+  // ------------------------------------------------------------------------------------------
+  if ((Ways < 2) || ((Ways & (Ways - 1)) != 0) || (Sets < 2) || ((Sets & (Sets - 1)) != 0) ||
+      (Cfg.lb_lines != Sets * Ways)) begin : gen_cfg_check
+    $fatal(1, "od_loop_buffer: lb_ways and lb_lines / lb_ways must be powers of two, >= 2");
+  end
+
+`ifdef OD_ASSERT_ON
+  // A line is held in at most one way of its set.
+  a_hit_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ($onehot0(lk_hit_way)));
+  // A fill is only requested for a line that missed: it never duplicates a line.
+  for (genvar w = 0; w < Ways; w++) begin : gen_assert_nodup
+    a_fill_no_dup :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (!fill_valid_i || !valid_q[fl_set][w] || (tag_q[fl_set][w] != fl_tag) ||
+         (fl_way == WayW'(w)) || !fill_done_o));
+  end
+`endif
+
+endmodule

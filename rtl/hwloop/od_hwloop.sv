@@ -1,0 +1,233 @@
+// od_hwloop: hardware-loop unit of the back end: two nested loops and the loop-buffer lock.
+//
+// W (architectural): LPSTARTk, LPENDk, LPCOUNTk and LBCTL. LP.SETUP writes loop k when it
+// commits; a committed instruction at LPENDk of an active loop decrements LPCOUNTk
+// (od_hwloop_pkg::od_lp_step); CSR writes of 0x804..0x80A and 0x80C are performed here, the
+// read value is csr_rdata_o for csr_addr_i. LB.LOCK and LB.UNLOCK commit here.
+// E1 (speculative, exact in program order): a copy of the loop registers that every
+// instruction leaving E1 steps. From it the E1 instructions learn whether a back edge follows
+// them (e1_back_o, e1_target_o: the core resolves it like a branch), an LP.SETUP is checked
+// (e1_setup_bad_o: the trap is taken at W) and applied, and the front end is given the loop
+// state to restore on every redirect (restore_o): after a flush from W the architectural state
+// of this cycle's commit, after an E1 redirect the E1 copy after the instructions that stay.
+// Latency: an LP.SETUP's loop registers reach the front end with its E1 redirect; the
+// architectural registers change at the end of the W cycle of the committing instruction.
+module od_hwloop
+  import od_pkg::*;
+  import od_hwloop_pkg::*;
+(
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
+  // E1: the instructions of pipes 0 and 1; e1_older_i is the pipe of the older one
+  input  logic                 e1_older_i,
+  input  logic [NUM_SLOTS-1:0] e1_valid_i,         // valid and without an exception from D
+  input  logic [31:0]          e1_pc_i [NUM_SLOTS],
+  input  logic                 e1_setup_i,         // pipe 0: LP.SETUP whose predicate holds
+  input  logic                 e1_setup_idx_i,
+  input  logic [31:0]          e1_setup_offset_i,  // byte offset of the last body instruction
+  input  logic [31:0]          e1_setup_count_i,
+  output logic                 e1_setup_bad_o,     // illegal set-up: EXC_HWLOOP_SETUP at W
+  output logic [NUM_SLOTS-1:0] e1_back_o,          // a back edge follows the instruction
+  output logic [31:0]          e1_target_o [NUM_SLOTS],
+  input  logic                 e1_adv_i,           // E1 moves to E2 at the end of the cycle
+  input  logic [NUM_SLOTS-1:0] e1_kill_i,          // squashed by the older E1 instruction
+  // W: committed instructions of pipes 0 and 1; w_older_i is the pipe of the older one
+  input  logic                 w_older_i,
+  input  logic [NUM_SLOTS-1:0] w_retire_i,
+  input  logic [31:0]          w_pc_i [NUM_SLOTS],
+  input  logic                 w_setup_i,          // pipe 0: LP.SETUP with its predicate true
+  input  logic                 w_setup_idx_i,
+  input  logic [31:0]          w_setup_offset_i,
+  input  logic [31:0]          w_setup_count_i,
+  input  logic                 w_lb_lock_i,        // pipe 0: LB.LOCK commits
+  input  logic                 w_lb_unlock_i,      // pipe 0: LB.UNLOCK commits
+  // CSR access at W (pipe 0; CSR instructions issue alone)
+  input  logic [11:0]          csr_addr_i,
+  output logic                 csr_hit_o,          // csr_addr_i is a loop or loop-buffer CSR
+  output logic [31:0]          csr_rdata_o,
+  input  logic                 csr_we_i,           // committed write of csr_wdata_i
+  input  logic [31:0]          csr_wdata_i,
+  output logic                 w_back_o,           // pipe 0 commit takes a back edge (after
+  output logic [31:0]          w_target_o,         // its CSR write) to w_target_o
+  input  logic                 flush_i,            // flush from W this cycle
+  // front end: loop state to restore with every redirect, loop-buffer lock control
+  output od_lp_set_t           restore_o,
+  output logic                 lb_lock_on_fill_o,
+  output logic                 lb_unlock_all_o
+);
+
+  // ------------------------------------------------------------------------------------------
+  // Declarations
+  // ------------------------------------------------------------------------------------------
+  od_lp_set_t  arch_q;
+  od_lp_set_t  arch_d;
+  od_lp_set_t  e1_q;
+  od_lp_set_t  e1_d;
+  logic        lbctl_q;
+  logic        lbctl_d;
+  // E1, in program order. Pipe 1 is stepped once as the older instruction (from e1_q) and
+  // once as the younger (after pipe 0), so that no signal depends on itself through the
+  // order mux.
+  od_lp_set_t  e1_p1a_post;   // after pipe 1 as the older instruction
+  od_lp_step_t e1_p1a_step;
+  od_lp_set_t  e1_p0_pre;
+  od_lp_set_t  e1_p0_set;     // with the LP.SETUP of pipe 0 applied
+  od_lp_step_t e1_p0_step;
+  od_lp_set_t  e1_p0_post;
+  od_lp_step_t e1_p1b_step;   // pipe 1 as the younger instruction
+  od_lp_set_t  e1_p1b_post;
+  od_lp_set_t  e1_post_older; // after the older instruction only
+  od_lp_set_t  e1_post_both;  // after both
+  // W, likewise
+  od_lp_set_t  w_p1a_post;
+  od_lp_step_t w_p1a_step;
+  od_lp_set_t  w_p0_pre;
+  od_lp_set_t  w_p0_set;      // with the LP.SETUP or CSR write of pipe 0 applied
+  od_lp_step_t w_p0_step;
+  od_lp_set_t  w_p0_post;
+  od_lp_step_t w_p1b_step;
+  od_lp_set_t  w_p1b_post;
+  od_lp_set_t  w_csr_state;
+
+  // ------------------------------------------------------------------------------------------
+  // E1: step the older instruction, then the younger one. An LP.SETUP (pipe 0) writes its loop
+  // first and is then stepped with the new registers, as the reference model executes it.
+  // ------------------------------------------------------------------------------------------
+  assign e1_p1a_step = od_lp_step(e1_q, e1_pc_i[1][31:1]);
+  assign e1_p1a_post = e1_valid_i[1] ? od_lp_apply(e1_q, e1_p1a_step) : e1_q;
+  assign e1_p0_pre   = e1_older_i ? e1_p1a_post : e1_q;
+
+  assign e1_setup_bad_o = e1_setup_i && od_lp_setup_bad(e1_p0_pre, e1_setup_idx_i, e1_pc_i[0],
+                                                         e1_setup_offset_i, e1_setup_count_i);
+  assign e1_p0_set = (e1_setup_i && !e1_setup_bad_o) ?
+      od_lp_setup(e1_p0_pre, e1_setup_idx_i, e1_pc_i[0], e1_setup_offset_i, e1_setup_count_i) :
+      e1_p0_pre;
+  assign e1_p0_step  = od_lp_step(e1_p0_set, e1_pc_i[0][31:1]);
+  assign e1_p0_post  = e1_valid_i[0] ? od_lp_apply(e1_p0_set, e1_p0_step) : e1_p0_pre;
+  assign e1_p1b_step = od_lp_step(e1_p0_post, e1_pc_i[1][31:1]);
+  assign e1_p1b_post = e1_valid_i[1] ? od_lp_apply(e1_p0_post, e1_p1b_step) : e1_p0_post;
+
+  assign e1_post_older = e1_older_i ? e1_p1a_post : e1_p0_post;
+  assign e1_post_both  = e1_older_i ? e1_p0_post : e1_p1b_post;
+
+  assign e1_back_o[0]   = e1_valid_i[0] && e1_p0_step.back;
+  assign e1_target_o[0] = {e1_p0_step.target, 1'b0};
+  assign e1_back_o[1]   = e1_valid_i[1] && (e1_older_i ? e1_p1a_step.back : e1_p1b_step.back);
+  assign e1_target_o[1] = {(e1_older_i ? e1_p1a_step.target : e1_p1b_step.target), 1'b0};
+
+  // The younger instruction's effect is dropped when the older one squashes it.
+  always_comb begin
+    e1_d = e1_q;
+    if (e1_adv_i) begin
+      e1_d = e1_kill_i[!e1_older_i] ? e1_post_older : e1_post_both;
+    end
+    if (flush_i) begin
+      e1_d = arch_d;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // W: commit in program order. Only pipe 0 holds LP.SETUP, LB control and CSR instructions.
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    csr_hit_o   = 1'b1;
+    csr_rdata_o = '0;
+    unique case (csr_addr_i)
+      CSR_LPSTART0: csr_rdata_o = {arch_q[0].start, 1'b0};
+      CSR_LPEND0:   csr_rdata_o = {arch_q[0].last, 1'b0};
+      CSR_LPCOUNT0: csr_rdata_o = arch_q[0].count;
+      CSR_LPSTART1: csr_rdata_o = {arch_q[1].start, 1'b0};
+      CSR_LPEND1:   csr_rdata_o = {arch_q[1].last, 1'b0};
+      CSR_LPCOUNT1: csr_rdata_o = arch_q[1].count;
+      CSR_LBCTL:    csr_rdata_o = {31'h0, lbctl_q};
+      default:      csr_hit_o = 1'b0;
+    endcase
+  end
+
+  assign w_p1a_step = od_lp_step(arch_q, w_pc_i[1][31:1]);
+  assign w_p1a_post = w_retire_i[1] ? od_lp_apply(arch_q, w_p1a_step) : arch_q;
+  assign w_p0_pre   = w_older_i ? w_p1a_post : arch_q;
+
+  // A CSR write takes effect before the step of its own instruction, as in the reference model.
+  always_comb begin
+    w_csr_state = w_p0_pre;
+    unique case (csr_addr_i)
+      CSR_LPSTART0: w_csr_state[0].start = csr_wdata_i[31:1];
+      CSR_LPEND0:   w_csr_state[0].last = csr_wdata_i[31:1];
+      CSR_LPCOUNT0: w_csr_state[0].count = csr_wdata_i;
+      CSR_LPSTART1: w_csr_state[1].start = csr_wdata_i[31:1];
+      CSR_LPEND1:   w_csr_state[1].last = csr_wdata_i[31:1];
+      CSR_LPCOUNT1: w_csr_state[1].count = csr_wdata_i;
+      default: ;
+    endcase
+  end
+
+  always_comb begin
+    w_p0_set = w_p0_pre;
+    if (w_setup_i) begin
+      w_p0_set = od_lp_setup(w_p0_pre, w_setup_idx_i, w_pc_i[0], w_setup_offset_i, w_setup_count_i);
+    end else if (csr_we_i) begin
+      w_p0_set = w_csr_state;
+    end
+  end
+
+  assign w_p0_step  = od_lp_step(w_p0_set, w_pc_i[0][31:1]);
+  assign w_p0_post  = w_retire_i[0] ? od_lp_apply(w_p0_set, w_p0_step) : w_p0_pre;
+  assign w_p1b_step = od_lp_step(w_p0_post, w_pc_i[1][31:1]);
+  assign w_p1b_post = w_retire_i[1] ? od_lp_apply(w_p0_post, w_p1b_step) : w_p0_post;
+
+  assign arch_d     = w_older_i ? w_p0_post : w_p1b_post;
+  assign w_back_o   = w_p0_step.back;
+  assign w_target_o = {w_p0_step.target, 1'b0};
+
+  always_comb begin
+    lbctl_d = lbctl_q;
+    if (w_lb_lock_i) begin
+      lbctl_d = 1'b1;
+    end else if (w_lb_unlock_i) begin
+      lbctl_d = 1'b0;
+    end else if (csr_we_i && (csr_addr_i == CSR_LBCTL)) begin
+      lbctl_d = csr_wdata_i[0];
+    end
+  end
+
+  assign restore_o         = flush_i ? arch_d : e1_d;
+  assign lb_lock_on_fill_o = lbctl_q;
+  assign lb_unlock_all_o   = w_lb_unlock_i;
+
+  // ------------------------------------------------------------------------------------------
+  // Registers: counts and the lock bit are control state; start and end are datapath, written
+  // with the counts and meaningful only while the count is non-zero.
+  // ------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arch_q  <= '0;
+      e1_q    <= '0;
+      lbctl_q <= 1'b0;
+    end else begin
+      arch_q  <= arch_d;
+      e1_q    <= e1_d;
+      lbctl_q <= lbctl_d;
+    end
+  end
+
+  // Bit 0 of instruction addresses and of the start and end CSRs is always zero.
+  logic unused_bits;
+  assign unused_bits = ^{e1_pc_i[0][0], e1_pc_i[1][0], w_pc_i[0][0], w_pc_i[1][0], csr_wdata_i[0]};
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+`ifdef OD_ASSERT_ON
+  // Only pipe 0 retires loop-control and CSR instructions, and at most one kind per cycle.
+  a_w_ctrl_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ($onehot0(
+      {w_setup_i, w_lb_lock_i, w_lb_unlock_i, csr_we_i}
+  )));
+  a_w_setup_retires :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!w_setup_i || w_retire_i[0]));
+  a_e1_setup_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!e1_setup_i || e1_valid_i[0]));
+`endif
+
+endmodule
