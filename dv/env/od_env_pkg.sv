@@ -16,6 +16,8 @@ package od_env_pkg;
   `include "od_rvfi_monitor.svh"
   `include "od_axi_slave_agent.svh"
   `include "od_axi_master_agent.svh"
+  `include "od_axi_loader.svh"
+  `include "od_axi_traffic.svh"
   `include "od_apb_agent.svh"
   `include "od_irq_agent.svh"
   `include "od_env.svh"

@@ -31,4 +31,41 @@ class od_irq_agent;
     irq_q[source] = 1'b0;
     drive();
   endtask
+
+  // Random schedule on fixed seeds: events events, each after a gap of 20..299 cycles, on a
+  // source drawn from edge_mask | level_mask: an edge source gets a pulse of 1..3 cycles, a
+  // level source is held high for 5..154 cycles (its handler re-enters while it is high).
+  task run_random(int unsigned seed, logic [31:0] edge_mask, logic [31:0] level_mask,
+                  int unsigned events);
+    int unsigned state;
+    int unsigned src;
+    logic [31:0] mask;
+    mask = edge_mask | level_mask;
+    if (mask == '0) return;
+    state = (seed == 0) ? 1 : seed;
+    for (int unsigned e = 0; e < events; e++) begin
+      state = next_rand(state);
+      repeat (20 + (state % 280)) @(vif.cb);
+      do begin
+        state = next_rand(state);
+        src = state % 32;
+      end while (!mask[src]);
+      state = next_rand(state);
+      if (edge_mask[src]) begin
+        pulse(src, 1 + (state % 3));
+      end else begin
+        set_level(src, 1'b1);
+        repeat (5 + (state % 150)) @(vif.cb);
+        set_level(src, 1'b0);
+      end
+    end
+  endtask
+
+  // 32-bit xorshift: the same schedule on every simulator and run.
+  static function int unsigned next_rand(int unsigned x);
+    x ^= x << 13;
+    x ^= x >> 17;
+    x ^= x << 5;
+    return x;
+  endfunction
 endclass

@@ -1,6 +1,7 @@
 // od_test_program: runs one program to its end with every agent idle: the core executes
 // from the TCMs, each retired instruction is checked against the reference model, and the
-// program's own checks decide pass or fail through tohost. Plusargs:
+// program's own checks decide pass or fail through tohost. A program that defines the symbol
+// irq_agent_cfg gets a random interrupt schedule (stimulus). Plusargs:
 //   +axi_mem_latency=MIN,MAX   latency of the memory behind the AXI master port
 //   +axi_mem_ready=PCT         ready percentage of that memory (backpressure)
 // They take effect once the bus interface unit drives the master port.
@@ -22,4 +23,20 @@ class od_test_program extends od_test_base;
     end
     if ($value$plusargs("axi_mem_ready=%d", pct)) env.axi_mem.ready_pct = pct;
   endfunction
+
+  // A program that defines irq_agent_cfg (words: edge-source mask, level-source mask, seed,
+  // event count; sources 0..31) gets that random schedule from the interrupt agent.
+  virtual task stimulus();
+    int unsigned addr;
+    int unsigned edge_mask;
+    int unsigned level_mask;
+    int unsigned seed;
+    int unsigned events;
+    if (od_model_elf_symbol("irq_agent_cfg", addr) == 0) return;
+    edge_mask = od_model_read_mem(addr);
+    level_mask = od_model_read_mem(addr + 4);
+    seed = od_model_read_mem(addr + 8);
+    events = od_model_read_mem(addr + 12);
+    env.irq.run_random(seed, edge_mask, level_mask, events);
+  endtask
 endclass

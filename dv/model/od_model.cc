@@ -51,14 +51,14 @@ inline int32_t sext(uint32_t v, int width) {
 // ---------------------------------------------------------------------------------------------
 // Construction and reset
 // ---------------------------------------------------------------------------------------------
-Model::Model() : config_(-1) { reset(); }
+Model::Model() : shadow_capacity(4), config_(-1) { reset(); }
 
 void Model::reset() {
   std::memset(x, 0, sizeof(x));
   std::memset(f, 0, sizeof(f));
   pc = kResetPc;
   priv = kPrivM;
-  mstatus = 0;
+  mstatus = kPrivM << kMstatusMppShift;  // reset 0x0000_1800: MPP = M (registers chapter)
   mie = 0;
   mip = 0;
   mtvec = 0;
@@ -90,6 +90,15 @@ void Model::reset() {
     lp_count[i] = 0;
   }
   lbctl = 0;
+  shadow.clear();
+  sh_spilled = 0;
+  sh_ovf = 0;
+  sh_refill = 0;
+  sh_wsel = 0;
+  for (int i = 0; i < 4; ++i) sh_save[i] = 0;
+  cur_level = 0;
+  cur_id = 0;
+  irq_level_ = 0;
   csr_override_.clear();
 }
 
@@ -97,6 +106,7 @@ int Model::init(int config) {
   if (config != 0 && config != 1) return 1;
   config_ = config;
   reset();
+  shadow_capacity = (config == 0) ? 4 : 2;
   uint32_t itcm_bytes = (config == 0) ? 64 * 1024 : 8 * 1024;
   uint32_t dtcm_bytes = (config == 0) ? 64 * 1024 : 4 * 1024;
   itcm_.base = kItcmBase;
@@ -228,6 +238,15 @@ Region* Model::data_region(uint32_t addr, uint32_t size) {
 
 void Model::exec_load(uint32_t addr, int size, bool is_unsigned, Commit* c, uint32_t* value) {
   if ((addr & (size - 1)) != 0) throw TrapException{kExcLoadMisaligned, addr};
+  // Interrupt-controller registers: the model does not model the controller; a 32-bit read
+  // returns 0 here and the scoreboard supplies the design's value.
+  if (in_periph(addr)) {
+    if (size != 4) throw TrapException{kExcLoadAccess, addr};
+    *value = 0;
+    c->mem_addr = addr;
+    c->mem_rmask = 0xfu;
+    return;
+  }
   Region* r = data_region(addr, size);
   if (r == nullptr) throw TrapException{kExcLoadAccess, addr};
   const uint8_t* p = &r->data[addr - r->base];
@@ -241,6 +260,14 @@ void Model::exec_load(uint32_t addr, int size, bool is_unsigned, Commit* c, uint
 
 void Model::exec_store(uint32_t addr, int size, uint32_t value, Commit* c) {
   if ((addr & (size - 1)) != 0) throw TrapException{kExcStoreMisaligned, addr};
+  // A 32-bit write of an interrupt-controller register: no effect on the model's state.
+  if (in_periph(addr)) {
+    if (size != 4) throw TrapException{kExcStoreAccess, addr};
+    c->mem_addr = addr;
+    c->mem_wmask = 0xfu;
+    c->mem_wdata = value;
+    return;
+  }
   Region* r = data_region(addr, size);
   if (r == nullptr) throw TrapException{kExcStoreAccess, addr};
   uint8_t* p = &r->data[addr - r->base];
@@ -293,7 +320,139 @@ void Model::take_trap(uint32_t cause, uint32_t tval, bool interrupt, uint32_t ep
   pc = (interrupt && (mtvec & 1u)) ? base + 4u * cause : base;
 }
 
-void Model::raise_irq(uint32_t cause) { take_trap(cause & 0x7fffffffu, 0, true, pc); }
+// ---------------------------------------------------------------------------------------------
+// Shadow stack (programmer's model, shadow-stack chapter): frame words of the SHWDATA window
+//   0 mepc, 1 mcause, 2 [0] MPIE [2:1] MPP [7:4] level [13:8] source, 3..5 LPSTART0, LPEND0,
+//   LPCOUNT0, 6..8 the same of loop 1, 9 [7:0] f0..f7 [8] Z [9] N [10] V [11] SV,
+//   10..17 a0[31:0], a0[39:32], a1[31:0], ..., a3[39:32]
+// ---------------------------------------------------------------------------------------------
+// The bits a frame word holds.
+uint32_t Model::frame_word_mask(int word, uint32_t v) {
+  switch (word) {
+    case 0:
+    case 1: return v;
+    case 2: {
+      uint32_t mpp = (((v >> 1) & 3u) == 3u) ? 3u : 0u;
+      return (v & 1u) | (mpp << 1) | (v & 0xf0u) | (v & 0x3f00u);
+    }
+    case 3:
+    case 4:
+    case 6:
+    case 7: return v & ~1u;
+    case 5:
+    case 8: return v;
+    case 9: return v & 0xfffu;
+    default: return (word & 1) ? (v & 0xffu) : v;  // odd words 11..17: accumulator bits 39:32
+  }
+}
+
+Model::Frame Model::make_frame() const {
+  Frame fr;
+  uint32_t mpie = (mstatus & kMstatusMpie) ? 1u : 0u;
+  uint32_t mpp = (mstatus >> kMstatusMppShift) & 3u;
+  fr.w[0] = mepc;
+  fr.w[1] = mcause;
+  fr.w[2] = mpie | (mpp << 1) | (cur_level << 4) | (cur_id << 8);
+  for (int i = 0; i < 2; ++i) {
+    fr.w[3 + 3 * i] = lp_start[i];
+    fr.w[4 + 3 * i] = lp_end[i];
+    fr.w[5 + 3 * i] = lp_count[i];
+  }
+  fr.w[9] = sflags | (flag_z << 8) | (flag_n << 9) | (flag_v << 10) | ((dspstat & 1u) << 11);
+  for (int i = 0; i < 4; ++i) {
+    uint64_t a = (uint64_t)acc[i];
+    fr.w[10 + 2 * i] = (uint32_t)a;
+    fr.w[11 + 2 * i] = (uint32_t)(a >> 32) & 0xffu;
+  }
+  for (int k = 0; k < kFrameWords; ++k) fr.w[k] = frame_word_mask(k, fr.w[k]);
+  return fr;
+}
+
+void Model::restore_frame(const Frame& fr) {
+  mepc = fr.w[0] & ~1u;
+  mcause = fr.w[1];
+  mstatus &= ~(kMstatusMpie | kMstatusMppMask);
+  mstatus |= ((fr.w[2] & 1u) ? kMstatusMpie : 0u) | (((fr.w[2] >> 1) & 3u) << kMstatusMppShift);
+  cur_level = (fr.w[2] >> 4) & 0xfu;
+  cur_id = (fr.w[2] >> 8) & 0x3fu;
+  for (int i = 0; i < 2; ++i) {
+    lp_start[i] = fr.w[3 + 3 * i];
+    lp_end[i] = fr.w[4 + 3 * i];
+    lp_count[i] = fr.w[5 + 3 * i];
+  }
+  sflags = fr.w[9] & 0xffu;
+  flag_z = (fr.w[9] >> 8) & 1u;
+  flag_n = (fr.w[9] >> 9) & 1u;
+  flag_v = (fr.w[9] >> 10) & 1u;
+  dspstat = (fr.w[9] >> 11) & 1u;
+  for (int i = 0; i < 4; ++i) {
+    uint64_t a = (uint64_t)fr.w[10 + 2 * i] | ((uint64_t)(fr.w[11 + 2 * i] & 0xffu) << 32);
+    acc[i] = (int64_t)(a << 24) >> 24;
+  }
+}
+
+// The running handler's trap state, kept while an overflow or refill exception is handled.
+void Model::save_trap_state() {
+  sh_save[0] = mepc;
+  sh_save[1] = mcause;
+  sh_save[2] = (mstatus & kMstatusMpie) ? 1u : 0u;
+  sh_save[3] = (mstatus >> kMstatusMppShift) & 3u;
+}
+
+void Model::raise_irq(uint32_t cause) {
+  cause &= 0x7fffffffu;
+  if (cause < kIrqExtBase) {
+    take_trap(cause, 0, true, pc);
+    return;
+  }
+  if (shadow.size() >= shadow_capacity) {
+    // No room for the frame: the interrupt stays pending and software spills the oldest frame.
+    save_trap_state();
+    sh_ovf = 1;
+    sh_refill = 0;
+    take_trap(kExcShadowOverflow, 0, false, pc);
+    return;
+  }
+  shadow.push_back(make_frame());
+  uint32_t mie_bit = mstatus & kMstatusMie;
+  take_trap(cause, 0, true, pc);
+  mstatus |= mie_bit;  // MIE unchanged: a higher level preempts the handler
+  lp_count[0] = 0;
+  lp_count[1] = 0;
+  cur_level = irq_level_;
+  cur_id = (cause - kIrqExtBase) & 0x3fu;
+}
+
+// MRET: the return of a spill or refill handler reloads the saved trap state; an interrupt
+// return (mcause[31]) pops the newest frame, or raises the refill exception when every frame
+// has been spilled.
+void Model::do_mret(uint32_t insn, uint32_t* next_pc) {
+  if (priv != kPrivM) illegal(insn);
+  bool irq_ret = (mcause >> 31) != 0 && !sh_ovf;
+  if (irq_ret && shadow.empty() && sh_spilled > 0) {
+    save_trap_state();
+    sh_ovf = 1;
+    sh_refill = 1;
+    throw TrapException{kExcShadowOverflow, 1};
+  }
+  uint32_t mpp = (mstatus >> kMstatusMppShift) & 3u;
+  uint32_t mpie = (mstatus & kMstatusMpie) ? 1u : 0u;
+  mstatus &= ~(kMstatusMie | kMstatusMppMask);
+  mstatus |= (mpie ? kMstatusMie : 0u) | kMstatusMpie;  // MPP = U
+  priv = mpp;
+  *next_pc = mepc;
+  if (sh_ovf) {
+    mepc = sh_save[0];
+    mcause = sh_save[1];
+    mstatus &= ~(kMstatusMpie | kMstatusMppMask);
+    mstatus |= (sh_save[2] ? kMstatusMpie : 0u) | (sh_save[3] << kMstatusMppShift);
+    sh_ovf = 0;
+    sh_refill = 0;
+  } else if (irq_ret && !shadow.empty()) {
+    restore_frame(shadow.back());
+    shadow.pop_back();
+  }
+}
 
 // ---------------------------------------------------------------------------------------------
 // CSRs
@@ -334,7 +493,13 @@ bool Model::csr_read(uint32_t addr, uint32_t* value) {
     case 0x342: v = mcause; break;
     case 0x343: v = mtval; break;
     case 0x344: v = mip; break;
-    case 0x7C0: v = 0; break;  // shadow-stack status: no entries until the interrupt unit
+    case 0x7C0:
+      v = (uint32_t)shadow.size() | (shadow_capacity << 4) | (sh_ovf << 8) | (sh_refill << 9) |
+          (sh_spilled << 16);
+      break;
+    case 0x7C1: v = sh_wsel; break;
+    case 0x7C2: v = (!shadow.empty() && sh_wsel < (uint32_t)kFrameWords) ? shadow[0].w[sh_wsel] : 0;
+      break;
     case 0xF11: v = 0; break;
     case 0xF12: v = 0; break;
     case 0xF13: v = kMimpid; break;
@@ -402,7 +567,26 @@ bool Model::csr_write(uint32_t addr, uint32_t v) {
     case 0x342: mcause = v; break;
     case 0x343: mtval = v; break;
     case 0x344: break;  // mip: pending bits follow the interrupt lines
-    case 0x7C0: break;
+    case 0x7C0: {
+      // [31:30] command: 1 DROP the oldest frame (spilled), 2 INSERT an oldest frame (refill).
+      uint32_t cmd = v >> 30;
+      if (cmd == 1 && !shadow.empty()) {
+        shadow.erase(shadow.begin());
+        if (sh_spilled < 255) ++sh_spilled;
+      } else if (cmd == 2 && shadow.size() < shadow_capacity && sh_spilled > 0) {
+        Frame fr;
+        for (int k = 0; k < kFrameWords; ++k) fr.w[k] = 0;
+        shadow.insert(shadow.begin(), fr);
+        --sh_spilled;
+      }
+      break;
+    }
+    case 0x7C1: sh_wsel = v & 0x1fu; break;
+    case 0x7C2:
+      if (!shadow.empty() && sh_wsel < (uint32_t)kFrameWords) {
+        shadow[0].w[sh_wsel] = frame_word_mask((int)sh_wsel, v);
+      }
+      break;
     default: return false;
   }
   return true;
@@ -662,13 +846,7 @@ void Model::execute32(uint32_t insn, Commit* c, uint32_t* next_pc) {
         } else if (f12 == 0x001) {
           throw TrapException{kExcBreakpoint, 0};
         } else if (f12 == 0x302) {
-          if (priv != kPrivM) illegal(insn);
-          uint32_t mpp = (mstatus >> kMstatusMppShift) & 3u;
-          uint32_t mpie = (mstatus & kMstatusMpie) ? 1u : 0u;
-          mstatus &= ~(kMstatusMie | kMstatusMppMask);
-          mstatus |= (mpie ? kMstatusMie : 0u) | kMstatusMpie;  // MPP = U
-          priv = mpp;
-          *next_pc = mepc;
+          do_mret(insn, next_pc);
         } else if (f12 == 0x105) {
           // WFI: retires; the wait for an interrupt is a timing matter.
         } else {
@@ -904,6 +1082,8 @@ void od_model_set_reg(unsigned int rd, unsigned int value) {
 unsigned int od_model_read_mem(unsigned int addr) { return g_model.read_mem32(addr); }
 
 void od_model_raise_irq(unsigned int cause) { g_model.raise_irq(cause); }
+
+void od_model_set_irq_level(unsigned int level) { g_model.set_irq_level(level); }
 
 unsigned int od_model_get_reg(unsigned int r) { return (r < 32) ? g_model.x[r] : 0; }
 

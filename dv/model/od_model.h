@@ -42,9 +42,16 @@ void od_model_set_reg(unsigned int rd, unsigned int value);
 unsigned int od_model_read_mem(unsigned int addr);
 
 // Takes interrupt cause before the next instruction: mepc = next pc,
-// mcause = 0x8000_0000 | cause, MPIE = MIE, MIE = 0, MPP = mode, mode = M,
-// pc = mtvec base (direct) or base + 4 * cause (vectored).
+// mcause = 0x8000_0000 | cause, MPIE = MIE, MPP = mode, mode = M,
+// pc = mtvec base (direct) or base + 4 * cause (vectored). A source of the interrupt
+// controller (cause >= 32) leaves MIE unchanged, pushes a shadow-stack frame (running level
+// set to the level given by od_model_set_irq_level), and makes both hardware loops inactive;
+// with the shadow stack full it takes EXC_SHADOW_OVERFLOW instead (mtval = 0). Any other cause
+// clears MIE.
 void od_model_raise_irq(unsigned int cause);
+
+// Effective priority of the next interrupt entry (od_model_raise_irq).
+void od_model_set_irq_level(unsigned int level);
 
 unsigned int od_model_get_reg(unsigned int r);
 unsigned int od_model_get_pc(void);
@@ -117,8 +124,17 @@ enum : uint32_t {
   kExcStoreAccess = 7,
   kExcEcallU = 8,
   kExcEcallM = 11,
+  kExcShadowOverflow = 24,
   kExcHwloopSetup = 25
 };
+
+// Interrupt controller sources enter with cause kIrqExtBase + source.
+constexpr uint32_t kIrqExtBase = 32;
+// Core-local peripheral region (interrupt controller registers), 32-bit accesses only.
+constexpr uint32_t kPeriphBase = 0x80300000u;
+constexpr uint32_t kPeriphBytes = 0x10000u;
+// Shadow-stack frame: words of the SHWDATA window.
+constexpr int kFrameWords = 18;
 
 // IEEE 754 exception flags in fflags order.
 enum : uint32_t { kFlagNX = 1, kFlagUF = 2, kFlagOF = 4, kFlagDZ = 8, kFlagNV = 16 };
@@ -155,6 +171,7 @@ class Model {
   int load_elf(const char* path);
   Commit step();
   void raise_irq(uint32_t cause);
+  void set_irq_level(uint32_t level) { irq_level_ = level & 0xfu; }
   void set_csr_override(uint32_t addr, uint32_t value) { csr_override_[addr] = value; }
   uint32_t read_mem32(uint32_t addr) const;
   uint32_t csr_peek(uint32_t addr);
@@ -196,6 +213,19 @@ class Model {
   uint32_t lp_end[2];
   uint32_t lp_count[2];
   uint32_t lbctl;  // lock-on-fill [0]
+  // Shadow stack and running level
+  struct Frame {
+    uint32_t w[kFrameWords];
+  };
+  std::vector<Frame> shadow;  // index 0 is the oldest frame held
+  uint32_t shadow_capacity;
+  uint32_t sh_spilled;        // frames moved to software (SHSTAT.SPILLED)
+  uint32_t sh_ovf;            // an overflow or refill exception is being handled
+  uint32_t sh_refill;         // it is a refill
+  uint32_t sh_wsel;           // SHWSEL
+  uint32_t sh_save[4];        // mepc, mcause, MPIE, MPP saved by the overflow exception
+  uint32_t cur_level;         // running level, 0 = no handler
+  uint32_t cur_id;            // source of the running handler
 
   int config_;
   Region itcm_;
@@ -225,6 +255,13 @@ class Model {
   void write_x2(uint32_t rd, uint32_t value, Commit* c);
   void write_f(uint32_t rd, uint32_t value, Commit* c);
   Region* data_region(uint32_t addr, uint32_t size);
+  static bool in_periph(uint32_t addr) { return (addr & ~(kPeriphBytes - 1u)) == kPeriphBase; }
+  Frame make_frame() const;
+  void restore_frame(const Frame& fr);
+  static uint32_t frame_word_mask(int word, uint32_t v);
+  void save_trap_state();
+  void do_mret(uint32_t insn, uint32_t* next_pc);
+  uint32_t irq_level_ = 0;
   [[noreturn]] static void illegal(uint32_t insn);
 
   std::map<uint32_t, uint32_t> csr_override_;

@@ -18,13 +18,13 @@ DSP_INNER_MACS = 2 * 30 * 2
 RV32_INNER_MACS = TAPS
 
 
-def run(bdir, cfg, name):
+def run(bdir, cfg, name, plusargs=(), tag=""):
     elf = os.path.join(bdir, "sw", cfg, name + ".elf")
-    trace = os.path.join(bdir, "bench", name + ".trace")
-    log = os.path.join(bdir, "bench", name + ".log")
+    trace = os.path.join(bdir, "bench", name + tag + ".trace")
+    log = os.path.join(bdir, "bench", name + tag + ".log")
     os.makedirs(os.path.dirname(trace), exist_ok=True)
     cmd = [os.path.join(bdir, "sim", cfg, "Vod_tb_top"), "+verilator+rand+reset+2",
-           "+elf=" + elf, "+trace=" + trace]
+           "+elf=" + elf, "+trace=" + trace] + list(plusargs)
     with open(log, "w", encoding="utf-8") as out:
         rc = subprocess.run(cmd, stdout=out, stderr=subprocess.STDOUT, check=False).returncode
     with open(log, encoding="utf-8", errors="replace") as f:
@@ -43,7 +43,18 @@ def run(bdir, cfg, name):
                 values[(pc - addr) // 4] = int(parts[2].split("=")[1], 16)
     if len(values) != 4:
         sys.exit(f"{name}: figures missing in {trace}")
-    return [values[i] for i in range(4)]
+    return [values[i] for i in range(4)], lines
+
+
+def axi_window(name, lines):
+    """The testbench's count of AXI slave beats between bench_window_start and _end."""
+    for line in lines:
+        if line.startswith("axi_window "):
+            f = dict(x.split("=") for x in line.split()[1:])
+            if f["closed"] != "1":
+                break
+            return int(f["cycles"]), int(f["w_beats"]), int(f["r_beats"])
+    sys.exit(f"{name}: no closed AXI window in the log")
 
 
 def main():
@@ -51,8 +62,13 @@ def main():
     ap.add_argument("--build-dir", default="build")
     ap.add_argument("--config", default="npu-control")
     args = ap.parse_args()
-    dsp = run(args.build_dir, args.config, "bench_fir")
-    ref = run(args.build_dir, args.config, "bench_fir_rv32")
+    dsp, _ = run(args.build_dir, args.config, "bench_fir")
+    ref, _ = run(args.build_dir, args.config, "bench_fir_rv32")
+    # bench_fir again while the AXI master agent writes and reads 64-beat INCR bursts into
+    # the upper half of the Y DTCM without pause (the program's own data are not touched)
+    dsp_axi, lines = run(args.build_dir, args.config, "bench_fir", ["+axi_traffic=incr"],
+                         "_axi")
+    win_cycles, w_beats, r_beats = axi_window("bench_fir with AXI traffic", lines)
     macs = TAPS * SAMPLES
     print(f"FIR {TAPS} taps x {SAMPLES} samples, Q15, {args.config}")
     print(f"bench_fir (DSP extension), inner loop (PLXY + MAC2.HQ, steady state): "
@@ -70,6 +86,16 @@ def main():
     met = (DSP_INNER_MACS / dsp[0] >= 2.0) and (dsp[1] / dsp[0] >= 1.9)
     print("requirement, inner loop: 2 MACs per cycle and IPC >= 1.9: " +
           ("met" if met else "NOT met"))
+    beats = w_beats + r_beats
+    slowdown = 100.0 * (dsp_axi[2] - dsp[2]) / dsp[2]
+    print(f"bench_fir with AXI slave traffic into the Y DTCM (64-beat INCR writes and reads): "
+          f"{w_beats} write and {r_beats} read beats in the {win_cycles}-cycle kernel window: "
+          f"{beats / win_cycles:.2f} beats per cycle")
+    print(f"bench_fir kernel with AXI traffic: {dsp_axi[2]} cycles, without: {dsp[2]} cycles: "
+          f"slow-down {slowdown:.1f} %")
+    met_axi = (beats / win_cycles >= 0.5) and (slowdown <= 10.0)
+    print("requirement, AXI slave during the FIR: >= 0.5 beats per cycle and <= 10 % "
+          "slow-down: " + ("met" if met_axi else "NOT met"))
     return 0
 
 

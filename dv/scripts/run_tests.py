@@ -6,7 +6,8 @@ then prints "N passed, M failed" and exits non-zero if a test not listed as a kn
 failed.
 
 tests.list columns: name, configurations (comma-separated), qemu (yes/no), expect
-(pass, or known-fail with the reason in a trailing comment). units.list columns: unit folder,
+(pass, or known-fail with the reason in a trailing comment), then optional testbench plusargs
+(comma-separated, for example +load=axi); a program may be listed again with other plusargs. units.list columns: unit folder,
 top module, configuration, seed, expect, then optional plusargs ({build} stands for the build
 folder); each names one run of a unit testbench binary.
 """
@@ -28,14 +29,16 @@ def parse_list(path):
             text = line.split("#", 1)[0].split()
             if not text:
                 continue
-            if len(text) != 4 or text[2] not in ("yes", "no") or \
+            if len(text) not in (4, 5) or text[2] not in ("yes", "no") or \
                     text[3] not in ("pass", "known-fail"):
-                sys.exit(f"{path}:{lineno}: expected 'name configs qemu expect'")
+                sys.exit(f"{path}:{lineno}: expected 'name configs qemu expect [plusargs]'")
             configs = text[1].split(",")
             for c in configs:
                 if c not in CONFIGS:
                     sys.exit(f"{path}:{lineno}: unknown configuration {c}")
-            tests.append((text[0], configs, text[2] == "yes", text[3] == "known-fail"))
+            plusargs = text[4].split(",") if len(text) == 5 else []
+            tests.append((text[0], configs, text[2] == "yes", text[3] == "known-fail",
+                          plusargs))
     return tests
 
 
@@ -88,30 +91,34 @@ def main():
     # (label, command, known_fail, kind); a QEMU job compares the trace its sim job wrote
     jobs = []
 
-    def add_sim(cfg, name, known, trace):
+    def add_sim(cfg, name, known, trace, plusargs=()):
         elf = os.path.join(bdir, "sw", cfg, name + ".elf")
         seed = zlib.crc32(f"{name}/{cfg}".encode()) % 1000000 + 1
         cmd = [os.path.join(bdir, "sim", cfg, "Vod_tb_top"), "+verilator+rand+reset+2",
-               f"+verilator+seed+{seed}", "+elf=" + elf]
+               f"+verilator+seed+{seed}", "+elf=" + elf] + list(plusargs)
         if trace:
             cmd.append("+trace=" + trace)
-        jobs.append((f"sim {cfg} {name}", cmd, known, "sim"))
+        tag = "".join(plusargs).replace("=", "-")
+        jobs.append((f"sim {cfg} {name}{tag}", cmd, known, "sim"))
 
-    def add_qemu(cfg, name, known):
+    def add_qemu(cfg, name, known, plusargs=()):
         elf = os.path.join(bdir, "sw", cfg, name + ".elf")
-        trace = os.path.join(logdir, f"{name}.trace")
-        add_sim(cfg, name, known, trace)
-        jobs.append((f"qemu {name}", [sys.executable, "dv/scripts/qemu_cmp.py", elf, trace],
+        tag = "".join(plusargs).replace("=", "-")
+        trace = os.path.join(logdir, f"{name}{tag}.trace")
+        add_sim(cfg, name, known, trace, plusargs)
+        jobs.append((f"qemu {name}{tag}", [sys.executable, "dv/scripts/qemu_cmp.py", elf, trace],
                      known, "qemu"))
 
-    for name, configs, qemu, known in parse_list(args.list):
+    for name, configs, qemu, known, plusargs in parse_list(args.list):
         for i, cfg in enumerate(configs):
             if qemu and i == 0:
-                add_qemu(cfg, name, known)
+                add_qemu(cfg, name, known, plusargs)
             else:
-                add_sim(cfg, name, known, None)
+                add_sim(cfg, name, known, None, plusargs)
+    # Random streams: npu-control with the QEMU comparison, sensor-hub against the model only.
     for stream in args.random.split():
         add_qemu("npu-control", f"random_{stream}", False)
+        add_sim("sensor-hub", f"random_{stream}", False, None)
     if args.units:
         for unit, top, cfg, seed, known, extra in parse_units(args.units):
             cmd = [os.path.join(bdir, "unit", unit, cfg, "V" + top), "+verilator+rand+reset+2",

@@ -8,7 +8,13 @@
 // passes), at the first scoreboard mismatch, or when the cycle watchdog (+watchdog=N, in
 // core cycles after reset) fires. It prints "cycles=N retired=N compared=N" and PASS or
 // FAIL, and a failure ends with $fatal so that the simulator exits non-zero.
-// Plusargs: +elf=PATH (required), +watchdog=N, +trace=FILE (commit trace).
+// Plusargs: +elf=PATH (required), +watchdog=N, +trace=FILE (commit trace),
+// +load=axi: load through the AXI slave port after reset with fetch_enable_i low (default
+// +load=backdoor), +axi_readback: then read every loaded word back through AXI and check
+// SLVERR, +axi_traffic=incr|fixed: self-checking DMA bursts into a free TCM region while the
+// program runs (+axi_traffic_base=HEX, +axi_traffic_bytes=N, +axi_traffic_beats=N,
+// +axi_traffic_bank=B), +expect_wrap_conflict: fail unless a slave request met the core at
+// the program's modulo wrap (symbol wrap_ybuf_last).
 // CfgSel selects the configuration: 0 npu-control, 1 sensor-hub.
 module od_tb_top #(
   parameter int CfgSel = 0
@@ -200,11 +206,170 @@ module od_tb_top #(
     return "npu-control";
   endfunction
 
+  // ITCM core-port reads (fetch): all of them, and those of the lines in [lb_window_start,
+  // lb_window_end) after the first back edge to lb_window_start retires, when the program
+  // defines both symbols; a loop-buffer test requires zero reads in that window.
+  logic [31:0]     lb_win_lo;
+  logic [31:0]     lb_win_hi;
+  bit              lb_win_armed = 1'b0;
+  longint unsigned itcm_reads = 0;
+  longint unsigned itcm_win_reads = 0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      if (u_top.u_itcm.core_req_i.req === 1'b1 && u_top.u_itcm.core_req_i.we === 1'b0 &&
+          u_top.u_itcm.core_rsp_o.gnt === 1'b1) begin
+        itcm_reads++;
+        if (lb_win_armed && u_top.u_itcm.core_req_i.addr >= {lb_win_lo[31:3], 3'b000} &&
+            u_top.u_itcm.core_req_i.addr < lb_win_hi) begin
+          itcm_win_reads++;
+        end
+      end
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (lb_win_hi != 32'h0 && rvfi[s].valid === 1'b1 && rvfi[s].trap === 1'b0 &&
+            rvfi[s].pc_wdata == lb_win_lo && rvfi[s].pc_rdata >= lb_win_lo &&
+            rvfi[s].pc_rdata < lb_win_hi) begin
+          lb_win_armed = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Program load through the AXI slave port, read-back, and DMA traffic during the run
+  // ------------------------------------------------------------------------------------------
+  string         load_mode;
+  string         traffic_kind;
+  bit            expect_wrap;
+  od_axi_loader  axi_loader;
+  od_axi_traffic axi_traffic;
+
+  task automatic load_program_axi();
+    axi_loader = new(env.axi_mst);
+    axi_loader.add_region(Cfg.itcm_base, Cfg.itcm_bytes);
+    if (axi_loader.words() == 0) $fatal(1, "%s has nothing in the ITCM", elf_path);
+    axi_loader.add_region(Cfg.xdtcm_base, Cfg.xdtcm_bytes);
+    axi_loader.add_region(Cfg.ydtcm_base, Cfg.ydtcm_bytes);
+    axi_loader.load();
+    $display("[tb] loaded %0d 64-bit words through AXI in %0d bursts", axi_loader.words(),
+             axi_loader.burst_first.size());
+    if ($test$plusargs("axi_readback")) begin
+      axi_loader.check_slverr(Cfg.itcm_base, Cfg.itcm_bytes);
+      axi_loader.check_slverr(Cfg.ydtcm_base, Cfg.ydtcm_bytes);
+      axi_loader.readback();
+      $display("[tb] AXI read-back: %0d words compared with the ELF, SLVERR checked, %0d errors",
+               axi_loader.reads_checked, axi_loader.errors);
+    end
+    if (axi_loader.errors != 0) $fatal(1, "AXI program load: %0d errors", axi_loader.errors);
+  endtask
+
+  // Free region: the upper half of the Y DTCM (at most 4 KB), unless given by plusargs.
+  task automatic start_axi_traffic(input string kind);
+    logic [31:0] base;
+    int unsigned bytes;
+    int unsigned beats;
+    int unsigned bank;
+    logic [63:0] data;
+    if (!$value$plusargs("axi_traffic_base=%h", base)) base = Cfg.ydtcm_base + Cfg.ydtcm_bytes / 2;
+    if (!$value$plusargs("axi_traffic_bytes=%d", bytes)) begin
+      bytes = (Cfg.ydtcm_bytes / 2 > 4096) ? 4096 : Cfg.ydtcm_bytes / 2;
+    end
+    if (!$value$plusargs("axi_traffic_beats=%d", beats)) beats = 64;
+    if (!$value$plusargs("axi_traffic_bank=%d", bank)) bank = 0;
+    for (int unsigned off = 0; off < bytes; off += 8) begin
+      if (od_axi_loader::elf_dword(base + off, data)) begin
+        $fatal(1, "AXI traffic region %08x + %0d overlaps the program at %08x", base, bytes,
+               base + off);
+      end
+    end
+    axi_traffic = new(env.axi_mst, base, bytes, beats,
+                      (kind == "fixed") ? `OD_AXI_BURST_FIXED : `OD_AXI_BURST_INCR, bank);
+    axi_traffic.prepare();
+    $display("[tb] AXI traffic: %s bursts of %0d beats into %08x + %0d bytes (bank %0d)", kind,
+             beats, base, bytes, bank);
+    axi_traffic.run();
+  endtask
+
+  // AXI beats and cycles between the retirement of bench_window_start and of bench_window_end
+  // (symbols of the program), and slave requests meeting the core's Y DTCM access at the
+  // program's modulo wrap (wrap_ybuf_last: the element whose post-modify wraps the pointer),
+  // counted in that window when the program has one.
+  logic [31:0]     win_start_pc;
+  logic [31:0]     win_end_pc;
+  logic [31:0]     wrap_addr;
+  bit              win_open = 1'b0;
+  bit              win_done = 1'b0;
+  longint unsigned win_cycles = 0;
+  longint unsigned win_w_beats = 0;
+  longint unsigned win_r_beats = 0;
+  longint unsigned wrap_cycles = 0;
+  longint unsigned wrap_conflicts = 0;
+  longint unsigned wrap_slave_grants = 0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      if (win_open && !win_done) begin
+        win_cycles++;
+        if (u_axi_slv_if.req.w_valid === 1'b1 && u_axi_slv_if.resp.w_ready === 1'b1) begin
+          win_w_beats++;
+        end
+        if (u_axi_slv_if.resp.r_valid === 1'b1 && u_axi_slv_if.req.r_ready === 1'b1) begin
+          win_r_beats++;
+        end
+      end
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (win_start_pc != 32'h0 && rvfi[s].valid === 1'b1 && rvfi[s].trap === 1'b0) begin
+          if (rvfi[s].pc_rdata == win_start_pc) win_open = 1'b1;
+          if (rvfi[s].pc_rdata == win_end_pc && win_open) win_done = 1'b1;
+        end
+      end
+      // Inside the program's window when it has one.
+      if (wrap_addr != 32'h0 && (win_start_pc == 32'h0 || (win_open && !win_done)) &&
+          u_top.u_ydtcm.core_req_i.req === 1'b1 &&
+          u_top.u_ydtcm.core_req_i.addr[31:2] == wrap_addr[31:2]) begin
+        wrap_cycles++;
+        if (u_top.u_ydtcm.slv_req_i.req === 1'b1 &&
+            u_top.u_ydtcm.slv_req_i.addr[3] == wrap_addr[3]) begin
+          wrap_conflicts++;
+          if (u_top.u_ydtcm.slv_rsp_o.gnt === 1'b1) wrap_slave_grants++;
+        end
+      end
+    end
+  end
+
   task automatic finish_test(input bit pass, input string reason);
     // Let the monitor see the instructions of the last cycle.
     @(posedge clk);
     #1;
     env.mon.close();
+    if (axi_traffic != null) begin
+      axi_traffic.stop = 1'b1;
+      $display("axi_traffic write_bursts=%0d read_bursts=%0d errors=%0d",
+               axi_traffic.write_bursts, axi_traffic.read_bursts, axi_traffic.errors);
+      if (pass && axi_traffic.errors != 0) begin
+        pass = 1'b0;
+        reason = $sformatf("AXI traffic: %0d errors", axi_traffic.errors);
+      end
+    end
+    if (win_start_pc != 32'h0) begin
+      $display("axi_window cycles=%0d w_beats=%0d r_beats=%0d closed=%0d", win_cycles,
+               win_w_beats, win_r_beats, win_done);
+    end
+    if (wrap_addr != 32'h0) begin
+      $display("modulo_wrap core_accesses=%0d slave_conflicts=%0d slave_grants=%0d", wrap_cycles,
+               wrap_conflicts, wrap_slave_grants);
+      if (pass && expect_wrap && wrap_conflicts == 0) begin
+        pass = 1'b0;
+        reason = "no slave request met the core at the modulo wrap";
+      end
+    end
+    $display("itcm_reads=%0d window_reads=%0d", itcm_reads, itcm_win_reads);
+    if (pass && lb_win_hi != 32'h0 && (!lb_win_armed || itcm_win_reads != 0)) begin
+      pass = 1'b0;
+      reason = $sformatf({"loop-buffer window [%08x, %08x): %0d ITCM reads after the first ",
+                          "iteration (armed %0d)"}, lb_win_lo, lb_win_hi, itcm_win_reads,
+                         lb_win_armed);
+    end
     $display("cycles=%0d retired=%0d compared=%0d", cycles, env.mon.retired, env.sb.compared);
     if (pass && !env.sb.failed) begin
       $display("PASS");
@@ -232,7 +397,15 @@ module od_tb_top #(
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = WatchdogDefault;
     if (od_tb_elf_load(elf_path) != 0) $fatal(1, "cannot load %s", elf_path);
     tohost_addr = od_tb_elf_symbol("tohost");
+    lb_win_lo = od_tb_elf_symbol("lb_window_start");
+    lb_win_hi = od_tb_elf_symbol("lb_window_end");
     if (tohost_addr == 32'h0) $fatal(1, "%s has no tohost symbol", elf_path);
+    win_start_pc = od_tb_elf_symbol("bench_window_start");
+    win_end_pc = od_tb_elf_symbol("bench_window_end");
+    wrap_addr = od_tb_elf_symbol("wrap_ybuf_last");
+    expect_wrap = $test$plusargs("expect_wrap_conflict");
+    if (!$value$plusargs("load=%s", load_mode)) load_mode = "backdoor";
+    if (load_mode != "backdoor" && load_mode != "axi") $fatal(1, "+load=backdoor|axi");
     $display("[tb] config %s, program %s, tohost %08x, watchdog %0d cycles", cfg_name(), elf_path,
              tohost_addr, watchdog);
 
@@ -243,7 +416,7 @@ module od_tb_top #(
 
     // Backdoor load while reset is asserted.
     repeat (2) @(posedge clk);
-    load_program();
+    if (load_mode == "backdoor") load_program();
 
     fork
       test.run();
@@ -252,6 +425,14 @@ module od_tb_top #(
     #1;
     rst_n = 1'b1;
     dbg_rst_n = 1'b1;
+    if (load_mode == "axi" || $test$plusargs("axi_traffic")) begin
+      // The slave leaves reset through the reset synchronizer; fetch stays disabled.
+      repeat (4) @(posedge clk);
+      if (load_mode == "axi") load_program_axi();
+      if ($value$plusargs("axi_traffic=%s", traffic_kind)) start_axi_traffic(traffic_kind);
+      @(posedge clk);
+      #1;
+    end
     fetch_enable = 1'b1;
 
     forever begin

@@ -141,6 +141,8 @@ TEST_BEGIN
   la s3, yout
   addi s7, s3, 2 * NS
   .balign 8
+  .globl bench_window_start
+bench_window_start:
   csrr s10, mcycle
   csrr s11, minstret
   .balign 8
@@ -169,6 +171,8 @@ fir_iter:
   addi s3, s3, 4
   sh a5, -2(s3)
   bne s3, s7, fir_iter
+  .globl bench_window_end
+bench_window_end:
   csrr t2, mcycle
   csrr t3, minstret
   sub s4, t2, s10

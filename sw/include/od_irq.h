@@ -1,0 +1,218 @@
+/* od_irq.h: interrupt controller and shadow stack of the Omaha-DSP core: register offsets
+ * and fields, trap-unit CSRs, a header-only C driver, and assembly macros for the vector
+ * table and the shadow-stack spill and refill handler.
+ *
+ * The controller's registers sit at OD_IRQ_BASE (the core-local peripheral region); only
+ * aligned 32-bit loads and stores reach them (a byte or halfword access is an access fault).
+ * Source i enters with mcause = 0x8000_0000 | (32 + i) at mtvec.BASE + 4 * (32 + i) in
+ * vectored mode. The defines are usable from assembly; the driver functions from C only.
+ */
+#ifndef OD_IRQ_H
+#define OD_IRQ_H
+
+#include "od_csr.h"
+
+#define OD_IRQ_BASE        0x80300000
+
+/* Register offsets (word w of a banked vector holds sources 32w..32w+31) */
+#define OD_IRQ_INFO        0x0000 /* RO [7:0] sources, [11:8] priority bits, [15:12] latency */
+#define OD_IRQ_CTRL        0x0004 /* RW [0] EN, [7:4] THRESH */
+#define OD_IRQ_STATUS      0x0008 /* RO [5:0] ID, [11:8] LEVEL, [30] PRESENT, [31] REQ */
+#define OD_IRQ_IE(w)       (0x0100 + 4 * (w))
+#define OD_IRQ_IP(w)       (0x0108 + 4 * (w)) /* write: edge sources take the bit */
+#define OD_IRQ_IPSET(w)    (0x0110 + 4 * (w)) /* WO: 1 sets an edge source's pending bit */
+#define OD_IRQ_IPCLR(w)    (0x0118 + 4 * (w)) /* WO: 1 clears it */
+#define OD_IRQ_TRIG(w)     (0x0120 + 4 * (w)) /* 0 level (high), 1 rising edge */
+#define OD_IRQ_ACTIVE(w)   (0x0128 + 4 * (w)) /* RO: taken, handler not returned */
+#define OD_IRQ_EFFPRIO(k)  (0x0200 + 4 * (k)) /* RO: source 8k+j in [4j+3:4j] */
+#define OD_IRQ_SRC_CFG(i)  (0x1000 + 4 * (i))
+
+/* IC_CTRL fields */
+#define OD_IRQ_CTRL_EN           0x1
+#define OD_IRQ_CTRL_THRESH(t)    (((t) & 0xf) << 4)
+/* SRC_CFG fields: PRIO 0 = never taken; morphing moves the effective priority by MSTEP
+ * towards MLIMIT every MPERIOD cycles while the source waits (pending, enabled, not active) */
+#define OD_IRQ_CFG_PRIO(p)       ((p) & 0xf)
+#define OD_IRQ_CFG_MLIMIT(l)     (((l) & 0xf) << 4)
+#define OD_IRQ_CFG_MSTEP(s)      (((s) & 0xf) << 8)
+#define OD_IRQ_CFG_MDIR_LOWER    (1 << 12)
+#define OD_IRQ_CFG_MEN           (1 << 13)
+#define OD_IRQ_CFG_MPERIOD(n)    (((n) & 0xffff) << 16)
+
+/* Causes and vectors */
+#define OD_IRQ_CAUSE_BASE        32
+#define OD_IRQ_MCAUSE(i)         (0x80000000 | (OD_IRQ_CAUSE_BASE + (i)))
+#define OD_MIE_MEIE              0x800 /* mie.MEIE gates every controller source */
+
+/* Trap-unit CSRs of the shadow stack (machine mode) */
+#define OD_CSR_SHWSEL            0x7C1 /* [4:0] word of the oldest frame in SHWDATA */
+#define OD_CSR_SHWDATA           0x7C2 /* read/write that word */
+/* SHSTAT fields */
+#define OD_SHSTAT_DEPTH_MASK     0x0000000f
+#define OD_SHSTAT_CAPACITY_SHIFT 4
+#define OD_SHSTAT_OVF            0x00000100 /* overflow or refill exception being handled */
+#define OD_SHSTAT_REFILL         0x00000200 /* it is a refill */
+#define OD_SHSTAT_SPILLED_SHIFT  16
+#define OD_SHSTAT_CMD_DROP       0x40000000 /* remove the oldest frame (it has been spilled) */
+#define OD_SHSTAT_CMD_INSERT     0x80000000 /* add a zero frame below the oldest */
+#define OD_SH_FRAME_WORDS        18
+#define OD_SH_FRAME_BYTES        (4 * OD_SH_FRAME_WORDS)
+
+#ifdef __ASSEMBLER__
+
+/* Vector table for mtvec mode 1, first part: label name (aligned to 64 bytes), then the
+ * words of causes 0..31 (word 0 takes every exception) jumping to exc_label. The word of
+ * source i (cause 32 + i) follows: the program lists `j handler` for sources 0, 1, ... */
+.macro OD_IRQ_VECTORS_HEAD name, exc_label
+  .balign 64
+\name:
+  .rept 32
+  j \exc_label
+  .endr
+.endm
+
+/* Shadow-stack spill and refill handler (entered as the exception EXC_SHADOW_OVERFLOW, with
+ * MIE = 0). mscratch must hold the address of the save area of OD_SHADOW_SPILL_DATA. Overflow
+ * (SHSTAT.REFILL = 0): the oldest frame is read through SHWSEL/SHWDATA into the software
+ * stack and dropped. Refill (REFILL = 1): a frame is inserted and written from the newest
+ * spilled one. Then MRET, which restores the trap state saved by the exception. Uses no
+ * register it does not restore; touches only the save area and the spill stack. */
+.macro OD_SHADOW_SPILL_HANDLER label
+\label:
+  csrrw t0, mscratch, t0
+  sw t1, 0(t0)
+  sw t2, 4(t0)
+  sw t3, 8(t0)
+  lw t1, 12(t0)
+  csrr t2, OD_CSR_SHSTAT
+  andi t2, t2, OD_SHSTAT_REFILL
+  bnez t2, .Lod_refill\@
+  li t2, 0
+.Lod_spill_word\@:
+  csrw OD_CSR_SHWSEL, t2
+  csrr t3, OD_CSR_SHWDATA
+  sw t3, 0(t1)
+  addi t1, t1, 4
+  addi t2, t2, 1
+  li t3, OD_SH_FRAME_WORDS
+  bltu t2, t3, .Lod_spill_word\@
+  li t3, OD_SHSTAT_CMD_DROP
+  csrw OD_CSR_SHSTAT, t3
+  j .Lod_done\@
+.Lod_refill\@:
+  addi t1, t1, -OD_SH_FRAME_BYTES
+  li t3, OD_SHSTAT_CMD_INSERT
+  csrw OD_CSR_SHSTAT, t3
+  li t2, 0
+.Lod_refill_word\@:
+  csrw OD_CSR_SHWSEL, t2
+  slli t3, t2, 2
+  add t3, t3, t1
+  lw t3, 0(t3)
+  csrw OD_CSR_SHWDATA, t3
+  addi t2, t2, 1
+  li t3, OD_SH_FRAME_WORDS
+  bltu t2, t3, .Lod_refill_word\@
+.Lod_done\@:
+  sw t1, 12(t0)
+  lw t1, 0(t0)
+  lw t2, 4(t0)
+  lw t3, 8(t0)
+  csrrw t0, mscratch, t0
+  mret
+.endm
+
+/* Save area (label) and spill stack for nframes frames, in .bss. */
+.macro OD_SHADOW_SPILL_DATA label, nframes
+  .pushsection .bss
+  .balign 4
+\label:
+  .space 16
+\label\()_stack:
+  .space OD_SH_FRAME_BYTES * \nframes
+  .popsection
+.endm
+
+/* Points mscratch at the save area and resets the spill stack. Uses t0, t1. */
+.macro OD_SHADOW_SPILL_INIT label
+  la t0, \label
+  la t1, \label\()_stack
+  sw t1, 12(t0)
+  csrw mscratch, t0
+.endm
+
+#else /* C */
+
+#include <stdint.h>
+
+static inline volatile uint32_t *od_irq_reg(uint32_t offset)
+{
+  return (volatile uint32_t *)(OD_IRQ_BASE + offset);
+}
+
+static inline uint32_t od_irq_sources(void)
+{
+  return *od_irq_reg(OD_IRQ_INFO) & 0xff;
+}
+
+/* Source set-up: trigger (1 edge, 0 level), priority (0..15, 0 never taken), enable. */
+static inline void od_irq_setup(unsigned src, int edge, unsigned prio, int enable)
+{
+  uint32_t bit = 1u << (src & 31);
+  unsigned w = src >> 5;
+  *od_irq_reg(OD_IRQ_SRC_CFG(src)) = OD_IRQ_CFG_PRIO(prio);
+  uint32_t trig = *od_irq_reg(OD_IRQ_TRIG(w));
+  *od_irq_reg(OD_IRQ_TRIG(w)) = edge ? (trig | bit) : (trig & ~bit);
+  uint32_t ie = *od_irq_reg(OD_IRQ_IE(w));
+  *od_irq_reg(OD_IRQ_IE(w)) = enable ? (ie | bit) : (ie & ~bit);
+}
+
+/* Morphing: from prio, move by step towards limit every period cycles while waiting. */
+static inline void od_irq_morph(unsigned src, unsigned prio, unsigned limit, unsigned step,
+                                int lower, unsigned period)
+{
+  *od_irq_reg(OD_IRQ_SRC_CFG(src)) = OD_IRQ_CFG_PRIO(prio) | OD_IRQ_CFG_MLIMIT(limit) |
+                                     OD_IRQ_CFG_MSTEP(step) |
+                                     (lower ? OD_IRQ_CFG_MDIR_LOWER : 0) | OD_IRQ_CFG_MEN |
+                                     OD_IRQ_CFG_MPERIOD(period);
+}
+
+static inline void od_irq_set_pending(unsigned src)
+{
+  *od_irq_reg(OD_IRQ_IPSET(src >> 5)) = 1u << (src & 31);
+}
+
+static inline void od_irq_clear_pending(unsigned src)
+{
+  *od_irq_reg(OD_IRQ_IPCLR(src >> 5)) = 1u << (src & 31);
+}
+
+/* Presentation on with a threshold, mie.MEIE and mstatus.MIE on. */
+static inline void od_irq_enable(unsigned thresh)
+{
+  *od_irq_reg(OD_IRQ_CTRL) = OD_IRQ_CTRL_EN | OD_IRQ_CTRL_THRESH(thresh);
+  __asm__ volatile("csrs mie, %0" : : "r"(OD_MIE_MEIE));
+  __asm__ volatile("csrs mstatus, %0" : : "r"(OD_MSTATUS_MIE));
+}
+
+static inline void od_irq_disable(void)
+{
+  __asm__ volatile("csrc mstatus, %0" : : "r"(OD_MSTATUS_MIE));
+}
+
+/* Vectored mode: table built with OD_IRQ_VECTOR_TABLE. */
+static inline void od_irq_set_vectors(const void *table)
+{
+  __asm__ volatile("csrw mtvec, %0" : : "r"((uint32_t)table | 1u));
+}
+
+static inline uint32_t od_shstat(void)
+{
+  uint32_t v;
+  __asm__ volatile("csrr %0, 0x7C0" : "=r"(v));
+  return v;
+}
+
+#endif /* __ASSEMBLER__ */
+
+#endif /* OD_IRQ_H */
