@@ -5,6 +5,7 @@ rtl/pkg/od_bus_pkg.sv
 -f rtl/common/od_common.f
 -f rtl/tcm/od_tcm.f
 -f rtl/axi/od_axi.f
+-f rtl/irq/od_irq.f
 -f rtl/hwloop/od_hwloop.f
 -f rtl/fetch/od_fetch.f
 -f rtl/align/od_align.f

@@ -9,6 +9,10 @@
 // the cycle. The DSP-extension CSRs DSPSTAT and DSPFLAGS are held by the branch file. The
 // exception flags of the FP instruction retiring in W go to fflags (fflags_acc_*); frm_o is
 // the dynamic rounding mode for issue and E1.
+// Interrupts (od_trap): an entry is taken after this cycle's retiring instructions when W
+// holds no exception, CSR or system instruction; it flushes like a trap. An MRET of an
+// interrupt handler pops the shadow stack or tail-chains; one that finds every frame spilled
+// traps with EXC_SHADOW_OVERFLOW (mtval 1). entry_o reports an entry for the retirement port.
 module od_commit
   import od_pkg::*;
   import od_core_pkg::*;
@@ -45,7 +49,28 @@ module od_commit
   // F extension: flags of the FP instruction retiring in W, dynamic rounding mode
   input  logic                 fflags_acc_valid_i,
   input  logic [4:0]           fflags_acc_i,
-  output logic [2:0]           frm_o
+  output logic [2:0]           frm_o,
+  // flush from W by the hardware-loop unit (LB.LOCK, LB.UNLOCK, loop CSR write), to its pc
+  input  logic                  lp_flush_i,
+  input  logic [31:0]           lp_flush_pc_i,
+  // interrupt controller
+  input  logic                  irq_valid_i,
+  input  logic [5:0]            irq_id_i,
+  input  logic [IRQ_PRIO_W-1:0] irq_level_i,
+  output logic [IRQ_PRIO_W-1:0] irq_cur_level_o,
+  output logic                  irq_ack_o,
+  output logic [5:0]            irq_ack_id_o,
+  output logic                  irq_done_o,
+  output logic [5:0]            irq_done_id_o,
+  // shadow stack: DSP state
+  input  od_sh_dsp_t            dsp_i,
+  output logic                  dsp_restore_o,
+  output od_sh_dsp_t            dsp_restore_data_o,
+  output logic                  lp_clear_o,
+  // interrupt entry, for the retirement port
+  output logic                  entry_o,
+  output logic [31:0]           entry_cause_o,
+  output logic [IRQ_PRIO_W-1:0] entry_level_o
 );
 
   od_priv_e             priv;
@@ -67,6 +92,7 @@ module od_commit
   logic [NUM_SLOTS-1:0] trapped;
   logic                 mret;
   logic                 fence_i;
+  logic                 refill;     // an interrupt-return MRET finds every frame spilled
 
   assign csr_valid = w_valid_i[0] && (w_i[0].unit == UNIT_CSR) && !w_i[0].exc;
 
@@ -90,9 +116,10 @@ module od_commit
           w_tval[0] = '0;
         end
         SYS_MRET: begin
-          w_exc[0] = (priv != PRIV_M);
-          w_cause[0] = EXC_ILLEGAL;
-          w_tval[0] = w_i[0].insn;
+          // An interrupt return with every frame spilled traps to the refill handler.
+          w_exc[0] = (priv != PRIV_M) || refill;
+          w_cause[0] = (priv != PRIV_M) ? EXC_ILLEGAL : EXC_SHADOW_OVERFLOW;
+          w_tval[0] = (priv != PRIV_M) ? w_i[0].insn : 32'd1;
         end
         default: ;
       endcase
@@ -122,8 +149,116 @@ module od_commit
 
   assign mret = retire[0] && (w_i[0].unit == UNIT_SYS) && (w_i[0].sys_op == SYS_MRET);
   assign fence_i = retire[0] && (w_i[0].unit == UNIT_SYS) && (w_i[0].sys_op == SYS_FENCE_I);
-  assign flush_o = trap || mret || fence_i;
-  assign flush_pc_o = trap ? trap_pc : (mret ? mepc : w_i[0].next_pc);
+
+  // ------------------------------------------------------------------------------------------
+  // Interrupts and the shadow stack
+  // ------------------------------------------------------------------------------------------
+  logic                  refill_trap;
+  logic                  boundary_ok;
+  logic                  retire_any;
+  logic [31:0]           w_next_pc;
+  logic                  irq_take;
+  logic                  irq_ovf;
+  logic [6:0]            irq_cause;
+  logic [31:0]           irq_epc;
+  logic                  tail;
+  logic                  pop;
+  logic                  mret_load;
+  logic [31:0]           mret_mepc;
+  logic [31:0]           mret_mcause;
+  logic                  mret_mpie;
+  od_priv_e              mret_mpp;
+  logic                  mstatus_mie;
+  logic                  mpie;
+  od_priv_e              mpp;
+  logic                  meie;
+  logic [31:0]           mcause;
+  logic [31:0]           shstat;
+  logic [31:0]           shwsel;
+  logic [31:0]           shwdata;
+  logic                  shstat_we;
+  logic                  shwsel_we;
+  logic                  shwdata_we;
+  logic                  csr_trap;
+  logic                  csr_irq;
+  logic [6:0]            csr_cause;
+  logic [31:0]           csr_tval;
+  logic [31:0]           csr_epc;
+
+  assign refill_trap = trap && trapped[0] && (w_i[0].unit == UNIT_SYS) &&
+                       (w_i[0].sys_op == SYS_MRET) && (priv == PRIV_M);
+  // CSR, system and loop-unit instructions change the state the entry depends on, or
+  // redirect: the entry waits for the next cycle.
+  assign boundary_ok = !trap &&
+                       !(w_valid_i[0] && (w_i[0].unit inside {UNIT_CSR, UNIT_SYS, UNIT_LOOP}));
+  assign retire_any = retire[0] || retire[1];
+  assign w_next_pc = retire[wy] ? w_i[wy].next_pc : w_i[wo].next_pc;
+
+  od_trap #(
+    .Cfg(Cfg)
+  ) u_trap (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .irq_valid_i        (irq_valid_i),
+    .irq_id_i           (irq_id_i),
+    .irq_level_i        (irq_level_i),
+    .cur_level_o        (irq_cur_level_o),
+    .irq_ack_o          (irq_ack_o),
+    .irq_ack_id_o       (irq_ack_id_o),
+    .irq_done_o         (irq_done_o),
+    .irq_done_id_o      (irq_done_id_o),
+    .mstatus_mie_i      (mstatus_mie),
+    .mpie_i             (mpie),
+    .mpp_i              (mpp),
+    .priv_i             (priv),
+    .meie_i             (meie),
+    .mepc_i             (mepc),
+    .mcause_i           (mcause),
+    .boundary_ok_i      (boundary_ok),
+    .retire_any_i       (retire_any),
+    .w_next_pc_i        (w_next_pc),
+    .mret_i             (mret),
+    .refill_trap_i      (refill_trap),
+    .flush_i            (flush_o || lp_flush_i),
+    .flush_pc_i         (lp_flush_i ? lp_flush_pc_i : flush_pc_o),
+    .irq_take_o         (irq_take),
+    .irq_ovf_o          (irq_ovf),
+    .irq_cause_o        (irq_cause),
+    .irq_epc_o          (irq_epc),
+    .tail_o             (tail),
+    .pop_o              (pop),
+    .refill_o           (refill),
+    .mret_load_o        (mret_load),
+    .mret_mepc_o        (mret_mepc),
+    .mret_mcause_o      (mret_mcause),
+    .mret_mpie_o        (mret_mpie),
+    .mret_mpp_o         (mret_mpp),
+    .dsp_i              (dsp_i),
+    .dsp_restore_o      (dsp_restore_o),
+    .dsp_restore_data_o (dsp_restore_data_o),
+    .lp_clear_o         (lp_clear_o),
+    .shstat_o           (shstat),
+    .shwsel_o           (shwsel),
+    .shwdata_o          (shwdata),
+    .shstat_we_i        (shstat_we),
+    .shwsel_we_i        (shwsel_we),
+    .shwdata_we_i       (shwdata_we),
+    .csr_wdata_i        (dsp_wdata_o),
+    .entry_o            (entry_o),
+    .entry_cause_o      (entry_cause_o),
+    .entry_level_o      (entry_level_o)
+  );
+
+  // The CSR file sees an exception, an interrupt entry or an overflow as one trap.
+  assign csr_trap = trap || irq_take || irq_ovf;
+  assign csr_irq = !trap && (irq_take || tail);
+  assign csr_cause = trap ? 7'(w_cause[trap_pipe]) :
+                     ((irq_take || tail) ? irq_cause : 7'(EXC_SHADOW_OVERFLOW));
+  assign csr_tval = trap ? w_tval[trap_pipe] : 32'h0;
+  assign csr_epc = trap ? w_i[trap_pipe].pc : irq_epc;
+
+  assign flush_o = trap || mret || fence_i || irq_take || irq_ovf;
+  assign flush_pc_o = (csr_trap || tail) ? trap_pc : (mret ? mepc : w_i[0].next_pc);
 
   od_csr #(
     .Cfg(Cfg)
@@ -140,15 +275,32 @@ module od_commit
     .csr_write_i   (w_i[0].csr_write),
     .csr_rdata_o   (csr_rdata),
     .csr_illegal_o (csr_illegal),
-    .trap_i        (trap),
-    .trap_irq_i    (1'b0),
-    .trap_cause_i  (w_cause[trap_pipe]),
-    .trap_tval_i   (w_tval[trap_pipe]),
-    .trap_epc_i    (w_i[trap_pipe].pc),
+    .trap_i        (csr_trap),
+    .trap_irq_i    (csr_irq),
+    .trap_cause_i  (csr_cause),
+    .trap_tval_i   (csr_tval),
+    .trap_epc_i    (csr_epc),
     .mret_i        (mret),
+    .mret_load_i   (mret_load),
+    .mret_mepc_i   (mret_mepc),
+    .mret_mcause_i (mret_mcause),
+    .mret_mpie_i   (mret_mpie),
+    .mret_mpp_i    (mret_mpp),
+    .tail_i        (tail),
     .trap_pc_o     (trap_pc),
     .mepc_o        (mepc),
     .priv_o        (priv),
+    .mstatus_mie_o (mstatus_mie),
+    .mpie_o        (mpie),
+    .mpp_o         (mpp),
+    .meie_o        (meie),
+    .mcause_o      (mcause),
+    .shstat_i      (shstat),
+    .shwsel_i      (shwsel),
+    .shwdata_i     (shwdata),
+    .shstat_we_o   (shstat_we),
+    .shwsel_we_o   (shwsel_we),
+    .shwdata_we_o  (shwdata_we),
     .instret_inc_i (2'(retire[0]) + 2'(retire[1])),
     .fflags_acc_valid_i (fflags_acc_valid_i),
     .fflags_acc_i  (fflags_acc_i),
@@ -164,8 +316,9 @@ module od_commit
   assign trapped_o = trapped;
   assign trap_o = trap;
   assign mret_o = mret;
+  // trap_pc_o and mepc_o are the next pc of a trapped instruction and of a retiring MRET.
   assign trap_pc_o = trap_pc;
-  assign mepc_o = mepc;
+  assign mepc_o = tail ? trap_pc : mepc;
   assign csr_rdata_o = csr_rdata;
   assign priv_o = priv;
 
@@ -181,6 +334,9 @@ module od_commit
   // An instruction retires or traps, never both; a trap names one instruction.
   a_retire_trap_excl :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ((retire & trapped) == '0));
+  // A pop and a tail-chain happen only with a retiring MRET.
+  a_pop_mret :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(pop || tail) || mret));
   a_trap_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!trap || $onehot(trapped)));
   /* verilator lint_on SYNCASYNCNET */

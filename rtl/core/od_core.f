@@ -13,6 +13,8 @@ rtl/core/od_flag_pipe.sv
 rtl/core/od_dsp_pipe.sv
 rtl/core/od_fwd.sv
 rtl/core/od_retire.sv
+rtl/core/od_shadow_stack.sv
+rtl/core/od_trap.sv
 rtl/core/od_csr.sv
 rtl/core/od_commit.sv
 rtl/core/od_issue.sv

@@ -15,8 +15,12 @@
 // instructions: one stall at distance 1; MAC to MAC on one accumulator: none; CSR read: two;
 // FPU results (FP or integer, written at W, read in D): two. A mispredict in E1 redirects the
 // front end in the same cycle (redirect_o), a trap, mret or FENCE.I at W likewise. Only D and
-// E1 stall. WFI retires as a no-operation (no interrupt sources yet): sleeping_o stays 0.
-// rvfi_o (od_retire) reports the instructions that left W in the previous cycle.
+// E1 stall. Interrupts (od_commit, od_trap): the controller's request is taken at W after the
+// cycle's retiring instructions and flushes E2, E1, D and the front end; the shadow stack
+// saves the branch file and the accumulators (not the hardware-loop registers). The LSU
+// reaches the controller's registers through periph_req_o. WFI retires as a no-operation:
+// sleeping_o stays 0. rvfi_o (od_retire) reports the instructions that left W in the
+// previous cycle.
 module od_core
   import od_pkg::*;
   import od_core_pkg::*;
@@ -42,6 +46,18 @@ module od_core
   output od_hwloop_pkg::od_lp_set_t lp_restore_o,
   output logic            lb_lock_on_fill_o,
   output logic            lb_unlock_all_o,
+  // core-local peripheral registers (interrupt controller)
+  output tcm_req_t        periph_req_o,
+  input  tcm_rsp_t        periph_rsp_i,
+  // interrupt controller
+  input  logic                  irq_valid_i,
+  input  logic [5:0]            irq_id_i,
+  input  logic [IRQ_PRIO_W-1:0] irq_level_i,
+  output logic [IRQ_PRIO_W-1:0] irq_cur_level_o,
+  output logic                  irq_ack_o,
+  output logic [5:0]            irq_ack_id_o,
+  output logic                  irq_done_o,
+  output logic [5:0]            irq_done_id_o,
   // status
   output logic            sleeping_o,   // WFI
   // retirement
@@ -61,9 +77,8 @@ module od_core
   logic                 e1_adv;         // E1 moves to E2 at the end of the cycle
   logic [NUM_SLOTS-1:0] e1_kill;        // younger E1 instruction squashed by an older one
   logic [2:0]           frm;            // dynamic rounding mode (CSR frm)
-  // Interrupt injection squashes D and E1 and replays them after the handler: it must also
-  // cancel the FPU operation in E1 (an iterating FDIV.S/FSQRT.S stops at once, E2 and W
-  // proceed), through the FPU's kill_e1_i. Driven by the interrupt unit; 0 until it lands.
+  // Squash of the FPU operation in E1 alone (kill_e1_i). An interrupt entry flushes from W
+  // (flush_w cancels every FPU stage and an iterating FDIV.S/FSQRT.S), so it is not used.
   logic                 irq_e1_kill;
 
   assign irq_e1_kill = 1'b0;
@@ -362,6 +377,10 @@ module od_core
   logic [31:0]          dsp_wdata;
   logic [31:0]          dspstat;
   logic [31:0]          dspflags;
+  logic [NUM_SFLAGS+3:0] flags_saved;
+  logic                 dsp_restore;
+  od_sh_dsp_t           dsp_restore_data;
+  od_sh_dsp_t           dsp_saved;
 
   for (genvar p = 0; p < NUM_SLOTS; p++) begin : gen_flag_in
     assign e1_pred[p] = e1_dec_q[p].pred;
@@ -391,7 +410,10 @@ module od_core
     .csr_stat_we_i     (dspstat_we),
     .csr_wdata_i       (dsp_wdata),
     .csr_flags_rdata_o (dspflags),
-    .csr_stat_rdata_o  (dspstat)
+    .csr_stat_rdata_o  (dspstat),
+    .saved_o           (flags_saved),
+    .restore_i         (dsp_restore),
+    .restore_data_i    (dsp_restore_data.flags)
   );
 
   od_branch_unit u_branch_unit (
@@ -669,7 +691,9 @@ module od_core
     .xdtcm_req_o      (xdtcm_req_o),
     .xdtcm_rsp_i      (xdtcm_rsp_i),
     .ydtcm_req_o      (ydtcm_req_o),
-    .ydtcm_rsp_i      (ydtcm_rsp_i)
+    .ydtcm_rsp_i      (ydtcm_rsp_i),
+    .periph_req_o     (periph_req_o),
+    .periph_rsp_i     (periph_rsp_i)
   );
 
   assign e1_adv = !(div_hold || lsu_hold || fpu_hold);
@@ -682,6 +706,11 @@ module od_core
   logic             mac_n;
   logic             mac_v;
   logic [ACC_W-1:0] acc [NUM_ACC];
+  logic [ACC_W-1:0] acc_restore_data [NUM_ACC];
+
+  for (genvar i = 0; i < NUM_ACC; i++) begin : gen_acc_restore
+    assign acc_restore_data[i] = dsp_restore_data.acc[i];
+  end
 
   od_dsp_pipe u_dsp_pipe (
     .clk_i            (clk_i),
@@ -703,13 +732,21 @@ module od_core
     .w_gpr_o          (mac_gpr),
     .w_z_o            (mac_z),
     .w_n_o            (mac_n),
-    .w_v_o            (mac_v),
-    .acc_o            (acc)
+    .w_v_o              (mac_v),
+    .acc_o              (acc),
+    .acc_restore_i      (dsp_restore),
+    .acc_restore_data_i (acc_restore_data)
   );
 
-  // The architectural accumulators are for the shadow stack and debug, which land later.
-  logic unused_acc;
-  assign unused_acc = ^{acc[0], acc[1], acc[2], acc[3]};
+  // State the shadow stack saves on interrupt entry. The hardware-loop unit has no save port:
+  // the loop part of the frame is zero.
+  always_comb begin
+    dsp_saved.lp = '0;
+    dsp_saved.flags = flags_saved;
+    for (int unsigned i = 0; i < NUM_ACC; i++) begin
+      dsp_saved.acc[i] = acc[i];
+    end
+  end
 
   // ------------------------------------------------------------------------------------------
   // E1 -> E2
@@ -888,6 +925,10 @@ module od_core
   logic                 fpu_accrue;     // the FP instruction of pipe 1 retires: accrue fflags
 
   assign fpu_accrue = retire[1] && (w_q[1].unit == UNIT_FPU);
+  logic                 lp_clear;
+  logic                 entry;
+  logic [31:0]          entry_cause;
+  logic [IRQ_PRIO_W-1:0] entry_level;
 
   od_commit #(
     .Cfg(Cfg)
@@ -917,8 +958,30 @@ module od_core
     .dsp_wdata_o   (dsp_wdata),
     .fflags_acc_valid_i (fpu_accrue),
     .fflags_acc_i  (fpu_fflags),
-    .frm_o         (frm)
+    .frm_o         (frm),
+    .lp_flush_i         (lp_flush),
+    .lp_flush_pc_i      (lp_flush_pc),
+    .irq_valid_i        (irq_valid_i),
+    .irq_id_i           (irq_id_i),
+    .irq_level_i        (irq_level_i),
+    .irq_cur_level_o    (irq_cur_level_o),
+    .irq_ack_o          (irq_ack_o),
+    .irq_ack_id_o       (irq_ack_id_o),
+    .irq_done_o         (irq_done_o),
+    .irq_done_id_o      (irq_done_id_o),
+    .dsp_i              (dsp_saved),
+    .dsp_restore_o      (dsp_restore),
+    .dsp_restore_data_o (dsp_restore_data),
+    .lp_clear_o         (lp_clear),
+    .entry_o            (entry),
+    .entry_cause_o      (entry_cause),
+    .entry_level_o      (entry_level)
   );
+
+  // The hardware-loop unit has no save or restore port: the loop words of a frame are zero
+  // and lp_clear is not used (interrupted loops keep running from their registers).
+  logic unused_lp;
+  assign unused_lp = ^{lp_clear, dsp_restore_data.lp};
 
   assign w_commit = retire[0] && w_q[0].store;
 
@@ -1035,6 +1098,9 @@ module od_core
     .mret_i       (mret),
     .mepc_i       (mepc),
     .priv_i       (priv),
+    .entry_i      (entry),
+    .entry_cause_i(entry_cause),
+    .entry_level_i(entry_level),
     .rvfi_o       (rvfi_o)
   );
 

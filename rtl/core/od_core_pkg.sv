@@ -1,7 +1,7 @@
 // od_core_pkg: types shared by the back-end modules of the core (od_core, od_agu,
-// od_flag_pipe, od_retire): branch-file writes and pointer-register updates carried through
-// the E2 and W pipeline registers, and the E2/W pipeline register itself. No logic; no
-// latency.
+// od_flag_pipe, od_retire, od_trap, od_shadow_stack): branch-file writes and pointer-register
+// updates carried through the E2 and W pipeline registers, the E2/W pipeline register itself
+// and the shadow-stack frame. No logic; no latency.
 package od_core_pkg;
 
   // Write of the branch file by one instruction: a static flag (compares and flag logic)
@@ -79,5 +79,29 @@ package od_core_pkg;
     logic [31:0]          mem_wdata;
     logic [31:0]          mem_rdata;
   } od_ex_t;
+
+  // Shadow-stack frame, trap part: the trap state of the interrupted context, saved in the W
+  // cycle of the interrupt entry.
+  typedef struct packed {
+    logic [31:0]                   mepc;
+    logic [31:0]                   mcause;
+    logic                          mpie;
+    logic                          mpp_m;    // MPP = M (else U)
+    logic [od_pkg::IRQ_PRIO_W-1:0] level;    // running level, 0 = no handler
+    logic [5:0]                    id;       // source of the running handler
+  } od_sh_trap_t;
+
+  // Shadow-stack frame, DSP part: the architectural state after the commits of the entry
+  // cycle (captured one cycle later, when no instruction is in E2 or W).
+  typedef struct packed {
+    od_hwloop_pkg::od_lp_set_t                      lp;
+    logic [od_pkg::NUM_SFLAGS+3:0]                  flags;  // {SV, V, N, Z, f7..f0}
+    logic [od_pkg::NUM_ACC-1:0][od_pkg::ACC_W-1:0]  acc;
+  } od_sh_dsp_t;
+
+  typedef struct packed {
+    od_sh_trap_t trap;
+    od_sh_dsp_t  dsp;
+  } od_sh_frame_t;
 
 endpackage

@@ -5,8 +5,12 @@
 // an access above the current privilege and a user counter read not enabled in mcounteren.
 // The write takes effect at the end of the cycle when the instruction is not illegal.
 // Trap entry (trap_i) and mret (mret_i) update mstatus, mepc, mcause, mtval and the mode at
-// the end of the cycle; trap_pc_o (mtvec, direct or vectored for interrupts) and mepc_o are
-// combinational from the registers for the redirect of the same cycle.
+// the end of the cycle; trap_pc_o (mtvec, direct or vectored for interrupts: base + 4 x cause,
+// cause up to 95) and mepc_o are combinational from the registers for the redirect of the
+// same cycle. An interrupt entry leaves mstatus.MIE unchanged (the running level gates
+// preemption); mret_load_i makes an mret then load mepc, mcause, MPIE and MPP (shadow-stack
+// pop or the return of a spill handler); tail_i (an mret that tail-chains) only sets mcause
+// and MIE = MPIE. SHSTAT, SHWSEL and SHWDATA are held by the trap unit (sh*_i, sh*_we_o).
 // mcycle counts every cycle; minstret counts the instructions retired by both slots
 // (instret_inc_i). A CSR write to a counter takes precedence over its increment.
 // fflags, frm and fcsr are held here. The FP instruction retiring in W accrues its exception
@@ -41,13 +45,32 @@ module od_csr
   // trap entry and return at W
   input  logic          trap_i,
   input  logic          trap_irq_i,     // the trap is an interrupt
-  input  logic [4:0]    trap_cause_i,
+  input  logic [6:0]    trap_cause_i,
   input  logic [31:0]   trap_tval_i,
   input  logic [31:0]   trap_epc_i,
   input  logic          mret_i,
+  input  logic          mret_load_i,
+  input  logic [31:0]   mret_mepc_i,
+  input  logic [31:0]   mret_mcause_i,
+  input  logic          mret_mpie_i,
+  input  od_priv_e      mret_mpp_i,
+  input  logic          tail_i,
   output logic [31:0]   trap_pc_o,
   output logic [31:0]   mepc_o,
   output od_priv_e      priv_o,
+  // state for the trap unit
+  output logic          mstatus_mie_o,
+  output logic          mpie_o,
+  output od_priv_e      mpp_o,
+  output logic          meie_o,
+  output logic [31:0]   mcause_o,
+  // shadow-stack CSRs of the trap unit
+  input  logic [31:0]   shstat_i,
+  input  logic [31:0]   shwsel_i,
+  input  logic [31:0]   shwdata_i,
+  output logic          shstat_we_o,
+  output logic          shwsel_we_o,
+  output logic          shwdata_we_o,
   // counters
   input  logic [1:0]    instret_inc_i,
   // F extension: flag accrual at W and the dynamic rounding mode
@@ -69,6 +92,7 @@ module od_csr
   localparam int unsigned MstatusMppHi = 12;
   // mie bits that exist: software, timer, external and the platform interrupts 16..31
   localparam logic [31:0] MieMask = 32'hFFFF_0888;
+  localparam int unsigned MieMeie = 11;
   // mcounteren bits: CY and IR (there is no time CSR)
   localparam logic [31:0] McounterenMask = 32'h0000_0005;
   localparam int unsigned CntCy = 0;
@@ -165,8 +189,9 @@ module od_csr
       CSR_MARCHID:    csr_rdata_o = MARCHID_VALUE;
       CSR_MIMPID:     csr_rdata_o = MIMPID_VALUE;
       CSR_MHARTID:    csr_rdata_o = '0;
-      // Shadow-stack status: no entries until the interrupt unit lands; writes are ignored.
-      CSR_SHSTAT:     csr_rdata_o = '0;
+      CSR_SHSTAT:     csr_rdata_o = shstat_i;
+      CSR_SHWSEL:     csr_rdata_o = shwsel_i;
+      CSR_SHWDATA:    csr_rdata_o = shwdata_i;
       default: begin
         exists      = hwloop_hit_i;
         csr_rdata_o = hwloop_rdata_i;
@@ -214,17 +239,28 @@ module od_csr
     mtval_d = mtval_q;
     if (trap_i) begin
       priv_d = PRIV_M;
-      mie_bit_d = 1'b0;
+      mie_bit_d = trap_irq_i ? mie_bit_q : 1'b0;
       mpie_d = mie_bit_q;
       mpp_d = priv_q;
       mepc_d = trap_epc_i & ~32'h1;
-      mcause_d = {trap_irq_i, 26'h0, trap_cause_i};
+      mcause_d = {trap_irq_i, 24'h0, trap_cause_i};
       mtval_d = trap_tval_i;
+    end else if (tail_i) begin
+      // MRET followed by the entry of the next handler: mepc, MPIE, MPP and the mode stay.
+      mie_bit_d = mpie_q;
+      mcause_d = {1'b1, 24'h0, trap_cause_i};
+      mtval_d = '0;
     end else if (mret_i) begin
       priv_d = mpp_q;
       mie_bit_d = mpie_q;
       mpie_d = 1'b1;
       mpp_d = PRIV_U;
+      if (mret_load_i) begin
+        mepc_d = mret_mepc_i & ~32'h1;
+        mcause_d = mret_mcause_i;
+        mpie_d = mret_mpie_i;
+        mpp_d = mret_mpp_i;
+      end
     end else begin
       if (wr_hit(CSR_MSTATUS)) begin
         mie_bit_d = wr_value[MstatusMie];
@@ -273,6 +309,9 @@ module od_csr
   end
 
   assign dspstat_we_o = wr_hit(CSR_DSPSTAT);
+  assign shstat_we_o = wr_hit(CSR_SHSTAT);
+  assign shwsel_we_o = wr_hit(CSR_SHWSEL);
+  assign shwdata_we_o = wr_hit(CSR_SHWDATA);
   assign dspflags_we_o = wr_hit(CSR_DSPFLAGS);
   assign dsp_wdata_o = wr_value;
   assign hwloop_we_o = wr_en && hwloop_hit_i;
@@ -336,11 +375,16 @@ module od_csr
   // ------------------------------------------------------------------------------------------
   // Vectored mode applies to interrupts only: exceptions enter at the base.
   assign trap_pc_o = (mtvec_q[0] && trap_irq_i) ?
-                     ({mtvec_q[31:2], 2'b00} + {25'h0, trap_cause_i, 2'b00}) :
+                     ({mtvec_q[31:2], 2'b00} + {23'h0, trap_cause_i, 2'b00}) :
                      {mtvec_q[31:2], 2'b00};
   assign mepc_o = mepc_q;
   assign priv_o = priv_q;
   assign frm_o = frm_q;
+  assign mstatus_mie_o = mie_bit_q;
+  assign mpie_o = mpie_q;
+  assign mpp_o = mpp_q;
+  assign meie_o = mie_q[MieMeie];
+  assign mcause_o = mcause_q;
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -356,6 +400,8 @@ module od_csr
   // Trap entry and return are exclusive; neither coincides with a CSR write.
   a_trap_mret_excl :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(trap_i && mret_i)));
+  a_tail_with_mret :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!tail_i || (mret_i && !trap_i)));
   a_trap_no_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(trap_i && wr_en)));
   // FP flag accrual and a CSR instruction never share W.

@@ -36,8 +36,10 @@ module od_dsp_pipe
   output logic             w_z_o,
   output logic             w_n_o,
   output logic             w_v_o,
-  // architectural accumulators
-  output logic [ACC_W-1:0] acc_o [NUM_ACC]
+  // architectural accumulators; restore (shadow stack) at the end of the cycle
+  output logic [ACC_W-1:0] acc_o [NUM_ACC],
+  input  logic             acc_restore_i,
+  input  logic [ACC_W-1:0] acc_restore_data_i [NUM_ACC]
 );
 
   // ------------------------------------------------------------------------------------------
@@ -64,9 +66,8 @@ module od_dsp_pipe
   // squashes the op in E2.
   assign w_kill = w_valid_i && !w_retire_i;
 
-  // The shadow stack (accumulator restore) lands with the interrupt unit.
   for (genvar i = 0; i < NUM_ACC; i++) begin : gen_restore
-    assign restore_data[i] = '0;
+    assign restore_data[i] = acc_restore_data_i[i];
   end
 
   od_mac u_mac (
@@ -91,7 +92,7 @@ module od_dsp_pipe
     .w_n_o              (w_n_o),
     .w_v_o              (w_v_o),
     .acc_o              (acc_o),
-    .acc_restore_i      (1'b0),
+    .acc_restore_i      (acc_restore_i),
     .acc_restore_data_i (restore_data)
   );
 

@@ -40,7 +40,11 @@ module od_flag_pipe
   input  logic        csr_stat_we_i,
   input  logic [31:0] csr_wdata_i,
   output logic [31:0] csr_flags_rdata_o,
-  output logic [31:0] csr_stat_rdata_o
+  output logic [31:0] csr_stat_rdata_o,
+  // shadow stack: architectural {SV, V, N, Z, f7..f0}; restore at the end of the cycle
+  output logic [NUM_SFLAGS+3:0] saved_o,
+  input  logic                  restore_i,
+  input  logic [NUM_SFLAGS+3:0] restore_data_i
 );
 
   // ------------------------------------------------------------------------------------------
@@ -71,8 +75,7 @@ module od_flag_pipe
     assign w_v[p] = w_wr_i[p].v;
   end
 
-  // The shadow stack (save and restore of the flags) lands with the interrupt unit.
-  assign restore_data = '0;
+  assign restore_data = restore_data_i;
 
   od_branch_file u_branch_file (
     .clk_i             (clk_i),
@@ -97,7 +100,7 @@ module od_flag_pipe
     .v_o               (arch_v),
     .sv_o              (arch_sv),
     .flags_o           (saved_flags),
-    .restore_i         (1'b0),
+    .restore_i         (restore_i),
     .restore_data_i    (restore_data)
   );
 
@@ -156,9 +159,10 @@ module od_flag_pipe
     );
   end
 
-  // The saved state and SV are for the shadow stack; the CSR port reads SV.
-  logic unused_saved;
-  assign unused_saved = ^{saved_flags, arch_sv};
+  // SV reaches the CSR port and the shadow stack through saved_flags.
+  assign saved_o = saved_flags;
+  logic unused_sv;
+  assign unused_sv = arch_sv;
 
   // ------------------------------------------------------------------------------------------
   // Assertions

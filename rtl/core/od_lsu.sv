@@ -16,6 +16,11 @@
 // load access fault (e2_err_o), taken at W.
 // W: w_commit_i marks the oldest uncommitted store committed; flush_i squashes the rest.
 // Committed stores drain in order to their TCM in cycles where the load path does not use it.
+// Core-local peripheral region (Cfg.periph_base, 64 KB: the interrupt controller's registers):
+// 32-bit accesses only (a byte or halfword access there is an access fault). A load reads the
+// register port from E1 (response in E2, err is a load access fault); it waits in E1 while an
+// older peripheral store is in E2 or W, so that it sees that write. A store bypasses the store
+// buffer and is written from W when it commits (the register acts one cycle later).
 module od_lsu
   import od_pkg::*;
 #(
@@ -63,8 +68,13 @@ module od_lsu
   output tcm_req_t       xdtcm_req_o,
   input  tcm_rsp_t       xdtcm_rsp_i,
   output tcm_req_t       ydtcm_req_o,
-  input  tcm_rsp_t       ydtcm_rsp_i
+  input  tcm_rsp_t       ydtcm_rsp_i,
+  // core-local peripheral registers
+  output tcm_req_t       periph_req_o,
+  input  tcm_rsp_t       periph_rsp_i
 );
+
+  localparam int unsigned PeriphBytes = 64 * 1024;
 
   localparam logic TcmX = 1'b0;
   localparam logic TcmY = 1'b1;
@@ -81,10 +91,13 @@ module od_lsu
 
   logic        y_in_y;
   logic        y_misaligned;
+  logic        in_p;
 
   assign addr = e1_ptr_i ? e1_ptr_addr_i : (e1_base_i + e1_imm_i);
   assign in_x = od_in_region(addr, Cfg.xdtcm_base, Cfg.xdtcm_bytes);
   assign in_y = od_in_region(addr, Cfg.ydtcm_base, Cfg.ydtcm_bytes);
+  assign in_p = od_in_region(addr, Cfg.periph_base, PeriphBytes) && !e1_dual_i &&
+                (e1_size_i == MEM_W);
   assign tcm_sel = (in_y && !e1_dual_i) ? TcmY : TcmX;
   assign y_in_y = od_in_region(e1_addr_y_i, Cfg.ydtcm_base, Cfg.ydtcm_bytes);
   assign y_misaligned = (e1_addr_y_i[1:0] != 2'b00);
@@ -122,7 +135,7 @@ module od_lsu
     if (misaligned) begin
       e1_exc_o = e1_valid_i;
       e1_cause_o = e1_store_i ? EXC_STORE_MISALIGNED : EXC_LOAD_MISALIGNED;
-    end else if (!in_x && (!in_y || e1_dual_i)) begin
+    end else if (!in_x && (!in_y || e1_dual_i) && !in_p) begin
       e1_exc_o = e1_valid_i;
       e1_cause_o = e1_store_i ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
     end else if (e1_dual_i && y_misaligned) begin
@@ -158,9 +171,23 @@ module od_lsu
   logic        sb_partial_y;
   logic [31:0] sb_fwd_data_y;
 
-  assign load_ok = e1_valid_i && !e1_store_i && !e1_exc_o;
-  assign store_ok = e1_valid_i && e1_store_i && !e1_exc_o;
+  logic        pload_ok;
+  logic        pstore_ok;
+  logic        pload_wait;
+  logic        pload_req;
+  logic        pst_e2_q;
+  logic        pst_w_q;
+  logic [31:0] pst_e2_addr_q;
+  logic [31:0] pst_e2_data_q;
+  logic [31:0] pst_w_addr_q;
+  logic [31:0] pst_w_data_q;
+  logic        pst_commit;
+
+  assign load_ok = e1_valid_i && !e1_store_i && !e1_exc_o && !in_p;
+  assign store_ok = e1_valid_i && e1_store_i && !e1_exc_o && !in_p;
   assign sb_alloc = store_ok && e1_adv_i && !e1_kill_i;
+  assign pload_ok = e1_valid_i && !e1_store_i && !e1_exc_o && in_p;
+  assign pstore_ok = e1_valid_i && e1_store_i && !e1_exc_o && in_p;
 
   od_store_buffer #(
     .Cfg(Cfg)
@@ -172,7 +199,7 @@ module od_lsu
     .alloc_waddr_i    (addr[31:2]),
     .alloc_be_i       (be),
     .alloc_wdata_i    (e1_lane_data_o),
-    .commit_i         (w_commit_i),
+    .commit_i         (w_commit_i && !pst_w_q),
     .squash_i         (flush_i),
     .drain_valid_o    (sb_drain_valid),
     .drain_tcm_o      (sb_drain_tcm),
@@ -218,7 +245,50 @@ module od_lsu
   assign load_gnt = (!load_req_x || xdtcm_rsp_i.gnt) && (!load_req_y || ydtcm_rsp_i.gnt);
   assign sb_drain_ack = (drain_req_x && xdtcm_rsp_i.gnt) || (drain_req_y && ydtcm_rsp_i.gnt);
 
-  assign e1_hold_o = load_ok && !e1_hold_other_i && (load_partial || !load_gnt);
+  assign e1_hold_o = (load_ok && !e1_hold_other_i && (load_partial || !load_gnt)) ||
+                     (pload_ok && !e1_hold_other_i && pload_wait);
+
+  // ------------------------------------------------------------------------------------------
+  // Peripheral port: loads from E1, committed stores from W (E2 and W always advance; a
+  // flush squashes the store in E2 and, unless it commits, the one in W).
+  // ------------------------------------------------------------------------------------------
+  assign pload_wait = pst_e2_q || pst_w_q;
+  assign pload_req = pload_ok && !pload_wait && !e1_hold_other_i;
+  assign pst_commit = pst_w_q && w_commit_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pst_e2_q <= 1'b0;
+      pst_w_q <= 1'b0;
+    end else begin
+      pst_e2_q <= pstore_ok && e1_adv_i && !e1_kill_i;
+      pst_w_q <= pst_e2_q && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pstore_ok && e1_adv_i) begin
+      pst_e2_addr_q <= addr;
+      pst_e2_data_q <= e1_store_data_i;
+    end
+    if (pst_e2_q) begin
+      pst_w_addr_q <= pst_e2_addr_q;
+      pst_w_data_q <= pst_e2_data_q;
+    end
+  end
+
+  always_comb begin
+    periph_req_o = '0;
+    periph_req_o.req = pload_req || pst_commit;
+    periph_req_o.we = pst_commit;
+    periph_req_o.addr = pst_commit ? pst_w_addr_q : addr;
+    periph_req_o.wdata = pst_commit ? {2{pst_w_data_q}} : '0;
+    if (pst_commit) begin
+      periph_req_o.be = pst_w_addr_q[2] ? 8'hF0 : 8'h0F;
+    end else begin
+      periph_req_o.be = '1;
+    end
+  end
 
   // The store buffer holds a 32-bit word; the TCM word is 64 bits with byte enables.
   function automatic tcm_req_t tcm_request(
@@ -248,6 +318,7 @@ module od_lsu
   // E2 registers: what the load in E2 needs to pick and align its data
   // ------------------------------------------------------------------------------------------
   logic         e2_read_q;   // a TCM read was granted for the load now in E2
+  logic         e2_pread_q;  // a peripheral read was made for the load now in E2
   logic         e2_read_y_q; // the Y read of a dual load was granted
   logic         e2_offset_y_q;
   logic         e2_fwd_y_q;
@@ -263,7 +334,9 @@ module od_lsu
     if (!rst_ni) begin
       e2_read_q <= 1'b0;
       e2_read_y_q <= 1'b0;
+      e2_pread_q <= 1'b0;
     end else begin
+      e2_pread_q <= pload_req;
       // The read of the (X) access: X or Y port for a single load, X port for a dual load.
       e2_read_q <= (e1_dual_i ? load_req_x : (load_req_x || load_req_y)) && load_gnt;
       e2_read_y_q <= e1_dual_i && load_req_y && load_gnt;
@@ -271,12 +344,12 @@ module od_lsu
   end
 
   always_ff @(posedge clk_i) begin
-    if (e1_adv_i && load_ok) begin
+    if (e1_adv_i && (load_ok || pload_ok)) begin
       e2_tcm_q <= tcm_sel;
       e2_offset_q <= addr[2:0];
       e2_size_q <= e1_size_i;
       e2_unsigned_q <= e1_unsigned_i;
-      e2_fwd_q <= sb_hit;
+      e2_fwd_q <= sb_hit && !pload_ok;
       e2_fwd_data_q <= sb_fwd_data;
       e2_offset_y_q <= e1_addr_y_i[2];
       e2_fwd_y_q <= sb_hit_y;
@@ -293,14 +366,16 @@ module od_lsu
   logic [31:0] word;
   logic [31:0] shifted;
 
-  assign rdata64 = (e2_tcm_q == TcmY) ? ydtcm_rsp_i.rdata : xdtcm_rsp_i.rdata;
+  assign rdata64 = e2_pread_q ? periph_rsp_i.rdata :
+                   ((e2_tcm_q == TcmY) ? ydtcm_rsp_i.rdata : xdtcm_rsp_i.rdata);
   assign rvalid = (e2_tcm_q == TcmY) ? ydtcm_rsp_i.rvalid : xdtcm_rsp_i.rvalid;
   assign rerr = (e2_tcm_q == TcmY) ? ydtcm_rsp_i.err : xdtcm_rsp_i.err;
 
   assign word = e2_fwd_q ? e2_fwd_data_q : (e2_offset_q[2] ? rdata64[63:32] : rdata64[31:0]);
   assign shifted = word >> {e2_offset_q[1:0], 3'b000};
   assign e2_word_o = word;
-  assign e2_err_o = (e2_read_q && rvalid && rerr) ||
+  assign e2_err_o = (e2_pread_q && periph_rsp_i.rvalid && periph_rsp_i.err) ||
+                    (e2_read_q && rvalid && rerr) ||
                     (e2_read_y_q && ydtcm_rsp_i.rvalid && ydtcm_rsp_i.err);
   assign e2_word_y_o = e2_fwd_y_q ? e2_fwd_data_y_q :
                        (e2_offset_y_q ? ydtcm_rsp_i.rdata[63:32] : ydtcm_rsp_i.rdata[31:0]);
@@ -322,6 +397,13 @@ module od_lsu
   // A granted read returns its data in the next cycle.
   a_read_returns :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!e2_read_q || rvalid));
+  a_pread_returns :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!e2_pread_q || periph_rsp_i.rvalid));
+  // A peripheral load never meets a committing peripheral store on the port.
+  a_periph_gnt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!periph_req_o.req || periph_rsp_i.gnt));
+  a_periph_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(pload_req && pst_commit)));
   a_read_y_returns :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!e2_read_y_q || ydtcm_rsp_i.rvalid));
   // A granted read always moves to E2 with the pipeline.

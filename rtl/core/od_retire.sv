@@ -7,7 +7,8 @@
 // (the trap handler for a trapped instruction, mepc for mret). The older pipe (w_p1_older_i)
 // goes to rvfi_o[0]. rvfi_o is registered: it reports the instructions that left W in the
 // previous cycle. order counts retired and trapped instructions from 0; the first instruction
-// after a trap has intr set.
+// after a trap or an interrupt entry (entry_i) has intr set, and after an interrupt entry
+// intr_cause and intr_level name the interrupt (the last one, when several entries precede it).
 module od_retire
   import od_pkg::*;
   import od_core_pkg::*;
@@ -29,6 +30,9 @@ module od_retire
   input  logic        mret_i,
   input  logic [31:0] mepc_i,
   input  od_priv_e    priv_i,
+  input  logic        entry_i,
+  input  logic [31:0] entry_cause_i,
+  input  logic [IRQ_PRIO_W-1:0] entry_level_i,
   // retirement port
   output od_rvfi_t    rvfi_o       [NUM_SLOTS]
 );
@@ -38,6 +42,8 @@ module od_retire
   od_rvfi_t    rvfi_d    [NUM_SLOTS];
   logic [63:0] order_q;
   logic        intr_pending_q;
+  logic [31:0] intr_cause_q;
+  logic [IRQ_PRIO_W-1:0] intr_level_q;
   logic [1:0]  reported;
   logic        wo;
   logic        wy;
@@ -94,6 +100,8 @@ module od_retire
     rvfi_d[0].order = order_q;
     rvfi_d[1].order = order_q + 64'd1;
     rvfi_d[0].intr = rvfi_d[0].valid && intr_pending_q;
+    rvfi_d[0].intr_cause = rvfi_d[0].intr ? intr_cause_q : 32'h0;
+    rvfi_d[0].intr_level = rvfi_d[0].intr ? intr_level_q : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -102,14 +110,24 @@ module od_retire
       rvfi_q[1] <= '0;
       order_q <= '0;
       intr_pending_q <= 1'b0;
+      intr_cause_q <= '0;
+      intr_level_q <= '0;
     end else begin
       rvfi_q[0] <= rvfi_d[0];
       rvfi_q[1] <= rvfi_d[1];
       order_q <= order_q + 64'(reported);
-      if (trap_i) begin
+      if (trap_i || entry_i) begin
         intr_pending_q <= 1'b1;
       end else if (reported != 2'd0) begin
         intr_pending_q <= 1'b0;
+      end
+      // An entry before the next report names its interrupt; an exception alone names none.
+      if (entry_i) begin
+        intr_cause_q <= entry_cause_i;
+        intr_level_q <= entry_level_i;
+      end else if (reported != 2'd0) begin
+        intr_cause_q <= '0;
+        intr_level_q <= '0;
       end
     end
   end

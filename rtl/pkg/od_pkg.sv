@@ -508,6 +508,10 @@ package od_pkg;
     logic [3:0]  mem_wmask;
     logic [31:0] mem_rdata;
     logic [31:0] mem_wdata;
+    // interrupt entry before this instruction (valid with intr): mcause of the interrupt,
+    // 0x8000_0000 | (IRQ_EXT_BASE + source), 0 after an exception; and its effective priority
+    logic [31:0] intr_cause;
+    logic [3:0]  intr_level;
   } od_rvfi_t;
 
   // ------------------------------------------------------------------------------------------
@@ -547,6 +551,8 @@ package od_pkg;
     CSR_PMPADDR0  = 12'h3B0,
     // DSP extension, machine only
     CSR_SHSTAT    = 12'h7C0,  // shadow-stack depth and overflow
+    CSR_SHWSEL    = 12'h7C1,  // shadow-stack window: word select
+    CSR_SHWDATA   = 12'h7C2,  // shadow-stack window: word of the oldest frame
     CSR_MCYCLE    = 12'hB00,
     CSR_MINSTRET  = 12'hB02,
     CSR_MCYCLEH   = 12'hB80,
@@ -581,6 +587,7 @@ package od_pkg;
   localparam logic [4:0] IRQ_M_TIMER = 5'd7;
   localparam logic [4:0] IRQ_M_EXT = 5'd11;
   localparam logic [4:0] IRQ_BUS_ERROR = 5'd16;  // imprecise store bus error
+  localparam logic [6:0] IRQ_EXT_BASE = 7'd32;  // cause of interrupt-controller source 0
 
   localparam logic [31:0] MVENDORID_VALUE = 32'h0;
   localparam logic [31:0] MARCHID_VALUE = 32'h0;

@@ -3,9 +3,10 @@
 // Instances every unit at its final boundary: the front end (od_fetch: F1, F2; od_align: fetch
 // queue and realignment for D), the back end (od_core: D issue, E1, E2, W), the ITCM and the
 // X and Y DTCMs (od_tcm, each with its core/slave bank arbiter) and the AXI4 slave into them
-// (od_axi_slave). The AXI4 master port, the APB debug port and the interrupt inputs are final
-// ports of the complex whose units are not in this release; they are driven to the idle values
-// listed below (doc/integration.rst, "Ports not yet connected").
+// (od_axi_slave), and the interrupt controller (od_irq_ctrl) on irq_i, whose registers the
+// core's load-store unit reaches in the core-local peripheral region. The AXI4 master port and
+// the APB debug port are final ports of the complex whose units are not in this release; they
+// are driven to the idle values listed below (doc/integration.rst, "Ports not yet connected").
 //
 // Clocks and resets: clk_i (core and AXI, 400 MHz) with rst_ni; dbg_clk_i (APB, 100 MHz) with
 // dbg_rst_ni. Both resets are active low, asserted asynchronously and released through a
@@ -13,7 +14,7 @@
 //
 // Idle values of the ports whose units are not in this release: AXI master: no valid, no
 // ready. APB:
-// pready = 1 with pslverr = 1 and prdata = 0 for every access. irq_i is not sampled.
+// pready = 1 with pslverr = 1 and prdata = 0 for every access.
 // core_halted_o = 0, bus_error_o = 0.
 module od_top
   import od_pkg::*;
@@ -190,6 +191,16 @@ module od_top
   od_tcm_rsp_t xdtcm_rsp;
   od_tcm_req_t ydtcm_req;
   od_tcm_rsp_t ydtcm_rsp;
+  od_tcm_req_t periph_req;
+  od_tcm_rsp_t periph_rsp;
+  logic                  irq_valid;
+  logic [5:0]            irq_id;
+  logic [IRQ_PRIO_W-1:0] irq_level;
+  logic [IRQ_PRIO_W-1:0] irq_cur_level;
+  logic                  irq_ack;
+  logic [5:0]            irq_ack_id;
+  logic                  irq_done;
+  logic [5:0]            irq_done_id;
 
   od_core #(
     .Cfg       (Cfg),
@@ -209,8 +220,41 @@ module od_top
     .xdtcm_rsp_i   (xdtcm_rsp),
     .ydtcm_req_o   (ydtcm_req),
     .ydtcm_rsp_i   (ydtcm_rsp),
+    .periph_req_o  (periph_req),
+    .periph_rsp_i  (periph_rsp),
+    .irq_valid_i     (irq_valid),
+    .irq_id_i        (irq_id),
+    .irq_level_i     (irq_level),
+    .irq_cur_level_o (irq_cur_level),
+    .irq_ack_o       (irq_ack),
+    .irq_ack_id_o    (irq_ack_id),
+    .irq_done_o      (irq_done),
+    .irq_done_id_o   (irq_done_id),
     .sleeping_o    (core_sleeping_o),
     .rvfi_o        (rvfi_o)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Interrupt controller: sources irq_i, registers at Cfg.periph_base
+  // ------------------------------------------------------------------------------------------
+  od_irq_ctrl #(
+    .Cfg       (Cfg),
+    .reg_req_t (od_tcm_req_t),
+    .reg_rsp_t (od_tcm_rsp_t)
+  ) u_irq_ctrl (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_core_n),
+    .irq_i         (irq_i),
+    .reg_req_i     (periph_req),
+    .reg_rsp_o     (periph_rsp),
+    .irq_valid_o   (irq_valid),
+    .irq_id_o      (irq_id),
+    .irq_level_o   (irq_level),
+    .cur_level_i   (irq_cur_level),
+    .irq_ack_i     (irq_ack),
+    .irq_ack_id_i  (irq_ack_id),
+    .irq_done_i    (irq_done),
+    .irq_done_id_i (irq_done_id)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -312,7 +356,7 @@ module od_top
 
   // Inputs of the units not in this release.
   logic unused_inputs;
-  assign unused_inputs = ^{axi_mst_resp_i, apb_req_i, irq_i, rst_dbg_n};
+  assign unused_inputs = ^{axi_mst_resp_i, apb_req_i, rst_dbg_n};
 
   // ------------------------------------------------------------------------------------------
   // Assertions
