@@ -6,7 +6,8 @@
 #   make test              every program of dv/tests/cases/tests.list on its configurations with
 #                          the scoreboard, the QEMU comparisons and random streams
 #   make sim PROG=x.elf CONFIG=npu-control|sensor-hub   one program (default: alu_reg)
-#   make bench             FIR benchmarks on npu-control: MACs per cycle, IPC, RV32IMC ratio
+#   make bench             benchmarks on npu-control: FIR MACs per cycle, IPC, RV32IMC ratio,
+#                          FIR under AXI slave traffic, control-code IPC, interrupt latency
 #   make format            rewrite rtl/ and dv/ SystemVerilog in the project's format
 #   make synth             npu-control synthesized for ASAP7 and timed at the slow corner
 #   make formal            SymbiYosys proofs of the FIFO, spill register, arbiters and TCM
@@ -148,7 +149,7 @@ test: $(foreach c,$(CONFIGS),$(call sim_bin,$(c))) $(TEST_ELFS) $(RANDOM_ELFS) $
 	$(PYTHON) dv/scripts/run_tests.py --build-dir $(BUILD_DIR) --list $(TESTS_LIST) \
 	  --units $(UNIT_LIST) --random "$(RANDOM_STREAMS)"
 
-BENCH_PROGS := bench_fir bench_fir_rv32
+BENCH_PROGS := bench_fir bench_fir_rv32 bench_control irq_latency
 .PHONY: bench
 bench: $(call sim_bin,npu-control) \
     $(foreach p,$(BENCH_PROGS),$(BUILD_DIR)/sw/npu-control/$(p).elf)

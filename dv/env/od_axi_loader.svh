@@ -43,14 +43,15 @@ class od_axi_loader;
   function void add_region(logic [31:0] base, int unsigned bytes);
     logic [63:0] data;
     int unsigned first;
+    int unsigned limit;
     for (int unsigned off = 0; off < bytes; off += 8) begin
       if (elf_dword(base + off, data)) begin
         first = word_addr.size();
+        limit = $urandom_range(MaxBeats, 1);
         if (burst_first.size() == 0 || first == 0 ||
             word_addr[first-1] + 32'd8 != base + off ||
-            burst_beats[burst_beats.size()-1] >= MaxBeats ||
             ((base + off) % BoundaryBytes) == 0 ||
-            burst_beats[burst_beats.size()-1] >= $urandom_range(MaxBeats, 1)) begin
+            burst_beats[burst_beats.size()-1] >= limit) begin
           burst_first.push_back(first);
           burst_beats.push_back(0);
         end

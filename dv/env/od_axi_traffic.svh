@@ -1,13 +1,13 @@
 // od_axi_traffic: continuous self-checking DMA traffic through od_top's AXI4 slave port into a
 // region of a TCM that the program does not use, while the program runs.
 //
-// The region (base, bytes) is split in two halves. prepare writes a known pattern into the
-// read half (before the core starts). run starts NumWriters write processes and NumReaders
-// read processes, one AXI ID each, that issue Beats-beat bursts back to back until stop is
-// set: a writer writes a fresh pattern into its slot of the write half and reads every fourth
-// burst back; a reader reads the read half slot by slot; every read beat is compared with the
-// expected word. Burst INCR, or FIXED to aim every beat at one bank (the slot address then selects the
-// bank: address bit 3). errors counts mismatches and non-OKAY responses.
+// The region (base, bytes) is split in two halves. prepare writes a known pattern into the read
+// half (before the core starts). run starts NumWriters write processes and NumReaders read
+// processes, one AXI ID each, that issue Beats-beat bursts back to back until stop is set: a writer
+// writes a fresh pattern into its slot of the write half and reads every fourth burst back; a
+// reader reads the read half slot by slot; every read beat is compared with the expected word.
+// Burst INCR, or FIXED to aim every beat at one bank (the slot address then selects the bank:
+// address bit 3). errors counts mismatches and non-OKAY responses.
 class od_axi_traffic;
   localparam int unsigned NumWriters = 2;
   localparam int unsigned NumReaders = 2;
@@ -23,8 +23,8 @@ class od_axi_traffic;
   int unsigned write_bursts;
   int unsigned read_bursts;
 
-  function new(od_axi_master_agent agent, logic [31:0] base, int unsigned bytes,
-               int unsigned beats, logic [1:0] burst, int unsigned bank);
+  function new(od_axi_master_agent agent, logic [31:0] base, int unsigned bytes, int unsigned beats,
+               logic [1:0] burst, int unsigned bank);
     this.agent = agent;
     this.base = base;
     this.bytes = bytes;
@@ -73,8 +73,8 @@ class od_axi_traffic;
     logic [7:0]  strb[$];
     logic [1:0]  resp;
     for (int unsigned i = 0; i < beats; i++) begin
-      data.push_back((burst == `OD_AXI_BURST_FIXED) ? pattern(addr, gen + i) :
-                     pattern(beat_addr(addr, i), gen));
+      if (burst == `OD_AXI_BURST_FIXED) data.push_back(pattern(addr, gen + i));
+      else data.push_back(pattern(beat_addr(addr, i), gen));
       strb.push_back(8'hff);
     end
     agent.write_burst(id[od_pkg::AXI_SLV_ID_W-1:0], addr, 3'd3, burst, data, strb, resp);
@@ -88,8 +88,7 @@ class od_axi_traffic;
   task automatic read_slot(int unsigned id, logic [31:0] addr, int unsigned gen);
     logic [63:0] data[$];
     logic [1:0]  resp;
-    agent.read_burst(id[od_pkg::AXI_SLV_ID_W-1:0], addr, 8'(beats - 1), 3'd3, burst, data,
-                     resp);
+    agent.read_burst(id[od_pkg::AXI_SLV_ID_W-1:0], addr, 8'(beats - 1), 3'd3, burst, data, resp);
     read_bursts++;
     if (resp != `OD_AXI_RESP_OKAY) begin
       $display("[axi-traffic] ERROR: read at %08x: response %0d", addr, resp);
@@ -98,8 +97,8 @@ class od_axi_traffic;
     for (int unsigned i = 0; i < beats; i++) begin
       if (data[i] !== expect_beat(addr, i, gen)) begin
         if (errors < 10) begin
-          $display("[axi-traffic] ERROR: read at %08x beat %0d: %016x, expected %016x", addr,
-                   i, data[i], expect_beat(addr, i, gen));
+          $display("[axi-traffic] ERROR: read at %08x beat %0d: %016x, expected %016x", addr, i,
+                   data[i], expect_beat(addr, i, gen));
         end
         errors++;
       end

@@ -5,8 +5,13 @@
 // and data, second destination, FP destination, memory access (address, masks, store data)
 // and trap. A read of mcycle, minstret, cycle or instret (or their high halves) is not
 // deterministic for the model: the design's value is copied into the model's destination
-// register before the compare. The first mismatch fails the test; later instructions are
-// not checked because the model has diverged.
+// register before the compare. Likewise a load from the core-local peripheral region (the
+// interrupt controller's registers, which the model does not model): the design's load value
+// becomes the model's. An interrupt entry (intr with intr_cause[31] set) is given to the model
+// (od_model_raise_irq with the cause and its level) before the instruction is stepped, so the
+// model takes the same interrupt, or the same shadow-stack overflow, at the same boundary.
+// The first mismatch fails the test; later instructions are not checked because the model
+// has diverged.
 class od_scoreboard;
   int unsigned compared;
   int unsigned errors;
@@ -42,6 +47,11 @@ class od_scoreboard;
   endfunction
 
   // True for a read of a counter whose value the model cannot know.
+  // Core-local peripheral region (interrupt controller registers), 64 KB.
+  static function bit is_periph(logic [31:0] addr);
+    return addr[31:16] == 16'h8030;
+  endfunction
+
   static function bit is_counter_csr(int csr);
     case (csr)
       'hB00, 'hB02, 'hB80, 'hB82, 'hC00, 'hC02, 'hC80, 'hC82: return 1;
@@ -77,8 +87,11 @@ class od_scoreboard;
       return;
     end
     expected_order++;
-    if (r.intr && !prev_trap) begin
-      fail($sformatf("%s: interrupt entry, which the scoreboard cannot check yet", where));
+    if (r.intr && r.intr_cause[31]) begin
+      od_model_set_irq_level(32'(r.intr_level));
+      od_model_raise_irq({1'b0, r.intr_cause[30:0]});
+    end else if (r.intr && !prev_trap) begin
+      fail($sformatf("%s: handler entry without a trap or an interrupt cause", where));
       return;
     end
     prev_trap = r.trap;
@@ -107,6 +120,13 @@ class od_scoreboard;
     // Non-deterministic counter read: the design's value becomes the model's.
     if (!r.trap && m_trap == 0 && is_counter_csr(
             t.csr_addr()
+        ) && r.rd_addr != 0 && m_rd_addr == 32'(r.rd_addr)) begin
+      od_model_set_reg(32'(r.rd_addr), r.rd_wdata);
+      m_rd_wdata = r.rd_wdata;
+    end
+    // Interrupt-controller register read: the design's value becomes the model's.
+    if (!r.trap && m_trap == 0 && r.mem_rmask != 0 && is_periph(
+            r.mem_addr
         ) && r.rd_addr != 0 && m_rd_addr == 32'(r.rd_addr)) begin
       od_model_set_reg(32'(r.rd_addr), r.rd_wdata);
       m_rd_wdata = r.rd_wdata;

@@ -322,8 +322,8 @@ void Model::take_trap(uint32_t cause, uint32_t tval, bool interrupt, uint32_t ep
 
 // ---------------------------------------------------------------------------------------------
 // Shadow stack (programmer's model, shadow-stack chapter): frame words of the SHWDATA window
-//   0 mepc, 1 mcause, 2 [0] MPIE [2:1] MPP [7:4] level [13:8] source, 3..5 LPSTART0, LPEND0,
-//   LPCOUNT0, 6..8 the same of loop 1, 9 [7:0] f0..f7 [8] Z [9] N [10] V [11] SV,
+//   0 mepc, 1 mcause, 2 [0] MPIE [2:1] MPP [7:4] level [13:8] source, 3..8 the hardware-loop
+//   registers (not saved in this release: 0), 9 [7:0] f0..f7 [8] Z [9] N [10] V [11] SV,
 //   10..17 a0[31:0], a0[39:32], a1[31:0], ..., a3[39:32]
 // ---------------------------------------------------------------------------------------------
 // The bits a frame word holds.
@@ -353,11 +353,8 @@ Model::Frame Model::make_frame() const {
   fr.w[0] = mepc;
   fr.w[1] = mcause;
   fr.w[2] = mpie | (mpp << 1) | (cur_level << 4) | (cur_id << 8);
-  for (int i = 0; i < 2; ++i) {
-    fr.w[3 + 3 * i] = lp_start[i];
-    fr.w[4 + 3 * i] = lp_end[i];
-    fr.w[5 + 3 * i] = lp_count[i];
-  }
+  // This release does not save the hardware loops: their words are 0 (shadow-stack chapter).
+  for (int i = 0; i < 6; ++i) fr.w[3 + i] = 0;
   fr.w[9] = sflags | (flag_z << 8) | (flag_n << 9) | (flag_v << 10) | ((dspstat & 1u) << 11);
   for (int i = 0; i < 4; ++i) {
     uint64_t a = (uint64_t)acc[i];
@@ -375,11 +372,6 @@ void Model::restore_frame(const Frame& fr) {
   mstatus |= ((fr.w[2] & 1u) ? kMstatusMpie : 0u) | (((fr.w[2] >> 1) & 3u) << kMstatusMppShift);
   cur_level = (fr.w[2] >> 4) & 0xfu;
   cur_id = (fr.w[2] >> 8) & 0x3fu;
-  for (int i = 0; i < 2; ++i) {
-    lp_start[i] = fr.w[3 + 3 * i];
-    lp_end[i] = fr.w[4 + 3 * i];
-    lp_count[i] = fr.w[5 + 3 * i];
-  }
   sflags = fr.w[9] & 0xffu;
   flag_z = (fr.w[9] >> 8) & 1u;
   flag_n = (fr.w[9] >> 9) & 1u;
@@ -417,8 +409,6 @@ void Model::raise_irq(uint32_t cause) {
   uint32_t mie_bit = mstatus & kMstatusMie;
   take_trap(cause, 0, true, pc);
   mstatus |= mie_bit;  // MIE unchanged: a higher level preempts the handler
-  lp_count[0] = 0;
-  lp_count[1] = 0;
   cur_level = irq_level_;
   cur_id = (cause - kIrqExtBase) & 0x3fu;
 }

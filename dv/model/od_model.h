@@ -44,10 +44,9 @@ unsigned int od_model_read_mem(unsigned int addr);
 // Takes interrupt cause before the next instruction: mepc = next pc,
 // mcause = 0x8000_0000 | cause, MPIE = MIE, MPP = mode, mode = M,
 // pc = mtvec base (direct) or base + 4 * cause (vectored). A source of the interrupt
-// controller (cause >= 32) leaves MIE unchanged, pushes a shadow-stack frame (running level
-// set to the level given by od_model_set_irq_level), and makes both hardware loops inactive;
-// with the shadow stack full it takes EXC_SHADOW_OVERFLOW instead (mtval = 0). Any other cause
-// clears MIE.
+// controller (cause >= 32) leaves MIE unchanged and pushes a shadow-stack frame (running
+// level set to the level given by od_model_set_irq_level); with the shadow stack full it takes
+// EXC_SHADOW_OVERFLOW instead (mtval = 0). Any other cause clears MIE.
 void od_model_raise_irq(unsigned int cause);
 
 // Effective priority of the next interrupt entry (od_model_raise_irq).

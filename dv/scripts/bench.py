@@ -1,9 +1,15 @@
 #!/usr/bin/env python3
-"""Runs the FIR benchmarks on one configuration and prints their figures.
+"""Runs the benchmarks on one configuration and prints their figures.
 
 bench_fir (DSP extension) and bench_fir_rv32 (plain RV32IMC C) each leave, in t0..t3 at their
 symbol bench_report, the cycles and instructions of the inner loop and of the whole kernel
 (read with mcycle and minstret); the figures are taken from the commit trace of the run.
+bench_fir runs a second time with AXI slave traffic into the Y DTCM (+axi_traffic=incr); the
+testbench counts the AXI beats between the program's symbols bench_window_start and
+bench_window_end (the kernel). bench_control (table-driven control code) leaves the cycles and
+instructions of its measured pass and of both passes the same way. irq_latency leaves, in
+t0..t3 at irq_report, the minimum and maximum interrupt entry latency and the minimum and
+maximum return latency over its pipeline states.
 Exits non-zero if a run fails or its figures are missing.
 """
 import argparse
@@ -16,9 +22,12 @@ SAMPLES = 256
 # Inner loop of bench_fir as measured: two copies of the 60-instruction body, 30 MAC2.HQ each.
 DSP_INNER_MACS = 2 * 30 * 2
 RV32_INNER_MACS = TAPS
+# Requirement: interrupt entry and return bounds, in cycles.
+IRQ_ENTRY_BOUND = 12
+IRQ_RETURN_BOUND = 8
 
 
-def run(bdir, cfg, name, plusargs=(), tag=""):
+def run(bdir, cfg, name, plusargs=(), tag="", symbol="bench_report"):
     elf = os.path.join(bdir, "sw", cfg, name + ".elf")
     trace = os.path.join(bdir, "bench", name + tag + ".trace")
     log = os.path.join(bdir, "bench", name + tag + ".log")
@@ -33,7 +42,7 @@ def run(bdir, cfg, name, plusargs=(), tag=""):
         sys.exit(f"{name}: run failed (see {log})")
     nm = subprocess.run(["riscv64-unknown-elf-nm", elf], capture_output=True, text=True,
                         check=True).stdout.split()
-    addr = int(nm[nm.index("bench_report") - 2], 16)
+    addr = int(nm[nm.index(symbol) - 2], 16)
     values = {}
     with open(trace, encoding="utf-8") as f:
         for line in f:
@@ -69,6 +78,7 @@ def main():
     dsp_axi, lines = run(args.build_dir, args.config, "bench_fir", ["+axi_traffic=incr"],
                          "_axi")
     win_cycles, w_beats, r_beats = axi_window("bench_fir with AXI traffic", lines)
+    ctl, _ = run(args.build_dir, args.config, "bench_control")
     macs = TAPS * SAMPLES
     print(f"FIR {TAPS} taps x {SAMPLES} samples, Q15, {args.config}")
     print(f"bench_fir (DSP extension), inner loop (PLXY + MAC2.HQ, steady state): "
@@ -96,6 +106,21 @@ def main():
     met_axi = (beats / win_cycles >= 0.5) and (slowdown <= 10.0)
     print("requirement, AXI slave during the FIR: >= 0.5 beats per cycle and <= 10 % "
           "slow-down: " + ("met" if met_axi else "NOT met"))
+    print(f"bench_control (decoder state machine and command interpreter over a 4 KB byte "
+          f"stream), measured pass: {ctl[1]} instructions in {ctl[0]} cycles: "
+          f"IPC {ctl[1] / ctl[0]:.3f}; both passes (first one cold): {ctl[3]} instructions in "
+          f"{ctl[2]} cycles: IPC {ctl[3] / ctl[2]:.3f}")
+    print("requirement, table-driven control code: IPC >= 1.1: " +
+          ("met" if ctl[1] / ctl[0] >= 1.1 else "NOT met"))
+    lat, _ = run(args.build_dir, args.config, "irq_latency", symbol="irq_report")
+    print("interrupt entry, synchronized request to the first handler instruction in D, over "
+          "idle, divide in flight, MAC in E2 and store buffer draining, 8 interrupt points each: "
+          f"min {lat[0]}, max {lat[1]} cycles")
+    print(f"interrupt return, MRET in D to the interrupted instruction in D: min {lat[2]}, "
+          f"max {lat[3]} cycles")
+    irq_met = lat[1] <= IRQ_ENTRY_BOUND and lat[3] <= IRQ_RETURN_BOUND
+    print(f"requirement, entry <= {IRQ_ENTRY_BOUND} and return <= {IRQ_RETURN_BOUND}: " +
+          ("met" if irq_met else "NOT met"))
     return 0
 
 

@@ -269,6 +269,7 @@ module od_tb_top #(
     int unsigned bytes;
     int unsigned beats;
     int unsigned bank;
+    logic [1:0]  burst;
     logic [63:0] data;
     if (!$value$plusargs("axi_traffic_base=%h", base)) base = Cfg.ydtcm_base + Cfg.ydtcm_bytes / 2;
     if (!$value$plusargs("axi_traffic_bytes=%d", bytes)) begin
@@ -282,8 +283,8 @@ module od_tb_top #(
                base + off);
       end
     end
-    axi_traffic = new(env.axi_mst, base, bytes, beats,
-                      (kind == "fixed") ? `OD_AXI_BURST_FIXED : `OD_AXI_BURST_INCR, bank);
+    burst = (kind == "fixed") ? `OD_AXI_BURST_FIXED : `OD_AXI_BURST_INCR;
+    axi_traffic = new(env.axi_mst, base, bytes, beats, burst, bank);
     axi_traffic.prepare();
     $display("[tb] AXI traffic: %s bursts of %0d beats into %08x + %0d bytes (bank %0d)", kind,
              beats, base, bytes, bank);
@@ -344,16 +345,16 @@ module od_tb_top #(
     env.mon.close();
     if (axi_traffic != null) begin
       axi_traffic.stop = 1'b1;
-      $display("axi_traffic write_bursts=%0d read_bursts=%0d errors=%0d",
-               axi_traffic.write_bursts, axi_traffic.read_bursts, axi_traffic.errors);
+      $display("axi_traffic write_bursts=%0d read_bursts=%0d errors=%0d", axi_traffic.write_bursts,
+               axi_traffic.read_bursts, axi_traffic.errors);
       if (pass && axi_traffic.errors != 0) begin
         pass = 1'b0;
         reason = $sformatf("AXI traffic: %0d errors", axi_traffic.errors);
       end
     end
     if (win_start_pc != 32'h0) begin
-      $display("axi_window cycles=%0d w_beats=%0d r_beats=%0d closed=%0d", win_cycles,
-               win_w_beats, win_r_beats, win_done);
+      $display("axi_window cycles=%0d w_beats=%0d r_beats=%0d closed=%0d", win_cycles, win_w_beats,
+               win_r_beats, win_done);
     end
     if (wrap_addr != 32'h0) begin
       $display("modulo_wrap core_accesses=%0d slave_conflicts=%0d slave_grants=%0d", wrap_cycles,

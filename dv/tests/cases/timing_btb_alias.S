@@ -1,24 +1,24 @@
-/* Timing: BTB aliasing (fetch unit page: the BTB has Cfg.btb_entries entries in sets of two
- * ways indexed by the line address bits above the 8-byte line offset, a taken branch that is
- * not in the table replaces the set's round-robin victim; timing table: "predicted-taken
- * branch or jump, BTB hit: at most 1", "mispredict, including a BTB miss on a taken branch
- * or jump: 3, fixed").
+/* Timing: BTB aliasing (the BTB has Cfg.btb_entries entries in sets of two ways indexed by
+ * the line address bits above the 8-byte line offset; a taken branch that is not in the table
+ * replaces the set's round-robin victim; timing table: "predicted-taken branch or jump, BTB
+ * hit: at most 1", "mispredict, including a BTB miss on a taken branch or jump: 3, fixed").
  *
  * Taken branches 256 bytes apart fall into one BTB set in both configurations (32 sets of 8
  * bytes on npu-control, 4 on sensor-hub: 256 is a multiple of both set strides). A loop of
- * blocks, each block on a 256-byte boundary plus a shift: a load, four dependent ALU instructions,
- * then a taken branch to the next block at the block's offset 20 (the last block's branch is the
- * loop's back edge). The load needs slot 0, so a predicted branch never pairs with the first
- * instruction of its target and every variant issues the same pairs. Variant "same": every shift 0,
- * so all the loop's branches share one set; variant "spread": shifts 0, 8, 16, so each branch has a
- * set of its own. The two variants execute the same instructions with the same line layout. With
- * two branches (within the two ways) both variants predict every branch: T_same = T_spread. With
- * three branches (one more than the ways) each allocation evicts the branch that is needed next, so
- * every branch misses: T_same - T_spread = 3 * N * 3 (three evictions per iteration, each costing
- * the mispredict penalty, while the four instructions ahead of each predicted branch hide its fetch
- * bubble). Each loop runs N iterations twice as warm-up (the back edge's bimodal counter saturates
- * and main's branches settle in the BTB), then N and 2N, called from one site in main; T = cost of
- * N iterations. */
+ * blocks, each block on a 256-byte boundary plus a shift: a load, four dependent ALU
+ * instructions, then a taken branch to the next block at the block's offset 20 (the last
+ * block's branch is the loop's back edge). The load needs slot 0, so a predicted branch never
+ * pairs with the first instruction of its target and every variant issues the same pairs.
+ * Variant "same": every shift 0, so all the loop's branches share one set; variant "spread":
+ * shifts 0, 8, 16, so each branch has a set of its own. The two variants execute the same
+ * instructions with the same line layout. With two branches (within the two ways) both
+ * variants predict every branch: T_same = T_spread. With three branches (one more than the
+ * ways) each allocation evicts the branch that is needed next, so every branch misses:
+ * T_same - T_spread = 3 * N * 3 (three evictions per iteration, each costing the mispredict
+ * penalty, while the four instructions ahead of each predicted branch hide its fetch bubble).
+ * Each loop runs N iterations twice as warm-up (the back edge's bimodal counter saturates and
+ * main's branches settle in the BTB), then N and 2N, called from one site in main; T = cost
+ * of N iterations. */
 #include "od_timing.h"
 
 #define N 16

@@ -3,23 +3,28 @@
  * page: the return stack has Cfg.ras_depth entries and a push onto a full stack overwrites
  * the oldest entry). Depth D = 4 on npu-control, 2 on sensor-hub, told apart by the end of
  * the X DTCM (__stack_top) in the memory map.
- * * A chain of depth k is k nested call/return pairs: a call of a function that calls the next
- * level, down to a leaf. A loop runs two chains per iteration from two call sites A and B. Variant
- * "alt" calls the same chain from both sites, so the outermost return alternates between two return
- * addresses and only the return stack can predict it (the BTB's target is the previous one).
- * Variant "fix" calls from site B a copy of the outermost function, so every return always goes to
- * one address. Variant "nst" is the chain of depth D + 1 with one middle level called and left
- * through t2 (neither a push nor a pop), so it needs only D entries. The variants of one depth
- * execute the same instructions with the same line layout. Each function runs four dependent
- * instructions before its return, so that a correctly predicted return costs no bubble. Each loop
- * runs N iterations twice as warm-up (the back edge's bimodal counter saturates), then N and 2N; T
- * = cost of N iterations. Expected: for k <= D every return is predicted: T_alt(k) = T_fix(k); at k
- * = D + 1 the outermost return of each chain finds the stack empty (the BTB's target is the other
- * site) and mispredicts: T_alt(D+1) - T_nst(D+1) = 2 * N * 3 (and, on npu-control, T_alt(5) -
- * T_fix(5) the same). Sensor-hub's 8-entry BTB holds every branch of each loop: the functions sit
- * on 32-byte boundaries (each BTB set once per 32 bytes) and the copy of the leaf one line further,
- * so that no set holds more than its two ways. All loops are called from one site (jalr in main's
- * table loop) so that every run starts from the same predictor state. */ #include "od_timing.h"
+ *
+ * A chain of depth k is k nested call/return pairs: a call of a function that calls the next
+ * level, down to a leaf. A loop runs two chains per iteration from two call sites A and B.
+ * Variant "alt" calls the same chain from both sites, so the outermost return alternates
+ * between two return addresses and only the return stack can predict it (the BTB's target is
+ * the previous one). Variant "fix" calls from site B a copy of the outermost function, so
+ * every return always goes to one address. Variant "nst" is the chain of depth D + 1 with one
+ * middle level called and left through t2 (neither a push nor a pop), so it needs only D
+ * entries. The variants of one depth execute the same instructions with the same line
+ * layout. Each function runs four dependent instructions before its return, so that a
+ * correctly predicted return costs no bubble. Each loop runs N iterations twice as warm-up
+ * (the back edge's bimodal counter saturates), then N and 2N; T = cost of N iterations.
+ * Expected: for k <= D every return is predicted: T_alt(k) = T_fix(k); at k = D + 1 the
+ * outermost return of each chain finds the stack empty (the BTB's target is the other site)
+ * and mispredicts: T_alt(D+1) - T_nst(D+1) = 2 * N * 3 (and, on npu-control, T_alt(5) -
+ * T_fix(5) the same). Sensor-hub's 8-entry BTB holds every branch of each loop: the
+ * functions sit on 32-byte boundaries (each BTB set once per 32 bytes) and the copy of the
+ * leaf one line further, so that no set holds more than its two ways. All loops are called
+ * from one site (jalr in main's table loop) so that every run starts from the same predictor
+ * state. */
+#include "od_timing.h"
+
 #define N 16
 #define PENALTY 3
 #define SENSOR_HUB_STACK_TOP 0x80101000
