@@ -1,0 +1,319 @@
+===========
+Integration
+===========
+
+Top level
+=========
+
+``od_top`` (``rtl/top/od_top.sv``) takes ``Cfg`` and the six bus structs as parameters;
+``od_top_sensor_hub`` fixes ``Cfg = OD_CFG_SENSOR_HUB`` with the same ports, for tools that
+cannot override a struct parameter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 24 42
+
+   * - Port
+     - Dir
+     - Type
+     - Function
+   * - ``clk_i``
+     - in
+     - logic
+     - core and AXI clock, 400 MHz
+   * - ``rst_ni``
+     - in
+     - logic
+     - core-domain reset, active low, asynchronous assertion
+   * - ``dbg_clk_i``
+     - in
+     - logic
+     - debug (APB) clock, 100 MHz
+   * - ``dbg_rst_ni``
+     - in
+     - logic
+     - debug-domain reset, active low
+   * - ``boot_addr_i``
+     - in
+     - [31:0]
+     - first fetch address; must be stable while ``fetch_enable_i`` is low
+   * - ``fetch_enable_i``
+     - in
+     - logic
+     - fetch starts one cycle after it is first seen high (level; keep high)
+   * - ``axi_mst_req_o`` / ``axi_mst_resp_i``
+     - out / in
+     - ``od_axi_mst_req_t`` / ``_resp_t``
+     - AXI4 master, 64-bit data, 2-bit ID: fetch outside the ITCM, loads and stores
+       outside the TCMs and the peripheral region (bus interface unit)
+   * - ``axi_slv_req_i`` / ``axi_slv_resp_o``
+     - in / out
+     - ``od_axi_slv_req_t`` / ``_resp_t``
+     - AXI4 slave into the TCMs, 64-bit data, 4-bit ID
+   * - ``apb_req_i`` / ``apb_resp_o``
+     - in / out
+     - ``od_apb_req_t`` / ``_resp_t``
+     - APB debug slave, ``dbg_clk_i`` domain, 16-bit address, 32-bit data
+   * - ``irq_i``
+     - in
+     - [``Cfg.irq_sources``-1:0]
+     - interrupt sources, asynchronous to ``clk_i``
+   * - ``core_halted_o``
+     - out
+     - logic
+     - halted by the debug unit
+   * - ``core_sleeping_o``
+     - out
+     - logic
+     - waiting in WFI
+   * - ``bus_error_o``
+     - out
+     - logic
+     - imprecise store bus error pending: set by a write answered with SLVERR or DECERR;
+       in this release it stays set until reset (``mip.BEIP`` and its clear are not yet
+       connected)
+   * - ``rvfi_o``
+     - out
+     - ``od_rvfi_t`` [2]
+     - retirement, program order, ``rvfi_o[0]`` older; registered (reports the instructions
+       that left W in the previous cycle). For verification; leave unconnected in an SoC.
+
+Ports not yet connected
+-----------------------
+
+In this release the units behind these ports are not built; the ports are driven to idle
+values and their inputs are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Port
+     - Value in this release
+   * - ``axi_slv_resp_o``
+     - all zero: no ready, no valid. A master that starts a transaction waits forever; load
+       programs by the TCM backdoor in simulation.
+   * - ``apb_resp_o``
+     - ``pready`` = 1, ``pslverr`` = 1, ``prdata`` = 0 for every access
+   * - ``irq_i``
+     - not sampled
+   * - ``core_halted_o``
+     - 0
+
+Clocks
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Clock
+     - Frequency
+     - Domain
+   * - ``clk_i``
+     - 400 MHz
+     - core, TCMs, interrupt controller, AXI master and slave ports (synchronous to the
+       SoC's AXI clock), the core side of the debug unit
+   * - ``dbg_clk_i``
+     - 100 MHz
+     - APB port and the APB side of the debug unit
+
+The two clocks are asynchronous. Clock gating cells, where used, are ``od_clk_gate``.
+Synthesis constraints are in ``syn/od_top.sdc``; every port has an input or output delay, and
+the crossings below are the only paths between the domains.
+
+Resets
+======
+
+Both resets are active low, asserted asynchronously and deasserted synchronously through
+``od_reset_sync`` in their own domain. Every control register resets; datapath registers and
+RAM contents do not. The two domains may be reset independently; the debug unit answers APB
+accesses with PSLVERR while the core domain is in reset. After ``rst_ni`` rises, the core waits
+for ``fetch_enable_i``.
+
+Clock-domain crossings
+======================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 46
+
+   * - Crossing
+     - Cell
+     - Protocol
+   * - APB access, debug to core
+     - ``od_handshake_cdc``
+     - one access at a time; the request word (address, data, write) held stable until
+       acknowledged; ``pready`` low meanwhile
+   * - APB response, core to debug
+     - ``od_handshake_cdc``
+     - read data and error, same protocol
+   * - halt, resume, step requests
+     - ``od_pulse_cdc``
+     - toggle synchronizer
+   * - halted status
+     - ``od_sync``
+     - level
+   * - ``irq_i`` into ``clk_i``
+     - ``od_sync`` per source
+     - level; an edge-configured source must stay high for at least two ``clk_i`` cycles
+   * - resets
+     - ``od_reset_sync``
+     - asynchronous assertion, synchronous deassertion
+
+The multi-bit data of a handshake crossing has no synchronizer; constrain it to one
+destination period (``set_max_delay``) in the SDC. Interrupt latency figures start at the
+synchronized request (after ``od_sync``).
+
+Boot sequence
+=============
+
+#. Hold ``rst_ni`` and ``dbg_rst_ni`` low; drive ``boot_addr_i`` (normally ``0x8000_0000``,
+   the ITCM base) and ``fetch_enable_i`` = 0.
+#. Release the resets. The core stays idle; the AXI slave port is usable.
+#. Load the program through the AXI slave port: ``.text`` into the ITCM, data into X DTCM
+   and ``.ydata`` into Y DTCM (INCR bursts, 64-bit beats). Wait for every B response.
+#. Drive ``fetch_enable_i`` = 1. The first fetch, at ``boot_addr_i``, is requested one cycle
+   later in M mode with ``mstatus.MIE`` = 0 and ``mtvec`` = 0.
+#. The start-up code (``sw/crt0.S``) sets ``mtvec``, ``sp``, ``gp``, clears ``.bss`` and calls
+   ``main``.
+
+Until the AXI slave is built, a testbench loads the TCMs through the backdoor: the array
+``mem_q`` of each ``od_ram_1p``, where bank b word w holds the TCM's 64-bit word w x banks + b
+(``u_itcm.gen_bank[b].u_ram.mem_q`` and the same for ``u_xdtcm`` and ``u_ydtcm``).
+
+Interrupt wiring
+================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Item
+     - Rule
+   * - sources
+     - ``irq_i[i]``, i < ``Cfg.irq_sources`` (64 or 16), each level high or rising edge
+       (``SRC_CFG.EDGE``); asynchronous inputs, synchronized inside
+   * - level sources
+     - the device holds the line until the handler clears the cause
+   * - edge sources
+     - a rising edge sets the pending bit; entry to the handler clears it
+   * - timer
+     - no machine timer inside the complex: connect the SoC timer to an external source
+   * - bus error
+     - internal (code 16), also visible on ``bus_error_o``
+   * - entry cause
+     - ``mcause`` = ``0x8000_0000`` + 32 + i for source i
+
+Configuration
+=============
+
+One parameter ``Cfg`` of type ``od_pkg::od_cfg_t`` sets every size. The two shipped constants:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 19 19
+
+   * - Field
+     - Meaning
+     - ``OD_CFG_NPU_CONTROL``
+     - ``OD_CFG_SENSOR_HUB``
+   * - ``boot_addr_default``
+     - reset value used when ``boot_addr_i`` is not driven
+     - ``0x8000_0000``
+     - ``0x8000_0000``
+   * - ``itcm_base``, ``itcm_bytes``
+     - ITCM base and size (power of two, base aligned)
+     - ``0x8000_0000``, 64 KB
+     - ``0x8000_0000``, 8 KB
+   * - ``xdtcm_base``, ``xdtcm_bytes``
+     - X DTCM
+     - ``0x8010_0000``, 64 KB
+     - ``0x8010_0000``, 4 KB
+   * - ``ydtcm_base``, ``ydtcm_bytes``
+     - Y DTCM
+     - ``0x8020_0000``, 64 KB
+     - ``0x8020_0000``, 4 KB
+   * - ``periph_base``
+     - core-local peripheral region
+     - ``0x8030_0000``
+     - ``0x8030_0000``
+   * - ``tcm_banks``
+     - banks per TCM, interleaved on 64-bit words
+     - 2
+     - 2
+   * - ``fq_lines``
+     - fetch-queue lines
+     - 4
+     - 4
+   * - ``lb_lines``, ``lb_ways``
+     - loop-buffer lines and ways
+     - 32, 4
+     - 8, 2
+   * - ``btb_entries``
+     - branch target buffer entries
+     - 64
+     - 8
+   * - ``bht_entries``
+     - bimodal counters
+     - 512
+     - 64
+   * - ``ras_depth``
+     - return-stack entries
+     - 4
+     - 2
+   * - ``sb_entries``
+     - store-buffer entries
+     - 4
+     - 4
+   * - ``irq_sources``
+     - external interrupt sources (1..64)
+     - 64
+     - 16
+   * - ``shadow_depth``
+     - shadow-stack frames
+     - 4
+     - 2
+   * - ``pmp_regions``
+     - PMP regions
+     - 8
+     - 4
+   * - ``dbg_breakpoints``, ``dbg_watchpoints``
+     - debug comparators
+     - 4, 2
+     - 2, 1
+   * - ``axi_max_reads``, ``axi_max_writes``
+     - AXI master outstanding transactions
+     - 4, 4
+     - 2, 2
+   * - ``slv_max_ids``
+     - AXI slave transactions outstanding
+     - 4
+     - 4
+   * - ``slv_starve_limit``
+     - refused cycles before the slave is granted a bank
+     - 8
+     - 8
+
+Parameters are checked at elaboration; an illegal value stops elaboration with a fatal
+error.
+
+File lists
+==========
+
+``rtl/od_top.f`` lists every source in dependency order, with paths from the repository root
+and ``+incdir+rtl/pkg``: the packages (``od_pkg.sv``, ``od_bus_pkg.sv``), then
+``rtl/common/od_common.f`` (RAM, clock-gate and synchronizer wrappers, FIFOs, arbiters),
+then one ``.f`` per unit (TCM, fetch, align, core, and later units), then ``od_top.sv`` and
+``od_top_sensor_hub.sv``. Define ``OD_ASSERT_ON`` to compile the assertions (simulation and
+lint).
+
+RAM technology wrapper
+======================
+
+Every RAM is an ``od_ram_1p`` (one port) or ``od_ram_2p`` (one read, one write port):
+synchronous, byte-enable write, read data in the next cycle, no reset of the contents. The
+rest of the design never names a library cell. The behavioural model is used for simulation
+and for lint. The ASAP7 mapping (``TechAsap7`` or ``OD_TECH_ASAP7``) is not yet written:
+selecting it stops elaboration. It has to build each 64-bit bank with byte writes from the
+platform's one-port macros, which have no write mask.

@@ -1,0 +1,410 @@
+==================
+Programmer's model
+==================
+
+The base ISA is RV32IMFC with Zicsr, machine (M) and user (U) modes. The DSP extension (the
+``misa`` X bit) is described in the DSP extension chapter. Field-level definitions, reset
+values and access types of every register are in the registers chapter.
+
+Architectural state
+===================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - State
+     - Width
+     - Notes
+   * - x0..x31
+     - 32
+     - x0 reads 0
+   * - f0..f31, ``fcsr``
+     - 32
+     - with the FPU
+   * - pc
+     - 32
+     - bit 0 always 0
+   * - accumulators a0..a3
+     - 40
+     - 8 guard bits above a 32-bit value
+   * - static flags f0..f7; dynamic flags Z, N, V
+     - 1 each
+     - the branch file; CSR ``DSPFLAGS``
+   * - pointer registers p0..p7 with modifier m, base b, length l, mode
+     - 32, 32, 32, 32, 2
+     - the AGU; written by PSET, MSET, BSET, LSET, PMODE; p read by PGET
+   * - loop registers ``LPSTARTk``, ``LPENDk``, ``LPCOUNTk``, k = 0, 1
+     - 32
+     - loop 0 inner, loop 1 outer
+   * - privilege mode
+     - 2
+     - ``PRIV_M`` = 3, ``PRIV_U`` = 0
+
+Memory map
+==========
+
+Both configurations use the same bases; sizes come from ``Cfg``. Each region is aligned to
+its size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 14 14 30
+
+   * - Region
+     - Base
+     - npu-control
+     - sensor-hub
+     - Access
+   * - ITCM
+     - ``0x8000_0000``
+     - 64 KB
+     - 8 KB
+     - fetch; AXI slave read/write. Core loads and stores: access fault.
+   * - X DTCM
+     - ``0x8010_0000``
+     - 64 KB
+     - 4 KB
+     - core loads and stores (X port); AXI slave. Fetch: access fault.
+   * - Y DTCM
+     - ``0x8020_0000``
+     - 64 KB
+     - 4 KB
+     - core loads and stores (Y port); AXI slave. Fetch: access fault.
+   * - core-local peripherals
+     - ``0x8030_0000``
+     - 64 KB
+     - 64 KB
+     - interrupt controller and shadow-stack window; M-mode 32-bit loads and stores only.
+   * - everything else
+     - 
+     - 
+     - 
+     - AXI master port (bus interface unit). Until that unit is built: instruction, load or
+       store access fault.
+
+Between the end of a TCM and the next base (for example ``0x8001_0000`` to ``0x800F_FFFF``)
+every access faults; the AXI slave answers SLVERR there. The TCM bases lie inside the first
+128 MiB above ``0x8000_0000`` so that a program linked for the core also runs unchanged on an
+instruction-set simulator whose RAM starts there.
+
+Program placement (the linker scripts ``sw/link/<config>.ld``): ``.text`` in the ITCM;
+``.data``, ``.bss``, ``.rodata``, the stack and ``tohost`` in X DTCM; ``.ydata`` in Y DTCM.
+Program constants go in X DTCM, because data accesses to the ITCM fault.
+
+Privilege modes
+===============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Item
+     - Rule
+   * - modes
+     - M and U. ``mstatus.MPP`` is WARL with legal values M (3) and U (0); a write of 1 or 2
+       keeps the old value.
+   * - reset
+     - M mode, pc = ``boot_addr_i``
+   * - CSR access from U
+     - user CSRs only (``0x000``-``0x0FF``, ``0x800``-``0x8FF``, ``0xC00``-``0xCFF``); the
+       counters ``cycle(h)`` and ``instret(h)`` also need ``mcounteren.CY`` / ``.IR``.
+       Anything else: illegal instruction.
+   * - instructions illegal in U
+     - MRET, WFI
+   * - extension instructions
+     - legal in both modes, including LB.LOCK and LB.UNLOCK
+   * - peripheral region from U
+     - load or store access fault
+   * - memory protection
+     - PMP, ``Cfg.pmp_regions`` regions (with the PMP unit): U accesses need a matching region
+       with the permission; M accesses are checked only against locked regions.
+   * - interrupts in U
+     - globally enabled whatever ``mstatus.MIE`` holds (as the privileged architecture defines
+       for a lower mode)
+
+CSR map
+=======
+
+Unknown addresses, and writes to read-only CSRs (address bits [11:10] = 11), are illegal
+instructions. "Status" gives the build step that adds the CSR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 44 22
+
+   * - Address
+     - Name
+     - Priv
+     - Fields (summary)
+     - Status
+   * - ``0x001``
+     - ``fflags``
+     - U
+     - [4:0] NV DZ OF UF NX
+     - with the FPU
+   * - ``0x002``
+     - ``frm``
+     - U
+     - [2:0] rounding mode
+     - with the FPU
+   * - ``0x003``
+     - ``fcsr``
+     - U
+     - [7:5] frm, [4:0] fflags
+     - with the FPU
+   * - ``0x800``
+     - ``DSPSTAT``
+     - U
+     - [0] SV sticky saturation, [2:1] RND default rounding
+     - with the MAC unit
+   * - ``0x801``
+     - ``DSPFLAGS``
+     - U
+     - [7:0] f0..f7, [8] Z, [9] N, [10] V
+     - with the branch file
+   * - ``0x804`` ``0x805`` ``0x806``
+     - ``LPSTART0`` ``LPEND0`` ``LPCOUNT0``
+     - U
+     - loop 0 start, last-instruction address, remaining count
+     - with the hardware loops
+   * - ``0x808`` ``0x809`` ``0x80A``
+     - ``LPSTART1`` ``LPEND1`` ``LPCOUNT1``
+     - U
+     - loop 1, same layout
+     - with the hardware loops
+   * - ``0x80C``
+     - ``LBCTL``
+     - U
+     - [0] LOCK, [1] UNLOCK_ALL, [2] NOFILL, [23:16] LOCKED
+     - with the loop buffer
+   * - ``0xC00`` ``0xC80``
+     - ``cycle`` ``cycleh``
+     - U
+     - read-only shadows of ``mcycle(h)``
+     - base core
+   * - ``0xC02`` ``0xC82``
+     - ``instret`` ``instreth``
+     - U
+     - read-only shadows of ``minstret(h)``
+     - base core
+   * - ``0x300``
+     - ``mstatus``
+     - M
+     - [3] MIE, [7] MPIE, [12:11] MPP; [14:13] FS and [31] SD with the FPU; [17] MPRV with
+       PMP
+     - base core
+   * - ``0x301``
+     - ``misa``
+     - M
+     - ``0x4090_1124`` (MXL = 1; C, F, I, M, U, X); writes ignored
+     - base core
+   * - ``0x304``
+     - ``mie``
+     - M
+     - [3] MSIE, [7] MTIE, [11] MEIE, [16] BEIE
+     - base core (bits 3, 7, 11, 16 storage); effect with the interrupt controller
+   * - ``0x305``
+     - ``mtvec``
+     - M
+     - [31:2] BASE, [1:0] MODE (0 direct, 1 vectored)
+     - base core
+   * - ``0x306``
+     - ``mcounteren``
+     - M
+     - [0] CY, [2] IR
+     - base core
+   * - ``0x310``
+     - ``mstatush``
+     - M
+     - reads 0
+     - base core
+   * - ``0x340``
+     - ``mscratch``
+     - M
+     - [31:0]
+     - base core
+   * - ``0x341``
+     - ``mepc``
+     - M
+     - [31:1], bit 0 reads 0
+     - base core
+   * - ``0x342``
+     - ``mcause``
+     - M
+     - [31] interrupt, [6:0] code
+     - base core
+   * - ``0x343``
+     - ``mtval``
+     - M
+     - faulting address or instruction bits, else 0
+     - base core
+   * - ``0x344``
+     - ``mip``
+     - M
+     - [3] MSIP, [7] MTIP, [11] MEIP, [16] BEIP
+     - with the interrupt controller
+   * - ``0x3A0`` ``0x3A1``
+     - ``pmpcfg0`` ``pmpcfg1``
+     - M
+     - one byte per region: [0] R, [1] W, [2] X, [4:3] A, [7] L
+     - with PMP
+   * - ``0x3B0``-``0x3B7``
+     - ``pmpaddr0``-``pmpaddr7``
+     - M
+     - address [33:2] of the region (bits [31:0] of the CSR)
+     - with PMP
+   * - ``0x7C0``
+     - ``SHSTAT``
+     - M
+     - [3:0] DEPTH, [11:8] CAPACITY, [16] OVF, [23:20] SPILLED
+     - with the shadow stack
+   * - ``0xB00`` ``0xB80``
+     - ``mcycle`` ``mcycleh``
+     - M
+     - 64-bit cycle counter
+     - base core
+   * - ``0xB02`` ``0xB82``
+     - ``minstret`` ``minstreth``
+     - M
+     - 64-bit retired-instruction counter
+     - base core
+   * - ``0xF11``-``0xF14``
+     - ``mvendorid`` ``marchid`` ``mimpid`` ``mhartid``
+     - M
+     - 0, 0, ``0x0001_0000``, 0
+     - base core
+
+In sensor-hub (4 PMP regions) ``pmpcfg1`` and ``pmpaddr4``-``pmpaddr7`` read 0 and ignore
+writes.
+
+Trap causes
+===========
+
+Exceptions (``mcause[31]`` = 0), from ``od_exc_cause_e``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 36 30
+
+   * - Code
+     - Name
+     - Raised by
+     - ``mtval``
+   * - 0
+     - ``EXC_INSTR_MISALIGNED``
+     - never (C extension: every target is 2-aligned; JALR clears bit 0)
+     - 
+   * - 1
+     - ``EXC_INSTR_ACCESS``
+     - fetch outside the ITCM (until the BIU), PMP, AXI error on fetch
+     - pc; pc + 2 when only the second half of a straddling instruction faults
+   * - 2
+     - ``EXC_ILLEGAL``
+     - unknown encoding, reserved predicate 15, non-zero must-be-zero field, CSR rule,
+       privilege, extension unit not yet built
+     - instruction bits (16-bit encodings zero-extended)
+   * - 3
+     - ``EXC_BREAKPOINT``
+     - EBREAK, C.EBREAK (unless the debug unit claims it)
+     - 0
+   * - 4
+     - ``EXC_LOAD_MISALIGNED``
+     - halfword load not 2-aligned, word load not 4-aligned (also PLW, PLH, PLXY)
+     - address
+   * - 5
+     - ``EXC_LOAD_ACCESS``
+     - load outside the DTCMs (until the BIU), ITCM load, PLXY X address not in X DTCM or Y
+       address not in Y DTCM, PMP, AXI read error, U-mode peripheral access
+     - address (PLXY: the faulting one, X checked first)
+   * - 6
+     - ``EXC_STORE_MISALIGNED``
+     - halfword store not 2-aligned, word store not 4-aligned
+     - address
+   * - 7
+     - ``EXC_STORE_ACCESS``
+     - store outside the DTCMs (until the BIU), ITCM store, PMP, U-mode peripheral access
+     - address
+   * - 8
+     - ``EXC_ECALL_U``
+     - ECALL in U mode
+     - 0
+   * - 11
+     - ``EXC_ECALL_M``
+     - ECALL in M mode
+     - 0
+   * - 24
+     - ``EXC_SHADOW_OVERFLOW``
+     - interrupt entry with the shadow stack full (``mtval`` = 0); interrupt return with the
+       shadow stack empty while frames are spilled (``mtval`` = 1)
+     - 0 overflow, 1 refill
+   * - 25
+     - ``EXC_HWLOOP_SETUP``
+     - illegal LP.SETUP; forbidden instruction at an active loop end; straddling loop-end
+       instruction (DSP extension chapter, hardware loops)
+     - 0
+
+Within one instruction the priority is: instruction access fault, illegal instruction
+(including ``EXC_HWLOOP_SETUP`` of a forbidden loop-end instruction), breakpoint / ECALL,
+``EXC_HWLOOP_SETUP`` of LP.SETUP, misaligned, load/store access fault.
+
+Interrupts (``mcause[31]`` = 1):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 26 40
+
+   * - Code
+     - Name
+     - ``mie`` / ``mip`` bit
+     - Source
+   * - 3
+     - ``IRQ_M_SOFT``
+     - 3 (MSIE / MSIP)
+     - interrupt controller register ``IC_SWI``
+   * - 7
+     - ``IRQ_M_TIMER``
+     - 7 (MTIE / MTIP)
+     - not used: the complex has no machine timer and ``mip.MTIP`` reads 0; a SoC timer is
+       wired to an external source
+   * - 16
+     - ``IRQ_BUS_ERROR``
+     - 16 (BEIE / BEIP)
+     - imprecise AXI store error from the BIU
+   * - 32 + *i*
+     - external source *i*, 0 <= *i* < ``Cfg.irq_sources``
+     - 11 (MEIE / MEIP, summary)
+     - ``irq_i[i]`` through the interrupt controller
+
+Code 11 is not used as an entry cause; ``mip.MEIP`` reads 1 when an external source is
+eligible. The base of the external causes (32) is not yet a named constant in the package.
+
+Trap entry and return
+=====================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Event
+     - Effect (taken at W, precise)
+   * - exception
+     - ``mepc`` = pc of the faulting instruction; ``mcause``; ``mtval``; ``MPIE`` = ``MIE``;
+       ``MIE`` = 0; ``MPP`` = mode; mode = M; pc = ``mtvec.BASE``. The shadow stack is not
+       used; hardware loops stay active.
+   * - interrupt
+     - ``mepc`` = the pc at which execution continues after the last committed instruction
+       (``LPSTARTk`` after a loop end with count left); the shadow stack pushes a frame
+       (previous ``mepc``, ``mcause``, ``MPIE``, ``MPP``, level, loop registers, flags,
+       ``DSPSTAT``, accumulators); ``mcause`` = code with bit 31; ``MPIE`` = ``MIE``;
+       ``MIE`` keeps its value, so a higher-priority source can preempt; ``MPP`` = mode;
+       mode = M; level = the source's effective priority; both hardware loops are made
+       inactive; pc = ``mtvec.BASE`` (direct) or ``mtvec.BASE + 4 * code`` (vectored).
+   * - MRET, ``mcause[31]`` = 0
+     - pc = ``mepc``; ``MIE`` = ``MPIE``; ``MPIE`` = 1; mode = ``MPP``; ``MPP`` = U. When
+       ``mcause`` = 24 (``EXC_SHADOW_OVERFLOW``), ``mepc``, ``mcause``, ``MPIE`` and ``MPP``
+       are then reloaded from ``SH_SAVE`` (shadow-stack page).
+   * - MRET, ``mcause[31]`` = 1
+     - as above, and the shadow stack pops the frame, restoring everything it saved; or,
+       when an eligible source outranks the level being returned to, tail-chains into it
+       (interrupt-return details in the trap unit page).

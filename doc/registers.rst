@@ -1,0 +1,429 @@
+=========
+Registers
+=========
+
+Access types: RO read-only (writes ignored inside a writable CSR; a CSR instruction writing a
+read-only CSR address is illegal); RW read/write; W1 write 1 to act, reads 0; W1C write 1 to
+clear; WARL write any value, read a legal one. Reset values are those after ``rst_ni``
+deasserts. Bits not listed read 0 and ignore writes. "Cfg" values come from the configuration.
+
+CSRs: base core
+===============
+
+``mstatus`` (``0x300``), reset ``0x0000_1800`` (MPP = M)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 10 68
+
+   * - Bits
+     - Field
+     - Access
+     - Description
+   * - 3
+     - MIE
+     - RW
+     - machine interrupt enable
+   * - 7
+     - MPIE
+     - RW
+     - MIE before the last trap
+   * - 12:11
+     - MPP
+     - WARL
+     - mode before the last trap: 3 (M) or 0 (U); writes of 1 or 2 keep the old value
+   * - 14:13
+     - FS
+     - RW
+     - FP state: 0 Off (FP instructions and ``fflags``/``frm``/``fcsr`` illegal), 1 Initial,
+       2 Clean, 3 Dirty; any FP state change sets 3. With the FPU; reads 0 before.
+   * - 17
+     - MPRV
+     - RW
+     - loads and stores use the privilege in MPP for PMP checks. With PMP; reads 0 before.
+   * - 31
+     - SD
+     - RO
+     - FS = 3
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 10 62
+
+   * - CSR
+     - Reset
+     - Access
+     - Fields
+   * - ``misa`` ``0x301``
+     - ``0x4090_1124``
+     - WARL
+     - MXL [31:30] = 1; extensions C [2], F [5], I [8], M [12], U [20], X [23]; writes ignored
+   * - ``mie`` ``0x304``
+     - 0
+     - RW
+     - [3] MSIE, [7] MTIE, [11] MEIE (all external sources), [16] BEIE (bus error)
+   * - ``mtvec`` ``0x305``
+     - 0
+     - WARL
+     - [31:2] BASE; [1:0] MODE: 0 direct (every trap to BASE), 1 vectored (interrupts to BASE
+       + 4 x code, exceptions to BASE); MODE[1] reads 0
+   * - ``mcounteren`` ``0x306``
+     - 0
+     - RW
+     - [0] CY (U may read ``cycle(h)``), [2] IR (U may read ``instret(h)``)
+   * - ``mstatush`` ``0x310``
+     - 0
+     - RO value
+     - all zero (little-endian); writes ignored
+   * - ``mscratch`` ``0x340``
+     - 0
+     - RW
+     - [31:0]
+   * - ``mepc`` ``0x341``
+     - 0
+     - RW
+     - [31:1]; bit 0 reads 0
+   * - ``mcause`` ``0x342``
+     - 0
+     - RW
+     - [31] interrupt; [6:0] code: exceptions 0..25, interrupt-controller source i 32 + i;
+       other bits 0
+   * - ``mtval`` ``0x343``
+     - 0
+     - RW
+     - address (misaligned and access faults), instruction bits (illegal), 0 or 1
+       (``EXC_SHADOW_OVERFLOW``), else 0
+   * - ``mip`` ``0x344``
+     - 0
+     - RO / RW
+     - reads 0 in this release (the controller's state is in its own registers: ``IP``,
+       ``IC_STATUS``); writes are ignored. Planned: [16] BEIP with the bus interface unit
+   * - ``mcycle(h)`` ``0xB00`` / ``0xB80``
+     - 0
+     - RW
+     - 64-bit count of ``clk_i`` cycles since reset
+   * - ``minstret(h)`` ``0xB02`` / ``0xB82``
+     - 0
+     - RW
+     - 64-bit count of retired instructions (0, 1 or 2 per cycle; a trapped instruction does
+       not retire; a predicated-off one does)
+   * - ``cycle(h)`` ``0xC00`` / ``0xC80``
+     - 
+     - RO
+     - ``mcycle(h)``
+   * - ``instret(h)`` ``0xC02`` / ``0xC82``
+     - 
+     - RO
+     - ``minstret(h)``
+   * - ``mvendorid`` ``0xF11``
+     - ``0x0000_0000``
+     - RO
+     - 
+   * - ``marchid`` ``0xF12``
+     - ``0x0000_0000``
+     - RO
+     - 
+   * - ``mimpid`` ``0xF13``
+     - ``0x0001_0000``
+     - RO
+     - 
+   * - ``mhartid`` ``0xF14``
+     - 0
+     - RO
+     - 
+
+A write to ``mcycle`` or ``minstret`` takes effect at W; the counter then continues from the
+written value. ``mcycle``, ``minstret`` and their user shadows are the only values a reference
+model cannot predict; the scoreboard copies them from the design.
+
+CSRs: DSP extension
+===================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 10 64
+
+   * - CSR
+     - Reset
+     - Access
+     - Fields
+   * - ``DSPSTAT`` ``0x800``
+     - 0
+     - RW
+     - [0] SV: sticky OR of every V written (set by hardware, cleared by a write of 0); [2:1]
+       RND: default rounding for software (00 truncate, 01 two's-complement, 10 convergent, 11
+       reads back as written); no instruction of this release reads RND
+   * - ``DSPFLAGS`` ``0x801``
+     - 0
+     - RW
+     - [7:0] static flags f7..f0 (bit i = fi), [8] Z, [9] N, [10] V
+   * - ``LPSTART0`` ``0x804``
+     - 0
+     - RW
+     - [31:1] first instruction of loop 0's body; bit 0 reads 0
+   * - ``LPEND0`` ``0x805``
+     - 0
+     - RW
+     - [31:1] first halfword of the last instruction of loop 0's body
+   * - ``LPCOUNT0`` ``0x806``
+     - 0
+     - RW
+     - [31:0] iterations left including the current one; 0 = inactive
+   * - ``LPSTART1`` ``LPEND1`` ``LPCOUNT1`` ``0x808``-``0x80A``
+     - 0
+     - RW
+     - loop 1, same layout
+   * - ``LBCTL`` ``0x80C``
+     - 0
+     - RW / W1 / RO
+     - [0] LOCK RW: lock-on-fill; [1] UNLOCK_ALL W1: clears every line's lock bit; [2]
+       NOFILL RW: misses do not allocate (hits are still served); [23:16] LOCKED RO: number of
+       lines with the lock bit set
+   * - ``SHSTAT`` ``0x7C0`` (M)
+     - see fields
+     - RO / W
+     - [3:0] DEPTH RO: frames held (reset 0); [7:4] CAPACITY RO: ``Cfg.shadow_depth``; [8]
+       OVF RO: an overflow or refill exception is being handled (set when it is taken,
+       cleared by its MRET); [9] REFILL RO: it is a refill; [23:16] SPILLED RO: frames
+       dropped minus frames inserted (reset 0, stops at 255); write [31:30] = CMD: 1 DROP the
+       oldest frame (SPILLED + 1; ignored at DEPTH = 0), 2 INSERT a zero frame below the
+       oldest (SPILLED - 1; ignored at DEPTH = CAPACITY or SPILLED = 0), 0 and 3 nothing;
+       other written bits are ignored and [31:30] read 0 (shadow-stack chapter)
+   * - ``SHWSEL`` ``0x7C1`` (M)
+     - 0
+     - RW
+     - [4:0] word of the oldest frame that ``SHWDATA`` accesses (0..17)
+   * - ``SHWDATA`` ``0x7C2`` (M)
+     - 
+     - RW
+     - word ``SHWSEL`` of the oldest frame (0 when DEPTH = 0 or ``SHWSEL`` > 17); a write
+       changes it (ignored when DEPTH = 0); frame layout in the shadow-stack chapter
+   * - ``fflags`` ``0x001``
+     - 0
+     - RW
+     - [4] NV, [3] DZ, [2] OF, [1] UF, [0] NX; accrued at W. With the FPU.
+   * - ``frm`` ``0x002``
+     - 0
+     - RW
+     - [2:0] RNE 0, RTZ 1, RDN 2, RUP 3, RMM 4; 5..7 make dynamic-rounding FP instructions
+       illegal. With the FPU.
+   * - ``fcsr`` ``0x003``
+     - 0
+     - RW
+     - [7:5] frm, [4:0] fflags. With the FPU.
+
+CSRs: PMP
+=========
+
+With PMP (status: specified, not yet implemented in this release).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - CSR
+     - Reset
+     - Access
+     - Fields
+   * - ``pmpcfg0`` ``0x3A0``
+     - 0
+     - WARL
+     - byte i (bits [8i+7:8i]) configures region i = 0..3: [0] R, [1] W, [2] X, [4:3] A (0 OFF,
+       1 TOR, 2 NA4, 3 NAPOT), [7] L (locked until reset: the byte and its ``pmpaddr`` ignore
+       writes; M accesses are checked too). R = 0 with W = 1 is stored as R = W = 0.
+   * - ``pmpcfg1`` ``0x3A1``
+     - 0
+     - WARL
+     - regions 4..7 (npu-control); reads 0 in sensor-hub
+   * - ``pmpaddr0``-``pmpaddr7`` ``0x3B0``-``0x3B7``
+     - 0
+     - WARL
+     - [31:0] = address [33:2]; entries at or above ``Cfg.pmp_regions`` read 0
+
+Interrupt controller (memory-mapped)
+====================================
+
+Base ``Cfg.periph_base`` (``0x8030_0000``), 64 KB. Aligned 32-bit loads and stores only: a
+byte or halfword access is a load or store access fault, a misaligned word a misaligned fault,
+and an unmapped offset answers with an error (load access fault on a load; a store is
+ignored). A write to a read-only register is ignored without error. A write acts one cycle
+after the store's W cycle; a load issued after it reads the new value. Word w of a banked
+vector holds sources 32w..32w+31; bits and registers of sources i >= ``Cfg.irq_sources`` read
+0 and ignore writes. This map is the one in the header of ``od_irq_ctrl``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 8 8 56
+
+   * - Offset
+     - Name
+     - Reset
+     - Access
+     - Fields
+   * - ``0x0000``
+     - ``IC_INFO``
+     - Cfg
+     - RO
+     - [7:0] number of sources, [11:8] priority bits (4), [15:12] resolution latency in
+       cycles (3)
+   * - ``0x0004``
+     - ``IC_CTRL``
+     - 0
+     - RW
+     - [0] EN: presentation enable; [7:4] THRESH: a source is requested only if its effective
+       priority > THRESH
+   * - ``0x0008``
+     - ``IC_STATUS``
+     - 0
+     - RO
+     - [5:0] ID and [11:8] LEVEL of the resolved winner; [30] PRESENT: a winner, not
+       suppressed; [31] REQ: PRESENT, EN and LEVEL > THRESH (a request at running level 0)
+   * - ``0x0100`` + 4w, w = 0..1
+     - ``IE[w]``
+     - 0
+     - RW
+     - enable per source
+   * - ``0x0108`` + 4w
+     - ``IP[w]``
+     - 0
+     - RW
+     - pending; a write sets or clears the bits of edge sources; level sources ignore it (their
+       bit follows the synchronized input)
+   * - ``0x0110`` + 4w
+     - ``IPSET[w]``
+     - 
+     - WO
+     - write 1: set an edge source's pending bit; reads 0
+   * - ``0x0118`` + 4w
+     - ``IPCLR[w]``
+     - 
+     - WO
+     - write 1: clear an edge source's pending bit; reads 0
+   * - ``0x0120`` + 4w
+     - ``TRIG[w]``
+     - 0
+     - RW
+     - 0 level (high), 1 rising edge
+   * - ``0x0128`` + 4w
+     - ``ACTIVE[w]``
+     - 0
+     - RO
+     - acknowledged (entered), handler not yet returned
+   * - ``0x0200`` + 4k, k = 0..7
+     - ``EFFPRIO[k]``
+     - 0
+     - RO
+     - effective priority of source 8k + j in [4j+3:4j]
+   * - ``0x1000`` + 4i
+     - ``SRC_CFG[i]``
+     - 0
+     - RW
+     - [3:0] PRIO (0: never taken), [7:4] MLIMIT, [11:8] MSTEP, [12] MDIR (0 raise, 1 lower),
+       [13] MEN, [31:16] MPERIOD (cycles per step, 0: no morphing); [15:14] read 0
+
+Pending in cycle t + 1: a level source's synchronized input of cycle t; an edge source is set
+by a rising synchronized input or a software set in t, else cleared by its acknowledge or a
+software clear, else held (a rising edge wins over a clear). Morphing: while the source is
+pending, enabled and not active the counter runs, and every MPERIOD cycles the effective
+priority moves by MSTEP towards MLIMIT (raise: at most min(MLIMIT, 15), never down; lower:
+at least max(MLIMIT, 1), never up); it restarts with PRIO on an acknowledge, a write of
+``SRC_CFG[i]``, or any cycle the source is not waiting.
+
+Debug unit (APB)
+================
+
+APB slave, 16-bit address, 32-bit data, clock ``dbg_clk_i``. PREADY is held low until the
+access has completed in the core clock domain. An unmapped address, a register or memory
+access while the core is not halted, or any access while the core domain is in reset returns
+PSLVERR = 1 and sets ``DBG_STATUS.ERR``. Status: specified, not yet implemented in this
+release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 8 10 54
+
+   * - Offset
+     - Name
+     - Reset
+     - Access
+     - Fields
+   * - ``0x000``
+     - ``DBG_ID``
+     - ``0x4F44_0001``
+     - RO
+     - identification and version
+   * - ``0x004``
+     - ``DBG_CTRL``
+     - 0
+     - W1 / RW
+     - [0] HALT_REQ W1; [1] RESUME_REQ W1; [2] STEP RW (a resume executes one instruction,
+       then halts); [3] EBREAK_HALT RW (EBREAK halts instead of trapping)
+   * - ``0x008``
+     - ``DBG_STATUS``
+     - 0
+     - RO / W1C
+     - [0] HALTED; [3:1] CAUSE: 0 none, 1 request, 2 step, 3 breakpoint, 4 watchpoint, 5
+       EBREAK; [8] BUSY; [9] ERR W1C
+   * - ``0x00C``
+     - ``DBG_DPC``
+     - 0
+     - RW
+     - pc of the next instruction; writable when halted
+   * - ``0x010``
+     - ``DBG_ACMD``
+     - 0
+     - RW
+     - [15:0] REGNO, [19:16] SPACE (0 GPR, 1 FPR, 2 CSR, 3 memory word at ``DBG_AADDR``, 4
+       accumulator [31:0], 5 accumulator [39:32], 6 p, 7 m, 8 b, 9 l, 10 pointer mode), [24]
+       WRITE; a write starts the access (BUSY until done)
+   * - ``0x014``
+     - ``DBG_AADDR``
+     - 0
+     - RW
+     - byte address of a memory access (word aligned)
+   * - ``0x018``
+     - ``DBG_ADATA``
+     - 0
+     - RW
+     - write data, or read data after the access
+   * - ``0x020`` + 8k
+     - ``BP_ADDR[k]``
+     - 0
+     - RW
+     - instruction address of breakpoint k < ``Cfg.dbg_breakpoints``
+   * - ``0x024`` + 8k
+     - ``BP_CTRL[k]``
+     - 0
+     - RW
+     - [0] EN: halt before executing the instruction at BP_ADDR
+   * - ``0x040`` + 8k
+     - ``WP_ADDR[k]``
+     - 0
+     - RW
+     - data word address of watchpoint k < ``Cfg.dbg_watchpoints`` (bits [31:2] compared)
+   * - ``0x044`` + 8k
+     - ``WP_CTRL[k]``
+     - 0
+     - RW
+     - [0] EN, [1] LOAD, [2] STORE: halt after the matching access retires
+   * - ``0x060``
+     - ``LB_INDEX``
+     - 0
+     - RW
+     - [7:0] loop-buffer entry = set x ways + way; a write reads the entry through the debug
+       port (no side effects; allowed while running)
+   * - ``0x064``
+     - ``LB_TAG``
+     - 0
+     - RO
+     - [31:3] line address, [2] EXECUTED, [1] LOCKED, [0] VALID
+   * - ``0x068``
+     - ``LB_DATA0``
+     - 0
+     - RO
+     - line bits [31:0]
+   * - ``0x06C``
+     - ``LB_DATA1``
+     - 0
+     - RO
+     - line bits [63:32]

@@ -1,0 +1,612 @@
+======
+Timing
+======
+
+Every figure in this chapter is a specification. Where a test asserts a figure in cycles,
+the "Measured" entry names it and its make target; "not yet measured" means that the test does
+not exist yet (the planned test is named). The timing tests measure a block of N and of 2N
+copies between two reads of ``mcycle`` and compare the difference with the figure. Results are
+recorded in the README, not here; this chapter was written without running them.
+
+Definitions
+===========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Term
+     - Definition
+   * - issue cycle
+     - the cycle an instruction moves from D into E1
+   * - distance *d*
+     - consumer issue cycle minus producer issue cycle (*d* >= 1; the two are never in one
+       pair)
+   * - latency *L*
+     - a consumer at distance *d* stalls max(0, *L* - *d*) cycles
+   * - occupancy
+     - cycles an instruction holds E1 (1 unless stated)
+   * - penalty
+     - cycles in which D issues nothing because of a control transfer (bubbles seen by issue)
+
+Instruction classes
+===================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 9 9 12 40
+
+   * - Class
+     - Slot
+     - *L*
+     - Occupancy
+     - Notes
+   * - ALU: OP, OP-IMM, LUI, AUIPC
+     - 0, 1
+     - 1
+     - 1
+     - result forwarded from the E2 register
+   * - JAL, JALR (link value in rd)
+     - 0
+     - 1
+     - 1
+     - penalties below
+   * - conditional branch
+     - 0
+     - 
+     - 1
+     - resolves in E1; penalties below
+   * - load: LB LH LW LBU LHU, FLW, PLW, PLH, PLXY
+     - 0
+     - 2
+     - 1
+     - data forwarded from the W register; PLXY writes two GPRs, both *L* = 2
+   * - store: SB SH SW, FSW, PSW, PSH
+     - 0
+     - 
+     - 1
+     - store data and address are E1 operands (a load feeding the data at *d* = 1 stalls 1);
+       0 stall unless the store buffer is full
+   * - pointer update (post/pre-modify), PSET MSET BSET LSET PMODE
+     - 0
+     - 1
+     - 1
+     - the next pointer access sees the new value with no stall
+   * - PGET
+     - 0
+     - 1
+     - 1
+     - 
+   * - MUL MULH MULHSU MULHU
+     - 1
+     - 2
+     - 1
+     - 
+   * - DIV DIVU REM REMU
+     - 1
+     - 34
+     - 34
+     - 1 set-up + 32 iterations + 1 result; pairs only as the older instruction (a younger
+       partner waits with it in E1); the next issue is 34 cycles later; cancelled by a flush
+       or an interrupt
+   * - SIMD (custom-1)
+     - 1
+     - 1
+     - 1
+     - flags *L* = 1
+   * - compare and flag operation (custom-2) to predicate
+     - 0, 1
+     - 1
+     - 1
+     - 
+   * - MAC (custom-0 arithmetic) to MAC on the same accumulator
+     - 1
+     - 1
+     - 1
+     - accumulator forwarded in E2 from the W register; one MAC per cycle
+   * - MAC to ACC.EXT, ACC.ADD, ACC.SRA/SLL reading that accumulator
+     - 1
+     - 1
+     - 1
+     - accumulator read in E2 with forwarding
+   * - ACC.CLR, ACC.WLO, ACC.WHI to accumulator consumer
+     - 1
+     - 1
+     - 1
+     - 
+   * - ACC.EXT to GPR consumer
+     - 1
+     - 2
+     - 1
+     - like a load
+   * - custom-0 Z, N, V to predicate
+     - 1
+     - 2
+     - 1
+     - flags formed in E2
+   * - load Z, N, V (PLW, PLH, PLXY) to predicate
+     - 0
+     - 2
+     - 1
+     - 
+   * - FADD FSUB FMUL FMADD FMSUB FNMADD FNMSUB
+     - 1
+     - 3
+     - 1
+     - pipelined: E1, E2, rounding in W; one per cycle; the result is written at W and read
+       in D through the register-file write-through (no forwarding into E1)
+   * - FSGNJ* FMIN FMAX FMV.X.W FMV.W.X FEQ FLT FLE FCLASS
+     - 1
+     - 3
+     - 1
+     - computed in E1, delivered at W like the other FPU results
+   * - FCVT.W[U].S FCVT.S.W[U]
+     - 1
+     - 3
+     - 1
+     - integer destination (FCVT.W[U].S, FEQ FLT FLE FCLASS FMV.X.W) has the same *L* = 3
+   * - FDIV.S FSQRT.S
+     - 1
+     - 30
+     - 28
+     - E1 in cycles t..t+27 (1 set-up + 26 iterations + 1 hand-over), result at W in t+29; a
+       dependent issues 2 cycles after the divide leaves E1. Pairs in either order; the
+       partner in slot 0 waits in E1 with it (in-order retirement). A younger one paired
+       with a mispredicting older instruction is cancelled in its first E1 cycle; cancelled
+       by a flush at W, and by an interrupt (replayed)
+   * - FP instruction with rm = dynamic after a CSR instruction on ``frm`` or ``fcsr``
+     - 1
+     - 4
+     - 
+     - waits in D until the CSR instruction has left W (``frm`` is read in E1 in program
+       order); a reserved ``frm`` makes it an illegal instruction
+   * - CSR read (no write)
+     - 0
+     - 3
+     - 1
+     - issues alone; read at W (exact in program order)
+   * - CSR write (CSRRW, or CSRRS/CSRRC with a non-zero source)
+     - 0
+     - 
+     - 1
+     - issues alone; written at W. A write to a CSR that younger instructions use before W
+       (``LPSTARTk``, ``LPENDk``, ``LPCOUNTk``, ``LBCTL``, ``mstatus``, ``pmpcfg``,
+       ``pmpaddr``) flushes them and refetches: the next instruction is in D 3 cycles after
+       the CSR instruction is in W. ``DSPFLAGS`` and ``DSPSTAT`` need no flush: a CSR
+       instruction in E1 or E2 holds every flag reader in D (the flags are read in E1 after
+       the CSR's W). Other CSR writes cost nothing more
+   * - ECALL, EBREAK, MRET
+     - 0
+     - 
+     - 1
+     - alone; taken at W; the target is in D 3 cycles after W
+   * - FENCE
+     - 0
+     - 
+     - 1
+     - alone; issues only when the store buffer is empty and E1 holds no store (with the
+       BIU, also when every AXI write has its response)
+   * - FENCE.I
+     - 0
+     - 
+     - 1
+     - alone; same issue condition as FENCE; refetch from W: next instruction in D 3 cycles
+       after W
+   * - WFI
+     - 0
+     - 
+     - 
+     - alone; waits at W until an interrupt is pending (enabled or not); ``sleeping_o`` = 1
+       meanwhile
+   * - LP.SETUP
+     - 0
+     - 
+     - 1
+     - fixed 3-cycle penalty (redirect from E1 to pc + 4)
+   * - LB.LOCK, LB.UNLOCK
+     - 0
+     - 
+     - 1
+     - no stall; affects fills from the next fetch on
+
+A predicated-off extension instruction has exactly the timing of the executed one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Measured
+   * - ALU to dependent ALU at *d* = 1: 0 stall
+     - ``timing_alu_alu`` (make test)
+   * - load to dependent at *d* = 1: 1 stall; at *d* = 2: 0
+     - ``timing_load_use`` (make test)
+   * - MUL to dependent at *d* = 1: 1 stall
+     - ``timing_mul_use`` (make test)
+   * - two independent ALU instructions issue in one cycle
+     - ``timing_dual_issue`` (make test)
+   * - DIV and REM: 34 cycles
+     - ``timing_div`` (make test)
+   * - CSR read latency, CSR write flush, FENCE, FENCE.I
+     - not yet measured (planned ``timing_csr_fence``, make test)
+   * - MAC to MAC on one accumulator: one per cycle
+     - ``timing_mac_b2b`` (make test)
+   * - ACC.EXT to GPR consumer at *d* = 1: 1 stall; MAC to ACC.EXT: 0
+     - ``timing_accext_use`` (make test)
+   * - PLXY with post-modify of both pointers: one per cycle, no extra cycle; MAC2.HQ
+       paired with PLXY: one pair per cycle
+     - ``timing_plxy`` (make test)
+   * - predicated-off extension instruction: same timing as executed (MAC2.HQ with PLXY,
+       pointer load to use, ACC.EXT to use)
+     - ``timing_pred_off`` (make test)
+   * - compare to predicate at *d* = 1: 0 stall; MAC or pointer-load flags to a predicate on
+       Z, N, V at *d* = 1: 1 stall
+     - checked for function, not timed (``dsp_pred``, ``dsp_corner``, make test)
+   * - FPU: FADD, FMADD, FSGNJX to dependent at *d* = 1: 2 stalls; FCVT.W.S to integer
+       consumer: 2 stalls; FMV.W.X to dependent FADD: 4 cycles (one slot); FLW to FP
+       consumer: 1 stall; independent FADD: one per cycle; FDIV.S, FSQRT.S: 28 cycles, with
+       a paired ADDI: 28, with a dependent FADD: 31; mispredicted branch with a paired FDIV.S:
+       same cost as with a paired ADDI; ``fsrm`` to a dynamic-mode FADD: 5 cycles per pair,
+       2 with a static mode
+     - ``timing_fpu`` (make test)
+
+Control transfers
+=================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 42
+
+   * - Case
+     - Penalty
+     - Measured
+   * - conditional branch, correctly predicted not taken
+     - 0
+     - not yet measured (planned ``timing_branch``, make test)
+   * - predicted-taken branch or jump, BTB hit (direction correct)
+     - at most 1
+     - ``timing_taken_branch`` (make test)
+   * - return (JALR predicted by the return stack), correct
+     - at most 1
+     - not yet measured (planned ``timing_branch``, make test)
+   * - mispredict: direction, target, BTB miss on a taken branch or jump, wrong return address
+     - 3, fixed
+     - ``timing_mispredict`` (BTB miss on a taken branch; make test)
+   * - trap entry (exception), MRET, FENCE.I, CSR write: redirect from W in cycle t
+     - target in D at t + 3
+     - not yet measured (planned ``timing_trap``, make test)
+   * - LP.SETUP
+     - 3, fixed
+     - ``timing_hwloop`` (make test)
+   * - hardware-loop back edge
+     - 0
+     - ``timing_hwloop`` (make test)
+   * - hardware-loop exit
+     - 0
+     - ``timing_hwloop`` (make test)
+
+The mispredict penalty is fixed whatever the fetch queue holds: the branch is in E1 in cycle
+t, F1 is redirected in t + 1, the target is in D in t + 3 and in E1 in t + 4. A predicted-taken
+branch is seen in F2; F1 is redirected in the next cycle and the sequential fetch of that
+cycle is dropped, so at most one fetch cycle is lost; the fetch queue hides it when it holds
+enough instructions. A 32-bit instruction that straddles two fetch lines is never entered in
+the BTB; as a taken branch it always costs the mispredict penalty.
+
+Data hazards and interlocks
+===========================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Hazard
+     - Rule
+   * - read after write, any register class
+     - scoreboard on integer, FP, accumulator and flag registers; stall max(0, *L* - *d*);
+       forwarding from E1 results (E2 register), E2 results (W register) and W (register-file
+       write-through in D)
+   * - load use
+     - load to consumer at *d* = 1: 1 stall; *d* >= 2: 0
+   * - multiplier
+     - MUL to consumer at *d* = 1: 1 stall
+   * - define in use (multi-cycle units)
+     - DIV, REM, FDIV.S, FSQRT.S hold E1; nothing younger issues until they leave it (the
+       partner of their pair waits in E1 with them)
+   * - FPU results
+     - FP and integer destinations of FPU instructions are busy while the instruction is in
+       E1 and E2; the consumer reads the value in D during the producer's W (*L* = 3)
+   * - same pair
+     - a younger instruction that reads a register written by the older, or writes the same
+       register, issues one cycle later (write after read inside a pair is allowed)
+   * - write after write
+     - ordered by in-order commit; no stall
+   * - store buffer full
+     - the store waits in D until an entry drains
+   * - store buffer drain
+     - in order, in cycles where the load path does not use that DTCM; stores to X and Y
+       drain independently
+   * - load partially covered by the store buffer
+     - the load waits in E1 until the overlapping entries have drained (full byte coverage
+       from the youngest matching entries forwards with no stall)
+   * - DTCM or ITCM bank granted to the AXI slave
+     - the core's request is not granted: a load or store-drain in E1 waits 1 cycle; a fetch
+       loses 1 cycle (details below)
+   * - CSR side effects
+     - CSR reads and writes are performed at W; writes to the CSRs listed above flush and
+       refetch
+
+Hardware loops
+==============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 42
+
+   * - Event
+     - Cycles
+     - Measured
+   * - LP.SETUP to first body instruction
+     - 3
+     - ``timing_hwloop`` (make test): Loop(n) - Plain(n) = 3 for n = 1 and n = 16
+   * - back edge, every iteration including the first
+     - 0
+     - ``timing_hwloop`` (make test): Loop(32) - Loop(16) = 16 for a one-line body that
+       issues in one cycle
+   * - exit (fall-through after the last iteration)
+     - 0
+     - ``timing_hwloop`` (make test), included in Loop(n) - Plain(n) = 3
+   * - nested loops sharing an end, inner exit and outer back edge in one commit
+     - 0
+     - ``timing_hwloop`` (make test): one outer iteration of 8 inner ones costs 13 cycles (MV
+       and the inner LP.SETUP 2, set-up 3, inner iterations 8, shared-end back edge 0)
+   * - loop buffer miss
+     - 0
+     - ``lb_itcm_reads`` (make test): the same loop takes the same cycles with its first
+       iteration read from the ITCM and with every line from the loop buffer
+   * - 32-bit last instruction straddling two fetch lines
+     - a mispredict (3) per back edge
+     - not measured (``hwloop_basic`` checks the results): the front end cannot close the
+       line, so E1 resolves the back edge; avoid with ``.balign``
+
+The back edge is predicted in F1: the line holding ``LPENDk`` is followed directly by the
+``LPSTARTk`` line, and the speculative loop counts in the front end are reloaded with every
+redirect (hardware-loop unit page), so a mispredict inside the body does not cost a second
+redirect at the loop end.
+
+Fetch bandwidth is one 64-bit line per cycle. A body that issues two instructions per cycle
+needs ``LPSTART`` on an 8-byte boundary and whole lines of instructions; otherwise the first
+and last lines of every iteration are partly used and the body may become fetch-limited (the
+count of cycles is still fixed for a given placement).
+
+Interrupt entry: at most 12 cycles
+==================================
+
+Measured from the cycle c0 in which the synchronized request is first high at the interrupt
+controller's input (the input synchronizer is excluded; for a software set through
+``IPSET``, the cycle after the store's W cycle) to the cycle in which the first instruction of
+the handler (the instruction at the vector) is in D. The figure holds while the source is
+enabled and outranks the running level and the threshold, ``mie.MEIE`` = 1, ``mstatus.MIE`` = 1
+(or U mode), and W holds no CSR or system instruction in c3 (see below).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 64 26
+
+   * - Cycle
+     - Action
+     - Owner
+   * - c0
+     - edge detection or level sample; pending bit set at the end of the cycle
+     - interrupt controller
+   * - c1
+     - resolution stage 1 from the pending, enable and effective-priority state
+     - interrupt controller
+   * - c2
+     - resolution stage 2: winner registered
+     - interrupt controller
+   * - c3
+     - request presented (compared with the running level and threshold); the trap unit
+       takes it at W after the instructions retiring in c3: ``mepc``, ``mcause``, level,
+       shadow-stack push, acknowledge; E2, E1, D squashed (a divide killed); redirect
+     - trap unit
+   * - c4
+     - F1 at the vector address; shadow stack captures the flags and accumulators
+     - fetch
+   * - c5
+     - F2
+     - fetch
+   * - c6
+     - first handler instruction in D
+     - align, decode
+
+Entry latency: 6 cycles, the same in every pipeline state:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 12 42
+
+   * - Condition in c3
+     - Added
+     - Reason
+   * - divide in flight (E1 held)
+     - 0
+     - killed and replayed after the return
+   * - MAC in E2
+     - 0
+     - squashed and replayed; a MAC in W completes
+   * - store buffer full and draining
+     - 0
+     - committed entries drain in the background; the handler's first instruction is not held
+   * - load waiting in E1 on a store-buffer overlap or a bank grant
+     - 0
+     - squashed and replayed
+   * - branch mispredict in E1 or redirect in flight
+     - 0
+     - overridden by the entry's redirect
+   * - hardware-loop end in W
+     - 0
+     - the count update and back edge commit first; ``mepc`` = ``LPSTARTk`` (not timed by
+       ``irq_latency``; checked for function by the model)
+   * - CSR or system instruction in W
+     - 1 per such instruction
+     - the entry waits for the next W cycle (a CSR write may change ``mstatus`` or ``mie``)
+   * - first instruction of the previous entry not yet retired
+     - up to 5
+     - a request arriving during another entry waits until that handler's first instruction
+       retires (one entry per retired instruction, so that each entry is reported)
+   * - ITCM bank granted to the AXI slave at the vector fetch
+     - 1
+     - starvation counter at its limit in c4
+   * - shadow stack full
+     - 0
+     - the overflow exception is taken in c3 instead; its handler's first instruction is in
+       D in c6
+   * - **worst case** (one CSR instruction in W, AXI slave at the vector fetch)
+     - **8**
+     - 4 cycles below the 12-cycle bound, for a request that does not arrive during another
+       entry; one that does can take up to 13 (a known issue)
+
+Not covered by the bound: an exception taken in c3 by the W instruction (``MIE`` becomes 0 and
+the interrupt waits for software), a stream of back-to-back CSR or system instructions, and
+debug halt. Measured: ``irq_latency`` (make test) asserts 6 cycles for 32 entries: idle, a
+divide in flight, 30 MACs in flight and the store buffer full and draining, each with the
+interrupt point at 8 positions; ``make bench`` reports minimum and maximum: 6 and 6.
+
+Interrupt return and tail-chaining: at most 8 cycles
+====================================================
+
+Measured from the cycle MRET is in D (it then issues alone) to the cycle the first
+instruction of the interrupted code, or of the tail-chained handler, is in D.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Action
+   * - t0
+     - MRET in D, issues alone
+   * - t1
+     - E1
+   * - t2
+     - E2
+   * - t3
+     - W: the controller compares the pending sources with the level of the newest frame;
+       shadow-stack pop (``mepc``, ``mcause``, ``MPIE``, ``MPP``, level, flags,
+       accumulators) and redirect to ``mepc``; or tail-chain: no pop, ``mcause`` and level
+       replaced, redirect to the new vector
+   * - t4
+     - F1
+   * - t5
+     - F2
+   * - t6
+     - first instruction in D
+
+Return latency: 6 cycles; the ITCM bank granted to the AXI slave at t4 adds 1: worst case 7,
+one below the bound. A source that becomes eligible after t3 is not tail-chained; it enters
+normally after the return. An interrupt return that finds every frame spilled traps to the
+refill handler instead (software time, not bounded by this figure). Measured:
+``irq_latency`` (make test) asserts 6 cycles for 32 returns; ``make bench`` reports minimum
+and maximum: 6 and 6. The tail-chain takes the same path (``irq_nested`` checks it for
+function, not timed).
+
+AXI slave traffic
+=================
+
+Each TCM bank arbitrates every cycle between the core (priority) and the AXI slave. A counter
+per bank counts consecutive cycles in which the slave requests the bank and is refused; when
+it reaches ``Cfg.slv_starve_limit`` (8 in both shipped configurations) the slave is granted the
+bank in the next cycle over the core, and the counter clears.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Quantity
+     - Value
+   * - slave grant guarantee, per bank
+     - at least 1 cycle in every ``slv_starve_limit`` + 1 = 9
+   * - cycles stolen from the core, per bank
+     - at most 1 in 9 cycles, and only after the core has held the bank 8 consecutive cycles
+       while the slave waited
+   * - effect of a stolen cycle
+     - fetch: 1 lost fetch cycle (hidden by the fetch queue when it holds instructions); load,
+       store drain or PLXY half: 1 stall in E1
+   * - loop-buffer hit
+     - no ITCM request, so no ITCM conflict
+   * - effect on interrupt latency
+     - at most 1 cycle (included above)
+
+For the 64-tap Q15 FIR, the Y pointer advances by 4 bytes per cycle, so the core uses each Y
+bank for 2 consecutive cycles out of 4 (3 at a modulo wrap), never the 8 that trigger the
+counter: a slave burst into Y DTCM uses the free bank cycles and steals none. The requirement
+(at least 0.5 beats per cycle for the slave, at most 10 % core slow-down) is a measured
+figure: not yet measured (planned ``bench_fir_axi``, make bench).
+
+FIR benchmark
+=============
+
+``make bench`` runs ``bench_fir`` (DSP extension) and ``bench_fir_rv32`` (the same FIR in
+plain RV32IMC C) on npu-control and prints their figures, read with ``mcycle`` and
+``minstret`` in the programs. ``bench_fir``: 64 taps, 256 outputs, Q15 samples in the X DTCM
+and coefficients in the Y DTCM; the inner loop is fully unrolled, 32 PLXY with post-modify of
+both pointers and 32 MAC2.HQ per output, software pipelined over two register sets so that
+each cycle issues one MAC2.HQ and one PLXY; the inner loop is measured in steady state (the
+difference of two runs of 2 and 4 copies of the 60-instruction body). Measured:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Measured (make bench)
+   * - ``bench_fir`` inner loop
+     - 120 instructions in 60 cycles: IPC 2.00, 2.00 MACs per cycle
+   * - ``bench_fir`` kernel (256 outputs, 16384 MACs, with the per-output set-up, extraction
+       and stores)
+     - 18178 instructions in 9608 cycles: IPC 1.89, 1.71 MACs per cycle
+   * - ``bench_fir_rv32`` one output (inner loop)
+     - 459 instructions in 400 cycles: IPC 1.15, 0.16 MACs per cycle
+   * - ``bench_fir_rv32`` kernel
+     - 117254 instructions in 100628 cycles: IPC 1.17
+   * - kernel cycles, RV32IMC over DSP extension
+     - 10.5
+   * - ITCM reads in the inner loop
+     - not measured (needs the loop buffer)
+
+Performance targets
+===================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 54 16 30
+
+   * - Target (npu-control)
+     - Bound
+     - Measured
+   * - 64-tap Q15 FIR over 256 samples in DTCM: MACs per cycle in the inner loop
+     - 2 (16-bit)
+     - 2.00: 120 MACs in 60 cycles (``bench_fir``, make bench)
+   * - same: instructions per cycle in the inner loop
+     - >= 1.9
+     - 2.00: 120 instructions in 60 cycles (``bench_fir``, make bench)
+   * - same: ITCM reads after the first iteration
+     - 0
+     - not measured: needs the loop buffer (without it every inner-loop fetch line is read
+       from the ITCM)
+   * - table-driven control-code test: instructions per cycle
+     - >= 1.1
+     - not yet measured (planned ``bench_control``, make bench)
+   * - interrupt entry, worst case
+     - <= 12
+     - 6 in every measured state (``irq_latency``, make test and make bench); 8 by the
+       table above with a CSR instruction in W and the AXI slave at the vector fetch
+   * - interrupt return, worst case
+     - <= 8
+     - 6 (``irq_latency``, make test and make bench)
+   * - AXI slave bursts into Y DTCM during the FIR: beats per cycle
+     - >= 0.5
+     - not yet measured (planned ``bench_fir_axi``, make bench)
+   * - same: core slow-down
+     - <= 10 %
+     - not yet measured (planned ``bench_fir_axi``, make bench)

@@ -1,0 +1,57 @@
+=============
+AXI4 slave
+=============
+
+Status: implemented in this release (``rtl/axi``: ``od_axi_slave``, ``od_axi_slave_rd``,
+``od_axi_slave_wr``, ``od_axi_burst``), instanced in ``od_top``; unit testbench
+``dv/unit/axi_slave`` and top-level program loading and traffic (``+load=axi``,
+``+axi_traffic``) run by ``make test`` and ``make bench``.
+
+Function
+========
+
+AXI4 slave, 64-bit data, ``AXI_SLV_ID_W`` = 4 ID bits, into the ITCM, X DTCM and Y DTCM
+through each TCM's slave port. Used for program loading and for DMA of data during operation.
+It never waits on the AXI master port: it reaches only the TCMs.
+
+Protocol
+========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Item
+     - Rule
+   * - bursts
+     - INCR, WRAP and FIXED, 1 to 256 beats (WRAP: 2, 4, 8, 16); any AxSIZE up to 8 bytes,
+       with WSTRB; narrow reads return the whole 64-bit lane
+   * - outstanding
+     - up to ``Cfg.slv_max_ids`` (4) read and 4 write transactions accepted; AR/AW ready low
+       beyond that
+   * - ordering
+     - responses in acceptance order per direction (which satisfies per-ID ordering)
+   * - address decode
+     - per beat: ITCM, X DTCM or Y DTCM; a beat outside all three returns SLVERR (read: data
+       0; write: no write, and the burst's B response is SLVERR)
+   * - exclusive access
+     - not supported: AxLOCK is ignored and responses are OKAY, never EXOKAY
+   * - AxCACHE, AxPROT, AxQOS, AxREGION, user
+     - ignored
+   * - throughput
+     - one read beat and one write beat per cycle when their banks are free; a beat that
+       targets a bank the core holds waits for a free cycle or for the starvation grant
+   * - coherence
+     - a write into the ITCM invalidates the matching loop-buffer line
+
+Pipeline
+========
+
+Address and write channels are registered (``od_spill_reg``); per direction a burst engine
+generates one TCM request per beat; read data is returned through a FIFO with room for every
+outstanding beat in flight, so R never back-pressures the TCM.
+
+Configuration
+=============
+
+``slv_max_ids``, ``slv_starve_limit`` (through the TCMs).

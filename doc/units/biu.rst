@@ -1,0 +1,99 @@
+===================
+Bus interface unit
+===================
+
+Status: built, unit-tested and connected in ``od_top``: instruction fetch outside the ITCM
+and loads and stores outside the TCMs and the peripheral region go through it. Fetch from
+the X or Y DTCM or the peripheral region and data accesses to the ITCM still fault. The
+differences between this release and the protocol below are listed under "Integration in
+this release".
+
+Function
+========
+
+AXI4 master, 64-bit data, ``AXI_MST_ID_W`` = 2 ID bits, for instruction fetch, loads and
+stores outside the TCMs and the peripheral region.
+
+Protocol
+========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Traffic
+     - Rule
+   * - fetch
+     - single-beat 64-bit reads, ARID 0, AxPROT[2] = 1; up to ``Cfg.axi_max_reads`` line
+       reads outstanding to fill the fetch queue sequentially; lines of a flushed path are
+       discarded when they return; SLVERR or DECERR marks the line faulting (instruction
+       access fault when an instruction from it reaches W)
+   * - load
+     - single-beat read of the addressed bytes, ARID 1; the load holds E1 until the data
+       returns, then proceeds to E2; an outstanding load is never abandoned (interrupt
+       injection waits for it); SLVERR or DECERR is a precise load access fault
+   * - store
+     - committed stores drain from the store buffer as single-beat writes, AWID 1, with WSTRB;
+       up to ``Cfg.axi_max_writes`` outstanding; an error response sets ``mip.BEIP`` and
+       ``IC_BERR_ADDR`` (imprecise; interrupt code 16)
+   * - ordering
+     - an AXI load issues only after every older store has drained and received its B
+       response; FENCE waits for all B responses
+   * - attributes
+     - AxCACHE = ``0b0011`` for stores, ``0b0010`` for loads and fetch; AxPROT[0] = 1 in M
+       mode; AxLEN = 0; AxBURST = INCR; AxSIZE from the access
+
+Interrupt latency does not cover an outstanding AXI load (timing chapter).
+
+Integration in this release
+===========================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Side
+     - Behaviour
+   * - fetch (``od_fetch``)
+     - F1 requests the line on the instruction port (``gnt`` in the request cycle); F2
+       waits for its ``rvalid`` while F1 holds, so one line read is outstanding at a time
+       (the protocol allows ``Cfg.axi_max_reads``). A redirect in the cycle of the request
+       withholds it; a redirect while the read is outstanding raises ``ifetch_flush_i`` and
+       the response is dropped. An error response marks the line faulting (instruction access
+       fault, ``mtval`` the pc). Lines read over AXI never fill the loop buffer.
+   * - load (``od_lsu``)
+     - requested from E1 once no AXI store is in E2, W or waiting for its grant and no
+       earlier read is outstanding; E1 holds until the response, which is captured in a
+       register (E1 advances in the cycle after ``rvalid``); E2 aligns the captured beat. An
+       error is a precise load access fault (``mtval`` the address). A load squashed while its
+       read is outstanding (an older exception, a mispredict, an interrupt entry) is not
+       waited for: its read completes on AXI, the response is dropped and the load is executed
+       again later, so reads of AXI addresses may be repeated
+   * - store (``od_lsu``)
+     - bypasses the store buffer: one AXI store at a time between E1 and its grant (a second
+       one waits in E1); posted to the unit when it commits at W and held in a register until
+       granted. An error response sets ``bus_error_o``, which stays set until reset:
+       ``mip.BEIP``, ``IC_BERR_ADDR`` and the clear are not yet connected
+   * - ordering
+     - an AXI load waits until every older AXI store is granted; the unit holds a data read
+       until no write is outstanding. FENCE and FENCE.I issue only when no AXI store is in
+       flight and every B response has returned (``wr_pending_o`` low), so a program that
+       writes code into AXI memory runs it after FENCE.I
+   * - PMP
+     - the PMP check applies to AXI accesses as to TCM accesses (E1 for data, F2 for fetch)
+
+Verification in this release: ``od_biu`` unit testbench (``dv/unit/biu/``), and top-level
+programs against the reference model, whose memory map holds the testbench's AXI memory
+(64 KB at ``0x9000_0000``, linker section ``.axidata``; every other AXI address answers
+SLVERR): ``axi_mem`` (word, halfword and byte loads and stores, a function linked into AXI
+memory, a function copied there at run time and called after FENCE.I, a mixed AXI and DTCM
+loop) and ``axi_errors`` (SLVERR on a load: precise fault; on a store: no trap and
+``bus_error_o``, which the testbench checks against the model's count of store errors; on a
+fetch: instruction access fault), each on both configurations with the memory's default
+latency and with random latency (up to 20 and 15 cycles) and 40% or 60% ready
+(backpressure).
+
+Configuration
+=============
+
+``axi_max_reads``, ``axi_max_writes``.

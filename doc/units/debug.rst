@@ -1,0 +1,316 @@
+==========
+Debug unit
+==========
+
+Status: unit built and unit-tested (``rtl/debug``: ``od_debug`` with ``od_debug_core``;
+testbench ``dv/unit/debug``); not yet connected in ``od_top``, whose APB port still answers
+every access with PSLVERR. The core-side behaviour listed under "Core-side requirements" is
+not built yet: it belongs to the core and is added when the unit is connected.
+
+Function
+========
+
+An APB slave in the ``dbg_clk_i`` domain (100 MHz) with halt, resume and single step; access
+to GPRs, FP registers, CSRs, accumulators, pointer registers, the resume pc and memory while
+halted; ``Cfg.dbg_breakpoints`` instruction breakpoints and ``Cfg.dbg_watchpoints`` data
+watchpoints (4 and 2 in npu-control, 2 and 1 in sensor-hub); and loop-buffer inspection
+through the loop buffer's debug read port, which has no side effects. The design is our own
+and follows no external debug specification.
+
+Structure
+=========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Part
+     - Work
+   * - ``od_debug_pkg``
+     - register offsets, access spaces, halt causes, the command and response words
+   * - ``od_debug`` (``dbg_clk_i``)
+     - APB decode, the registers of the map below, the copies of the core-side settings,
+       command sequencing (one command at a time), the crossing cells and the crossing reset
+   * - ``od_debug_core`` (``clk_i``)
+     - executes one command: run control, breakpoint and watchpoint registers, register,
+       memory and loop-buffer accesses; reports the core's status (halted, cause, index, halt
+       and step counts)
+   * - crossings
+     - one ``od_handshake_cdc`` for commands (debug to core: operation, write, space, address,
+       data) and one for responses (core to debug: response flag, error, three data words and
+       the status); two ``od_reset_sync`` for the crossing reset. No other signal joins the
+       two domains
+
+Every response and every status update carries the whole status, and a status update is sent
+whenever the registered status differs from the last one sent. The debug domain therefore
+never holds a status older than the last response it received: after an accepted resume or
+step, ``DBG_STATUS`` shows the core running or a later halt. ``DBG_STATUS`` and
+``DBG_COUNT`` follow the core within about 16 debug cycles.
+
+Registers
+=========
+
+16-bit APB address; the map uses offsets ``0x000`` to ``0x06C`` and any other address,
+including ``paddr[1:0] != 0`` and aliases above ``0x0FF``, is unmapped. Reset values are 0
+except ``DBG_ID``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 10 64
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - ``0x000``
+     - ``DBG_ID``
+     - RO
+     - ``0x4F44_0001``
+   * - ``0x004``
+     - ``DBG_CTRL``
+     - W1 / RW
+     - [0] HALT_REQ W1; [1] RESUME_REQ W1; [2] STEP RW (with RESUME_REQ: execute one
+       instruction, then halt); [3] EBREAK_HALT RW (EBREAK halts instead of trapping). A write
+       with both HALT_REQ and RESUME_REQ fails. A resume while the core is not halted fails
+       and changes nothing. A write completes when the core side has taken it: for a resume or
+       step, once the core has left the halted state
+   * - ``0x008``
+     - ``DBG_STATUS``
+     - RO / W1C
+     - [0] HALTED; [3:1] CAUSE: 0 none (running), 1 request, 2 step, 3 breakpoint, 4
+       watchpoint, 5 EBREAK; [5:4] INDEX (breakpoint or watchpoint number, else 0); [8] BUSY,
+       reads 0 (an access holds PREADY until it is done); [9] ERR, sticky, set by every
+       PSLVERR, write 1 to clear
+   * - ``0x00C``
+     - ``DBG_DPC``
+     - RW
+     - pc of the next instruction; read and write only while halted (else PSLVERR)
+   * - ``0x010``
+     - ``DBG_ACMD``
+     - RW
+     - [15:0] REGNO, [19:16] SPACE, [24] WRITE; a write starts the access (read: the result
+       goes to ``DBG_ADATA``; write: the data comes from ``DBG_ADATA``) and completes with
+       it; only while halted. Spaces: 0 GPR (0..31), 1 FPR (0..31), 2 CSR (0..4095), 3 memory
+       word at ``DBG_AADDR`` (REGNO ignored), 4 accumulator [31:0] (0..3), 5 accumulator
+       [39:32] (0..3), 6 p, 7 m, 8 b, 9 l, 10 pointer mode (0..7). Other spaces, a number
+       out of range or an unaligned ``DBG_AADDR`` fail without an access. Reads back the last
+       command started
+   * - ``0x014``
+     - ``DBG_AADDR``
+     - RW
+     - byte address of a memory access (word aligned)
+   * - ``0x018``
+     - ``DBG_ADATA``
+     - RW
+     - write data, or read data after an accepted read
+   * - ``0x01C``
+     - ``DBG_COUNT``
+     - RO
+     - [15:0] halt entries, [31:16] halts with cause step, counted since the crossing left
+       reset (a core already halted then is not counted); both wrap
+   * - ``0x020`` + 8k
+     - ``BP_ADDR[k]``
+     - RW
+     - instruction address of breakpoint k < ``Cfg.dbg_breakpoints`` (32 bits compared with the
+       pc); writable while running
+   * - ``0x024`` + 8k
+     - ``BP_CTRL[k]``
+     - RW
+     - [0] EN: halt before executing the instruction at ``BP_ADDR[k]``
+   * - ``0x040`` + 8k
+     - ``WP_ADDR[k]``
+     - RW
+     - data address of watchpoint k < ``Cfg.dbg_watchpoints`` (the core compares bits [31:2])
+   * - ``0x044`` + 8k
+     - ``WP_CTRL[k]``
+     - RW
+     - [0] EN, [1] LOAD, [2] STORE: halt after a matching access of a selected kind retires
+   * - ``0x060``
+     - ``LB_INDEX``
+     - RW
+     - [7:0] loop-buffer entry = set x ways + way (below ``Cfg.lb_lines``, else PSLVERR); a
+       write reads the entry through the debug read port into the three registers below;
+       allowed while running
+   * - ``0x064``
+     - ``LB_TAG``
+     - RO
+     - [31:3] line address, [2] EXECUTED, [1] LOCKED, [0] VALID
+   * - ``0x068``
+     - ``LB_DATA0``
+     - RO
+     - line bits [31:0]
+   * - ``0x06C``
+     - ``LB_DATA1``
+     - RO
+     - line bits [63:32]
+
+PSLVERR (and ``DBG_STATUS.ERR``) for: an unmapped address, a breakpoint or watchpoint number
+not configured, a write strobe other than ``4'hF`` (the strobe of a read is ignored), a write
+to a read-only register, the ``DBG_CTRL``, ``DBG_ACMD`` and ``LB_INDEX`` cases above, a
+command the core side rejects (register, memory, ``DBG_DPC``, resume or step while the core
+is not halted; a register the core refuses; a memory fault), and any access while the core
+or the debug domain of the crossing is in reset. A failed write changes nothing but
+``DBG_STATUS.ERR`` and, for a command the core side rejects, ``DBG_ACMD`` (the last command
+started).
+
+Timing
+======
+
+In debug cycles per accepted APB transfer, setup phase included, measured by the unit
+testbench (seeds 1 to 3, both configurations) with a core model that acknowledges a register
+in 1 to 4 ``clk_i`` cycles, grants memory in 0 to 3 and returns read data 1 to 3 cycles after
+the grant:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Access
+     - 400/100 MHz
+     - 400/70 MHz
+   * - registers held in the debug domain (reads of every register except ``DBG_DPC``;
+       writes of ``DBG_STATUS``, ``DBG_AADDR``, ``DBG_ADATA``), and every access that fails
+       in the debug domain
+     - 2 (no wait state)
+     - 2
+   * - ``DBG_CTRL`` (halt, settings), ``BP_*``/``WP_*`` writes, ``DBG_DPC``
+     - 5 to 8
+     - 5 to 8
+   * - ``DBG_ACMD`` register or memory access, ``LB_INDEX`` write
+     - 5 to 8
+     - 5 to 8
+   * - resume, step (completes when the core has left the halted state)
+     - 6 to 8
+     - 6 to 8
+
+A command adds the core's time beyond that: the register acknowledge, the memory grant and
+read data, the fall of ``halted_i``. A halt request completes at once; the debugger polls
+``DBG_STATUS`` for the halt. The loop-buffer read takes 2 ``clk_i`` cycles in the core domain.
+
+Core-side interface
+===================
+
+All in ``clk_i``, on ``od_debug``; the lead connects them to the core, the load-store unit or
+a TCM slave-port arbiter, and the align unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Ports
+     - Protocol
+   * - ``halt_req_o``
+     - level, from a halt command until ``halted_i``; the core halts at the next instruction
+       boundary (nothing in flight)
+   * - ``halted_i``, ``halted_pc_i``, ``halt_cause_i`` (``od_dbg_cause_e``),
+       ``halt_index_i`` [1:0]
+     - the core is halted; pc of the next instruction, cause, breakpoint or watchpoint number;
+       cause and pc valid while ``halted_i``
+   * - ``resume_req_o``, ``step_req_o``
+     - one-cycle pulses, only while ``halted_i``, one at a time; the core drops ``halted_i``
+       afterwards (a step: executes exactly one instruction, then halts with cause step)
+   * - ``reg_req_o``, ``reg_we_o``, ``reg_space_o`` (``od_dbg_space_e``), ``reg_addr_o``
+       [11:0], ``reg_wdata_o``; ``reg_rdata_i``, ``reg_ack_i``, ``reg_err_i``
+     - one port with a space selector (GPR, FPR, CSR, accumulator halves, p, m, b, l, pointer
+       mode, and the resume pc for ``DBG_DPC`` writes); request only while halted, held with
+       stable fields until ``reg_ack_i`` (same cycle allowed); ``reg_err_i`` with the
+       acknowledge refuses the access (no such register, or read-only)
+   * - ``mem_req_o``, ``mem_rsp_i`` (type parameters, default ``od_tcm_req_t`` /
+       ``od_tcm_rsp_t``)
+     - TCM-port protocol, 32-bit accesses on the 64-bit port (byte enables ``0x0F`` or
+       ``0xF0`` by address bit 2, write data in both halves); request held until ``gnt``; a
+       read ends with ``rvalid`` one or more cycles after the grant; a write fails when
+       ``rvalid`` with ``err`` comes one cycle after the grant
+   * - ``bp_addr_o[N]``, ``bp_en_o``, ``wp_addr_o[M]``, ``wp_en_o``, ``wp_kind_o[M]``
+       ([0] loads, [1] stores), ``ebreak_halt_o``
+     - settings, changed only by accepted APB writes
+   * - ``lb_dbg_req_o``, ``lb_dbg_set_o``, ``lb_dbg_way_o``; ``lb_dbg_valid_i``,
+       ``lb_dbg_lock_i``, ``lb_dbg_exec_i``, ``lb_dbg_tag_i``, ``lb_dbg_data_i``
+     - set and way from registers; the loop buffer's combinational outputs are sampled one
+       cycle later, while ``lb_dbg_req_o`` is high (the align unit's ``dbg_lb_*`` ports)
+
+Core-side requirements
+======================
+
+For the integration into the core (not built yet):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Event
+     - Effect
+   * - halt request
+     - issue stops at the next instruction boundary; E1, E2 and W drain (a divide in E1
+       completes); ``halted_pc_i`` = next pc; interrupts are not taken while halted
+   * - resume
+     - fetch restarts at the halted pc (as written through ``DBG_DPC``)
+   * - step
+     - exactly one instruction executes and retires (or traps: then the halted pc is the
+       handler), interrupts masked during the step, then halt with cause step
+   * - step across a loop end
+     - the stepped last instruction commits with its back edge or exit; the halted pc is
+       ``LPSTARTk`` or the fall-through
+   * - breakpoint
+     - halt before the instruction at ``BP_ADDR[k]`` executes, every time it is reached (also
+       inside loops); the first instruction after a resume or step is not checked, so
+       stepping off a breakpoint executes it
+   * - watchpoint
+     - halt after the load or store to the word at ``WP_ADDR[k]`` retires
+   * - EBREAK
+     - with ``ebreak_halt_o``: halt with cause EBREAK and the pc of the EBREAK; otherwise the
+       breakpoint exception
+   * - register and memory access
+     - only while halted; a refused register or a memory fault fails the APB access
+
+Clock-domain crossing and resets
+================================
+
+The two handshake crossings carry one word at a time; their data registers are stable while
+the other side samples them, so the data paths need one destination period
+(``set_max_delay``) in the SDC and no synchronizer. ``rst_ni`` and ``dbg_rst_ni`` are the
+synchronized resets of the two domains. Either one resets both sides of both crossings and all
+core-side state (their AND, asserted at once and released through ``od_reset_sync`` in each
+domain): ``halt_req_o``, the breakpoints, watchpoints and EBREAK setting drop, a halted core
+stays halted, the counts restart. A transfer waiting for the core ends with PSLVERR when the
+crossing resets. ``DBG_ACMD``, ``DBG_AADDR``, ``DBG_ADATA``, ``DBG_STATUS.ERR`` and the APB
+transfer state reset with ``dbg_rst_ni`` only.
+
+Configuration
+=============
+
+``dbg_breakpoints`` and ``dbg_watchpoints`` (1 to 4 each, the room in the map),
+``lb_lines`` and ``lb_ways`` (the ``LB_INDEX`` range and the set and way widths).
+
+Verification
+============
+
+``dv/unit/debug``: an APB master in the debug clock domain with random idle cycles and
+back-to-back transfers; a behavioural core model in the core clock domain with the protocol
+above (instructions of random length at random pcs, halts after a random drain, steps of one
+instruction, register file and memory with random acknowledge, grant and data delays,
+refused CSRs, memory faults, breakpoint, watchpoint and EBREAK halts when a pc or data
+address matches); a loop-buffer model behind the debug read port; random sequences of halt,
+resume, step, register, memory, DPC, breakpoint, watchpoint and loop-buffer accesses and
+faulty accesses (unmapped, misaligned and aliased addresses, partial strobes, read-only
+writes, invalid spaces and numbers); a scoreboard that predicts the PSLVERR and read data of
+every transfer from a model of this page, checks ``DBG_STATUS`` and ``DBG_COUNT`` against
+the core model's status log (and never older than a completed resume or step), the exact
+number of resume and step pulses per accepted command, and the core-side settings after each
+accepted write; resets of either domain at random times under traffic. Each run alternates
+phases at 400/100 MHz and 400/70 MHz, ends with exact ``DBG_STATUS`` and ``DBG_COUNT`` checks
+on a halted core, requires a halt of every cause, and prints ``debug: N checks, M
+mismatches`` (about 70,000 checks per run). Build and run::
+
+  verilator --binary --timing --assert -DOD_ASSERT_ON -j 0 --x-initial unique \
+    --x-assign unique --timescale 1ps/1ps lint/verilator.vlt -CFLAGS "-O1 -std=c++17" \
+    -GCfgSel=0 +incdir+rtl/pkg +incdir+dv/unit/debug +incdir+dv/model \
+    -f dv/unit/debug/od_debug_tb.f --top-module od_debug_tb --Mdir build/unit/debug
+  build/unit/debug/Vod_debug_tb +verilator+rand+reset+2 +verilator+seed+1 +seed=1
+
+Run so far: both configurations, seeds 1 to 12, and seed 11 with each debug clock alone
+(``+ratio=100``, ``+ratio=70``): no mismatch. Verilator ``-Wall`` and slang are clean on both
+configurations (sensor-hub through a wrapper), and Yosys elaboration finds no latch. Not yet
+in ``make test`` (the unit list and the Makefile's unit rule need the entry); not yet run at
+the top level, where ``dbg_halt_step``, ``dbg_access``, ``dbg_bp_wp`` and ``dbg_lb_read`` are
+planned.

@@ -1,0 +1,68 @@
+================
+Decode and issue
+================
+
+Status: in this release (``rtl/core``: ``od_rvc_expander``, ``od_decoder``, ``od_issue``,
+``od_regfile``); every decoded instruction class issues to its unit.
+
+Function
+========
+
+Decodes two instructions per cycle (RV32IMFC, Zicsr, the DSP extension), reads the register
+file, applies the pairing rules and the scoreboard, and issues 0, 1 or 2 instructions into the
+two pipes, returning the count to the align unit in the same cycle.
+
+Pipeline placement
+==================
+
+D. The register file is read in D with write-through from W; forwarding muxes sit at the
+start of E1.
+
+Interfaces
+==========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Interface
+     - Protocol
+   * - ``od_rvc_expander``
+     - 16-bit in, 32-bit and illegal out; combinational
+   * - ``od_decoder``
+     - ``od_fetch_instr_t`` in, ``od_decoded_t`` out; combinational; ``rd_we`` = 0 for x0;
+       ``fetch_fault`` forces ``UNIT_NONE``; ``pred`` = ``PRED_ALWAYS`` for the base ISA
+   * - ``od_regfile``
+     - 4 read ports, 3 write ports (two pipes and the second destination of PLXY),
+       write-through, x0 reads 0, no reset of the data
+   * - ``od_issue``
+     - decoded pair, E1 hold, flush and scoreboard writers in; issue per pipe, program-order
+       bit and ``issue_count`` out
+
+Pairing
+=======
+
+The rules of the architecture chapter. In addition: a DIV (later FDIV, FSQRT) pairs only as
+the older instruction; an instruction that traps in D goes to pipe 0 and issues alone; the
+older instruction may take either pipe.
+
+Scoreboard
+==========
+
+One row per register of each class: 32 integer, 32 FP, 4 accumulators, the branch file. A row
+is busy while an instruction in E1 or E2 will write it with a result not yet forwardable to an
+E1 consumer in the next cycle (loads and MUL in E1; results that reach only the register
+file, such as CSR reads). Store-buffer space: a store issues only when an entry is free,
+counting a store in E1. FENCE and FENCE.I issue only when the store buffer is empty and E1
+holds no store.
+
+Hazards
+=======
+
+In-order issue: if the older instruction cannot issue, neither does. Issue count is 0 while
+E1 holds or a redirect flushes D.
+
+Configuration
+=============
+
+None beyond ``Cfg.sb_entries`` for the store-space check.

@@ -1,0 +1,91 @@
+=====================
+Fetch and prediction
+=====================
+
+Status: in this release (``rtl/fetch``: ``od_fetch``, ``od_btb``, ``od_bht``, ``od_ras``,
+with the hardware-loop end detection ``od_hwloop_fetch`` and the loop-buffer lookup). Fetch
+over AXI needs the bus interface unit, which is not yet connected: fetch outside the ITCM
+raises an instruction access fault.
+
+Function
+========
+
+Produces one 64-bit line per cycle from the ITCM (later also the loop buffer or the AXI master
+port), predicts branches, jumps and returns, and hands each line with its prediction to the
+align unit's fetch queue.
+
+Pipeline placement
+==================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - F1
+     - next pc: redirect (highest priority), predicted target from F2, hardware-loop back
+       edge, sequential line; ITCM request for the line holding pc (held unchanged while
+       ``gnt`` = 0); BTB and bimodal lookup of the line; PMP check (later)
+   * - F2
+     - line data returns; BTB hit evaluated; a predicted-taken hit loads its target into F1
+       for the next cycle and drops the sequential F1 fetch of this cycle (one fetch bubble);
+       a return takes the top of the return stack; the line is written into the fetch queue
+
+Interfaces
+==========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Port
+     - Protocol
+   * - ``redirect_i`` (``od_redirect_t``)
+     - valid in cycle t loads pc into F1 for t + 1 and drops the F1 and F2 work of cycle t
+   * - ``bp_update_i`` (``od_bp_update_t``)
+     - branch resolution in E1; updates visible to a lookup in the next cycle
+   * - ``fetch_enable_i``, ``boot_addr_i``
+     - first request, for ``boot_addr_i``, one cycle after ``fetch_enable_i`` is first seen
+   * - ``itcm_req_o`` / ``itcm_rsp_i``
+     - TCM port: request held until ``gnt``; ``rdata`` in the cycle after the grant
+   * - ``line_*_o`` to the align unit
+     - line pc (first valid halfword), data, fault, predicted-taken flag, last valid halfword
+       offset, target
+   * - ``fq_count_i``
+     - F1 requests only when the queue has room for the line in F2 and this one
+
+State
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Structure
+     - Organization
+   * - BTB
+     - ``Cfg.btb_entries`` entries, 2-way set-associative on the line address with a
+       round-robin victim, full tag; one predicted
+       branch per line: target, kind (conditional, jump, call, return), offset of the
+       branch's last halfword. Allocated by a resolved taken branch or jump; never for a
+       32-bit instruction that straddles two lines.
+   * - bimodal table
+     - ``Cfg.bht_entries`` 2-bit counters indexed by pc[log2(entries):1] of the branch's last
+       halfword; reset to weakly not taken; updated by conditional branches only
+   * - return stack
+     - ``Cfg.ras_depth`` entries; push on JAL/JALR with rd in {x1, x5}; pop on JALR with rs1
+       in {x1, x5} and rd = x0; speculative pointers restored to the resolved ones on every
+       redirect; overflow overwrites the oldest entry
+
+Hazards
+=======
+
+A redirect always wins over a prediction. A pc outside the ITCM (until the BIU) gives a
+faulting line with zero data and no request. The ITCM bank may be granted to the AXI slave
+(starvation counter); the request is then held one more cycle.
+
+Configuration
+=============
+
+``btb_entries``, ``bht_entries``, ``ras_depth``, ``fq_lines``, ``itcm_base``, ``itcm_bytes``.

@@ -1,0 +1,159 @@
+===================
+Hardware-loop unit
+===================
+
+Status: implemented. ``rtl/hwloop/od_hwloop_pkg.sv`` (loop registers and the loop-end step),
+``rtl/hwloop/od_hwloop_fetch.sv`` (front end, in ``od_fetch``) and ``rtl/hwloop/od_hwloop.sv``
+(back end, in ``od_core``). Tested by the top-level programs listed below (``make test``).
+
+Function
+========
+
+Two nested zero-overhead loops (loop 1 outer, loop 0 inner). The architectural rules are those
+of the DSP extension chapter (hardware loops) as the reference model executes them; where this
+page and that chapter differ, this page describes the implemented behaviour (see "Differences
+from the DSP-extension chapter").
+
+The loop-end step
+=================
+
+One function, evaluated at three points so that they agree by construction: for the
+instruction at ``pc``, loop 0 is checked first; an active loop (``LPCOUNTk`` != 0) whose
+``LPENDk`` = ``pc`` decrements its count; if the count was above 1 the next instruction is at
+``LPSTARTk`` (when the instruction would otherwise continue sequentially) and loop 1 is not
+checked; if the count was 1 the loop ends and loop 1 is checked in the same step. Nested loops
+sharing their last instruction therefore exit the inner loop and take the outer back edge in
+one step.
+
+Pipeline placement
+==================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - F1
+     - ``od_hwloop_fetch`` holds a speculative copy of both loops. When the fetch line holds
+       ``LPENDk`` of an active loop at or after the first fetched halfword, the loop-end step
+       is applied to the loop ends of the line in address order, on the counts as they will be
+       after the line now in F2; a back edge makes ``LPSTARTk`` the next F1 address, in place
+       of the sequential line, so the back edge costs no fetch cycle
+   * - F2
+     - the line is closed after the last instruction (its length read from the line data) and
+       marked taken to ``LPSTARTk``, like a predicted-taken branch; the align unit then starts
+       the next bundle at ``LPSTARTk``. The new speculative counts are kept when the line
+       enters the fetch queue with its step. A predicted-taken BTB branch before the first loop
+       end of the line wins over the back edge; a 32-bit last instruction that straddles into
+       the next line cannot be marked: the ``LPSTARTk`` fetch is dropped and the next
+       sequential line fetched instead
+   * - E1
+     - ``od_hwloop`` keeps an E1 copy of the loop registers that every instruction leaving E1
+       steps. The back edge is resolved like a branch: the next pc of an instruction at the end
+       of a body with iterations left is ``LPSTARTk``, compared with the front end's
+       prediction (a mismatch is a mispredict, 3 cycles). LP.SETUP is checked here (an illegal
+       set-up is marked to trap at W), written into the E1 copy, and always redirects to
+       pc + 4, so the body is fetched with the new loop state
+   * - W
+     - the architectural ``LPSTARTk``, ``LPENDk``, ``LPCOUNTk`` and ``LBCTL``: LP.SETUP writes
+       loop k when it commits; a committed instruction at ``LPENDk`` of an active loop
+       decrements ``LPCOUNTk``; CSR reads and writes of 0x804..0x80A and 0x80C; LB.LOCK and
+       LB.UNLOCK. A CSR write of a loop register or ``LBCTL``, LB.LOCK and LB.UNLOCK refetch
+       the next instruction
+
+State and restore
+=================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Content
+   * - architectural ``LPSTARTk``, ``LPENDk``, ``LPCOUNTk``, ``LBCTL``
+     - CSRs, updated at W; counts and ``LBCTL`` reset to 0
+   * - E1 copy
+     - exact in program order: the state after every instruction that has left E1; on a
+       flush from W it is reloaded with the architectural state after that cycle's commit
+   * - speculative copy (fetch)
+     - reloaded with every redirect: after a flush from W with the architectural state of
+       that cycle's commit, after an E1 redirect with the E1 copy after the instructions that
+       stay (the older instruction of the pair and, unless squashed, the younger). The loop
+       ends in flight are thus never counted twice or lost
+
+Because the E1 copy is exact and the back end resolves every back edge, a front-end
+prediction that cannot be made (a straddling last instruction, a BTB branch taking priority)
+costs cycles but never changes results.
+
+Defined cases
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Implementation
+   * - body of one instruction (n = 2)
+     - the line holding it is fetched every cycle, closed after it; iterations issue back to
+       back (``hwloop_basic``)
+   * - last instruction 16-bit, at any halfword
+     - the length is read from the F2 line; the back edge is free at every position
+       (``hwloop_basic``)
+   * - 32-bit last instruction straddling two lines
+     - executes as the reference model defines (no trap): the front end fetches the second
+       line sequentially and E1 resolves the back edge (a 3-cycle redirect plus one fetch cycle
+       per iteration); place such bodies with ``.balign`` (``hwloop_basic``)
+   * - nested loops sharing an end
+     - one step exits loop 0 and takes loop 1's back edge (``hwloop_basic``,
+       ``hwloop_random``)
+   * - branch or mispredict inside the body
+     - resolved in E1 as anywhere; the E1 redirect reloads the speculative counts from the E1
+       copy, so the next back edge is predicted correctly (``hwloop_mispredict``,
+       ``hwloop_random``)
+   * - leaving the body early, calls from the body
+     - the loop stays active until its count reaches 0 or software writes 0
+       (``hwloop_mispredict``)
+   * - exception inside the body
+     - precise; a trapped last instruction does not step; the loops stay active in the handler
+       (``hwloop_trap_body``)
+   * - illegal LP.SETUP
+     - trap cause 25, ``mtval`` = 0, no loop register written (``hwloop_setup_trap``)
+   * - CSR read inside the body
+     - at W, architectural: ``LPCOUNTk`` reads the iterations left including the current one
+       (``hwloop_csr``)
+   * - CSR write of a loop register
+     - at W, applied before the instruction's own step, then refetch (``hwloop_csr``)
+   * - interrupt inside the body, on the last instruction while the loop buffer refills after
+       a mispredict
+     - needs the interrupt unit, not integrated in this release: not yet tested
+
+Differences from the DSP-extension chapter
+==========================================
+
+The scoreboard checks every instruction against the reference model, so the implementation
+follows the model where the chapter says more:
+
+* set-up checks are those of the model: count = 0, n < 2, and loop 0 set up while loop 1 is
+  active with the new body not inside loop 1's body. The chapter's further rules (loop 1 set up
+  while loop 0 is active, an LP.SETUP inside its own active loop's body or at an active
+  ``LPENDk``) do not trap;
+* a 32-bit last instruction at halfword 3 of a line executes (no ``EXC_HWLOOP_SETUP``);
+* a branch, jump, system instruction, LP.SETUP or loop-CSR write as the last instruction
+  executes; it steps the loop when it commits, and a taken branch or jump there goes to its
+  target, not to ``LPSTARTk``;
+* a predicated-off LP.SETUP writes nothing and redirects like an executed one (same timing).
+
+Timing
+======
+
+LP.SETUP: 3 cycles (its E1 redirect); back edge: 0 cycles in every iteration, the first
+included; exit: 0 cycles; the shared-end step of nested loops (inner exit and outer back edge):
+0 cycles. Measured by ``timing_hwloop`` (``make test``); see the timing chapter. A loop-buffer
+miss costs no cycle (``lb_itcm_reads``).
+
+Configuration
+=============
+
+Fixed: ``NUM_HWLOOPS`` = 2.

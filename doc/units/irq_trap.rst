@@ -1,0 +1,211 @@
+======================================
+Interrupt controller and trap unit
+======================================
+
+Status: in this release. The interrupt controller (``od_irq_ctrl``, with ``od_irq_resolve``
+and ``od_irq_morph``) sits in ``od_top`` on ``irq_i``; its registers are reached by the
+load-store unit in the core-local peripheral region. The trap unit is ``od_csr`` (CSRs, trap
+entry and MRET), ``od_trap`` (interrupt entry, running level, tail-chaining, the overflow and
+refill exceptions and the shadow-stack CSRs) and ``od_shadow_stack``, all under ``od_commit``
+at W. Not in this release: the bus-error interrupt (with the bus interface unit), the machine
+software and timer interrupts (``mip`` reads 0), WFI sleeping (WFI retires as a no-operation),
+and the hardware-loop part of the shadow-stack frame (the hardware-loop unit has no save or
+restore port: those words are 0, an entry leaves the loops as they are, and a handler that
+uses hardware loops saves and restores ``LPSTARTk``, ``LPENDk``, ``LPCOUNTk`` itself).
+
+Function
+========
+
+Up to 64 external sources (``Cfg.irq_sources``), level or edge, 16 priority levels, vectored
+entry, preemption by a higher priority, tail-chaining, and priority morphing. The trap unit
+takes exceptions precisely at W and interrupts at an instruction boundary at W, holds the CSRs
+and the modes, and drives the shadow stack. The interrupt treatment addresses the worst-case
+execution time concern of "Scalable DSP Core Architecture Addressing Compiler Requirements",
+section 2.10, Real-Time Requirements: every path into and out of a handler has a fixed bound.
+
+Interrupt controller
+====================
+
+The controller's own header and register map are the reference; the registers chapter copies
+the map. In short:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Item
+     - Rule
+   * - pending
+     - level source (``TRIG`` = 0): follows its synchronized input; edge source (``TRIG`` =
+       1): set by a rising synchronized input or a software set (``IPSET``, or ``IP`` written
+       with 1), cleared by the acknowledge of its entry or a software clear (``IPCLR``); a
+       rising edge wins over a clear in the same cycle
+   * - effective priority
+     - ``SRC_CFG.PRIO`` (0: never taken); with morphing (``MEN``, ``MPERIOD`` != 0) it moves
+       by ``MSTEP`` towards ``MLIMIT`` every ``MPERIOD`` cycles while the source is pending,
+       enabled and not active (raise: ``MDIR`` = 0, never down; lower: ``MDIR`` = 1, never
+       below 1), and returns to ``PRIO`` on an acknowledge, a write of ``SRC_CFG`` or any
+       cycle it is not waiting
+   * - eligible
+     - pending, enabled (``IE``), not active, effective priority > 0
+   * - winner
+     - highest effective priority among the eligible sources, the lowest number on a tie;
+       resolved in a two-cycle pipeline from the pending state
+   * - request
+     - ``irq_valid_o``: a winner, ``IC_CTRL.EN`` = 1, its level above ``IC_CTRL.THRESH`` and
+       above the trap unit's running level (``cur_level_i``), and not acknowledged in the last
+       two cycles
+   * - active
+     - set by the acknowledge (entry or tail-chain), cleared by the done of its handler; an
+       active source is not presented again, even when pending
+
+Latency: a source whose synchronized input rises in cycle c0 is pending in c1 and requested
+in c3. A software set (``IPSET`` store) acts in the cycle after the store's W cycle, which is
+its c0.
+
+Trap unit: interrupt entry
+==========================
+
+The request is taken in a W cycle when all of these hold: ``irq_valid`` from the controller,
+``mie.MEIE`` = 1, ``mstatus.MIE`` = 1 or the core in U mode, no exception, CSR, system
+(ECALL, EBREAK, MRET, WFI, FENCE, FENCE.I) or loop-unit instruction in W, no overflow or refill exception
+being handled (``SHSTAT.OVF`` = 0), the first instruction of the previous entry has retired
+(or retires in this cycle), and an instruction has retired since reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Stage at the entry
+     - Rule (fixed)
+   * - W
+     - the instructions in W that retire in this cycle complete (results, stores committed
+       to the store buffer, accumulators, flags, a loop end's count and back edge); the
+       interrupt comes after them (``mepc`` = ``LPSTARTk`` after a loop end with iterations
+       left). A CSR, system or loop-unit instruction in W (LP.SETUP, LB.LOCK, LB.UNLOCK)
+       makes the entry wait one cycle
+   * - E2
+     - squashed and replayed after the return: a MAC in E2 does not accumulate, a load's data
+       is dropped, a store's uncommitted buffer entry is removed
+   * - E1
+     - squashed and replayed: an iterating divide is killed (``od_div`` ``kill_i``); a load
+       waiting on the store buffer or a bank grant is dropped
+   * - D and the front end
+     - flushed; fetch restarts at the vector
+   * - store buffer
+     - committed entries keep draining in the background; a committed store is never lost
+
+``mepc`` is the next pc of the youngest instruction retiring in that cycle, or, with none,
+of the last instruction retired (or the target of the last trap or return). Then, at the end
+of the cycle: ``mcause`` = ``0x8000_0000 | (32 + source)``, ``MPIE`` = ``MIE``, ``MIE``
+unchanged (a handler runs with interrupts enabled; only a higher level preempts it), ``MPP``
+= mode, mode = M, ``mtval`` = 0; the shadow stack pushes a frame; the running level becomes
+the source's effective priority (``irq_level``) and the running source the source; the
+controller is acknowledged (``irq_ack``, the source becomes active and, for an edge source,
+not pending); fetch is redirected to ``mtvec.BASE + 4 x mcause[6:0]`` in vectored mode
+(``mtvec.MODE`` = 1) or to ``mtvec.BASE`` in direct mode. Exceptions always enter at
+``mtvec.BASE``.
+
+With the shadow stack full, the entry raises the exception ``EXC_SHADOW_OVERFLOW`` (24)
+instead, with ``mtval`` = 0 and ``mepc`` as above; the source is not acknowledged and stays
+pending (shadow-stack chapter).
+
+Running level and preemption
+============================
+
+The running level is 0 in thread code and the entered source's effective priority in a
+handler; the controller presents only sources above it (and above ``IC_CTRL.THRESH``), so a
+higher source preempts a running handler at its next boundary, and an equal or lower one waits
+for the return. The level and source of the preempted context are in its shadow-stack frame.
+
+Return, tail-chaining, refill
+=============================
+
+MRET at W with ``mcause[31]`` = 1 and no overflow exception being handled is an interrupt
+return. In its W cycle the trap unit gives the controller the level of the newest frame (the
+level being returned to) as ``cur_level_i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Case
+     - Action at W
+   * - return
+     - no request beats the returned-to level, or ``mstatus.MPIE`` = 0 with ``MPP`` = M:
+       MRET (pc = ``mepc``, ``MIE`` = ``MPIE``, mode = ``MPP``), then the newest frame is
+       popped: ``mepc``, ``mcause``, ``MPIE``, ``MPP``, running level and source, flags and
+       accumulators restored; the controller is told the handler is done (``irq_done``)
+   * - tail-chain
+     - a request beats the returned-to level (and ``MPIE`` = 1 or ``MPP`` = U): the MRET
+       retires, the returning source is done and the new source acknowledged in the same
+       cycle; no pop: the frame stays, its flags and accumulators are restored (the new
+       handler starts from the interrupted context's state); ``mcause`` = the new cause, the
+       level and source replaced, ``MIE`` = ``MPIE``; ``mepc``, ``MPIE``, ``MPP`` unchanged;
+       redirect to the new vector. The result equals an MRET followed at once by the entry
+   * - refill
+     - the stack is empty and ``SHSTAT.SPILLED`` > 0: the MRET does not execute; it traps with
+       ``EXC_SHADOW_OVERFLOW``, ``mtval`` = 1, ``mepc`` = the MRET (shadow-stack chapter)
+   * - return of the spill or refill handler
+     - MRET while ``SHSTAT.OVF`` = 1: MRET, then ``mepc``, ``mcause``, ``MPIE``, ``MPP`` are
+       reloaded from the values saved by the overflow exception; ``OVF`` = 0; no pop
+   * - exception return
+     - ``mcause[31]`` = 0: RISC-V MRET, no frame
+
+A source that becomes eligible after the MRET's W cycle enters normally after the return.
+
+Register access
+===============
+
+The load-store unit routes aligned 32-bit loads and stores to ``Cfg.periph_base`` (64 KB)
+to the controller's register port: a load requests in E1 and takes the data in E2 (the error
+response of an unmapped offset is a load access fault); a store bypasses the store buffer and
+writes from W when it commits (the register acts in the next cycle); a load waits in E1 while
+an older peripheral store is in E2 or W, so it reads the written value. A byte or halfword
+access to the region is a load or store access fault; a misaligned word access a misaligned
+fault.
+
+Interfaces
+==========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal (od_core)
+     - Meaning
+   * - ``irq_valid_i``, ``irq_id_i``, ``irq_level_i``
+     - the controller's request of this cycle (combinational from ``irq_cur_level_o``)
+   * - ``irq_cur_level_o``
+     - running level; in the W cycle of an interrupt-return MRET, the newest frame's level
+   * - ``irq_ack_o``, ``irq_ack_id_o``
+     - entry or tail-chain of ``irq_id_i``, in a cycle with ``irq_valid_i``
+   * - ``irq_done_o``, ``irq_done_id_o``
+     - the running source's handler returned (pop or tail-chain)
+   * - ``periph_req_o``, ``periph_rsp_i``
+     - register port (``od_tcm_req_t`` / ``od_tcm_rsp_t``), to ``od_irq_ctrl``
+
+Retirement port: the first instruction retired after an entry (or an overflow exception, or a
+tail-chain) has ``intr`` = 1 with ``intr_cause`` = ``0x8000_0000 | (32 + source)`` and
+``intr_level`` = the effective priority; after an exception ``intr`` = 1 with ``intr_cause`` =
+0. The scoreboard gives these to the reference model, which takes the same interrupt (or the
+same overflow) before that instruction.
+
+Configuration
+=============
+
+``irq_sources`` (1..64), ``shadow_depth`` (1..15); fixed ``IRQ_PRIO_W`` = 4 and
+``IRQ_EXT_BASE`` = 32.
+
+Verification
+============
+
+Programs of ``make test`` (dv/tests/cases), every instruction compared with the reference
+model: ``irq_periph`` (register access and faults), ``irq_vectored`` (vector per source),
+``irq_nested`` (priorities, preemption, tail-chaining, morphing raising a waiting source over
+a running handler, threshold), ``irq_shadow`` (shadow-stack save and restore, and a MAC
+feeding a predicated instruction with the interrupt swept over the pair), ``irq_overflow``
+(overflow, spill, refill, and overflow while morphing raises a pending source), ``irq_random``
+(level and edge sources driven by the interrupt agent on a fixed seed over a DSP workload),
+``irq_latency`` (exact entry and return cycles; ``make bench`` reports them). Level sources
+are driven only by the agent (software cannot set them).

@@ -1,0 +1,128 @@
+===========
+Loop buffer
+===========
+
+Status: implemented (``rtl/align/od_loop_buffer.sv``, instanced in the align unit); unit
+testbench ``dv/unit/loop_buffer`` and top-level programs run by ``make test``. The debug
+unit, the user of the debug read port, is not in this release: the port is tied off at the
+top level.
+
+Function
+========
+
+A set-associative buffer of 64-bit fetch lines beside the ITCM, after the instruction buffer of
+the align unit described in "Scalable DSP Core Architecture Addressing Compiler Requirements"
+(section 2.5, Hardware Loops, for its use with zero-overhead loops). A hit supplies the line
+and suppresses the ITCM read (the ITCM request is not made); a miss reads the ITCM with no lost
+cycle. The buffer changes ITCM activity only, never cycle counts or results: a loop takes the
+same number of cycles whether its lines hit or miss.
+
+Pipeline placement
+==================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - F1
+     - the fetch line address is compared with every way of its set (all ways in parallel,
+       flops); a hit gates off the ITCM request of the same cycle and F1 advances as on a
+       grant. A fill written in the same cycle is forwarded: the line being filled hits in its
+       victim way, and a way being overwritten does not hit
+   * - F2
+     - the hit and its way are registered with the line; the data comes from that way (a
+       multiplexer over the flops), otherwise from the ITCM response. An ITCM line that follows
+       the fill rule is written into the victim way at the end of F2, also when a redirect
+       drops the line from the fetch queue
+   * - D
+     - every fetch-queue entry keeps the way of its line; when an instruction of the line
+       issues, the line's executed bit is set (after a tag check, so a line replaced meanwhile
+       is not marked)
+
+Organization
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Item
+     - npu-control / sensor-hub
+   * - lines, ways, sets
+     - 32, 4, 8 / 8, 2, 4
+   * - line
+     - 64 bits, aligned to 8 bytes; tag = line address above the set index
+   * - per-line bits
+     - valid, lock, executed
+   * - fill
+     - an ITCM line fetched while a hardware loop is active (the front end's speculative
+       count of either loop is non-zero when the line is fetched) or while lock-on-fill is on;
+       straight-line code outside loops does not displace buffered loop bodies. With
+       lock-on-fill the filled line gets its lock bit
+   * - replacement
+     - in the set of the line: the lowest invalid way; else the next unlocked, executed way
+       after the set's round-robin pointer (the pointer moves past every filled way); else the
+       lowest way that was never executed (a line fetched on a path that was not executed,
+       locked or not, so wrong-path lines never block a set); else no fill. Locked lines that
+       were executed are never replaced
+   * - lock control
+     - LB.LOCK turns lock-on-fill on (``LBCTL`` bit 0 = 1); LB.UNLOCK turns it off and clears
+       every lock bit; a CSR write of ``LBCTL`` sets lock-on-fill only. LB.LOCK and LB.UNLOCK
+       commit at W and refetch the next instruction, so every line fetched after them follows
+       the new setting
+   * - invalidation
+     - a write by the AXI slave into the ITCM invalidates a matching line, locked or not, in
+       every cycle it is requested, and drops a fill of the same line in that cycle
+   * - debug read port
+     - set and way in; valid, lock, executed, tag and data out, combinationally; no change to
+       replacement, executed or lock state
+   * - storage
+     - flops (npu-control: 32 x (64 data + 26 tag + 3) bits), no RAM
+
+Interfaces
+==========
+
+Line address, lookup valid and F1 advance from fetch; hit to fetch (same cycle); F2 data to
+fetch, which presents it to the fetch queue as it presents an ITCM line; ITCM-line and
+hardware-loop-active marks from fetch for the fill rule; lock control from W (lock-on-fill
+level and unlock-all pulse from the hardware-loop unit); invalidation from the AXI slave's ITCM
+write port; debug read port to the debug unit. All ports are on ``od_align``.
+
+Hazards
+=======
+
+The F1 lookup and an F2 fill of the same set in one cycle: a way being overwritten does not
+hit, and the line being filled hits in its victim way, so a line is never held twice (an
+assertion checks it) and a one-line loop body reads the ITCM once. A fill and a slave
+invalidation of the same line in one cycle: the invalidation wins and the fill is dropped.
+Lines filled on a wrong path keep executed = 0 and are replaced before any executed line of the
+set is needed, even when locked.
+
+Verification
+============
+
+``dv/unit/loop_buffer`` (``make test`` runs it on both configurations, two seeds each) drives
+random lookups of more tags per set than ways, fills of missed lines, executed marks (also of
+stale tags), lock-on-fill changes, unlock-all pulses, invalidations and a debug read every
+cycle, and checks the hit, the F2 data, the allocation and every debug field against a model
+written from this page; a reset under traffic; and a phase of debug reads only, bracketed by
+full debug-port dumps, that shows the debug port changes no state (the replacement decisions
+after it still match the model). It prints ``loop_buffer: N checks, M mismatches``. One run::
+
+  make BUILD_DIR=build build/unit/loop_buffer/npu-control/Vod_loop_buffer_tb
+  build/unit/loop_buffer/npu-control/Vod_loop_buffer_tb +verilator+rand+reset+2 +verilator+seed+1
+
+Top level (``make test``): ``lb_itcm_reads`` (a three-line hardware-loop body: no ITCM read of
+its lines after the first iteration, and the same cycle count when every line hits as when the
+first iteration misses) and ``lb_locked_while`` (a branch-based while-loop locked with LB.LOCK:
+no ITCM read of its lines after the first iteration). The testbench counts ITCM core-port reads
+and prints ``itcm_reads=N window_reads=M``; a program that defines ``lb_window_start`` and
+``lb_window_end`` fails unless M = 0.
+
+Configuration
+=============
+
+``lb_lines``, ``lb_ways`` (``lb_ways`` and ``lb_lines / lb_ways`` powers of two, at least 2;
+checked at elaboration).

@@ -1,0 +1,92 @@
+========
+MAC unit
+========
+
+Status: implemented in this release and in the pipeline: ``od_mac`` (with ``od_mac_mult`` and
+``od_mac_acc``, ``rtl/mac``) sits in pipe 1 through ``od_dsp_pipe`` (``rtl/core``); every
+custom-0 instruction executes and is checked against the reference model at the top level
+(``dsp_mac``, ``dsp_corner``, ``dsp_smoke``, the ``dspcore`` random streams, ``bench_fir``),
+with its timing measured (``timing_mac_b2b``, ``timing_accext_use``, ``timing_pred_off``).
+The shadow-stack port (``acc_o``, ``acc_restore_i``) is wired but unused until the interrupt
+unit lands.
+
+Function
+========
+
+Two 16x16 signed products (or four 8x8) per cycle summed into one of four 40-bit accumulators
+with 8 guard bits; Q15/Q31 fractional mode with the left shift; saturation to 32 bits;
+extraction with truncation, two's-complement or convergent rounding and saturation to 32 or
+16 bits. Operations are defined in the DSP extension chapter (custom-0).
+
+Pipeline placement
+==================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - E1
+     - decode and products (``od_mac_mult``), registered into E2 when ``e1_en_i``
+   * - E2
+     - sum and accumulate, shift, extract (``od_mac_acc``) with the accumulator read from the
+       file or forwarded from the W register when W holds a write to the same accumulator;
+       saturation; registered into W when ``e2_en_i`` and not ``e2_kill_i``
+   * - W
+     - accumulator file written at the end of the cycle unless ``w_kill_i``; ACC.EXT GPR
+       result and flags Z, N, V presented
+
+With no stall an operation in E1 at t commits at the end of t + 2.
+
+In the core (``od_dsp_pipe``): ``e1_valid_i`` is a custom-0 instruction of pipe 1 in E1 with
+no exception from D, a true predicate, not squashed by an older mispredict in E1 and not in a
+flush cycle; ``e1_en_i`` is the core's E1 advance (E1 may hold for the LSU of the partner);
+``e2_en_i`` is 1 (E2 and W of the core never stall); ``e2_kill_i`` is the flush at W;
+``w_kill_i`` is set when the pipe-1 instruction in W does not retire (which happens only with
+a flush, so E2 is killed too). The operands are the forwarded E1 operands of pipe 1. The W
+outputs feed the W result of pipe 1 (``w_gpr_result_o`` for ACC.EXT, also forwarded to E1
+consumers from W) and its branch-file write (``w_z_o``, ``w_n_o``, ``w_v_o``).
+
+Interfaces
+==========
+
+The port list fixed in the design contract: ``e1_valid_i`` (only for executed, predicate-true
+custom-0 instructions), ``e1_op_i``, accumulator indices, field values and operands; stage
+enables and kills; ``w_gpr_valid_o`` / ``w_gpr_result_o``; ``w_acc_we_o``; ``w_z_o``,
+``w_n_o``, ``w_v_o``; ``acc_o`` (architectural accumulators for the shadow stack and debug);
+``acc_restore_i`` / ``acc_restore_data_i`` (shadow-stack return, priority over a W commit).
+
+State
+=====
+
+Four 40-bit accumulators (reset to 0); the E2 and W pipeline registers.
+
+Hazards
+=======
+
+Back-to-back MACs into one accumulator issue every cycle (forwarding from W): the accumulator
+rows of the scoreboard are never busy, because every accumulator reader is a custom-0
+instruction that reads in E2. ACC.EXT to a GPR consumer: 1 stall at distance 1 (ACC.EXT in E1
+is a late writer of its GPR in the scoreboard). Custom-0 flags to a predicate on Z, N or V:
+1 stall at distance 1 (late writer of the dynamic flags); a predicate on a static flag does not
+wait for a MAC. A predicated-off custom-0 instruction never enters the unit; the next
+operation on the same accumulator reads the file or the W register of the last executed one.
+A kill in W also kills every younger operation; forwarding from W ignores the kill because the
+younger operation is killed too. Interrupt entry with a MAC in E2 (shadow-stack push) waits
+for the interrupt unit.
+
+Measured (make test, npu-control and sensor-hub): ``timing_mac_b2b``: back-to-back MACs into
+one accumulator, one per cycle, alone or paired with an ALU instruction; ``timing_accext_use``:
+ACC.EXT to a dependent instruction, 1 stall; MAC then ACC.EXT, no stall.
+
+Timing
+======
+
+E1 holds one 16x16 multiplier level (about 1.5 ns); E2 holds the 40-bit sum and accumulate
+with the saturation mux.
+
+Configuration
+=============
+
+Fixed: ``NUM_ACC`` = 4, ``ACC_W`` = 40.

@@ -1,0 +1,149 @@
+============
+Shadow stack
+============
+
+Status: in this release (``od_shadow_stack`` under ``od_trap``), with the CSRs ``SHSTAT``,
+``SHWSEL`` and ``SHWDATA`` and the spill and refill handler of the software driver
+(``sw/include/od_irq.h``, ``OD_SHADOW_SPILL_HANDLER``). Not in this release: the
+hardware-loop words of the frame (3..8), because the hardware-loop unit has no save or
+restore port: they read 0, writes are kept in the frame but not restored into any loop, and an
+entry leaves the loops as they are (an interrupted loop continues from its registers after
+the return; a handler that uses hardware loops saves and restores them itself).
+
+Function
+========
+
+On an interrupt entry the shadow stack saves the state that a handler would otherwise need a
+save prologue for and that a two-stage execute could leave inconsistent: the trap state of the
+interrupted context (``mepc``, ``mcause``, ``MPIE``, ``MPP``, running level and source), the
+loop registers, the branch file (static flags, Z, N, V and DSPSTAT.SV) and the four
+accumulators. A handler may change all of them without saving; the interrupt return restores
+them. Depth ``Cfg.shadow_depth`` (4 in npu-control, 2 in sensor-hub); deeper nesting is
+spilled to memory by software. Integer and FP registers, pointer registers and ``fcsr`` are
+not saved (a handler that uses them saves them).
+
+Frame
+=====
+
+Eighteen 32-bit words, as the window ``SHWDATA`` shows them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 34 56
+
+   * - Word
+     - Content
+     - Notes
+   * - 0
+     - ``mepc``
+     - of the interrupted context (the value before the entry)
+   * - 1
+     - ``mcause``
+     - before the entry
+   * - 2
+     - [0] MPIE, [2:1] MPP, [7:4] level, [13:8] source
+     - ``mstatus`` fields before the entry; running level (0: thread) and its source; a
+       write of MPP other than 3 stores U
+   * - 3, 4, 5
+     - ``LPSTART0``, ``LPEND0``, ``LPCOUNT0``
+     - not saved in this release: 0
+   * - 6, 7, 8
+     - ``LPSTART1``, ``LPEND1``, ``LPCOUNT1``
+     - same
+   * - 9
+     - [7:0] f0..f7, [8] Z, [9] N, [10] V, [11] SV
+     - ``DSPFLAGS`` layout, with ``DSPSTAT.SV`` in bit 11
+   * - 10..17
+     - a0[31:0], a0[39:32], a1[31:0], a1[39:32], a2[31:0], a2[39:32], a3[31:0], a3[39:32]
+     - accumulators; the high words hold 8 bits (zero-extended on read)
+
+Operation
+=========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Operation
+     - Effect
+   * - push (entry)
+     - in the W cycle t of the entry the trap part (words 0..2) is written from the live
+       CSRs; in t + 1, when the commits of t are architectural and no instruction is in E2 or
+       W, the DSP part (words 3..17) is captured from the branch file and the accumulators;
+       DEPTH + 1
+   * - pop (interrupt return)
+     - in the MRET's W cycle the newest frame restores ``mepc``, ``mcause``, ``MPIE``,
+       ``MPP`` (after the MRET's own update), the running level and source, the branch file
+       and the accumulators (``acc_restore_i``) at the end of the cycle; DEPTH - 1
+   * - tail-chain
+     - the newest frame's flags and accumulators are restored, the frame stays
+   * - overflow
+     - an entry at DEPTH = CAPACITY raises ``EXC_SHADOW_OVERFLOW`` (``mtval`` = 0) instead of
+       pushing; the interrupt stays pending. Before the exception writes ``mepc``,
+       ``mcause``, ``MPIE`` and ``MPP``, their live values (the running handler's) are saved
+       in the trap unit; ``SHSTAT.OVF`` = 1, ``REFILL`` = 0
+   * - refill
+     - an interrupt-return MRET at DEPTH = 0 with ``SPILLED`` > 0 traps with
+       ``EXC_SHADOW_OVERFLOW`` (``mtval`` = 1, ``mepc`` = the MRET) with the same save;
+       ``OVF`` = 1, ``REFILL`` = 1
+   * - MRET with ``OVF`` = 1
+     - the return of the spill or refill handler: RISC-V MRET, then the saved ``mepc``,
+       ``mcause``, ``MPIE``, ``MPP`` are reloaded; ``OVF`` = ``REFILL`` = 0; no pop
+
+Software spill and refill
+=========================
+
+Both run in the exception handler (``mtvec.BASE``, ``MIE`` = 0) for ``mcause`` = 24; the
+handler must not enable interrupts nor take another exception before its MRET.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Case
+     - Sequence
+   * - spill (``REFILL`` = 0)
+     - for w = 0..17: write w to ``SHWSEL``, read ``SHWDATA`` (word w of the oldest frame)
+       and store it on a software stack of frames; write ``SHSTAT`` with [31:30] = 1 (DROP:
+       the oldest frame is removed, the others move down, DEPTH - 1, SPILLED + 1); MRET. The
+       still-pending interrupt is then taken with a free frame, or a higher one if morphing
+       or a new request raised it meanwhile
+   * - refill (``REFILL`` = 1)
+     - write ``SHSTAT`` with [31:30] = 2 (INSERT: a zero frame is added below the oldest,
+       DEPTH + 1, SPILLED - 1); for w = 0..17: load word w of the newest spilled frame from
+       the software stack, write w to ``SHWSEL`` and the word to ``SHWDATA`` (written into
+       the oldest frame); pop it from the software stack; MRET. It returns to the
+       interrupted MRET, which now pops the refilled frame
+
+The hardware holds the newest frames; the software stack holds older ones, newest on top
+(last in, first out). DROP with DEPTH = 0, INSERT with DEPTH = CAPACITY or SPILLED = 0, and a
+window write with DEPTH = 0 do nothing; SPILLED stops at 255. ``OD_SHADOW_SPILL_HANDLER``
+implements both cases with four integer registers saved in a save area that ``mscratch``
+points to (``OD_SHADOW_SPILL_INIT``).
+
+Hazards
+=======
+
+The push takes the trap part in the W cycle of the entry, after that cycle's commits, and the
+DSP part one cycle later, so a MAC or flag write retiring in the entry cycle is in the frame
+and one in E2 is replayed after the return. The pop restores in the MRET's W cycle; the first
+instruction of the interrupted code reaches E1 four cycles later. A source whose handler is
+active (running or preempted, or spilled) does not advance its morph counter.
+
+Morphing continues while the spill handler runs. When it returns, the winner is resolved with
+the effective priorities of that cycle: if morphing has raised another pending source above
+the one that caused the overflow, the raised source is taken first (and may overflow again,
+which repeats the spill); ``irq_overflow`` checks this case.
+
+Configuration
+=============
+
+``shadow_depth`` (1..15).
+
+Verification
+============
+
+``irq_shadow`` (handlers clobbering accumulators, flags and DSPSTAT; nested), ``irq_overflow``
+(spill and refill on both configurations, overflow while morphing raises a pending source),
+``irq_random`` (random nesting); ``make test``, every instruction compared with the reference
+model, which holds the same frames.

@@ -1,0 +1,207 @@
+# Omaha-DSP core complex
+
+An in-order, dual-issue RV32IMFC DSP core complex in hand-written SystemVerilog, with a
+fixed-point SIMD extension in the RISC-V custom opcode space, two nested zero-overhead loops,
+a set-associative loop buffer, X/Y tightly coupled memories, an interrupt controller with
+bounded entry latency and AXI4/APB ports. It is built for deterministic timing: every loop and
+every interrupt takes a known number of cycles (doc/timing.rst).
+
+This file says what the current release does. The specification is in doc/ (reStructuredText);
+each unit page starts with its status in this release.
+
+## Block diagram
+
+```
+                irq_i[N]                               APB debug (dbg_clk_i, 100 MHz)
+                   |                                     |  (PSLVERR in this release)
+ +-----------------v---------------------------------------v-------------------------------+
+ | od_top    +---------------+                                                             |
+ |           | od_irq_ctrl   |  priority tree, morphing, registers at 0x8030_0000          |
+ |           +-------+-------+                                                             |
+ |  F1/F2            | D                      E1 ............ E2 ............ W            |
+ | +----------+ line +-----------+ instr[2] +-----v--------------------------------------+ |
+ | | od_fetch |----->| od_align  |--------->| od_core: 2 decoders, issue, scoreboard     | |
+ | | BTB, BHT |<-----| fetch q., |<---------| slot 0: ALU, branch, load/store, AGU,      | |
+ | | RAS, loop|redir.| loop      | issue cnt|   dual X/Y load, CSR, loop set-up          | |
+ | | end det. |      | buffer    |          | slot 1: ALU, MUL, DIV, MAC, SIMD, FPU      | |
+ | +----+-----+      +-----------+          | branch file, trap unit, shadow stack,      | |
+ |      |                                   | hardware loops, store buffer, RVFI         | |
+ |      |                                   +--------+--------------------+--------------+ |
+ |      | ITCM port                                  | X port             | Y port         |
+ | +----v-----+                              +-------v----+        +------v-----+         |
+ | | od_tcm   |                              | od_tcm     |        | od_tcm     |         |
+ | | ITCM     |                              | X DTCM     |        | Y DTCM     |         |
+ | | 2 banks  |                              | 2 banks    |        | 2 banks    |         |
+ | +----^-----+                              +-------^----+        +------^-----+         |
+ |      +------------------- slave ports: od_axi_slave --------------------+              |
+ +-----------------------------------------------------------------------------------------+
+   AXI4 master 64-bit (idle in this release)           AXI4 slave 64-bit, 4 IDs
+```
+
+## Features of this release
+
+- Six-stage pipeline F1, F2, D, E1, E2, W; in-order dual issue with slot steering (slot 0:
+  load/store, branch, ALU, CSR, system, address generation, loop set-up; slot 1: ALU, multiply,
+  divide, MAC, SIMD, FPU), full forwarding, one-cycle load-use and multiply-use interlocks.
+- Fetch of 64-bit ITCM lines with a 2-way set-associative BTB, a bimodal table of 2-bit
+  counters and a speculative return stack; branches resolve in E1 with a fixed 3-cycle
+  mispredict penalty.
+- Align unit: four-line fetch queue, realignment of 16/32-bit instructions at any halfword into
+  two-instruction bundles, including instructions that straddle two lines.
+- Loop buffer (32 lines, 4-way; sensor-hub 8 lines, 2-way) with lock and executed bits, looked
+  up beside the ITCM read: a hit suppresses the ITCM read, a miss costs no cycle. Two nested
+  hardware loops with end-of-body detection in fetch (free back edge) and the count decremented
+  at commit.
+- The DSP extension (doc/dsp_extension.rst): a two-stage MAC unit with 2x16 SIMD
+  multiply-accumulate and 4x8 dot products into four 40-bit accumulators, Q15 fractional mode,
+  saturation, two's-complement and convergent rounding, accumulator forwarding; packed 2x16 and
+  4x8 SIMD and saturating ALU operations; a branch file of eight static flags and the Z, N, V
+  flags with predication of every extension instruction; eight pointer registers with linear,
+  modulo (any alignment) and bit-reversed pre/post-modify and indexed modes at no extra cycle;
+  a dual X/Y load issued as one instruction.
+- FPU: IEEE 754 single precision per the F extension, a pipelined fused multiply-add path,
+  iterative divide and square root that a flush cancels.
+- Interrupt controller: 64 level or edge sources (16 in sensor-hub), 16 priority levels,
+  priority morphing, vectored entry, preemption and tail-chaining; a shadow stack (4 deep; 2 in
+  sensor-hub) that saves the flags and accumulators on entry, with a software spill and refill
+  on overflow.
+- Machine and user modes, the machine CSRs, precise exceptions.
+- Load-store unit with precise load faults, misaligned-access traps and a four-entry store
+  buffer with load forwarding; TCMs of two 64-bit banks each with core priority and a
+  starvation counter that guarantees the slave port a grant.
+- AXI4 64-bit slave into the ITCM and both DTCMs: INCR, WRAP and FIXED bursts, narrow
+  transfers, strobes, four IDs outstanding, SLVERR out of range.
+- RVFI retirement interface, one channel per slot.
+
+Built and tested as units (each with a testbench of its own in dv/unit) but not yet connected in
+od_top: the bus interface unit (AXI4 master, rtl/biu), PMP (rtl/pmp) and the debug unit
+(rtl/debug). See the known-issues list.
+
+## Configurations
+
+| | npu-control (`od_top`) | sensor-hub (`od_top_sensor_hub`) |
+|---|---|---|
+| ITCM / X DTCM / Y DTCM | 64 KB / 64 KB / 64 KB | 8 KB / 4 KB / 4 KB |
+| loop buffer | 32 lines, 4-way | 8 lines, 2-way |
+| BTB / bimodal / return stack | 64 / 512 / 4 | 8 / 64 / 2 |
+| interrupt sources / shadow stack / PMP | 64 / 4 / 8 | 16 / 2 / 4 |
+| breakpoints / watchpoints | 4 / 2 | 2 / 1 |
+| AXI outstanding per direction | 4 | 2 |
+
+One configuration struct `od_cfg_t` (rtl/pkg/od_pkg.sv) holds every size; the two shipped
+configurations are the constants `OD_CFG_NPU_CONTROL` and `OD_CFG_SENSOR_HUB`.
+
+## Use
+
+```
+make sim                                  # runs a shipped program on npu-control
+make sim PROG=my.elf CONFIG=sensor-hub    # runs any ELF linked with sw/link/<config>.ld
+make lint elab test                       # the checks CI runs (.ci/run)
+make bench                                # acceptance figures
+make synth                                # npu-control synthesized for ASAP7, slow-corner timing
+make formal                               # SymbiYosys proofs
+```
+
+Programs link with `sw/crt0.S` and `sw/link/<config>.ld` and end by writing `tohost`
+(1 passes; any other odd value fails with code value >> 1). The testbench prints cycles,
+retired instructions and the number of instructions compared with the reference model.
+
+`make test` compares every retired instruction of both slots with the C++ reference model
+(dv/model) over DPI-C. Spike is not served by this machine's package registries; the nearest
+served equivalent, QEMU (`qemu-system-riscv32 -d cpu`), stands in for `spike --log-commits`:
+dv/scripts/qemu_cmp.py compares the design's commit trace with QEMU's per-instruction state
+for the base-ISA and F programs and the random instruction streams. The FPU unit test takes its
+expected values from Berkeley SoftFloat (PyPI package softfloatpy, installed by the Makefile
+into a virtual environment of the build folder).
+
+## Measured results
+
+Every figure below was measured by the make target named with it, on npu-control unless
+stated. The timing programs fail unless the measured count equals the timing table
+(doc/timing.rst).
+
+| what | figure | make target |
+|---|---|---|
+| regression | 223 passed, 0 failed, 1 known failure (listed below) | `make test` |
+| instructions compared with the reference model | every retired instruction of every program | `make test` |
+| QEMU commit-log comparison | base-ISA and F programs and the random streams, 0 mismatches | `make test` |
+| ALU to dependent ALU / load-use / multiply-use | 0 / 1 / 1 stall cycles (both configurations) | `make test` |
+| two independent ALU instructions | 2 per cycle | `make test` |
+| mispredict penalty / predicted-taken branch | 3 cycles / 1 bubble | `make test` |
+| return stack, nesting up to its depth / one deeper | every return predicted / one 3-cycle mispredict | `make test` |
+| DIV/REM | 34 cycles in E1 | `make test` |
+| FADD, FMUL, FMA to dependent / FDIV, FSQRT | latency 3 / 28 cycles in E1, result at 30 | `make test` |
+| hardware loop back edge / set-up and exit | 0 / 3 cycles | `make test` |
+| loop-buffer miss | 0 cycles (same loop time hit or miss) | `make test` |
+| back-to-back MACs into one accumulator / ACC.EXT-use | 1 per cycle / 1 stall | `make test` |
+| PLXY with post-modify; predicated-off instruction | no extra cycle; same timing as executed | `make test` |
+| Q15 FIR, 64 taps x 256 samples, inner loop | IPC 2.00, 2.00 MACs per cycle (requirement: 2 MACs, IPC >= 1.9) | `make bench` |
+| Q15 FIR, ITCM reads after the first iteration | not measured: the benchmark's loops are not yet hardware loops | `make bench` |
+| Q15 FIR kernel, whole | 16384 MACs in 9608 cycles: IPC 1.89, 1.71 MACs per cycle | `make bench` |
+| same FIR in plain RV32IMC | 100628 cycles, IPC 1.17: 10.5 times the DSP kernel | `make bench` |
+| AXI slave bursts into Y DTCM during the FIR | 0.95 beats per cycle, 0.0 % core slow-down (requirement: >= 0.5, <= 10 %) | `make bench` |
+| table-driven control code (decoder state machine and interpreter) | IPC 1.107 (requirement: 1.1) | `make bench` |
+| interrupt entry, synchronized request to first handler instruction in D | 6 cycles, min = max over idle, divide in flight, MAC in E2 and store-buffer drain (requirement: <= 12) | `make bench` |
+| interrupt return | 6 cycles (requirement: <= 8) | `make bench` |
+| AXI slave, 64-beat INCR burst, unit testbench | 1.00 read / 0.98 write beats per cycle | `make test` (dv/unit/axi_slave) |
+| formal proofs: FIFO, spill register, both arbiters, TCM starvation bound | 5 of 5 PASS | `make formal` |
+| synthesis of npu-control, ASAP7, before placement | worst setup slack -2920 ps at 2500 ps; 140,033 cells with 384 fakeram_512x8 macros; 83,475 um2 (measured before the FPU, loop and interrupt units joined the pipeline) | `make synth` |
+
+## Known issues
+
+Features not yet connected, missed targets, failing test cases and known weaknesses; a line
+and a reason each. A release needs all of them closed except the missed targets.
+
+- Bus interface unit (AXI4 master): built and unit-tested but not connected; the master port is
+  idle, fetch or data outside the TCMs raises an access fault and `bus_error_o` is 0.
+- PMP: built and unit-tested but not connected; the PMP CSRs are illegal.
+- Debug unit: built and unit-tested but not connected; the APB port answers every access with
+  PSLVERR and `core_halted_o` is 0. The corner case "a single step across a loop end" is not
+  covered.
+- Shadow stack: the hardware-loop registers are not saved on interrupt entry and the loops stay
+  active in the handler; a handler that runs a hardware loop must save the loop CSRs itself.
+- 400 MHz is not met: worst setup slack -2920 ps (`make synth`, slow corner, before placement). The worst
+  paths run from the E1 register through the pointer pre-modify with modulo correction, the
+  load address and the store-buffer overlap check into the stall that holds the front end.
+- The FIR acceptance kernel's "no ITCM reads after the first iteration" is not measured: the
+  benchmark's loops are branch loops, and the loop buffer fills only inside hardware loops or
+  with lock-on-fill.
+- `make pnr` (layout of sensor-hub) and the gate-level test have not been run.
+- The coverage and mutation targets are not built; `make formal` exists but is not in CI.
+- A mispredict costs 4 cycles instead of 3, and a predicted-taken branch 2 bubbles instead of 1,
+  when the target is a 32-bit instruction in the last halfword of a fetch line (fetch reads one
+  64-bit line per cycle).
+- A taken branch whose encoding straddles two fetch lines is never allocated in the BTB and
+  mispredicts (3 cycles) every time it is taken; a hardware-loop body whose last instruction
+  straddles two lines costs a mispredict per back edge.
+- FENCE.I does not clear the BTB: after code in the ITCM is rewritten (for example through the
+  AXI slave), a stale entry can cut a 32-bit instruction at the old branch position and the core
+  executes an instruction with a wrong upper half. Data corruption; blocks a release.
+- Align unit: when the head line ends in a predicted-taken instruction and the target line
+  starts with a 32-bit instruction in its last halfword, D presents one instruction for a cycle
+  though three lines are queued. Known failure: the align unit testbench run with
+  `+STRICT_WINDOW` (dv/unit/units.list).
+- Loop buffer replacement: when no unlocked executed line is free, a line never executed is
+  replaced even if locked (lines fetched on a wrong path would otherwise block a set); the
+  requirement replaces only unlocked, executed lines.
+- Interrupt entry is measured for software-set requests; a request that arrives during another
+  entry can wait up to 5 more cycles, and with a CSR instruction in W and an AXI slave grant on
+  the vector fetch the derived worst case is 13 cycles, over the 12-cycle bound (not measured).
+- WFI retires as a no-op; `core_sleeping_o` stays 0. `mip` reads 0.
+- Data accesses to the ITCM are not supported (access fault); misaligned loads and stores trap.
+- A dual X/Y load holds E1 until both DTCM ports grant in the same cycle; with AXI slave traffic
+  on both DTCMs it can stall (not measured).
+- MAC unit testbench: 3 of 47 blind one-line faults in a copy of the MAC RTL were not detected
+  and are not yet classified (equivalent or a missing check).
+- od_core.sv is past the coding standard's split guideline of about 600 lines of logic.
+
+## Repository
+
+| folder | content |
+|---|---|
+| rtl/ | the design, a folder per unit: pkg (shared definitions), common (cells, RAM wrappers), tcm, axi, fetch, align, hwloop, core, mac, simd, bfile, fpu, irq, biu, pmp, debug, top; `rtl/od_top.f` is the file list |
+| dv/ | testbench (tb), environment classes (env), reference model (model), unit testbenches (unit), formal proofs (formal), test programs (tests/cases), scripts |
+| doc/ | specification: architecture, programmer's model, DSP extension, timing, units, registers, integration, test plan |
+| syn/ | timing constraints and flow settings for ASAP7 |
+| lint/ | Verilator waivers with their reasons, Verible format settings |
+| sw/ | start-up code, linker scripts, DSP intrinsics, CSR and interrupt-controller headers |
