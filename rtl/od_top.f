@@ -6,6 +6,8 @@ rtl/pkg/od_bus_pkg.sv
 -f rtl/tcm/od_tcm.f
 -f rtl/axi/od_axi.f
 -f rtl/irq/od_irq.f
+-f rtl/biu/od_biu.f
+-f rtl/pmp/od_pmp.f
 -f rtl/hwloop/od_hwloop.f
 -f rtl/fetch/od_fetch.f
 -f rtl/align/od_align.f

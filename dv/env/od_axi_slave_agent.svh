@@ -2,8 +2,10 @@
 //
 // Accepts AW, W and AR with a configurable ready probability (backpressure), answers each
 // burst after a random latency between min_latency and max_latency cycles, in order of
-// acceptance (legal for any ID mix), and returns SLVERR for addresses inside the error window
-// or, at random, for err_pct percent of bursts. Bursts FIXED, INCR and WRAP of any size up to
+// acceptance (legal for any ID mix), and returns SLVERR for addresses inside the error window,
+// outside the memory window (mem_base, mem_bytes; no window when mem_bytes is 0) and the
+// device window (dev_base, dev_bytes: the test device, OKAY) or, at random, for err_pct
+// percent of bursts. Bursts FIXED, INCR and WRAP of any size up to
 // the 64-bit bus. A valid, once raised, holds until its handshake. Idle (never ready) while
 // enabled is 0.
 class od_axi_slave_agent;
@@ -32,6 +34,10 @@ class od_axi_slave_agent;
   int unsigned err_pct;
   logic [31:0] err_base;
   logic [31:0] err_bytes;
+  logic [31:0] mem_base;
+  logic [31:0] mem_bytes;
+  logic [31:0] dev_base;
+  logic [31:0] dev_bytes;
   // state
   logic [7:0] mem[logic [31:0]];
   burst_t aw_q[$];
@@ -51,6 +57,10 @@ class od_axi_slave_agent;
     err_pct = 0;
     err_base = '0;
     err_bytes = '0;
+    mem_base = '0;
+    mem_bytes = '0;
+    dev_base = '0;
+    dev_bytes = '0;
     cycle = 0;
     reads_done = 0;
     writes_done = 0;
@@ -88,6 +98,10 @@ class od_axi_slave_agent;
   endfunction
 
   function bit in_err_window(logic [31:0] addr);
+    if (mem_bytes != 0 && (addr < mem_base || addr - mem_base >= mem_bytes) &&
+        !(dev_bytes != 0 && addr >= dev_base && addr - dev_base < dev_bytes)) begin
+      return 1'b1;
+    end
     return err_bytes != 0 && addr >= err_base && addr - err_base < err_bytes;
   endfunction
 

@@ -2,9 +2,9 @@
 // from the TCMs, each retired instruction is checked against the reference model, and the
 // program's own checks decide pass or fail through tohost. A program that defines the symbol
 // irq_agent_cfg gets a random interrupt schedule (stimulus). Plusargs:
-//   +axi_mem_latency=MIN,MAX   latency of the memory behind the AXI master port
+//   +axi_mem_latency=MIN:MAX   latency of the memory behind the AXI master port (MIN,MAX is
+//                              accepted too, outside a tests.list line, which splits at commas)
 //   +axi_mem_ready=PCT         ready percentage of that memory (backpressure)
-// They take effect once the bus interface unit drives the master port.
 class od_test_program extends od_test_base;
   function new(od_env env, string elf_path, int config_sel);
     super.new(env, elf_path, config_sel);
@@ -16,9 +16,11 @@ class od_test_program extends od_test_base;
     int unsigned pct;
     string s;
     if ($value$plusargs("axi_mem_latency=%s", s)) begin
-      if ($sscanf(s, "%d,%d", lo, hi) == 2) begin
+      if ($sscanf(s, "%d:%d", lo, hi) == 2 || $sscanf(s, "%d,%d", lo, hi) == 2) begin
         env.axi_mem.min_latency = lo;
         env.axi_mem.max_latency = hi;
+      end else begin
+        $fatal(1, "+axi_mem_latency=%s: expected MIN:MAX", s);
       end
     end
     if ($value$plusargs("axi_mem_ready=%d", pct)) env.axi_mem.ready_pct = pct;

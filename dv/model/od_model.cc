@@ -100,6 +100,10 @@ void Model::reset() {
   cur_id = 0;
   irq_level_ = 0;
   csr_override_.clear();
+  for (int i = 0; i < 16; ++i) {
+    pmpcfg_[i] = 0;
+    pmpaddr_[i] = 0;
+  }
 }
 
 int Model::init(int config) {
@@ -107,6 +111,7 @@ int Model::init(int config) {
   config_ = config;
   reset();
   shadow_capacity = (config == 0) ? 4 : 2;
+  pmp_regions_ = (config == 0) ? 8 : 4;
   uint32_t itcm_bytes = (config == 0) ? 64 * 1024 : 8 * 1024;
   uint32_t dtcm_bytes = (config == 0) ? 64 * 1024 : 4 * 1024;
   itcm_.base = kItcmBase;
@@ -118,6 +123,10 @@ int Model::init(int config) {
   ydtcm_.base = kYdtcmBase;
   ydtcm_.bytes = dtcm_bytes;
   ydtcm_.data.assign(dtcm_bytes, 0);
+  axi_.base = kAxiMemBase;
+  axi_.bytes = kAxiMemBytes;
+  axi_.data.assign(kAxiMemBytes, 0);
+  bus_errors = 0;
   symbols_.clear();
   return 0;
 }
@@ -164,7 +173,7 @@ int Model::load_elf(const char* path) {
     uint32_t memsz = rd32(b, ph + 20);
     if (memsz == 0) continue;
     Region* r = nullptr;
-    for (Region* c : {&itcm_, &xdtcm_, &ydtcm_}) {
+    for (Region* c : {&itcm_, &xdtcm_, &ydtcm_, &axi_}) {
       if (c->contains(paddr, memsz)) r = c;
     }
     if (r == nullptr) {
@@ -213,7 +222,7 @@ bool Model::symbol(const std::string& name, uint32_t* value) const {
 // ---------------------------------------------------------------------------------------------
 uint32_t Model::read_mem32(uint32_t addr) const {
   addr &= ~3u;
-  for (const Region* r : {&itcm_, &xdtcm_, &ydtcm_}) {
+  for (const Region* r : {&itcm_, &xdtcm_, &ydtcm_, &axi_}) {
     if (r->contains(addr, 4)) {
       const uint8_t* p = &r->data[addr - r->base];
       return p[0] | (p[1] << 8) | (p[2] << 16) | ((uint32_t)p[3] << 24);
@@ -222,22 +231,109 @@ uint32_t Model::read_mem32(uint32_t addr) const {
   return 0;
 }
 
+// Fetch reaches the ITCM and the AXI memory; elsewhere an instruction access fault.
+// Each 16-bit parcel is one PMP-checked access (a 32-bit instruction is checked as two).
 uint32_t Model::fetch16(uint32_t addr, bool* ok) const {
-  *ok = itcm_.contains(addr, 2);
+  const Region* r = itcm_.contains(addr, 2) ? &itcm_ : (axi_.contains(addr, 2) ? &axi_ : nullptr);
+  *ok = (r != nullptr) && pmp_allows(addr, 2, kPmpX);
   if (!*ok) return 0;
-  const uint8_t* p = &itcm_.data[addr - itcm_.base];
+  const uint8_t* p = &r->data[addr - r->base];
   return p[0] | (p[1] << 8);
 }
 
-// Data accesses reach the X and Y DTCMs only; the ITCM and everything else fault.
+// ---------------------------------------------------------------------------------------------
+// Physical memory protection
+// ---------------------------------------------------------------------------------------------
+bool Model::pmp_allows(uint32_t addr, uint32_t size, uint32_t perm) const {
+  if (pmp_regions_ == 0) return true;
+  const uint64_t a_lo = addr;
+  const uint64_t a_hi = (uint64_t)addr + size;  // exclusive
+  for (uint32_t i = 0; i < pmp_regions_; ++i) {
+    uint32_t mode = (pmpcfg_[i] >> 3) & 3u;
+    uint64_t lo = 0;
+    uint64_t hi = 0;
+    if (mode == kPmpOff) continue;
+    if (mode == kPmpTor) {
+      lo = (i == 0) ? 0 : (uint64_t)pmpaddr_[i - 1] << 2;
+      hi = (uint64_t)pmpaddr_[i] << 2;
+    } else if (mode == kPmpNa4) {
+      lo = (uint64_t)pmpaddr_[i] << 2;
+      hi = lo + 4;
+    } else {
+      uint32_t t = 0;
+      while (t < 32 && ((pmpaddr_[i] >> t) & 1u)) ++t;
+      uint64_t granules = 1ull << (t + 1);
+      lo = ((uint64_t)pmpaddr_[i] & ~(granules - 1)) << 2;
+      hi = lo + (granules << 2);
+    }
+    if (a_hi <= lo || a_lo >= hi) continue;  // no byte of the access matches
+    // The lowest-numbered entry matching any byte decides and must hold every byte.
+    if (a_lo < lo || a_hi > hi) return false;
+    if (priv == kPrivM && !(pmpcfg_[i] & kPmpL)) return true;
+    return (pmpcfg_[i] & perm) != 0;
+  }
+  return priv == kPrivM;
+}
+
+bool Model::pmp_csr_read(uint32_t addr, uint32_t* value) const {
+  if (addr >= 0x3A0 && addr <= 0x3A3) {
+    uint32_t v = 0;
+    for (uint32_t k = 0; k < 4; ++k) {
+      uint32_t i = 4 * (addr - 0x3A0) + k;
+      if (i < pmp_regions_) v |= (uint32_t)pmpcfg_[i] << (8 * k);
+    }
+    *value = v;
+    return true;
+  }
+  if (addr >= 0x3B0 && addr <= 0x3BF) {
+    uint32_t i = addr - 0x3B0;
+    *value = (i < pmp_regions_) ? pmpaddr_[i] : 0;
+    return true;
+  }
+  return false;
+}
+
+bool Model::pmp_csr_write(uint32_t addr, uint32_t v) {
+  if (addr >= 0x3A0 && addr <= 0x3A3) {
+    for (uint32_t k = 0; k < 4; ++k) {
+      uint32_t i = 4 * (addr - 0x3A0) + k;
+      if (i >= pmp_regions_ || (pmpcfg_[i] & kPmpL)) continue;
+      uint8_t b = (uint8_t)((v >> (8 * k)) & 0x9Fu);  // bits [6:5] are zero
+      if ((b & (kPmpR | kPmpW)) == kPmpW) continue;   // reserved R = 0, W = 1: keep the byte
+      pmpcfg_[i] = b;
+    }
+    return true;
+  }
+  if (addr >= 0x3B0 && addr <= 0x3BF) {
+    uint32_t i = addr - 0x3B0;
+    if (i >= pmp_regions_ || (pmpcfg_[i] & kPmpL)) return true;
+    if (i + 1 < pmp_regions_ && (pmpcfg_[i + 1] & kPmpL) &&
+        ((pmpcfg_[i + 1] >> 3) & 3u) == kPmpTor) {
+      return true;
+    }
+    pmpaddr_[i] = v;
+    return true;
+  }
+  return false;
+}
+
+bool Model::in_tcm_map(uint32_t addr) const {
+  return itcm_.contains(addr, 1) || xdtcm_.contains(addr, 1) || ydtcm_.contains(addr, 1) ||
+         in_periph(addr);
+}
+
+// Data accesses reach the X and Y DTCMs and the AXI memory; the ITCM and everything else in
+// the TCM map fault, and the rest of the AXI address space answers with an error.
 Region* Model::data_region(uint32_t addr, uint32_t size) {
   if (xdtcm_.contains(addr, size)) return &xdtcm_;
   if (ydtcm_.contains(addr, size)) return &ydtcm_;
+  if (axi_.contains(addr, size)) return &axi_;
   return nullptr;
 }
 
 void Model::exec_load(uint32_t addr, int size, bool is_unsigned, Commit* c, uint32_t* value) {
   if ((addr & (size - 1)) != 0) throw TrapException{kExcLoadMisaligned, addr};
+  if (!pmp_allows(addr, size, kPmpR)) throw TrapException{kExcLoadAccess, addr};
   // Interrupt-controller registers: the model does not model the controller; a 32-bit read
   // returns 0 here and the scoreboard supplies the design's value.
   if (in_periph(addr)) {
@@ -260,6 +356,7 @@ void Model::exec_load(uint32_t addr, int size, bool is_unsigned, Commit* c, uint
 
 void Model::exec_store(uint32_t addr, int size, uint32_t value, Commit* c) {
   if ((addr & (size - 1)) != 0) throw TrapException{kExcStoreMisaligned, addr};
+  if (!pmp_allows(addr, size, kPmpW)) throw TrapException{kExcStoreAccess, addr};
   // A 32-bit write of an interrupt-controller register: no effect on the model's state.
   if (in_periph(addr)) {
     if (size != 4) throw TrapException{kExcStoreAccess, addr};
@@ -269,11 +366,19 @@ void Model::exec_store(uint32_t addr, int size, uint32_t value, Commit* c) {
     return;
   }
   Region* r = data_region(addr, size);
-  if (r == nullptr) throw TrapException{kExcStoreAccess, addr};
-  uint8_t* p = &r->data[addr - r->base];
-  for (int i = 0; i < size; ++i) p[i] = (uint8_t)(value >> (8 * i));
   uint32_t lane = addr & 3u;
   uint32_t mask = (size == 4) ? 0xffffffffu : ((1u << (8 * size)) - 1u);
+  if (r == nullptr) {
+    if (in_tcm_map(addr)) throw TrapException{kExcStoreAccess, addr};
+    // A posted AXI write answered with an error: the store retires, the error is imprecise.
+    if (addr - kTestDevBase >= kTestDevBytes) ++bus_errors;
+    c->mem_addr = addr & ~3u;
+    c->mem_wmask = ((1u << size) - 1u) << lane;
+    c->mem_wdata = (value & mask) << (8 * lane);
+    return;
+  }
+  uint8_t* p = &r->data[addr - r->base];
+  for (int i = 0; i < size; ++i) p[i] = (uint8_t)(value >> (8 * i));
   c->mem_addr = addr & ~3u;
   c->mem_wmask = ((1u << size) - 1u) << lane;
   c->mem_wdata = (value & mask) << (8 * lane);
@@ -322,8 +427,8 @@ void Model::take_trap(uint32_t cause, uint32_t tval, bool interrupt, uint32_t ep
 
 // ---------------------------------------------------------------------------------------------
 // Shadow stack (programmer's model, shadow-stack chapter): frame words of the SHWDATA window
-//   0 mepc, 1 mcause, 2 [0] MPIE [2:1] MPP [7:4] level [13:8] source, 3..8 the hardware-loop
-//   registers (not saved in this release: 0), 9 [7:0] f0..f7 [8] Z [9] N [10] V [11] SV,
+//   0 mepc, 1 mcause, 2 [0] MPIE [2:1] MPP [7:4] level [13:8] source, 3..8 LPSTART0, LPEND0,
+//   LPCOUNT0, LPSTART1, LPEND1, LPCOUNT1, 9 [7:0] f0..f7 [8] Z [9] N [10] V [11] SV,
 //   10..17 a0[31:0], a0[39:32], a1[31:0], ..., a3[39:32]
 // ---------------------------------------------------------------------------------------------
 // The bits a frame word holds.
@@ -353,8 +458,11 @@ Model::Frame Model::make_frame() const {
   fr.w[0] = mepc;
   fr.w[1] = mcause;
   fr.w[2] = mpie | (mpp << 1) | (cur_level << 4) | (cur_id << 8);
-  // This release does not save the hardware loops: their words are 0 (shadow-stack chapter).
-  for (int i = 0; i < 6; ++i) fr.w[3 + i] = 0;
+  for (int i = 0; i < 2; ++i) {
+    fr.w[3 + 3 * i] = lp_start[i];
+    fr.w[4 + 3 * i] = lp_end[i];
+    fr.w[5 + 3 * i] = lp_count[i];
+  }
   fr.w[9] = sflags | (flag_z << 8) | (flag_n << 9) | (flag_v << 10) | ((dspstat & 1u) << 11);
   for (int i = 0; i < 4; ++i) {
     uint64_t a = (uint64_t)acc[i];
@@ -372,6 +480,11 @@ void Model::restore_frame(const Frame& fr) {
   mstatus |= ((fr.w[2] & 1u) ? kMstatusMpie : 0u) | (((fr.w[2] >> 1) & 3u) << kMstatusMppShift);
   cur_level = (fr.w[2] >> 4) & 0xfu;
   cur_id = (fr.w[2] >> 8) & 0x3fu;
+  for (int i = 0; i < 2; ++i) {
+    lp_start[i] = fr.w[3 + 3 * i] & ~1u;
+    lp_end[i] = fr.w[4 + 3 * i] & ~1u;
+    lp_count[i] = fr.w[5 + 3 * i];
+  }
   sflags = fr.w[9] & 0xffu;
   flag_z = (fr.w[9] >> 8) & 1u;
   flag_n = (fr.w[9] >> 9) & 1u;
@@ -406,6 +519,13 @@ void Model::raise_irq(uint32_t cause) {
     return;
   }
   shadow.push_back(make_frame());
+  // The handler runs with both hardware loops inactive: every loop register reads 0 until the
+  // handler sets a loop up; the return restores the interrupted loops from the frame.
+  for (int i = 0; i < 2; ++i) {
+    lp_start[i] = 0;
+    lp_end[i] = 0;
+    lp_count[i] = 0;
+  }
   uint32_t mie_bit = mstatus & kMstatusMie;
   take_trap(cause, 0, true, pc);
   mstatus |= mie_bit;  // MIE unchanged: a higher level preempts the handler
@@ -494,7 +614,9 @@ bool Model::csr_read(uint32_t addr, uint32_t* value) {
     case 0xF12: v = 0; break;
     case 0xF13: v = kMimpid; break;
     case 0xF14: v = 0; break;
-    default: return false;
+    default:
+      if (!pmp_csr_read(addr, &v)) return false;
+      break;
   }
   *value = (ov != csr_override_.end()) ? ov->second : v;
   return true;
@@ -577,7 +699,7 @@ bool Model::csr_write(uint32_t addr, uint32_t v) {
         shadow[0].w[sh_wsel] = frame_word_mask((int)sh_wsel, v);
       }
       break;
-    default: return false;
+    default: return pmp_csr_write(addr, v);
   }
   return true;
 }
@@ -1070,6 +1192,8 @@ void od_model_set_reg(unsigned int rd, unsigned int value) {
 }
 
 unsigned int od_model_read_mem(unsigned int addr) { return g_model.read_mem32(addr); }
+
+unsigned int od_model_bus_errors(void) { return g_model.bus_errors; }
 
 void od_model_raise_irq(unsigned int cause) { g_model.raise_irq(cause); }
 

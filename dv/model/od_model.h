@@ -38,15 +38,20 @@ void od_model_set_csr(unsigned int addr, unsigned int value);
 // Overrides an integer register (x0 stays zero).
 void od_model_set_reg(unsigned int rd, unsigned int value);
 
-// 32-bit read of the model memory at addr & ~3 (0 outside the TCMs).
+// 32-bit read of the model memory at addr & ~3 (0 outside the TCMs and the AXI memory).
 unsigned int od_model_read_mem(unsigned int addr);
+
+// Stores so far that the AXI memory answers with an error (imprecise bus errors).
+unsigned int od_model_bus_errors(void);
 
 // Takes interrupt cause before the next instruction: mepc = next pc,
 // mcause = 0x8000_0000 | cause, MPIE = MIE, MPP = mode, mode = M,
 // pc = mtvec base (direct) or base + 4 * cause (vectored). A source of the interrupt
 // controller (cause >= 32) leaves MIE unchanged and pushes a shadow-stack frame (running
-// level set to the level given by od_model_set_irq_level); with the shadow stack full it takes
-// EXC_SHADOW_OVERFLOW instead (mtval = 0). Any other cause clears MIE.
+// level set to the level given by od_model_set_irq_level; the frame holds the hardware-loop
+// registers, which then all read 0: both loops inactive in the handler, until the MRET that
+// pops the frame restores them); with the shadow stack full it takes EXC_SHADOW_OVERFLOW
+// instead (mtval = 0, loops unchanged). Any other cause clears MIE.
 void od_model_raise_irq(unsigned int cause);
 
 // Effective priority of the next interrupt entry (od_model_raise_irq).
@@ -132,6 +137,19 @@ constexpr uint32_t kIrqExtBase = 32;
 // Core-local peripheral region (interrupt controller registers), 32-bit accesses only.
 constexpr uint32_t kPeriphBase = 0x80300000u;
 constexpr uint32_t kPeriphBytes = 0x10000u;
+// Memory behind the AXI master port in the testbench (the AXI slave agent's memory window):
+// fetch, loads and stores there are normal memory accesses. Elsewhere outside the TCMs and the
+// peripheral region the agent answers SLVERR: a fetch or a load takes an access fault, a store
+// completes without a trap and raises the imprecise bus error (counted in bus_errors).
+constexpr uint32_t kAxiMemBase = 0x90000000u;
+constexpr uint32_t kAxiMemBytes = 0x10000u;
+// Test device of the testbench's AXI map (written by the start-up code at the end of a
+// program): stores complete with no effect, loads read 0.
+constexpr uint32_t kTestDevBase = 0x00100000u;
+constexpr uint32_t kTestDevBytes = 8u;
+// pmpcfg byte fields and address modes.
+constexpr uint8_t kPmpR = 1, kPmpW = 2, kPmpX = 4, kPmpL = 0x80;
+constexpr uint32_t kPmpOff = 0, kPmpTor = 1, kPmpNa4 = 2, kPmpNapot = 3;
 // Shadow-stack frame: words of the SHWDATA window.
 constexpr int kFrameWords = 18;
 
@@ -230,6 +248,13 @@ class Model {
   Region itcm_;
   Region xdtcm_;
   Region ydtcm_;
+  Region axi_;
+  // Physical memory protection (privileged architecture, PMP section): G = 0 (4-byte
+  // granules), pmp_regions_ entries implemented of the 16 architectural ones.
+  uint8_t pmpcfg_[16];
+  uint32_t pmpaddr_[16];
+  uint32_t pmp_regions_ = 0;
+  uint32_t bus_errors = 0;   // stores answered with an error on the AXI master port
 
  private:
   void reset();
@@ -255,6 +280,12 @@ class Model {
   void write_f(uint32_t rd, uint32_t value, Commit* c);
   Region* data_region(uint32_t addr, uint32_t size);
   static bool in_periph(uint32_t addr) { return (addr & ~(kPeriphBytes - 1u)) == kPeriphBase; }
+  bool in_tcm_map(uint32_t addr) const;  // ITCM, X or Y DTCM or the peripheral region
+  // PMP: true when an access of size bytes at addr with permission bit perm (1 R, 2 W, 4 X)
+  // is allowed in the current mode.
+  bool pmp_allows(uint32_t addr, uint32_t size, uint32_t perm) const;
+  bool pmp_csr_read(uint32_t addr, uint32_t* value) const;
+  bool pmp_csr_write(uint32_t addr, uint32_t value);
   Frame make_frame() const;
   void restore_frame(const Frame& fr);
   static uint32_t frame_word_mask(int word, uint32_t v);

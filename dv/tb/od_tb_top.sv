@@ -14,7 +14,10 @@
 // SLVERR, +axi_traffic=incr|fixed: self-checking DMA bursts into a free TCM region while the
 // program runs (+axi_traffic_base=HEX, +axi_traffic_bytes=N, +axi_traffic_beats=N,
 // +axi_traffic_bank=B), +expect_wrap_conflict: fail unless a slave request met the core at
-// the program's modulo wrap (symbol wrap_ybuf_last).
+// the program's modulo wrap (symbol wrap_ybuf_last). The AXI slave agent answers the master
+// port with the memory window AxiMemBase (AxiMemBytes), loaded from the ELF file; every other
+// address answers SLVERR. At the end of a passing test bus_error_o must be high exactly when
+// the reference model saw a store answered with an error.
 // CfgSel selects the configuration: 0 npu-control, 1 sensor-hub.
 module od_tb_top #(
   parameter int CfgSel = 0
@@ -30,6 +33,12 @@ module od_tb_top #(
   localparam int unsigned ResetCycles = 10;
   localparam longint unsigned WatchdogDefault = 2_000_000;
   localparam logic [31:0] BootAddr = 32'h8000_0000;
+  // Memory behind the AXI master port (the reference model's AXI memory).
+  localparam logic [31:0] AxiMemBase = 32'h9000_0000;
+  localparam int unsigned AxiMemBytes = 64 * 1024;
+  // Test device written by the start-up code after tohost: answers OKAY.
+  localparam logic [31:0] TestDevBase = 32'h0010_0000;
+  localparam int unsigned TestDevBytes = 8;
 
   if (CfgSel != 0 && CfgSel != 1) begin : gen_check_cfg_sel
     $fatal(1, "od_tb_top: CfgSel must be 0 (npu-control) or 1 (sensor-hub)");
@@ -171,6 +180,26 @@ module od_tb_top #(
       end
     end
     $display("[tb] loaded %0d 64-bit words", words_loaded);
+  endtask
+
+  // Fills the AXI slave agent's memory window from the ELF file.
+  task automatic load_axi_memory();
+    logic [63:0] data;
+    int unsigned n;
+    n = 0;
+    env.axi_mem.mem_base = AxiMemBase;
+    env.axi_mem.mem_bytes = AxiMemBytes;
+    env.axi_mem.dev_base = TestDevBase;
+    env.axi_mem.dev_bytes = TestDevBytes;
+    for (int unsigned a = 0; a < AxiMemBytes; a += 8) begin
+      if (elf_dword(AxiMemBase + a, data)) begin
+        for (int unsigned l = 0; l < 8; l++) begin
+          env.axi_mem.write_byte(AxiMemBase + a + l, data[8*l+:8]);
+        end
+        n++;
+      end
+    end
+    if (n != 0) $display("[tb] loaded %0d 64-bit words into the AXI memory", n);
   endtask
 
   // ------------------------------------------------------------------------------------------
@@ -371,6 +400,14 @@ module od_tb_top #(
                           "iteration (armed %0d)"}, lb_win_lo, lb_win_hi, itcm_win_reads,
                          lb_win_armed);
     end
+    // Let the last B responses return, then compare the sticky bus error with the model.
+    repeat (2 * env.axi_mem.max_latency + 16) @(posedge clk);
+    $display("bus_error=%0d model_bus_errors=%0d", bus_error, od_model_bus_errors());
+    if (pass && (bus_error !== (od_model_bus_errors() != 0))) begin
+      pass = 1'b0;
+      reason = $sformatf("bus_error_o %0b, reference model saw %0d store errors", bus_error,
+                         od_model_bus_errors());
+    end
     $display("cycles=%0d retired=%0d compared=%0d", cycles, env.mon.retired, env.sb.compared);
     if (pass && !env.sb.failed) begin
       $display("PASS");
@@ -418,6 +455,8 @@ module od_tb_top #(
     // Backdoor load while reset is asserted.
     repeat (2) @(posedge clk);
     if (load_mode == "backdoor") load_program();
+    load_axi_memory();
+    env.axi_mem.enabled = 1'b1;
 
     fork
       test.run();

@@ -4,8 +4,8 @@
 //
 // Exceptions are precise: the older W instruction with an exception traps and the younger is
 // squashed; a younger one with an exception traps after the older retires. flush_o (trap,
-// mret or FENCE.I) squashes E2, E1, D and the front end in the same cycle and redirects
-// fetch to flush_pc_o. Combinational from the W registers; the CSR file updates at the end of
+// mret, FENCE.I or a PMP CSR write, after which fetch is checked again) squashes E2, E1, D
+// and the front end in the same cycle and redirects fetch to flush_pc_o. Combinational from the W registers; the CSR file updates at the end of
 // the cycle. The DSP-extension CSRs DSPSTAT and DSPFLAGS are held by the branch file. The
 // exception flags of the FP instruction retiring in W go to fflags (fflags_acc_*); frm_o is
 // the dynamic rounding mode for issue and E1.
@@ -25,6 +25,10 @@ module od_commit
   input  logic                 hwloop_hit_i,
   input  logic [31:0]          hwloop_rdata_i,
   output logic                 hwloop_we_o,
+  // PMP CSRs, held by the PMP unit
+  input  logic                 pmp_hit_i,
+  input  logic [31:0]          pmp_rdata_i,
+  output logic                 pmp_we_o,
   // W registers
   input  od_ex_t               w_i [NUM_SLOTS],
   input  logic [NUM_SLOTS-1:0] w_valid_i,
@@ -257,7 +261,7 @@ module od_commit
   assign csr_tval = trap ? w_tval[trap_pipe] : 32'h0;
   assign csr_epc = trap ? w_i[trap_pipe].pc : irq_epc;
 
-  assign flush_o = trap || mret || fence_i || irq_take || irq_ovf;
+  assign flush_o = trap || mret || fence_i || pmp_we_o || irq_take || irq_ovf;
   assign flush_pc_o = (csr_trap || tail) ? trap_pc : (mret ? mepc : w_i[0].next_pc);
 
   od_csr #(
@@ -268,6 +272,9 @@ module od_commit
     .hwloop_hit_i   (hwloop_hit_i),
     .hwloop_rdata_i (hwloop_rdata_i),
     .hwloop_we_o    (hwloop_we_o),
+    .pmp_hit_i      (pmp_hit_i),
+    .pmp_rdata_i    (pmp_rdata_i),
+    .pmp_we_o       (pmp_we_o),
     .csr_valid_i   (csr_valid),
     .csr_op_i      (w_i[0].csr_op),
     .csr_addr_i    (w_i[0].csr_addr),

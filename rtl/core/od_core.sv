@@ -17,8 +17,12 @@
 // front end in the same cycle (redirect_o), a trap, mret or FENCE.I at W likewise. Only D and
 // E1 stall. Interrupts (od_commit, od_trap): the controller's request is taken at W after the
 // cycle's retiring instructions and flushes E2, E1, D and the front end; the shadow stack
-// saves the branch file and the accumulators (not the hardware-loop registers). The LSU
-// reaches the controller's registers through periph_req_o. WFI retires as a no-operation:
+// saves the loop registers, the branch file and the accumulators (loops inactive). The LSU
+// reaches the controller's registers through periph_req_o, and everything outside the TCMs
+// and that region through the bus interface unit (biu_req_o). PMP (od_pmp): its CSRs through
+// the CSR file at W (a write flushes and refetches), the load and store checks in E1 (access
+// faults with mtval the address) and the check of the fetch line in F2 (pmp_if_*), all under
+// the current privilege. WFI retires as a no-operation:
 // sleeping_o stays 0. rvfi_o (od_retire) reports the instructions that left W in the
 // previous cycle.
 module od_core
@@ -49,6 +53,13 @@ module od_core
   // core-local peripheral registers (interrupt controller)
   output tcm_req_t        periph_req_o,
   input  tcm_rsp_t        periph_rsp_i,
+  // bus interface unit, data side (AXI loads and posted stores)
+  output tcm_req_t        biu_req_o,
+  input  tcm_rsp_t        biu_rsp_i,
+  input  logic            biu_wr_pending_i,
+  // PMP check of the fetch line in F2: fault bit k for the 4 bytes at line + 4k
+  input  logic [31:0]     pmp_if_addr_i,
+  output logic [1:0]      pmp_if_fault_o,
   // interrupt controller
   input  logic                  irq_valid_i,
   input  logic [5:0]            irq_id_i,
@@ -619,6 +630,11 @@ module od_core
   logic [31:0]   lsu_word;
   logic          lsu_err;
   logic          w_commit;
+  logic          pmp_ld_fault;
+  logic          pmp_st_fault;
+  logic          pmp_csr_hit;
+  logic [31:0]   pmp_csr_rdata;
+  logic          pmp_csr_we;
 
   logic          lsu_ptr;
   logic [31:0]   lsu_tval;
@@ -693,7 +709,12 @@ module od_core
     .ydtcm_req_o      (ydtcm_req_o),
     .ydtcm_rsp_i      (ydtcm_rsp_i),
     .periph_req_o     (periph_req_o),
-    .periph_rsp_i     (periph_rsp_i)
+    .periph_rsp_i     (periph_rsp_i),
+    .biu_req_o        (biu_req_o),
+    .biu_rsp_i        (biu_rsp_i),
+    .biu_wr_pending_i (biu_wr_pending_i),
+    .pmp_ld_fault_i   (pmp_ld_fault),
+    .pmp_st_fault_i   (pmp_st_fault)
   );
 
   assign e1_adv = !(div_hold || lsu_hold || fpu_hold);
@@ -738,10 +759,11 @@ module od_core
     .acc_restore_data_i (acc_restore_data)
   );
 
-  // State the shadow stack saves on interrupt entry. The hardware-loop unit has no save port:
-  // the loop part of the frame is zero.
+  // State the shadow stack saves on interrupt entry: loop registers, branch file, accumulators.
+  od_hwloop_pkg::od_lp_set_t lp_arch;
+
   always_comb begin
-    dsp_saved.lp = '0;
+    dsp_saved.lp = lp_arch;
     dsp_saved.flags = flags_saved;
     for (int unsigned i = 0; i < NUM_ACC; i++) begin
       dsp_saved.acc[i] = acc[i];
@@ -938,6 +960,9 @@ module od_core
     .hwloop_hit_i   (lp_csr_hit),
     .hwloop_rdata_i (lp_csr_rdata),
     .hwloop_we_o    (lp_csr_we),
+    .pmp_hit_i      (pmp_csr_hit),
+    .pmp_rdata_i    (pmp_csr_rdata),
+    .pmp_we_o       (pmp_csr_we),
     .w_i           (w_q),
     .w_valid_i     (w_valid_q),
     .w_p1_older_i  (w_p1_older_q),
@@ -978,12 +1003,31 @@ module od_core
     .entry_level_o      (entry_level)
   );
 
-  // The hardware-loop unit has no save or restore port: the loop words of a frame are zero
-  // and lp_clear is not used (interrupted loops keep running from their registers).
-  logic unused_lp;
-  assign unused_lp = ^{lp_clear, dsp_restore_data.lp};
-
   assign w_commit = retire[0] && w_q[0].store;
+
+  // ------------------------------------------------------------------------------------------
+  // PMP: CSRs at W, load and store checks in E1, fetch-line check in F2
+  // ------------------------------------------------------------------------------------------
+  od_pmp #(
+    .Cfg(Cfg)
+  ) u_pmp (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .csr_addr_i  (w_q[0].csr_addr),
+    .csr_we_i    (pmp_csr_we),
+    .csr_wdata_i (dsp_wdata),
+    .csr_rdata_o (pmp_csr_rdata),
+    .csr_hit_o   (pmp_csr_hit),
+    .priv_i      (priv),
+    .if_addr_i   (pmp_if_addr_i),
+    .if_fault_o  (pmp_if_fault_o),
+    .ld_addr_i   (lsu_addr),
+    .ld_size_i   (e1_dec_q[0].mem_size),
+    .ld_fault_o  (pmp_ld_fault),
+    .st_addr_i   (lsu_addr),
+    .st_size_i   (e1_dec_q[0].mem_size),
+    .st_fault_o  (pmp_st_fault)
+  );
 
   // LP.SETUP, LB.LOCK and LB.UNLOCK commit at W; LB control and writes of the loop CSRs
   // refetch the next instruction so that fetch sees the new loop and lock state. They never
@@ -1035,6 +1079,10 @@ module od_core
     .w_back_o          (lp_w_back),
     .w_target_o        (lp_w_target),
     .flush_i           (flush_w),
+    .arch_o             (lp_arch),
+    .irq_clear_i        (lp_clear),
+    .irq_restore_i      (dsp_restore),
+    .irq_restore_data_i (dsp_restore_data.lp),
     .restore_o         (lp_restore_o),
     .lb_lock_on_fill_o (lb_lock_on_fill_o),
     .lb_unlock_all_o   (lb_unlock_all_o)

@@ -22,7 +22,9 @@
 // dspstat_i/dspflags_i, written at the end of the cycle through dsp*_we_o and dsp_wdata_o.
 // The hardware-loop and loop-buffer CSRs (LPSTART0..LPCOUNT1, LBCTL) are held by the
 // hardware-loop unit: read through hwloop_rdata_i when hwloop_hit_i names one, written at the
-// end of the cycle through hwloop_we_o and dsp_wdata_o.
+// end of the cycle through hwloop_we_o and dsp_wdata_o. The PMP CSRs (pmpcfg0..3,
+// pmpaddr0..15) are held by the PMP unit: read through pmp_rdata_i when pmp_hit_i names one,
+// written at the end of the cycle through pmp_we_o and dsp_wdata_o (the final value).
 module od_csr
   import od_pkg::*;
 #(
@@ -34,6 +36,10 @@ module od_csr
   input  logic          hwloop_hit_i,
   input  logic [31:0]   hwloop_rdata_i,
   output logic          hwloop_we_o,
+  // PMP CSRs, held by the PMP unit
+  input  logic          pmp_hit_i,
+  input  logic [31:0]   pmp_rdata_i,
+  output logic          pmp_we_o,
   // CSR instruction in W
   input  logic          csr_valid_i,
   input  od_csr_op_e    csr_op_i,
@@ -193,8 +199,8 @@ module od_csr
       CSR_SHWSEL:     csr_rdata_o = shwsel_i;
       CSR_SHWDATA:    csr_rdata_o = shwdata_i;
       default: begin
-        exists      = hwloop_hit_i;
-        csr_rdata_o = hwloop_rdata_i;
+        exists      = hwloop_hit_i || pmp_hit_i;
+        csr_rdata_o = pmp_hit_i ? pmp_rdata_i : hwloop_rdata_i;
       end
     endcase
   end
@@ -315,6 +321,7 @@ module od_csr
   assign dspflags_we_o = wr_hit(CSR_DSPFLAGS);
   assign dsp_wdata_o = wr_value;
   assign hwloop_we_o = wr_en && hwloop_hit_i;
+  assign pmp_we_o = wr_en && pmp_hit_i;
 
   // Counters
   always_comb begin
@@ -389,7 +396,7 @@ module od_csr
   // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
-  // The PMP regions of the trap unit are CSRs pmpcfg0..3 and pmpaddr0..15 when they land.
+  // The PMP regions are CSRs pmpcfg0..3 and pmpaddr0..15.
   if (Cfg.pmp_regions > 16) begin : gen_cfg_check
     $fatal(1, "od_csr: Cfg.pmp_regions must be at most 16");
   end
@@ -405,6 +412,9 @@ module od_csr
   a_trap_no_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(trap_i && wr_en)));
   // FP flag accrual and a CSR instruction never share W.
+  // The PMP and hardware-loop CSR address ranges are disjoint.
+  a_pmp_hwloop_excl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(pmp_hit_i && hwloop_hit_i)));
   a_accrue_no_csr :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(fflags_acc_valid_i && csr_valid_i)));
   // Only the two implemented modes are ever held.

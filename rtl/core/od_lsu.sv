@@ -21,6 +21,17 @@
 // register port from E1 (response in E2, err is a load access fault); it waits in E1 while an
 // older peripheral store is in E2 or W, so that it sees that write. A store bypasses the store
 // buffer and is written from W when it commits (the register acts one cycle later).
+// Everything outside the ITCM, the DTCMs and the peripheral region goes to the bus interface
+// unit (biu_*). An AXI load requests from E1 once no AXI store is in E2, W or waiting for its
+// grant and no earlier read is outstanding, holds E1 until its response returns (captured in
+// a register; E1 advances in the cycle after rvalid) and reads the captured beat in E2; err is
+// a precise load access fault. A load squashed while its read is outstanding leaves the read to
+// complete and its response is dropped. An AXI store bypasses the store buffer, waits in E1
+// while another AXI store is in E2, W or waiting, and is posted to the unit when it commits at
+// W (held in a register until granted). sb_empty_o also covers AXI stores not yet answered by
+// their B response, so a fence waits for them. PMP: a load or store that the PMP denies is an
+// access fault (after the misaligned check, before the region checks); the Y address of a
+// dual load is not checked.
 module od_lsu
   import od_pkg::*;
 #(
@@ -71,7 +82,14 @@ module od_lsu
   input  tcm_rsp_t       ydtcm_rsp_i,
   // core-local peripheral registers
   output tcm_req_t       periph_req_o,
-  input  tcm_rsp_t       periph_rsp_i
+  input  tcm_rsp_t       periph_rsp_i,
+  // bus interface unit, data side: in-order read responses, posted writes
+  output tcm_req_t       biu_req_o,
+  input  tcm_rsp_t       biu_rsp_i,
+  input  logic           biu_wr_pending_i,
+  // PMP checks of this cycle's address (combinational from e1_addr_o and the size)
+  input  logic           pmp_ld_fault_i,
+  input  logic           pmp_st_fault_i
 );
 
   localparam int unsigned PeriphBytes = 64 * 1024;
@@ -92,12 +110,19 @@ module od_lsu
   logic        y_in_y;
   logic        y_misaligned;
   logic        in_p;
+  logic        in_p_region;
+  logic        in_itcm;
+  logic        in_a;
 
   assign addr = e1_ptr_i ? e1_ptr_addr_i : (e1_base_i + e1_imm_i);
   assign in_x = od_in_region(addr, Cfg.xdtcm_base, Cfg.xdtcm_bytes);
   assign in_y = od_in_region(addr, Cfg.ydtcm_base, Cfg.ydtcm_bytes);
   assign in_p = od_in_region(addr, Cfg.periph_base, PeriphBytes) && !e1_dual_i &&
                 (e1_size_i == MEM_W);
+  assign in_p_region = od_in_region(addr, Cfg.periph_base, PeriphBytes);
+  assign in_itcm = od_in_region(addr, Cfg.itcm_base, Cfg.itcm_bytes);
+  // Data accesses to the ITCM fault; a dual load reaches the DTCMs only.
+  assign in_a = !in_x && !in_y && !in_p_region && !in_itcm && !e1_dual_i;
   assign tcm_sel = (in_y && !e1_dual_i) ? TcmY : TcmX;
   assign y_in_y = od_in_region(e1_addr_y_i, Cfg.ydtcm_base, Cfg.ydtcm_bytes);
   assign y_misaligned = (e1_addr_y_i[1:0] != 2'b00);
@@ -135,7 +160,10 @@ module od_lsu
     if (misaligned) begin
       e1_exc_o = e1_valid_i;
       e1_cause_o = e1_store_i ? EXC_STORE_MISALIGNED : EXC_LOAD_MISALIGNED;
-    end else if (!in_x && (!in_y || e1_dual_i) && !in_p) begin
+    end else if (e1_store_i ? pmp_st_fault_i : pmp_ld_fault_i) begin
+      e1_exc_o = e1_valid_i;
+      e1_cause_o = e1_store_i ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+    end else if (!in_x && (!in_y || e1_dual_i) && !in_p && !in_a) begin
       e1_exc_o = e1_valid_i;
       e1_cause_o = e1_store_i ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
     end else if (e1_dual_i && y_misaligned) begin
@@ -182,9 +210,37 @@ module od_lsu
   logic [31:0] pst_w_addr_q;
   logic [31:0] pst_w_data_q;
   logic        pst_commit;
+  logic        sb_tcm_empty;
 
-  assign load_ok = e1_valid_i && !e1_store_i && !e1_exc_o && !in_p;
-  assign store_ok = e1_valid_i && e1_store_i && !e1_exc_o && !in_p;
+  // AXI accesses through the bus interface unit
+  logic        aload_ok;
+  logic        astore_ok;
+  logic        aload_wait;
+  logic        aload_req;
+  logic        aload_gnt;
+  logic        ast_wait;
+  logic        ast_e2_q;
+  logic        ast_w_q;
+  logic        ast_pend_q;
+  logic        ast_pend_d;
+  logic        ast_req;
+  logic [31:2] ast_e2_addr_q;
+  logic [3:0]  ast_e2_be_q;
+  logic [31:0] ast_e2_data_q;
+  logic [31:2] ast_w_addr_q;
+  logic [3:0]  ast_w_be_q;
+  logic [31:0] ast_w_data_q;
+  logic        ald_busy_q;    // a data read is outstanding at the bus interface unit
+  logic        ald_busy_d;
+  logic        ald_drop_q;    // ... and its load was squashed: drop the response
+  logic        ald_drop_d;
+  logic        ald_done_q;    // the response of the load in E1 is captured
+  logic        ald_done_d;
+  logic [63:0] ald_data_q;
+  logic        ald_err_q;
+
+  assign load_ok = e1_valid_i && !e1_store_i && !e1_exc_o && !in_p && !in_a;
+  assign store_ok = e1_valid_i && e1_store_i && !e1_exc_o && !in_p && !in_a;
   assign sb_alloc = store_ok && e1_adv_i && !e1_kill_i;
   assign pload_ok = e1_valid_i && !e1_store_i && !e1_exc_o && in_p;
   assign pstore_ok = e1_valid_i && e1_store_i && !e1_exc_o && in_p;
@@ -199,7 +255,7 @@ module od_lsu
     .alloc_waddr_i    (addr[31:2]),
     .alloc_be_i       (be),
     .alloc_wdata_i    (e1_lane_data_o),
-    .commit_i         (w_commit_i && !pst_w_q),
+    .commit_i         (w_commit_i && !pst_w_q && !ast_w_q),
     .squash_i         (flush_i),
     .drain_valid_o    (sb_drain_valid),
     .drain_tcm_o      (sb_drain_tcm),
@@ -219,7 +275,7 @@ module od_lsu
     .lookup2_hit_o    (sb_hit_y),
     .lookup2_partial_o(sb_partial_y),
     .lookup2_wdata_o  (sb_fwd_data_y),
-    .empty_o          (sb_empty_o),
+    .empty_o          (sb_tcm_empty),
     .full_o           (sb_full_o),
     .almost_full_o    (sb_almost_full_o)
   );
@@ -246,7 +302,104 @@ module od_lsu
   assign sb_drain_ack = (drain_req_x && xdtcm_rsp_i.gnt) || (drain_req_y && ydtcm_rsp_i.gnt);
 
   assign e1_hold_o = (load_ok && !e1_hold_other_i && (load_partial || !load_gnt)) ||
-                     (pload_ok && !e1_hold_other_i && pload_wait);
+                     (pload_ok && !e1_hold_other_i && pload_wait) ||
+                     (aload_ok && !ald_done_q) ||
+                     (astore_ok && ast_wait);
+
+  // ------------------------------------------------------------------------------------------
+  // Bus interface unit: AXI loads from E1, committed AXI stores from W
+  // ------------------------------------------------------------------------------------------
+  assign aload_ok = e1_valid_i && !e1_store_i && !e1_exc_o && in_a;
+  assign astore_ok = e1_valid_i && e1_store_i && !e1_exc_o && in_a;
+  assign ast_wait = ast_e2_q || ast_w_q || ast_pend_q;
+  // A load waits for every older AXI store to be granted (the unit orders a read after the
+  // writes it has granted) and for any earlier read, so responses match one load at a time.
+  assign aload_wait = ast_wait || ald_busy_q || ald_done_q;
+  assign aload_req = aload_ok && !aload_wait;
+  assign aload_gnt = aload_req && biu_rsp_i.gnt;
+  assign ast_req = (ast_w_q && w_commit_i) || ast_pend_q;
+
+  always_comb begin
+    biu_req_o = '0;
+    biu_req_o.req = ast_req || aload_req;
+    biu_req_o.we = ast_req;
+    if (ast_req) begin
+      biu_req_o.addr = {ast_w_addr_q, 2'b00};
+      biu_req_o.wdata = {2{ast_w_data_q}};
+      biu_req_o.be = ast_w_addr_q[2] ? {ast_w_be_q, 4'b0000} : {4'b0000, ast_w_be_q};
+    end else begin
+      biu_req_o.addr = {addr[31:2], 2'b00};
+      biu_req_o.be = addr[2] ? {be, 4'b0000} : {4'b0000, be};
+    end
+  end
+
+  // A store committed at W and not granted stays in the W registers until it is: no other
+  // AXI store can reach W meanwhile (it waits in E1).
+  always_comb begin
+    ast_pend_d = ast_pend_q;
+    if (ast_req) begin
+      ast_pend_d = !biu_rsp_i.gnt;
+    end
+  end
+
+  always_comb begin
+    ald_busy_d = ald_busy_q;
+    ald_drop_d = ald_drop_q;
+    ald_done_d = ald_done_q;
+    if (ald_busy_q && biu_rsp_i.rvalid) begin
+      ald_busy_d = 1'b0;
+      ald_drop_d = 1'b0;
+      ald_done_d = !ald_drop_q;
+    end
+    if (aload_gnt) begin
+      ald_busy_d = 1'b1;
+      ald_drop_d = 1'b0;
+    end
+    if (e1_kill_i || e1_adv_i) begin
+      ald_done_d = 1'b0;
+    end
+    // Squashed with its read outstanding (granted now or earlier): the response is dropped.
+    if (e1_kill_i && ald_busy_d) begin
+      ald_drop_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ast_e2_q <= 1'b0;
+      ast_w_q <= 1'b0;
+      ast_pend_q <= 1'b0;
+      ald_busy_q <= 1'b0;
+      ald_drop_q <= 1'b0;
+      ald_done_q <= 1'b0;
+    end else begin
+      ast_e2_q <= astore_ok && !ast_wait && e1_adv_i && !e1_kill_i;
+      ast_w_q <= ast_e2_q && !flush_i;
+      ast_pend_q <= ast_pend_d;
+      ald_busy_q <= ald_busy_d;
+      ald_drop_q <= ald_drop_d;
+      ald_done_q <= ald_done_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (astore_ok && e1_adv_i) begin
+      ast_e2_addr_q <= addr[31:2];
+      ast_e2_be_q <= be;
+      ast_e2_data_q <= e1_lane_data_o;
+    end
+    if (ast_e2_q) begin
+      ast_w_addr_q <= ast_e2_addr_q;
+      ast_w_be_q <= ast_e2_be_q;
+      ast_w_data_q <= ast_e2_data_q;
+    end
+    if (ald_busy_q && biu_rsp_i.rvalid) begin
+      ald_data_q <= biu_rsp_i.rdata;
+      ald_err_q <= biu_rsp_i.err;
+    end
+  end
+
+  assign sb_empty_o = sb_tcm_empty && !ast_wait && !biu_wr_pending_i;
 
   // ------------------------------------------------------------------------------------------
   // Peripheral port: loads from E1, committed stores from W (E2 and W always advance; a
@@ -319,6 +472,7 @@ module od_lsu
   // ------------------------------------------------------------------------------------------
   logic         e2_read_q;   // a TCM read was granted for the load now in E2
   logic         e2_pread_q;  // a peripheral read was made for the load now in E2
+  logic         e2_aread_q;  // the load now in E2 read through the bus interface unit
   logic         e2_read_y_q; // the Y read of a dual load was granted
   logic         e2_offset_y_q;
   logic         e2_fwd_y_q;
@@ -335,8 +489,10 @@ module od_lsu
       e2_read_q <= 1'b0;
       e2_read_y_q <= 1'b0;
       e2_pread_q <= 1'b0;
+      e2_aread_q <= 1'b0;
     end else begin
       e2_pread_q <= pload_req;
+      e2_aread_q <= aload_ok && ald_done_q && e1_adv_i && !e1_kill_i;
       // The read of the (X) access: X or Y port for a single load, X port for a dual load.
       e2_read_q <= (e1_dual_i ? load_req_x : (load_req_x || load_req_y)) && load_gnt;
       e2_read_y_q <= e1_dual_i && load_req_y && load_gnt;
@@ -344,12 +500,12 @@ module od_lsu
   end
 
   always_ff @(posedge clk_i) begin
-    if (e1_adv_i && (load_ok || pload_ok)) begin
+    if (e1_adv_i && (load_ok || pload_ok || aload_ok)) begin
       e2_tcm_q <= tcm_sel;
       e2_offset_q <= addr[2:0];
       e2_size_q <= e1_size_i;
       e2_unsigned_q <= e1_unsigned_i;
-      e2_fwd_q <= sb_hit && !pload_ok;
+      e2_fwd_q <= sb_hit && !pload_ok && !aload_ok;
       e2_fwd_data_q <= sb_fwd_data;
       e2_offset_y_q <= e1_addr_y_i[2];
       e2_fwd_y_q <= sb_hit_y;
@@ -366,7 +522,8 @@ module od_lsu
   logic [31:0] word;
   logic [31:0] shifted;
 
-  assign rdata64 = e2_pread_q ? periph_rsp_i.rdata :
+  assign rdata64 = e2_aread_q ? ald_data_q :
+                   e2_pread_q ? periph_rsp_i.rdata :
                    ((e2_tcm_q == TcmY) ? ydtcm_rsp_i.rdata : xdtcm_rsp_i.rdata);
   assign rvalid = (e2_tcm_q == TcmY) ? ydtcm_rsp_i.rvalid : xdtcm_rsp_i.rvalid;
   assign rerr = (e2_tcm_q == TcmY) ? ydtcm_rsp_i.err : xdtcm_rsp_i.err;
@@ -374,7 +531,8 @@ module od_lsu
   assign word = e2_fwd_q ? e2_fwd_data_q : (e2_offset_q[2] ? rdata64[63:32] : rdata64[31:0]);
   assign shifted = word >> {e2_offset_q[1:0], 3'b000};
   assign e2_word_o = word;
-  assign e2_err_o = (e2_pread_q && periph_rsp_i.rvalid && periph_rsp_i.err) ||
+  assign e2_err_o = (e2_aread_q && ald_err_q) ||
+                    (e2_pread_q && periph_rsp_i.rvalid && periph_rsp_i.err) ||
                     (e2_read_q && rvalid && rerr) ||
                     (e2_read_y_q && ydtcm_rsp_i.rvalid && ydtcm_rsp_i.err);
   assign e2_word_y_o = e2_fwd_y_q ? e2_fwd_data_y_q :
@@ -422,6 +580,15 @@ module od_lsu
   // Drains never reach an address outside the TCMs, so a write never returns an error.
   a_no_alloc_fault :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!sb_alloc || in_x || in_y));
+  // The data port carries one access at a time: AXI loads wait for every AXI store.
+  a_biu_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(ast_req && aload_req)));
+  // Only one AXI store is between E2 and its grant.
+  a_ast_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(ast_e2_q && (ast_w_q || ast_pend_q))));
+  // A load's captured response belongs to a live AXI load in E1.
+  a_ald_done_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!ald_done_q || aload_ok));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

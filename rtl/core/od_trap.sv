@@ -10,8 +10,10 @@
 // source; with the stack full, irq_ovf_o raises EXC_SHADOW_OVERFLOW instead (no acknowledge:
 // the source stays pending). MRET of an interrupt handler (mcause[31], mret_i at W): the
 // level compared is the top frame's (cur_level_o); a request that beats it is tail-chained
-// (tail_o: no pop, the frame's DSP part restored, new mcause and level), else the frame is
-// popped (pop_o). With every frame spilled, refill_o makes that MRET trap (cause 24, mtval 1).
+// (tail_o: no pop, the frame's flags and accumulators restored, new mcause and level), else
+// the frame is popped (pop_o: all of its DSP part restored, loops included). An entry and a
+// tail-chain make both hardware loops inactive (lp_clear_o). With every frame spilled,
+// refill_o makes that MRET trap (cause 24, mtval 1).
 // All outputs are combinational from the registers and the W stage; updates at the end of t.
 module od_trap
   import od_pkg::*;
@@ -66,7 +68,7 @@ module od_trap
   input  od_sh_dsp_t            dsp_i,
   output logic                  dsp_restore_o,
   output od_sh_dsp_t            dsp_restore_data_o,
-  output logic                  lp_clear_o,     // make both hardware loops inactive
+  output logic                  lp_clear_o,     // both hardware loops inactive (with the flush)
   // CSRs SHSTAT, SHWSEL, SHWDATA: read values and committed writes
   output logic [31:0]           shstat_o,
   output logic [31:0]           shwsel_o,
@@ -186,8 +188,9 @@ module od_trap
   assign dsp_restore_o = pop_o || tail_o;
   assign dsp_restore_data_o = top_dsp;
 
-  logic entry_q;
-  assign lp_clear_o = entry_q || tail_o;
+  // Both hardware loops are inactive in the handler of an entry or a tail-chain; the
+  // hardware-loop unit clears its architectural registers one cycle later, after the capture.
+  assign lp_clear_o = irq_take_o || tail_o;
 
   // ------------------------------------------------------------------------------------------
   // Controller handshake
@@ -228,9 +231,7 @@ module od_trap
       refill_q <= 1'b0;
       spilled_q <= '0;
       wsel_q <= '0;
-      entry_q <= 1'b0;
     end else begin
-      entry_q <= irq_take_o;
       if (retire_any_i || flush_i) begin
         started_q <= 1'b1;
       end

@@ -12,7 +12,14 @@
 // drops the F1 and F2 work of cycle t and reloads the loop state from lp_restore_i; the target
 // line is presented in t+2, its first instruction is in D in t+3. ITCM: itcm_req_o is held
 // while gnt is low until a redirect or a prediction replaces the address; rdata arrives in the
-// cycle after the grant. A pc outside the ITCM gives a line with line_fault_o and zero data.
+// cycle after the grant. A pc outside the ITCM, the DTCMs and the peripheral region is read
+// through the bus interface unit (biu_req_o, gnt in the request cycle, rvalid after a variable
+// latency, in order): one line read at a time, F2 waits for its rvalid while F1 holds; err
+// gives a faulting line. biu_flush_o drops the response of a read whose line was flushed.
+// A pc in the DTCMs or the peripheral region gives a line with line_fault_o and zero data.
+// PMP: the line in F2 is checked (pmp_addr_o, pmp_fault_i: one bit per 4-byte half, from the
+// PMP unit in the same cycle); the line faults when a half it presents (from the fetch pc to
+// line_last_o) is denied. Such a line is never filled into the loop buffer.
 // Fetch queue: F1 requests only when fq_count_i plus the line in F2 leaves room for one more.
 // Start: the first request, for boot_addr_i, goes out one cycle after fetch_enable_i is seen.
 // Line to the align unit: halfwords from line_pc_o's offset to line_last_o are valid;
@@ -41,6 +48,13 @@ module od_fetch
   // ITCM read port: gnt in the request cycle, rdata in the next
   output tcm_req_t            itcm_req_o,
   input  tcm_rsp_t            itcm_rsp_i,
+  // bus interface unit, instruction side: 64-bit line reads, in-order responses
+  output tcm_req_t            biu_req_o,
+  input  tcm_rsp_t            biu_rsp_i,
+  output logic                biu_flush_o,
+  // PMP check of the line in F2
+  output logic [31:0]         pmp_addr_o,
+  input  logic [1:0]          pmp_fault_i,
   // fetch line to the align unit (F2), and the fetch-queue occupancy it returns
   output logic                line_valid_o,
   output logic [31:0]         line_pc_o,
@@ -69,6 +83,7 @@ module od_fetch
   localparam int unsigned NpcHold = 5;  // F1 stalls (no space, refused, disabled)
   localparam int unsigned NpcSrcs = 6;
   localparam int unsigned BtbWays = 2;
+  localparam int unsigned PeriphBytes = 64 * 1024;
 
   // ------------------------------------------------------------------------------------------
   // Declarations
@@ -81,6 +96,11 @@ module od_fetch
   logic [31:1]        f1_seq_pc;
   logic               f1_active;
   logic               f1_in_itcm;
+  logic               f1_in_axi;
+  logic               f1_areq;
+  logic               f2_wait;     // F2 holds an AXI line read whose response has not returned
+  logic               f2_live;     // F2 holds a line whose data is present this cycle
+  logic               f2_axi_q;    // the line in F2 is read through the bus interface unit
   logic               f1_space;
   logic               f1_req;
   logic               f1_advance;
@@ -108,6 +128,7 @@ module od_fetch
   logic [FETCH_HALFWORDS-1:0]           f2_bht_taken_q;
   // F2 prediction
   logic               f2_fault;
+  logic               f2_pmp_fault;
   logic [HwIdxW-1:0]  f2_first;
   logic [BtbWays-1:0] f2_way_taken;   // way predicts a taken branch at or after the fetch pc
   logic [BtbWays-1:0] f2_way_sel;     // one-hot: the first of them in the line
@@ -153,14 +174,36 @@ module od_fetch
   // of this cycle); entries freed by D this cycle are not counted, which keeps issue_count out
   // of this path.
   assign f1_space   = (32'(fq_count_i) + 32'(f2_valid_q)) < Cfg.fq_lines;
-  assign f1_req     = f1_active && f1_space && f1_in_itcm && !lb_hit_i;
-  assign f1_advance = f1_active && f1_space && (!f1_in_itcm || lb_hit_i || itcm_rsp_i.gnt);
+  assign f1_in_axi  = !f1_in_itcm &&
+                      !od_in_region({pc_q, 1'b0}, Cfg.xdtcm_base, Cfg.xdtcm_bytes) &&
+                      !od_in_region({pc_q, 1'b0}, Cfg.ydtcm_base, Cfg.ydtcm_bytes) &&
+                      !od_in_region({pc_q, 1'b0}, Cfg.periph_base, PeriphBytes);
+  assign f2_wait    = f2_valid_q && f2_axi_q && !biu_rsp_i.rvalid;
+  assign f2_live    = f2_valid_q && !f2_wait;
+  assign f1_req     = f1_active && f1_space && !f2_wait && f1_in_itcm && !lb_hit_i;
+  // An AXI read starts only for a line that is kept: not in a cycle that drops the F1 fetch.
+  assign f1_areq    = f1_active && f1_space && !f2_wait && f1_in_axi && !redirect_i.valid &&
+                      !f2_redirect;
+  assign f1_advance = f1_active && f1_space && !f2_wait &&
+                      (f1_in_itcm ? (lb_hit_i || itcm_rsp_i.gnt) :
+                                    (!f1_in_axi || biu_rsp_i.gnt));
 
   // The loop-buffer lookup does not depend on the grant, so the hit can gate the request.
   assign lb_lookup_valid_o = f1_active && f1_in_itcm;
   assign lb_lookup_line_o  = pc_q[31:LineOffW];
   assign lb_advance_o      = f1_advance;
   assign f1_seq_pc  = {pc_q[31:LineOffW] + 1'b1, {(LineOffW - 1) {1'b0}}};
+
+  always_comb begin
+    biu_req_o       = '0;
+    biu_req_o.req   = f1_areq;
+    biu_req_o.we    = 1'b0;
+    biu_req_o.addr  = {pc_q[31:LineOffW], {LineOffW{1'b0}}};
+    biu_req_o.wdata = '0;
+    biu_req_o.be    = '1;
+  end
+
+  assign biu_flush_o = redirect_i.valid;
 
   always_comb begin
     itcm_req_o       = '0;
@@ -207,7 +250,7 @@ module od_fetch
     .f1_advance_i    (f1_advance),
     .f1_back_o       (lp_f1_back),
     .f1_target_o     (lp_f1_target),
-    .f2_valid_i      (f2_valid_q),
+    .f2_valid_i      (f2_live),
     .f2_accept_i     (lp_accept),
     .f2_hit_o        (lp_f2_hit),
     .f2_back_o       (lp_f2_back),
@@ -253,17 +296,19 @@ module od_fetch
   // F2: the line in F2 is dropped by a redirect; the F1 fetch of this cycle is dropped by a
   // redirect or by a predicted-taken branch in F2.
   // ------------------------------------------------------------------------------------------
-  assign f2_valid_d = f1_advance && !redirect_i.valid && !f2_redirect;
+  assign f2_valid_d = f2_wait ? !redirect_i.valid :
+                                (f1_advance && !redirect_i.valid && !f2_redirect);
 
-  assign f2_data  = f2_lb_q ? lb_data_i : itcm_rsp_i.rdata;
-  assign f2_fault = f2_oor_q || (!f2_lb_q && itcm_rsp_i.rvalid && itcm_rsp_i.err);
+  assign f2_data  = f2_axi_q ? biu_rsp_i.rdata : (f2_lb_q ? lb_data_i : itcm_rsp_i.rdata);
+  assign f2_fault = f2_oor_q || (f2_axi_q && biu_rsp_i.err) ||
+                    (!f2_lb_q && !f2_axi_q && itcm_rsp_i.rvalid && itcm_rsp_i.err);
   assign f2_first = f2_pc_q[LineOffW-1:1];
   // A way predicts when its branch lies at or after the fetch pc in the line (an entry into
   // the line past the branch does not predict) and is unconditional or its counter says taken.
   for (genvar w = 0; w < BtbWays; w++) begin : gen_way_pred
     logic dir_taken;
     assign dir_taken       = !f2_btb_cond_q[w] || f2_bht_taken_q[f2_btb_last_q[w]];
-    assign f2_way_taken[w] = f2_valid_q && !f2_fault && f2_btb_hit_q[w] &&
+    assign f2_way_taken[w] = f2_live && !f2_fault && f2_btb_hit_q[w] &&
                              (f2_btb_last_q[w] >= f2_first) && dir_taken;
   end
 
@@ -302,11 +347,11 @@ module od_fetch
   // already chosen in F1 (the loop start is in F1 now); a BTB branch before the first loop end
   // overrides it, and a straddling last instruction is fetched sequentially instead.
   assign lp_btb_first = f2_btb_taken && lp_f2_hit && (f2_sel_last < lp_f2_first_off);
-  assign lp_use_back  = f2_valid_q && lp_f2_hit && lp_f2_back && !lp_btb_first;
+  assign lp_use_back  = f2_live && lp_f2_hit && lp_f2_back && !lp_btb_first;
   assign lp_is32      = (f2_data[16*lp_f2_back_off+:2] == 2'b11) && !f2_fault;
   assign lp_cancel    = lp_use_back && lp_is32 && (lp_f2_back_off == HwIdxW'(FETCH_HALFWORDS - 1));
   assign lp_take      = lp_use_back && !lp_cancel;
-  assign lp_accept    = f2_valid_q && !redirect_i.valid && lp_f2_hit && !lp_btb_first &&
+  assign lp_accept    = f2_live && !redirect_i.valid && lp_f2_hit && !lp_btb_first &&
                         !lp_cancel;
 
   assign f2_taken    = f2_btb_taken && !lp_use_back;
@@ -323,13 +368,18 @@ module od_fetch
     end
   end
 
-  assign line_valid_o   = f2_valid_q && !redirect_i.valid;
+  // The PMP fault does not feed the prediction above: it only marks the line.
+  assign pmp_addr_o     = {f2_pc_q[31:LineOffW], {LineOffW{1'b0}}};
+  assign f2_pmp_fault   = (pmp_fault_i[0] && !f2_first[HwIdxW-1]) ||
+                          (pmp_fault_i[1] && line_last_o[HwIdxW-1]);
+  assign line_valid_o   = f2_live && !redirect_i.valid;
   assign line_pc_o      = {f2_pc_q, 1'b0};
-  assign line_data_o    = f2_fault ? '0 : f2_data;
-  assign line_fault_o   = f2_fault;
+  assign line_data_o    = (f2_fault || f2_pmp_fault) ? '0 : f2_data;
+  assign line_fault_o   = f2_fault || f2_pmp_fault;
   assign line_taken_o   = f2_taken || lp_take;
   assign line_target_o  = lp_take ? {lp_f2_target, 1'b0} : {f2_target, 1'b0};
-  assign line_itcm_o    = f2_valid_q && !f2_oor_q && !f2_lb_q && itcm_rsp_i.rvalid &&
+  assign line_itcm_o    = f2_live && !f2_oor_q && !f2_lb_q && !f2_axi_q && !f2_pmp_fault &&
+                          itcm_rsp_i.rvalid &&
                           !itcm_rsp_i.err;
   assign line_in_loop_o = lp_f2_active;
 
@@ -377,7 +427,8 @@ module od_fetch
 
   always_ff @(posedge clk_i) begin
     if (f1_advance) begin
-      f2_oor_q        <= !f1_in_itcm;
+      f2_oor_q        <= !f1_in_itcm && !f1_in_axi;
+      f2_axi_q        <= f1_in_axi;
       f2_lb_q         <= f1_in_itcm && lb_hit_i;
       f2_pc_q         <= pc_q;
       f2_btb_hit_q    <= btb_hit;
@@ -434,7 +485,12 @@ module od_fetch
   // The ITCM returns data in the cycle after every grant.
   a_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!(f2_valid_q && !f2_oor_q && !f2_lb_q) || itcm_rsp_i.rvalid));
+      (!(f2_valid_q && !f2_oor_q && !f2_lb_q && !f2_axi_q) || itcm_rsp_i.rvalid));
+  // One AXI line read at a time: none is requested while F2 waits for one.
+  a_axi_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(biu_req_o.req && f2_wait)));
+  a_axi_no_itcm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(biu_req_o.req && itcm_req_o.req)));
   // A loop-buffer hit makes no ITCM request.
   a_lb_hit_no_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(lb_hit_i && itcm_req_o.req)));

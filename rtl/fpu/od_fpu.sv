@@ -2,24 +2,20 @@
 //
 // Every operation passes E1, E2 and W; the result is presented in W (out_valid_o), one per
 // cycle, in issue order. An operation leaves E1 at the end of a cycle with in_valid_i,
-// in_ready_o, !stall_i and no kill; without stalls:
-//   pipelined (every operation but FDIV.S/FSQRT.S): enters E1 in cycle t, result in t+2
-//     (latency 3 counting E1): FADD FSUB FMUL FMADD FMSUB FNMSUB FNMADD (fused, one
-//     rounding), FCVT.S.W[U], FCVT.W[U].S, and FSGNJ* FMIN FMAX FEQ FLT FLE FCLASS FMV.X.W
-//     FMV.W.X (computed in E1, carried through E2).
-//   FDIV.S, FSQRT.S: held in E1 for 28 cycles t..t+27 (set-up, 26 iterations, hand-over),
-//     in_ready_o low in t..t+26 and high in t+27; result in t+29.
+// in_ready_o, !stall_i and no kill. Pipelined (all but FDIV.S/FSQRT.S): in E1 in cycle t,
+// result in t+2 (latency 3): FADD FSUB FMUL, the fused FMADD FMSUB FNMSUB FNMADD (one
+// rounding), FCVT.S.W[U], FCVT.W[U].S, FSGNJ* FMIN FMAX FEQ FLT FLE FCLASS FMV.X.W FMV.W.X.
+// FDIV.S, FSQRT.S: held in E1 for 28 cycles t..t+27 (set-up, 26 iterations, hand-over),
+// in_ready_o low in t..t+26 and high in t+27; result in t+29.
 // Handshake: in_valid_i stays high with the same operation and operands while in_ready_o is
-// low (in_ready_o is low only for FDIV.S/FSQRT.S before their hand-over, combinationally from
-// in_valid_i and op_i). stall_i holds the pipelined stages (and the result in W); an iterating
-// FDIV.S/FSQRT.S keeps iterating under stall_i (every cycle in E1 counts), and only its
-// hand-over out of E1 waits for a cycle without stall_i. kill_i squashes
-// the operations in E1 and E2 and the one in W at the end of the cycle (out_valid_o of that
-// cycle is still shown: the core discards it); kill_e1_i squashes only the operation in E1
-// (an iterating FDIV.S/FSQRT.S stops at once), E2 and W proceed. A killed operation never
-// produces a result and is replayed from scratch. rm_i is the resolved rounding mode (0..4),
-// held with the operation. out_fflags_o: NV DZ OF UF NX of the result in W (accrued by the
-// core); out_int_o: the result goes to an integer register.
+// low (combinationally from in_valid_i and op_i). stall_i holds the pipelined stages and the
+// result in W; an iterating FDIV.S/FSQRT.S keeps iterating under stall_i, only its hand-over
+// out of E1 waits for a cycle without stall_i. kill_i squashes E1, E2 and W at the end of the
+// cycle (out_valid_o of that cycle is still shown: the core discards it); kill_e1_i squashes
+// only E1 (an iterating FDIV.S/FSQRT.S stops at once). A killed operation never produces a
+// result and is replayed from scratch. rm_i is the resolved rounding mode (0..4), held with
+// the operation. out_fflags_o: NV DZ OF UF NX of the result in W (accrued by the core);
+// out_int_o: the result goes to an integer register.
 module od_fpu
   import od_pkg::*;
   import od_fpu_pkg::*;

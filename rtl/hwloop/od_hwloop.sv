@@ -10,6 +10,11 @@
 // (e1_setup_bad_o: the trap is taken at W) and applied, and the front end is given the loop
 // state to restore on every redirect (restore_o): after a flush from W the architectural state
 // of this cycle's commit, after an E1 redirect the E1 copy after the instructions that stay.
+// Shadow stack: arch_o is the architectural state; an interrupt entry or tail-chain
+// (irq_clear_i, with the flush of its W cycle t) reloads the E1 and front-end copies with both
+// loops inactive (all registers 0) in t, and the architectural registers at the end of t + 1,
+// after the shadow stack has captured them with the commits of t. An interrupt return
+// (irq_restore_i, the MRET at W) loads the frame's loop registers before the MRET's own step.
 // Latency: an LP.SETUP's loop registers reach the front end with its E1 redirect; the
 // architectural registers change at the end of the W cycle of the committing instruction.
 module od_hwloop
@@ -50,6 +55,11 @@ module od_hwloop
   output logic                 w_back_o,           // pipe 0 commit takes a back edge (after
   output logic [31:0]          w_target_o,         // its CSR write) to w_target_o
   input  logic                 flush_i,            // flush from W this cycle
+  // shadow stack: save, clear on entry, restore on return (W cycle of the entry or MRET)
+  output od_lp_set_t           arch_o,             // architectural loop registers
+  input  logic                 irq_clear_i,        // entry or tail-chain: loops inactive
+  input  logic                 irq_restore_i,      // interrupt return: load the frame's loops
+  input  od_lp_set_t           irq_restore_data_i,
   // front end: loop state to restore with every redirect, loop-buffer lock control
   output od_lp_set_t           restore_o,
   output logic                 lb_lock_on_fill_o,
@@ -88,6 +98,9 @@ module od_hwloop
   od_lp_step_t w_p1b_step;
   od_lp_set_t  w_p1b_post;
   od_lp_set_t  w_csr_state;
+  od_lp_set_t  w_commit;      // after this cycle's commits
+  od_lp_set_t  flush_state;   // loaded into the E1 and front-end copies by a flush from W
+  logic        clear_q;       // the cycle after an entry: architectural registers cleared
 
   // ------------------------------------------------------------------------------------------
   // E1: step the older instruction, then the younger one. An LP.SETUP (pipe 0) writes its loop
@@ -122,7 +135,7 @@ module od_hwloop
       e1_d = e1_kill_i[!e1_older_i] ? e1_post_older : e1_post_both;
     end
     if (flush_i) begin
-      e1_d = arch_d;
+      e1_d = flush_state;
     end
   end
 
@@ -168,6 +181,8 @@ module od_hwloop
       w_p0_set = od_lp_setup(w_p0_pre, w_setup_idx_i, w_pc_i[0], w_setup_offset_i, w_setup_count_i);
     end else if (csr_we_i) begin
       w_p0_set = w_csr_state;
+    end else if (irq_restore_i && !irq_clear_i) begin
+      w_p0_set = irq_restore_data_i;
     end
   end
 
@@ -176,7 +191,10 @@ module od_hwloop
   assign w_p1b_step = od_lp_step(w_p0_post, w_pc_i[1][31:1]);
   assign w_p1b_post = w_retire_i[1] ? od_lp_apply(w_p0_post, w_p1b_step) : w_p0_post;
 
-  assign arch_d     = w_older_i ? w_p0_post : w_p1b_post;
+  assign w_commit   = w_older_i ? w_p0_post : w_p1b_post;
+  // Nothing is in W in the cycle after an entry (the entry flushed E2 and E1), so the clear
+  // loses no commit.
+  assign arch_d     = clear_q ? '0 : w_commit;
   assign w_back_o   = w_p0_step.back;
   assign w_target_o = {w_p0_step.target, 1'b0};
 
@@ -191,7 +209,11 @@ module od_hwloop
     end
   end
 
-  assign restore_o         = flush_i ? arch_d : e1_d;
+  // The handler of an entry or tail-chain is fetched and executed with both loops inactive,
+  // one cycle before the architectural registers follow.
+  assign flush_state       = irq_clear_i ? '0 : arch_d;
+  assign restore_o         = flush_i ? flush_state : e1_d;
+  assign arch_o            = arch_q;
   assign lb_lock_on_fill_o = lbctl_q;
   assign lb_unlock_all_o   = w_lb_unlock_i;
 
@@ -204,10 +226,12 @@ module od_hwloop
       arch_q  <= '0;
       e1_q    <= '0;
       lbctl_q <= 1'b0;
+      clear_q <= 1'b0;
     end else begin
       arch_q  <= arch_d;
       e1_q    <= e1_d;
       lbctl_q <= lbctl_d;
+      clear_q <= irq_clear_i;
     end
   end
 
@@ -228,6 +252,15 @@ module od_hwloop
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!w_setup_i || w_retire_i[0]));
   a_e1_setup_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!e1_setup_i || e1_valid_i[0]));
+  // Entry, tail-chain and return come with the flush from W; the cycle after an entry or a
+  // tail-chain has nothing in W and no flush, so the delayed clear loses no update.
+  a_clear_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!irq_clear_i || flush_i));
+  a_restore_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!irq_restore_i || flush_i));
+  a_clear_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!clear_q || !(w_retire_i[0] || w_retire_i[1] || flush_i || irq_restore_i)));
 `endif
 
 endmodule

@@ -4,18 +4,19 @@
 // queue and realignment for D), the back end (od_core: D issue, E1, E2, W), the ITCM and the
 // X and Y DTCMs (od_tcm, each with its core/slave bank arbiter) and the AXI4 slave into them
 // (od_axi_slave), and the interrupt controller (od_irq_ctrl) on irq_i, whose registers the
-// core's load-store unit reaches in the core-local peripheral region. The AXI4 master port and
-// the APB debug port are final ports of the complex whose units are not in this release; they
-// are driven to the idle values listed below (doc/integration.rst, "Ports not yet connected").
+// core's load-store unit reaches in the core-local peripheral region, and the bus interface
+// unit (od_biu) on the AXI4 master port, which carries instruction fetch outside the ITCM and
+// data accesses outside the TCMs and the peripheral region; its imprecise store error is
+// bus_error_o. The APB debug port is a final port of the complex whose unit is not in this
+// release; it is driven to the idle values listed below (integration guide, "Ports not yet
+// connected").
 //
 // Clocks and resets: clk_i (core and AXI, 400 MHz) with rst_ni; dbg_clk_i (APB, 100 MHz) with
 // dbg_rst_ni. Both resets are active low, asserted asynchronously and released through a
 // reset synchronizer in their own clock domain.
 //
-// Idle values of the ports whose units are not in this release: AXI master: no valid, no
-// ready. APB:
-// pready = 1 with pslverr = 1 and prdata = 0 for every access.
-// core_halted_o = 0, bus_error_o = 0.
+// Idle values of the ports whose units are not in this release: APB: pready = 1 with
+// pslverr = 1 and prdata = 0 for every access; core_halted_o = 0.
 module od_top
   import od_pkg::*;
 #(
@@ -117,6 +118,12 @@ module od_top
   logic                       unused_dbg_lb;
   assign unused_dbg_lb = ^{dbg_lb_valid, dbg_lb_lock, dbg_lb_exec, dbg_lb_tag, dbg_lb_data};
 
+  logic [31:0]     pmp_if_addr;
+  logic [1:0]      pmp_if_fault;
+  od_tcm_req_t     biu_fetch_req;
+  od_tcm_rsp_t     biu_fetch_rsp;
+  logic            biu_fetch_flush;
+
   od_fetch #(
     .Cfg       (Cfg),
     .tcm_req_t (od_tcm_req_t),
@@ -131,6 +138,11 @@ module od_top
     .lp_restore_i   (lp_restore),
     .itcm_req_o     (itcm_req),
     .itcm_rsp_i     (itcm_rsp),
+    .biu_req_o      (biu_fetch_req),
+    .biu_rsp_i      (biu_fetch_rsp),
+    .biu_flush_o    (biu_fetch_flush),
+    .pmp_addr_o     (pmp_if_addr),
+    .pmp_fault_i    (pmp_if_fault),
     .line_valid_o   (line_valid),
     .line_pc_o      (line_pc),
     .line_data_o    (line_data),
@@ -193,6 +205,9 @@ module od_top
   od_tcm_rsp_t ydtcm_rsp;
   od_tcm_req_t periph_req;
   od_tcm_rsp_t periph_rsp;
+  od_tcm_req_t biu_data_req;
+  od_tcm_rsp_t biu_data_rsp;
+  logic        biu_wr_pending;
   logic                  irq_valid;
   logic [5:0]            irq_id;
   logic [IRQ_PRIO_W-1:0] irq_level;
@@ -222,6 +237,11 @@ module od_top
     .ydtcm_rsp_i   (ydtcm_rsp),
     .periph_req_o  (periph_req),
     .periph_rsp_i  (periph_rsp),
+    .biu_req_o        (biu_data_req),
+    .biu_rsp_i        (biu_data_rsp),
+    .biu_wr_pending_i (biu_wr_pending),
+    .pmp_if_addr_i    (pmp_if_addr),
+    .pmp_if_fault_o   (pmp_if_fault),
     .irq_valid_i     (irq_valid),
     .irq_id_i        (irq_id),
     .irq_level_i     (irq_level),
@@ -255,6 +275,33 @@ module od_top
     .irq_ack_id_i  (irq_ack_id),
     .irq_done_i    (irq_done),
     .irq_done_id_i (irq_done_id)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Bus interface unit: AXI4 master for fetch and data outside the TCMs
+  // ------------------------------------------------------------------------------------------
+  logic [31:0] bus_error_addr;
+
+  od_biu #(
+    .Cfg        (Cfg),
+    .axi_req_t  (axi_mst_req_t),
+    .axi_resp_t (axi_mst_resp_t),
+    .req_t      (od_tcm_req_t),
+    .rsp_t      (od_tcm_rsp_t)
+  ) u_biu (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_core_n),
+    .ifetch_req_i      (biu_fetch_req),
+    .ifetch_rsp_o      (biu_fetch_rsp),
+    .ifetch_flush_i    (biu_fetch_flush),
+    .data_req_i        (biu_data_req),
+    .data_rsp_o        (biu_data_rsp),
+    .bus_error_o       (bus_error_o),
+    .bus_error_addr_o  (bus_error_addr),
+    .bus_error_clear_i (1'b0),
+    .wr_pending_o      (biu_wr_pending),
+    .axi_req_o         (axi_mst_req_o),
+    .axi_resp_i        (axi_mst_resp_i)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -340,10 +387,6 @@ module od_top
   // ------------------------------------------------------------------------------------------
   // Ports whose units are not in this release: documented idle values
   // ------------------------------------------------------------------------------------------
-  always_comb begin
-    axi_mst_req_o = '0;
-  end
-
   // The debug domain answers every APB access with an error until the debug unit lands.
   always_comb begin
     apb_resp_o = '0;
@@ -352,11 +395,10 @@ module od_top
   end
 
   assign core_halted_o = 1'b0;
-  assign bus_error_o = 1'b0;
 
-  // Inputs of the units not in this release.
+  // Inputs of the units not in this release; the bus-error address has no register yet.
   logic unused_inputs;
-  assign unused_inputs = ^{axi_mst_resp_i, apb_req_i, rst_dbg_n};
+  assign unused_inputs = ^{apb_req_i, rst_dbg_n, bus_error_addr};
 
   // ------------------------------------------------------------------------------------------
   // Assertions

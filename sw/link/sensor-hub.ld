@@ -2,7 +2,8 @@
  *
  * Memory map of the specification's programmer's model: code in the ITCM; constants, data,
  * .bss, the stack and the host-communication words in the X DTCM; the section .ydata in the
- * Y DTCM. Data accesses to the ITCM are not supported, so .rodata goes to the X DTCM too.
+ * Y DTCM; the section .axidata in the memory behind the AXI master port (at 0x9000_0000 in
+ * the testbench). Data accesses to the ITCM are not supported, so .rodata goes to the X DTCM too.
  * The stack starts at the top of the X DTCM and grows down.
  */
 OUTPUT_ARCH("riscv")
@@ -13,6 +14,7 @@ MEMORY
   ITCM  (rx)  : ORIGIN = 0x80000000, LENGTH = 8K
   XDTCM (rw)  : ORIGIN = 0x80100000, LENGTH = 4K
   YDTCM (rw)  : ORIGIN = 0x80200000, LENGTH = 4K
+  AXIMEM (rwx) : ORIGIN = 0x90000000, LENGTH = 64K
 }
 
 SECTIONS
@@ -52,6 +54,11 @@ SECTIONS
   .ydata : ALIGN(8) {
     *(.ydata .ydata.*)
   } > YDTCM
+
+  /* Code and data behind the AXI master port (the testbench's AXI memory). */
+  .axidata : ALIGN(8) {
+    *(.axidata .axidata.*)
+  } > AXIMEM
 
   __stack_top = ORIGIN(XDTCM) + LENGTH(XDTCM);
 

@@ -1,7 +1,7 @@
 /* Machine and user modes: MRET with MPP = U enters user mode at mepc; user code runs, an
  * access to a machine CSR traps as illegal (cause 2) with mstatus.MPP = U, ECALL from user
  * mode raises cause 8, and the machine-mode handler continues in machine mode. mstatus.MPP
- * holds only M or U. */
+ * holds only M or U. PMP entry 0 opens the whole address space to user mode. */
 #include "od_test.h"
 
   .section .bss
@@ -53,6 +53,12 @@ TEST_BEGIN
   bne t1, t2, 1f
   fail 1
 1:
+  /* PMP is implemented, so user mode needs a region: entry 0 NAPOT over the whole address
+   * space with R, W and X */
+  li t0, -1
+  csrw pmpaddr0, t0
+  li t0, 0x1f
+  csrw pmpcfg0, t0
   /* enter user mode */
   li t0, 0x1800
   csrc mstatus, t0
