@@ -159,7 +159,7 @@ Feature list
      - planned ``cg_irq``: source, priority, level/edge, nesting depth, tail-chain, morph up
        and down, threshold
    * - shadow stack
-     - ``irq_shadow_spill`` (planned)
+     - ``irq_overflow``, ``irq_hwloop`` (``make test``)
      - overflow, refill, DEPTH 0..capacity
    * - TCM arbitration
      - ``od_tcm`` formal (exists); ``tcm_starvation`` (planned)
@@ -188,7 +188,9 @@ Feature list
    * - performance
      - ``bench_fir``, ``bench_fir_rv32``, ``bench_fir`` with AXI slave traffic into the Y
        DTCM, ``bench_control`` (exist, make bench)
-     - 
+     - ``bench_fir`` runs its kernel in the two nested hardware loops: the testbench fails it
+       unless no line of the outer loop body is read from the ITCM after the first outer
+       iteration (also in make test)
 
 Mandatory corner cases
 ======================
@@ -202,7 +204,7 @@ Mandatory corner cases
      - Check
    * - interrupt on the last instruction of a loop body while the loop buffer refills after a
        mispredict inside it
-     - ``corner_irq_loop_end``
+     - ``irq_hwloop``
      - ``mepc`` = ``LPSTART`` or fall-through as specified; count exact; entry latency within
        12 cycles; results equal the model
    * - dual X/Y load and an AXI burst hitting one bank in the cycle a modulo pointer wraps
@@ -271,7 +273,9 @@ CI targets
      - exists
      - the performance programs on npu-control (``bench_fir``, ``bench_fir_rv32``,
        ``bench_fir`` with AXI slave traffic into the Y DTCM, ``bench_control``), printing the
-       measured figures and whether each target is met
+       measured figures and whether each target is met; it fails if a figure is missing or the
+       FIR inner-loop target (2 MACs and IPC >= 1.9, no ITCM read after the first iteration)
+       is not met
    * - ``make coverage``
      - planned
      - the test suite with coverage collection and the 90 % check

@@ -268,7 +268,11 @@ Control transfers
      - ``timing_taken_branch`` (make test)
    * - return (JALR predicted by the return stack), correct
      - at most 1
-     - not yet measured (planned ``timing_branch``, make test)
+     - ``timing_ras`` (make test): nesting up to the stack depth, every return predicted;
+       one level deeper, one 3-cycle mispredict per chain
+   * - BTB set aliasing: three taken branches in one 2-way set
+     - 3 per eviction
+     - ``timing_btb_alias`` (make test)
    * - mispredict: direction, target, BTB miss on a taken branch or jump, wrong return address
      - 3, fixed
      - ``timing_mispredict`` (BTB miss on a taken branch; make test)
@@ -410,7 +414,8 @@ enabled and outranks the running level and the threshold, ``mie.MEIE`` = 1, ``ms
        shadow-stack push, acknowledge; E2, E1, D squashed (a divide killed); redirect
      - trap unit
    * - c4
-     - F1 at the vector address; shadow stack captures the flags and accumulators
+     - F1 at the vector address; shadow stack captures the flags, the accumulators and the
+       hardware-loop registers (both loops are inactive in the handler)
      - fetch
    * - c5
      - F2
@@ -493,7 +498,7 @@ instruction of the interrupted code, or of the tail-chained handler, is in D.
    * - t3
      - W: the controller compares the pending sources with the level of the newest frame;
        shadow-stack pop (``mepc``, ``mcause``, ``MPIE``, ``MPP``, level, flags,
-       accumulators) and redirect to ``mepc``; or tail-chain: no pop, ``mcause`` and level
+       accumulators, hardware-loop registers) and redirect to ``mepc``; or tail-chain: no pop, ``mcause`` and level
        replaced, redirect to the new vector
    * - t4
      - F1
@@ -537,11 +542,13 @@ bank in the next cycle over the core, and the counter clears.
    * - effect on interrupt latency
      - at most 1 cycle (included above)
 
-For the 64-tap Q15 FIR, the Y pointer advances by 4 bytes per cycle, so the core uses each Y
-bank for 2 consecutive cycles out of 4 (3 at a modulo wrap), never the 8 that trigger the
+For the 64-tap Q15 FIR, the Y reads advance by 4 bytes per cycle (``bench_fir`` reads the
+coefficients in blocks of four words per output), so the core uses each Y bank for 2
+consecutive cycles out of 4 (up to 4 at the start of an output), never the 8 that trigger the
 counter: a slave burst into Y DTCM uses the free bank cycles and steals none. The requirement
 (at least 0.5 beats per cycle for the slave, at most 10 % core slow-down) is a measured
-figure: not yet measured (planned ``bench_fir_axi``, make bench).
+figure: 0.95 beats per cycle and 0.0 % slow-down (``bench_fir`` with ``+axi_traffic=incr``,
+make bench).
 
 FIR benchmark
 =============
@@ -549,10 +556,15 @@ FIR benchmark
 ``make bench`` runs ``bench_fir`` (DSP extension) and ``bench_fir_rv32`` (the same FIR in
 plain RV32IMC C) on npu-control and prints their figures, read with ``mcycle`` and
 ``minstret`` in the programs. ``bench_fir``: 64 taps, 256 outputs, Q15 samples in the X DTCM
-and coefficients in the Y DTCM; the inner loop is fully unrolled, 32 PLXY with post-modify of
-both pointers and 32 MAC2.HQ per output, software pipelined over two register sets so that
-each cycle issues one MAC2.HQ and one PLXY; the inner loop is measured in steady state (the
-difference of two runs of 2 and 4 copies of the 60-instruction body). Measured:
+and coefficients in the Y DTCM, in the two nested hardware loops: the outer loop (128
+iterations) computes an even and an odd output, the inner loop (4 iterations) is 16 pairs of
+one MAC2.HQ and one PLXY with post-modify of both pointers, in blocks of four pairs for each
+output, software pipelined over two register sets per output so that each cycle issues one
+MAC2.HQ and one PLXY. Both loop bodies are 8-byte aligned whole fetch lines (the outer body
+24 lines) and fit the loop buffer. The inner loop is measured in steady state (the difference
+of an 8-iteration and a 4-iteration run of the 32-instruction body, back edges included); the
+ITCM reads are the testbench's count of reads of the outer body's lines after the first outer
+iteration. Measured:
 
 .. list-table::
    :header-rows: 1
@@ -561,18 +573,18 @@ difference of two runs of 2 and 4 copies of the 60-instruction body). Measured:
    * - Figure
      - Measured (make bench)
    * - ``bench_fir`` inner loop
-     - 120 instructions in 60 cycles: IPC 2.00, 2.00 MACs per cycle
+     - 128 instructions in 64 cycles: IPC 2.00, 2.00 MACs per cycle
    * - ``bench_fir`` kernel (256 outputs, 16384 MACs, with the per-output set-up, extraction
-       and stores)
-     - 18178 instructions in 9608 cycles: IPC 1.89, 1.71 MACs per cycle
+       and stores, and the inner LP.SETUP of every outer iteration)
+     - 18440 instructions in 9610 cycles: IPC 1.92, 1.70 MACs per cycle
    * - ``bench_fir_rv32`` one output (inner loop)
      - 459 instructions in 400 cycles: IPC 1.15, 0.16 MACs per cycle
    * - ``bench_fir_rv32`` kernel
      - 117254 instructions in 100628 cycles: IPC 1.17
    * - kernel cycles, RV32IMC over DSP extension
      - 10.5
-   * - ITCM reads in the inner loop
-     - not measured (needs the loop buffer)
+   * - ``bench_fir`` ITCM reads of the loop bodies after the first outer iteration
+     - 0 (also with AXI slave traffic)
 
 Performance targets
 ===================
@@ -586,17 +598,16 @@ Performance targets
      - Measured
    * - 64-tap Q15 FIR over 256 samples in DTCM: MACs per cycle in the inner loop
      - 2 (16-bit)
-     - 2.00: 120 MACs in 60 cycles (``bench_fir``, make bench)
+     - 2.00: 128 MACs in 64 cycles (``bench_fir``, make bench)
    * - same: instructions per cycle in the inner loop
      - >= 1.9
-     - 2.00: 120 instructions in 60 cycles (``bench_fir``, make bench)
+     - 2.00: 128 instructions in 64 cycles (``bench_fir``, make bench)
    * - same: ITCM reads after the first iteration
      - 0
-     - not measured: needs the loop buffer (without it every inner-loop fetch line is read
-       from the ITCM)
+     - 0 (``bench_fir``, make bench and make test: the testbench fails the program otherwise)
    * - table-driven control-code test: instructions per cycle
      - >= 1.1
-     - not yet measured (planned ``bench_control``, make bench)
+     - 1.107 (``bench_control``, make bench)
    * - interrupt entry, worst case
      - <= 12
      - 6 in every measured state (``irq_latency``, make test and make bench); 8 by the
@@ -606,7 +617,8 @@ Performance targets
      - 6 (``irq_latency``, make test and make bench)
    * - AXI slave bursts into Y DTCM during the FIR: beats per cycle
      - >= 0.5
-     - not yet measured (planned ``bench_fir_axi``, make bench)
+     - 0.95: 4548 write and 4619 read beats in the 9610-cycle kernel (``bench_fir`` with
+       ``+axi_traffic=incr``, make bench)
    * - same: core slow-down
      - <= 10 %
-     - not yet measured (planned ``bench_fir_axi``, make bench)
+     - 0.0 %: 9610 cycles with and without the traffic (make bench)

@@ -89,7 +89,8 @@ SLVERR): ``axi_mem`` (word, halfword and byte loads and stores, a function linke
 memory, a function copied there at run time and called after FENCE.I, a mixed AXI and DTCM
 loop) and ``axi_errors`` (SLVERR on a load: precise fault; on a store: no trap and
 ``bus_error_o``, which the testbench checks against the model's count of store errors; on a
-fetch: instruction access fault), each on both configurations with the memory's default
+fetch: instruction access fault; an AXI load squashed behind an ECALL with its read
+outstanding, whose response is dropped), each on both configurations with the memory's default
 latency and with random latency (up to 20 and 15 cycles) and 40% or 60% ready
 (backpressure).
 

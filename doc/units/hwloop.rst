@@ -4,7 +4,8 @@ Hardware-loop unit
 
 Status: implemented. ``rtl/hwloop/od_hwloop_pkg.sv`` (loop registers and the loop-end step),
 ``rtl/hwloop/od_hwloop_fetch.sv`` (front end, in ``od_fetch``) and ``rtl/hwloop/od_hwloop.sv``
-(back end, in ``od_core``). Tested by the top-level programs listed below (``make test``).
+(back end, in ``od_core``, with the save, clear and restore of the shadow stack). Tested by
+the top-level programs listed below (``make test``).
 
 Function
 ========
@@ -60,7 +61,7 @@ Pipeline placement
        loop k when it commits; a committed instruction at ``LPENDk`` of an active loop
        decrements ``LPCOUNTk``; CSR reads and writes of 0x804..0x80A and 0x80C; LB.LOCK and
        LB.UNLOCK. A CSR write of a loop register or ``LBCTL``, LB.LOCK and LB.UNLOCK refetch
-       the next instruction
+       the next instruction. Interrupt entry and return: see "Shadow stack" below
 
 State and restore
 =================
@@ -76,15 +77,48 @@ State and restore
    * - E1 copy
      - exact in program order: the state after every instruction that has left E1; on a
        flush from W it is reloaded with the architectural state after that cycle's commit
+       (with 0 at an interrupt entry or tail-chain)
    * - speculative copy (fetch)
      - reloaded with every redirect: after a flush from W with the architectural state of
-       that cycle's commit, after an E1 redirect with the E1 copy after the instructions that
+       that cycle's commit (0 at an interrupt entry or tail-chain), after an E1 redirect with the E1 copy after the instructions that
        stay (the older instruction of the pair and, unless squashed, the younger). The loop
        ends in flight are thus never counted twice or lost
 
 Because the E1 copy is exact and the back end resolves every back edge, a front-end
 prediction that cannot be made (a straddling last instruction, a BTB branch taking priority)
 costs cycles but never changes results.
+
+Shadow stack
+============
+
+The shadow stack (shadow-stack page, frame words 3..8) saves and restores the loop registers;
+``LBCTL`` and the loop buffer's contents are not part of the frame.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Event (W cycle t)
+     - Effect on the loop state
+   * - interrupt entry
+     - the instructions retiring in t step the loops as usual; the architectural registers
+       after them are the frame's loop words (``arch_o``, captured by the shadow stack at the
+       end of t + 1). ``irq_clear_i`` comes with the entry's flush: the E1 copy and the front
+       end's speculative copy are loaded with 0 (both loops inactive) in t, so the handler is
+       fetched and resolved without the interrupted loops; the architectural registers are
+       cleared at the end of t + 1, a cycle in which nothing is in W. In the handler every
+       loop register reads 0 and LP.SETUP of loop 0 is not checked against the interrupted
+       loop 1
+   * - tail-chain
+     - as an entry: both loops inactive for the new handler (the frame keeps the interrupted
+       context's loops); no capture
+   * - interrupt return (pop)
+     - ``irq_restore_i`` with the MRET's flush: the frame's loop registers replace the
+       architectural ones before the MRET's own step (as the reference model executes it),
+       and the result is loaded into the E1 copy and, with the redirect to ``mepc``, into the
+       front end, so the interrupted body continues with its back edges predicted
+   * - overflow or refill exception, other exceptions
+     - no change: the loops stay active during the exception handler
 
 Defined cases
 =============
@@ -127,7 +161,12 @@ Defined cases
      - at W, applied before the instruction's own step, then refetch (``hwloop_csr``)
    * - interrupt inside the body, on the last instruction while the loop buffer refills after
        a mispredict
-     - needs the interrupt unit, not integrated in this release: not yet tested
+     - loop registers pushed, both loops inactive in the handler, restored by the MRET;
+       ``mepc`` = ``LPSTARTk`` after a committed last instruction with iterations left
+       (``irq_hwloop``: the entry point swept over nested loops whose body holds a
+       mispredicted branch, after the body's lines were evicted from the loop buffer; both
+       entry before and after the last instruction are required; handlers run hardware loops
+       with no save, nest, tail-chain, and on sensor-hub spill and refill the loop words)
 
 Differences from the DSP-extension chapter
 ==========================================

@@ -8,10 +8,8 @@ load-store unit in the core-local peripheral region. The trap unit is ``od_csr``
 entry and MRET), ``od_trap`` (interrupt entry, running level, tail-chaining, the overflow and
 refill exceptions and the shadow-stack CSRs) and ``od_shadow_stack``, all under ``od_commit``
 at W. Not in this release: the bus-error interrupt (with the bus interface unit), the machine
-software and timer interrupts (``mip`` reads 0), WFI sleeping (WFI retires as a no-operation),
-and the hardware-loop part of the shadow-stack frame (the hardware-loop unit has no save or
-restore port: those words are 0, an entry leaves the loops as they are, and a handler that
-uses hardware loops saves and restores ``LPSTARTk``, ``LPENDk``, ``LPCOUNTk`` itself).
+software and timer interrupts (``mip`` reads 0) and WFI sleeping (WFI retires as a
+no-operation).
 
 Function
 ========
@@ -99,7 +97,10 @@ being handled (``SHSTAT.OVF`` = 0), the first instruction of the previous entry 
 of the last instruction retired (or the target of the last trap or return). Then, at the end
 of the cycle: ``mcause`` = ``0x8000_0000 | (32 + source)``, ``MPIE`` = ``MIE``, ``MIE``
 unchanged (a handler runs with interrupts enabled; only a higher level preempts it), ``MPP``
-= mode, mode = M, ``mtval`` = 0; the shadow stack pushes a frame; the running level becomes
+= mode, mode = M, ``mtval`` = 0; the shadow stack pushes a frame (loop registers included)
+and both hardware loops become inactive (``lp_clear``: the E1 and front-end copies with the
+entry's redirect, the architectural registers one cycle later, after the frame's DSP part is
+captured; every loop register reads 0 in the handler); the running level becomes
 the source's effective priority (``irq_level``) and the running source the source; the
 controller is acknowledged (``irq_ack``, the source becomes active and, for an edge source,
 not pending); fetch is redirected to ``mtvec.BASE + 4 x mcause[6:0]`` in vectored mode
@@ -134,14 +135,18 @@ level being returned to) as ``cur_level_i``.
    * - return
      - no request beats the returned-to level, or ``mstatus.MPIE`` = 0 with ``MPP`` = M:
        MRET (pc = ``mepc``, ``MIE`` = ``MPIE``, mode = ``MPP``), then the newest frame is
-       popped: ``mepc``, ``mcause``, ``MPIE``, ``MPP``, running level and source, flags and
-       accumulators restored; the controller is told the handler is done (``irq_done``)
+       popped: ``mepc``, ``mcause``, ``MPIE``, ``MPP``, running level and source, loop
+       registers, flags and accumulators restored (the loop registers into the architectural,
+       E1 and front-end copies, with the MRET's redirect); the controller is told the handler
+       is done (``irq_done``)
    * - tail-chain
      - a request beats the returned-to level (and ``MPIE`` = 1 or ``MPP`` = U): the MRET
        retires, the returning source is done and the new source acknowledged in the same
        cycle; no pop: the frame stays, its flags and accumulators are restored (the new
-       handler starts from the interrupted context's state); ``mcause`` = the new cause, the
-       level and source replaced, ``MIE`` = ``MPIE``; ``mepc``, ``MPIE``, ``MPP`` unchanged;
+       handler starts from the interrupted context's state) and both hardware loops are made
+       inactive as at an entry (the frame keeps the interrupted loops); ``mcause`` = the new
+       cause, the level and source replaced, ``MIE`` = ``MPIE``; ``mepc``, ``MPIE``, ``MPP``
+       unchanged;
        redirect to the new vector. The result equals an MRET followed at once by the entry
    * - refill
      - the stack is empty and ``SHSTAT.SPILLED`` > 0: the MRET does not execute; it traps with
@@ -204,7 +209,11 @@ Programs of ``make test`` (dv/tests/cases), every instruction compared with the 
 model: ``irq_periph`` (register access and faults), ``irq_vectored`` (vector per source),
 ``irq_nested`` (priorities, preemption, tail-chaining, morphing raising a waiting source over
 a running handler, threshold), ``irq_shadow`` (shadow-stack save and restore, and a MAC
-feeding a predicated instruction with the interrupt swept over the pair), ``irq_overflow``
+feeding a predicated instruction with the interrupt swept over the pair), ``irq_hwloop``
+(interrupts swept over nested hardware loops, including the last instruction of the body
+while the loop buffer refills after a mispredict in it; handlers running hardware loops with
+no save, preemption inside a handler's loop, tail-chaining, spill and refill of the loop
+words on sensor-hub), ``irq_overflow``
 (overflow, spill, refill, and overflow while morphing raises a pending source), ``irq_random``
 (level and edge sources driven by the interrupt agent on a fixed seed over a DSP workload),
 ``irq_latency`` (exact entry and return cycles; ``make bench`` reports them). Level sources

@@ -4,11 +4,9 @@ Shadow stack
 
 Status: in this release (``od_shadow_stack`` under ``od_trap``), with the CSRs ``SHSTAT``,
 ``SHWSEL`` and ``SHWDATA`` and the spill and refill handler of the software driver
-(``sw/include/od_irq.h``, ``OD_SHADOW_SPILL_HANDLER``). Not in this release: the
-hardware-loop words of the frame (3..8), because the hardware-loop unit has no save or
-restore port: they read 0, writes are kept in the frame but not restored into any loop, and an
-entry leaves the loops as they are (an interrupted loop continues from its registers after
-the return; a handler that uses hardware loops saves and restores them itself).
+(``sw/include/od_irq.h``, ``OD_SHADOW_SPILL_HANDLER``). The frame holds the trap state, the
+hardware-loop registers, the branch file and the accumulators; an entry makes both hardware
+loops inactive, so a handler may run hardware loops with no save prologue.
 
 Function
 ========
@@ -46,10 +44,11 @@ Eighteen 32-bit words, as the window ``SHWDATA`` shows them:
        write of MPP other than 3 stores U
    * - 3, 4, 5
      - ``LPSTART0``, ``LPEND0``, ``LPCOUNT0``
-     - not saved in this release: 0
+     - the interrupted context's loop 0, after the commits of the entry cycle; bit 0 of the
+       two addresses reads 0 and is dropped on a write
    * - 6, 7, 8
      - ``LPSTART1``, ``LPEND1``, ``LPCOUNT1``
-     - same
+     - the same for loop 1
    * - 9
      - [7:0] f0..f7, [8] Z, [9] N, [10] V, [11] SV
      - ``DSPFLAGS`` layout, with ``DSPSTAT.SV`` in bit 11
@@ -69,14 +68,20 @@ Operation
    * - push (entry)
      - in the W cycle t of the entry the trap part (words 0..2) is written from the live
        CSRs; in t + 1, when the commits of t are architectural and no instruction is in E2 or
-       W, the DSP part (words 3..17) is captured from the branch file and the accumulators;
-       DEPTH + 1
+       W, the DSP part (words 3..17) is captured from the architectural loop registers, the
+       branch file and the accumulators; DEPTH + 1. Both hardware loops are inactive in the
+       handler: the front-end and E1 copies of the loop registers are loaded with 0 by the
+       entry's redirect, the architectural registers at the end of t + 1, after the capture;
+       every loop register then reads 0 until the handler sets a loop up
    * - pop (interrupt return)
      - in the MRET's W cycle the newest frame restores ``mepc``, ``mcause``, ``MPIE``,
-       ``MPP`` (after the MRET's own update), the running level and source, the branch file
-       and the accumulators (``acc_restore_i``) at the end of the cycle; DEPTH - 1
+       ``MPP`` (after the MRET's own update), the running level and source, the loop
+       registers (architectural, E1 and front-end copies, with the MRET's redirect), the
+       branch file and the accumulators (``acc_restore_i``) at the end of the cycle; DEPTH - 1
    * - tail-chain
-     - the newest frame's flags and accumulators are restored, the frame stays
+     - the newest frame's flags and accumulators are restored, the frame stays with the
+       interrupted context's loop registers, and both loops are made inactive again for the
+       new handler (as at an entry)
    * - overflow
      - an entry at DEPTH = CAPACITY raises ``EXC_SHADOW_OVERFLOW`` (``mtval`` = 0) instead of
        pushing; the interrupt stays pending. Before the exception writes ``mepc``,
@@ -126,8 +131,13 @@ Hazards
 
 The push takes the trap part in the W cycle of the entry, after that cycle's commits, and the
 DSP part one cycle later, so a MAC or flag write retiring in the entry cycle is in the frame
-and one in E2 is replayed after the return. The pop restores in the MRET's W cycle; the first
-instruction of the interrupted code reaches E1 four cycles later. A source whose handler is
+and one in E2 is replayed after the return; likewise a loop end retiring in the entry cycle
+has decremented the saved count (``mepc`` is then ``LPSTARTk``), and one in E2 steps after the
+return. The hardware-loop unit clears its architectural registers only in t + 1, when nothing
+is in W (the entry flushed E2 and E1), so no commit is lost; its E1 and front-end copies are
+cleared in t, so no handler instruction is fetched or resolved with the interrupted loops. The
+pop restores in the MRET's W cycle; the first instruction of the interrupted code reaches E1
+four cycles later, with the restored loop state in every copy. A source whose handler is
 active (running or preempted, or spilled) does not advance its morph counter.
 
 Morphing continues while the spill handler runs. When it returns, the winner is resolved with
@@ -145,5 +155,9 @@ Verification
 
 ``irq_shadow`` (handlers clobbering accumulators, flags and DSPSTAT; nested), ``irq_overflow``
 (spill and refill on both configurations, overflow while morphing raises a pending source),
-``irq_random`` (random nesting); ``make test``, every instruction compared with the reference
-model, which holds the same frames.
+``irq_random`` (random nesting), ``irq_hwloop`` (interrupts swept over nested hardware loops,
+on the last instruction of the body while the loop buffer refills after a mispredict in it;
+handlers that run hardware loops with no save, preempted inside their own loops, a
+tail-chain from a handler that left a loop active, and on sensor-hub the interrupted loops
+spilled and refilled through words 3..8); ``make test``, every instruction compared with the
+reference model, which holds the same frames.

@@ -4,13 +4,18 @@
 bench_fir (DSP extension) and bench_fir_rv32 (plain RV32IMC C) each leave, in t0..t3 at their
 symbol bench_report, the cycles and instructions of the inner loop and of the whole kernel
 (read with mcycle and minstret); the figures are taken from the commit trace of the run.
+bench_fir runs its kernel in two nested hardware loops; the testbench prints its count of ITCM
+core-port reads (itcm_reads=N window_reads=M), M being the reads of the outer loop body's
+lines (between the program's symbols lb_window_start and lb_window_end) after the first outer
+iteration.
 bench_fir runs a second time with AXI slave traffic into the Y DTCM (+axi_traffic=incr); the
 testbench counts the AXI beats between the program's symbols bench_window_start and
 bench_window_end (the kernel). bench_control (table-driven control code) leaves the cycles and
 instructions of its measured pass and of both passes the same way. irq_latency leaves, in
 t0..t3 at irq_report, the minimum and maximum interrupt entry latency and the minimum and
 maximum return latency over its pipeline states.
-Exits non-zero if a run fails or its figures are missing.
+Exits non-zero if a run fails or its figures are missing, and if the FIR requirement (inner
+loop: 2 MACs per cycle, IPC >= 1.9, no ITCM read after the first iteration) is not met.
 """
 import argparse
 import os
@@ -19,8 +24,9 @@ import sys
 
 TAPS = 64
 SAMPLES = 256
-# Inner loop of bench_fir as measured: two copies of the 60-instruction body, 30 MAC2.HQ each.
-DSP_INNER_MACS = 2 * 30 * 2
+# Inner loop of bench_fir as measured: 4 iterations of the 32-instruction hardware-loop body,
+# 16 MAC2.HQ (two MACs each) per iteration.
+DSP_INNER_MACS = 4 * 16 * 2
 RV32_INNER_MACS = TAPS
 # Requirement: interrupt entry and return bounds, in cycles.
 IRQ_ENTRY_BOUND = 12
@@ -66,36 +72,48 @@ def axi_window(name, lines):
     sys.exit(f"{name}: no closed AXI window in the log")
 
 
+def itcm_reads(name, lines):
+    """The testbench's count of ITCM reads: all, and in the loop-buffer window."""
+    for line in lines:
+        if line.startswith("itcm_reads="):
+            f = dict(x.split("=") for x in line.split())
+            return int(f["itcm_reads"]), int(f["window_reads"])
+    sys.exit(f"{name}: no ITCM read count in the log")
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--build-dir", default="build")
     ap.add_argument("--config", default="npu-control")
     args = ap.parse_args()
-    dsp, _ = run(args.build_dir, args.config, "bench_fir")
+    dsp, dsp_lines = run(args.build_dir, args.config, "bench_fir")
+    itcm_all, itcm_win = itcm_reads("bench_fir", dsp_lines)
     ref, _ = run(args.build_dir, args.config, "bench_fir_rv32")
     # bench_fir again while the AXI master agent writes and reads 64-beat INCR bursts into
     # the upper half of the Y DTCM without pause (the program's own data are not touched)
     dsp_axi, lines = run(args.build_dir, args.config, "bench_fir", ["+axi_traffic=incr"],
                          "_axi")
     win_cycles, w_beats, r_beats = axi_window("bench_fir with AXI traffic", lines)
+    _, itcm_win_axi = itcm_reads("bench_fir with AXI traffic", lines)
     ctl, _ = run(args.build_dir, args.config, "bench_control")
     macs = TAPS * SAMPLES
     print(f"FIR {TAPS} taps x {SAMPLES} samples, Q15, {args.config}")
-    print(f"bench_fir (DSP extension), inner loop (PLXY + MAC2.HQ, steady state): "
+    print(f"bench_fir (DSP extension), inner hardware loop (PLXY + MAC2.HQ, steady state): "
           f"{dsp[1]} instructions in {dsp[0]} cycles: IPC {dsp[1] / dsp[0]:.2f}, "
           f"{DSP_INNER_MACS / dsp[0]:.2f} MACs per cycle")
     print(f"bench_fir kernel: {macs} MACs, {dsp[3]} instructions in {dsp[2]} cycles: "
           f"IPC {dsp[3] / dsp[2]:.2f}, {macs / dsp[2]:.2f} MACs per cycle")
-    print("bench_fir ITCM reads in the inner loop: not measured (the loop buffer is not "
-          "built yet; every inner-loop fetch line is read from the ITCM)")
+    print(f"bench_fir ITCM reads of the kernel's loop bodies after the first outer iteration: "
+          f"{itcm_win} (with AXI traffic: {itcm_win_axi}); whole program: {itcm_all}")
     print(f"bench_fir_rv32 (RV32IMC), one output: {ref[1]} instructions in {ref[0]} cycles: "
           f"IPC {ref[1] / ref[0]:.2f}, {RV32_INNER_MACS / ref[0]:.2f} MACs per cycle")
     print(f"bench_fir_rv32 kernel: {ref[3]} instructions in {ref[2]} cycles: "
           f"IPC {ref[3] / ref[2]:.2f}, {macs / ref[2]:.3f} MACs per cycle")
     print(f"kernel cycles, RV32IMC / DSP extension: {ref[2] / dsp[2]:.1f}")
-    met = (DSP_INNER_MACS / dsp[0] >= 2.0) and (dsp[1] / dsp[0] >= 1.9)
-    print("requirement, inner loop: 2 MACs per cycle and IPC >= 1.9: " +
-          ("met" if met else "NOT met"))
+    met = (DSP_INNER_MACS / dsp[0] >= 2.0) and (dsp[1] / dsp[0] >= 1.9) and \
+        itcm_win == 0 and itcm_win_axi == 0
+    print("requirement, inner loop: 2 MACs per cycle, IPC >= 1.9 and no ITCM read after the "
+          "first iteration: " + ("met" if met else "NOT met"))
     beats = w_beats + r_beats
     slowdown = 100.0 * (dsp_axi[2] - dsp[2]) / dsp[2]
     print(f"bench_fir with AXI slave traffic into the Y DTCM (64-beat INCR writes and reads): "
@@ -121,7 +139,7 @@ def main():
     irq_met = lat[1] <= IRQ_ENTRY_BOUND and lat[3] <= IRQ_RETURN_BOUND
     print(f"requirement, entry <= {IRQ_ENTRY_BOUND} and return <= {IRQ_RETURN_BOUND}: " +
           ("met" if irq_met else "NOT met"))
-    return 0
+    return 0 if met else 1
 
 
 if __name__ == "__main__":

@@ -63,8 +63,8 @@ each unit page starts with its status in this release.
   iterative divide and square root that a flush cancels.
 - Interrupt controller: 64 level or edge sources (16 in sensor-hub), 16 priority levels,
   priority morphing, vectored entry, preemption and tail-chaining; a shadow stack (4 deep; 2 in
-  sensor-hub) that saves the flags and accumulators on entry, with a software spill and refill
-  on overflow.
+  sensor-hub) that saves the hardware-loop registers, the flags and the accumulators on entry,
+  with a software spill and refill on overflow.
 - Machine and user modes, the machine CSRs, precise exceptions.
 - Load-store unit with precise load faults, misaligned-access traps and a four-entry store
   buffer with load forwarding; TCMs of two 64-bit banks each with core priority and a
@@ -122,7 +122,7 @@ stated. The timing programs fail unless the measured count equals the timing tab
 
 | what | figure | make target |
 |---|---|---|
-| regression | 223 passed, 0 failed, 1 known failure (listed below) | `make test` |
+| regression | 235 passed, 0 failed, 1 known failure (listed below) | `make test` |
 | instructions compared with the reference model | every retired instruction of every program | `make test` |
 | QEMU commit-log comparison | base-ISA and F programs and the random streams, 0 mismatches | `make test` |
 | ALU to dependent ALU / load-use / multiply-use | 0 / 1 / 1 stall cycles (both configurations) | `make test` |
@@ -136,8 +136,8 @@ stated. The timing programs fail unless the measured count equals the timing tab
 | back-to-back MACs into one accumulator / ACC.EXT-use | 1 per cycle / 1 stall | `make test` |
 | PLXY with post-modify; predicated-off instruction | no extra cycle; same timing as executed | `make test` |
 | Q15 FIR, 64 taps x 256 samples, inner loop | IPC 2.00, 2.00 MACs per cycle (requirement: 2 MACs, IPC >= 1.9) | `make bench` |
-| Q15 FIR, ITCM reads after the first iteration | not measured: the benchmark's loops are not yet hardware loops | `make bench` |
-| Q15 FIR kernel, whole | 16384 MACs in 9608 cycles: IPC 1.89, 1.71 MACs per cycle | `make bench` |
+| Q15 FIR in two nested hardware loops, ITCM reads after the first iteration | 0 (also with AXI slave traffic) | `make bench` |
+| Q15 FIR kernel, whole | 16384 MACs in 9610 cycles: IPC 1.92, 1.70 MACs per cycle | `make bench` |
 | same FIR in plain RV32IMC | 100628 cycles, IPC 1.17: 10.5 times the DSP kernel | `make bench` |
 | AXI slave bursts into Y DTCM during the FIR | 0.95 beats per cycle, 0.0 % core slow-down (requirement: >= 0.5, <= 10 %) | `make bench` |
 | table-driven control code (decoder state machine and interpreter) | IPC 1.107 (requirement: 1.1) | `make bench` |
@@ -158,14 +158,9 @@ and a reason each. A release needs all of them closed except the missed targets.
 - Debug unit: built and unit-tested but not connected; the APB port answers every access with
   PSLVERR and `core_halted_o` is 0. The corner case "a single step across a loop end" is not
   covered.
-- Shadow stack: the hardware-loop registers are not saved on interrupt entry and the loops stay
-  active in the handler; a handler that runs a hardware loop must save the loop CSRs itself.
 - 400 MHz is not met: worst setup slack -2920 ps (`make synth`, slow corner, before placement). The worst
   paths run from the E1 register through the pointer pre-modify with modulo correction, the
   load address and the store-buffer overlap check into the stall that holds the front end.
-- The FIR acceptance kernel's "no ITCM reads after the first iteration" is not measured: the
-  benchmark's loops are branch loops, and the loop buffer fills only inside hardware loops or
-  with lock-on-fill.
 - `make pnr` (layout of sensor-hub) and the gate-level test have not been run.
 - The coverage and mutation targets are not built; `make formal` exists but is not in CI.
 - A mispredict costs 4 cycles instead of 3, and a predicted-taken branch 2 bubbles instead of 1,
