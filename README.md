@@ -35,7 +35,7 @@ each unit page starts with its status in this release.
  | +----^-----+                              +-------^----+        +------^-----+         |
  |      +------------------- slave ports: od_axi_slave --------------------+              |
  +-----------------------------------------------------------------------------------------+
-   AXI4 master 64-bit (idle in this release)           AXI4 slave 64-bit, 4 IDs
+   AXI4 master 64-bit (od_biu)                         AXI4 slave 64-bit, 4 IDs
 ```
 
 ## Features of this release
@@ -71,10 +71,12 @@ each unit page starts with its status in this release.
   starvation counter that guarantees the slave port a grant.
 - AXI4 64-bit slave into the ITCM and both DTCMs: INCR, WRAP and FIXED bursts, narrow
   transfers, strobes, four IDs outstanding, SLVERR out of range.
+- AXI4 64-bit master (bus interface unit) for fetch and data outside the TCMs, with precise
+  load faults and an imprecise store-error flag; PMP with 8 regions (4 in sensor-hub), TOR, NA4
+  and NAPOT, lock bits and user-mode enforcement on fetch, load and store.
 - RVFI retirement interface, one channel per slot.
 
-Built and tested as units (each with a testbench of its own in dv/unit) but not yet connected in
-od_top: the bus interface unit (AXI4 master, rtl/biu), PMP (rtl/pmp) and the debug unit
+Built and tested as a unit (dv/unit/debug) but not yet connected in od_top: the debug unit
 (rtl/debug). See the known-issues list.
 
 ## Configurations
@@ -152,9 +154,13 @@ stated. The timing programs fail unless the measured count equals the timing tab
 Features not yet connected, missed targets, failing test cases and known weaknesses; a line
 and a reason each. A release needs all of them closed except the missed targets.
 
-- Bus interface unit (AXI4 master): built and unit-tested but not connected; the master port is
-  idle, fetch or data outside the TCMs raises an access fault and `bus_error_o` is 0.
-- PMP: built and unit-tested but not connected; the PMP CSRs are illegal.
+- Bus interface unit: fetch from AXI keeps one line read outstanding at a time (the
+  requirement allows four), so code in AXI memory runs slowly; `bus_error_o` stays set until
+  reset, and the bus-error interrupt (`mip` bit 16, cause 16) and the error-address register
+  are not connected; a load squashed while its AXI read is outstanding is executed again
+  later, so an AXI read can repeat.
+- PMP: the fetch check is per 64-bit line, so an allowed instruction in a line whose other
+  4-byte half is denied faults too; the Y address of a dual X/Y load is not checked.
 - Debug unit: built and unit-tested but not connected; the APB port answers every access with
   PSLVERR and `core_halted_o` is 0. The corner case "a single step across a loop end" is not
   covered.
