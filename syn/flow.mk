@@ -13,11 +13,20 @@ export VERILOG_INCLUDE_DIRS   = $(OD_ROOT)/rtl/pkg
 export VERILOG_DEFINES        = -D OD_TECH_ASAP7
 export SDC_FILE               = $(OD_ROOT)/syn/od_top.sdc
 
-# Keep the unit hierarchy so that area and timing can be reported per unit; no ABC mapping of
-# arithmetic (the flow's adder mapping is left empty, as the platform notes advise).
+# Keep the unit hierarchy so that area and timing can be reported per unit. -noabc skips only
+# the generic ABC pass inside Yosys's synth; the flow's own ABC step still maps every unit to
+# the library. With ADDER_MAP_FILE empty no full-adder cells are extracted: adders reach ABC as
+# Kogge-Stone carry trees (the flow's default $lcu map). ABC maps each kept unit on its own and
+# sees no arrival times at the unit's ports, so it may still rebuild an adder as a chain of
+# majority cells; timing-critical arithmetic is structured in the RTL (parallel
+# compare-and-select, values precomputed a stage earlier).
 export SYNTH_HIERARCHICAL     = 1
 export SYNTH_ARGS             = -noabc
 export ADDER_MAP_FILE         =
+# The flow takes ABC's clock period from the SDC with a pattern that does not match the Tcl
+# variable used there (-period $core_period) and would pass none: state it here, equal to
+# core_period in od_top.sdc (ps).
+export ABC_CLOCK_PERIOD_IN_PS = 2500
 
 export ADDITIONAL_LEFS        = $(PLATFORM_DIR)/lef/fakeram_512x8.lef
 export ADDITIONAL_LIBS        = $(PLATFORM_DIR)/lib/NLDM/fakeram_512x8.lib

@@ -165,7 +165,7 @@ def main():
                     status = "FAIL"
                 print(f"{status:10} {label:40} {detail}  ({log})", flush=True)
     if known_failed:
-        print(f"{known_failed} known failures (listed in {args.list}, not counted)")
+        print(f"{known_failed} known failures (listed in the test lists, not counted)")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

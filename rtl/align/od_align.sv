@@ -125,12 +125,25 @@ module od_align
   logic [NUM_SLOTS-1:0] slot_is32;
   logic [HwCntW-1:0]    slot_len [NUM_SLOTS];
   // consumption
-  logic [WinCntW-1:0] cons_hw;           // halfwords consumed this cycle
+  // Outcome of consuming a number of halfwords; issue_count_i arrives late (it carries the E1
+  // hold of this cycle), so the outcomes of one and two instructions are formed beforehand
+  // and issue_count_i only selects.
+  typedef struct packed {
+    logic [1:0]        free_lines;
+    logic              upd0;
+    logic              upd1;
+    logic [HwIdxW-1:0] upd0_first;
+    logic [HwIdxW-1:0] upd1_first;
+    logic              exec0;      // a halfword of line 0 is consumed
+    logic              exec1;      // the consumption reaches into line 1
+  } cons_t;
+  cons_t              cons_one;
+  cons_t              cons_two;
+  cons_t              cons_by [3];       // outcome for an issue count of 0, 1, 2
+  logic [1:0]         cnt_sel;           // issue count as a select
   logic [1:0]         free_lines;
   logic               upd0;              // line 0 stays, its first halfword moves
   logic               upd1;              // line 0 leaves, line 1's first halfword moves
-  logic [HwIdxW-1:0]  upd0_first;
-  logic [HwIdxW-1:0]  upd1_first;
   // loop buffer
   logic               lb_f2_hit;
   logic [LbWayW-1:0]  lb_f2_way;
@@ -193,11 +206,10 @@ module od_align
   // Executed marks: the head line when any of its halfwords issues, the next line when the
   // issued halfwords reach into it.
   always_comb begin
-    lb_exec_valid[0] = !redirect_i.valid && ln0_valid && ln0.lb_valid && (cons_hw != '0);
+    lb_exec_valid[0] = !redirect_i.valid && ln0_valid && ln0.lb_valid && cons_by[cnt_sel].exec0;
     lb_exec_line[0]  = ln0.line;
     lb_exec_way[0]   = ln0.lb_way;
-    lb_exec_valid[1] = !redirect_i.valid && ln1_valid && ln1.lb_valid &&
-                       (cons_hw > WinCntW'(ln0_cnt));
+    lb_exec_valid[1] = !redirect_i.valid && ln1_valid && ln1.lb_valid && cons_by[cnt_sel].exec1;
     lb_exec_line[1]  = ln1.line;
     lb_exec_way[1]   = ln1.lb_way;
   end
@@ -288,48 +300,63 @@ module od_align
   // ------------------------------------------------------------------------------------------
   // Consumption: lines freed and the new first halfword
   // ------------------------------------------------------------------------------------------
-  always_comb begin
-    cons_hw = '0;
-    if (issue_count_i != 2'd0) begin
-      cons_hw = WinCntW'(slot_len[0]);
-    end
-    if (issue_count_i == 2'd2) begin
-      cons_hw = cons_hw + WinCntW'(slot_len[1]);
-    end
-  end
-
-  always_comb begin
-    free_lines = 2'd0;
-    upd0       = 1'b0;
-    upd1       = 1'b0;
-    upd0_first = ln0_first + HwIdxW'(cons_hw);
-    upd1_first = ln1_first + HwIdxW'(cons_hw - WinCntW'(ln0_cnt));
-    if (cons_hw == '0) begin
-      free_lines = 2'd0;
-    end else if (cons_hw < WinCntW'(ln0_cnt)) begin
-      upd0 = 1'b1;
-    end else if (cons_hw == WinCntW'(ln0_cnt)) begin
-      free_lines = 2'd1;
-    end else if (cons_hw < (WinCntW'(ln0_cnt) + WinCntW'(ln1_cnt))) begin
-      free_lines = 2'd1;
-      upd1       = 1'b1;
+  function automatic cons_t consume(input logic [WinCntW-1:0] hw);
+    cons_t c;
+    c = '0;
+    c.upd0_first = ln0_first + HwIdxW'(hw);
+    c.upd1_first = ln1_first + HwIdxW'(hw - WinCntW'(ln0_cnt));
+    c.exec0 = (hw != '0);
+    c.exec1 = (hw > WinCntW'(ln0_cnt));
+    if (hw == '0) begin
+      c.free_lines = 2'd0;
+    end else if (hw < WinCntW'(ln0_cnt)) begin
+      c.upd0 = 1'b1;
+    end else if (hw == WinCntW'(ln0_cnt)) begin
+      c.free_lines = 2'd1;
+    end else if (hw < (WinCntW'(ln0_cnt) + WinCntW'(ln1_cnt))) begin
+      c.free_lines = 2'd1;
+      c.upd1       = 1'b1;
     end else begin
-      free_lines = 2'd2;
+      c.free_lines = 2'd2;
     end
-  end
+    return c;
+  endfunction
+
+  assign cons_one = consume(WinCntW'(slot_len[0]));
+  assign cons_two = consume(WinCntW'(slot_len[0]) + WinCntW'(slot_len[1]));
+
+  // Issue count as a select: 3 never occurs and is taken as 0.
+  assign cnt_sel = (issue_count_i == 2'd3) ? 2'd0 : issue_count_i;
+  assign cons_by[0] = '0;
+  assign cons_by[1] = cons_one;
+  assign cons_by[2] = cons_two;
+
+  assign free_lines = cons_by[cnt_sel].free_lines;
+  assign upd0 = cons_by[cnt_sel].upd0;
+  assign upd1 = cons_by[cnt_sel].upd1;
 
   // ------------------------------------------------------------------------------------------
   // Pointers and occupancy; a flush overrides consumption and the write
   // ------------------------------------------------------------------------------------------
+  // The head and the count are formed for each issue count; issue_count_i and the flush
+  // select last.
+  logic [PtrW-1:0]   head_by [3];
+  logic [FqCntW-1:0] cnt_by  [3];
+
+  for (genvar c = 0; c < 3; c++) begin : gen_ptr_by
+    assign head_by[c] = head_q + PtrW'(cons_by[c].free_lines);
+    assign cnt_by[c]  = cnt_q - FqCntW'(cons_by[c].free_lines) + FqCntW'(wr_valid);
+  end
+
   always_comb begin
     if (redirect_i.valid) begin
       head_d = '0;
       tail_d = '0;
       cnt_d  = '0;
     end else begin
-      head_d = head_q + PtrW'(free_lines);
+      head_d = head_by[cnt_sel];
       tail_d = tail_q + PtrW'(wr_valid);
-      cnt_d  = cnt_q - FqCntW'(free_lines) + FqCntW'(wr_valid);
+      cnt_d  = cnt_by[cnt_sel];
     end
   end
 
@@ -356,14 +383,25 @@ module od_align
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (wr_valid && (tail_q == PtrW'(e))) begin
-        first_q[e] <= wr_first;
-      end else if (upd0 && (head_q == PtrW'(e))) begin
-        first_q[e] <= upd0_first;
-      end else if (upd1 && (head_next == PtrW'(e))) begin
-        first_q[e] <= upd1_first;
+    // The entry's next first halfword for each issue count; issue_count_i selects.
+    logic [HwIdxW-1:0] first_by[3];
+
+    for (genvar c = 0; c < 3; c++) begin : gen_first_by
+      always_comb begin
+        if (wr_valid && (tail_q == PtrW'(e))) begin
+          first_by[c] = wr_first;
+        end else if (cons_by[c].upd0 && (head_q == PtrW'(e))) begin
+          first_by[c] = cons_by[c].upd0_first;
+        end else if (cons_by[c].upd1 && (head_next == PtrW'(e))) begin
+          first_by[c] = cons_by[c].upd1_first;
+        end else begin
+          first_by[c] = first_q[e];
+        end
       end
+    end
+
+    always_ff @(posedge clk_i) begin
+      first_q[e] <= first_by[cnt_sel];
     end
   end
 

@@ -43,13 +43,24 @@ module od_agu
   localparam logic [2:0] SubPget = 3'd5;
   localparam logic [2:0] SubPmode = 3'd4;
 
+  // n is the pointer after one modify (modify of p, m, b, l, mode), kept with the fields so
+  // that a pre-modify address and a post/pre-modify update are a register read: the modify
+  // of a new value is formed when the value is written (at the end of E1, off the LSU path).
   typedef struct packed {
     logic [31:0] p;
     logic [31:0] m;
     logic [31:0] b;
     logic [31:0] l;
     logic [1:0]  mode;
+    logic [31:0] n;
   } ptr_t;
+
+  // The update with the modify of each new pointer record, so that both files keep n.
+  typedef struct packed {
+    od_ptr_upd_t u;
+    logic [31:0] nxt_x;
+    logic [31:0] nxt_y;
+  } upd_t;
 
   ptr_t spec_q [NUM_PTR];
   ptr_t spec_d [NUM_PTR];
@@ -59,40 +70,81 @@ module od_agu
   // ------------------------------------------------------------------------------------------
   // Modify by the modifier in the pointer's mode
   // ------------------------------------------------------------------------------------------
-  function automatic logic [31:0] modify(input ptr_t r);
-    logic [31:0] t;
+  // Modulo: t = p + m; t -= l when t >= b + l; then t += l when t < b (32-bit wrapping sums
+  // and unsigned compares). Written as add-then-compare this is five carry chains in series;
+  // here the three candidates (p + m, p + m - l, p + m + l) and the three compares are formed
+  // in parallel from the operands, and the compares of wrapped sums are read from the upper
+  // bits of exact sums (36-bit signed) corrected by the carries of the wrapped ones:
+  // for A = sum mod 2^32 and B = sum' mod 2^32, A - B lies in (-2^32, 2^32), so A >= B exactly
+  // when floor((sum - sum') / 2^32) equals floor(sum / 2^32) - floor(sum' / 2^32).
+  function automatic logic [31:0] modulo(input logic [31:0] p, input logic [31:0] m,
+                                         input logic [31:0] b, input logic [31:0] l);
+    logic signed [35:0] pm;       // p + m
+    logic signed [35:0] pml;      // p + m - l
+    logic [31:0]        pmpl;     // p + m + l, wrapped
+    logic signed [3:0]  k_pm;     // floor(sum / 2^32) of the sums
+    logic signed [3:0]  k_bl;
+    logic signed [3:0]  k_pml;
+    logic signed [3:0]  k_pmb;
+    logic signed [3:0]  k_pmlb;
+    logic               ge_end;   // (p + m) >= (b + l)
+    logic               lt_b;     // (p + m) < b
+    logic               lt_b_sub; // (p + m - l) < b
+    pm = 36'(p) + 36'(m);
+    pml = 36'(p) + 36'(m) - 36'(l);
+    pmpl = p + m + l;
+    k_pm = pm[35:32];
+    k_pml = pml[35:32];
+    k_bl = 4'((36'(b) + 36'(l)) >> 32);
+    k_pmb = 4'((36'(p) + 36'(m) - 36'(b)) >> 32);
+    k_pmlb = 4'((36'(p) + 36'(m) - 36'(l) - 36'(b)) >> 32);
+    ge_end = (k_pmlb == (k_pm - k_bl));
+    lt_b = (k_pmb != k_pm);
+    lt_b_sub = (k_pmlb != k_pml);
+    if (ge_end) begin
+      return lt_b_sub ? pm[31:0] : pml[31:0];
+    end
+    return lt_b ? pmpl : pm[31:0];
+  endfunction
+
+  // Bit-reversed: the carry of the masked sum runs from the top bit of the mask down to bit 0,
+  // which is an ordinary sum of the bit-reversed masked operands (no carry enters the masked
+  // field from the zero bits below it in reversed order).
+  function automatic logic [31:0] bitrev(input logic [31:0] p, input logic [31:0] m,
+                                         input logic [31:0] b, input logic [31:0] l);
     logic [31:0] off;
     logic [31:0] mask;
+    logic [31:0] rev_off;
+    logic [31:0] rev_m;
+    logic [31:0] rev_mask;
+    logic [31:0] rev_sum;
     logic [31:0] sum;
-    logic        carry;
-    t = r.p + r.m;
-    if ((r.mode == PMODE_MODULO) && (r.l != '0)) begin
-      if (t >= r.b + r.l) begin
-        t = t - r.l;
-      end
-      if (t < r.b) begin
-        t = t + r.l;
-      end
-    end else if ((r.mode == PMODE_BITREV) && (r.l != '0)) begin
-      // mask: the bits below the highest set bit of l. The carry runs from the top bit of
-      // the mask down to bit 0 and leaves at bit 0.
-      off = r.p - r.b;
-      for (int i = 0; i < 32; i++) begin
-        mask[i] = (i < 31) ? |(r.l >> (i + 1)) : 1'b0;
-      end
-      carry = 1'b0;
-      sum = off;
-      for (int i = 31; i >= 0; i--) begin
-        if (mask[i]) begin
-          sum[i] = off[i] ^ r.m[i] ^ carry;
-          carry = (off[i] & r.m[i]) | (off[i] & carry) | (r.m[i] & carry);
-        end else begin
-          carry = 1'b0;
-        end
-      end
-      t = r.b + sum;
+    off = p - b;
+    // mask: the bits below the highest set bit of l.
+    for (int i = 0; i < 32; i++) begin
+      mask[i] = (i < 31) ? |(l >> (i + 1)) : 1'b0;
     end
-    return t;
+    for (int i = 0; i < 32; i++) begin
+      rev_off[i] = off[31-i];
+      rev_m[i] = m[31-i];
+      rev_mask[i] = mask[31-i];
+    end
+    rev_sum = (rev_off & rev_mask) + (rev_m & rev_mask);
+    for (int i = 0; i < 32; i++) begin
+      sum[i] = mask[i] ? rev_sum[31-i] : off[i];
+    end
+    return b + sum;
+  endfunction
+
+  function automatic logic [31:0] modify(input logic [31:0] p, input logic [31:0] m,
+                                         input logic [31:0] b, input logic [31:0] l,
+                                         input logic [1:0] mode);
+    if ((mode == PMODE_MODULO) && (l != '0)) begin
+      return modulo(p, m, b, l);
+    end else if ((mode == PMODE_BITREV) && (l != '0)) begin
+      return bitrev(p, m, b, l);
+    end
+    return p + m;
   endfunction
 
   // ------------------------------------------------------------------------------------------
@@ -102,12 +154,30 @@ module od_agu
   ptr_t        rec_y;
   logic [31:0] mod_x;
   logic [31:0] mod_y;
-  od_ptr_upd_t e1_upd;
+  logic [31:0] cfg_val;
+  logic [31:0] cfg_p;    // X record after the set-up write
+  logic [31:0] cfg_m;
+  logic [31:0] cfg_b;
+  logic [31:0] cfg_l;
+  logic [1:0]  cfg_mode;
+  logic [31:0] nxt_step_x;
+  logic [31:0] nxt_step_y;
+  logic [31:0] nxt_cfg_x;
+  upd_t        e1_upd;
 
-  assign rec_x = spec_q[e1_ptr_x_i];
-  assign rec_y = spec_q[e1_ptr_y_i];
-  assign mod_x = modify(rec_x);
-  assign mod_y = modify(rec_y);
+  // The pointer records are read through a decoded (one-hot) select: each select line then
+  // drives one record rather than the many multiplexers of an index, which keeps its fanout
+  // and buffering short.
+  always_comb begin
+    rec_x = '0;
+    rec_y = '0;
+    for (int unsigned i = 0; i < NUM_PTR; i++) begin
+      rec_x = rec_x | ({$bits(ptr_t){e1_ptr_x_i == 3'(i)}} & spec_q[i]);
+      rec_y = rec_y | ({$bits(ptr_t){e1_ptr_y_i == 3'(i)}} & spec_q[i]);
+    end
+  end
+  assign mod_x = rec_x.n;
+  assign mod_y = rec_y.n;
 
   always_comb begin
     unique case (e1_amode_i)
@@ -120,24 +190,48 @@ module od_agu
   assign e1_addr_y_o = rec_y.p;
   assign e1_pget_o = rec_x.p;
 
+  // Set-up value; mode 3 is reserved and taken as linear.
+  assign cfg_val = (e1_sub_i == SubPmode) ?
+                   {30'h0, (e1_rs1_i[1:0] == 2'd3) ? PMODE_LINEAR : e1_rs1_i[1:0]} : e1_rs1_i;
+
+  // The modify of each record the instruction may write: after a post/pre-modify (from the
+  // registered n, early in the cycle) and after a set-up write (from rs1).
+  always_comb begin
+    cfg_p = rec_x.p;
+    cfg_m = rec_x.m;
+    cfg_b = rec_x.b;
+    cfg_l = rec_x.l;
+    cfg_mode = rec_x.mode;
+    unique case (od_ptr_field_e'(e1_sub_i))
+      PF_M: cfg_m = cfg_val;
+      PF_B: cfg_b = cfg_val;
+      PF_L: cfg_l = cfg_val;
+      PF_MODE: cfg_mode = cfg_val[1:0];
+      default: cfg_p = cfg_val;
+    endcase
+  end
+
+  assign nxt_step_x = modify(rec_x.n, rec_x.m, rec_x.b, rec_x.l, rec_x.mode);
+  assign nxt_step_y = modify(rec_y.n, rec_y.m, rec_y.b, rec_y.l, rec_y.mode);
+  assign nxt_cfg_x = modify(cfg_p, cfg_m, cfg_b, cfg_l, cfg_mode);
+
   always_comb begin
     e1_upd = '0;
-    e1_upd.idx_x = e1_ptr_x_i;
-    e1_upd.idx_y = e1_ptr_y_i;
-    e1_upd.field_x = PF_P;
-    e1_upd.val_x = mod_x;
-    e1_upd.val_y = mod_y;
+    e1_upd.u.idx_x = e1_ptr_x_i;
+    e1_upd.u.idx_y = e1_ptr_y_i;
+    e1_upd.u.field_x = PF_P;
+    e1_upd.u.val_x = mod_x;
+    e1_upd.u.val_y = mod_y;
+    e1_upd.nxt_x = nxt_step_x;
+    e1_upd.nxt_y = nxt_step_y;
     if (e1_access_i) begin
-      e1_upd.we_x = (e1_amode_i == AMODE_PTR_POST) || (e1_amode_i == AMODE_PTR_PRE);
-      e1_upd.we_y = e1_dual_i && e1_sub_i[1];
+      e1_upd.u.we_x = (e1_amode_i == AMODE_PTR_POST) || (e1_amode_i == AMODE_PTR_PRE);
+      e1_upd.u.we_y = e1_dual_i && e1_sub_i[1];
     end else if (e1_cfg_i && (e1_sub_i != SubPget)) begin
-      e1_upd.we_x = 1'b1;
-      e1_upd.field_x = od_ptr_field_e'(e1_sub_i);
-      e1_upd.val_x = e1_rs1_i;
-      if (e1_sub_i == SubPmode) begin
-        // Mode 3 is reserved and taken as linear.
-        e1_upd.val_x = {30'h0, (e1_rs1_i[1:0] == 2'd3) ? PMODE_LINEAR : e1_rs1_i[1:0]};
-      end
+      e1_upd.u.we_x = 1'b1;
+      e1_upd.u.field_x = od_ptr_field_e'(e1_sub_i);
+      e1_upd.u.val_x = cfg_val;
+      e1_upd.nxt_x = nxt_cfg_x;
     end
   end
 
@@ -146,11 +240,11 @@ module od_agu
   // ------------------------------------------------------------------------------------------
   logic        e2_valid_q;
   logic        w_valid_q;
-  od_ptr_upd_t e2_upd_q;
-  od_ptr_upd_t w_upd_q;
+  upd_t        e2_upd_q;
+  upd_t        w_upd_q;
   logic        e1_write;
 
-  assign e1_write = e1_fire_i && (e1_upd.we_x || e1_upd.we_y);
+  assign e1_write = e1_fire_i && (e1_upd.u.we_x || e1_upd.u.we_y);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -174,20 +268,22 @@ module od_agu
   // ------------------------------------------------------------------------------------------
   // Pointer files
   // ------------------------------------------------------------------------------------------
-  function automatic ptr_t apply(input ptr_t r, input logic [2:0] idx, input od_ptr_upd_t u);
+  function automatic ptr_t apply(input ptr_t r, input logic [2:0] idx, input upd_t w);
     ptr_t t;
     t = r;
-    if (u.we_x && (u.idx_x == idx)) begin
-      unique case (u.field_x)
-        PF_M: t.m = u.val_x;
-        PF_B: t.b = u.val_x;
-        PF_L: t.l = u.val_x;
-        PF_MODE: t.mode = u.val_x[1:0];
-        default: t.p = u.val_x;
+    if (w.u.we_x && (w.u.idx_x == idx)) begin
+      unique case (w.u.field_x)
+        PF_M: t.m = w.u.val_x;
+        PF_B: t.b = w.u.val_x;
+        PF_L: t.l = w.u.val_x;
+        PF_MODE: t.mode = w.u.val_x[1:0];
+        default: t.p = w.u.val_x;
       endcase
+      t.n = w.nxt_x;
     end
-    if (u.we_y && (u.idx_y == idx)) begin
-      t.p = u.val_y;
+    if (w.u.we_y && (w.u.idx_y == idx)) begin
+      t.p = w.u.val_y;
+      t.n = w.nxt_y;
     end
     return t;
   endfunction
@@ -238,7 +334,7 @@ module od_agu
   // The two pointers of a dual-load update differ.
   a_dual_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (!(e1_upd.we_x && e1_upd.we_y) || (e1_upd.idx_x != e1_upd.idx_y)));
+    (!(e1_upd.u.we_x && e1_upd.u.we_y) || (e1_upd.u.idx_x != e1_upd.u.idx_y)));
   // The update pipeline is always known.
   a_known_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!$isunknown({e2_valid_q, w_valid_q})));

@@ -44,7 +44,7 @@ module od_issue
   // issue
   output logic [1:0]        issue_count_o,
   output logic [NUM_SLOTS-1:0] pipe_valid_o,  // pipe p receives an instruction
-  output logic [NUM_SLOTS-1:0] pipe_sel_o,    // index of the D instruction for pipe p
+  output logic [NUM_SLOTS-1:0] pipe_sel_o,    // D instruction for pipe p (when pipe_valid_o[p])
   output logic              p1_older_o,       // pipe 1 holds the older (or only) instruction
   // traps detected in D
   output logic [NUM_SLOTS-1:0] d_exc_o,
@@ -277,12 +277,20 @@ module od_issue
   // ------------------------------------------------------------------------------------------
   // Pairing and steering
   // ------------------------------------------------------------------------------------------
+  // The E1 hold and the flush of D arrive late in the cycle (the hold from the LSU's address,
+  // store-buffer and TCM-grant decision; the flush from branch resolution), so the issue
+  // decision is formed without them and they only gate the outputs.
   logic issue_older;
   logic pair_straight;  // older to pipe 0, younger to pipe 1
   logic pair_crossed;   // older to pipe 1, younger to pipe 0
   logic pair;
+  logic go;             // D advances this cycle
+  logic [1:0]           count_go;
+  logic [NUM_SLOTS-1:0] pipe_valid_go;
+  logic                 p1_older_go;
 
-  assign issue_older = older.valid && !blocked[0] && !e1_hold_i && !flush_i;
+  assign go = !e1_hold_i && !flush_i;
+  assign issue_older = older.valid && !blocked[0];
   assign pair_straight = fits0[0] && fits1[1];
   assign pair_crossed = fits1[0] && fits0[1];
   assign pair = issue_older && younger.valid && !alone[0] && !alone[1] &&
@@ -290,29 +298,33 @@ module od_issue
                 !blocked[1] && !younger_div;
 
   always_comb begin
-    pipe_valid_o = '0;
+    pipe_valid_go = '0;
     pipe_sel_o = '0;
-    p1_older_o = 1'b0;
-    issue_count_o = 2'd0;
+    p1_older_go = 1'b0;
+    count_go = 2'd0;
     if (pair) begin
-      issue_count_o = 2'd2;
-      pipe_valid_o = 2'b11;
+      count_go = 2'd2;
+      pipe_valid_go = 2'b11;
       if (pair_straight) begin
         pipe_sel_o = 2'b10;
       end else begin
         pipe_sel_o = 2'b01;
-        p1_older_o = 1'b1;
+        p1_older_go = 1'b1;
       end
     end else if (issue_older) begin
-      issue_count_o = 2'd1;
+      count_go = 2'd1;
       if (fits0[0]) begin
-        pipe_valid_o = 2'b01;
+        pipe_valid_go = 2'b01;
       end else begin
-        pipe_valid_o = 2'b10;
-        p1_older_o = 1'b1;
+        pipe_valid_go = 2'b10;
+        p1_older_go = 1'b1;
       end
     end
   end
+
+  assign issue_count_o = go ? count_go : 2'd0;
+  assign pipe_valid_o = go ? pipe_valid_go : '0;
+  assign p1_older_o = go && p1_older_go;
 
   // ------------------------------------------------------------------------------------------
   // Assertions

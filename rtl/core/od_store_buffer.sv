@@ -135,13 +135,11 @@ module od_store_buffer
   assign drain_wdata_o = wdata_q[head_q];
 
   // ------------------------------------------------------------------------------------------
-  // Forwarding: entries are visited from the oldest to the youngest so that the youngest
+  // Forwarding data: entries are visited from the oldest to the youngest so that the youngest
   // writer of each byte wins. The loop is over a fixed number of flop entries.
   // ------------------------------------------------------------------------------------------
-  function automatic logic [35:0] lookup(input logic tcm, input logic [29:0] waddr);
-    logic [3:0]  covered;
+  function automatic logic [31:0] lookup_data(input logic tcm, input logic [29:0] waddr);
     logic [31:0] data;
-    covered = '0;
     data = '0;
     for (int unsigned k = 0; k < Entries; k++) begin
       idx_t idx;
@@ -149,20 +147,43 @@ module od_store_buffer
       if ((cnt_t'(k) < count_q) && (tcm_q[idx] == tcm) && (waddr_q[idx] == waddr)) begin
         for (int unsigned b = 0; b < 4; b++) begin
           if (be_q[idx][b]) begin
-            covered[b] = 1'b1;
             data[8*b+:8] = wdata_q[idx][8*b+:8];
           end
         end
       end
     end
-    return {covered, data};
+    return data;
+  endfunction
+
+  // Byte coverage, which decides hit and partial (and through them the E1 hold): age plays no
+  // part, so each entry is compared in place, qualified by its valid bit (formed from the
+  // registered head and count, off the path of the late lookup address).
+  logic [Entries-1:0] ent_valid;
+
+  for (genvar e = 0; e < Entries; e++) begin : gen_ent_valid
+    idx_t age;
+    assign age = idx_t'(e) - head_q;
+    assign ent_valid[e] = (cnt_t'(age) < count_q);
+  end
+
+  function automatic logic [3:0] lookup_cover(input logic tcm, input logic [29:0] waddr);
+    logic [3:0] cov;
+    cov = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (ent_valid[e] && (tcm_q[e] == tcm) && (waddr_q[e] == waddr)) begin
+        cov = cov | be_q[e];
+      end
+    end
+    return cov;
   endfunction
 
   logic [3:0] covered;
   logic [3:0] covered2;
 
-  assign {covered, lookup_wdata_o} = lookup(lookup_tcm_i, lookup_waddr_i);
-  assign {covered2, lookup2_wdata_o} = lookup(lookup2_tcm_i, lookup2_waddr_i);
+  assign lookup_wdata_o = lookup_data(lookup_tcm_i, lookup_waddr_i);
+  assign lookup2_wdata_o = lookup_data(lookup2_tcm_i, lookup2_waddr_i);
+  assign covered = lookup_cover(lookup_tcm_i, lookup_waddr_i);
+  assign covered2 = lookup_cover(lookup2_tcm_i, lookup2_waddr_i);
 
   assign lookup_hit_o = (lookup_be_i != '0) && ((lookup_be_i & ~covered) == '0);
   assign lookup_partial_o = ((lookup_be_i & covered) != '0) && !lookup_hit_o;

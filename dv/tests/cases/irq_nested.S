@@ -35,7 +35,8 @@ act2:
   .endr
   ret
 act7:
-  irq_wr OD_IRQ_SRC_CFG(8), (OD_IRQ_CFG_PRIO(2) | OD_IRQ_CFG_MLIMIT(8) | OD_IRQ_CFG_MSTEP(1) | OD_IRQ_CFG_MEN | OD_IRQ_CFG_MPERIOD(8))
+  irq_wr OD_IRQ_SRC_CFG(8), (OD_IRQ_CFG_PRIO(2) | OD_IRQ_CFG_MLIMIT(8) | OD_IRQ_CFG_MSTEP(1) | \
+                            OD_IRQ_CFG_MEN | OD_IRQ_CFG_MPERIOD(8))
   irq_set 8
   .rept 100
   nop

@@ -80,7 +80,8 @@ act3:
   ret
 act4:
   mark 4
-  irq_wr OD_IRQ_SRC_CFG(9), (OD_IRQ_CFG_PRIO(1) | OD_IRQ_CFG_MLIMIT(7) | OD_IRQ_CFG_MSTEP(6) | OD_IRQ_CFG_MEN | OD_IRQ_CFG_MPERIOD(40))
+  irq_wr OD_IRQ_SRC_CFG(9), (OD_IRQ_CFG_PRIO(1) | OD_IRQ_CFG_MLIMIT(7) | OD_IRQ_CFG_MSTEP(6) | \
+                            OD_IRQ_CFG_MEN | OD_IRQ_CFG_MPERIOD(40))
   irq_set 9
   irq_set 5
   .rept 400
