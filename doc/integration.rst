@@ -93,12 +93,20 @@ values and their inputs are ignored.
    * - ``axi_slv_resp_o``
      - all zero: no ready, no valid. A master that starts a transaction waits forever; load
        programs by the TCM backdoor in simulation.
-   * - ``apb_resp_o``
-     - ``pready`` = 1, ``pslverr`` = 1, ``prdata`` = 0 for every access
    * - ``irq_i``
      - not sampled
-   * - ``core_halted_o``
-     - 0
+
+Debug port
+----------
+
+``apb_req_i``/``apb_resp_o`` reach the debug unit (register map and timing in the debug-unit
+chapter): halt, resume and single step, breakpoints, GPR and resume-pc access, memory
+access to the ITCM and the X and Y DTCMs, and loop-buffer inspection. ``core_halted_o`` is
+high while the core is halted by the debug unit. The debugger's memory accesses share each
+TCM's slave port with the AXI slave behind a fixed-priority multiplexer: the AXI slave wins,
+so a debugger access waits while AXI traffic uses that TCM. Watchpoints and the EBREAK halt
+are accepted by the register map but not acted on in this release, and register spaces
+other than GPR and the resume pc answer PSLVERR.
 
 Clocks
 ======
@@ -148,12 +156,13 @@ Clock-domain crossings
    * - APB response, core to debug
      - ``od_handshake_cdc``
      - read data and error, same protocol
-   * - halt, resume, step requests
-     - ``od_pulse_cdc``
-     - toggle synchronizer
-   * - halted status
-     - ``od_sync``
-     - level
+   * - debug status (halted, cause, counts)
+     - ``od_handshake_cdc``
+     - the response crossing above, also sent whenever the status changes; halt, resume
+       and step are commands on the request crossing
+   * - debug crossing reset
+     - ``od_reset_sync``, one per domain
+     - the AND of the two synchronized resets, released in each domain
    * - ``irq_i`` into ``clk_i``
      - ``od_sync`` per source
      - level; an edge-configured source must stay high for at least two ``clk_i`` cycles

@@ -16,3 +16,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/od_pkg.sv" -match "*function variabl
 // Testbench only: the program loader writes the behavioural TCM RAM arrays hierarchically
 // while reset holds the core, which Verilator reports as a second driver of the array.
 lint_off -rule MULTIDRIVEN -file "*rtl/common/od_ram_1p.sv" -match "*od_tb_top.*mem_q*"
+
+// Testbench only: the top-level testbench starts the two reset synchronizers of od_top out of
+// reset (force and release before the resets fall), so that the debug unit's crossing reset,
+// their AND, falls with an edge whatever the random initial state.
+lint_off -rule MULTIDRIVEN -file "*rtl/common/od_reset_sync.sv" -match "*chain_q*"

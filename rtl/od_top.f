@@ -11,6 +11,7 @@ rtl/pkg/od_bus_pkg.sv
 -f rtl/hwloop/od_hwloop.f
 -f rtl/fetch/od_fetch.f
 -f rtl/align/od_align.f
+-f rtl/debug/od_debug.f
 -f rtl/core/od_core.f
 rtl/top/od_top.sv
 rtl/top/od_top_sensor_hub.sv

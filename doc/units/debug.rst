@@ -3,9 +3,13 @@ Debug unit
 ==========
 
 Status: unit built and unit-tested (``rtl/debug``: ``od_debug`` with ``od_debug_core``;
-testbench ``dv/unit/debug``); not yet connected in ``od_top``, whose APB port still answers
-every access with PSLVERR. The core-side behaviour listed under "Core-side requirements" is
-not built yet: it belongs to the core and is added when the unit is connected.
+testbench ``dv/unit/debug``) and connected in ``od_top``: APB port, ``core_halted_o``, the
+core's run control (``od_dbg_ctrl`` in the core), the loop buffer's debug read port and the
+TCM slave ports. Built in the core: halt, resume, single step, breakpoints, GPR and resume-pc
+access, memory access to the three TCMs, loop-buffer inspection. Not built yet (see
+"Core-side integration"): watchpoints, the EBREAK halt, and register spaces other than GPR
+and the resume pc; the debug unit accepts their settings, and the core refuses the other
+register spaces (PSLVERR).
 
 Function
 ========
@@ -229,39 +233,62 @@ a TCM slave-port arbiter, and the align unit.
      - set and way from registers; the loop buffer's combinational outputs are sampled one
        cycle later, while ``lb_dbg_req_o`` is high (the align unit's ``dbg_lb_*`` ports)
 
-Core-side requirements
-======================
+Core-side integration
+=====================
 
-For the integration into the core (not built yet):
+``od_top`` connects the core-side interface: run control, the register port and the
+breakpoints to ``od_dbg_ctrl`` in the core, the memory port to the TCM slave ports (below),
+the loop-buffer port to the align unit's ``dbg_lb_*`` ports; ``rst_ni`` and ``dbg_rst_ni``
+are the outputs of ``od_top``'s two reset synchronizers, and ``core_halted_o`` is
+``halted_i``. The table lists the required behaviour; the last column says what is built.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 16 40 44
 
    * - Event
      - Effect
+     - Built
    * - halt request
      - issue stops at the next instruction boundary; E1, E2 and W drain (a divide in E1
        completes); ``halted_pc_i`` = next pc; interrupts are not taken while halted
+     - yes: D issues nothing from the request on; halted once E1, E2, W, the store buffer
+       and the posted AXI writes are empty and the align unit presents the next
+       instruction, whose pc is the halted pc; the interrupt request is masked from the halt
+       request to the resume
    * - resume
      - fetch restarts at the halted pc (as written through ``DBG_DPC``)
+     - yes: the cycle after the pulse redirects the front end to the halted pc (loop state
+       restored as for any redirect); ``DBG_DPC`` writes go to the halted pc (bit 0 cleared)
    * - step
      - exactly one instruction executes and retires (or traps: then the halted pc is the
        handler), interrupts masked during the step, then halt with cause step
+     - yes: after the redirect, slot 0 alone may issue, once; then the drain above
    * - step across a loop end
      - the stepped last instruction commits with its back edge or exit; the halted pc is
        ``LPSTARTk`` or the fall-through
+     - yes (the front end's end-of-body detection; tested with the back edge)
    * - breakpoint
      - halt before the instruction at ``BP_ADDR[k]`` executes, every time it is reached (also
        inside loops); the first instruction after a resume or step is not checked, so
        stepping off a breakpoint executes it
+     - yes: compared with the pcs of both D instructions; a match in slot 1 lets slot 0
+       issue alone first; the lowest matching breakpoint number is the index
    * - watchpoint
      - halt after the load or store to the word at ``WP_ADDR[k]`` retires
+     - no: the settings are ignored by the core
    * - EBREAK
      - with ``ebreak_halt_o``: halt with cause EBREAK and the pc of the EBREAK; otherwise the
        breakpoint exception
+     - no: EBREAK always takes the breakpoint exception
    * - register and memory access
      - only while halted; a refused register or a memory fault fails the APB access
+     - GPRs (a dedicated read port and write port of the register file; a write takes
+       effect at the end of its acknowledge cycle, one-cycle acknowledge) and the resume pc;
+       every other space is refused. Memory: the three TCMs through their slave ports, each
+       behind a fixed-priority 2:1 multiplexer in ``od_top`` (the AXI slave first, the
+       debugger waits); any other address is granted at once and fails. A debugger write
+       into the ITCM invalidates its loop-buffer line like an AXI write
 
 Clock-domain crossing and resets
 ================================
@@ -308,9 +335,20 @@ mismatches`` (about 70,000 checks per run). Build and run::
     -f dv/unit/debug/od_debug_tb.f --top-module od_debug_tb --Mdir build/unit/debug
   build/unit/debug/Vod_debug_tb +verilator+rand+reset+2 +verilator+seed+1 +seed=1
 
-Run so far: both configurations, seeds 1 to 12, and seed 11 with each debug clock alone
+Top level (``make test``): ``dv/tests/cases/debug_run.S`` with the sequence
+``dv/env/od_dbg_sequence.svh`` on the APB agent, both configurations, every retired
+instruction compared with the reference model: a halt request while a hardware loop runs
+(cause, ``DBG_DPC`` equal to the model's next pc, GPR reads equal to the model's), a
+register access while running refused, a resume; a breakpoint on the loop's last
+instruction; GPR reads, a GPR write (the sequence tells the model with
+``od_model_set_reg``; the program checks the value), a memory read of a data word in the X
+DTCM; five single steps, across the loop end (the halted pc becomes the loop start) and
+through the body, each checked against the model's next pc; every loop-buffer entry read
+twice with equal results and the loop's line present; ``DBG_COUNT``; resume, and the program
+checks the loop's full count and completes. Not yet tested at the top level: memory writes
+(the model has no memory-write function for the debugger yet), ``DBG_DPC`` writes, a step
+into a trap, a breakpoint in slot 1.
+
+Unit runs so far: both configurations, seeds 1 to 12, and seed 11 with each debug clock alone
 (``+ratio=100``, ``+ratio=70``): no mismatch. Verilator ``-Wall`` and slang are clean on both
-configurations (sensor-hub through a wrapper), and Yosys elaboration finds no latch. Not yet
-in ``make test`` (the unit list and the Makefile's unit rule need the entry); not yet run at
-the top level, where ``dbg_halt_step``, ``dbg_access``, ``dbg_bp_wp`` and ``dbg_lb_read`` are
-planned.
+configurations (sensor-hub through a wrapper), and Yosys elaboration finds no latch.

@@ -22,5 +22,6 @@ package od_env_pkg;
   `include "od_irq_agent.svh"
   `include "od_env.svh"
   `include "od_test_base.svh"
+  `include "od_dbg_sequence.svh"
   `include "od_test_program.svh"
 endpackage

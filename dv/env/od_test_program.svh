@@ -1,7 +1,8 @@
 // od_test_program: runs one program to its end with every agent idle: the core executes
 // from the TCMs, each retired instruction is checked against the reference model, and the
 // program's own checks decide pass or fail through tohost. A program that defines the symbol
-// irq_agent_cfg gets a random interrupt schedule (stimulus). Plusargs:
+// irq_agent_cfg gets a random interrupt schedule (stimulus), one that defines dbg_loop_start,
+// dbg_loop_last and dbg_data the debug-unit scenario (od_dbg_sequence). Plusargs:
 //   +axi_mem_latency=MIN:MAX   latency of the memory behind the AXI master port (MIN,MAX is
 //                              accepted too, outside a tests.list line, which splits at commas)
 //   +axi_mem_ready=PCT         ready percentage of that memory (backpressure)
@@ -34,6 +35,9 @@ class od_test_program extends od_test_base;
     int unsigned level_mask;
     int unsigned seed;
     int unsigned events;
+    od_dbg_sequence dbg;
+    dbg = new(env);
+    if (dbg.enabled()) dbg.run();
     if (od_model_elf_symbol("irq_agent_cfg", addr) == 0) return;
     edge_mask = od_model_read_mem(addr);
     level_mask = od_model_read_mem(addr + 4);

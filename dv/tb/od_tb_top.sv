@@ -8,20 +8,22 @@
 // passes), at the first scoreboard mismatch, or when the cycle watchdog (+watchdog=N, in
 // core cycles after reset) fires. It prints "cycles=N retired=N compared=N" and PASS or
 // FAIL, and a failure ends with $fatal so that the simulator exits non-zero.
-// Plusargs: +elf=PATH (required), +watchdog=N, +trace=FILE (commit trace),
-// +load=axi: load through the AXI slave port after reset with fetch_enable_i low (default
-// +load=backdoor), +axi_readback: then read every loaded word back through AXI and check
-// SLVERR, +axi_traffic=incr|fixed: self-checking DMA bursts into a free TCM region while the
-// program runs (+axi_traffic_base=HEX, +axi_traffic_bytes=N, +axi_traffic_beats=N,
-// +axi_traffic_bank=B), +expect_wrap_conflict: fail unless a slave request met the core at
-// the program's modulo wrap (symbol wrap_ybuf_last). The AXI slave agent answers the master
-// port with the memory window AxiMemBase (AxiMemBytes), loaded from the ELF file; every other
-// address answers SLVERR. At the end of a passing test bus_error_o must be high exactly when
-// the reference model saw a store answered with an error.
-// CfgSel selects the configuration: 0 npu-control, 1 sensor-hub.
 module od_tb_top #(
   parameter int CfgSel = 0
 );
+
+  // Plusargs and configuration:
+  // Plusargs: +elf=PATH (required), +watchdog=N, +trace=FILE (commit trace),
+  // +load=axi: load through the AXI slave port after reset with fetch_enable_i low (default
+  // +load=backdoor), +axi_readback: then read every loaded word back through AXI and check
+  // SLVERR, +axi_traffic=incr|fixed: self-checking DMA bursts into a free TCM region while the
+  // program runs (+axi_traffic_base=HEX, +axi_traffic_bytes=N, +axi_traffic_beats=N,
+  // +axi_traffic_bank=B), +expect_wrap_conflict: fail unless a slave request met the core at
+  // the program's modulo wrap (symbol wrap_ybuf_last). The AXI slave agent answers the master
+  // port with the memory window AxiMemBase (AxiMemBytes), loaded from the ELF file; every other
+  // address answers SLVERR. At the end of a passing test bus_error_o must be high exactly when
+  // the reference model saw a store answered with an error.
+  // CfgSel selects the configuration: 0 npu-control, 1 sensor-hub.
   import od_pkg::*;
   import od_env_pkg::*;
 
@@ -424,7 +426,14 @@ module od_tb_top #(
     rst_n = 1'b1;
     dbg_rst_n = 1'b1;
     fetch_enable = 1'b0;
-    #100;
+    // The debug unit's crossing reset is the AND of the two synchronized resets: so that it
+    // falls with an edge too, both reset synchronizers start out of reset.
+    force u_top.u_rst_sync_core.chain_q = '1;
+    force u_top.u_rst_sync_dbg.chain_q = '1;
+    #1;
+    release u_top.u_rst_sync_core.chain_q;
+    release u_top.u_rst_sync_dbg.chain_q;
+    #99;
     rst_n = 1'b0;
     dbg_rst_n = 1'b0;
     tohost_hit = 1'b0;

@@ -5,8 +5,9 @@
 // Exceptions are precise: the older W instruction with an exception traps and the younger is
 // squashed; a younger one with an exception traps after the older retires. flush_o (trap,
 // mret, FENCE.I or a PMP CSR write, after which fetch is checked again) squashes E2, E1, D
-// and the front end in the same cycle and redirects fetch to flush_pc_o. Combinational from the W registers; the CSR file updates at the end of
-// the cycle. The DSP-extension CSRs DSPSTAT and DSPFLAGS are held by the branch file. The
+// and the front end in the same cycle and redirects fetch to flush_pc_o. Combinational from
+// the W registers; the CSR file updates at the end of the cycle. The DSP-extension CSRs DSPSTAT
+// and DSPFLAGS are held by the branch file. The
 // exception flags of the FP instruction retiring in W go to fflags (fflags_acc_*); frm_o is
 // the dynamic rounding mode for issue and E1.
 // Interrupts (od_trap): an entry is taken after this cycle's retiring instructions when W

@@ -18,4 +18,5 @@ rtl/core/od_trap.sv
 rtl/core/od_csr.sv
 rtl/core/od_commit.sv
 rtl/core/od_issue.sv
+rtl/core/od_dbg_ctrl.sv
 rtl/core/od_core.sv

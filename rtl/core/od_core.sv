@@ -15,16 +15,6 @@
 // instructions: one stall at distance 1; MAC to MAC on one accumulator: none; CSR read: two;
 // FPU results (FP or integer, written at W, read in D): two. A mispredict in E1 redirects the
 // front end in the same cycle (redirect_o), a trap, mret or FENCE.I at W likewise. Only D and
-// E1 stall. Interrupts (od_commit, od_trap): the controller's request is taken at W after the
-// cycle's retiring instructions and flushes E2, E1, D and the front end; the shadow stack
-// saves the loop registers, the branch file and the accumulators (loops inactive). The LSU
-// reaches the controller's registers through periph_req_o, and everything outside the TCMs
-// and that region through the bus interface unit (biu_req_o). PMP (od_pmp): its CSRs through
-// the CSR file at W (a write flushes and refetches), the load and store checks in E1 (access
-// faults with mtval the address) and the check of the fetch line in F2 (pmp_if_*), all under
-// the current privilege. WFI retires as a no-operation:
-// sleeping_o stays 0. rvfi_o (od_retire) reports the instructions that left W in the
-// previous cycle.
 module od_core
   import od_pkg::*;
   import od_core_pkg::*;
@@ -69,14 +59,48 @@ module od_core
   output logic [5:0]            irq_ack_id_o,
   output logic                  irq_done_o,
   output logic [5:0]            irq_done_id_o,
+  // debug unit: run control, register port, breakpoints (od_dbg_ctrl)
+  input  logic                 dbg_halt_req_i,
+  input  logic                 dbg_resume_req_i,
+  input  logic                 dbg_step_req_i,
+  output logic                 dbg_halted_o,
+  output logic [31:0]          dbg_halted_pc_o,
+  output od_debug_pkg::od_dbg_cause_e dbg_halt_cause_o,
+  output logic [od_debug_pkg::DBG_IDX_W-1:0] dbg_halt_index_o,
+  input  logic                 dbg_reg_req_i,
+  input  logic                 dbg_reg_we_i,
+  input  od_debug_pkg::od_dbg_space_e dbg_reg_space_i,
+  input  logic [11:0]          dbg_reg_addr_i,
+  input  logic [31:0]          dbg_reg_wdata_i,
+  output logic [31:0]          dbg_reg_rdata_o,
+  output logic                 dbg_reg_ack_o,
+  output logic                 dbg_reg_err_o,
+  input  logic [31:0]          dbg_bp_addr_i [Cfg.dbg_breakpoints],
+  input  logic [Cfg.dbg_breakpoints-1:0] dbg_bp_en_i,
   // status
   output logic            sleeping_o,   // WFI
   // retirement
   output od_rvfi_t        rvfi_o [NUM_SLOTS]
 );
 
-  localparam int unsigned NumRead = 4;
-  localparam int unsigned NumWrite = 3;
+  // Interrupts, peripheral and bus access, PMP, WFI and debug:
+  // E1 stall. Interrupts (od_commit, od_trap): the controller's request is taken at W after the
+  // cycle's retiring instructions and flushes E2, E1, D and the front end; the shadow stack
+  // saves the loop registers, the branch file and the accumulators (loops inactive). The LSU
+  // reaches the controller's registers through periph_req_o, and everything outside the TCMs
+  // and that region through the bus interface unit (biu_req_o). PMP (od_pmp): its CSRs through
+  // the CSR file at W (a write flushes and refetches), the load and store checks in E1 (access
+  // faults with mtval the address) and the check of the fetch line in F2 (pmp_if_*), all under
+  // the current privilege. WFI retires as a no-operation:
+  // sleeping_o stays 0. Debug (od_dbg_ctrl): a halt request or a breakpoint at D stops issue,
+  // the core halts once E1, E2, W and the store buffer are empty, and resume and step redirect
+  // the front end to the halted pc; the debugger's GPR accesses use the last read and write
+  // ports of the register file. rvfi_o (od_retire) reports the instructions that left W in the
+  // previous cycle.
+
+  // The last read and write ports of the integer register file are the debugger's.
+  localparam int unsigned NumRead = 5;
+  localparam int unsigned NumWrite = 4;
 
   // ------------------------------------------------------------------------------------------
   // Signals crossing stages
@@ -113,15 +137,20 @@ module od_core
   logic [4:0]           frf_waddr [NUM_SLOTS];
   logic [31:0]          frf_wdata [NUM_SLOTS];
 
+  logic dbg_block;
+  logic dbg_single;
+  logic dbg_irq_mask;
+
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : gen_decode
     od_decoder u_decoder (
       .instr_i (instr_i[i]),
       .dec_o   (dec_raw[i])
     );
 
+    // The debug run control blocks issue (both slots) or lets slot 0 issue alone.
     always_comb begin
       dec[i] = dec_raw[i];
-      dec[i].valid = instr_i[i].valid;
+      dec[i].valid = instr_i[i].valid && !dbg_block && !((i == 1) && dbg_single);
     end
 
     assign rf_raddr[2*i] = dec[i].rs1;
@@ -986,7 +1015,7 @@ module od_core
     .frm_o         (frm),
     .lp_flush_i         (lp_flush),
     .lp_flush_pc_i      (lp_flush_pc),
-    .irq_valid_i        (irq_valid_i),
+    .irq_valid_i        (irq_valid_i && !dbg_irq_mask),
     .irq_id_i           (irq_id_i),
     .irq_level_i        (irq_level_i),
     .irq_cur_level_o    (irq_cur_level_o),
@@ -1043,6 +1072,7 @@ module od_core
   assign lp_flush_pc = (retire[1] && !w_p1_older_q) ? w_q[1].next_pc :
                        (lp_w_back ? lp_w_target : w_q[0].next_pc);
   assign flush_w = commit_flush || lp_flush;
+
   assign flush_w_pc = lp_flush ? lp_flush_pc : commit_flush_pc;
   assign lp_w_pc[0] = w_q[0].pc;
   assign lp_w_pc[1] = w_q[1].pc;
@@ -1117,11 +1147,66 @@ module od_core
   assign rf_wdata[2] = w_q[0].result2;
 
   // ------------------------------------------------------------------------------------------
+  // Debug run control: halt at an instruction boundary, resume, step, breakpoints, GPR access
+  // ------------------------------------------------------------------------------------------
+  logic                 dbg_idle;
+  logic                 dbg_redirect;
+  logic [31:0]          dbg_redirect_pc;
+  logic                 d_valid_u [NUM_SLOTS];
+  logic [31:0]          d_pc_u [NUM_SLOTS];
+
+  for (genvar i = 0; i < NUM_SLOTS; i++) begin : gen_dbg_d
+    assign d_valid_u[i] = instr_i[i].valid;
+    assign d_pc_u[i] = instr_i[i].pc;
+  end
+
+  assign dbg_idle = (e1_valid_q == '0) && (e2_valid_q == '0) && (w_valid_q == '0) && sb_empty &&
+                    !biu_wr_pending_i && !flush_w && !e1_redirect;
+
+  od_dbg_ctrl #(
+    .NumBp(Cfg.dbg_breakpoints)
+  ) u_dbg_ctrl (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .halt_req_i    (dbg_halt_req_i),
+    .resume_req_i  (dbg_resume_req_i),
+    .step_req_i    (dbg_step_req_i),
+    .halted_o      (dbg_halted_o),
+    .halted_pc_o   (dbg_halted_pc_o),
+    .halt_cause_o  (dbg_halt_cause_o),
+    .halt_index_o  (dbg_halt_index_o),
+    .bp_addr_i     (dbg_bp_addr_i),
+    .bp_en_i       (dbg_bp_en_i),
+    .d_valid_i     (d_valid_u),
+    .d_pc_i        (d_pc_u),
+    .issue_count_i (issue_count),
+    .d_block_o     (dbg_block),
+    .d_single_o    (dbg_single),
+    .idle_i        (dbg_idle),
+    .irq_mask_o    (dbg_irq_mask),
+    .redirect_o    (dbg_redirect),
+    .redirect_pc_o (dbg_redirect_pc),
+    .reg_req_i     (dbg_reg_req_i),
+    .reg_we_i      (dbg_reg_we_i),
+    .reg_space_i   (dbg_reg_space_i),
+    .reg_addr_i    (dbg_reg_addr_i),
+    .reg_wdata_i   (dbg_reg_wdata_i),
+    .reg_rdata_o   (dbg_reg_rdata_o),
+    .reg_ack_o     (dbg_reg_ack_o),
+    .reg_err_o     (dbg_reg_err_o),
+    .gpr_raddr_o   (rf_raddr[4]),
+    .gpr_rdata_i   (rf_rdata[4]),
+    .gpr_we_o      (rf_we[3]),
+    .gpr_waddr_o   (rf_waddr[3]),
+    .gpr_wdata_o   (rf_wdata[3])
+  );
+
+  // ------------------------------------------------------------------------------------------
   // Front-end redirect: W has priority over E1 (it is older).
   // ------------------------------------------------------------------------------------------
   always_comb begin
-    redirect_o.valid = flush_w || e1_redirect;
-    redirect_o.pc = flush_w ? flush_w_pc : e1_redirect_pc;
+    redirect_o.valid = flush_w || e1_redirect || dbg_redirect;
+    redirect_o.pc = flush_w ? flush_w_pc : (e1_redirect ? e1_redirect_pc : dbg_redirect_pc);
   end
 
   assign sleeping_o = 1'b0;

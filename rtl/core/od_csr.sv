@@ -12,19 +12,6 @@
 // pop or the return of a spill handler); tail_i (an mret that tail-chains) only sets mcause
 // and MIE = MPIE. SHSTAT, SHWSEL and SHWDATA are held by the trap unit (sh*_i, sh*_we_o).
 // mcycle counts every cycle; minstret counts the instructions retired by both slots
-// (instret_inc_i). A CSR write to a counter takes precedence over its increment.
-// fflags, frm and fcsr are held here. The FP instruction retiring in W accrues its exception
-// flags (fflags_acc_valid_i, fflags_acc_i) into fflags at the end of the cycle, in program
-// order; it never shares W with a CSR instruction (CSR instructions issue alone). frm_o is the
-// dynamic rounding mode, read by the FP instruction in E1 and checked in D (issue holds an FP
-// instruction with dynamic rounding while a CSR instruction on frm or fcsr is in flight).
-// DSPSTAT and DSPFLAGS of the DSP extension are held by the branch file: read through
-// dspstat_i/dspflags_i, written at the end of the cycle through dsp*_we_o and dsp_wdata_o.
-// The hardware-loop and loop-buffer CSRs (LPSTART0..LPCOUNT1, LBCTL) are held by the
-// hardware-loop unit: read through hwloop_rdata_i when hwloop_hit_i names one, written at the
-// end of the cycle through hwloop_we_o and dsp_wdata_o. The PMP CSRs (pmpcfg0..3,
-// pmpaddr0..15) are held by the PMP unit: read through pmp_rdata_i when pmp_hit_i names one,
-// written at the end of the cycle through pmp_we_o and dsp_wdata_o (the final value).
 module od_csr
   import od_pkg::*;
 #(
@@ -90,6 +77,21 @@ module od_csr
   output logic          dspflags_we_o,
   output logic [31:0]   dsp_wdata_o
 );
+
+  // FP, DSP-extension, hardware-loop and PMP CSRs:
+  // (instret_inc_i). A CSR write to a counter takes precedence over its increment.
+  // fflags, frm and fcsr are held here. The FP instruction retiring in W accrues its exception
+  // flags (fflags_acc_valid_i, fflags_acc_i) into fflags at the end of the cycle, in program
+  // order; it never shares W with a CSR instruction (CSR instructions issue alone). frm_o is the
+  // dynamic rounding mode, read by the FP instruction in E1 and checked in D (issue holds an FP
+  // instruction with dynamic rounding while a CSR instruction on frm or fcsr is in flight).
+  // DSPSTAT and DSPFLAGS of the DSP extension are held by the branch file: read through
+  // dspstat_i/dspflags_i, written at the end of the cycle through dsp*_we_o and dsp_wdata_o.
+  // The hardware-loop and loop-buffer CSRs (LPSTART0..LPCOUNT1, LBCTL) are held by the
+  // hardware-loop unit: read through hwloop_rdata_i when hwloop_hit_i names one, written at the
+  // end of the cycle through hwloop_we_o and dsp_wdata_o. The PMP CSRs (pmpcfg0..3,
+  // pmpaddr0..15) are held by the PMP unit: read through pmp_rdata_i when pmp_hit_i names one,
+  // written at the end of the cycle through pmp_we_o and dsp_wdata_o (the final value).
 
   // mstatus fields
   localparam int unsigned MstatusMie = 3;

@@ -16,22 +16,6 @@
 // load access fault (e2_err_o), taken at W.
 // W: w_commit_i marks the oldest uncommitted store committed; flush_i squashes the rest.
 // Committed stores drain in order to their TCM in cycles where the load path does not use it.
-// Core-local peripheral region (Cfg.periph_base, 64 KB: the interrupt controller's registers):
-// 32-bit accesses only (a byte or halfword access there is an access fault). A load reads the
-// register port from E1 (response in E2, err is a load access fault); it waits in E1 while an
-// older peripheral store is in E2 or W, so that it sees that write. A store bypasses the store
-// buffer and is written from W when it commits (the register acts one cycle later).
-// Everything outside the ITCM, the DTCMs and the peripheral region goes to the bus interface
-// unit (biu_*). An AXI load requests from E1 once no AXI store is in E2, W or waiting for its
-// grant and no earlier read is outstanding, holds E1 until its response returns (captured in
-// a register; E1 advances in the cycle after rvalid) and reads the captured beat in E2; err is
-// a precise load access fault. A load squashed while its read is outstanding leaves the read to
-// complete and its response is dropped. An AXI store bypasses the store buffer, waits in E1
-// while another AXI store is in E2, W or waiting, and is posted to the unit when it commits at
-// W (held in a register until granted). sb_empty_o also covers AXI stores not yet answered by
-// their B response, so a fence waits for them. PMP: a load or store that the PMP denies is an
-// access fault (after the misaligned check, before the region checks); the Y address of a
-// dual load is not checked.
 module od_lsu
   import od_pkg::*;
 #(
@@ -91,6 +75,24 @@ module od_lsu
   input  logic           pmp_ld_fault_i,
   input  logic           pmp_st_fault_i
 );
+
+  // Peripheral region, bus interface unit and PMP:
+  // Core-local peripheral region (Cfg.periph_base, 64 KB: the interrupt controller's registers):
+  // 32-bit accesses only (a byte or halfword access there is an access fault). A load reads the
+  // register port from E1 (response in E2, err is a load access fault); it waits in E1 while an
+  // older peripheral store is in E2 or W, so that it sees that write. A store bypasses the store
+  // buffer and is written from W when it commits (the register acts one cycle later).
+  // Everything outside the ITCM, the DTCMs and the peripheral region goes to the bus interface
+  // unit (biu_*). An AXI load requests from E1 once no AXI store is in E2, W or waiting for its
+  // grant and no earlier read is outstanding, holds E1 until its response returns (captured in
+  // a register; E1 advances in the cycle after rvalid) and reads the captured beat in E2; err is
+  // a precise load access fault. A load squashed while its read is outstanding leaves the read to
+  // complete and its response is dropped. An AXI store bypasses the store buffer, waits in E1
+  // while another AXI store is in E2, W or waiting, and is posted to the unit when it commits at
+  // W (held in a register until granted). sb_empty_o also covers AXI stores not yet answered by
+  // their B response, so a fence waits for them. PMP: a load or store that the PMP denies is an
+  // access fault (after the misaligned check, before the region checks); the Y address of a
+  // dual load is not checked.
 
   localparam int unsigned PeriphBytes = 64 * 1024;
 

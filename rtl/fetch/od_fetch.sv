@@ -16,15 +16,6 @@
 // through the bus interface unit (biu_req_o, gnt in the request cycle, rvalid after a variable
 // latency, in order): one line read at a time, F2 waits for its rvalid while F1 holds; err
 // gives a faulting line. biu_flush_o drops the response of a read whose line was flushed.
-// A pc in the DTCMs or the peripheral region gives a line with line_fault_o and zero data.
-// PMP: the line in F2 is checked (pmp_addr_o, pmp_fault_i: one bit per 4-byte half, from the
-// PMP unit in the same cycle); the line faults when a half it presents (from the fetch pc to
-// line_last_o) is denied. Such a line is never filled into the loop buffer.
-// Fetch queue: F1 requests only when fq_count_i plus the line in F2 leaves room for one more.
-// Start: the first request, for boot_addr_i, goes out one cycle after fetch_enable_i is seen.
-// Line to the align unit: halfwords from line_pc_o's offset to line_last_o are valid;
-// line_taken_o marks a predicted-taken branch or a loop back edge ending at line_last_o, with
-// target line_target_o. line_itcm_o and line_in_loop_o feed the loop buffer's fill rule.
 module od_fetch
   import od_pkg::*;
   import od_hwloop_pkg::*;
@@ -73,6 +64,17 @@ module od_fetch
   output logic                line_itcm_o,
   output logic                line_in_loop_o
 );
+
+  // Bus interface unit, PMP, fetch queue and the line to the align unit:
+  // A pc in the DTCMs or the peripheral region gives a line with line_fault_o and zero data.
+  // PMP: the line in F2 is checked (pmp_addr_o, pmp_fault_i: one bit per 4-byte half, from the
+  // PMP unit in the same cycle); the line faults when a half it presents (from the fetch pc to
+  // line_last_o) is denied. Such a line is never filled into the loop buffer.
+  // Fetch queue: F1 requests only when fq_count_i plus the line in F2 leaves room for one more.
+  // Start: the first request, for boot_addr_i, goes out one cycle after fetch_enable_i is seen.
+  // Line to the align unit: halfwords from line_pc_o's offset to line_last_o are valid;
+  // line_taken_o marks a predicted-taken branch or a loop back edge ending at line_last_o, with
+  // target line_target_o. line_itcm_o and line_in_loop_o feed the loop buffer's fill rule.
 
   // Next-pc sources, one-hot, highest priority first.
   localparam int unsigned NpcBoot = 0;  // before the first fetch: boot address

@@ -7,16 +7,15 @@
 // core's load-store unit reaches in the core-local peripheral region, and the bus interface
 // unit (od_biu) on the AXI4 master port, which carries instruction fetch outside the ITCM and
 // data accesses outside the TCMs and the peripheral region; its imprecise store error is
-// bus_error_o. The APB debug port is a final port of the complex whose unit is not in this
-// release; it is driven to the idle values listed below (integration guide, "Ports not yet
-// connected").
+// bus_error_o. The debug unit (od_debug) is the APB slave in dbg_clk_i; its run control,
+// register port and breakpoints reach the core, its loop-buffer read port the align unit,
+// and its memory port the slave ports of the three TCMs, each through a fixed-priority 2:1
+// multiplexer behind the AXI slave (the AXI slave first; the debugger waits while the AXI
+// slave uses the port). core_halted_o is the core's halted state.
 //
 // Clocks and resets: clk_i (core and AXI, 400 MHz) with rst_ni; dbg_clk_i (APB, 100 MHz) with
 // dbg_rst_ni. Both resets are active low, asserted asynchronously and released through a
 // reset synchronizer in their own clock domain.
-//
-// Idle values of the ports whose units are not in this release: APB: pready = 1 with
-// pslverr = 1 and prdata = 0 for every access; core_halted_o = 0.
 module od_top
   import od_pkg::*;
 #(
@@ -109,14 +108,19 @@ module od_top
   logic                       lb_lock_on_fill;
   logic                       lb_unlock_all;
   od_hwloop_pkg::od_lp_set_t  lp_restore;
-  // loop-buffer debug read port: the debug unit is not in this release
+  // loop-buffer debug read port (debug unit)
+  localparam int unsigned LbSetW = od_clog2(Cfg.lb_lines / Cfg.lb_ways);
+  localparam int unsigned LbWayW = od_clog2(Cfg.lb_ways);
+  logic                       dbg_lb_req;
+  logic [LbSetW-1:0]          dbg_lb_set;
+  logic [LbWayW-1:0]          dbg_lb_way;
   logic                       dbg_lb_valid;
   logic                       dbg_lb_lock;
   logic                       dbg_lb_exec;
-  logic [31-3-od_clog2(Cfg.lb_lines / Cfg.lb_ways):0] dbg_lb_tag;
+  logic [31-3-LbSetW:0]       dbg_lb_tag;
   logic [FETCH_W-1:0]         dbg_lb_data;
   logic                       unused_dbg_lb;
-  assign unused_dbg_lb = ^{dbg_lb_valid, dbg_lb_lock, dbg_lb_exec, dbg_lb_tag, dbg_lb_data};
+  assign unused_dbg_lb = dbg_lb_req;
 
   logic [31:0]     pmp_if_addr;
   logic [1:0]      pmp_if_fault;
@@ -185,8 +189,8 @@ module od_top
     .lb_inv_line_i     (lb_inv_line),
     .lb_lock_on_fill_i (lb_lock_on_fill),
     .lb_unlock_all_i   (lb_unlock_all),
-    .dbg_lb_set_i      ('0),
-    .dbg_lb_way_i      ('0),
+    .dbg_lb_set_i      (dbg_lb_set),
+    .dbg_lb_way_i      (dbg_lb_way),
     .dbg_lb_valid_o    (dbg_lb_valid),
     .dbg_lb_lock_o     (dbg_lb_lock),
     .dbg_lb_exec_o     (dbg_lb_exec),
@@ -216,6 +220,32 @@ module od_top
   logic [5:0]            irq_ack_id;
   logic                  irq_done;
   logic [5:0]            irq_done_id;
+  // debug unit to core
+  localparam int unsigned NumBp = Cfg.dbg_breakpoints;
+  localparam int unsigned NumWp = Cfg.dbg_watchpoints;
+  logic                  dbg_halt_req;
+  logic                  dbg_resume_req;
+  logic                  dbg_step_req;
+  logic                  dbg_halted;
+  logic [31:0]           dbg_halted_pc;
+  od_debug_pkg::od_dbg_cause_e dbg_halt_cause;
+  logic [od_debug_pkg::DBG_IDX_W-1:0] dbg_halt_index;
+  logic                  dbg_reg_req;
+  logic                  dbg_reg_we;
+  od_debug_pkg::od_dbg_space_e dbg_reg_space;
+  logic [11:0]           dbg_reg_addr;
+  logic [31:0]           dbg_reg_wdata;
+  logic [31:0]           dbg_reg_rdata;
+  logic                  dbg_reg_ack;
+  logic                  dbg_reg_err;
+  logic [31:0]           dbg_bp_addr [NumBp];
+  logic [NumBp-1:0]      dbg_bp_en;
+  logic [31:0]           dbg_wp_addr [NumWp];
+  logic [NumWp-1:0]      dbg_wp_en;
+  logic [1:0]            dbg_wp_kind [NumWp];
+  logic                  dbg_ebreak_halt;
+  od_tcm_req_t           dbg_mem_req;
+  od_tcm_rsp_t           dbg_mem_rsp;
 
   od_core #(
     .Cfg       (Cfg),
@@ -250,6 +280,23 @@ module od_top
     .irq_ack_id_o    (irq_ack_id),
     .irq_done_o      (irq_done),
     .irq_done_id_o   (irq_done_id),
+    .dbg_halt_req_i   (dbg_halt_req),
+    .dbg_resume_req_i (dbg_resume_req),
+    .dbg_step_req_i   (dbg_step_req),
+    .dbg_halted_o     (dbg_halted),
+    .dbg_halted_pc_o  (dbg_halted_pc),
+    .dbg_halt_cause_o (dbg_halt_cause),
+    .dbg_halt_index_o (dbg_halt_index),
+    .dbg_reg_req_i    (dbg_reg_req),
+    .dbg_reg_we_i     (dbg_reg_we),
+    .dbg_reg_space_i  (dbg_reg_space),
+    .dbg_reg_addr_i   (dbg_reg_addr),
+    .dbg_reg_wdata_i  (dbg_reg_wdata),
+    .dbg_reg_rdata_o  (dbg_reg_rdata),
+    .dbg_reg_ack_o    (dbg_reg_ack),
+    .dbg_reg_err_o    (dbg_reg_err),
+    .dbg_bp_addr_i    (dbg_bp_addr),
+    .dbg_bp_en_i      (dbg_bp_en),
     .sleeping_o    (core_sleeping_o),
     .rvfi_o        (rvfi_o)
   );
@@ -310,11 +357,6 @@ module od_top
   od_tcm_req_t itcm_slv_req;
   od_tcm_rsp_t itcm_slv_rsp;
 
-  // A slave write into the ITCM invalidates that line in the loop buffer in every cycle it is
-  // requested (the grant is not waited for: it depends on the fetch request, which depends on
-  // the loop-buffer hit), so a fill of the line read before the write is dropped.
-  assign lb_inv_valid = itcm_slv_req.req && itcm_slv_req.we;
-  assign lb_inv_line  = itcm_slv_req.addr[31:3];
   od_tcm_req_t xdtcm_slv_req;
   od_tcm_rsp_t xdtcm_slv_rsp;
   od_tcm_req_t ydtcm_slv_req;
@@ -339,6 +381,96 @@ module od_top
     .ydtcm_rsp_i(ydtcm_slv_rsp)
   );
 
+  // TCM slave ports: the AXI slave (requester 0) and the debug unit (requester 1) through a
+  // fixed-priority multiplexer per TCM; the read data returns to the requester granted in the
+  // previous cycle. A debug address outside the three TCMs is granted at once and answered
+  // with rvalid and err in the next cycle.
+  localparam int unsigned NumTcm = 3;
+  od_tcm_req_t axi_tcm_req [NumTcm];
+  od_tcm_rsp_t axi_tcm_rsp [NumTcm];
+  od_tcm_req_t tcm_slv_req [NumTcm];
+  od_tcm_rsp_t tcm_slv_rsp [NumTcm];
+  logic [NumTcm-1:0] dbg_tcm_sel;
+  logic [NumTcm-1:0] dbg_tcm_gnt;
+  logic [NumTcm-1:0] dbg_tcm_own_q;
+  logic              dbg_mem_none;
+  logic              dbg_mem_none_q;
+
+  assign axi_tcm_req[0] = itcm_slv_req;
+  assign axi_tcm_req[1] = xdtcm_slv_req;
+  assign axi_tcm_req[2] = ydtcm_slv_req;
+  assign itcm_slv_rsp = axi_tcm_rsp[0];
+  assign xdtcm_slv_rsp = axi_tcm_rsp[1];
+  assign ydtcm_slv_rsp = axi_tcm_rsp[2];
+
+  function automatic logic in_tcm(input logic [31:0] addr, input logic [31:0] base,
+                                  input int unsigned bytes);
+    return (addr >= base) && ((addr - base) < 32'(bytes));
+  endfunction
+
+  assign dbg_tcm_sel[0] = in_tcm(dbg_mem_req.addr, Cfg.itcm_base, Cfg.itcm_bytes);
+  assign dbg_tcm_sel[1] = in_tcm(dbg_mem_req.addr, Cfg.xdtcm_base, Cfg.xdtcm_bytes);
+  assign dbg_tcm_sel[2] = in_tcm(dbg_mem_req.addr, Cfg.ydtcm_base, Cfg.ydtcm_bytes);
+  assign dbg_mem_none = dbg_mem_req.req && (dbg_tcm_sel == '0);
+
+  for (genvar t = 0; t < NumTcm; t++) begin : gen_tcm_mux
+    logic [1:0] arb_req;
+    logic [1:0] arb_gnt;
+
+    assign arb_req = {dbg_mem_req.req && dbg_tcm_sel[t], axi_tcm_req[t].req};
+
+    od_arb_fixed #(
+      .N(2)
+    ) u_arb (
+      .clk_i  (clk_i),
+      .rst_ni (rst_core_n),
+      .req_i  (arb_req),
+      .gnt_o  (arb_gnt)
+    );
+
+    assign tcm_slv_req[t] = arb_gnt[1] ? dbg_mem_req : axi_tcm_req[t];
+    assign dbg_tcm_gnt[t] = arb_gnt[1] && tcm_slv_rsp[t].gnt;
+
+    always_comb begin
+      axi_tcm_rsp[t] = tcm_slv_rsp[t];
+      axi_tcm_rsp[t].gnt = tcm_slv_rsp[t].gnt && arb_gnt[0];
+      axi_tcm_rsp[t].rvalid = tcm_slv_rsp[t].rvalid && !dbg_tcm_own_q[t];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      dbg_tcm_own_q <= '0;
+      dbg_mem_none_q <= 1'b0;
+    end else begin
+      dbg_tcm_own_q <= dbg_tcm_gnt;
+      dbg_mem_none_q <= dbg_mem_none;
+    end
+  end
+
+  always_comb begin
+    dbg_mem_rsp = '0;
+    dbg_mem_rsp.gnt = (|dbg_tcm_gnt) || dbg_mem_none;
+    for (int unsigned t = 0; t < NumTcm; t++) begin
+      if (dbg_tcm_own_q[t]) begin
+        dbg_mem_rsp.rvalid = tcm_slv_rsp[t].rvalid;
+        dbg_mem_rsp.rdata = tcm_slv_rsp[t].rdata;
+        dbg_mem_rsp.err = tcm_slv_rsp[t].err;
+      end
+    end
+    if (dbg_mem_none_q) begin
+      dbg_mem_rsp.rvalid = 1'b1;
+      dbg_mem_rsp.err = 1'b1;
+    end
+  end
+
+  // A slave write into the ITCM (AXI slave or debugger) invalidates that line in the loop
+  // buffer in every cycle it is requested (the grant is not waited for: it depends on the
+  // fetch request, which depends on the loop-buffer hit), so a fill of the line read before
+  // the write is dropped.
+  assign lb_inv_valid = tcm_slv_req[0].req && tcm_slv_req[0].we;
+  assign lb_inv_line  = tcm_slv_req[0].addr[31:3];
+
   od_tcm #(
     .Cfg   (Cfg),
     .Base  (Cfg.itcm_base),
@@ -350,8 +482,8 @@ module od_top
     .rst_ni     (rst_core_n),
     .core_req_i (itcm_req),
     .core_rsp_o (itcm_rsp),
-    .slv_req_i  (itcm_slv_req),
-    .slv_rsp_o  (itcm_slv_rsp)
+    .slv_req_i  (tcm_slv_req[0]),
+    .slv_rsp_o  (tcm_slv_rsp[0])
   );
 
   od_tcm #(
@@ -365,8 +497,8 @@ module od_top
     .rst_ni     (rst_core_n),
     .core_req_i (xdtcm_req),
     .core_rsp_o (xdtcm_rsp),
-    .slv_req_i  (xdtcm_slv_req),
-    .slv_rsp_o  (xdtcm_slv_rsp)
+    .slv_req_i  (tcm_slv_req[1]),
+    .slv_rsp_o  (tcm_slv_rsp[1])
   );
 
   od_tcm #(
@@ -380,25 +512,66 @@ module od_top
     .rst_ni     (rst_core_n),
     .core_req_i (ydtcm_req),
     .core_rsp_o (ydtcm_rsp),
-    .slv_req_i  (ydtcm_slv_req),
-    .slv_rsp_o  (ydtcm_slv_rsp)
+    .slv_req_i  (tcm_slv_req[2]),
+    .slv_rsp_o  (tcm_slv_rsp[2])
   );
 
   // ------------------------------------------------------------------------------------------
-  // Ports whose units are not in this release: documented idle values
+  // Debug unit: APB in dbg_clk_i, everything else in clk_i
   // ------------------------------------------------------------------------------------------
-  // The debug domain answers every APB access with an error until the debug unit lands.
-  always_comb begin
-    apb_resp_o = '0;
-    apb_resp_o.pready = 1'b1;
-    apb_resp_o.pslverr = 1'b1;
-  end
+  od_debug #(
+    .Cfg        (Cfg),
+    .apb_req_t  (apb_req_t),
+    .apb_resp_t (apb_resp_t),
+    .mem_req_t  (od_tcm_req_t),
+    .mem_rsp_t  (od_tcm_rsp_t)
+  ) u_debug (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_core_n),
+    .dbg_clk_i      (dbg_clk_i),
+    .dbg_rst_ni     (rst_dbg_n),
+    .apb_req_i      (apb_req_i),
+    .apb_resp_o     (apb_resp_o),
+    .halt_req_o     (dbg_halt_req),
+    .resume_req_o   (dbg_resume_req),
+    .step_req_o     (dbg_step_req),
+    .halted_i       (dbg_halted),
+    .halted_pc_i    (dbg_halted_pc),
+    .halt_cause_i   (dbg_halt_cause),
+    .halt_index_i   (dbg_halt_index),
+    .reg_req_o      (dbg_reg_req),
+    .reg_we_o       (dbg_reg_we),
+    .reg_space_o    (dbg_reg_space),
+    .reg_addr_o     (dbg_reg_addr),
+    .reg_wdata_o    (dbg_reg_wdata),
+    .reg_rdata_i    (dbg_reg_rdata),
+    .reg_ack_i      (dbg_reg_ack),
+    .reg_err_i      (dbg_reg_err),
+    .mem_req_o      (dbg_mem_req),
+    .mem_rsp_i      (dbg_mem_rsp),
+    .bp_addr_o      (dbg_bp_addr),
+    .bp_en_o        (dbg_bp_en),
+    .wp_addr_o      (dbg_wp_addr),
+    .wp_en_o        (dbg_wp_en),
+    .wp_kind_o      (dbg_wp_kind),
+    .ebreak_halt_o  (dbg_ebreak_halt),
+    .lb_dbg_req_o   (dbg_lb_req),
+    .lb_dbg_set_o   (dbg_lb_set),
+    .lb_dbg_way_o   (dbg_lb_way),
+    .lb_dbg_valid_i (dbg_lb_valid),
+    .lb_dbg_lock_i  (dbg_lb_lock),
+    .lb_dbg_exec_i  (dbg_lb_exec),
+    .lb_dbg_tag_i   (dbg_lb_tag),
+    .lb_dbg_data_i  (dbg_lb_data)
+  );
 
-  assign core_halted_o = 1'b0;
+  assign core_halted_o = dbg_halted;
 
-  // Inputs of the units not in this release; the bus-error address has no register yet.
+  // Watchpoints and the EBREAK halt are configured but not acted on by the core in this
+  // release; the bus-error address has no register yet.
   logic unused_inputs;
-  assign unused_inputs = ^{apb_req_i, rst_dbg_n, bus_error_addr};
+  assign unused_inputs = ^{dbg_wp_addr[0], dbg_wp_en, dbg_wp_kind[0], dbg_ebreak_halt,
+                           bus_error_addr};
 
   // ------------------------------------------------------------------------------------------
   // Assertions
