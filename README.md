@@ -13,7 +13,7 @@ each unit page starts with its status in this release.
 
 ```
                 irq_i[N]                               APB debug (dbg_clk_i, 100 MHz)
-                   |                                     |  (PSLVERR in this release)
+                   |                                     |  od_debug
  +-----------------v---------------------------------------v-------------------------------+
  | od_top    +---------------+                                                             |
  |           | od_irq_ctrl   |  priority tree, morphing, registers at 0x8030_0000          |
@@ -75,9 +75,11 @@ each unit page starts with its status in this release.
   load faults and an imprecise store-error flag; PMP with 8 regions (4 in sensor-hub), TOR, NA4
   and NAPOT, lock bits and user-mode enforcement on fetch, load and store.
 - RVFI retirement interface, one channel per slot.
+- Debug unit: an APB slave in its own 100 MHz clock domain with halt, resume, single step,
+  breakpoints, integer register access, TCM memory access and loop-buffer inspection, every
+  crossing through the common-cell handshake cells.
 
-Built and tested as a unit (dv/unit/debug) but not yet connected in od_top: the debug unit
-(rtl/debug). See the known-issues list.
+See the known-issues list for what is not yet built.
 
 ## Configurations
 
@@ -98,7 +100,7 @@ configurations are the constants `OD_CFG_NPU_CONTROL` and `OD_CFG_SENSOR_HUB`.
 ```
 make sim                                  # runs a shipped program on npu-control
 make sim PROG=my.elf CONFIG=sensor-hub    # runs any ELF linked with sw/link/<config>.ld
-make lint elab test                       # the checks CI runs (.ci/run)
+make lint elab formal test                # the checks CI runs (.ci/run)
 make bench                                # acceptance figures
 make synth                                # npu-control synthesized for ASAP7, slow-corner timing
 make formal                               # SymbiYosys proofs
@@ -124,7 +126,7 @@ stated. The timing programs fail unless the measured count equals the timing tab
 
 | what | figure | make target |
 |---|---|---|
-| regression | 235 passed, 0 failed, 1 known failure (listed below) | `make test` |
+| regression | 239 passed, 0 failed, 1 known failure (listed below) | `make test` |
 | instructions compared with the reference model | every retired instruction of every program | `make test` |
 | QEMU commit-log comparison | base-ISA and F programs and the random streams, 0 mismatches | `make test` |
 | ALU to dependent ALU / load-use / multiply-use | 0 / 1 / 1 stall cycles (both configurations) | `make test` |
@@ -146,8 +148,9 @@ stated. The timing programs fail unless the measured count equals the timing tab
 | interrupt entry, synchronized request to first handler instruction in D | 6 cycles, min = max over idle, divide in flight, MAC in E2 and store-buffer drain (requirement: <= 12) | `make bench` |
 | interrupt return | 6 cycles (requirement: <= 8) | `make bench` |
 | AXI slave, 64-beat INCR burst, unit testbench | 1.00 read / 0.98 write beats per cycle | `make test` (dv/unit/axi_slave) |
+| unit testbenches (align, loop buffer, MAC, FPU against SoftFloat, interrupt controller, AXI slave, bus interface unit, PMP, debug) | 0 mismatches on every seed run | `make test` (dv/unit) |
 | formal proofs: FIFO, spill register, both arbiters, TCM starvation bound | 5 of 5 PASS | `make formal` |
-| synthesis of npu-control, ASAP7, before placement | worst setup slack -2920 ps at 2500 ps; 140,033 cells with 384 fakeram_512x8 macros; 83,475 um2 (measured before the FPU, loop and interrupt units joined the pipeline) | `make synth` |
+| synthesis of npu-control, ASAP7, before placement | worst setup slack -3864 ps at a 2500 ps clock; 288,256 cells with 384 fakeram_512x8 macros; 101,862 um2 | `make synth` |
 
 ## Known issues
 
@@ -161,14 +164,24 @@ and a reason each. A release needs all of them closed except the missed targets.
   later, so an AXI read can repeat.
 - PMP: the fetch check is per 64-bit line, so an allowed instruction in a line whose other
   4-byte half is denied faults too; the Y address of a dual X/Y load is not checked.
-- Debug unit: built and unit-tested but not connected; the APB port answers every access with
-  PSLVERR and `core_halted_o` is 0. The corner case "a single step across a loop end" is not
-  covered.
-- 400 MHz is not met: worst setup slack -2920 ps (`make synth`, slow corner, before placement). The worst
-  paths run from the E1 register through the pointer pre-modify with modulo correction, the
-  load address and the store-buffer overlap check into the stall that holds the front end.
+- Debug unit: watchpoints and the EBREAK halt are not acted on by the core; register access
+  covers the integer registers and the resume pc only (FP, CSR, accumulator and pointer
+  spaces answer PSLVERR); debugger memory and resume-pc writes are not tested and the
+  reference model is not told of them; a halt completes only once the next instruction
+  reaches D.
+- 400 MHz is not met after two attempts at the RTL: `make synth` reports a worst setup slack
+  of -3864 ps at the slow corner before placement on the full design. The two attempts took
+  the design as it stood (without the bus interface unit, PMP and debug connections) from
+  -2954 ps to -2730 ps, and the base core of the first synthesis run was at -1127 ps. The worst
+  path runs from the FPU's W-stage register through operand forwarding, the pointer-indexed
+  address adder (a ripple chain after technology mapping), the load-address checks and
+  store-buffer lookup, the TCM and bus-interface grants and the E1 hold into fetch, the loop
+  buffer and the hardware-loop fetch counters. Remaining fixes: a registered refusal from the
+  TCM and the bus interface unit so the hold does not wait for the grant, speed-mapped address
+  adders, and breaking the combinational path from the E1 hold into fetch.
 - `make pnr` (layout of sensor-hub) and the gate-level test have not been run.
-- The coverage and mutation targets are not built; `make formal` exists but is not in CI.
+- The coverage and mutation targets of the requirements are not built (no line, branch or
+  cover-point coverage figures; no mutant table).
 - A mispredict costs 4 cycles instead of 3, and a predicted-taken branch 2 bubbles instead of 1,
   when the target is a 32-bit instruction in the last halfword of a fetch line (fetch reads one
   64-bit line per cycle).
@@ -195,6 +208,12 @@ and a reason each. A release needs all of them closed except the missed targets.
 - MAC unit testbench: 3 of 47 blind one-line faults in a copy of the MAC RTL were not detected
   and are not yet classified (equivalent or a missing check).
 - od_core.sv is past the coding standard's split guideline of about 600 lines of logic.
+- Eleven small modules have no assertion section: the combinational FPU sub-blocks
+  (od_fpu_fma, od_fpu_round, od_fpu_misc, od_fpu_lzc, od_fpu_f2i), od_axi_burst, od_sync,
+  od_reset_sync, od_clk_gate, the RAM macro model and od_top_sensor_hub.
+- mstatus.FS is not implemented (the FPU is always on); PMP ignores mstatus.MPRV.
+- The testbench releases od_top's two reset synchronizers for 1 ps at time 0, so that under a
+  random initial state the asynchronous reset of the debug crossing sees an edge in simulation.
 
 ## Repository
 
