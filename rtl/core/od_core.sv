@@ -1205,6 +1205,7 @@ module od_core
   // Front-end redirect: W has priority over E1 (it is older).
   // ------------------------------------------------------------------------------------------
   always_comb begin
+    redirect_o = '0;
     redirect_o.valid = flush_w || e1_redirect || dbg_redirect;
     redirect_o.pc = flush_w ? flush_w_pc : (e1_redirect ? e1_redirect_pc : dbg_redirect_pc);
   end

@@ -87,6 +87,11 @@ module od_fetch
   localparam int unsigned BtbWays = 2;
   localparam int unsigned PeriphBytes = 64 * 1024;
 
+
+  // The redirect's no_pred and fence_i hints are acted on by the predictor and loop-buffer
+  // maintenance logic of the front end; this unit does not use them.
+  logic unused_redirect_hints;
+  assign unused_redirect_hints = redirect_i.no_pred ^ redirect_i.fence_i;
   // ------------------------------------------------------------------------------------------
   // Declarations
   // ------------------------------------------------------------------------------------------

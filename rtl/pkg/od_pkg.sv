@@ -66,6 +66,7 @@ package od_pkg;
     int unsigned axi_max_writes;     // AXI master outstanding writes
     int unsigned slv_max_ids;        // AXI slave IDs outstanding
     int unsigned slv_starve_limit;   // core-priority cycles before the slave is granted a bank
+    int unsigned hpm_counters;       // event counters mhpmcounter3 and up (0 to 29)
   } od_cfg_t;
 
   // Memory map shared by both configurations. The TCMs sit inside the first 128 MiB above
@@ -101,7 +102,8 @@ package od_pkg;
       axi_max_reads: 4,
       axi_max_writes: 4,
       slv_max_ids: 4,
-      slv_starve_limit: 8
+      slv_starve_limit: 8,
+      hpm_counters: 8
   };
 
   localparam od_cfg_t OD_CFG_SENSOR_HUB = '{
@@ -129,7 +131,8 @@ package od_pkg;
       axi_max_reads: 2,
       axi_max_writes: 2,
       slv_max_ids: 4,
-      slv_starve_limit: 8
+      slv_starve_limit: 8,
+      hpm_counters: 4
   };
 
   // Derived sizes. Each returns at least 1 so that a port width never collapses to zero.
@@ -167,6 +170,15 @@ package od_pkg;
   function automatic logic od_in_region(input logic [31:0] addr, input logic [31:0] base,
                                         input int unsigned bytes);
     return (addr & ~(bytes - 1)) == base;
+  endfunction
+
+  // Memory attribute of an address outside the TCMs and the core-local peripheral region (the
+  // AXI master port). Device regions: 0x4000_0000 to 0x7FFF_FFFF and 0xA000_0000 to
+  // 0xFFFF_FFFF (outside the core's own regions); everything else is memory. A device access
+  // is never speculative, never repeated and never merged; the attribute also sets AxCACHE.
+  // Takes the address bits [31:29].
+  function automatic logic od_axi_device(input logic [2:0] region);
+    return (region[2:1] == 2'b01) || (region == 3'b101) || (region[2:1] == 2'b11);
   endfunction
 
   // ------------------------------------------------------------------------------------------
@@ -430,6 +442,17 @@ package od_pkg;
   // ------------------------------------------------------------------------------------------
   // Front end to back end
   // ------------------------------------------------------------------------------------------
+  // A front-end prediction that does not fall on an instruction boundary. The align unit never
+  // builds an instruction from bits of a predicted target line: the instruction whose first
+  // halfword carries the mark is presented with its own pc, its bits are not used, and cut
+  // says why. D turns CUT_PRED into a redirect to its own pc with prediction suppressed (the
+  // front end drops the stale BTB entry) and CUT_LOOP into the hardware-loop set-up exception.
+  typedef enum logic [1:0] {
+    CUT_NONE = 2'd0,  // the instruction is whole
+    CUT_PRED = 2'd1,  // a predicted-taken mark (BTB) falls inside the instruction
+    CUT_LOOP = 2'd2   // the end of an active hardware-loop body falls inside the instruction
+  } od_cut_e;
+
   // One instruction presented by the align unit to decode.
   typedef struct packed {
     logic        valid;
@@ -439,12 +462,17 @@ package od_pkg;
     logic        fetch_fault;    // the fetch of any part of this instruction faulted
     logic        pred_taken;
     logic [31:0] pred_target;
+    od_cut_e     cut;            // CUT_NONE unless a prediction cut the instruction
   } od_fetch_instr_t;
 
   // Redirect of the front end: mispredict from E1, trap entry and return from W, fence.i.
+  // The front end registers it at its boundary: F1 addresses pc in the next cycle.
   typedef struct packed {
     logic        valid;
     logic [31:0] pc;
+    logic        no_pred;        // fetch the instruction at pc with every prediction
+                                 // suppressed and drop the BTB entry that cut it
+    logic        fence_i;        // FENCE.I: clear the BTB valid bits and the loop buffer
   } od_redirect_t;
 
   // Predictor update from branch resolution in E1.
@@ -546,6 +574,12 @@ package od_pkg;
     CSR_MCAUSE    = 12'h342,
     CSR_MTVAL     = 12'h343,
     CSR_MIP       = 12'h344,
+    CSR_MCOUNTINHIBIT = 12'h320,
+    CSR_MHPMEVENT3 = 12'h323,   // event selects of mhpmcounter3 and up: 0x323 + k - 3
+    CSR_MHPMCOUNTER3 = 12'hB03, // event counters: 0xB03 + k - 3, upper halves 0xB83 + k - 3
+    CSR_MHPMCOUNTER3H = 12'hB83,
+    CSR_HPMCOUNTER3 = 12'hC03,  // user read-only views, per mcounteren
+    CSR_HPMCOUNTER3H = 12'hC83,
     CSR_PMPCFG0   = 12'h3A0,
     CSR_PMPCFG1   = 12'h3A1,
     CSR_PMPADDR0  = 12'h3B0,
@@ -562,6 +596,27 @@ package od_pkg;
     CSR_MIMPID    = 12'hF13,
     CSR_MHARTID   = 12'hF14
   } od_csr_addr_e;
+
+  // Events that mhpmeventK selects for mhpmcounterK. Each counts cycles lost to one cause, or
+  // events where stated; the programmer's model defines each one exactly.
+  typedef enum logic [4:0] {
+    HPM_NONE         = 5'd0,   // counter does not count
+    HPM_FETCH_EMPTY  = 5'd1,   // D holds no instruction and nothing else stops issue
+    HPM_LOAD_USE     = 5'd2,   // issue waits for a load result
+    HPM_MUL_USE      = 5'd3,   // issue waits for a multiply or ACC.EXT result
+    HPM_OTHER_DEP    = 5'd4,   // issue waits for an FPU, CSR, flag or frm dependency
+    HPM_PAIR_REFUSED = 5'd5,   // two presented, one issued (slot rules or pair dependency)
+    HPM_MISPREDICT   = 5'd6,   // E1 redirects (events; each costs the fixed penalty)
+    HPM_TCM_REFUSED  = 5'd7,   // E1 stalls on a registered TCM refusal
+    HPM_SB_FULL      = 5'd8,   // a store waits in D for a store-buffer entry
+    HPM_DIV_BUSY     = 5'd9,   // E1 stalls on an integer divide
+    HPM_FDIV_BUSY    = 5'd10,  // E1 stalls on FDIV.S or FSQRT.S
+    HPM_REPLAY       = 5'd11,  // instructions replayed from W (events)
+    HPM_SERIAL_WAIT  = 5'd12,  // E1 stalls while an access outside the TCMs completes at W
+    HPM_FLUSH_W      = 5'd13,  // flushes from W: traps, MRET, FENCE.I, refetching CSR writes
+    HPM_DUAL_RETIRE  = 5'd14   // cycles in which two instructions retire
+  } od_hpm_event_e;
+  localparam int unsigned HPM_NUM_EVENTS = 15;
 
   // ------------------------------------------------------------------------------------------
   // Trap causes (mcause)
