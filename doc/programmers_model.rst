@@ -88,6 +88,41 @@ every access faults; the AXI slave answers SLVERR there. The TCM bases lie insid
 128 MiB above ``0x8000_0000`` so that a program linked for the core also runs unchanged on an
 instruction-set simulator whose RAM starts there.
 
+Memory attributes
+-----------------
+
+Every address has one of two attributes. *Memory* may be read speculatively and more than
+once; *device* has side effects (a FIFO pops, a clear-on-read status clears) and is read and
+written exactly once, in program order, by an instruction that will retire.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 42
+
+   * - Region
+     - Attribute
+     - Access by loads and stores
+   * - ITCM, X DTCM, Y DTCM
+     - memory
+     - in E1 (loads) and from the store buffer (stores)
+   * - core-local peripherals (``0x8030_0000``, 64 KB)
+     - device
+     - loads at W; stores at W when they commit
+   * - AXI: ``0x4000_0000``-``0x7FFF_FFFF``, ``0xA000_0000``-``0xFFFF_FFFF`` (outside the
+       core's own regions)
+     - device
+     - at W, through the bus interface unit; AxCACHE non-bufferable, non-modifiable
+   * - AXI: every other address outside the core's own regions (for example
+       ``0x9000_0000``, the test memory)
+     - memory
+     - at W, through the bus interface unit; AxCACHE modifiable (writes also bufferable)
+
+The package function ``od_axi_device`` gives the attribute of an AXI address. In this release
+every load outside the TCMs is performed at W, whatever the attribute: it is issued only when
+no older instruction can still redirect or trap, the instructions after it are flushed and
+refetched, and an issued access is never abandoned or repeated (an interrupt waits for it).
+The timing chapter gives the cycles.
+
 Program placement (the linker scripts ``sw/link/<config>.ld``): ``.text`` in the ITCM;
 ``.data``, ``.bss``, ``.rodata``, the stack and ``tohost`` in X DTCM; ``.ydata`` in Y DTCM.
 Program constants go in X DTCM, because data accesses to the ITCM fault.
@@ -277,6 +312,77 @@ instructions. "Status" gives the build step that adds the CSR.
 
 In sensor-hub (4 PMP regions) ``pmpcfg1`` and ``pmpaddr4``-``pmpaddr7`` read 0 and ignore
 writes.
+
+Event counters
+==============
+
+``mhpmcounter3`` to ``mhpmcounter(2 + Cfg.hpm_counters)`` (8 in npu-control, 4 in
+sensor-hub) are 64-bit counters, each with an event select ``mhpmeventK`` (``0x323`` + K - 3;
+values of ``od_hpm_event_e``, other values count nothing) and an inhibit bit K in
+``mcountinhibit`` (``0x320``; bits 0 and 2 inhibit ``mcycle`` and ``minstret``). Unimplemented
+counters and selects read 0 and ignore writes. ``hpmcounterK(h)`` are the user read-only views,
+readable in U mode when ``mcounteren`` bit K is set. A counter adds 1 in every cycle in which
+its event occurs; a CSR write to a counter takes effect at W, and the counter continues from
+the written value. Counter values are not predicted by the reference model (like ``mcycle``).
+
+"D stalls" below means: E1 accepts (no E1 stall), D presents at least one instruction, and
+the older D instruction does not issue. Each cycle counts in at most one of events 1 to 5 and
+8, the first that applies in the order 8, 2, 3, 4, 1, 5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Value
+     - Event
+     - Counts
+   * - 1
+     - ``HPM_FETCH_EMPTY``
+     - cycles with no E1 stall in which D presents no instruction (fetch starvation, including
+       the cycles after a redirect)
+   * - 2
+     - ``HPM_LOAD_USE``
+     - cycles D stalls because an operand is the result of a load in E1
+   * - 3
+     - ``HPM_MUL_USE``
+     - cycles D stalls because an operand is the result of a multiply or ACC.EXT in E1
+   * - 4
+     - ``HPM_OTHER_DEP``
+     - cycles D stalls for any other reason of the scoreboard or the issue rules (FPU
+       results in E1 or E2, CSR reads, flags, ``frm``, FENCE waiting for the store buffer)
+   * - 5
+     - ``HPM_PAIR_REFUSED``
+     - cycles in which D presents two instructions and only the older issues
+   * - 6
+     - ``HPM_MISPREDICT``
+     - redirects from E1 (mispredicts, LP.SETUP, refetch of a cut instruction): one per
+       redirect; each costs the fixed penalty of the timing chapter
+   * - 7
+     - ``HPM_TCM_REFUSED``
+     - cycles E1 stalls on a registered DTCM refusal
+   * - 8
+     - ``HPM_SB_FULL``
+     - cycles D stalls because the older D instruction is a store and the store buffer has
+       no free entry
+   * - 9
+     - ``HPM_DIV_BUSY``
+     - cycles E1 stalls on DIV, DIVU, REM or REMU
+   * - 10
+     - ``HPM_FDIV_BUSY``
+     - cycles E1 stalls on FDIV.S or FSQRT.S
+   * - 11
+     - ``HPM_REPLAY``
+     - loads replayed from W: one per replay
+   * - 12
+     - ``HPM_SERIAL_WAIT``
+     - cycles E1 stalls while a load or store outside the TCMs completes at W
+   * - 13
+     - ``HPM_FLUSH_W``
+     - flushes from W (traps, interrupt entries, MRET, FENCE.I, refetching CSR and loop-unit
+       instructions, accesses outside the TCMs): one per flush; replays count as event 11
+   * - 14
+     - ``HPM_DUAL_RETIRE``
+     - cycles in which two instructions retire
 
 Trap causes
 ===========

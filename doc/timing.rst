@@ -60,7 +60,8 @@ Instruction classes
      - 0
      - 2
      - 1
-     - data forwarded from the W register; PLXY writes two GPRs, both *L* = 2
+     - data forwarded from the W register; PLXY writes two GPRs, both *L* = 2. TCM loads
+       only: a load outside the TCMs is performed at W (section "Accesses outside the TCMs")
    * - store: SB SH SW, FSW, PSW, PSH
      - 0
      - 
@@ -289,8 +290,12 @@ Control transfers
      - 0
      - ``timing_hwloop`` (make test)
 
-The mispredict penalty is fixed whatever the fetch queue holds: the branch is in E1 in cycle
-t, F1 is redirected in t + 1, the target is in D in t + 3 and in E1 in t + 4. A predicted-taken
+The mispredict penalty is fixed whatever the fetch queue holds and whatever E1 waits for: the
+branch is in E1 in cycle t and redirects in its first E1 cycle, even when E1 is stalled (a
+divide or FDIV.S older in its pair, a TCM refusal); F1 is at the target in t + 1, the target
+is in D in t + 3 and in E1 in t + 4 (later only if E1 is still stalled then). An instruction
+whose first halfword carries a prediction that cuts it (``CUT_PRED``) costs the same 3
+cycles: D redirects to its own pc with prediction suppressed. A predicted-taken
 branch is seen in F2; F1 is redirected in the next cycle and the sequential fetch of that
 cycle is dropped, so at most one fetch cycle is lost; the fetch queue hides it when it holds
 enough instructions. A 32-bit instruction that straddles two fetch lines is never entered in
@@ -330,14 +335,56 @@ Data hazards and interlocks
      - in order, in cycles where the load path does not use that DTCM; stores to X and Y
        drain independently
    * - load partially covered by the store buffer
-     - the load waits in E1 until the overlapping entries have drained (full byte coverage
-       from the youngest matching entries forwards with no stall)
-   * - DTCM or ITCM bank granted to the AXI slave
-     - the core's request is not granted: a load or store-drain in E1 waits 1 cycle; a fetch
-       loses 1 cycle (details below)
+     - replay: the load goes on to W without its data, is flushed there with the instructions
+       after it and refetched from its own pc (in D 3 cycles after its W, in E1 4 cycles
+       after); by then the older stores have committed and drain. Full byte coverage from
+       the youngest matching entries forwards with no stall
+   * - DTCM bank given to the AXI slave (starvation slot)
+     - announced one cycle ahead by a flop of the TCM: in that cycle E1 stalls 1 cycle if it
+       holds a load whose claimed banks (below) include a refused one; a store-buffer drain
+       to that bank waits. An ITCM slot costs the fetch 1 cycle (details below)
+   * - E1 stall
+     - E1 stalls only on registered state: a divide or FDIV.S/FSQRT.S in E1 that has not
+       finished, a registered DTCM refusal, or an access outside the TCMs waiting at W. D
+       issues nothing while E1 stalls
    * - CSR side effects
      - CSR reads and writes are performed at W; writes to the CSRs listed above flush and
        refetch
+
+Accesses outside the TCMs
+=========================
+
+Loads from the core-local peripheral region and every load or store through the AXI master
+port are performed at W, never speculatively (programmer's model, memory attributes). The
+instruction passes E1 and E2 without accessing anything; in its W cycle t the older
+instruction of its pair retires, the younger instructions are flushed and fetch restarts at
+the next instruction, which is in D at t + 3 and in E1 at the later of t + 4 and the cycle
+after the access retires. E1 stalls until then.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Access (W in cycle t)
+     - Cycles
+   * - load from the peripheral region
+     - read in t, retires in t + 1; back-to-back peripheral loads: 6 cycles each
+   * - store to the peripheral region
+     - written in t when it commits (the register acts in t + 1); no flush, no stall
+   * - load through the AXI master port
+     - request in t when the bus interface unit grants it (a read credit free and no write
+       outstanding; otherwise in the first cycle it does); retires in the cycle the unit
+       returns the read data (one cycle after the R handshake); an error response is a precise
+       load access fault at that instruction
+   * - store through the AXI master port
+     - posted in t when the bus interface unit grants it in t: retires in t, no flush and no
+       stall; otherwise the younger instructions are flushed as for a load and the store
+       retires in the cycle it is granted
+   * - mispredict of an older branch while such an access is younger in E1 or E2
+     - 3 cycles, as every mispredict: the access is squashed before it was issued
+
+An interrupt is never taken between the issue of such an access and its retirement: the entry
+waits for it (not included in the entry bound below).
 
 Hardware loops
 ==============
@@ -442,7 +489,7 @@ Entry latency: 6 cycles, the same in every pipeline state:
    * - store buffer full and draining
      - 0
      - committed entries drain in the background; the handler's first instruction is not held
-   * - load waiting in E1 on a store-buffer overlap or a bank grant
+   * - load in E1 stalled by a DTCM refusal, or replaying a store-buffer overlap
      - 0
      - squashed and replayed
    * - branch mispredict in E1 or redirect in flight
@@ -535,8 +582,14 @@ bank in the next cycle over the core, and the counter clears.
      - at most 1 in 9 cycles, and only after the core has held the bank 8 consecutive cycles
        while the slave waited
    * - effect of a stolen cycle
-     - fetch: 1 lost fetch cycle (hidden by the fetch queue when it holds instructions); load,
-       store drain or PLXY half: 1 stall in E1
+     - fetch: 1 lost fetch cycle (hidden by the fetch queue when it holds instructions); a
+       load in E1 whose claimed banks include the refused bank: 1 stall in E1 (a dual X/Y
+       load at most 1 per refused cycle, its two halves are granted together); store drain:
+       waits 1 cycle
+   * - banks the core claims in a cycle (given to the slave only in a starvation slot)
+     - a pointer load ([p], pre- and post-modify, dual X/Y load): the banks of its addresses,
+       known from flops at the start of E1; a base + offset or [p + rs2] load: every bank of
+       both DTCMs; the store-buffer entry at the head: its bank
    * - loop-buffer hit
      - no ITCM request, so no ITCM conflict
    * - effect on interrupt latency
