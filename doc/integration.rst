@@ -317,6 +317,19 @@ then one ``.f`` per unit (TCM, fetch, align, core, and later units), then ``od_t
 ``od_top_sensor_hub.sv``. Define ``OD_ASSERT_ON`` to compile the assertions (simulation and
 lint).
 
+Tightly coupled memories
+========================
+
+Each ``od_tcm`` arbitrates its banks from flops only. The core's side drives
+``core_claim_i`` (the banks it may request this cycle, from its flops, a superset of the
+bank it requests) and reads ``core_refuse_o`` (a flop per bank: the slave's forced slot, in
+which a core request to that bank is refused). A core that honours ``core_refuse_o`` never
+sees ``gnt`` = 0 and sets ``CoreHonoursRefuse`` = 1 so that an assertion checks it. In this
+release ``od_top`` drives each claim with the bank the core's request addresses and sets
+``CoreHonoursRefuse`` = 0: the core holds a refused request on ``gnt``.
+``Cfg.slv_starve_limit`` must be at least 2 (elaboration check: with less, the forced slots
+of the X and Y DTCMs can refuse a dual X/Y load in every cycle).
+
 RAM technology wrapper
 ======================
 

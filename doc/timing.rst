@@ -565,10 +565,13 @@ function, not timed).
 AXI slave traffic
 =================
 
-Each TCM bank arbitrates every cycle between the core (priority) and the AXI slave. A counter
-per bank counts consecutive cycles in which the slave requests the bank and is refused; when
-it reaches ``Cfg.slv_starve_limit`` (8 in both shipped configurations) the slave is granted the
-bank in the next cycle over the core, and the counter clears.
+Each TCM bank arbitrates every cycle between the core (priority) and the AXI slave, from
+flops only: the core's claim (``core_claim_i``, the banks the core may request this cycle)
+keeps the slave off a bank, except in the slave's forced slot. A counter per bank counts
+consecutive cycles in which the slave requests the bank and is refused; when it reaches
+``Cfg.slv_starve_limit`` (8 in both shipped configurations) the next cycle is the slave's
+forced slot on that bank, announced on ``core_refuse_o`` from a flop, and the counter clears.
+In this release the core's claim is the bank it addresses in that cycle.
 
 .. list-table::
    :header-rows: 1
@@ -578,10 +581,14 @@ bank in the next cycle over the core, and the counter clears.
      - Value
    * - slave grant guarantee, per bank
      - at least 1 cycle in every ``slv_starve_limit`` + 1 = 9
-   * - cycles stolen from the core, per bank
-     - at most 1 in 9 cycles, and only after the core has held the bank 8 consecutive cycles
-       while the slave waited
-   * - effect of a stolen cycle
+   * - slave grant on an unclaimed bank
+     - in the request cycle
+   * - cycles refused to the core, per bank
+     - at most 1 in 9 cycles (the forced slot), and only after the core has claimed the bank
+       8 consecutive cycles while the slave waited
+   * - claimed and unused bank cycle
+     - idle: not given to the slave, counted as a refusal
+   * - effect of a refused cycle
      - fetch: 1 lost fetch cycle (hidden by the fetch queue when it holds instructions); a
        load in E1 whose claimed banks include the refused bank: 1 stall in E1 (a dual X/Y
        load at most 1 per refused cycle, its two halves are granted together); store drain:

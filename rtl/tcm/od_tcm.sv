@@ -2,15 +2,16 @@
 //
 // Cfg.tcm_banks banks of 64-bit words, interleaved on address bit 3: bank b word w holds the
 // TCM's 64-bit word w * banks + b. Each bank is one od_ram_1p (gen_bank[b].u_ram).
-// Ports (both od_tcm_req_t / od_tcm_rsp_t): gnt is combinational in the request cycle; a
-// requester that sees gnt = 0 holds its request. rvalid and rdata follow one cycle after a
-// granted read; an in-range write returns no rvalid. A granted request (read or write)
-// outside [Base, Base + Bytes) changes nothing and returns rvalid = 1, err = 1 and rdata = 0
-// one cycle after the grant; such a request is granted at once (it needs no bank).
-// Arbitration per bank: the core has priority. A counter per bank counts the consecutive
-// cycles the slave's request for that bank was refused; after Cfg.slv_starve_limit such
-// cycles the slave is granted and the core, if it requests the same bank, is refused that
-// cycle. So the slave waits at most slv_starve_limit cycles and is granted in the next one.
+// Ports (od_tcm_req_t / od_tcm_rsp_t): rvalid and rdata follow one cycle after a granted
+// read; an in-range write returns no rvalid; a request outside [Base, Base + Bytes) is
+// granted at once, changes nothing and returns rvalid = 1, err = 1, rdata = 0 a cycle later.
+// Arbitration per bank, from flops only: core_claim_i[b] (from the core's flops, a superset
+// of the banks the core requests) keeps the slave off bank b; core_refuse_o[b] (a flop)
+// marks the slave's forced slot on b, set after Cfg.slv_starve_limit consecutive refused
+// slave cycles. The slave is granted b when it requests b and the core does not claim it or
+// the cycle is a forced slot; the slave's grant never depends on core_req_i. The core is
+// granted every request except one to a bank in its forced slot, which the core does not
+// make: the core never needs the combinational gnt (kept for a requester that holds on it).
 // Both ports are granted in the same cycle when they use different banks.
 module od_tcm
   import od_pkg::*;
@@ -19,16 +20,22 @@ module od_tcm
   parameter logic [31:0] Base = ITCM_BASE,
   parameter int unsigned Bytes = 64 * 1024,
   parameter type req_t = od_tcm_req_t,
-  parameter type rsp_t = od_tcm_rsp_t
+  parameter type rsp_t = od_tcm_rsp_t,
+  // 1: the core reads core_refuse_o and never requests a refused bank (asserted); 0: the core
+  // may request it and holds its request while gnt is 0
+  parameter bit CoreHonoursRefuse = 1'b1
 ) (
   input  logic clk_i,
   // the reset also disables the assertions, which sample it synchronously
   /* verilator lint_off SYNCASYNCNET */
   input  logic rst_ni,
   /* verilator lint_on SYNCASYNCNET */
-  // core port (priority)
-  input  req_t core_req_i,
-  output rsp_t core_rsp_o,
+  // core port (priority): request, response, banks the core may request this cycle (from
+  // its flops) and banks refused to the core this cycle (from a flop)
+  input  req_t                      core_req_i,
+  output rsp_t                      core_rsp_o,
+  input  logic [Cfg.tcm_banks-1:0] core_claim_i,
+  output logic [Cfg.tcm_banks-1:0] core_refuse_o,
   // slave port (AXI slave), granted at the latest after the starvation limit
   input  req_t slv_req_i,
   output rsp_t slv_rsp_o
@@ -58,6 +65,17 @@ module od_tcm
   end
   if (Bytes < 16 * Banks) begin : gen_bank_words_check
     $fatal(1, "od_tcm: Bytes must hold at least two 64-bit words per bank");
+  end
+  // A dual X/Y load needs an X bank and a Y bank in the same cycle. A forced slot refuses the
+  // core one cycle on a bank and is followed by at least slv_starve_limit cycles without one;
+  // with a limit of 0 or 1 the forced slots of the X and Y DTCMs can alternate and refuse
+  // every cycle, so the dual load would never be granted.
+  if (StarveLimit < 2) begin : gen_starve_limit_check
+    $fatal(
+        1,
+        "od_tcm: Cfg.slv_starve_limit must be at least 2, or the forced slots of the ",
+        "X and Y DTCMs can alternate and refuse a dual X/Y load in every cycle"
+    );
   end
 
   // ------------------------------------------------------------------------------------------
@@ -91,6 +109,8 @@ module od_tcm
   logic [  Banks-1:0] slv_hit;
   logic [  Banks-1:0] core_win;
   logic [  Banks-1:0] slv_win;
+  logic [  Banks-1:0] refuse_d;
+  logic [  Banks-1:0] refuse_q;
   logic [StarveW-1:0] starve_q  [Banks];
   logic [StarveW-1:0] starve_d  [Banks];
   logic [FETCH_W-1:0] bank_rdata[Banks];
@@ -105,20 +125,26 @@ module od_tcm
     assign core_hit[b] = core_req_i.req && core_in_range && (core_bank == BankSelW'(b));
     assign slv_hit[b]  = slv_req_i.req && slv_in_range && (slv_bank == BankSelW'(b));
 
-    // The slave wins when the core leaves the bank free or the slave has been refused for
-    // StarveLimit consecutive cycles; otherwise the core wins.
-    assign slv_win[b]  = slv_hit[b] && (!core_hit[b] || (starve_q[b] == StarveMax));
-    assign core_win[b] = core_hit[b] && !slv_win[b];
+    // The slave wins when the core does not claim the bank or in its forced slot: both from
+    // flops, so the slave's grant does not wait for the core's late address. The core wins
+    // every request outside the forced slot (its claim covers it, so the slave stays off).
+    assign slv_win[b]  = slv_hit[b] && (!core_claim_i[b] || refuse_q[b]);
+    assign core_win[b] = core_hit[b] && !refuse_q[b] && !slv_win[b];
 
-    // Refused cycles of the slave; cleared by a grant or when the slave leaves the bank.
-    // It cannot pass StarveMax: at StarveMax the slave wins.
+    // Consecutive refused cycles of the slave; cleared by a grant or when the slave leaves
+    // the bank. The cycle after the StarveLimit-th refusal is the slave's forced slot, where
+    // the slave wins, so the counter never passes StarveMax. A cycle the core claims and does
+    // not use also counts: the claim is conservative.
     assign starve_d[b] = (slv_hit[b] && !slv_win[b]) ? starve_q[b] + 1'b1 : '0;
+    assign refuse_d[b] = (starve_d[b] == StarveMax);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         starve_q[b] <= '0;
+        refuse_q[b] <= 1'b0;
       end else begin
         starve_q[b] <= starve_d[b];
+        refuse_q[b] <= refuse_d[b];
       end
     end
 
@@ -206,6 +232,8 @@ module od_tcm
     end
   end
 
+  assign core_refuse_o = refuse_q;
+
   always_comb begin
     core_rsp_o = '0;
     core_rsp_o.gnt = core_gnt;
@@ -226,6 +254,8 @@ module od_tcm
   // Assertions
   // ------------------------------------------------------------------------------------------
 `ifdef OD_ASSERT_ON
+  localparam logic [StarveW-1:0] StarveLast = StarveW'(StarveLimit - 1);
+
   logic               core_rsp_due;
   logic               core_rsp_due_q;
   logic               core_err_due_q;
@@ -233,6 +263,7 @@ module od_tcm
   logic               slv_rsp_due_q;
   logic               slv_err_due_q;
   logic [StarveW-1:0] slv_wait_q     [Banks];
+  logic [  Banks-1:0] forced_due_q;
 
   // A response is due one cycle after a granted read or a granted out-of-range request.
   assign core_rsp_due = core_rsp_o.gnt && (!core_req_i.we || !core_in_range);
@@ -268,25 +299,50 @@ module od_tcm
   assert property (@(posedge clk_i) disable iff (!rst_ni) (slv_rsp_o.err == slv_err_due_q));
 
   // slv_wait_q[b] counts, from the responses, the consecutive cycles the slave's request for
-  // bank b was refused.
+  // bank b was refused; forced_due_q[b] is the forced slot expected from that count.
   for (genvar b = 0; b < Banks; b++) begin : gen_bank_check
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        slv_wait_q[b] <= '0;
-      end else if (!slv_hit[b] || slv_rsp_o.gnt) begin
-        slv_wait_q[b] <= '0;
-      end else if (slv_wait_q[b] != '1) begin
-        slv_wait_q[b] <= slv_wait_q[b] + 1'b1;
+        slv_wait_q[b]   <= '0;
+        forced_due_q[b] <= 1'b0;
+      end else begin
+        forced_due_q[b] <= slv_hit[b] && !slv_rsp_o.gnt && (slv_wait_q[b] == StarveLast);
+        if (!slv_hit[b] || slv_rsp_o.gnt) begin
+          slv_wait_q[b] <= '0;
+        end else if (slv_wait_q[b] != '1) begin
+          slv_wait_q[b] <= slv_wait_q[b] + 1'b1;
+        end
       end
     end
 
+    // The core's claim covers every bank it requests.
+    a_core_claim_covers :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (!core_hit[b] || core_claim_i[b]));
+    // A core that reads core_refuse_o never requests a refused bank.
+    if (CoreHonoursRefuse) begin : gen_refuse_honoured
+      a_core_no_refused_req :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) (!(core_hit[b] && core_refuse_o[b])));
+    end
     // At most one grant per bank per cycle.
     a_bank_one_gnt :
     assert property (@(posedge clk_i) disable iff (!rst_ni) (!(core_win[b] && slv_win[b])));
-    // The core wins a bank it requests unless the slave has reached the starvation limit.
+    // Outside the forced slot the core wins every request; in it the core is refused.
     a_core_priority :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!(core_hit[b] && (slv_wait_q[b] != StarveMax)) || core_win[b]));
+      (!(core_hit[b] && !core_refuse_o[b]) || core_win[b]));
+    a_core_refused :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (!(core_refuse_o[b] && core_win[b])));
+    // core_refuse_o is the decision registered at the end of the previous cycle.
+    a_refuse_registered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (core_refuse_o[b] == forced_due_q[b]));
+    // The slave's grant is a function of its request, the claim and the forced slot only: it
+    // is granted where the core does not claim the bank or in the forced slot, else refused.
+    a_slv_gnt_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!(slv_hit[b] && (!core_claim_i[b] || core_refuse_o[b])) || slv_rsp_o.gnt));
+    a_slv_gnt_only_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!(slv_hit[b] && slv_rsp_o.gnt) || !core_claim_i[b] || core_refuse_o[b]));
     // The slave is refused at most StarveLimit consecutive cycles, then granted.
     a_slv_wait_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni) (32'(slv_wait_q[b]) <= StarveLimit));

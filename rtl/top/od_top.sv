@@ -476,12 +476,20 @@ module od_top
     .Base  (Cfg.itcm_base),
     .Bytes (Cfg.itcm_bytes),
     .req_t (od_tcm_req_t),
-    .rsp_t (od_tcm_rsp_t)
+    .rsp_t (od_tcm_rsp_t),
+    .CoreHonoursRefuse (1'b0)
   ) u_itcm (
     .clk_i      (clk_i),
     .rst_ni     (rst_core_n),
     .core_req_i (itcm_req),
     .core_rsp_o (itcm_rsp),
+    // the claim is the bank this request addresses: the core holds a refused request on gnt
+    .core_claim_i  (Cfg.tcm_banks'(itcm_req.req) <<
+                    ((itcm_req.addr >> 3) & (Cfg.tcm_banks - 1))),
+    // unread: the core learns of a forced slot from gnt
+    /* verilator lint_off PINCONNECTEMPTY */
+    .core_refuse_o (),
+    /* verilator lint_on PINCONNECTEMPTY */
     .slv_req_i  (tcm_slv_req[0]),
     .slv_rsp_o  (tcm_slv_rsp[0])
   );
@@ -491,12 +499,20 @@ module od_top
     .Base  (Cfg.xdtcm_base),
     .Bytes (Cfg.xdtcm_bytes),
     .req_t (od_tcm_req_t),
-    .rsp_t (od_tcm_rsp_t)
+    .rsp_t (od_tcm_rsp_t),
+    .CoreHonoursRefuse (1'b0)
   ) u_xdtcm (
     .clk_i      (clk_i),
     .rst_ni     (rst_core_n),
     .core_req_i (xdtcm_req),
     .core_rsp_o (xdtcm_rsp),
+    // the claim is the bank this request addresses: the core holds a refused request on gnt
+    .core_claim_i  (Cfg.tcm_banks'(xdtcm_req.req) <<
+                    ((xdtcm_req.addr >> 3) & (Cfg.tcm_banks - 1))),
+    // unread: the core learns of a forced slot from gnt
+    /* verilator lint_off PINCONNECTEMPTY */
+    .core_refuse_o (),
+    /* verilator lint_on PINCONNECTEMPTY */
     .slv_req_i  (tcm_slv_req[1]),
     .slv_rsp_o  (tcm_slv_rsp[1])
   );
@@ -506,12 +522,20 @@ module od_top
     .Base  (Cfg.ydtcm_base),
     .Bytes (Cfg.ydtcm_bytes),
     .req_t (od_tcm_req_t),
-    .rsp_t (od_tcm_rsp_t)
+    .rsp_t (od_tcm_rsp_t),
+    .CoreHonoursRefuse (1'b0)
   ) u_ydtcm (
     .clk_i      (clk_i),
     .rst_ni     (rst_core_n),
     .core_req_i (ydtcm_req),
     .core_rsp_o (ydtcm_rsp),
+    // the claim is the bank this request addresses: the core holds a refused request on gnt
+    .core_claim_i  (Cfg.tcm_banks'(ydtcm_req.req) <<
+                    ((ydtcm_req.addr >> 3) & (Cfg.tcm_banks - 1))),
+    // unread: the core learns of a forced slot from gnt
+    /* verilator lint_off PINCONNECTEMPTY */
+    .core_refuse_o (),
+    /* verilator lint_on PINCONNECTEMPTY */
     .slv_req_i  (tcm_slv_req[2]),
     .slv_rsp_o  (tcm_slv_rsp[2])
   );

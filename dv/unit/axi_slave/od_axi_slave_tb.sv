@@ -80,12 +80,17 @@ module od_axi_slave_tb #(
   od_tcm #(
     .Cfg   (Cfg),
     .Base  (Cfg.itcm_base),
-    .Bytes (Cfg.itcm_bytes)
+    .Bytes (Cfg.itcm_bytes),
+    .CoreHonoursRefuse (1'b0)
   ) u_itcm (
     .clk_i      (clk),
     .rst_ni     (rst_n),
     .core_req_i (core_req[0]),
     .core_rsp_o (core_rsp[0]),
+    // the random requester holds a refused request on gnt: it claims the bank it addresses
+    .core_claim_i  (Cfg.tcm_banks'(core_req[0].req) <<
+                    ((core_req[0].addr >> 3) & (Cfg.tcm_banks - 1))),
+    .core_refuse_o (),
     .slv_req_i  (slv_req[0]),
     .slv_rsp_o  (slv_rsp[0])
   );
@@ -93,12 +98,17 @@ module od_axi_slave_tb #(
   od_tcm #(
     .Cfg   (Cfg),
     .Base  (Cfg.xdtcm_base),
-    .Bytes (Cfg.xdtcm_bytes)
+    .Bytes (Cfg.xdtcm_bytes),
+    .CoreHonoursRefuse (1'b0)
   ) u_xdtcm (
     .clk_i      (clk),
     .rst_ni     (rst_n),
     .core_req_i (core_req[1]),
     .core_rsp_o (core_rsp[1]),
+    // the random requester holds a refused request on gnt: it claims the bank it addresses
+    .core_claim_i  (Cfg.tcm_banks'(core_req[1].req) <<
+                    ((core_req[1].addr >> 3) & (Cfg.tcm_banks - 1))),
+    .core_refuse_o (),
     .slv_req_i  (slv_req[1]),
     .slv_rsp_o  (slv_rsp[1])
   );
@@ -106,12 +116,17 @@ module od_axi_slave_tb #(
   od_tcm #(
     .Cfg   (Cfg),
     .Base  (Cfg.ydtcm_base),
-    .Bytes (Cfg.ydtcm_bytes)
+    .Bytes (Cfg.ydtcm_bytes),
+    .CoreHonoursRefuse (1'b0)
   ) u_ydtcm (
     .clk_i      (clk),
     .rst_ni     (rst_n),
     .core_req_i (core_req[2]),
     .core_rsp_o (core_rsp[2]),
+    // the random requester holds a refused request on gnt: it claims the bank it addresses
+    .core_claim_i  (Cfg.tcm_banks'(core_req[2].req) <<
+                    ((core_req[2].addr >> 3) & (Cfg.tcm_banks - 1))),
+    .core_refuse_o (),
     .slv_req_i  (slv_req[2]),
     .slv_rsp_o  (slv_rsp[2])
   );
