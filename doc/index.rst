@@ -27,6 +27,7 @@ describes the design as specified. Each unit page carries a status line; a unit 
    units/loop_buffer
    units/hwloop
    units/decode_issue
+   units/pipe_ctrl
    units/integer_pipes
    units/lsu
    units/mac

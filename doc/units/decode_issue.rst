@@ -36,8 +36,8 @@ Interfaces
      - 4 read ports, 3 write ports (two pipes and the second destination of PLXY),
        write-through, x0 reads 0, no reset of the data
    * - ``od_issue``
-     - decoded pair, E1 hold, flush and scoreboard writers in; issue per pipe, program-order
-       bit and ``issue_count`` out
+     - decoded pair, E1 stall, D squash and scoreboard writers in; issue per pipe,
+       program-order bit, ``issue_count`` and the reasons for the event counters out
 
 Pairing
 =======
@@ -60,7 +60,15 @@ Hazards
 =======
 
 In-order issue: if the older instruction cannot issue, neither does. Issue count is 0 while
-E1 holds or a redirect flushes D.
+E1 stalls or D is squashed (the cycle after a redirect); both come from flops (pipeline
+control page). An E1 redirect in the same cycle does not reach the issue count: it clears
+the E1 valid bits of what D issues. An instruction whose first halfword carries a cutting
+prediction (``cut`` of ``od_fetch_instr_t``, the align unit page) is not decoded: with
+``CUT_PRED`` it issues alone in pipe 0 and E1 redirects to its own pc with prediction
+suppressed; with ``CUT_LOOP`` it takes the hardware-loop set-up exception (mtval its pc).
+``od_issue`` also reports why the older instruction did not issue (store buffer full, load
+result, multiply or MAC result, other rules, pairing refused, D empty) for the event
+counters.
 
 Configuration
 =============

@@ -3,12 +3,12 @@ Load-store unit and address generation
 ==========================================
 
 Status: implemented in this release: base-ISA loads and stores, the store buffer with two
-lookup ports and the X and Y DTCM ports (``od_lsu``, ``od_store_buffer``), the pointer
-registers and address modes (``od_agu``), the pointer loads and stores and the dual X/Y load
-PLXY, all in ``rtl/core``. Checked against the reference model at the top level (``dsp_agu``,
-``dsp_plxy``, ``dsp_pred``, the ``dspcore`` random streams, ``bench_fir``) and timed
-(``timing_plxy``, ``timing_pred_off``). The peripheral region and the AXI master port are not
-reached yet (access fault).
+lookup ports and the X and Y DTCM ports with bank claims (``od_lsu``, ``od_store_buffer``),
+the pointer registers and address modes (``od_agu``), the pointer loads and stores and the
+dual X/Y load PLXY, and the accesses outside the TCMs performed at W (``od_serial_access``),
+all in ``rtl/core``. Checked against the reference model at the top level (``dsp_agu``,
+``dsp_plxy``, ``dsp_pred``, ``axi_mem``, ``axi_errors``, ``irq_periph``, the ``dspcore``
+random streams, ``bench_fir``) and timed (``timing_plxy``, ``timing_pred_off``).
 
 Function
 ========
@@ -30,23 +30,35 @@ Pipeline placement
      - Work
    * - E1
      - address (rs1 + imm, or pointer, pointer + m, pointer + rs2); pointer update (modulo:
-       two adders and a compare; bit-reversed: a reversed-carry adder); misalignment and range
-       checks; store-buffer lookup; DTCM read request registered into the RAM, or store-buffer
-       allocation. A request is raised only when no other unit holds E1, so a granted read
-       always moves to E2.
+       two adders and a compare; bit-reversed: a reversed-carry adder); misalignment, PMP and
+       range checks; store-buffer lookup; the DTCM read registered into the RAM, or the
+       store-buffer allocation. The read is made in every cycle E1 advances (the stall comes
+       from flops) for a live load in a DTCM, whatever its predicate or a kill by an older
+       mispredict: a TCM read has no side effect, and its data is dropped with the
+       instruction. A load partly covered by the store buffer is marked for replay; an access
+       outside the TCMs is marked for W
    * - E2
      - TCM word returns; forwarded bytes merged; lane aligned and extended; ``err`` is a
        precise load access fault
    * - W
-     - oldest uncommitted store marked committed; pointer registers committed; flush drops
-       uncommitted entries; committed entries always drain
+     - oldest uncommitted store marked committed; pointer registers committed; a replay
+       flushes and refetches the load; an access outside the TCMs is performed
+       (``od_serial_access``); a flush drops uncommitted entries; committed entries always
+       drain
 
 Interfaces
 ==========
 
 ``xdtcm_req_o`` / ``xdtcm_rsp_i`` and ``ydtcm_req_o`` / ``ydtcm_rsp_i`` (``od_tcm_req_t`` /
-``od_tcm_rsp_t``, 64-bit, ``gnt`` in the request cycle, data one cycle after the grant). PLXY
-drives both ports in the same cycle; an ordinary access uses the port of its address.
+``od_tcm_rsp_t``, 64-bit, data one cycle after the request). ``xclaim_o`` / ``yclaim_o``: the
+banks the core may request this cycle, from flops: the banks of a pointer load's addresses
+([p], pre- and post-modify, PLXY: the pointer registers are read from flops at the start of
+E1), every bank of both DTCMs for a base + offset or indexed load, and the bank of the
+store-buffer entry at the head. ``xrefuse_i`` / ``yrefuse_i``: the TCMs' refusal flops (the
+slave's starvation slot). A load whose claimed banks include a refused one stalls E1 for that
+cycle (``e1_refused_o``) before it reads, so a read is always granted and PLXY reads both
+halves in one cycle; a drain never requests a refused bank. The peripheral port and the data
+side of the bus interface unit are driven by ``od_serial_access`` at W.
 
 State
 =====
@@ -60,17 +72,22 @@ State
    * - store buffer
      - ``Cfg.sb_entries`` (power of two) entries of one 32-bit word: target TCM, word
        address, byte enables, lane-aligned data; allocated in E1, committed at W, drained in
-       order from the head in cycles where the load path does not use that TCM
+       order from the head in cycles where the load does not use that DTCM port
    * - forwarding
      - per requested byte, the youngest entry of the same TCM and word that writes it; full
-       coverage forwards with no TCM read; partial coverage holds the load in E1 until those
-       entries drain
+       coverage forwards with no TCM read; partial coverage replays the load from W
    * - pointer file
-     - p, m, b, l (32 bits) and mode (2 bits) for p0..p7, twice: a speculative file read and
-       written in E1 (the update of a pointer instruction is written at the end of its E1, so
-       the next pointer instruction uses it with no stall) and an architectural file written
-       at W when the instruction retires; a flush at W reloads the speculative file from the
-       architectural one (including that cycle's commit). Both reset to zero
+     - p, m, b, l (32 bits), mode (2 bits) and the pointer after one modify for p0..p7,
+       twice: a speculative file and an architectural file. The update of a pointer
+       instruction is written into the E2 register in every cycle E1 advances, with a valid
+       bit from its predicate and kill; the speculative file applies it one cycle later and
+       E1 reads through a bypass of it, so the next pointer instruction uses it with no stall
+       and a [p], pre- or post-modify address is a select of flops. The architectural file is
+       written at W when the instruction retires; a flush at W reloads the speculative file
+       from it (including that cycle's commit). Both reset to zero
+   * - access at W
+     - ``od_serial_access``: a flop for "held" and one for "issued, waiting for data"; the
+       request leaves from the W registers
 
 Hazards
 =======
@@ -81,23 +98,27 @@ t >= b + l, plus l when t < b (unsigned compares, any alignment of b and l); bit
 (l != 0): b + the reversed-carry sum of p - b and m over the bits below the highest set bit
 of l (the carry runs from that bit down to bit 0 and leaves at bit 0, so it also reaches the
 byte-offset bits). Mode 3 written by PMODE is taken as linear. A pre-modify address is the
-modified pointer, formed in the same E1 cycle. PLXY: X word through p0..p3, Y word through
-p4..p7, each post-modified or not; both reads are issued in the same cycle on the two ports,
-each with its own store-buffer lookup (the X lookup on the X DTCM, the Y lookup on the Y
-DTCM); E1 holds until both ports grant in the same cycle. Fault order of PLXY: X misaligned,
-X outside the X DTCM, Y misaligned, Y outside the Y DTCM; mtval is the faulting address.
+modified pointer kept in the record. PLXY: X word through p0..p3, Y word through p4..p7,
+each post-modified or not; both reads are made in the same cycle on the two ports, each with
+its own store-buffer lookup (the X lookup on the X DTCM, the Y lookup on the Y DTCM); a
+partial overlap of either replays. Fault order of PLXY: X misaligned, X outside the X DTCM,
+Y misaligned, Y outside the Y DTCM; mtval is the faulting address.
 
-Full store buffer: the store waits in D. TCM not granting (AXI slave starvation grant): the
-access holds E1. PLXY X address outside X DTCM or Y address outside Y DTCM: load access fault,
-no register or pointer written. Pointers have no scoreboard row: only pipe-0 instructions
-read or write them. Load data of either PLXY destination is forwarded from W: a consumer at
-distance 1 stalls once; in the FIR inner loop each MAC2.HQ reads the registers of the PLXY
-two pairs earlier and pairs with the PLXY that reloads them.
+Full store buffer: the store waits in D. PLXY X address outside X DTCM or Y address outside
+Y DTCM: load access fault, no register or pointer written. Pointers have no scoreboard row:
+only pipe-0 instructions read or write them. Load data of either PLXY destination is
+forwarded from W: a consumer at distance 1 stalls once; in the FIR inner loop each MAC2.HQ
+reads the registers of the PLXY two pairs earlier and pairs with the PLXY that reloads them.
+
+Accesses outside the TCMs (peripheral region: 32-bit only; AXI: any size) follow the memory
+attributes of the programmer's model and the timing chapter's "Accesses outside the TCMs":
+performed at W, never speculative, never repeated. An AXI read error or a peripheral error is
+a precise load access fault at the load (mtval its address); an AXI write error is the
+imprecise bus error.
 
 Measured (make test): ``timing_plxy``: PLXY with post-modify of both pointers, one per cycle,
-the same as without modify; MAC2.HQ paired with PLXY, one pair per cycle. A dual X/Y load and
-an AXI slave burst hitting one bank in the cycle a modulo pointer wraps waits for the AXI
-slave port at the top level (not yet tested). Data accesses to the ITCM fault. Misaligned accesses trap.
+the same as without modify; MAC2.HQ paired with PLXY, one pair per cycle. Data accesses to the
+ITCM fault. Misaligned accesses trap.
 
 Configuration
 =============

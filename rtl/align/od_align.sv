@@ -285,6 +285,7 @@ module od_align
         slot_valid[s] = slot_valid[s] && slot_valid[s-1];
       end
       instr_o[s].valid       = slot_valid[s];
+      instr_o[s].cut         = CUT_NONE;
       instr_o[s].pc          = {win_pc[b], 1'b0};
       instr_o[s].instr       = slot_is32[s] ? {win_hw[b+1], win_hw[b]} : {16'h0, win_hw[b]};
       instr_o[s].compressed  = !slot_is32[s];

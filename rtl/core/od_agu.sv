@@ -7,9 +7,12 @@
 // update (post/pre-modify in the pointer's mode: linear p + m; modulo: t = p + m, minus l
 // when t >= b + l, plus l when t < b; bit-reversed: b + reversed-carry sum of p - b and m
 // over the bits below the highest set bit of l; modulo and bit-reversed with l = 0 are
-// linear). PSET..PMODE write one field from rs1; PGET returns p. The speculative file takes
-// the update at the end of E1 (e1_fire_i), so the next pointer instruction uses it with no
-// stall: pre- and post-modify take no extra cycle.
+// linear). PSET..PMODE write one field from rs1; PGET returns p. The update is written into
+// the E2 register in every cycle E1 advances (e1_adv_i, from flops); whether it counts
+// (e1_fire_i, late: predicate and kill) is its valid bit only. The speculative file applies
+// the E2 update one cycle later, and E1 reads through a bypass of it, so the next pointer
+// instruction uses it with no stall (pre- and post-modify take no extra cycle) and the E1
+// address is a select of flops.
 // E2, W: the update travels with the instruction and is written into the architectural file
 // at the end of W when the instruction retires (w_retire_i). A flush at W (flush_i) drops the
 // updates in E2 and reloads the speculative file from the architectural one, including the
@@ -31,7 +34,8 @@ module od_agu
   input  logic [2:0]  e1_ptr_y_i,
   input  logic [31:0] e1_rs1_i,      // set-up value
   input  logic [31:0] e1_rs2_i,      // index of [p + rs2]
-  input  logic        e1_fire_i,     // the instruction leaves E1 enabled and not squashed
+  input  logic        e1_adv_i,      // E1 moves to E2 at the end of the cycle (from flops)
+  input  logic        e1_fire_i,     // ... enabled and not squashed (late)
   output logic [31:0] e1_addr_x_o,
   output logic [31:0] e1_addr_y_o,
   output logic [31:0] e1_pget_o,
@@ -147,11 +151,37 @@ module od_agu
     return p + m;
   endfunction
 
+  function automatic ptr_t apply(input ptr_t r, input logic [2:0] idx, input upd_t w);
+    ptr_t t;
+    t = r;
+    if (w.u.we_x && (w.u.idx_x == idx)) begin
+      unique case (w.u.field_x)
+        PF_M: t.m = w.u.val_x;
+        PF_B: t.b = w.u.val_x;
+        PF_L: t.l = w.u.val_x;
+        PF_MODE: t.mode = w.u.val_x[1:0];
+        default: t.p = w.u.val_x;
+      endcase
+      t.n = w.nxt_x;
+    end
+    if (w.u.we_y && (w.u.idx_y == idx)) begin
+      t.p = w.u.val_y;
+      t.n = w.nxt_y;
+    end
+    return t;
+  endfunction
+
   // ------------------------------------------------------------------------------------------
   // E1: addresses and update
   // ------------------------------------------------------------------------------------------
+  logic        e2_valid_q;
+  logic        w_valid_q;
+  upd_t        e2_upd_q;
+  upd_t        w_upd_q;
   ptr_t        rec_x;
   ptr_t        rec_y;
+  ptr_t        sel_x;
+  ptr_t        sel_y;
   logic [31:0] mod_x;
   logic [31:0] mod_y;
   logic [31:0] cfg_val;
@@ -169,13 +199,17 @@ module od_agu
   // drives one record rather than the many multiplexers of an index, which keeps its fanout
   // and buffering short.
   always_comb begin
-    rec_x = '0;
-    rec_y = '0;
+    sel_x = '0;
+    sel_y = '0;
     for (int unsigned i = 0; i < NUM_PTR; i++) begin
-      rec_x = rec_x | ({$bits(ptr_t){e1_ptr_x_i == 3'(i)}} & spec_q[i]);
-      rec_y = rec_y | ({$bits(ptr_t){e1_ptr_y_i == 3'(i)}} & spec_q[i]);
+      sel_x = sel_x | ({$bits(ptr_t){e1_ptr_x_i == 3'(i)}} & spec_q[i]);
+      sel_y = sel_y | ({$bits(ptr_t){e1_ptr_y_i == 3'(i)}} & spec_q[i]);
     end
   end
+
+  // Bypass of the update in E2, which the speculative file applies at the end of this cycle.
+  assign rec_x = e2_valid_q ? apply(sel_x, e1_ptr_x_i, e2_upd_q) : sel_x;
+  assign rec_y = e2_valid_q ? apply(sel_y, e1_ptr_y_i, e2_upd_q) : sel_y;
   assign mod_x = rec_x.n;
   assign mod_y = rec_y.n;
 
@@ -238,10 +272,6 @@ module od_agu
   // ------------------------------------------------------------------------------------------
   // E2 and W: the update travels with its instruction
   // ------------------------------------------------------------------------------------------
-  logic        e2_valid_q;
-  logic        w_valid_q;
-  upd_t        e2_upd_q;
-  upd_t        w_upd_q;
   logic        e1_write;
 
   assign e1_write = e1_fire_i && (e1_upd.u.we_x || e1_upd.u.we_y);
@@ -257,7 +287,7 @@ module od_agu
   end
 
   always_ff @(posedge clk_i) begin
-    if (e1_write) begin
+    if (e1_adv_i) begin
       e2_upd_q <= e1_upd;
     end
     if (e2_valid_q) begin
@@ -268,25 +298,6 @@ module od_agu
   // ------------------------------------------------------------------------------------------
   // Pointer files
   // ------------------------------------------------------------------------------------------
-  function automatic ptr_t apply(input ptr_t r, input logic [2:0] idx, input upd_t w);
-    ptr_t t;
-    t = r;
-    if (w.u.we_x && (w.u.idx_x == idx)) begin
-      unique case (w.u.field_x)
-        PF_M: t.m = w.u.val_x;
-        PF_B: t.b = w.u.val_x;
-        PF_L: t.l = w.u.val_x;
-        PF_MODE: t.mode = w.u.val_x[1:0];
-        default: t.p = w.u.val_x;
-      endcase
-      t.n = w.nxt_x;
-    end
-    if (w.u.we_y && (w.u.idx_y == idx)) begin
-      t.p = w.u.val_y;
-      t.n = w.nxt_y;
-    end
-    return t;
-  endfunction
 
   for (genvar i = 0; i < NUM_PTR; i++) begin : gen_ptr
     always_comb begin
@@ -300,8 +311,8 @@ module od_agu
       spec_d[i] = spec_q[i];
       if (flush_i) begin
         spec_d[i] = arch_d[i];
-      end else if (e1_write) begin
-        spec_d[i] = apply(spec_q[i], 3'(i), e1_upd);
+      end else if (e2_valid_q) begin
+        spec_d[i] = apply(spec_q[i], 3'(i), e2_upd_q);
       end
     end
   end

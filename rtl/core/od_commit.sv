@@ -34,6 +34,12 @@ module od_commit
   input  od_ex_t               w_i [NUM_SLOTS],
   input  logic [NUM_SLOTS-1:0] w_valid_i,
   input  logic                 w_p1_older_i,
+  // the pipe-0 W instruction waits for its access outside the TCMs (od_serial_access): it
+  // neither retires nor traps; in its first held cycle and when it completes, fetch restarts
+  // after it
+  input  logic                 w_hold_i,
+  input  logic                 w_hold_first_i,
+  input  logic                 w_serial_done_i,
   // retirement
   output logic [NUM_SLOTS-1:0] retire_o,
   output logic [NUM_SLOTS-1:0] trapped_o,
@@ -41,6 +47,8 @@ module od_commit
   output logic                 mret_o,
   output logic                 flush_o,
   output logic [31:0]          flush_pc_o,
+  output logic                 fence_i_o,      // the flush is a FENCE.I
+  output logic                 replay_o,       // the flush replays a load from its own pc
   output logic [31:0]          trap_pc_o,
   output logic [31:0]          mepc_o,
   // CSR file
@@ -136,19 +144,28 @@ module od_commit
     end
   end
 
+  // A load that replays (partial store-buffer forwarding) and an access held at W neither
+  // retire nor trap; everything younger than them is squashed (only pipe 0 holds either).
+  logic [NUM_SLOTS-1:0] stop;
+  logic                 replay;
+
+  assign replay = w_valid_i[0] && w_i[0].replay && !w_exc[0];
+  assign stop[0] = w_valid_i[0] && !w_exc[0] && (w_i[0].replay || w_hold_i);
+  assign stop[1] = 1'b0;
+
   assign wo = w_p1_older_i;
   assign wy = !w_p1_older_i;
   assign take_older = w_valid_i[wo] && w_exc[wo];
-  assign take_younger = w_valid_i[wy] && w_exc[wy] && !take_older;
+  assign take_younger = w_valid_i[wy] && w_exc[wy] && !take_older && !stop[wo];
   assign trap = take_older || take_younger;
   assign trap_pipe = take_older ? wo : wy;
 
   always_comb begin
     retire = '0;
     trapped = '0;
-    retire[wo] = w_valid_i[wo] && !w_exc[wo];
+    retire[wo] = w_valid_i[wo] && !w_exc[wo] && !stop[wo];
     trapped[wo] = take_older;
-    retire[wy] = w_valid_i[wy] && !w_exc[wy] && !take_older;
+    retire[wy] = w_valid_i[wy] && !w_exc[wy] && !take_older && !stop[wo] && !stop[wy];
     trapped[wy] = take_younger;
   end
 
@@ -194,7 +211,8 @@ module od_commit
                        (w_i[0].sys_op == SYS_MRET) && (priv == PRIV_M);
   // CSR, system and loop-unit instructions change the state the entry depends on, or
   // redirect: the entry waits for the next cycle.
-  assign boundary_ok = !trap &&
+  // A held or replaying access, too: an issued access completes before any entry.
+  assign boundary_ok = !trap && (stop == '0) &&
                        !(w_valid_i[0] && (w_i[0].unit inside {UNIT_CSR, UNIT_SYS, UNIT_LOOP}));
   assign retire_any = retire[0] || retire[1];
   assign w_next_pc = retire[wy] ? w_i[wy].next_pc : w_i[wo].next_pc;
@@ -262,8 +280,12 @@ module od_commit
   assign csr_tval = trap ? w_tval[trap_pipe] : 32'h0;
   assign csr_epc = trap ? w_i[trap_pipe].pc : irq_epc;
 
-  assign flush_o = trap || mret || fence_i || pmp_we_o || irq_take || irq_ovf;
-  assign flush_pc_o = (csr_trap || tail) ? trap_pc : (mret ? mepc : w_i[0].next_pc);
+  assign flush_o = trap || mret || fence_i || pmp_we_o || irq_take || irq_ovf || replay ||
+                   w_hold_first_i || (w_serial_done_i && retire[0]);
+  assign flush_pc_o = (csr_trap || tail) ? trap_pc :
+                      (mret ? mepc : (replay ? w_i[0].pc : w_i[0].next_pc));
+  assign fence_i_o = fence_i;
+  assign replay_o = replay && !csr_trap;
 
   od_csr #(
     .Cfg(Cfg)

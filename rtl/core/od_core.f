@@ -8,6 +8,8 @@
 rtl/core/od_core_pkg.sv
 rtl/core/od_store_buffer.sv
 rtl/core/od_lsu.sv
+rtl/core/od_serial_access.sv
+rtl/core/od_pipe_ctrl.sv
 rtl/core/od_agu.sv
 rtl/core/od_flag_pipe.sv
 rtl/core/od_dsp_pipe.sv

@@ -33,8 +33,12 @@ module od_core
   // data TCMs
   output tcm_req_t        xdtcm_req_o,
   input  tcm_rsp_t        xdtcm_rsp_i,
+  output logic [Cfg.tcm_banks-1:0] xdtcm_claim_o,   // banks the core may use (from flops)
+  input  logic [Cfg.tcm_banks-1:0] xdtcm_refuse_i,  // registered refusal (slave's slot)
   output tcm_req_t        ydtcm_req_o,
   input  tcm_rsp_t        ydtcm_rsp_i,
+  output logic [Cfg.tcm_banks-1:0] ydtcm_claim_o,
+  input  logic [Cfg.tcm_banks-1:0] ydtcm_refuse_i,
   // hardware loops and loop buffer: loop state loaded by the front end with every redirect,
   // loop-buffer lock control
   output od_hwloop_pkg::od_lp_set_t lp_restore_o,
@@ -79,6 +83,8 @@ module od_core
   input  logic [Cfg.dbg_breakpoints-1:0] dbg_bp_en_i,
   // status
   output logic            sleeping_o,   // WFI
+  // event counters: one bit per od_hpm_event_e value
+  output logic [HPM_NUM_EVENTS-1:0] hpm_event_o,
   // retirement
   output od_rvfi_t        rvfi_o [NUM_SLOTS]
 );
@@ -107,9 +113,11 @@ module od_core
   // ------------------------------------------------------------------------------------------
   logic                 flush_w;        // trap, mret or FENCE.I at W: flush E2, E1, D, front
   logic [31:0]          flush_w_pc;
-  logic                 e1_redirect;    // mispredict resolved in E1
-  logic [31:0]          e1_redirect_pc;
+  logic                 e1_redirect;    // mispredict resolved in E1 (late in the cycle)
+  logic                 e1_stall;       // E1 keeps its instructions (from flops)
   logic                 e1_adv;         // E1 moves to E2 at the end of the cycle
+  logic                 e1_first;       // E1 holds its instructions' first cycle
+  logic                 d_squash;       // D issues nothing (the cycle after a redirect)
   logic [NUM_SLOTS-1:0] e1_kill;        // younger E1 instruction squashed by an older one
   logic [2:0]           frm;            // dynamic rounding mode (CSR frm)
   // Squash of the FPU operation in E1 alone (kill_e1_i). An interrupt entry flushes from W
@@ -195,12 +203,14 @@ module od_core
   logic [31:0]          e1_rs2_q  [NUM_SLOTS];
   logic [31:0]          e1_rs3_q  [NUM_SLOTS];  // FP rs3 (fused multiply-add)
   logic [NUM_SLOTS-1:0] e1_exc_q;
+  logic [NUM_SLOTS-1:0] e1_refetch_q;  // cut instruction (CUT_PRED): refetched from E1
   od_exc_cause_e        e1_cause_q [NUM_SLOTS];
   logic [31:0]          e1_tval_q  [NUM_SLOTS];
   logic [NUM_SLOTS-1:0] e2_valid_q;
   od_ex_t                  e2_q [NUM_SLOTS];
   logic [NUM_SLOTS-1:0] w_valid_q;
-  od_ex_t                  w_q [NUM_SLOTS];
+  od_ex_t               w_reg_q [NUM_SLOTS];  // W pipeline registers
+  od_ex_t               w_q [NUM_SLOTS];      // W as retired: with the result of an access at W
 
   logic                 e1_store;
   logic                 sb_empty;
@@ -213,6 +223,12 @@ module od_core
   logic [NUM_SLOTS-1:0] d_exc;
   od_exc_cause_e        d_cause [NUM_SLOTS];
   logic [31:0]          d_tval  [NUM_SLOTS];
+  logic                 ev_empty;
+  logic                 ev_load_use;
+  logic                 ev_mul_use;
+  logic                 ev_other_dep;
+  logic                 ev_sb_full;
+  logic                 ev_pair_refused;
 
   assign e1_store = e1_valid_q[0] && (e1_dec_q[0].unit == UNIT_LSU) && e1_dec_q[0].mem_store;
 
@@ -250,8 +266,8 @@ module od_core
 
   od_issue u_issue (
     .d_instr_i        (dec),
-    .e1_hold_i        (!e1_adv),
-    .flush_i          (flush_w || e1_redirect),
+    .e1_hold_i        (e1_stall),
+    .flush_i          (d_squash),
     .e1_dec_i         (e1_dec_q),
     .e1_live_i        (e1_valid_q & ~e1_exc_q),
     .e2_csr_i         (e2_csr),
@@ -271,7 +287,13 @@ module od_core
     .p1_older_o       (p1_older),
     .d_exc_o          (d_exc),
     .d_cause_o        (d_cause),
-    .d_tval_o         (d_tval)
+    .d_tval_o         (d_tval),
+    .ev_empty_o       (ev_empty),
+    .ev_load_use_o    (ev_load_use),
+    .ev_mul_use_o     (ev_mul_use),
+    .ev_other_dep_o   (ev_other_dep),
+    .ev_sb_full_o     (ev_sb_full),
+    .ev_pair_refused_o(ev_pair_refused)
   );
 
   assign issue_count_o = issue_count;
@@ -280,6 +302,7 @@ module od_core
   // E1: operand forwarding from W and E2 (od_fwd)
   // ------------------------------------------------------------------------------------------
   logic [31:0]          w_result [NUM_SLOTS];  // W result, with ACC.EXT from the MAC unit
+  logic [31:0]          w_result_fwd [NUM_SLOTS];
   logic [31:0]          e1_rs1 [NUM_SLOTS];
   logic [31:0]          e1_rs2 [NUM_SLOTS];
   logic [31:0]          e1_rs3 [NUM_SLOTS];
@@ -314,6 +337,12 @@ module od_core
                        e1_rs3_q[p];
   end
 
+  // The FPU's rounded W result is not offered to the integer network: the scoreboard holds its
+  // consumers in D until the result is written (register-file write-through), so it is never
+  // forwarded into E1.
+  logic [NUM_SLOTS-1:0] w_fwd_valid;
+  assign w_fwd_valid = {w_valid_q[1] && (w_q[1].unit != UNIT_FPU), w_valid_q[0]};
+
   od_fwd u_fwd (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -323,15 +352,17 @@ module od_core
     .e1_rs2_i      (e1_rs2_q),
     .e2_valid_i    (e2_valid_q),
     .e2_i          (e2_q),
-    .w_valid_i     (w_valid_q),
+    .w_valid_i     (w_fwd_valid),
     .w_i           (w_q),
-    .w_result_i    (w_result),
+    .w_result_i    (w_result_fwd),
     .e1_rs1_o      (e1_rs1_int),
     .e1_rs2_o      (e1_rs2_int)
   );
 
-  // E1 registers. While E1 holds, the operands are re-captured from the forwarding network,
-  // because the producers move on through E2 and W.
+  // E1 registers. While E1 stalls, the operands are re-captured from the forwarding network,
+  // because the producers move on through E2 and W, and an instruction killed by the older
+  // one of its pair leaves. The late E1 redirect only clears the valid bits of what D issues
+  // in its cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       e1_valid_q <= '0;
@@ -341,6 +372,8 @@ module od_core
     end else if (e1_adv) begin
       e1_valid_q <= e1_redirect ? '0 : pipe_valid;
       e1_p1_older_q <= p1_older;
+    end else begin
+      e1_valid_q <= e1_valid_q & ~e1_kill;
     end
   end
 
@@ -354,7 +387,8 @@ module od_core
           e1_rs2_q[p] <= (dec[pipe_sel[p]].rs2_class == RC_FP) ? frf_rdata[3*pipe_sel[p]+1] :
                          rf_rdata[2*pipe_sel[p]+1];
           e1_rs3_q[p] <= frf_rdata[3*pipe_sel[p]+2];
-          e1_exc_q[p] <= d_exc[pipe_sel[p]];
+          e1_exc_q[p] <= d_exc[pipe_sel[p]] && (dec[pipe_sel[p]].cut != CUT_PRED);
+          e1_refetch_q[p] <= (dec[pipe_sel[p]].cut == CUT_PRED);
           e1_cause_q[p] <= d_cause[pipe_sel[p]];
           e1_tval_q[p] <= d_tval[pipe_sel[p]];
         end
@@ -471,8 +505,6 @@ module od_core
   // Resolution: every instruction in E1 checks the pc the front end predicted after it (a
   // non-branch predicted taken is a mispredict too). The older mispredict wins and squashes
   // the younger instruction of the pair.
-  logic o1;  // pipe of the older E1 instruction
-  assign o1 = e1_p1_older_q;
   assign is_branch = e1_ok[0] && (e1_dec_q[0].unit == UNIT_BRANCH);
   assign exec_pc[0] = is_branch ? br_next_pc : seq_pc[0];
   assign exec_pc[1] = seq_pc[1];
@@ -499,6 +531,8 @@ module od_core
   logic [31:0]          lp_e1_pc [NUM_SLOTS];
   logic                 commit_flush;      // trap, mret or FENCE.I from od_commit
   logic [31:0]          commit_flush_pc;
+  logic                 commit_fence_i;
+  logic                 commit_replay;
   logic [31:0]          lp_w_pc  [NUM_SLOTS];
 
   assign lp_setup_e1 = e1_ok[0] && (e1_dec_q[0].unit == UNIT_LOOP) &&
@@ -507,22 +541,35 @@ module od_core
   assign lp_e1_pc[0] = e1_dec_q[0].pc;
   assign lp_e1_pc[1] = e1_dec_q[1].pc;
 
+  // A cut instruction (CUT_PRED) is refetched from its own pc with prediction suppressed.
   for (genvar p = 0; p < NUM_SLOTS; p++) begin : gen_loop_next
-    assign next_pc[p] = (lp_back[p] && (exec_pc[p] == seq_pc[p])) ? lp_target[p] : exec_pc[p];
+    assign next_pc[p] = e1_refetch_q[p] ? e1_dec_q[p].pc :
+                        ((lp_back[p] && (exec_pc[p] == seq_pc[p])) ? lp_target[p] : exec_pc[p]);
   end
+
+  logic [NUM_SLOTS-1:0] refetch;
 
   for (genvar p = 0; p < NUM_SLOTS; p++) begin : gen_resolve
-    assign mispredict[p] = e1_ok[p] && ((next_pc[p] != pred_pc[p]) ||
-                                        ((p == 0) && lp_setup_redirect));
-    assign e1_kill[p] = (p != 32'(o1)) && mispredict[o1];
+    assign refetch[p] = e1_valid_q[p] && e1_refetch_q[p];
+    assign mispredict[p] = refetch[p] ||
+                           (e1_ok[p] && ((next_pc[p] != pred_pc[p]) ||
+                                         ((p == 0) && lp_setup_redirect)));
   end
 
-  assign e1_redirect = e1_adv && !flush_w && (mispredict[o1] || mispredict[!o1]);
-  assign e1_redirect_pc = mispredict[o1] ? next_pc[o1] : next_pc[!o1];
+  // Stall, kill, flush and redirect: od_pipe_ctrl. A divide or FDIV.S/FSQRT.S waits from the
+  // E1 registers and the unit's own state; the refusal from the DTCMs' refusal flops and the
+  // E1 load's claims; the access at W from od_serial_access's flop.
+  logic serial_active;
+  logic div_wait;
+  logic fdiv_wait;
+  logic lsu_refused;
+
+
+  assign e1_adv = !e1_stall;
 
   always_comb begin
     bp_update_o = '0;
-    bp_update_o.valid = e1_adv && !flush_w && is_branch && !e1_kill[0];
+    bp_update_o.valid = e1_first && !flush_w && is_branch && !e1_kill[0];
     bp_update_o.pc = e1_dec_q[0].pc;
     bp_update_o.compressed = e1_dec_q[0].compressed;
     bp_update_o.is_cond = !(e1_dec_q[0].br_op inside {BR_JAL, BR_JALR});
@@ -565,15 +612,16 @@ module od_core
   logic [31:0] div_value;
 
   assign div_in_e1 = e1_ok[1] && (e1_dec_q[1].unit == UNIT_DIV);
-  assign div_start = div_in_e1 && !div_busy && !div_done_q && !flush_w;
+  assign div_start = div_in_e1 && !div_busy && !div_done_q && !flush_w && !e1_kill[1];
   assign div_hold = div_in_e1 && !div_done && !div_done_q;
+  assign div_wait = div_hold;
   assign div_value = div_done_q ? div_result_q : div_result;
 
   od_div u_div (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
     .start_i  (div_start),
-    .kill_i   (flush_w),
+    .kill_i   (flush_w || e1_kill[1]),
     .op_i     (e1_dec_q[1].div_op),
     .a_i      (e1_rs1[1]),
     .b_i      (e1_rs2[1]),
@@ -624,7 +672,8 @@ module od_core
   // Dynamic rounding: frm is the value in program order (issue holds the instruction in D
   // while a CSR instruction on frm or fcsr is in flight) and legal (checked in D).
   assign fpu_rm = (e1_dec_q[1].fp_rm == 3'b111) ? frm : e1_dec_q[1].fp_rm;
-  assign fpu_hold = fpu_valid && !fpu_ready && !e1_kill[1] && !irq_e1_kill;
+  assign fpu_hold = fpu_valid && !fpu_ready;
+  assign fdiv_wait = fpu_hold;
   assign fpu_kill_e1 = e1_kill[1] || irq_e1_kill || (!e1_adv && !fpu_divsqrt);
   assign fpu_stall = fpu_valid && fpu_divsqrt && fpu_ready && !e1_adv;
 
@@ -649,8 +698,11 @@ module od_core
 
   // Load-store unit (pipe 0)
   logic          lsu_valid;
-  logic          lsu_hold;
+  logic          lsu_live;
   logic          lsu_exc;
+  logic          lsu_replay;
+  logic          lsu_serial;
+  logic          lsu_periph;
   od_exc_cause_e lsu_cause;
   logic [31:0]   lsu_addr;
   logic [3:0]    lsu_be;
@@ -673,6 +725,7 @@ module od_core
   logic [31:0]   agu_pget;
 
   assign lsu_valid = e1_en[0] && (e1_dec_q[0].unit == UNIT_LSU);
+  assign lsu_live = e1_ok[0] && (e1_dec_q[0].unit == UNIT_LSU);
   assign lsu_ptr = (e1_dec_q[0].amode != AMODE_BASE_IMM);
 
   // Pointer registers and address modes (pipe 0)
@@ -688,6 +741,7 @@ module od_core
     .e1_ptr_y_i  (e1_dec_q[0].ptr_y),
     .e1_rs1_i    (e1_rs1[0]),
     .e1_rs2_i    (e1_rs2[0]),
+    .e1_adv_i    (e1_adv),
     .e1_fire_i   (e1_adv && !flush_w && !e1_kill[0]),
     .e1_addr_x_o (agu_addr_x),
     .e1_addr_y_o (agu_addr_y),
@@ -703,50 +757,52 @@ module od_core
   ) u_lsu (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
+    .e1_live_i        (lsu_live),
     .e1_valid_i       (lsu_valid),
+    .e1_stall_i       (e1_stall),
+    .e1_kill_i        (flush_w || e1_kill[0]),
     .e1_store_i       (e1_dec_q[0].mem_store),
     .e1_size_i        (e1_dec_q[0].mem_size),
     .e1_unsigned_i    (e1_dec_q[0].mem_unsigned),
     .e1_base_i        (e1_rs1[0]),
     .e1_imm_i         (e1_dec_q[0].imm),
     .e1_ptr_i         (lsu_ptr),
+    .e1_ptr_early_i   (lsu_ptr && (e1_dec_q[0].amode != AMODE_PTR_IDX)),
     .e1_ptr_addr_i    (agu_addr_x),
     .e1_dual_i        (e1_dec_q[0].mem_dual),
     .e1_addr_y_i      (agu_addr_y),
     .e1_store_data_i  (e1_rs2[0]),
-    .e1_hold_other_i  (div_hold || fpu_hold),
-    .e1_adv_i         (e1_adv),
-    .e1_kill_i        (flush_w || e1_kill[0]),
-    .e1_hold_o        (lsu_hold),
+    .e1_refused_o     (lsu_refused),
     .e1_exc_o         (lsu_exc),
     .e1_cause_o       (lsu_cause),
     .e1_addr_o        (lsu_addr),
     .e1_tval_o        (lsu_tval),
     .e1_be_o          (lsu_be),
     .e1_lane_data_o   (lsu_lane_data),
+    .e1_replay_o      (lsu_replay),
+    .e1_serial_o      (lsu_serial),
+    .e1_periph_o      (lsu_periph),
     .e2_rdata_o       (lsu_rdata),
     .e2_word_o        (lsu_word),
     .e2_err_o         (lsu_err),
     .e2_word_y_o      (lsu_word_y),
     .w_commit_i       (w_commit),
     .flush_i          (flush_w),
+    .biu_wr_pending_i (biu_wr_pending_i),
     .sb_empty_o       (sb_empty),
     .sb_full_o        (sb_full),
     .sb_almost_full_o (sb_almost_full),
     .xdtcm_req_o      (xdtcm_req_o),
     .xdtcm_rsp_i      (xdtcm_rsp_i),
+    .xclaim_o         (xdtcm_claim_o),
+    .xrefuse_i        (xdtcm_refuse_i),
     .ydtcm_req_o      (ydtcm_req_o),
     .ydtcm_rsp_i      (ydtcm_rsp_i),
-    .periph_req_o     (periph_req_o),
-    .periph_rsp_i     (periph_rsp_i),
-    .biu_req_o        (biu_req_o),
-    .biu_rsp_i        (biu_rsp_i),
-    .biu_wr_pending_i (biu_wr_pending_i),
+    .yclaim_o         (ydtcm_claim_o),
+    .yrefuse_i        (ydtcm_refuse_i),
     .pmp_ld_fault_i   (pmp_ld_fault),
     .pmp_st_fault_i   (pmp_st_fault)
   );
-
-  assign e1_adv = !(div_hold || lsu_hold || fpu_hold);
 
   // DSP datapath of pipe 1: SIMD in E1, MAC unit over E1, E2 and W
   logic [31:0]      simd_result;
@@ -812,11 +868,14 @@ module od_core
     logic        exc;
     logic        mem;
     logic        act;   // executes: no exception and a true predicate
+    logic        ser;   // access outside the TCMs
     logic [31:0] result;
     assign d = e1_dec_q[p];
     assign exc = e1_exc_q[p] || ((p == 0) && (lsu_exc || lp_setup_bad));
-    assign mem = (p == 0) && lsu_valid && !lsu_exc;
+    // A DTCM access; an access outside the TCMs is performed at W (serial).
+    assign mem = (p == 0) && lsu_valid && !lsu_exc && !lsu_serial;
     assign act = !exc && pred_en[p];
+    assign ser = (p == 0) && lsu_valid && lsu_serial;
 
     always_comb begin
       unique case (d.unit)
@@ -868,7 +927,16 @@ module od_core
       e2_d[p].mem_addr = lsu_addr;
       e2_d[p].mem_rmask = (mem && !d.mem_store) ? lsu_be : 4'h0;
       e2_d[p].mem_wmask = (mem && d.mem_store) ? lsu_be : 4'h0;
-      e2_d[p].mem_wdata = (mem && d.mem_store) ? lsu_lane_data : 32'h0;
+      e2_d[p].mem_wdata = ((mem || ser) && d.mem_store) ? lsu_lane_data : 32'h0;
+      e2_d[p].replay = (p == 0) && mem && lsu_replay;
+      e2_d[p].serial = ser;
+      e2_d[p].periph = lsu_periph;
+      e2_d[p].mem_size = d.mem_size;
+      e2_d[p].mem_unsigned = d.mem_unsigned;
+      if (ser) begin
+        e2_d[p].mem_rmask = d.mem_store ? 4'h0 : lsu_be;
+        e2_d[p].mem_wmask = d.mem_store ? lsu_be : 4'h0;
+      end
     end
   end
 
@@ -878,7 +946,8 @@ module od_core
       e2_p1_older_q <= 1'b0;
     end else begin
       for (int unsigned p = 0; p < NUM_SLOTS; p++) begin
-        e2_valid_q[p] <= e1_valid_q[p] && e1_adv && !flush_w && !e1_kill[p];
+        e2_valid_q[p] <= e1_valid_q[p] && e1_adv && !flush_w && !e1_kill[p] &&
+                         !e1_refetch_q[p];
       end
       if (e1_adv) begin
         e2_p1_older_q <= e1_p1_older_q;
@@ -926,9 +995,16 @@ module od_core
     end
   end
 
+  // An access outside the TCMs that has not completed stays in W (ser_hold); the flush of its
+  // first held cycle empties E2, so nothing else enters W meanwhile.
+  logic ser_hold;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_valid_q <= '0;
+      w_p1_older_q <= 1'b0;
+    end else if (ser_hold) begin
+      w_valid_q <= 2'b01;
       w_p1_older_q <= 1'b0;
     end else begin
       w_valid_q <= flush_w ? '0 : e2_valid_q;
@@ -938,11 +1014,76 @@ module od_core
 
   for (genvar p = 0; p < NUM_SLOTS; p++) begin : gen_w_regs
     always_ff @(posedge clk_i) begin
-      if (e2_valid_q[p]) begin
-        w_q[p] <= w_d[p];
+      if (e2_valid_q[p] && !ser_hold) begin
+        w_reg_q[p] <= w_d[p];
       end
     end
   end
+
+  // ------------------------------------------------------------------------------------------
+  // W: loads and stores outside the TCMs (od_serial_access)
+  // ------------------------------------------------------------------------------------------
+  logic        ser_valid;
+  logic        ser_first;
+  logic        ser_complete;
+  logic [31:0] ser_rdata;
+  logic [31:0] ser_word;
+  logic        ser_err;
+
+  assign ser_valid = w_valid_q[0] && w_reg_q[0].serial && !w_reg_q[0].exc;
+
+  od_serial_access #(
+    .req_t (tcm_req_t),
+    .rsp_t (tcm_rsp_t)
+  ) u_serial_access (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .w_valid_i    (ser_valid),
+    .w_store_i    (w_reg_q[0].mem_wmask != 4'h0),
+    .w_periph_i   (w_reg_q[0].periph),
+    .w_addr_i     (w_reg_q[0].mem_addr),
+    .w_size_i     (w_reg_q[0].mem_size),
+    .w_unsigned_i (w_reg_q[0].mem_unsigned),
+    .w_be_i       (w_reg_q[0].mem_wmask | w_reg_q[0].mem_rmask),
+    .w_wdata_i    (w_reg_q[0].mem_wdata),
+    .hold_o       (ser_hold),
+    .first_o      (ser_first),
+    .active_o     (serial_active),
+    .complete_o   (ser_complete),
+    .rdata_o      (ser_rdata),
+    .word_o       (ser_word),
+    .err_o        (ser_err),
+    .periph_req_o (periph_req_o),
+    .periph_rsp_i (periph_rsp_i),
+    .biu_req_o    (biu_req_o),
+    .biu_rsp_i    (biu_rsp_i)
+  );
+
+  // The W view: a completing load takes its data, flags and precise fault here.
+  always_comb begin
+    w_q[0] = w_reg_q[0];
+    w_q[1] = w_reg_q[1];
+    if (ser_valid && ser_complete && (w_reg_q[0].mem_rmask != 4'h0)) begin
+      w_q[0].result = ser_rdata;
+      w_q[0].mem_rdata = ser_word;
+      w_q[0].fwr.z = (ser_rdata == '0);
+      w_q[0].fwr.n = ser_rdata[31];
+      w_q[0].fwr.v = 1'b0;
+      if (ser_err) begin
+        w_q[0].exc = 1'b1;
+        w_q[0].cause = EXC_LOAD_ACCESS;
+        w_q[0].tval = w_reg_q[0].mem_addr;
+        w_q[0].rd_we = 1'b0;
+        w_q[0].frd_we = 1'b0;
+        w_q[0].fwr = '0;
+        w_q[0].mem_rmask = 4'h0;
+      end
+    end
+  end
+
+  // W results offered to forwarding: the MAC unit's, never the FPU's.
+  assign w_result_fwd[0] = w_q[0].result;
+  assign w_result_fwd[1] = (w_q[1].unit == UNIT_MAC) ? mac_gpr : w_q[1].result;
 
   // W results and flags: a MAC-unit instruction in pipe 1 takes them from the MAC unit.
   always_comb begin
@@ -995,12 +1136,17 @@ module od_core
     .w_i           (w_q),
     .w_valid_i     (w_valid_q),
     .w_p1_older_i  (w_p1_older_q),
+    .w_hold_i      (ser_hold),
+    .w_hold_first_i(ser_first),
+    .w_serial_done_i(ser_valid && ser_complete && serial_active),
     .retire_o      (retire),
     .trapped_o     (trapped),
     .trap_o        (trap),
     .mret_o        (mret),
     .flush_o       (commit_flush),
     .flush_pc_o    (commit_flush_pc),
+    .fence_i_o     (commit_fence_i),
+    .replay_o      (commit_replay),
     .trap_pc_o     (trap_pc),
     .mepc_o        (mepc),
     .csr_rdata_o   (csr_rdata),
@@ -1161,7 +1307,7 @@ module od_core
   end
 
   assign dbg_idle = (e1_valid_q == '0) && (e2_valid_q == '0) && (w_valid_q == '0) && sb_empty &&
-                    !biu_wr_pending_i && !flush_w && !e1_redirect;
+                    !biu_wr_pending_i && !flush_w && !e1_redirect && !serial_active;
 
   od_dbg_ctrl #(
     .NumBp(Cfg.dbg_breakpoints)
@@ -1204,13 +1350,44 @@ module od_core
   // ------------------------------------------------------------------------------------------
   // Front-end redirect: W has priority over E1 (it is older).
   // ------------------------------------------------------------------------------------------
-  always_comb begin
-    redirect_o = '0;
-    redirect_o.valid = flush_w || e1_redirect || dbg_redirect;
-    redirect_o.pc = flush_w ? flush_w_pc : (e1_redirect ? e1_redirect_pc : dbg_redirect_pc);
-  end
 
   assign sleeping_o = 1'b0;
+
+  // ------------------------------------------------------------------------------------------
+  // Stall, kill, flush and redirect
+  // ------------------------------------------------------------------------------------------
+  od_pipe_ctrl u_pipe_ctrl (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .div_wait_i       (div_wait),
+    .fdiv_wait_i      (fdiv_wait),
+    .refused_i        (lsu_refused),
+    .serial_wait_i    (serial_active),
+    .e1_mispredict_i  (mispredict),
+    .e1_refetch_i     (refetch),
+    .e1_next_pc_i     (next_pc),
+    .e1_p1_older_i    (e1_p1_older_q),
+    .w_flush_i        (flush_w),
+    .w_flush_pc_i     (flush_w_pc),
+    .w_fence_i_i      (commit_fence_i),
+    .w_replay_i       (commit_replay),
+    .w_retire_i       (retire),
+    .dbg_redirect_i   (dbg_redirect),
+    .dbg_redirect_pc_i(dbg_redirect_pc),
+    .d_empty_i        (ev_empty),
+    .d_load_use_i     (ev_load_use),
+    .d_mul_use_i      (ev_mul_use),
+    .d_other_dep_i    (ev_other_dep),
+    .d_sb_full_i      (ev_sb_full),
+    .d_pair_refused_i (ev_pair_refused),
+    .e1_stall_o       (e1_stall),
+    .e1_first_o       (e1_first),
+    .e1_redirect_o    (e1_redirect),
+    .e1_kill_o        (e1_kill),
+    .d_squash_o       (d_squash),
+    .redirect_o       (redirect_o),
+    .hpm_event_o      (hpm_event_o)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Retirement port
@@ -1248,10 +1425,15 @@ module od_core
   a_issue_le_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (issue_count_o <= 2'(instr_i[0].valid) + 2'(instr_i[1].valid)));
-  // Nothing issues in a redirect cycle.
-  a_no_issue_redirect :
+  // Nothing issues while E1 stalls or D is squashed after a redirect.
+  a_no_issue_stall :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (!redirect_o.valid || (issue_count_o == 2'd0)));
+    (!(e1_stall || d_squash) || (issue_count_o == 2'd0)));
+  // A replaying load and a held access never retire; an instruction that does not enter E2
+  // (a refetch) never reaches W.
+  a_replay_no_retire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!(retire[0] && (w_q[0].replay || ser_hold))));
   // A lone instruction in a stage sits in the pipe its order bit names.
   a_e1_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

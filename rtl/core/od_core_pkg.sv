@@ -78,6 +78,11 @@ package od_core_pkg;
     logic [3:0]           mem_wmask;
     logic [31:0]          mem_wdata;
     logic [31:0]          mem_rdata;
+    logic                 replay;       // load partly covered by the store buffer: replay at W
+    logic                 serial;       // access outside the TCMs, performed at W
+    logic                 periph;       // ... in the core-local peripheral region
+    od_pkg::od_mem_size_e mem_size;
+    logic                 mem_unsigned;
   } od_ex_t;
 
   // Shadow-stack frame, trap part: the trap state of the interrupted context, saved in the W

@@ -174,6 +174,7 @@ module od_decoder
     dflt.instr = instr_i.compressed ? {16'h0000, instr_i.instr[15:0]} : instr_i.instr;
     dflt.compressed = instr_i.compressed;
     dflt.fetch_fault = instr_i.fetch_fault;
+    dflt.cut = instr_i.cut;
     dflt.pred_taken = instr_i.pred_taken;
     dflt.pred_target = instr_i.pred_target;
     dflt.unit = UNIT_NONE;
@@ -749,7 +750,7 @@ module od_decoder
     fin.rd_we = sel.rd_we && !((sel.rd_class == RC_INT) && (sel.rd == '0));
     fin.rd2_we = sel.rd2_we && (sel.rd2 != '0);
 
-    trap_in_d = fin.illegal || instr_i.fetch_fault;
+    trap_in_d = fin.illegal || instr_i.fetch_fault || (instr_i.cut != CUT_NONE);
     if (trap_in_d || !instr_i.valid) begin
       fin.unit = UNIT_NONE;
       fin.pred = PRED_ALWAYS;
@@ -804,8 +805,10 @@ module od_decoder
       a_rd2_dual : assert (!dec_o.rd2_we || dec_o.mem_dual);
       // The base ISA is never predicated; a trapping instruction has no effects.
       a_base_pred : assert (is_ext || (dec_o.pred == PRED_ALWAYS));
-      a_trap_no_effect : assert (!(dec_o.illegal || dec_o.fetch_fault) || no_effect);
-      a_legal_has_unit : assert (dec_o.illegal || dec_o.fetch_fault || (dec_o.unit != UNIT_NONE));
+      a_trap_no_effect : assert (!(dec_o.illegal || dec_o.fetch_fault || (dec_o.cut != CUT_NONE)) ||
+                                 no_effect);
+      a_legal_has_unit : assert (dec_o.illegal || dec_o.fetch_fault || (dec_o.cut != CUT_NONE) ||
+                                 (dec_o.unit != UNIT_NONE));
     end else begin
       a_invalid_idle : assert (!dec_o.slot0_ok && !dec_o.slot1_ok && !dec_o.illegal);
     end

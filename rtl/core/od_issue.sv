@@ -49,7 +49,14 @@ module od_issue
   // traps detected in D
   output logic [NUM_SLOTS-1:0] d_exc_o,
   output od_exc_cause_e     d_cause_o [NUM_SLOTS],
-  output logic [31:0]       d_tval_o  [NUM_SLOTS]
+  output logic [31:0]       d_tval_o  [NUM_SLOTS],
+  // why the older instruction does not issue, for the event counters
+  output logic              ev_empty_o,        // no instruction in D
+  output logic              ev_load_use_o,     // an operand is a load result in E1
+  output logic              ev_mul_use_o,      // an operand is a MUL or MAC-unit result in E1
+  output logic              ev_other_dep_o,    // any other scoreboard or issue rule
+  output logic              ev_sb_full_o,      // a store without a free store-buffer entry
+  output logic              ev_pair_refused_o  // two in D, only the older issues
 );
 
   // ------------------------------------------------------------------------------------------
@@ -88,11 +95,19 @@ module od_issue
                                          FPU_MSUB, FPU_NMSUB, FPU_NMADD, FPU_CVT_W_S,
                                          FPU_CVT_WU_S, FPU_CVT_S_W, FPU_CVT_S_WU});
 
+    // A cut instruction's bits are not used: CUT_PRED refetches it (E1 redirects to its pc),
+    // CUT_LOOP is the hardware-loop set-up exception. Both issue alone in pipe 0.
     always_comb begin
       d_exc_o[i] = 1'b0;
       d_cause_o[i] = EXC_ILLEGAL;
       d_tval_o[i] = d.instr;
-      if (d.fetch_fault) begin
+      if (d.cut == CUT_PRED) begin
+        d_exc_o[i] = 1'b1;
+      end else if (d.cut == CUT_LOOP) begin
+        d_exc_o[i] = 1'b1;
+        d_cause_o[i] = EXC_HWLOOP_SETUP;
+        d_tval_o[i] = d.pc;
+      end else if (d.fetch_fault) begin
         d_exc_o[i] = 1'b1;
         d_cause_o[i] = EXC_INSTR_ACCESS;
         d_tval_o[i] = d.pc;
@@ -127,6 +142,8 @@ module od_issue
   logic [4:0]           wr_rd_addr  [NumWr];
   logic [NumWr-1:0]     wr_flags;
   logic [NumWr-1:0]     wr_dflags;
+  logic [NumWr-1:0]     wr_is_load;   // the writer is a load in E1
+  logic [NumWr-1:0]     wr_is_mul;    // the writer is a MUL or MAC-unit instruction in E1
 
   for (genvar p = 0; p < NUM_SLOTS; p++) begin : gen_sb_writers
     // Only the unit, destination and flag fields of the E1 instruction are read here.
@@ -150,6 +167,10 @@ module od_issue
     assign wr_flags[NUM_SLOTS+p] = e2_csr_i[p];
     assign wr_dflags[p] = e1_live_i[p] && e.dflags_we && (load || (e.unit == UNIT_MAC));
     assign wr_dflags[NUM_SLOTS+p] = 1'b0;
+    assign wr_is_load[p] = load;
+    assign wr_is_load[NUM_SLOTS+p] = 1'b0;
+    assign wr_is_mul[p] = (e.unit inside {UNIT_MUL, UNIT_MAC});
+    assign wr_is_mul[NUM_SLOTS+p] = 1'b0;
   end
 
   assign wr_rd[2*NUM_SLOTS] = e1_live_i[0] && e1_dec_i[0].rd2_we;
@@ -157,12 +178,16 @@ module od_issue
   assign wr_rd_addr[2*NUM_SLOTS] = e1_dec_i[0].rd2;
   assign wr_flags[2*NUM_SLOTS] = 1'b0;
   assign wr_dflags[2*NUM_SLOTS] = 1'b0;
+  assign wr_is_load[2*NUM_SLOTS] = 1'b1;
+  assign wr_is_mul[2*NUM_SLOTS] = 1'b0;
 
   assign wr_rd[2*NUM_SLOTS+1] = e2_fpu_wr_i;
   assign wr_rd_class[2*NUM_SLOTS+1] = e2_fpu_rd_class_i;
   assign wr_rd_addr[2*NUM_SLOTS+1] = e2_fpu_rd_i;
   assign wr_flags[2*NUM_SLOTS+1] = 1'b0;
   assign wr_dflags[2*NUM_SLOTS+1] = 1'b0;
+  assign wr_is_load[2*NUM_SLOTS+1] = 1'b0;
+  assign wr_is_mul[2*NUM_SLOTS+1] = 1'b0;
 
   // ------------------------------------------------------------------------------------------
   // Scoreboard rows
@@ -172,6 +197,28 @@ module od_issue
   logic [NUM_ACC-1:0] busy_acc;
   logic               busy_flags;
   logic               busy_dflags;
+  logic [31:0]        busy_int_ld;  // rows busy because of a load (event counters only)
+  logic [31:0]        busy_fp_ld;
+  logic [31:0]        busy_int_mul;
+
+  always_comb begin
+    busy_int_ld = '0;
+    busy_fp_ld = '0;
+    busy_int_mul = '0;
+    for (int unsigned w = 0; w < NumWr; w++) begin
+      if (wr_rd[w] && wr_is_load[w] && (wr_rd_class[w] == RC_INT)) begin
+        busy_int_ld[wr_rd_addr[w]] = 1'b1;
+      end
+      if (wr_rd[w] && wr_is_load[w] && (wr_rd_class[w] == RC_FP)) begin
+        busy_fp_ld[wr_rd_addr[w]] = 1'b1;
+      end
+      if (wr_rd[w] && wr_is_mul[w] && (wr_rd_class[w] == RC_INT)) begin
+        busy_int_mul[wr_rd_addr[w]] = 1'b1;
+      end
+    end
+    busy_int_ld[0] = 1'b0;
+    busy_int_mul[0] = 1'b0;
+  end
 
   always_comb begin
     busy_int = '0;
@@ -209,6 +256,9 @@ module od_issue
 
   // An instruction is blocked by the scoreboard, the store buffer or a fence.
   logic [NUM_SLOTS-1:0] blocked;
+  logic                 blocked_sb;  // the older instruction: reasons for the event counters
+  logic                 raw_ld;
+  logic                 raw_mul;
 
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : gen_block
     // Only the source operands and unit fields are read here.
@@ -230,6 +280,17 @@ module od_issue
     // Checked before the exception: a reserved frm seen in D counts only once frm is settled.
     assign frm_block = dyn_rm[i] && frm_busy_i;
     assign blocked[i] = (!d_exc_o[i] && (raw || sb_block || fence_block)) || frm_block;
+    if (i == 0) begin : gen_reason
+      assign blocked_sb = !d_exc_o[i] && sb_block;
+      assign raw_ld = !d_exc_o[i] &&
+                      ((d.rs1_used && reg_busy(d.rs1_class, d.rs1, busy_int_ld, busy_fp_ld)) ||
+                       (d.rs2_used && reg_busy(d.rs2_class, d.rs2, busy_int_ld, busy_fp_ld)) ||
+                       (d.rs3_used && busy_fp_ld[d.rs3]));
+      assign raw_mul = !d_exc_o[i] &&
+                       ((d.rs1_used && reg_busy(d.rs1_class, d.rs1, busy_int_mul, '0)) ||
+                        (d.rs2_used && reg_busy(d.rs2_class, d.rs2, busy_int_mul, '0)) ||
+                        (d.acc_rd && busy_acc[d.acc_src]));
+    end
   end
 
   // ------------------------------------------------------------------------------------------
@@ -277,9 +338,9 @@ module od_issue
   // ------------------------------------------------------------------------------------------
   // Pairing and steering
   // ------------------------------------------------------------------------------------------
-  // The E1 hold and the flush of D arrive late in the cycle (the hold from the LSU's address,
-  // store-buffer and TCM-grant decision; the flush from branch resolution), so the issue
-  // decision is formed without them and they only gate the outputs.
+  // The E1 stall and the squash of D are formed from flops (od_pipe_ctrl); the issue decision
+  // is formed without them and they only gate the outputs. An E1 redirect of this cycle
+  // does not reach issue: the E1 valid bits drop the instructions issued in its cycle.
   logic issue_older;
   logic pair_straight;  // older to pipe 0, younger to pipe 1
   logic pair_crossed;   // older to pipe 1, younger to pipe 0
@@ -323,6 +384,13 @@ module od_issue
   end
 
   assign issue_count_o = go ? count_go : 2'd0;
+
+  assign ev_empty_o = !older.valid;
+  assign ev_sb_full_o = older.valid && blocked_sb;
+  assign ev_load_use_o = older.valid && blocked[0] && raw_ld;
+  assign ev_mul_use_o = older.valid && blocked[0] && raw_mul;
+  assign ev_other_dep_o = older.valid && blocked[0];
+  assign ev_pair_refused_o = issue_older && younger.valid && !pair;
   assign pipe_valid_o = go ? pipe_valid_go : '0;
   assign p1_older_o = go && p1_older_go;
 

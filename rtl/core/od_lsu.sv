@@ -1,100 +1,87 @@
-// od_lsu: load-store unit of slot 0 with the store buffer and the X and Y DTCM ports.
+// od_lsu: load-store unit of slot 0 for the X and Y DTCMs, with the store buffer.
 //
-// E1: address (rs1 + imm, or the pointer address formed by od_agu), misalignment and range
-// checks, store-buffer lookup, DTCM read request (the address is registered into the RAM at
-// the end of E1) or store-buffer allocation. A dual X/Y load reads one word from the X DTCM
-// on the X port and one from the Y DTCM on the Y port in the same cycle, each with its own
-// store-buffer lookup; the X address outside the X DTCM or the Y address outside the Y DTCM
-// is a load access fault (checked X first, then Y; misalignment before range). A dual load
-// holds E1 until both ports grant in one cycle (a read granted alone is dropped and repeated).
-// A load whose bytes are all in the store buffer takes them from there and does not read the
-// TCM; one that finds only some there holds E1 until those entries drain, and one whose TCM
-// does not grant holds E1. The request is raised only when no other unit holds E1
-// (e1_hold_other_i), so a granted read always moves to E2 next cycle.
-// E2: the TCM word returns (rvalid one cycle after the grant), forwarded bytes are merged,
-// the lane is aligned and sign or zero extended (e2_rdata_o); rvalid with err is a precise
-// load access fault (e2_err_o), taken at W.
+// E1: address (rs1 + imm, or the pointer address of od_agu), misalignment, PMP and range
+// checks, store-buffer lookup, the DTCM read (address registered into the RAM at the end of
+// E1) or the store-buffer allocation. The read is made in every cycle E1 advances
+// (e1_stall_i low, from flops) for a live load in a DTCM, whatever its predicate or a kill:
+// a TCM read has no side effect. The core has priority on every bank it claims
+// (xclaim_o/yclaim_o, formed from flops: the banks of a pointer address, known at the start
+// of E1, or every bank for a base + offset or indexed address, and the bank of the drain); a
+// claimed bank is refused only in the slave's starvation slot, announced by the TCM's
+// refusal flop one cycle ahead, and then E1 stalls (e1_refused_o) before it reads, so a read
+// is always granted and a dual X/Y load reads both halves in one cycle. A load whose bytes
+// are partly in the store buffer reads nothing and replays from W (e1_replay_o). Accesses
+// outside the DTCMs (peripheral region, AXI) do nothing here and are performed at W by
+// od_serial_access (e1_serial_o).
+// E2: the TCM word returns (one cycle after the read), forwarded bytes are merged, the lane is
+// aligned and extended (e2_rdata_o); rvalid with err is a precise load access fault.
 // W: w_commit_i marks the oldest uncommitted store committed; flush_i squashes the rest.
-// Committed stores drain in order to their TCM in cycles where the load path does not use it.
+// Committed stores drain in order in cycles where the load does not use their DTCM port.
 module od_lsu
   import od_pkg::*;
 #(
   parameter od_cfg_t Cfg = OD_CFG_NPU_CONTROL,
   parameter type tcm_req_t = od_tcm_req_t,
-  parameter type tcm_rsp_t = od_tcm_rsp_t
+  parameter type tcm_rsp_t = od_tcm_rsp_t,
+  localparam int unsigned Banks = Cfg.tcm_banks
 ) (
-  input  logic           clk_i,
-  input  logic           rst_ni,
-  // E1: operation of slot 0 (valid only for an LSU instruction with no earlier exception)
-  input  logic           e1_valid_i,
-  input  logic           e1_store_i,
-  input  od_mem_size_e   e1_size_i,
-  input  logic           e1_unsigned_i,
-  input  logic [31:0]    e1_base_i,       // rs1, forwarded
-  input  logic [31:0]    e1_imm_i,
-  input  logic           e1_ptr_i,        // pointer access: the address is e1_ptr_addr_i
-  input  logic [31:0]    e1_ptr_addr_i,
-  input  logic           e1_dual_i,       // dual X/Y load: e1_ptr_addr_i is the X address
-  input  logic [31:0]    e1_addr_y_i,     // Y address of a dual load
-  input  logic [31:0]    e1_store_data_i, // rs2, forwarded
-  input  logic           e1_hold_other_i, // another unit holds E1 this cycle
-  input  logic           e1_adv_i,        // E1 moves to E2 at the end of this cycle
-  input  logic           e1_kill_i,       // the instruction in E1 is squashed this cycle
-  output logic           e1_hold_o,       // the LSU holds E1 this cycle
-  output logic           e1_exc_o,
-  output od_exc_cause_e  e1_cause_o,
-  output logic [31:0]    e1_addr_o,       // byte address of the (X) access
-  output logic [31:0]    e1_tval_o,       // faulting address (mtval)
-  output logic [3:0]     e1_be_o,         // bytes of the word accessed
-  output logic [31:0]    e1_lane_data_o,  // store data in its byte lanes, other bytes zero
+  input  logic             clk_i,
+  input  logic             rst_ni,
+  // E1: operation of slot 0
+  input  logic             e1_live_i,       // LSU instruction with no exception from D (flops)
+  input  logic             e1_valid_i,      // ... and a true predicate
+  input  logic             e1_stall_i,      // E1 does not advance this cycle (from flops)
+  input  logic             e1_kill_i,       // the instruction is squashed this cycle
+  input  logic             e1_store_i,
+  input  od_mem_size_e     e1_size_i,
+  input  logic             e1_unsigned_i,
+  input  logic [31:0]      e1_base_i,       // rs1, forwarded
+  input  logic [31:0]      e1_imm_i,
+  input  logic             e1_ptr_i,        // pointer access: the address is e1_ptr_addr_i
+  input  logic             e1_ptr_early_i,  // ... and it comes from flops ([p], pre, post)
+  input  logic [31:0]      e1_ptr_addr_i,
+  input  logic             e1_dual_i,       // dual X/Y load: e1_ptr_addr_i is the X address
+  input  logic [31:0]      e1_addr_y_i,     // Y address of a dual load (from flops)
+  input  logic [31:0]      e1_store_data_i, // rs2, forwarded
+  output logic             e1_refused_o,    // E1 stalls: a claimed bank is refused
+  output logic             e1_exc_o,
+  output od_exc_cause_e    e1_cause_o,
+  output logic [31:0]      e1_addr_o,       // byte address of the (X) access
+  output logic [31:0]      e1_tval_o,       // faulting address (mtval)
+  output logic [3:0]       e1_be_o,         // bytes of the word accessed
+  output logic [31:0]      e1_lane_data_o,  // store data in its byte lanes, other bytes zero
+  output logic             e1_replay_o,     // load partly covered by the store buffer
+  output logic             e1_serial_o,     // access outside the DTCMs, performed at W
+  output logic             e1_periph_o,     // ... in the core-local peripheral region
   // E2: load result
-  output logic [31:0]    e2_rdata_o,      // aligned and extended
-  output logic [31:0]    e2_word_o,       // the 32-bit word after forwarding
-  output logic           e2_err_o,
-  output logic [31:0]    e2_word_y_o,     // Y word of a dual load
+  output logic [31:0]      e2_rdata_o,      // aligned and extended
+  output logic [31:0]      e2_word_o,       // the 32-bit word after forwarding
+  output logic             e2_err_o,
+  output logic [31:0]      e2_word_y_o,     // Y word of a dual load
   // W: commit and flush
-  input  logic           w_commit_i,
-  input  logic           flush_i,
+  input  logic             w_commit_i,
+  input  logic             flush_i,
+  input  logic             biu_wr_pending_i,
   // store-buffer status for issue
-  output logic           sb_empty_o,
-  output logic           sb_full_o,
-  output logic           sb_almost_full_o,
-  // X and Y DTCM ports
-  output tcm_req_t       xdtcm_req_o,
-  input  tcm_rsp_t       xdtcm_rsp_i,
-  output tcm_req_t       ydtcm_req_o,
-  input  tcm_rsp_t       ydtcm_rsp_i,
-  // core-local peripheral registers
-  output tcm_req_t       periph_req_o,
-  input  tcm_rsp_t       periph_rsp_i,
-  // bus interface unit, data side: in-order read responses, posted writes
-  output tcm_req_t       biu_req_o,
-  input  tcm_rsp_t       biu_rsp_i,
-  input  logic           biu_wr_pending_i,
+  output logic             sb_empty_o,
+  output logic             sb_full_o,
+  output logic             sb_almost_full_o,
+  // X and Y DTCM ports, bank claims and registered refusals
+  output tcm_req_t         xdtcm_req_o,
+  input  tcm_rsp_t         xdtcm_rsp_i,
+  output logic [Banks-1:0] xclaim_o,
+  input  logic [Banks-1:0] xrefuse_i,
+  output tcm_req_t         ydtcm_req_o,
+  input  tcm_rsp_t         ydtcm_rsp_i,
+  output logic [Banks-1:0] yclaim_o,
+  input  logic [Banks-1:0] yrefuse_i,
   // PMP checks of this cycle's address (combinational from e1_addr_o and the size)
-  input  logic           pmp_ld_fault_i,
-  input  logic           pmp_st_fault_i
+  input  logic             pmp_ld_fault_i,
+  input  logic             pmp_st_fault_i
 );
 
-  // Peripheral region, bus interface unit and PMP:
-  // Core-local peripheral region (Cfg.periph_base, 64 KB: the interrupt controller's registers):
-  // 32-bit accesses only (a byte or halfword access there is an access fault). A load reads the
-  // register port from E1 (response in E2, err is a load access fault); it waits in E1 while an
-  // older peripheral store is in E2 or W, so that it sees that write. A store bypasses the store
-  // buffer and is written from W when it commits (the register acts one cycle later).
-  // Everything outside the ITCM, the DTCMs and the peripheral region goes to the bus interface
-  // unit (biu_*). An AXI load requests from E1 once no AXI store is in E2, W or waiting for its
-  // grant and no earlier read is outstanding, holds E1 until its response returns (captured in
-  // a register; E1 advances in the cycle after rvalid) and reads the captured beat in E2; err is
-  // a precise load access fault. A load squashed while its read is outstanding leaves the read to
-  // complete and its response is dropped. An AXI store bypasses the store buffer, waits in E1
-  // while another AXI store is in E2, W or waiting, and is posted to the unit when it commits at
-  // W (held in a register until granted). sb_empty_o also covers AXI stores not yet answered by
-  // their B response, so a fence waits for them. PMP: a load or store that the PMP denies is an
-  // access fault (after the misaligned check, before the region checks); the Y address of a
-  // dual load is not checked.
-
   localparam int unsigned PeriphBytes = 64 * 1024;
+  localparam int unsigned BankBits = (Banks > 1) ? $clog2(Banks) : 0;
 
   localparam logic TcmX = 1'b0;
   localparam logic TcmY = 1'b1;
@@ -108,7 +95,6 @@ module od_lsu
   logic        in_x;
   logic        in_y;
   logic        tcm_sel;
-
   logic        y_in_y;
   logic        y_misaligned;
   logic        in_p;
@@ -119,9 +105,8 @@ module od_lsu
   assign addr = e1_ptr_i ? e1_ptr_addr_i : (e1_base_i + e1_imm_i);
   assign in_x = od_in_region(addr, Cfg.xdtcm_base, Cfg.xdtcm_bytes);
   assign in_y = od_in_region(addr, Cfg.ydtcm_base, Cfg.ydtcm_bytes);
-  assign in_p = od_in_region(addr, Cfg.periph_base, PeriphBytes) && !e1_dual_i &&
-                (e1_size_i == MEM_W);
   assign in_p_region = od_in_region(addr, Cfg.periph_base, PeriphBytes);
+  assign in_p = in_p_region && !e1_dual_i && (e1_size_i == MEM_W);
   assign in_itcm = od_in_region(addr, Cfg.itcm_base, Cfg.itcm_bytes);
   // Data accesses to the ITCM fault; a dual load reaches the DTCMs only.
   assign in_a = !in_x && !in_y && !in_p_region && !in_itcm && !e1_dual_i;
@@ -181,6 +166,65 @@ module od_lsu
 
   assign e1_addr_o = addr;
   assign e1_be_o = be;
+  assign e1_serial_o = e1_valid_i && !e1_exc_o && (in_p || in_a);
+  assign e1_periph_o = in_p;
+
+  // ------------------------------------------------------------------------------------------
+  // Bank claims, from flops: the live load of E1 and the drain at the head of the buffer.
+  // ------------------------------------------------------------------------------------------
+  logic             ld_live;
+  logic             early_x_in_x;
+  logic             early_x_in_y;
+  logic [Banks-1:0] ld_claim_x;
+  logic [Banks-1:0] ld_claim_y;
+  logic [Banks-1:0] dr_claim_x;
+  logic [Banks-1:0] dr_claim_y;
+  logic             sb_drain_valid;
+  logic             sb_drain_tcm;
+  logic [29:0]      sb_drain_waddr;
+
+  // Only the bank bits above the 64-bit word offset are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [Banks-1:0] bank_of(input logic [31:0] a);
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [Banks-1:0] onehot;
+    onehot = '0;
+    if (Banks > 1) begin
+      onehot[a[3+:BankBits]] = 1'b1;
+    end else begin
+      onehot = '1;
+    end
+    return onehot;
+  endfunction
+
+  assign ld_live = e1_live_i && !e1_store_i;
+  assign early_x_in_x = od_in_region(e1_ptr_addr_i, Cfg.xdtcm_base, Cfg.xdtcm_bytes);
+  assign early_x_in_y = od_in_region(e1_ptr_addr_i, Cfg.ydtcm_base, Cfg.ydtcm_bytes);
+
+  always_comb begin
+    ld_claim_x = '0;
+    ld_claim_y = '0;
+    if (ld_live) begin
+      if (!e1_ptr_early_i) begin
+        ld_claim_x = '1;
+        ld_claim_y = '1;
+      end else if (e1_dual_i) begin
+        ld_claim_x = bank_of(e1_ptr_addr_i);
+        ld_claim_y = bank_of(e1_addr_y_i);
+      end else begin
+        ld_claim_x = early_x_in_x ? bank_of(e1_ptr_addr_i) : '0;
+        ld_claim_y = early_x_in_y ? bank_of(e1_ptr_addr_i) : '0;
+      end
+    end
+  end
+
+  assign dr_claim_x = (sb_drain_valid && (sb_drain_tcm == TcmX)) ?
+                      bank_of({sb_drain_waddr, 2'b00}) : '0;
+  assign dr_claim_y = (sb_drain_valid && (sb_drain_tcm == TcmY)) ?
+                      bank_of({sb_drain_waddr, 2'b00}) : '0;
+  assign xclaim_o = ld_claim_x | dr_claim_x;
+  assign yclaim_o = ld_claim_y | dr_claim_y;
+  assign e1_refused_o = ((ld_claim_x & xrefuse_i) != '0) || ((ld_claim_y & yrefuse_i) != '0);
 
   // ------------------------------------------------------------------------------------------
   // Store buffer
@@ -188,9 +232,6 @@ module od_lsu
   logic        load_ok;
   logic        store_ok;
   logic        sb_alloc;
-  logic        sb_drain_valid;
-  logic        sb_drain_tcm;
-  logic [29:0] sb_drain_waddr;
   logic [3:0]  sb_drain_be;
   logic [31:0] sb_drain_wdata;
   logic        sb_drain_ack;
@@ -200,52 +241,11 @@ module od_lsu
   logic        sb_hit_y;
   logic        sb_partial_y;
   logic [31:0] sb_fwd_data_y;
-
-  logic        pload_ok;
-  logic        pstore_ok;
-  logic        pload_wait;
-  logic        pload_req;
-  logic        pst_e2_q;
-  logic        pst_w_q;
-  logic [31:0] pst_e2_addr_q;
-  logic [31:0] pst_e2_data_q;
-  logic [31:0] pst_w_addr_q;
-  logic [31:0] pst_w_data_q;
-  logic        pst_commit;
   logic        sb_tcm_empty;
-
-  // AXI accesses through the bus interface unit
-  logic        aload_ok;
-  logic        astore_ok;
-  logic        aload_wait;
-  logic        aload_req;
-  logic        aload_gnt;
-  logic        ast_wait;
-  logic        ast_e2_q;
-  logic        ast_w_q;
-  logic        ast_pend_q;
-  logic        ast_pend_d;
-  logic        ast_req;
-  logic [31:2] ast_e2_addr_q;
-  logic [3:0]  ast_e2_be_q;
-  logic [31:0] ast_e2_data_q;
-  logic [31:2] ast_w_addr_q;
-  logic [3:0]  ast_w_be_q;
-  logic [31:0] ast_w_data_q;
-  logic        ald_busy_q;    // a data read is outstanding at the bus interface unit
-  logic        ald_busy_d;
-  logic        ald_drop_q;    // ... and its load was squashed: drop the response
-  logic        ald_drop_d;
-  logic        ald_done_q;    // the response of the load in E1 is captured
-  logic        ald_done_d;
-  logic [63:0] ald_data_q;
-  logic        ald_err_q;
 
   assign load_ok = e1_valid_i && !e1_store_i && !e1_exc_o && !in_p && !in_a;
   assign store_ok = e1_valid_i && e1_store_i && !e1_exc_o && !in_p && !in_a;
-  assign sb_alloc = store_ok && e1_adv_i && !e1_kill_i;
-  assign pload_ok = e1_valid_i && !e1_store_i && !e1_exc_o && in_p;
-  assign pstore_ok = e1_valid_i && e1_store_i && !e1_exc_o && in_p;
+  assign sb_alloc = store_ok && !e1_stall_i && !e1_kill_i;
 
   od_store_buffer #(
     .Cfg(Cfg)
@@ -257,7 +257,7 @@ module od_lsu
     .alloc_waddr_i    (addr[31:2]),
     .alloc_be_i       (be),
     .alloc_wdata_i    (e1_lane_data_o),
-    .commit_i         (w_commit_i && !pst_w_q && !ast_w_q),
+    .commit_i         (w_commit_i),
     .squash_i         (flush_i),
     .drain_valid_o    (sb_drain_valid),
     .drain_tcm_o      (sb_drain_tcm),
@@ -282,180 +282,38 @@ module od_lsu
     .almost_full_o    (sb_almost_full_o)
   );
 
-  // ------------------------------------------------------------------------------------------
-  // TCM requests. The load of E1 has priority over the drain on its TCM.
-  // ------------------------------------------------------------------------------------------
-  logic load_req;
-  logic load_partial;
-  logic load_req_x;
-  logic load_req_y;
-  logic drain_req_x;
-  logic drain_req_y;
-  logic load_gnt;
-
+  assign sb_empty_o = sb_tcm_empty && !biu_wr_pending_i;
   // The Y access of a dual load uses the second lookup; a single load uses the first only.
-  assign load_partial = sb_partial || (e1_dual_i && sb_partial_y);
-  assign load_req = load_ok && !load_partial && !e1_hold_other_i;
-  assign load_req_x = load_req && !sb_hit && (tcm_sel == TcmX);
-  assign load_req_y = load_req && (e1_dual_i ? !sb_hit_y : (!sb_hit && (tcm_sel == TcmY)));
-  assign drain_req_x = sb_drain_valid && (sb_drain_tcm == TcmX) && !load_req_x;
-  assign drain_req_y = sb_drain_valid && (sb_drain_tcm == TcmY) && !load_req_y;
-  assign load_gnt = (!load_req_x || xdtcm_rsp_i.gnt) && (!load_req_y || ydtcm_rsp_i.gnt);
-  assign sb_drain_ack = (drain_req_x && xdtcm_rsp_i.gnt) || (drain_req_y && ydtcm_rsp_i.gnt);
-
-  assign e1_hold_o = (load_ok && !e1_hold_other_i && (load_partial || !load_gnt)) ||
-                     (pload_ok && !e1_hold_other_i && pload_wait) ||
-                     (aload_ok && !ald_done_q) ||
-                     (astore_ok && ast_wait);
+  assign e1_replay_o = load_ok && (sb_partial || (e1_dual_i && sb_partial_y));
 
   // ------------------------------------------------------------------------------------------
-  // Bus interface unit: AXI loads from E1, committed AXI stores from W
+  // DTCM requests. The read of E1 has priority over the drain on its port; the drain never
+  // requests a refused bank.
   // ------------------------------------------------------------------------------------------
-  assign aload_ok = e1_valid_i && !e1_store_i && !e1_exc_o && in_a;
-  assign astore_ok = e1_valid_i && e1_store_i && !e1_exc_o && in_a;
-  assign ast_wait = ast_e2_q || ast_w_q || ast_pend_q;
-  // A load waits for every older AXI store to be granted (the unit orders a read after the
-  // writes it has granted) and for any earlier read, so responses match one load at a time.
-  assign aload_wait = ast_wait || ald_busy_q || ald_done_q;
-  assign aload_req = aload_ok && !aload_wait;
-  assign aload_gnt = aload_req && biu_rsp_i.gnt;
-  assign ast_req = (ast_w_q && w_commit_i) || ast_pend_q;
+  logic read_go;
+  logic read_x;
+  logic read_y;
+  logic drain_x;
+  logic drain_y;
 
-  always_comb begin
-    biu_req_o = '0;
-    biu_req_o.req = ast_req || aload_req;
-    biu_req_o.we = ast_req;
-    if (ast_req) begin
-      biu_req_o.addr = {ast_w_addr_q, 2'b00};
-      biu_req_o.wdata = {2{ast_w_data_q}};
-      biu_req_o.be = ast_w_addr_q[2] ? {ast_w_be_q, 4'b0000} : {4'b0000, ast_w_be_q};
-    end else begin
-      biu_req_o.addr = {addr[31:2], 2'b00};
-      biu_req_o.be = addr[2] ? {be, 4'b0000} : {4'b0000, be};
-    end
-  end
-
-  // A store committed at W and not granted stays in the W registers until it is: no other
-  // AXI store can reach W meanwhile (it waits in E1).
-  always_comb begin
-    ast_pend_d = ast_pend_q;
-    if (ast_req) begin
-      ast_pend_d = !biu_rsp_i.gnt;
-    end
-  end
-
-  always_comb begin
-    ald_busy_d = ald_busy_q;
-    ald_drop_d = ald_drop_q;
-    ald_done_d = ald_done_q;
-    if (ald_busy_q && biu_rsp_i.rvalid) begin
-      ald_busy_d = 1'b0;
-      ald_drop_d = 1'b0;
-      ald_done_d = !ald_drop_q;
-    end
-    if (aload_gnt) begin
-      ald_busy_d = 1'b1;
-      ald_drop_d = 1'b0;
-    end
-    if (e1_kill_i || e1_adv_i) begin
-      ald_done_d = 1'b0;
-    end
-    // Squashed with its read outstanding (granted now or earlier): the response is dropped.
-    if (e1_kill_i && ald_busy_d) begin
-      ald_drop_d = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ast_e2_q <= 1'b0;
-      ast_w_q <= 1'b0;
-      ast_pend_q <= 1'b0;
-      ald_busy_q <= 1'b0;
-      ald_drop_q <= 1'b0;
-      ald_done_q <= 1'b0;
-    end else begin
-      ast_e2_q <= astore_ok && !ast_wait && e1_adv_i && !e1_kill_i;
-      ast_w_q <= ast_e2_q && !flush_i;
-      ast_pend_q <= ast_pend_d;
-      ald_busy_q <= ald_busy_d;
-      ald_drop_q <= ald_drop_d;
-      ald_done_q <= ald_done_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (astore_ok && e1_adv_i) begin
-      ast_e2_addr_q <= addr[31:2];
-      ast_e2_be_q <= be;
-      ast_e2_data_q <= e1_lane_data_o;
-    end
-    if (ast_e2_q) begin
-      ast_w_addr_q <= ast_e2_addr_q;
-      ast_w_be_q <= ast_e2_be_q;
-      ast_w_data_q <= ast_e2_data_q;
-    end
-    if (ald_busy_q && biu_rsp_i.rvalid) begin
-      ald_data_q <= biu_rsp_i.rdata;
-      ald_err_q <= biu_rsp_i.err;
-    end
-  end
-
-  assign sb_empty_o = sb_tcm_empty && !ast_wait && !biu_wr_pending_i;
-
-  // ------------------------------------------------------------------------------------------
-  // Peripheral port: loads from E1, committed stores from W (E2 and W always advance; a
-  // flush squashes the store in E2 and, unless it commits, the one in W).
-  // ------------------------------------------------------------------------------------------
-  assign pload_wait = pst_e2_q || pst_w_q;
-  assign pload_req = pload_ok && !pload_wait && !e1_hold_other_i;
-  assign pst_commit = pst_w_q && w_commit_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pst_e2_q <= 1'b0;
-      pst_w_q <= 1'b0;
-    end else begin
-      pst_e2_q <= pstore_ok && e1_adv_i && !e1_kill_i;
-      pst_w_q <= pst_e2_q && !flush_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pstore_ok && e1_adv_i) begin
-      pst_e2_addr_q <= addr;
-      pst_e2_data_q <= e1_store_data_i;
-    end
-    if (pst_e2_q) begin
-      pst_w_addr_q <= pst_e2_addr_q;
-      pst_w_data_q <= pst_e2_data_q;
-    end
-  end
-
-  always_comb begin
-    periph_req_o = '0;
-    periph_req_o.req = pload_req || pst_commit;
-    periph_req_o.we = pst_commit;
-    periph_req_o.addr = pst_commit ? pst_w_addr_q : addr;
-    periph_req_o.wdata = pst_commit ? {2{pst_w_data_q}} : '0;
-    if (pst_commit) begin
-      periph_req_o.be = pst_w_addr_q[2] ? 8'hF0 : 8'h0F;
-    end else begin
-      periph_req_o.be = '1;
-    end
-  end
+  assign read_go = ld_live && !e1_stall_i && (in_x || in_y) && !misaligned;
+  assign read_x = read_go && (tcm_sel == TcmX) && !sb_hit;
+  assign read_y = read_go && (e1_dual_i ? !sb_hit_y : ((tcm_sel == TcmY) && !sb_hit));
+  assign drain_x = ((dr_claim_x & ~xrefuse_i) != '0) && !read_x;
+  assign drain_y = ((dr_claim_y & ~yrefuse_i) != '0) && !read_y;
+  assign sb_drain_ack = (drain_x && xdtcm_rsp_i.gnt) || (drain_y && ydtcm_rsp_i.gnt);
 
   // The store buffer holds a 32-bit word; the TCM word is 64 bits with byte enables.
   function automatic tcm_req_t tcm_request(
-      input logic load, input logic drain, input logic [29:0] load_waddr,
+      input logic read, input logic drain, input logic [29:0] read_waddr,
       input logic [29:0] drain_waddr, input logic [3:0] drain_be, input logic [31:0] drain_wdata);
     tcm_req_t req;
     req = '0;
-    req.req = load || drain;
-    req.we = !load && drain;
-    req.addr = load ? {load_waddr, 2'b00} : {drain_waddr, 2'b00};
+    req.req = read || drain;
+    req.we = !read && drain;
+    req.addr = read ? {read_waddr, 2'b00} : {drain_waddr, 2'b00};
     req.wdata = {2{drain_wdata}};
-    if (load) begin
+    if (read) begin
       req.be = '1;
     end else begin
       req.be = drain_waddr[0] ? {drain_be, 4'b0000} : {4'b0000, drain_be};
@@ -463,51 +321,43 @@ module od_lsu
     return req;
   endfunction
 
-  assign xdtcm_req_o = tcm_request(load_req_x, drain_req_x, addr[31:2], sb_drain_waddr,
-                                   sb_drain_be, sb_drain_wdata);
-  assign ydtcm_req_o = tcm_request(load_req_y, drain_req_y,
-                                   e1_dual_i ? e1_addr_y_i[31:2] : addr[31:2], sb_drain_waddr,
-                                   sb_drain_be, sb_drain_wdata);
+  assign xdtcm_req_o = tcm_request(read_x, drain_x, addr[31:2], sb_drain_waddr, sb_drain_be,
+                                   sb_drain_wdata);
+  assign ydtcm_req_o = tcm_request(read_y, drain_y, e1_dual_i ? e1_addr_y_i[31:2] : addr[31:2],
+                                   sb_drain_waddr, sb_drain_be, sb_drain_wdata);
 
   // ------------------------------------------------------------------------------------------
   // E2 registers: what the load in E2 needs to pick and align its data
   // ------------------------------------------------------------------------------------------
-  logic         e2_read_q;   // a TCM read was granted for the load now in E2
-  logic         e2_pread_q;  // a peripheral read was made for the load now in E2
-  logic         e2_aread_q;  // the load now in E2 read through the bus interface unit
-  logic         e2_read_y_q; // the Y read of a dual load was granted
-  logic         e2_offset_y_q;
-  logic         e2_fwd_y_q;
-  logic [31:0]  e2_fwd_data_y_q;
+  logic         e2_read_q;    // the (X) access read a DTCM
+  logic         e2_read_y_q;  // the Y access of a dual load read the Y DTCM
   logic         e2_tcm_q;
   logic [2:0]   e2_offset_q;
   od_mem_size_e e2_size_q;
   logic         e2_unsigned_q;
   logic         e2_fwd_q;
   logic [31:0]  e2_fwd_data_q;
+  logic         e2_offset_y_q;
+  logic         e2_fwd_y_q;
+  logic [31:0]  e2_fwd_data_y_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       e2_read_q <= 1'b0;
       e2_read_y_q <= 1'b0;
-      e2_pread_q <= 1'b0;
-      e2_aread_q <= 1'b0;
     end else begin
-      e2_pread_q <= pload_req;
-      e2_aread_q <= aload_ok && ald_done_q && e1_adv_i && !e1_kill_i;
-      // The read of the (X) access: X or Y port for a single load, X port for a dual load.
-      e2_read_q <= (e1_dual_i ? load_req_x : (load_req_x || load_req_y)) && load_gnt;
-      e2_read_y_q <= e1_dual_i && load_req_y && load_gnt;
+      e2_read_q <= e1_dual_i ? read_x : (read_x || read_y);
+      e2_read_y_q <= e1_dual_i && read_y;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (e1_adv_i && (load_ok || pload_ok || aload_ok)) begin
+    if (read_go) begin
       e2_tcm_q <= tcm_sel;
       e2_offset_q <= addr[2:0];
       e2_size_q <= e1_size_i;
       e2_unsigned_q <= e1_unsigned_i;
-      e2_fwd_q <= sb_hit && !pload_ok && !aload_ok;
+      e2_fwd_q <= sb_hit;
       e2_fwd_data_q <= sb_fwd_data;
       e2_offset_y_q <= e1_addr_y_i[2];
       e2_fwd_y_q <= sb_hit_y;
@@ -524,18 +374,14 @@ module od_lsu
   logic [31:0] word;
   logic [31:0] shifted;
 
-  assign rdata64 = e2_aread_q ? ald_data_q :
-                   e2_pread_q ? periph_rsp_i.rdata :
-                   ((e2_tcm_q == TcmY) ? ydtcm_rsp_i.rdata : xdtcm_rsp_i.rdata);
+  assign rdata64 = (e2_tcm_q == TcmY) ? ydtcm_rsp_i.rdata : xdtcm_rsp_i.rdata;
   assign rvalid = (e2_tcm_q == TcmY) ? ydtcm_rsp_i.rvalid : xdtcm_rsp_i.rvalid;
   assign rerr = (e2_tcm_q == TcmY) ? ydtcm_rsp_i.err : xdtcm_rsp_i.err;
 
   assign word = e2_fwd_q ? e2_fwd_data_q : (e2_offset_q[2] ? rdata64[63:32] : rdata64[31:0]);
   assign shifted = word >> {e2_offset_q[1:0], 3'b000};
   assign e2_word_o = word;
-  assign e2_err_o = (e2_aread_q && ald_err_q) ||
-                    (e2_pread_q && periph_rsp_i.rvalid && periph_rsp_i.err) ||
-                    (e2_read_q && rvalid && rerr) ||
+  assign e2_err_o = (e2_read_q && rvalid && rerr) ||
                     (e2_read_y_q && ydtcm_rsp_i.rvalid && ydtcm_rsp_i.err);
   assign e2_word_y_o = e2_fwd_y_q ? e2_fwd_data_y_q :
                        (e2_offset_y_q ? ydtcm_rsp_i.rdata[63:32] : ydtcm_rsp_i.rdata[31:0]);
@@ -552,46 +398,47 @@ module od_lsu
   // Assertions
   // ------------------------------------------------------------------------------------------
 `ifdef OD_ASSERT_ON
-  // The reset is the asynchronous reset of the flops and the disable of the checks.
-  /* verilator lint_off SYNCASYNCNET */
-  // A granted read returns its data in the next cycle.
+  // A read returns its data in the next cycle.
   a_read_returns :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!e2_read_q || rvalid));
-  a_pread_returns :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!e2_pread_q || periph_rsp_i.rvalid));
-  // A peripheral load never meets a committing peripheral store on the port.
-  a_periph_gnt :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!periph_req_o.req || periph_rsp_i.gnt));
-  a_periph_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(pload_req && pst_commit)));
   a_read_y_returns :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!e2_read_y_q || ydtcm_rsp_i.rvalid));
-  // A granted read always moves to E2 with the pipeline.
-  a_gnt_advances :
+  // A read is always granted: its bank is claimed and not refused (E1 stalls otherwise).
+  a_read_x_gnt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!read_x || xdtcm_rsp_i.gnt));
+  a_read_y_gnt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!read_y || ydtcm_rsp_i.gnt));
+  // Every bank the core requests is claimed.
+  a_claim_x :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (!(load_req && load_gnt) || e1_adv_i || flush_i || e1_kill_i));
+    (!xdtcm_req_o.req || !in_x_req(xdtcm_req_o.addr) ||
+     ((bank_of(xdtcm_req_o.addr) & ~xclaim_o) == '0)));
+  a_claim_y :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!ydtcm_req_o.req || !in_y_req(ydtcm_req_o.addr) ||
+     ((bank_of(ydtcm_req_o.addr) & ~yclaim_o) == '0)));
   // A dual load's two accesses are in the X and the Y DTCM respectively.
   a_dual_regions :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!(load_ok && e1_dual_i) || (in_x && y_in_y)));
-  // A load and a drain never share one TCM port in a cycle.
+  // A read and a drain never share one port in a cycle.
   a_port_x_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(load_req_x && drain_req_x)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(read_x && drain_x)));
   a_port_y_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(load_req_y && drain_req_y)));
-  // Drains never reach an address outside the TCMs, so a write never returns an error.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(read_y && drain_y)));
+  // Drains never reach an address outside the DTCMs, so a write never returns an error.
   a_no_alloc_fault :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!sb_alloc || in_x || in_y));
-  // The data port carries one access at a time: AXI loads wait for every AXI store.
-  a_biu_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(ast_req && aload_req)));
-  // Only one AXI store is between E2 and its grant.
-  a_ast_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(ast_e2_q && (ast_w_q || ast_pend_q))));
-  // A load's captured response belongs to a live AXI load in E1.
-  a_ald_done_live :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!ald_done_q || aload_ok));
-  /* verilator lint_on SYNCASYNCNET */
+  // A replaying load allocates nothing and is a load.
+  a_replay_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!e1_replay_o || !e1_store_i));
+
+  function automatic logic in_x_req(input logic [31:0] a);
+    return od_in_region(a, Cfg.xdtcm_base, Cfg.xdtcm_bytes);
+  endfunction
+  function automatic logic in_y_req(input logic [31:0] a);
+    return od_in_region(a, Cfg.ydtcm_base, Cfg.ydtcm_bytes);
+  endfunction
 `endif
 
 endmodule

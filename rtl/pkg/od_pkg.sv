@@ -371,6 +371,17 @@ package od_pkg;
     RC_ACC = 2'd2
   } od_reg_class_e;
 
+  // A front-end prediction that does not fall on an instruction boundary. The align unit never
+  // builds an instruction from bits of a predicted target line: the instruction whose first
+  // halfword carries the mark is presented with its own pc, its bits are not used, and cut
+  // says why. D turns CUT_PRED into a redirect to its own pc with prediction suppressed (the
+  // front end drops the stale BTB entry) and CUT_LOOP into the hardware-loop set-up exception.
+  typedef enum logic [1:0] {
+    CUT_NONE = 2'd0,  // the instruction is whole
+    CUT_PRED = 2'd1,  // a predicted-taken mark (BTB) falls inside the instruction
+    CUT_LOOP = 2'd2   // the end of an active hardware-loop body falls inside the instruction
+  } od_cut_e;
+
   // ------------------------------------------------------------------------------------------
   // Decoded instruction (output of decode in D, input of issue)
   // ------------------------------------------------------------------------------------------
@@ -381,6 +392,7 @@ package od_pkg;
     logic              compressed;    // 16-bit encoding (pc advances by 2)
     logic              illegal;       // illegal-instruction trap in D
     logic              fetch_fault;   // instruction access fault from fetch
+    od_cut_e           cut;           // a prediction cut the instruction (its bits are unused)
     logic              pred_taken;    // front end predicted this instruction taken
     logic [31:0]       pred_target;   // predicted next pc when pred_taken
     od_unit_e          unit;
@@ -442,16 +454,6 @@ package od_pkg;
   // ------------------------------------------------------------------------------------------
   // Front end to back end
   // ------------------------------------------------------------------------------------------
-  // A front-end prediction that does not fall on an instruction boundary. The align unit never
-  // builds an instruction from bits of a predicted target line: the instruction whose first
-  // halfword carries the mark is presented with its own pc, its bits are not used, and cut
-  // says why. D turns CUT_PRED into a redirect to its own pc with prediction suppressed (the
-  // front end drops the stale BTB entry) and CUT_LOOP into the hardware-loop set-up exception.
-  typedef enum logic [1:0] {
-    CUT_NONE = 2'd0,  // the instruction is whole
-    CUT_PRED = 2'd1,  // a predicted-taken mark (BTB) falls inside the instruction
-    CUT_LOOP = 2'd2   // the end of an active hardware-loop body falls inside the instruction
-  } od_cut_e;
 
   // One instruction presented by the align unit to decode.
   typedef struct packed {

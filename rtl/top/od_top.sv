@@ -246,6 +246,11 @@ module od_top
   logic                  dbg_ebreak_halt;
   od_tcm_req_t           dbg_mem_req;
   od_tcm_rsp_t           dbg_mem_rsp;
+  logic [Cfg.tcm_banks-1:0] xdtcm_claim;
+  logic [Cfg.tcm_banks-1:0] xdtcm_refuse;
+  logic [Cfg.tcm_banks-1:0] ydtcm_claim;
+  logic [Cfg.tcm_banks-1:0] ydtcm_refuse;
+  logic [HPM_NUM_EVENTS-1:0] hpm_event;
 
   od_core #(
     .Cfg       (Cfg),
@@ -263,8 +268,12 @@ module od_top
     .lb_unlock_all_o   (lb_unlock_all),
     .xdtcm_req_o   (xdtcm_req),
     .xdtcm_rsp_i   (xdtcm_rsp),
+    .xdtcm_claim_o (xdtcm_claim),
+    .xdtcm_refuse_i(xdtcm_refuse),
     .ydtcm_req_o   (ydtcm_req),
     .ydtcm_rsp_i   (ydtcm_rsp),
+    .ydtcm_claim_o (ydtcm_claim),
+    .ydtcm_refuse_i(ydtcm_refuse),
     .periph_req_o  (periph_req),
     .periph_rsp_i  (periph_rsp),
     .biu_req_o        (biu_data_req),
@@ -298,6 +307,7 @@ module od_top
     .dbg_bp_addr_i    (dbg_bp_addr),
     .dbg_bp_en_i      (dbg_bp_en),
     .sleeping_o    (core_sleeping_o),
+    .hpm_event_o   (hpm_event),
     .rvfi_o        (rvfi_o)
   );
 
@@ -500,19 +510,15 @@ module od_top
     .Bytes (Cfg.xdtcm_bytes),
     .req_t (od_tcm_req_t),
     .rsp_t (od_tcm_rsp_t),
-    .CoreHonoursRefuse (1'b0)
+    .CoreHonoursRefuse (1'b1)
   ) u_xdtcm (
     .clk_i      (clk_i),
     .rst_ni     (rst_core_n),
     .core_req_i (xdtcm_req),
     .core_rsp_o (xdtcm_rsp),
-    // the claim is the bank this request addresses: the core holds a refused request on gnt
-    .core_claim_i  (Cfg.tcm_banks'(xdtcm_req.req) <<
-                    ((xdtcm_req.addr >> 3) & (Cfg.tcm_banks - 1))),
-    // unread: the core learns of a forced slot from gnt
-    /* verilator lint_off PINCONNECTEMPTY */
-    .core_refuse_o (),
-    /* verilator lint_on PINCONNECTEMPTY */
+    // the core's claim comes from its flops; it stalls E1 on the registered refusal
+    .core_claim_i  (xdtcm_claim),
+    .core_refuse_o (xdtcm_refuse),
     .slv_req_i  (tcm_slv_req[1]),
     .slv_rsp_o  (tcm_slv_rsp[1])
   );
@@ -523,19 +529,15 @@ module od_top
     .Bytes (Cfg.ydtcm_bytes),
     .req_t (od_tcm_req_t),
     .rsp_t (od_tcm_rsp_t),
-    .CoreHonoursRefuse (1'b0)
+    .CoreHonoursRefuse (1'b1)
   ) u_ydtcm (
     .clk_i      (clk_i),
     .rst_ni     (rst_core_n),
     .core_req_i (ydtcm_req),
     .core_rsp_o (ydtcm_rsp),
-    // the claim is the bank this request addresses: the core holds a refused request on gnt
-    .core_claim_i  (Cfg.tcm_banks'(ydtcm_req.req) <<
-                    ((ydtcm_req.addr >> 3) & (Cfg.tcm_banks - 1))),
-    // unread: the core learns of a forced slot from gnt
-    /* verilator lint_off PINCONNECTEMPTY */
-    .core_refuse_o (),
-    /* verilator lint_on PINCONNECTEMPTY */
+    // the core's claim comes from its flops; it stalls E1 on the registered refusal
+    .core_claim_i  (ydtcm_claim),
+    .core_refuse_o (ydtcm_refuse),
     .slv_req_i  (tcm_slv_req[2]),
     .slv_rsp_o  (tcm_slv_rsp[2])
   );
