@@ -16,6 +16,8 @@ BUILD_DIR ?= build
 CONFIG    ?= npu-control
 CONFIGS   := npu-control sensor-hub
 PYTHON    ?= python3
+comma     := ,
+space     := $(subst ,, )
 
 cfg_sel_npu-control := 0
 cfg_sel_sensor-hub  := 1
@@ -124,15 +126,18 @@ UNIT_BINS := $(foreach t,$(UNIT_TBS),$(foreach c,$(CONFIGS),$(call unit_bin,$(fi
   $(subst :, ,$(t))),$(lastword $(subst :, ,$(t))),$(c))))
 
 # FPU unit-test vectors, with expected values from Berkeley SoftFloat (PyPI package softfloatpy,
-# in a virtual environment of the build folder).
-VENV        := $(BUILD_DIR)/venv
-FPU_VECTORS := $(BUILD_DIR)/unit/fpu/fpu_vectors.txt
+# in a virtual environment of the build folder): one file per seed, written by one run.
+VENV          := $(BUILD_DIR)/venv
+FPU_VEC_SEEDS := 1 2 3
+FPU_VEC_SEED_LIST := $(subst $(space),$(comma),$(strip $(FPU_VEC_SEEDS)))
+FPU_VECTORS   := $(foreach s,$(FPU_VEC_SEEDS),$(BUILD_DIR)/unit/fpu/fpu_vectors_$(s).txt)
 $(VENV)/bin/python:
 	$(PYTHON) -m venv $(VENV)
 	$(VENV)/bin/pip install --quiet --no-cache-dir softfloatpy==1.2.3.post1
-$(FPU_VECTORS): dv/unit/fpu/gen_vectors.py $(VENV)/bin/python
-	@mkdir -p $(@D)
-	$(VENV)/bin/python dv/unit/fpu/gen_vectors.py --out $@ --seed 1
+$(FPU_VECTORS) &: dv/unit/fpu/gen_vectors.py $(VENV)/bin/python
+	@mkdir -p $(BUILD_DIR)/unit/fpu
+	$(VENV)/bin/python dv/unit/fpu/gen_vectors.py --per-op 5000 \
+	  --out '$(BUILD_DIR)/unit/fpu/fpu_vectors_{seed}.txt' --seeds $(FPU_VEC_SEED_LIST)
 
 # ---------------------------------------------------------------------------------------------
 # Targets

@@ -134,7 +134,8 @@ Instruction classes
      - 1
      - 3
      - 1
-     - pipelined: E1, E2, rounding in W; one per cycle; the result is written at W and read
+     - pipelined: E1 (carry-save multiply, alignment), E2 (add, leading-zero anticipation),
+       normalization and rounding in W; one per cycle; the result is written at W and read
        in D through the register-file write-through (no forwarding into E1)
    * - FSGNJ* FMIN FMAX FMV.X.W FMV.W.X FEQ FLT FLE FCLASS
      - 1

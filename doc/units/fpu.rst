@@ -3,7 +3,8 @@ FPU
 ===
 
 Status: implemented and integrated in slot 1 of the pipeline (``od_fpu`` with
-``od_fpu_fma``, ``od_fpu_divsqrt``, ``od_fpu_f2i``, ``od_fpu_misc``, ``od_fpu_round``); FP
+``od_fpu_fma``, ``od_fpu_norm``, ``od_fpu_divsqrt``, ``od_fpu_f2i``, ``od_fpu_misc``,
+``od_fpu_round``); FP
 register file, FP loads and stores, ``fflags``/``frm``/``fcsr`` with flag accrual in the core.
 Checked by the FPU unit testbench and, at the top level, by the F programs and random F
 streams against the reference model and QEMU (test plan).
@@ -28,15 +29,18 @@ Pipeline placement
      - Work
    * - FADD, FSUB, FMUL, FMADD, FMSUB, FNMADD, FNMSUB
      - E1, E2, W
-     - E1: unpack, 24x24 multiply (partial products), exponent difference; E2: alignment and
-       48-bit add, leading-zero count; W: normalization, rounding, flags, register write.
-       Latency 3, one per cycle.
+     - E1: unpack, 24x24 multiply reduced to two carry-save vectors, exponent difference,
+       addend alignment (and inversion for an effective subtraction); E2: one 3:2 compressor
+       and one 79-bit adder with a leading-zero anticipator beside it; W: normalization
+       shift with a one-bit correction, rounding, flags, register write. Latency 3, one per
+       cycle (datapath below).
    * - FSGNJ*, FMIN, FMAX, FMV.X.W, FMV.W.X, FEQ, FLT, FLE, FCLASS
      - E1 (carried through E2 to W)
      - latency 3: every FPU result is delivered at W
    * - FCVT.W[U].S, FCVT.S.W[U]
      - E1, E2, W
-     - latency 3 (FCVT.S.W[U] rounds in W, FCVT.W[U].S rounds in E2)
+     - latency 3 (FCVT.S.W[U]: the magnitude enters the adder's window in E1 and is
+       normalized and rounded in W like a sum; FCVT.W[U].S rounds in E2)
    * - FDIV.S, FSQRT.S
      - E1 (28 cycles), E2, W
      - radix-2 iteration: 1 set-up, 26 iterations, 1 hand-over (E1 in t..t+27), rounding in
@@ -47,6 +51,65 @@ Pipeline placement
      - LSU, slot 0
      - load latency 2 (FLW data forwarded from the W register to an FP consumer in E1);
        FSW data is an E1 operand
+
+Multiply-add datapath
+=====================
+
+The datapath (``od_fpu_fma`` in E1 and E2, ``od_fpu_norm`` and ``od_fpu_round`` in W) works
+on a 78-bit window: the 48-bit product at bits 50..3 (unit bit 49) and the addend's
+significand placed at bits 77..54 and shifted right by the exponent difference, its bits
+below the window collapsed into a sticky bit 0. No stage has two carry chains in series.
+
+- E1: the 24 partial products of the 24x24 multiply pass a tree of 3:2 compressors (seven
+  levels of full adders) and leave as two 48-bit carry-save vectors; beside it, the exponent
+  sum, the exponent difference and the alignment shift of the addend, whose bits are
+  inverted (with a sign bit) for an effective subtraction. FADD and FSUB take the operand
+  itself as the product (b = 1.0), FMUL a zero addend. Special operands (NaN, infinity,
+  invalid products) are decided here and bypass the datapath.
+- E2: one 3:2 compressor merges the two product vectors and the addend into two 79-bit
+  vectors, and one adder adds them with carry-in 0 and 1 (a compound adder: two sums from
+  one carry network). An addition takes the first sum; a subtraction takes the second
+  (product - addend) or, when it is negative, the inverted first (its magnitude), so no
+  increment follows the adder. A leading-zero anticipator works on the adder's inputs in
+  parallel: an indicator bit per position, then a leading-zero count; the predicted shift is
+  exact or one position off either way, and is limited so that the exponent stays at or
+  above 1 (a one is forced into the indicator at that position).
+- W: the sum is shifted left by the predicted count into a window with one spare bit on
+  top; the position of the leading one selects one of three alignments (one less, exact, one
+  more unless the limit was reached) of significand, round, guard and sticky bits and the
+  exponent; rounding adds the round-up bit to exponent and fraction in one increment, then
+  overflow, underflow (tininess after rounding) and the result selection.
+
+FCVT.S.W[U] and the FDIV.S/FSQRT.S result enter the same window in place of the E1 result
+(zero product), so they share the adder, the normalization and the rounding.
+
+Synthesized on its own (Yosys with ``read_slang``, ``synth -flatten``, ``abc -D 2500`` on the
+ASAP7 RVT slow-corner libraries; OpenROAD ``report_checks`` at 2500 ps after
+``repair_design`` with a fanout limit of 16, ports at 0 ps delay, no placement or wires:
+indicative only), worst path per stage of ``od_fpu``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Stage
+     - Worst path (ps)
+     - Path
+   * - E1 (from the ports)
+     - 1401
+     - operand unpacking, exponent difference, alignment
+   * - E2
+     - 2256
+     - 3:2 compressor, 79-bit adder, magnitude selection
+   * - W (to ``out_result_o``)
+     - 1725
+     - normalization shift, alignment selection, sticky, rounding increment
+   * - FDIV.S/FSQRT.S iteration
+     - 1541
+     - trial subtraction
+
+``od_fpu_fma`` alone: E1 1283 ps, E2 2040 ps. The W figure ends at ``out_result_o``; the
+core's register-file write and write-through follow it.
 
 Interfaces
 ==========
@@ -82,8 +145,9 @@ so the same programs run on instruction-set simulators that implement it.
 State
 =====
 
-f0..f31 (no reset of the data); the E2 and W stage registers; the divide/square-root
-iteration registers.
+f0..f31 (no reset of the data); the E2 registers (the carry-save product, the aligned
+addend, exponent and signs) and the W registers (the 78-bit sum, the predicted shift and its
+limit flag, exponent and signs); the divide/square-root iteration registers.
 
 Hazards
 =======

@@ -173,12 +173,12 @@ module od_fpu
   logic               fma_spec_valid;
   logic [31:0]        fma_spec_result;
   logic [4:0]         fma_spec_flags;
-  logic [23:0]        e2_mant;
-  logic               e2_rnd;
-  logic               e2_grd;
-  logic               e2_stk;
-  logic [ETOP_W-1:0]  e2_exp;
+  logic [SUM_W-1:0]   e2_sum;
+  logic [SHIFT_W-1:0] e2_shift;
+  logic               e2_limited;
+  logic [ETOP_W-1:0]  e2_etop;
   logic               e2_sign;
+  logic               e2_zero_sign;
   od_fpu_rm_e         e2_rm_q;
 
   od_fpu_fma u_fma (
@@ -196,12 +196,12 @@ module od_fpu
     .spec_result_o(fma_spec_result),
     .spec_flags_o (fma_spec_flags),
     .e2_rdn_i     (e2_rm_q == RM_RDN),
-    .mant_o       (e2_mant),
-    .rnd_o        (e2_rnd),
-    .grd_o        (e2_grd),
-    .stk_o        (e2_stk),
-    .exp_o        (e2_exp),
-    .sign_o       (e2_sign)
+    .sum_o        (e2_sum),
+    .shift_o      (e2_shift),
+    .limited_o    (e2_limited),
+    .etop_o       (e2_etop),
+    .sign_o       (e2_sign),
+    .zero_sign_o  (e2_zero_sign)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -270,12 +270,12 @@ module od_fpu
   od_fpu_rm_e         w_rm_q;
   logic [31:0]        w_bypass_result_q;
   logic [4:0]         w_bypass_flags_q;
-  logic [23:0]        w_mant_q;
-  logic               w_rnd_q;
-  logic               w_grd_q;
-  logic               w_stk_q;
-  logic [ETOP_W-1:0]  w_exp_q;
+  logic [SUM_W-1:0]   w_sum_q;
+  logic [SHIFT_W-1:0] w_shift_q;
+  logic               w_limited_q;
+  logic [ETOP_W-1:0]  w_etop_q;
   logic               w_sign_q;
+  logic               w_zero_sign_q;
 
   always_ff @(posedge clk_i) begin
     if (e2_fire) begin
@@ -284,28 +284,50 @@ module od_fpu
       w_rm_q <= e2_rm_q;
       w_bypass_result_q <= e2_f2i_q ? f2i_result : e2_bypass_result_q;
       w_bypass_flags_q <= e2_f2i_q ? f2i_flags : e2_bypass_flags_q;
-      w_mant_q <= e2_mant;
-      w_rnd_q <= e2_rnd;
-      w_grd_q <= e2_grd;
-      w_stk_q <= e2_stk;
-      w_exp_q <= e2_exp;
+      w_sum_q <= e2_sum;
+      w_shift_q <= e2_shift;
+      w_limited_q <= e2_limited;
+      w_etop_q <= e2_etop;
       w_sign_q <= e2_sign;
+      w_zero_sign_q <= e2_zero_sign;
     end
   end
 
   // ------------------------------------------------------------------------------------------
-  // W: rounding and result
+  // W: normalization, rounding and result
   // ------------------------------------------------------------------------------------------
+  logic [23:0]       w_mant;
+  logic              w_rnd;
+  logic              w_grd;
+  logic              w_stk;
+  logic [ETOP_W-1:0] w_exp;
+  logic              w_sign;
+
+  od_fpu_norm u_norm (
+    .sum_i      (w_sum_q),
+    .shift_i    (w_shift_q),
+    .limited_i  (w_limited_q),
+    .etop_i     (w_etop_q),
+    .sign_i     (w_sign_q),
+    .zero_sign_i(w_zero_sign_q),
+    .mant_o     (w_mant),
+    .rnd_o      (w_rnd),
+    .grd_o      (w_grd),
+    .stk_o      (w_stk),
+    .exp_o      (w_exp),
+    .sign_o     (w_sign)
+  );
+
   logic [31:0] round_result;
   logic [4:0]  round_flags;
 
   od_fpu_round u_round (
-    .mant_i  (w_mant_q),
-    .rnd_i   (w_rnd_q),
-    .grd_i   (w_grd_q),
-    .stk_i   (w_stk_q),
-    .exp_i   (w_exp_q),
-    .sign_i  (w_sign_q),
+    .mant_i  (w_mant),
+    .rnd_i   (w_rnd),
+    .grd_i   (w_grd),
+    .stk_i   (w_stk),
+    .exp_i   (w_exp),
+    .sign_i  (w_sign),
     .rm_i    (w_rm_q),
     .result_o(round_result),
     .flags_o (round_flags)
@@ -396,6 +418,12 @@ module od_fpu
   // No result after a kill until a new operation has been accepted.
   a_no_result_after_kill :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(killed_q && out_valid_o)));
+  // The anticipated normalization shift is exact or one position off: after the one-bit
+  // correction a nonzero sum has its leading one in the significand's top bit, unless the
+  // shift stopped at the subnormal limit.
+  a_norm_leading_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!(w_valid_q && w_round_q && (w_sum_q != '0) && !w_limited_q) || w_mant[23]));
   a_rm_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!in_valid_i || (rm_i <= 3'd4)));
   a_in_known :

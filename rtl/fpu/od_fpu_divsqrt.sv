@@ -7,8 +7,8 @@
 // 26 iterations in t+1..t+26 (one quotient or root bit each: a 26-bit or 30-bit trial
 // subtraction), and the hand-over cycle t+27 in which done_o is set and the result window is
 // valid: the 26-bit quotient or root (24 significand bits, round and guard) and the sticky bit
-// (remainder not zero), placed in the rounding window for the shared normalization in E2 and
-// rounding in W (which also denormalize subnormal quotients). The operation stays in the
+// (remainder not zero), placed in the rounding window for the shared adder in E2 and the
+// normalization and rounding in W (which also denormalize subnormal quotients). The operation stays in the
 // hand-over state until leave_i (the E1 to E2 transfer). kill_i returns to idle at once from
 // any state; a start needs valid_i in idle and no kill. No early out: special operands (NaN,
 // infinity, zero, divide by zero, negative square root) take the same 28 cycles and bypass

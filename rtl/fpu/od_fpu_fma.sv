@@ -1,22 +1,20 @@
-// od_fpu_fma: fused multiply-add datapath, E1 and E2 (rounding follows in W, od_fpu_round).
+// od_fpu_fma: fused multiply-add datapath, E1 and E2 (normalization and rounding follow in W).
 //
-// Computes (+/-)(a * b) (+/-) c with one rounding; FADD/FSUB use b = 1.0 and c = rs2, FMUL
-// uses c = zero with the product's sign. The rounding window (SUM_W = 78 bits) places the
-// 48-bit product at bits [50:3] (its unit bit at 49) and the addend's significand above it at
-// [77:54] before alignment: the addend is shifted right by d = ep + 28 - ec (clamped to 0 when
-// the addend is at least 2^28 times larger, or the product is zero, and to 77 when it is far
-// smaller), the bits that leave the window collapse into bit 0 (sticky). The gaps keep the
-// rounding exact: a clamped addend is at least three bits above the product, and the product
-// of one subnormal and one normal operand still has its round and guard bits in the window.
-// Special operands (NaN, infinity, invalid products) bypass the datapath with their result.
-//
-// E1: unpack, three 24x8 partial products (the 24x24 multiply split in thirds), exponent
-// difference and addend alignment; registered when en_i. E2: partial-product sum, addition or
-// both subtractions in parallel (magnitude selected by the borrow), leading-zero count and the
-// normalization shift, limited so that the exponent stays at or above 1 (subnormal results:
-// exponent field 0), giving significand, round, guard and sticky bits. The conversion and
-// divide/square-root paths inject a ready window (inject_i) into the E2 registers with a zero
-// product. E2 outputs are combinational from the registers loaded at the end of E1.
+// Computes (+/-)(a * b) (+/-) c with one rounding; FADD/FSUB use b = 1.0 and c = rs2, FMUL a
+// zero addend. The rounding window (SUM_W = 78 bits) holds the product at [50:3] (unit bit 49)
+// and the addend at [77:54] before its right shift by d = ep + 28 - ec (0 when the addend is
+// at least 2^28 times larger or the product is zero, at most 77); bits shifted out collapse
+// into bit 0 (sticky). Special operands bypass the datapath with their result.
+// E1: unpack; the 24x24 multiply as 24 partial products reduced by a tree of 3:2 compressors
+// to two 48-bit carry-save vectors (no carry propagation); in parallel the exponent
+// difference and the addend alignment; the addend is inverted for an effective subtraction.
+// E2: one 3:2 compressor merges the carry-save product and the addend, one 79-bit adder
+// gives the sum with carry-in 0 and 1 (the magnitude is the inverted first or the second for
+// a subtraction), and a leading-zero anticipator on the adder's inputs predicts the
+// normalization shift (exact or one position off either way), limited so that the exponent
+// stays at or above 1. No carry chain follows the adder. W (od_fpu_norm): shift, one-bit
+// correction, rounding. The conversion and divide/square-root paths inject a window
+// (inject_i) with a zero product. Registered when en_i; E2 outputs are combinational.
 module od_fpu_fma
   import od_pkg::*;
   import od_fpu_pkg::*;
@@ -36,19 +34,18 @@ module od_fpu_fma
   output logic               spec_valid_o,
   output logic [31:0]        spec_result_o,
   output logic [4:0]         spec_flags_o,
-  // E2: normalized result for the rounding stage
+  // E2: unnormalized sum for the normalization in W
   input  logic               e2_rdn_i,    // E2 operation rounds down: sign of an exact zero
-  output logic [23:0]        mant_o,      // significand (bit 23 clear: subnormal or zero)
-  output logic               rnd_o,       // round bit
-  output logic               grd_o,       // bit below the round bit
-  output logic               stk_o,       // OR of all lower bits
-  output logic [ETOP_W-1:0]  exp_o,       // biased exponent (0: subnormal, >= 255: overflow)
-  output logic               sign_o
+  output logic [SUM_W-1:0]   sum_o,       // magnitude of the sum (bit SUM_W-1 at exponent etop)
+  output logic [SHIFT_W-1:0] shift_o,     // anticipated left shift, at most etop - 1
+  output logic               limited_o,   // shift_o is etop - 1: no further left shift
+  output logic [ETOP_W-1:0]  etop_o,      // biased exponent of window bit SUM_W-1
+  output logic               sign_o,      // sign of a nonzero sum
+  output logic               zero_sign_o  // sign of an exact zero sum
 );
 
   localparam int unsigned ProdW = 48;
-  localparam int unsigned PartBits = 8;  // multiplier bits per partial product
-  localparam int unsigned PartW = 24 + PartBits;
+  localparam int unsigned TermW = SUM_W + 1;  // two's-complement sum: the window and a sign
   localparam int unsigned ExpW = 11;  // signed exponent arithmetic
   localparam int unsigned AddendOfs = 28;  // addend unit bit 77 vs product unit bit 49
   localparam int unsigned MaxAlign = SUM_W - 1;
@@ -140,21 +137,73 @@ module od_fpu_fma
   end
 
   // ------------------------------------------------------------------------------------------
-  // E1: partial products (24x8 each; summed in E2). FADD/FSUB: a * 1.0 = a << 23.
+  // E1: 24x24 multiply in carry-save form. Row j is a AND b[j], weighted 2^j; each level of the
+  // tree replaces three rows by their bitwise sum and their carries (one position up), so the
+  // 24 rows become two after 7 levels of full adders. Every row is non-negative and the rows
+  // always add up to the product (below 2^48), so no carry leaves the 48 bits.
   // ------------------------------------------------------------------------------------------
-  logic [PartW-1:0] mul_lo;
-  logic [PartW-1:0] mul_mid;
-  logic [PartW-1:0] mul_hi;
-  logic [PartW-1:0] part_lo;
-  logic [PartW-1:0] part_mid;
-  logic [PartW-1:0] part_hi;
+  localparam int unsigned MulRows = 24;
+  localparam int unsigned CsaLevels = 7;
 
-  assign mul_lo = a.mant * b.mant[PartBits-1:0];
-  assign mul_mid = a.mant * b.mant[2*PartBits-1:PartBits];
-  assign mul_hi = a.mant * b.mant[23:2*PartBits];
-  assign part_lo = is_addsub ? '0 : mul_lo;
-  assign part_mid = is_addsub ? '0 : mul_mid;
-  assign part_hi = is_addsub ? {1'b0, a.mant, {(PartBits - 1) {1'b0}}} : mul_hi;
+  // Full-adder groups of one level: three rows each.
+  function automatic int unsigned csa_groups(input int unsigned rows);
+    int unsigned groups;
+    int unsigned rest;
+    groups = 0;
+    rest = rows;
+    while (rest >= 3) begin
+      groups++;
+      rest -= 3;
+    end
+    return groups;
+  endfunction
+
+  // Rows left after a number of reduction levels: 24 16 11 8 6 4 3 2.
+  function automatic int unsigned csa_rows(input int unsigned levels);
+    int unsigned rows;
+    rows = MulRows;
+    for (int unsigned l = 0; l < levels; l++) begin
+      rows = rows - csa_groups(rows);
+    end
+    return rows;
+  endfunction
+
+  if (csa_rows(CsaLevels) != 2) begin : gen_csa_check
+    $fatal(1, "od_fpu_fma: the compressor tree must end in two rows");
+  end
+
+  for (genvar l = 0; l <= CsaLevels; l++) begin : gen_csa
+    localparam int unsigned Rows = csa_rows(l);
+    logic [ProdW-1:0] row[Rows];
+    if (l == 0) begin : gen_rows
+      for (genvar j = 0; j < MulRows; j++) begin : gen_row
+        assign row[j] = ProdW'(a.mant & {24{b.mant[j]}}) << j;
+      end
+    end else begin : gen_level
+      localparam int unsigned InRows = csa_rows(l - 1);
+      localparam int unsigned Groups = csa_groups(InRows);
+      for (genvar g = 0; g < Groups; g++) begin : gen_fa
+        logic [ProdW-1:0] x;
+        logic [ProdW-1:0] y;
+        logic [ProdW-1:0] z;
+        assign x = gen_csa[l-1].row[3*g];
+        assign y = gen_csa[l-1].row[3*g+1];
+        assign z = gen_csa[l-1].row[3*g+2];
+        assign row[2*g] = x ^ y ^ z;
+        assign row[2*g+1] = ((x & y) | (x & z) | (y & z)) << 1;
+      end
+      for (genvar r = 3 * Groups; r < InRows; r++) begin : gen_pass
+        assign row[2*Groups+r-3*Groups] = gen_csa[l-1].row[r];
+      end
+    end
+  end
+
+  // FADD/FSUB: a * 1.0 = a << 23, one row.
+  logic [ProdW-1:0] prod_s;
+  logic [ProdW-1:0] prod_c;
+
+  assign prod_s = is_addsub ? {1'b0, a.mant, 23'd0} : gen_csa[CsaLevels].row[0];
+  assign prod_c = is_addsub ? '0 : gen_csa[CsaLevels].row[1];
 
   // ------------------------------------------------------------------------------------------
   // E1: exponents and addend alignment
@@ -208,13 +257,18 @@ module od_fpu_fma
   assign c_sticky = (align >= (SHIFT_W'(c_tz) + SHIFT_W'(StickyAlign)));
   assign c_win = is_mul ? '0 : {c_shifted, c_sticky};
 
+  // The adder computes product + addend, or product - addend as product + ~addend + 1: the
+  // inverted addend with its sign bit is the third term of E2.
+  logic [TermW-1:0] c_term;
+
+  assign c_term = {eff_sub, c_win ^ {SUM_W{eff_sub}}};
+
   // ------------------------------------------------------------------------------------------
   // E1 -> E2 registers (datapath: enable, no reset)
   // ------------------------------------------------------------------------------------------
-  logic [PartW-1:0]  part_lo_q;
-  logic [PartW-1:0]  part_mid_q;
-  logic [PartW-1:0]  part_hi_q;
-  logic [SUM_W-1:0]  c_win_q;
+  logic [ProdW-1:0]  prod_s_q;
+  logic [ProdW-1:0]  prod_c_q;
+  logic [TermW-1:0]  c_term_q;
   logic [ETOP_W-1:0] etop_q;
   logic              eff_sub_q;
   logic              sign_p_q;
@@ -223,19 +277,17 @@ module od_fpu_fma
   always_ff @(posedge clk_i) begin
     if (en_i) begin
       if (inject_i) begin
-        part_lo_q <= '0;
-        part_mid_q <= '0;
-        part_hi_q <= '0;
-        c_win_q <= inj_sum_i;
+        prod_s_q <= '0;
+        prod_c_q <= '0;
+        c_term_q <= {1'b0, inj_sum_i};
         etop_q <= inj_etop_i;
         eff_sub_q <= 1'b0;
         sign_p_q <= inj_sign_i;
         sign_c_q <= inj_sign_i;
       end else begin
-        part_lo_q <= part_lo;
-        part_mid_q <= part_mid;
-        part_hi_q <= part_hi;
-        c_win_q <= c_win;
+        prod_s_q <= prod_s;
+        prod_c_q <= prod_c;
+        c_term_q <= c_term;
         etop_q <= etop;
         eff_sub_q <= eff_sub;
         sign_p_q <= sign_p;
@@ -245,67 +297,97 @@ module od_fpu_fma
   end
 
   // ------------------------------------------------------------------------------------------
-  // E2: product, sum and normalization shift
+  // E2: one 3:2 compressor, then one adder with carry-in 0 (sum0) and 1 (sum1) in parallel.
+  // Addition: sum0. Subtraction: sum1 is product - addend; when it is negative (sign of sum0,
+  // equal except at zero), the magnitude -sum1 is ~sum0, so no second carry chain follows.
   // ------------------------------------------------------------------------------------------
-  logic [ProdW-1:0] prod;
-  logic [SUM_W-1:0] p_win;
-  logic [SUM_W-1:0] sum_add;
-  logic [SUM_W:0]   diff_pc;  // product - addend, with the borrow in the top bit
-  logic [SUM_W-1:0] diff_cp;  // addend - product
-  logic             c_larger;
-  logic [SUM_W-1:0] sum;
-  logic             sign_nz;
+  logic [TermW-1:0] p_s_win;
+  logic [TermW-1:0] p_c_win;
+  logic [TermW-1:0] add_x;
+  logic [TermW-1:0] add_y;
+  logic [TermW-1:0] sum0;
+  logic [TermW-1:0] sum1;
+  logic             negative;
 
-  assign prod = {part_hi_q, {(2 * PartBits) {1'b0}}}
-              + {{PartBits{1'b0}}, part_mid_q, {PartBits{1'b0}}}
-              + {{(2 * PartBits) {1'b0}}, part_lo_q};
-  assign p_win = {{(SUM_W - ProdW - 3) {1'b0}}, prod, 3'b000};
-  assign sum_add = p_win + c_win_q;
-  assign diff_pc = {1'b0, p_win} - {1'b0, c_win_q};
-  assign diff_cp = c_win_q - p_win;
-  assign c_larger = diff_pc[SUM_W];
+  assign p_s_win = {{(TermW - ProdW - 3) {1'b0}}, prod_s_q, 3'b000};
+  assign p_c_win = {{(TermW - ProdW - 3) {1'b0}}, prod_c_q, 3'b000};
+  assign add_x = p_s_win ^ p_c_win ^ c_term_q;
+  assign add_y = ((p_s_win & p_c_win) | (p_s_win & c_term_q) | (p_c_win & c_term_q)) << 1;
+  assign sum0 = add_x + add_y;
+  assign sum1 = add_x + add_y + TermW'(1);
+  assign negative = sum0[TermW-1];
 
   always_comb begin
-    if (!eff_sub_q) begin
-      sum = sum_add;
-      sign_nz = sign_p_q;
-    end else if (c_larger) begin
-      sum = diff_cp;
-      sign_nz = sign_c_q;
+    if (negative) begin
+      sum_o = ~sum0[SUM_W-1:0];
+    end else if (eff_sub_q) begin
+      sum_o = sum1[SUM_W-1:0];
     end else begin
-      sum = diff_pc[SUM_W-1:0];
-      sign_nz = sign_p_q;
+      sum_o = sum0[SUM_W-1:0];
     end
   end
 
-  logic [SHIFT_W-1:0] lead_zeros;
-  logic               sum_zero;
-  logic [ETOP_W-1:0]  shift_limit;
-  logic [SHIFT_W-1:0] shift;
-  logic [SUM_W-1:0]   norm;
+  assign sign_o = negative ? sign_c_q : sign_p_q;
+  // An exact zero is +0 except in round-down mode, unless both terms are zeros of one sign.
+  assign zero_sign_o = eff_sub_q ? e2_rdn_i : sign_p_q;
+  assign etop_o = etop_q;
+
+  // ------------------------------------------------------------------------------------------
+  // E2: leading-zero anticipation from the adder's inputs, in parallel with the adder. With
+  // t, g, z the bitwise propagate, generate and zero of add_x and add_y, an indicator bit is
+  // set where a string of equal digits of the sum ends; the first indicator bit from the top
+  // is the position of the magnitude's leading one, or one position off in either direction
+  // (below when the carries reach it, above for sum1 = sum0 + 1), which W corrects by one
+  // bit. The indicator at the sign position counts as window bit SUM_W-1. A one is forced at
+  // the position where the shift reaches etop - 1, so the count is the limited shift.
+  // ------------------------------------------------------------------------------------------
+  logic [TermW-1:0] lza_t;
+  logic [TermW-1:0] lza_g;
+  logic [TermW-1:0] lza_z;
+  logic [TermW-1:0] lza_t_up;
+  logic [TermW-1:0] lza_g_dn;
+  logic [TermW-1:0] lza_z_dn;
+  logic [TermW-1:0] lza_ind;
+  logic [SUM_W-1:0] limit_pos;
+  logic [SUM_W-1:0] lead;
+  logic [ETOP_W-1:0] limit;
+  logic              lead_zero;
+
+  assign lza_t = add_x ^ add_y;
+  assign lza_g = add_x & add_y;
+  assign lza_z = ~(add_x | add_y);
+  assign lza_t_up = {1'b0, lza_t[TermW-1:1]};
+  assign lza_g_dn = {lza_g[TermW-2:0], 1'b0};
+  assign lza_z_dn = {lza_z[TermW-2:0], 1'b1};
+
+  for (genvar i = 0; i < TermW; i++) begin : gen_lza
+    assign lza_ind[i] = lza_t_up[i] ?
+        ((lza_g[i] && !lza_z_dn[i]) || (lza_z[i] && !lza_g_dn[i])) :
+        ((lza_z[i] && !lza_z_dn[i]) || (lza_g[i] && !lza_g_dn[i]));
+  end
+
+  // Window bit i is the top after a shift of SUM_W-1-i: the limit etop - 1 is reached there
+  // when etop = SUM_W - i.
+  for (genvar i = 0; i < SUM_W; i++) begin : gen_limit
+    assign limit_pos[i] = (etop_q == ETOP_W'(SUM_W - i));
+  end
+
+  assign lead = lza_ind[SUM_W-1:0] | {lza_ind[SUM_W], {(SUM_W - 1) {1'b0}}} | limit_pos;
 
   od_fpu_lzc #(
     .Width(SUM_W)
-  ) u_lzc (
-    .data_i (sum),
-    .count_o(lead_zeros),
-    .zero_o (sum_zero)
+  ) u_lza_count (
+    .data_i (lead),
+    .count_o(shift_o),
+    .zero_o (lead_zero)
   );
 
-  // The shift stops where the exponent of the top bit would fall below 1 (subnormal result).
-  assign shift_limit = etop_q - ETOP_W'(1);
-  assign shift = (ETOP_W'(lead_zeros) <= shift_limit) ? lead_zeros : shift_limit[SHIFT_W-1:0];
-  assign norm = sum << shift;
-  assign mant_o = norm[SUM_W-1-:24];
-  assign rnd_o = norm[SUM_W-25];
-  assign grd_o = norm[SUM_W-26];
-  assign stk_o = |norm[SUM_W-27:0];
-  assign exp_o = norm[SUM_W-1] ? (etop_q - ETOP_W'(shift)) : '0;
-  // An exact zero is +0 except in round-down mode, unless both terms are zeros of one sign.
-  assign sign_o = sum_zero ? (eff_sub_q ? e2_rdn_i : sign_p_q) : sign_nz;
+  assign limit = etop_q - ETOP_W'(1);
+  assign limited_o = (ETOP_W'(shift_o) == limit);
 
-  // Only the sign and the unpacked significands and exponents feed the datapath.
+  // Only the sign and the unpacked significands and exponents feed the datapath; the bottom
+  // propagate bit has no indicator above it to use it; an all-zero indicator needs no flag.
   logic unused_fields;
-  assign unused_fields = ^{c.zero, c_tz_zero, align_diff[ExpW-1], shift_limit[ETOP_W-1:SHIFT_W]};
+  assign unused_fields = ^{c.zero, c_tz_zero, align_diff[ExpW-1], sum1[SUM_W], lza_t[0], lead_zero};
 
 endmodule

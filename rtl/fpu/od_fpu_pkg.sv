@@ -3,8 +3,9 @@
 // Rounding modes (the frm encoding of the F extension), the fflags bit positions, the
 // canonical NaN, the unpacked view of a binary32 operand and the round-up decision. The
 // rounding window (SUM_W bits) is the intermediate format that every rounded operation hands
-// to the shared normalization in E2 (od_fpu_fma) and rounding in W (od_fpu_round): an
-// unsigned magnitude whose bit SUM_W-1 has the biased exponent etop. No logic; no latency.
+// to the shared adder in E2 (od_fpu_fma), normalization and rounding in W (od_fpu_norm,
+// od_fpu_round): an unsigned magnitude whose bit SUM_W-1 has the biased exponent etop. No
+// logic; no latency.
 package od_fpu_pkg;
 
   // Rounding modes as encoded in frm and the instruction's rm field (7 = dynamic is resolved

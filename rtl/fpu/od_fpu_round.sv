@@ -1,7 +1,7 @@
 // od_fpu_round: rounding of the normalized result, in W.
 //
 // Takes the 24-bit significand, round bit, guard bit and sticky bit and the biased exponent
-// formed by the normalization in E2 (exponent 0 with significand bit 23 clear: subnormal).
+// formed by the normalization in W, od_fpu_norm (exponent 0, significand bit 23 clear: subnormal).
 // Rounding adds the round-up bit to {exponent, fraction} in one 31-bit increment, so a carry
 // out of the fraction moves the exponent (including subnormal to normal). An exponent of 255
 // or more before or after rounding is an overflow: infinity or the largest finite number by

@@ -24,7 +24,16 @@ injection, FMIN/FMAX, FCLASS and the moves are written here from the "F" Standar
 chapter of the RISC-V Unprivileged ISA Specification (version 20191213: FMIN/FMAX return the
 canonical NaN only when both inputs are NaNs, and -0.0 is less than +0.0).
 
-Usage: gen_vectors.py --out FILE [--seed N] [--per-op N]
+A pattern cross product adds, for every operation and rounding mode, every pair (FMA: every
+triple of a smaller set) of operands built from a sign, an exponent and a fraction pattern,
+and the conversion limits (+-2^31, 2^32, +-0.5, the largest subnormal, each with its
+neighbours one unit in the last place away) for FCVT.W[U].S in every rounding mode.
+
+With several seeds, one file is written per seed (--out holds {seed}): the random vectors of
+each file come from its own seed, and the directed and pattern vectors are dealt out over
+the files in turn, so every one of them is in exactly one file.
+
+Usage: gen_vectors.py --out FILE [--seeds N,M,...] [--per-op N]
 """
 
 import argparse
@@ -626,60 +635,112 @@ BINARY_OPS = (FPU_ADD, FPU_SUB, FPU_MUL, FPU_DIV, FPU_SGNJ, FPU_SGNJN, FPU_SGNJX
 UNARY_OPS = (FPU_SQRT, FPU_CVT_W_S, FPU_CVT_WU_S, FPU_MV_X_W, FPU_MV_W_X, FPU_CLASS)
 
 
+def operand_cross(rng, rm, values, fma_a, fma_b, fma_c):
+    """Every pair of values for the two-operand operations, every value for the one-operand
+    ones and every FMA triple of the three sets, in rounding mode rm; unused operands are
+    random bits."""
+    for op in BINARY_OPS:
+        for a in values:
+            for b in values:
+                yield op, rm, a, b, rng.getrandbits(32)
+    for op in UNARY_OPS:
+        for a in values:
+            yield op, rm, a, rng.getrandbits(32), rng.getrandbits(32)
+    for op in FMA_OPS:
+        for a in fma_a:
+            for b in fma_b:
+                for c in fma_c:
+                    yield op, rm, a, b, c
+
+
+def unary_values(rng, rm, ops, values):
+    """Every value for the one-operand operations ops, in rounding mode rm."""
+    for op in ops:
+        for a in values:
+            yield op, rm, a, rng.getrandbits(32), rng.getrandbits(32)
+
+
 def directed(rng):
-    """Every pair (every FMA triple of a smaller set) of special values in every rounding
-    mode; unused operands are random bits."""
+    """The special values crossed (FMA: with a smaller set of addends) in every rounding
+    mode, and the integer limits of FCVT.S.W[U]."""
     for rm in range(NUM_RM):
-        for op in BINARY_OPS:
-            for a in SPECIALS:
-                for b in SPECIALS:
-                    yield op, rm, a, b, rng.getrandbits(32)
-        for op in UNARY_OPS:
-            for a in SPECIALS:
-                yield op, rm, a, rng.getrandbits(32), rng.getrandbits(32)
-        for op in (FPU_CVT_S_W, FPU_CVT_S_WU):
-            for a in INT_SPECIALS:
-                yield op, rm, a, rng.getrandbits(32), rng.getrandbits(32)
-        for op in FMA_OPS:
-            for a in FMA_SPECIALS:
-                for b in FMA_SPECIALS:
-                    for c in FMA_ADDENDS:
-                        yield op, rm, a, b, c
+        yield from operand_cross(rng, rm, SPECIALS, FMA_SPECIALS, FMA_SPECIALS, FMA_ADDENDS)
+        yield from unary_values(rng, rm, (FPU_CVT_S_W, FPU_CVT_S_WU), INT_SPECIALS)
+
+
+# Operand patterns of the cross product: a sign, an exponent (zero or subnormal, the smallest
+# normals, around one, the top of the range where the product of two reaches 2^24, the
+# largest, infinity or NaN) and a fraction (zero, the lowest bit, the quiet bit alone, all
+# ones, alternating bits).
+PATTERN_EXPS = [0, 1, 126, 127, 150, 254, 255]
+PATTERN_FRACS = [0x000000, 0x000001, 0x400000, 0x7FFFFF, 0x2AAAAA]
+FMA_PATTERN_EXPS = [0, 1, 127, 151, 254]
+FMA_PATTERN_FRACS = [0x000000, 0x7FFFFF]
+# Conversion limits of FCVT.W[U].S: +-2^31, 2^32, +-0.5, the largest subnormal.
+CVT_LIMITS = [0x4F000000, 0xCF000000, 0x4F800000, 0x3F000000, 0xBF000000, 0x007FFFFF,
+              0x807FFFFF]
+
+
+def patterns(exps, fracs):
+    return [pack(sign, e, f) for sign in (0, 1) for e in exps for f in fracs]
+
+
+def pattern_cross(rng):
+    """The operand patterns crossed (FMA: every triple of a smaller set) for every operation
+    and rounding mode, and the conversion limits with their neighbours."""
+    values = patterns(PATTERN_EXPS, PATTERN_FRACS)
+    fma_values = patterns(FMA_PATTERN_EXPS, FMA_PATTERN_FRACS)
+    limits = []
+    for v in CVT_LIMITS:
+        limits += [v, (v + 1) & MASK32, (v - 1) & MASK32]
+    for rm in range(NUM_RM):
+        yield from operand_cross(rng, rm, values, fma_values, fma_values, fma_values)
+        yield from unary_values(rng, rm, (FPU_CVT_W_S, FPU_CVT_WU_S), limits)
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--out", required=True, help="vector file to write")
-    parser.add_argument("--seed", type=int, default=1, help="random seed (default 1)")
+    parser.add_argument("--out", required=True,
+                        help="vector file to write ({seed} is replaced by the seed)")
+    parser.add_argument("--seeds", default="1",
+                        help="comma-separated random seeds, one file each (default 1)")
     parser.add_argument("--per-op", type=int, default=2500,
-                        help="vectors per operation, split evenly over the five rounding "
-                             "modes (default 2500)")
+                        help="random vectors per operation and file, split evenly over the "
+                             "five rounding modes (default 2500)")
     args = parser.parse_args()
 
+    seeds = [int(x) for x in args.seeds.split(",")]
+    if len(seeds) > 1 and "{seed}" not in args.out:
+        sys.exit("gen_vectors: --out needs {seed} when there are several seeds")
     if not check_specialization():
         return 1
-    rng = random.Random(args.seed)
-    gen = VectorGen(rng)
     per_rm = max(1, (args.per_op + NUM_RM - 1) // NUM_RM)
-    vectors = []
-    for op, rm, a, b, c in directed(rng):
+    files = {seed: [] for seed in seeds}
+    # directed and pattern vectors: dealt out over the files in turn
+    fixed_rng = random.Random(seeds[0])
+    fixed = list(directed(fixed_rng)) + list(pattern_cross(fixed_rng))
+    for i, (op, rm, a, b, c) in enumerate(fixed):
         result, flags = expected(op, rm, a, b, c)
-        vectors.append((op, rm, a, b, c, result & MASK32, flags))
-    for op in range(NUM_OPS):
-        for rm in range(NUM_RM):
-            for _ in range(per_rm):
-                a, b, c = gen.operands(op)
-                result, flags = expected(op, rm, a, b, c)
-                vectors.append((op, rm, a, b, c, result & MASK32, flags))
-    # interleave the operations so that every kind meets every other in the pipeline
-    rng.shuffle(vectors)
-    with open(args.out, "w", encoding="ascii") as out:
-        for v in vectors:
-            out.write("%02x %x %08x %08x %08x %08x %02x\n" % v)
-    print(f"gen_vectors: {len(vectors)} vectors ({per_rm * NUM_RM} random per operation "
-          f"and the directed special-value vectors, seed {args.seed}) in {args.out}")
+        files[seeds[i % len(seeds)]].append((op, rm, a, b, c, result & MASK32, flags))
+    for seed in seeds:
+        rng = random.Random(seed)
+        gen = VectorGen(rng)
+        vectors = files[seed]
+        for op in range(NUM_OPS):
+            for rm in range(NUM_RM):
+                for _ in range(per_rm):
+                    a, b, c = gen.operands(op)
+                    result, flags = expected(op, rm, a, b, c)
+                    vectors.append((op, rm, a, b, c, result & MASK32, flags))
+        # interleave the operations so that every kind meets every other in the pipeline
+        rng.shuffle(vectors)
+        path = args.out.replace("{seed}", str(seed))
+        with open(path, "w", encoding="ascii") as out:
+            for v in vectors:
+                out.write("%02x %x %08x %08x %08x %08x %02x\n" % v)
+        print(f"gen_vectors: {len(vectors)} vectors ({per_rm * NUM_RM} random per operation "
+              f"from seed {seed}, and a share of the directed and pattern vectors) in {path}")
     return 0
-
 
 if __name__ == "__main__":
     sys.exit(main())
