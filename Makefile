@@ -62,8 +62,11 @@ $(foreach c,$(CONFIGS),$(eval $(call SIM_RULE,$(c))))
 # ---------------------------------------------------------------------------------------------
 RV_CC     ?= riscv64-unknown-elf-gcc
 RV_ARCH   := -march=rv32imfc_zicsr -mabi=ilp32f
+# HPM_CSRS=1: the core implements the event-counter CSRs, and bench_control programs and reads
+# them around its measured pass (until the back end connects od_hpm those CSRs trap).
+HPM_CSRS  ?= 0
 RV_CFLAGS := $(RV_ARCH) -O2 -g -static -nostdlib -nostartfiles -ffreestanding \
-             -fno-builtin -Isw/include -Idv/tests/cases
+             -fno-builtin -Isw/include -Idv/tests/cases -DOD_HPM_CSRS=$(HPM_CSRS)
 SW_DEPS   := sw/crt0.S $(wildcard sw/include/*.h dv/tests/cases/*.h)
 TESTS_LIST := dv/tests/cases/tests.list
 
@@ -104,7 +107,7 @@ RANDOM_ELFS = $(foreach c,$(CONFIGS),$(foreach s,$(RANDOM_STREAMS),\
 # ---------------------------------------------------------------------------------------------
 UNIT_TBS    := axi_slave:od_axi_slave_tb biu:od_biu_tb irq:od_irq_tb mac:od_mac_tb \
                pmp:od_pmp_tb fpu:od_fpu_tb debug:od_debug_tb loop_buffer:od_loop_buffer_tb \
-               align:od_align_tb
+               align:od_align_tb hpm:od_hpm_tb
 UNIT_LIST   := dv/unit/units.list
 UNIT_VFLAGS := --binary --timing --assert -DOD_ASSERT_ON -j 0 --x-initial unique \
                --x-assign unique --timescale 1ps/1ps lint/verilator.vlt -CFLAGS "-O1 -std=c++17"

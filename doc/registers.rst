@@ -115,6 +115,24 @@ CSRs: base core
      - 
      - RO
      - ``minstret(h)``
+   * - ``mcountinhibit`` ``0x320``
+     - 0
+     - WARL
+     - [0] CY stops ``mcycle``, [2] IR stops ``minstret``, [K] stops ``mhpmcounterK`` for K = 3
+       .. 2 + ``Cfg.hpm_counters`` (3..10 in npu-control, 3..6 in sensor-hub); other bits 0
+   * - ``mhpmeventK`` ``0x323`` + K - 3 (K = 3..31)
+     - 0
+     - WARL
+     - [4:0] event of ``od_hpm_event_e`` counted by ``mhpmcounterK`` (0 and 15..31 count
+       nothing); other bits 0; unimplemented K: reads 0, writes ignored
+   * - ``mhpmcounterK(h)`` ``0xB03`` / ``0xB83`` + K - 3
+     - 0
+     - RW
+     - 64-bit count of the selected event; unimplemented K: reads 0, writes ignored
+   * - ``hpmcounterK(h)`` ``0xC03`` / ``0xC83`` + K - 3
+     - 
+     - RO
+     - ``mhpmcounterK(h)``; in U mode only with ``mcounteren`` bit K
    * - ``mvendorid`` ``0xF11``
      - ``0x0000_0000``
      - RO
@@ -132,9 +150,13 @@ CSRs: base core
      - RO
      - 
 
-A write to ``mcycle`` or ``minstret`` takes effect at W; the counter then continues from the
-written value. ``mcycle``, ``minstret`` and their user shadows are the only values a reference
-model cannot predict; the scoreboard copies them from the design.
+A write to ``mcycle``, ``minstret`` or an event counter takes effect at W; the counter then
+continues from the written value (a write to either half of an event counter replaces that
+cycle's count). ``mcycle``, ``minstret``, the event counters and their user views are the only
+values a reference model cannot predict; the scoreboard copies them from the design. The
+event counters, their selects and ``mcountinhibit`` are held by ``od_hpm`` (programmer's
+model, "Event counters"); U mode reaches none of the machine CSRs of that range, and a write
+to a user view is illegal.
 
 CSRs: DSP extension
 ===================

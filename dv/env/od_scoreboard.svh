@@ -3,13 +3,14 @@
 // For each instruction of the retirement channel, in program order, the model executes one
 // instruction over DPI-C and the two commits are compared: pc, encoding, integer destination
 // and data, second destination, FP destination, memory access (address, masks, store data)
-// and trap. A read of mcycle, minstret, cycle or instret (or their high halves) is not
-// deterministic for the model: the design's value is copied into the model's destination
-// register before the compare. Likewise a load from the core-local peripheral region (the
-// interrupt controller's registers, which the model does not model): the design's load value
-// becomes the model's. An interrupt entry (intr with intr_cause[31] set) is given to the model
-// (od_model_raise_irq with the cause and its level) before the instruction is stepped, so the
-// model takes the same interrupt, or the same shadow-stack overflow, at the same boundary.
+// and trap. A read of mcycle, minstret, cycle, instret or an event counter (or their high
+// halves) is not deterministic for the model: the design's value is copied into the model's
+// destination register before the compare. Likewise a load from the core-local peripheral
+// region (the interrupt controller's registers, which the model does not model): the design's
+// load value becomes the model's. An interrupt entry (intr with intr_cause[31] set) is given to
+// the model (od_model_raise_irq with the cause and its level) before the instruction is
+// stepped, so the model takes the same interrupt, or the same shadow-stack overflow, at the
+// same boundary.
 // The first mismatch fails the test; later instructions are not checked because the model
 // has diverged.
 class od_scoreboard;
@@ -55,7 +56,8 @@ class od_scoreboard;
   static function bit is_counter_csr(int csr);
     case (csr)
       'hB00, 'hB02, 'hB80, 'hB82, 'hC00, 'hC02, 'hC80, 'hC82: return 1;
-      default: return 0;
+      // event counters mhpmcounter3..31(h), hpmcounter3..31(h)
+      default: return (csr[4:0] >= 3) && (csr[11:5] inside {'h58, 'h5C, 'h60, 'h64});
     endcase
   endfunction
 

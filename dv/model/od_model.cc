@@ -104,6 +104,8 @@ void Model::reset() {
     pmpcfg_[i] = 0;
     pmpaddr_[i] = 0;
   }
+  for (uint32_t& e : hpm_event_) e = 0;
+  mcountinhibit_ = 0;
 }
 
 int Model::init(int config) {
@@ -112,6 +114,7 @@ int Model::init(int config) {
   reset();
   shadow_capacity = (config == 0) ? 4 : 2;
   pmp_regions_ = (config == 0) ? 8 : 4;
+  hpm_counters_ = (config == 0) ? 8 : 4;
   uint32_t itcm_bytes = (config == 0) ? 64 * 1024 : 8 * 1024;
   uint32_t dtcm_bytes = (config == 0) ? 64 * 1024 : 4 * 1024;
   itcm_.base = kItcmBase;
@@ -615,7 +618,7 @@ bool Model::csr_read(uint32_t addr, uint32_t* value) {
     case 0xF13: v = kMimpid; break;
     case 0xF14: v = 0; break;
     default:
-      if (!pmp_csr_read(addr, &v)) return false;
+      if (!pmp_csr_read(addr, &v) && !hpm_csr_read(addr, &v)) return false;
       break;
   }
   *value = (ov != csr_override_.end()) ? ov->second : v;
@@ -699,9 +702,49 @@ bool Model::csr_write(uint32_t addr, uint32_t v) {
         shadow[0].w[sh_wsel] = frame_word_mask((int)sh_wsel, v);
       }
       break;
-    default: return pmp_csr_write(addr, v);
+    default: return pmp_csr_write(addr, v) || hpm_csr_write(addr, v);
   }
   return true;
+}
+
+// Event counters (programmer's model, "Event counters"): mcountinhibit (bits 0, 2 and 3 ..
+// 2 + hpm_counters_), mhpmevent3.. (the low 5 bits of the written value) and the counters
+// mhpmcounter3..(h), hpmcounter3..(h), which read 0 here (the design's value replaces a read)
+// and take writes without a model state. Unimplemented counters and selects read 0.
+bool Model::hpm_csr_read(uint32_t addr, uint32_t* value) const {
+  uint32_t k = addr & 0x1fu;
+  uint32_t group = addr & ~0x1fu;
+  if (addr == 0x320) {
+    *value = mcountinhibit_;
+    return true;
+  }
+  if (k < 3) return false;
+  if (group == 0x320) {
+    *value = (k - 3 < hpm_counters_) ? hpm_event_[k - 3] : 0;
+    return true;
+  }
+  if (group == 0xB00 || group == 0xB80 || group == 0xC00 || group == 0xC80) {
+    *value = 0;
+    return true;
+  }
+  return false;
+}
+
+bool Model::hpm_csr_write(uint32_t addr, uint32_t v) {
+  uint32_t k = addr & 0x1fu;
+  uint32_t group = addr & ~0x1fu;
+  if (addr == 0x320) {
+    uint32_t mask = 0x5u;
+    for (uint32_t i = 0; i < hpm_counters_; ++i) mask |= 1u << (i + 3);
+    mcountinhibit_ = v & mask;
+    return true;
+  }
+  if (k < 3) return false;
+  if (group == 0x320) {
+    if (k - 3 < hpm_counters_) hpm_event_[k - 3] = v & 0x1fu;
+    return true;
+  }
+  return group == 0xB00 || group == 0xB80;
 }
 
 uint32_t Model::csr_peek(uint32_t addr) {
@@ -724,6 +767,10 @@ void Model::exec_csr(uint32_t insn, Commit* c) {
   // User-mode counters need their mcounteren bit.
   if (priv == kPrivU && (addr == 0xC00 || addr == 0xC80) && !(mcounteren & 1u)) illegal(insn);
   if (priv == kPrivU && (addr == 0xC02 || addr == 0xC82) && !(mcounteren & 4u)) illegal(insn);
+  if (priv == kPrivU && ((addr & ~0x9fu) == 0xC00) && (addr & 0x1fu) >= 3 &&
+      !((mcounteren >> (addr & 0x1fu)) & 1u)) {
+    illegal(insn);
+  }
   uint32_t old = 0;
   if (!csr_read(addr, &old)) illegal(insn);
   uint32_t nv = old;

@@ -254,6 +254,11 @@ class Model {
   uint8_t pmpcfg_[16];
   uint32_t pmpaddr_[16];
   uint32_t pmp_regions_ = 0;
+  // Event counters: the selects and mcountinhibit; the counters themselves are not predicted
+  // (their reads take the design's value).
+  uint32_t hpm_counters_ = 0;
+  uint32_t hpm_event_[29] = {};
+  uint32_t mcountinhibit_ = 0;
   uint32_t bus_errors = 0;   // stores answered with an error on the AXI master port
 
  private:
@@ -285,6 +290,8 @@ class Model {
   // is allowed in the current mode.
   bool pmp_allows(uint32_t addr, uint32_t size, uint32_t perm) const;
   bool pmp_csr_read(uint32_t addr, uint32_t* value) const;
+  bool hpm_csr_read(uint32_t addr, uint32_t* value) const;
+  bool hpm_csr_write(uint32_t addr, uint32_t value);
   bool pmp_csr_write(uint32_t addr, uint32_t value);
   Frame make_frame() const;
   void restore_frame(const Frame& fr);

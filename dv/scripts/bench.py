@@ -11,7 +11,9 @@ iteration.
 bench_fir runs a second time with AXI slave traffic into the Y DTCM (+axi_traffic=incr); the
 testbench counts the AXI beats between the program's symbols bench_window_start and
 bench_window_end (the kernel). bench_control (table-driven control code) leaves the cycles and
-instructions of its measured pass and of both passes the same way. irq_latency leaves, in
+instructions of its measured pass and of both passes the same way, and at bench_events a
+presence flag and its eight event counts (printed as a breakdown only when the counters were
+read and are not all 0). irq_latency leaves, in
 t0..t3 at irq_report, the minimum and maximum interrupt entry latency and the minimum and
 maximum return latency over its pipeline states.
 Exits non-zero if a run fails or its figures are missing, and if the FIR requirement (inner
@@ -33,7 +35,9 @@ IRQ_ENTRY_BOUND = 12
 IRQ_RETURN_BOUND = 8
 
 
-def run(bdir, cfg, name, plusargs=(), tag="", symbol="bench_report"):
+def run(bdir, cfg, name, plusargs=(), tag="", symbol="bench_report", count=4, events=0):
+    """Runs one program; returns the count figures left at symbol and the log lines, and with
+    events > 0 also the events + 1 figures left at bench_events."""
     elf = os.path.join(bdir, "sw", cfg, name + ".elf")
     trace = os.path.join(bdir, "bench", name + tag + ".trace")
     log = os.path.join(bdir, "bench", name + tag + ".log")
@@ -48,17 +52,25 @@ def run(bdir, cfg, name, plusargs=(), tag="", symbol="bench_report"):
         sys.exit(f"{name}: run failed (see {log})")
     nm = subprocess.run(["riscv64-unknown-elf-nm", elf], capture_output=True, text=True,
                         check=True).stdout.split()
-    addr = int(nm[nm.index(symbol) - 2], 16)
+    figures = figures_at(name, trace, int(nm[nm.index(symbol) - 2], 16), count)
+    if events:
+        addr = int(nm[nm.index("bench_events") - 2], 16)
+        return figures, lines, figures_at(name, trace, addr, events + 1)
+    return figures, lines
+
+
+def figures_at(name, trace, addr, count):
+    """The values written by the count 4-byte instructions at addr, from the commit trace."""
     values = {}
     with open(trace, encoding="utf-8") as f:
         for line in f:
             parts = line.split()
             pc = int(parts[0], 16)
-            if addr <= pc < addr + 16 and len(parts) > 2:
+            if addr <= pc < addr + 4 * count and len(parts) > 2:
                 values[(pc - addr) // 4] = int(parts[2].split("=")[1], 16)
-    if len(values) != 4:
+    if len(values) != count:
         sys.exit(f"{name}: figures missing in {trace}")
-    return [values[i] for i in range(4)], lines
+    return [values[i] for i in range(count)]
 
 
 def axi_window(name, lines):
@@ -81,6 +93,28 @@ def itcm_reads(name, lines):
     sys.exit(f"{name}: no ITCM read count in the log")
 
 
+# Events of bench_control's counters mhpmcounter3..10, in the order of bench_events.
+HPM_EVENTS = ["fetch empty (cycles)", "load use (cycles)", "multiply use (cycles)",
+              "other dependency (cycles)", "pair refused (cycles)", "mispredicts (events)",
+              "store buffer full (cycles)", "dual retire (cycles)"]
+
+
+def print_events(hpm, cycles):
+    """The event-counter breakdown of bench_control's measured pass, when it was measured."""
+    present, counts = hpm[0], hpm[1:]
+    if not present:
+        print("bench_control event counters: not read (program built without HPM_CSRS=1: the "
+              "core does not implement the event-counter CSRs yet); no breakdown")
+        return
+    if not any(counts):
+        print("bench_control event counters: all read 0 (no event is driven to the counters "
+              "in this build); no breakdown")
+        return
+    print(f"bench_control event counters over the measured pass ({cycles} cycles):")
+    for label, n in zip(HPM_EVENTS, counts):
+        print(f"  {label}: {n} ({100.0 * n / cycles:.1f} % of the cycles)")
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--build-dir", default="build")
@@ -95,7 +129,7 @@ def main():
                          "_axi")
     win_cycles, w_beats, r_beats = axi_window("bench_fir with AXI traffic", lines)
     _, itcm_win_axi = itcm_reads("bench_fir with AXI traffic", lines)
-    ctl, _ = run(args.build_dir, args.config, "bench_control")
+    ctl, _, hpm = run(args.build_dir, args.config, "bench_control", events=len(HPM_EVENTS))
     macs = TAPS * SAMPLES
     print(f"FIR {TAPS} taps x {SAMPLES} samples, Q15, {args.config}")
     print(f"bench_fir (DSP extension), inner hardware loop (PLXY + MAC2.HQ, steady state): "
@@ -130,6 +164,7 @@ def main():
           f"{ctl[2]} cycles: IPC {ctl[3] / ctl[2]:.3f}")
     print("requirement, table-driven control code: IPC >= 1.1: " +
           ("met" if ctl[1] / ctl[0] >= 1.1 else "NOT met"))
+    print_events(hpm, ctl[0])
     lat, _ = run(args.build_dir, args.config, "irq_latency", symbol="irq_report")
     print("interrupt entry, synchronized request to the first handler instruction in D, over "
           "idle, divide in flight, MAC in E2 and store buffer draining, 8 interrupt points each: "

@@ -21,4 +21,5 @@ rtl/core/od_csr.sv
 rtl/core/od_commit.sv
 rtl/core/od_issue.sv
 rtl/core/od_dbg_ctrl.sv
+rtl/core/od_hpm.sv
 rtl/core/od_core.sv

@@ -47,6 +47,37 @@
 #define OD_CSR_MINSTRET   0xB02
 #define OD_CSR_MCYCLEH    0xB80
 #define OD_CSR_MINSTRETH  0xB82
+/* Event counters (programmer's model, "Event counters"): mhpmcounterK and its select
+ * mhpmeventK for K = 3 .. 2 + the configuration's counter count (8 in npu-control, 4 in
+ * sensor-hub); the others read 0. */
+#define OD_CSR_MCOUNTINHIBIT 0x320
+#define OD_CSR_MHPMEVENT3    0x323
+#define OD_CSR_MHPMEVENT4    0x324
+#define OD_CSR_MHPMEVENT5    0x325
+#define OD_CSR_MHPMEVENT6    0x326
+#define OD_CSR_MHPMEVENT7    0x327
+#define OD_CSR_MHPMEVENT8    0x328
+#define OD_CSR_MHPMEVENT9    0x329
+#define OD_CSR_MHPMEVENT10   0x32A
+#define OD_CSR_MHPMCOUNTER3  0xB03
+#define OD_CSR_MHPMCOUNTER4  0xB04
+#define OD_CSR_MHPMCOUNTER5  0xB05
+#define OD_CSR_MHPMCOUNTER6  0xB06
+#define OD_CSR_MHPMCOUNTER7  0xB07
+#define OD_CSR_MHPMCOUNTER8  0xB08
+#define OD_CSR_MHPMCOUNTER9  0xB09
+#define OD_CSR_MHPMCOUNTER10 0xB0A
+#define OD_CSR_MHPMCOUNTER3H  0xB83
+#define OD_CSR_MHPMCOUNTER4H  0xB84
+#define OD_CSR_MHPMCOUNTER5H  0xB85
+#define OD_CSR_MHPMCOUNTER6H  0xB86
+#define OD_CSR_MHPMCOUNTER7H  0xB87
+#define OD_CSR_MHPMCOUNTER8H  0xB88
+#define OD_CSR_MHPMCOUNTER9H  0xB89
+#define OD_CSR_MHPMCOUNTER10H 0xB8A
+/* user read-only views, readable in U mode with mcounteren bit K */
+#define OD_CSR_HPMCOUNTER3   0xC03
+#define OD_CSR_HPMCOUNTER3H  0xC83
 #define OD_CSR_MVENDORID  0xF11
 #define OD_CSR_MARCHID    0xF12
 #define OD_CSR_MIMPID     0xF13
@@ -83,6 +114,29 @@
 #define OD_IRQ_M_TIMER              7u
 #define OD_IRQ_M_EXT                11u
 #define OD_IRQ_BUS_ERROR            16u
+
+/* mcountinhibit bits: mcycle, minstret, and counter K at bit K */
+#define OD_MCOUNTINHIBIT_CY  0x00000001u
+#define OD_MCOUNTINHIBIT_IR  0x00000004u
+#define OD_MCOUNTINHIBIT_HPM(k) (1u << (k))
+
+/* Event select values (mhpmeventK), od_hpm_event_e of the shared definitions */
+#define OD_HPM_NONE         0u  /* counts nothing */
+#define OD_HPM_FETCH_EMPTY  1u  /* D holds no instruction and nothing else stops issue */
+#define OD_HPM_LOAD_USE     2u  /* issue waits for a load result */
+#define OD_HPM_MUL_USE      3u  /* issue waits for a multiply or ACC.EXT result */
+#define OD_HPM_OTHER_DEP    4u  /* issue waits for an FPU, CSR, flag or frm dependency */
+#define OD_HPM_PAIR_REFUSED 5u  /* two presented, one issued */
+#define OD_HPM_MISPREDICT   6u  /* redirects from E1 (events) */
+#define OD_HPM_TCM_REFUSED  7u  /* E1 stalls on a registered TCM refusal */
+#define OD_HPM_SB_FULL      8u  /* a store waits in D for a store-buffer entry */
+#define OD_HPM_DIV_BUSY     9u  /* E1 stalls on an integer divide */
+#define OD_HPM_FDIV_BUSY    10u /* E1 stalls on FDIV.S or FSQRT.S */
+#define OD_HPM_REPLAY       11u /* loads replayed from W (events) */
+#define OD_HPM_SERIAL_WAIT  12u /* E1 stalls while an access outside the TCMs completes */
+#define OD_HPM_FLUSH_W      13u /* flushes from W (events) */
+#define OD_HPM_DUAL_RETIRE  14u /* cycles in which two instructions retire */
+#define OD_HPM_NUM_EVENTS   15u
 
 /* DSPFLAGS fields */
 #define OD_DSPFLAGS_Z 0x100u
@@ -138,6 +192,19 @@ static inline uint64_t od_read_mcycle64(void) {
   } while (hi != hi2);
   return ((uint64_t)hi << 32) | lo;
 }
+
+/* 64-bit read of a counter pair (CSR names of the low and high halves), consistent across a
+ * carry into the high half. */
+#define od_read_counter64(lo_csr, hi_csr)                  \
+  ({                                                       \
+    uint32_t od_hi_;                                       \
+    uint32_t od_lo_;                                       \
+    do {                                                   \
+      od_hi_ = od_csr_read(hi_csr);                        \
+      od_lo_ = od_csr_read(lo_csr);                        \
+    } while (od_hi_ != od_csr_read(hi_csr));               \
+    ((uint64_t)od_hi_ << 32) | od_lo_;                     \
+  })
 #endif /* __ASSEMBLER__ */
 
 #endif /* OD_CSR_H */

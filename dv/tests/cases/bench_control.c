@@ -11,8 +11,20 @@
  * instructions of the second pass, then of both passes (mcycle, minstret). The decoder's
  * result (interpreter state and packet counts) is checked against a second implementation
  * written without tables or a state machine; a mismatch fails with the number of the field
- * plus one. */
+ * plus one.
+ *
+ * Event counters: mhpmcounter3..10 count the events of the programmer's model ("Event
+ * counters") listed in hpm_events over the measured pass (started after the first mcycle read,
+ * stopped after the last, through mcountinhibit); bench_events leaves a presence flag and the
+ * eight counts. They are programmed only when built with OD_HPM_CSRS=1 (the Makefile's
+ * HPM_CSRS), in a core that implements their CSRs; otherwise the flag is 0. */
 #include <stdint.h>
+
+#include "od_csr.h"
+
+#ifndef OD_HPM_CSRS
+#define OD_HPM_CSRS 0
+#endif
 
 #define STREAM_BYTES 4096
 #define SYNC 0xA5u
@@ -45,6 +57,48 @@ static inline uint32_t rd_minstret(void) {
   __asm__ volatile("csrr %0, minstret" : "=r"(v));
   return v;
 }
+
+/* Counters 3..10 and their events, in the order of the report. */
+#define HPM_USED 8u
+#define HPM_MASK (0xffu << 3)
+static const uint32_t hpm_events[HPM_USED] = {
+    OD_HPM_FETCH_EMPTY, OD_HPM_LOAD_USE,  OD_HPM_MUL_USE, OD_HPM_OTHER_DEP,
+    OD_HPM_PAIR_REFUSED, OD_HPM_MISPREDICT, OD_HPM_SB_FULL, OD_HPM_DUAL_RETIRE};
+
+#if OD_HPM_CSRS
+/* Counters inhibited, selects programmed, counts cleared. */
+static void hpm_setup(void) {
+  od_csr_set(OD_CSR_MCOUNTINHIBIT, HPM_MASK);
+  od_csr_write(OD_CSR_MHPMEVENT3, hpm_events[0]);
+  od_csr_write(OD_CSR_MHPMEVENT4, hpm_events[1]);
+  od_csr_write(OD_CSR_MHPMEVENT5, hpm_events[2]);
+  od_csr_write(OD_CSR_MHPMEVENT6, hpm_events[3]);
+  od_csr_write(OD_CSR_MHPMEVENT7, hpm_events[4]);
+  od_csr_write(OD_CSR_MHPMEVENT8, hpm_events[5]);
+  od_csr_write(OD_CSR_MHPMEVENT9, hpm_events[6]);
+  od_csr_write(OD_CSR_MHPMEVENT10, hpm_events[7]);
+  od_csr_write(OD_CSR_MHPMCOUNTER3, 0);
+  od_csr_write(OD_CSR_MHPMCOUNTER4, 0);
+  od_csr_write(OD_CSR_MHPMCOUNTER5, 0);
+  od_csr_write(OD_CSR_MHPMCOUNTER6, 0);
+  od_csr_write(OD_CSR_MHPMCOUNTER7, 0);
+  od_csr_write(OD_CSR_MHPMCOUNTER8, 0);
+  od_csr_write(OD_CSR_MHPMCOUNTER9, 0);
+  od_csr_write(OD_CSR_MHPMCOUNTER10, 0);
+}
+
+/* The low halves (the measured pass is far shorter than 2^32 cycles). */
+static void hpm_read(uint32_t *n) {
+  n[0] = od_csr_read(OD_CSR_MHPMCOUNTER3);
+  n[1] = od_csr_read(OD_CSR_MHPMCOUNTER4);
+  n[2] = od_csr_read(OD_CSR_MHPMCOUNTER5);
+  n[3] = od_csr_read(OD_CSR_MHPMCOUNTER6);
+  n[4] = od_csr_read(OD_CSR_MHPMCOUNTER7);
+  n[5] = od_csr_read(OD_CSR_MHPMCOUNTER8);
+  n[6] = od_csr_read(OD_CSR_MHPMCOUNTER9);
+  n[7] = od_csr_read(OD_CSR_MHPMCOUNTER10);
+}
+#endif
 
 static uint32_t lcg(uint32_t *seed) {
   *seed = *seed * 1103515245u + 12345u;
@@ -244,11 +298,24 @@ int main(void) {
   uint32_t i0 = rd_minstret();
   decode(&vm, stream, STREAM_BYTES);
   vm_clear(&vm);
+  uint32_t present = 0;
+  uint32_t n[HPM_USED] = {0};
+#if OD_HPM_CSRS
+  hpm_setup();
+  present = 1;
+#endif
   uint32_t c1 = rd_mcycle();
+#if OD_HPM_CSRS
+  od_csr_clear(OD_CSR_MCOUNTINHIBIT, HPM_MASK);
+#endif
   uint32_t i1 = rd_minstret();
   decode(&vm, stream, STREAM_BYTES);
   uint32_t c2 = rd_mcycle();
   uint32_t i2 = rd_minstret();
+#if OD_HPM_CSRS
+  od_csr_set(OD_CSR_MCOUNTINHIBIT, HPM_MASK);
+  hpm_read(n);
+#endif
 
   vm_clear(&ref);
   decode_ref(&ref, stream, STREAM_BYTES);
@@ -269,5 +336,13 @@ int main(void) {
       "  mv t0, %0\n  mv t1, %1\n  mv t2, %2\n  mv t3, %3\n.option pop"
       :
       : "r"(r0), "r"(r1), "r"(r2), "r"(r3));
+  __asm__ volatile(
+      ".option push\n.option norvc\n.globl bench_events\nbench_events:\n"
+      "  mv t0, %0\n  mv t1, %1\n  mv t2, %2\n  mv t3, %3\n  mv t4, %4\n  mv t5, %5\n"
+      "  mv t6, %6\n  mv a6, %7\n  mv a7, %8\n.option pop"
+      :
+      : "r"(present), "r"(n[0]), "r"(n[1]), "r"(n[2]), "r"(n[3]), "r"(n[4]), "r"(n[5]),
+        "r"(n[6]), "r"(n[7])
+      : "t0", "t1", "t2", "t3", "t4", "t5", "t6", "a6", "a7");
   return 0;
 }
