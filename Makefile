@@ -62,11 +62,8 @@ $(foreach c,$(CONFIGS),$(eval $(call SIM_RULE,$(c))))
 # ---------------------------------------------------------------------------------------------
 RV_CC     ?= riscv64-unknown-elf-gcc
 RV_ARCH   := -march=rv32imfc_zicsr -mabi=ilp32f
-# HPM_CSRS=1: the core implements the event-counter CSRs, and bench_control programs and reads
-# them around its measured pass (until the back end connects od_hpm those CSRs trap).
-HPM_CSRS  ?= 0
 RV_CFLAGS := $(RV_ARCH) -O2 -g -static -nostdlib -nostartfiles -ffreestanding \
-             -fno-builtin -Isw/include -Idv/tests/cases -DOD_HPM_CSRS=$(HPM_CSRS)
+             -fno-builtin -Isw/include -Idv/tests/cases
 SW_DEPS   := sw/crt0.S $(wildcard sw/include/*.h dv/tests/cases/*.h)
 TESTS_LIST := dv/tests/cases/tests.list
 

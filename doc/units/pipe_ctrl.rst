@@ -82,7 +82,8 @@ taken while an access is held; an issued access is never dropped or repeated.
 Events
 ======
 
-``hpm_event_o`` carries one bit per ``od_hpm_event_e`` value each cycle; the reasons of D
+``hpm_event_o`` carries one bit per ``od_hpm_event_e`` value, registered (an event of cycle
+t reaches the counters in t + 1); the reasons of D
 (from ``od_issue``) count only in cycles E1 does not stall and D is not squashed, each cycle
 in one reason at most, in the priority order of the programmer's model.
 

@@ -103,8 +103,7 @@ def print_events(hpm, cycles):
     """The event-counter breakdown of bench_control's measured pass, when it was measured."""
     present, counts = hpm[0], hpm[1:]
     if not present:
-        print("bench_control event counters: not read (program built without HPM_CSRS=1: the "
-              "core does not implement the event-counter CSRs yet); no breakdown")
+        print("bench_control event counters: not read by the program; no breakdown")
         return
     if not any(counts):
         print("bench_control event counters: all read 0 (no event is driven to the counters "

@@ -80,6 +80,8 @@ module od_commit
   output logic                  dsp_restore_o,
   output od_sh_dsp_t            dsp_restore_data_o,
   output logic                  lp_clear_o,
+  // events of the event counters
+  input  logic [HPM_NUM_EVENTS-1:0] hpm_event_i,
   // interrupt entry, for the retirement port
   output logic                  entry_o,
   output logic [31:0]           entry_cause_o,
@@ -332,6 +334,7 @@ module od_commit
     .shwsel_we_o   (shwsel_we),
     .shwdata_we_o  (shwdata_we),
     .instret_inc_i (2'(retire[0]) + 2'(retire[1])),
+    .hpm_event_i   (hpm_event_i),
     .fflags_acc_valid_i (fflags_acc_valid_i),
     .fflags_acc_i  (fflags_acc_i),
     .frm_o         (frm_o),

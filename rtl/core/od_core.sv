@@ -83,8 +83,6 @@ module od_core
   input  logic [Cfg.dbg_breakpoints-1:0] dbg_bp_en_i,
   // status
   output logic            sleeping_o,   // WFI
-  // event counters: one bit per od_hpm_event_e value
-  output logic [HPM_NUM_EVENTS-1:0] hpm_event_o,
   // retirement
   output od_rvfi_t        rvfi_o [NUM_SLOTS]
 );
@@ -533,6 +531,7 @@ module od_core
   logic [31:0]          commit_flush_pc;
   logic                 commit_fence_i;
   logic                 commit_replay;
+  logic [HPM_NUM_EVENTS-1:0] hpm_event;  // events of this cycle, for the event counters
   logic [31:0]          lp_w_pc  [NUM_SLOTS];
 
   assign lp_setup_e1 = e1_ok[0] && (e1_dec_q[0].unit == UNIT_LOOP) &&
@@ -1173,6 +1172,7 @@ module od_core
     .dsp_restore_o      (dsp_restore),
     .dsp_restore_data_o (dsp_restore_data),
     .lp_clear_o         (lp_clear),
+    .hpm_event_i        (hpm_event),
     .entry_o            (entry),
     .entry_cause_o      (entry_cause),
     .entry_level_o      (entry_level)
@@ -1386,7 +1386,7 @@ module od_core
     .e1_kill_o        (e1_kill),
     .d_squash_o       (d_squash),
     .redirect_o       (redirect_o),
-    .hpm_event_o      (hpm_event_o)
+    .hpm_event_o      (hpm_event)
   );
 
   // ------------------------------------------------------------------------------------------

@@ -11,7 +11,9 @@
 // preemption); mret_load_i makes an mret then load mepc, mcause, MPIE and MPP (shadow-stack
 // pop or the return of a spill handler); tail_i (an mret that tail-chains) only sets mcause
 // and MIE = MPIE. SHSTAT, SHWSEL and SHWDATA are held by the trap unit (sh*_i, sh*_we_o).
-// mcycle counts every cycle; minstret counts the instructions retired by both slots
+// mcycle counts every cycle; minstret counts the instructions retired by both slots; both
+// stop while their mcountinhibit bit is set. The event counters, their selects and
+// mcountinhibit are held by od_hpm, instanced here.
 module od_csr
   import od_pkg::*;
 #(
@@ -64,8 +66,9 @@ module od_csr
   output logic          shstat_we_o,
   output logic          shwsel_we_o,
   output logic          shwdata_we_o,
-  // counters
+  // counters, and the events of the event counters (od_hpm)
   input  logic [1:0]    instret_inc_i,
+  input  logic [HPM_NUM_EVENTS-1:0] hpm_event_i,
   // F extension: flag accrual at W and the dynamic rounding mode
   input  logic          fflags_acc_valid_i,
   input  logic [4:0]    fflags_acc_i,
@@ -102,7 +105,8 @@ module od_csr
   localparam logic [31:0] MieMask = 32'hFFFF_0888;
   localparam int unsigned MieMeie = 11;
   // mcounteren bits: CY and IR (there is no time CSR)
-  localparam logic [31:0] McounterenMask = 32'h0000_0005;
+  localparam logic [31:0] McounterenMask = 32'h0000_0005 |
+                                          (((32'h1 << Cfg.hpm_counters) - 32'h1) << 3);
   localparam int unsigned CntCy = 0;
   localparam int unsigned CntIr = 2;
 
@@ -144,6 +148,11 @@ module od_csr
   // Read and access checks
   // ------------------------------------------------------------------------------------------
   logic        exists;
+  logic        hpm_hit;
+  logic [31:0] hpm_rdata;
+  logic        hpm_illegal;
+  logic        inhibit_cycle;
+  logic        inhibit_instret;
   logic        read_only;
   logic        priv_fail;
   logic        counter_fail;
@@ -201,8 +210,8 @@ module od_csr
       CSR_SHWSEL:     csr_rdata_o = shwsel_i;
       CSR_SHWDATA:    csr_rdata_o = shwdata_i;
       default: begin
-        exists      = hwloop_hit_i || pmp_hit_i;
-        csr_rdata_o = pmp_hit_i ? pmp_rdata_i : hwloop_rdata_i;
+        exists      = hwloop_hit_i || pmp_hit_i || hpm_hit;
+        csr_rdata_o = hpm_hit ? hpm_rdata : (pmp_hit_i ? pmp_rdata_i : hwloop_rdata_i);
       end
     endcase
   end
@@ -212,7 +221,7 @@ module od_csr
   assign priv_fail = (priv_q == PRIV_U) && (csr_addr_i[9:8] != 2'b00);
   assign csr_illegal_o = csr_valid_i &&
                          (!exists || (read_only && csr_write_i) || priv_fail ||
-                          ((priv_q == PRIV_U) && counter_fail));
+                          ((priv_q == PRIV_U) && counter_fail) || (hpm_hit && hpm_illegal));
 
   // ------------------------------------------------------------------------------------------
   // Write value
@@ -325,16 +334,34 @@ module od_csr
   assign hwloop_we_o = wr_en && hwloop_hit_i;
   assign pmp_we_o = wr_en && pmp_hit_i;
 
+  od_hpm #(
+    .Cfg(Cfg)
+  ) u_hpm (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .csr_addr_i        (csr_addr_i),
+    .csr_hit_o         (hpm_hit),
+    .csr_rdata_o       (hpm_rdata),
+    .csr_we_i          (csr_valid_i && csr_write_i && hpm_hit),
+    .csr_wdata_i       (wr_value),
+    .priv_i            (priv_q),
+    .mcounteren_i      (mcounteren_q),
+    .csr_illegal_o     (hpm_illegal),
+    .event_i           (hpm_event_i),
+    .inhibit_cycle_o   (inhibit_cycle),
+    .inhibit_instret_o (inhibit_instret)
+  );
+
   // Counters
   always_comb begin
-    mcycle_d = mcycle_q + 64'd1;
+    mcycle_d = inhibit_cycle ? mcycle_q : (mcycle_q + 64'd1);
     if (wr_hit(CSR_MCYCLE)) begin
       mcycle_d[31:0] = wr_value;
     end
     if (wr_hit(CSR_MCYCLEH)) begin
       mcycle_d[63:32] = wr_value;
     end
-    minstret_d = minstret_q + 64'(instret_inc_i);
+    minstret_d = inhibit_instret ? minstret_q : (minstret_q + 64'(instret_inc_i));
     if (wr_hit(CSR_MINSTRET)) begin
       minstret_d = {minstret_q[63:32], wr_value};
     end

@@ -10,7 +10,8 @@
 // interrupt, MRET, FENCE.I, refetching CSR write, replay, access at W) overrides it, and the
 // debug redirect comes last. The redirect is late in its cycle; the front end registers it,
 // and d_squash_o (a flop) drops D's instructions in the next cycle, before the front end has
-// been cleared. Events: one bit per od_hpm_event_e value for the event counters.
+// been cleared. Events: one bit per od_hpm_event_e value for the event counters, registered
+// (an event of cycle t is on hpm_event_o in t + 1).
 module od_pipe_ctrl
   import od_pkg::*;
 (
@@ -110,27 +111,36 @@ module od_pipe_ctrl
   // ------------------------------------------------------------------------------------------
   // Events. D reasons count only in cycles E1 accepts; each cycle in one reason at most.
   // ------------------------------------------------------------------------------------------
-  logic d_open;
+  logic                      d_open;
+  logic [HPM_NUM_EVENTS-1:0] event_d;
 
   assign d_open = !e1_stall_o && !squash_q;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hpm_event_o <= '0;
+    end else begin
+      hpm_event_o <= event_d;
+    end
+  end
+
   always_comb begin
-    hpm_event_o = '0;
-    hpm_event_o[EvIdxW'(HPM_SB_FULL)] = d_open && d_sb_full_i;
-    hpm_event_o[EvIdxW'(HPM_LOAD_USE)] = d_open && !d_sb_full_i && d_load_use_i;
-    hpm_event_o[EvIdxW'(HPM_MUL_USE)] = d_open && !d_sb_full_i && !d_load_use_i && d_mul_use_i;
-    hpm_event_o[EvIdxW'(HPM_OTHER_DEP)] = d_open && !d_sb_full_i && !d_load_use_i && !d_mul_use_i &&
+    event_d = '0;
+    event_d[EvIdxW'(HPM_SB_FULL)] = d_open && d_sb_full_i;
+    event_d[EvIdxW'(HPM_LOAD_USE)] = d_open && !d_sb_full_i && d_load_use_i;
+    event_d[EvIdxW'(HPM_MUL_USE)] = d_open && !d_sb_full_i && !d_load_use_i && d_mul_use_i;
+    event_d[EvIdxW'(HPM_OTHER_DEP)] = d_open && !d_sb_full_i && !d_load_use_i && !d_mul_use_i &&
                                  d_other_dep_i;
-    hpm_event_o[EvIdxW'(HPM_FETCH_EMPTY)] = !e1_stall_o && (d_empty_i || squash_q);
-    hpm_event_o[EvIdxW'(HPM_PAIR_REFUSED)] = d_open && d_pair_refused_i;
-    hpm_event_o[EvIdxW'(HPM_MISPREDICT)] = e1_redirect_o;
-    hpm_event_o[EvIdxW'(HPM_TCM_REFUSED)] = refused_i;
-    hpm_event_o[EvIdxW'(HPM_DIV_BUSY)] = div_wait_i;
-    hpm_event_o[EvIdxW'(HPM_FDIV_BUSY)] = fdiv_wait_i;
-    hpm_event_o[EvIdxW'(HPM_REPLAY)] = w_replay_i;
-    hpm_event_o[EvIdxW'(HPM_SERIAL_WAIT)] = serial_wait_i;
-    hpm_event_o[EvIdxW'(HPM_FLUSH_W)] = w_flush_i && !w_replay_i;
-    hpm_event_o[EvIdxW'(HPM_DUAL_RETIRE)] = (w_retire_i == '1);
+    event_d[EvIdxW'(HPM_FETCH_EMPTY)] = !e1_stall_o && (d_empty_i || squash_q);
+    event_d[EvIdxW'(HPM_PAIR_REFUSED)] = d_open && d_pair_refused_i;
+    event_d[EvIdxW'(HPM_MISPREDICT)] = e1_redirect_o;
+    event_d[EvIdxW'(HPM_TCM_REFUSED)] = refused_i;
+    event_d[EvIdxW'(HPM_DIV_BUSY)] = div_wait_i;
+    event_d[EvIdxW'(HPM_FDIV_BUSY)] = fdiv_wait_i;
+    event_d[EvIdxW'(HPM_REPLAY)] = w_replay_i;
+    event_d[EvIdxW'(HPM_SERIAL_WAIT)] = serial_wait_i;
+    event_d[EvIdxW'(HPM_FLUSH_W)] = w_flush_i && !w_replay_i;
+    event_d[EvIdxW'(HPM_DUAL_RETIRE)] = (w_retire_i == '1);
   end
 
   // ------------------------------------------------------------------------------------------

@@ -250,7 +250,6 @@ module od_top
   logic [Cfg.tcm_banks-1:0] xdtcm_refuse;
   logic [Cfg.tcm_banks-1:0] ydtcm_claim;
   logic [Cfg.tcm_banks-1:0] ydtcm_refuse;
-  logic [HPM_NUM_EVENTS-1:0] hpm_event;
 
   od_core #(
     .Cfg       (Cfg),
@@ -307,7 +306,6 @@ module od_top
     .dbg_bp_addr_i    (dbg_bp_addr),
     .dbg_bp_en_i      (dbg_bp_en),
     .sleeping_o    (core_sleeping_o),
-    .hpm_event_o   (hpm_event),
     .rvfi_o        (rvfi_o)
   );
 

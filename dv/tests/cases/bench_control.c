@@ -16,15 +16,10 @@
  * Event counters: mhpmcounter3..10 count the events of the programmer's model ("Event
  * counters") listed in hpm_events over the measured pass (started after the first mcycle read,
  * stopped after the last, through mcountinhibit); bench_events leaves a presence flag and the
- * eight counts. They are programmed only when built with OD_HPM_CSRS=1 (the Makefile's
- * HPM_CSRS), in a core that implements their CSRs; otherwise the flag is 0. */
+ * eight counts. */
 #include <stdint.h>
 
 #include "od_csr.h"
-
-#ifndef OD_HPM_CSRS
-#define OD_HPM_CSRS 0
-#endif
 
 #define STREAM_BYTES 4096
 #define SYNC 0xA5u
@@ -65,7 +60,6 @@ static const uint32_t hpm_events[HPM_USED] = {
     OD_HPM_FETCH_EMPTY, OD_HPM_LOAD_USE,  OD_HPM_MUL_USE, OD_HPM_OTHER_DEP,
     OD_HPM_PAIR_REFUSED, OD_HPM_MISPREDICT, OD_HPM_SB_FULL, OD_HPM_DUAL_RETIRE};
 
-#if OD_HPM_CSRS
 /* Counters inhibited, selects programmed, counts cleared. */
 static void hpm_setup(void) {
   od_csr_set(OD_CSR_MCOUNTINHIBIT, HPM_MASK);
@@ -98,7 +92,6 @@ static void hpm_read(uint32_t *n) {
   n[6] = od_csr_read(OD_CSR_MHPMCOUNTER9);
   n[7] = od_csr_read(OD_CSR_MHPMCOUNTER10);
 }
-#endif
 
 static uint32_t lcg(uint32_t *seed) {
   *seed = *seed * 1103515245u + 12345u;
@@ -300,22 +293,16 @@ int main(void) {
   vm_clear(&vm);
   uint32_t present = 0;
   uint32_t n[HPM_USED] = {0};
-#if OD_HPM_CSRS
   hpm_setup();
   present = 1;
-#endif
   uint32_t c1 = rd_mcycle();
-#if OD_HPM_CSRS
   od_csr_clear(OD_CSR_MCOUNTINHIBIT, HPM_MASK);
-#endif
   uint32_t i1 = rd_minstret();
   decode(&vm, stream, STREAM_BYTES);
   uint32_t c2 = rd_mcycle();
   uint32_t i2 = rd_minstret();
-#if OD_HPM_CSRS
   od_csr_set(OD_CSR_MCOUNTINHIBIT, HPM_MASK);
   hpm_read(n);
-#endif
 
   vm_clear(&ref);
   decode_ref(&ref, stream, STREAM_BYTES);
