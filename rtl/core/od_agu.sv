@@ -272,7 +272,7 @@ module od_agu
   // ------------------------------------------------------------------------------------------
   // E2 and W: the update travels with its instruction
   // ------------------------------------------------------------------------------------------
-  logic        e1_write;
+  logic e1_write;
 
   assign e1_write = e1_fire_i && (e1_upd.u.we_x || e1_upd.u.we_y);
 

@@ -945,8 +945,7 @@ module od_core
       e2_p1_older_q <= 1'b0;
     end else begin
       for (int unsigned p = 0; p < NUM_SLOTS; p++) begin
-        e2_valid_q[p] <= e1_valid_q[p] && e1_adv && !flush_w && !e1_kill[p] &&
-                         !e1_refetch_q[p];
+        e2_valid_q[p] <= e1_valid_q[p] && e1_adv && !flush_w && !e1_kill[p] && !e1_refetch_q[p];
       end
       if (e1_adv) begin
         e2_p1_older_q <= e1_p1_older_q;

@@ -805,9 +805,10 @@ module od_decoder
       a_rd2_dual : assert (!dec_o.rd2_we || dec_o.mem_dual);
       // The base ISA is never predicated; a trapping instruction has no effects.
       a_base_pred : assert (is_ext || (dec_o.pred == PRED_ALWAYS));
-      a_trap_no_effect : assert (!(dec_o.illegal || dec_o.fetch_fault || (dec_o.cut != CUT_NONE)) ||
-                                 no_effect);
-      a_legal_has_unit : assert (dec_o.illegal || dec_o.fetch_fault || (dec_o.cut != CUT_NONE) ||
+      a_trap_no_effect :
+      assert (!(dec_o.illegal || dec_o.fetch_fault || (dec_o.cut != CUT_NONE)) || no_effect);
+      a_legal_has_unit :
+      assert (dec_o.illegal || dec_o.fetch_fault || (dec_o.cut != CUT_NONE) ||
                                  (dec_o.unit != UNIT_NONE));
     end else begin
       a_invalid_idle : assert (!dec_o.slot0_ok && !dec_o.slot1_ok && !dec_o.illegal);

@@ -410,13 +410,17 @@ module od_lsu
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!read_y || ydtcm_rsp_i.gnt));
   // Every bank the core requests is claimed.
   a_claim_x :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (!xdtcm_req_o.req || !in_x_req(xdtcm_req_o.addr) ||
-     ((bank_of(xdtcm_req_o.addr) & ~xclaim_o) == '0)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!xdtcm_req_o.req || !in_x_req(
+      xdtcm_req_o.addr
+  ) || ((bank_of(
+      xdtcm_req_o.addr
+  ) & ~xclaim_o) == '0)));
   a_claim_y :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (!ydtcm_req_o.req || !in_y_req(ydtcm_req_o.addr) ||
-     ((bank_of(ydtcm_req_o.addr) & ~yclaim_o) == '0)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!ydtcm_req_o.req || !in_y_req(
+      ydtcm_req_o.addr
+  ) || ((bank_of(
+      ydtcm_req_o.addr
+  ) & ~yclaim_o) == '0)));
   // A dual load's two accesses are in the X and the Y DTCM respectively.
   a_dual_regions :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

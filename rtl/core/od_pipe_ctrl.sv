@@ -158,8 +158,9 @@ module od_pipe_ctrl
   a_redirect_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!e1_redirect_o || first_q));
   a_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (!$isunknown({e1_stall_o, redirect_o.valid, first_q, squash_q})));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!$isunknown(
+      {e1_stall_o, redirect_o.valid, first_q, squash_q}
+  )));
 `endif
 
 endmodule
