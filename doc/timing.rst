@@ -299,8 +299,11 @@ whose first halfword carries a prediction that cuts it (``CUT_PRED``) costs the 
 cycles: D redirects to its own pc with prediction suppressed. A predicted-taken
 branch is seen in F2; F1 is redirected in the next cycle and the sequential fetch of that
 cycle is dropped, so at most one fetch cycle is lost; the fetch queue hides it when it holds
-enough instructions. A 32-bit instruction that straddles two fetch lines is never entered in
-the BTB; as a taken branch it always costs the mispredict penalty.
+enough instructions. A 32-bit branch that straddles two fetch lines is entered in the BTB by
+the line of its last halfword and is predicted like any other (its second line is fetched
+before the target). A stale BTB mark on the first half of a 32-bit instruction never changes
+the instruction: it is presented cut (align-unit page) and the back end redirects to its pc
+with prediction suppressed for that line; the cost is that of the back end's redirect.
 
 Data hazards and interlocks
 ===========================

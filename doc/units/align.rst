@@ -39,22 +39,37 @@ Interfaces
      - 0..2 in the same cycle, never more than the valid count; removes that many
        instructions
    * - ``redirect_i``
-     - empties the queue at the end of the cycle; consumption in that cycle has no effect
+     - empties the queue at the end of the cycle; consumption in that cycle has no effect.
+       With ``fence_i`` the loop buffer is emptied too (valid and lock bits)
 
 State
 =====
 
 ``Cfg.fq_lines`` (4) entries: line address, data, first and last valid halfword, fault flag,
-predicted-taken flag and target. After a predicted-taken instruction the rest of its line is
-invalid. An instruction with any halfword in a faulting line has ``fetch_fault`` set.
+predicted-taken flag, its kind (BTB or loop end) and target. After a predicted-taken
+instruction the rest of its line is invalid. An instruction with any halfword in a faulting
+line has ``fetch_fault`` set.
+
+Cut instructions
+================
+
+A prediction never changes instruction bits. When the mark that ends a line (a BTB branch or
+a loop end) falls on the first halfword of a 32-bit instruction, the instruction would take
+its upper half from the target line. The align unit presents it instead with its own pc and
+``cut`` set: ``CUT_PRED`` for a BTB mark (a stale entry), ``CUT_LOOP`` for a loop end inside
+the instruction. Its ``instr`` and ``compressed`` fields are not to be used and
+``pred_taken`` is 0. It is valid as soon as its first halfword is in the queue, it is the last
+instruction of its bundle (``instr_o[1]`` is invalid after a cut ``instr_o[0]``), and issuing
+it consumes that one halfword. The back end turns ``CUT_PRED`` into a redirect to its pc with
+``no_pred`` (fetch page) and ``CUT_LOOP`` into the hardware-loop set-up exception.
 
 Hardware-loop duties (with the hardware-loop unit)
 ==================================================
 
 The instruction at ``LPENDk`` of an active loop closes the line (the remaining halfwords are
 invalid, as after a predicted-taken branch) and the next instruction comes from the
-``LPSTARTk`` line. A 32-bit instruction at ``LPENDk`` with address bits [2:1] = 3 is marked to
-raise ``EXC_HWLOOP_SETUP``.
+``LPSTARTk`` line. A loop-end mark on the first half of a 32-bit instruction gives a
+``CUT_LOOP`` instruction (above).
 
 Configuration
 =============

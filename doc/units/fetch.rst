@@ -42,7 +42,11 @@ Interfaces
    * - Port
      - Protocol
    * - ``redirect_i`` (``od_redirect_t``)
-     - valid in cycle t loads pc into F1 for t + 1 and drops the F1 and F2 work of cycle t
+     - valid in cycle t loads pc into F1 for t + 1 and drops the F1 and F2 work of cycle t.
+       ``no_pred`` (the back end's answer to an instruction cut by a BTB mark): the first line
+       at pc is fetched with no BTB, return-stack or loop-end prediction, and the BTB entry of
+       that line whose branch ends at pc is dropped. ``fence_i`` (FENCE.I): every BTB valid
+       bit is cleared, and the align unit empties the loop buffer, locked lines included
    * - ``bp_update_i`` (``od_bp_update_t``)
      - branch resolution in E1; updates visible to a lookup in the next cycle
    * - ``fetch_enable_i``, ``boot_addr_i``
@@ -51,7 +55,8 @@ Interfaces
      - TCM port: request held until ``gnt``; ``rdata`` in the cycle after the grant
    * - ``line_*_o`` to the align unit
      - line pc (first valid halfword), data, fault, predicted-taken flag, last valid halfword
-       offset, target
+       offset, target, and ``line_loop_o`` when the mark is a hardware-loop end (the align
+       unit then reports an instruction it cuts as ``CUT_LOOP``, else ``CUT_PRED``)
    * - ``fq_count_i``
      - F1 requests only when the queue has room for the line in F2 and this one
 
@@ -68,8 +73,10 @@ State
      - ``Cfg.btb_entries`` entries, 2-way set-associative on the line address with a
        round-robin victim, full tag; one predicted
        branch per line: target, kind (conditional, jump, call, return), offset of the
-       branch's last halfword. Allocated by a resolved taken branch or jump; never for a
-       32-bit instruction that straddles two lines.
+       branch's last halfword. Allocated by a resolved taken branch or jump in the line of
+       its last halfword: a 32-bit branch that straddles two lines is held by the second line
+       at offset 0 and predicted when that line is fetched after the first. An entry whose
+       mark cut an instruction is dropped by the ``no_pred`` redirect; FENCE.I clears all.
    * - bimodal table
      - ``Cfg.bht_entries`` 2-bit counters indexed by pc[log2(entries):1] of the branch's last
        halfword; reset to weakly not taken; updated by conditional branches only

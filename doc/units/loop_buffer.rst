@@ -75,6 +75,9 @@ Organization
    * - invalidation
      - a write by the AXI slave into the ITCM invalidates a matching line, locked or not, in
        every cycle it is requested, and drops a fill of the same line in that cycle
+   * - FENCE.I
+     - the redirect of FENCE.I (``fence_i``) clears every valid and lock bit in its cycle,
+       drops a fill of that cycle and gives no hit to the lookup of that cycle
    * - debug read port
      - set and way in; valid, lock, executed, tag and data out, combinationally; no change to
        replacement, executed or lock state
@@ -105,7 +108,7 @@ Verification
 
 ``dv/unit/loop_buffer`` (``make test`` runs it on both configurations, two seeds each) drives
 random lookups of more tags per set than ways, fills of missed lines, executed marks (also of
-stale tags), lock-on-fill changes, unlock-all pulses, invalidations and a debug read every
+stale tags), lock-on-fill changes, unlock-all pulses, FENCE.I clears, invalidations and a debug read every
 cycle, and checks the hit, the F2 data, the allocation and every debug field against a model
 written from this page; a reset under traffic; and a phase of debug reads only, bracketed by
 full debug-port dumps, that shows the debug port changes no state (the replacement decisions

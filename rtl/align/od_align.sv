@@ -2,22 +2,22 @@
 //
 // Fetch queue: Cfg.fq_lines entries of one 64-bit line each (line address, valid halfword
 // range, fault flag, the predicted-taken branch or loop back edge that ends the line and its
-// target, and the loop-buffer way of the line). A line is written at the end of F2 (line_*_i
-// from od_fetch) and is visible in D the next cycle; fq_count_o is the registered occupancy.
-// Realignment: the valid halfwords of the head line, then those of the next line, form the
-// instruction stream; instr_o[0] starts at the first unconsumed halfword, instr_o[1] follows.
-// instr[1:0] != 2'b11 is a 16-bit instruction (upper half zero); a 32-bit one may straddle the
-// two lines and is valid only when both halves are present. After a predicted-taken
-// instruction the next one comes from the target line. A halfword of a faulting line (zero
-// data) gives fetch_fault. Fields other than valid are undefined in an invalid slot;
-// pred_target is zero unless pred_taken. issue_count_i (0..2, same cycle) consumes that many
-// instructions; a line leaves when its last valid halfword is consumed. redirect_i.valid
-// empties the queue at the end of the cycle and drops that cycle's line.
-// Loop buffer (od_loop_buffer, see its header): looked up by fetch in F1 (lb_hit_o, same
-// cycle), read in F2 (lb_data_o); an ITCM line (line_itcm_i) fetched while a hardware loop was
-// active (line_in_loop_i) or lock-on-fill is on is filled at the end of F2. The lines of issued
-// instructions get their executed bit. Lock control from W; invalidation from ITCM writes; a
-// debug read port with no side effects.
+// target, the loop-buffer way of the line), written at the end of F2 (line_*_i from od_fetch),
+// visible in D the next cycle; fq_count_o is the registered occupancy. Realignment: the valid
+// halfwords of the head line, then those of the next line, form the instruction stream;
+// instr_o[0] starts at the first unconsumed halfword, instr_o[1] follows. instr[1:0] != 2'b11
+// is 16-bit (upper half zero); a 32-bit one may straddle the two lines and is valid only when
+// both halves are present. After a predicted-taken instruction the next one comes from the
+// target line; a mark on the first half of a 32-bit instruction cuts it (cut, one halfword, last
+// of its bundle). A halfword of a faulting line gives fetch_fault. Fields other than valid are
+// undefined in an invalid slot; pred_target is zero unless pred_taken. issue_count_i (0..2,
+// same cycle) consumes that many instructions; a line leaves when its last valid halfword is
+// consumed. redirect_i.valid empties the queue at the end of the cycle and drops its line.
+// Loop buffer (od_loop_buffer): looked up by fetch in F1 (lb_hit_o, same cycle), read in F2
+// (lb_data_o); an ITCM line (line_itcm_i) fetched in a hardware loop (line_in_loop_i) or with
+// lock-on-fill is filled at the end of F2; the lines of issued instructions get their executed
+// bit. Lock control from W; invalidation from ITCM writes; FENCE.I empties it; a debug read
+// port with no side effects.
 module od_align
   import od_pkg::*;
 #(
@@ -39,6 +39,7 @@ module od_align
   input  logic [FETCH_W-1:0]  line_data_i,
   input  logic                line_fault_i,
   input  logic                line_taken_i,
+  input  logic                line_loop_i,      // the mark of line_taken_i is a loop end
   input  logic [HwIdxW-1:0]   line_last_i,
   input  logic [31:0]         line_target_i,
   output logic [FqCntW-1:0]   fq_count_o,
@@ -80,6 +81,7 @@ module od_align
     logic [31:LineOffW]  line;    // line address
     logic [HwIdxW-1:0]   last;    // last valid halfword
     logic                taken;   // the instruction ending at last is predicted taken
+    logic                loop;    // ... by a hardware-loop end (else by the BTB)
     logic [31:1]         target;  // its predicted target
     logic                fault;   // instruction access fault
     logic                lb_valid;  // the line is held in the loop buffer, in way lb_way
@@ -87,11 +89,6 @@ module od_align
     logic [FETCH_W-1:0]  data;
   } fq_entry_t;
 
-
-  // The redirect's no_pred and fence_i hints are acted on by the predictor and loop-buffer
-  // maintenance logic of the front end; this unit does not use them.
-  logic unused_redirect_hints;
-  assign unused_redirect_hints = redirect_i.no_pred ^ redirect_i.fence_i;
   // ------------------------------------------------------------------------------------------
   // Declarations
   // ------------------------------------------------------------------------------------------
@@ -124,10 +121,12 @@ module od_align
   logic [WinHw-1:0]   win_in_ln1;        // window halfword comes from line 1
   logic [WinHw-1:0]   win_fault;
   logic [WinHw-1:0]   win_taken;         // last halfword of a predicted-taken instruction
+  logic [WinHw-1:0]   win_loop;          // ... marked by a hardware-loop end
   logic [31:1]        win_pc   [WinHw];
   // instructions
   logic [NUM_SLOTS-1:0] slot_valid;
   logic [NUM_SLOTS-1:0] slot_is32;
+  logic [NUM_SLOTS-1:0] slot_cut;        // a mark falls on the first half of a 32-bit one
   logic [HwCntW-1:0]    slot_len [NUM_SLOTS];
   // consumption
   // Outcome of consuming a number of halfwords; issue_count_i arrives late (it carries the E1
@@ -167,6 +166,7 @@ module od_align
     wr_entry.line     = line_pc_i[31:LineOffW];
     wr_entry.last     = line_last_i;
     wr_entry.taken    = line_taken_i;
+    wr_entry.loop     = line_loop_i;
     wr_entry.target   = line_target_i[31:1];
     wr_entry.fault    = line_fault_i;
     wr_entry.lb_valid = lb_f2_hit || lb_fill_done;
@@ -199,6 +199,7 @@ module od_align
     .inv_line_i     (lb_inv_line_i),
     .lock_on_fill_i (lb_lock_on_fill_i),
     .unlock_all_i   (lb_unlock_all_i),
+    .clear_i        (redirect_i.valid && redirect_i.fence_i),
     .dbg_set_i      (dbg_lb_set_i),
     .dbg_way_i      (dbg_lb_way_i),
     .dbg_valid_o    (dbg_lb_valid_o),
@@ -268,29 +269,43 @@ module od_align
     assign win_fault[w]  = (in_ln0 && ln0.fault) || (in_ln1 && ln1.fault);
     assign win_taken[w]  = (in_ln0 && ln0.taken && (pos0 == HwCntW'(ln0.last))) ||
                            (in_ln1 && ln1.taken && (pos1 == HwCntW'(ln1.last)));
+    assign win_loop[w]   = in_ln0 ? ln0.loop : ln1.loop;
     assign win_pc[w]     = in_ln0 ? {ln0.line, pos0[HwIdxW-1:0]} : {ln1.line, pos1[HwIdxW-1:0]};
   end
 
   // ------------------------------------------------------------------------------------------
   // Instructions: slot 0 starts at window halfword 0, slot 1 right after slot 0
   // ------------------------------------------------------------------------------------------
+  // A prediction never changes instruction bits: a mark on the first halfword of a 32-bit
+  // instruction (a stale BTB entry, or a loop end inside the instruction) cuts it. The cut
+  // instruction is presented alone with its own pc and cut set, takes one halfword and ends
+  // the bundle; its bits are not used (the next halfword belongs to the target line).
   always_comb begin
     int unsigned b;  // first window halfword of the slot
     b = 0;
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
       slot_is32[s]  = (win_hw[b][1:0] == 2'b11);
-      slot_len[s]   = slot_is32[s] ? HwCntW'(2) : HwCntW'(1);
-      slot_valid[s] = win_valid[b] && (!slot_is32[s] || win_valid[b+1]);
+      slot_cut[s]   = slot_is32[s] && win_taken[b];
+      slot_len[s]   = (slot_is32[s] && !slot_cut[s]) ? HwCntW'(2) : HwCntW'(1);
+      slot_valid[s] = win_valid[b] && (!slot_is32[s] || slot_cut[s] || win_valid[b+1]);
       if (s > 0) begin
-        slot_valid[s] = slot_valid[s] && slot_valid[s-1];
+        slot_valid[s] = slot_valid[s] && slot_valid[s-1] && !slot_cut[s-1];
       end
       instr_o[s].valid       = slot_valid[s];
       instr_o[s].cut         = CUT_NONE;
       instr_o[s].pc          = {win_pc[b], 1'b0};
-      instr_o[s].instr       = slot_is32[s] ? {win_hw[b+1], win_hw[b]} : {16'h0, win_hw[b]};
+      instr_o[s].instr       = (slot_is32[s] && !slot_cut[s]) ? {win_hw[b+1], win_hw[b]} :
+                                                                 {16'h0, win_hw[b]};
       instr_o[s].compressed  = !slot_is32[s];
-      instr_o[s].fetch_fault = win_fault[b] || (slot_is32[s] && win_fault[b+1]);
-      instr_o[s].pred_taken  = win_taken[b] || (slot_is32[s] && win_taken[b+1]);
+      instr_o[s].fetch_fault = win_fault[b] || (slot_is32[s] && !slot_cut[s] && win_fault[b+1]);
+      instr_o[s].pred_taken  = !slot_cut[s] && (win_taken[b] || (slot_is32[s] && win_taken[b+1]));
+      if (!slot_cut[s]) begin
+        instr_o[s].cut = CUT_NONE;
+      end else if (win_loop[b]) begin
+        instr_o[s].cut = CUT_LOOP;
+      end else begin
+        instr_o[s].cut = CUT_PRED;
+      end
       // The target is that of the line holding the predicted instruction's last halfword.
       if (!instr_o[s].pred_taken) begin
         instr_o[s].pred_target = '0;
@@ -299,7 +314,7 @@ module od_align
       end else begin
         instr_o[s].pred_target = {ln0.target, 1'b0};
       end
-      b = b + (slot_is32[s] ? 2 : 1);
+      b = b + 32'(slot_len[s]);
     end
   end
 
@@ -413,7 +428,7 @@ module od_align
 
   // Bit 0 of instruction addresses is always zero; a flush does not need the redirect target.
   logic unused_bits;
-  assign unused_bits = ^{line_pc_i[0], line_target_i[0], redirect_i.pc};
+  assign unused_bits = ^{line_pc_i[0], line_target_i[0], redirect_i.pc, redirect_i.no_pred};
 
   // ------------------------------------------------------------------------------------------
   // Parameter checks and assertions

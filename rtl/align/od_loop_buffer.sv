@@ -14,8 +14,9 @@
 // tag still matches (the align unit reports the lines of issued instructions). unlock_all_i
 // clears every lock bit, including that of a fill in the same cycle. Invalidation: inv_valid_i
 // (an AXI-slave write into the ITCM) clears the valid bit of the line inv_line_i, locked or
-// not, and drops a fill of that line in the same cycle. Debug port: dbg_*_o show one entry,
-// combinationally, and change no state.
+// not, and drops a fill of that line in the same cycle. clear_i (FENCE.I) clears every valid
+// and lock bit, drops a fill and gives no hit in its cycle. Debug port: dbg_*_o show one
+// entry, combinationally, and change no state.
 module od_loop_buffer
   import od_pkg::*;
 #(
@@ -55,6 +56,8 @@ module od_loop_buffer
   // lock control from the back end (W)
   input  logic                lock_on_fill_i,
   input  logic                unlock_all_i,
+  // FENCE.I: empty the buffer, locked lines included
+  input  logic                clear_i,
   // debug read port: no side effects
   input  logic [SetW-1:0]     dbg_set_i,
   input  logic [WayW-1:0]     dbg_way_i,
@@ -149,7 +152,8 @@ module od_loop_buffer
     end
   end
 
-  assign fill_done_o = fill_valid_i && fl_any && !(inv_valid_i && (inv_line_i == fill_line_i));
+  assign fill_done_o = fill_valid_i && fl_any && !clear_i &&
+                       !(inv_valid_i && (inv_line_i == fill_line_i));
   assign fill_way_o  = fl_way;
 
   // ------------------------------------------------------------------------------------------
@@ -174,7 +178,7 @@ module od_loop_buffer
   end
 
   assign lk_way = lowest(lk_hit_way);
-  assign lookup_hit_o = lookup_valid_i && (lk_hit_way != '0);
+  assign lookup_hit_o = lookup_valid_i && !clear_i && (lk_hit_way != '0);
 
   // ------------------------------------------------------------------------------------------
   // F2 read
@@ -230,9 +234,14 @@ module od_loop_buffer
       exec_d[fl_set][fl_way]  = 1'b0;
       rr_d[fl_set]            = fl_way + 1'b1;
     end
-    if (unlock_all_i) begin
+    if (unlock_all_i || clear_i) begin
       for (int unsigned s = 0; s < Sets; s++) begin
         lock_d[s] = '0;
+      end
+    end
+    if (clear_i) begin
+      for (int unsigned s = 0; s < Sets; s++) begin
+        valid_d[s] = '0;
       end
     end
   end

@@ -11,8 +11,11 @@
 // Update: from branch resolution (update_i, E1). A taken branch or jump writes the way that
 // already holds it, else an invalid way, else the set's round-robin victim; a not-taken
 // conditional branch leaves the table alone (the bimodal table predicts its direction). A
-// 32-bit instruction that straddles two lines is never allocated. An update is visible to a
-// lookup in the following cycle.
+// 32-bit instruction that straddles two lines is allocated by the line of its last halfword
+// (offset 0 of the next line). An update is visible to a lookup in the following cycle.
+// Maintenance (registered redirect of the front end): inv_valid_i drops the entry of the
+// line of inv_pc_i whose last halfword is at inv_pc_i (the mark that cut an instruction);
+// clear_i (FENCE.I) clears every valid bit; both win over an update in the same cycle.
 module od_btb
   import od_pkg::*;
 #(
@@ -32,7 +35,11 @@ module od_btb
   output logic [HwIdxW-1:0]       last_o   [Ways],  // offset of the branch's last halfword
   output logic [31:1]             target_o [Ways],
   // update from branch resolution (E1)
-  input  od_bp_update_t           update_i
+  input  od_bp_update_t           update_i,
+  // maintenance: drop the entry that marked inv_pc_i, clear the table
+  input  logic                    inv_valid_i,
+  input  logic [31:1]             inv_pc_i,
+  input  logic                    clear_i
 );
 
   localparam int unsigned Sets = Cfg.btb_entries / Ways;
@@ -81,6 +88,7 @@ module od_btb
   // Update: allocate on a taken branch or jump that lies within one line
   // ------------------------------------------------------------------------------------------
   logic              upd_straddle;
+  logic [31:1]       upd_hw;       // address of the branch's last halfword
   logic              upd_alloc;
   logic [SetW-1:0]   upd_set;
   logic [HwIdxW-1:0] upd_last;
@@ -90,11 +98,14 @@ module od_btb
   logic [WayW-1:0]   upd_way;
   logic              upd_use_victim;
 
+  // The entry belongs to the line of the branch's last halfword: for a 32-bit branch at the
+  // last halfword of a line, offset 0 of the next line (the incrementer is on the E1 update
+  // path only, which ends in the table's flops).
   assign upd_straddle = !update_i.compressed && (update_i.pc[LineOffW-1:1] == '1);
-  assign upd_alloc    = update_i.valid && update_i.taken && !upd_straddle;
-  assign upd_set      = update_i.pc[TagLsb-1:LineOffW];
-  // The last halfword of a 32-bit instruction is the next one; it cannot leave the line here.
-  assign upd_last     = update_i.pc[LineOffW-1:1] + HwIdxW'(!update_i.compressed);
+  assign upd_hw       = update_i.pc[31:1] + 31'(!update_i.compressed);
+  assign upd_alloc    = update_i.valid && update_i.taken;
+  assign upd_set      = upd_hw[TagLsb-1:LineOffW];
+  assign upd_last     = upd_hw[LineOffW-1:1];
 
   always_comb begin
     if (update_i.is_ret) begin
@@ -110,7 +121,7 @@ module od_btb
 
   for (genvar w = 0; w < Ways; w++) begin : gen_upd_match
     assign upd_same[w] = valid_q[upd_set][w] &&
-                         (tag_q[upd_set][w] == update_i.pc[31:TagLsb]) &&
+                         (tag_q[upd_set][w] == upd_hw[31:TagLsb]) &&
                          (last_q[upd_set][w] == upd_last);
     assign upd_free[w] = !valid_q[upd_set][w];
   end
@@ -133,14 +144,38 @@ module od_btb
     end
   end
 
+  // Maintenance: the way of the invalidated line whose branch ends at the cut halfword.
+  logic [SetW-1:0] inv_set;
+  logic [Ways-1:0] inv_way;
+
+  assign inv_set = inv_pc_i[TagLsb-1:LineOffW];
+  for (genvar w = 0; w < Ways; w++) begin : gen_inv_match
+    assign inv_way[w] = inv_valid_i && (tag_q[inv_set][w] == inv_pc_i[31:TagLsb]) &&
+                        (last_q[inv_set][w] == inv_pc_i[LineOffW-1:1]);
+  end
+
   for (genvar s = 0; s < Sets; s++) begin : gen_set
+    logic [Ways-1:0] valid_d;
+    always_comb begin
+      valid_d = valid_q[s];
+      if (upd_alloc && (upd_set == SetW'(s))) begin
+        valid_d[upd_way] = 1'b1;
+      end
+      if (inv_set == SetW'(s)) begin
+        valid_d = valid_d & ~inv_way;
+      end
+      if (clear_i) begin
+        valid_d = '0;
+      end
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         valid_q[s]  <= '0;
         victim_q[s] <= '0;
-      end else if (upd_alloc && (upd_set == SetW'(s))) begin
-        valid_q[s][upd_way] <= 1'b1;
-        if (upd_use_victim) begin
+      end else begin
+        valid_q[s] <= valid_d;
+        if (upd_alloc && (upd_set == SetW'(s)) && upd_use_victim) begin
           victim_q[s] <= victim_q[s] + 1'b1;
         end
       end
@@ -149,7 +184,7 @@ module od_btb
     for (genvar w = 0; w < Ways; w++) begin : gen_way
       always_ff @(posedge clk_i) begin
         if (upd_alloc && (upd_set == SetW'(s)) && (upd_way == WayW'(w))) begin
-          tag_q[s][w]    <= update_i.pc[31:TagLsb];
+          tag_q[s][w]    <= upd_hw[31:TagLsb];
           target_q[s][w] <= update_i.target[31:1];
           kind_q[s][w]   <= upd_kind;
           last_q[s][w]   <= upd_last;
@@ -160,7 +195,7 @@ module od_btb
 
   // Fields of the update that the table does not store.
   logic unused_update;
-  assign unused_update = ^{update_i.pc[0], update_i.target[0], update_i.mispredict};
+  assign unused_update = ^{update_i.pc[0], update_i.target[0], update_i.mispredict, upd_straddle};
 
   // ------------------------------------------------------------------------------------------
   // Parameter checks and assertions
@@ -182,10 +217,10 @@ module od_btb
   a_upd_cond_excl :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (!update_i.valid || !(update_i.is_cond && (update_i.is_call || update_i.is_ret))));
-  // An allocated entry never describes a branch that leaves its line.
-  a_alloc_in_line :
+  // A straddling branch is entered at offset 0 of the line of its last halfword.
+  a_alloc_straddle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!upd_alloc || (update_i.compressed || (update_i.pc[LineOffW-1:1] != '1))));
+      (!(upd_alloc && upd_straddle) || (upd_last == '0)));
   // A branch is held in at most one way, so a lookup never sees two entries for one offset.
   a_same_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ($onehot0(upd_same)));

@@ -16,6 +16,8 @@
 // through the bus interface unit (biu_req_o, gnt in the request cycle, rvalid after a variable
 // latency, in order): one line read at a time, F2 waits for its rvalid while F1 holds; err
 // gives a faulting line. biu_flush_o drops the response of a read whose line was flushed.
+// Redirect hints: no_pred fetches the first line at pc without any prediction and drops the
+// BTB entry that marked pc; fence_i clears the BTB (the align unit empties the loop buffer).
 module od_fetch
   import od_pkg::*;
   import od_hwloop_pkg::*;
@@ -52,6 +54,7 @@ module od_fetch
   output logic [FETCH_W-1:0]  line_data_o,
   output logic                line_fault_o,
   output logic                line_taken_o,
+  output logic                line_loop_o,      // the mark of line_taken_o is a loop end
   output logic [HwIdxW-1:0]   line_last_o,
   output logic [31:0]         line_target_o,
   input  logic [FqCntW-1:0]   fq_count_i,
@@ -87,11 +90,6 @@ module od_fetch
   localparam int unsigned BtbWays = 2;
   localparam int unsigned PeriphBytes = 64 * 1024;
 
-
-  // The redirect's no_pred and fence_i hints are acted on by the predictor and loop-buffer
-  // maintenance logic of the front end; this unit does not use them.
-  logic unused_redirect_hints;
-  assign unused_redirect_hints = redirect_i.no_pred ^ redirect_i.fence_i;
   // ------------------------------------------------------------------------------------------
   // Declarations
   // ------------------------------------------------------------------------------------------
@@ -171,6 +169,10 @@ module od_fetch
   logic               lp_cancel;      // ... and straddles into the next line: not marked
   logic               lp_take;
   logic               lp_accept;
+  // fetch without prediction after a redirect with no_pred
+  logic               nopred_q;       // the F1 line is fetched with every prediction off
+  logic               nopred_d;
+  logic               f2_nopred_q;
 
   // ------------------------------------------------------------------------------------------
   // F1: fetch request
@@ -234,7 +236,10 @@ module od_fetch
     .ret_o         (btb_ret),
     .last_o        (btb_last),
     .target_o      (btb_target),
-    .update_i      (bp_update_i)
+    .update_i      (bp_update_i),
+    .inv_valid_i   (redirect_i.valid && redirect_i.no_pred),
+    .inv_pc_i      (redirect_i.pc[31:1]),
+    .clear_i       (redirect_i.valid && redirect_i.fence_i)
   );
 
   od_bht #(
@@ -254,6 +259,7 @@ module od_fetch
     .restore_state_i (lp_restore_i),
     .f1_line_i       (pc_q[31:LineOffW]),
     .f1_first_i      (pc_q[LineOffW-1:1]),
+    .f1_nopred_i     (nopred_q),
     .f1_advance_i    (f1_advance),
     .f1_back_o       (lp_f1_back),
     .f1_target_o     (lp_f1_target),
@@ -299,6 +305,11 @@ module od_fetch
 
   assign started_d = started_q || fetch_enable_i;
 
+  // A redirect with no_pred (the back end's answer to an instruction cut by a BTB mark) makes
+  // the first line at its pc a fetch without BTB, return-stack or loop-end prediction; the
+  // BTB entry that made the mark is dropped in the same cycle.
+  assign nopred_d = redirect_i.valid ? redirect_i.no_pred : (nopred_q && !f1_advance);
+
   // ------------------------------------------------------------------------------------------
   // F2: the line in F2 is dropped by a redirect; the F1 fetch of this cycle is dropped by a
   // redirect or by a predicted-taken branch in F2.
@@ -315,7 +326,7 @@ module od_fetch
   for (genvar w = 0; w < BtbWays; w++) begin : gen_way_pred
     logic dir_taken;
     assign dir_taken       = !f2_btb_cond_q[w] || f2_bht_taken_q[f2_btb_last_q[w]];
-    assign f2_way_taken[w] = f2_live && !f2_fault && f2_btb_hit_q[w] &&
+    assign f2_way_taken[w] = f2_live && !f2_fault && !f2_nopred_q && f2_btb_hit_q[w] &&
                              (f2_btb_last_q[w] >= f2_first) && dir_taken;
   end
 
@@ -384,6 +395,7 @@ module od_fetch
   assign line_data_o    = (f2_fault || f2_pmp_fault) ? '0 : f2_data;
   assign line_fault_o   = f2_fault || f2_pmp_fault;
   assign line_taken_o   = f2_taken || lp_take;
+  assign line_loop_o    = lp_take;
   assign line_target_o  = lp_take ? {lp_f2_target, 1'b0} : {f2_target, 1'b0};
   assign line_itcm_o    = f2_live && !f2_oor_q && !f2_lb_q && !f2_axi_q && !f2_pmp_fault &&
                           itcm_rsp_i.rvalid &&
@@ -421,9 +433,11 @@ module od_fetch
     if (!rst_ni) begin
       started_q  <= 1'b0;
       f2_valid_q <= 1'b0;
+      nopred_q   <= 1'b0;
     end else begin
       started_q  <= started_d;
       f2_valid_q <= f2_valid_d;
+      nopred_q   <= nopred_d;
     end
   end
 
@@ -438,6 +452,7 @@ module od_fetch
       f2_axi_q        <= f1_in_axi;
       f2_lb_q         <= f1_in_itcm && lb_hit_i;
       f2_pc_q         <= pc_q;
+      f2_nopred_q     <= nopred_q;
       f2_btb_hit_q    <= btb_hit;
       f2_btb_cond_q   <= btb_cond;
       f2_btb_call_q   <= btb_call;

@@ -10,6 +10,7 @@
 // the new counts. A line whose loop step is not accepted (a redirect, a predicted-taken branch
 // before the loop end, a last instruction that straddles the line) leaves the counts unchanged;
 // the back end resolves such back edges itself and restores the counts with its redirect.
+// f1_nopred_i (the first line after a redirect with no_pred) finds no loop end in the line.
 // Latency: F1 combinational (one compare per loop), F2 registered.
 module od_hwloop_fetch
   import od_pkg::*;
@@ -26,6 +27,7 @@ module od_hwloop_fetch
   // F1: the fetch line, its first fetched halfword, and the move to F2
   input  logic [31:LineOffW]  f1_line_i,
   input  logic [HwIdxW-1:0]   f1_first_i,
+  input  logic                f1_nopred_i,        // no loop-end prediction for this line
   input  logic                f1_advance_i,
   output logic                f1_back_o,          // next F1 pc is f1_target_o
   output logic [31:1]         f1_target_o,
@@ -78,7 +80,8 @@ module od_hwloop_fetch
 
   for (genvar i = 0; i < NUM_HWLOOPS; i++) begin : gen_end
     assign end_off[i] = eff[i].last[LineOffW-1:1];
-    assign end_in[i]  = (eff[i].count != '0) && (eff[i].last[31:LineOffW] == f1_line_i) &&
+    assign end_in[i]  = !f1_nopred_i && (eff[i].count != '0) &&
+                        (eff[i].last[31:LineOffW] == f1_line_i) &&
                         (end_off[i] >= f1_first_i);
   end
 

@@ -92,6 +92,7 @@ module od_top
   logic [FETCH_W-1:0] line_data;
   logic               line_fault;
   logic               line_taken;
+  logic               line_loop;
   logic [HwIdxW-1:0]  line_last;
   logic [31:0]        line_target;
   logic [FqCntW-1:0]  fq_count;
@@ -152,6 +153,7 @@ module od_top
     .line_data_o    (line_data),
     .line_fault_o   (line_fault),
     .line_taken_o   (line_taken),
+    .line_loop_o    (line_loop),
     .line_last_o    (line_last),
     .line_target_o  (line_target),
     .fq_count_i     (fq_count),
@@ -175,6 +177,7 @@ module od_top
     .line_data_i   (line_data),
     .line_fault_i  (line_fault),
     .line_taken_i  (line_taken),
+    .line_loop_i   (line_loop),
     .line_last_i   (line_last),
     .line_target_i (line_target),
     .fq_count_o    (fq_count),

@@ -1,7 +1,8 @@
 // od_align_coverage: functional coverage of the align unit's stimulus and responses. Read
 // the results from the coverage data file with verilator_coverage.
 //   cg_instr: per consumed instruction: start halfword x length, straddle, predicted-taken
-//             cut (x length and x start halfword), fault (x straddle), issue slot.
+//             cut (x length and x start halfword), fault (x straddle), issue slot, cut
+//             instruction (none, BTB mark, loop end) x slot and x start halfword.
 //   cg_line:  per accepted line: first x last valid halfword, taken-cut position, fault,
 //             line ending in the first half of a straddling instruction.
 //   cg_cycle: per cycle: valid count x issue count, queue occupancy including full, redirect
@@ -9,7 +10,13 @@
 //             count, full queue x issue count, cycles limited to the head line and the next.
 class od_align_coverage;
   covergroup cg_instr with function sample (
-      bit [1:0] start_hw, bit compressed, bit straddle, bit taken, bit fault, bit slot
+      bit [1:0] start_hw,
+      bit compressed,
+      bit straddle,
+      bit taken,
+      bit fault,
+      bit slot,
+      bit [1:0] cut
   );
     cp_start: coverpoint start_hw;
     cp_len: coverpoint compressed {bins len32 = {0}; bins len16 = {1};}
@@ -17,6 +24,9 @@ class od_align_coverage;
     cp_taken: coverpoint taken;
     cp_fault: coverpoint fault;
     cp_slot: coverpoint slot;
+    cp_cut: coverpoint cut {bins none = {0}; bins pred = {1}; bins loop = {2};}
+    x_cut_slot: cross cp_cut, cp_slot;
+    x_cut_start: cross cp_cut, cp_start;
     x_start_len: cross cp_start, cp_len;
     x_taken_len: cross cp_taken, cp_len;
     x_taken_start: cross cp_taken, cp_start;

@@ -34,6 +34,7 @@ class od_align_fetch_driver;
     vif.line_data = '0;
     vif.line_fault = 1'b0;
     vif.line_taken = 1'b0;
+    vif.line_loop = 1'b0;
     vif.line_last = '0;
     vif.line_target = '0;
   endfunction
@@ -61,6 +62,7 @@ class od_align_fetch_driver;
       vif.line_data = f2_line.data;
       vif.line_fault = f2_line.fault;
       vif.line_taken = f2_line.taken;
+      vif.line_loop = f2_line.taken ? f2_line.loop : 1'($urandom());
       vif.line_last = f2_line.last;
       vif.line_target = f2_line.taken ? f2_line.target : 32'($urandom());
       if (occupancy >= lines) begin

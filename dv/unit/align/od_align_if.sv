@@ -10,6 +10,7 @@ interface od_align_if;
   logic [63:0]     line_data;
   logic            line_fault;
   logic            line_taken;
+  logic            line_loop;
   logic [1:0]      line_last;
   logic [31:0]     line_target;
   logic [7:0]      fq_count;

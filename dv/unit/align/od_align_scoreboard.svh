@@ -4,8 +4,9 @@
 // - The valid count is exactly the number of complete instructions the queue holds, up to
 //   two (no bubble), counted within the head line and the line after it, which is the window
 //   the unit's specification realigns from; with strict_window, counted over the whole queue.
-// - Every valid slot shows the model's instruction at its position: pc, instr, compressed,
-//   fetch_fault, pred_taken and pred_target (zero unless pred_taken).
+// - Every valid slot shows the model's instruction at its position: pc, cut, fetch_fault,
+//   pred_taken and pred_target (zero unless pred_taken), and instr and compressed unless cut
+//   (a cut instruction's bits are not used).
 // - Consumed instructions leave the model in order, so a lost or duplicated instruction shows
 //   as a mismatch of the next one.
 class od_align_scoreboard;
@@ -46,25 +47,27 @@ class od_align_scoreboard;
 
   function string fmt_exp(od_align_model::instr_t e);
     return $sformatf(
-        "pc %08h instr %08h c %0b ff %0b pt %0b tgt %08h",
+        "pc %08h instr %08h c %0b ff %0b pt %0b tgt %08h cut %0d",
         e.pc,
         e.instr,
         e.compressed,
         e.fetch_fault,
         e.pred_taken,
-        e.pred_target
+        e.pred_target,
+        e.cut
     );
   endfunction
 
   function string fmt_dut(od_fetch_instr_t o);
     return $sformatf(
-        "pc %08h instr %08h c %0b ff %0b pt %0b tgt %08h",
+        "pc %08h instr %08h c %0b ff %0b pt %0b tgt %08h cut %0d",
         o.pc,
         o.instr,
         o.compressed,
         o.fetch_fault,
         o.pred_taken,
-        o.pred_target
+        o.pred_target,
+        o.cut
     );
   endfunction
 
@@ -132,8 +135,10 @@ class od_align_scoreboard;
         continue;
       end
       compared++;
-      if ((o.pc !== exp[s].pc) || (o.instr !== exp[s].instr) ||
-          (o.compressed !== exp[s].compressed) || (o.fetch_fault !== exp[s].fetch_fault) ||
+      if ((o.pc !== exp[s].pc) || (o.cut !== exp[s].cut) ||
+          ((exp[s].cut == CUT_NONE) &&
+           ((o.instr !== exp[s].instr) || (o.compressed !== exp[s].compressed))) ||
+          (o.fetch_fault !== exp[s].fetch_fault) ||
           (o.pred_taken !== exp[s].pred_taken) || (o.pred_target !== exp[s].pred_target)) begin
         mismatch($sformatf("slot %0d: %s, expected %s", s, fmt_dut(o), fmt_exp(exp[s])));
       end
@@ -146,7 +151,7 @@ class od_align_scoreboard;
     if (!redirect) begin
       for (int unsigned s = 0; (s < issue) && (s < exp.size()); s++) begin
         cov.cg_instr.sample(exp[s].pc[2:1], exp[s].compressed, exp[s].straddle, exp[s].pred_taken,
-                            exp[s].fetch_fault, s[0]);
+                            exp[s].fetch_fault, s[0], 2'(exp[s].cut));
       end
       taken = model.consume(issue);
       if (taken != issue) begin

@@ -70,6 +70,7 @@ module od_align_tb
     .line_data_i      (vif.line_data),
     .line_fault_i     (vif.line_fault),
     .line_taken_i     (vif.line_taken),
+    .line_loop_i      (vif.line_loop),
     .line_last_i      (vif.line_last),
     .line_target_i    (vif.line_target),
     .fq_count_o       (fq_count),
@@ -196,6 +197,7 @@ module od_align_tb
     gen.pct_16 = pct_16;
     gen.pct_taken = 0;
     gen.pct_fault = 0;
+    gen.pct_cut = 0;
     drv.pct_stall = 0;
     cons.pct_max = 100;
     cons.pct_none = 0;
@@ -235,6 +237,7 @@ module od_align_tb
     l.data = data;
     l.fault = 1'b0;
     l.taken = taken;
+    l.loop = 1'b0;
     l.last = last;
     l.target = target;
     l.straddles = (data[16*last+:2] == 2'b11) && !taken;
@@ -290,6 +293,7 @@ module od_align_tb
     gen.pct_taken = pick_of(0, 10, 30, 70);
     gen.pct_fault = pick_of(0, 2, 5, 20);
     gen.pct_target_hw3 = pick_of(0, 10, 30, 60);
+    gen.pct_cut = pick_of(0, 5, 20, 50);
     drv.pct_stall = pick_of(0, 5, 20, 50);
     c = $urandom_range(3);
     cons.pct_max = (c == 0) ? 100 : (c == 1) ? 60 : (c == 2) ? 30 : 5;

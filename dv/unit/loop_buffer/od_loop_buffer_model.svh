@@ -2,7 +2,7 @@
 // the loop-buffer unit page of the specification: lookup with fill forwarding, victim choice
 // (lowest invalid way, else the next unlocked executed way after the set's round-robin
 // pointer, else the lowest never-executed way, else no allocation), lock-on-fill, unlock-all,
-// executed marks with a tag check, and a debug read with no side effects.
+// the FENCE.I clear, executed marks with a tag check, and a debug read with no side effects.
 class od_loop_buffer_model #(
   int unsigned Sets = 8,
   int unsigned Ways = 4,
@@ -22,6 +22,14 @@ class od_loop_buffer_model #(
       exec[s][w]  = 1'b0;
     end
     foreach (rr[s]) rr[s] = 0;
+  endfunction
+
+  // FENCE.I: every line invalid and unlocked.
+  function void clear();
+    foreach (valid[s, w]) begin
+      valid[s][w] = 1'b0;
+      lock[s][w]  = 1'b0;
+    end
   endfunction
 
   // Victim way of a fill into set s; -1 when the set does not allocate.

@@ -53,6 +53,7 @@ module od_loop_buffer_tb
   logic               inv_valid;
   logic [31:LineOffW] inv_line;
   logic               unlock_all;
+  logic               clear;       // FENCE.I
   logic [SetW-1:0]    dbg_set;
   logic [WayW-1:0]    dbg_way;
   logic               dbg_valid;
@@ -85,6 +86,7 @@ module od_loop_buffer_tb
     .inv_line_i     (inv_line),
     .lock_on_fill_i (lock_on_fill),
     .unlock_all_i   (unlock_all),
+    .clear_i        (clear),
     .dbg_set_i      (dbg_set),
     .dbg_way_i      (dbg_way),
     .dbg_valid_o    (dbg_valid),
@@ -166,6 +168,7 @@ module od_loop_buffer_tb
     end
     if (!debug_only && $urandom_range(0, 99) == 0) lock_on_fill = !lock_on_fill;
     unlock_all = !debug_only && ($urandom_range(0, 299) == 0);
+    clear      = !debug_only && ($urandom_range(0, 999) == 0);
     inv_valid  = !debug_only && ($urandom_range(0, 19) == 0);
     inv_line   = ($urandom_range(0, 1) == 0) ? fill_line :
                  make_line($urandom_range(0, Sets - 1), $urandom_range(0, PoolTags - 1));
@@ -176,8 +179,8 @@ module od_loop_buffer_tb
     fs = set_of(fill_line);
     ft = tag_of(fill_line);
     fw = fill_valid ? m.victim(fs) : -1;
-    if (inv_valid && inv_line == fill_line) fw = -1;
-    hw = m.lookup(set_of(lookup_line), tag_of(lookup_line), fs, ft, fw);
+    if ((inv_valid && inv_line == fill_line) || clear) fw = -1;
+    hw = clear ? -1 : m.lookup(set_of(lookup_line), tag_of(lookup_line), fs, ft, fw);
     check("lookup_hit", 64'(lookup_hit), 64'(lookup_valid && hw >= 0));
     check("f2_hit", 64'(f2_hit), 64'(f2_hit_m));
     if (f2_hit_m) begin
@@ -214,6 +217,7 @@ module od_loop_buffer_tb
     end
     m.update(ev, es, et, ew, fw, fs, ft, fill_data, lock_on_fill, unlock_all, inv_valid, set_of(
              inv_line), tag_of(inv_line));
+    if (clear) m.clear();
   endtask
 
   // Every entry through the debug port, as a string (one dump compares the whole state).
@@ -226,6 +230,7 @@ module od_loop_buffer_tb
         advance      = 1'b0;
         fill_valid   = 1'b0;
         unlock_all   = 1'b0;
+        clear        = 1'b0;
         inv_valid    = 1'b0;
         for (int k = 0; k < 2; k++) exec_valid[k] = 1'b0;
         dbg_set = SetW'(st);
@@ -264,6 +269,7 @@ module od_loop_buffer_tb
     fill_valid = 1'b0;
     lock_on_fill = 1'b0;
     unlock_all = 1'b0;
+    clear = 1'b0;
     inv_valid = 1'b0;
     for (int k = 0; k < 2; k++) exec_valid[k] = 1'b0;
     rst_n = 1'b0;
@@ -278,6 +284,7 @@ module od_loop_buffer_tb
     advance = 1'b0;
     fill_valid = 1'b0;
     unlock_all = 1'b0;
+    clear = 1'b0;
     inv_valid = 1'b0;
     for (int k = 0; k < 2; k++) exec_valid[k] = 1'b0;
     m.reset();
