@@ -293,10 +293,12 @@ Control transfers
 
 The mispredict penalty is fixed whatever the fetch queue holds and whatever E1 waits for: the
 branch is in E1 in cycle t and redirects in its first E1 cycle, even when E1 is stalled (a
-divide or FDIV.S older in its pair, a TCM refusal); F1 is at the target in t + 1, the target
-is in D in t + 3 and in E1 in t + 4 (later only if E1 is still stalled then). An instruction
-whose first halfword carries a prediction that cuts it (``CUT_PRED``) costs the same 3
-cycles: D redirects to its own pc with prediction suppressed. A predicted-taken
+divide or FDIV.S older in its pair, a TCM refusal); the redirect is registered at the
+front-end boundary at the end of t, F1 addresses the target in t + 1 (and the fetch queue is
+emptied at the end of t + 1), the target is in D in t + 3 and in E1 in t + 4 (later only if
+E1 is still stalled then). An instruction whose first halfword carries a prediction that cuts
+it (``CUT_PRED``) costs the same 3 cycles: D redirects to its own pc with prediction
+suppressed. A predicted-taken
 branch is seen in F2; F1 is redirected in the next cycle and the sequential fetch of that
 cycle is dropped, so at most one fetch cycle is lost; the fetch queue hides it when it holds
 enough instructions. A 32-bit branch that straddles two fetch lines is entered in the BTB by

@@ -39,8 +39,10 @@ Interfaces
      - 0..2 in the same cycle, never more than the valid count; removes that many
        instructions
    * - ``redirect_i``
-     - empties the queue at the end of the cycle; consumption in that cycle has no effect.
-       With ``fence_i`` the loop buffer is emptied too (valid and lock bits)
+     - registered: in the next cycle (the flush cycle) no instruction is valid, the line of
+       that cycle is dropped and the queue is empty at its end; consumption in the redirect
+       cycle itself takes effect. With ``fence_i`` the loop buffer is emptied in the flush
+       cycle too (valid and lock bits), before the F1 lookup of the redirect pc
 
 State
 =====

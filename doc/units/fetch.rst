@@ -3,15 +3,14 @@ Fetch and prediction
 =====================
 
 Status: in this release (``rtl/fetch``: ``od_fetch``, ``od_btb``, ``od_bht``, ``od_ras``,
-with the hardware-loop end detection ``od_hwloop_fetch`` and the loop-buffer lookup). Fetch
-over AXI needs the bus interface unit, which is not yet connected: fetch outside the ITCM
-raises an instruction access fault.
+with the hardware-loop end detection ``od_hwloop_fetch`` and the loop-buffer lookup). Lines
+outside the TCMs and the peripheral region are read through the bus interface unit.
 
 Function
 ========
 
-Produces one 64-bit line per cycle from the ITCM (later also the loop buffer or the AXI master
-port), predicts branches, jumps and returns, and hands each line with its prediction to the
+Produces one 64-bit line per cycle from the ITCM or the loop buffer (or a line at a time from
+the AXI master port), predicts branches, jumps and returns, and hands each line with its prediction to the
 align unit's fetch queue.
 
 Pipeline placement
@@ -24,7 +23,8 @@ Pipeline placement
    * - Stage
      - Work
    * - F1
-     - next pc: redirect (highest priority), predicted target from F2, hardware-loop back
+     - address: the registered redirect pc in the cycle after a redirect, else the pc
+       register (a 2:1 select of flops); next pc: predicted target from F2, hardware-loop back
        edge, sequential line; ITCM request for the line holding pc (held unchanged while
        ``gnt`` = 0); BTB and bimodal lookup of the line; PMP check (later)
    * - F2
@@ -41,8 +41,12 @@ Interfaces
 
    * - Port
      - Protocol
-   * - ``redirect_i`` (``od_redirect_t``)
-     - valid in cycle t loads pc into F1 for t + 1 and drops the F1 and F2 work of cycle t.
+   * - ``redirect_i`` (``od_redirect_t``), ``lp_restore_i``
+     - registered at the boundary (the back end drives them late in cycle t, from a branch
+       compare; nothing else uses them): in t + 1 F1 addresses pc, the line in F2 is dropped,
+       the BIU flush is raised, and the return stack and the speculative loop state are
+       restored (F1 of t + 1 already sees the restored loop state). The F1 and F2 work of
+       cycle t goes on and is dropped in t + 1 (the align unit registers the redirect too).
        ``no_pred`` (the back end's answer to an instruction cut by a BTB mark): the first line
        at pc is fetched with no BTB, return-stack or loop-end prediction, and the BTB entry of
        that line whose branch ends at pc is dropped. ``fence_i`` (FENCE.I): every BTB valid
@@ -88,8 +92,11 @@ State
 Hazards
 =======
 
-A redirect always wins over a prediction. A pc outside the ITCM (until the BIU) gives a
-faulting line with zero data and no request. The ITCM bank may be granted to the AXI slave
+A redirect always wins over a prediction. A pc in the DTCMs or the peripheral region gives a
+faulting line with zero data and no request. A line outside them is read through the BIU: F1
+waits while F2 holds such a line, on a registered flag (also in the cycle its data returns),
+so no bus response or flush reaches the ITCM request in its own cycle; a read started in the
+cycle of a redirect is dropped by the flush of the next cycle. The ITCM bank may be granted to the AXI slave
 (starvation counter); the request is then held one more cycle.
 
 Configuration

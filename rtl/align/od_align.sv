@@ -12,7 +12,8 @@
 // of its bundle). A halfword of a faulting line gives fetch_fault. Fields other than valid are
 // undefined in an invalid slot; pred_target is zero unless pred_taken. issue_count_i (0..2,
 // same cycle) consumes that many instructions; a line leaves when its last valid halfword is
-// consumed. redirect_i.valid empties the queue at the end of the cycle and drops its line.
+// consumed. redirect_i is registered: in the next cycle nothing is valid, that cycle's line is
+// dropped and the queue is emptied at its end (the back end's redirect is late in its cycle).
 // Loop buffer (od_loop_buffer): looked up by fetch in F1 (lb_hit_o, same cycle), read in F2
 // (lb_data_o); an ITCM line (line_itcm_i) fetched in a hardware loop (line_in_loop_i) or with
 // lock-on-fill is filled at the end of F2; the lines of issued instructions get their executed
@@ -92,6 +93,8 @@ module od_align
   // ------------------------------------------------------------------------------------------
   // Declarations
   // ------------------------------------------------------------------------------------------
+  logic               flush_q;           // registered redirect: drop and empty this cycle
+  logic               fence_q;           // ... of FENCE.I: empty the loop buffer too
   fq_entry_t          fq_q    [Lines];
   logic [HwIdxW-1:0]  first_q [Lines];   // first unconsumed halfword of each entry
   logic [PtrW-1:0]    head_q;
@@ -162,7 +165,7 @@ module od_align
   // line (lb_data_o); the queue behind this point does not see the difference.
   // ------------------------------------------------------------------------------------------
   always_comb begin
-    wr_valid          = line_valid_i && !redirect_i.valid;
+    wr_valid          = line_valid_i && !flush_q;
     wr_entry.line     = line_pc_i[31:LineOffW];
     wr_entry.last     = line_last_i;
     wr_entry.taken    = line_taken_i;
@@ -199,7 +202,7 @@ module od_align
     .inv_line_i     (lb_inv_line_i),
     .lock_on_fill_i (lb_lock_on_fill_i),
     .unlock_all_i   (lb_unlock_all_i),
-    .clear_i        (redirect_i.valid && redirect_i.fence_i),
+    .clear_i        (flush_q && fence_q),
     .dbg_set_i      (dbg_lb_set_i),
     .dbg_way_i      (dbg_lb_way_i),
     .dbg_valid_o    (dbg_lb_valid_o),
@@ -212,10 +215,10 @@ module od_align
   // Executed marks: the head line when any of its halfwords issues, the next line when the
   // issued halfwords reach into it.
   always_comb begin
-    lb_exec_valid[0] = !redirect_i.valid && ln0_valid && ln0.lb_valid && cons_by[cnt_sel].exec0;
+    lb_exec_valid[0] = !flush_q && ln0_valid && ln0.lb_valid && cons_by[cnt_sel].exec0;
     lb_exec_line[0]  = ln0.line;
     lb_exec_way[0]   = ln0.lb_way;
-    lb_exec_valid[1] = !redirect_i.valid && ln1_valid && ln1.lb_valid && cons_by[cnt_sel].exec1;
+    lb_exec_valid[1] = !flush_q && ln1_valid && ln1.lb_valid && cons_by[cnt_sel].exec1;
     lb_exec_line[1]  = ln1.line;
     lb_exec_way[1]   = ln1.lb_way;
   end
@@ -291,8 +294,7 @@ module od_align
       if (s > 0) begin
         slot_valid[s] = slot_valid[s] && slot_valid[s-1] && !slot_cut[s-1];
       end
-      instr_o[s].valid       = slot_valid[s];
-      instr_o[s].cut         = CUT_NONE;
+      instr_o[s].valid       = slot_valid[s] && !flush_q;
       instr_o[s].pc          = {win_pc[b], 1'b0};
       instr_o[s].instr       = (slot_is32[s] && !slot_cut[s]) ? {win_hw[b+1], win_hw[b]} :
                                                                  {16'h0, win_hw[b]};
@@ -370,7 +372,7 @@ module od_align
   end
 
   always_comb begin
-    if (redirect_i.valid) begin
+    if (flush_q) begin
       head_d = '0;
       tail_d = '0;
       cnt_d  = '0;
@@ -430,6 +432,16 @@ module od_align
   logic unused_bits;
   assign unused_bits = ^{line_pc_i[0], line_target_i[0], redirect_i.pc, redirect_i.no_pred};
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q <= 1'b0;
+      fence_q <= 1'b0;
+    end else begin
+      flush_q <= redirect_i.valid;
+      fence_q <= redirect_i.fence_i;
+    end
+  end
+
   // ------------------------------------------------------------------------------------------
   // Parameter checks and assertions
   // ------------------------------------------------------------------------------------------
@@ -441,7 +453,7 @@ module od_align
   // The queue never overflows: a line arrives only when an entry is free.
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!line_valid_i || (cnt_q < FqCntW'(Lines))));
+      (!line_valid_i || flush_q || (cnt_q < FqCntW'(Lines))));
   a_cnt_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (cnt_q <= FqCntW'(Lines)));
   a_cnt_ptrs :
@@ -457,7 +469,7 @@ module od_align
   // Consumption stays inside the window.
   a_cons_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (redirect_i.valid || (free_lines <= 2'(cnt_q > FqCntW'(1) ? 2 : cnt_q))));
+      (flush_q || (free_lines <= 2'(cnt_q > FqCntW'(1) ? 2 : cnt_q))));
   // Each window halfword has at most one source.
   for (genvar w = 0; w < WinHw; w++) begin : gen_sel_assert
     a_win_sel_onehot :

@@ -8,9 +8,9 @@
 // presented to the align unit (line_*_o, written into the fetch queue at the end of F2). A
 // predicted-taken BTB hit in F2 loads the target into F1 for the next cycle and drops the
 // sequential F1 fetch of its own cycle: one fetch bubble. A return takes its target from the
-// return stack. Redirect: redirect_i.valid in cycle t loads redirect_i.pc into F1 for t+1,
-// drops the F1 and F2 work of cycle t and reloads the loop state from lp_restore_i; the target
-// line is presented in t+2, its first instruction is in D in t+3. ITCM: itcm_req_o is held
+// return stack. Redirect: redirect_i (late in cycle t) and lp_restore_i are registered at the
+// boundary; in t+1 F1 addresses the redirect pc (a 2:1 select of flops), F2 is dropped and the
+// return stack and loop state are restored; the target line is presented in t+2, in D in t+3. ITCM: itcm_req_o is held
 // while gnt is low until a redirect or a prediction replaces the address; rdata arrives in the
 // cycle after the grant. A pc outside the ITCM, the DTCMs and the peripheral region is read
 // through the bus interface unit (biu_req_o, gnt in the request cycle, rvalid after a variable
@@ -81,18 +81,23 @@ module od_fetch
 
   // Next-pc sources, one-hot, highest priority first.
   localparam int unsigned NpcBoot = 0;  // before the first fetch: boot address
-  localparam int unsigned NpcRedirect = 1;  // back-end redirect
-  localparam int unsigned NpcPredict = 2;  // predicted-taken branch in F2, or F2 correction
-  localparam int unsigned NpcLoop = 3;  // hardware-loop back edge: the F1 line holds a loop end
-  localparam int unsigned NpcSeq = 4;  // next sequential line after an F1 fetch
-  localparam int unsigned NpcHold = 5;  // F1 stalls (no space, refused, disabled)
-  localparam int unsigned NpcSrcs = 6;
+  localparam int unsigned NpcPredict = 1;  // predicted-taken branch in F2, or F2 correction
+  localparam int unsigned NpcLoop = 2;  // hardware-loop back edge: the F1 line holds a loop end
+  localparam int unsigned NpcSeq = 3;  // next sequential line after an F1 fetch
+  localparam int unsigned NpcHold = 4;  // F1 stalls (no space, refused, disabled)
+  localparam int unsigned NpcSrcs = 5;
   localparam int unsigned BtbWays = 2;
   localparam int unsigned PeriphBytes = 64 * 1024;
 
   // ------------------------------------------------------------------------------------------
   // Declarations
   // ------------------------------------------------------------------------------------------
+  // registered redirect: in the cycle after redirect_i, F1 fetches its pc and F2 is dropped
+  od_redirect_t       rd_q;
+  od_lp_set_t         lp_restore_q;
+  logic               flush;       // rd_q.valid: this cycle's F2 and fetch-queue work is dropped
+  logic [31:1]        f1_pc;
+  logic               f1_nopred;
   // F1
   logic               started_q;
   logic               started_d;
@@ -103,7 +108,8 @@ module od_fetch
   logic               f1_in_itcm;
   logic               f1_in_axi;
   logic               f1_areq;
-  logic               f2_wait;     // F2 holds an AXI line read whose response has not returned
+  logic               f1_block;    // F2 holds an AXI line read (registered): F1 waits
+  logic               f2_hold;     // ... whose response has not returned: F2 keeps it
   logic               f2_live;     // F2 holds a line whose data is present this cycle
   logic               f2_axi_q;    // the line in F2 is read through the bus interface unit
   logic               f1_space;
@@ -177,48 +183,57 @@ module od_fetch
   // ------------------------------------------------------------------------------------------
   // F1: fetch request
   // ------------------------------------------------------------------------------------------
+  // Nothing in the front end uses redirect_i beyond these registers: the back end's redirect
+  // is late in its cycle (a branch compare).
+  assign flush     = rd_q.valid;
+  assign f1_pc     = flush ? rd_q.pc[31:1] : pc_q;
+  assign f1_nopred = flush ? rd_q.no_pred : nopred_q;
+
   assign f1_active  = started_q && fetch_enable_i;
-  assign f1_in_itcm = od_in_region({pc_q, 1'b0}, Cfg.itcm_base, Cfg.itcm_bytes);
+  assign f1_in_itcm = od_in_region({f1_pc, 1'b0}, Cfg.itcm_base, Cfg.itcm_bytes);
   // Room for this line counts the occupied entries and the line now in F2 (written at the end
   // of this cycle); entries freed by D this cycle are not counted, which keeps issue_count out
-  // of this path.
-  assign f1_space   = (32'(fq_count_i) + 32'(f2_valid_q)) < Cfg.fq_lines;
+  // of this path. The queue is emptied at the end of a flush cycle.
+  assign f1_space   = flush || ((32'(fq_count_i) + 32'(f2_valid_q)) < Cfg.fq_lines);
   assign f1_in_axi  = !f1_in_itcm &&
-                      !od_in_region({pc_q, 1'b0}, Cfg.xdtcm_base, Cfg.xdtcm_bytes) &&
-                      !od_in_region({pc_q, 1'b0}, Cfg.ydtcm_base, Cfg.ydtcm_bytes) &&
-                      !od_in_region({pc_q, 1'b0}, Cfg.periph_base, PeriphBytes);
-  assign f2_wait    = f2_valid_q && f2_axi_q && !biu_rsp_i.rvalid;
-  assign f2_live    = f2_valid_q && !f2_wait;
-  assign f1_req     = f1_active && f1_space && !f2_wait && f1_in_itcm && !lb_hit_i;
-  // An AXI read starts only for a line that is kept: not in a cycle that drops the F1 fetch.
-  assign f1_areq    = f1_active && f1_space && !f2_wait && f1_in_axi && !redirect_i.valid &&
-                      !f2_redirect;
-  assign f1_advance = f1_active && f1_space && !f2_wait &&
+                      !od_in_region({f1_pc, 1'b0}, Cfg.xdtcm_base, Cfg.xdtcm_bytes) &&
+                      !od_in_region({f1_pc, 1'b0}, Cfg.ydtcm_base, Cfg.ydtcm_bytes) &&
+                      !od_in_region({f1_pc, 1'b0}, Cfg.periph_base, PeriphBytes);
+  // F1 waits on a registered flag, never on the bus response of the same cycle: while F2
+  // holds an AXI line, F1 holds, also in the cycle its data returns.
+  assign f1_block   = f2_valid_q && f2_axi_q && !flush;
+  assign f2_hold    = f1_block && !biu_rsp_i.rvalid;
+  assign f2_live    = f2_valid_q && !flush && (!f2_axi_q || biu_rsp_i.rvalid);
+  assign f1_req     = f1_active && f1_space && !f1_block && f1_in_itcm && !lb_hit_i;
+  // An AXI read starts only for a line that is kept: not in a cycle whose F1 fetch F2
+  // replaces (a read started in the cycle of a late redirect is dropped by the flush).
+  assign f1_areq    = f1_active && f1_space && !f1_block && f1_in_axi && !f2_redirect;
+  assign f1_advance = f1_active && f1_space && !f1_block &&
                       (f1_in_itcm ? (lb_hit_i || itcm_rsp_i.gnt) :
                                     (!f1_in_axi || biu_rsp_i.gnt));
 
   // The loop-buffer lookup does not depend on the grant, so the hit can gate the request.
   assign lb_lookup_valid_o = f1_active && f1_in_itcm;
-  assign lb_lookup_line_o  = pc_q[31:LineOffW];
+  assign lb_lookup_line_o  = f1_pc[31:LineOffW];
   assign lb_advance_o      = f1_advance;
-  assign f1_seq_pc  = {pc_q[31:LineOffW] + 1'b1, {(LineOffW - 1) {1'b0}}};
+  assign f1_seq_pc  = {f1_pc[31:LineOffW] + 1'b1, {(LineOffW - 1) {1'b0}}};
 
   always_comb begin
     biu_req_o       = '0;
     biu_req_o.req   = f1_areq;
     biu_req_o.we    = 1'b0;
-    biu_req_o.addr  = {pc_q[31:LineOffW], {LineOffW{1'b0}}};
+    biu_req_o.addr  = {f1_pc[31:LineOffW], {LineOffW{1'b0}}};
     biu_req_o.wdata = '0;
     biu_req_o.be    = '1;
   end
 
-  assign biu_flush_o = redirect_i.valid;
+  assign biu_flush_o = flush;
 
   always_comb begin
     itcm_req_o       = '0;
     itcm_req_o.req   = f1_req;
     itcm_req_o.we    = 1'b0;
-    itcm_req_o.addr  = {pc_q[31:LineOffW], {LineOffW{1'b0}}};
+    itcm_req_o.addr  = {f1_pc[31:LineOffW], {LineOffW{1'b0}}};
     itcm_req_o.wdata = '0;
     itcm_req_o.be    = '1;
   end
@@ -229,7 +244,7 @@ module od_fetch
   ) u_btb (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .lookup_line_i (pc_q[31:LineOffW]),
+    .lookup_line_i (f1_pc[31:LineOffW]),
     .hit_o         (btb_hit),
     .cond_o        (btb_cond),
     .call_o        (btb_call),
@@ -237,9 +252,9 @@ module od_fetch
     .last_o        (btb_last),
     .target_o      (btb_target),
     .update_i      (bp_update_i),
-    .inv_valid_i   (redirect_i.valid && redirect_i.no_pred),
-    .inv_pc_i      (redirect_i.pc[31:1]),
-    .clear_i       (redirect_i.valid && redirect_i.fence_i)
+    .inv_valid_i   (flush && rd_q.no_pred),
+    .inv_pc_i      (rd_q.pc[31:1]),
+    .clear_i       (flush && rd_q.fence_i)
   );
 
   od_bht #(
@@ -247,7 +262,7 @@ module od_fetch
   ) u_bht (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .lookup_line_i (pc_q[31:LineOffW]),
+    .lookup_line_i (f1_pc[31:LineOffW]),
     .taken_o       (bht_taken),
     .update_i      (bp_update_i)
   );
@@ -255,11 +270,11 @@ module od_fetch
   od_hwloop_fetch u_hwloop_fetch (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
-    .restore_i       (redirect_i.valid),
-    .restore_state_i (lp_restore_i),
-    .f1_line_i       (pc_q[31:LineOffW]),
-    .f1_first_i      (pc_q[LineOffW-1:1]),
-    .f1_nopred_i     (nopred_q),
+    .restore_i       (flush),
+    .restore_state_i (lp_restore_q),
+    .f1_line_i       (f1_pc[31:LineOffW]),
+    .f1_first_i      (f1_pc[LineOffW-1:1]),
+    .f1_nopred_i     (f1_nopred),
     .f1_advance_i    (f1_advance),
     .f1_back_o       (lp_f1_back),
     .f1_target_o     (lp_f1_target),
@@ -275,14 +290,13 @@ module od_fetch
 
   // ------------------------------------------------------------------------------------------
   // F1: next pc. Sources in priority order; the hardware-loop back edge (loop start when the
-  // F1 line holds the loop end) enters between the prediction and the sequential line.
+  // F1 line holds the loop end) enters between the prediction and the sequential line. The
+  // redirect is not a source: a registered redirect replaces pc_q at the F1 address.
   // ------------------------------------------------------------------------------------------
   always_comb begin
     npc_sel = '0;
     if (!started_q) begin
       npc_sel[NpcBoot] = 1'b1;
-    end else if (redirect_i.valid) begin
-      npc_sel[NpcRedirect] = 1'b1;
     end else if (f2_redirect) begin
       npc_sel[NpcPredict] = 1'b1;
     end else if (f1_advance && lp_f1_back) begin
@@ -296,11 +310,10 @@ module od_fetch
 
   always_comb begin
     pc_d = ({31{npc_sel[NpcBoot]}} & boot_addr_i[31:1]) |
-           ({31{npc_sel[NpcRedirect]}} & redirect_i.pc[31:1]) |
            ({31{npc_sel[NpcPredict]}} & f2_npc) |
            ({31{npc_sel[NpcLoop]}} & lp_f1_target) |
            ({31{npc_sel[NpcSeq]}} & f1_seq_pc) |
-           ({31{npc_sel[NpcHold]}} & pc_q);
+           ({31{npc_sel[NpcHold]}} & f1_pc);
   end
 
   assign started_d = started_q || fetch_enable_i;
@@ -308,14 +321,13 @@ module od_fetch
   // A redirect with no_pred (the back end's answer to an instruction cut by a BTB mark) makes
   // the first line at its pc a fetch without BTB, return-stack or loop-end prediction; the
   // BTB entry that made the mark is dropped in the same cycle.
-  assign nopred_d = redirect_i.valid ? redirect_i.no_pred : (nopred_q && !f1_advance);
+  assign nopred_d = f1_nopred && !f1_advance;
 
   // ------------------------------------------------------------------------------------------
-  // F2: the line in F2 is dropped by a redirect; the F1 fetch of this cycle is dropped by a
-  // redirect or by a predicted-taken branch in F2.
+  // F2: the line in F2 is dropped by a registered redirect; the F1 fetch of a cycle is dropped
+  // by a predicted-taken branch in F2.
   // ------------------------------------------------------------------------------------------
-  assign f2_valid_d = f2_wait ? !redirect_i.valid :
-                                (f1_advance && !redirect_i.valid && !f2_redirect);
+  assign f2_valid_d = f2_hold || (f1_advance && !f2_redirect);
 
   assign f2_data  = f2_axi_q ? biu_rsp_i.rdata : (f2_lb_q ? lb_data_i : itcm_rsp_i.rdata);
   assign f2_fault = f2_oor_q || (f2_axi_q && biu_rsp_i.err) ||
@@ -369,7 +381,7 @@ module od_fetch
   assign lp_is32      = (f2_data[16*lp_f2_back_off+:2] == 2'b11) && !f2_fault;
   assign lp_cancel    = lp_use_back && lp_is32 && (lp_f2_back_off == HwIdxW'(FETCH_HALFWORDS - 1));
   assign lp_take      = lp_use_back && !lp_cancel;
-  assign lp_accept    = f2_live && !redirect_i.valid && lp_f2_hit && !lp_btb_first &&
+  assign lp_accept    = f2_live && lp_f2_hit && !lp_btb_first &&
                         !lp_cancel;
 
   assign f2_taken    = f2_btb_taken && !lp_use_back;
@@ -390,7 +402,7 @@ module od_fetch
   assign pmp_addr_o     = {f2_pc_q[31:LineOffW], {LineOffW{1'b0}}};
   assign f2_pmp_fault   = (pmp_fault_i[0] && !f2_first[HwIdxW-1]) ||
                           (pmp_fault_i[1] && line_last_o[HwIdxW-1]);
-  assign line_valid_o   = f2_live && !redirect_i.valid;
+  assign line_valid_o   = f2_live;
   assign line_pc_o      = {f2_pc_q, 1'b0};
   assign line_data_o    = (f2_fault || f2_pmp_fault) ? '0 : f2_data;
   assign line_fault_o   = f2_fault || f2_pmp_fault;
@@ -405,8 +417,8 @@ module od_fetch
   // ------------------------------------------------------------------------------------------
   // Return stack: speculative in F2, resolved from E1, restored on a redirect
   // ------------------------------------------------------------------------------------------
-  assign ras_spec_push = f2_taken && f2_sel_call && !redirect_i.valid;
-  assign ras_spec_pop  = f2_taken && f2_sel_ret && !redirect_i.valid;
+  assign ras_spec_push = f2_taken && f2_sel_call;
+  assign ras_spec_pop  = f2_taken && f2_sel_ret;
   assign res_link      = bp_update_i.pc[31:1] + (bp_update_i.compressed ? 31'd1 : 31'd2);
 
   od_ras #(
@@ -423,7 +435,7 @@ module od_fetch
     .res_pop_i        (bp_update_i.valid && bp_update_i.is_ret),
     .res_write_i      (bp_update_i.valid && bp_update_i.is_call && bp_update_i.mispredict),
     .res_write_addr_i (res_link),
-    .restore_i        (redirect_i.valid)
+    .restore_i        (flush)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -434,7 +446,9 @@ module od_fetch
       started_q  <= 1'b0;
       f2_valid_q <= 1'b0;
       nopred_q   <= 1'b0;
+      rd_q       <= '0;
     end else begin
+      rd_q       <= redirect_i;
       started_q  <= started_d;
       f2_valid_q <= f2_valid_d;
       nopred_q   <= nopred_d;
@@ -447,12 +461,18 @@ module od_fetch
   end
 
   always_ff @(posedge clk_i) begin
+    if (redirect_i.valid) begin
+      lp_restore_q <= lp_restore_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (f1_advance) begin
       f2_oor_q        <= !f1_in_itcm && !f1_in_axi;
       f2_axi_q        <= f1_in_axi;
       f2_lb_q         <= f1_in_itcm && lb_hit_i;
-      f2_pc_q         <= pc_q;
-      f2_nopred_q     <= nopred_q;
+      f2_pc_q         <= f1_pc;
+      f2_nopred_q     <= f1_nopred;
       f2_btb_hit_q    <= btb_hit;
       f2_btb_cond_q   <= btb_cond;
       f2_btb_call_q   <= btb_call;
@@ -465,7 +485,7 @@ module od_fetch
 
   // Bit 0 of instruction addresses is always zero.
   logic unused_bits;
-  assign unused_bits = ^{boot_addr_i[0], redirect_i.pc[0]};
+  assign unused_bits = ^{boot_addr_i[0], rd_q.pc[0]};
 
   // ------------------------------------------------------------------------------------------
   // Parameter checks and assertions
@@ -510,7 +530,7 @@ module od_fetch
       (!(f2_valid_q && !f2_oor_q && !f2_lb_q && !f2_axi_q) || itcm_rsp_i.rvalid));
   // One AXI line read at a time: none is requested while F2 waits for one.
   a_axi_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(biu_req_o.req && f2_wait)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(biu_req_o.req && f1_block)));
   a_axi_no_itcm :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(biu_req_o.req && itcm_req_o.req)));
   // A loop-buffer hit makes no ITCM request.

@@ -4,10 +4,11 @@
 // F2 (spec_push_i on a predicted call, spec_pop_i on a predicted return); top_o and empty_o
 // show its top, combinationally. The resolved side is moved by branch resolution in E1
 // (res_push_i on any resolved call, res_pop_i on any resolved return). On a redirect
-// (restore_i) the speculative pointers are restored to the resolved ones, including that
-// cycle's resolution, so wrong-path pushes and pops are undone. A call that resolves with a
-// mispredict (res_write_i, the same cycle as its redirect) writes its return address at the
-// resolved push position: a call that the BTB missed then still leaves the stack correct.
+// (restore_i, the registered redirect: the cycle after the resolution that redirects) the
+// speculative pointers are restored to the resolved ones, including that cycle's resolution,
+// so wrong-path pushes and pops are undone. A call that resolves with a mispredict
+// (res_write_i) writes its return address at the resolved push position: a call that the BTB
+// missed then still leaves the stack correct.
 // The pointer wraps: a push onto a full stack overwrites the oldest entry; a pop of an empty
 // stack leaves it empty. Updates are visible in the following cycle.
 module od_ras
@@ -100,8 +101,8 @@ module od_ras
   end
 
   // ------------------------------------------------------------------------------------------
-  // Entries: the resolved write comes with a restore, which discards that cycle's prediction,
-  // so it takes priority over a speculative push.
+  // Entries: the resolved write comes with a redirect, which drops the predictions of that
+  // cycle and the next, so it takes priority over a speculative push.
   // ------------------------------------------------------------------------------------------
   for (genvar e = 0; e < Depth; e++) begin : gen_entry
     always_ff @(posedge clk_i) begin
@@ -126,10 +127,9 @@ module od_ras
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(spec_push_i && spec_pop_i)));
   a_res_excl :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(res_push_i && res_pop_i)));
-  // A resolved write belongs to a resolved call that redirects.
+  // A resolved write belongs to a resolved call.
   a_res_write_push :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!res_write_i || (res_push_i && restore_i)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!res_write_i || res_push_i));
   a_spec_cnt_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (spec_cnt_q <= CntW'(Depth)));
   a_res_cnt_range :

@@ -1,7 +1,8 @@
 // od_hwloop_fetch: end-of-body detection of the hardware loops in F1 (front end).
 //
 // Holds a speculative copy of both loops (start, last instruction, count) that the back end
-// reloads with every redirect (restore_i). F1: when the fetch line holds the last instruction
+// reloads with every redirect (restore_i, registered by od_fetch: the F1 line of that cycle is
+// already checked against restore_state_i). F1: when the fetch line holds the last instruction
 // of an active loop at or after the first fetched halfword, the line's loop-end step is formed
 // on the counts as they will be after the line in F2 (od_hwloop_pkg::od_lp_step applied to the
 // loop ends of the line in address order); if a back edge results, f1_back_o makes the next
@@ -71,7 +72,9 @@ module od_hwloop_fetch
   // ------------------------------------------------------------------------------------------
   always_comb begin
     eff = spec_q;
-    if (f2_valid_i && f2_hit_q) begin
+    if (restore_i) begin
+      eff = restore_state_i;
+    end else if (f2_valid_i && f2_hit_q) begin
       for (int unsigned i = 0; i < NUM_HWLOOPS; i++) begin
         eff[i].count = f2_count_q[i];
       end

@@ -1,10 +1,11 @@
 // od_align_fetch_driver: line source acting as od_fetch. F1 requests a line only when the
 // registered fq_count plus the line in F2 leaves room for one more (the od_fetch flow
 // control); the requested line is presented in the next cycle (F2). A predicted-taken line in
-// F2 drops the sequential F1 request of its cycle (one fetch bubble). A redirect in cycle t
-// drops the F1 request of cycle t; F1 fetches the redirect pc in t+1 and its line is
-// presented in t+2. The line in F2 during a redirect cycle is presented or not at random (the
-// align unit drops it either way). Random grant stalls hold F1 for a cycle. Lines in script
+// F2 drops the sequential F1 request of its cycle (one fetch bubble). The redirect is
+// registered at the boundary: a redirect in cycle t leaves the work of t alone (its F1 line is
+// a wrong-path line); t+1 is the flush cycle, in which F1 fetches the redirect pc (whatever the
+// queue holds) and the F2 line is presented or not at random (the align unit drops it); the
+// target line is presented in t+2. Random grant stalls hold F1 for a cycle. Lines in script
 // are fetched before the generator's (directed sequences).
 class od_align_fetch_driver;
   virtual od_align_if  vif;
@@ -49,13 +50,13 @@ class od_align_fetch_driver;
 
   // One cycle, called at the start of the cycle with this cycle's redirect. Drives line_*
   // for this cycle and advances F1 into F2 for the next one.
-  function void step(bit redirect, logic [31:0] redirect_pc, int unsigned occupancy);
+  function void step(bit redirect, logic [31:0] redirect_pc, bit flush, int unsigned occupancy);
     bit          room;
     bit          request;
     int unsigned f2_busy;
     idle_outputs();
     presented = null;
-    if ((f2_line != null) && (!redirect || ($urandom_range(1) == 1))) begin
+    if ((f2_line != null) && (!flush || ((occupancy < lines) && ($urandom_range(1) == 1)))) begin
       presented = f2_line;
       vif.line_valid = 1'b1;
       vif.line_pc = f2_line.pc;
@@ -70,13 +71,14 @@ class od_align_fetch_driver;
       end
     end
     f2_busy = (f2_line != null) ? 1 : 0;
-    room = (32'(vif.fq_count) + f2_busy + 1) <= lines;
+    room = flush || ((32'(vif.fq_count) + f2_busy + 1) <= lines);
     request = enable && room && ($urandom_range(99) >= pct_stall);
-    if ((f2_line != null) && f2_line.taken) begin
+    if (!flush && (f2_line != null) && f2_line.taken) begin
       request = 1'b0;
     end
     if (redirect) begin
-      f2_line = null;
+      // the F1 line of the redirect cycle is on the dropped path
+      f2_line = request ? gen.next_line() : null;
       gen.restart(redirect_pc);
     end else if (request && (script.size() > 0)) begin
       f2_line = script.pop_front();

@@ -96,7 +96,8 @@ class od_align_scoreboard;
     cycle++;
   endfunction
 
-  // One cycle: compare the outputs, then apply this cycle's consumption, line and redirect.
+  // One cycle: compare the outputs, then apply this cycle's consumption and line, or the flush
+  // (redirect: the cycle after a redirect, in which nothing is valid and the queue empties).
   function void check_cycle(int unsigned issue, bit redirect, od_align_line pushed);
     od_align_model::instr_q_t exp;
     od_fetch_instr_t          o;
@@ -109,7 +110,7 @@ class od_align_scoreboard;
     exp = model.parse(2);
     occ = model.occupancy();
     half = model.half_present();
-    nexp = expected_valid(exp, limited);
+    nexp = redirect ? 0 : expected_valid(exp, limited);
     nvalid = 32'(vif.instr[0].valid) + 32'(vif.instr[1].valid);
     if (32'(vif.fq_count) != occ) begin
       mismatch($sformatf("fq_count %0d, expected %0d", vif.fq_count, occ));
@@ -126,7 +127,7 @@ class od_align_scoreboard;
                model.hwq.size()
                ));
     end
-    if (limited && (nvalid < exp.size())) begin
+    if (!redirect && limited && (nvalid < exp.size())) begin
       window_limited++;
     end
     for (int unsigned s = 0; s < 2; s++) begin

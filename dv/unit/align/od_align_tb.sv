@@ -119,6 +119,7 @@ module od_align_tb
   int unsigned redirects;
   int unsigned last_nvalid;
   bit          trace;
+  bit          rd_q;           // a redirect in the previous cycle: this is its flush cycle
 
   function automatic void drive_loop_buffer();
     lb_lookup_valid = 1'b0;
@@ -151,7 +152,7 @@ module od_align_tb
     if (rd) begin
       redirects++;
     end
-    drv.step(rd, rd_pc, sb.model.occupancy());
+    drv.step(rd, rd_pc, rd_q, sb.model.occupancy());
     vif.redirect.valid = rd;
     vif.redirect.pc = rd ? rd_pc : $urandom();
     vif.issue_count = 2'd0;
@@ -162,16 +163,16 @@ module od_align_tb
     vif.issue_count = 2'(issue);
     #1;
     if (trace) begin
-      $display("cycle %0d: rd %0b fq %0d line %s | i0 %0b %08h %08h | i1 %0b %08h %08h | issue %0d",
-               sb.cycle, rd, vif.fq_count, (drv.presented != null) ? drv.presented.sprint() : "-",
-               vif.instr[0].valid, vif.instr[0].pc, vif.instr[0].instr, vif.instr[1].valid,
-               vif.instr[1].pc, vif.instr[1].instr, issue);
+      $display(
+          "cycle %0d: rd %0b fl %0b fq %0d line %s | i0 %0b %08h %08h | i1 %0b %08h %08h | issue %0d",
+          sb.cycle, rd, rd_q, vif.fq_count, (drv.presented != null) ? drv.presented.sprint() : "-",
+          vif.instr[0].valid, vif.instr[0].pc, vif.instr[0].instr, vif.instr[1].valid,
+          vif.instr[1].pc, vif.instr[1].instr, issue);
     end
-    sb.check_cycle(issue, rd, drv.presented);
+    sb.check_cycle(issue, rd_q, drv.presented);
+    rd_q = rd;
     last_nvalid = nvalid;
-    if (!rd) begin
-      meas_consumed += issue;
-    end
+    meas_consumed += issue;
     if (nvalid == 2) begin
       meas_full++;
     end
@@ -182,6 +183,7 @@ module od_align_tb
     rst_n = 1'b0;
     drv.reset(gen.random_pc());
     vif.redirect = '0;
+    rd_q = 1'b0;
     vif.issue_count = 2'd0;
     repeat (n) begin
       @(negedge clk);
@@ -324,6 +326,7 @@ module od_align_tb
     sb.strict_window = $test$plusargs("STRICT_WINDOW");
     trace = $test$plusargs("TRACE");
     last_nvalid = 0;
+    rd_q = 1'b0;
     force_redirect = 1'b0;
     force_pc = '0;
     tput_errors = 0;
