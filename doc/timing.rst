@@ -421,9 +421,10 @@ Hardware loops
      - ``lb_itcm_reads`` (make test): the same loop takes the same cycles with its first
        iteration read from the ITCM and with every line from the loop buffer
    * - 32-bit last instruction straddling two fetch lines
-     - a mispredict (3) per back edge
-     - not measured (``hwloop_basic`` checks the results): the front end cannot close the
-       line, so E1 resolves the back edge; avoid with ``.balign``
+     - 0 per back edge once its length is recorded; the first back edge after LP.SETUP loses
+       one fetch cycle (hidden when the fetch queue holds enough instructions)
+     - not yet measured in the suite (planned ``timing_hwloop`` case): the front end marks the
+       instruction's upper half in the next line; results are checked by ``hwloop_basic``
 
 The back edge is predicted in F1: the line holding ``LPENDk`` is followed directly by the
 ``LPSTARTk`` line, and the speculative loop counts in the front end are reloaded with every

@@ -10,8 +10,8 @@ Function
 ========
 
 Produces one 64-bit line per cycle from the ITCM or the loop buffer (or a line at a time from
-the AXI master port), predicts branches, jumps and returns, and hands each line with its prediction to the
-align unit's fetch queue.
+the AXI master port), predicts branches, jumps and returns, and hands each line with its
+prediction to the align unit's fetch queue.
 
 Pipeline placement
 ==================
@@ -26,7 +26,9 @@ Pipeline placement
      - address: the registered redirect pc in the cycle after a redirect, else the pc
        register (a 2:1 select of flops); next pc: predicted target from F2, hardware-loop back
        edge, sequential line; ITCM request for the line holding pc (held unchanged while
-       ``gnt`` = 0); BTB and bimodal lookup of the line; PMP check (later)
+       ``gnt`` = 0); BTB and bimodal lookup of the line; PMP check of the line (registered
+       into F2) and the loop-buffer fill eligibility (an ITCM line that missed the buffer
+       with no denied half at or after the fetch pc, registered into F2)
    * - F2
      - line data returns; BTB hit evaluated; a predicted-taken hit loads its target into F1
        for the next cycle and drops the sequential F1 fetch of this cycle (one fetch bubble);
@@ -93,10 +95,14 @@ Hazards
 =======
 
 A redirect always wins over a prediction. A pc in the DTCMs or the peripheral region gives a
-faulting line with zero data and no request. A line outside them is read through the BIU: F1
-waits while F2 holds such a line, on a registered flag (also in the cycle its data returns),
-so no bus response or flush reaches the ITCM request in its own cycle; a read started in the
-cycle of a redirect is dropped by the flush of the next cycle. The ITCM bank may be granted to the AXI slave
+faulting line with zero data and no request. No path runs from the ITCM data back to the ITCM
+request: the PMP result and the fill eligibility come from F1 registers, and the data of F2
+only feeds the fetch queue (with the mark position of a loop end), the loop-buffer fill data,
+the loop-end length record and the F1 address register. A line outside the TCMs and the
+peripheral region is read through the BIU: F1 waits while F2 holds such a line, on a registered
+flag (also in the cycle its data returns), so no bus response or flush reaches the ITCM request
+in its own cycle; a read started in the cycle of a redirect is dropped by the flush of the next
+cycle. The ITCM bank may be granted to the AXI slave
 (starvation counter); the request is then held one more cycle.
 
 Configuration

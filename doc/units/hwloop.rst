@@ -46,9 +46,14 @@ Pipeline placement
        marked taken to ``LPSTARTk``, like a predicted-taken branch; the align unit then starts
        the next bundle at ``LPSTARTk``. The new speculative counts are kept when the line
        enters the fetch queue with its step. A predicted-taken BTB branch before the first loop
-       end of the line wins over the back edge; a 32-bit last instruction that straddles into
-       the next line cannot be marked: the ``LPSTARTk`` fetch is dropped and the next
-       sequential line fetched instead
+       end of the line wins over the back edge. The length of each loop's last instruction is
+       recorded from the line data (kept over a redirect that restores the same ``LPENDk``).
+       A 32-bit last instruction in the last halfword of a line: while its length is not yet
+       recorded, the ``LPSTARTk`` fetch is dropped and the next sequential line fetched (one
+       fetch cycle); once recorded, F1 takes the loop end at offset 0 of the next line, whose
+       first halfword (the instruction's upper half) carries the mark, so the back edge is
+       free. The ITCM data of F2 reaches only the queue and the F1 address register, never
+       the F1 request
    * - E1
      - ``od_hwloop`` keeps an E1 copy of the loop registers that every instruction leaving E1
        steps. The back edge is resolved like a branch: the next pc of an instruction at the end

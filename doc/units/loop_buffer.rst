@@ -58,7 +58,9 @@ Organization
      - valid, lock, executed
    * - fill
      - an ITCM line fetched while a hardware loop is active (the front end's speculative
-       count of either loop is non-zero when the line is fetched) or while lock-on-fill is on;
+       count of either loop is non-zero when the line is fetched) or while lock-on-fill is on,
+       that missed the buffer and has no PMP-denied half at or after its fetch pc (decided in
+       F1 and registered, so no ITCM data reaches the F1 lookup through the fill);
        straight-line code outside loops does not displace buffered loop bodies. With
        lock-on-fill the filled line gets its lock bit
    * - replacement
@@ -102,17 +104,23 @@ assertion checks it) and a one-line loop body reads the ITCM once. A fill and a 
 invalidation of the same line in one cycle: the invalidation wins and the fill is dropped.
 Lines filled on a wrong path keep executed = 0 and are replaced before any executed line of the
 set is needed, even when locked.
+The forwarding compare takes two registered line addresses (the F2 line address and the F1
+address, a select of the pc and redirect registers). Assertions check the protocol: a lookup
+of the line being filled hits in the fill's way, a way being overwritten hits only as the
+filled line, the way read in F2 still holds the line that hit in F1, and fetch offers only
+ITCM lines that missed the buffer and have no PMP-denied half.
 
 Verification
 ============
 
 ``dv/unit/loop_buffer`` (``make test`` runs it on both configurations, two seeds each) drives
 random lookups of more tags per set than ways, fills of missed lines, executed marks (also of
-stale tags), lock-on-fill changes, unlock-all pulses, FENCE.I clears, invalidations and a debug read every
-cycle, and checks the hit, the F2 data, the allocation and every debug field against a model
-written from this page; a reset under traffic; and a phase of debug reads only, bracketed by
-full debug-port dumps, that shows the debug port changes no state (the replacement decisions
-after it still match the model). It prints ``loop_buffer: N checks, M mismatches``. One run::
+stale tags), lock-on-fill changes, unlock-all pulses, FENCE.I clears, invalidations and a debug
+read every cycle, and checks the hit, the F2 data, the allocation and every debug field against
+a model written from this page; a reset under traffic; and a phase of debug reads only,
+bracketed by full debug-port dumps, that shows the debug port changes no state (the replacement
+decisions after it still match the model). It prints ``loop_buffer: N checks, M mismatches``.
+One run::
 
   make BUILD_DIR=build build/unit/loop_buffer/npu-control/Vod_loop_buffer_tb
   build/unit/loop_buffer/npu-control/Vod_loop_buffer_tb +verilator+rand+reset+2 +verilator+seed+1

@@ -293,6 +293,35 @@ module od_loop_buffer
   end
 
 `ifdef OD_ASSERT_ON
+  // Fill forwarding: a lookup of the line being filled hits in the fill's way.
+  a_fwd_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!(lookup_valid_i && lk_fwd && !clear_i) || (lookup_hit_o && (lk_way == fl_way))));
+  // Overwritten lines: a way that a fill overwrites in this cycle hits only as the filled line.
+  a_no_hit_overwritten :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!(lookup_hit_o && fill_done_o && (lk_set == fl_set) && (lk_way == fl_way)) || lk_fwd));
+  // The F2 read (the cycle after the lookup): the way that hit in F1 still holds that line (no
+  // fill overwrote it between the lookup and the read).
+  logic [TagW-1:0] f2_tag_q;
+  logic [TagW-1:0] f2_lk_tag;
+  logic            f2_new_q;
+  assign f2_lk_tag = lk_fwd ? fl_tag : lk_tag;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f2_new_q <= 1'b0;
+    end else begin
+      f2_new_q <= advance_i;
+    end
+  end
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      f2_tag_q <= f2_lk_tag;
+    end
+  end
+  a_f2_line_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!(f2_new_q && f2_hit_q) || (tag_q[f2_set_q][f2_way_q] == f2_tag_q)));
   // A line is held in at most one way of its set.
   a_hit_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ($onehot0(lk_hit_way)));

@@ -1,23 +1,23 @@
 // od_fetch: F1 and F2 of the front end, with branch prediction and hardware-loop back edges.
 //
-// F1: next-pc select, ITCM read request for the 64-bit line that holds pc (none when the
-// align unit's loop buffer hits, lb_hit_i in the same cycle), BTB and bimodal lookup, and the
-// hardware-loop end check (od_hwloop_fetch): a line holding the last instruction of an active
-// loop body with iterations left makes the loop start the next F1 line, at no fetch cycle.
-// F2: the ITCM data (or the loop-buffer line) returns and the line, with its prediction, is
-// presented to the align unit (line_*_o, written into the fetch queue at the end of F2). A
-// predicted-taken BTB hit in F2 loads the target into F1 for the next cycle and drops the
-// sequential F1 fetch of its own cycle: one fetch bubble. A return takes its target from the
-// return stack. Redirect: redirect_i (late in cycle t) and lp_restore_i are registered at the
-// boundary; in t+1 F1 addresses the redirect pc (a 2:1 select of flops), F2 is dropped and the
-// return stack and loop state are restored; the target line is presented in t+2, in D in t+3. ITCM: itcm_req_o is held
-// while gnt is low until a redirect or a prediction replaces the address; rdata arrives in the
-// cycle after the grant. A pc outside the ITCM, the DTCMs and the peripheral region is read
-// through the bus interface unit (biu_req_o, gnt in the request cycle, rvalid after a variable
-// latency, in order): one line read at a time, F2 waits for its rvalid while F1 holds; err
-// gives a faulting line. biu_flush_o drops the response of a read whose line was flushed.
-// Redirect hints: no_pred fetches the first line at pc without any prediction and drops the
-// BTB entry that marked pc; fence_i clears the BTB (the align unit empties the loop buffer).
+// F1: address (the registered redirect pc in the cycle after a redirect, else the pc register),
+// ITCM read request for the 64-bit line (none when the loop buffer hits, lb_hit_i in the same
+// cycle), BTB and bimodal lookup, PMP check and loop-buffer fill eligibility (registered), and
+// the hardware-loop end check (od_hwloop_fetch): a line holding the last instruction of an
+// active loop with iterations left makes the loop start the next F1 line, at no fetch cycle.
+// F2: the ITCM data (or the loop-buffer line) returns and the line, with its prediction, goes
+// to the align unit (line_*_o, written into the fetch queue at the end of F2). A predicted-
+// taken BTB hit in F2 loads its target (a return: the return stack's) into F1 for the next
+// cycle and drops the sequential F1 fetch of its cycle: one fetch bubble. Redirect: redirect_i
+// (late in cycle t) and lp_restore_i are registered; in t+1 F1 addresses the redirect pc, F2 is
+// dropped, the return stack and loop state are restored; the target line is presented in t+2,
+// in D in t+3. no_pred: the first line at pc is fetched with no prediction and the BTB entry
+// that marked pc is dropped; fence_i clears the BTB. ITCM: itcm_req_o is held while gnt is low
+// until a redirect or a prediction replaces the address; rdata comes in the cycle after the
+// grant. A pc outside the ITCM, the DTCMs and the peripheral region is read through the bus
+// interface unit (gnt in the request cycle, rvalid later, in order): one line at a time; F1
+// waits on a registered flag while F2 holds it; err gives a faulting line; biu_flush_o (the
+// registered redirect) drops the responses in flight.
 module od_fetch
   import od_pkg::*;
   import od_hwloop_pkg::*;
@@ -45,7 +45,7 @@ module od_fetch
   output tcm_req_t            biu_req_o,
   input  tcm_rsp_t            biu_rsp_i,
   output logic                biu_flush_o,
-  // PMP check of the line in F2
+  // PMP check of the line in F1 (same cycle)
   output logic [31:0]         pmp_addr_o,
   input  logic [1:0]          pmp_fault_i,
   // fetch line to the align unit (F2), and the fetch-queue occupancy it returns
@@ -70,9 +70,11 @@ module od_fetch
 
   // Bus interface unit, PMP, fetch queue and the line to the align unit:
   // A pc in the DTCMs or the peripheral region gives a line with line_fault_o and zero data.
-  // PMP: the line in F2 is checked (pmp_addr_o, pmp_fault_i: one bit per 4-byte half, from the
-  // PMP unit in the same cycle); the line faults when a half it presents (from the fetch pc to
-  // line_last_o) is denied. Such a line is never filled into the loop buffer.
+  // PMP: the line is checked in F1 (pmp_addr_o, pmp_fault_i: one bit per 4-byte half, from the
+  // PMP unit in the same cycle) and the result registered; in F2 the line faults when a half
+  // it presents (from the fetch pc to line_last_o) is denied. Fill eligibility is decided in F1
+  // and registered: an ITCM line that missed the loop buffer with no denied half at or after
+  // the fetch pc; no ITCM data reaches the F1 request through it.
   // Fetch queue: F1 requests only when fq_count_i plus the line in F2 leaves room for one more.
   // Start: the first request, for boot_addr_i, goes out one cycle after fetch_enable_i is seen.
   // Line to the align unit: halfwords from line_pc_o's offset to line_last_o are valid;
@@ -140,6 +142,11 @@ module od_fetch
   // F2 prediction
   logic               f2_fault;
   logic               f2_pmp_fault;
+  logic [1:0]         f2_pmp_q;       // PMP result of the F1 check, per 4-byte half
+  logic               f1_fill_ok;
+  logic               f2_fill_ok_q;   // the F2 line may be filled into the loop buffer
+  logic               lp_f2_upper;    // the loop end is the upper half of a straddler
+  logic [FETCH_HALFWORDS-1:0] f2_hw32;
   logic [HwIdxW-1:0]  f2_first;
   logic [BtbWays-1:0] f2_way_taken;   // way predicts a taken branch at or after the fetch pc
   logic [BtbWays-1:0] f2_way_sel;     // one-hot: the first of them in the line
@@ -215,6 +222,9 @@ module od_fetch
   // The loop-buffer lookup does not depend on the grant, so the hit can gate the request.
   assign lb_lookup_valid_o = f1_active && f1_in_itcm;
   assign lb_lookup_line_o  = f1_pc[31:LineOffW];
+  assign pmp_addr_o        = {f1_pc[31:LineOffW], {LineOffW{1'b0}}};
+  assign f1_fill_ok        = f1_in_itcm && !lb_hit_i &&
+                             !((pmp_fault_i[0] && !f1_pc[LineOffW-1]) || pmp_fault_i[1]);
   assign lb_advance_o      = f1_advance;
   assign f1_seq_pc  = {f1_pc[31:LineOffW] + 1'b1, {(LineOffW - 1) {1'b0}}};
 
@@ -285,8 +295,15 @@ module od_fetch
     .f2_back_off_o   (lp_f2_back_off),
     .f2_first_off_o  (lp_f2_first_off),
     .f2_target_o     (lp_f2_target),
-    .f2_active_o     (lp_f2_active)
+    .f2_active_o     (lp_f2_active),
+    .f2_back_upper_o (lp_f2_upper),
+    .f2_learn_i      (f2_live && !f2_fault && (f2_pmp_q == '0)),
+    .f2_hw32_i       (f2_hw32)
   );
+
+  for (genvar h = 0; h < FETCH_HALFWORDS; h++) begin : gen_hw32
+    assign f2_hw32[h] = (f2_data[16*h+:2] == 2'b11);
+  end
 
   // ------------------------------------------------------------------------------------------
   // F1: next pc. Sources in priority order; the hardware-loop back edge (loop start when the
@@ -378,7 +395,10 @@ module od_fetch
   // overrides it, and a straddling last instruction is fetched sequentially instead.
   assign lp_btb_first = f2_btb_taken && lp_f2_hit && (f2_sel_last < lp_f2_first_off);
   assign lp_use_back  = f2_live && lp_f2_hit && lp_f2_back && !lp_btb_first;
-  assign lp_is32      = (f2_data[16*lp_f2_back_off+:2] == 2'b11) && !f2_fault;
+  // The upper half of a straddler ends the instruction where it is; otherwise the length of
+  // the instruction at the loop end comes from the line data (into the queue and the F2
+  // correction only: F1 does not see it).
+  assign lp_is32      = f2_hw32[lp_f2_back_off] && !f2_fault && !lp_f2_upper;
   assign lp_cancel    = lp_use_back && lp_is32 && (lp_f2_back_off == HwIdxW'(FETCH_HALFWORDS - 1));
   assign lp_take      = lp_use_back && !lp_cancel;
   assign lp_accept    = f2_live && lp_f2_hit && !lp_btb_first &&
@@ -399,9 +419,8 @@ module od_fetch
   end
 
   // The PMP fault does not feed the prediction above: it only marks the line.
-  assign pmp_addr_o     = {f2_pc_q[31:LineOffW], {LineOffW{1'b0}}};
-  assign f2_pmp_fault   = (pmp_fault_i[0] && !f2_first[HwIdxW-1]) ||
-                          (pmp_fault_i[1] && line_last_o[HwIdxW-1]);
+  assign f2_pmp_fault   = (f2_pmp_q[0] && !f2_first[HwIdxW-1]) ||
+                          (f2_pmp_q[1] && line_last_o[HwIdxW-1]);
   assign line_valid_o   = f2_live;
   assign line_pc_o      = {f2_pc_q, 1'b0};
   assign line_data_o    = (f2_fault || f2_pmp_fault) ? '0 : f2_data;
@@ -409,9 +428,7 @@ module od_fetch
   assign line_taken_o   = f2_taken || lp_take;
   assign line_loop_o    = lp_take;
   assign line_target_o  = lp_take ? {lp_f2_target, 1'b0} : {f2_target, 1'b0};
-  assign line_itcm_o    = f2_live && !f2_oor_q && !f2_lb_q && !f2_axi_q && !f2_pmp_fault &&
-                          itcm_rsp_i.rvalid &&
-                          !itcm_rsp_i.err;
+  assign line_itcm_o    = f2_valid_q && f2_fill_ok_q && itcm_rsp_i.rvalid && !itcm_rsp_i.err;
   assign line_in_loop_o = lp_f2_active;
 
   // ------------------------------------------------------------------------------------------
@@ -471,6 +488,8 @@ module od_fetch
       f2_oor_q        <= !f1_in_itcm && !f1_in_axi;
       f2_axi_q        <= f1_in_axi;
       f2_lb_q         <= f1_in_itcm && lb_hit_i;
+      f2_pmp_q        <= pmp_fault_i;
+      f2_fill_ok_q    <= f1_fill_ok;
       f2_pc_q         <= f1_pc;
       f2_nopred_q     <= f1_nopred;
       f2_btb_hit_q    <= btb_hit;
@@ -536,6 +555,13 @@ module od_fetch
   // A loop-buffer hit makes no ITCM request.
   a_lb_hit_no_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(lb_hit_i && itcm_req_o.req)));
+  // Fill protocol: only an ITCM line read after a loop-buffer miss is offered for a fill, and
+  // never one with a denied half that it presents.
+  a_fill_itcm_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!line_itcm_o || (!f2_lb_q && !f2_axi_q && !f2_oor_q)));
+  a_fill_no_pmp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!line_itcm_o || !f2_pmp_fault));
   // The fetch queue never overflows: a line is presented only when an entry is free.
   a_fq_space :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

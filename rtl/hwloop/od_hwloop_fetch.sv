@@ -12,6 +12,9 @@
 // before the loop end, a last instruction that straddles the line) leaves the counts unchanged;
 // the back end resolves such back edges itself and restores the counts with its redirect.
 // f1_nopred_i (the first line after a redirect with no_pred) finds no loop end in the line.
+// The length of each loop's last instruction is recorded from the line data in F2 (kept over
+// a restore of the same loop): a recorded 32-bit last instruction that straddles two lines
+// ends the body at offset 0 of the next line (f2_back_upper_o), so its back edge is free.
 // Latency: F1 combinational (one compare per loop), F2 registered.
 module od_hwloop_fetch
   import od_pkg::*;
@@ -40,7 +43,12 @@ module od_hwloop_fetch
   output logic [HwIdxW-1:0]   f2_back_off_o,      // halfword of the instruction taking it
   output logic [HwIdxW-1:0]   f2_first_off_o,     // halfword of the first loop end reached
   output logic [31:1]         f2_target_o,        // loop start
-  output logic                f2_active_o         // a loop was active when the line was fetched
+  output logic                f2_active_o,        // a loop was active when the line was fetched
+  output logic                f2_back_upper_o,    // ... taken by the upper half of a 32-bit
+                                                  // instruction begun in the previous line
+  // F2: line data for the loop-end length record
+  input  logic                f2_learn_i,         // the F2 line's data is valid and allowed
+  input  logic [FETCH_HALFWORDS-1:0] f2_hw32_i    // halfword starts a 32-bit instruction
 );
 
   // ------------------------------------------------------------------------------------------
@@ -57,6 +65,14 @@ module od_hwloop_fetch
   logic [HwIdxW-1:0]            f1_first_off;
   logic [NUM_HWLOOPS-1:0][31:0] f1_count;
   logic                         f1_active;
+  logic                         f1_back_upper;
+  logic [NUM_HWLOOPS-1:0]       upper;      // the loop end is the upper half of a straddler
+  logic [31:LineOffW]           end_line [NUM_HWLOOPS];
+  logic [NUM_HWLOOPS-1:0]       has_last;   // the F1 line holds the loop's last instruction
+  // loop-end length record
+  logic [NUM_HWLOOPS-1:0]       rec32_q;    // the last instruction is 32-bit
+  logic [NUM_HWLOOPS-1:0]       rec32_d;
+  logic [31:LineOffW]           next_line_q [NUM_HWLOOPS];  // line after the last instruction's
   // F2 registers
   logic                         f2_hit_q;
   logic                         f2_back_q;
@@ -65,6 +81,9 @@ module od_hwloop_fetch
   logic [31:1]                  f2_target_q;
   logic                         f2_active_q;
   logic [NUM_HWLOOPS-1:0][31:0] f2_count_q;
+  logic                         f2_back_upper_q;
+  logic [NUM_HWLOOPS-1:0]       f2_has_last_q;
+  logic [HwIdxW-1:0]            f2_last_off_q [NUM_HWLOOPS];
 
   // ------------------------------------------------------------------------------------------
   // F1: loop ends of the line. The counts are those after the F2 line's own step; when the F2
@@ -81,11 +100,17 @@ module od_hwloop_fetch
     end
   end
 
+  // The loop end as fetch sees it: the last instruction's halfword, or offset 0 of the next
+  // line for a recorded 32-bit last instruction in the last halfword of its line (not in the
+  // cycle of a restore, whose state has no precomputed next line yet).
   for (genvar i = 0; i < NUM_HWLOOPS; i++) begin : gen_end
-    assign end_off[i] = eff[i].last[LineOffW-1:1];
-    assign end_in[i]  = !f1_nopred_i && (eff[i].count != '0) &&
-                        (eff[i].last[31:LineOffW] == f1_line_i) &&
-                        (end_off[i] >= f1_first_i);
+    assign upper[i]    = !restore_i && rec32_q[i] &&
+                         (eff[i].last[LineOffW-1:1] == HwIdxW'(FETCH_HALFWORDS - 1));
+    assign end_line[i] = upper[i] ? next_line_q[i] : eff[i].last[31:LineOffW];
+    assign end_off[i]  = upper[i] ? '0 : eff[i].last[LineOffW-1:1];
+    assign end_in[i]   = !f1_nopred_i && (eff[i].count != '0) && (end_line[i] == f1_line_i) &&
+                         (end_off[i] >= f1_first_i);
+    assign has_last[i] = (eff[i].last[31:LineOffW] == f1_line_i);
   end
 
   // Address order; loop 0 first when both end on the same instruction.
@@ -102,6 +127,7 @@ module od_hwloop_fetch
     f1_back_o    = 1'b0;
     f1_target_o  = '0;
     f1_back_off  = '0;
+    f1_back_upper = 1'b0;
     f1_first_off = end_off[first];
     for (int unsigned n = 0; n < NUM_HWLOOPS; n++) begin
       logic       i;
@@ -120,6 +146,7 @@ module od_hwloop_fetch
           f1_back_o   = 1'b1;
           f1_target_o = st.target;
           f1_back_off = end_off[i];
+          f1_back_upper = upper[i];
         end
       end
     end
@@ -139,6 +166,20 @@ module od_hwloop_fetch
   assign f2_first_off_o = f2_first_off_q;
   assign f2_target_o    = f2_target_q;
   assign f2_active_o    = f2_active_q;
+  assign f2_back_upper_o = f2_back_upper_q;
+
+  // Length record: learned from the data of a line holding the last instruction; a restore
+  // keeps it only for an unchanged last instruction.
+  always_comb begin
+    rec32_d = rec32_q;
+    for (int unsigned i = 0; i < NUM_HWLOOPS; i++) begin
+      if (restore_i) begin
+        rec32_d[i] = rec32_q[i] && (restore_state_i[i].last == spec_q[i].last);
+      end else if (f2_learn_i && f2_has_last_q[i]) begin
+        rec32_d[i] = f2_hw32_i[f2_last_off_q[i]];
+      end
+    end
+  end
 
   always_comb begin
     spec_d = spec_q;
@@ -155,8 +196,10 @@ module od_hwloop_fetch
     if (!rst_ni) begin
       spec_q   <= '0;
       f2_hit_q <= 1'b0;
+      rec32_q  <= '0;
     end else begin
-      spec_q <= spec_d;
+      spec_q  <= spec_d;
+      rec32_q <= rec32_d;
       if (f1_advance_i) begin
         f2_hit_q <= f1_hit;
       end
@@ -171,6 +214,21 @@ module od_hwloop_fetch
       f2_target_q    <= f1_target_o;
       f2_active_q    <= f1_active;
       f2_count_q     <= f1_count;
+      f2_back_upper_q <= f1_back_upper;
+      f2_has_last_q  <= has_last;
+      for (int unsigned i = 0; i < NUM_HWLOOPS; i++) begin
+        f2_last_off_q[i] <= eff[i].last[LineOffW-1:1];
+      end
+    end
+  end
+
+  // The line after each loop's last instruction, computed when the loop state is loaded, so
+  // that F1 compares flops only.
+  always_ff @(posedge clk_i) begin
+    if (restore_i) begin
+      for (int unsigned i = 0; i < NUM_HWLOOPS; i++) begin
+        next_line_q[i] <= restore_state_i[i].last[31:LineOffW] + 1'b1;
+      end
     end
   end
 
