@@ -21,6 +21,14 @@ space     := $(subst ,, )
 
 cfg_sel_npu-control := 0
 cfg_sel_sensor-hub  := 1
+# Simulation variants CONFIG-asap7: the configuration with the TCMs on the simulation models
+# of the ASAP7 RAM macros (OD_TECH_ASAP7), for the tests that tests.list names with such a
+# configuration; their programs are those of CONFIG, loaded through the AXI slave.
+SIM_VARIANTS               := $(CONFIGS) npu-control-asap7 sensor-hub-asap7
+cfg_sel_npu-control-asap7  := 0
+cfg_sel_sensor-hub-asap7   := 1
+sim_defs_npu-control-asap7 := -DOD_TECH_ASAP7 -f rtl/common/tech/od_tech_asap7.f
+sim_defs_sensor-hub-asap7  := -DOD_TECH_ASAP7 -f rtl/common/tech/od_tech_asap7.f
 top_npu-control     := od_top
 top_sensor-hub      := od_top_sensor_hub
 
@@ -51,11 +59,11 @@ sim_bin = $(BUILD_DIR)/sim/$(1)/Vod_tb_top
 define SIM_RULE
 $(call sim_bin,$(1)): $(RTL_DEPS) $(DV_DEPS) $(TB_CC) lint/verilator.vlt
 	@mkdir -p $(BUILD_DIR)/sim/$(1)
-	$(VERILATOR) $(VERILATOR_FLAGS) -GCfgSel=$(cfg_sel_$(1)) $(RTL_INC) $(DV_INC) \
-	  -f $(RTL_F) $(DV_SV) $(abspath $(TB_CC)) --Mdir $(BUILD_DIR)/sim/$(1) -o Vod_tb_top \
+	$(VERILATOR) $(VERILATOR_FLAGS) -GCfgSel=$(cfg_sel_$(1)) $(sim_defs_$(1)) $(RTL_INC) \
+	  $(DV_INC) -f $(RTL_F) $(DV_SV) $(abspath $(TB_CC)) --Mdir $(BUILD_DIR)/sim/$(1) -o Vod_tb_top \
 	  > $(BUILD_DIR)/sim/$(1)/build.log 2>&1 || (tail -40 $(BUILD_DIR)/sim/$(1)/build.log; false)
 endef
-$(foreach c,$(CONFIGS),$(eval $(call SIM_RULE,$(c))))
+$(foreach c,$(SIM_VARIANTS),$(eval $(call SIM_RULE,$(c))))
 
 # ---------------------------------------------------------------------------------------------
 # Programs: dv/tests/cases/NAME.S or NAME.c, linked per configuration
@@ -93,7 +101,8 @@ $(BUILD_DIR)/sw/gen/random_%.S: dv/scripts/gen_random.py
 	  --seed $(word 2,$(subst _, ,$*)) --count $(RANDOM_COUNT) -o $@
 
 TEST_ELFS = $(shell awk '!/^\#/ && NF {n = split($$2, c, ","); \
-  for (i = 1; i <= n; i++) print "$(BUILD_DIR)/sw/" c[i] "/" $$1 ".elf"}' $(TESTS_LIST))
+  for (i = 1; i <= n; i++) {sub(/-asap7$$/, "", c[i]); \
+  print "$(BUILD_DIR)/sw/" c[i] "/" $$1 ".elf"}}' $(TESTS_LIST))
 RANDOM_ELFS = $(foreach c,$(CONFIGS),$(foreach s,$(RANDOM_STREAMS),\
   $(BUILD_DIR)/sw/$(c)/random_$(s).elf))
 
@@ -149,7 +158,7 @@ PROG ?= $(BUILD_DIR)/sw/$(CONFIG)/alu_reg.elf
 sim: $(call sim_bin,$(CONFIG)) $(PROG)
 	$(call sim_bin,$(CONFIG)) $(SIM_ARGS) +elf=$(PROG) $(SIM_PLUSARGS)
 
-test: $(foreach c,$(CONFIGS),$(call sim_bin,$(c))) $(TEST_ELFS) $(RANDOM_ELFS) $(UNIT_BINS) \
+test: $(foreach c,$(SIM_VARIANTS),$(call sim_bin,$(c))) $(TEST_ELFS) $(RANDOM_ELFS) $(UNIT_BINS) \
     $(FPU_VECTORS)
 	$(PYTHON) dv/scripts/run_tests.py --build-dir $(BUILD_DIR) --list $(TESTS_LIST) \
 	  --units $(UNIT_LIST) --random "$(RANDOM_STREAMS)"

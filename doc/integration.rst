@@ -187,9 +187,10 @@ Boot sequence
 #. The start-up code (``sw/crt0.S``) sets ``mtvec``, ``sp``, ``gp``, clears ``.bss`` and calls
    ``main``.
 
-Until the AXI slave is built, a testbench loads the TCMs through the backdoor: the array
-``mem_q`` of each ``od_ram_1p``, where bank b word w holds the TCM's 64-bit word w x banks + b
-(``u_itcm.gen_bank[b].u_ram.mem_q`` and the same for ``u_xdtcm`` and ``u_ydtcm``).
+With the behavioural RAM model a testbench may load the TCMs through the backdoor instead,
+while reset holds the core: the array ``mem_q`` of each ``od_ram_1p``, where bank b word w
+holds the TCM's 64-bit word w x banks + b (``u_itcm.gen_bank[b].u_ram.mem_q`` and the same for
+``u_xdtcm`` and ``u_ydtcm``). The ASAP7 macro mapping has no backdoor.
 
 Interrupt wiring
 ================
@@ -322,20 +323,28 @@ Tightly coupled memories
 
 Each ``od_tcm`` arbitrates its banks from flops only. The core's side drives
 ``core_claim_i`` (the banks it may request this cycle, from its flops, a superset of the
-bank it requests) and reads ``core_refuse_o`` (a flop per bank: the slave's forced slot, in
-which a core request to that bank is refused). A core that honours ``core_refuse_o`` never
-sees ``gnt`` = 0 and sets ``CoreHonoursRefuse`` = 1 so that an assertion checks it. In this
+bank it requests) and reads ``core_refuse_o`` (a flop per bank: a refused cycle, either the
+slave's forced slot or the write cycle of a sub-word read-merge-write, in which a core
+request to that bank is refused). A core that honours ``core_refuse_o`` never sees
+``gnt`` = 0 and sets ``CoreHonoursRefuse`` = 1 so that an assertion checks it. In this
 release ``od_top`` drives each claim with the bank the core's request addresses and sets
 ``CoreHonoursRefuse`` = 0: the core holds a refused request on ``gnt``.
-``Cfg.slv_starve_limit`` must be at least 2 (elaboration check: with less, the forced slots
-of the X and Y DTCMs can refuse a dual X/Y load in every cycle).
+``Cfg.slv_starve_limit`` must be at least 3 (elaboration check: with less, the refused
+cycles of the X and Y DTCMs can refuse a dual X/Y load in every cycle). Each 64-bit TCM word
+carries 14 check bits, written as zeros and reserved for SECDED; the RAM contents are not
+initialized by hardware.
 
 RAM technology wrapper
 ======================
 
 Every RAM is an ``od_ram_1p`` (one port) or ``od_ram_2p`` (one read, one write port):
-synchronous, byte-enable write, read data in the next cycle, no reset of the contents. The
-rest of the design never names a library cell. The behavioural model is used for simulation
-and for lint. The ASAP7 mapping (``TechAsap7`` or ``OD_TECH_ASAP7``) is not yet written:
-selecting it stops elaboration. It has to build each 64-bit bank with byte writes from the
-platform's one-port macros, which have no write mask.
+synchronous, read data in the next cycle and only then (unknown in every other cycle), no
+reset of the contents. ``od_ram_1p`` words are lanes, each with its check bits, written whole
+(the platform's macros have no write mask; a sub-lane write is a read-merge-write of the
+user, as in ``od_tcm``). The rest of the design never names a library cell. The behavioural
+model is used for simulation and for lint. Defining ``OD_TECH_ASAP7`` selects the ASAP7
+mapping, which chooses the macros by depth: ``fakeram7_2048x39`` for the 64 KB TCMs,
+``fakeram7_256x32`` for the data and ``fakeram_512x8`` for the check bits of the smaller
+ones. ``syn/flow.mk`` defines it and lists the three macros' LEF and Liberty views; the
+macros' simulation models are ``rtl/common/tech/od_tech_asap7.f``, for simulation only. With
+the mapping the TCMs have no backdoor: load programs through the AXI slave port.

@@ -353,6 +353,12 @@ Data hazards and interlocks
      - E1 stalls only on registered state: a divide or FDIV.S/FSQRT.S in E1 that has not
        finished, a registered DTCM refusal, or an access outside the TCMs waiting at W. D
        issues nothing while E1 stalls
+   * - sub-word store drain (byte or halfword, or any store that covers a 32-bit lane only
+       in part)
+     - a read-merge-write: the bank is read in the drain cycle and written in the next, a
+       refused cycle on that bank (``core_refuse_o``): a load in E1 whose claimed banks
+       include it stalls 1 cycle, a fetch to an ITCM bank in it waits 1 cycle. A 32-bit or
+       64-bit store writes in its drain cycle
    * - CSR side effects
      - CSR reads and writes are performed at W; writes to the CSRs listed above flush and
        refetch
@@ -578,7 +584,9 @@ keeps the slave off a bank, except in the slave's forced slot. A counter per ban
 consecutive cycles in which the slave requests the bank and is refused; when it reaches
 ``Cfg.slv_starve_limit`` (8 in both shipped configurations) the next cycle is the slave's
 forced slot on that bank, announced on ``core_refuse_o`` from a flop, and the counter clears.
-In this release the core's claim is the bank it addresses in that cycle.
+A write that covers a 32-bit lane only in part is a read-merge-write whose second cycle takes
+the bank (also announced on ``core_refuse_o``). In this release the core's claim is the bank
+it addresses in that cycle.
 
 .. list-table::
    :header-rows: 1
@@ -587,12 +595,17 @@ In this release the core's claim is the bank it addresses in that cycle.
    * - Quantity
      - Value
    * - slave grant guarantee, per bank
-     - at least 1 cycle in every ``slv_starve_limit`` + 1 = 9
+     - at least 1 cycle in every ``slv_starve_limit`` + 1 = 9; in every
+       ``slv_starve_limit`` + 2 = 10 when a core sub-word store's write cycle falls on the
+       forced slot (the forced slot follows it)
    * - slave grant on an unclaimed bank
-     - in the request cycle
-   * - cycles refused to the core, per bank
+     - in the request cycle, unless it is a read-merge-write's write cycle
+   * - slave beat with a lane written in part (narrow or strobed beat)
+     - 2 bank cycles: the next beat to the same bank waits 1 cycle
+   * - cycles refused to the core by the slave, per bank
      - at most 1 in 9 cycles (the forced slot), and only after the core has claimed the bank
-       8 consecutive cycles while the slave waited
+       8 consecutive cycles while the slave waited; 2 in 10 when the forced beat writes a lane
+       in part
    * - claimed and unused bank cycle
      - idle: not given to the slave, counted as a refusal
    * - effect of a refused cycle

@@ -1,7 +1,8 @@
 # Settings of the stock OpenROAD flow (OpenROAD-flow-scripts) for the Omaha-DSP core complex on
 # ASAP7, shared by both configurations. The Makefile passes OD_ROOT (the repository), OD_TOP
-# (od_top or od_top_sensor_hub), OD_NICKNAME and OD_VERILOG_FILES (the file list of rtl/od_top.f
-# with the ASAP7 RAM macro model left out: the flow takes the macro from its Liberty view).
+# (od_top or od_top_sensor_hub), OD_NICKNAME and OD_VERILOG_FILES (the file list of rtl/od_top.f,
+# which leaves out the simulation models of the ASAP7 RAM macros in rtl/common/tech: the flow
+# takes the macros from their Liberty and LEF views).
 export PLATFORM               = asap7
 export DESIGN_NAME            = $(OD_TOP)
 export DESIGN_NICKNAME        = $(OD_NICKNAME)
@@ -9,7 +10,10 @@ export DESIGN_NICKNAME        = $(OD_NICKNAME)
 export SYNTH_HDL_FRONTEND     = slang
 export VERILOG_FILES          = $(OD_VERILOG_FILES)
 export VERILOG_INCLUDE_DIRS   = $(OD_ROOT)/rtl/pkg
-# The TCM banks map onto fakeram_512x8 macros through the RAM technology wrapper.
+# The TCM banks map onto the platform's RAM macros through the RAM technology wrapper
+# (od_ram_1p), which chooses the macro by bank depth: fakeram7_2048x39 (32 data and 7 check
+# bits per lane) for the 64 KB TCMs of npu-control; fakeram7_256x32 for the data and
+# fakeram_512x8 for the check bits of the smaller sensor-hub TCMs.
 export VERILOG_DEFINES        = -D OD_TECH_ASAP7
 export SDC_FILE               = $(OD_ROOT)/syn/od_top.sdc
 
@@ -28,8 +32,9 @@ export ADDER_MAP_FILE         =
 # core_period in od_top.sdc (ps).
 export ABC_CLOCK_PERIOD_IN_PS = 2500
 
-export ADDITIONAL_LEFS        = $(PLATFORM_DIR)/lef/fakeram_512x8.lef
-export ADDITIONAL_LIBS        = $(PLATFORM_DIR)/lib/NLDM/fakeram_512x8.lib
+OD_RAM_MACROS                 = fakeram7_2048x39 fakeram7_256x32 fakeram_512x8
+export ADDITIONAL_LEFS        = $(foreach m,$(OD_RAM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS        = $(foreach m,$(OD_RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 
 # Slow corner for setup, fast corner for hold.
 export CORNER                 = WC

@@ -41,80 +41,152 @@ Interfaces
      - Protocol
    * - ``core_req_i`` / ``core_rsp_o``
      - ``od_tcm_req_t`` / ``od_tcm_rsp_t``: ``rvalid``/``rdata`` one cycle after a granted
-       read; an in-range write returns no ``rvalid``. ``gnt`` is combinational in the
-       request cycle and is 0 only for a request to a bank in its forced slot, which a core
-       that reads ``core_refuse_o`` never makes
+       read; ``rdata`` is 0 in every cycle without ``rvalid``; a write returns no ``rvalid``.
+       ``gnt`` is combinational in the request cycle and is 0 only for a request to a bank in
+       a refused cycle, which a core that reads ``core_refuse_o`` never makes
    * - ``core_claim_i``
      - ``Cfg.tcm_banks`` bits from the core's flops: the banks the core may request this
        cycle, a superset of the bank it requests (checked by an assertion). The slave is
        kept off a claimed bank outside its forced slot
    * - ``core_refuse_o``
-     - ``Cfg.tcm_banks`` bits, each the output of a flop: bit b high marks the slave's forced
-       slot on bank b in this cycle; a core request to bank b is refused in it (``gnt`` = 0)
+     - ``Cfg.tcm_banks`` bits, each the output of a flop: bit b high marks a refused cycle on
+       bank b (the slave's forced slot, or the write cycle of a read-merge-write), decided at
+       the end of the previous cycle; a core request to bank b is refused in it (``gnt`` = 0)
    * - ``slv_req_i`` / ``slv_rsp_o``
      - same protocol as the core port; ``gnt`` depends on the slave's request,
-       ``core_claim_i`` and the forced-slot flops only, never on ``core_req_i``; a refused
+       ``core_claim_i`` and the refused-cycle flops only, never on ``core_req_i``; a refused
        slave holds its request
    * - out of range
      - a request outside [Base, Base + Bytes) is granted at once, changes nothing and returns
        ``rvalid`` = 1, ``err`` = 1, ``rdata`` = 0 one cycle later
    * - backdoor
-     - ``gen_bank[b].u_ram.mem_q``: bank b word w holds the TCM's 64-bit word w x banks + b
+     - behavioural RAM model only: ``gen_bank[b].u_ram.mem_q`` holds the data (bank b word w
+       is the TCM's 64-bit word w x banks + b) and ``gen_bank[b].u_ram.check_q`` the check
+       bits. The ASAP7 macro mapping has no backdoor
    * - ``CoreHonoursRefuse``
-     - parameter, 1 by default: an assertion checks that the core never requests a bank in
-       its forced slot. 0 for a core that holds a refused request on ``gnt`` instead
+     - parameter, 1 by default: an assertion checks that the core never requests a bank in a
+       refused cycle. 0 for a core that holds a refused request on ``gnt`` instead
 
 In this release ``od_top`` ties each TCM's ``core_claim_i`` to the bank that ``core_req_i``
-addresses and sets ``CoreHonoursRefuse`` to 0: the core learns of a forced slot from ``gnt``
-as before. A core that drives the claim from its flops and reads ``core_refuse_o`` never
-needs the combinational ``gnt``.
+addresses and sets ``CoreHonoursRefuse`` to 0: the core learns of a refused cycle from
+``gnt``. A core that drives the claim from its flops and reads ``core_refuse_o`` never needs
+the combinational ``gnt``.
+
+Words, lanes and check bits
+===========================
+
+A bank word is 64 data bits in two 32-bit lanes, each with 7 check bits beside it (the width
+of a SECDED code over 32 bits). In this release every write of a lane writes its check bits
+as zeros; they are reserved for SECDED and never read. A lane is always written whole: the
+platform's macros have no write mask.
+
+- A write whose byte enables cover each lane fully or not at all (a 32-bit or 64-bit store,
+  a full AXI beat) writes the covered lanes in its grant cycle.
+- A write with a lane partly covered (a byte or halfword store, a narrow or strobed AXI
+  beat) is a read-merge-write: the word is read in the grant cycle, and in the next cycle
+  the read data, with the enabled bytes replaced, is written to the touched lanes. That
+  write cycle takes the bank: neither port is granted it, and ``core_refuse_o`` announces it
+  from a flop set in the grant cycle, so the core never sees a late refusal.
+- The bank takes no access between the read and the write of a merge, so no write is ever
+  pending on a word that another access reads: no bypass is needed. The merge uses the RAM's
+  read data in the one cycle it is valid.
 
 Arbitration
 ===========
 
 Per bank b, every cycle, from flops only:
 
-- The slave is granted bank b when it requests b and either ``core_claim_i[b]`` is 0 or this
-  cycle is its forced slot on b (``core_refuse_o[b]`` = 1).
-- The core is granted every request except one to a bank in its forced slot.
+- In the write cycle of a read-merge-write the bank takes that write and nothing else.
+- Otherwise the slave is granted bank b when it requests b and either ``core_claim_i[b]`` is
+  0 or this cycle is its forced slot on b.
+- The core is granted every request except one to a bank in a refused cycle.
 - A counter counts the consecutive cycles in which the slave requests bank b and is refused;
-  a grant, or a cycle in which the slave does not request b, clears it. When the
-  ``Cfg.slv_starve_limit``-th consecutive refusal happens, a flop sets ``core_refuse_o[b]``
-  for the next cycle: the forced slot. The slave is therefore refused at most
-  ``slv_starve_limit`` consecutive cycles and granted in the next one.
+  a grant, or a cycle in which the slave does not request b, clears it, and the write cycle
+  of the slave's own read-merge-write does not count. The cycle after the
+  ``Cfg.slv_starve_limit``-th refusal is the forced slot. If that cycle is the write cycle of
+  a core read-merge-write granted in the previous cycle, the write takes the bank and the
+  next cycle is the forced slot. The slave is therefore refused at most
+  ``slv_starve_limit`` + 1 consecutive cycles (``slv_starve_limit`` without a core sub-word
+  write at the limit) and granted in the next one.
 - The claim is conservative: a cycle in which the core claims b and does not request it is
   not given to the slave (the bank stays idle), and counts as a refusal.
 
 Both ports are granted in the same cycle when they use different banks. The SymbiYosys proof
 (``dv/formal/od_tcm.sby``, ``make formal``) proves, with the core's side of the contract
-assumed (the claim covers the requested bank; no request to a bank in its forced slot): one
-grant per bank, the core granted outside the forced slot and refused in it,
-``core_refuse_o`` equal to the decision registered from the slave's refused cycles, the
-slave's grant a function of its request, the claim and the forced slot only, and the slave's
-bound. The same properties are concurrent assertions in ``od_tcm`` and run in every
-simulation.
+assumed (the claim covers the requested bank; no request to a bank in a refused cycle): one
+grant per bank and none in a merge's write cycle, the core granted outside refused cycles and
+refused in them, ``core_refuse_o`` equal to the forced slot or write cycle registered from
+the port traffic, the slave's grant a function of its request, the claim and the refused-cycle
+flops only, and the slave's bound. The same properties are concurrent assertions in
+``od_tcm`` and run in every simulation. The merged data is checked by simulation: the AXI
+slave's unit test compares every byte against a model under random strobes, and the top-level
+tests retire every sub-word store and later load against the reference model.
 
-Elaboration check: ``slv_starve_limit`` is at least 2. A dual X/Y load needs an X bank and a
-Y bank in one cycle. A forced slot refuses the core one cycle on a bank and is followed by at
-least ``slv_starve_limit`` cycles without one on that bank. With a limit of 0 or 1 the forced
-slots of the X and Y DTCMs can alternate and refuse the dual load in every cycle; with 2 or
-more, every three consecutive cycles hold one in which neither refuses.
+Elaboration check: ``slv_starve_limit`` is at least 3. A dual X/Y load needs an X bank and a
+Y bank in one cycle. On one bank the slave refuses the core in bursts of at most two cycles
+(a forced slot and, for a sub-word slave write, its write cycle), each followed by at least
+``slv_starve_limit`` cycles without one. With a limit of 2 or less the bursts of the X and Y
+DTCMs can alternate and refuse the dual load in every cycle; with 3 or more, every five
+consecutive cycles hold one in which neither refuses. The write cycles of the core's own
+sub-word stores are left out of this bound: the core chooses when to drain a store. (Without
+read-merge-writes a limit of 2 would do: bursts of one cycle.)
+
+RAM macros
+==========
+
+Each bank is one ``od_ram_1p``; the technology wrapper chooses the macros by depth
+(``OD_TECH_ASAP7``; the behavioural model otherwise):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Configuration
+     - Macros per bank
+     - Per TCM
+   * - npu-control (4096 words)
+     - per lane two ``fakeram7_2048x39`` (32 data and 7 check bits side by side): 4
+     - 8 (24 in all, against 384 ``fakeram_512x8`` before)
+   * - sensor-hub ITCM (512 words)
+     - per lane two ``fakeram7_256x32`` (data) and one ``fakeram_512x8`` (check bits): 6
+     - 12
+   * - sensor-hub DTCM (256 words)
+     - per lane one ``fakeram7_256x32`` and one ``fakeram_512x8`` (half its depth used): 4
+     - 8
+
+In sensor-hub the data of a lane sits in its own 32-bit macros, so a 32-bit store needs no
+merge in either configuration. The macros have no simulation model in the platform; the
+project's models (``rtl/common/tech``) give read data only in the cycle after a read, and the
+behavioural model follows the same read-data contract (X in every other cycle). The
+top-level tests listed with the configurations ``npu-control-asap7`` and
+``sensor-hub-asap7`` run on the macro models, loading the program through the AXI slave.
+The RAM contents are not initialized by hardware: the testbench loads the behavioural arrays
+while reset holds the core, which an initialization sequence after reset would overwrite.
+SECDED will need the check bits of every word written before its first read.
 
 State
 =====
 
-RAM contents (no reset); per bank a starvation counter and the forced-slot flop (reset 0);
-the read-response registers.
+RAM contents (no reset); per bank a starvation counter, the forced-slot, merge and refused
+flops (reset 0) and the merge's address, data and byte enables (no reset, loaded with the
+grant); the read-response registers.
 
 Hazards
 =======
 
-The core's forced slot costs it at most one cycle on that bank (a fetch bubble or an E1
-wait), known from ``core_refuse_o`` at the start of the cycle. The counter guarantees the
-slave progress; it cannot refuse the core more than one cycle in ``slv_starve_limit`` + 1 on
-one bank.
+A refused cycle costs the core at most one cycle on that bank (a fetch bubble or an E1
+wait), known from ``core_refuse_o`` at the start of the cycle. A sub-word store takes its
+bank for two cycles. The counter guarantees the slave progress; without sub-word slave
+writes it cannot refuse the core more than one cycle in ``slv_starve_limit`` + 1 on one bank,
+with them two cycles in ``slv_starve_limit`` + 2.
+
+Timing (standalone synthesis of ``od_tcm`` at npu-control with the macros, Yosys and
+OpenSTA at the slow corner, high-fanout nets buffered, no placement or wires; indicative):
+worst internal path 0.46 ns (a merge flop to a macro address); the merge path from the
+macro's read data to its write data 0.42 ns including the 218 ps macro access; with the core
+address arriving 1.5 ns into the cycle, 0.57 ns of slack remain at the macro enables.
 
 Configuration
 =============
 
-``tcm_banks``, ``slv_starve_limit`` (at least 2), the base and size of each TCM.
+``tcm_banks``, ``slv_starve_limit`` (at least 3), the base and size of each TCM.

@@ -1,4 +1,5 @@
-# od_tcm: bank arbitration, response timing and the slave starvation bound (small sizes).
+# od_tcm: bank arbitration, read-merge-write cycles, response timing and the slave starvation
+# bound (small sizes).
 # Run from the repository root (file paths are relative to it). The engine proves the
 # properties for every reachable state (no depth bound); a failure comes with a trace.
 [options]

@@ -1,16 +1,17 @@
 // od_tcm_fv: formal harness of the od_tcm bank arbitration.
 //
 // Three small TCMs on the same free core and slave requests: 64 bytes in two banks with the
-// npu-control starvation limit, 64 bytes in four banks with a limit of 2 (the smallest
-// allowed), and 32 bytes in one bank with a limit of 3. Each has its own free claim. The
+// npu-control starvation limit, 64 bytes in four banks with a limit of 3 (the smallest
+// allowed), and 32 bytes in one bank with a limit of 4. Each has its own free claim. The
 // core's side of the contract is assumed: the claim covers the bank the core requests, and
-// the core never requests a bank in its refused cycle. The proof covers the assertions
-// written in od_tcm: grant only with a request, rvalid and err exactly one cycle after a
-// granted read or out-of-range request, one grant per bank, the core granted outside the
-// forced slot and refused in it, core_refuse_o equal to the decision registered from the
-// slave's refused cycles, the slave's grant a function of its request, the claim and the
-// forced slot only, and the slave refused at most slv_starve_limit consecutive cycles for a
-// bank while it keeps requesting it. Reset is asserted in the first cycle.
+// the core never requests a bank in a refused cycle. The proof covers the assertions written
+// in od_tcm: grant only with a request, rvalid and err exactly one cycle after a granted read
+// or out-of-range request, one grant per bank and none in a read-merge-write's write cycle,
+// the core granted outside refused cycles and refused in them, core_refuse_o equal to the
+// forced slot or write cycle registered from the port traffic, the slave's grant a function
+// of its request, the claim and the refused-cycle flops only, and the slave refused at most
+// slv_starve_limit + 1 consecutive cycles (its own write cycles not counted) for a bank
+// while it keeps requesting it. Reset is asserted in the first cycle.
 module od_tcm_fv
   import od_pkg::*;
 (
@@ -35,8 +36,8 @@ module od_tcm_fv
   endfunction
 
   localparam od_cfg_t CfgBanks2 = OD_CFG_NPU_CONTROL;
-  localparam od_cfg_t CfgBanks4 = tcm_cfg(4, 2);
-  localparam od_cfg_t CfgBanks1 = tcm_cfg(1, 3);
+  localparam od_cfg_t CfgBanks4 = tcm_cfg(4, 3);
+  localparam od_cfg_t CfgBanks1 = tcm_cfg(1, 4);
 
   // Formal harness only: an initial value marks the first cycle, where reset is assumed.
   /* verilator lint_off PROCASSINIT */

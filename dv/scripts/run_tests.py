@@ -19,6 +19,9 @@ import sys
 import zlib
 
 CONFIGS = ("npu-control", "sensor-hub")
+# Simulation variants of a configuration: the model binary is sim/VARIANT, the programs are
+# those of the configuration (CONFIG-asap7: the TCMs on the ASAP7 RAM macro models).
+VARIANTS = {"npu-control-asap7": "npu-control", "sensor-hub-asap7": "sensor-hub"}
 SIM_TIMEOUT_S = 600
 
 
@@ -34,7 +37,7 @@ def parse_list(path):
                 sys.exit(f"{path}:{lineno}: expected 'name configs qemu expect [plusargs]'")
             configs = text[1].split(",")
             for c in configs:
-                if c not in CONFIGS:
+                if c not in CONFIGS and c not in VARIANTS:
                     sys.exit(f"{path}:{lineno}: unknown configuration {c}")
             plusargs = text[4].split(",") if len(text) == 5 else []
             tests.append((text[0], configs, text[2] == "yes", text[3] == "known-fail",
@@ -92,7 +95,7 @@ def main():
     jobs = []
 
     def add_sim(cfg, name, known, trace, plusargs=()):
-        elf = os.path.join(bdir, "sw", cfg, name + ".elf")
+        elf = os.path.join(bdir, "sw", VARIANTS.get(cfg, cfg), name + ".elf")
         seed = zlib.crc32(f"{name}/{cfg}".encode()) % 1000000 + 1
         cmd = [os.path.join(bdir, "sim", cfg, "Vod_tb_top"), "+verilator+rand+reset+2",
                f"+verilator+seed+{seed}", "+elf=" + elf] + list(plusargs)

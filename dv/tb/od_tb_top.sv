@@ -15,9 +15,10 @@ module od_tb_top #(
   // Plusargs and configuration:
   // Plusargs: +elf=PATH (required), +watchdog=N, +trace=FILE (commit trace),
   // +load=axi: load through the AXI slave port after reset with fetch_enable_i low (default
-  // +load=backdoor), +axi_readback: then read every loaded word back through AXI and check
-  // SLVERR, +axi_traffic=incr|fixed: self-checking DMA bursts into a free TCM region while the
-  // program runs (+axi_traffic_base=HEX, +axi_traffic_bytes=N, +axi_traffic_beats=N,
+  // +load=backdoor; axi with the ASAP7 RAM mapping, which has no backdoor), +axi_readback:
+  // then read every loaded word back through AXI and check SLVERR, +axi_traffic=incr|fixed:
+  // self-checking DMA bursts into a free TCM region while the program runs
+  // (+axi_traffic_base=HEX, +axi_traffic_bytes=N, +axi_traffic_beats=N,
   // +axi_traffic_bank=B), +expect_wrap_conflict: fail unless a slave request met the core at
   // the program's modulo wrap (symbol wrap_ybuf_last). The AXI slave agent answers the master
   // port with the memory window AxiMemBase (AxiMemBytes), loaded from the ELF file; every other
@@ -146,8 +147,12 @@ module od_tb_top #(
   endfunction
 
   // Writes every word the ELF file covers into the RAM models (non-blocking, like the RAM's
-  // own write port, while reset holds the core).
+  // own write port, while reset holds the core). The behavioural RAM model only: with the
+  // ASAP7 macro mapping (OD_TECH_ASAP7) the program is loaded through the AXI slave port.
   task automatic load_program();
+`ifdef OD_TECH_ASAP7
+    $fatal(1, "the ASAP7 RAM mapping has no backdoor: load with +load=axi");
+`else
     logic [63:0] data;
     words_loaded = 0;
     for (int unsigned w = 0; w < ItcmWords; w++) begin
@@ -182,6 +187,7 @@ module od_tb_top #(
       end
     end
     $display("[tb] loaded %0d 64-bit words", words_loaded);
+`endif
   endtask
 
   // Fills the AXI slave agent's memory window from the ELF file.
@@ -451,7 +457,11 @@ module od_tb_top #(
     win_end_pc = od_tb_elf_symbol("bench_window_end");
     wrap_addr = od_tb_elf_symbol("wrap_ybuf_last");
     expect_wrap = $test$plusargs("expect_wrap_conflict");
+`ifdef OD_TECH_ASAP7
+    if (!$value$plusargs("load=%s", load_mode)) load_mode = "axi";
+`else
     if (!$value$plusargs("load=%s", load_mode)) load_mode = "backdoor";
+`endif
     if (load_mode != "backdoor" && load_mode != "axi") $fatal(1, "+load=backdoor|axi");
     $display("[tb] config %s, program %s, tohost %08x, watchdog %0d cycles", cfg_name(), elf_path,
              tohost_addr, watchdog);

@@ -1,18 +1,20 @@
 // od_tcm: tightly coupled memory of Bytes bytes at Base with a core port and a slave port.
 //
 // Cfg.tcm_banks banks of 64-bit words, interleaved on address bit 3: bank b word w holds the
-// TCM's 64-bit word w * banks + b. Each bank is one od_ram_1p (gen_bank[b].u_ram).
+// TCM's 64-bit word w * banks + b. Each bank is one od_ram_1p (gen_bank[b].u_ram) of two
+// 32-bit lanes with 7 check bits each (written as zeros, reserved for SECDED; not read).
 // Ports (od_tcm_req_t / od_tcm_rsp_t): rvalid and rdata follow one cycle after a granted
-// read; an in-range write returns no rvalid; a request outside [Base, Base + Bytes) is
-// granted at once, changes nothing and returns rvalid = 1, err = 1, rdata = 0 a cycle later.
-// Arbitration per bank, from flops only: core_claim_i[b] (from the core's flops, a superset
-// of the banks the core requests) keeps the slave off bank b; core_refuse_o[b] (a flop)
-// marks the slave's forced slot on b, set after Cfg.slv_starve_limit consecutive refused
-// slave cycles. The slave is granted b when it requests b and the core does not claim it or
-// the cycle is a forced slot; the slave's grant never depends on core_req_i. The core is
-// granted every request except one to a bank in its forced slot, which the core does not
-// make: the core never needs the combinational gnt (kept for a requester that holds on it).
-// Both ports are granted in the same cycle when they use different banks.
+// read; a write returns no rvalid; a request outside [Base, Base + Bytes) is granted at once,
+// changes nothing and returns rvalid = 1, err = 1, rdata = 0 a cycle later. A write whose
+// byte enables cover only part of a lane is a read-merge-write: read in the grant cycle,
+// merged word written in the next, in which the bank takes no other access.
+// Arbitration per bank, from flops only: core_claim_i[b] (the banks the core may request,
+// from its flops) keeps the slave off bank b outside the slave's forced slot, set after
+// Cfg.slv_starve_limit consecutive refused slave cycles. core_refuse_o[b] (a flop) marks a
+// cycle in which bank b refuses the core: the forced slot or a read-merge-write's write
+// cycle, both decided in the previous cycle. The core is granted every other request, so a
+// core that reads core_refuse_o never needs the combinational gnt; the slave's grant never
+// depends on core_req_i. Both ports are granted together on different banks.
 module od_tcm
   import od_pkg::*;
 #(
@@ -25,20 +27,20 @@ module od_tcm
   // may request it and holds its request while gnt is 0
   parameter bit CoreHonoursRefuse = 1'b1
 ) (
-  input  logic clk_i,
+  input  logic                     clk_i,
   // the reset also disables the assertions, which sample it synchronously
   /* verilator lint_off SYNCASYNCNET */
-  input  logic rst_ni,
+  input  logic                     rst_ni,
   /* verilator lint_on SYNCASYNCNET */
   // core port (priority): request, response, banks the core may request this cycle (from
   // its flops) and banks refused to the core this cycle (from a flop)
-  input  req_t                      core_req_i,
-  output rsp_t                      core_rsp_o,
+  input  req_t                     core_req_i,
+  output rsp_t                     core_rsp_o,
   input  logic [Cfg.tcm_banks-1:0] core_claim_i,
   output logic [Cfg.tcm_banks-1:0] core_refuse_o,
-  // slave port (AXI slave), granted at the latest after the starvation limit
-  input  req_t slv_req_i,
-  output rsp_t slv_rsp_o
+  // slave port (AXI slave), granted at the latest one cycle after the starvation limit
+  input  req_t                     slv_req_i,
+  output rsp_t                     slv_rsp_o
 );
 
   localparam int unsigned Banks = Cfg.tcm_banks;
@@ -48,8 +50,12 @@ module od_tcm
   localparam int unsigned WordAW = od_clog2(BankWords);
   localparam int unsigned WordLsb = 3 + BankBits;
   localparam int unsigned StarveLimit = Cfg.slv_starve_limit;
-  localparam int unsigned StarveW = od_clog2(StarveLimit + 1);
+  // A core read-merge-write can delay the forced slot by one cycle: one count past the limit.
+  localparam int unsigned StarveW = od_clog2(StarveLimit + 2);
   localparam logic [StarveW-1:0] StarveMax = StarveW'(StarveLimit);
+  localparam int unsigned Lanes = 2;
+  localparam int unsigned LaneBytes = FETCH_BYTES / Lanes;
+  localparam int unsigned CheckW = 7;
 
   // ------------------------------------------------------------------------------------------
   // Parameter checks
@@ -66,20 +72,22 @@ module od_tcm
   if (Bytes < 16 * Banks) begin : gen_bank_words_check
     $fatal(1, "od_tcm: Bytes must hold at least two 64-bit words per bank");
   end
-  // A dual X/Y load needs an X bank and a Y bank in the same cycle. A forced slot refuses the
-  // core one cycle on a bank and is followed by at least slv_starve_limit cycles without one;
-  // with a limit of 0 or 1 the forced slots of the X and Y DTCMs can alternate and refuse
-  // every cycle, so the dual load would never be granted.
-  if (StarveLimit < 2) begin : gen_starve_limit_check
+  // A dual X/Y load needs an X bank and a Y bank in the same cycle. On one bank the core is
+  // refused in bursts of at most two cycles (a forced slot and the write cycle of the slave's
+  // read-merge-write there), each followed by at least slv_starve_limit cycles without one.
+  // With a limit below 3 the bursts of the X and Y DTCMs can alternate and refuse every cycle,
+  // so the dual load would never be granted.
+  if (StarveLimit < 3) begin : gen_starve_limit_check
     $fatal(
         1,
-        "od_tcm: Cfg.slv_starve_limit must be at least 2, or the forced slots of the ",
-        "X and Y DTCMs can alternate and refuse a dual X/Y load in every cycle"
+        "od_tcm: Cfg.slv_starve_limit must be at least 3, or the refused cycles of the X and ",
+        "Y DTCMs (forced slot and read-merge-write) can alternate and refuse a dual X/Y load ",
+        "in every cycle"
     );
   end
 
   // ------------------------------------------------------------------------------------------
-  // Address decode
+  // Address decode; a write is partial when a lane has some but not all byte enables set
   // ------------------------------------------------------------------------------------------
   logic                core_in_range;
   logic                slv_in_range;
@@ -87,6 +95,8 @@ module od_tcm
   logic [BankSelW-1:0] slv_bank;
   logic [  WordAW-1:0] core_word;
   logic [  WordAW-1:0] slv_word;
+  logic                core_partial;
+  logic                slv_partial;
 
   assign core_in_range = od_in_region(core_req_i.addr, Base, Bytes);
   assign slv_in_range  = od_in_region(slv_req_i.addr, Base, Bytes);
@@ -102,80 +112,155 @@ module od_tcm
   assign core_word = core_req_i.addr[WordLsb+:WordAW];
   assign slv_word  = slv_req_i.addr[WordLsb+:WordAW];
 
+  // Lanes touched by byte enables be: any enable set; lanes that need a merge: some but not all.
+  function automatic logic [Lanes-1:0] lanes_touched(input logic [FETCH_BYTES-1:0] be);
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      lanes_touched[l] = (be[l*LaneBytes+:LaneBytes] != '0);
+    end
+  endfunction
+
+  function automatic logic [Lanes-1:0] lanes_partial(input logic [FETCH_BYTES-1:0] be);
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      lanes_partial[l] = (be[l*LaneBytes+:LaneBytes] != '0) && (be[l*LaneBytes+:LaneBytes] != '1);
+    end
+  endfunction
+
+  assign core_partial = core_req_i.we && (lanes_partial(core_req_i.be) != '0);
+  assign slv_partial  = slv_req_i.we && (lanes_partial(slv_req_i.be) != '0);
+
   // ------------------------------------------------------------------------------------------
-  // Bank arbitration
+  // Bank arbitration, read-merge-write and RAMs
   // ------------------------------------------------------------------------------------------
   logic [  Banks-1:0] core_hit;
   logic [  Banks-1:0] slv_hit;
   logic [  Banks-1:0] core_win;
   logic [  Banks-1:0] slv_win;
-  logic [  Banks-1:0] refuse_d;
+  logic [  Banks-1:0] forced_d;
+  logic [  Banks-1:0] forced_q;
+  logic [  Banks-1:0] rmw_d;
+  logic [  Banks-1:0] rmw_q;
+  logic [  Banks-1:0] rmw_slv_q;
   logic [  Banks-1:0] refuse_q;
   logic [StarveW-1:0] starve_q  [Banks];
   logic [StarveW-1:0] starve_d  [Banks];
   logic [FETCH_W-1:0] bank_rdata[Banks];
 
   for (genvar b = 0; b < Banks; b++) begin : gen_bank
-    logic                   ram_req;
-    logic                   ram_we;
-    logic [     WordAW-1:0] ram_addr;
-    logic [    FETCH_W-1:0] ram_wdata;
-    logic [FETCH_BYTES-1:0] ram_be;
+    logic                       ram_req;
+    logic                       ram_we;
+    logic [         WordAW-1:0] ram_addr;
+    logic [        FETCH_W-1:0] ram_wdata;
+    logic [          Lanes-1:0] ram_lane_we;
+    // check bits read back: reserved for SECDED, not read in this release
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [ Lanes * CheckW-1:0] ram_rcheck;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [         WordAW-1:0] rmw_addr_q;
+    logic [        FETCH_W-1:0] rmw_wdata_q;
+    logic [    FETCH_BYTES-1:0] rmw_be_q;
+    logic [        FETCH_W-1:0] rmw_merged;
+    logic                       slv_refused;
 
     assign core_hit[b] = core_req_i.req && core_in_range && (core_bank == BankSelW'(b));
     assign slv_hit[b]  = slv_req_i.req && slv_in_range && (slv_bank == BankSelW'(b));
 
-    // The slave wins when the core does not claim the bank or in its forced slot: both from
-    // flops, so the slave's grant does not wait for the core's late address. The core wins
-    // every request outside the forced slot (its claim covers it, so the slave stays off).
-    assign slv_win[b]  = slv_hit[b] && (!core_claim_i[b] || refuse_q[b]);
+    // The write cycle of a read-merge-write takes the bank. Otherwise the slave wins when the
+    // core does not claim the bank or in its forced slot, both from flops, so the slave's grant
+    // does not wait for the core's late address; the core wins every other request (its claim
+    // covers it, so the slave stays off).
+    assign slv_win[b]  = slv_hit[b] && !rmw_q[b] && (!core_claim_i[b] || forced_q[b]);
     assign core_win[b] = core_hit[b] && !refuse_q[b] && !slv_win[b];
 
-    // Consecutive refused cycles of the slave; cleared by a grant or when the slave leaves
-    // the bank. The cycle after the StarveLimit-th refusal is the slave's forced slot, where
-    // the slave wins, so the counter never passes StarveMax. A cycle the core claims and does
-    // not use also counts: the claim is conservative.
-    assign starve_d[b] = (slv_hit[b] && !slv_win[b]) ? starve_q[b] + 1'b1 : '0;
-    assign refuse_d[b] = (starve_d[b] == StarveMax);
+    // A partial write granted now is read now and written in the next cycle.
+    assign rmw_d[b] = (core_win[b] && core_partial) || (slv_win[b] && slv_partial);
+
+    // Consecutive refused cycles of the slave; cleared by a grant or when the slave leaves the
+    // bank, and not counted in the write cycle of the slave's own read-merge-write. The cycle
+    // after the StarveLimit-th refusal is the forced slot. If it is also the write cycle of a
+    // core read-merge-write, the write takes the bank, the slave's refusal counts once more
+    // and the next cycle is a forced slot again. A cycle the core claims and does not use
+    // also counts: the claim is conservative.
+    assign slv_refused = slv_hit[b] && !slv_win[b] && !(rmw_q[b] && rmw_slv_q[b]);
+    assign starve_d[b] = slv_refused ? starve_q[b] + 1'b1 : '0;
+    assign forced_d[b] = (starve_d[b] >= StarveMax);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        starve_q[b] <= '0;
-        refuse_q[b] <= 1'b0;
+        starve_q[b]  <= '0;
+        forced_q[b]  <= 1'b0;
+        rmw_q[b]     <= 1'b0;
+        rmw_slv_q[b] <= 1'b0;
+        refuse_q[b]  <= 1'b0;
       end else begin
-        starve_q[b] <= starve_d[b];
-        refuse_q[b] <= refuse_d[b];
+        starve_q[b]  <= starve_d[b];
+        forced_q[b]  <= forced_d[b];
+        rmw_q[b]     <= rmw_d[b];
+        rmw_slv_q[b] <= slv_win[b] && slv_partial;
+        refuse_q[b]  <= forced_d[b] || rmw_d[b];
+      end
+    end
+
+    // Address, data and byte enables of the pending merge.
+    always_ff @(posedge clk_i) begin
+      if (rmw_d[b]) begin
+        if (slv_win[b]) begin
+          rmw_addr_q  <= slv_word;
+          rmw_wdata_q <= slv_req_i.wdata;
+          rmw_be_q    <= slv_req_i.be;
+        end else begin
+          rmw_addr_q  <= core_word;
+          rmw_wdata_q <= core_req_i.wdata;
+          rmw_be_q    <= core_req_i.be;
+        end
+      end
+    end
+
+    // The read data of the merge's read cycle is valid in the write cycle: the bank took no
+    // access in between, so no write can be pending on the word and no bypass is needed.
+    always_comb begin
+      for (int unsigned k = 0; k < FETCH_BYTES; k++) begin
+        rmw_merged[8*k+:8] = rmw_be_q[k] ? rmw_wdata_q[8*k+:8] : bank_rdata[b][8*k+:8];
       end
     end
 
     always_comb begin
-      if (slv_win[b]) begin
-        ram_we = slv_req_i.we;
-        ram_addr = slv_word;
-        ram_wdata = slv_req_i.wdata;
-        ram_be = slv_req_i.be;
+      if (rmw_q[b]) begin
+        ram_we      = 1'b1;
+        ram_addr    = rmw_addr_q;
+        ram_wdata   = rmw_merged;
+        ram_lane_we = lanes_touched(rmw_be_q);
+      end else if (slv_win[b]) begin
+        ram_we      = slv_req_i.we && !slv_partial;
+        ram_addr    = slv_word;
+        ram_wdata   = slv_req_i.wdata;
+        ram_lane_we = lanes_touched(slv_req_i.be);
       end else begin
-        ram_we = core_req_i.we;
-        ram_addr = core_word;
-        ram_wdata = core_req_i.wdata;
-        ram_be = core_req_i.be;
+        ram_we      = core_req_i.we && !core_partial;
+        ram_addr    = core_word;
+        ram_wdata   = core_req_i.wdata;
+        ram_lane_we = lanes_touched(core_req_i.be);
       end
     end
 
-    assign ram_req = core_win[b] || slv_win[b];
+    assign ram_req = rmw_q[b] || core_win[b] || slv_win[b];
 
+    // The check bits are written as zeros and not read in this release.
     od_ram_1p #(
-      .Depth(BankWords),
-      .Width(FETCH_W)
+      .Depth (BankWords),
+      .Width (FETCH_W),
+      .Lanes (Lanes),
+      .CheckW(CheckW)
     ) u_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (ram_req),
-      .we_i   (ram_we),
-      .addr_i (ram_addr),
-      .wdata_i(ram_wdata),
-      .be_i   (ram_be),
-      .rdata_o(bank_rdata[b])
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (ram_req),
+      .we_i     (ram_we),
+      .addr_i   (ram_addr),
+      .lane_we_i(ram_lane_we),
+      .wdata_i  (ram_wdata),
+      .wcheck_i ('0),
+      .rdata_o  (bank_rdata[b]),
+      .rcheck_o (ram_rcheck)
     );
   end
 
@@ -217,7 +302,7 @@ module od_tcm
     end
   end
 
-  // Bank whose read data returns next cycle; reset so that rdata is never unknown.
+  // Bank whose read data returns next cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       core_bank_q <= '0;
@@ -234,11 +319,14 @@ module od_tcm
 
   assign core_refuse_o = refuse_q;
 
+  // rdata is zero outside a response without error: the RAM's read data is valid only in
+  // the cycle after a read.
+
   always_comb begin
     core_rsp_o = '0;
     core_rsp_o.gnt = core_gnt;
     core_rsp_o.rvalid = core_rvalid_q;
-    core_rsp_o.rdata = core_err_q ? '0 : bank_rdata[core_bank_q];
+    core_rsp_o.rdata = (core_rvalid_q && !core_err_q) ? bank_rdata[core_bank_q] : '0;
     core_rsp_o.err = core_err_q;
   end
 
@@ -246,7 +334,7 @@ module od_tcm
     slv_rsp_o = '0;
     slv_rsp_o.gnt = slv_gnt;
     slv_rsp_o.rvalid = slv_rvalid_q;
-    slv_rsp_o.rdata = slv_err_q ? '0 : bank_rdata[slv_bank_q];
+    slv_rsp_o.rdata = (slv_rvalid_q && !slv_err_q) ? bank_rdata[slv_bank_q] : '0;
     slv_rsp_o.err = slv_err_q;
   end
 
@@ -262,12 +350,24 @@ module od_tcm
   logic               slv_rsp_due;
   logic               slv_rsp_due_q;
   logic               slv_err_due_q;
+  logic               core_merge;
+  logic               slv_merge;
   logic [StarveW-1:0] slv_wait_q     [Banks];
   logic [  Banks-1:0] forced_due_q;
+  logic [  Banks-1:0] merge_due_q;
+  logic [  Banks-1:0] slv_merge_due_q;
 
   // A response is due one cycle after a granted read or a granted out-of-range request.
   assign core_rsp_due = core_rsp_o.gnt && (!core_req_i.we || !core_in_range);
   assign slv_rsp_due  = slv_rsp_o.gnt && (!slv_req_i.we || !slv_in_range);
+
+  // A granted in-range write with a lane of 1 to 3 byte enables needs a merge.
+  assign core_merge = core_rsp_o.gnt && core_in_range && core_req_i.we &&
+      ((core_req_i.be[3:0] != 4'h0 && core_req_i.be[3:0] != 4'hf) ||
+       (core_req_i.be[7:4] != 4'h0 && core_req_i.be[7:4] != 4'hf));
+  assign slv_merge = slv_rsp_o.gnt && slv_in_range && slv_req_i.we &&
+      ((slv_req_i.be[3:0] != 4'h0 && slv_req_i.be[3:0] != 4'hf) ||
+       (slv_req_i.be[7:4] != 4'h0 && slv_req_i.be[7:4] != 4'hf));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -298,19 +398,31 @@ module od_tcm
   a_slv_err :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (slv_rsp_o.err == slv_err_due_q));
 
-  // slv_wait_q[b] counts, from the responses, the consecutive cycles the slave's request for
-  // bank b was refused; forced_due_q[b] is the forced slot expected from that count.
+  // Per bank, from the ports alone: slv_wait_q[b] counts the consecutive cycles the slave's
+  // request for bank b was refused, except the write cycle of its own merge; merge_due_q[b]
+  // marks the write cycle of a merge granted on b in the previous cycle; forced_due_q[b] the
+  // forced slot expected from the count (postponed by a merge's write cycle).
   for (genvar b = 0; b < Banks; b++) begin : gen_bank_check
+    logic merge_now;
+    logic slv_counted;
+
+    assign merge_now   = (core_merge && core_hit[b]) || (slv_merge && slv_hit[b]);
+    assign slv_counted = slv_hit[b] && !slv_rsp_o.gnt && !slv_merge_due_q[b];
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        slv_wait_q[b]   <= '0;
-        forced_due_q[b] <= 1'b0;
+        slv_wait_q[b]      <= '0;
+        forced_due_q[b]    <= 1'b0;
+        merge_due_q[b]     <= 1'b0;
+        slv_merge_due_q[b] <= 1'b0;
       end else begin
-        forced_due_q[b] <= slv_hit[b] && !slv_rsp_o.gnt && (slv_wait_q[b] == StarveLast);
-        if (!slv_hit[b] || slv_rsp_o.gnt) begin
-          slv_wait_q[b] <= '0;
-        end else if (slv_wait_q[b] != '1) begin
+        forced_due_q[b]    <= slv_counted && (slv_wait_q[b] >= StarveLast) && !merge_now;
+        merge_due_q[b]     <= merge_now;
+        slv_merge_due_q[b] <= slv_merge && slv_hit[b];
+        if (slv_counted) begin
           slv_wait_q[b] <= slv_wait_q[b] + 1'b1;
+        end else begin
+          slv_wait_q[b] <= '0;
         end
       end
     end
@@ -323,32 +435,43 @@ module od_tcm
       a_core_no_refused_req :
       assert property (@(posedge clk_i) disable iff (!rst_ni) (!(core_hit[b] && core_refuse_o[b])));
     end
-    // At most one grant per bank per cycle.
+    // At most one grant per bank per cycle, and none in a merge's write cycle.
     a_bank_one_gnt :
     assert property (@(posedge clk_i) disable iff (!rst_ni) (!(core_win[b] && slv_win[b])));
-    // Outside the forced slot the core wins every request; in it the core is refused.
+    a_bank_merge_busy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!(merge_due_q[b] && (core_win[b] || slv_win[b]))));
+    // Outside a refused cycle the core wins every request; in one it is refused.
     a_core_priority :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (!(core_hit[b] && !core_refuse_o[b]) || core_win[b]));
     a_core_refused :
     assert property (@(posedge clk_i) disable iff (!rst_ni) (!(core_refuse_o[b] && core_win[b])));
-    // core_refuse_o is the decision registered at the end of the previous cycle.
+    // core_refuse_o is the decision registered at the end of the previous cycle: the forced
+    // slot or a merge's write cycle, never both.
     a_refuse_registered :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) (core_refuse_o[b] == forced_due_q[b]));
-    // The slave's grant is a function of its request, the claim and the forced slot only: it
-    // is granted where the core does not claim the bank or in the forced slot, else refused.
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (core_refuse_o[b] == (forced_due_q[b] || merge_due_q[b])));
+    a_forced_not_merge :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (!(forced_due_q[b] && merge_due_q[b])));
+    // The slave's grant is a function of its request, the claim and the refused-cycle flops
+    // only: granted where no merge writes and the core does not claim the bank or in the
+    // forced slot, else refused.
     a_slv_gnt_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!(slv_hit[b] && (!core_claim_i[b] || core_refuse_o[b])) || slv_rsp_o.gnt));
+      (!(slv_hit[b] && !merge_due_q[b] && (!core_claim_i[b] || forced_due_q[b])) ||
+        slv_rsp_o.gnt));
     a_slv_gnt_only_free :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!(slv_hit[b] && slv_rsp_o.gnt) || !core_claim_i[b] || core_refuse_o[b]));
-    // The slave is refused at most StarveLimit consecutive cycles, then granted.
+      (!(slv_hit[b] && slv_rsp_o.gnt) ||
+        (!merge_due_q[b] && (!core_claim_i[b] || forced_due_q[b]))));
+    // The slave is refused at most StarveLimit + 1 consecutive counted cycles, then granted.
     a_slv_wait_bound :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) (32'(slv_wait_q[b]) <= StarveLimit));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (32'(slv_wait_q[b]) <= StarveLimit + 1));
     a_slv_starve_gnt :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!(slv_hit[b] && (slv_wait_q[b] == StarveMax)) || slv_rsp_o.gnt));
+      (!(slv_hit[b] && (32'(slv_wait_q[b]) == StarveLimit + 1)) || slv_rsp_o.gnt));
   end
 `endif
 
