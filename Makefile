@@ -1,6 +1,7 @@
 # Omaha-DSP core complex: lint, elaboration, simulation and tests.
 #
-#   make lint              Verilator -Wall and slang on both configurations, Verible format check
+#   make lint              Verilator -Wall and slang on both configurations (behavioural RAM
+#                          model and ASAP7 RAM mapping), Verible format check
 #   make elab              Yosys (read_slang) elaboration of both configurations: hierarchy,
 #                          processes, netlist check and no latches
 #   make test              every program of dv/tests/cases/tests.list on its configurations with
@@ -27,8 +28,8 @@ cfg_sel_sensor-hub  := 1
 SIM_VARIANTS               := $(CONFIGS) npu-control-asap7 sensor-hub-asap7
 cfg_sel_npu-control-asap7  := 0
 cfg_sel_sensor-hub-asap7   := 1
-sim_defs_npu-control-asap7 := -DOD_TECH_ASAP7 -f rtl/common/tech/od_tech_asap7.f
-sim_defs_sensor-hub-asap7  := -DOD_TECH_ASAP7 -f rtl/common/tech/od_tech_asap7.f
+sim_defs_npu-control-asap7 = -DOD_TECH_ASAP7 -f $(ASAP7_F)
+sim_defs_sensor-hub-asap7  = -DOD_TECH_ASAP7 -f $(ASAP7_F)
 top_npu-control     := od_top
 top_sensor-hub      := od_top_sensor_hub
 
@@ -36,6 +37,8 @@ top_sensor-hub      := od_top_sensor_hub
 # Sources
 # ---------------------------------------------------------------------------------------------
 RTL_F     := rtl/od_top.f
+# simulation models of the ASAP7 RAM macros, for the OD_TECH_ASAP7 mapping (not for synthesis)
+ASAP7_F   := rtl/common/tech/od_tech_asap7.f
 RTL_INC   := +incdir+rtl/pkg
 DV_INC    := +incdir+dv/env +incdir+dv/tb +incdir+dv/model
 DV_SV     := $(wildcard dv/env/*_if.sv) dv/env/od_env_pkg.sv dv/tb/od_tb_top.sv
@@ -178,6 +181,10 @@ lint: $(BUILD_DIR)/verible.flags
 	    -f $(RTL_F) --top-module $$top; \
 	  echo "slang: $$top"; \
 	  slang -q -DOD_ASSERT_ON -Irtl/pkg -f $(RTL_F) --top $$top; \
+	  echo "verilator --lint-only -Wall, slang: $$top with the ASAP7 RAM mapping"; \
+	  $(VERILATOR) --lint-only -Wall -DOD_ASSERT_ON -DOD_TECH_ASAP7 lint/verilator.vlt \
+	    $(RTL_INC) -f $(ASAP7_F) -f $(RTL_F) --top-module $$top; \
+	  slang -q -DOD_ASSERT_ON -DOD_TECH_ASAP7 -Irtl/pkg -f $(ASAP7_F) -f $(RTL_F) --top $$top; \
 	done
 	@bad=0; for f in $(SV_FILES); do \
 	  verible-verilog-format --flagfile=$(BUILD_DIR)/verible.flags --verify $$f > /dev/null 2>&1 \

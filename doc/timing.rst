@@ -687,7 +687,7 @@ Performance targets
      - 0 (``bench_fir``, make bench and make test: the testbench fails the program otherwise)
    * - table-driven control-code test: instructions per cycle
      - >= 1.1
-     - 1.107 (``bench_control``, make bench)
+     - 1.103 (``bench_control``, make bench; byte and halfword stores take a read-merge-write)
    * - interrupt entry, worst case
      - <= 12
      - 6 in every measured state (``irq_latency``, make test and make bench); 8 by the
@@ -697,7 +697,7 @@ Performance targets
      - 6 (``irq_latency``, make test and make bench)
    * - AXI slave bursts into Y DTCM during the FIR: beats per cycle
      - >= 0.5
-     - 0.95: 4548 write and 4619 read beats in the 9610-cycle kernel (``bench_fir`` with
+     - 0.95: 4547 write and 4619 read beats in the 9610-cycle kernel (``bench_fir`` with
        ``+axi_traffic=incr``, make bench)
    * - same: core slow-down
      - <= 10 %
