@@ -182,8 +182,9 @@ with them two cycles in ``slv_starve_limit`` + 2.
 
 Timing (standalone synthesis of ``od_tcm`` at npu-control with the macros, Yosys and
 OpenSTA at the slow corner, high-fanout nets buffered, no placement or wires; indicative):
-worst internal path 0.46 ns (a merge flop to a macro address); the merge path from the
-macro's read data to its write data 0.42 ns including the 218 ps macro access; with the core
+2,038 cells besides the 8 macros; worst internal path 0.48 ns (a control flop to a macro
+address); the merge path from the macro's read data to its write data 0.42 ns including the
+218 ps macro access (the macros' Liberty views are typical-corner only); with the core
 address arriving 1.5 ns into the cycle, 0.57 ns of slack remain at the macro enables.
 
 Configuration
