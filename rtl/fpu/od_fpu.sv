@@ -424,6 +424,12 @@ module od_fpu
   a_norm_leading_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!(w_valid_q && w_round_q && (w_sum_q != '0) && !w_limited_q) || w_mant[23]));
+  // The predicted shift never moves a one out of the window with its spare top bit.
+  logic [SUM_W:0] norm_win;
+  assign norm_win = {1'b0, w_sum_q} << w_shift_q;
+  a_norm_no_loss :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!(w_valid_q && w_round_q) || ((norm_win >> w_shift_q) == {1'b0, w_sum_q})));
   a_rm_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!in_valid_i || (rm_i <= 3'd4)));
   a_in_known :
