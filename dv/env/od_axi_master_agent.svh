@@ -4,7 +4,12 @@
 // the address channels take bursts in call order, W beats follow their AW in order, and
 // responses are matched by ID (in order per ID, as AXI4 requires). Bursts FIXED, INCR and
 // WRAP; the valid of each channel may be delayed at random (valid_pct) and B and R ready
-// apply backpressure (ready_pct). Idle by default: nothing is driven until a burst is called.
+// apply backpressure (ready_pct); plusargs +axi_slv_valid=PCT and +axi_slv_ready=PCT set them.
+// Idle by default: nothing is driven until a burst is called. Reset: a burst called while
+// rst_ni is low waits for its end; a reset aborts every burst in flight (it returns with its
+// data empty and SLVERR; the caller tells an abort by a change of resets during the call) and
+// drops what the port had not yet answered. A B or R beat for an ID
+// with no burst waiting (a lost or duplicated response) counts in unexpected.
 class od_axi_master_agent;
   typedef od_bus_pkg::od_axi_slv_req_t req_t;
   typedef od_bus_pkg::od_axi_slv_resp_t resp_t;
@@ -25,6 +30,12 @@ class od_axi_master_agent;
   r_t r_rx[NumIds][$];
   req_t req_q;
   int unsigned bursts_done;
+  int unsigned bursts_aborted;
+  int unsigned unexpected;
+  int unsigned resets;
+  bit in_reset;
+  int unsigned w_waiting[NumIds];
+  int unsigned r_waiting[NumIds];
 
   function new(virtual od_axi_slv_if vif);
     this.vif = vif;
@@ -32,6 +43,12 @@ class od_axi_master_agent;
     ready_pct = 100;
     req_q = '0;
     bursts_done = 0;
+    bursts_aborted = 0;
+    unexpected = 0;
+    resets = 0;
+    in_reset = 1'b1;
+    void'($value$plusargs("axi_slv_valid=%d", valid_pct));
+    void'($value$plusargs("axi_slv_ready=%d", ready_pct));
   endfunction
 
   function bit chance(int unsigned pct);
@@ -45,6 +62,9 @@ class od_axi_master_agent;
     aw_t aw;
     w_t w;
     b_t b;
+    int unsigned epoch;
+    wait (!in_reset);
+    epoch = resets;
     aw = '0;
     aw.id = id;
     aw.addr = addr;
@@ -59,7 +79,14 @@ class od_axi_master_agent;
       w.last = (i == data.size() - 1);
       w_q.push_back(w);
     end
-    wait (b_rx[id].size() != 0);
+    w_waiting[id]++;
+    wait (b_rx[id].size() != 0 || resets != epoch);
+    w_waiting[id]--;
+    if (resets != epoch) begin
+      resp = `OD_AXI_RESP_SLVERR;
+      bursts_aborted++;
+      return;
+    end
     b = b_rx[id].pop_front();
     resp = b.resp;
     bursts_done++;
@@ -71,6 +98,9 @@ class od_axi_master_agent;
                   output logic [63:0] data[$], output logic [1:0] resp);
     ar_t ar;
     r_t r;
+    int unsigned epoch;
+    wait (!in_reset);
+    epoch = resets;
     ar = '0;
     ar.id = id;
     ar.addr = addr;
@@ -80,11 +110,20 @@ class od_axi_master_agent;
     ar_q.push_back(ar);
     data.delete();
     resp = `OD_AXI_RESP_OKAY;
+    r_waiting[id]++;
     while (data.size() < int'(len) + 1) begin
-      wait (r_rx[id].size() != 0);
+      wait (r_rx[id].size() != 0 || resets != epoch);
+      if (resets != epoch) break;
       r = r_rx[id].pop_front();
       data.push_back(r.data);
       if (r.resp > resp) resp = r.resp;
+    end
+    r_waiting[id]--;
+    if (resets != epoch) begin
+      data.delete();
+      resp = `OD_AXI_RESP_SLVERR;
+      bursts_aborted++;
+      return;
     end
     bursts_done++;
   endtask
@@ -96,16 +135,30 @@ class od_axi_master_agent;
       @(vif.cb);
       rsp = vif.cb.resp;
       if (vif.cb.rst_ni !== 1'b1) begin
+        if (!in_reset) resets++;
+        in_reset = 1'b1;
+        aw_q.delete();
+        w_q.delete();
+        ar_q.delete();
+        foreach (b_rx[i]) b_rx[i].delete();
+        foreach (r_rx[i]) r_rx[i].delete();
         req_q = '0;
         vif.cb.req <= '0;
         continue;
       end
+      in_reset = 1'b0;
       // Handshakes of this edge.
       if (req_q.aw_valid && rsp.aw_ready) void'(aw_q.pop_front());
       if (req_q.w_valid && rsp.w_ready) void'(w_q.pop_front());
       if (req_q.ar_valid && rsp.ar_ready) void'(ar_q.pop_front());
-      if (req_q.b_ready && rsp.b_valid) b_rx[rsp.b.id].push_back(rsp.b);
-      if (req_q.r_ready && rsp.r_valid) r_rx[rsp.r.id].push_back(rsp.r);
+      if (req_q.b_ready && rsp.b_valid) begin
+        if (w_waiting[rsp.b.id] == 0) unexpected++;
+        b_rx[rsp.b.id].push_back(rsp.b);
+      end
+      if (req_q.r_ready && rsp.r_valid) begin
+        if (r_waiting[rsp.r.id] == 0) unexpected++;
+        r_rx[rsp.r.id].push_back(rsp.r);
+      end
       // Next cycle: a valid that is up stays up with the same payload.
       d = req_q;
       d.aw_valid = (aw_q.size() != 0) && (req_q.aw_valid && !rsp.aw_ready ? 1'b1 :

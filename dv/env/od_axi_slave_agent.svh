@@ -1,13 +1,17 @@
 // od_axi_slave_agent: memory model answering od_top's AXI4 master port.
 //
 // Accepts AW, W and AR with a configurable ready probability (backpressure), answers each
-// burst after a random latency between min_latency and max_latency cycles, in order of
-// acceptance (legal for any ID mix), and returns SLVERR for addresses inside the error window,
-// outside the memory window (mem_base, mem_bytes; no window when mem_bytes is 0) and the
-// device window (dev_base, dev_bytes: the test device, OKAY) or, at random, for err_pct
-// percent of bursts. Bursts FIXED, INCR and WRAP of any size up to
-// the 64-bit bus. A valid, once raised, holds until its handshake. Idle (never ready) while
-// enabled is 0.
+// burst after a random latency between min_latency and max_latency cycles (io_latency for the
+// device window when it is not 0), in order of acceptance, or with ooo set in any order
+// across IDs (oldest first per ID, as AXI4 requires), and returns SLVERR for addresses inside
+// the error window, outside the memory window (mem_base, mem_bytes; no window when mem_bytes is
+// 0), the test device (dev_base, dev_bytes) and the device window (io_base, io_bytes; memory
+// with OKAY answers at a device address) or, at random, for err_pct percent of bursts. Bursts
+// FIXED, INCR and WRAP of any size up to the 64-bit bus. A valid, once raised, holds until its
+// handshake. Every accepted AR and AW is counted per start address (rd_count, wr_count) for
+// the end-of-test check of device accesses; reordered counts responses given ahead of an
+// older burst. Idle (never ready) while enabled is 0. Plusargs: +axi_mem_ooo,
+// +axi_dev_latency=N.
 class od_axi_slave_agent;
   typedef od_bus_pkg::od_axi_mst_req_t req_t;
   typedef od_bus_pkg::od_axi_mst_resp_t resp_t;
@@ -38,6 +42,10 @@ class od_axi_slave_agent;
   logic [31:0] mem_bytes;
   logic [31:0] dev_base;
   logic [31:0] dev_bytes;
+  logic [31:0] io_base;
+  logic [31:0] io_bytes;
+  int unsigned io_latency;
+  bit ooo;
   // state
   logic [7:0] mem[logic [31:0]];
   burst_t aw_q[$];
@@ -47,6 +55,11 @@ class od_axi_slave_agent;
   longint unsigned cycle;
   int unsigned reads_done;
   int unsigned writes_done;
+  int unsigned rd_count[logic [31:0]];
+  int unsigned wr_count[logic [31:0]];
+  int unsigned reordered;
+  int r_sel;
+  int b_sel;
 
   function new(virtual od_axi_mst_if vif);
     this.vif = vif;
@@ -61,6 +74,14 @@ class od_axi_slave_agent;
     mem_bytes = '0;
     dev_base = '0;
     dev_bytes = '0;
+    io_base = '0;
+    io_bytes = '0;
+    io_latency = 0;
+    ooo = $test$plusargs("axi_mem_ooo");
+    void'($value$plusargs("axi_dev_latency=%d", io_latency));
+    r_sel = -1;
+    b_sel = -1;
+    reordered = 0;
     cycle = 0;
     reads_done = 0;
     writes_done = 0;
@@ -97,9 +118,16 @@ class od_axi_slave_agent;
     endcase
   endfunction
 
+  function bit in_io_window(logic [31:0] addr);
+    return io_bytes != 0 && addr >= io_base && addr - io_base < io_bytes;
+  endfunction
+
   function bit in_err_window(logic [31:0] addr);
     if (mem_bytes != 0 && (addr < mem_base || addr - mem_base >= mem_bytes) &&
-        !(dev_bytes != 0 && addr >= dev_base && addr - dev_base < dev_bytes)) begin
+        !(dev_bytes != 0 && addr >= dev_base && addr - dev_base < dev_bytes) &&
+        !in_io_window(
+            addr
+        )) begin
       return 1'b1;
     end
     return err_bytes != 0 && addr >= err_base && addr - err_base < err_bytes;
@@ -109,8 +137,44 @@ class od_axi_slave_agent;
     return ($urandom_range(99) < pct);
   endfunction
 
-  function longint unsigned due_cycle();
+  function longint unsigned due_cycle(logic [31:0] addr);
+    if (io_latency != 0 && in_io_window(addr)) return cycle + longint'(io_latency);
     return cycle + longint'($urandom_range(max_latency, min_latency));
+  endfunction
+
+  // Accesses counted since the last clear, and their sum over the device window.
+  function void clear_counts();
+    rd_count.delete();
+    wr_count.delete();
+  endfunction
+
+  function int unsigned io_total(bit writes);
+    int unsigned n;
+    n = 0;
+    if (writes) begin
+      foreach (wr_count[a]) if (in_io_window(a)) n += wr_count[a];
+    end else begin
+      foreach (rd_count[a]) if (in_io_window(a)) n += rd_count[a];
+    end
+    return n;
+  endfunction
+
+  // Index of the burst to answer next in q (-1: none due): the oldest when in order; with ooo,
+  // a random one among the oldest burst of each ID, if due.
+  function int pick(ref burst_t q[$]);
+    int cand[$];
+    bit seen[logic [od_pkg::AXI_MST_ID_W-1:0]];
+    if (!ooo) return (q.size() != 0 && q[0].due <= cycle) ? 0 : -1;
+    foreach (q[i]) begin
+      if (!seen.exists(q[i].id)) begin
+        seen[q[i].id] = 1'b1;
+        if (q[i].due <= cycle) cand.push_back(i);
+      end
+    end
+    if (cand.size() == 0) return -1;
+    cand.shuffle();
+    if (cand[0] != 0) reordered++;
+    return cand[0];
   endfunction
 
   task run();
@@ -126,6 +190,8 @@ class od_axi_slave_agent;
         aw_q.delete();
         b_q.delete();
         ar_q.delete();
+        r_sel = -1;
+        b_sel = -1;
         resp_q = '0;
         vif.cb.resp <= '0;
         continue;
@@ -137,6 +203,8 @@ class od_axi_slave_agent;
               id: req.aw.id, beat: 0, due: 0, err: 0};
         b.err = in_err_window(req.aw.addr) || chance(err_pct);
         aw_q.push_back(b);
+        if (wr_count.exists(req.aw.addr)) wr_count[req.aw.addr]++;
+        else wr_count[req.aw.addr] = 1;
       end
       if (req.w_valid && resp_q.w_ready) begin
         a = beat_addr(aw_q[0], aw_q[0].beat);
@@ -148,25 +216,29 @@ class od_axi_slave_agent;
         aw_q[0].beat++;
         if (req.w.last) begin
           b = aw_q.pop_front();
-          b.due = due_cycle();
+          b.due = due_cycle(b.addr);
           b_q.push_back(b);
         end
       end
       if (resp_q.b_valid && req.b_ready) begin
-        void'(b_q.pop_front());
+        b_q.delete(b_sel);
+        b_sel = -1;
         writes_done++;
       end
       if (req.ar_valid && resp_q.ar_ready) begin
         b = '{addr: req.ar.addr, len: req.ar.len, size: req.ar.size, burst: req.ar.burst,
               id: req.ar.id, beat: 0, due: 0, err: 0};
         b.err = in_err_window(req.ar.addr) || chance(err_pct);
-        b.due = due_cycle();
+        b.due = due_cycle(req.ar.addr);
         ar_q.push_back(b);
+        if (rd_count.exists(req.ar.addr)) rd_count[req.ar.addr]++;
+        else rd_count[req.ar.addr] = 1;
       end
       if (resp_q.r_valid && req.r_ready) begin
-        ar_q[0].beat++;
+        ar_q[r_sel].beat++;
         if (resp_q.r.last) begin
-          void'(ar_q.pop_front());
+          ar_q.delete(r_sel);
+          r_sel = -1;
           reads_done++;
         end
       end
@@ -176,19 +248,23 @@ class od_axi_slave_agent;
       d.aw_ready = chance(ready_pct);
       d.ar_ready = chance(ready_pct);
       d.w_ready = (aw_q.size() != 0) && chance(ready_pct);
-      if (b_q.size() != 0 && b_q[0].due <= cycle) begin
+      // A response once chosen stays (its valid holds) until its handshake; a read burst
+      // returns all its beats before another one starts.
+      if (b_sel < 0) b_sel = pick(b_q);
+      if (b_sel >= 0) begin
         d.b_valid = 1'b1;
-        d.b.id = b_q[0].id;
-        d.b.resp = b_q[0].err ? `OD_AXI_RESP_SLVERR : `OD_AXI_RESP_OKAY;
+        d.b.id = b_q[b_sel].id;
+        d.b.resp = b_q[b_sel].err ? `OD_AXI_RESP_SLVERR : `OD_AXI_RESP_OKAY;
       end
-      if (ar_q.size() != 0 && ar_q[0].due <= cycle) begin
-        a = beat_addr(ar_q[0], ar_q[0].beat);
+      if (r_sel < 0) r_sel = pick(ar_q);
+      if (r_sel >= 0) begin
+        a = beat_addr(ar_q[r_sel], ar_q[r_sel].beat);
         d.r_valid = 1'b1;
-        d.r.id = ar_q[0].id;
-        d.r.resp = ar_q[0].err ? `OD_AXI_RESP_SLVERR : `OD_AXI_RESP_OKAY;
-        d.r.last = (ar_q[0].beat == int'(ar_q[0].len));
+        d.r.id = ar_q[r_sel].id;
+        d.r.resp = ar_q[r_sel].err ? `OD_AXI_RESP_SLVERR : `OD_AXI_RESP_OKAY;
+        d.r.last = (ar_q[r_sel].beat == int'(ar_q[r_sel].len));
         for (int l = 0; l < od_pkg::AXI_STRB_W; l++) begin
-          d.r.data[8*l+:8] = ar_q[0].err ? 8'h00 : read_byte({a[31:3], 3'b000} + 32'(l));
+          d.r.data[8*l+:8] = ar_q[r_sel].err ? 8'h00 : read_byte({a[31:3], 3'b000} + 32'(l));
         end
       end
       resp_q = d;

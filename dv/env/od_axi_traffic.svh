@@ -7,12 +7,18 @@
 // writes a fresh pattern into its slot of the write half and reads every fourth burst back; a
 // reader reads the read half slot by slot; every read beat is compared with the expected word.
 // Burst INCR, or FIXED to aim every beat at one bank (the slot address then selects the bank:
-// address bit 3). errors counts mismatches and non-OKAY responses.
+// address bit 3). With a second region (add_region, same size; for example one in each DTCM)
+// writer and reader k use region k modulo the number of regions, so both are always busy.
+// errors counts mismatches and non-OKAY responses. A burst aborted by a reset (the agent's
+// reset count changed during the call) is not checked and counts in aborted; a writer whose
+// write was aborted writes the slot again before it reads it back. bursts_after_reset counts
+// the bursts completed after the last reset.
 class od_axi_traffic;
   localparam int unsigned NumWriters = 2;
   localparam int unsigned NumReaders = 2;
 
   od_axi_master_agent agent;
+  logic [31:0] regions[$];
   logic [31:0] base;
   int unsigned bytes;
   int unsigned beats;
@@ -22,6 +28,8 @@ class od_axi_traffic;
   int unsigned errors;
   int unsigned write_bursts;
   int unsigned read_bursts;
+  int unsigned aborted;
+  int unsigned bursts_after_reset;
 
   function new(od_axi_master_agent agent, logic [31:0] base, int unsigned bytes, int unsigned beats,
                logic [1:0] burst, int unsigned bank);
@@ -35,6 +43,19 @@ class od_axi_traffic;
     errors = 0;
     write_bursts = 0;
     read_bursts = 0;
+    aborted = 0;
+    bursts_after_reset = 0;
+    regions.push_back(base);
+  endfunction
+
+  // A further region of the same size.
+  function void add_region(logic [31:0] region_base);
+    regions.push_back(region_base);
+  endfunction
+
+  function void count_done();
+    if (agent.resets == 0) return;
+    bursts_after_reset++;
   endfunction
 
   function int unsigned slot_bytes();
@@ -48,8 +69,8 @@ class od_axi_traffic;
     return (n == 0) ? 1 : n;
   endfunction
 
-  function logic [31:0] slot_addr(bit write_half, int unsigned slot);
-    return base + (write_half ? bytes / 2 : 0) + slot * slot_bytes() +
+  function logic [31:0] slot_addr(int unsigned region, bit write_half, int unsigned slot);
+    return regions[region] + (write_half ? bytes / 2 : 0) + slot * slot_bytes() +
            ((burst == `OD_AXI_BURST_FIXED) ? 8 * bank : 0);
   endfunction
 
@@ -68,17 +89,26 @@ class od_axi_traffic;
     return pattern(beat_addr(addr, i), gen);
   endfunction
 
-  task automatic write_slot(int unsigned id, logic [31:0] addr, int unsigned gen);
+  // ok is 0 when a reset aborted the burst.
+  task automatic write_slot(int unsigned id, logic [31:0] addr, int unsigned gen, output bit ok);
     logic [63:0] data[$];
     logic [7:0]  strb[$];
     logic [1:0]  resp;
+    int unsigned resets;
     for (int unsigned i = 0; i < beats; i++) begin
       if (burst == `OD_AXI_BURST_FIXED) data.push_back(pattern(addr, gen + i));
       else data.push_back(pattern(beat_addr(addr, i), gen));
       strb.push_back(8'hff);
     end
+    resets = agent.resets;
     agent.write_burst(id[od_pkg::AXI_SLV_ID_W-1:0], addr, 3'd3, burst, data, strb, resp);
+    ok = (agent.resets == resets);
+    if (!ok) begin
+      aborted++;
+      return;
+    end
     write_bursts++;
+    count_done();
     if (resp != `OD_AXI_RESP_OKAY) begin
       $display("[axi-traffic] ERROR: write at %08x: response %0d", addr, resp);
       errors++;
@@ -88,8 +118,15 @@ class od_axi_traffic;
   task automatic read_slot(int unsigned id, logic [31:0] addr, int unsigned gen);
     logic [63:0] data[$];
     logic [1:0]  resp;
+    int unsigned resets;
+    resets = agent.resets;
     agent.read_burst(id[od_pkg::AXI_SLV_ID_W-1:0], addr, 8'(beats - 1), 3'd3, burst, data, resp);
+    if (agent.resets != resets) begin
+      aborted++;
+      return;
+    end
     read_bursts++;
+    count_done();
     if (resp != `OD_AXI_RESP_OKAY) begin
       $display("[axi-traffic] ERROR: read at %08x: response %0d", addr, resp);
       errors++;
@@ -97,8 +134,8 @@ class od_axi_traffic;
     for (int unsigned i = 0; i < beats; i++) begin
       if (data[i] !== expect_beat(addr, i, gen)) begin
         if (errors < 10) begin
-          $display("[axi-traffic] ERROR: read at %08x beat %0d: %016x, expected %016x", addr, i,
-                   data[i], expect_beat(addr, i, gen));
+          $display("[axi-traffic] ERROR: read at %08x beat %0d: %016x, expected %016x (%0t)", addr,
+                   i, data[i], expect_beat(addr, i, gen), $time);
         end
         errors++;
       end
@@ -106,19 +143,26 @@ class od_axi_traffic;
   endtask
 
   task automatic prepare();
-    for (int unsigned s = 0; s < slots(); s++) write_slot(0, slot_addr(1'b0, s), 0);
+    bit ok;
+    foreach (regions[g]) begin
+      for (int unsigned s = 0; s < slots(); s++) write_slot(0, slot_addr(g, 1'b0, s), 0, ok);
+    end
   endtask
 
   task automatic writer(int unsigned w);
     int unsigned gen;
     int unsigned s;
+    int unsigned g;
+    bit ok;
     gen = 1;
     s = w;
+    g = w % regions.size();
     while (!stop) begin
       // Writer w owns the slots s = w, w + writers(), ... of the write half.
-      write_slot(w, slot_addr(1'b1, s), gen);
+      write_slot(w, slot_addr(g, 1'b1, s), gen, ok);
+      if (!ok) continue;
       // Every fourth burst is read back, so that writes keep their own engine busy.
-      if ((gen / 1000) % 4 == 0) read_slot(w, slot_addr(1'b1, s), gen);
+      if ((gen / 1000) % 4 == 0) read_slot(w, slot_addr(g, 1'b1, s), gen);
       gen += 1000;
       s = (s + writers() < slots()) ? s + writers() : w;
     end
@@ -128,7 +172,7 @@ class od_axi_traffic;
     int unsigned s;
     s = r % slots();
     while (!stop) begin
-      read_slot(writers() + r, slot_addr(1'b0, s), 0);
+      read_slot(writers() + r, slot_addr(r % regions.size(), 1'b0, s), 0);
       s = (s + 1 < slots()) ? s + 1 : 0;
     end
   endtask

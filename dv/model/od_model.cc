@@ -129,6 +129,9 @@ int Model::init(int config) {
   axi_.base = kAxiMemBase;
   axi_.bytes = kAxiMemBytes;
   axi_.data.assign(kAxiMemBytes, 0);
+  axidev_.base = kAxiDevBase;
+  axidev_.bytes = kAxiDevBytes;
+  axidev_.data.assign(kAxiDevBytes, 0);
   bus_errors = 0;
   symbols_.clear();
   return 0;
@@ -225,7 +228,7 @@ bool Model::symbol(const std::string& name, uint32_t* value) const {
 // ---------------------------------------------------------------------------------------------
 uint32_t Model::read_mem32(uint32_t addr) const {
   addr &= ~3u;
-  for (const Region* r : {&itcm_, &xdtcm_, &ydtcm_, &axi_}) {
+  for (const Region* r : {&itcm_, &xdtcm_, &ydtcm_, &axi_, &axidev_}) {
     if (r->contains(addr, 4)) {
       const uint8_t* p = &r->data[addr - r->base];
       return p[0] | (p[1] << 8) | (p[2] << 16) | ((uint32_t)p[3] << 24);
@@ -331,6 +334,7 @@ Region* Model::data_region(uint32_t addr, uint32_t size) {
   if (xdtcm_.contains(addr, size)) return &xdtcm_;
   if (ydtcm_.contains(addr, size)) return &ydtcm_;
   if (axi_.contains(addr, size)) return &axi_;
+  if (axidev_.contains(addr, size)) return &axidev_;
   return nullptr;
 }
 

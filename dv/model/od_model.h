@@ -147,6 +147,10 @@ constexpr uint32_t kAxiMemBytes = 0x10000u;
 // program): stores complete with no effect, loads read 0.
 constexpr uint32_t kTestDevBase = 0x00100000u;
 constexpr uint32_t kTestDevBytes = 8u;
+// Device window of the testbench's AXI memory agent (device attribute in the programmer's
+// model): to the model it is memory that loads and stores reach, zero at reset.
+constexpr uint32_t kAxiDevBase = 0xA0000000u;
+constexpr uint32_t kAxiDevBytes = 0x1000u;
 // pmpcfg byte fields and address modes.
 constexpr uint8_t kPmpR = 1, kPmpW = 2, kPmpX = 4, kPmpL = 0x80;
 constexpr uint32_t kPmpOff = 0, kPmpTor = 1, kPmpNa4 = 2, kPmpNapot = 3;
@@ -249,6 +253,7 @@ class Model {
   Region xdtcm_;
   Region ydtcm_;
   Region axi_;
+  Region axidev_;
   // Physical memory protection (privileged architecture, PMP section): G = 0 (4-byte
   // granules), pmp_regions_ entries implemented of the 16 architectural ones.
   uint8_t pmpcfg_[16];

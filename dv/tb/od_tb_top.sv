@@ -20,9 +20,17 @@ module od_tb_top #(
   // self-checking DMA bursts into a free TCM region while the program runs
   // (+axi_traffic_base=HEX, +axi_traffic_bytes=N, +axi_traffic_beats=N,
   // +axi_traffic_bank=B), +expect_wrap_conflict: fail unless a slave request met the core at
-  // the program's modulo wrap (symbol wrap_ybuf_last). The AXI slave agent answers the master
-  // port with the memory window AxiMemBase (AxiMemBytes), loaded from the ELF file; every other
-  // address answers SLVERR. At the end of a passing test bus_error_o must be high exactly when
+  // the program's modulo wrap (symbol wrap_ybuf_last), +axi_traffic=both: FIXED bursts into a
+  // free region of each DTCM (+axi_traffic_xbase=HEX for the X one). The AXI slave agent
+  // answers the master port with the memory window AxiMemBase (AxiMemBytes), loaded from the
+  // ELF file, and the device window AxiDevBase (AxiDevBytes); every other address answers
+  // SLVERR. +axi_counts: at the end, the agent's count of reads and writes of each address in
+  // the program's table axi_counts (words: n, then n records address, reads, writes) must
+  // match, and so must the totals of the device window. +reset_at=N: reset asserted N cycles
+  // after fetch is enabled, under AXI traffic, then the program reloaded and run again from
+  // the start with the reference model restarted; no AXI response may be lost or duplicated.
+  // +expect_reorder (with +axi_mem_ooo): fail unless the AXI memory agent answered at least
+  // once out of order. At the end of a passing test bus_error_o must be high exactly when
   // the reference model saw a store answered with an error.
   // CfgSel selects the configuration: 0 npu-control, 1 sensor-hub.
   import od_pkg::*;
@@ -42,6 +50,9 @@ module od_tb_top #(
   // Test device written by the start-up code after tohost: answers OKAY.
   localparam logic [31:0] TestDevBase = 32'h0010_0000;
   localparam int unsigned TestDevBytes = 8;
+  // Device window of the AXI memory agent (device attribute, programmer's model).
+  localparam logic [31:0] AxiDevBase = 32'hA000_0000;
+  localparam int unsigned AxiDevBytes = 4096;
 
   if (CfgSel != 0 && CfgSel != 1) begin : gen_check_cfg_sel
     $fatal(1, "od_tb_top: CfgSel must be 0 (npu-control) or 1 (sensor-hub)");
@@ -199,6 +210,8 @@ module od_tb_top #(
     env.axi_mem.mem_bytes = AxiMemBytes;
     env.axi_mem.dev_base = TestDevBase;
     env.axi_mem.dev_bytes = TestDevBytes;
+    env.axi_mem.io_base = AxiDevBase;
+    env.axi_mem.io_bytes = AxiDevBytes;
     for (int unsigned a = 0; a < AxiMemBytes; a += 8) begin
       if (elf_dword(AxiMemBase + a, data)) begin
         for (int unsigned l = 0; l < 8; l++) begin
@@ -237,6 +250,8 @@ module od_tb_top #(
   string           trace_path;
   longint unsigned watchdog;
   longint unsigned cycles;
+  longint unsigned reset_at;
+  bit              reset_done = 1'b0;
 
   function automatic string cfg_name();
     if (CfgSel == 1) return "sensor-hub";
@@ -314,14 +329,23 @@ module od_tb_top #(
     end
     if (!$value$plusargs("axi_traffic_beats=%d", beats)) beats = 64;
     if (!$value$plusargs("axi_traffic_bank=%d", bank)) bank = 0;
-    for (int unsigned off = 0; off < bytes; off += 8) begin
-      if (od_axi_loader::elf_dword(base + off, data)) begin
-        $fatal(1, "AXI traffic region %08x + %0d overlaps the program at %08x", base, bytes,
-               base + off);
+    burst = (kind == "fixed" || kind == "both") ? `OD_AXI_BURST_FIXED : `OD_AXI_BURST_INCR;
+    if (kind == "both") bytes = (bytes > Cfg.xdtcm_bytes / 4) ? Cfg.xdtcm_bytes / 4 : bytes;
+    axi_traffic = new(env.axi_mst, base, bytes, beats, burst, bank);
+    if (kind == "both") begin
+      if (!$value$plusargs("axi_traffic_xbase=%h", base)) begin
+        base = Cfg.xdtcm_base + Cfg.xdtcm_bytes / 4;
+      end
+      axi_traffic.add_region(base);
+    end
+    foreach (axi_traffic.regions[g]) begin
+      for (int unsigned off = 0; off < bytes; off += 8) begin
+        if (od_axi_loader::elf_dword(axi_traffic.regions[g] + off, data)) begin
+          $fatal(1, "AXI traffic region %08x + %0d overlaps the program at %08x",
+                 axi_traffic.regions[g], bytes, axi_traffic.regions[g] + off);
+        end
       end
     end
-    burst = (kind == "fixed") ? `OD_AXI_BURST_FIXED : `OD_AXI_BURST_INCR;
-    axi_traffic = new(env.axi_mst, base, bytes, beats, burst, bank);
     axi_traffic.prepare();
     $display("[tb] AXI traffic: %s bursts of %0d beats into %08x + %0d bytes (bank %0d)", kind,
              beats, base, bytes, bank);
@@ -375,6 +399,85 @@ module od_tb_top #(
     end
   end
 
+  // The program's table axi_counts against the AXI memory agent's counts (since the last
+  // reset); the device window's totals must equal the table's sums.
+  function automatic void check_axi_counts(inout bit pass, inout string reason);
+    logic [31:0] table_addr;
+    int unsigned n;
+    int unsigned a;
+    int unsigned exp_r;
+    int unsigned exp_w;
+    int unsigned got_r;
+    int unsigned got_w;
+    int unsigned sum_r;
+    int unsigned sum_w;
+    table_addr = od_tb_elf_symbol("axi_counts");
+    n = (table_addr == 32'h0) ? 0 : od_model_read_mem(table_addr);
+    if (n == 0 || n > 64) begin
+      if (pass) reason = $sformatf("+axi_counts: no table axi_counts (%0d records)", n);
+      pass = 1'b0;
+      return;
+    end
+    sum_r = 0;
+    sum_w = 0;
+    for (int unsigned k = 0; k < n; k++) begin
+      a = od_model_read_mem(table_addr + 4 + 12 * k);
+      exp_r = od_model_read_mem(table_addr + 8 + 12 * k);
+      exp_w = od_model_read_mem(table_addr + 12 + 12 * k);
+      got_r = env.axi_mem.rd_count.exists(a) ? env.axi_mem.rd_count[a] : 0;
+      got_w = env.axi_mem.wr_count.exists(a) ? env.axi_mem.wr_count[a] : 0;
+      if (env.axi_mem.in_io_window(a)) begin
+        sum_r += exp_r;
+        sum_w += exp_w;
+      end
+      $display("axi_count addr=%08x reads=%0d (expected %0d) writes=%0d (expected %0d)", a, got_r,
+               exp_r, got_w, exp_w);
+      if (pass && (got_r != exp_r || got_w != exp_w)) begin
+        pass = 1'b0;
+        reason = $sformatf("AXI address %08x: %0d reads, %0d writes; the program executed %0d, %0d",
+                           a, got_r, got_w, exp_r, exp_w);
+      end
+    end
+    $display("axi_count device_window reads=%0d (table %0d) writes=%0d (table %0d)",
+             env.axi_mem.io_total(1'b0), sum_r, env.axi_mem.io_total(1'b1), sum_w);
+    if (pass && (env.axi_mem.io_total(1'b0) != sum_r || env.axi_mem.io_total(1'b1) != sum_w)) begin
+      pass = 1'b0;
+      reason = "accesses to device addresses outside the program's table";
+    end
+  endfunction
+
+  // After a reset under traffic: the reset happened, the slave-port traffic went on after it.
+  function automatic void check_reset_run(inout bit pass, inout string reason);
+    $display("reset_under_traffic at=%0d done=%0d slave_bursts_after=%0d", reset_at, reset_done,
+             (axi_traffic == null) ? 0 : axi_traffic.bursts_after_reset);
+    if (pass && (!reset_done || axi_traffic == null || axi_traffic.bursts_after_reset == 0)) begin
+      pass = 1'b0;
+      reason = "+reset_at: no reset under slave-port traffic, or no traffic after it";
+    end
+  endfunction
+
+  // Reset under traffic: both resets low for ResetCycles cycles while the slave-port traffic
+  // and the core's AXI accesses go on; the program is reloaded meanwhile, the AXI memory
+  // agent's memory and counts and the reference model restart, and the core runs the program
+  // again from the boot address.
+  task automatic reset_under_traffic();
+    $display("[tb] reset asserted under traffic at cycle %0d", cycles);
+    rst_n = 1'b0;
+    dbg_rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    load_program();
+    load_axi_memory();
+    env.axi_mem.clear_counts();
+    if (env.sb.init(elf_path, CfgSel) != 0) $fatal(1, "reference model restart failed");
+    env.sb.expected_order = 0;
+    env.sb.prev_trap = 1'b0;
+    repeat (ResetCycles) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    dbg_rst_n = 1'b1;
+    reset_done = 1'b1;
+  endtask
+
   task automatic finish_test(input bit pass, input string reason);
     // Let the monitor see the instructions of the last cycle.
     @(posedge clk);
@@ -389,6 +492,22 @@ module od_tb_top #(
         reason = $sformatf("AXI traffic: %0d errors", axi_traffic.errors);
       end
     end
+    $display("axi_slave_port bursts=%0d aborted=%0d unexpected_responses=%0d resets=%0d",
+             env.axi_mst.bursts_done, env.axi_mst.bursts_aborted, env.axi_mst.unexpected,
+             env.axi_mst.resets);
+    if (pass && env.axi_mst.unexpected != 0) begin
+      pass = 1'b0;
+      reason = $sformatf("%0d AXI slave-port responses nobody waited for", env.axi_mst.unexpected);
+    end
+    if (env.axi_mem.ooo) begin
+      $display("axi_mem reordered_responses=%0d", env.axi_mem.reordered);
+      if (pass && $test$plusargs("expect_reorder") && env.axi_mem.reordered == 0) begin
+        pass = 1'b0;
+        reason = "+expect_reorder: the AXI memory agent never answered out of order";
+      end
+    end
+    if (reset_at != 0) check_reset_run(pass, reason);
+    if ($test$plusargs("axi_counts")) check_axi_counts(pass, reason);
     if (win_start_pc != 32'h0) begin
       $display("axi_window cycles=%0d w_beats=%0d r_beats=%0d closed=%0d", win_cycles, win_w_beats,
                win_r_beats, win_done);
@@ -448,6 +567,7 @@ module od_tb_top #(
 
     if (!$value$plusargs("elf=%s", elf_path)) $fatal(1, "missing +elf=PATH");
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = WatchdogDefault;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (od_tb_elf_load(elf_path) != 0) $fatal(1, "cannot load %s", elf_path);
     tohost_addr = od_tb_elf_symbol("tohost");
     lb_win_lo = od_tb_elf_symbol("lb_window_start");
@@ -497,6 +617,10 @@ module od_tb_top #(
     forever begin
       @(negedge clk);
       cycles++;
+      if (reset_at != 0 && cycles == reset_at && !reset_done) begin
+        if (tohost_hit) $fatal(1, "+reset_at=%0d: the program ended before the reset", reset_at);
+        reset_under_traffic();
+      end
       if (env.sb.failed) begin
         finish_test(1'b0, "scoreboard mismatch");
       end else if (tohost_hit) begin
