@@ -51,6 +51,14 @@ class od_axi_master_agent;
     void'($value$plusargs("axi_slv_ready=%d", ready_pct));
   endfunction
 
+  // Number of bursts called and not yet answered.
+  function int unsigned in_flight();
+    int unsigned n;
+    n = 0;
+    for (int i = 0; i < NumIds; i++) n += w_waiting[i] + r_waiting[i];
+    return n;
+  endfunction
+
   function bit chance(int unsigned pct);
     return ($urandom_range(99) < pct);
   endfunction

@@ -133,6 +133,11 @@ class od_axi_slave_agent;
     return err_bytes != 0 && addr >= err_base && addr - err_base < err_bytes;
   endfunction
 
+  // Number of bursts accepted and not yet answered.
+  function int unsigned in_flight();
+    return aw_q.size() + b_q.size() + ar_q.size();
+  endfunction
+
   function bit chance(int unsigned pct);
     return ($urandom_range(99) < pct);
   endfunction

@@ -26,8 +26,9 @@ module od_tb_top #(
   // ELF file, and the device window AxiDevBase (AxiDevBytes); every other address answers
   // SLVERR. +axi_counts: at the end, the agent's count of reads and writes of each address in
   // the program's table axi_counts (words: n, then n records address, reads, writes) must
-  // match, and so must the totals of the device window. +reset_at=N: reset asserted N cycles
-  // after fetch is enabled, under AXI traffic, then the program reloaded and run again from
+  // match, and so must the totals of the device window. +reset_at=N: reset asserted in the
+  // first cycle from N cycles after fetch is enabled on in which both AXI ports have a burst in
+  // flight (the core's and the slave-port traffic's), then the program reloaded and run again from
   // the start with the reference model restarted; no AXI response may be lost or duplicated.
   // +expect_reorder (with +axi_mem_ooo): fail unless the AXI memory agent answered at least
   // once out of order. At the end of a passing test bus_error_o must be high exactly when
@@ -461,7 +462,9 @@ module od_tb_top #(
   // agent's memory and counts and the reference model restart, and the core runs the program
   // again from the boot address.
   task automatic reset_under_traffic();
-    $display("[tb] reset asserted under traffic at cycle %0d", cycles);
+    $display(
+        "[tb] reset asserted at cycle %0d with %0d master-port and %0d slave-port bursts in flight",
+        cycles, env.axi_mem.in_flight(), env.axi_mst.in_flight());
     rst_n = 1'b0;
     dbg_rst_n = 1'b0;
     repeat (2) @(posedge clk);
@@ -617,7 +620,8 @@ module od_tb_top #(
     forever begin
       @(negedge clk);
       cycles++;
-      if (reset_at != 0 && cycles == reset_at && !reset_done) begin
+      if (reset_at != 0 && cycles >= reset_at && !reset_done && env.axi_mem.in_flight() != 0 &&
+          env.axi_mst.in_flight() != 0) begin
         if (tohost_hit) $fatal(1, "+reset_at=%0d: the program ended before the reset", reset_at);
         reset_under_traffic();
       end
