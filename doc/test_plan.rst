@@ -98,10 +98,14 @@ Feature list
      - ``timing_alu_alu``, ``timing_load_use``, ``timing_mul_use``, ``timing_div`` (exist)
      - ``cg_stall`` stall lengths
    * - loads, stores, store buffer
-     - ``loads_stores``, ``misaligned`` (exist); ``sb_forward_partial``, ``sb_full`` (planned)
+     - ``loads_stores``, ``misaligned`` (exist); ``timing_sb_partial`` (exists, known failure:
+       SB, SH then LW or LH of the covering word replay at 6 cycles, full coverage forwards
+       with no stall; the model checks every value); ``sb_full`` (planned)
      - planned ``cg_sb``: occupancy 0..4, full, forward full/partial, drain blocked
    * - CSRs, counters
-     - ``csr`` (exists); ``timing_csr_fence`` (planned)
+     - ``csr`` (exists); ``hpm_events`` (exists, known failure: event selects, inhibit, exact
+       counts of load-use stalls, mispredicts, divide busy cycles and dual retirements over
+       n and 2n copies of a block); ``timing_csr_fence`` (planned)
      - every CSR read and written
    * - traps and privilege
      - ``traps``, ``user_mode`` (exist)
@@ -170,11 +174,24 @@ Feature list
        ``fetch_enable_i``) and read back against the ELF with SLVERR just past the ITCM and
        the Y DTCM (``+axi_readback``): ``alu_reg``, ``loads_stores``, ``fir``, ``dsp_plxy`` on
        both configurations; DMA traffic during a program (``+axi_traffic``): ``bench_fir``
-       (make bench), ``corner_plxy_axi_wrap``. ``od_axi_slave`` unit testbench (exists).
-       ``axi_slv_backpressure`` at the top level (planned)
+       (make bench), ``corner_plxy_axi_wrap``, ``plxy_axi_both`` (``+axi_traffic=both``: FIXED
+       bursts into bank 0 of both DTCMs under dual X/Y loads; data exact, stall within
+       2 * ceil(C / 9) of the timing chapter). R and B backpressure and delayed valids on the
+       slave port (``+axi_slv_ready=PCT``, ``+axi_slv_valid=PCT``): ``loads_stores`` with
+       ``+load=axi +axi_readback``, ``plxy_axi_both``, ``corner_plxy_axi_wrap``.
+       ``od_axi_slave`` unit testbench (exists)
      - planned ``cg_axi``: burst type x length x size x ID, SLVERR, 4 outstanding
    * - bus interface unit
-     - ``biu_fetch``, ``biu_load_fault``, ``biu_store_error`` (planned)
+     - top level (exist, make test): ``axi_mem``, ``axi_errors`` with random latency and
+       backpressure and with out-of-order responses across IDs (``+axi_mem_ooo``;
+       ``+expect_reorder`` requires one); ``axi_ooo_errors`` (SLVERR load faults while code
+       runs from the AXI memory, in and out of order). Device window at ``0xA000_0000`` with
+       per-address read and write counts checked against the program's table
+       (``+axi_counts``): ``axi_dev_mispredict`` (device loads on wrong paths never reach the
+       bus), ``axi_dev_irq`` (an interrupt during a delayed device read, ``+axi_dev_latency``,
+       does not repeat it; known failure), ``timing_mispredict_axi`` (3 cycles with a
+       wrong-path AXI load); peripheral loads and stores ``timing_periph_load`` (known
+       failure), ``timing_periph_store``
      - outstanding 1..max, latency, SLVERR and DECERR per traffic type
    * - PMP
      - ``pmp_modes`` (planned)
@@ -183,7 +200,11 @@ Feature list
      - ``dbg_halt_step``, ``dbg_access``, ``dbg_bp_wp``, ``dbg_lb_read`` (planned)
      - halt cause, step over each instruction class, access space
    * - reset under traffic
-     - ``reset_under_traffic`` (planned: reset asserted during AXI bursts and stores)
+     - ``axi_dev_mispredict`` with ``+reset_at=400 +axi_traffic=both`` (exists, make test):
+       reset asserted in a cycle with bursts in flight on both AXI ports; the program runs
+       again with the model restarted; after the reset no slave-port response is lost or
+       unexpected, the slave traffic's data are exact and the device counts are those of the
+       run after the reset
      - 
    * - performance
      - ``bench_fir``, ``bench_fir_rv32``, ``bench_fir`` with AXI slave traffic into the Y

@@ -469,6 +469,7 @@ module od_tb_top #(
     dbg_rst_n = 1'b0;
     repeat (2) @(posedge clk);
     load_program();
+    env.axi_mem.mem.delete();
     load_axi_memory();
     env.axi_mem.clear_counts();
     if (env.sb.init(elf_path, CfgSel) != 0) $fatal(1, "reference model restart failed");
