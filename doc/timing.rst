@@ -369,9 +369,11 @@ Accesses outside the TCMs
 Loads from the core-local peripheral region and every load or store through the AXI master
 port are performed at W, never speculatively (programmer's model, memory attributes). The
 instruction passes E1 and E2 without accessing anything; in its W cycle t the older
-instruction of its pair retires, the younger instructions are flushed and fetch restarts at
-the next instruction, which is in D at t + 3 and in E1 at the later of t + 4 and the cycle
-after the access retires. E1 stalls until then.
+instruction of its pair retires and, unless the access completes in t, the younger
+instructions are flushed and the instruction stays in W; E1 stalls from t + 1. In the cycle
+c it completes, it retires and fetch restarts at the next instruction (so that the front end
+sees the loop state and the pointer registers after its commit), which is in D at c + 3 and
+in E1 at c + 4.
 
 .. list-table::
    :header-rows: 1
@@ -380,7 +382,8 @@ after the access retires. E1 stalls until then.
    * - Access (W in cycle t)
      - Cycles
    * - load from the peripheral region
-     - read in t, retires in t + 1; back-to-back peripheral loads: 6 cycles each
+     - read in t, retires in t + 1; the next instruction is in E1 at t + 5; back-to-back
+       peripheral loads: 7 cycles each
    * - store to the peripheral region
      - written in t when it commits (the register acts in t + 1); no flush, no stall
    * - load through the AXI master port
@@ -390,8 +393,8 @@ after the access retires. E1 stalls until then.
        load access fault at that instruction
    * - store through the AXI master port
      - posted in t when the bus interface unit grants it in t: retires in t, no flush and no
-       stall; otherwise the younger instructions are flushed as for a load and the store
-       retires in the cycle it is granted
+       stall; otherwise the younger instructions are flushed as for a load, the store retires
+       in the cycle c it is granted and the next instruction is in E1 at c + 4
    * - mispredict of an older branch while such an access is younger in E1 or E2
      - 3 cycles, as every mispredict: the access is squashed before it was issued
 

@@ -679,7 +679,7 @@ bool Model::csr_write(uint32_t addr, uint32_t v) {
     case 0x301: break;  // misa: not writable
     case 0x304: mie = v & kMieMask; break;
     case 0x305: mtvec = v & ~2u; break;  // modes 0 (direct) and 1 (vectored)
-    case 0x306: mcounteren = v & kMcounterenMask; break;
+    case 0x306: mcounteren = v & (kMcounterenMask | (((1u << hpm_counters_) - 1u) << 3)); break;
     case 0x310: break;
     case 0x340: mscratch = v; break;
     case 0x341: mepc = v & ~1u; break;

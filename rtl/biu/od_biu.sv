@@ -147,6 +147,8 @@ module od_biu
   logic [RdCntW-1:0] discard_d;
   logic [WrCntW-1:0] wr_out_q;        // writes granted, B not yet received
   logic [WrCntW-1:0] wr_out_d;
+  logic              data_prio_q;     // the data read wins the next conflict
+  logic              data_prio_d;
   logic              rd_credit;
   logic              wr_credit;
   logic              fetch_want;
@@ -175,14 +177,18 @@ module od_biu
   assign data_wr_want = data_req_i.req && data_req_i.we && wr_credit && aw_in_ready &&
                         w_in_ready && (data_rd_out_q == '0);
 
-  // Fetch and data reads share AR; a data read wins a conflict. Data reads come one at a time
-  // from W (the core refetches after each), so fetch is never starved, and the data grant
-  // does not depend on the fetch request, which follows this cycle's redirect.
-  assign fetch_gnt = fetch_want && !data_rd_want;
-  assign data_rd_gnt = data_rd_want;
+  // Fetch and data reads share AR; on a conflict the winner gives the priority to the other.
+  assign fetch_gnt = fetch_want && (!data_rd_want || !data_prio_q);
+  assign data_rd_gnt = data_rd_want && (!fetch_want || data_prio_q);
   assign data_wr_gnt = data_wr_want;
   assign rd_gnt = fetch_gnt || data_rd_gnt;
 
+  always_comb begin
+    data_prio_d = data_prio_q;
+    if (fetch_want && data_rd_want) begin
+      data_prio_d = !data_prio_q;
+    end
+  end
 
   // Responses: r_ready and b_ready are always high, so every valid is a handshake.
   assign r_hs = axi_resp_i.r_valid;
@@ -247,12 +253,14 @@ module od_biu
       data_rd_out_q <= '0;
       discard_q     <= '0;
       wr_out_q      <= '0;
+      data_prio_q   <= 1'b0;
     end else begin
       rd_out_q      <= rd_out_d;
       fetch_out_q   <= fetch_out_d;
       data_rd_out_q <= data_rd_out_d;
       discard_q     <= discard_d;
       wr_out_q      <= wr_out_d;
+      data_prio_q   <= data_prio_d;
     end
   end
 
