@@ -3,7 +3,7 @@ AXI4 slave
 =============
 
 Status: implemented in this release (``rtl/axi``: ``od_axi_slave``, ``od_axi_slave_rd``,
-``od_axi_slave_wr``, ``od_axi_burst``), instanced in ``od_top``; unit testbench
+``od_axi_slave_wr``, ``od_axi_burst``, ``od_axi_burst_check``), instanced in ``od_top``; unit testbench
 ``dv/unit/axi_slave`` and top-level program loading and traffic (``+load=axi``,
 ``+axi_traffic``) run by ``make test`` and ``make bench``.
 
@@ -25,15 +25,27 @@ Protocol
      - Rule
    * - bursts
      - INCR, WRAP and FIXED, 1 to 256 beats (WRAP: 2, 4, 8, 16); any AxSIZE up to 8 bytes,
-       with WSTRB; narrow reads return the whole 64-bit lane
+       with WSTRB; narrow reads return the whole 64-bit lane; an AxSIZE above 8 bytes is
+       taken as 8 bytes
+   * - refused bursts
+     - a burst the AMBA AXI protocol specification forbids (section "Burst address") is
+       answered with an error and not processed: an INCR burst whose last transfer lies in
+       another 4 KB page than its first, a WRAP burst of a length other than 2, 4, 8 or 16
+       beats, and the reserved burst type (AxBURST = ``0b11``). A refused read returns AxLEN +
+       1 beats, each SLVERR with data 0 and RLAST on the last; a refused write consumes all
+       its AxLEN + 1 W beats, writes nothing and answers SLVERR on B. The check is made once
+       per burst, when its address leaves the address register (``od_axi_burst_check``); it
+       adds no cycle
    * - outstanding
      - up to ``Cfg.slv_max_ids`` (4) read and 4 write transactions accepted; AR/AW ready low
        beyond that
    * - ordering
      - responses in acceptance order per direction (which satisfies per-ID ordering)
    * - address decode
-     - per beat: ITCM, X DTCM or Y DTCM; a beat outside all three returns SLVERR (read: data
-       0; write: no write, and the burst's B response is SLVERR)
+     - per burst, from its first address: ITCM, X DTCM or Y DTCM (each holds whole 4 KB
+       pages, and a burst that is not refused stays in one page, so every beat has the target
+       of the first); a burst outside all three returns SLVERR on every beat (read: data 0;
+       write: no write, and the burst's B response is SLVERR)
    * - exclusive access
      - not supported: AxLOCK is ignored and responses are OKAY, never EXOKAY
    * - AxCACHE, AxPROT, AxQOS, AxREGION, user

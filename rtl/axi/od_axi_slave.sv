@@ -4,7 +4,8 @@
 // processing its bursts in acceptance order (so responses are in order per ID) with up to
 // Cfg.slv_max_ids transactions outstanding per direction. INCR, WRAP and FIXED bursts, narrow
 // transfers and write strobes; a beat outside the three TCMs returns SLVERR (DECERR is not
-// used); AxLOCK, AxCACHE, AxPROT, AxQOS, AxREGION and user are ignored. Each engine issues at
+// used), and so does every beat of a burst the protocol forbids (4 KB crossing, WRAP length
+// not 2, 4, 8 or 16, reserved burst type), with nothing written; AxLOCK, AxCACHE, AxPROT, AxQOS, AxREGION and user are ignored. Each engine issues at
 // most one request per cycle to one TCM slave port; where both want the same port a
 // round-robin arbiter per port picks one, and a request the TCM refused keeps the port in the
 // next cycle (the TCM requires a refused request to be held). The TCM's gnt is combinational.

@@ -5,7 +5,8 @@
 // Bursts are processed in acceptance order. The burst registers issue one TCM read per cycle
 // to the TCM that holds the burst's 4 KB page; a refused request is held (the TCM's gnt is
 // combinational). A beat outside the three TCMs issues no TCM request and returns SLVERR with
-// data 0. Read data returns one cycle after the grant and is pushed into the R FIFO; a beat is
+// data 0; so does every beat of a burst that od_axi_burst_check refuses (a 4 KB crossing,
+// a WRAP length other than 2, 4, 8 or 16, the reserved burst type). Read data returns one cycle after the grant and is pushed into the R FIFO; a beat is
 // issued only while the FIFO has room for it and for the beat in flight, so R backpressure
 // never loses data and never stalls a TCM response. Latency: AR handshake to the first R beat
 // four cycles when the bank is free; then one beat per cycle.
@@ -147,6 +148,7 @@ module od_axi_slave_rd
   ax_t                 burst_q;
   logic [         7:0] left_q;     // beats left after the current one
   logic [  NumTcm-1:0] tgt_q;      // target TCM, zero outside the three TCMs
+  logic                refuse;  // a burst the protocol forbids
   logic [        31:0] next_addr;
   logic [AXI_STRB_W-1:0] lanes;
   logic [  UsageW-1:0] fifo_usage;
@@ -209,12 +211,23 @@ module od_axi_slave_rd
     end
   end
 
+  // A refused burst gets no target: each of its beats answers SLVERR without a TCM access.
+  od_axi_burst_check #(
+    .StrbW(AXI_STRB_W)
+  ) u_burst_check (
+    .addr_i   (ar_out.addr[11:0]),
+    .len_i    (ar_out.len),
+    .size_i   (ar_out.size),
+    .burst_i  (ar_out.burst),
+    .refuse_o (refuse)
+  );
+
   // Datapath: loaded with a new burst, or stepped to the next beat.
   always_ff @(posedge clk_i) begin
     if (ar_pop) begin
       burst_q <= ar_out;
       left_q <= ar_out.len;
-      tgt_q <= tcm_decode(ar_out.addr);
+      tgt_q <= refuse ? '0 : tcm_decode(ar_out.addr);
     end else if (beat_done) begin
       burst_q.addr <= next_addr;
       left_q <= left_q - 1'b1;

@@ -6,9 +6,10 @@
 // order: each cycle the burst registers pair the next W beat with its address and issue one
 // TCM write to the TCM that holds the burst's 4 KB page, with the write strobes limited to
 // the beat's byte lanes; a refused request is held (the TCM's gnt is combinational). A beat
-// outside the three TCMs is dropped without a TCM request. The B response is pushed into the
-// B FIFO in the cycle the last beat is granted, so every beat is written before B is offered;
-// it is SLVERR when the burst lies outside the three TCMs. Latency: AW and first W beat
+// outside the three TCMs, and every beat of a burst od_axi_burst_check refuses (4 KB
+// crossing, WRAP length not 2, 4, 8 or 16, reserved type), is consumed without a TCM request.
+// B is pushed into the B FIFO in the cycle the last beat is granted, so every beat is written
+// before B is offered; it is SLVERR for such a burst. Latency: AW and first W beat
 // handshake to the first TCM write two cycles, then one beat per cycle; last beat granted to
 // B valid one cycle. Handshakes: AXI4 valid/ready on AW, W and B; B comes from the FIFO.
 module od_axi_slave_wr
@@ -170,6 +171,7 @@ module od_axi_slave_wr
   ax_t                   burst_q;
   logic [           7:0] left_q;  // beats left after the current one
   logic [    NumTcm-1:0] tgt_q;   // target TCM, zero outside the three TCMs
+  logic                  refuse;  // a burst the protocol forbids
   logic [          31:0] next_addr;
   logic [AXI_STRB_W-1:0] lanes;
   logic                  beat_valid;
@@ -234,12 +236,23 @@ module od_axi_slave_wr
     end
   end
 
+  // A refused burst gets no target: each of its beats answers SLVERR without a TCM access.
+  od_axi_burst_check #(
+    .StrbW(AXI_STRB_W)
+  ) u_burst_check (
+    .addr_i   (aw_out.addr[11:0]),
+    .len_i    (aw_out.len),
+    .size_i   (aw_out.size),
+    .burst_i  (aw_out.burst),
+    .refuse_o (refuse)
+  );
+
   // Datapath: loaded with a new burst, or stepped to the next beat.
   always_ff @(posedge clk_i) begin
     if (aw_pop) begin
       burst_q <= aw_out;
       left_q <= aw_out.len;
-      tgt_q <= tcm_decode(aw_out.addr);
+      tgt_q <= refuse ? '0 : tcm_decode(aw_out.addr);
     end else if (beat_done) begin
       burst_q.addr <= next_addr;
       left_q <= left_q - 1'b1;

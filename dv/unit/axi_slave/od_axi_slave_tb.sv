@@ -10,7 +10,8 @@
 // measurements (64-beat INCR read and write bursts into Y DTCM with no core traffic, with the
 // core reading one bank every cycle, with the core on the slave's next bank, and with the
 // core reading a stream of 32-bit words as a FIR's Y loads do); a
-// concurrent read and write; a final compare. Prints beats per cycle and PASS, or ends with
+// concurrent read and write; directed bursts the protocol forbids (4 KB crossing, WRAP of 3
+// and 12 beats, reserved type; read and write each); a final compare. Prints beats per cycle and PASS, or ends with
 // $fatal. Plusargs: +txns=N (default 4000); the seed is the simulator's (+verilator+seed+N).
 // CfgSel selects the configuration: 0 npu-control, 1 sensor-hub.
 module od_axi_slave_tb #(
@@ -420,6 +421,45 @@ module od_axi_slave_tb #(
                $sformatf("read %.3f, write %.3f beats/cycle",
                          63.0 / real'(rd.t_data_last - rd.t_first),
                          63.0 / real'(wr.t_data_last - wr.t_first)));
+    end
+
+    // Directed bursts the protocol forbids, inside the X and Y DTCMs, so that a burst the
+    // slave processed would change the memory: each must answer SLVERR on every beat (read)
+    // or on B after all its W beats (write), and write nothing (final compare).
+    begin
+      longint unsigned refused_before;
+      refused_before = refused_seen;
+      for (int unsigned kind = 0; kind < 4; kind++) begin
+        for (int unsigned w = 0; w < 2; w++) begin
+          od_axi_slave_tb_txn t;
+          t = incr_burst(w == 1, ((kind % 2 == 1) ? Cfg.xdtcm_base : Cfg.ydtcm_base) + 32'h800, 4,
+                         kind + 8);
+          case (kind)
+            0: t.addr = t.addr + 32'h800 - 32'h10;  // 4 beats of 8 bytes, 2 in the next page
+            1: t.burst = 2;  // WRAP of 4 beats is legal: made 3 beats below
+            2: t.burst = 3;  // reserved
+            default: begin  // WRAP of 12 beats
+              t.burst = 2;
+              t.len = 11;
+            end
+          endcase
+          if (kind == 1) t.len = 2;
+          t.wdata.delete();
+          t.wstrb.delete();
+          for (int unsigned n = 0; n < t.beats(); n++) begin
+            t.wdata.push_back({$urandom(), $urandom()});
+            t.wstrb.push_back(8'hff);
+          end
+          od_axi_slave_tb_model::txn_range(t, t.range_lo, t.range_hi);
+          if (!od_axi_slave_tb_model::refused(t)) tb_error("directed burst not forbidden");
+          directed_q.push_back(t);
+          wait_done(t);
+        end
+      end
+      $display("forbidden bursts: %0d directed, %0d in the random traffic, all answered SLVERR",
+               refused_seen - refused_before, refused_before);
+      if (refused_seen - refused_before != 8) tb_error("a directed forbidden burst was not seen");
+      if (refused_before == 0) tb_error("no forbidden burst in the random traffic");
     end
 
     repeat (10) @(posedge clk);

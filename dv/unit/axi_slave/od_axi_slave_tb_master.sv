@@ -5,7 +5,8 @@
 // them, which carry no data and must not be written; IDs 0 to 15 with at most four distinct
 // IDs in flight per direction and up to MaxInFlight transactions, so the slave's limit is
 // exercised) into a window of each TCM, the last page of each TCM and addresses outside them,
-// and takes directed transactions from the package queue. A transaction whose bytes overlap
+// with now and then a burst the protocol forbids (4 KB crossing, WRAP length not 2, 4, 8,
+// 16, reserved type), and takes directed transactions from the package queue. A transaction whose bytes overlap
 // an unfinished write (or, for a write, an unfinished read) waits, so the expected data never
 // depends on the order of concurrent reads and writes. AR, AW and W are offered with
 // probability valid_pct_i per cycle and held until ready (W may lead AW); R and B ready are
@@ -115,6 +116,9 @@ module od_axi_slave_tb_master
       if ($urandom_range(99) < 70) off = off & ~(nbytes - 1);
     end
     t.addr = page_base + off;
+    // Now and then a burst the protocol forbids: across a 4 KB boundary, a WRAP of another
+    // length, or the reserved type.
+    if ($urandom_range(99) < 6) make_forbidden(t, $urandom_range(2));
     // ID: at most MaxIds distinct IDs in flight in this direction.
     if (is_write) ids_used = distinct_ids(wr_all, ids);
     else ids_used = distinct_ids(rd_all, ids);
@@ -123,6 +127,31 @@ module od_axi_slave_tb_master
     od_axi_slave_tb_model::txn_range(t, t.range_lo, t.range_hi);
     if (is_write) fill_wdata(t);
     return t;
+  endfunction
+
+  // Turns t into a burst the slave must refuse: kind 0 an INCR burst that ends in the next
+  // page, 1 a WRAP burst of 3, 5, 6 or 7 beats (any length but 2, 4, 8, 16), 2 the reserved
+  // burst type.
+  function automatic void make_forbidden(od_axi_slave_tb_txn t, int unsigned kind);
+    int unsigned nbytes;
+    case (kind)
+      0: begin
+        t.burst = 1;
+        t.len = $urandom_range(15, 1);
+        nbytes = 1 << t.size;
+        t.addr = (t.addr & ~32'hfff) + 4096 - nbytes * $urandom_range(t.len, 1);
+      end
+      1: begin
+        int unsigned lens[4] = '{2, 4, 5, 6};
+        t.burst = 2;
+        t.len = lens[$urandom_range(3)];
+        t.addr = t.addr & ~((1 << t.size) - 1);
+      end
+      default: begin
+        t.burst = 3;
+        t.len = $urandom_range(7);
+      end
+    endcase
   endfunction
 
   function automatic void fill_wdata(od_axi_slave_tb_txn t);
@@ -169,7 +198,7 @@ module od_axi_slave_tb_master
     logic [ 1:0] exp_resp;
     n = t.beats_done;
     a = od_axi_slave_tb_model::beat_addr(t, n);
-    if (model.in_memory(a)) begin
+    if (model.in_memory(a) && !od_axi_slave_tb_model::refused(t)) begin
       exp_data = model.read_word(a);
       exp_resp = 2'b00;
     end else begin
@@ -203,6 +232,7 @@ module od_axi_slave_tb_master
     for (int unsigned n = 0; n < t.beats(); n++) begin
       if (!model.in_memory(od_axi_slave_tb_model::beat_addr(t, n))) any_out = 1'b1;
     end
+    if (od_axi_slave_tb_model::refused(t)) any_out = 1'b1;
     exp_resp = any_out ? 2'b10 : 2'b00;
     if (t.beats_done != t.beats()) begin
       tb_error($sformatf("B after %0d of %0d W beats of %s", t.beats_done, t.beats(), t.sprint()));
@@ -212,6 +242,7 @@ module od_axi_slave_tb_master
                ));
     end
     if (any_out) slverr_seen++;
+    if (od_axi_slave_tb_model::refused(t)) refused_seen++;
     for (int unsigned n = 0; n < t.beats(); n++) model.write_beat(t, n);
   endfunction
 
@@ -278,6 +309,7 @@ module od_axi_slave_tb_master
             t.t_last = cycle;
             t.t_data_last = cycle;
             if (axi_resp_i.r.resp != 2'b00) slverr_seen++;
+            if (od_axi_slave_tb_model::refused(t)) refused_seen++;
             t.done = 1'b1;
             remove(rd_fly, t);
             remove(rd_all, t);

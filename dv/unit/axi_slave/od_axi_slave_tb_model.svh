@@ -3,7 +3,8 @@
 // Aligned_Address, Wrap_Boundary, Address_N, Lower_Byte_Lane and Upper_Byte_Lane).
 //
 // The memory map is the product's: the ITCM, X DTCM and Y DTCM; any other byte is outside and
-// answers SLVERR. A beat's bytes are written where its strobe is set within its byte lanes. A
+// answers SLVERR; a burst the protocol forbids answers SLVERR on every beat and writes
+// nothing. A beat's bytes are written where its strobe is set within its byte lanes. A
 // read returns the whole 64-bit word that holds the beat address (the slave's documented
 // behaviour for narrow reads); a beat outside the memories returns zero data.
 class od_axi_slave_tb_model;
@@ -47,6 +48,16 @@ class od_axi_slave_tb_model;
       while (a >= wrap_boundary + wrap_size) a -= wrap_size;
     end
     return int'(a);
+  endfunction
+
+  // A burst the protocol forbids, which the slave refuses (every beat SLVERR, nothing
+  // written): the reserved burst type, a WRAP burst whose length is not 2, 4, 8 or 16, and an
+  // INCR burst whose last transfer starts in another 4 KB page than its first.
+  static function bit refused(od_axi_slave_tb_txn t);
+    if (t.burst == 3) return 1'b1;
+    if (t.burst == 2) return !((t.len == 1) || (t.len == 3) || (t.len == 7) || (t.len == 15));
+    if (t.burst == 1) return (beat_addr(t, t.len) / 4096) != (t.addr / 4096);
+    return 1'b0;
   endfunction
 
   // Lower_Byte_Lane and Upper_Byte_Lane of beat n.
@@ -103,7 +114,7 @@ class od_axi_slave_tb_model;
     a = beat_addr(t, n);
     beat_lanes(t, n, lo, hi);
     word_addr = a & ~(DataBusBytes - 1);
-    if (!in_memory(a)) return;
+    if (!in_memory(a) || refused(t)) return;
     for (int unsigned i = lo; i <= hi; i++) begin
       if (t.wstrb[n][i]) mem[word_addr+i] = t.wdata[n][8*i+:8];
     end

@@ -15,6 +15,7 @@ od_axi_slave_tb_model model;
   longint unsigned reads_done = 0;
   longint unsigned writes_done = 0;
   longint unsigned slverr_seen = 0;
+  longint unsigned refused_seen = 0;  // responses of bursts the protocol forbids
   // what the random traffic covered
   longint unsigned cov_burst_size[4][8];
   longint unsigned cov_unaligned = 0;
