@@ -40,8 +40,14 @@ Protocol
      - an AXI load issues only after every older store has drained and received its B
        response; FENCE waits for all B responses
    * - attributes
-     - AxCACHE = ``0b0011`` for stores, ``0b0010`` for loads and fetch; AxPROT[0] = 1 in M
-       mode; AxLEN = 0; AxBURST = INCR; AxSIZE from the access
+     - AxPROT[0] = 1 for an access made in machine mode (the request's ``priv_m``), 0 in
+       user mode; AxPROT[1] = 0 (secure); AxPROT[2] = 1 for a fetch, 0 for a load or store.
+       AxCACHE from the region's memory attribute (``od_axi_device`` of address bits
+       [31:29]): in a device region (``0x4000_0000`` to ``0x7FFF_FFFF`` and ``0xA000_0000``
+       to ``0xFFFF_FFFF``) ``0b0000`` (device, non-bufferable, non-modifiable), so that the
+       response, and an error, comes from the device itself; elsewhere (memory) ``0b0010``
+       (modifiable) for loads and fetch and ``0b0011`` (modifiable, bufferable) for stores.
+       AxLEN = 0; AxBURST = INCR; AxSIZE from the access
 
 Interrupt latency does not cover an outstanding AXI load (timing chapter).
 
@@ -79,6 +85,10 @@ Integration in this release
        until no write is outstanding. FENCE and FENCE.I issue only when no AXI store is in
        flight and every B response has returned (``wr_pending_o`` low), so a program that
        writes code into AXI memory runs it after FENCE.I
+   * - privilege
+     - the requests are ``od_biu_req_t`` (``od_tcm_req_t`` and ``priv_m``). The fetch side
+       drives ``priv_m`` = 1 and the core's data port, which carries no mode yet, is
+       converted in ``od_top`` with ``priv_m`` = 1, so every access is marked privileged
    * - PMP
      - the PMP check applies to AXI accesses as to TCM accesses (E1 for data, F2 for fetch)
 

@@ -1,17 +1,16 @@
 // od_biu: bus interface unit, the AXI4 64-bit master of instruction fetch and data accesses.
 //
-// Requests (od_tcm_req_t shape): gnt is combinational in the request cycle, from req and
-// registers only (never from an AXI input); an accepted request is on AR, or AW and W, from
-// the next cycle, out of spill registers (no path from AXI ready to valid). Single beats, len
-// 0, INCR: fetch size 3 at addr[31:3], ARID 0; data ARID/AWID 1, size and low address bits
-// from be (byte, half, word, double; any other pattern: size 3 at addr[31:3], same strobes).
-// Credits: Cfg.axi_max_reads reads (fetch and data together) and Cfg.axi_max_writes writes,
-// each held from the grant to the R or B handshake. Fetch and data reads alternate on a
-// conflict. r_ready and b_ready are always high: an R handshake in cycle c gives rvalid,
-// rdata (the whole beat; lanes outside be undefined) and err (SLVERR or DECERR) in c+1 on the
-// side of its ID, in request order per side. Data accesses take effect in request order: a
-// data read waits until no write is outstanding, a write until no data read is outstanding.
-// Flush: no fetch grant while ifetch_flush_i is high; a fetch read granted earlier gives no
+// Requests (od_biu_req_t): gnt is combinational in the request cycle, from req and registers
+// only (never from an AXI input); an accepted request is on AR, or AW and W, from the next
+// cycle, out of spill registers. Single beats, INCR: fetch size 3 at addr[31:3], ARID 0; data
+// ARID/AWID 1, size and low address bits from be (byte, half, word, double; else size 3).
+// AxPROT = {fetch, secure, priv_m}; AxCACHE 0000 in a device region (od_axi_device), else
+// 0010 for reads and 0011 for writes. Credits: Cfg.axi_max_reads reads (fetch and data) and
+// Cfg.axi_max_writes writes, each held from the grant to the R or B handshake. Fetch and data
+// reads alternate on a conflict. r_ready and b_ready are always high: an R handshake in cycle
+// c gives rvalid, rdata and err (SLVERR or DECERR) in c+1 on the side of its ID, in request
+// order per side. A data read waits until no write is outstanding, a write until no data read
+// is. Flush: no fetch grant while ifetch_flush_i is high; a fetch read granted earlier gives no
 // rvalid from the flush cycle on (its AXI read completes, its data is dropped).
 // Writes are posted; wr_pending_o is high from a write's grant to its B. A B error in cycle c
 // sets bus_error_o from c+1 and, when none was pending, loads bus_error_addr_o (valid while
@@ -23,7 +22,7 @@ module od_biu
   parameter od_cfg_t Cfg = OD_CFG_NPU_CONTROL,
   parameter type axi_req_t = od_bus_pkg::od_axi_mst_req_t,
   parameter type axi_resp_t = od_bus_pkg::od_axi_mst_resp_t,
-  parameter type req_t = od_tcm_req_t,
+  parameter type req_t = od_biu_req_t,
   parameter type rsp_t = od_tcm_rsp_t
 ) (
   input  logic        clk_i,
@@ -63,10 +62,11 @@ module od_biu
   localparam logic [WrCntW-1:0] WrLimit = WrCntW'(MaxWrites);
   localparam logic [2:0] SizeDouble = 3'd3;
   localparam logic [1:0] BurstIncr = 2'b01;
-  localparam logic [3:0] CacheRead = 4'b0010;  // modifiable
-  localparam logic [3:0] CacheWrite = 4'b0011;  // modifiable, bufferable
-  localparam logic [2:0] ProtFetch = 3'b101;  // instruction, secure, privileged
-  localparam logic [2:0] ProtData = 3'b001;  // data, secure, privileged
+  // AxCACHE by the region's memory attribute (od_axi_device): a device access is
+  // non-bufferable and non-modifiable, so that its response comes from the device itself.
+  localparam logic [3:0] CacheDevice = 4'b0000;  // device, non-bufferable
+  localparam logic [3:0] CacheRead = 4'b0010;  // memory read: modifiable
+  localparam logic [3:0] CacheWrite = 4'b0011;  // memory write: modifiable, bufferable
 
   // ------------------------------------------------------------------------------------------
   // Parameter checks
@@ -82,12 +82,16 @@ module od_biu
   end
 
   typedef struct packed {
-    logic        is_data;  // data read (ID, protection), else a fetch
+    logic        is_data;  // data read (ID, AxPROT[2] = 0), else a fetch
+    logic        priv_m;   // AxPROT[0]
+    logic        device;   // AxCACHE of a device region
     logic [31:0] addr;
     logic [2:0]  size;
   } ar_entry_t;
 
   typedef struct packed {
+    logic        priv_m;
+    logic        device;
     logic [31:0] addr;
     logic [2:0]  size;
   } aw_entry_t;
@@ -278,8 +282,12 @@ module od_biu
   logic      w_out_valid;
 
   assign ar_in.is_data = data_rd_gnt;
+  assign ar_in.priv_m = data_rd_gnt ? data_req_i.priv_m : ifetch_req_i.priv_m;
+  assign ar_in.device = od_axi_device(ar_in.addr[31:29]);
   assign ar_in.addr = data_rd_gnt ? data_addr : {ifetch_req_i.addr[31:3], 3'b000};
   assign ar_in.size = data_rd_gnt ? data_size : SizeDouble;
+  assign aw_in.priv_m = data_req_i.priv_m;
+  assign aw_in.device = od_axi_device(data_addr[31:29]);
   assign aw_in.addr = data_addr;
   assign aw_in.size = data_size;
   assign w_in.data = data_req_i.wdata;
@@ -332,8 +340,8 @@ module od_biu
     axi_req_o.ar.len    = 8'd0;
     axi_req_o.ar.size   = ar_out.size;
     axi_req_o.ar.burst  = BurstIncr;
-    axi_req_o.ar.cache  = CacheRead;
-    axi_req_o.ar.prot   = ar_out.is_data ? ProtData : ProtFetch;
+    axi_req_o.ar.cache  = ar_out.device ? CacheDevice : CacheRead;
+    axi_req_o.ar.prot   = {!ar_out.is_data, 1'b0, ar_out.priv_m};
     axi_req_o.r_ready   = 1'b1;
     axi_req_o.aw_valid  = aw_out_valid;
     axi_req_o.aw.id     = IdData;
@@ -341,8 +349,8 @@ module od_biu
     axi_req_o.aw.len    = 8'd0;
     axi_req_o.aw.size   = aw_out.size;
     axi_req_o.aw.burst  = BurstIncr;
-    axi_req_o.aw.cache  = CacheWrite;
-    axi_req_o.aw.prot   = ProtData;
+    axi_req_o.aw.cache  = aw_out.device ? CacheDevice : CacheWrite;
+    axi_req_o.aw.prot   = {1'b0, 1'b0, aw_out.priv_m};
     axi_req_o.w_valid   = w_out_valid;
     axi_req_o.w.data    = w_out.data;
     axi_req_o.w.strb    = w_out.strb;

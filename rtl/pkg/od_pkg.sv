@@ -508,6 +508,17 @@ package od_pkg;
     logic               err;     // with rvalid: address outside the TCM
   } od_tcm_rsp_t;
 
+  // Request of the bus interface unit (fetch and data sides): a TCM-port request and the
+  // privilege of the access, which sets AxPROT[0]. The response is od_tcm_rsp_t.
+  typedef struct packed {
+    logic                   req;
+    logic                   we;
+    logic [31:0]            addr;
+    logic [FETCH_W-1:0]     wdata;
+    logic [FETCH_BYTES-1:0] be;
+    logic                   priv_m;  // access made in machine mode
+  } od_biu_req_t;
+
   // ------------------------------------------------------------------------------------------
   // Retirement interface, in the layout of the RISC-V Formal Interface, one per slot, with the
   // extension's second destination and FP write.

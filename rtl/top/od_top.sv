@@ -339,20 +339,31 @@ module od_top
   // Bus interface unit: AXI4 master for fetch and data outside the TCMs
   // ------------------------------------------------------------------------------------------
   logic [31:0] bus_error_addr;
+  od_biu_req_t biu_fetch_req_p;
+  od_biu_req_t biu_data_req_p;
+
+  // The privilege of each access sets AxPROT[0]. Fetch and the core's data port carry no mode
+  // yet: both are taken as machine mode.
+  function automatic od_biu_req_t biu_req(input od_tcm_req_t r, input logic priv_m);
+    return '{req: r.req, we: r.we, addr: r.addr, wdata: r.wdata, be: r.be, priv_m: priv_m};
+  endfunction
+
+  assign biu_fetch_req_p = biu_req(biu_fetch_req, 1'b1);
+  assign biu_data_req_p = biu_req(biu_data_req, 1'b1);
 
   od_biu #(
     .Cfg        (Cfg),
     .axi_req_t  (axi_mst_req_t),
     .axi_resp_t (axi_mst_resp_t),
-    .req_t      (od_tcm_req_t),
+    .req_t      (od_biu_req_t),
     .rsp_t      (od_tcm_rsp_t)
   ) u_biu (
     .clk_i             (clk_i),
     .rst_ni            (rst_core_n),
-    .ifetch_req_i      (biu_fetch_req),
+    .ifetch_req_i      (biu_fetch_req_p),
     .ifetch_rsp_o      (biu_fetch_rsp),
     .ifetch_flush_i    (biu_fetch_flush),
-    .data_req_i        (biu_data_req),
+    .data_req_i        (biu_data_req_p),
     .data_rsp_o        (biu_data_rsp),
     .bus_error_o       (bus_error_o),
     .bus_error_addr_o  (bus_error_addr),

@@ -4,7 +4,8 @@
 // (reads and writes of bytes, half words, words, double words and irregular byte enables) drive
 // the unit; od_biu_tb_slave answers with random ready, random latency, out-of-order R beats
 // across IDs and SLVERR/DECERR from an address map. The scoreboard checks every AR, AW and W
-// against the granted requests (address, size, attributes, strobes, data), every read
+// against the granted requests (address, size, strobes, data, and AxPROT and AxCACHE from the
+// specification's privilege and region rules), every read
 // response against the reference memory (updated in grant order), per side in order, with the
 // precise error per read, no fetch data of a flushed read, the sticky bus error and its address
 // against a model of every B response and clear, AXI valid/payload stability, the ordering of
@@ -56,10 +57,10 @@ module od_biu_tb #(
     forever #(HalfPeriodPs) clk = ~clk;
   end
 
-  od_tcm_req_t                  fetch_req;
+  od_biu_req_t                  fetch_req;
   od_tcm_rsp_t                  fetch_rsp;
   logic                         fetch_flush;
-  od_tcm_req_t                  data_req;
+  od_biu_req_t                  data_req;
   od_tcm_rsp_t                  data_rsp;
   logic                         bus_error;
   logic [31:0]                  bus_error_addr;
@@ -84,7 +85,7 @@ module od_biu_tb #(
     .Cfg        (Cfg),
     .axi_req_t  (od_bus_pkg::od_axi_mst_req_t),
     .axi_resp_t (od_bus_pkg::od_axi_mst_resp_t),
-    .req_t      (od_tcm_req_t),
+    .req_t      (od_biu_req_t),
     .rsp_t      (od_tcm_rsp_t)
   ) u_dut (
     .clk_i             (clk),
@@ -119,9 +120,10 @@ module od_biu_tb #(
   // Requesters
   // ------------------------------------------------------------------------------------------
   logic [31:0] fetch_pc;
+  logic [31:0] fetch_base;
 
-  function automatic logic [31:0] fetch_line(int unsigned idx);
-    return FETCH_BASE + 32'(8 * (idx % FETCH_LINES));
+  function automatic logic [31:0] fetch_line(logic [31:0] base, int unsigned idx);
+    return base + 32'(8 * (idx % FETCH_LINES));
   endfunction
 
   // A refused request is mostly held, sometimes replaced or withdrawn (the interface allows
@@ -131,6 +133,7 @@ module od_biu_tb #(
       fetch_req   <= '0;
       fetch_flush <= 1'b0;
       fetch_pc = FETCH_BASE;
+      fetch_base = FETCH_BASE;
     end else begin
       logic keep;
       logic jump;
@@ -140,9 +143,13 @@ module od_biu_tb #(
       fetch_flush <= gen_en && ($urandom_range(999) < flush_pml);
       if (!keep) begin
         if (fetch_req.req && fetch_rsp.gnt) fetch_pc = fetch_pc + 32'd8;
-        if (jump || (fetch_pc >= FETCH_BASE + 32'(8 * FETCH_LINES))) begin
-          fetch_pc = fetch_line($urandom_range(FETCH_LINES - 1));
+        if (jump || (fetch_pc >= fetch_base + 32'(8 * FETCH_LINES))) begin
+          // a jump goes to the memory or the device window
+          if (jump) fetch_base = ($urandom_range(99) < 30) ? FETCH_DEV_BASE : FETCH_BASE;
+          fetch_pc = fetch_line(fetch_base, $urandom_range(FETCH_LINES - 1));
         end
+        // the privilege changes now and then, as mode changes do
+        if ($urandom_range(99) < 10) fetch_req.priv_m <= ($urandom_range(99) < 70);
         fetch_req.req   <= gen_en && ($urandom_range(99) < fetch_pct);
         fetch_req.we    <= 1'b0;
         fetch_req.addr  <= fetch_pc;
@@ -180,7 +187,8 @@ module od_biu_tb #(
           be = 8'($urandom_range(254) + 1);
           off = 3'd0;
         end
-        addr = DATA_BASE + 32'(8 * $urandom_range(DATA_LINES - 1));
+        addr = (($urandom_range(99) < 50) ? DATA_BASE : DATA_MEM_BASE) +
+               32'(8 * $urandom_range(DATA_LINES - 1));
         // the low address bits are normally the first byte, sometimes anything
         addr[2:0] = ($urandom_range(99) < 20) ? 3'($urandom_range(7)) : off;
         data_req.req   <= gen_en && ($urandom_range(99) < data_pct);
@@ -188,6 +196,7 @@ module od_biu_tb #(
         data_req.addr  <= addr;
         data_req.be    <= be;
         data_req.wdata <= {$urandom(), $urandom()};
+        data_req.priv_m <= ($urandom_range(99) < 60);
       end
     end
   end
@@ -223,6 +232,8 @@ module od_biu_tb #(
   typedef struct {
     logic [31:0] addr;
     logic [2:0]  size;
+    logic [2:0]  prot;
+    logic [3:0]  cache;
   } ax_exp_t;
 
   typedef struct {
@@ -280,12 +291,12 @@ module od_biu_tb #(
 
   function automatic void check_ax(string ch, ax_exp_t e, logic [31:0] addr, logic [2:0] size,
                                    logic [7:0] len, logic [1:0] burst, logic [3:0] cache,
-                                   logic [2:0] prot, logic [2:0] exp_prot, logic [3:0] exp_cache);
+                                   logic [2:0] prot);
     check(addr == e.addr, $sformatf("%s addr %h, expected %h", ch, addr, e.addr));
     check(size == e.size, $sformatf("%s %h size %0d, expected %0d", ch, e.addr, size, e.size));
     check((len == 8'd0) && (burst == 2'b01), $sformatf("%s len %0d burst %0d", ch, len, burst));
-    check((cache == exp_cache) && (prot == exp_prot), $sformatf(
-          "%s cache %b prot %b", ch, cache, prot));
+    check((cache == e.cache) && (prot == e.prot), $sformatf(
+          "%s %h cache %b prot %b, expected %b %b", ch, e.addr, cache, prot, e.cache, e.prot));
   endfunction
 
   always @(posedge clk) begin
@@ -364,7 +375,10 @@ module od_biu_tb #(
         fe.r_done = 0;
         fe.gnt_cycle = sb_cycle;
         fetch_q.push_back(fe);
-        far_q.push_back('{addr: {fetch_req.addr[31:3], 3'b000}, size: 3'd3});
+        far_q.push_back('{addr: {fetch_req.addr[31:3], 3'b000}, size: 3'd3,
+                        prot: exp_prot(fetch_req.priv_m, 1'b1),
+                        cache: exp_cache(fetch_req.addr, 1'b0)});
+        cov_fetch_attr[is_device(fetch_req.addr)][fetch_req.priv_m]++;
         rd_open++;
       end
       if (data_rsp.gnt) begin
@@ -375,7 +389,9 @@ module od_biu_tb #(
                           data: ref_mem.read_line(data_req.addr),
                           err: (line_resp(data_req.addr) != RESP_OKAY), r_done: 0});
           dar_q.push_back('{addr: exp_addr(data_req.addr, data_req.be),
-                          size: exp_size(data_req.be)});
+                          size: exp_size(data_req.be), prot: exp_prot(data_req.priv_m, 1'b0),
+                          cache: exp_cache(data_req.addr, 1'b0)});
+          cov_attr[0][is_device(data_req.addr)][data_req.priv_m]++;
           rd_open++;
           drd_axi_open++;
         end else begin
@@ -385,7 +401,10 @@ module od_biu_tb #(
           end
           ax.addr = exp_addr(data_req.addr, data_req.be);
           ax.size = exp_size(data_req.be);
+          ax.prot = exp_prot(data_req.priv_m, 1'b0);
+          ax.cache = exp_cache(data_req.addr, 1'b1);
           aw_q.push_back(ax);
+          cov_attr[1][is_device(data_req.addr)][data_req.priv_m]++;
           w_q.push_back('{data: data_req.wdata, strb: data_req.be});
           wr_q.push_back('{addr: exp_addr(data_req.addr, data_req.be),
                          err: (line_resp(data_req.addr) != RESP_OKAY)});
@@ -409,14 +428,13 @@ module od_biu_tb #(
           if (far_q.size() == 0) check(0, "fetch AR not granted");
           else begin
             check_ax("fetch AR", far_q.pop_front(), axi_req.ar.addr, axi_req.ar.size,
-                     axi_req.ar.len, axi_req.ar.burst, axi_req.ar.cache, axi_req.ar.prot, 3'b101,
-                     4'b0010);
+                     axi_req.ar.len, axi_req.ar.burst, axi_req.ar.cache, axi_req.ar.prot);
           end
         end else if (axi_req.ar.id == 2'd1) begin
           if (dar_q.size() == 0) check(0, "data AR not granted");
           else begin
             check_ax("data AR", dar_q.pop_front(), axi_req.ar.addr, axi_req.ar.size, axi_req.ar.len,
-                     axi_req.ar.burst, axi_req.ar.cache, axi_req.ar.prot, 3'b001, 4'b0010);
+                     axi_req.ar.burst, axi_req.ar.cache, axi_req.ar.prot);
           end
         end else begin
           check(0, $sformatf("AR with ID %0d", axi_req.ar.id));
@@ -427,7 +445,7 @@ module od_biu_tb #(
         if (aw_q.size() == 0) check(0, "AW not granted");
         else begin
           check_ax("AW", aw_q.pop_front(), axi_req.aw.addr, axi_req.aw.size, axi_req.aw.len,
-                   axi_req.aw.burst, axi_req.aw.cache, axi_req.aw.prot, 3'b001, 4'b0011);
+                   axi_req.aw.burst, axi_req.aw.cache, axi_req.aw.prot);
         end
       end
       if (axi_req.w_valid && axi_resp.w_ready) begin
@@ -720,6 +738,19 @@ module od_biu_tb #(
     goals_ok = (cov_rd_peak == MaxReads) && (cov_wr_peak == MaxWrites) &&
                (cov_r_out_of_order > 0) && (cov_fetch_err > 0) && (cov_data_rd_err > 0) &&
                (cov_wr_err > 0) && (cov_discarded > 0) && (cov_clears > 0) && (cov_resets >= 3);
+    // every attribute combination: read and write, memory and device, user and machine mode
+    for (int w = 0; w < 2; w++) begin
+      for (int d = 0; d < 2; d++) begin
+        for (int m = 0; m < 2; m++) begin
+          if (cov_attr[w][d][m] == 0) goals_ok = 0;
+          if ((w == 0) && (cov_fetch_attr[d][m] == 0)) goals_ok = 0;
+        end
+      end
+    end
+    $display(
+        "biu: coverage: data requests by write/device/machine: %0d %0d %0d %0d %0d %0d %0d %0d",
+        cov_attr[0][0][0], cov_attr[0][0][1], cov_attr[0][1][0], cov_attr[0][1][1],
+        cov_attr[1][0][0], cov_attr[1][0][1], cov_attr[1][1][0], cov_attr[1][1][1]);
     $display("biu: %0d checks, %0d mismatches", checks, mismatches);
     if (mismatches != 0) $fatal(1, "biu: FAIL (mismatches)");
     if (checks < MinChecks) $fatal(1, "biu: FAIL (fewer than %0d checks)", MinChecks);

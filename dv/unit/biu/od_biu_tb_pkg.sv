@@ -6,9 +6,13 @@
 // two memories (reference and slave), and the check counters with the coverage counts.
 package od_biu_tb_pkg;
 
-  localparam logic [31:0] FETCH_BASE = 32'h2000_0000;
+  // Each pool has a line window in a memory region and one in a device region of the
+  // specification's memory map (doc/units/biu.rst, "attributes").
+  localparam logic [31:0] FETCH_BASE = 32'h2000_0000;  // memory
+  localparam logic [31:0] FETCH_DEV_BASE = 32'hA000_0000;  // device
   localparam int unsigned FETCH_LINES = 64;
-  localparam logic [31:0] DATA_BASE = 32'h4000_0000;
+  localparam logic [31:0] DATA_BASE = 32'h4000_0000;  // device
+  localparam logic [31:0] DATA_MEM_BASE = 32'h9000_0000;  // memory
   localparam int unsigned DATA_LINES = 16;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -61,6 +65,25 @@ package od_biu_tb_pkg;
     return {addr[31:3], 3'(first)};
   endfunction
 
+  // Device regions of the specification: 0x4000_0000 to 0x7FFF_FFFF and 0xA000_0000 to
+  // 0xFFFF_FFFF; every other address is memory.
+  function automatic bit is_device(logic [31:0] addr);
+    return ((addr >= 32'h4000_0000) && (addr <= 32'h7FFF_FFFF)) || (addr >= 32'hA000_0000);
+  endfunction
+
+  // AxCACHE of the specification: device non-bufferable (0000); memory modifiable (0010),
+  // and bufferable for writes (0011).
+  function automatic logic [3:0] exp_cache(logic [31:0] addr, bit write);
+    if (is_device(addr)) return 4'b0000;
+    return write ? 4'b0011 : 4'b0010;
+  endfunction
+
+  // AxPROT of the specification: [0] privileged (machine mode), [1] 0 (secure), [2]
+  // instruction (fetch).
+  function automatic logic [2:0] exp_prot(bit priv_m, bit fetch);
+    return {fetch, 1'b0, priv_m};
+  endfunction
+
   function automatic logic [63:0] lane_mask(logic [7:0] be);
     logic [63:0] m;
     for (int unsigned i = 0; i < 8; i++) m[8*i+:8] = {8{be[i]}};
@@ -83,6 +106,8 @@ package od_biu_tb_pkg;
   longint unsigned cov_discarded = 0;
   longint unsigned cov_clears = 0;
   longint unsigned cov_resets = 0;
+  longint unsigned cov_attr[2][2][2];  // AXI requests by [write][device][priv_m]
+  longint unsigned cov_fetch_attr[2][2];  // fetch AR by [device][priv_m]
   int unsigned cov_rd_peak = 0;
   int unsigned cov_wr_peak = 0;
 
