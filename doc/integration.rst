@@ -69,9 +69,9 @@ cannot override a struct parameter.
    * - ``bus_error_o``
      - out
      - logic
-     - imprecise store bus error pending: set by a write answered with SLVERR or DECERR;
-       in this release it stays set until reset (``mip.BEIP`` and its clear are not yet
-       connected)
+     - imprecise store bus error seen: set in the second cycle after a B response with
+       SLVERR or DECERR, held until reset. A sticky copy of the bus interface unit's
+       one-cycle bus-error event, which is the interrupt controller's internal source
    * - ``rvfi_o``
      - out
      - ``od_rvfi_t`` [2]

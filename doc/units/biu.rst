@@ -34,8 +34,16 @@ Protocol
        injection waits for it); SLVERR or DECERR is a precise load access fault
    * - store
      - committed stores drain from the store buffer as single-beat writes, AWID 1, with WSTRB;
-       up to ``Cfg.axi_max_writes`` outstanding; an error response sets ``mip.BEIP`` and
-       ``IC_BERR_ADDR`` (imprecise; interrupt code 16)
+       up to ``Cfg.axi_max_writes`` outstanding; a B response with SLVERR or DECERR gives
+       one bus-error event (below), which the interrupt controller takes as its internal
+       source (imprecise; interrupt code 16)
+   * - bus-error event
+     - ``bus_err_o``: a one-cycle pulse in the cycle after each B handshake with SLVERR or
+       DECERR (one pulse per failing write, never merged: at most one B arrives per cycle),
+       with ``bus_err_addr_o`` the failing write's AXI address (its first enabled byte, or
+       the double word for an 8-byte or irregular access) in that cycle only. The unit keeps
+       no flag: the interrupt controller holds the write-1-to-clear status with the first
+       failing address
    * - ordering
      - an AXI load issues only after every older store has drained and received its B
        response; FENCE waits for all B responses
@@ -78,8 +86,9 @@ Integration in this release
    * - store (``od_lsu``)
      - bypasses the store buffer: one AXI store at a time between E1 and its grant (a second
        one waits in E1); posted to the unit when it commits at W and held in a register until
-       granted. An error response sets ``bus_error_o``, which stays set until reset:
-       ``mip.BEIP``, ``IC_BERR_ADDR`` and the clear are not yet connected
+       granted. The bus-error event ``bus_err_o`` is connected to a signal of ``od_top``
+       that waits for the interrupt controller's input; ``od_top`` keeps the top-level
+       ``bus_error_o`` as a sticky copy (set by the first event, cleared by reset only)
    * - ordering
      - an AXI load waits until every older AXI store is granted; the unit holds a data read
        until no write is outstanding. FENCE and FENCE.I issue only when no AXI store is in

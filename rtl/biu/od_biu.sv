@@ -12,10 +12,9 @@
 // order per side. A data read waits until no write is outstanding, a write until no data read
 // is. Flush: no fetch grant while ifetch_flush_i is high; a fetch read granted earlier gives no
 // rvalid from the flush cycle on (its AXI read completes, its data is dropped).
-// Writes are posted; wr_pending_o is high from a write's grant to its B. A B error in cycle c
-// sets bus_error_o from c+1 and, when none was pending, loads bus_error_addr_o (valid while
-// bus_error_o is high) with the write's address; bus_error_clear_i (write-1-to-clear pulse)
-// clears the flag, a new error in the same cycle wins.
+// Writes are posted; wr_pending_o is high from a write's grant to its B. A B handshake with
+// SLVERR or DECERR in cycle c gives a one-cycle bus_err_o pulse in c+1 with bus_err_addr_o the
+// failing write's address (the AXI address of the access) in that cycle; one pulse per error.
 module od_biu
   import od_pkg::*;
 #(
@@ -37,10 +36,9 @@ module od_biu
   // data side: reads with in-order responses, posted writes
   input  req_t        data_req_i,
   output rsp_t        data_rsp_o,
-  // imprecise store error: sticky flag, address of the first failing write, W1C pulse
-  output logic        bus_error_o,
-  output logic [31:0] bus_error_addr_o,
-  input  logic        bus_error_clear_i,
+  // imprecise store error: one pulse per failing write, with its address in that cycle
+  output logic        bus_err_o,
+  output logic [31:0] bus_err_addr_o,
   // status: a write is outstanding (FENCE waits until it falls)
   output logic        wr_pending_o,
   // AXI4 master
@@ -409,10 +407,8 @@ module od_biu
   // ------------------------------------------------------------------------------------------
   localparam int unsigned WrFifoCntW = $clog2(MaxWrites + 1);
 
-  logic                  bus_error_q;
-  logic                  bus_error_d;
-  logic                  bus_error_load;
-  logic [          31:0] bus_error_addr_q;
+  logic                  bus_err_q;
+  logic [          31:0] bus_err_addr_q;
   logic [          31:0] wr_addr_head;
   logic                  wr_addr_valid;
   logic                  wr_addr_ready;
@@ -435,25 +431,24 @@ module od_biu
     .usage_o     (wr_addr_usage)
   );
 
-  assign bus_error_d = b_err || (bus_error_q && !bus_error_clear_i);
-  assign bus_error_load = b_err && (!bus_error_q || bus_error_clear_i);
-
+  // The event is registered: one pulse per error response, never merged, since at most one
+  // B arrives per cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bus_error_q <= 1'b0;
+      bus_err_q <= 1'b0;
     end else begin
-      bus_error_q <= bus_error_d;
+      bus_err_q <= b_err;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (bus_error_load) begin
-      bus_error_addr_q <= wr_addr_head;
+    if (b_err) begin
+      bus_err_addr_q <= wr_addr_head;
     end
   end
 
-  assign bus_error_o = bus_error_q;
-  assign bus_error_addr_o = bus_error_addr_q;
+  assign bus_err_o = bus_err_q;
+  assign bus_err_addr_o = bus_err_addr_q;
   assign wr_pending_o = (wr_out_q != '0);
 
   // Fields of the request and response structs the unit does not use.
@@ -467,23 +462,20 @@ module od_biu
   logic      ar_hold_q;
   logic      aw_hold_q;
   logic      w_hold_q;
-  logic      bus_error_hold_q;
   logic [$bits(axi_req_o.ar)-1:0] ar_prev_q;
   logic [$bits(axi_req_o.aw)-1:0] aw_prev_q;
   logic [$bits(axi_req_o.w)-1:0]  w_prev_q;
 
-  // Previous-cycle state for the channel stability and sticky-flag checks.
+  // Previous-cycle state for the channel stability and checks.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_hold_q        <= 1'b0;
       aw_hold_q        <= 1'b0;
       w_hold_q         <= 1'b0;
-      bus_error_hold_q <= 1'b0;
     end else begin
       ar_hold_q        <= axi_req_o.ar_valid && !axi_resp_i.ar_ready;
       aw_hold_q        <= axi_req_o.aw_valid && !axi_resp_i.aw_ready;
       w_hold_q         <= axi_req_o.w_valid && !axi_resp_i.w_ready;
-      bus_error_hold_q <= bus_error_q && !bus_error_clear_i;
     end
   end
 
@@ -548,9 +540,9 @@ module od_biu
   a_w_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!w_hold_q || (axi_req_o.w_valid && (axi_req_o.w == w_prev_q))));
-  // The bus error stays set until cleared.
-  a_bus_error_sticky :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!bus_error_hold_q || bus_error_q));
+  // A failing write's address is at the head of the address FIFO when its B arrives.
+  a_b_err_has_addr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!b_err || wr_addr_valid));
 `endif
 
 endmodule

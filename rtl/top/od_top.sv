@@ -338,7 +338,9 @@ module od_top
   // ------------------------------------------------------------------------------------------
   // Bus interface unit: AXI4 master for fetch and data outside the TCMs
   // ------------------------------------------------------------------------------------------
-  logic [31:0] bus_error_addr;
+  logic        bus_err;
+  logic [31:0] bus_err_addr;
+  logic        bus_error_q;
   od_biu_req_t biu_fetch_req_p;
   od_biu_req_t biu_data_req_p;
 
@@ -365,13 +367,25 @@ module od_top
     .ifetch_flush_i    (biu_fetch_flush),
     .data_req_i        (biu_data_req_p),
     .data_rsp_o        (biu_data_rsp),
-    .bus_error_o       (bus_error_o),
-    .bus_error_addr_o  (bus_error_addr),
-    .bus_error_clear_i (1'b0),
+    .bus_err_o         (bus_err),
+    .bus_err_addr_o    (bus_err_addr),
     .wr_pending_o      (biu_wr_pending),
     .axi_req_o         (axi_mst_req_o),
     .axi_resp_i        (axi_mst_resp_i)
   );
+
+  // Store bus errors: bus_err is the interrupt controller's internal source (one pulse per
+  // failing write, bus_err_addr its address). bus_error_o is a sticky copy, set by the first
+  // failing write and cleared only by reset.
+  always_ff @(posedge clk_i or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      bus_error_q <= 1'b0;
+    end else if (bus_err) begin
+      bus_error_q <= 1'b1;
+    end
+  end
+
+  assign bus_error_o = bus_error_q;
 
   // ------------------------------------------------------------------------------------------
   // AXI4 slave into the TCMs, and the TCMs
@@ -606,10 +620,10 @@ module od_top
   assign core_halted_o = dbg_halted;
 
   // Watchpoints and the EBREAK halt are configured but not acted on by the core in this
-  // release; the bus-error address has no register yet.
+  // release; the bus-error event and its address wait for the interrupt controller's input.
   logic unused_inputs;
   assign unused_inputs = ^{dbg_wp_addr[0], dbg_wp_en, dbg_wp_kind[0], dbg_ebreak_halt,
-                           bus_error_addr};
+                           bus_err_addr};
 
   // ------------------------------------------------------------------------------------------
   // Assertions

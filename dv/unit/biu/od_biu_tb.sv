@@ -8,7 +8,8 @@
 // specification's privilege and region rules), every read
 // response against the reference memory (updated in grant order), per side in order, with the
 // precise error per read, no fetch data of a flushed read, the sticky bus error and its address
-// against a model of every B response and clear, AXI valid/payload stability, the ordering of
+// event (one pulse per B error, with the write's address) against a model of every B
+// response, AXI valid/payload stability, the ordering of
 // data reads and writes, and the outstanding limits (which must also be reached). Phases with
 // different load, backpressure and flush rates follow each other, with resets under traffic
 // (the reference memory is then taken from the slave's memory, whose every change was
@@ -62,9 +63,8 @@ module od_biu_tb #(
   logic                         fetch_flush;
   od_biu_req_t                  data_req;
   od_tcm_rsp_t                  data_rsp;
-  logic                         bus_error;
-  logic [31:0]                  bus_error_addr;
-  logic                         bus_error_clear;
+  logic                         bus_err;
+  logic [31:0]                  bus_err_addr;
   logic                         wr_pending;
   od_bus_pkg::od_axi_mst_req_t  axi_req;
   od_bus_pkg::od_axi_mst_resp_t axi_resp;
@@ -77,7 +77,6 @@ module od_biu_tb #(
   int unsigned data_pct;
   int unsigned flush_pml;
   int unsigned write_pct;
-  int unsigned clear_pct;
   logic        eager;
   logic        write_fixed;  // write_pct is set by the sequence, not drawn
 
@@ -95,9 +94,8 @@ module od_biu_tb #(
     .ifetch_flush_i    (fetch_flush),
     .data_req_i        (data_req),
     .data_rsp_o        (data_rsp),
-    .bus_error_o       (bus_error),
-    .bus_error_addr_o  (bus_error_addr),
-    .bus_error_clear_i (bus_error_clear),
+    .bus_err_o         (bus_err),
+    .bus_err_addr_o    (bus_err_addr),
     .wr_pending_o      (wr_pending),
     .axi_req_o         (axi_req),
     .axi_resp_i        (axi_resp)
@@ -201,14 +199,6 @@ module od_biu_tb #(
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bus_error_clear <= 1'b0;
-    end else begin
-      bus_error_clear <= bus_error && ($urandom_range(99) < clear_pct);
-    end
-  end
-
   // ------------------------------------------------------------------------------------------
   // Scoreboard
   // ------------------------------------------------------------------------------------------
@@ -308,11 +298,12 @@ module od_biu_tb #(
       b_err = 1'b0;
       b_addr = '0;
 
-      // sticky bus error and its address, as left by the previous edge
-      check(bus_error == berr_model, $sformatf("bus_error %b, expected %b", bus_error, berr_model));
+      // bus-error event of the B response at the previous edge, with its write's address
+      check(bus_err == berr_model, $sformatf("bus_err %b, expected %b", bus_err, berr_model));
       if (berr_model) begin
-        check(bus_error_addr == berr_addr_model, $sformatf(
-              "bus_error_addr %h, expected %h", bus_error_addr, berr_addr_model));
+        check(bus_err_addr == berr_addr_model, $sformatf(
+              "bus_err_addr %h, expected %h", bus_err_addr, berr_addr_model));
+        cov_err_events++;
       end
 
       check(wr_pending == (wr_open != 0), $sformatf(
@@ -522,10 +513,9 @@ module od_biu_tb #(
       if (rd_open > cov_rd_peak) cov_rd_peak = rd_open;
       if (wr_open > cov_wr_peak) cov_wr_peak = wr_open;
 
-      // bus error model for the next edge: a new error wins over a clear
-      if (bus_error_clear && berr_model) cov_clears++;
-      if (b_err && (!berr_model || bus_error_clear)) berr_addr_model = b_addr;
-      berr_model = b_err || (berr_model && !bus_error_clear);
+      // bus-error event expected at the next edge: one per B error
+      berr_model = b_err;
+      if (b_err) berr_addr_model = b_addr;
 
       if (measuring && fetch_rsp.gnt) meas_fetch_gnts++;
       if (measuring && data_rsp.gnt && data_req.we) meas_wr_gnts++;
@@ -562,7 +552,6 @@ module od_biu_tb #(
         fetch_pct = 60;
         data_pct = 60;
         flush_pml = 10;
-        clear_pct = 10;
       end
       1: begin  // heavy load, long latency: the credit limits are reached
         ready_pct = 95;
@@ -570,7 +559,6 @@ module od_biu_tb #(
         fetch_pct = 95;
         data_pct = 95;
         flush_pml = 2;
-        clear_pct = 5;
       end
       2: begin  // heavy backpressure
         ready_pct = 25;
@@ -578,7 +566,6 @@ module od_biu_tb #(
         fetch_pct = 80;
         data_pct = 80;
         flush_pml = 10;
-        clear_pct = 20;
       end
       3: begin  // frequent flushes
         ready_pct = 80;
@@ -586,7 +573,6 @@ module od_biu_tb #(
         fetch_pct = 90;
         data_pct = 40;
         flush_pml = 60;
-        clear_pct = 10;
       end
       default: begin  // random knobs
         ready_pct = $urandom_range(20, 100);
@@ -594,7 +580,6 @@ module od_biu_tb #(
         fetch_pct = $urandom_range(10, 100);
         data_pct = $urandom_range(10, 100);
         flush_pml = $urandom_range(0, 40);
-        clear_pct = $urandom_range(1, 30);
       end
     endcase
   endtask
@@ -733,11 +718,11 @@ module od_biu_tb #(
              cov_rd_peak, MaxReads, cov_wr_peak, MaxWrites, cov_r_out_of_order);
     $display("biu: coverage: %0d fetch errors, %0d load errors, %0d write errors,", cov_fetch_err,
              cov_data_rd_err, cov_wr_err);
-    $display("biu: coverage: %0d flushed reads, %0d clears, %0d resets under traffic",
-             cov_discarded, cov_clears, cov_resets);
+    $display("biu: coverage: %0d flushed reads, %0d bus-error events, %0d resets under traffic",
+             cov_discarded, cov_err_events, cov_resets);
     goals_ok = (cov_rd_peak == MaxReads) && (cov_wr_peak == MaxWrites) &&
                (cov_r_out_of_order > 0) && (cov_fetch_err > 0) && (cov_data_rd_err > 0) &&
-               (cov_wr_err > 0) && (cov_discarded > 0) && (cov_clears > 0) && (cov_resets >= 3);
+               (cov_wr_err > 0) && (cov_discarded > 0) && (cov_err_events > 0) && (cov_resets >= 3);
     // every attribute combination: read and write, memory and device, user and machine mode
     for (int w = 0; w < 2; w++) begin
       for (int d = 0; d < 2; d++) begin
