@@ -485,7 +485,18 @@ module od_biu
     w_prev_q  <= axi_req_o.w;
   end
 
-  // Credit counters stay within the limits, and the per-side counts add up to the total.
+  // Credit counters stay within the limits, never step below zero, and the per-side counts
+  // add up to the total; a grant takes a free credit (the per-side and write counters'
+  // underflow checks are a_r_fetch_expected, a_r_data_expected and a_b_expected below). These
+  // properties are proved by SymbiYosys (dv/formal/od_biu_fv.sv) and checked in simulation.
+  a_rd_credit_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((rd_out_q != '0) || !r_hs));
+  a_rd_credit_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((RdCntW + 1)'(rd_out_d) <= (RdCntW + 1)'(RdLimit)));
+  a_wr_credit_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((WrCntW + 1)'(wr_out_d) <= (WrCntW + 1)'(WrLimit)));
   a_rd_credit_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (rd_out_q <= RdLimit));
   a_wr_credit_bound :
