@@ -45,11 +45,16 @@ cannot override a struct parameter.
      - out / in
      - ``od_axi_mst_req_t`` / ``_resp_t``
      - AXI4 master, 64-bit data, 2-bit ID: fetch outside the ITCM, loads and stores
-       outside the TCMs and the peripheral region (bus interface unit)
+       outside the TCMs and the peripheral region, and the debugger's memory accesses
+       outside the TCMs (bus interface unit); AxPROT from the access's privilege and fetch,
+       AxCACHE ``0b0000`` in the device regions (``0x4000_0000`` to ``0x7FFF_FFFF``,
+       ``0xA000_0000`` to ``0xFFFF_FFFF``), else ``0b0010`` (reads) or ``0b0011`` (writes)
    * - ``axi_slv_req_i`` / ``axi_slv_resp_o``
      - in / out
      - ``od_axi_slv_req_t`` / ``_resp_t``
-     - AXI4 slave into the TCMs, 64-bit data, 4-bit ID
+     - AXI4 slave into the TCMs, 64-bit data, 4-bit ID; a burst the protocol forbids (4 KB
+       crossing, WRAP length other than 2, 4, 8 or 16, reserved burst type) answers SLVERR
+       on every beat and writes nothing
    * - ``apb_req_i`` / ``apb_resp_o``
      - in / out
      - ``od_apb_req_t`` / ``_resp_t``
@@ -90,9 +95,6 @@ values and their inputs are ignored.
 
    * - Port
      - Value in this release
-   * - ``axi_slv_resp_o``
-     - all zero: no ready, no valid. A master that starts a transaction waits forever; load
-       programs by the TCM backdoor in simulation.
    * - ``irq_i``
      - not sampled
 
@@ -101,11 +103,15 @@ Debug port
 
 ``apb_req_i``/``apb_resp_o`` reach the debug unit (register map and timing in the debug-unit
 chapter): halt, resume and single step, breakpoints, GPR and resume-pc access, memory
-access to the ITCM and the X and Y DTCMs, and loop-buffer inspection. ``core_halted_o`` is
-high while the core is halted by the debug unit. The debugger's memory accesses share each
-TCM's slave port with the AXI slave behind a fixed-priority multiplexer: the AXI slave wins,
-so a debugger access waits while AXI traffic uses that TCM. Watchpoints and the EBREAK halt
-are accepted by the register map but not acted on in this release, and register spaces
+access to the ITCM, the X and Y DTCMs and AXI, and loop-buffer inspection. ``core_halted_o``
+is high while the core is halted by the debug unit. The debugger must drive PPROT = ``0b001``
+or ``0b101`` (secure, privileged): any other PPROT answers PSLVERR on every register but
+``DBG_ID``, ``DBG_STATUS`` and ``DBG_COUNT``. The debugger's memory accesses share each TCM's
+slave port with the AXI slave by round robin (each waits for at most one access of the
+other), and reach every other address, except the core-local peripheral region, through the
+bus interface unit's data port as privileged data accesses on the AXI master; a memory access
+that gets no answer within 1024 ``clk_i`` cycles answers PSLVERR. Watchpoints and the EBREAK
+halt are accepted by the register map but not acted on in this release, and register spaces
 other than GPR and the resume pc answer PSLVERR.
 
 Clocks

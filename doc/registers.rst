@@ -356,9 +356,14 @@ Debug unit (APB)
 
 APB slave, 16-bit address, 32-bit data, clock ``dbg_clk_i``. PREADY is held low until the
 access has completed in the core clock domain. An unmapped address, a register or memory
-access while the core is not halted, or any access while the core domain is in reset returns
-PSLVERR = 1 and sets ``DBG_STATUS.ERR``. Status: specified, not yet implemented in this
-release.
+access while the core is not halted, a memory access that faults or does not answer within
+1024 ``clk_i`` cycles, or any access while the core domain is in reset returns PSLVERR = 1
+and sets ``DBG_STATUS.ERR`` (the full list is in the debug-unit chapter). Protection: every
+register except ``DBG_ID``, ``DBG_STATUS`` and ``DBG_COUNT`` takes only a secure, privileged
+access; PPROT[1] = 1 (non-secure) or PPROT[0] = 0 (unprivileged) returns PSLVERR and changes
+nothing. Memory accesses (``DBG_ACMD`` space 3) reach the ITCM, the X and Y DTCMs and, through
+the bus interface unit, every AXI address; the core-local peripheral region answers PSLVERR.
+Status: implemented in this release.
 
 .. list-table::
    :header-rows: 1

@@ -2,11 +2,12 @@
 Debug unit
 ==========
 
-Status: unit built and unit-tested (``rtl/debug``: ``od_debug`` with ``od_debug_core``;
-testbench ``dv/unit/debug``) and connected in ``od_top``: APB port, ``core_halted_o``, the
-core's run control (``od_dbg_ctrl`` in the core), the loop buffer's debug read port and the
-TCM slave ports. Built in the core: halt, resume, single step, breakpoints, GPR and resume-pc
-access, memory access to the three TCMs, loop-buffer inspection. Not built yet (see
+Status: unit built and unit-tested (``rtl/debug``: ``od_debug`` with ``od_debug_core`` and
+the memory-access router ``od_debug_mem``; testbenches ``dv/unit/debug``) and connected in
+``od_top``: APB port, ``core_halted_o``, the core's run control (``od_dbg_ctrl`` in the
+core), the loop buffer's debug read port, the TCM slave ports and the BIU's data port. Built
+in the core: halt, resume, single step, breakpoints, GPR and resume-pc access, memory access
+to the three TCMs and, through the BIU, to AXI, loop-buffer inspection. Not built yet (see
 "Core-side integration"): watchpoints, the EBREAK halt, and register spaces other than GPR
 and the resume pc; the debug unit accepts their settings, and the core refuses the other
 register spaces (PSLVERR).
@@ -150,12 +151,28 @@ except ``DBG_ID``.
 
 PSLVERR (and ``DBG_STATUS.ERR``) for: an unmapped address, a breakpoint or watchpoint number
 not configured, a write strobe other than ``4'hF`` (the strobe of a read is ignored), a write
-to a read-only register, the ``DBG_CTRL``, ``DBG_ACMD`` and ``LB_INDEX`` cases above, a
-command the core side rejects (register, memory, ``DBG_DPC``, resume or step while the core
-is not halted; a register the core refuses; a memory fault), and any access while the core
-or the debug domain of the crossing is in reset. A failed write changes nothing but
-``DBG_STATUS.ERR`` and, for a command the core side rejects, ``DBG_ACMD`` (the last command
-started).
+to a read-only register, a protection fault (below), the ``DBG_CTRL``, ``DBG_ACMD`` and
+``LB_INDEX`` cases above, a command the core side rejects (register, memory, ``DBG_DPC``,
+resume or step while the core is not halted; a register the core refuses; a memory fault or
+a memory timeout), and any access while the core or the debug domain of the crossing is in
+reset. A failed write changes nothing but ``DBG_STATUS.ERR`` and, for a command the core side
+rejects, ``DBG_ACMD`` (the last command started).
+
+Protection: every register except ``DBG_ID``, ``DBG_STATUS`` and ``DBG_COUNT`` (that is the
+run-control registers ``DBG_CTRL`` and ``DBG_DPC``, the access registers ``DBG_ACMD``,
+``DBG_AADDR`` and ``DBG_ADATA``, the breakpoint and watchpoint registers and the loop-buffer
+registers) takes only a secure, privileged access: a read or write with PPROT[1] = 1
+(non-secure) or PPROT[0] = 0 (unprivileged) answers PSLVERR in the first access cycle,
+changes nothing and sets ``DBG_STATUS.ERR``. PPROT[2] (instruction or data) is not checked.
+``DBG_ID``, ``DBG_STATUS`` (including the write that clears ``ERR``) and ``DBG_COUNT`` take
+any PPROT.
+
+Memory timeout: a memory access (``DBG_ACMD`` space 3) that has not answered
+``DBG_MEM_TIMEOUT`` = 1024 ``clk_i`` cycles (2.56 us at 400 MHz) after the core side took the
+command is abandoned: the request is withdrawn if not yet granted, a response that comes later
+is ignored, and the APB transfer ends with PSLVERR. An abandoned AXI access still holds the
+memory router until its response or B has returned, so the next memory access waits for it
+(and can time out in turn).
 
 Timing
 ======
@@ -188,7 +205,8 @@ the grant:
      - 6 to 8
 
 A command adds the core's time beyond that: the register acknowledge, the memory grant and
-read data, the fall of ``halted_i``. A halt request completes at once; the debugger polls
+response (for AXI, the read data or, for a write, every B; at most the memory timeout), the
+fall of ``halted_i``. A halt request completes at once; the debugger polls
 ``DBG_STATUS`` for the halt. The loop-buffer read takes 2 ``clk_i`` cycles in the core domain.
 
 Core-side interface
@@ -222,9 +240,9 @@ a TCM slave-port arbiter, and the align unit.
    * - ``mem_req_o``, ``mem_rsp_i`` (type parameters, default ``od_tcm_req_t`` /
        ``od_tcm_rsp_t``)
      - TCM-port protocol, 32-bit accesses on the 64-bit port (byte enables ``0x0F`` or
-       ``0xF0`` by address bit 2, write data in both halves); request held until ``gnt``; a
-       read ends with ``rvalid`` one or more cycles after the grant; a write fails when
-       ``rvalid`` with ``err`` comes one cycle after the grant
+       ``0xF0`` by address bit 2, write data in both halves); request held until ``gnt`` or
+       the timeout; a read or a write ends with one ``rvalid`` (with ``err`` for a fault) one
+       or more cycles after the grant (``od_debug_mem`` gives TCM writes their ``rvalid``)
    * - ``bp_addr_o[N]``, ``bp_en_o``, ``wp_addr_o[M]``, ``wp_en_o``, ``wp_kind_o[M]``
        ([0] loads, [1] stores), ``ebreak_halt_o``
      - settings, changed only by accepted APB writes
@@ -285,10 +303,46 @@ are the outputs of ``od_top``'s two reset synchronizers, and ``core_halted_o`` i
      - only while halted; a refused register or a memory fault fails the APB access
      - GPRs (a dedicated read port and write port of the register file; a write takes
        effect at the end of its acknowledge cycle, one-cycle acknowledge) and the resume pc;
-       every other space is refused. Memory: the three TCMs through their slave ports, each
-       behind a fixed-priority 2:1 multiplexer in ``od_top`` (the AXI slave first, the
-       debugger waits); any other address is granted at once and fails. A debugger write
-       into the ITCM invalidates its loop-buffer line like an AXI write
+       every other space is refused. Memory: through ``od_debug_mem`` (below), the three
+       TCMs, the peripheral region (refused) and AXI. A debugger write into the ITCM
+       invalidates its loop-buffer line like an AXI write
+
+Memory-access router
+--------------------
+
+``od_debug_mem`` (core clock domain, in ``od_top`` between the debug unit's memory port, the
+AXI slave, the TCM slave ports and the BIU's data port) routes each debugger access by its
+address:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Address
+     - Path
+   * - ITCM, X DTCM, Y DTCM
+     - the TCM's slave port, shared with the AXI slave by a round-robin arbiter per port
+       (``od_arb_rr``): on a conflict the requester that was not served last wins, so the AXI
+       slave waits for at most one debugger access per port and the debugger for at most one
+       AXI beat; a requester the TCM refused (core priority) keeps the port until the TCM's
+       starvation counter grants it. Read data and a write's ``rvalid`` one cycle after the
+       grant
+   * - core-local peripheral region (``Cfg.periph_base``, 64 KB)
+     - not reachable: granted at once, ``rvalid`` with ``err`` in the next cycle (PSLVERR)
+   * - any other address
+     - the BIU's data port (AXI4 master), as a privileged data access (AxPROT[0] = 1) with
+       the BIU's attributes for the address. The core's requests have priority (the core is
+       halted, so it does not compete); data reads are answered in order, and a FIFO of the
+       owner of each outstanding data read hands a core read's data that returns after the
+       halt to the core. A read ends with the R beat (SLVERR or DECERR: PSLVERR); a write is
+       offered only when no write is pending and ends when every B has returned, failing
+       when a bus-error event came meanwhile; that event is kept from the interrupt
+       controller, which sees only the core's failing writes
+   * - while an AXI access of the debugger is open
+     - no new debugger access is granted (one access at a time, also after a timeout)
+
+Latency: a TCM access 1 cycle after its grant; an AXI read the BIU's read latency; an AXI
+write its B latency plus one cycle.
 
 Clock-domain crossing and resets
 ================================
@@ -312,22 +366,40 @@ Configuration
 Verification
 ============
 
-``dv/unit/debug``: an APB master in the debug clock domain with random idle cycles and
-back-to-back transfers; a behavioural core model in the core clock domain with the protocol
+``dv/unit/debug``, ``od_debug_tb``: an APB master in the debug clock domain with random idle
+cycles and back-to-back transfers, a secure privileged PPROT and, in one transfer in ten
+during the random phases, a random PPROT; a behavioural core model in the core clock domain with the protocol
 above (instructions of random length at random pcs, halts after a random drain, steps of one
 instruction, register file and memory with random acknowledge, grant and data delays,
 refused CSRs, memory faults, breakpoint, watchpoint and EBREAK halts when a pc or data
 address matches); a loop-buffer model behind the debug read port; random sequences of halt,
 resume, step, register, memory, DPC, breakpoint, watchpoint and loop-buffer accesses and
 faulty accesses (unmapped, misaligned and aliased addresses, partial strobes, read-only
-writes, invalid spaces and numbers); a scoreboard that predicts the PSLVERR and read data of
+writes, invalid spaces and numbers, non-secure and unprivileged accesses); memory accesses to
+a window where the core model never grants or answers only after the timeout (PSLVERR
+checked, with the transfer's time between the timeout and the timeout plus 4 crossing
+windows, and the late response ignored); a scoreboard that predicts the PSLVERR and read data of
 every transfer from a model of this page, checks ``DBG_STATUS`` and ``DBG_COUNT`` against
 the core model's status log (and never older than a completed resume or step), the exact
 number of resume and step pulses per accepted command, and the core-side settings after each
 accepted write; resets of either domain at random times under traffic. Each run alternates
 phases at 400/100 MHz and 400/70 MHz, ends with exact ``DBG_STATUS`` and ``DBG_COUNT`` checks
 on a halted core, requires a halt of every cause, and prints ``debug: N checks, M
-mismatches`` (about 70,000 checks per run). Build and run::
+mismatches`` (about 80,000 checks per run), and fails unless PPROT refusals of both kinds
+and timeouts of both kinds occurred.
+
+``od_debug_mem_tb``: the router between models of the three TCM slave ports (random refusals,
+at most 8 in a row as the starvation counter guarantees), an AXI-slave requester per TCM, a
+BIU data port (credits, read-after-write ordering, in-order read data after 1 to 10 cycles,
+posted writes with ``wr_pending`` and a bus-error pulse per failing B), a core requester and a
+debugger requester that abandons an access after 60 cycles; running phases (core traffic)
+alternate with halted phases (debugger accesses to the TCMs, the peripheral region, AXI
+memory, an AXI error window and a window slower than the debugger's timeout, started while
+core reads are still outstanding). It checks every debugger response against one memory
+model, every AXI-slave and core response, the AXI slave's wait (at most two starvation
+limits), a late response of an abandoned access never taken for the next, ``bus_err_o`` for
+each failing core write and never for the debugger's, and ``priv_m`` on every BIU request.
+Build and run (``od_debug_tb``; ``od_debug_mem_tb`` likewise)::
 
   verilator --binary --timing --assert -DOD_ASSERT_ON -j 0 --x-initial unique \
     --x-assign unique --timescale 1ps/1ps lint/verilator.vlt -CFLAGS "-O1 -std=c++17" \
@@ -349,6 +421,6 @@ checks the loop's full count and completes. Not yet tested at the top level: mem
 (the model has no memory-write function for the debugger yet), ``DBG_DPC`` writes, a step
 into a trap, a breakpoint in slot 1.
 
-Unit runs so far: both configurations, seeds 1 to 12, and seed 11 with each debug clock alone
-(``+ratio=100``, ``+ratio=70``): no mismatch. Verilator ``-Wall`` and slang are clean on both
+Unit runs in this release: ``make test`` runs both testbenches on both configurations
+(``dv/unit/units.list``). Verilator ``-Wall`` and slang are clean on both
 configurations (sensor-hub through a wrapper), and Yosys elaboration finds no latch.

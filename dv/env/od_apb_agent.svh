@@ -32,6 +32,8 @@ class od_apb_agent;
     req.pwrite = write;
     req.pwdata = wdata;
     req.pstrb = write ? 4'hF : 4'h0;
+    // a debugger: secure, privileged data access (PPROT = 0b001)
+    req.pprot = 3'b001;
     req.psel = 1'b1;
     @(vif.cb);
     vif.cb.req <= req;

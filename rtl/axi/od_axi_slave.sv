@@ -181,39 +181,18 @@ module od_axi_slave
 
   for (genvar p = 0; p < NumTcm; p++) begin : gen_port
     logic [1:0] req;
-    logic [1:0] held;
-    logic [1:0] arb_req;
     logic [1:0] arb_gnt;
-    logic [1:0] lock_q;
-    logic [1:0] lock_d;
 
     assign req[RdIdx] = rd_req.req && rd_sel[p];
     assign req[WrIdx] = wr_req.req && wr_sel[p];
 
-    // A requester refused by the TCM in the last cycle keeps the port: the arbiter sees only
-    // it. A refused request is always held, so the lock cannot block the port.
-    assign held = lock_q & req;
-    assign arb_req = (held != '0) ? held : req;
-
-    od_arb_rr #(
-      .N(2)
-    ) u_arb (
+    od_tcm_port_arb u_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (arb_req),
+      .req_i    (req),
       .accept_i (tcm_rsp[p].gnt),
       .gnt_o    (arb_gnt)
     );
-
-    assign lock_d = tcm_rsp[p].gnt ? '0 : arb_gnt;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        lock_q <= '0;
-      end else begin
-        lock_q <= lock_d;
-      end
-    end
 
     always_comb begin
       port_req[p] = '0;

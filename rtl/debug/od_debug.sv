@@ -2,22 +2,21 @@
 //
 // APB (dbg_clk_i): setup, then access phase until pready. Registers held here (ID, CTRL.STEP
 // and EBREAK_HALT, STATUS, COUNT, ACMD, AADDR, ADATA, BP/WP copies, LB_*) answer in the first
-// access cycle: 2 cycles per transfer, no wait state. Accesses that need the core domain (CTRL
-// write, DPC, ACMD write, BP/WP write, LB_INDEX write) send one command through
-// od_handshake_cdc and hold pready low until the response has crossed back: 5 to 8 cycles per
-// transfer at 400/100 and 400/70 MHz with a core answering within 4 clk_i cycles, plus any
-// longer core time (register acknowledge, memory grant and data, fall of halted_i after a
-// resume or step). pslverr: unmapped address (beyond the map, paddr[1:0] != 0, a breakpoint
-// or watchpoint not configured), write strobe other than 4'hF, write to a read-only register,
-// invalid ACMD space or number, memory address not word aligned, LB_INDEX beyond the loop
-// buffer, CTRL with both HALT_REQ and RESUME_REQ, a command the core side rejects (register,
-// memory, DPC, resume or step while not halted; a register the core refuses; a memory
-// fault), or any access while the crossing is in reset; every pslverr sets STATUS.ERR.
-// Status (halted, cause, index, counts) arrives with every response and as updates from the
-// core side. Resets: rst_ni (clk_i), dbg_rst_ni (dbg_clk_i), each synchronized; either resets
-// both sides of every crossing (their AND through od_reset_sync into each domain). ACMD,
-// AADDR, ADATA, STATUS.ERR and the APB state reset with dbg_rst_ni only; all else with the
-// crossing. No other path joins the two domains.
+// access cycle (2 cycles per transfer). Accesses that need the core domain (CTRL write, DPC,
+// ACMD write, BP/WP write, LB_INDEX write) send one command through od_handshake_cdc and hold
+// pready low until the response has crossed back: 5 to 8 cycles at 400/100 and 400/70 MHz with
+// a core answering within 4 clk_i cycles, plus any longer core time (up to DBG_MEM_TIMEOUT
+// for memory). pslverr: unmapped address (beyond the map, paddr[1:0] != 0, a breakpoint or
+// watchpoint not configured), write strobe other than 4'hF, write to a read-only register, a
+// non-secure or unprivileged access (PPROT[1] = 1 or PPROT[0] = 0) to any register but ID,
+// STATUS and COUNT, invalid ACMD space or number, memory address not word aligned, LB_INDEX
+// beyond the loop buffer, CTRL with both HALT_REQ and RESUME_REQ, a command the core side
+// rejects (not halted, a register refused, a memory fault or timeout), or any access while
+// the crossing is in reset; every pslverr sets STATUS.ERR. Status arrives with every response
+// and as updates from the core side. Resets: rst_ni (clk_i), dbg_rst_ni (dbg_clk_i), each
+// synchronized; either resets both sides of every crossing (their AND through od_reset_sync
+// into each domain). ACMD, AADDR, ADATA, STATUS.ERR and the APB state reset with dbg_rst_ni
+// only; all else with the crossing. No other path joins the two domains.
 module od_debug
   import od_pkg::*;
   import od_debug_pkg::*;
@@ -125,6 +124,8 @@ module od_debug
   logic               mapped;
   logic               read_only;
   logic               bad_strobe;
+  logic               run_ctrl;
+  logic               prot_bad;
   logic               bad_field;
   logic               need_cmd;
   logic               local_err;
@@ -289,13 +290,17 @@ module od_debug
     end
   end
 
-  // The protection attributes do not change the access: the port has one privilege level.
+  // Protection: every register but ID, STATUS and COUNT controls or reaches the core (run
+  // control, register and memory access, breakpoints, loop-buffer inspection) and takes only
+  // a secure (PPROT[1] = 0), privileged (PPROT[0] = 1) access. PPROT[2] is not checked.
+  assign run_ctrl = !((off == REG_ID) || (off == REG_STATUS) || (off == REG_COUNT));
+  assign prot_bad = apb_req_i.pprot[1] || !apb_req_i.pprot[0];
   logic unused_pprot;
-  assign unused_pprot = ^apb_req_i.pprot;
+  assign unused_pprot = apb_req_i.pprot[2];
 
   assign bad_strobe = apb_req_i.pwrite && (apb_req_i.pstrb != '1);
   assign local_err = !xrst_dbg_n || !in_window || !mapped || bad_strobe ||
-                     (apb_req_i.pwrite && (read_only || bad_field));
+                     (run_ctrl && prot_bad) || (apb_req_i.pwrite && (read_only || bad_field));
 
   // ------------------------------------------------------------------------------------------
   // Command to the core domain

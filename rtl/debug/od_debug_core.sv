@@ -6,8 +6,9 @@
 // fallen. CFG writes a breakpoint/watchpoint register (one cycle). REG (rejected unless
 // halted_i) holds reg_req_o with stable fields until reg_ack_i (same cycle allowed); reg_err_i
 // with the acknowledge rejects it. MEM (rejected unless halted_i): one 32-bit access on the
-// 64-bit TCM-style port, req held until gnt; a read ends with rvalid (one or more cycles after
-// gnt), a write one cycle after gnt, failing when rvalid with err comes then. PC_RD returns
+// 64-bit TCM-style port, req held until gnt; a read or write ends with rvalid (one or more
+// cycles after gnt), failing with err; DBG_MEM_TIMEOUT cycles after the command without it,
+// the request is withdrawn and the command fails (a late rvalid is ignored). PC_RD returns
 // halted_pc_i. LB registers the entry (set, way) and samples the loop buffer's combinational
 // debug outputs in the next cycle (lb_dbg_req_o high), answering in 2 cycles.
 // rsp_*_o (source of od_handshake_cdc): a response, or a status update whenever the registered
@@ -15,9 +16,8 @@
 // halt and step counts), so the debug domain never sees a response older than its status.
 // halt_req_o is a level, high from a halt command until halted_i. The core halts only at an
 // instruction boundary; halted_i, halted_pc_i, halt_cause_i and halt_index_i are valid while
-// halted_i; resume and step pulses come only while halted_i. rst_ni is the crossing reset
-// (either domain's reset); it resets every register here, so halt_req_o and the
-// breakpoints drop but a halted core stays halted.
+// halted_i; resume and step pulses come only while halted_i. rst_ni is the crossing reset: it
+// resets every register here, so halt_req_o and the breakpoints drop; a halted core stays.
 module od_debug_core
   import od_pkg::*;
   import od_debug_pkg::*;
@@ -83,17 +83,22 @@ module od_debug_core
     ST_IDLE,
     ST_REG,
     ST_MEM_REQ,
-    ST_MEM_RDATA,
-    ST_MEM_WERR,
+    ST_MEM_RSP,
     ST_LB,
     ST_RUN_WAIT
   } state_e;
+
+  localparam int unsigned TmoW = $clog2(DBG_MEM_TIMEOUT);
 
   if (NumBp < 1 || NumBp > DBG_MAX_BP) begin : gen_bp_check
     $fatal(1, "od_debug_core: Cfg.dbg_breakpoints must be 1..4");
   end
   if (NumWp < 1 || NumWp > DBG_MAX_WP) begin : gen_wp_check
     $fatal(1, "od_debug_core: Cfg.dbg_watchpoints must be 1..4");
+  end
+  if ((DBG_MEM_TIMEOUT < 4) || ((DBG_MEM_TIMEOUT & (DBG_MEM_TIMEOUT - 1)) != 0))
+  begin : gen_tmo_check
+    $fatal(1, "od_debug_core: DBG_MEM_TIMEOUT must be a power of two of at least 4");
   end
   if (LbWayW + LbSetW > 8) begin : gen_lb_check
     $fatal(1, "od_debug_core: loop-buffer entry index must fit LB_INDEX[7:0]");
@@ -148,6 +153,8 @@ module od_debug_core
   od_dbg_status_t       sent_q;
   logic                 sent_valid_q;
   logic                 rsp_fire;
+  logic [TmoW-1:0]      tmo_q;      // cycles of the current memory access
+  logic                 tmo_hit;
 
   // ------------------------------------------------------------------------------------------
   // Command sequencing
@@ -221,22 +228,24 @@ module od_debug_core
       end
       ST_MEM_REQ: begin
         if (mem_rsp_i.gnt) begin
-          state_d = cmd_we_q ? ST_MEM_WERR : ST_MEM_RDATA;
+          state_d = ST_MEM_RSP;
+        end else if (tmo_hit) begin
+          state_d = ST_IDLE;
+          rsp_set = 1'b1;
+          rsp_err_d = 1'b1;
         end
       end
-      ST_MEM_RDATA: begin
+      ST_MEM_RSP: begin
         if (mem_rsp_i.rvalid) begin
           state_d = ST_IDLE;
           rsp_set = 1'b1;
           rsp_err_d = mem_rsp_i.err;
           rsp_data0_d = cmd_addr_q[2] ? mem_rsp_i.rdata[63:32] : mem_rsp_i.rdata[31:0];
+        end else if (tmo_hit) begin
+          state_d = ST_IDLE;
+          rsp_set = 1'b1;
+          rsp_err_d = 1'b1;
         end
-      end
-      ST_MEM_WERR: begin
-        // the TCM port reports a failed write with rvalid and err one cycle after the grant
-        state_d = ST_IDLE;
-        rsp_set = 1'b1;
-        rsp_err_d = mem_rsp_i.rvalid && mem_rsp_i.err;
       end
       ST_LB: begin
         state_d = ST_IDLE;
@@ -256,6 +265,20 @@ module od_debug_core
         state_d = ST_IDLE;
       end
     endcase
+  end
+
+  // Memory timeout: counts the cycles from the command's acceptance; the count is a register,
+  // so the withdrawal does not depend on the port's combinational gnt.
+  assign tmo_hit = (tmo_q == TmoW'(DBG_MEM_TIMEOUT - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tmo_q <= '0;
+    end else if ((state_q == ST_MEM_REQ) || (state_q == ST_MEM_RSP)) begin
+      tmo_q <= tmo_q + 1'b1;
+    end else begin
+      tmo_q <= '0;
+    end
   end
 
   // ------------------------------------------------------------------------------------------
@@ -452,7 +475,7 @@ module od_debug_core
       mem_hold_q <= 1'b0;
     end else begin
       reg_hold_q <= reg_req_o && !reg_ack_i;
-      mem_hold_q <= mem_req_o.req && !mem_rsp_i.gnt;
+      mem_hold_q <= mem_req_o.req && !mem_rsp_i.gnt && !tmo_hit;
     end
   end
 
@@ -461,7 +484,8 @@ module od_debug_core
     mem_fields_q <= {mem_req_o.we, mem_req_o.addr[31:2], mem_req_o.wdata[32:0]};
   end
 
-  // A register or memory request is held, unchanged, until it is acknowledged or granted.
+  // A register or memory request is held, unchanged, until it is acknowledged or granted (a
+  // memory request also until its timeout withdraws it).
   a_reg_req_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!reg_hold_q || reg_req_o));
   a_reg_req_stable :

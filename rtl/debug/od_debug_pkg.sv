@@ -23,6 +23,9 @@ package od_debug_pkg;
   localparam logic [7:0] REG_LB_DATA1 = 8'h6C;
 
   localparam logic [31:0] DBG_ID_VALUE = 32'h4F44_0001;
+  // Core-clock cycles a memory access may take from its request to its response; a longer
+  // one is abandoned and answers PSLVERR.
+  localparam int unsigned DBG_MEM_TIMEOUT = 1024;
   localparam int unsigned DBG_MAX_BP = 4;  // room in the register map
   localparam int unsigned DBG_MAX_WP = 4;
   localparam int unsigned DBG_IDX_W = 2;  // breakpoint or watchpoint number

@@ -9,9 +9,9 @@
 // data accesses outside the TCMs and the peripheral region; its imprecise store error is
 // bus_error_o. The debug unit (od_debug) is the APB slave in dbg_clk_i; its run control,
 // register port and breakpoints reach the core, its loop-buffer read port the align unit,
-// and its memory port the slave ports of the three TCMs, each through a fixed-priority 2:1
-// multiplexer behind the AXI slave (the AXI slave first; the debugger waits while the AXI
-// slave uses the port). core_halted_o is the core's halted state.
+// and its memory port (od_debug_mem) the slave ports of the three TCMs, each shared with the
+// AXI slave by round robin, and every other address through the BIU's data port.
+// core_halted_o is the core's halted state.
 //
 // Clocks and resets: clk_i (core and AXI, 400 MHz) with rst_ni; dbg_clk_i (APB, 100 MHz) with
 // dbg_rst_ni. Both resets are active low, asserted asynchronously and released through a
@@ -338,11 +338,14 @@ module od_top
   // ------------------------------------------------------------------------------------------
   // Bus interface unit: AXI4 master for fetch and data outside the TCMs
   // ------------------------------------------------------------------------------------------
+  logic        biu_bus_err;
   logic        bus_err;
   logic [31:0] bus_err_addr;
   logic        bus_error_q;
   od_biu_req_t biu_fetch_req_p;
   od_biu_req_t biu_data_req_p;
+  od_biu_req_t biu_port_req;
+  od_tcm_rsp_t biu_port_rsp;
 
   // The privilege of each access sets AxPROT[0]. Fetch and the core's data port carry no mode
   // yet: both are taken as machine mode.
@@ -365,9 +368,9 @@ module od_top
     .ifetch_req_i      (biu_fetch_req_p),
     .ifetch_rsp_o      (biu_fetch_rsp),
     .ifetch_flush_i    (biu_fetch_flush),
-    .data_req_i        (biu_data_req_p),
-    .data_rsp_o        (biu_data_rsp),
-    .bus_err_o         (bus_err),
+    .data_req_i        (biu_port_req),
+    .data_rsp_o        (biu_port_rsp),
+    .bus_err_o         (biu_bus_err),
     .bus_err_addr_o    (bus_err_addr),
     .wr_pending_o      (biu_wr_pending),
     .axi_req_o         (axi_mst_req_o),
@@ -375,8 +378,9 @@ module od_top
   );
 
   // Store bus errors: bus_err is the interrupt controller's internal source (one pulse per
-  // failing write, bus_err_addr its address). bus_error_o is a sticky copy, set by the first
-  // failing write and cleared only by reset.
+  // failing write of the core, bus_err_addr its address; od_debug_mem keeps the debugger's
+  // own write errors off it). bus_error_o is a sticky copy, set by the first failing write and
+  // cleared only by reset.
   always_ff @(posedge clk_i or negedge rst_core_n) begin
     if (!rst_core_n) begin
       bus_error_q <= 1'b0;
@@ -417,20 +421,13 @@ module od_top
     .ydtcm_rsp_i(ydtcm_slv_rsp)
   );
 
-  // TCM slave ports: the AXI slave (requester 0) and the debug unit (requester 1) through a
-  // fixed-priority multiplexer per TCM; the read data returns to the requester granted in the
-  // previous cycle. A debug address outside the three TCMs is granted at once and answered
-  // with rvalid and err in the next cycle.
+  // The debugger's memory accesses (od_debug_mem): the TCM slave ports shared with the AXI
+  // slave by round robin, and the BIU's data port behind the core's requests.
   localparam int unsigned NumTcm = 3;
   od_tcm_req_t axi_tcm_req [NumTcm];
   od_tcm_rsp_t axi_tcm_rsp [NumTcm];
   od_tcm_req_t tcm_slv_req [NumTcm];
   od_tcm_rsp_t tcm_slv_rsp [NumTcm];
-  logic [NumTcm-1:0] dbg_tcm_sel;
-  logic [NumTcm-1:0] dbg_tcm_gnt;
-  logic [NumTcm-1:0] dbg_tcm_own_q;
-  logic              dbg_mem_none;
-  logic              dbg_mem_none_q;
 
   assign axi_tcm_req[0] = itcm_slv_req;
   assign axi_tcm_req[1] = xdtcm_slv_req;
@@ -439,66 +436,28 @@ module od_top
   assign xdtcm_slv_rsp = axi_tcm_rsp[1];
   assign ydtcm_slv_rsp = axi_tcm_rsp[2];
 
-  function automatic logic in_tcm(input logic [31:0] addr, input logic [31:0] base,
-                                  input int unsigned bytes);
-    return (addr >= base) && ((addr - base) < 32'(bytes));
-  endfunction
-
-  assign dbg_tcm_sel[0] = in_tcm(dbg_mem_req.addr, Cfg.itcm_base, Cfg.itcm_bytes);
-  assign dbg_tcm_sel[1] = in_tcm(dbg_mem_req.addr, Cfg.xdtcm_base, Cfg.xdtcm_bytes);
-  assign dbg_tcm_sel[2] = in_tcm(dbg_mem_req.addr, Cfg.ydtcm_base, Cfg.ydtcm_bytes);
-  assign dbg_mem_none = dbg_mem_req.req && (dbg_tcm_sel == '0);
-
-  for (genvar t = 0; t < NumTcm; t++) begin : gen_tcm_mux
-    logic [1:0] arb_req;
-    logic [1:0] arb_gnt;
-
-    assign arb_req = {dbg_mem_req.req && dbg_tcm_sel[t], axi_tcm_req[t].req};
-
-    od_arb_fixed #(
-      .N(2)
-    ) u_arb (
-      .clk_i  (clk_i),
-      .rst_ni (rst_core_n),
-      .req_i  (arb_req),
-      .gnt_o  (arb_gnt)
-    );
-
-    assign tcm_slv_req[t] = arb_gnt[1] ? dbg_mem_req : axi_tcm_req[t];
-    assign dbg_tcm_gnt[t] = arb_gnt[1] && tcm_slv_rsp[t].gnt;
-
-    always_comb begin
-      axi_tcm_rsp[t] = tcm_slv_rsp[t];
-      axi_tcm_rsp[t].gnt = tcm_slv_rsp[t].gnt && arb_gnt[0];
-      axi_tcm_rsp[t].rvalid = tcm_slv_rsp[t].rvalid && !dbg_tcm_own_q[t];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_core_n) begin
-    if (!rst_core_n) begin
-      dbg_tcm_own_q <= '0;
-      dbg_mem_none_q <= 1'b0;
-    end else begin
-      dbg_tcm_own_q <= dbg_tcm_gnt;
-      dbg_mem_none_q <= dbg_mem_none;
-    end
-  end
-
-  always_comb begin
-    dbg_mem_rsp = '0;
-    dbg_mem_rsp.gnt = (|dbg_tcm_gnt) || dbg_mem_none;
-    for (int unsigned t = 0; t < NumTcm; t++) begin
-      if (dbg_tcm_own_q[t]) begin
-        dbg_mem_rsp.rvalid = tcm_slv_rsp[t].rvalid;
-        dbg_mem_rsp.rdata = tcm_slv_rsp[t].rdata;
-        dbg_mem_rsp.err = tcm_slv_rsp[t].err;
-      end
-    end
-    if (dbg_mem_none_q) begin
-      dbg_mem_rsp.rvalid = 1'b1;
-      dbg_mem_rsp.err = 1'b1;
-    end
-  end
+  od_debug_mem #(
+    .Cfg       (Cfg),
+    .tcm_req_t (od_tcm_req_t),
+    .tcm_rsp_t (od_tcm_rsp_t),
+    .biu_req_t (od_biu_req_t)
+  ) u_debug_mem (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_core_n),
+    .dbg_req_i        (dbg_mem_req),
+    .dbg_rsp_o        (dbg_mem_rsp),
+    .axi_tcm_req_i    (axi_tcm_req),
+    .axi_tcm_rsp_o    (axi_tcm_rsp),
+    .tcm_req_o        (tcm_slv_req),
+    .tcm_rsp_i        (tcm_slv_rsp),
+    .core_biu_req_i   (biu_data_req_p),
+    .core_biu_rsp_o   (biu_data_rsp),
+    .biu_req_o        (biu_port_req),
+    .biu_rsp_i        (biu_port_rsp),
+    .biu_wr_pending_i (biu_wr_pending),
+    .biu_bus_err_i    (biu_bus_err),
+    .bus_err_o        (bus_err)
+  );
 
   // A slave write into the ITCM (AXI slave or debugger) invalidates that line in the loop
   // buffer in every cycle it is requested (the grant is not waited for: it depends on the

@@ -282,7 +282,9 @@ module od_debug_tb #(
       repeat (10) @(posedge dbg_clk);
       seq.seen_halted = 0;
       traffic_resets = 1'b1;
+      sb.prot_random = 1'b1;
       seq.run(ops);
+      sb.prot_random = 1'b0;
       traffic_resets = 1'b0;
       $display("phase %0d: debug clock %0d MHz; APB cycles per accepted transfer:", p,
                slow ? 70 : 100);
@@ -309,6 +311,13 @@ module od_debug_tb #(
              sb.n_err_kind["reg"], sb.n_err_kind["mem"], sb.n_err_kind["lb"],
              sb.n_err_kind["resume"], sb.n_err_kind["step"]);
     $display("ACMD rejected by the core side: %0d", sb.n_err_kind["acmd_rejected"]);
+    $display("PPROT refused: %0d non-secure, %0d unprivileged; memory timeouts: %0d answered late",
+             sb.n_err_kind["non-secure"], sb.n_err_kind["unprivileged"], core.late_rsps);
+    if (sb.n_err_kind["non-secure"] == 0 || sb.n_err_kind["unprivileged"] == 0 ||
+        core.late_rsps == 0 || sb.n_err_kind["timeout"] == 0) begin
+      $display("coverage goal missed: a PPROT refusal or a memory timeout of each kind");
+      total_mismatches++;
+    end
     $display("core: %0d resume, %0d step pulses; halts %0d req %0d step %0d bp %0d wp %0d ebreak",
              core.resume_pulses, core.step_pulses, core.cause_hits[C_REQ], core.cause_hits[C_STEP],
              core.cause_hits[C_BP], core.cause_hits[C_WP], core.cause_hits[C_EBREAK]);

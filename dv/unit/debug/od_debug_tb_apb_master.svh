@@ -2,10 +2,11 @@
 //
 // xfer() waits 0 to 3 idle cycles (none in a quarter of the transfers, so transfers also follow
 // each other back to back), drives the setup phase, then the access phase until pready, and
-// returns the read data and pslverr. Outside a transfer the address, data and strobe lines
-// carry random values. A reset of the debug domain abandons the transfer (aborted = 1). The
-// driver counts the access cycles of each transfer for the timing report and fails the test
-// when pready does not come within MaxCycles.
+// returns the read data and pslverr. Outside a transfer the address, data, strobe and
+// protection lines carry random values; in a transfer PPROT is the caller's. A reset of the
+// debug domain abandons the transfer (aborted = 1). The driver counts the access cycles of
+// each transfer for the timing report and fails the test when pready does not come within
+// MaxCycles.
 class od_debug_tb_apb_master;
   virtual od_debug_tb_apb_if vif;
   int unsigned last_cycles;
@@ -27,7 +28,7 @@ class od_debug_tb_apb_master;
   endfunction
 
   task xfer(input bit [15:0] addr, input bit write, input bit [31:0] wdata, input bit [3:0] strb,
-            output bit [31:0] rdata, output bit err, output bit aborted);
+            input bit [2:0] pprot, output bit [31:0] rdata, output bit err, output bit aborted);
     int unsigned gap;
     rdata = '0;
     err = 1'b0;
@@ -47,7 +48,7 @@ class od_debug_tb_apb_master;
     vif.req.pwrite <= write;
     vif.req.pwdata <= write ? wdata : $urandom();
     vif.req.pstrb <= strb;
-    vif.req.pprot <= 3'($urandom());
+    vif.req.pprot <= pprot;
     @(posedge vif.clk);
     if (!vif.rst_n) begin
       aborted = 1'b1;

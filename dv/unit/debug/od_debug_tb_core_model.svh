@@ -9,8 +9,9 @@
 // instruction: EBREAK, watchpoint, step. A resume or step pulse drops halted 1 to 3 cycles
 // later. Register port: acknowledge 1 to 4 cycles after the request; CSRs with address bits
 // [7:4] = 0xF do not exist, bits [11:10] = 2'b11 are read-only. Memory port: grant after 0 to 3
-// cycles, read data 1 to 3 cycles after the grant, a fault (outside MEM_BASE..MEM_WORDS) with
-// rvalid and err one cycle after the grant. Halt entries wait while a reset is low and for 8
+// cycles, rvalid (read data) 1 to 3 cycles after the grant of a read or a write, with err for a
+// fault (outside MEM_BASE..MEM_WORDS); in the hang window (HANG_BASE) no grant, or rvalid only
+// HANG_LATE cycles after the grant, beyond the memory timeout. Halt entries wait while a reset is low and for 8
 // cycles after both are high, so that the debug unit's counts are defined. Every status change
 // is logged with its time for the scoreboard, which also reads the pulse counts.
 class od_debug_tb_core_model;
@@ -58,6 +59,7 @@ class od_debug_tb_core_model;
   // observations
   int unsigned resume_pulses;
   int unsigned step_pulses;
+  int unsigned late_rsps;  // grants in the hang window answered after the timeout
   int unsigned halt_changes;  // counts changes of halted, for ambiguity checks
   int unsigned cause_hits [6];  // halt entries per cause, for the coverage goal
   longint unsigned errors;
@@ -157,6 +159,10 @@ class od_debug_tb_core_model;
 
   function bit mem_in_range(bit [31:0] addr);
     return addr >= MEM_BASE && addr < MEM_BASE + 4 * MEM_WORDS;
+  endfunction
+
+  function bit in_hang(bit [31:0] addr);
+    return addr >= HANG_BASE && addr < HANG_BASE + HANG_BYTES;
   endfunction
 
   function bit [31:0] mem_read(bit [31:0] addr);
@@ -352,20 +358,14 @@ class od_debug_tb_core_model;
       gnt_q = 1'b0;
       if (!vif.mem_req.req) begin
         gnt_delay = -1;
-      end else if (gnt_we) begin
-        if (!mem_in_range(gnt_addr)) begin
-          vif.mem_rsp.rvalid <= 1'b1;
-          vif.mem_rsp.err <= 1'b1;
-          rsp_clear = 1'b1;
-        end else begin
-          mem[gnt_addr] = gnt_wdata;
-        end
       end else begin
+        if (gnt_we && mem_in_range(gnt_addr)) mem[gnt_addr] = gnt_wdata;
         rd_pending = 1'b1;
-        rd_delay = $urandom_range(2);
+        rd_delay = in_hang(gnt_addr) ? HANG_LATE : $urandom_range(2);
         rd_err = !mem_in_range(gnt_addr);
         rd_data = mem_read(gnt_addr);
         rd_hi = gnt_addr[2];
+        if (in_hang(gnt_addr)) late_rsps++;
       end
     end else if (!vif.mem_req.req) begin
       gnt_delay = -1;
@@ -378,6 +378,9 @@ class od_debug_tb_core_model;
         error("memory write data not in both lanes");
       end
       if (gnt_delay < 0) gnt_delay = $urandom_range(3);
+      if (in_hang(vif.mem_req.addr) && (vif.mem_req.addr < HANG_BASE + HANG_BYTES / 2)) begin
+        gnt_delay = 1;  // never granted
+      end
       if (gnt_delay == 0) begin
         vif.mem_rsp.gnt <= 1'b1;
         gnt_q = 1'b1;

@@ -43,6 +43,13 @@ package od_debug_tb_pkg;
   // Core model memory: one word-addressed region; everything else faults.
   localparam bit [31:0] MEM_BASE = 32'h8010_0000;
   localparam int unsigned MEM_WORDS = 256;
+  // A window where the core model's memory port does not answer within the specification's
+  // memory timeout: below HANG_BASE + HANG_BYTES / 2 it never grants; above it grants and
+  // returns rvalid only HANG_LATE cycles later (after the timeout).
+  localparam bit [31:0] HANG_BASE = 32'h9000_0000;
+  localparam int unsigned HANG_BYTES = 256;
+  localparam int unsigned MEM_TIMEOUT = 1024;  // core cycles, from the debug-unit chapter
+  localparam int unsigned HANG_LATE = MEM_TIMEOUT + 300;
   // Instruction addresses the core model executes from, and data addresses it accesses.
   localparam bit [31:0] PC_BASE = 32'h8000_0000;
   localparam int unsigned PC_SET = 16;

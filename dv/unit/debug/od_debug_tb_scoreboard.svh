@@ -26,6 +26,7 @@ class od_debug_tb_scoreboard;
   int unsigned lb_tag_w;
   int          lb_epoch;
   longint      window;         // crossing window for status checks, in time units
+  bit          prot_random;    // some transfers with a random PPROT
   longint      floor_t;        // no status older than this may be reported (after a resume)
   // reset monitor, written by the testbench top
   int unsigned rst_events;
@@ -246,6 +247,7 @@ class od_debug_tb_scoreboard;
     bit          clean;
     bit          local_err;
     bit          need_cmd;
+    bit [2:0]    pprot;
     int          k;
     t0 = $time;
     ev0 = rst_events;
@@ -253,7 +255,10 @@ class od_debug_tb_scoreboard;
     r0 = core.resume_pulses;
     s0 = core.step_pulses;
     core_rst0 = core_rst_n;
-    apb.xfer(a, write, wdata, strb, rdata, err_o, aborted);
+    // PPROT: a secure privileged debugger (PPROT[2] either way), now and then anything
+    pprot = {1'($urandom()), 2'b01};
+    if (prot_random && ($urandom_range(9) == 0)) pprot = 3'($urandom());
+    apb.xfer(a, write, wdata, strb, pprot, rdata, err_o, aborted);
     ok = !err_o && !aborted;
     if (aborted) begin
       forget(a, write, wdata);
@@ -271,8 +276,12 @@ class od_debug_tb_scoreboard;
       forget(a, write, wdata);
       return;
     end
-    // local verdict
+    // local verdict; the protection check covers every register but ID, STATUS and COUNT
     local_err = !mapped(a) || (write && (strb != 4'hF || read_only(a)));
+    if (mapped(a) && !(a inside {A_ID, A_STATUS, A_COUNT}) && (pprot[1] || !pprot[0])) begin
+      local_err = 1;
+      n_err_kind[pprot[1]?"non-secure" : "unprivileged"]++;
+    end
     need_cmd = 0;
     if (mapped(a) && write) begin
       need_cmd = is_bp(a, k) || is_wp(a, k) || (a inside {A_CTRL, A_DPC, A_ACMD, A_LB_INDEX});
@@ -313,6 +322,20 @@ class od_debug_tb_scoreboard;
     end
     if (!need_cmd) begin
       check(apb.last_cycles == 2, $sformatf("local access %h took %0d cycles", a, apb.last_cycles));
+    end
+    // A memory access the core side does not answer fails after the specification's timeout
+    // (MEM_TIMEOUT core cycles from the command), not before and not much later.
+    if (write && a == A_ACMD && int'(wdata[19:16]) == S_MEM && core.in_hang(
+            aaddr
+        ) && core.halted && run_verdict(
+            hc0
+        ) == 0) begin
+      longint dt;
+      dt = $time - t0;
+      check(err_o, $sformatf("memory access to %h without an answer did not fail", aaddr));
+      check(dt >= longint'(MEM_TIMEOUT) * 2500 && dt <= longint'(MEM_TIMEOUT) * 2500 + 4 * window,
+            $sformatf("memory timeout after %0d ps", dt));
+      n_err_kind["timeout"]++;
     end
     if (write) predict_write(a, wdata, err_o, hc0, r0, s0);
     else predict_read(a, rdata, err_o, hc0, t0);

@@ -100,6 +100,7 @@ class od_debug_tb_seq;
     bit        we;
     addr = MEM_BASE + 4 * $urandom_range(MEM_WORDS - 1);
     if ($urandom_range(9) == 0) addr = $urandom() & 32'hFFFF_FFFC;
+    if ($urandom_range(39) == 0) addr = HANG_BASE + 4 * $urandom_range(HANG_BYTES / 4 - 1);
     if ($urandom_range(19) == 0) addr = addr + $urandom_range(1, 3);
     we = 1'($urandom_range(1));
     wr_full(A_AADDR, addr, ok);
