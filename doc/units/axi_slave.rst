@@ -63,6 +63,24 @@ Address and write channels are registered (``od_spill_reg``); per direction a bu
 generates one TCM request per beat; read data is returned through a FIFO with room for every
 outstanding beat in flight, so R never back-pressures the TCM.
 
+Timing
+======
+
+The engines decide a beat from registers only: the last-beat flag is a register (not a
+compare of the beat count), and the burst check runs once per burst from the address
+register. The TCM's combinational ``gnt`` then steps the burst registers and the address and
+W registers (about 140 enables).
+
+``od_axi_slave`` synthesized on its own (npu-control; Yosys with ``read_slang``, ABC mapping
+to the ASAP7 RVT slow-corner libraries, OpenSTA at 2.5 ns, ideal clock, no placement or
+wires, zero input and output delays; indicative only): 3,645 cells, 494 um2. With ABC's
+plain delay-driven mapping (``abc -D 2500``) the worst register-to-register path is
+2.93 ns (slack -0.45 ns): from the write engine's state through the TCM request, the port
+arbiter and the grant into a 144-load enable net that the mapping leaves unbuffered
+(1.5 ns in one NOR2); with ABC buffering and sizing (``buffer``, ``upsize``, ``dnsize``) the
+same logic is 0.91 ns (slack +1.59 ns). The flow's resizer buffers such nets; ``make synth``
+of the whole design times the path with the TCM's grant in it.
+
 Configuration
 =============
 

@@ -120,6 +120,17 @@ outstanding, whose response is dropped), each on both configurations with the me
 latency and with random latency (up to 20 and 15 cycles) and 40% or 60% ready
 (backpressure).
 
+Timing
+======
+
+``od_biu`` synthesized on its own (npu-control; Yosys with ``read_slang``, ABC mapping to
+the ASAP7 RVT slow-corner libraries, OpenSTA at 2.5 ns, ideal clock, no placement or wires,
+zero input and output delays; indicative only): 2,395 cells, 324 um2. Worst
+register-to-register path 2.05 ns (slack +0.41 ns) with ABC's plain delay-driven mapping,
+from a flop with 148 loads through the grant logic into a spill register; 1.09 ns (slack
++1.40 ns) with ABC buffering and sizing. Grants come from the requests and the credit
+registers only, never from an AXI input.
+
 Configuration
 =============
 

@@ -147,6 +147,7 @@ module od_axi_slave_rd
   logic                busy_d;
   ax_t                 burst_q;
   logic [         7:0] left_q;     // beats left after the current one
+  logic                last_q;  // left_q == 0, as a register: no compare before the TCM request
   logic [  NumTcm-1:0] tgt_q;      // target TCM, zero outside the three TCMs
   logic                refuse;  // a burst the protocol forbids
   logic [        31:0] next_addr;
@@ -167,7 +168,7 @@ module od_axi_slave_rd
   assign beat_valid = busy_q && credit_ok;
   assign beat_in_range = (tgt_q != '0);
   assign beat_done = beat_valid && (!beat_in_range || tcm_gnt_i);
-  assign beat_last = (left_q == '0);
+  assign beat_last = last_q;
   assign burst_end = beat_done && beat_last;
   assign ar_pop = ar_out_valid && (!busy_q || burst_end);
 
@@ -227,10 +228,12 @@ module od_axi_slave_rd
     if (ar_pop) begin
       burst_q <= ar_out;
       left_q <= ar_out.len;
+      last_q <= (ar_out.len == 8'd0);
       tgt_q <= refuse ? '0 : tcm_decode(ar_out.addr);
     end else if (beat_done) begin
       burst_q.addr <= next_addr;
       left_q <= left_q - 1'b1;
+      last_q <= (left_q == 8'd1);
     end
   end
 
