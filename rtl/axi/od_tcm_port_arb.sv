@@ -8,7 +8,10 @@
 // most one accepted grant to the other once the TCM accepts it.
 module od_tcm_port_arb (
   input  logic       clk_i,
+  // the reset also disables the assertions, which sample it synchronously
+  /* verilator lint_off SYNCASYNCNET */
   input  logic       rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
   // requests, one bit per requester
   input  logic [1:0] req_i,
   // the TCM granted the port this cycle
@@ -44,5 +47,21 @@ module od_tcm_port_arb (
       lock_q <= lock_d;
     end
   end
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+`ifdef OD_ASSERT_ON
+  // One-hot grant, only to a requester, and a grant whenever one requests.
+  a_gnt_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ($onehot0(gnt_o)));
+  a_gnt_has_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((gnt_o & ~req_i) == '0));
+  a_gnt_if_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((req_i == '0) || (gnt_o != '0)));
+  // A requester the TCM refused and that still requests is granted again.
+  a_refused_keeps_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((held == '0) || (gnt_o == held)));
+`endif
 
 endmodule
