@@ -292,14 +292,14 @@ vector holds sources 32w..32w+31; bits and registers of sources i >= ``Cfg.irq_s
      - ``IC_CTRL``
      - 0
      - RW
-     - [0] EN: presentation enable; [7:4] THRESH: a source is requested only if its effective
-       priority > THRESH
+     - [0] EN: presentation enable; [7:4] THRESH: 0 no threshold (every level is
+       requested); t = 1..15: a source is requested only if its effective priority > t
    * - ``0x0008``
      - ``IC_STATUS``
      - 0
      - RO
      - [5:0] ID and [11:8] LEVEL of the resolved winner; [30] PRESENT: a winner, not
-       suppressed; [31] REQ: PRESENT, EN and LEVEL > THRESH (a request at running level 0)
+       suppressed; [31] REQ: PRESENT, EN and LEVEL passes THRESH (a request in thread mode)
    * - ``0x0100`` + 4w, w = 0..1
      - ``IE[w]``
      - 0
@@ -340,15 +340,16 @@ vector holds sources 32w..32w+31; bits and registers of sources i >= ``Cfg.irq_s
      - ``SRC_CFG[i]``
      - 0
      - RW
-     - [3:0] PRIO (0: never taken), [7:4] MLIMIT, [11:8] MSTEP, [12] MDIR (0 raise, 1 lower),
-       [13] MEN, [31:16] MPERIOD (cycles per step, 0: no morphing); [15:14] read 0
+     - [3:0] PRIO (0..15, every level usable), [7:4] MLIMIT, [11:8] MSTEP, [12] MDIR (0
+       raise, 1 lower), [13] MEN, [31:16] MPERIOD (cycles per step, 0: no morphing); [15:14]
+       read 0
 
 Pending in cycle t + 1: a level source's synchronized input of cycle t; an edge source is set
 by a rising synchronized input or a software set in t, else cleared by its acknowledge or a
 software clear, else held (a rising edge wins over a clear). Morphing: while the source is
 pending, enabled and not active the counter runs, and every MPERIOD cycles the effective
-priority moves by MSTEP towards MLIMIT (raise: at most min(MLIMIT, 15), never down; lower:
-at least max(MLIMIT, 1), never up); it restarts with PRIO on an acknowledge, a write of
+priority moves by MSTEP towards MLIMIT (raise: at most MLIMIT, never down; lower: at least
+MLIMIT, never up); it restarts with PRIO on an acknowledge, a write of
 ``SRC_CFG[i]``, or any cycle the source is not waiting.
 
 Debug unit (APB)

@@ -25,7 +25,40 @@ Interrupt controller
 ====================
 
 The controller's own header and register map are the reference; the registers chapter copies
-the map. In short:
+the map.
+
+Priority levels and the running level
+-------------------------------------
+
+Every source has an effective priority of 0 to 15, and all 16 levels are usable: level 0 is
+the lowest level a source can have, not "never taken" (a source is kept from being taken by
+its ``IE`` bit). The running level of the core, driven by the trap unit on ``cur_level_i``,
+has one more state than the levels: thread mode, which is below level 0. It is 5 bits wide
+(``IRQ_PRIO_W`` + 1):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - ``cur_level_i``
+     - Running level
+   * - ``5'b0_xxxx``
+     - thread mode: no handler is running; every level is above it ([3:0] are ignored; the
+       trap unit drives 0)
+   * - ``{1'b1, L}``
+     - a handler of level L (0 to 15) is running
+
+``irq_level_o`` stays 4 bits: the winner's effective priority L. The trap unit makes its
+running level ``{1'b1, irq_level_o}`` at an entry or tail-chain, keeps that 5-bit value in
+the shadow-stack frame of a preempted context, and gives it back on ``cur_level_i`` in the
+W cycle of an interrupt return (``5'b0_0000`` when the return goes to thread code). A source
+of level L beats the running level R when ``{1'b1, L} > R`` as unsigned 5-bit numbers: any
+level beats thread mode, and inside a handler only a strictly higher level does. So a
+level-0 source interrupts thread code, and a level-0 handler is preempted by levels 1 to 15
+only.
+
+Rules
+-----
 
 .. list-table::
    :header-rows: 1
@@ -39,19 +72,23 @@ the map. In short:
        with 1), cleared by the acknowledge of its entry or a software clear (``IPCLR``); a
        rising edge wins over a clear in the same cycle
    * - effective priority
-     - ``SRC_CFG.PRIO`` (0: never taken); with morphing (``MEN``, ``MPERIOD`` != 0) it moves
-       by ``MSTEP`` towards ``MLIMIT`` every ``MPERIOD`` cycles while the source is pending,
-       enabled and not active (raise: ``MDIR`` = 0, never down; lower: ``MDIR`` = 1, never
-       below 1), and returns to ``PRIO`` on an acknowledge, a write of ``SRC_CFG`` or any
-       cycle it is not waiting
+     - ``SRC_CFG.PRIO`` (0 to 15); with morphing (``MEN``, ``MPERIOD`` != 0) it moves by
+       ``MSTEP`` towards ``MLIMIT`` every ``MPERIOD`` cycles while the source is pending,
+       enabled and not active (raise: ``MDIR`` = 0, at most ``MLIMIT``, never down; lower:
+       ``MDIR`` = 1, at least ``MLIMIT``, never up), and returns to ``PRIO`` on an
+       acknowledge, a write of ``SRC_CFG`` or any cycle it is not waiting
    * - eligible
-     - pending, enabled (``IE``), not active, effective priority > 0
+     - pending, enabled (``IE``) and not active, at any effective priority
    * - winner
      - highest effective priority among the eligible sources, the lowest number on a tie;
        resolved in a two-cycle pipeline from the pending state
+   * - threshold
+     - ``IC_CTRL.THRESH`` = 0: no threshold, every level passes; ``THRESH`` = t (1 to 15):
+       only levels above t pass (levels 0 to t are held back). A threshold that holds back
+       level 0 alone does not exist: clear the ``IE`` bits of the level-0 sources instead
    * - request
-     - ``irq_valid_o``: a winner, ``IC_CTRL.EN`` = 1, its level above ``IC_CTRL.THRESH`` and
-       above the trap unit's running level (``cur_level_i``), and not acknowledged in the last
+     - ``irq_valid_o``: a winner, ``IC_CTRL.EN`` = 1, its level passes the threshold and
+       beats the running level (``cur_level_i``), and it was not acknowledged in the last
        two cycles
    * - active
      - set by the acknowledge (entry or tail-chain), cleared by the done of its handler; an
@@ -114,10 +151,11 @@ pending (shadow-stack chapter).
 Running level and preemption
 ============================
 
-The running level is 0 in thread code and the entered source's effective priority in a
-handler; the controller presents only sources above it (and above ``IC_CTRL.THRESH``), so a
-higher source preempts a running handler at its next boundary, and an equal or lower one waits
-for the return. The level and source of the preempted context are in its shadow-stack frame.
+The running level is thread mode (below level 0) in thread code and the entered source's
+effective priority in a handler, in the 5-bit encoding of the controller section; the
+controller presents only sources that beat it (and pass ``IC_CTRL.THRESH``), so a higher
+source preempts a running handler at its next boundary, and an equal or lower one waits for
+the return. The level and source of the preempted context are in its shadow-stack frame.
 
 Return, tail-chaining, refill
 =============================

@@ -4,11 +4,11 @@
 // pending in c1, resolved in c1 and c2, and presented in c3 (irq_valid_o three cycles after
 // the synchronized input; the synchronizer adds two to three clk_i edges from the pin).
 // Outputs in cycle t: irq_id_o and irq_level_o are the winner (highest effective priority,
-// lowest number on a tie) of the sources eligible (pending, enabled, not active, effective
-// priority non-zero) in cycle t-2, zero when there was none; registered. irq_valid_o is
-// combinational from cur_level_i only: the winner exists, was not acknowledged in t-1 or
-// t-2 (suppression until the pipeline has refreshed), IC_CTRL.EN = 1 and its level exceeds
-// both IC_CTRL.THRESH and cur_level_i. A presented id was pending and enabled when sampled.
+// lowest number on a tie) of the sources eligible (pending, enabled, not active; every level
+// 0..15 usable) in cycle t-2, zero when there was none; registered. irq_valid_o is
+// combinational from cur_level_i only: the winner exists, was not acknowledged in t-1 or t-2,
+// IC_CTRL.EN = 1, its level passes IC_CTRL.THRESH (0: none) and {1, level} > cur_level_i
+// (5 bits: 0 thread mode, below level 0; {1, L} a handler of level L).
 // Trap unit: irq_ack_i with irq_ack_id_i = irq_id_o only in a cycle with irq_valid_o (entry,
 // preemption, tail-chain; for a tail-chain at MRET it drives cur_level_i with the level of
 // the frame it returns to); an ack makes the source active (not presented, counter held) and
@@ -39,7 +39,7 @@ module od_irq_ctrl
   output logic [5:0]            irq_id_o,
   output logic [IRQ_PRIO_W-1:0] irq_level_o,
   // state of the trap unit
-  input  logic [IRQ_PRIO_W-1:0] cur_level_i,   // running level, 0 = thread mode
+  input  logic [IRQ_PRIO_W:0]   cur_level_i,   // running level: 0 thread, {1, L} level L
   input  logic                  irq_ack_i,     // irq_id_o taken this cycle
   input  logic [5:0]            irq_ack_id_i,
   input  logic                  irq_done_i,    // handler of an active source finished
@@ -52,10 +52,11 @@ module od_irq_ctrl
   // and ignore writes; a write to a read-only register is ignored without error)
   //   0x0000 IC_INFO      RO  [7:0] sources, [11:8] priority bits (4), [15:12] resolution
   //                           latency in cycles (3)
-  //   0x0004 IC_CTRL      RW  [0] EN presentation enable, [7:4] THRESH; reset 0
+  //   0x0004 IC_CTRL      RW  [0] EN presentation enable, [7:4] THRESH (0: no threshold;
+  //                           t: only levels above t requested); reset 0
   //   0x0008 IC_STATUS    RO  [5:0] ID irq_id_o, [11:8] LEVEL irq_level_o, [30] PRESENT (a
-  //                           winner, not suppressed), [31] REQ (PRESENT, EN and LEVEL above
-  //                           THRESH: irq_valid_o at running level 0)
+  //                           winner, not suppressed), [31] REQ (PRESENT, EN and LEVEL passes
+  //                           THRESH: irq_valid_o in thread mode)
   //   0x0100 + 4w IE[w]     RW  enable
   //   0x0108 + 4w IP[w]     RW  pending; write: edge sources take the written bit, level
   //                             sources ignore it (their bit follows the synchronized input)
@@ -64,7 +65,7 @@ module od_irq_ctrl
   //   0x0120 + 4w TRIG[w]   RW  0 level (high), 1 rising edge
   //   0x0128 + 4w ACTIVE[w] RO  acknowledged, handler not yet done
   //   0x0200 + 4k EFFPRIO[k] RO source 8k+j's effective priority in [4j+3:4j], k = 0..7
-  //   0x1000 + 4i SRC_CFG[i] RW [3:0] PRIO (0 never taken), [7:4] MLIMIT, [11:8] MSTEP,
+  //   0x1000 + 4i SRC_CFG[i] RW [3:0] PRIO (0..15), [7:4] MLIMIT, [11:8] MSTEP,
   //                             [12] MDIR (0 raise, 1 lower), [13] MEN, [31:16] MPERIOD
   //                             (cycles per step, 0 = no morphing); [15:14] read 0
   // Pending in cycle t+1: level source: its synchronized input of cycle t; edge source:
@@ -171,6 +172,8 @@ module od_irq_ctrl
   logic [IdW-1:0]        ack_id_q2;
   logic                  suppress;
   logic                  present;
+  logic                  thresh_pass;
+  logic                  level_pass;
 
   logic                  lane_hi;
   logic [3:0]            lane_be;
@@ -353,7 +356,7 @@ module od_irq_ctrl
     assign active_d[i] = (active_q[i] && !done_hit[i]) || ack_hit[i];
 
     assign count_en[i] = pend_q[i] && ie_q[i] && !active_q[i];
-    assign eligible[i] = count_en[i] && (eff_prio[i] != '0);
+    assign eligible[i] = count_en[i];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -432,8 +435,10 @@ module od_irq_ctrl
 
   assign suppress = (ack_q1 && (ack_id_q1 == win_id)) || (ack_q2 && (ack_id_q2 == win_id));
   assign present = win_valid && !suppress;
-  assign irq_valid_o = present && ctrl_en_q && (win_level > ctrl_thresh_q) &&
-                       (win_level > cur_level_i);
+  // THRESH = 0 lets level 0 through; thread mode (cur_level_i[4] = 0) is below every level.
+  assign thresh_pass = (ctrl_thresh_q == '0) || (win_level > ctrl_thresh_q);
+  assign level_pass = {1'b1, win_level} > cur_level_i;
+  assign irq_valid_o = present && ctrl_en_q && thresh_pass && level_pass;
   assign irq_id_o = win_id;
   assign irq_level_o = win_level;
 
@@ -445,7 +450,7 @@ module od_irq_ctrl
   assign trig_wide = MaxSrc'(trig_q);
   assign active_wide = MaxSrc'(active_q);
 
-  assign req_status = present && ctrl_en_q && (win_level > ctrl_thresh_q);
+  assign req_status = present && ctrl_en_q && thresh_pass;
 
   always_comb begin
     rdata = '0;
@@ -523,7 +528,8 @@ module od_irq_ctrl
   // A presented request beats the running level and the threshold, and names a real source.
   a_valid_beats_level :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (!irq_valid_o || ((irq_level_o > cur_level_i) && (irq_level_o > ctrl_thresh_q))));
+    (!irq_valid_o || (({1'b1, irq_level_o} > cur_level_i) &&
+                      ((ctrl_thresh_q == '0) || (irq_level_o > ctrl_thresh_q)))));
   a_valid_id_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!irq_valid_o || (32'(irq_id_o) < NumSrc)));
@@ -558,12 +564,23 @@ module od_irq_ctrl
       {irq_valid_o, irq_id_o, irq_level_o, reg_rsp_o.gnt, reg_rsp_o.rvalid}
   )));
 
-  // Effective priority of every source: 1..15 when configured (PRIO != 0), else 0.
-  for (genvar i = 0; i < NumSrc; i++) begin : gen_src_assert
-    a_eff_prio_range :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ((cfg_q[i].prio == '0) ? (eff_prio[i] == '0) : (eff_prio[i] != '0)));
+  // An eligible source is never lost by the resolution: some winner is registered two cycles
+  // later (it may be another source of the same or a higher level).
+  logic any_eligible_q1;
+  logic any_eligible_q2;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      any_eligible_q1 <= 1'b0;
+      any_eligible_q2 <= 1'b0;
+    end else begin
+      any_eligible_q1 <= |eligible;
+      any_eligible_q2 <= any_eligible_q1;
+    end
   end
+
+  a_eligible_resolved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (win_valid == any_eligible_q2));
 `endif
 
 endmodule

@@ -1,14 +1,14 @@
 // od_irq_morph: priority morphing of one interrupt source (effective priority and its counter).
 //
 // In a cycle with count_i high (the source is pending, enabled and not active), morphing on
-// (men_i, period_i != 0, prio_i != 0) and neither restart_i nor cfg_we_i, the counter adds
-// one; the cycle in which it would reach period_i it restarts from zero instead and the
-// effective priority moves by step_i towards limit_i: raise (dir_i = 0) to at most
-// min(limit_i, 15), never down; lower (dir_i = 1) to at least max(limit_i, 1), never up.
+// (men_i, period_i != 0) and neither restart_i nor cfg_we_i, the counter adds one; the cycle
+// in which it would reach period_i it restarts from zero instead and the effective priority
+// moves by step_i towards limit_i: raise (dir_i = 0) to at most limit_i, never down; lower
+// (dir_i = 1) to at least limit_i, never up. Every level 0..15 is usable.
 // In any other cycle the counter clears and the effective priority returns to prio_i; a
 // configuration write (cfg_we_i) loads cfg_prio_i instead. Every change shows in eff_o one
 // cycle later, so a source counted from cycle t0 on steps first in eff_o at t0 + period_i and
-// then every period_i cycles. prio_i = 0 (never taken) gives eff_o = 0. Reset: eff_o = 0.
+// then every period_i cycles. Reset: eff_o = 0.
 module od_irq_morph
   import od_pkg::*;
 #(
@@ -20,7 +20,7 @@ module od_irq_morph
   input  logic                  rst_ni,
   /* verilator lint_on SYNCASYNCNET */
   // programmed configuration of the source
-  input  logic [IRQ_PRIO_W-1:0] prio_i,      // programmed priority, 0 = never taken
+  input  logic [IRQ_PRIO_W-1:0] prio_i,      // programmed priority, 0..15
   input  logic [IRQ_PRIO_W-1:0] limit_i,     // level the morphing moves towards
   input  logic [IRQ_PRIO_W-1:0] step_i,      // levels moved per period
   input  logic                  dir_i,       // 0 raise, 1 lower
@@ -37,7 +37,6 @@ module od_irq_morph
 );
 
   localparam int unsigned SumW = IRQ_PRIO_W + 1;
-  localparam logic [IRQ_PRIO_W-1:0] MinLevel = IRQ_PRIO_W'(1);
 
   logic [PeriodW-1:0]    count_q;
   logic [PeriodW-1:0]    count_d;
@@ -49,19 +48,16 @@ module od_irq_morph
   logic                  period_done;
 
   // The counter runs only while every condition of the header holds.
-  assign counting = count_i && !restart_i && !cfg_we_i && men_i && (period_i != '0) &&
-                  (prio_i != '0);
+  assign counting = count_i && !restart_i && !cfg_we_i && men_i && (period_i != '0);
   assign count_inc = count_q + PeriodW'(1);
   assign period_done = (count_inc == period_i);
 
-  // One step towards the limit, clamped to the range of levels a configured source may have.
+  // One step towards the limit, clamped to it.
   always_comb begin
-    logic [SumW-1:0]       sum;
-    logic [SumW-1:0]       diff;
-    logic [IRQ_PRIO_W-1:0] floor_level;
+    logic [SumW-1:0] sum;
+    logic [SumW-1:0] diff;
     sum = SumW'(eff_q) + SumW'(step_i);
     diff = SumW'(eff_q) - SumW'(step_i);
-    floor_level = (limit_i > MinLevel) ? limit_i : MinLevel;
     eff_stepped = eff_q;
     if (!dir_i) begin
       if (limit_i > eff_q) begin
@@ -69,9 +65,8 @@ module od_irq_morph
       end
     end else begin
       // diff is negative (its top bit set) when the step passes below zero
-      if (floor_level < eff_q) begin
-        eff_stepped = (diff[SumW-1] || (diff < SumW'(floor_level))) ? floor_level :
-                      diff[IRQ_PRIO_W-1:0];
+      if (limit_i < eff_q) begin
+        eff_stepped = (diff[SumW-1] || (diff < SumW'(limit_i))) ? limit_i : diff[IRQ_PRIO_W-1:0];
       end
     end
   end
@@ -111,16 +106,16 @@ module od_irq_morph
   end
 
 `ifdef OD_ASSERT_ON
-  // The counter stays below a non-zero period; a configured source keeps a level of 1..15.
+  // The counter stays below a non-zero period; a step moves towards the limit and never past
+  // it (the effective priority may start beyond the limit, and then it stays).
   a_count_below_period :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ((period_i == '0) || (count_q < period_i) || !men_i || (prio_i == '0)));
-  a_configured_level :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ((prio_i == '0) == (eff_q == '0)));
+    ((period_i == '0) || (count_q < period_i) || !men_i));
   a_step_within_bounds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (!counting || !period_done || (eff_q == '0) ||
-     (dir_i ? (eff_stepped <= eff_q) && (eff_stepped != '0) : (eff_stepped >= eff_q))));
+    (!counting || !period_done ||
+     (dir_i ? (eff_stepped <= eff_q) && ((eff_stepped >= limit_i) || (eff_stepped == eff_q)) :
+              (eff_stepped >= eff_q) && ((eff_stepped <= limit_i) || (eff_stepped == eff_q)))));
 `endif
 
 endmodule

@@ -328,7 +328,8 @@ module od_top
     .irq_valid_o   (irq_valid),
     .irq_id_o      (irq_id),
     .irq_level_o   (irq_level),
-    .cur_level_i   (irq_cur_level),
+    // the trap unit's 4-bit level (0 in thread code) in the controller's 5-bit encoding
+    .cur_level_i   ({irq_cur_level != '0, irq_cur_level}),
     .irq_ack_i     (irq_ack),
     .irq_ack_id_i  (irq_ack_id),
     .irq_done_i    (irq_done),

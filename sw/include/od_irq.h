@@ -16,7 +16,7 @@
 
 /* Register offsets (word w of a banked vector holds sources 32w..32w+31) */
 #define OD_IRQ_INFO        0x0000 /* RO [7:0] sources, [11:8] priority bits, [15:12] latency */
-#define OD_IRQ_CTRL        0x0004 /* RW [0] EN, [7:4] THRESH */
+#define OD_IRQ_CTRL        0x0004 /* RW [0] EN, [7:4] THRESH (0: none) */
 #define OD_IRQ_STATUS      0x0008 /* RO [5:0] ID, [11:8] LEVEL, [30] PRESENT, [31] REQ */
 #define OD_IRQ_IE(w)       (0x0100 + 4 * (w))
 #define OD_IRQ_IP(w)       (0x0108 + 4 * (w)) /* write: edge sources take the bit */
@@ -30,8 +30,10 @@
 /* IC_CTRL fields */
 #define OD_IRQ_CTRL_EN           0x1
 #define OD_IRQ_CTRL_THRESH(t)    (((t) & 0xf) << 4)
-/* SRC_CFG fields: PRIO 0 = never taken; morphing moves the effective priority by MSTEP
- * towards MLIMIT every MPERIOD cycles while the source waits (pending, enabled, not active) */
+/* IC_CTRL.THRESH = 0 is no threshold; t = 1..15 holds back levels 0..t. */
+/* SRC_CFG fields: PRIO 0..15, every level usable (level 0 interrupts thread code; IE keeps a
+ * source from being taken); morphing moves the effective priority by MSTEP towards MLIMIT
+ * every MPERIOD cycles while the source waits (pending, enabled, not active) */
 #define OD_IRQ_CFG_PRIO(p)       ((p) & 0xf)
 #define OD_IRQ_CFG_MLIMIT(l)     (((l) & 0xf) << 4)
 #define OD_IRQ_CFG_MSTEP(s)      (((s) & 0xf) << 8)
@@ -155,7 +157,7 @@ static inline uint32_t od_irq_sources(void)
   return *od_irq_reg(OD_IRQ_INFO) & 0xff;
 }
 
-/* Source set-up: trigger (1 edge, 0 level), priority (0..15, 0 never taken), enable. */
+/* Source set-up: trigger (1 edge, 0 level), priority (0..15), enable. */
 static inline void od_irq_setup(unsigned src, int edge, unsigned prio, int enable)
 {
   uint32_t bit = 1u << (src & 31);

@@ -7,6 +7,9 @@
 // its response (read data: the state of t+1), and a write changes the state for t+2.
 // State of cycle t: the synchronizer (two flops), the registers, the morph counters, the
 // winners sampled in t-1 and t-2, and the acks of t-1 and t-2.
+// Levels: every effective priority 0..15 is usable. The running level is 5 bits: below 16
+// thread mode (below level 0), 16 + L a handler of level L; a level L beats it when 16 + L
+// is greater. THRESH = 0 is no threshold, else only levels above THRESH pass.
 class od_irq_model;
   localparam int unsigned MaxSrc = 64;
   localparam int unsigned Latency = 3;
@@ -99,8 +102,17 @@ class od_irq_model;
     return 1;
   endfunction
 
+  function bit thresh_pass(int unsigned level);
+    return (thresh == 0) || (level > thresh);
+  endfunction
+
+  function bit beats_running(int unsigned level, int unsigned cur_level);
+    return (16 + level) > cur_level;
+  endfunction
+
   function bit expect_valid(int unsigned cur_level);
-    return expect_present() && en && (win_level[1] > thresh) && (win_level[1] > cur_level);
+    return expect_present() && en && thresh_pass(win_level[1]) &&
+        beats_running(win_level[1], cur_level);
   endfunction
 
   function int unsigned expect_id();
@@ -112,7 +124,7 @@ class od_irq_model;
   endfunction
 
   function bit eligible(int unsigned i);
-    return pend[i] && ie[i] && !active[i] && (eff[i] != 0);
+    return pend[i] && ie[i] && !active[i];
   endfunction
 
   // Linear scan: the highest effective priority; the first (lowest) source keeps a tie.
@@ -175,7 +187,7 @@ class od_irq_model;
         value[5:0] = 6'(expect_id());
         value[11:8] = 4'(expect_level());
         value[30] = expect_present();
-        value[31] = expect_present() && en && (win_level[1] > thresh);
+        value[31] = expect_present() && en && thresh_pass(win_level[1]);
       end
       3: value = vec_word((off - 'h100) / 8, ((off - 'h100) / 4) % 2);
       4: begin
@@ -229,12 +241,11 @@ class od_irq_model;
   function int unsigned morph_step(int unsigned i);
     int unsigned target;
     int signed lowered;
+    target = mlimit[i];
     if (!mdir[i]) begin
-      target = (mlimit[i] > 15) ? 15 : mlimit[i];
       if (eff[i] >= target) return eff[i];
       return (eff[i] + mstep[i] > target) ? target : eff[i] + mstep[i];
     end
-    target = (mlimit[i] < 1) ? 1 : mlimit[i];
     if (eff[i] <= target) return eff[i];
     lowered = int'(eff[i]) - int'(mstep[i]);
     return (lowered < int'(target)) ? target : int'(lowered);
@@ -331,8 +342,7 @@ class od_irq_model;
       n_count[i] = 0;
       if (cfg_wr[i]) begin
         n_eff[i] = 32'(wd[3:0]);
-      end else if (pend[i] && ie[i] && !active[i] && !hit_ack && men[i] && (mperiod[i] != 0) &&
-                   (prio[i] != 0)) begin
+      end else if (pend[i] && ie[i] && !active[i] && !hit_ack && men[i] && (mperiod[i] != 0)) begin
         if (mcount[i] + 1 == mperiod[i]) begin
           n_eff[i] = morph_step(i);
           morph_steps++;

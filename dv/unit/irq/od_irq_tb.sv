@@ -29,7 +29,7 @@ module od_irq_tb
   logic                irq_valid;
   logic [5:0]          irq_id;
   logic [3:0]          irq_level;
-  logic [3:0]          cur_level;
+  logic [4:0]          cur_level;   // 0 thread mode, 16 + L a handler of level L
   logic                ack;
   logic [5:0]          ack_id;
   logic                done;
@@ -109,7 +109,7 @@ module od_irq_tb
       irq[i] = raw[i];
     end
     reg_req = next_req;
-    cur_level = 4'(next_level);
+    cur_level = 5'(next_level);
     done = next_done;
     done_id = next_done_id[5:0];
     ack = 1'b0;
@@ -290,7 +290,7 @@ module od_irq_tb
     idle(3);
     raw[src] = 1;
     t_sync = -1;
-    prev = 0;
+    prev = 99;
     for (int k = 0; k < (expect_levels.size() + 2) * period + 10; k++) begin
       run_cycle();
       if ((t_sync < 0) && u_dut.irq_sync[src]) t_sync = cycle - 1;
@@ -331,12 +331,75 @@ module od_irq_tb
   endtask
 
   // ------------------------------------------------------------------------------------------
+  // Directed: level 0 is usable; the running level's thread mode is below it; THRESH = 0 is no
+  // threshold and THRESH = t holds back levels 0..t. Expected values from the specification.
+  // ------------------------------------------------------------------------------------------
+  task automatic expect_request(bit valid, int unsigned id, int unsigned level, string what);
+    idle(4);
+    if ((irq_valid !== valid) || (valid && ((32'(irq_id) != id) || (32'(irq_level) != level))))
+        begin
+      fail($sformatf(
+           "%s: valid %0b id %0d level %0d, specified valid %0b id %0d level %0d",
+           what,
+           irq_valid,
+           irq_id,
+           irq_level,
+           valid,
+           id,
+           level
+           ));
+    end
+  endtask
+
+  task automatic check_levels();
+    int unsigned lo;
+    int unsigned hi;
+    lo = 5;
+    hi = NumSrc - 3;
+    reg_write('h1000 + 4 * lo, cfg_word(0, 0, 0, 0, 0, 0));
+    reg_write('h1000 + 4 * hi, cfg_word(1, 0, 0, 0, 0, 0));
+    reg_write('h0120 + 4 * (lo / 32), 32'(1) << (lo % 32));
+    reg_write('h0120 + 4 * (hi / 32),
+              (32'(1) << (hi % 32)) | ((lo / 32 == hi / 32) ? (32'(1) << (lo % 32)) : 0));
+    reg_write('h0100 + 4 * (lo / 32), 32'(1) << (lo % 32));
+    reg_write('h0100 + 4 * (hi / 32),
+              (32'(1) << (hi % 32)) | ((lo / 32 == hi / 32) ? (32'(1) << (lo % 32)) : 0));
+    reg_write('h0004, 32'h1);
+    reg_write('h0110 + 4 * (lo / 32), 32'(1) << (lo % 32));
+    next_level = 0;
+    expect_request(1, lo, 0, "level 0 in thread mode");
+    next_level = 16;
+    expect_request(0, 0, 0, "level 0 in a level-0 handler");
+    next_level = 0;
+    reg_write('h0004, 32'h11);
+    expect_request(0, 0, 0, "level 0 under THRESH 1");
+    reg_write('h0110 + 4 * (hi / 32), 32'(1) << (hi % 32));
+    expect_request(0, 0, 0, "level 1 under THRESH 1");
+    reg_write('h0004, 32'h01);
+    next_level = 16;
+    expect_request(1, hi, 1, "level 1 in a level-0 handler");
+    next_level = 17;
+    expect_request(0, 0, 0, "level 1 in a level-1 handler");
+    next_level = 0;
+    reg_write('h0118 + 4 * (hi / 32), 32'(1) << (hi % 32));
+    expect_request(1, lo, 0, "level 0 again after the level-1 source is cleared");
+    reg_write('h0118 + 4 * (lo / 32), 32'(1) << (lo % 32));
+    reg_write('h0100, 0);
+    reg_write('h0104, 0);
+    reg_write('h0120, 0);
+    reg_write('h0124, 0);
+    reg_write('h1000 + 4 * lo, 0);
+    reg_write('h1000 + 4 * hi, 0);
+    idle(6);
+  endtask
+
+  // ------------------------------------------------------------------------------------------
   // Random traffic
   // ------------------------------------------------------------------------------------------
   function automatic bit [31:0] random_cfg();
     int unsigned prio;
     int unsigned period;
-    prio = ($urandom_range(5) == 0) ? 0 : $urandom_range(15, 1);
+    prio = ($urandom_range(5) == 0) ? 0 : $urandom_range(15);
     case ($urandom_range(
         9
     ))
@@ -480,9 +543,9 @@ module od_irq_tb
       end
       if ($urandom_range(99) < 30) next_req = random_access();
       if (last_ack && ($urandom_range(1) == 0)) begin
-        next_level = last_ack_level;
+        next_level = 16 + last_ack_level;
       end else if ($urandom_range(99) < 3) begin
-        next_level = ($urandom_range(2) == 0) ? 0 : $urandom_range(15);
+        next_level = ($urandom_range(2) == 0) ? 0 : 16 + $urandom_range(15);
       end
       last_ack = 0;
       if ($urandom_range(99) < 6) begin
@@ -551,7 +614,11 @@ module od_irq_tb
     check_morph(1, 3, 11, 2, 0, 7, '{3, 5, 7, 9, 11});
     check_morph(NumSrc - 2, 12, 2, 3, 1, 5, '{12, 9, 6, 3, 2});
     check_morph(2, 14, 15, 4, 0, 1, '{14, 15});
-    check_morph(3, 2, 0, 5, 1, 3, '{2, 1});
+    check_morph(3, 2, 0, 5, 1, 3, '{2, 0});
+    check_morph(4, 0, 6, 3, 0, 4, '{0, 3, 6});
+
+    // sixteen usable levels, thread mode below level 0, the threshold
+    check_levels();
 
     // random traffic with a reset half-way
     configure_all();
