@@ -467,7 +467,8 @@ Interrupts (``mcause[31]`` = 1):
    * - 3
      - ``IRQ_M_SOFT``
      - 3 (MSIE / MSIP)
-     - interrupt controller register ``IC_SWI``
+     - not used: ``mip.MSIP`` reads 0; a software interrupt is a controller source raised
+       through the controller register ``IC_SWI`` (cause 32 + source)
    * - 7
      - ``IRQ_M_TIMER``
      - 7 (MTIE / MTIP)

@@ -300,6 +300,13 @@ vector holds sources 32w..32w+31; bits and registers of sources i >= ``Cfg.irq_s
      - RO
      - [5:0] ID and [11:8] LEVEL of the resolved winner; [30] PRESENT: a winner, not
        suppressed; [31] REQ: PRESENT, EN and LEVEL passes THRESH (a request in thread mode)
+   * - ``0x000C``
+     - ``IC_SWI``
+     - 
+     - WO
+     - software interrupt: a write with [31] SET = 1 sets, with SET = 0 clears, the pending
+       bit of source [6:0] SRC if it is an edge source; a level source or a number without a
+       source ignores it; reads 0. A set acts as an ``IPSET`` of that source
    * - ``0x0100`` + 4w, w = 0..1
      - ``IE[w]``
      - 0
@@ -345,8 +352,9 @@ vector holds sources 32w..32w+31; bits and registers of sources i >= ``Cfg.irq_s
        read 0
 
 Pending in cycle t + 1: a level source's synchronized input of cycle t; an edge source is set
-by a rising synchronized input or a software set in t, else cleared by its acknowledge or a
-software clear, else held (a rising edge wins over a clear). Morphing: while the source is
+by a rising synchronized input or a software set (``IP``, ``IPSET``, ``IC_SWI``) in t, else
+cleared by its acknowledge or a software clear (``IP``, ``IPCLR``, ``IC_SWI``), else held (a
+rising edge wins over a clear). Morphing: while the source is
 pending, enabled and not active the counter runs, and every MPERIOD cycles the effective
 priority moves by MSTEP towards MLIMIT (raise: at most MLIMIT, never down; lower: at least
 MLIMIT, never up); it restarts with PRIO on an acknowledge, a write of

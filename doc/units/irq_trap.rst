@@ -68,9 +68,16 @@ Rules
      - Rule
    * - pending
      - level source (``TRIG`` = 0): follows its synchronized input; edge source (``TRIG`` =
-       1): set by a rising synchronized input or a software set (``IPSET``, or ``IP`` written
-       with 1), cleared by the acknowledge of its entry or a software clear (``IPCLR``); a
+       1): set by a rising synchronized input or a software set (``IPSET``, ``IP`` written
+       with 1, or ``IC_SWI`` with SET = 1), cleared by the acknowledge of its entry or a
+       software clear (``IPCLR``, ``IP`` written with 0, or ``IC_SWI`` with SET = 0); a
        rising edge wins over a clear in the same cycle
+   * - software interrupt
+     - ``IC_SWI`` names one source by number and sets or clears its pending bit in one store,
+       with no read-modify-write of a banked vector. A software interrupt is an edge source
+       that software raises this way (its ``irq_i`` line may be left low); it enters like any
+       source, with cause 32 + source, its own priority and vector. The machine software
+       interrupt of the privileged architecture (cause 3, ``mip.MSIP``) is not used
    * - effective priority
      - ``SRC_CFG.PRIO`` (0 to 15); with morphing (``MEN``, ``MPERIOD`` != 0) it moves by
        ``MSTEP`` towards ``MLIMIT`` every ``MPERIOD`` cycles while the source is pending,
@@ -95,8 +102,8 @@ Rules
        active source is not presented again, even when pending
 
 Latency: a source whose synchronized input rises in cycle c0 is pending in c1 and requested
-in c3. A software set (``IPSET`` store) acts in the cycle after the store's W cycle, which is
-its c0.
+in c3. A software set (``IPSET`` or ``IC_SWI`` store) acts in the cycle after the store's W
+cycle, which is its c0.
 
 Trap unit: interrupt entry
 ==========================

@@ -57,6 +57,8 @@ module od_irq_ctrl
   //   0x0008 IC_STATUS    RO  [5:0] ID irq_id_o, [11:8] LEVEL irq_level_o, [30] PRESENT (a
   //                           winner, not suppressed), [31] REQ (PRESENT, EN and LEVEL passes
   //                           THRESH: irq_valid_o in thread mode)
+  //   0x000C IC_SWI       WO  [6:0] SRC, [31] SET: 1 sets, 0 clears the pending bit of edge
+  //                           source SRC (a level source or no source: ignored); reads 0
   //   0x0100 + 4w IE[w]     RW  enable
   //   0x0108 + 4w IP[w]     RW  pending; write: edge sources take the written bit, level
   //                             sources ignore it (their bit follows the synchronized input)
@@ -87,6 +89,7 @@ module od_irq_ctrl
   localparam logic [OffsetW-1:0] OffInfo = 16'h0000;
   localparam logic [OffsetW-1:0] OffCtrl = 16'h0004;
   localparam logic [OffsetW-1:0] OffStatus = 16'h0008;
+  localparam logic [OffsetW-1:0] OffSwi = 16'h000C;
   localparam logic [OffsetW-1:0] OffVecBase = 16'h0100;  // 0x0100..0x013F: banked vectors
   localparam logic [OffsetW-1:0] OffEffBase = 16'h0200;  // 0x0200..0x021F: EFFPRIO
   localparam logic [OffsetW-1:0] OffCfgBase = 16'h1000;  // 0x1000..0x10FF: SRC_CFG
@@ -106,6 +109,7 @@ module od_irq_ctrl
     SEL_INFO,
     SEL_CTRL,
     SEL_STATUS,
+    SEL_SWI,
     SEL_VEC,
     SEL_EFF,
     SEL_CFG
@@ -203,6 +207,9 @@ module od_irq_ctrl
   logic [MaxSrc-1:0]     active_wide;
   logic [NumSrc-1:0]     vec_wmask;
   logic [NumSrc-1:0]     vec_wdata;
+  logic                  swi_wr;
+  logic [IdW:0]          swi_src;
+  logic                  swi_set;
 
   // ------------------------------------------------------------------------------------------
   // Synchronizer and edge detection
@@ -265,6 +272,8 @@ module od_irq_ctrl
       req_sel = SEL_CTRL;
     end else if (req_off == OffStatus) begin
       req_sel = SEL_STATUS;
+    end else if (req_off == OffSwi) begin
+      req_sel = SEL_SWI;
     end else if ((req_off[OffsetW-1:6] == OffVecBase[OffsetW-1:6]) &&
                  (req_off[5:3] <= VEC_ACTIVE)) begin
       req_sel = SEL_VEC;
@@ -301,6 +310,12 @@ module od_irq_ctrl
     assign vec_wdata[i] = reg_wdata[i%32];
   end
 
+  // Software interrupt: one source by number (7 bits, so that a number above the sources is
+  // ignored rather than aliased).
+  assign swi_wr = reg_wr && (reg_sel == SEL_SWI);
+  assign swi_src = reg_wdata[IdW:0];
+  assign swi_set = reg_wdata[31];
+
   // ------------------------------------------------------------------------------------------
   // Global control
   // ------------------------------------------------------------------------------------------
@@ -323,10 +338,15 @@ module od_irq_ctrl
     assign ack_hit[i] = irq_ack_i && (irq_ack_id_i == SrcId);
     assign done_hit[i] = irq_done_i && (irq_done_id_i == SrcId);
 
-    // Software set and clear of an edge source's pending bit.
+    // Software set and clear of an edge source's pending bit: banked vectors or IC_SWI (one
+    // register access per cycle, so at most one of them acts).
     always_comb begin
       sw_set[i] = 1'b0;
       sw_clr[i] = 1'b0;
+      if (swi_wr && (swi_src == {1'b0, SrcId})) begin
+        sw_set[i] = swi_set;
+        sw_clr[i] = !swi_set;
+      end
       if (vec_wmask[i]) begin
         unique case (vec_reg)
           VEC_IP: begin

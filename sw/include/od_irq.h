@@ -18,6 +18,7 @@
 #define OD_IRQ_INFO        0x0000 /* RO [7:0] sources, [11:8] priority bits, [15:12] latency */
 #define OD_IRQ_CTRL        0x0004 /* RW [0] EN, [7:4] THRESH (0: none) */
 #define OD_IRQ_STATUS      0x0008 /* RO [5:0] ID, [11:8] LEVEL, [30] PRESENT, [31] REQ */
+#define OD_IRQ_SWI         0x000C /* WO [6:0] SRC, [31] SET: set (1) or clear (0) its pending bit */
 #define OD_IRQ_IE(w)       (0x0100 + 4 * (w))
 #define OD_IRQ_IP(w)       (0x0108 + 4 * (w)) /* write: edge sources take the bit */
 #define OD_IRQ_IPSET(w)    (0x0110 + 4 * (w)) /* WO: 1 sets an edge source's pending bit */
@@ -40,6 +41,10 @@
 #define OD_IRQ_CFG_MDIR_LOWER    (1 << 12)
 #define OD_IRQ_CFG_MEN           (1 << 13)
 #define OD_IRQ_CFG_MPERIOD(n)    (((n) & 0xffff) << 16)
+
+/* IC_SWI: software interrupt of edge source src */
+#define OD_IRQ_SWI_SET(src)      (0x80000000 | ((src) & 0x7f))
+#define OD_IRQ_SWI_CLEAR(src)    ((src) & 0x7f)
 
 /* Causes and vectors */
 #define OD_IRQ_CAUSE_BASE        32
@@ -187,6 +192,12 @@ static inline void od_irq_set_pending(unsigned src)
 static inline void od_irq_clear_pending(unsigned src)
 {
   *od_irq_reg(OD_IRQ_IPCLR(src >> 5)) = 1u << (src & 31);
+}
+
+/* Software interrupt: raise (or withdraw) edge source src with one store. */
+static inline void od_irq_software(unsigned src, int raise)
+{
+  *od_irq_reg(OD_IRQ_SWI) = raise ? OD_IRQ_SWI_SET(src) : OD_IRQ_SWI_CLEAR(src);
 }
 
 /* Presentation on with a threshold, mie.MEIE and mstatus.MIE on. */

@@ -149,6 +149,7 @@ class od_irq_model;
     if (off == 'h0000) return 0;  // IC_INFO
     if (off == 'h0004) return 1;  // IC_CTRL
     if (off == 'h0008) return 2;  // IC_STATUS
+    if (off == 'h000C) return 6;  // IC_SWI
     if ((off >= 'h0100) && (off < 'h0130)) return 3;  // banked vectors
     if ((off >= 'h0200) && (off < 'h0220)) return 4;  // EFFPRIO
     if ((off >= 'h1000) && (off < 'h1100)) return 5;  // SRC_CFG
@@ -316,6 +317,16 @@ class od_irq_model;
           int unsigned i;
           i = (off - 'h1000) / 4;
           if (i < num_src) cfg_wr[i] = 1;
+        end
+        6: begin
+          // IC_SWI: SRC [6:0], SET [31]; only an edge source takes it (a level source's bit
+          // follows its input, which the pending rule below applies)
+          int unsigned i;
+          i = 32'(wd[6:0]);
+          if (i < num_src) begin
+            set_sw[i] = wd[31];
+            clr_sw[i] = !wd[31];
+          end
         end
         default: ;
       endcase

@@ -351,22 +351,47 @@ module od_irq_tb
     end
   endtask
 
+  // Bits of sources a and b (where on) in word w of a banked vector.
+  function automatic bit [31:0] two_bits(int unsigned w, int unsigned a, bit a_on, int unsigned b,
+                                         bit b_on);
+    bit [31:0] value;
+    value = '0;
+    if (a_on && (a / 32 == w)) value[a%32] = 1'b1;
+    if (b_on && (b / 32 == w)) value[b%32] = 1'b1;
+    return value;
+  endfunction
+
+  // Sources a and b enabled at priorities pa and pb (edge where ea, eb), presentation on.
+  task automatic setup_two(int unsigned a, int unsigned pa, bit ea, int unsigned b, int unsigned pb,
+                           bit eb);
+    reg_write('h1000 + 4 * a, cfg_word(pa, 0, 0, 0, 0, 0));
+    reg_write('h1000 + 4 * b, cfg_word(pb, 0, 0, 0, 0, 0));
+    for (int unsigned w = 0; w < 2; w++) begin
+      reg_write('h0120 + 4 * w, two_bits(w, a, ea, b, eb));
+      reg_write('h0100 + 4 * w, two_bits(w, a, 1, b, 1));
+    end
+    reg_write('h0004, 32'h1);
+    next_level = 0;
+  endtask
+
+  task automatic clear_two(int unsigned a, int unsigned b);
+    for (int unsigned w = 0; w < 2; w++) begin
+      reg_write('h0100 + 4 * w, 0);
+      reg_write('h0118 + 4 * w, 32'hFFFF_FFFF);
+      reg_write('h0120 + 4 * w, 0);
+    end
+    reg_write('h1000 + 4 * a, 0);
+    reg_write('h1000 + 4 * b, 0);
+    idle(6);
+  endtask
+
   task automatic check_levels();
     int unsigned lo;
     int unsigned hi;
     lo = 5;
     hi = NumSrc - 3;
-    reg_write('h1000 + 4 * lo, cfg_word(0, 0, 0, 0, 0, 0));
-    reg_write('h1000 + 4 * hi, cfg_word(1, 0, 0, 0, 0, 0));
-    reg_write('h0120 + 4 * (lo / 32), 32'(1) << (lo % 32));
-    reg_write('h0120 + 4 * (hi / 32),
-              (32'(1) << (hi % 32)) | ((lo / 32 == hi / 32) ? (32'(1) << (lo % 32)) : 0));
-    reg_write('h0100 + 4 * (lo / 32), 32'(1) << (lo % 32));
-    reg_write('h0100 + 4 * (hi / 32),
-              (32'(1) << (hi % 32)) | ((lo / 32 == hi / 32) ? (32'(1) << (lo % 32)) : 0));
-    reg_write('h0004, 32'h1);
+    setup_two(lo, 0, 1, hi, 1, 1);
     reg_write('h0110 + 4 * (lo / 32), 32'(1) << (lo % 32));
-    next_level = 0;
     expect_request(1, lo, 0, "level 0 in thread mode");
     next_level = 16;
     expect_request(0, 0, 0, "level 0 in a level-0 handler");
@@ -383,14 +408,26 @@ module od_irq_tb
     next_level = 0;
     reg_write('h0118 + 4 * (hi / 32), 32'(1) << (hi % 32));
     expect_request(1, lo, 0, "level 0 again after the level-1 source is cleared");
-    reg_write('h0118 + 4 * (lo / 32), 32'(1) << (lo % 32));
-    reg_write('h0100, 0);
-    reg_write('h0104, 0);
-    reg_write('h0120, 0);
-    reg_write('h0124, 0);
-    reg_write('h1000 + 4 * lo, 0);
-    reg_write('h1000 + 4 * hi, 0);
-    idle(6);
+    clear_two(lo, hi);
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // Directed: IC_SWI sets and clears one edge source's pending bit; a level source ignores it
+  // ------------------------------------------------------------------------------------------
+  task automatic check_swi();
+    int unsigned e;
+    int unsigned l;
+    e = NumSrc - 1;
+    l = 2;
+    setup_two(e, 7, 1, l, 12, 0);
+    reg_write('h000C, 32'h8000_0000 | l);
+    expect_request(0, 0, 0, "IC_SWI set of a level source");
+    reg_write('h000C, 32'h8000_0000 | e);
+    expect_request(1, e, 7, "IC_SWI set of an edge source");
+    reg_write('h000C, 32'h8000_0000 | 32'h40 | (e & 32'h3F));
+    reg_write('h000C, e);
+    expect_request(0, 0, 0, "IC_SWI clear of an edge source");
+    clear_two(e, l);
   endtask
 
   // ------------------------------------------------------------------------------------------
@@ -460,6 +497,18 @@ module od_irq_tb
               15) << 4) : 0) | ($urandom() & 32'hFFFF_FF0E)
       );
     end else if (pick < 50) begin
+      // software interrupt: set or clear one source (sometimes a number without a source)
+      req = make_req(
+          1'b1,
+          'h000C,
+          (32'($urandom_range(
+              1
+          )) << 31) | ($urandom() & 32'h7FFF_FF80) | (($urandom_range(
+              7
+          ) == 0) ? $urandom_range(
+              127) : random_src())
+      );
+    end else if (pick < 52) begin
       // writes to read-only registers are ignored
       case ($urandom_range(
           3
@@ -473,7 +522,7 @@ module od_irq_tb
       case ($urandom_range(
           6
       ))
-        0: req = make_req(1'b0, 4 * $urandom_range(2), 0);
+        0: req = make_req(1'b0, 4 * $urandom_range(3), 0);
         1: req = make_req(1'b0, 'h0100 + 4 * $urandom_range(11), 0);
         2, 3: req = make_req(1'b0, 'h0200 + 4 * $urandom_range(7), 0);
         4: req = make_req(1'b0, 'h0008, 0);
@@ -485,7 +534,7 @@ module od_irq_tb
           4
       ))
         0: begin
-          int unsigned offs[6] = '{'h000C, 'h0130, 'h0220, 'h1100, 'h2000, 'hFFFC};
+          int unsigned offs[6] = '{'h0030, 'h0130, 'h0240, 'h1200, 'h3000, 'hFFFC};
           req = make_req(1'($urandom_range(1)), offs[$urandom_range(5)], $urandom());
         end
         1: begin
@@ -619,6 +668,7 @@ module od_irq_tb
 
     // sixteen usable levels, thread mode below level 0, the threshold
     check_levels();
+    check_swi();
 
     // random traffic with a reset half-way
     configure_all();
