@@ -350,6 +350,13 @@ vector holds sources 32w..32w+31; bits and registers of sources i >= ``Cfg.irq_s
      - [3:0] PRIO (0..15, every level usable), [7:4] MLIMIT, [11:8] MSTEP, [12] MDIR (0
        raise, 1 lower), [13] MEN, [31:16] MPERIOD (cycles per step, 0: no morphing); [15:14]
        read 0
+   * - ``0x2000`` + 4i
+     - ``SRC_VEC[i]``
+     - 0
+     - RW
+     - handler table entry: [31:2] HANDLER, bits [31:2] of the address of source i's handler;
+       [0] HWV: hardware vectoring (1: the entry goes to HANDLER; 0: to the ``mtvec`` table);
+       [1] reads 0
 
 Pending in cycle t + 1: a level source's synchronized input of cycle t; an edge source is set
 by a rising synchronized input or a software set (``IP``, ``IPSET``, ``IC_SWI``) in t, else
@@ -358,7 +365,10 @@ rising edge wins over a clear). Morphing: while the source is
 pending, enabled and not active the counter runs, and every MPERIOD cycles the effective
 priority moves by MSTEP towards MLIMIT (raise: at most MLIMIT, never down; lower: at least
 MLIMIT, never up); it restarts with PRIO on an acknowledge, a write of
-``SRC_CFG[i]``, or any cycle the source is not waiting.
+``SRC_CFG[i]``, or any cycle the source is not waiting. A ``SRC_VEC[i]`` entry travels with
+source i through the resolution: the handler presented with a request is the entry of the
+cycle the winner was sampled in, so change an entry only while its source is disabled or not
+pending.
 
 Debug unit (APB)
 ================

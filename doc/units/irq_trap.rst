@@ -101,6 +101,26 @@ Rules
      - set by the acknowledge (entry or tail-chain), cleared by the done of its handler; an
        active source is not presented again, even when pending
 
+Handler table (selective hardware vectoring)
+--------------------------------------------
+
+Each source has a handler table entry ``SRC_VEC[i]``: the address of its handler (bits
+[31:2], so 4-byte aligned) and a hardware-vectoring enable ``HWV``, in the manner of the
+selective hardware vectoring of the RISC-V core-local interrupt controller (CLIC), except
+that the table is held in the controller's registers rather than in memory. The entry of the
+winner is delivered with the request: ``irq_handler_o`` = ``{HANDLER, 2'b00}`` and
+``irq_handler_en_o`` = ``HWV``, in the same cycle and with the same validity as
+``irq_id_o``. The trap unit is meant to redirect fetch to ``irq_handler_o``, the handler's
+own first instruction, when ``irq_handler_en_o`` = 1, and to the ``mtvec`` table otherwise;
+the controller does not take part in that choice.
+
+The entry leaves a flop with the winner: each candidate carries its entry through the selects
+of the two resolution stages, next to its number and level, so the request keeps its
+three-cycle latency and no adder or table lookup follows the winner flop. The table is 31
+flops per source (1984 bits at npu-control, below the limit above which arrays go to the RAM
+macros), so it stays in flops and is read in parallel by the resolution; a RAM would need the
+winner's number one cycle earlier than the resolution has it.
+
 Latency: a source whose synchronized input rises in cycle c0 is pending in c1 and requested
 in c3. A software set (``IPSET`` or ``IC_SWI`` store) acts in the cycle after the store's W
 cycle, which is its c0.

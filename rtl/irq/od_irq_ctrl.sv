@@ -3,7 +3,8 @@
 // Latency, fixed: a source whose synchronized input (od_sync output) rises in cycle c0 is
 // pending in c1, resolved in c1 and c2, and presented in c3 (irq_valid_o three cycles after
 // the synchronized input; the synchronizer adds two to three clk_i edges from the pin).
-// Outputs in cycle t: irq_id_o and irq_level_o are the winner (highest effective priority,
+// Outputs in cycle t: irq_id_o, irq_level_o, irq_handler_o and irq_handler_en_o (its
+// SRC_VEC entry) are the winner (highest effective priority,
 // lowest number on a tie) of the sources eligible (pending, enabled, not active; every level
 // 0..15 usable) in cycle t-2, zero when there was none; registered. irq_valid_o is
 // combinational from cur_level_i only: the winner exists, was not acknowledged in t-1 or t-2,
@@ -38,6 +39,8 @@ module od_irq_ctrl
   output logic                  irq_valid_o,
   output logic [5:0]            irq_id_o,
   output logic [IRQ_PRIO_W-1:0] irq_level_o,
+  output logic [31:0]           irq_handler_o,     // winner's handler address, 4-byte aligned
+  output logic                  irq_handler_en_o,  // winner's hardware vectoring enable
   // state of the trap unit
   input  logic [IRQ_PRIO_W:0]   cur_level_i,   // running level: 0 thread, {1, L} level L
   input  logic                  irq_ack_i,     // irq_id_o taken this cycle
@@ -70,6 +73,8 @@ module od_irq_ctrl
   //   0x1000 + 4i SRC_CFG[i] RW [3:0] PRIO (0..15), [7:4] MLIMIT, [11:8] MSTEP,
   //                             [12] MDIR (0 raise, 1 lower), [13] MEN, [31:16] MPERIOD
   //                             (cycles per step, 0 = no morphing); [15:14] read 0
+  //   0x2000 + 4i SRC_VEC[i] RW [31:2] HANDLER (handler address [31:2]), [0] HWV hardware
+  //                             vectoring enable; [1] reads 0; reset 0
   // Pending in cycle t+1: level source: its synchronized input of cycle t; edge source:
   // set by a rising synchronized input in t or a software set, else cleared by an ack of the
   // source or a software clear in t, else held (a rising edge wins over a clear). Morphing
@@ -93,6 +98,9 @@ module od_irq_ctrl
   localparam logic [OffsetW-1:0] OffVecBase = 16'h0100;  // 0x0100..0x013F: banked vectors
   localparam logic [OffsetW-1:0] OffEffBase = 16'h0200;  // 0x0200..0x021F: EFFPRIO
   localparam logic [OffsetW-1:0] OffCfgBase = 16'h1000;  // 0x1000..0x10FF: SRC_CFG
+  localparam logic [OffsetW-1:0] OffHvecBase = 16'h2000;  // 0x2000..0x20FF: SRC_VEC
+  localparam int unsigned HandlerW = 30;  // handler address bits [31:2]
+  localparam int unsigned EntryW = HandlerW + 1;  // SRC_VEC entry: handler and HWV
 
   // Banked vector registers: offset bits [5:3] inside 0x0100..0x013F.
   typedef enum logic [2:0] {
@@ -112,7 +120,8 @@ module od_irq_ctrl
     SEL_SWI,
     SEL_VEC,
     SEL_EFF,
-    SEL_CFG
+    SEL_CFG,
+    SEL_HVEC
   } reg_sel_e;
 
   // SRC_CFG[i] fields, in register order from bit 31 down (bits [15:14] are not stored).
@@ -167,9 +176,17 @@ module od_irq_ctrl
   logic                  ctrl_en_q;
   logic [IRQ_PRIO_W-1:0] ctrl_thresh_q;
 
+  logic [HandlerW-1:0]   hvec_addr_q [NumSrc];
+  logic [NumSrc-1:0]     hvec_en_q;
+  logic [EntryW-1:0]     hvec_entry  [NumSrc];
+  logic [IdW-1:0]        src_id      [NumSrc];
+  logic [NumSrc-1:0]     hvec_we;
+  logic [NumSrc-1:0]     hvec_we_d;
+
   logic                  win_valid;
   logic [IdW-1:0]        win_id;
   logic [IRQ_PRIO_W-1:0] win_level;
+  logic [EntryW-1:0]     win_entry;
   logic                  ack_q1;
   logic                  ack_q2;
   logic [IdW-1:0]        ack_id_q1;
@@ -281,21 +298,27 @@ module od_irq_ctrl
       req_sel = SEL_EFF;
     end else if (req_off[OffsetW-1:8] == OffCfgBase[OffsetW-1:8]) begin
       req_sel = SEL_CFG;
+    end else if (req_off[OffsetW-1:8] == OffHvecBase[OffsetW-1:8]) begin
+      req_sel = SEL_HVEC;
     end
   end
 
   for (genvar i = 0; i < NumSrc; i++) begin : gen_cfg_we
-    assign cfg_we_d[i] = reg_req_i.req && reg_req_i.we && size_ok && (req_sel == SEL_CFG) &&
-                         (req_off[7:2] == IdW'(i));
+    logic index_hit;
+    assign index_hit = reg_req_i.req && reg_req_i.we && size_ok && (req_off[7:2] == 6'(i));
+    assign cfg_we_d[i] = index_hit && (req_sel == SEL_CFG);
+    assign hvec_we_d[i] = index_hit && (req_sel == SEL_HVEC);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reg_sel <= SEL_NONE;
       cfg_we <= '0;
+      hvec_we <= '0;
     end else begin
       reg_sel <= req_sel;
       cfg_we <= cfg_we_d;
+      hvec_we <= hvec_we_d;
     end
   end
 
@@ -386,6 +409,20 @@ module od_irq_ctrl
       end
     end
 
+    // Handler table entry: travels with the source through the resolution.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hvec_addr_q[i] <= '0;
+        hvec_en_q[i] <= 1'b0;
+      end else if (hvec_we[i]) begin
+        hvec_addr_q[i] <= reg_wdata[31:2];
+        hvec_en_q[i] <= reg_wdata[0];
+      end
+    end
+
+    assign hvec_entry[i] = {hvec_addr_q[i], hvec_en_q[i]};
+    assign src_id[i] = SrcId;
+
     od_irq_morph #(
       .PeriodW(PeriodW)
     ) u_morph (
@@ -426,15 +463,19 @@ module od_irq_ctrl
   // ------------------------------------------------------------------------------------------
   od_irq_resolve #(
     .NumSrc(NumSrc),
-    .IdW   (IdW)
+    .IdW   (IdW),
+    .DataW (EntryW)
   ) u_resolve (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .eligible_i(eligible),
     .level_i   (eff_prio),
+    .id_i      (src_id),
+    .data_i    (hvec_entry),
     .valid_o   (win_valid),
     .id_o      (win_id),
-    .level_o   (win_level)
+    .level_o   (win_level),
+    .data_o    (win_entry)
   );
 
   // The winner presented in t was sampled in t-2, before an ack in t-1 or t-2 reached the
@@ -461,6 +502,8 @@ module od_irq_ctrl
   assign irq_valid_o = present && ctrl_en_q && thresh_pass && level_pass;
   assign irq_id_o = win_id;
   assign irq_level_o = win_level;
+  assign irq_handler_o = {win_entry[EntryW-1:1], 2'b00};
+  assign irq_handler_en_o = win_entry[0];
 
   // ------------------------------------------------------------------------------------------
   // Register port: read data and response
@@ -510,6 +553,13 @@ module od_irq_ctrl
         for (int unsigned j = 0; j < NumSrc; j++) begin
           if (32'(cfg_index) == j) begin
             rdata = word_from_cfg(cfg_q[j]);
+          end
+        end
+      end
+      SEL_HVEC: begin
+        for (int unsigned j = 0; j < NumSrc; j++) begin
+          if (32'(cfg_index) == j) begin
+            rdata = {hvec_addr_q[j], 1'b0, hvec_en_q[j]};
           end
         end
       end
@@ -581,7 +631,15 @@ module od_irq_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!reg_rsp_o.err || reg_rsp_o.rvalid));
   a_outputs_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!$isunknown(
-      {irq_valid_o, irq_id_o, irq_level_o, reg_rsp_o.gnt, reg_rsp_o.rvalid}
+      {
+        irq_valid_o,
+        irq_id_o,
+        irq_level_o,
+        irq_handler_o,
+        irq_handler_en_o,
+        reg_rsp_o.gnt,
+        reg_rsp_o.rvalid
+      }
   )));
 
   // An eligible source is never lost by the resolution: some winner is registered two cycles
@@ -599,6 +657,10 @@ module od_irq_ctrl
     end
   end
 
+  // The handler outputs are zero with no winner (they belong to the winner only).
+  a_handler_with_winner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (win_valid || ((irq_handler_o == '0) && !irq_handler_en_o)));
   a_eligible_resolved :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (win_valid == any_eligible_q2));
 `endif

@@ -3,39 +3,51 @@
 // Picks, among the eligible sources, the one with the highest level; ties go to the lowest
 // source number. Two register stages: in cycle t the sources are split into groups of
 // GroupSize and each group's winner is registered (stage 1); in t+1 the group winners are
-// reduced to one and registered (stage 2), so valid_o, id_o and level_o in cycle t+2 describe
-// the eligible set of cycle t. Each reduction is a balanced tree of log2(GroupSize) levels of
-// a 4-bit compare and a select. With no eligible source valid_o, id_o and level_o are zero.
-// Both stages reset to empty, so the first two cycles after reset present nothing.
+// reduced to one and registered (stage 2), so valid_o, id_o, level_o and data_o in cycle t+2
+// describe the eligible set of cycle t. Each reduction is a balanced tree of 4-bit compares
+// and selects (3 levels in stage 1, up to 4 in stage 2). data_i is carried with each
+// candidate through the same selects (no adder, no second lookup), so data_o leaves a flop
+// with the winner. With no eligible source every output is zero. Both stages reset to empty,
+// so the first two cycles after reset present nothing.
 module od_irq_resolve
   import od_pkg::*;
 #(
   parameter int unsigned NumSrc = 64,
-  parameter int unsigned IdW = 6,
-  localparam int unsigned GroupSize = 8
+  parameter int unsigned IdW = 7,
+  parameter int unsigned DataW = 31,
+  localparam int unsigned GroupSize = 8,
+  localparam int unsigned MaxGroups = 16
 ) (
   input  logic                  clk_i,
   // the reset also disables the assertions, which sample it synchronously
   /* verilator lint_off SYNCASYNCNET */
   input  logic                  rst_ni,
   /* verilator lint_on SYNCASYNCNET */
-  // per source: eligible in this cycle, and its effective priority
+  // per candidate, in increasing source number: eligible in this cycle, its effective
+  // priority, its source number (a constant) and the data carried with it
   input  logic [NumSrc-1:0]     eligible_i,
   input  logic [IRQ_PRIO_W-1:0] level_i    [NumSrc],
+  input  logic [IdW-1:0]        id_i       [NumSrc],
+  input  logic [DataW-1:0]      data_i     [NumSrc],
   // winner of the eligible set of two cycles before
   output logic                  valid_o,
   output logic [IdW-1:0]        id_o,
-  output logic [IRQ_PRIO_W-1:0] level_o
+  output logic [IRQ_PRIO_W-1:0] level_o,
+  output logic [DataW-1:0]      data_o
 );
 
   localparam int unsigned NumGroups = (NumSrc + GroupSize - 1) / GroupSize;
   localparam int unsigned NumPadded = NumGroups * GroupSize;
+  // stage 2 reduces a power of two of group winners
+  localparam int unsigned Stage2Size = (NumGroups <= 2) ? 2 : (NumGroups <= 4) ? 4 :
+                                       (NumGroups <= 8) ? 8 : MaxGroups;
 
-  // One candidate of a reduction: an invalid candidate carries zero level and id.
+  // One candidate of a reduction: an invalid candidate carries zero fields.
   typedef struct packed {
     logic                  valid;
     logic [IRQ_PRIO_W-1:0] level;
     logic [IdW-1:0]        id;
+    logic [DataW-1:0]      data;
   } cand_t;
 
   // Of two candidates, the first one has the lower source number and wins a tie.
@@ -46,11 +58,12 @@ module od_irq_resolve
     return high;
   endfunction
 
-  // Balanced tree over GroupSize candidates ordered by source number.
-  function automatic cand_t pick_group(input cand_t [GroupSize-1:0] cand);
-    cand_t [GroupSize-1:0] stage;
+  // Balanced tree over the first size (a power of two) of up to MaxGroups candidates ordered
+  // by source number.
+  function automatic cand_t pick_tree(input cand_t [MaxGroups-1:0] cand, input int unsigned size);
+    cand_t [MaxGroups-1:0] stage;
     stage = cand;
-    for (int unsigned width = GroupSize / 2; width >= 1; width = width / 2) begin
+    for (int unsigned width = size / 2; width >= 1; width = width / 2) begin
       for (int unsigned k = 0; k < width; k++) begin
         stage[k] = pick2(stage[2*k], stage[2*k+1]);
       end
@@ -59,7 +72,7 @@ module od_irq_resolve
   endfunction
 
   cand_t [NumPadded-1:0] src_cand;
-  cand_t [GroupSize-1:0] group_cand;
+  cand_t [MaxGroups-1:0] group_cand;
   cand_t [NumGroups-1:0] group_d;
   cand_t [NumGroups-1:0] group_q;
   cand_t                 winner_d;
@@ -72,24 +85,28 @@ module od_irq_resolve
       if (eligible_i[i]) begin
         src_cand[i].valid = 1'b1;
         src_cand[i].level = level_i[i];
-        src_cand[i].id = IdW'(i);
+        src_cand[i].id = id_i[i];
+        src_cand[i].data = data_i[i];
       end
     end
   end
 
   always_comb begin
+    cand_t [MaxGroups-1:0] group_src;
     for (int unsigned g = 0; g < NumGroups; g++) begin
-      group_d[g] = pick_group(src_cand[g*GroupSize+:GroupSize]);
+      group_src = '0;
+      group_src[GroupSize-1:0] = src_cand[g*GroupSize+:GroupSize];
+      group_d[g] = pick_tree(group_src, GroupSize);
     end
   end
 
-  // Stage 2 inputs: the group winners, padded to one full group.
+  // Stage 2 inputs: the group winners, padded with invalid candidates.
   always_comb begin
     group_cand = '0;
     for (int unsigned g = 0; g < NumGroups; g++) begin
       group_cand[g] = group_q[g];
     end
-    winner_d = pick_group(group_cand);
+    winner_d = pick_tree(group_cand, Stage2Size);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -105,21 +122,25 @@ module od_irq_resolve
   assign valid_o = winner_q.valid;
   assign id_o = winner_q.id;
   assign level_o = winner_q.level;
+  assign data_o = winner_q.data;
 
   // ------------------------------------------------------------------------------------------
   // Parameter checks and assertions
   // ------------------------------------------------------------------------------------------
-  if ((NumSrc < 1) || (NumGroups > GroupSize) || ((1 << IdW) < NumSrc)) begin : gen_param_check
-    $fatal(1, "od_irq_resolve: NumSrc must be 1..%0d and fit in IdW bits", GroupSize * GroupSize);
+  if ((NumSrc < 1) || (NumGroups > MaxGroups) || ((1 << IdW) < NumSrc) || (DataW < 1))
+      begin : gen_param_check
+    $fatal(
+        1,
+        "od_irq_resolve: NumSrc must be 1..%0d and fit in IdW bits, DataW >= 1",
+        GroupSize * MaxGroups
+    );
   end
 
 `ifdef OD_ASSERT_ON
-  // The winner is a real source, and an empty result carries zero fields.
-  a_winner_id_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!valid_o || (32'(id_o) < NumSrc)));
+  // An empty result carries zero fields.
   a_empty_is_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (valid_o || ((id_o == '0) && (level_o == '0))));
+    (valid_o || ((id_o == '0) && (level_o == '0) && (data_o == '0))));
   a_winner_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!$isunknown(winner_q)));
 `endif

@@ -315,6 +315,10 @@ module od_top
   // ------------------------------------------------------------------------------------------
   // Interrupt controller: sources irq_i, registers at Cfg.periph_base
   // ------------------------------------------------------------------------------------------
+  // handler table entry of the request, for the trap unit's hardware vectoring
+  logic [31:0]           irq_handler;
+  logic                  irq_handler_en;
+
   od_irq_ctrl #(
     .Cfg       (Cfg),
     .reg_req_t (od_tcm_req_t),
@@ -328,6 +332,8 @@ module od_top
     .irq_valid_o   (irq_valid),
     .irq_id_o      (irq_id),
     .irq_level_o   (irq_level),
+    .irq_handler_o    (irq_handler),
+    .irq_handler_en_o (irq_handler_en),
     // the trap unit's 4-bit level (0 in thread code) in the controller's 5-bit encoding
     .cur_level_i   ({irq_cur_level != '0, irq_cur_level}),
     .irq_ack_i     (irq_ack),
@@ -580,10 +586,11 @@ module od_top
   assign core_halted_o = dbg_halted;
 
   // Watchpoints and the EBREAK halt are configured but not acted on by the core in this
-  // release; the bus-error event and its address wait for the interrupt controller's input.
+  // release; the bus-error event and its address wait for the interrupt controller's input;
+  // the trap unit does not yet take the controller's handler table entry.
   logic unused_inputs;
   assign unused_inputs = ^{dbg_wp_addr[0], dbg_wp_en, dbg_wp_kind[0], dbg_ebreak_halt,
-                           bus_err_addr};
+                           bus_err_addr, irq_handler, irq_handler_en};
 
   // ------------------------------------------------------------------------------------------
   // Assertions

@@ -27,6 +27,7 @@
 #define OD_IRQ_ACTIVE(w)   (0x0128 + 4 * (w)) /* RO: taken, handler not returned */
 #define OD_IRQ_EFFPRIO(k)  (0x0200 + 4 * (k)) /* RO: source 8k+j in [4j+3:4j] */
 #define OD_IRQ_SRC_CFG(i)  (0x1000 + 4 * (i))
+#define OD_IRQ_SRC_VEC(i)  (0x2000 + 4 * (i)) /* [31:2] handler address, [0] HWV */
 
 /* IC_CTRL fields */
 #define OD_IRQ_CTRL_EN           0x1
@@ -41,6 +42,9 @@
 #define OD_IRQ_CFG_MDIR_LOWER    (1 << 12)
 #define OD_IRQ_CFG_MEN           (1 << 13)
 #define OD_IRQ_CFG_MPERIOD(n)    (((n) & 0xffff) << 16)
+
+/* SRC_VEC: handler table entry; with HWV the entry goes to the handler itself */
+#define OD_IRQ_VEC_HWV           0x1
 
 /* IC_SWI: software interrupt of edge source src */
 #define OD_IRQ_SWI_SET(src)      (0x80000000 | ((src) & 0x7f))
@@ -192,6 +196,13 @@ static inline void od_irq_set_pending(unsigned src)
 static inline void od_irq_clear_pending(unsigned src)
 {
   *od_irq_reg(OD_IRQ_IPCLR(src >> 5)) = 1u << (src & 31);
+}
+
+/* Handler table: source src enters handler directly (hardware vectoring) when hw is set, else
+ * through the mtvec table. The handler must be 4-byte aligned. */
+static inline void od_irq_set_handler(unsigned src, void (*handler)(void), int hw)
+{
+  *od_irq_reg(OD_IRQ_SRC_VEC(src)) = ((uint32_t)handler & ~3u) | (hw ? OD_IRQ_VEC_HWV : 0);
 }
 
 /* Software interrupt: raise (or withdraw) edge source src with one store. */

@@ -33,6 +33,9 @@ class od_irq_model;
   int unsigned mperiod   [MaxSrc];
   int unsigned eff       [MaxSrc];
   int unsigned mcount    [MaxSrc];
+  // handler table (SRC_VEC): handler address bits [31:2] and hardware-vectoring enable
+  bit [29:0]   handler   [MaxSrc];
+  bit          hwv       [MaxSrc];
   // global control
   bit          en;
   int unsigned thresh;
@@ -40,6 +43,8 @@ class od_irq_model;
   bit          win_valid [2];
   int unsigned win_id    [2];
   int unsigned win_level [2];
+  bit [31:0]   win_handler [2];  // the winner's SRC_VEC entry as presented (HANDLER, 2'b00)
+  bit          win_hwv   [2];
   // acks one (index 0) and two (index 1) cycles ago
   bit          ack_valid [2];
   int unsigned ack_id    [2];
@@ -74,6 +79,8 @@ class od_irq_model;
       mperiod[i] = 0;
       eff[i] = 0;
       mcount[i] = 0;
+      handler[i] = '0;
+      hwv[i] = 0;
     end
     en = 0;
     thresh = 0;
@@ -81,6 +88,8 @@ class od_irq_model;
       win_valid[k] = 0;
       win_id[k] = 0;
       win_level[k] = 0;
+      win_handler[k] = '0;
+      win_hwv[k] = 0;
       ack_valid[k] = 0;
       ack_id[k] = 0;
     end
@@ -123,6 +132,15 @@ class od_irq_model;
     return win_level[1];
   endfunction
 
+  // The winner's handler table entry travels with it (zero with no winner).
+  function bit [31:0] expect_handler();
+    return win_handler[1];
+  endfunction
+
+  function bit expect_handler_en();
+    return win_hwv[1];
+  endfunction
+
   function bit eligible(int unsigned i);
     return pend[i] && ie[i] && !active[i];
   endfunction
@@ -153,6 +171,7 @@ class od_irq_model;
     if ((off >= 'h0100) && (off < 'h0130)) return 3;  // banked vectors
     if ((off >= 'h0200) && (off < 'h0220)) return 4;  // EFFPRIO
     if ((off >= 'h1000) && (off < 'h1100)) return 5;  // SRC_CFG
+    if ((off >= 'h2000) && (off < 'h2100)) return 7;  // SRC_VEC
     return -1;
   endfunction
 
@@ -204,6 +223,10 @@ class od_irq_model;
                   (mstep[i] << 8) |
                   (mlimit[i] << 4) | prio[i];
         end
+      end
+      7: begin
+        i = (off - 'h2000) / 4;
+        if (i < num_src) value = {handler[i], 1'b0, hwv[i]};
       end
       default: value = '0;
     endcase
@@ -267,6 +290,7 @@ class od_irq_model;
     bit          set_sw   [MaxSrc];
     bit          clr_sw   [MaxSrc];
     bit          cfg_wr   [MaxSrc];
+    bit          vec_wr   [MaxSrc];
     bit [31:0]   wd;
     int unsigned off;
     int          kind;
@@ -274,6 +298,8 @@ class od_irq_model;
     bit          wv;
     int unsigned wid;
     int unsigned wlevel;
+    bit [31:0]   whandler;
+    bit          whwv;
 
     // register access requested in the previous cycle
     decode(off, wd, kind, ok);
@@ -281,6 +307,7 @@ class od_irq_model;
       set_sw[i] = 0;
       clr_sw[i] = 0;
       cfg_wr[i] = 0;
+      vec_wr[i] = 0;
       n_ie[i] = ie[i];
       n_trig[i] = trig[i];
     end
@@ -318,6 +345,11 @@ class od_irq_model;
           i = (off - 'h1000) / 4;
           if (i < num_src) cfg_wr[i] = 1;
         end
+        7: begin
+          int unsigned i;
+          i = (off - 'h2000) / 4;
+          if (i < num_src) vec_wr[i] = 1;
+        end
         6: begin
           // IC_SWI: SRC [6:0], SET [31]; only an edge source takes it (a level source's bit
           // follows its input, which the pending rule below applies)
@@ -332,8 +364,10 @@ class od_irq_model;
       endcase
     end
 
-    // the resolution samples the eligible set of this cycle
+    // the resolution samples the eligible set of this cycle, with the winner's table entry
     winner(wv, wid, wlevel);
+    whandler = wv ? {handler[wid], 2'b00} : '0;
+    whwv = wv && hwv[wid];
 
     for (int unsigned i = 0; i < num_src; i++) begin
       bit hit_ack;
@@ -383,6 +417,10 @@ class od_irq_model;
         men[i] = wd[13];
         mperiod[i] = 32'(wd[31:16]);
       end
+      if (vec_wr[i]) begin
+        handler[i] = wd[31:2];
+        hwv[i] = wd[0];
+      end
     end
     win_valid[1] = win_valid[0];
     win_id[1] = win_id[0];
@@ -390,6 +428,10 @@ class od_irq_model;
     win_valid[0] = wv;
     win_id[0] = wid;
     win_level[0] = wlevel;
+    win_handler[1] = win_handler[0];
+    win_hwv[1] = win_hwv[0];
+    win_handler[0] = whandler;
+    win_hwv[0] = whwv;
     ack_valid[1] = ack_valid[0];
     ack_id[1] = ack_id[0];
     ack_valid[0] = ack;

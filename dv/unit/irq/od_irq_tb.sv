@@ -29,6 +29,8 @@ module od_irq_tb
   logic                irq_valid;
   logic [5:0]          irq_id;
   logic [3:0]          irq_level;
+  logic [31:0]         irq_handler;
+  logic                irq_handler_en;
   logic [4:0]          cur_level;   // 0 thread mode, 16 + L a handler of level L
   logic                ack;
   logic [5:0]          ack_id;
@@ -48,6 +50,8 @@ module od_irq_tb
     .irq_valid_o  (irq_valid),
     .irq_id_o     (irq_id),
     .irq_level_o  (irq_level),
+    .irq_handler_o   (irq_handler),
+    .irq_handler_en_o(irq_handler_en),
     .cur_level_i  (cur_level),
     .irq_ack_i    (ack),
     .irq_ack_id_i (ack_id),
@@ -136,6 +140,16 @@ module od_irq_tb
              exp_valid,
              exp_id,
              exp_level
+             ));
+      end
+      if ((irq_handler !== model.expect_handler()) ||
+          (irq_handler_en !== model.expect_handler_en())) begin
+        fail($sformatf(
+             "handler %h enable %0b, expected %h enable %0b",
+             irq_handler,
+             irq_handler_en,
+             model.expect_handler(),
+             model.expect_handler_en()
              ));
       end
       if (reg_rsp.gnt !== reg_req.req) begin
@@ -431,6 +445,35 @@ module od_irq_tb
   endtask
 
   // ------------------------------------------------------------------------------------------
+  // Directed: the winner's SRC_VEC entry is presented with it, in the cycle of the request
+  // ------------------------------------------------------------------------------------------
+  task automatic check_handler();
+    int unsigned a;
+    int unsigned b;
+    bit [31:0]   rd;
+    a = 1;
+    b = NumSrc - 2;
+    setup_two(a, 4, 1, b, 9, 1);
+    reg_write('h2000 + 4 * a, 32'h8000_1237);
+    reg_write('h2000 + 4 * b, 32'h8000_4560);
+    reg_read('h2000 + 4 * a, rd);
+    if (rd != 32'h8000_1235) fail($sformatf("SRC_VEC read %h, specified 80001235", rd));
+    reg_write('h0110 + 4 * (a / 32), 32'(1) << (a % 32));
+    expect_request(1, a, 4, "source with hardware vectoring");
+    if ((irq_handler !== 32'h8000_1234) || (irq_handler_en !== 1'b1)) begin
+      fail($sformatf("handler %h enable %0b, specified 80001234 1", irq_handler, irq_handler_en));
+    end
+    reg_write('h0110 + 4 * (b / 32), 32'(1) << (b % 32));
+    expect_request(1, b, 9, "source without hardware vectoring");
+    if ((irq_handler !== 32'h8000_4560) || (irq_handler_en !== 1'b0)) begin
+      fail($sformatf("handler %h enable %0b, specified 80004560 0", irq_handler, irq_handler_en));
+    end
+    reg_write('h2000 + 4 * a, 0);
+    reg_write('h2000 + 4 * b, 0);
+    clear_two(a, b);
+  endtask
+
+  // ------------------------------------------------------------------------------------------
   // Random traffic
   // ------------------------------------------------------------------------------------------
   function automatic bit [31:0] random_cfg();
@@ -477,6 +520,9 @@ module od_irq_tb
     src = random_src();
     if (pick < 25) begin
       req = make_req(1'b1, 'h1000 + 4 * src, random_cfg());
+    end else if (pick < 29) begin
+      // handler table entries (all 32 bits written; bit 1 reads 0)
+      req = make_req(1'b1, 'h2000 + 4 * src, $urandom());
     end else if (pick < 30) begin
       req = make_req(1'b1, 'h0100 + 4 * $urandom_range(1),
                      $urandom_range(3) != 0 ? 32'hFFFF_FFFF : $urandom());
@@ -525,7 +571,7 @@ module od_irq_tb
         0: req = make_req(1'b0, 4 * $urandom_range(3), 0);
         1: req = make_req(1'b0, 'h0100 + 4 * $urandom_range(11), 0);
         2, 3: req = make_req(1'b0, 'h0200 + 4 * $urandom_range(7), 0);
-        4: req = make_req(1'b0, 'h0008, 0);
+        4: req = make_req(1'b0, ($urandom_range(1) != 0) ? 'h0008 : 'h2000 + 4 * src, 0);
         default: req = make_req(1'b0, 'h1000 + 4 * src, 0);
       endcase
     end else begin
@@ -669,6 +715,7 @@ module od_irq_tb
     // sixteen usable levels, thread mode below level 0, the threshold
     check_levels();
     check_swi();
+    check_handler();
 
     // random traffic with a reset half-way
     configure_all();
