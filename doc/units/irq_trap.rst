@@ -100,6 +100,15 @@ Rules
    * - active
      - set by the acknowledge (entry or tail-chain), cleared by the done of its handler; an
        active source is not presented again, even when pending
+   * - pending output
+     - ``irq_pending_o``, for ``mip.MEIP``: registered; high in cycle t + 1 when in cycle t a
+       winner is presented that passes the threshold and beats the running level, that is
+       the request condition of t without ``IC_CTRL.EN``. It is high exactly while some
+       enabled, pending, not active source is above the running level and the threshold (the
+       winner is the highest of them), one cycle after ``irq_valid_o`` would be, and, like
+       the request, low in the two cycles after the acknowledge of the winner.
+       ``IC_CTRL.EN`` = 0 does not clear it, so software can poll ``mip.MEIP`` with
+       presentation off
 
 Handler table (selective hardware vectoring)
 --------------------------------------------
@@ -121,8 +130,8 @@ flops per source (1984 bits at npu-control, below the limit above which arrays g
 macros), so it stays in flops and is read in parallel by the resolution; a RAM would need the
 winner's number one cycle earlier than the resolution has it.
 
-Latency: a source whose synchronized input rises in cycle c0 is pending in c1 and requested
-in c3. A software set (``IPSET`` or ``IC_SWI`` store) acts in the cycle after the store's W
+Latency: a source whose synchronized input rises in cycle c0 is pending in c1, requested in
+c3, and shown on ``irq_pending_o`` in c4. A software set (``IPSET`` or ``IC_SWI`` store) acts in the cycle after the store's W
 cycle, which is its c0.
 
 Trap unit: interrupt entry

@@ -41,6 +41,8 @@ module od_irq_ctrl
   output logic [IRQ_PRIO_W-1:0] irq_level_o,
   output logic [31:0]           irq_handler_o,     // winner's handler address, 4-byte aligned
   output logic                  irq_handler_en_o,  // winner's hardware vectoring enable
+  // for mip.MEIP: registered request condition of the previous cycle without IC_CTRL.EN
+  output logic                  irq_pending_o,
   // state of the trap unit
   input  logic [IRQ_PRIO_W:0]   cur_level_i,   // running level: 0 thread, {1, L} level L
   input  logic                  irq_ack_i,     // irq_id_o taken this cycle
@@ -195,6 +197,7 @@ module od_irq_ctrl
   logic                  present;
   logic                  thresh_pass;
   logic                  level_pass;
+  logic                  pending_q;
 
   logic                  lane_hi;
   logic [3:0]            lane_be;
@@ -500,6 +503,18 @@ module od_irq_ctrl
   assign thresh_pass = (ctrl_thresh_q == '0) || (win_level > ctrl_thresh_q);
   assign level_pass = {1'b1, win_level} > cur_level_i;
   assign irq_valid_o = present && ctrl_en_q && thresh_pass && level_pass;
+
+  // Pending state for mip.MEIP: the winner is the highest eligible source, so it beats the
+  // running level exactly when some eligible source does; one compare, then a flop.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+    end else begin
+      pending_q <= present && thresh_pass && level_pass;
+    end
+  end
+
+  assign irq_pending_o = pending_q;
   assign irq_id_o = win_id;
   assign irq_level_o = win_level;
   assign irq_handler_o = {win_entry[EntryW-1:1], 2'b00};
@@ -637,6 +652,7 @@ module od_irq_ctrl
         irq_level_o,
         irq_handler_o,
         irq_handler_en_o,
+        irq_pending_o,
         reg_rsp_o.gnt,
         reg_rsp_o.rvalid
       }

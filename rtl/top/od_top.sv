@@ -318,6 +318,8 @@ module od_top
   // handler table entry of the request, for the trap unit's hardware vectoring
   logic [31:0]           irq_handler;
   logic                  irq_handler_en;
+  // a source waits above the running level, for mip.MEIP
+  logic                  irq_pending;
 
   od_irq_ctrl #(
     .Cfg       (Cfg),
@@ -334,6 +336,7 @@ module od_top
     .irq_level_o   (irq_level),
     .irq_handler_o    (irq_handler),
     .irq_handler_en_o (irq_handler_en),
+    .irq_pending_o    (irq_pending),
     // the trap unit's 4-bit level (0 in thread code) in the controller's 5-bit encoding
     .cur_level_i   ({irq_cur_level != '0, irq_cur_level}),
     .irq_ack_i     (irq_ack),
@@ -587,10 +590,10 @@ module od_top
 
   // Watchpoints and the EBREAK halt are configured but not acted on by the core in this
   // release; the bus-error event and its address wait for the interrupt controller's input;
-  // the trap unit does not yet take the controller's handler table entry.
+  // the trap unit does not yet take the controller's handler table entry and pending state.
   logic unused_inputs;
   assign unused_inputs = ^{dbg_wp_addr[0], dbg_wp_en, dbg_wp_kind[0], dbg_ebreak_halt,
-                           bus_err_addr, irq_handler, irq_handler_en};
+                           bus_err_addr, irq_handler, irq_handler_en, irq_pending};
 
   // ------------------------------------------------------------------------------------------
   // Assertions

@@ -54,6 +54,8 @@ class od_irq_model;
   bit [31:0]   acc_addr;
   bit [63:0]   acc_wdata;
   bit [7:0]    acc_be;
+  // irq_pending_o: the request condition of the previous cycle without EN
+  bit          pending_out;
   // morph steps seen (for the report of step times)
   int unsigned morph_steps;
 
@@ -93,6 +95,7 @@ class od_irq_model;
       ack_valid[k] = 0;
       ack_id[k] = 0;
     end
+    pending_out = 0;
     acc_req = 0;
     acc_we = 0;
     acc_addr = '0;
@@ -139,6 +142,10 @@ class od_irq_model;
 
   function bit expect_handler_en();
     return win_hwv[1];
+  endfunction
+
+  function bit expect_pending();
+    return pending_out;
   endfunction
 
   function bit eligible(int unsigned i);
@@ -280,7 +287,8 @@ class od_irq_model;
   // ------------------------------------------------------------------------------------------
   function void step(input bit raw[MaxSrc], input bit req, input bit we, input bit [31:0] addr,
                      input bit [63:0] wdata, input bit [7:0] be, input bit ack,
-                     input int unsigned ack_src, input bit done, input int unsigned done_src);
+                     input int unsigned ack_src, input bit done, input int unsigned done_src,
+                     input int unsigned cur_level);
     bit          n_pend   [MaxSrc];
     bit          n_active [MaxSrc];
     bit          n_ie     [MaxSrc];
@@ -300,6 +308,11 @@ class od_irq_model;
     int unsigned wlevel;
     bit [31:0]   whandler;
     bit          whwv;
+    bit          n_pending;
+
+    // irq_pending_o of the next cycle, from the state of this one (before the register write)
+    n_pending = expect_present() && thresh_pass(win_level[1]) &&
+        beats_running(win_level[1], cur_level);
 
     // register access requested in the previous cycle
     decode(off, wd, kind, ok);
@@ -428,6 +441,7 @@ class od_irq_model;
     win_valid[0] = wv;
     win_id[0] = wid;
     win_level[0] = wlevel;
+    pending_out = n_pending;
     win_handler[1] = win_handler[0];
     win_hwv[1] = win_hwv[0];
     win_handler[0] = whandler;

@@ -31,6 +31,7 @@ module od_irq_tb
   logic [3:0]          irq_level;
   logic [31:0]         irq_handler;
   logic                irq_handler_en;
+  logic                irq_pending;
   logic [4:0]          cur_level;   // 0 thread mode, 16 + L a handler of level L
   logic                ack;
   logic [5:0]          ack_id;
@@ -52,6 +53,7 @@ module od_irq_tb
     .irq_level_o  (irq_level),
     .irq_handler_o   (irq_handler),
     .irq_handler_en_o(irq_handler_en),
+    .irq_pending_o   (irq_pending),
     .cur_level_i  (cur_level),
     .irq_ack_i    (ack),
     .irq_ack_id_i (ack_id),
@@ -83,6 +85,8 @@ module od_irq_tb
   int unsigned writes;
   int unsigned reg_errors;
   int unsigned valid_cycles;
+  int unsigned pending_cycles;
+  int unsigned seen_pending_not_en;
   int unsigned last_ack_level;
   // corner cases seen (reported at the end)
   int unsigned seen_ack_and_done;
@@ -152,6 +156,11 @@ module od_irq_tb
              model.expect_handler_en()
              ));
       end
+      if (irq_pending !== model.expect_pending()) begin
+        fail($sformatf("irq_pending_o %0b, expected %0b", irq_pending, model.expect_pending()));
+      end
+      if (irq_pending) pending_cycles++;
+      if (irq_pending && !model.en) seen_pending_not_en++;
       if (reg_rsp.gnt !== reg_req.req) begin
         fail("gnt differs from req");
       end
@@ -191,7 +200,7 @@ module od_irq_tb
         else reads++;
       end
       model.step(raw, reg_req.req, reg_req.we, reg_req.addr, reg_req.wdata, reg_req.be, ack,
-                 32'(ack_id), done, 32'(done_id));
+                 32'(ack_id), done, 32'(done_id), next_level);
       if (reg_rsp.rvalid && reg_rsp.err) reg_errors++;
     end
     cycle++;
@@ -254,6 +263,7 @@ module od_irq_tb
     longint t_pin;
     longint t_sync;
     longint t_valid;
+    longint t_pend;
     bit [31:0] rd;
     reg_write('h1000 + 4 * src, cfg_word(9, 0, 0, 0, 0, 0));
     reg_write('h0100 + 4 * (src / 32), 32'(1) << (src % 32));
@@ -264,8 +274,10 @@ module od_irq_tb
     t_pin = cycle;
     t_sync = -1;
     t_valid = -1;
+    t_pend = -1;
     for (int k = 0; k < 20; k++) begin
       run_cycle();
+      if ((t_pend < 0) && irq_pending) t_pend = cycle - 1;
       if ((t_sync < 0) && u_dut.irq_sync[src]) t_sync = cycle - 1;
       if ((t_valid < 0) && irq_valid) t_valid = cycle - 1;
     end
@@ -276,6 +288,14 @@ module od_irq_tb
     if ((t_sync < 0) || (t_valid - t_sync != longint'(SpecLatency))) begin
       fail($sformatf(
            "latency synchronized -> valid %0d, specified %0d", t_valid - t_sync, SpecLatency));
+    end
+    // irq_pending_o follows the request condition one cycle later
+    if (t_pend - t_sync != longint'(SpecLatency) + 1) begin
+      fail($sformatf(
+           "latency synchronized -> irq_pending_o %0d, specified %0d",
+           t_pend - t_sync,
+           SpecLatency + 1
+           ));
     end
     reg_read('h0008, rd);
     if (!rd[31] || (32'(rd[5:0]) != src) || (rd[11:8] != 4'd9)) begin
@@ -422,6 +442,13 @@ module od_irq_tb
     next_level = 0;
     reg_write('h0118 + 4 * (hi / 32), 32'(1) << (hi % 32));
     expect_request(1, lo, 0, "level 0 again after the level-1 source is cleared");
+    if (!irq_pending) fail("irq_pending_o low with a request");
+    reg_write('h0004, 32'h00);
+    expect_request(0, 0, 0, "presentation off");
+    if (!irq_pending) fail("irq_pending_o low with presentation off and a source pending");
+    next_level = 16;
+    idle(2);
+    if (irq_pending) fail("irq_pending_o high with no source above the running level");
     clear_two(lo, hi);
   endtask
 
@@ -730,6 +757,8 @@ module od_irq_tb
              seen_ack_and_done, seen_edge_rise_at_ack, seen_suppressed);
     $display("od_irq_tb: %0d SRC_CFG writes while counting, %0d presented below level",
              seen_cfg_write_counting, seen_below_level);
+    $display("od_irq_tb: %0d cycles with irq_pending_o, %0d of them with IC_CTRL.EN = 0",
+             pending_cycles, seen_pending_not_en);
     if (errors == 0) begin
       $display("PASS");
       $finish;
