@@ -477,7 +477,8 @@ Interrupts (``mcause[31]`` = 1):
    * - 16
      - ``IRQ_BUS_ERROR``
      - 16 (BEIE / BEIP)
-     - imprecise AXI store error from the BIU
+     - not used: the imprecise AXI store error from the BIU is interrupt-controller source 64
+       (cause 96, ``IC_BERR`` registers)
    * - 32 + *i*
      - external source *i*, 0 <= *i* < ``Cfg.irq_sources``
      - 11 (MEIE / MEIP, summary)

@@ -269,9 +269,13 @@ Base ``Cfg.periph_base`` (``0x8030_0000``), 64 KB. Aligned 32-bit loads and stor
 byte or halfword access is a load or store access fault, a misaligned word a misaligned fault,
 and an unmapped offset answers with an error (load access fault on a load; a store is
 ignored). A write to a read-only register is ignored without error. A write acts one cycle
-after the store's W cycle; a load issued after it reads the new value. Word w of a banked
-vector holds sources 32w..32w+31; bits and registers of sources i >= ``Cfg.irq_sources`` read
-0 and ignore writes. This map is the one in the header of ``od_irq_ctrl``.
+after the store's W cycle; a load issued after it reads the new value. Source numbers are 7
+bits: 0 to ``Cfg.irq_sources`` - 1 are the external sources, 64 is the internal bus-error
+source in every configuration. Word w of a banked vector holds external sources
+32w..32w+31; bits and registers of external sources i >= ``Cfg.irq_sources`` read 0 and
+ignore writes. The bus-error source has its pending, enable and active bits in the
+``IC_BERR`` registers, and entry 64 of ``EFFPRIO``, ``SRC_CFG`` and ``SRC_VEC``. This map is
+the one in the register-map comment of ``od_irq_ctrl``.
 
 .. list-table::
    :header-rows: 1
@@ -298,7 +302,7 @@ vector holds sources 32w..32w+31; bits and registers of sources i >= ``Cfg.irq_s
      - ``IC_STATUS``
      - 0
      - RO
-     - [5:0] ID and [11:8] LEVEL of the resolved winner; [30] PRESENT: a winner, not
+     - [6:0] ID and [11:8] LEVEL of the resolved winner; [30] PRESENT: a winner, not
        suppressed; [31] REQ: PRESENT, EN and LEVEL passes THRESH (a request in thread mode)
    * - ``0x000C``
      - ``IC_SWI``
@@ -306,7 +310,27 @@ vector holds sources 32w..32w+31; bits and registers of sources i >= ``Cfg.irq_s
      - WO
      - software interrupt: a write with [31] SET = 1 sets, with SET = 0 clears, the pending
        bit of source [6:0] SRC if it is an edge source; a level source or a number without a
-       source ignores it; reads 0. A set acts as an ``IPSET`` of that source
+       source (the bus-error source included) ignores it; reads 0. A set acts as an
+       ``IPSET`` of that source
+   * - ``0x0010``
+     - ``IC_BERR``
+     - 0
+     - RW1C
+     - [0] FLAG: a write on the AXI master port failed (the pending bit of the bus-error
+       source 64); a write with bit 0 = 1 clears it, except when an error arrives in the same
+       cycle (the error wins)
+   * - ``0x0014``
+     - ``IC_BERR_ADDR``
+     - 0
+     - RO
+     - address of the first failed write since FLAG was last clear (taken with the error that
+       sets FLAG, or with an error in the cycle of a clear)
+   * - ``0x0018``
+     - ``IC_BERR_CTRL``
+     - 0
+     - RW
+     - [0] IE: enable of the bus-error source; [1] ACTIVE (read only): the bus-error source
+       has been entered and its handler has not returned
    * - ``0x0100`` + 4w, w = 0..1
      - ``IE[w]``
      - 0
@@ -338,19 +362,20 @@ vector holds sources 32w..32w+31; bits and registers of sources i >= ``Cfg.irq_s
      - 0
      - RO
      - acknowledged (entered), handler not yet returned
-   * - ``0x0200`` + 4k, k = 0..7
+   * - ``0x0200`` + 4k, k = 0..8
      - ``EFFPRIO[k]``
      - 0
      - RO
-     - effective priority of source 8k + j in [4j+3:4j]
-   * - ``0x1000`` + 4i
+     - effective priority of source 8k + j in [4j+3:4j] (``EFFPRIO[8]``: [3:0] the bus-error
+       source, other bits 0)
+   * - ``0x1000`` + 4i, i = 0..64
      - ``SRC_CFG[i]``
      - 0
      - RW
      - [3:0] PRIO (0..15, every level usable), [7:4] MLIMIT, [11:8] MSTEP, [12] MDIR (0
        raise, 1 lower), [13] MEN, [31:16] MPERIOD (cycles per step, 0: no morphing); [15:14]
        read 0
-   * - ``0x2000`` + 4i
+   * - ``0x2000`` + 4i, i = 0..64
      - ``SRC_VEC[i]``
      - 0
      - RW
@@ -358,7 +383,9 @@ vector holds sources 32w..32w+31; bits and registers of sources i >= ``Cfg.irq_s
        [0] HWV: hardware vectoring (1: the entry goes to HANDLER; 0: to the ``mtvec`` table);
        [1] reads 0
 
-Pending in cycle t + 1: a level source's synchronized input of cycle t; an edge source is set
+Pending in cycle t + 1: the bus-error source's flag (set by a failed write in t, cleared by
+an ``IC_BERR`` write acting in t without an error in t); a level source's synchronized input
+of cycle t; an edge source is set
 by a rising synchronized input or a software set (``IP``, ``IPSET``, ``IC_SWI``) in t, else
 cleared by its acknowledge or a software clear (``IP``, ``IPCLR``, ``IC_SWI``), else held (a
 rising edge wins over a clear). Morphing: while the source is

@@ -2,19 +2,24 @@
 Interrupt controller and trap unit
 ======================================
 
-Status: in this release. The interrupt controller (``od_irq_ctrl``, with ``od_irq_resolve``
-and ``od_irq_morph``) sits in ``od_top`` on ``irq_i``; its registers are reached by the
+Status: in this release. The interrupt controller (``od_irq_ctrl``, with ``od_irq_resolve``,
+``od_irq_morph`` and ``od_irq_berr``) sits in ``od_top`` on ``irq_i``; its registers are reached by the
 load-store unit in the core-local peripheral region. The trap unit is ``od_csr`` (CSRs, trap
 entry and MRET), ``od_trap`` (interrupt entry, running level, tail-chaining, the overflow and
 refill exceptions and the shadow-stack CSRs) and ``od_shadow_stack``, all under ``od_commit``
-at W. Not in this release: the bus-error interrupt (with the bus interface unit), the machine
-software and timer interrupts (``mip`` reads 0) and WFI sleeping (WFI retires as a
-no-operation).
+at W. The controller has the bus-error source, the handler table and the pending output;
+in ``od_top`` its ``bus_err_i`` is tied low (the bus interface unit's failed-write pulse is
+not connected yet), and the trap unit does not yet use ``irq_handler_o``,
+``irq_handler_en_o`` or ``irq_pending_o`` and gives the running level in its earlier 4-bit
+form (``od_top`` extends it, so a level-0 handler runs as if in thread mode until the trap
+unit gives the 5-bit level). Not in this release: the machine timer interrupt (``mip`` reads
+0) and WFI sleeping (WFI retires as a no-operation).
 
 Function
 ========
 
-Up to 64 external sources (``Cfg.irq_sources``), level or edge, 16 priority levels, vectored
+Up to 64 external sources (``Cfg.irq_sources``), level or edge, and the internal bus-error
+source, 16 priority levels, vectored
 entry, preemption by a higher priority, tail-chaining, and priority morphing. The trap unit
 takes exceptions precisely at W and interrupts at an instruction boundary at W, holds the CSRs
 and the modes, and drives the shadow stack. The interrupt treatment addresses the worst-case
@@ -26,6 +31,17 @@ Interrupt controller
 
 The controller's own header and register map are the reference; the registers chapter copies
 the map.
+
+Sources
+-------
+
+Source numbers are 7 bits (``irq_id_o``, ``irq_ack_id_i``, ``irq_done_id_i``). Sources 0 to
+``Cfg.irq_sources`` - 1 are the external inputs ``irq_i``; source 64 is the bus-error source
+in every configuration (so its number, cause 96 and vector do not move between
+configurations). The cause of source i is 32 + i (``mcause[6:0]``); in vectored mode its
+``mtvec`` table word is at ``mtvec.BASE`` + 4 x (32 + i), 0x180 bytes above the base for the
+bus-error source. On a tie of effective priorities the lower number wins, so the bus-error
+source loses a tie to every external source.
 
 Priority levels and the running level
 -------------------------------------
@@ -100,6 +116,16 @@ Rules
    * - active
      - set by the acknowledge (entry or tail-chain), cleared by the done of its handler; an
        active source is not presented again, even when pending
+   * - bus-error source
+     - pending while ``IC_BERR.FLAG`` = 1, like a level source on the flag: the acknowledge
+       does not clear it, its handler clears it by writing 1 to ``IC_BERR``, and if it does
+       not, the source is entered again after the return. Its enable is ``IC_BERR_CTRL.IE``,
+       its priority and morphing ``SRC_CFG[64]``, its handler table entry ``SRC_VEC[64]``.
+       ``bus_err_i`` is a one-cycle pulse per failed write from the bus interface unit, in the
+       ``clk_i`` domain, with the write's address on ``bus_err_addr_i``. The pulse sets FLAG;
+       ``IC_BERR_ADDR`` takes the address when FLAG is clear (or being cleared in that cycle),
+       so it holds the first failing address since the last clear; an error in the cycle of a
+       clear wins over the clear. ``IC_SWI`` and the banked vectors do not reach it
    * - pending output
      - ``irq_pending_o``, for ``mip.MEIP``: registered; high in cycle t + 1 when in cycle t a
        winner is presented that passes the threshold and beats the running level, that is
@@ -126,13 +152,58 @@ the controller does not take part in that choice.
 The entry leaves a flop with the winner: each candidate carries its entry through the selects
 of the two resolution stages, next to its number and level, so the request keeps its
 three-cycle latency and no adder or table lookup follows the winner flop. The table is 31
-flops per source (1984 bits at npu-control, below the limit above which arrays go to the RAM
+flops per source (2015 bits for the 65 sources of npu-control, below the limit above which arrays go to the RAM
 macros), so it stays in flops and is read in parallel by the resolution; a RAM would need the
 winner's number one cycle earlier than the resolution has it.
 
-Latency: a source whose synchronized input rises in cycle c0 is pending in c1, requested in
-c3, and shown on ``irq_pending_o`` in c4. A software set (``IPSET`` or ``IC_SWI`` store) acts in the cycle after the store's W
+Latency: a source whose synchronized input rises in cycle c0 (for the bus-error source: whose
+``bus_err_i`` pulse is in c0) is pending in c1, requested in c3, and shown on
+``irq_pending_o`` in c4. A software set (``IPSET`` or ``IC_SWI`` store) acts in the cycle after the store's W
 cycle, which is its c0.
+
+Controller ports
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``irq_i``
+     - ``Cfg.irq_sources``
+     - external sources, asynchronous, through ``od_sync``
+   * - ``bus_err_i``, ``bus_err_addr_i``
+     - 1, 32
+     - failed write of the bus interface unit (one-cycle pulse) and its address
+   * - ``reg_req_i``, ``reg_rsp_o``
+     - struct
+     - register port (``od_tcm_req_t`` / ``od_tcm_rsp_t``)
+   * - ``irq_valid_o``
+     - 1
+     - request; combinational from ``cur_level_i`` only
+   * - ``irq_id_o``
+     - 7
+     - winner's source number (registered)
+   * - ``irq_level_o``
+     - 4
+     - winner's effective priority (registered)
+   * - ``irq_handler_o``, ``irq_handler_en_o``
+     - 32, 1
+     - winner's ``SRC_VEC`` entry: handler address (bits [1:0] = 0) and ``HWV`` (registered)
+   * - ``irq_pending_o``
+     - 1
+     - for ``mip.MEIP`` (registered)
+   * - ``cur_level_i``
+     - 5
+     - running level: ``5'b0_0000`` thread mode, ``{1'b1, L}`` a handler of level L
+   * - ``irq_ack_i``, ``irq_ack_id_i``
+     - 1, 7
+     - entry or tail-chain of ``irq_id_o``, only in a cycle with ``irq_valid_o``
+   * - ``irq_done_i``, ``irq_done_id_i``
+     - 1, 7
+     - the handler of an active source returned
 
 Trap unit: interrupt entry
 ==========================
@@ -273,8 +344,8 @@ same overflow) before that instruction.
 Configuration
 =============
 
-``irq_sources`` (1..64), ``shadow_depth`` (1..15); fixed ``IRQ_PRIO_W`` = 4 and
-``IRQ_EXT_BASE`` = 32.
+``irq_sources`` (1..64), ``shadow_depth`` (1..15); fixed ``IRQ_PRIO_W`` = 4,
+``IRQ_EXT_BASE`` = 32, the bus-error source number 64 and 7-bit source numbers.
 
 Verification
 ============

@@ -320,6 +320,9 @@ module od_top
   logic                  irq_handler_en;
   // a source waits above the running level, for mip.MEIP
   logic                  irq_pending;
+  // top bit of the 7-bit source number: set only for the bus-error source (64), which is not
+  // raised while bus_err_i is tied low; the trap unit takes 6 bits
+  logic                  irq_id_msb;
 
   od_irq_ctrl #(
     .Cfg       (Cfg),
@@ -329,10 +332,14 @@ module od_top
     .clk_i         (clk_i),
     .rst_ni        (rst_core_n),
     .irq_i         (irq_i),
+    // the bus interface unit's failed-write pulse waits for a trap unit that takes 7-bit
+    // source numbers (the bus-error source is 64)
+    .bus_err_i      (1'b0),
+    .bus_err_addr_i ('0),
     .reg_req_i     (periph_req),
     .reg_rsp_o     (periph_rsp),
     .irq_valid_o   (irq_valid),
-    .irq_id_o      (irq_id),
+    .irq_id_o      ({irq_id_msb, irq_id}),
     .irq_level_o   (irq_level),
     .irq_handler_o    (irq_handler),
     .irq_handler_en_o (irq_handler_en),
@@ -340,9 +347,9 @@ module od_top
     // the trap unit's 4-bit level (0 in thread code) in the controller's 5-bit encoding
     .cur_level_i   ({irq_cur_level != '0, irq_cur_level}),
     .irq_ack_i     (irq_ack),
-    .irq_ack_id_i  (irq_ack_id),
+    .irq_ack_id_i  ({1'b0, irq_ack_id}),
     .irq_done_i    (irq_done),
-    .irq_done_id_i (irq_done_id)
+    .irq_done_id_i ({1'b0, irq_done_id})
   );
 
   // ------------------------------------------------------------------------------------------
@@ -593,7 +600,8 @@ module od_top
   // the trap unit does not yet take the controller's handler table entry and pending state.
   logic unused_inputs;
   assign unused_inputs = ^{dbg_wp_addr[0], dbg_wp_en, dbg_wp_kind[0], dbg_ebreak_halt,
-                           bus_err_addr, irq_handler, irq_handler_en, irq_pending};
+                           bus_err_addr, irq_handler, irq_handler_en, irq_pending,
+                           irq_id_msb};
 
   // ------------------------------------------------------------------------------------------
   // Assertions

@@ -5,7 +5,7 @@
  * The controller's registers sit at OD_IRQ_BASE (the core-local peripheral region); only
  * aligned 32-bit loads and stores reach them (a byte or halfword access is an access fault).
  * Source i enters with mcause = 0x8000_0000 | (32 + i) at mtvec.BASE + 4 * (32 + i) in
- * vectored mode. The defines are usable from assembly; the driver functions from C only.
+ * vectored mode; source 64 is the bus-error source. The defines are usable from assembly; the driver functions from C only.
  */
 #ifndef OD_IRQ_H
 #define OD_IRQ_H
@@ -17,15 +17,18 @@
 /* Register offsets (word w of a banked vector holds sources 32w..32w+31) */
 #define OD_IRQ_INFO        0x0000 /* RO [7:0] sources, [11:8] priority bits, [15:12] latency */
 #define OD_IRQ_CTRL        0x0004 /* RW [0] EN, [7:4] THRESH (0: none) */
-#define OD_IRQ_STATUS      0x0008 /* RO [5:0] ID, [11:8] LEVEL, [30] PRESENT, [31] REQ */
+#define OD_IRQ_STATUS      0x0008 /* RO [6:0] ID, [11:8] LEVEL, [30] PRESENT, [31] REQ */
 #define OD_IRQ_SWI         0x000C /* WO [6:0] SRC, [31] SET: set (1) or clear (0) its pending bit */
+#define OD_IRQ_BERR        0x0010 /* RW1C [0] FLAG: a write failed; write 1 to clear */
+#define OD_IRQ_BERR_ADDR   0x0014 /* RO first failing address since FLAG was clear */
+#define OD_IRQ_BERR_CTRL   0x0018 /* RW [0] IE of the bus-error source, [1] ACTIVE (RO) */
 #define OD_IRQ_IE(w)       (0x0100 + 4 * (w))
 #define OD_IRQ_IP(w)       (0x0108 + 4 * (w)) /* write: edge sources take the bit */
 #define OD_IRQ_IPSET(w)    (0x0110 + 4 * (w)) /* WO: 1 sets an edge source's pending bit */
 #define OD_IRQ_IPCLR(w)    (0x0118 + 4 * (w)) /* WO: 1 clears it */
 #define OD_IRQ_TRIG(w)     (0x0120 + 4 * (w)) /* 0 level (high), 1 rising edge */
 #define OD_IRQ_ACTIVE(w)   (0x0128 + 4 * (w)) /* RO: taken, handler not returned */
-#define OD_IRQ_EFFPRIO(k)  (0x0200 + 4 * (k)) /* RO: source 8k+j in [4j+3:4j] */
+#define OD_IRQ_EFFPRIO(k)  (0x0200 + 4 * (k)) /* RO: source 8k+j in [4j+3:4j], k = 0..8 */
 #define OD_IRQ_SRC_CFG(i)  (0x1000 + 4 * (i))
 #define OD_IRQ_SRC_VEC(i)  (0x2000 + 4 * (i)) /* [31:2] handler address, [0] HWV */
 
@@ -49,6 +52,9 @@
 /* IC_SWI: software interrupt of edge source src */
 #define OD_IRQ_SWI_SET(src)      (0x80000000 | ((src) & 0x7f))
 #define OD_IRQ_SWI_CLEAR(src)    ((src) & 0x7f)
+
+/* The bus-error source: its number in every configuration (SRC_CFG, SRC_VEC, EFFPRIO[8]) */
+#define OD_IRQ_SRC_BUS_ERROR     64
 
 /* Causes and vectors */
 #define OD_IRQ_CAUSE_BASE        32
@@ -186,6 +192,20 @@ static inline void od_irq_morph(unsigned src, unsigned prio, unsigned limit, uns
                                      OD_IRQ_CFG_MSTEP(step) |
                                      (lower ? OD_IRQ_CFG_MDIR_LOWER : 0) | OD_IRQ_CFG_MEN |
                                      OD_IRQ_CFG_MPERIOD(period);
+}
+
+/* Bus-error source: priority, enable; the handler reads the address and clears the flag. */
+static inline void od_irq_bus_error_setup(unsigned prio, int enable)
+{
+  *od_irq_reg(OD_IRQ_SRC_CFG(OD_IRQ_SRC_BUS_ERROR)) = OD_IRQ_CFG_PRIO(prio);
+  *od_irq_reg(OD_IRQ_BERR_CTRL) = enable ? 1u : 0u;
+}
+
+static inline uint32_t od_irq_bus_error_take(void)
+{
+  uint32_t addr = *od_irq_reg(OD_IRQ_BERR_ADDR);
+  *od_irq_reg(OD_IRQ_BERR) = 1u;
+  return addr;
 }
 
 static inline void od_irq_set_pending(unsigned src)

@@ -11,31 +11,36 @@
 // thread mode (below level 0), 16 + L a handler of level L; a level L beats it when 16 + L
 // is greater. THRESH = 0 is no threshold, else only levels above THRESH pass.
 class od_irq_model;
-  localparam int unsigned MaxSrc = 64;
+  localparam int unsigned MaxSrc = 64;  // external sources at most
+  localparam int unsigned BerrSrc = 64;  // the bus-error source's number
+  localparam int unsigned NumIds = 65;
   localparam int unsigned Latency = 3;
 
   int unsigned num_src;
 
   // synchronizer flops and the previous synchronized value (edge detection)
-  bit          meta      [MaxSrc];
-  bit          sync      [MaxSrc];
-  bit          sync_prev [MaxSrc];
+  bit          meta      [NumIds];
+  bit          sync      [NumIds];
+  bit          sync_prev [NumIds];
   // per-source registers
-  bit          ie        [MaxSrc];
-  bit          trig      [MaxSrc];
-  bit          pend      [MaxSrc];
-  bit          active    [MaxSrc];
-  int unsigned prio      [MaxSrc];
-  int unsigned mlimit    [MaxSrc];
-  int unsigned mstep     [MaxSrc];
-  bit          mdir      [MaxSrc];
-  bit          men       [MaxSrc];
-  int unsigned mperiod   [MaxSrc];
-  int unsigned eff       [MaxSrc];
-  int unsigned mcount    [MaxSrc];
+  bit          ie        [NumIds];
+  bit          trig      [NumIds];
+  bit          pend      [NumIds];
+  bit          active    [NumIds];
+  int unsigned prio      [NumIds];
+  int unsigned mlimit    [NumIds];
+  int unsigned mstep     [NumIds];
+  bit          mdir      [NumIds];
+  bit          men       [NumIds];
+  int unsigned mperiod   [NumIds];
+  int unsigned eff       [NumIds];
+  int unsigned mcount    [NumIds];
+  // bus-error source: its pending bit is pend[BerrSrc] (IC_BERR.FLAG), its enable
+  // ie[BerrSrc] (IC_BERR_CTRL.IE); berr_addr is IC_BERR_ADDR
+  bit [31:0]   berr_addr;
   // handler table (SRC_VEC): handler address bits [31:2] and hardware-vectoring enable
-  bit [29:0]   handler   [MaxSrc];
-  bit          hwv       [MaxSrc];
+  bit [29:0]   handler   [NumIds];
+  bit          hwv       [NumIds];
   // global control
   bit          en;
   int unsigned thresh;
@@ -65,7 +70,7 @@ class od_irq_model;
   endfunction
 
   function void reset();
-    for (int i = 0; i < MaxSrc; i++) begin
+    for (int i = 0; i < NumIds; i++) begin
       meta[i] = 0;
       sync[i] = 0;
       sync_prev[i] = 0;
@@ -86,6 +91,7 @@ class od_irq_model;
     end
     en = 0;
     thresh = 0;
+    berr_addr = '0;
     for (int k = 0; k < 2; k++) begin
       win_valid[k] = 0;
       win_id[k] = 0;
@@ -148,6 +154,11 @@ class od_irq_model;
     return pending_out;
   endfunction
 
+  // Source numbers in use: the external sources and the bus-error source.
+  function bit exists(int unsigned i);
+    return (i < num_src) || (i == BerrSrc);
+  endfunction
+
   function bit eligible(int unsigned i);
     return pend[i] && ie[i] && !active[i];
   endfunction
@@ -157,8 +168,8 @@ class od_irq_model;
     valid = 0;
     id = 0;
     level = 0;
-    for (int unsigned i = 0; i < num_src; i++) begin
-      if (eligible(i) && (!valid || (eff[i] > level))) begin
+    for (int unsigned i = 0; i < NumIds; i++) begin
+      if (exists(i) && eligible(i) && (!valid || (eff[i] > level))) begin
         valid = 1;
         id = i;
         level = eff[i];
@@ -175,10 +186,13 @@ class od_irq_model;
     if (off == 'h0004) return 1;  // IC_CTRL
     if (off == 'h0008) return 2;  // IC_STATUS
     if (off == 'h000C) return 6;  // IC_SWI
+    if (off == 'h0010) return 8;  // IC_BERR
+    if (off == 'h0014) return 9;  // IC_BERR_ADDR
+    if (off == 'h0018) return 10;  // IC_BERR_CTRL
     if ((off >= 'h0100) && (off < 'h0130)) return 3;  // banked vectors
-    if ((off >= 'h0200) && (off < 'h0220)) return 4;  // EFFPRIO
-    if ((off >= 'h1000) && (off < 'h1100)) return 5;  // SRC_CFG
-    if ((off >= 'h2000) && (off < 'h2100)) return 7;  // SRC_VEC
+    if ((off >= 'h0200) && (off < 'h0224)) return 4;  // EFFPRIO[0..8]
+    if ((off >= 'h1000) && (off < 'h1104)) return 5;  // SRC_CFG[0..64]
+    if ((off >= 'h2000) && (off < 'h2104)) return 7;  // SRC_VEC[0..64]
     return -1;
   endfunction
 
@@ -211,7 +225,7 @@ class od_irq_model;
       0: value = (Latency << 12) | (4 << 8) | num_src;
       1: value = (thresh << 4) | 32'(en);
       2: begin
-        value[5:0] = 6'(expect_id());
+        value[6:0] = 7'(expect_id());
         value[11:8] = 4'(expect_level());
         value[30] = expect_present();
         value[31] = expect_present() && en && thresh_pass(win_level[1]);
@@ -220,12 +234,12 @@ class od_irq_model;
       4: begin
         for (int unsigned j = 0; j < 8; j++) begin
           i = ((off - 'h200) / 4) * 8 + j;
-          if (i < num_src) value[4*j+:4] = 4'(eff[i]);
+          if (exists(i)) value[4*j+:4] = 4'(eff[i]);
         end
       end
       5: begin
         i = (off - 'h1000) / 4;
-        if (i < num_src) begin
+        if (exists(i)) begin
           value = (mperiod[i] << 16) | (32'(men[i]) << 13) | (32'(mdir[i]) << 12) |
                   (mstep[i] << 8) |
                   (mlimit[i] << 4) | prio[i];
@@ -233,8 +247,11 @@ class od_irq_model;
       end
       7: begin
         i = (off - 'h2000) / 4;
-        if (i < num_src) value = {handler[i], 1'b0, hwv[i]};
+        if (exists(i)) value = {handler[i], 1'b0, hwv[i]};
       end
+      8: value[0] = pend[BerrSrc];
+      9: value = berr_addr;
+      10: value = {30'b0, active[BerrSrc], ie[BerrSrc]};
       default: value = '0;
     endcase
     return value;
@@ -288,17 +305,17 @@ class od_irq_model;
   function void step(input bit raw[MaxSrc], input bit req, input bit we, input bit [31:0] addr,
                      input bit [63:0] wdata, input bit [7:0] be, input bit ack,
                      input int unsigned ack_src, input bit done, input int unsigned done_src,
-                     input int unsigned cur_level);
-    bit          n_pend   [MaxSrc];
-    bit          n_active [MaxSrc];
-    bit          n_ie     [MaxSrc];
-    bit          n_trig   [MaxSrc];
-    int unsigned n_eff    [MaxSrc];
-    int unsigned n_count  [MaxSrc];
-    bit          set_sw   [MaxSrc];
-    bit          clr_sw   [MaxSrc];
-    bit          cfg_wr   [MaxSrc];
-    bit          vec_wr   [MaxSrc];
+                     input int unsigned cur_level, input bit berr, input bit [31:0] berr_a);
+    bit          n_pend   [NumIds];
+    bit          n_active [NumIds];
+    bit          n_ie     [NumIds];
+    bit          n_trig   [NumIds];
+    int unsigned n_eff    [NumIds];
+    int unsigned n_count  [NumIds];
+    bit          set_sw   [NumIds];
+    bit          clr_sw   [NumIds];
+    bit          cfg_wr   [NumIds];
+    bit          vec_wr   [NumIds];
     bit [31:0]   wd;
     int unsigned off;
     int          kind;
@@ -309,6 +326,7 @@ class od_irq_model;
     bit [31:0]   whandler;
     bit          whwv;
     bit          n_pending;
+    bit          berr_clr;
 
     // irq_pending_o of the next cycle, from the state of this one (before the register write)
     n_pending = expect_present() && thresh_pass(win_level[1]) &&
@@ -316,7 +334,8 @@ class od_irq_model;
 
     // register access requested in the previous cycle
     decode(off, wd, kind, ok);
-    for (int i = 0; i < MaxSrc; i++) begin
+    berr_clr = 0;
+    for (int i = 0; i < NumIds; i++) begin
       set_sw[i] = 0;
       clr_sw[i] = 0;
       cfg_wr[i] = 0;
@@ -356,13 +375,15 @@ class od_irq_model;
         5: begin
           int unsigned i;
           i = (off - 'h1000) / 4;
-          if (i < num_src) cfg_wr[i] = 1;
+          if (exists(i)) cfg_wr[i] = 1;
         end
         7: begin
           int unsigned i;
           i = (off - 'h2000) / 4;
-          if (i < num_src) vec_wr[i] = 1;
+          if (exists(i)) vec_wr[i] = 1;
         end
+        8: berr_clr = wd[0];
+        10: n_ie[BerrSrc] = wd[0];
         6: begin
           // IC_SWI: SRC [6:0], SET [31]; only an edge source takes it (a level source's bit
           // follows its input, which the pending rule below applies)
@@ -382,13 +403,17 @@ class od_irq_model;
     whandler = wv ? {handler[wid], 2'b00} : '0;
     whwv = wv && hwv[wid];
 
-    for (int unsigned i = 0; i < num_src; i++) begin
+    for (int unsigned i = 0; i < NumIds; i++) begin
       bit hit_ack;
       bit rise;
+      if (!exists(i)) continue;
       hit_ack = ack && (ack_src == i);
-      rise = sync[i] && !sync_prev[i];
-      // pending
-      if (trig[i]) begin
+      rise = (i < num_src) && sync[i] && !sync_prev[i];
+      // pending: the bus-error flag is set by an error, cleared by IC_BERR (an error wins),
+      // not by the ack
+      if (i == BerrSrc) begin
+        n_pend[i] = berr || (pend[i] && !berr_clr);
+      end else if (trig[i]) begin
         n_pend[i] = (pend[i] && !hit_ack && !clr_sw[i]) || set_sw[i] || rise;
       end else begin
         n_pend[i] = sync[i];
@@ -411,11 +436,15 @@ class od_irq_model;
       end
     end
 
-    // commit the next state
-    for (int unsigned i = 0; i < num_src; i++) begin
-      sync_prev[i] = sync[i];
-      sync[i] = meta[i];
-      meta[i] = raw[i];
+    // commit the next state; the address of the first error since the flag was clear
+    if (berr && (!pend[BerrSrc] || berr_clr)) berr_addr = berr_a;
+    for (int unsigned i = 0; i < NumIds; i++) begin
+      if (!exists(i)) continue;
+      if (i < num_src) begin
+        sync_prev[i] = sync[i];
+        sync[i] = meta[i];
+        meta[i] = raw[i];
+      end
       pend[i] = n_pend[i];
       active[i] = n_active[i];
       ie[i] = n_ie[i];

@@ -18,6 +18,7 @@ module od_irq_tb
   localparam od_cfg_t Cfg = (CfgSel == 0) ? OD_CFG_NPU_CONTROL : OD_CFG_SENSOR_HUB;
   localparam int unsigned NumSrc = Cfg.irq_sources;
   localparam int unsigned MaxSrc = 64;
+  localparam int unsigned BerrSrc = 64;  // the bus-error source's number (specification)
   localparam int unsigned SpecLatency = 3;
   localparam logic [31:0] Base = Cfg.periph_base;
 
@@ -27,16 +28,18 @@ module od_irq_tb
   od_tcm_req_t         reg_req;
   od_tcm_rsp_t         reg_rsp;
   logic                irq_valid;
-  logic [5:0]          irq_id;
+  logic [6:0]          irq_id;
   logic [3:0]          irq_level;
   logic [31:0]         irq_handler;
   logic                irq_handler_en;
   logic                irq_pending;
   logic [4:0]          cur_level;   // 0 thread mode, 16 + L a handler of level L
   logic                ack;
-  logic [5:0]          ack_id;
+  logic [6:0]          ack_id;
   logic                done;
-  logic [5:0]          done_id;
+  logic [6:0]          done_id;
+  logic                bus_err;
+  logic [31:0]         bus_err_addr;
 
   od_irq_ctrl #(
     .Cfg      (Cfg),
@@ -46,6 +49,8 @@ module od_irq_tb
     .clk_i        (clk),
     .rst_ni       (rst_n),
     .irq_i        (irq),
+    .bus_err_i     (bus_err),
+    .bus_err_addr_i(bus_err_addr),
     .reg_req_i    (reg_req),
     .reg_rsp_o    (reg_rsp),
     .irq_valid_o  (irq_valid),
@@ -75,7 +80,11 @@ module od_irq_tb
   od_tcm_req_t next_req;
   int unsigned next_level;
   bit          next_done;
-  bit [5:0]    next_done_id;
+  bit [6:0]    next_done_id;
+  bit          next_berr;
+  bit [31:0]   next_berr_addr;
+  int unsigned berr_pct;      // chance of a bus-error pulse per cycle, in tenths of percent
+  int unsigned berr_pulses;
   int unsigned ack_pct;       // chance of an ack of a valid request, in percent
   longint      cycle;
   int unsigned errors;
@@ -86,6 +95,7 @@ module od_irq_tb
   int unsigned reg_errors;
   int unsigned valid_cycles;
   int unsigned pending_cycles;
+  int unsigned berr_acks;
   int unsigned seen_pending_not_en;
   int unsigned last_ack_level;
   // corner cases seen (reported at the end)
@@ -119,7 +129,9 @@ module od_irq_tb
     reg_req = next_req;
     cur_level = 5'(next_level);
     done = next_done;
-    done_id = next_done_id[5:0];
+    done_id = next_done_id;
+    bus_err = next_berr;
+    bus_err_addr = next_berr_addr;
     ack = 1'b0;
     ack_id = '0;
     #1;
@@ -179,6 +191,7 @@ module od_irq_tb
         end
       end
       if (irq_valid) valid_cycles++;
+      if (ack && (ack_id == 7'(BerrSrc))) berr_acks++;
       if (ack) begin
         acks++;
         last_ack = 1;
@@ -191,8 +204,8 @@ module od_irq_tb
       end
       if (model.win_valid[1] && !model.expect_present()) seen_suppressed++;
       if (model.expect_present() && model.en && !exp_valid) seen_below_level++;
-      if (reg_req.req && reg_req.we && (reg_req.addr[15:8] == 8'h10) &&
-          (model.mcount[reg_req.addr[7:2]] != 0)) begin
+      if (reg_req.req && reg_req.we && (reg_req.addr[15:9] == 7'h08) &&
+          (32'(reg_req.addr[8:2]) <= BerrSrc) && (model.mcount[reg_req.addr[8:2]] != 0)) begin
         seen_cfg_write_counting++;
       end
       if (reg_req.req) begin
@@ -200,12 +213,15 @@ module od_irq_tb
         else reads++;
       end
       model.step(raw, reg_req.req, reg_req.we, reg_req.addr, reg_req.wdata, reg_req.be, ack,
-                 32'(ack_id), done, 32'(done_id), next_level);
+                 32'(ack_id), done, 32'(done_id), next_level, bus_err, bus_err_addr);
+      if (bus_err) berr_pulses++;
       if (reg_rsp.rvalid && reg_rsp.err) reg_errors++;
     end
     cycle++;
     next_req = '0;
     next_done = 0;
+    next_berr = ($urandom_range(999) < berr_pct);
+    next_berr_addr = $urandom();
   endtask
 
   // ------------------------------------------------------------------------------------------
@@ -298,7 +314,7 @@ module od_irq_tb
            ));
     end
     reg_read('h0008, rd);
-    if (!rd[31] || (32'(rd[5:0]) != src) || (rd[11:8] != 4'd9)) begin
+    if (!rd[31] || (32'(rd[6:0]) != src) || (rd[11:8] != 4'd9)) begin
       fail($sformatf("IC_STATUS %h after the latency test of source %0d", rd, src));
     end
     raw[src] = 0;
@@ -501,6 +517,84 @@ module od_irq_tb
   endtask
 
   // ------------------------------------------------------------------------------------------
+  // Directed: the bus-error source. A pulse sets IC_BERR.FLAG and captures the address; a
+  // second pulse keeps the first address; the source is requested three cycles after the
+  // pulse with its own number, priority and table entry, and loses a tie to an external
+  // source; write 1 clears the flag, and an error in the cycle of the clear wins.
+  // ------------------------------------------------------------------------------------------
+  task automatic check_berr();
+    bit [31:0] rd;
+    longint    t_pulse;
+    longint    t_valid;
+    int unsigned e;
+    e = NumSrc - 1;
+    reg_write('h1000 + 4 * BerrSrc, cfg_word(6, 0, 0, 0, 0, 0));
+    reg_write('h2000 + 4 * BerrSrc, 32'h8000_0A01);
+    reg_write('h0018, 32'h1);
+    reg_write('h0004, 32'h1);
+    next_level = 0;
+    idle(2);
+    next_berr = 1;
+    next_berr_addr = 32'hA000_0010;
+    run_cycle();
+    t_pulse = cycle - 1;
+    t_valid = -1;
+    next_berr = 1;
+    next_berr_addr = 32'hA000_0020;
+    for (int k = 0; k < 8; k++) begin
+      run_cycle();
+      if ((t_valid < 0) && irq_valid) t_valid = cycle - 1;
+    end
+    $display("bus error: pulse at cycle %0d, irq_valid_o at %0d", t_pulse, t_valid);
+    if (t_valid - t_pulse != longint'(SpecLatency)) begin
+      fail($sformatf("bus-error latency %0d, specified %0d", t_valid - t_pulse, SpecLatency));
+    end
+    if ((32'(irq_id) != BerrSrc) || (irq_level != 4'd6) || (irq_handler !== 32'h8000_0A00) ||
+        !irq_handler_en) begin
+      fail($sformatf(
+           "bus-error request id %0d level %0d handler %h %0b",
+           irq_id,
+           irq_level,
+           irq_handler,
+           irq_handler_en
+           ));
+    end
+    reg_read('h0010, rd);
+    if (rd != 32'h1) fail($sformatf("IC_BERR %h, specified 1", rd));
+    reg_read('h0014, rd);
+    if (rd != 32'hA000_0010) fail($sformatf("IC_BERR_ADDR %h, specified a0000010", rd));
+    // an external source of the same level wins the tie
+    reg_write('h1000 + 4 * e, cfg_word(6, 0, 0, 0, 0, 0));
+    reg_write('h0120 + 4 * (e / 32), 32'(1) << (e % 32));
+    reg_write('h0100 + 4 * (e / 32), 32'(1) << (e % 32));
+    reg_write('h0110 + 4 * (e / 32), 32'(1) << (e % 32));
+    expect_request(1, e, 6, "external source against the bus-error source at one level");
+    reg_write('h0118 + 4 * (e / 32), 32'(1) << (e % 32));
+    // write 0 does not clear; write 1 clears
+    reg_write('h0010, 32'h0);
+    expect_request(1, BerrSrc, 6, "bus-error source after IC_BERR written with 0");
+    reg_write('h0010, 32'h1);
+    expect_request(0, 0, 0, "bus-error source after its clear");
+    reg_read('h0014, rd);
+    if (rd != 32'hA000_0010) fail($sformatf("IC_BERR_ADDR %h after the clear", rd));
+    // a clear performed in the cycle of an error: the error wins and its address is taken
+    next_req = make_req(1'b1, 'h0010, 32'h1);
+    run_cycle();
+    next_berr = 1;
+    next_berr_addr = 32'hA000_0030;
+    run_cycle();
+    reg_read('h0010, rd);
+    if (rd != 32'h1) fail($sformatf("IC_BERR %h after an error at its clear", rd));
+    reg_read('h0014, rd);
+    if (rd != 32'hA000_0030) fail($sformatf("IC_BERR_ADDR %h, specified a0000030", rd));
+    reg_write('h0010, 32'h1);
+    reg_write('h0018, 32'h0);
+    reg_write('h1000 + 4 * BerrSrc, 0);
+    reg_write('h2000 + 4 * BerrSrc, 0);
+    clear_two(e, e);
+  endtask
+
+  // ------------------------------------------------------------------------------------------
   // Random traffic
   // ------------------------------------------------------------------------------------------
   function automatic bit [31:0] random_cfg();
@@ -535,8 +629,16 @@ module od_irq_tb
     )) << 14);
   endfunction
 
+  // A source number: mostly an external source, sometimes the bus-error source or a number
+  // without a source.
   function automatic int unsigned random_src();
-    return ($urandom_range(15) == 0) ? $urandom_range(MaxSrc - 1) : $urandom_range(NumSrc - 1);
+    case ($urandom_range(
+        15
+    ))
+      0: return $urandom_range(MaxSrc);
+      1: return BerrSrc;
+      default: return $urandom_range(NumSrc - 1);
+    endcase
   endfunction
 
   function automatic od_tcm_req_t random_access();
@@ -581,23 +683,30 @@ module od_irq_tb
           ) == 0) ? $urandom_range(
               127) : random_src())
       );
+    end else if (pick < 51) begin
+      // bus-error status: write 1 to clear (sometimes 0), enable of the bus-error source
+      if ($urandom_range(2) != 0) begin
+        req = make_req(1'b1, 'h0010, $urandom() | 32'($urandom_range(3) != 0));
+      end else begin
+        req = make_req(1'b1, 'h0018, $urandom() | 32'($urandom_range(3) != 0));
+      end
     end else if (pick < 52) begin
       // writes to read-only registers are ignored
       case ($urandom_range(
           3
       ))
         0: req = make_req(1'b1, 'h0000, $urandom());
-        1: req = make_req(1'b1, 'h0008, $urandom());
+        1: req = make_req(1'b1, ($urandom_range(1) != 0) ? 'h0008 : 'h0014, $urandom());
         2: req = make_req(1'b1, 'h0128 + 4 * $urandom_range(1), $urandom());
-        default: req = make_req(1'b1, 'h0200 + 4 * $urandom_range(7), $urandom());
+        default: req = make_req(1'b1, 'h0200 + 4 * $urandom_range(8), $urandom());
       endcase
     end else if (pick < 90) begin
       case ($urandom_range(
           6
       ))
-        0: req = make_req(1'b0, 4 * $urandom_range(3), 0);
+        0: req = make_req(1'b0, 4 * $urandom_range(6), 0);
         1: req = make_req(1'b0, 'h0100 + 4 * $urandom_range(11), 0);
-        2, 3: req = make_req(1'b0, 'h0200 + 4 * $urandom_range(7), 0);
+        2, 3: req = make_req(1'b0, 'h0200 + 4 * $urandom_range(8), 0);
         4: req = make_req(1'b0, ($urandom_range(1) != 0) ? 'h0008 : 'h2000 + 4 * src, 0);
         default: req = make_req(1'b0, 'h1000 + 4 * src, 0);
       endcase
@@ -607,8 +716,19 @@ module od_irq_tb
           4
       ))
         0: begin
-          int unsigned offs[6] = '{'h0030, 'h0130, 'h0240, 'h1200, 'h3000, 'hFFFC};
-          req = make_req(1'($urandom_range(1)), offs[$urandom_range(5)], $urandom());
+          int unsigned offs[10] = '{
+              'h001C,
+              'h0030,
+              'h0130,
+              'h0224,
+              'h0240,
+              'h1104,
+              'h1200,
+              'h2104,
+              'h3000,
+              'hFFFC
+          };
+          req = make_req(1'($urandom_range(1)), offs[$urandom_range(9)], $urandom());
         end
         1: begin
           req = make_req(1'($urandom_range(1)), 'h1000 + 4 * src, $urandom());
@@ -639,6 +759,8 @@ module od_irq_tb
     reg_write('h0104, 32'hFFFF_FFFF);
     reg_write('h0120, $urandom());
     reg_write('h0124, $urandom());
+    reg_write('h1000 + 4 * BerrSrc, random_cfg());
+    reg_write('h0018, 32'h1);
     reg_write('h0004, 32'h1);
   endtask
 
@@ -646,6 +768,7 @@ module od_irq_tb
     int unsigned flip_range;
     flip_range = NumSrc * 2;
     ack_pct = 35;
+    berr_pct = 4;
     for (int unsigned k = 0; k < n; k++) begin
       if (k == reset_at) begin
         $display("reset under traffic at cycle %0d", cycle);
@@ -672,17 +795,23 @@ module od_irq_tb
       last_ack = 0;
       if ($urandom_range(99) < 6) begin
         int unsigned start;
-        start = $urandom_range(NumSrc - 1);
-        for (int unsigned j = 0; j < NumSrc; j++) begin
-          if (!next_done && model.active[(start+j)%NumSrc]) begin
+        // the active sources in turn from a random one; the bus-error source after the last
+        start = $urandom_range(NumSrc);
+        for (int unsigned j = 0; j <= NumSrc; j++) begin
+          int unsigned k;
+          int unsigned id;
+          k = (start + j) % (NumSrc + 1);
+          id = (k == NumSrc) ? BerrSrc : k;
+          if (!next_done && model.active[id]) begin
             next_done = 1;
-            next_done_id = 6'((start + j) % NumSrc);
+            next_done_id = 7'(id);
           end
         end
       end
       run_cycle();
     end
     ack_pct = 0;
+    berr_pct = 0;
     next_level = 0;
   endtask
 
@@ -702,6 +831,10 @@ module od_irq_tb
     next_level = 0;
     next_done = 0;
     next_done_id = 0;
+    next_berr = 0;
+    next_berr_addr = 0;
+    berr_pct = 0;
+    berr_pulses = 0;
     ack_pct = 0;
     cycle = 0;
     rst_n = 0;
@@ -712,6 +845,8 @@ module od_irq_tb
     ack_id = '0;
     done = 0;
     done_id = '0;
+    bus_err = 0;
+    bus_err_addr = '0;
     $display("od_irq_tb: %0d sources, seed %0d, %0d random cycles", NumSrc, seed, n_cycles);
     apply_reset(3);
     idle(2);
@@ -743,6 +878,7 @@ module od_irq_tb
     check_levels();
     check_swi();
     check_handler();
+    check_berr();
 
     // random traffic with a reset half-way
     configure_all();
@@ -759,6 +895,7 @@ module od_irq_tb
              seen_cfg_write_counting, seen_below_level);
     $display("od_irq_tb: %0d cycles with irq_pending_o, %0d of them with IC_CTRL.EN = 0",
              pending_cycles, seen_pending_not_en);
+    $display("od_irq_tb: %0d bus-error pulses, %0d bus-error entries", berr_pulses, berr_acks);
     if (errors == 0) begin
       $display("PASS");
       $finish;
