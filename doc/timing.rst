@@ -450,7 +450,8 @@ Interrupt entry: at most 12 cycles
 
 Measured from the cycle c0 in which the synchronized request is first high at the interrupt
 controller's input (the input synchronizer is excluded; for a software set through
-``IPSET``, the cycle after the store's W cycle) to the cycle in which the first instruction of
+``IPSET`` or ``IC_SWI``, the cycle after the store's W cycle; for the bus-error source, the
+cycle of the bus interface unit's failed-write pulse) to the cycle in which the first instruction of
 the handler (the instruction at the vector) is in D. The figure holds while the source is
 enabled and outranks the running level and the threshold, ``mie.MEIE`` = 1, ``mstatus.MIE`` = 1
 (or U mode), and W holds no CSR or system instruction in c3 (see below).
