@@ -83,6 +83,13 @@ State and restore
      - exact in program order: the state after every instruction that has left E1; on a
        flush from W it is reloaded with the architectural state after that cycle's commit
        (with 0 at an interrupt entry or tail-chain)
+   * - count flags (E1 copy and architectural registers)
+     - registered LPCOUNTk == 0, 1 and 2 beside each count. The loop-end decisions of a cycle
+       (active, another iteration) use only these flags and the decrements already made in
+       the cycle, never a decremented count; each cycle ends in one subtract per loop (the
+       count minus the 0, 1 or 2 steps taken) and the flags of the result. The LP.SETUP
+       checks in E1 take the operands directly: the nesting check compares pc + 4 and pc +
+       offset with loop 1's bounds as one carry-save row and one carry chain each
    * - speculative copy (fetch)
      - reloaded with every redirect: after a flush from W with the architectural state of
        that cycle's commit (0 at an interrupt entry or tail-chain), after an E1 redirect with the E1 copy after the instructions that

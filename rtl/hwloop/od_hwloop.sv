@@ -15,8 +15,9 @@
 // loops inactive (all registers 0) in t, and the architectural registers at the end of t + 1,
 // after the shadow stack has captured them with the commits of t. An interrupt return
 // (irq_restore_i, the MRET at W) loads the frame's loop registers before the MRET's own step.
-// Latency: an LP.SETUP's loop registers reach the front end with its E1 redirect; the
-// architectural registers change at the end of the W cycle of the committing instruction.
+// Timing: the E1 and W copies keep registered count flags (0, 1, 2); every decision uses
+// them, and each cycle ends in one subtract per loop. Latency: an LP.SETUP's registers reach
+// the front end with its E1 redirect; the architectural ones change at the end of its W.
 module od_hwloop
   import od_pkg::*;
   import od_hwloop_pkg::*;
@@ -69,56 +70,92 @@ module od_hwloop
   // ------------------------------------------------------------------------------------------
   // Declarations
   // ------------------------------------------------------------------------------------------
-  od_lp_set_t  arch_q;
-  od_lp_set_t  arch_d;
-  od_lp_set_t  e1_q;
-  od_lp_set_t  e1_d;
-  logic        lbctl_q;
-  logic        lbctl_d;
-  // E1, in program order. Pipe 1 is stepped once as the older instruction (from e1_q) and
-  // once as the younger (after pipe 0), so that no signal depends on itself through the
-  // order mux.
-  od_lp_set_t  e1_p1a_post;   // after pipe 1 as the older instruction
-  od_lp_step_t e1_p1a_step;
-  od_lp_set_t  e1_p0_pre;
-  od_lp_set_t  e1_p0_set;     // with the LP.SETUP of pipe 0 applied
-  od_lp_step_t e1_p0_step;
-  od_lp_set_t  e1_p0_post;
-  od_lp_step_t e1_p1b_step;   // pipe 1 as the younger instruction
-  od_lp_set_t  e1_p1b_post;
-  od_lp_set_t  e1_post_older; // after the older instruction only
-  od_lp_set_t  e1_post_both;  // after both
+  od_lp_set_t      arch_q;
+  od_lp_set_t      arch_d;
+  od_lp_flagset_t  arch_f_q;      // count flags of arch_q
+  od_lp_flagset_t  arch_f_d;
+  od_lp_set_t      e1_q;
+  od_lp_set_t      e1_d;
+  od_lp_flagset_t  e1_f_q;        // count flags of e1_q
+  od_lp_flagset_t  e1_f_d;
+  logic            lbctl_q;
+  logic            lbctl_d;
+  // E1, in program order, on run records. Pipe 1 is stepped once as the older instruction
+  // (from e1_q) and once as the younger (after pipe 0), so that no signal depends on itself
+  // through the order mux.
+  od_lp_runs_t     e1_run;
+  od_lp_run_step_t e1_p1a_step;
+  od_lp_runs_t     e1_p1a_post;   // after pipe 1 as the older instruction
+  od_lp_runs_t     e1_p0_pre;
+  od_lp_runs_t     e1_p0_set;     // with the LP.SETUP of pipe 0 applied
+  od_lp_run_step_t e1_p0_step;
+  od_lp_runs_t     e1_p0_post;
+  od_lp_run_step_t e1_p1b_step;   // pipe 1 as the younger instruction
+  od_lp_runs_t     e1_p1b_post;
+  od_lp_runs_t     e1_post_older; // after the older instruction only
+  od_lp_runs_t     e1_post_both;  // after both
+  od_lp_runs_t     e1_post;
+  logic [31:0]     e1_setup_start;
+  logic [31:0]     e1_setup_last;
+  logic            e1_outer_active;
+  logic            e1_in_outer;
+  logic [1:0]      e1_start_cmp;  // {le, ge} of pc + 4 against LPSTART1
+  logic [1:0]      e1_last_cmp;   // {le, ge} of pc + offset against LPEND1
   // W, likewise
-  od_lp_set_t  w_p1a_post;
-  od_lp_step_t w_p1a_step;
-  od_lp_set_t  w_p0_pre;
-  od_lp_set_t  w_p0_set;      // with the LP.SETUP or CSR write of pipe 0 applied
-  od_lp_step_t w_p0_step;
-  od_lp_set_t  w_p0_post;
-  od_lp_step_t w_p1b_step;
-  od_lp_set_t  w_p1b_post;
-  od_lp_set_t  w_csr_state;
-  od_lp_set_t  w_commit;      // after this cycle's commits
-  od_lp_set_t  flush_state;   // loaded into the E1 and front-end copies by a flush from W
-  logic        clear_q;       // the cycle after an entry: architectural registers cleared
+  od_lp_runs_t     w_run;
+  od_lp_run_step_t w_p1a_step;
+  od_lp_runs_t     w_p1a_post;
+  od_lp_runs_t     w_p0_pre;
+  od_lp_runs_t     w_p0_set;      // with the LP.SETUP or CSR write of pipe 0 applied
+  od_lp_run_step_t w_p0_step;
+  od_lp_runs_t     w_p0_post;
+  od_lp_run_step_t w_p1b_step;
+  od_lp_runs_t     w_p1b_post;
+  od_lp_runs_t     w_csr_state;
+  od_lp_set_t      w_pre_regs;    // the registers before pipe 0's write (its CSR write)
+  od_lp_runs_t     w_commit_run;  // after this cycle's commits
+  od_lp_set_t      w_commit;
+  od_lp_set_t      w_setup_regs;
+  od_lp_set_t      flush_state;   // loaded into the E1 and front-end copies by a flush from W
+  od_lp_flagset_t  flush_flags;
+  logic            clear_q;       // the cycle after an entry: architectural registers cleared
 
   // ------------------------------------------------------------------------------------------
   // E1: step the older instruction, then the younger one. An LP.SETUP (pipe 0) writes its loop
   // first and is then stepped with the new registers, as the reference model executes it.
+  // The set-up checks take the E1 operands directly: each compare of a sum is one carry-save
+  // row and one carry chain.
   // ------------------------------------------------------------------------------------------
-  assign e1_p1a_step = od_lp_step(e1_q, e1_pc_i[1][31:1]);
-  assign e1_p1a_post = e1_valid_i[1] ? od_lp_apply(e1_q, e1_p1a_step) : e1_q;
-  assign e1_p0_pre   = e1_older_i ? e1_p1a_post : e1_q;
+  assign e1_run      = od_lp_run_init(e1_q, e1_f_q);
+  assign e1_p1a_step = od_lp_run_step(e1_run, e1_pc_i[1][31:1]);
+  assign e1_p1a_post = e1_valid_i[1] ? e1_p1a_step.run : e1_run;
+  assign e1_p0_pre   = e1_older_i ? e1_p1a_post : e1_run;
 
-  assign e1_setup_bad_o = e1_setup_i && od_lp_setup_bad(e1_p0_pre, e1_setup_idx_i, e1_pc_i[0],
-                                                         e1_setup_offset_i, e1_setup_count_i);
-  assign e1_p0_set = (e1_setup_i && !e1_setup_bad_o) ?
-      od_lp_setup(e1_p0_pre, e1_setup_idx_i, e1_pc_i[0], e1_setup_offset_i, e1_setup_count_i) :
-      e1_p0_pre;
-  assign e1_p0_step  = od_lp_step(e1_p0_set, e1_pc_i[0][31:1]);
-  assign e1_p0_post  = e1_valid_i[0] ? od_lp_apply(e1_p0_set, e1_p0_step) : e1_p0_pre;
-  assign e1_p1b_step = od_lp_step(e1_p0_post, e1_pc_i[1][31:1]);
-  assign e1_p1b_post = e1_valid_i[1] ? od_lp_apply(e1_p0_post, e1_p1b_step) : e1_p0_post;
+  assign e1_setup_start  = e1_pc_i[0] + 32'd4;
+  assign e1_setup_last   = e1_pc_i[0] + e1_setup_offset_i;
+  assign e1_outer_active = (e1_p0_pre[1].ndec == 2'd0) ? !e1_p0_pre[1].eq0 : !e1_p0_pre[1].eq1;
+  assign e1_start_cmp    = od_sum_cmp(e1_pc_i[0], 32'd4, {e1_q[1].start, 1'b0});
+  assign e1_last_cmp     = od_sum_cmp(e1_pc_i[0], e1_setup_offset_i, {e1_q[1].last, 1'b0});
+  assign e1_in_outer     = e1_start_cmp[0] && e1_last_cmp[1];
+  assign e1_setup_bad_o  = e1_setup_i && ((e1_setup_count_i == '0) ||
+                                          (e1_setup_offset_i < 32'd4) ||
+                                          (!e1_setup_idx_i && e1_outer_active && !e1_in_outer));
+
+  always_comb begin
+    od_lp_regs_t w;
+    w.start   = e1_setup_start[31:1];
+    w.last    = e1_setup_last[31:1];
+    w.count   = e1_setup_count_i;
+    e1_p0_set = e1_p0_pre;
+    if (e1_setup_i && !e1_setup_bad_o) begin
+      e1_p0_set[e1_setup_idx_i] = od_lp_run_load(w);
+    end
+  end
+
+  assign e1_p0_step  = od_lp_run_step(e1_p0_set, e1_pc_i[0][31:1]);
+  assign e1_p0_post  = e1_valid_i[0] ? e1_p0_step.run : e1_p0_pre;
+  assign e1_p1b_step = od_lp_run_step(e1_p0_post, e1_pc_i[1][31:1]);
+  assign e1_p1b_post = e1_valid_i[1] ? e1_p1b_step.run : e1_p0_post;
 
   assign e1_post_older = e1_older_i ? e1_p1a_post : e1_p0_post;
   assign e1_post_both  = e1_older_i ? e1_p0_post : e1_p1b_post;
@@ -129,13 +166,18 @@ module od_hwloop
   assign e1_target_o[1] = {(e1_older_i ? e1_p1a_step.target : e1_p1b_step.target), 1'b0};
 
   // The younger instruction's effect is dropped when the older one squashes it.
+  assign e1_post = e1_kill_i[!e1_older_i] ? e1_post_older : e1_post_both;
+
   always_comb begin
-    e1_d = e1_q;
+    e1_d   = e1_q;
+    e1_f_d = e1_f_q;
     if (e1_adv_i) begin
-      e1_d = e1_kill_i[!e1_older_i] ? e1_post_older : e1_post_both;
+      e1_d   = od_lp_run_regs(e1_post);
+      e1_f_d = od_lp_run_flags(e1_post);
     end
     if (flush_i) begin
-      e1_d = flush_state;
+      e1_d   = flush_state;
+      e1_f_d = flush_flags;
     end
   end
 
@@ -157,44 +199,63 @@ module od_hwloop
     endcase
   end
 
-  assign w_p1a_step = od_lp_step(arch_q, w_pc_i[1][31:1]);
-  assign w_p1a_post = w_retire_i[1] ? od_lp_apply(arch_q, w_p1a_step) : arch_q;
-  assign w_p0_pre   = w_older_i ? w_p1a_post : arch_q;
+  assign w_run      = od_lp_run_init(arch_q, arch_f_q);
+  assign w_p1a_step = od_lp_run_step(w_run, w_pc_i[1][31:1]);
+  assign w_p1a_post = w_retire_i[1] ? w_p1a_step.run : w_run;
+  assign w_p0_pre   = w_older_i ? w_p1a_post : w_run;
 
   // A CSR write takes effect before the step of its own instruction, as in the reference model.
+  assign w_pre_regs = od_lp_run_regs(w_p0_pre);
+
   always_comb begin
+    od_lp_regs_t cw0;
+    od_lp_regs_t cw1;
+    cw0 = w_pre_regs[0];
+    cw1 = w_pre_regs[1];
     w_csr_state = w_p0_pre;
     unique case (csr_addr_i)
       CSR_LPSTART0: w_csr_state[0].start = csr_wdata_i[31:1];
       CSR_LPEND0:   w_csr_state[0].last = csr_wdata_i[31:1];
-      CSR_LPCOUNT0: w_csr_state[0].count = csr_wdata_i;
+      CSR_LPCOUNT0: begin
+        cw0.count      = csr_wdata_i;
+        w_csr_state[0] = od_lp_run_load(cw0);
+      end
       CSR_LPSTART1: w_csr_state[1].start = csr_wdata_i[31:1];
       CSR_LPEND1:   w_csr_state[1].last = csr_wdata_i[31:1];
-      CSR_LPCOUNT1: w_csr_state[1].count = csr_wdata_i;
+      CSR_LPCOUNT1: begin
+        cw1.count      = csr_wdata_i;
+        w_csr_state[1] = od_lp_run_load(cw1);
+      end
       default: ;
     endcase
   end
 
+  assign w_setup_regs = od_lp_setup(
+      arch_q, w_setup_idx_i, w_pc_i[0], w_setup_offset_i, w_setup_count_i
+  );
+
   always_comb begin
     w_p0_set = w_p0_pre;
     if (w_setup_i) begin
-      w_p0_set = od_lp_setup(w_p0_pre, w_setup_idx_i, w_pc_i[0], w_setup_offset_i, w_setup_count_i);
+      w_p0_set[w_setup_idx_i] = od_lp_run_load(w_setup_regs[w_setup_idx_i]);
     end else if (csr_we_i) begin
       w_p0_set = w_csr_state;
     end else if (irq_restore_i && !irq_clear_i) begin
-      w_p0_set = irq_restore_data_i;
+      w_p0_set = od_lp_run_init(irq_restore_data_i, od_lp_set_flags(irq_restore_data_i));
     end
   end
 
-  assign w_p0_step  = od_lp_step(w_p0_set, w_pc_i[0][31:1]);
-  assign w_p0_post  = w_retire_i[0] ? od_lp_apply(w_p0_set, w_p0_step) : w_p0_pre;
-  assign w_p1b_step = od_lp_step(w_p0_post, w_pc_i[1][31:1]);
-  assign w_p1b_post = w_retire_i[1] ? od_lp_apply(w_p0_post, w_p1b_step) : w_p0_post;
+  assign w_p0_step  = od_lp_run_step(w_p0_set, w_pc_i[0][31:1]);
+  assign w_p0_post  = w_retire_i[0] ? w_p0_step.run : w_p0_pre;
+  assign w_p1b_step = od_lp_run_step(w_p0_post, w_pc_i[1][31:1]);
+  assign w_p1b_post = w_retire_i[1] ? w_p1b_step.run : w_p0_post;
 
-  assign w_commit   = w_older_i ? w_p0_post : w_p1b_post;
+  assign w_commit_run = w_older_i ? w_p0_post : w_p1b_post;
+  assign w_commit     = od_lp_run_regs(w_commit_run);
   // Nothing is in W in the cycle after an entry (the entry flushed E2 and E1), so the clear
   // loses no commit.
   assign arch_d     = clear_q ? '0 : w_commit;
+  assign arch_f_d   = clear_q ? od_lp_set_flags('0) : od_lp_run_flags(w_commit_run);
   assign w_back_o   = w_p0_step.back;
   assign w_target_o = {w_p0_step.target, 1'b0};
 
@@ -212,6 +273,7 @@ module od_hwloop
   // The handler of an entry or tail-chain is fetched and executed with both loops inactive,
   // one cycle before the architectural registers follow.
   assign flush_state       = irq_clear_i ? '0 : arch_d;
+  assign flush_flags       = irq_clear_i ? od_lp_set_flags('0) : arch_f_d;
   assign restore_o         = flush_i ? flush_state : e1_d;
   assign arch_o            = arch_q;
   assign lb_lock_on_fill_o = lbctl_q;
@@ -223,13 +285,17 @@ module od_hwloop
   // ------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      arch_q  <= '0;
-      e1_q    <= '0;
-      lbctl_q <= 1'b0;
-      clear_q <= 1'b0;
+      arch_q   <= '0;
+      arch_f_q <= od_lp_set_flags('0);
+      e1_q     <= '0;
+      e1_f_q   <= od_lp_set_flags('0);
+      lbctl_q  <= 1'b0;
+      clear_q  <= 1'b0;
     end else begin
-      arch_q  <= arch_d;
-      e1_q    <= e1_d;
+      arch_q   <= arch_d;
+      arch_f_q <= arch_f_d;
+      e1_q     <= e1_d;
+      e1_f_q   <= e1_f_d;
       lbctl_q <= lbctl_d;
       clear_q <= irq_clear_i;
     end
@@ -238,6 +304,12 @@ module od_hwloop
   // Bit 0 of instruction addresses and of the start and end CSRs is always zero.
   logic unused_bits;
   assign unused_bits = ^{e1_pc_i[0][0], e1_pc_i[1][0], w_pc_i[0][0], w_pc_i[1][0], csr_wdata_i[0]};
+  // The hit flags of the steps, and the back edges of pipe 1 at W, are not outputs here.
+  logic unused_steps;
+  assign unused_steps = ^{e1_p1a_step.hit, e1_p0_step.hit, e1_p1b_step.hit,
+                          e1_setup_start[0], e1_setup_last[0], e1_start_cmp[1], e1_last_cmp[0],
+                          w_p1a_step.hit, w_p1a_step.back, w_p1a_step.target, w_p0_step.hit,
+                          w_p1b_step.hit, w_p1b_step.back, w_p1b_step.target};
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -258,6 +330,11 @@ module od_hwloop
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!irq_clear_i || flush_i));
   a_restore_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!irq_restore_i || flush_i));
+  // The registered flags match the counts they stand for.
+  a_e1_flags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (e1_f_q == od_lp_set_flags(e1_q)));
+  a_arch_flags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (arch_f_q == od_lp_set_flags(arch_q)));
   a_clear_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (!clear_q || !(w_retire_i[0] || w_retire_i[1] || flush_i || irq_restore_i)));
