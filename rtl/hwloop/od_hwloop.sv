@@ -141,14 +141,15 @@ module od_hwloop
                                           (e1_setup_offset_i < 32'd4) ||
                                           (!e1_setup_idx_i && e1_outer_active && !e1_in_outer));
 
+  // The loop an LP.SETUP writes takes no step in its cycle: the LP.SETUP itself is never the
+  // new last instruction (the offset is at least 4) and its younger partner is squashed by
+  // its redirect. So its steps see that loop inactive, and the written registers (two adders
+  // and the checks beside them) enter at the end, after the decisions.
   always_comb begin
-    od_lp_regs_t w;
-    w.start   = e1_setup_start[31:1];
-    w.last    = e1_setup_last[31:1];
-    w.count   = e1_setup_count_i;
     e1_p0_set = e1_p0_pre;
-    if (e1_setup_i && !e1_setup_bad_o) begin
-      e1_p0_set[e1_setup_idx_i] = od_lp_run_load(w);
+    if (e1_setup_i) begin
+      e1_p0_set[e1_setup_idx_i].eq0  = 1'b1;
+      e1_p0_set[e1_setup_idx_i].ndec = 2'd0;
     end
   end
 
@@ -165,8 +166,19 @@ module od_hwloop
   assign e1_back_o[1]   = e1_valid_i[1] && (e1_older_i ? e1_p1a_step.back : e1_p1b_step.back);
   assign e1_target_o[1] = {(e1_older_i ? e1_p1a_step.target : e1_p1b_step.target), 1'b0};
 
-  // The younger instruction's effect is dropped when the older one squashes it.
-  assign e1_post = e1_kill_i[!e1_older_i] ? e1_post_older : e1_post_both;
+  // The younger instruction's effect is dropped when the older one squashes it; a legal
+  // LP.SETUP that stays writes its loop last. An illegal one traps at W, whose flush reloads
+  // this copy, so its cycle's decisions need not wait for the checks.
+  always_comb begin
+    od_lp_regs_t w;
+    w.start = e1_setup_start[31:1];
+    w.last  = e1_setup_last[31:1];
+    w.count = e1_setup_count_i;
+    e1_post = e1_kill_i[!e1_older_i] ? e1_post_older : e1_post_both;
+    if (e1_setup_i && !e1_setup_bad_o && !(e1_older_i && e1_kill_i[0])) begin
+      e1_post[e1_setup_idx_i] = od_lp_run_load(w);
+    end
+  end
 
   always_comb begin
     e1_d   = e1_q;
@@ -234,10 +246,12 @@ module od_hwloop
       arch_q, w_setup_idx_i, w_pc_i[0], w_setup_offset_i, w_setup_count_i
   );
 
+  // As in E1, the loop an LP.SETUP writes takes no step in its cycle and is written last.
   always_comb begin
     w_p0_set = w_p0_pre;
     if (w_setup_i) begin
-      w_p0_set[w_setup_idx_i] = od_lp_run_load(w_setup_regs[w_setup_idx_i]);
+      w_p0_set[w_setup_idx_i].eq0  = 1'b1;
+      w_p0_set[w_setup_idx_i].ndec = 2'd0;
     end else if (csr_we_i) begin
       w_p0_set = w_csr_state;
     end else if (irq_restore_i && !irq_clear_i) begin
@@ -250,7 +264,12 @@ module od_hwloop
   assign w_p1b_step = od_lp_run_step(w_p0_post, w_pc_i[1][31:1]);
   assign w_p1b_post = w_retire_i[1] ? w_p1b_step.run : w_p0_post;
 
-  assign w_commit_run = w_older_i ? w_p0_post : w_p1b_post;
+  always_comb begin
+    w_commit_run = w_older_i ? w_p0_post : w_p1b_post;
+    if (w_setup_i) begin
+      w_commit_run[w_setup_idx_i] = od_lp_run_load(w_setup_regs[w_setup_idx_i]);
+    end
+  end
   assign w_commit     = od_lp_run_regs(w_commit_run);
   // Nothing is in W in the cycle after an entry (the entry flushed E2 and E1), so the clear
   // loses no commit.
@@ -335,6 +354,14 @@ module od_hwloop
   assert property (@(posedge clk_i) disable iff (!rst_ni) (e1_f_q == od_lp_set_flags(e1_q)));
   a_arch_flags :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (arch_f_q == od_lp_set_flags(arch_q)));
+  // A legal LP.SETUP that is older in E1 squashes its partner (its redirect), and retires
+  // without a younger partner at W.
+  a_e1_setup_kill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!(e1_setup_i && !e1_setup_bad_o && !e1_older_i && e1_valid_i[1]) || e1_kill_i[1]));
+  a_w_setup_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!(w_setup_i && !w_older_i) || !w_retire_i[1]));
   a_clear_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (!clear_q || !(w_retire_i[0] || w_retire_i[1] || flush_i || irq_restore_i)));
