@@ -73,6 +73,18 @@ invalid, as after a predicted-taken branch) and the next instruction comes from 
 ``LPSTARTk`` line. A loop-end mark on the first half of a 32-bit instruction gives a
 ``CUT_LOOP`` instruction (above).
 
+Verification
+============
+
+``dv/unit/align`` (``make test``: npu-control with three seeds, sensor-hub with one) checks
+every cycle against a model written from this page: valid count, pc, bits, fault, prediction
+and cut of each slot, the queue occupancy, the registered redirect (nothing valid in the flush
+cycle), and throughput phases of exactly two instructions per cycle. Executed-mark rounds
+start from a buffer emptied by a FENCE.I redirect, offer fetched lines for fills (as many as
+the buffer holds without a replacement), drain, and read every entry through the debug port:
+each held line must be an offered one and its executed bit must say whether an instruction
+with a halfword in it issued (a fault that loses a mark fails the run).
+
 Configuration
 =============
 

@@ -61,17 +61,19 @@ Organization
        count of either loop is non-zero when the line is fetched) or while lock-on-fill is on,
        that missed the buffer and has no PMP-denied half at or after its fetch pc (decided in
        F1 and registered, so no ITCM data reaches the F1 lookup through the fill);
-       straight-line code outside loops does not displace buffered loop bodies. With
-       lock-on-fill the filled line gets its lock bit
+       straight-line code outside loops does not displace buffered loop bodies. A filled line
+       starts unlocked and not executed
    * - replacement
-     - in the set of the line: the lowest invalid way; else the next unlocked, executed way
-       after the set's round-robin pointer (the pointer moves past every filled way); else the
-       lowest way that was never executed (a line fetched on a path that was not executed,
-       locked or not, so wrong-path lines never block a set); else no fill. Locked lines that
-       were executed are never replaced
+     - only unlocked ways, in the set of the line: the lowest invalid way; else the lowest way
+       that was never executed (a line fetched on a path that was not executed, or not yet
+       reached); else the next executed way after the set's round-robin pointer (the pointer
+       moves past every filled way); else no fill. A locked line is never replaced
    * - lock control
-     - LB.LOCK turns lock-on-fill on (``LBCTL`` bit 0 = 1); LB.UNLOCK turns it off and clears
-       every lock bit; a CSR write of ``LBCTL`` sets lock-on-fill only. LB.LOCK and LB.UNLOCK
+     - a line is locked when it gets its executed mark (an instruction of it issues) while
+       lock-on-fill is on, so only executed lines are locked and a wrong-path line never
+       takes a locked way. LB.LOCK turns lock-on-fill on (``LBCTL`` bit 0 = 1); LB.UNLOCK
+       turns it off and clears every lock bit (also one set in its cycle); a CSR write of
+       ``LBCTL`` sets lock-on-fill only. LB.LOCK and LB.UNLOCK
        commit at W and refetch the next instruction, so every line fetched after them follows
        the new setting
    * - invalidation
@@ -102,8 +104,9 @@ The F1 lookup and an F2 fill of the same set in one cycle: a way being overwritt
 hit, and the line being filled hits in its victim way, so a line is never held twice (an
 assertion checks it) and a one-line loop body reads the ITCM once. A fill and a slave
 invalidation of the same line in one cycle: the invalidation wins and the fill is dropped.
-Lines filled on a wrong path keep executed = 0 and are replaced before any executed line of the
-set is needed, even when locked.
+Lines filled on a wrong path keep executed = 0, are never locked and are replaced first.
+Assertions check the lock guarantee: a locked line is an executed one, and no fill replaces a
+locked line.
 The forwarding compare takes two registered line addresses (the F2 line address and the F1
 address, a select of the pc and redirect registers). Assertions check the protocol: a lookup
 of the line being filled hits in the fill's way, a way being overwritten hits only as the
@@ -114,7 +117,8 @@ Verification
 ============
 
 ``dv/unit/loop_buffer`` (``make test`` runs it on both configurations, two seeds each) drives
-random lookups of more tags per set than ways, fills of missed lines, executed marks (also of
+random lookups of more tags per set than ways (the model follows the lock and replacement
+rules above), fills of missed lines, executed marks (also of
 stale tags), lock-on-fill changes, unlock-all pulses, FENCE.I clears, invalidations and a debug
 read every cycle, and checks the hit, the F2 data, the allocation and every debug field against
 a model written from this page; a reset under traffic; and a phase of debug reads only,

@@ -6,13 +6,13 @@
 // request. A fill written in the same cycle is forwarded (the line counts as a hit in its
 // victim way), and a way that the fill overwrites does not hit. F2: with advance_i the hit and
 // its way are registered; f2_data_o is that way's line. Fill (end of F2): fill_valid_i writes
-// the ITCM line into the victim way of its set, chosen as the lowest invalid way, else the
-// next unlocked executed way after the set's round-robin pointer, else the lowest way never
-// executed (a line fetched on a path that was not executed, locked or not); a set with none
-// of these does not allocate (fill_done_o = 0). The filled line is locked when lock_on_fill_i.
-// Executed: exec_valid_i marks the line at (set of exec_line_i, exec_way_i) executed when its
-// tag still matches (the align unit reports the lines of issued instructions). unlock_all_i
-// clears every lock bit, including that of a fill in the same cycle. Invalidation: inv_valid_i
+// the ITCM line into an unlocked victim way of its set: the lowest invalid way, else the
+// lowest way never executed (a line fetched on a path that was not executed), else the next
+// executed way after the set's round-robin pointer; a set with none does not allocate
+// (fill_done_o = 0). Executed: exec_valid_i marks the line at (set of exec_line_i, exec_way_i)
+// executed when its tag still matches (the lines of issued instructions) and locks it while
+// lock_on_fill_i is on: only executed lines are locked, and no fill replaces a locked line.
+// unlock_all_i clears every lock bit, also one set in its cycle. Invalidation: inv_valid_i
 // (an AXI-slave write into the ITCM) clears the valid bit of the line inv_line_i, locked or
 // not, and drops a fill of that line in the same cycle. clear_i (FENCE.I) clears every valid
 // and lock bit, drops a fill and gives no hit in its cycle. Debug port: dbg_*_o show one
@@ -97,7 +97,7 @@ module od_loop_buffer
   logic [TagW-1:0]     fl_tag;
   logic [Ways-1:0]     fl_invalid;
   logic [Ways-1:0]     fl_old;      // unlocked and executed
-  logic [Ways-1:0]     fl_unused;   // never executed
+  logic [Ways-1:0]     fl_unused;   // never executed (never locked)
   logic [Ways-1:0]     fl_old_rot;  // fl_old rotated so that the pointer's way is bit 0
   logic                fl_any;
   logic [WayW-1:0]     fl_way;
@@ -142,10 +142,10 @@ module od_loop_buffer
     fl_any = 1'b1;
     if (fl_invalid != '0) begin
       fl_way = lowest(fl_invalid);
-    end else if (fl_old != '0) begin
-      fl_way = WayW'(32'(lowest(fl_old_rot)) + 32'(rr_q[fl_set]));
     end else if (fl_unused != '0) begin
       fl_way = lowest(fl_unused);
+    end else if (fl_old != '0) begin
+      fl_way = WayW'(32'(lowest(fl_old_rot)) + 32'(rr_q[fl_set]));
     end else begin
       fl_way = '0;
       fl_any = 1'b0;
@@ -219,6 +219,9 @@ module od_loop_buffer
               exec_line_i[k]
           ))) begin
         exec_d[es][exec_way_i[k]] = 1'b1;
+        if (lock_on_fill_i) begin
+          lock_d[es][exec_way_i[k]] = 1'b1;
+        end
       end
     end
     if (inv_valid_i) begin
@@ -230,7 +233,7 @@ module od_loop_buffer
     end
     if (fill_done_o) begin
       valid_d[fl_set][fl_way] = 1'b1;
-      lock_d[fl_set][fl_way]  = lock_on_fill_i;
+      lock_d[fl_set][fl_way]  = 1'b0;
       exec_d[fl_set][fl_way]  = 1'b0;
       rr_d[fl_set]            = fl_way + 1'b1;
     end
@@ -322,6 +325,15 @@ module od_loop_buffer
   a_f2_line_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (!(f2_new_q && f2_hit_q) || (tag_q[f2_set_q][f2_way_q] == f2_tag_q)));
+  // Lock guarantee: only executed lines are locked, and a fill never replaces a locked line.
+  for (genvar ls = 0; ls < Sets; ls++) begin : gen_assert_lock
+    a_lock_exec :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ((lock_q[ls] & valid_q[ls] & ~exec_q[ls]) == '0));
+  end
+  a_fill_unlocked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!fill_done_o || !valid_q[fl_set][fl_way] || !lock_q[fl_set][fl_way]));
   // A line is held in at most one way of its set.
   a_hit_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ($onehot0(lk_hit_way)));

@@ -8,7 +8,8 @@
 //   pred_taken and pred_target (zero unless pred_taken), and instr and compressed unless cut
 //   (a cut instruction's bits are not used).
 // - Consumed instructions leave the model in order, so a lost or duplicated instruction shows
-//   as a mismatch of the next one.
+//   as a mismatch of the next one. The lines they came from are recorded (consumed_line) for
+//   the testbench's check of the loop buffer's executed marks.
 class od_align_scoreboard;
   virtual od_align_if  vif;
   od_align_model       model;
@@ -22,6 +23,7 @@ class od_align_scoreboard;
   int unsigned         window_limited; // cycles with fewer valid than the whole queue holds
   int unsigned         flushed;        // instructions dropped by redirects
   int unsigned         max_print;
+  bit                  consumed_line [bit [28:0]];  // lines with a consumed halfword
 
   function new(virtual od_align_if vif_i, int unsigned lines_i);
     vif = vif_i;
@@ -153,6 +155,14 @@ class od_align_scoreboard;
       for (int unsigned s = 0; (s < issue) && (s < exp.size()); s++) begin
         cov.cg_instr.sample(exp[s].pc[2:1], exp[s].compressed, exp[s].straddle, exp[s].pred_taken,
                             exp[s].fetch_fault, s[0], 2'(exp[s].cut));
+      end
+      for (int unsigned s = 0; (s < issue) && (s < exp.size()); s++) begin
+        logic [31:0] upper;
+        upper = exp[s].pc + 32'd2;
+        consumed_line[exp[s].pc[31:3]] = 1'b1;
+        if (exp[s].straddle) begin
+          consumed_line[upper[31:3]] = 1'b1;
+        end
       end
       taken = model.consume(issue);
       if (taken != issue) begin

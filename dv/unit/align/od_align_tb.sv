@@ -7,7 +7,10 @@
 // per cycle once the first line is in D); random traffic in epochs of changing mix (16/32-bit,
 // predicted-taken cuts and targets at any halfword, faulting lines, fetch stalls, issue
 // counts, redirects at any time, more often while the queue is full or a straddling
-// instruction is half present) with a reset under traffic half-way; drain.
+// instruction is half present) with a reset under traffic half-way; executed marks of the
+// loop buffer (rounds from an empty buffer: fetched lines are offered for fills, then every
+// entry is read through the debug port and its executed bit compared with whether an
+// instruction of that line issued); drain.
 // Inputs change at the falling edge of clk; issue_count is chosen 1 ns later from the valid
 // outputs, and outputs are checked 2 ns after the falling edge.
 // Plusargs: +seed=n or +SEED=n (default 1), +CYCLES=n random cycles (default 200000),
@@ -35,9 +38,8 @@ module od_align_tb
   logic              rst_n;
   logic [FqCntW-1:0] fq_count;
   od_fetch_instr_t   instr [NUM_SLOTS];
-  // loop buffer: no lookups and no fills (lines are not marked as ITCM lines; the buffer's
-  // protocol with fetch is not under test here); lock control, invalidation and debug reads at
-  // random, which must not change the instruction stream
+  // loop buffer: no lookups; outside the executed-mark rounds no fills, and lock control,
+  // invalidation and debug reads at random, which must not change the instruction stream
   logic              lb_lookup_valid;
   logic [31:3]       lb_lookup_line;
   logic              lb_advance;
@@ -120,6 +122,16 @@ module od_align_tb
   int unsigned last_nvalid;
   bit          trace;
   bit          rd_q;           // a redirect in the previous cycle: this is its flush cycle
+  // executed-mark rounds
+  bit          exec_phase;     // lines are offered to the loop buffer for fills
+  bit          exec_fill_on;   // ... from a few cycles after the clearing redirect
+  bit          force_fence;    // the forced redirect is a FENCE.I (empties the loop buffer)
+  logic [31:0] exec_region;    // next unused 64 KB region for a redirect target
+  bit          exec_cand [bit [28:0]];  // lines offered for a fill (each line once)
+  int unsigned exec_set_cnt [int unsigned];
+  int unsigned exec_checked;
+  int unsigned exec_marked;
+  int unsigned exec_errors;
 
   function automatic void drive_loop_buffer();
     lb_lookup_valid = 1'b0;
@@ -133,6 +145,33 @@ module od_align_tb
     lb_inv_line = 29'($urandom());
     dbg_lb_set = LbSetW'($urandom());
     dbg_lb_way = LbWayW'($urandom());
+    if (exec_phase) begin
+      lb_lock_on_fill = 1'b0;
+      lb_unlock_all = 1'b0;
+      lb_inv_valid = 1'b0;
+      line_in_loop = 1'b1;
+    end
+  endfunction
+
+  // Executed-mark rounds: the line presented this cycle is offered for a fill when its set
+  // has a free way left, so every offered line is filled and none is replaced.
+  function automatic void offer_fill();
+    bit [28:0]   line;
+    int unsigned set;
+    line_itcm = 1'b0;
+    if (!exec_phase || !exec_fill_on || (drv.presented == null)) begin
+      return;
+    end
+    line = drv.presented.pc[31:3];
+    set = 32'(line) & (Cfg.lb_lines / Cfg.lb_ways - 1);
+    if (!exec_set_cnt.exists(set)) begin
+      exec_set_cnt[set] = 0;
+    end
+    if (!exec_cand.exists(line) && (exec_set_cnt[set] < Cfg.lb_ways)) begin
+      exec_cand[line] = 1'b1;
+      exec_set_cnt[set]++;
+      line_itcm = 1'b1;
+    end
   endfunction
 
   // One clock cycle: redirect, fetch line, issue count, check and model update.
@@ -148,6 +187,11 @@ module od_align_tb
       force_redirect = 1'b0;
     end else begin
       flush.decide(sb.model.occupancy() >= Lines, sb.model.half_present(), rd, rd_pc);
+      if (exec_phase && rd) begin
+        // a target in a fresh region, so that no line is fetched twice in a round
+        rd_pc = exec_region | (rd_pc & 32'h0000_0ffe);
+        exec_region += 32'h0001_0000;
+      end
     end
     if (rd) begin
       redirects++;
@@ -155,8 +199,11 @@ module od_align_tb
     drv.step(rd, rd_pc, rd_q, sb.model.occupancy());
     vif.redirect.valid = rd;
     vif.redirect.pc = rd ? rd_pc : $urandom();
+    vif.redirect.fence_i = rd && force_fence;
+    force_fence = 1'b0;
     vif.issue_count = 2'd0;
     drive_loop_buffer();
+    offer_fill();
     #1;
     nvalid = vif.instr[0].valid ? (vif.instr[1].valid ? 2 : 1) : 0;
     issue = cons.pick(nvalid);
@@ -164,7 +211,7 @@ module od_align_tb
     #1;
     if (trace) begin
       $display(
-          "cycle %0d: rd %0b fl %0b fq %0d line %s | i0 %0b %08h %08h | i1 %0b %08h %08h | issue %0d",
+          "cycle %0d: rd %0b fl %0b fq %0d line %s | i0 %0b %08h %08h | i1 %0b %08h %08h | %0d",
           sb.cycle, rd, rd_q, vif.fq_count, (drv.presented != null) ? drv.presented.sprint() : "-",
           vif.instr[0].valid, vif.instr[0].pc, vif.instr[0].instr, vif.instr[1].valid,
           vif.instr[1].pc, vif.instr[1].instr, issue);
@@ -276,6 +323,91 @@ module od_align_tb
              sb.window_limited - limited_before);
   endtask
 
+  // Drain: no more fetch, no redirect, issue everything.
+  task automatic drain_queue();
+    int unsigned n;
+    drv.enable = 1'b0;
+    flush.permille = 0;
+    flush.permille_full = 0;
+    flush.permille_half = 0;
+    cons.pct_max = 100;
+    cons.pct_none = 0;
+    n = 0;
+    while ((sb.model.complete() != 0) && (n < 64)) begin
+      run_cycle();
+      n++;
+    end
+    repeat (4) run_cycle();
+  endtask
+
+  // One executed-mark round: a FENCE.I redirect empties the buffer; random traffic with lines
+  // offered for fills until the buffer is full or the round ends; no more fills, drain; then
+  // every entry is read through the debug port. A valid entry must be an offered line, every
+  // offered line must be held, and its executed bit must say whether an instruction with a
+  // halfword in the line issued.
+  task automatic exec_round(int unsigned cycles);
+    int unsigned n;
+    int unsigned valid_seen;
+    bit [28:0]   line;
+    exec_cand.delete();
+    exec_set_cnt.delete();
+    sb.consumed_line.delete();
+    exec_phase = 1'b1;
+    exec_fill_on = 1'b0;
+    drv.enable = 1'b1;
+    force_redirect = 1'b1;
+    force_fence = 1'b1;
+    force_pc = exec_region | 32'(($urandom() & 32'h3ff) << 1);
+    exec_region += 32'h0001_0000;
+    repeat (3) run_cycle();
+    exec_fill_on = 1'b1;
+    n = 0;
+    while ((n < cycles) && (exec_cand.size() < Cfg.lb_lines)) begin
+      run_cycle();
+      n++;
+    end
+    exec_fill_on = 1'b0;
+    drain_queue();
+    exec_phase = 1'b0;
+    valid_seen = 0;
+    for (int unsigned st = 0; st < Cfg.lb_lines / Cfg.lb_ways; st++) begin
+      for (int unsigned w = 0; w < Cfg.lb_ways; w++) begin
+        @(negedge clk);
+        dbg_lb_set = LbSetW'(st);
+        dbg_lb_way = LbWayW'(w);
+        #1;
+        if (!dbg_lb_valid) begin
+          continue;
+        end
+        valid_seen++;
+        line = 29'({dbg_lb_tag, LbSetW'(st)});
+        exec_checked++;
+        if (!exec_cand.exists(line)) begin
+          exec_errors++;
+          $display("MISMATCH executed marks: set %0d way %0d holds line %08h, never offered", st,
+                   w, {line, 3'b000});
+        end else if (dbg_lb_exec !== sb.consumed_line.exists(line)) begin
+          exec_errors++;
+          $display("MISMATCH executed marks: line %08h executed %0b, expected %0b", {line, 3'b000},
+                   dbg_lb_exec, sb.consumed_line.exists(line));
+        end
+        if (dbg_lb_exec === 1'b1) begin
+          exec_marked++;
+        end
+        if (dbg_lb_lock !== 1'b0) begin
+          exec_errors++;
+          $display("MISMATCH executed marks: line %08h locked with lock-on-fill off", {line, 3'b000
+                   });
+        end
+      end
+    end
+    if (valid_seen != exec_cand.size()) begin
+      exec_errors++;
+      $display("MISMATCH executed marks: %0d lines held, %0d offered", valid_seen,
+               exec_cand.size());
+    end
+  endtask
+
   function automatic int unsigned pick_of(int unsigned a, int unsigned b, int unsigned c,
                                           int unsigned d);
     int unsigned r;
@@ -309,7 +441,6 @@ module od_align_tb
     int unsigned seed;
     int unsigned cycles;
     int unsigned min_checked;
-    int unsigned drain;
     bit          fail;
     if (!$value$plusargs("seed=%d", seed) && !$value$plusargs("SEED=%d", seed)) begin
       seed = 1;
@@ -327,6 +458,12 @@ module od_align_tb
     trace = $test$plusargs("TRACE");
     last_nvalid = 0;
     rd_q = 1'b0;
+    exec_phase = 1'b0;
+    exec_fill_on = 1'b0;
+    force_fence = 1'b0;
+    exec_checked = 0;
+    exec_marked = 0;
+    exec_errors = 0;
     force_redirect = 1'b0;
     force_pc = '0;
     tput_errors = 0;
@@ -351,6 +488,23 @@ module od_align_tb
     throughput("16/32-bit mix", 32'h8000_5004, 50);
     directed_taken_to_hw3();
 
+    // executed marks of the loop buffer
+    exec_region = 32'h4000_0000;
+    for (int unsigned r = 0; r < 24; r++) begin
+      new_epoch();
+      gen.pct_taken = 0;
+      gen.pct_cut = 0;
+      gen.pct_fault = 0;
+      exec_round(400);
+    end
+    $display("executed marks: %0d entries checked, %0d marked", exec_checked, exec_marked);
+    if ((exec_checked < 8 * Cfg.lb_lines) || (exec_marked == 0) || (exec_marked == exec_checked))
+    begin
+      exec_errors++;
+      $display("MISMATCH executed marks: too few entries or no variety checked");
+    end
+    drv.enable = 1'b1;
+
     for (int unsigned c = 0; c < cycles; c++) begin
       if ((c % EpochCycles) == 0) begin
         new_epoch();
@@ -361,19 +515,7 @@ module od_align_tb
       run_cycle();
     end
 
-    // drain: no more fetch, no redirect, issue everything
-    drv.enable = 1'b0;
-    flush.permille = 0;
-    flush.permille_full = 0;
-    flush.permille_half = 0;
-    cons.pct_max = 100;
-    cons.pct_none = 0;
-    drain = 0;
-    while ((sb.model.complete() != 0) && (drain < 64)) begin
-      run_cycle();
-      drain++;
-    end
-    repeat (4) run_cycle();
+    drain_queue();
     if (sb.model.complete() != 0) begin
       sb.mismatch($sformatf("%0d instructions left after the drain", sb.model.complete()));
     end
@@ -382,8 +524,9 @@ module od_align_tb
     $display("lines %0d, redirects %0d, flushed instructions %0d, window-limited cycles %0d",
              gen.made_lines, redirects, sb.flushed, sb.window_limited);
     $display("align: %0d instructions checked, %0d mismatches", sb.checked,
-             sb.mismatches + tput_errors + drv.flow_errors);
+             sb.mismatches + tput_errors + drv.flow_errors + exec_errors);
     fail = (sb.mismatches != 0) || (tput_errors != 0) || (drv.flow_errors != 0) ||
+           (exec_errors != 0) ||
            (sb.checked < min_checked);
     if (drv.flow_errors != 0) begin
       $display("MISMATCH: %0d lines presented to a full queue", drv.flow_errors);

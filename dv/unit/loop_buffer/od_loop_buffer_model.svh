@@ -1,7 +1,8 @@
 // od_loop_buffer_model: transaction-level reference model of the loop buffer, written from
 // the loop-buffer unit page of the specification: lookup with fill forwarding, victim choice
-// (lowest invalid way, else the next unlocked executed way after the set's round-robin
-// pointer, else the lowest never-executed way, else no allocation), lock-on-fill, unlock-all,
+// among unlocked ways (lowest invalid way, else the lowest never-executed way, else the next
+// executed way after the set's round-robin pointer, else no allocation), the lock taken with
+// the executed mark while lock-on-fill is on, unlock-all,
 // the FENCE.I clear, executed marks with a tag check, and a debug read with no side effects.
 class od_loop_buffer_model #(
   int unsigned Sets = 8,
@@ -37,13 +38,13 @@ class od_loop_buffer_model #(
     for (int w = 0; w < Ways; w++) begin
       if (!valid[s][w]) return w;
     end
+    for (int w = 0; w < Ways; w++) begin
+      if (!exec[s][w] && !lock[s][w]) return w;
+    end
     for (int i = 0; i < Ways; i++) begin
       int w;
       w = (rr[s] + i) % Ways;
       if (!lock[s][w] && exec[s][w]) return w;
-    end
-    for (int w = 0; w < Ways; w++) begin
-      if (!exec[s][w]) return w;
     end
     return -1;
   endfunction
@@ -66,7 +67,8 @@ class od_loop_buffer_model #(
     return w;
   endfunction
 
-  // End-of-cycle update: executed marks (before the fill, which clears its way's mark), the
+  // End-of-cycle update: executed marks with their locks while lock-on-fill is on (before the
+  // fill, which clears its way's mark and lock), the
   // invalidation of a line written into the ITCM, the fill, then unlock-all. fw is the fill's
   // way after the invalidation rule (-1 when dropped).
   function void update(bit exec_v[2], int unsigned exec_s[2], bit [TagW-1:0] exec_t[2],
@@ -79,12 +81,14 @@ class od_loop_buffer_model #(
       end
     end
     for (int k = 0; k < 2; k++) begin
-      if (exec_v[k] && valid[exec_s[k]][exec_w[k]] && tag[exec_s[k]][exec_w[k]] == exec_t[k])
+      if (exec_v[k] && valid[exec_s[k]][exec_w[k]] && tag[exec_s[k]][exec_w[k]] == exec_t[k]) begin
         exec[exec_s[k]][exec_w[k]] = 1'b1;
+        if (lock_on_fill) lock[exec_s[k]][exec_w[k]] = 1'b1;
+      end
     end
     if (fw >= 0) begin
       valid[fs][fw] = 1'b1;
-      lock[fs][fw]  = lock_on_fill;
+      lock[fs][fw]  = 1'b0;
       exec[fs][fw]  = 1'b0;
       tag[fs][fw]   = ft;
       data[fs][fw]  = fd;
