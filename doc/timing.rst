@@ -441,9 +441,12 @@ redirect (hardware-loop unit page), so a mispredict inside the body does not cos
 redirect at the loop end.
 
 Fetch bandwidth is one 64-bit line per cycle. A body that issues two instructions per cycle
-needs ``LPSTART`` on an 8-byte boundary and whole lines of instructions; otherwise the first
-and last lines of every iteration are partly used and the body may become fetch-limited (the
-count of cycles is still fixed for a given placement).
+needs ``LPSTART`` on an 8-byte boundary and whole lines of instructions; otherwise the first and
+last lines of every iteration are partly used and the body may become fetch-limited (the count
+of cycles is still fixed for a given placement). Lines outside the TCMs come from the AXI master
+port one at a time: a line every (read latency + 1) cycles, since F1 waits on a registered flag
+while F2 holds the line, also in the cycle its data returns (several lines in flight are not yet
+built).
 
 Interrupt entry: at most 12 cycles
 ==================================
