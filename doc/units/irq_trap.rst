@@ -156,6 +156,19 @@ flops per source (2015 bits for the 65 sources of npu-control, below the limit a
 macros), so it stays in flops and is read in parallel by the resolution; a RAM would need the
 winner's number one cycle earlier than the resolution has it.
 
+Unit synthesis of ``od_irq_ctrl`` at npu-control (Yosys with ABC at 2.5 ns on the ASAP7 RVT
+slow-corner libraries, then OpenSTA in OpenROAD, a 2.5 ns clock, no placement and no wires;
+indicative only, ``make synth`` not run): 33,018 cells, 4,534 um2 (53 % in 6,345 flops).
+As mapped by ABC, the worst register-to-register path has -216 ps of slack: it runs through
+the compare-and-select tree of the resolution, whose selects steer the whole 43-bit
+candidate (valid, level, number, table entry) and are left at fanouts of 71 to 73 on the
+smallest cells. After OpenROAD's ``repair_design`` (sizing to a fanout of 16) the same
+netlist's worst path arrives at 1,960 ps, +485 ps of slack. The combinational path from
+``cur_level_i`` to ``irq_valid_o`` takes 119 ps. Without the table entry in the candidate
+the mapped controller had +1,041 ps. Two restructurings were tried and dropped: a compare tree
+on a (valid, level, position) key with a final select by position came out slower (-545 ps
+after sizing), and leaving the entry ungated by ``eligible`` gained 40 ps.
+
 Latency: a source whose synchronized input rises in cycle c0 (for the bus-error source: whose
 ``bus_err_i`` pulse is in c0) is pending in c1, requested in c3, and shown on
 ``irq_pending_o`` in c4. A software set (``IPSET`` or ``IC_SWI`` store) acts in the cycle after the store's W
