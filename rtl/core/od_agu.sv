@@ -37,6 +37,7 @@ module od_agu
   input  logic        e1_adv_i,      // E1 moves to E2 at the end of the cycle (from flops)
   input  logic        e1_fire_i,     // ... enabled and not squashed (late)
   output logic [31:0] e1_addr_x_o,
+  output logic [31:0] e1_addr_x_early_o,  // [p] or the pre-modify address: a select of flops
   output logic [31:0] e1_addr_y_o,
   output logic [31:0] e1_pget_o,
   // W
@@ -221,6 +222,7 @@ module od_agu
     endcase
   end
 
+  assign e1_addr_x_early_o = (e1_amode_i == AMODE_PTR_PRE) ? mod_x : rec_x.p;
   assign e1_addr_y_o = rec_y.p;
   assign e1_pget_o = rec_x.p;
 

@@ -606,14 +606,15 @@ module od_core
   logic        div_done;
   logic [31:0] div_result;
   logic        div_done_q;
+  logic        div_last;
   logic [31:0] div_result_q;
-  logic        div_hold;
   logic [31:0] div_value;
 
   assign div_in_e1 = e1_ok[1] && (e1_dec_q[1].unit == UNIT_DIV);
   assign div_start = div_in_e1 && !div_busy && !div_done_q && !flush_w && !e1_kill[1];
-  assign div_hold = div_in_e1 && !div_done && !div_done_q;
-  assign div_wait = div_hold;
+  // The stall uses the divider's registered state only: in its result cycle the divide leaves
+  // E1 unless it is killed, and a killed one leaves E1 anyway.
+  assign div_wait = div_in_e1 && !div_last && !div_done_q;
   assign div_value = div_done_q ? div_result_q : div_result;
 
   od_div u_div (
@@ -626,6 +627,7 @@ module od_core
     .b_i      (e1_rs2[1]),
     .busy_o   (div_busy),
     .done_o   (div_done),
+    .last_o   (div_last),
     .result_o (div_result)
   );
 
@@ -720,6 +722,7 @@ module od_core
   logic [31:0]   lsu_tval;
   logic [31:0]   lsu_word_y;
   logic [31:0]   agu_addr_x;
+  logic [31:0]   agu_addr_x_early;
   logic [31:0]   agu_addr_y;
   logic [31:0]   agu_pget;
 
@@ -743,6 +746,7 @@ module od_core
     .e1_adv_i    (e1_adv),
     .e1_fire_i   (e1_adv && !flush_w && !e1_kill[0]),
     .e1_addr_x_o (agu_addr_x),
+    .e1_addr_x_early_o (agu_addr_x_early),
     .e1_addr_y_o (agu_addr_y),
     .e1_pget_o   (agu_pget),
     .w_retire_i  (retire_u[0]),
@@ -768,6 +772,7 @@ module od_core
     .e1_ptr_i         (lsu_ptr),
     .e1_ptr_early_i   (lsu_ptr && (e1_dec_q[0].amode != AMODE_PTR_IDX)),
     .e1_ptr_addr_i    (agu_addr_x),
+    .e1_ptr_early_addr_i (agu_addr_x_early),
     .e1_dual_i        (e1_dec_q[0].mem_dual),
     .e1_addr_y_i      (agu_addr_y),
     .e1_store_data_i  (e1_rs2[0]),

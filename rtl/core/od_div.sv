@@ -31,6 +31,7 @@ module od_div
   // status and result
   output logic        busy_o,
   output logic        done_o,
+  output logic        last_o,     // the result cycle (registered state only, without the kill)
   output logic [31:0] result_o
 );
 
@@ -154,6 +155,7 @@ module od_div
   assign result_o = rem_sel_q ? rem_res : quot_res;
   assign busy_o = (state_q != DivIdle);
   assign done_o = (state_q == DivResult) && !kill_i;
+  assign last_o = (state_q == DivResult);
 
   // A fitting trial difference is below the divisor: its bit 32 is always zero.
   logic unused_trial;

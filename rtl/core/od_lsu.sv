@@ -40,6 +40,7 @@ module od_lsu
   input  logic             e1_ptr_i,        // pointer access: the address is e1_ptr_addr_i
   input  logic             e1_ptr_early_i,  // ... and it comes from flops ([p], pre, post)
   input  logic [31:0]      e1_ptr_addr_i,
+  input  logic [31:0]      e1_ptr_early_addr_i, // the same for [p], pre, post: from flops
   input  logic             e1_dual_i,       // dual X/Y load: e1_ptr_addr_i is the X address
   input  logic [31:0]      e1_addr_y_i,     // Y address of a dual load (from flops)
   input  logic [31:0]      e1_store_data_i, // rs2, forwarded
@@ -198,8 +199,8 @@ module od_lsu
   endfunction
 
   assign ld_live = e1_live_i && !e1_store_i;
-  assign early_x_in_x = od_in_region(e1_ptr_addr_i, Cfg.xdtcm_base, Cfg.xdtcm_bytes);
-  assign early_x_in_y = od_in_region(e1_ptr_addr_i, Cfg.ydtcm_base, Cfg.ydtcm_bytes);
+  assign early_x_in_x = od_in_region(e1_ptr_early_addr_i, Cfg.xdtcm_base, Cfg.xdtcm_bytes);
+  assign early_x_in_y = od_in_region(e1_ptr_early_addr_i, Cfg.ydtcm_base, Cfg.ydtcm_bytes);
 
   always_comb begin
     ld_claim_x = '0;
@@ -209,11 +210,11 @@ module od_lsu
         ld_claim_x = '1;
         ld_claim_y = '1;
       end else if (e1_dual_i) begin
-        ld_claim_x = bank_of(e1_ptr_addr_i);
+        ld_claim_x = bank_of(e1_ptr_early_addr_i);
         ld_claim_y = bank_of(e1_addr_y_i);
       end else begin
-        ld_claim_x = early_x_in_x ? bank_of(e1_ptr_addr_i) : '0;
-        ld_claim_y = early_x_in_y ? bank_of(e1_ptr_addr_i) : '0;
+        ld_claim_x = early_x_in_x ? bank_of(e1_ptr_early_addr_i) : '0;
+        ld_claim_y = early_x_in_y ? bank_of(e1_ptr_early_addr_i) : '0;
       end
     end
   end
