@@ -143,8 +143,27 @@ Units and interfaces
    * - core (``od_core``)
      - D to W
      - ``instr_i[2]``, ``issue_count_o``, ``redirect_o``, ``bp_update_o``; X and Y DTCM ports;
-       ``sleeping_o``; ``rvfi_o[2]`` (``od_rvfi_t``). Interrupt, bus-interface and debug ports
-       are added with those units.
+       ``sleeping_o``; ``rvfi_o[2]`` (``od_rvfi_t``); interrupt, peripheral, bus-interface,
+       PMP and debug ports. The back-end top: it instances the four stage modules below and
+       the units that span stages (``od_pipe_ctrl``, ``od_hwloop``, ``od_pmp``,
+       ``od_dbg_ctrl``), connected by name.
+   * - D stage (``od_stage_d``)
+     - D
+     - decoders, integer and FP register files, ``od_issue``; the E1 registers
+       (``od_e1_t``: decoded instruction, operands, sequential and taken target pc, and the
+       compares of the prediction with both).
+   * - E1 stage (``od_stage_e1``)
+     - E1
+     - forwarding (``od_fwd``), ALUs, branch file (``od_flag_pipe``), branch resolution,
+       ``od_mul``, ``od_div``, ``od_fpu``, ``od_dsp_pipe``; the E2 registers (``od_ex_t``).
+   * - memory pipe (``od_mem_pipe``)
+     - E1, E2, W
+     - ``od_agu`` and ``od_lsu`` of pipe 0: E1 result ``od_mem_e1_t``, E2 load data
+       ``od_mem_e2_t``, store commit at W, DTCM ports.
+   * - W stage (``od_stage_w``)
+     - E2, W
+     - the E2-to-W step, the W registers, ``od_serial_access``, ``od_commit``, the flush from
+       W, the register-file write ports and ``od_retire``.
    * - decoder (``od_decoder``, ``od_rvc_expander``)
      - D
      - ``od_fetch_instr_t`` in, ``od_decoded_t`` out; combinational.
@@ -173,7 +192,8 @@ Units and interfaces
      - ``start_i``, ``kill_i``, ``busy_o``, ``done_o``; 34 cycles.
    * - branch unit (``od_branch_unit``)
      - E1
-     - combinational; taken, next pc, link value.
+     - combinational; condition, next pc (targets formed in D, JALR's rs1 + imm in E1),
+       whether it equals the sequential and the predicted pc.
    * - TCM (``od_tcm``) x3
      - F1/F2 or E1/E2
      - core port and slave port (``od_tcm_req_t`` / ``od_tcm_rsp_t``); two banks each,

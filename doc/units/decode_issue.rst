@@ -3,7 +3,8 @@ Decode and issue
 ================
 
 Status: in this release (``rtl/core``: ``od_rvc_expander``, ``od_decoder``, ``od_issue``,
-``od_regfile``); every decoded instruction class issues to its unit.
+``od_regfile``, instanced in the D stage module ``od_stage_d`` with the E1 registers); every
+decoded instruction class issues to its unit.
 
 Function
 ========
@@ -16,7 +17,12 @@ Pipeline placement
 ==================
 
 D. The register file is read in D with write-through from W; forwarding muxes sit at the
-start of E1.
+start of E1. ``od_stage_d`` also holds the E1 registers (``od_e1_t`` per pipe): the decoded
+instruction, the operands (re-captured from the forwarding network while E1 stalls), the D
+exception, and the branch values formed in D for each slot before the pipe selection: the
+sequential pc (pc + 2/4), the taken target pc + imm, the predicted next pc and its compares
+with both targets (integer pipes page, branch resolution). The debugger's register port is
+the last read and write port of the integer register file; the W ports come first.
 
 Interfaces
 ==========
@@ -33,8 +39,9 @@ Interfaces
      - ``od_fetch_instr_t`` in, ``od_decoded_t`` out; combinational; ``rd_we`` = 0 for x0;
        ``fetch_fault`` forces ``UNIT_NONE``; ``pred`` = ``PRED_ALWAYS`` for the base ISA
    * - ``od_regfile``
-     - 4 read ports, 3 write ports (two pipes and the second destination of PLXY),
-       write-through, x0 reads 0, no reset of the data
+     - 4 read ports, 3 write ports (two pipes and the second destination of PLXY), and one
+       read and one write port of the debugger; write-through, x0 reads 0, no reset of the
+       data
    * - ``od_issue``
      - decoded pair, E1 stall, D squash and scoreboard writers in; issue per pipe,
        program-order bit, ``issue_count`` and the reasons for the event counters out

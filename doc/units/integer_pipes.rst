@@ -3,7 +3,8 @@ Integer pipes
 ==============
 
 Status: in this release (``od_alu`` x2, ``od_branch_unit``, ``od_mul``, ``od_div`` in
-``rtl/core``; the SIMD ALU ``od_simd_alu`` in pipe 1 through ``od_dsp_pipe``).
+``rtl/core``, instanced in the E1 stage module ``od_stage_e1`` with the forwarding network
+and the E2 registers; the SIMD ALU ``od_simd_alu`` in pipe 1 through ``od_dsp_pipe``).
 
 Units
 =====
@@ -23,8 +24,10 @@ Units
    * - ``od_branch_unit``
      - 0
      - E1
-     - condition, target (JALR clears bit 0), link pc + 2/4; combinational; mispredict
-       compares target and direction with the prediction
+     - condition and next-pc select; combinational. The sequential pc (pc + 2/4, also the
+       link address), the taken target pc + imm and the compares of the predicted pc with
+       both come from D (branch resolution below); JALR adds rs1 + imm here (bit 0 cleared)
+       and compares the sum with the sequential and the predicted pc
    * - ``od_mul``
      - 1
      - E1, E2
@@ -50,12 +53,28 @@ results are not forwardable to a consumer at distance 1 (1 stall). A divide hold
 younger partner) for 34 cycles; a flush or interrupt kills it and it is replayed from the
 start. A mispredict in E1 redirects the front end in the same cycle.
 
+Branch resolution
+=================
+
+D forms, for each instruction, the sequential pc, the taken target pc + imm (branches and
+JAL), the predicted next pc, and three compares: predicted pc equals the sequential pc,
+predicted pc equals the taken target, taken target equals the sequential pc (the immediate
+equals the instruction length). They travel in the E1 registers (``od_e1_t``). In E1 the
+branch unit evaluates the condition on the forwarded operands and selects the next pc and
+its compares; a taken JALR uses its own adder and compares. The hardware-loop back edge
+(``od_hwloop``) replaces a next pc that equals the sequential pc and is compared with the
+predicted pc in E1. A mispredict is the selected compare false, a refetch, or an LP.SETUP;
+the resolution is the same, cycle for cycle, as a compare of the resolved next pc with the
+predicted one.
+
 Timing
 ======
 
 ALU and SIMD results meet 2.5 ns with the forwarding muxes (a 32-bit add is about 1.1 ns on
 ASAP7); the multiplier splits its 32x32 product over E1 and E2 (a 16x16 multiply is about
-1.5 ns).
+1.5 ns). Branch resolution after the forwarding muxes is one compare chain (the condition)
+and a select; only JALR has an adder there, followed by an equality compare, which is not a
+carry chain. The D-stage adders for the targets run in parallel with issue.
 
 Configuration
 =============

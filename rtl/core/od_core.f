@@ -1,5 +1,5 @@
-// Back end of the core: decode, issue, E1, E2, W, with the DSP-extension units. Needs
-// rtl/pkg/od_pkg.sv first.
+// Back end of the core: the D, E1, memory-pipe and W stage modules under od_core, with the
+// DSP-extension units. Needs rtl/pkg/od_pkg.sv first.
 -f rtl/core/od_core_units.f
 -f rtl/bfile/od_bfile.f
 -f rtl/mac/od_mac.f
@@ -22,4 +22,8 @@ rtl/core/od_commit.sv
 rtl/core/od_issue.sv
 rtl/core/od_dbg_ctrl.sv
 rtl/core/od_hpm.sv
+rtl/core/od_stage_d.sv
+rtl/core/od_stage_e1.sv
+rtl/core/od_mem_pipe.sv
+rtl/core/od_stage_w.sv
 rtl/core/od_core.sv

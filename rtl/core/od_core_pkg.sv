@@ -1,8 +1,13 @@
-// od_core_pkg: types shared by the back-end modules of the core (od_core, od_agu,
-// od_flag_pipe, od_retire, od_trap, od_shadow_stack): branch-file writes and pointer-register
-// updates carried through the E2 and W pipeline registers, the E2/W pipeline register itself
-// and the shadow-stack frame. No logic; no latency.
+// od_core_pkg: types shared by the back-end modules of the core (od_core and its stages,
+// od_agu, od_flag_pipe, od_retire, od_trap, od_shadow_stack): branch-file writes and
+// pointer-register updates carried through the E2 and W pipeline registers, the E1 and the
+// E2/W pipeline registers, the E1 and E2 results of the memory pipe and the shadow-stack
+// frame. No logic; no latency.
 package od_core_pkg;
+
+  // Integer register-file write ports of W: one per pipe and the second destination of the
+  // dual X/Y load (the debugger's port comes after them).
+  localparam int unsigned W_RF_PORTS = od_pkg::NUM_SLOTS + 1;
 
   // Write of the branch file by one instruction: a static flag (compares and flag logic)
   // and/or the dynamic flags Z, N, V (extension instructions that write a GPR or an
@@ -43,6 +48,49 @@ package od_core_pkg;
   localparam logic [1:0] PMODE_LINEAR = 2'd0;
   localparam logic [1:0] PMODE_MODULO = 2'd1;
   localparam logic [1:0] PMODE_BITREV = 2'd2;
+
+  // E1 pipeline register of one pipe, written by D. The branch targets and the compares of the
+  // prediction with them are formed in D, so that E1 only evaluates the condition and
+  // selects (JALR adds rs1 + imm in E1).
+  typedef struct packed {
+    od_pkg::od_decoded_t   dec;
+    logic [31:0]           rs1;           // operands as read in D (re-captured while E1 stalls)
+    logic [31:0]           rs2;
+    logic [31:0]           rs3;           // FP rs3 (fused multiply-add)
+    logic                  exc;           // exception taken in D
+    logic                  refetch;       // cut instruction (CUT_PRED): refetched from E1
+    od_pkg::od_exc_cause_e cause;
+    logic [31:0]           tval;
+    logic [31:0]           seq_pc;        // pc + 2 or 4, also the link address
+    logic [31:0]           taken_pc;      // pc + imm: target of a taken branch or JAL
+    logic [31:0]           pred_pc;       // next pc the front end predicted
+    logic                  seq_ok;        // pred_pc == seq_pc
+    logic                  taken_ok;      // pred_pc == taken_pc
+    logic                  taken_is_seq;  // taken_pc == seq_pc
+  } od_e1_t;
+
+  // E1 result of the load-store unit and the address generator (pipe 0).
+  typedef struct packed {
+    logic                  exc;
+    od_pkg::od_exc_cause_e cause;
+    logic [31:0]           addr;
+    logic [31:0]           tval;
+    logic [3:0]            be;
+    logic [31:0]           lane_data;     // store data in its byte lanes
+    logic                  replay;        // load partly covered by the store buffer
+    logic                  serial;        // access outside the TCMs, performed at W
+    logic                  periph;        // ... in the core-local peripheral region
+    logic [31:0]           pget;          // pointer-register read (PGET)
+  } od_mem_e1_t;
+
+  // E2 result of the load-store unit: load data, its word, the Y word of a dual load and the
+  // precise access fault.
+  typedef struct packed {
+    logic [31:0] rdata;
+    logic [31:0] word;
+    logic [31:0] word_y;
+    logic        err;
+  } od_mem_e2_t;
 
   // State of an instruction after E1 (E2 and W pipeline registers of od_core).
   typedef struct packed {

@@ -1,0 +1,439 @@
+// od_stage_w: the E2-to-W step and the W stage of the back end.
+//
+// E2 -> W: load data, its flags and its precise fault (pipe 0), the MUL result (pipe 1). W:
+// the W registers, loads and stores outside the TCMs (od_serial_access), the W view (a
+// completing access at W takes its data here), the results and flags of the MAC unit and the
+// FPU, od_commit (precise exceptions, retirement, CSRs, interrupt entry and return), the
+// loop-unit commits at W, the flush from W, the register-file write ports and the retirement
+// port (od_retire).
+//
+// Latency: W never stalls but for an access outside the TCMs, which stays in W (hold) until
+// it completes; the flush of its first held cycle empties E2 and E1. Results written at W
+// reach D through the register files' write-through. Handshakes: the access at W with the
+// peripheral registers and the bus interface unit (req/gnt, rvalid) in od_serial_access.
+module od_stage_w
+  import od_pkg::*;
+  import od_core_pkg::*;
+#(
+  parameter od_cfg_t Cfg = OD_CFG_NPU_CONTROL,
+  parameter type tcm_req_t = od_tcm_req_t,
+  parameter type tcm_rsp_t = od_tcm_rsp_t
+) (
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
+  // E2 registers (od_stage_e1) and the E2 results of the units
+  input  logic [NUM_SLOTS-1:0] e2_valid_i,
+  input  logic                 e2_p1_older_i,
+  input  od_ex_t               e2_i [NUM_SLOTS],
+  input  od_mem_e2_t           mem_e2_i,
+  input  logic [31:0]          mul_result_i,
+  // W results of the MAC unit and the FPU (pipe 1)
+  input  logic [31:0]          mac_gpr_i,
+  input  logic                 mac_z_i,
+  input  logic                 mac_n_i,
+  input  logic                 mac_v_i,
+  input  logic [31:0]          fpu_result_i,
+  input  logic [4:0]           fpu_fflags_i,
+  // W as retired, to forwarding, the scoreboard and the units
+  output logic [NUM_SLOTS-1:0] w_valid_o,
+  output logic                 w_p1_older_o,
+  output od_ex_t               w_o [NUM_SLOTS],
+  output logic [31:0]          w_result_fwd_o [NUM_SLOTS],
+  output od_flag_wr_t          w_fwr_o [NUM_SLOTS],
+  output logic [NUM_SLOTS-1:0] retire_o,
+  output logic                 w_commit_o,       // a DTCM store retires
+  // flush from W (to od_pipe_ctrl and every stage)
+  output logic                 flush_o,
+  output logic [31:0]          flush_pc_o,
+  output logic                 fence_i_o,
+  output logic                 replay_o,
+  output logic                 serial_active_o,  // an access held at W (registered)
+  // register-file writes
+  output logic                 rf_we_o    [W_RF_PORTS],
+  output logic [4:0]           rf_waddr_o [W_RF_PORTS],
+  output logic [31:0]          rf_wdata_o [W_RF_PORTS],
+  output logic                 frf_we_o    [NUM_SLOTS],
+  output logic [4:0]           frf_waddr_o [NUM_SLOTS],
+  output logic [31:0]          frf_wdata_o [NUM_SLOTS],
+  // accesses outside the TCMs
+  output tcm_req_t             periph_req_o,
+  input  tcm_rsp_t             periph_rsp_i,
+  output tcm_req_t             biu_req_o,
+  input  tcm_rsp_t             biu_rsp_i,
+  // hardware-loop unit: CSRs, commits at W, back edge of the W instruction
+  input  logic                 lp_csr_hit_i,
+  input  logic [31:0]          lp_csr_rdata_i,
+  output logic                 lp_csr_we_o,
+  output logic                 lp_setup_o,
+  output logic                 lp_lock_o,
+  output logic                 lp_unlock_o,
+  input  logic                 lp_back_i,
+  input  logic [31:0]          lp_target_i,
+  output logic                 lp_clear_o,       // interrupt entry: loops inactive
+  // PMP CSRs
+  input  logic                 pmp_csr_hit_i,
+  input  logic [31:0]          pmp_csr_rdata_i,
+  output logic                 pmp_csr_we_o,
+  // branch-file CSRs, CSR write data, rounding mode, privilege
+  input  logic [31:0]          dspstat_i,
+  input  logic [31:0]          dspflags_i,
+  output logic                 dspstat_we_o,
+  output logic                 dspflags_we_o,
+  output logic [31:0]          dsp_wdata_o,
+  output logic [2:0]           frm_o,
+  output od_priv_e             priv_o,
+  // state saved by the shadow stack on interrupt entry, and its restore
+  input  od_hwloop_pkg::od_lp_set_t lp_arch_i,
+  input  logic [NUM_SFLAGS+3:0] flags_saved_i,
+  input  logic [ACC_W-1:0]     acc_i [NUM_ACC],
+  output logic                 dsp_restore_o,
+  output od_sh_dsp_t           dsp_restore_data_o,
+  // interrupt controller (irq_mask_i: the debug unit masks interrupts)
+  input  logic                 irq_mask_i,
+  input  logic                 irq_valid_i,
+  input  logic [5:0]           irq_id_i,
+  input  logic [IRQ_PRIO_W-1:0] irq_level_i,
+  output logic [IRQ_PRIO_W-1:0] irq_cur_level_o,
+  output logic                 irq_ack_o,
+  output logic [5:0]           irq_ack_id_o,
+  output logic                 irq_done_o,
+  output logic [5:0]           irq_done_id_o,
+  // event counters
+  input  logic [HPM_NUM_EVENTS-1:0] hpm_event_i,
+  // retirement
+  output od_rvfi_t             rvfi_o [NUM_SLOTS]
+);
+
+  // ------------------------------------------------------------------------------------------
+  // E2 -> W: load data, its flags and its precise fault (pipe 0), MUL result (pipe 1)
+  // ------------------------------------------------------------------------------------------
+  od_ex_t w_d     [NUM_SLOTS];
+  od_ex_t w_reg_q [NUM_SLOTS];  // W pipeline registers
+  logic   ser_hold;
+
+  always_comb begin
+    w_d[0] = e2_i[0];
+    w_d[1] = e2_i[1];
+    if (e2_i[0].load) begin
+      w_d[0].result = mem_e2_i.rdata;
+      w_d[0].result2 = mem_e2_i.word_y;
+      w_d[0].mem_rdata = mem_e2_i.word;
+      w_d[0].fwr.z = (mem_e2_i.rdata == '0);
+      w_d[0].fwr.n = mem_e2_i.rdata[31];
+      w_d[0].fwr.v = 1'b0;
+      if (mem_e2_i.err) begin
+        w_d[0].exc = 1'b1;
+        w_d[0].cause = EXC_LOAD_ACCESS;
+        w_d[0].tval = e2_i[0].mem_addr;
+        w_d[0].rd_we = 1'b0;
+        w_d[0].frd_we = 1'b0;
+        w_d[0].rd2_we = 1'b0;
+        w_d[0].fwr = '0;
+        w_d[0].mem_rmask = 4'h0;
+      end
+    end
+    if (e2_i[1].unit == UNIT_MUL) begin
+      w_d[1].result = mul_result_i;
+    end
+  end
+
+  // An access outside the TCMs that has not completed stays in W (ser_hold); the flush of its
+  // first held cycle empties E2, so nothing else enters W meanwhile.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_o <= '0;
+      w_p1_older_o <= 1'b0;
+    end else if (ser_hold) begin
+      w_valid_o <= 2'b01;
+      w_p1_older_o <= 1'b0;
+    end else begin
+      w_valid_o <= flush_o ? '0 : e2_valid_i;
+      w_p1_older_o <= e2_p1_older_i;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_SLOTS; p++) begin : gen_w_regs
+    always_ff @(posedge clk_i) begin
+      if (e2_valid_i[p] && !ser_hold) begin
+        w_reg_q[p] <= w_d[p];
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Loads and stores outside the TCMs (od_serial_access)
+  // ------------------------------------------------------------------------------------------
+  logic        ser_valid;
+  logic        ser_first;
+  logic        ser_complete;
+  logic [31:0] ser_rdata;
+  logic [31:0] ser_word;
+  logic        ser_err;
+
+  assign ser_valid = w_valid_o[0] && w_reg_q[0].serial && !w_reg_q[0].exc;
+
+  od_serial_access #(
+    .req_t (tcm_req_t),
+    .rsp_t (tcm_rsp_t)
+  ) u_serial_access (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .w_valid_i    (ser_valid),
+    .w_store_i    (w_reg_q[0].mem_wmask != 4'h0),
+    .w_periph_i   (w_reg_q[0].periph),
+    .w_addr_i     (w_reg_q[0].mem_addr),
+    .w_size_i     (w_reg_q[0].mem_size),
+    .w_unsigned_i (w_reg_q[0].mem_unsigned),
+    .w_be_i       (w_reg_q[0].mem_wmask | w_reg_q[0].mem_rmask),
+    .w_wdata_i    (w_reg_q[0].mem_wdata),
+    .hold_o       (ser_hold),
+    .first_o      (ser_first),
+    .active_o     (serial_active_o),
+    .complete_o   (ser_complete),
+    .rdata_o      (ser_rdata),
+    .word_o       (ser_word),
+    .err_o        (ser_err),
+    .periph_req_o (periph_req_o),
+    .periph_rsp_i (periph_rsp_i),
+    .biu_req_o    (biu_req_o),
+    .biu_rsp_i    (biu_rsp_i)
+  );
+
+  // The W view: a completing load takes its data, flags and precise fault here.
+  always_comb begin
+    w_o[0] = w_reg_q[0];
+    w_o[1] = w_reg_q[1];
+    if (ser_valid && ser_complete && (w_reg_q[0].mem_rmask != 4'h0)) begin
+      w_o[0].result = ser_rdata;
+      w_o[0].mem_rdata = ser_word;
+      w_o[0].fwr.z = (ser_rdata == '0);
+      w_o[0].fwr.n = ser_rdata[31];
+      w_o[0].fwr.v = 1'b0;
+      if (ser_err) begin
+        w_o[0].exc = 1'b1;
+        w_o[0].cause = EXC_LOAD_ACCESS;
+        w_o[0].tval = w_reg_q[0].mem_addr;
+        w_o[0].rd_we = 1'b0;
+        w_o[0].frd_we = 1'b0;
+        w_o[0].fwr = '0;
+        w_o[0].mem_rmask = 4'h0;
+      end
+    end
+  end
+
+  // W results offered to forwarding: the MAC unit's, never the FPU's.
+  assign w_result_fwd_o[0] = w_o[0].result;
+  assign w_result_fwd_o[1] = (w_o[1].unit == UNIT_MAC) ? mac_gpr_i : w_o[1].result;
+
+  // W results and flags: a MAC-unit instruction in pipe 1 takes them from the MAC unit.
+  logic [31:0] w_result[NUM_SLOTS];
+
+  always_comb begin
+    w_result[0] = w_o[0].result;
+    w_result[1] = w_o[1].result;
+    if (w_o[1].unit == UNIT_MAC) begin
+      w_result[1] = mac_gpr_i;
+    end else if (w_o[1].unit == UNIT_FPU) begin
+      w_result[1] = fpu_result_i;
+    end
+    w_fwr_o[0] = w_valid_o[0] ? w_o[0].fwr : '0;
+    w_fwr_o[1] = w_valid_o[1] ? w_o[1].fwr : '0;
+    if (w_o[1].unit == UNIT_MAC) begin
+      w_fwr_o[1].z = mac_z_i;
+      w_fwr_o[1].n = mac_n_i;
+      w_fwr_o[1].v = mac_v_i;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Exceptions, retirement, CSRs, trap entry (od_commit)
+  // ------------------------------------------------------------------------------------------
+  // State the shadow stack saves on interrupt entry: loop registers, branch file, accumulators.
+  od_sh_dsp_t           dsp_saved;
+  logic [31:0]          csr_rdata;
+  logic [31:0]          trap_pc;
+  logic [31:0]          mepc;
+  logic                 trap;
+  logic [NUM_SLOTS-1:0] retire;
+  logic [NUM_SLOTS-1:0] trapped;
+  logic                 mret;
+  logic                 fpu_accrue;     // the FP instruction of pipe 1 retires: accrue fflags
+  logic                 commit_flush;   // trap, mret or FENCE.I from od_commit
+  logic [31:0]          commit_flush_pc;
+  logic                 lp_flush;       // LB control or a loop CSR write: refetch
+  logic [31:0]          lp_flush_pc;
+  logic                 entry;
+  logic [31:0]          entry_cause;
+  logic [IRQ_PRIO_W-1:0] entry_level;
+
+  always_comb begin
+    dsp_saved.lp = lp_arch_i;
+    dsp_saved.flags = flags_saved_i;
+    for (int unsigned i = 0; i < NUM_ACC; i++) begin
+      dsp_saved.acc[i] = acc_i[i];
+    end
+  end
+
+  assign fpu_accrue = retire[1] && (w_o[1].unit == UNIT_FPU);
+
+  od_commit #(
+    .Cfg(Cfg)
+  ) u_commit (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .hwloop_hit_i       (lp_csr_hit_i),
+    .hwloop_rdata_i     (lp_csr_rdata_i),
+    .hwloop_we_o        (lp_csr_we_o),
+    .pmp_hit_i          (pmp_csr_hit_i),
+    .pmp_rdata_i        (pmp_csr_rdata_i),
+    .pmp_we_o           (pmp_csr_we_o),
+    .w_i                (w_o),
+    .w_valid_i          (w_valid_o),
+    .w_p1_older_i       (w_p1_older_o),
+    .w_hold_i           (ser_hold),
+    .w_hold_first_i     (ser_first),
+    .w_serial_done_i    (ser_valid && ser_complete && serial_active_o),
+    .retire_o           (retire),
+    .trapped_o          (trapped),
+    .trap_o             (trap),
+    .mret_o             (mret),
+    .flush_o            (commit_flush),
+    .flush_pc_o         (commit_flush_pc),
+    .fence_i_o          (fence_i_o),
+    .replay_o           (replay_o),
+    .trap_pc_o          (trap_pc),
+    .mepc_o             (mepc),
+    .csr_rdata_o        (csr_rdata),
+    .priv_o             (priv_o),
+    .dspstat_i          (dspstat_i),
+    .dspflags_i         (dspflags_i),
+    .dspstat_we_o       (dspstat_we_o),
+    .dspflags_we_o      (dspflags_we_o),
+    .dsp_wdata_o        (dsp_wdata_o),
+    .fflags_acc_valid_i (fpu_accrue),
+    .fflags_acc_i       (fpu_fflags_i),
+    .frm_o              (frm_o),
+    .lp_flush_i         (lp_flush),
+    .lp_flush_pc_i      (lp_flush_pc),
+    .irq_valid_i        (irq_valid_i && !irq_mask_i),
+    .irq_id_i           (irq_id_i),
+    .irq_level_i        (irq_level_i),
+    .irq_cur_level_o    (irq_cur_level_o),
+    .irq_ack_o          (irq_ack_o),
+    .irq_ack_id_o       (irq_ack_id_o),
+    .irq_done_o         (irq_done_o),
+    .irq_done_id_o      (irq_done_id_o),
+    .dsp_i              (dsp_saved),
+    .dsp_restore_o      (dsp_restore_o),
+    .dsp_restore_data_o (dsp_restore_data_o),
+    .lp_clear_o         (lp_clear_o),
+    .hpm_event_i        (hpm_event_i),
+    .entry_o            (entry),
+    .entry_cause_o      (entry_cause),
+    .entry_level_o      (entry_level)
+  );
+
+  assign w_commit_o = retire[0] && w_o[0].store;
+
+  // ------------------------------------------------------------------------------------------
+  // Loop-unit commits and the flush from W
+  // ------------------------------------------------------------------------------------------
+  // LP.SETUP, LB.LOCK and LB.UNLOCK commit at W; LB control and writes of the loop CSRs
+  // refetch the next instruction so that fetch sees the new loop and lock state. They never
+  // coincide with a trap, mret or FENCE.I (all of them are pipe-0 instructions).
+  assign lp_setup_o = retire[0] && w_o[0].loop_act && (w_o[0].insn[14:12] == 3'b110);
+  assign lp_lock_o = retire[0] && w_o[0].loop_act && (w_o[0].insn[14:12] == 3'b111) &&
+                     (w_o[0].insn[27:25] == 3'd0);
+  assign lp_unlock_o = retire[0] && w_o[0].loop_act && (w_o[0].insn[14:12] == 3'b111) &&
+                       (w_o[0].insn[27:25] == 3'd1);
+  assign lp_flush = lp_lock_o || lp_unlock_o || lp_csr_we_o;
+  // LB.LOCK and LB.UNLOCK pair: when a younger pipe-1 instruction retires with them, the
+  // refetch starts after it.
+  assign lp_flush_pc = (retire[1] && !w_p1_older_o) ? w_o[1].next_pc :
+                       (lp_back_i ? lp_target_i : w_o[0].next_pc);
+  assign flush_o = commit_flush || lp_flush;
+  assign flush_pc_o = lp_flush ? lp_flush_pc : commit_flush_pc;
+
+  // ------------------------------------------------------------------------------------------
+  // Register-file writes; the third integer port is the second destination of PLXY
+  // ------------------------------------------------------------------------------------------
+  logic [31:0] w_rd_data [NUM_SLOTS];
+  logic        retire_u  [NUM_SLOTS];
+  logic        trapped_u [NUM_SLOTS];
+  logic        rd_we_u   [NUM_SLOTS];
+
+  assign retire_o = retire;
+
+  for (genvar p = 0; p < NUM_SLOTS; p++) begin : gen_rf_write
+    assign retire_u[p] = retire[p];
+    assign trapped_u[p] = trapped[p];
+    assign rd_we_u[p] = rf_we_o[p];
+    assign w_rd_data[p] = (w_o[p].unit == UNIT_CSR) ? csr_rdata : w_result[p];
+    assign rf_we_o[p] = retire[p] && w_o[p].rd_we;
+    assign rf_waddr_o[p] = w_o[p].rd;
+    assign rf_wdata_o[p] = w_rd_data[p];
+  end
+  assign rf_we_o[2] = retire[0] && w_o[0].rd2_we;
+  assign rf_waddr_o[2] = w_o[0].rd2;
+  assign rf_wdata_o[2] = w_o[0].result2;
+
+  // FP register file writes: FLW data of pipe 0, FPU result of pipe 1.
+  for (genvar p = 0; p < NUM_SLOTS; p++) begin : gen_frf_write
+    assign frf_we_o[p] = retire[p] && w_o[p].frd_we;
+    assign frf_waddr_o[p] = w_o[p].rd;
+    assign frf_wdata_o[p] = w_result[p];
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Retirement port
+  // ------------------------------------------------------------------------------------------
+  od_retire u_retire (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .w_i           (w_o),
+    .w_p1_older_i  (w_p1_older_o),
+    .retire_i      (retire_u),
+    .trapped_i     (trapped_u),
+    .rd_we_i       (rd_we_u),
+    .rd_wdata_i    (w_rd_data),
+    .rd2_we_i      (rf_we_o[2]),
+    .frd_we_i      (frf_we_o),
+    .frd_wdata_i   (frf_wdata_o),
+    .trap_i        (trap),
+    .trap_pc_i     (trap_pc),
+    .mret_i        (mret),
+    .mepc_i        (mepc),
+    .priv_i        (priv_o),
+    .entry_i       (entry),
+    .entry_cause_i (entry_cause),
+    .entry_level_i (entry_level),
+    .rvfi_o        (rvfi_o)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+`ifdef OD_ASSERT_ON
+  // The reset is the asynchronous reset of the flops and the disable of the checks.
+  /* verilator lint_off SYNCASYNCNET */
+  // A replaying load and a held access never retire; an instruction that does not enter E2
+  // (a refetch) never reaches W.
+  a_replay_no_retire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!(retire[0] && (w_o[0].replay || ser_hold))));
+  // A lone instruction in W sits in the pipe its order bit names.
+  a_w_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(w_valid_o == 2'b10) || w_p1_older_o));
+  // FP results are written only by FLW (pipe 0) and the FPU (pipe 1).
+  a_frd_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((!frf_we_o[0] || w_o[0].load) && (!frf_we_o[1] || (w_o[1].unit == UNIT_FPU))));
+  // The two instructions of a W pair never write the same static flag.
+  a_sflag_pair_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!(w_fwr_o[0].sflag_we && w_fwr_o[1].sflag_we) ||
+     (w_fwr_o[0].sflag_idx != w_fwr_o[1].sflag_idx)));
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
+endmodule
