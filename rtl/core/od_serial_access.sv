@@ -33,6 +33,7 @@ module od_serial_access
   output logic         first_o,     // first held cycle: flush the younger instructions
   output logic         active_o,    // a held access is in W (registered): E1 stalls
   output logic         complete_o,  // the access completes this cycle
+  output logic         rdone_o,     // ... and it is a load (from registered state: no grant)
   output logic [31:0]  rdata_o,     // load data, aligned and extended
   output logic [31:0]  word_o,      // the 32-bit word read
   output logic         err_o,       // with complete_o: error response
@@ -59,6 +60,7 @@ module od_serial_access
 
   assign complete_o = w_valid_i && (w_store_i ? (req && gnt) : (issued_q && rvalid));
   assign hold_o = w_valid_i && !complete_o;
+  assign rdone_o = w_valid_i && !w_store_i && issued_q && rvalid;
   assign first_o = hold_o && !active_q;
   assign active_o = active_q;
   assign err_o = w_periph_i ? periph_rsp_i.err : biu_rsp_i.err;

@@ -166,6 +166,7 @@ module od_stage_w
   logic        ser_valid;
   logic        ser_first;
   logic        ser_complete;
+  logic        ser_rdone;
   logic [31:0] ser_rdata;
   logic [31:0] ser_word;
   logic        ser_err;
@@ -190,6 +191,7 @@ module od_stage_w
     .first_o      (ser_first),
     .active_o     (serial_active_o),
     .complete_o   (ser_complete),
+    .rdone_o      (ser_rdone),
     .rdata_o      (ser_rdata),
     .word_o       (ser_word),
     .err_o        (ser_err),
@@ -203,7 +205,9 @@ module od_stage_w
   always_comb begin
     w_o[0] = w_reg_q[0];
     w_o[1] = w_reg_q[1];
-    if (ser_valid && ser_complete && (w_reg_q[0].mem_rmask != 4'h0)) begin
+    // The load's completion does not depend on a grant, so the bus interface unit's grant
+    // never reaches the W results and the forwarding network.
+    if (ser_rdone) begin
       w_o[0].result = ser_rdata;
       w_o[0].mem_rdata = ser_word;
       w_o[0].fwr.z = (ser_rdata == '0);
