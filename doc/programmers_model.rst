@@ -292,7 +292,8 @@ instructions. "Status" gives the build step that adds the CSR.
    * - ``0x7C0``
      - ``SHSTAT``
      - M
-     - [3:0] DEPTH, [11:8] CAPACITY, [16] OVF, [23:20] SPILLED
+     - [3:0] DEPTH, [7:4] CAPACITY, [8] OVF, [9] REFILL, [10] HEXC, [15:12] XNEST,
+       [23:16] SPILLED
      - with the shadow stack
    * - ``0xB00`` ``0xB80``
      - ``mcycle`` ``mcycleh``
@@ -508,11 +509,65 @@ Trap entry and return
        ``MIE`` keeps its value, so a higher-priority source can preempt; ``MPP`` = mode;
        mode = M; level = the source's effective priority; both hardware loops are made
        inactive; pc = ``mtvec.BASE`` (direct) or ``mtvec.BASE + 4 * code`` (vectored).
-   * - MRET, ``mcause[31]`` = 0
-     - pc = ``mepc``; ``MIE`` = ``MPIE``; ``MPIE`` = 1; mode = ``MPP``; ``MPP`` = U. When
-       ``mcause`` = 24 (``EXC_SHADOW_OVERFLOW``), ``mepc``, ``mcause``, ``MPIE`` and ``MPP``
-       are then reloaded from ``SH_SAVE`` (shadow-stack page).
-   * - MRET, ``mcause[31]`` = 1
+   * - exception in an interrupt handler
+     - as an exception; before it, when the running level is not 0 and no handler trap
+       state is saved (``SAVED`` = 0), ``mepc``, ``mcause``, ``MPIE`` and ``MPP`` are
+       copied to ``SH_SAVE`` and ``SAVED`` = 1; with ``SAVED`` = 1 already, ``XNEST`` + 1
+       and no copy (nested exceptions as the privileged specification defines). No
+       interrupt is taken while ``SAVED`` = 1
+   * - MRET, ``SAVED`` = 1
+     - pc = ``mepc``; ``MIE`` = ``MPIE``; ``MPIE`` = 1; mode = ``MPP``; ``MPP`` = U. With
+       ``XNEST`` > 0: ``XNEST`` - 1. With ``XNEST`` = 0: ``mepc``, ``mcause``, ``MPIE`` and
+       ``MPP`` are then reloaded from ``SH_SAVE``, ``SAVED`` = 0 (the overflow and refill
+       exceptions use the same save)
+   * - MRET, ``SAVED`` = 0, running level 0
+     - pc = ``mepc``; ``MIE`` = ``MPIE``; ``MPIE`` = 1; mode = ``MPP``; ``MPP`` = U
+   * - MRET, ``SAVED`` = 0, running level > 0
      - as above, and the shadow stack pops the frame, restoring everything it saved; or,
        when an eligible source outranks the level being returned to, tail-chains into it
-       (interrupt-return details in the trap unit page).
+       (interrupt-return details in the trap unit page). ``mcause`` is not consulted: the
+       trap unit's state decides
+
+FP state
+========
+
+``mstatus.FS`` follows the privileged specification (section on the extension context
+status in ``mstatus``). The FP state is ``f0``..``f31`` and ``fcsr`` (``fflags``, ``frm``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Item
+     - Rule
+   * - encoding
+     - FS = 0 Off, 1 Initial, 2 Clean, 3 Dirty; ``SD`` (``mstatus[31]``, read-only) = 1
+       exactly when FS = 3. FS is written by CSR writes of ``mstatus`` with any of the four
+       values (no write is refused)
+   * - reset
+     - FS = 0 (Off); the start-up code writes Initial before the first FP instruction
+   * - FS = 0
+     - every F instruction (FLW, FSW, the FP arithmetic, conversion, move, compare and
+       classify instructions, C.FLW, C.FSW, C.FLWSP, C.FSWSP) raises the illegal-instruction
+       exception (``mtval`` = the instruction bits), and every CSR instruction on
+       ``fflags``, ``frm`` or ``fcsr`` is illegal, read or write. The check is made in D
+       with the FS of the issue cycle; a CSR write of ``mstatus`` refetches the instructions
+       after it, so the next instruction sees the new FS
+   * - Dirty
+     - FS becomes 3 at the end of the W cycle of every instruction that retires and writes
+       FP state: an FP register write (FLW, C.FLW, C.FLWSP, every FP instruction with an FP
+       destination, FMV.W.X, FCVT.S.W(U)), a non-zero flag accrual into ``fflags``, and a
+       CSR write of ``fflags``, ``frm`` or ``fcsr``. FSW, FP compares, FCLASS, FMV.X.W and
+       FCVT.W(U).S that raise no flag leave FS unchanged. An instruction that traps changes
+       nothing. A CSR write of ``mstatus`` in the same cycle sets FS to the written value
+   * - Initial, Clean
+     - behave as Dirty for execution; only software writes Clean
+   * - traps and the shadow stack
+     - an exception or an interrupt entry and MRET leave FS unchanged. The shadow-stack frame
+       holds no FP state: neither ``f`` registers nor ``fcsr`` nor FS. A handler that uses
+       FP instructions saves and restores the FP registers and ``fcsr`` it changes; it may
+       read FS to skip the save when FS is not 3 in the interrupted context, and restores
+       FS by writing ``mstatus`` before its MRET
+   * - status in this release
+     - the design keeps FS at 0 on reads and never makes F instructions illegal (FS is not
+       yet built): the rules above are the specification's

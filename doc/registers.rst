@@ -36,11 +36,14 @@ CSRs: base core
      - FS
      - RW
      - FP state: 0 Off (FP instructions and ``fflags``/``frm``/``fcsr`` illegal), 1 Initial,
-       2 Clean, 3 Dirty; any FP state change sets 3. With the FPU; reads 0 before.
+       2 Clean, 3 Dirty; reset 0; every retired write of FP state sets 3 (programmer's model,
+       FP state). Specified; the design reads 0 and does not yet check it.
    * - 17
      - MPRV
      - RW
-     - loads and stores use the privilege in MPP for PMP checks. With PMP; reads 0 before.
+     - loads and stores use the privilege in MPP for PMP checks (fetch keeps the current
+       mode); an MRET to U clears it; a write that changes the load and store privilege
+       refetches the next instruction
    * - 31
      - SD
      - RO
@@ -206,7 +209,12 @@ CSRs: DSP extension
      - RO / W
      - [3:0] DEPTH RO: frames held (reset 0); [7:4] CAPACITY RO: ``Cfg.shadow_depth``; [8]
        OVF RO: an overflow or refill exception is being handled (set when it is taken,
-       cleared by its MRET); [9] REFILL RO: it is a refill; [23:16] SPILLED RO: frames
+       cleared by its MRET); [9] REFILL RO: it is a refill; [10] HEXC RO: the running
+       handler's ``mepc``, ``mcause``, ``MPIE`` and ``MPP`` are held in ``SH_SAVE`` because a
+       synchronous exception other than the overflow and refill exceptions was taken in it
+       (set when it is taken, cleared by the matching MRET; no interrupt is taken
+       meanwhile); [15:12] XNEST RO: exceptions taken while OVF or HEXC is 1 whose MRET has
+       not executed (trap unit page, exceptions inside a handler); [23:16] SPILLED RO: frames
        dropped minus frames inserted (reset 0, stops at 255); write [31:30] = CMD: 1 DROP the
        oldest frame (SPILLED + 1; ignored at DEPTH = 0), 2 INSERT a zero frame below the
        oldest (SPILLED - 1; ignored at DEPTH = CAPACITY or SPILLED = 0), 0 and 3 nothing;

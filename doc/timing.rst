@@ -198,8 +198,11 @@ Instruction classes
      - 0
      - 
      - 
-     - alone; waits at W until an interrupt is pending (enabled or not); ``sleeping_o`` = 1
-       meanwhile
+     - alone; retires at W once an external interrupt is pending and enabled (``mip.MEIP``
+       and ``mie.MEIE``, whatever ``mstatus.MIE``); until then it is sent back to fetch from
+       W and returns to W every 6 cycles (3-cycle refetch and D, E1, E2), with
+       ``sleeping_o`` = 1 from the cycle after its first waiting W cycle; it wakes in at
+       most 6 cycles after the condition holds. Not measured
    * - LP.SETUP
      - 0
      - 
@@ -521,7 +524,23 @@ Entry latency: 6 cycles, the same in every pipeline state:
        ``irq_latency``; checked for function by the model)
    * - CSR or system instruction in W
      - 1 per such instruction
-     - the entry waits for the next W cycle (a CSR write may change ``mstatus`` or ``mie``)
+     - the entry waits for the next W cycle (a CSR write may change ``mstatus`` or ``mie``);
+       a WFI in W does not delay the entry
+   * - WFI waiting (sent back to fetch)
+     - up to 5
+     - the entry is taken when the WFI is back in W, so that ``mepc`` is the pc after it
+       (not measured)
+   * - exception handler of an exception taken in a handler (``SAVED`` = 1)
+     - software time
+     - no entry until its MRET (trap unit page, exceptions inside a handler); not covered
+       by the bound
+   * - instruction at ``mepc`` after a return not yet retired (forward progress)
+     - up to 34
+     - after an MRET that pops a frame, the instruction at ``mepc`` retires before the next
+       entry (trap unit page, forward progress): a divide at ``mepc`` (34 cycles) or an
+       FDIV.S/FSQRT.S (28 cycles) completes first, so the bound for a request arriving just
+       after a return is the 12 cycles plus up to 34 (not measured; ``irq_div_progress``
+       checks the function)
    * - first instruction of the previous entry not yet retired
      - up to 5
      - a request arriving during another entry waits until that handler's first instruction

@@ -9,11 +9,13 @@ entry and MRET), ``od_trap`` (interrupt entry, running level, tail-chaining, the
 refill exceptions and the shadow-stack CSRs) and ``od_shadow_stack``, all under ``od_commit``
 at W. The controller has the bus-error source, the handler table and the pending output;
 in ``od_top`` its ``bus_err_i`` is tied low (the bus interface unit's failed-write pulse is
-not connected yet), and the trap unit does not yet use ``irq_handler_o``,
-``irq_handler_en_o`` or ``irq_pending_o`` and gives the running level in its earlier 4-bit
-form (``od_top`` extends it, so a level-0 handler runs as if in thread mode until the trap
-unit gives the 5-bit level). Not in this release: the machine timer interrupt (``mip`` reads
-0) and WFI sleeping (WFI retires as a no-operation).
+not connected yet, because the trap unit takes 6-bit source numbers and the bus-error source
+is 64), and the trap unit does not yet use ``irq_handler_o`` or ``irq_handler_en_o`` and
+gives the running level in its earlier 4-bit form (``od_top`` extends it, so a level-0
+handler runs as if in thread mode until the trap unit gives the 5-bit level). Not in this
+release: the machine software and timer interrupts (``mip.MSIP`` and ``mip.MTIP`` read 0),
+the late re-vectoring of an entry under way, and the rules of the section "Decision timing"
+below, which are the specification's and not yet the design's (known issues).
 
 Function
 ========
@@ -223,9 +225,11 @@ Trap unit: interrupt entry
 
 The request is taken in a W cycle when all of these hold: ``irq_valid`` from the controller,
 ``mie.MEIE`` = 1, ``mstatus.MIE`` = 1 or the core in U mode, no exception, CSR, system
-(ECALL, EBREAK, MRET, WFI, FENCE, FENCE.I) or loop-unit instruction in W, no overflow or refill exception
-being handled (``SHSTAT.OVF`` = 0), the first instruction of the previous entry has retired
-(or retires in this cycle), and an instruction has retired since reset.
+(ECALL, EBREAK, MRET, FENCE, FENCE.I) or loop-unit instruction in W (a WFI in W does not
+prevent the entry: section "Sleep"), no handler trap state saved (``SAVED`` = 0: no
+overflow, refill or handler exception being handled, section "Exceptions inside a handler"),
+the first instruction of the previous entry has retired (or retires in this cycle), and an
+instruction has retired since reset.
 
 .. list-table::
    :header-rows: 1
@@ -277,12 +281,77 @@ controller presents only sources that beat it (and pass ``IC_CTRL.THRESH``), so 
 source preempts a running handler at its next boundary, and an equal or lower one waits for
 the return. The level and source of the preempted context are in its shadow-stack frame.
 
+Exceptions inside a handler
+===========================
+
+Whether an MRET is an interrupt return is decided by the trap unit's own state, never by
+``mcause`` (which software may write, and which an exception overwrites). The trap unit
+holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - State
+     - Meaning
+   * - running level
+     - 0 in thread code, the handler's effective priority (never 0) in an interrupt handler
+   * - ``SAVED``
+     - the trap state of the running interrupt handler (``mepc``, ``mcause``, ``MPIE``,
+       ``MPP``) is held in the trap unit's save register (``SH_SAVE``), because an exception
+       (including the overflow and refill exceptions) was taken in that handler; read as
+       ``SHSTAT.OVF`` (overflow or refill) or ``SHSTAT.HEXC`` (bit 10, any other exception)
+   * - ``XNEST``
+     - exceptions taken while ``SAVED`` = 1 whose MRET has not yet executed (0..15); read in
+       ``SHSTAT[15:12]``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event at W
+     - Action
+   * - synchronous exception, ``SAVED`` = 0, running level != 0
+     - before the exception writes ``mepc``, ``mcause``, ``MPIE`` and ``MPP``, their values
+       (the running handler's) are copied to ``SH_SAVE``; ``SAVED`` = ``HEXC`` = 1, ``XNEST`` = 0. Then
+       the privileged specification's exception entry (``mepc``, ``mcause``, ``mtval``,
+       ``MPIE`` = ``MIE``, ``MIE`` = 0, ``MPP`` = M, pc = ``mtvec.BASE``). The frame, the
+       running level and source, the loops, the flags and the accumulators are untouched
+   * - overflow or refill exception
+     - the same save, with ``SHSTAT.OVF`` = 1 (and ``REFILL`` for a refill); ``HEXC`` = 0
+   * - synchronous exception, ``SAVED`` = 1
+     - the privileged specification's entry only: ``mepc``, ``mcause``, ``mtval``, ``MPIE``,
+       ``MPP`` are overwritten (an exception handler that may itself trap saves them first,
+       as on any RISC-V hart); ``XNEST`` + 1. Past 15 the count stays at 15 and the behaviour
+       of the returns is the specification's limit: not defined
+   * - synchronous exception, running level 0
+     - the privileged specification's entry; no save (thread code)
+   * - MRET, ``SAVED`` = 1, ``XNEST`` > 0
+     - the privileged specification's MRET; ``XNEST`` - 1
+   * - MRET, ``SAVED`` = 1, ``XNEST`` = 0
+     - the privileged specification's MRET (pc = ``mepc``, ``MIE`` = ``MPIE``, mode =
+       ``MPP``), then ``mepc``, ``mcause``, ``MPIE`` and ``MPP`` reloaded from ``SH_SAVE``;
+       ``SAVED`` = ``OVF`` = ``HEXC`` = ``REFILL`` = 0. The handler continues with its own trap state
+   * - MRET, ``SAVED`` = 0, running level != 0
+     - interrupt return (next section)
+   * - MRET, ``SAVED`` = 0, running level 0
+     - the privileged specification's MRET
+
+While ``SAVED`` = 1 no interrupt is taken: the exception handler runs to its MRET as with
+``MIE`` = 0, and that time adds to the entry latency of a waiting source (software time,
+outside the bound of the timing chapter). An ECALL, EBREAK, misaligned access that software
+emulates or an access fault inside a handler at any nesting depth thus returns to the
+handler with its ``mepc``, ``mcause``, ``MPIE`` and ``MPP`` intact, and the handler's own
+MRET then pops its frame and lowers the level. An exception taken by the first instruction
+of a handler (an exception during the entry: a fetch fault or an illegal instruction at the
+vector) follows the same rule: the running level is already the handler's.
+
 Return, tail-chaining, refill
 =============================
 
-MRET at W with ``mcause[31]`` = 1 and no overflow exception being handled is an interrupt
-return. In its W cycle the trap unit gives the controller the level of the newest frame (the
-level being returned to) as ``cur_level_i``.
+MRET at W with the running level != 0 and ``SAVED`` = 0 is an interrupt return. In its
+W cycle the trap unit gives the controller the level of the newest frame (the level being
+returned to) as ``cur_level_i``.
 
 .. list-table::
    :header-rows: 1
@@ -309,13 +378,57 @@ level being returned to) as ``cur_level_i``.
    * - refill
      - the stack is empty and ``SHSTAT.SPILLED`` > 0: the MRET does not execute; it traps with
        ``EXC_SHADOW_OVERFLOW``, ``mtval`` = 1, ``mepc`` = the MRET (shadow-stack chapter)
-   * - return of the spill or refill handler
-     - MRET while ``SHSTAT.OVF`` = 1: MRET, then ``mepc``, ``mcause``, ``MPIE``, ``MPP`` are
-       reloaded from the values saved by the overflow exception; ``OVF`` = 0; no pop
+   * - return of the spill or refill handler, or of a handler exception
+     - MRET while ``SAVED`` = 1 and ``XNEST`` = 0: MRET, then ``mepc``, ``mcause``,
+       ``MPIE``, ``MPP`` are reloaded from ``SH_SAVE``; ``SAVED`` = ``OVF`` = 0; no pop
    * - exception return
-     - ``mcause[31]`` = 0: RISC-V MRET, no frame
+     - running level 0, or ``XNEST`` > 0: RISC-V MRET, no frame
 
 A source that becomes eligible after the MRET's W cycle enters normally after the return.
+
+Sleep
+=====
+
+WFI (M mode; illegal in U mode) waits at W while no external interrupt is both pending and
+enabled: it retires in the first W cycle with ``mip.MEIP`` = 1 and ``mie.MEIE`` = 1, whatever
+``mstatus.MIE``, the running level and ``IC_CTRL.THRESH`` hold (the privileged
+specification's wake-up condition). ``mip.MEIP`` is the controller's ``irq_pending_o``: an
+eligible source (pending, ``IE`` set, not active, effective priority > 0) with
+``IC_CTRL.EN`` = 1. A WFI that finds the condition false in W does not retire: it flushes
+the younger instructions and is fetched again (a flush to its own pc), so it is back in W
+every 6 cycles and nothing younger retires. ``od_commit`` drives ``sleeping_o`` from a flop
+(set by the first waiting W cycle, cleared when the WFI retires or a trap or entry is
+taken); ``od_core`` passes it to its ``sleeping_o``. While a sent-back WFI is on its way to
+W no entry is taken, so the entry follows the WFI. A WFI in W does not block an entry: when the request is
+taken in a cycle with WFI in W, WFI retires in that cycle and ``mepc`` = the pc after the
+WFI. With the wake-up condition met and the interrupt not taken (``MIE`` = 0 in M mode, a
+level at or below the running level or the threshold), WFI retires and execution continues
+after it. A debug halt stops the issue of the re-fetched WFI, as of any instruction. Until the
+controller's ``irq_pending_o`` is connected, ``od_core`` drives ``od_commit``'s
+``irq_pending_i`` with the request ``irq_valid_i``, which is also masked by the running level
+and the threshold: a source at or below either does not yet wake a WFI (known issue).
+
+Forward progress
+================
+
+A divide (DIV, DIVU, REM, REMU) or an FDIV.S or FSQRT.S cancelled by an entry is replayed
+after the return. So that it completes under any interrupt rate: after an MRET that pops a
+frame, no entry is taken until the instruction at ``mepc`` (the first instruction of the
+interrupted code) has retired or taken an exception; the entry may be taken in the cycle it
+retires, after it. A tail-chain does not pop and is not affected. The bound this adds to the
+entry latency (the longest instruction, a divide of 34 cycles) is in the timing chapter.
+
+Decision timing
+===============
+
+The interrupt decision adds no logic to the core's critical path: the compare of the
+controller's winner with the level of the newest frame (for the tail-chain of an MRET) is
+made and registered every cycle before the MRET reaches W, and the vector is formed by
+concatenation, ``{mtvec.BASE[31:9], code[6:0], 2'b00}``: in vectored mode ``mtvec.BASE``
+must be 512-byte aligned (``mtvec[8:2]`` are ignored for the interrupt vector; exceptions
+enter at ``mtvec.BASE`` as written). These rules are the specification's; the current design
+adds ``4 x code`` to ``mtvec.BASE``, which gives the same address for every 512-byte
+aligned table.
 
 Register access
 ===============
@@ -374,5 +487,10 @@ no save, preemption inside a handler's loop, tail-chaining, spill and refill of 
 words on sensor-hub), ``irq_overflow``
 (overflow, spill, refill, and overflow while morphing raises a pending source), ``irq_random``
 (level and edge sources driven by the interrupt agent on a fixed seed over a DSP workload),
-``irq_latency`` (exact entry and return cycles; ``make bench`` reports them). Level sources
+``irq_latency`` (exact entry and return cycles; ``make bench`` reports them), ``irq_wfi``
+(WFI with a source pending and masked by ``MIE`` = 0, and an entry that follows a WFI with
+``mepc`` after it), ``irq_exc_nested`` (ECALL and an emulated misaligned load in handlers at
+nesting depths 1 and 2, an exception by the first instruction of a handler; a known failure
+until the reference model follows "Exceptions inside a handler"), ``irq_div_progress`` (a
+divide and an FDIV.S under back-to-back entries, each retiring after at most two entries). Level sources
 are driven only by the agent (software cannot set them).

@@ -11,7 +11,8 @@ RISC-V physical memory protection as the RISC-V privileged architecture defines 
 "Physical Memory Protection"), in ``od_pmp`` (``rtl/pmp/``): ``Cfg.pmp_regions`` regions (8 in
 npu-control, 4 in sensor-hub; the unit accepts 0 to 16), granularity 4 bytes (G = 0), address
 modes OFF, TOR, NA4 and NAPOT, permissions R, W and X, and the lock bit L. It checks an
-instruction fetch line, a load and a store in the same cycle, under one privilege input.
+instruction fetch line, a load, the Y word of a dual X/Y load and a store in the same cycle,
+the fetch under ``priv_i`` and the data accesses under ``ls_priv_i``.
 The checks are combinational from registers and the address inputs: no pipeline stage is
 added; the core uses them in F2 (fetch) and E1 (load and store). All sizes come from
 ``Cfg``; the configuration check at elaboration rejects more than 16 regions.
@@ -124,9 +125,12 @@ Matching and permission
      - an unlocked deciding entry allows; a locked one needs the permission; no match:
        allowed
    * - MPRV
-     - not handled by the unit: ``priv_i`` applies to all three ports. Honouring
-       ``mstatus.MPRV`` for loads and stores needs a separate data privilege input (the
-       effective privilege, ``MPP`` when MPRV = 1), to be added with the core integration
+     - the load, Y-load and store checks use ``ls_priv_i``, the effective privilege of data
+       accesses (``mstatus.MPP`` when ``mstatus.MPRV`` = 1, else the current mode); the fetch
+       checks use ``priv_i``
+   * - Y word of a dual X/Y load
+     - ``ld2_addr_i``, a word (the LSU raises the misaligned exception first): R permission
+       under ``ls_priv_i``; ``ld2_fault_o``
    * - fetch line
      - the two 4-byte halves of the line are checked as separate accesses, one fault bit
        each. Regions are 4-byte granular, so each half is either wholly inside or wholly
@@ -156,7 +160,8 @@ region, with the masked base (one masked equality) and with ``pmpaddr(i)`` and
 priority select keeps the lowest-numbered match; the permission of each region for the
 check's kind and ``priv_i`` is formed from the registers in parallel; the fault is one AND-OR
 of the two. Depth: a 32-bit compare, a mode select, an 8-input (16 at most) priority prefix
-and an AND-OR. The four checks (two fetch halves, load, store) are independent copies.
+and an AND-OR. The five checks (two fetch halves, load, Y load, store) are independent
+copies.
 
 Assertions (with ``OD_ASSERT_ON``): the priority select is one-hot or zero and non-zero
 exactly when a region matches; every fault output is known; a locked entry's ``pmpcfg`` and
@@ -208,8 +213,11 @@ Integration in the core
    * - Item
      - Rule
    * - instance
-     - ``od_core`` holds ``od_pmp``; ``priv_i`` is the current privilege of the CSR file (the
-       core has no ``mstatus.MPRV``)
+     - ``od_core`` holds ``od_pmp``; ``priv_i`` is the current privilege of the CSR file,
+       ``ls_priv_i`` its load and store privilege (``od_commit`` ``ls_priv_o``: ``MPP`` when
+       ``mstatus.MPRV`` = 1). A write of ``mstatus`` that changes the load and store
+       privilege flushes and refetches the next instruction, like a PMP CSR write, so no
+       access checked in E1 under the old privilege executes; an MRET to U clears MPRV
    * - CSRs
      - through the CSR file at W, like the other CSRs (``csr_hit_o`` makes the address
        exist; from U mode every PMP CSR is illegal by the privilege rule); a write flushes
@@ -218,16 +226,21 @@ Integration in the core
    * - load and store
      - E1: ``ld_addr_i`` and ``st_addr_i`` are the LSU address of the slot-0 access with its
        size; a denied access is a load or store access fault with ``mtval`` the address,
-       after the misaligned check. The Y address of a dual X/Y load is not checked (the unit
-       has one load port)
+       after the misaligned check. The Y address of a dual X/Y load (``ld2_addr_i``, the AGU's
+       Y address) is checked too: a denied Y word is a load access fault with ``mtval`` the Y
+       address, after the X checks and the Y misaligned and range checks
    * - fetch
      - F2: ``if_addr_i`` is the line in F2 (from the ITCM, the loop buffer or AXI); the line
        is marked faulting when a half it presents is denied: half 0 when the fetch pc lies
        in it, half 1 when the line's last valid halfword does. The align unit marks every
        instruction of a faulting line, so when only half 1 is denied an instruction in an
        allowed half 0 of the same line faults too (a region boundary that is 4 mod 8 inside
-       code is not exact in this release); ``mtval`` is the pc of the instruction. A
-       faulting line is never filled into the loop buffer
+       code is not exact); ``mtval`` is the pc of the instruction. A faulting line is never
+       filled into the loop buffer. Fetch granularity, the specification's: X permission is
+       exact for regions whose code boundaries are 8-byte aligned; at a boundary that is 4 mod
+       8, the instructions of the allowed half of the line that holds the boundary fault too
+       (deterministically, every time they are fetched). Code regions for user mode are
+       therefore placed on 8-byte boundaries
 
 Top-level test ``pmp`` (both configurations, against the reference model's PMP, written from
 the privileged architecture): WARL rules, user mode under NA4, NAPOT and TOR entries (allowed
@@ -235,6 +248,12 @@ and denied loads and stores, priority of a lower-numbered entry, no match for a 
 a fetch), machine mode with unlocked and locked entries, lock rules for ``pmpcfg``,
 ``pmpaddr`` and the ``pmpaddr`` below a locked TOR entry. The user-mode test opens the whole
 address space with entry 0 (NAPOT), since user mode with no matching entry now faults.
+``pmp_plxy_user``: a user-mode dual X/Y load whose Y word is in a machine-only region faults
+with ``mtval`` the Y address and changes nothing; an allowed Y word loads. ``mprv``: loads
+and stores under ``MPRV`` = 1 with ``MPP`` = U checked as user accesses right after the
+``mstatus`` write, ``MPP`` = M, and MPRV cleared by an MRET to U (a known failure until the
+reference model applies MPRV). The unit testbench drives ``ls_priv_i`` independently of
+``priv_i`` and checks ``ld2_fault_o`` against its model.
 
 Configuration
 =============

@@ -17,8 +17,11 @@ interrupted context (``mepc``, ``mcause``, ``MPIE``, ``MPP``, running level and 
 loop registers, the branch file (static flags, Z, N, V and DSPSTAT.SV) and the four
 accumulators. A handler may change all of them without saving; the interrupt return restores
 them. Depth ``Cfg.shadow_depth`` (4 in npu-control, 2 in sensor-hub); deeper nesting is
-spilled to memory by software. Integer and FP registers, pointer registers and ``fcsr`` are
-not saved (a handler that uses them saves them).
+spilled to memory by software. Integer and FP registers, pointer registers, ``fcsr`` and
+``mstatus.FS`` are not saved: the frame holds no FP state (a handler that uses them saves
+them; programmer's model, FP state). A synchronous exception inside a handler does not use
+the stack: the trap unit keeps the handler's trap state in ``SH_SAVE`` (trap unit page,
+exceptions inside a handler).
 
 Frame
 =====
@@ -86,20 +89,23 @@ Operation
      - an entry at DEPTH = CAPACITY raises ``EXC_SHADOW_OVERFLOW`` (``mtval`` = 0) instead of
        pushing; the interrupt stays pending. Before the exception writes ``mepc``,
        ``mcause``, ``MPIE`` and ``MPP``, their live values (the running handler's) are saved
-       in the trap unit; ``SHSTAT.OVF`` = 1, ``REFILL`` = 0
+       in the trap unit (``SH_SAVE``); ``SAVED`` = ``OVF`` = 1 (``HEXC`` = 0), ``REFILL`` = 0
    * - refill
      - an interrupt-return MRET at DEPTH = 0 with ``SPILLED`` > 0 traps with
        ``EXC_SHADOW_OVERFLOW`` (``mtval`` = 1, ``mepc`` = the MRET) with the same save;
        ``OVF`` = 1, ``REFILL`` = 1
-   * - MRET with ``OVF`` = 1
-     - the return of the spill or refill handler: RISC-V MRET, then the saved ``mepc``,
-       ``mcause``, ``MPIE``, ``MPP`` are reloaded; ``OVF`` = ``REFILL`` = 0; no pop
+   * - MRET with ``SAVED`` = 1 and ``XNEST`` = 0
+     - the return of the spill or refill handler (or of an exception taken in a handler):
+       RISC-V MRET, then the saved ``mepc``, ``mcause``, ``MPIE``, ``MPP`` are reloaded;
+       ``SAVED`` = ``OVF`` = ``REFILL`` = 0; no pop
 
 Software spill and refill
 =========================
 
-Both run in the exception handler (``mtvec.BASE``, ``MIE`` = 0) for ``mcause`` = 24; the
-handler must not enable interrupts nor take another exception before its MRET.
+Both run in the exception handler (``mtvec.BASE``, ``MIE`` = 0) for ``mcause`` = 24; no
+interrupt is taken before its MRET (``SAVED`` = 1), and an exception it takes follows the
+privileged specification (``XNEST`` + 1: it overwrites ``mepc``, which the spill handler
+must then have saved).
 
 .. list-table::
    :header-rows: 1

@@ -14,6 +14,8 @@
 // holds no exception, CSR or system instruction; it flushes like a trap. An MRET of an
 // interrupt handler pops the shadow stack or tail-chains; one that finds every frame spilled
 // traps with EXC_SHADOW_OVERFLOW (mtval 1). entry_o reports an entry for the retirement port.
+// WFI retires when an external interrupt is pending and enabled (irq_pending_i, mie.MEIE);
+// until then it is re-fetched from W (flush to its own pc) and sleeping_o is 1.
 module od_commit
   import od_pkg::*;
   import od_core_pkg::*;
@@ -54,6 +56,7 @@ module od_commit
   // CSR file
   output logic [31:0]          csr_rdata_o,
   output od_priv_e             priv_o,
+  output od_priv_e             ls_priv_o,      // privilege of loads and stores (MPRV)
   input  logic [31:0]          dspstat_i,
   input  logic [31:0]          dspflags_i,
   output logic                 dspstat_we_o,
@@ -70,6 +73,7 @@ module od_commit
   input  logic                  irq_valid_i,
   input  logic [5:0]            irq_id_i,
   input  logic [IRQ_PRIO_W-1:0] irq_level_i,
+  input  logic                  irq_pending_i,  // mip.MEIP: an eligible source, any level
   output logic [IRQ_PRIO_W-1:0] irq_cur_level_o,
   output logic                  irq_ack_o,
   output logic [5:0]            irq_ack_id_o,
@@ -82,6 +86,8 @@ module od_commit
   output logic                  lp_clear_o,
   // events of the event counters
   input  logic [HPM_NUM_EVENTS-1:0] hpm_event_i,
+  // a WFI waits for an interrupt (registered)
+  output logic                  sleeping_o,
   // interrupt entry, for the retirement port
   output logic                  entry_o,
   output logic [31:0]           entry_cause_o,
@@ -130,6 +136,11 @@ module od_commit
           w_cause[0] = EXC_BREAKPOINT;
           w_tval[0] = '0;
         end
+        SYS_WFI: begin
+          w_exc[0] = (priv != PRIV_M);
+          w_cause[0] = EXC_ILLEGAL;
+          w_tval[0] = w_i[0].insn;
+        end
         SYS_MRET: begin
           // An interrupt return with every frame spilled traps to the refill handler.
           w_exc[0] = (priv != PRIV_M) || refill;
@@ -150,9 +161,17 @@ module od_commit
   // retire nor trap; everything younger than them is squashed (only pipe 0 holds either).
   logic [NUM_SLOTS-1:0] stop;
   logic                 replay;
+  logic                 meie;
+  logic                 wfi;        // a WFI is in W and may retire
+  logic                 wfi_sleep;  // ... but no interrupt is pending and enabled
+  logic                 wfi_wait_q; // a WFI was sent back to fetch and has not retired
 
+  // WFI issues alone, so it is the only instruction of its W pair.
+  assign wfi = w_valid_i[0] && !w_exc[0] && (w_i[0].unit == UNIT_SYS) &&
+               (w_i[0].sys_op == SYS_WFI);
+  assign wfi_sleep = wfi && !(irq_pending_i && meie);
   assign replay = w_valid_i[0] && w_i[0].replay && !w_exc[0];
-  assign stop[0] = w_valid_i[0] && !w_exc[0] && (w_i[0].replay || w_hold_i);
+  assign stop[0] = w_valid_i[0] && !w_exc[0] && (w_i[0].replay || w_hold_i || wfi_sleep);
   assign stop[1] = 1'b0;
 
   assign wo = w_p1_older_i;
@@ -178,6 +197,8 @@ module od_commit
   // Interrupts and the shadow stack
   // ------------------------------------------------------------------------------------------
   logic                  refill_trap;
+  logic                  mret_w;
+  logic                  ls_priv_change;  // an mstatus write changes the load privilege
   logic                  boundary_ok;
   logic                  retire_any;
   logic [31:0]           w_next_pc;
@@ -195,7 +216,6 @@ module od_commit
   logic                  mstatus_mie;
   logic                  mpie;
   od_priv_e              mpp;
-  logic                  meie;
   logic [31:0]           mcause;
   logic [31:0]           shstat;
   logic [31:0]           shwsel;
@@ -209,13 +229,19 @@ module od_commit
   logic [31:0]           csr_tval;
   logic [31:0]           csr_epc;
 
+  // An MRET in W, from the W registers only: it selects the level the controller compares
+  // with, so it must not depend on the retirement, which depends on the request.
+  assign mret_w = w_valid_i[0] && !w_i[0].exc && (w_i[0].unit == UNIT_SYS) &&
+                  (w_i[0].sys_op == SYS_MRET);
   assign refill_trap = trap && trapped[0] && (w_i[0].unit == UNIT_SYS) &&
                        (w_i[0].sys_op == SYS_MRET) && (priv == PRIV_M);
   // CSR, system and loop-unit instructions change the state the entry depends on, or
-  // redirect: the entry waits for the next cycle.
+  // redirect: the entry waits for the next cycle. A WFI that retires does not: the entry
+  // follows it (mepc = the pc after it).
   // A held or replaying access, too: an issued access completes before any entry.
   assign boundary_ok = !trap && (stop == '0) &&
-                       !(w_valid_i[0] && (w_i[0].unit inside {UNIT_CSR, UNIT_SYS, UNIT_LOOP}));
+                       !(w_valid_i[0] && !wfi &&
+                         (w_i[0].unit inside {UNIT_CSR, UNIT_SYS, UNIT_LOOP}));
   assign retire_any = retire[0] || retire[1];
   assign w_next_pc = retire[wy] ? w_i[wy].next_pc : w_i[wo].next_pc;
 
@@ -243,7 +269,10 @@ module od_commit
     .retire_any_i       (retire_any),
     .w_next_pc_i        (w_next_pc),
     .mret_i             (mret),
+    .mret_w_i           (mret_w),
     .refill_trap_i      (refill_trap),
+    .exc_take_i         (trap),
+    .wfi_wait_i         (wfi_wait_q && !wfi),
     .flush_i            (flush_o || lp_flush_i),
     .flush_pc_i         (lp_flush_i ? lp_flush_pc_i : flush_pc_o),
     .irq_take_o         (irq_take),
@@ -282,10 +311,23 @@ module od_commit
   assign csr_tval = trap ? w_tval[trap_pipe] : 32'h0;
   assign csr_epc = trap ? w_i[trap_pipe].pc : irq_epc;
 
-  assign flush_o = trap || mret || fence_i || pmp_we_o || irq_take || irq_ovf || replay ||
-                   w_hold_first_i || (w_serial_done_i && retire[0]);
+  assign flush_o = trap || mret || fence_i || pmp_we_o || ls_priv_change || irq_take ||
+                   irq_ovf || replay || wfi_sleep || w_hold_first_i || (w_serial_done_i && retire[0]);
   assign flush_pc_o = (csr_trap || tail) ? trap_pc :
-                      (mret ? mepc : (replay ? w_i[0].pc : w_i[0].next_pc));
+                      (mret ? mepc : ((replay || wfi_sleep) ? w_i[0].pc : w_i[0].next_pc));
+
+  // The waiting WFI is back in W within the refetch time; until then no entry is taken, so
+  // that mepc is the pc after the WFI, as the privileged architecture defines.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wfi_wait_q <= 1'b0;
+    end else if (wfi_sleep) begin
+      wfi_wait_q <= 1'b1;
+    end else if (retire[0] || retire[1] || trap || irq_take || irq_ovf) begin
+      wfi_wait_q <= 1'b0;
+    end
+  end
+  assign sleeping_o = wfi_wait_q;
   assign fence_i_o = fence_i;
   assign replay_o = replay && !csr_trap;
 
@@ -322,6 +364,8 @@ module od_commit
     .trap_pc_o     (trap_pc),
     .mepc_o        (mepc),
     .priv_o        (priv),
+    .ls_priv_o     (ls_priv_o),
+    .ls_priv_change_o (ls_priv_change),
     .mstatus_mie_o (mstatus_mie),
     .mpie_o        (mpie),
     .mpp_o         (mpp),

@@ -13,8 +13,8 @@
 // stall at distance 1; MAC to MAC on one accumulator: none; CSR read and FPU results: two. A
 // mispredict in E1 redirects the front end in the same cycle, a flush from W likewise; the
 // front end registers the redirect. Handshakes: the DTCM claims and the E1 stall come from
-// flops; accesses outside the TCMs wait at W for the bus. WFI retires as a no-operation
-// (sleeping_o stays 0).
+// flops; accesses outside the TCMs wait at W for the bus. WFI waits for an interrupt in
+// od_commit, which drives sleeping_o.
 module od_core
   import od_pkg::*;
   import od_core_pkg::*;
@@ -188,6 +188,9 @@ module od_core
   // PMP
   logic                 pmp_ld_fault;
   logic                 pmp_st_fault;
+  logic                 pmp_ld2_fault;
+  logic [31:0]          mem_addr_y;
+  od_priv_e             ls_priv;
   logic                 pmp_csr_hit;
   logic [31:0]          pmp_csr_rdata;
   logic                 pmp_csr_we;
@@ -357,6 +360,8 @@ module od_core
     .e2_o             (mem_e2),
     // PMP
     .pmp_ld_fault_i   (pmp_ld_fault),
+    .pmp_ld2_fault_i  (pmp_ld2_fault),
+    .e1_addr_y_o      (mem_addr_y),
     .pmp_st_fault_i   (pmp_st_fault),
     // W
     .w_retire_i       (retire[0]),
@@ -448,6 +453,8 @@ module od_core
     .dsp_wdata_o        (dsp_wdata),
     .frm_o              (frm),
     .priv_o             (priv),
+    .ls_priv_o          (ls_priv),
+    .sleeping_o         (sleeping_o),
     // shadow-stack save and restore
     .lp_arch_i          (lp_arch),
     .flags_saved_i      (flags_saved),
@@ -581,6 +588,9 @@ module od_core
     .csr_rdata_o (pmp_csr_rdata),
     .csr_hit_o   (pmp_csr_hit),
     .priv_i      (priv),
+    .ls_priv_i   (ls_priv),
+    .ld2_addr_i  (mem_addr_y),
+    .ld2_fault_o (pmp_ld2_fault),
     // fetch line
     .if_addr_i   (pmp_if_addr_i),
     .if_fault_o  (pmp_if_fault_o),
@@ -648,7 +658,6 @@ module od_core
     .gpr_wdata_o   (dbg_gpr_wdata)
   );
 
-  assign sleeping_o = 1'b0;
 
   // ------------------------------------------------------------------------------------------
   // Assertions

@@ -11,6 +11,8 @@
 // preemption); mret_load_i makes an mret then load mepc, mcause, MPIE and MPP (shadow-stack
 // pop or the return of a spill handler); tail_i (an mret that tail-chains) only sets mcause
 // and MIE = MPIE. SHSTAT, SHWSEL and SHWDATA are held by the trap unit (sh*_i, sh*_we_o).
+// ls_priv_o is the privilege of loads and stores (MPP when mstatus.MPRV is set); a write of
+// mstatus that changes it raises ls_priv_change_o, for a refetch of the younger accesses.
 // mcycle counts every cycle; minstret counts the instructions retired by both slots; both
 // stop while their mcountinhibit bit is set. The event counters, their selects and
 // mcountinhibit are held by od_hpm, instanced here.
@@ -53,6 +55,8 @@ module od_csr
   output logic [31:0]   trap_pc_o,
   output logic [31:0]   mepc_o,
   output od_priv_e      priv_o,
+  output od_priv_e      ls_priv_o,
+  output logic          ls_priv_change_o,
   // state for the trap unit
   output logic          mstatus_mie_o,
   output logic          mpie_o,
@@ -101,6 +105,7 @@ module od_csr
   localparam int unsigned MstatusMpie = 7;
   localparam int unsigned MstatusMppLo = 11;
   localparam int unsigned MstatusMppHi = 12;
+  localparam int unsigned MstatusMprv = 17;
   // mie bits that exist: software, timer, external and the platform interrupts 16..31
   localparam logic [31:0] MieMask = 32'hFFFF_0888;
   localparam int unsigned MieMeie = 11;
@@ -121,6 +126,8 @@ module od_csr
   logic        mpie_d;
   od_priv_e    mpp_q;
   od_priv_e    mpp_d;
+  logic        mprv_q;
+  logic        mprv_d;
   logic [31:0] mie_q;
   logic [31:0] mie_d;
   logic [31:0] mtvec_q;
@@ -159,7 +166,7 @@ module od_csr
   logic [31:0] mstatus_value;
 
   assign mstatus_value = (32'(mie_bit_q) << MstatusMie) | (32'(mpie_q) << MstatusMpie) |
-                         (32'(mpp_q) << MstatusMppLo);
+                         (32'(mpp_q) << MstatusMppLo) | (32'(mprv_q) << MstatusMprv);
 
   always_comb begin
     exists = 1'b1;
@@ -251,6 +258,7 @@ module od_csr
     mie_bit_d = mie_bit_q;
     mpie_d = mpie_q;
     mpp_d = mpp_q;
+    mprv_d = mprv_q;
     mepc_d = mepc_q;
     mcause_d = mcause_q;
     mtval_d = mtval_q;
@@ -272,6 +280,10 @@ module od_csr
       mie_bit_d = mpie_q;
       mpie_d = 1'b1;
       mpp_d = PRIV_U;
+      // an MRET to a mode below M clears MPRV (privileged architecture, mstatus)
+      if (mpp_q != PRIV_M) begin
+        mprv_d = 1'b0;
+      end
       if (mret_load_i) begin
         mepc_d = mret_mepc_i & ~32'h1;
         mcause_d = mret_mcause_i;
@@ -282,6 +294,7 @@ module od_csr
       if (wr_hit(CSR_MSTATUS)) begin
         mie_bit_d = wr_value[MstatusMie];
         mpie_d = wr_value[MstatusMpie];
+        mprv_d = wr_value[MstatusMprv];
         // WARL: only M and U exist; another encoding leaves the field unchanged.
         if (wr_value[MstatusMppHi:MstatusMppLo] == PRIV_M) begin
           mpp_d = PRIV_M;
@@ -376,6 +389,7 @@ module od_csr
       mie_bit_q <= 1'b0;
       mpie_q <= 1'b0;
       mpp_q <= PRIV_M;
+      mprv_q <= 1'b0;
       mie_q <= '0;
       mtvec_q <= '0;
       mscratch_q <= '0;
@@ -392,6 +406,7 @@ module od_csr
       mie_bit_q <= mie_bit_d;
       mpie_q <= mpie_d;
       mpp_q <= mpp_d;
+      mprv_q <= mprv_d;
       mie_q <= mie_d;
       mtvec_q <= mtvec_d;
       mscratch_q <= mscratch_d;
@@ -415,6 +430,9 @@ module od_csr
                      {mtvec_q[31:2], 2'b00};
   assign mepc_o = mepc_q;
   assign priv_o = priv_q;
+  assign ls_priv_o = mprv_q ? mpp_q : priv_q;
+  // Loads and stores behind the mstatus write were checked under the old privilege in E1.
+  assign ls_priv_change_o = wr_hit(CSR_MSTATUS) && ((mprv_d ? mpp_d : priv_d) != ls_priv_o);
   assign frm_o = frm_q;
   assign mstatus_mie_o = mie_bit_q;
   assign mpie_o = mpie_q;

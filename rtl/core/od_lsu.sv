@@ -78,7 +78,9 @@ module od_lsu
   input  logic [Banks-1:0] yrefuse_i,
   // PMP checks of this cycle's address (combinational from e1_addr_o and the size)
   input  logic             pmp_ld_fault_i,
-  input  logic             pmp_st_fault_i
+  input  logic             pmp_st_fault_i,
+  // PMP check of the Y address of a dual X/Y load (e1_addr_y_i)
+  input  logic             pmp_ld2_fault_i
 );
 
   localparam int unsigned PeriphBytes = 64 * 1024;
@@ -158,7 +160,7 @@ module od_lsu
       e1_exc_o = e1_valid_i;
       e1_cause_o = EXC_LOAD_MISALIGNED;
       e1_tval_o = e1_addr_y_i;
-    end else if (e1_dual_i && !y_in_y) begin
+    end else if (e1_dual_i && (!y_in_y || pmp_ld2_fault_i)) begin
       e1_exc_o = e1_valid_i;
       e1_cause_o = EXC_LOAD_ACCESS;
       e1_tval_o = e1_addr_y_i;

@@ -41,6 +41,8 @@ module od_mem_pipe
   // PMP checks of the E1 address
   input  logic        pmp_ld_fault_i,
   input  logic        pmp_st_fault_i,
+  input  logic        pmp_ld2_fault_i,   // PMP check of the Y address of a dual load
+  output logic [31:0] e1_addr_y_o,       // the Y address, for that check
   // W: commit of the pipe-0 instruction and of a store
   input  logic        w_retire_i,
   input  logic        w_commit_i,
@@ -66,6 +68,8 @@ module od_mem_pipe
   logic [31:0] agu_addr_x;
   logic [31:0] agu_addr_x_early;
   logic [31:0] agu_addr_y;
+
+  assign e1_addr_y_o = agu_addr_y;
 
   assign e1_adv = !e1_stall_i;
   assign e1_valid_o = e1_en_i && (e1_dec_i.unit == UNIT_LSU);
@@ -147,7 +151,8 @@ module od_mem_pipe
     .yclaim_o         (ydtcm_claim_o),
     .yrefuse_i        (ydtcm_refuse_i),
     .pmp_ld_fault_i   (pmp_ld_fault_i),
-    .pmp_st_fault_i   (pmp_st_fault_i)
+    .pmp_st_fault_i   (pmp_st_fault_i),
+    .pmp_ld2_fault_i  (pmp_ld2_fault_i)
   );
 
   // ------------------------------------------------------------------------------------------

@@ -82,6 +82,8 @@ module od_stage_w
   output logic [31:0]          dsp_wdata_o,
   output logic [2:0]           frm_o,
   output od_priv_e             priv_o,
+  output od_priv_e             ls_priv_o,      // privilege of loads and stores (MPRV)
+  output logic                 sleeping_o,     // WFI waits for an interrupt
   // state saved by the shadow stack on interrupt entry, and its restore
   input  od_hwloop_pkg::od_lp_set_t lp_arch_i,
   input  logic [NUM_SFLAGS+3:0] flags_saved_i,
@@ -309,6 +311,7 @@ module od_stage_w
     .mepc_o             (mepc),
     .csr_rdata_o        (csr_rdata),
     .priv_o             (priv_o),
+    .ls_priv_o          (ls_priv_o),
     .dspstat_i          (dspstat_i),
     .dspflags_i         (dspflags_i),
     .dspstat_we_o       (dspstat_we_o),
@@ -322,6 +325,7 @@ module od_stage_w
     .irq_valid_i        (irq_valid_i && !irq_mask_i),
     .irq_id_i           (irq_id_i),
     .irq_level_i        (irq_level_i),
+    .irq_pending_i      (irq_valid_i && !irq_mask_i),
     .irq_cur_level_o    (irq_cur_level_o),
     .irq_ack_o          (irq_ack_o),
     .irq_ack_id_o       (irq_ack_id_o),
@@ -332,6 +336,7 @@ module od_stage_w
     .dsp_restore_data_o (dsp_restore_data_o),
     .lp_clear_o         (lp_clear_o),
     .hpm_event_i        (hpm_event_i),
+    .sleeping_o         (sleeping_o),
     .entry_o            (entry),
     .entry_cause_o      (entry_cause),
     .entry_level_o      (entry_level)

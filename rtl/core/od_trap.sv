@@ -13,8 +13,11 @@
 // (tail_o: no pop, the frame's flags and accumulators restored, new mcause and level), else
 // the frame is popped (pop_o: all of its DSP part restored, loops included). An entry and a
 // tail-chain make both hardware loops inactive (lp_clear_o). With every frame spilled,
-// refill_o makes that MRET trap (cause 24, mtval 1).
-// All outputs are combinational from the registers and the W stage; updates at the end of t.
+// refill_o makes that MRET trap (cause 24, mtval 1). An MRET is an interrupt return when the
+// running level is raised and no handler trap state is saved; a synchronous exception
+// (exc_take_i) in a handler saves the handler's mepc, mcause, MPIE and MPP (saved_q) and the
+// MRET that matches it (xnest_q counts the exceptions nested above it) reloads them.
+// Outputs are combinational from the registers and the W stage; updates at the end of t.
 module od_trap
   import od_pkg::*;
   import od_core_pkg::*;
@@ -48,7 +51,10 @@ module od_trap
   input  logic                  retire_any_i,
   input  logic [31:0]           w_next_pc_i,    // next pc of the youngest retiring instruction
   input  logic                  mret_i,         // an MRET retires
+  input  logic                  mret_w_i,       // an MRET is in W (from the W registers only)
   input  logic                  refill_trap_i,  // the MRET traps for a refill (refill_o)
+  input  logic                  exc_take_i,     // a synchronous exception is taken at W
+  input  logic                  wfi_wait_i,     // a WFI waits for its wake-up: no entry
   input  logic                  flush_i,        // flush from W this cycle, to flush_pc_i
   input  logic [31:0]           flush_pc_i,
   // decisions of this cycle
@@ -95,7 +101,10 @@ module od_trap
   logic [31:0]           arch_pc_q;    // next pc after the last retired instruction
   logic                  started_q;    // an instruction has retired since reset
   logic                  wait_q;       // entered; the handler's first instruction not retired
+  logic                  resume_q;     // popped; the instruction at mepc not yet retired
   logic                  ovf_q;        // an overflow or refill exception is being handled
+  logic                  saved_q;      // the running handler's trap state is in save_*_q
+  logic [3:0]            xnest_q;      // exceptions above the saved one, MRET not yet done
   logic                  refill_q;
   logic [7:0]            spilled_q;
   logic [4:0]            wsel_q;
@@ -156,8 +165,11 @@ module od_trap
   logic take;
 
   assign irq_enabled = irq_valid_i && meie_i && (mstatus_mie_i || (priv_i == PRIV_U));
-  assign take = irq_enabled && boundary_ok_i && started_q && !ovf_q &&
-                (!wait_q || retire_any_i);
+  // While a handler's trap state is saved, its exception handler runs to its MRET with no
+  // entry; a WFI that waits is re-fetched and takes the entry when it is back in W. After a
+  // pop, the interrupted instruction retires first, so a cancelled divide makes progress.
+  assign take = irq_enabled && boundary_ok_i && started_q && !saved_q && !wfi_wait_i &&
+                (!(wait_q || resume_q) || retire_any_i);
   assign irq_take_o = take && !full;
   assign irq_ovf_o = take && full;
   assign irq_cause_o = IRQ_EXT_BASE + 7'(irq_id_i);
@@ -167,21 +179,30 @@ module od_trap
   // Interrupt return: tail-chain, pop, refill; return of a spill or refill handler
   // ------------------------------------------------------------------------------------------
   logic irq_ret;
+  logic in_handler;
   logic tail_enabled;
+  logic saved_ret;     // the MRET returns from the exception that saved the trap state
+  logic save;          // the trap of this cycle saves the running handler's trap state
 
-  assign irq_ret = mret_i && mcause_i[31] && !ovf_q;
-  // The controller compares against the level being returned to in the MRET's W cycle.
-  assign cur_level_o = (irq_ret && !empty) ? top_trap.level : level_q;
+  // The trap unit's own state, never mcause, tells an interrupt return from an exception
+  // return: mcause is overwritten by every exception and may be written by software.
+  assign in_handler = (level_q != '0) && !saved_q;
+  assign irq_ret = mret_i && in_handler;
+  assign saved_ret = mret_i && saved_q && (xnest_q == '0);
+  assign save = !saved_q && (irq_ovf_o || refill_trap_i || (exc_take_i && (level_q != '0)));
+  // The controller compares against the level being returned to in the MRET's W cycle. The
+  // W registers alone select it (not the retirement, which depends on the request).
+  assign cur_level_o = (mret_w_i && in_handler && !empty) ? top_trap.level : level_q;
   assign tail_enabled = irq_valid_i && meie_i && (mpie_i || (mpp_i == PRIV_U));
   assign tail_o = irq_ret && !empty && tail_enabled;
   assign pop_o = irq_ret && !empty && !tail_enabled;
-  assign refill_o = mcause_i[31] && !ovf_q && empty && (spilled_q != '0);
+  assign refill_o = in_handler && empty && (spilled_q != '0);
 
-  assign mret_load_o = (mret_i && ovf_q) || pop_o;
-  assign mret_mepc_o = ovf_q ? save_mepc_q : top_trap.mepc;
-  assign mret_mcause_o = ovf_q ? save_mcause_q : top_trap.mcause;
-  assign mret_mpie_o = ovf_q ? save_mpie_q : top_trap.mpie;
-  assign mret_mpp_o = ovf_q ? save_mpp_q : (top_trap.mpp_m ? PRIV_M : PRIV_U);
+  assign mret_load_o = saved_ret || pop_o;
+  assign mret_mepc_o = saved_q ? save_mepc_q : top_trap.mepc;
+  assign mret_mcause_o = saved_q ? save_mcause_q : top_trap.mcause;
+  assign mret_mpie_o = saved_q ? save_mpie_q : top_trap.mpie;
+  assign mret_mpp_o = saved_q ? save_mpp_q : (top_trap.mpp_m ? PRIV_M : PRIV_U);
 
   // A tail-chained handler starts from the state of the interrupted context, as if it had
   // interrupted it directly; the frame stays.
@@ -213,6 +234,9 @@ module od_trap
     shstat_o[7:4] = 4'(Cfg.shadow_depth);
     shstat_o[8] = ovf_q;
     shstat_o[9] = refill_q;
+    // HEXC: saved by an exception other than the overflow and refill exceptions
+    shstat_o[10] = saved_q && !ovf_q;
+    shstat_o[15:12] = xnest_q;
     shstat_o[23:16] = spilled_q;
   end
   assign shwsel_o = 32'(wsel_q);
@@ -227,7 +251,10 @@ module od_trap
       id_q <= '0;
       started_q <= 1'b0;
       wait_q <= 1'b0;
+      resume_q <= 1'b0;
       ovf_q <= 1'b0;
+      saved_q <= 1'b0;
+      xnest_q <= '0;
       refill_q <= 1'b0;
       spilled_q <= '0;
       wsel_q <= '0;
@@ -240,6 +267,13 @@ module od_trap
       end else if (retire_any_i) begin
         wait_q <= 1'b0;
       end
+      // Forward progress: the instruction at mepc retires (a replayed divide completes)
+      // before the next entry; the popping MRET itself retires in the cycle of the pop.
+      if (pop_o) begin
+        resume_q <= 1'b1;
+      end else if (retire_any_i || exc_take_i) begin
+        resume_q <= 1'b0;
+      end
       if (irq_take_o || tail_o) begin
         level_q <= irq_level_i;
         id_q <= irq_id_i;
@@ -247,12 +281,20 @@ module od_trap
         level_q <= top_trap.level;
         id_q <= top_trap.id;
       end
-      if (irq_ovf_o || refill_trap_i) begin
-        ovf_q <= 1'b1;
+      if (save) begin
+        saved_q <= 1'b1;
+        xnest_q <= '0;
+        ovf_q <= irq_ovf_o || refill_trap_i;
         refill_q <= refill_trap_i;
-      end else if (mret_i && ovf_q) begin
+      end else if (saved_ret) begin
+        saved_q <= 1'b0;
         ovf_q <= 1'b0;
         refill_q <= 1'b0;
+      end else if (saved_q && exc_take_i && (xnest_q != '1)) begin
+        // nested exceptions behave as the privileged architecture defines: no save
+        xnest_q <= xnest_q + 4'd1;
+      end else if (saved_q && mret_i && (xnest_q != '0)) begin
+        xnest_q <= xnest_q - 4'd1;
       end
       if (drop && !empty && (spilled_q != '1)) begin
         spilled_q <= spilled_q + 8'd1;
@@ -265,9 +307,9 @@ module od_trap
     end
   end
 
-  // Trap state of the running handler, saved when the overflow or refill exception is taken.
+  // Trap state of the running handler, saved when an exception is taken in it.
   always_ff @(posedge clk_i) begin
-    if (irq_ovf_o || refill_trap_i) begin
+    if (save) begin
       save_mepc_q <= mepc_i;
       save_mcause_q <= mcause_i;
       save_mpie_q <= mpie_i;
@@ -302,6 +344,11 @@ module od_trap
   // A running handler has a non-zero level.
   a_level_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!$isunknown({level_q, ovf_q})));
+  // The overflow and refill exceptions are handled with the trap state saved; no entry then.
+  a_ovf_saved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!ovf_q || saved_q));
+  a_no_take_saved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(irq_take_o || irq_ovf_o) || !saved_q));
 `endif
 
 endmodule

@@ -12,9 +12,9 @@
 // The NAPOT mask and masked base of every region are computed from the written value and
 // registered with it, so each check is one compare per region (a masked equality, or two
 // magnitude compares against pmpaddr for TOR) and a priority select of the lowest-numbered
-// matching region. Checks are combinational, all under priv_i (mstatus.MPRV is not applied
-// here): a 64-bit fetch line gives one X fault bit per 4-byte half (the halves
-// are separate accesses); a load (R) or store (W) is checked at the granule of its first
+// matching region. Checks are combinational: a 64-bit fetch line under priv_i gives one X
+// fault bit per 4-byte half; a load (R), the Y word of a dual X/Y load (R) and a store (W)
+// are checked under ls_priv_i (MPP when mstatus.MPRV is set) at the granule of their first
 // byte, and an access that crosses a 4-byte boundary always faults (the LSU raises the
 // higher-priority misaligned exception for it). No match: M succeeds, U fails when a region
 // is implemented.
@@ -33,8 +33,9 @@ module od_pmp
   input  logic [31:0]         csr_wdata_i,
   output logic [31:0]         csr_rdata_o,
   output logic                csr_hit_o,
-  // privilege of the accesses being checked
+  // privilege of the fetch checks, and of the load and store checks (mstatus.MPRV applied)
   input  od_priv_e            priv_i,
+  input  od_priv_e            ls_priv_i,
   // instruction fetch of a 64-bit line (bits [2:0] ignored): fault bit k for bytes 4k..4k+3
   input  logic [31:0]         if_addr_i,
   output logic [IfGrains-1:0] if_fault_o,
@@ -42,6 +43,9 @@ module od_pmp
   input  logic [31:0]         ld_addr_i,
   input  od_mem_size_e        ld_size_i,
   output logic                ld_fault_o,
+  // Y word of a dual X/Y load (word-aligned: a misaligned Y address faults before)
+  input  logic [31:0]         ld2_addr_i,
+  output logic                ld2_fault_o,
   // store
   input  logic [31:0]         st_addr_i,
   input  od_mem_size_e        st_size_i,
@@ -54,9 +58,10 @@ module od_pmp
   localparam int unsigned CfgPerCsr = 4;  // pmpcfg bytes per CSR (RV32)
   localparam int unsigned GrainW = $clog2(GrainBytes);
   localparam int unsigned PmpAddrW = 32;  // pmpaddr holds address bits [33:2]
-  localparam int unsigned NumChecks = IfGrains + 2;
+  localparam int unsigned NumChecks = IfGrains + 3;
   localparam int unsigned ChkLd = IfGrains;
   localparam int unsigned ChkSt = IfGrains + 1;
+  localparam int unsigned ChkLd2 = IfGrains + 2;
   localparam logic [11:0] CfgBase = CSR_PMPCFG0;
   localparam logic [11:0] AddrBase = CSR_PMPADDR0;
   localparam logic [7:0] CfgWarlMask = 8'b1001_1111;  // bits [6:5] read 0
@@ -218,6 +223,7 @@ module od_pmp
   logic [PmpAddrW-1:0] chk_grain  [NumChecks];  // address bits [33:2], [33:32] = 0
   need_e               chk_need   [NumChecks];
   logic                chk_cross  [NumChecks];  // access crosses a 4-byte boundary
+  od_priv_e            chk_priv   [NumChecks];
   logic [RegN-1:0]     chk_match  [NumChecks];
   logic [RegN-1:0]     chk_first  [NumChecks];  // lowest-numbered matching region, one-hot
   logic [RegN-1:0]     chk_allow  [NumChecks];  // region grants this check's access
@@ -236,6 +242,7 @@ module od_pmp
     assign chk_grain[k] = PmpAddrW'({if_addr_i[31:$clog2(FETCH_BYTES)], 1'(k)});
     assign chk_need[k]  = NEED_X;
     assign chk_cross[k] = 1'b0;
+    assign chk_priv[k]  = priv_i;
   end
   assign chk_grain[ChkLd] = PmpAddrW'(ld_addr_i[31:GrainW]);
   assign chk_need[ChkLd]  = NEED_R;
@@ -243,6 +250,15 @@ module od_pmp
   assign chk_grain[ChkSt] = PmpAddrW'(st_addr_i[31:GrainW]);
   assign chk_need[ChkSt]  = NEED_W;
   assign chk_cross[ChkSt] = crosses_grain(st_addr_i[GrainW-1:0], st_size_i);
+  assign chk_priv[ChkSt]  = ls_priv_i;
+  assign chk_priv[ChkLd]  = ls_priv_i;
+  assign chk_grain[ChkLd2] = PmpAddrW'(ld2_addr_i[31:GrainW]);
+  assign chk_need[ChkLd2]  = NEED_R;
+  assign chk_cross[ChkLd2] = 1'b0;
+  assign chk_priv[ChkLd2]  = ls_priv_i;
+
+  logic unused_ld2_offset;
+  assign unused_ld2_offset = ^ld2_addr_i[GrainW-1:0];
 
   logic unused_if_offset;
   assign unused_if_offset = ^if_addr_i[$clog2(FETCH_BYTES)-1:0];
@@ -280,7 +296,7 @@ module od_pmp
           NEED_R:  allow = cfg_q[i].r;
           default: allow = cfg_q[i].w;
         endcase
-        if ((priv_i == PRIV_M) && !cfg_q[i].lock) begin
+        if ((chk_priv[c] == PRIV_M) && !cfg_q[i].lock) begin
           allow = 1'b1;
         end
       end
@@ -302,7 +318,7 @@ module od_pmp
       if (|chk_match[c]) begin
         chk_fault[c] = !(|(chk_first[c] & chk_allow[c]));
       end else begin
-        chk_fault[c] = (priv_i != PRIV_M) && (NumRegions > 0);
+        chk_fault[c] = (chk_priv[c] != PRIV_M) && (NumRegions > 0);
       end
       if (chk_cross[c]) begin
         chk_fault[c] = 1'b1;
@@ -315,6 +331,7 @@ module od_pmp
   end
   assign ld_fault_o = chk_fault[ChkLd];
   assign st_fault_o = chk_fault[ChkSt];
+  assign ld2_fault_o = chk_fault[ChkLd2];
 
   // ------------------------------------------------------------------------------------------
   // Assertions

@@ -39,6 +39,9 @@ module od_pmp_tb
   logic [31:0]         ld_addr;
   od_mem_size_e        ld_size;
   logic                ld_fault;
+  od_priv_e            ls_priv;
+  logic [31:0]         ld2_addr;
+  logic                ld2_fault;
   logic [31:0]         st_addr;
   od_mem_size_e        st_size;
   logic                st_fault;
@@ -54,6 +57,9 @@ module od_pmp_tb
     .csr_rdata_o (csr_rdata),
     .csr_hit_o   (csr_hit),
     .priv_i      (priv),
+    .ls_priv_i   (ls_priv),
+    .ld2_addr_i  (ld2_addr),
+    .ld2_fault_o (ld2_fault),
     .if_addr_i   (if_addr),
     .if_fault_o  (if_fault),
     .ld_addr_i   (ld_addr),
@@ -142,6 +148,7 @@ module od_pmp_tb
   // One cycle. write_permille: probability of a CSR write; reset_hold: reset asserted.
   task automatic cycle(int unsigned write_permille, bit reset_hold);
     bit priv_m;
+    bit ls_priv_m;
     bit exp_fault;
     @(negedge clk);
     if (reset_hold && rst_n) begin
@@ -154,11 +161,15 @@ module od_pmp_tb
     csr_we    = ($urandom_range(0, 999) < write_permille);
     csr_wdata = stim.csr_wdata(csr_addr);
     priv      = ($urandom_range(0, 1) != 0) ? PRIV_M : PRIV_U;
+    // the load and store privilege differs from the fetch privilege under mstatus.MPRV
+    ls_priv   = ($urandom_range(0, 1) != 0) ? PRIV_M : PRIV_U;
     if_addr   = stim.check_addr();
+    ld2_addr  = stim.check_addr() & ~32'h3;
     stim.data_access(ld_addr, ld_size);
     stim.data_access(st_addr, st_size);
     #1;
     priv_m = (priv == PRIV_M);
+    ls_priv_m = (ls_priv == PRIV_M);
     check("csr_hit", 32'(csr_hit), 32'(m.hit(csr_addr)));
     check("csr_rdata", csr_rdata, m.read(csr_addr));
     for (int k = 0; k < IfGrains; k++) begin
@@ -167,13 +178,15 @@ module od_pmp_tb
       exp_fault = expect_fault(half, 4, od_pmp_model::ACC_X, priv_m);
       check($sformatf("if_fault[%0d] @%0h", k, half), 32'(if_fault[k]), 32'(exp_fault));
     end
-    exp_fault = expect_fault(ld_addr, size_bytes(ld_size), od_pmp_model::ACC_R, priv_m);
+    exp_fault = expect_fault(ld_addr, size_bytes(ld_size), od_pmp_model::ACC_R, ls_priv_m);
     if (crosses(ld_addr, ld_size)) begin
       exp_fault = 1'b1;
       n_cross++;
     end
     check($sformatf("ld_fault @%0h size %0d", ld_addr, ld_size), 32'(ld_fault), 32'(exp_fault));
-    exp_fault = expect_fault(st_addr, size_bytes(st_size), od_pmp_model::ACC_W, priv_m);
+    exp_fault = expect_fault(ld2_addr, 4, od_pmp_model::ACC_R, ls_priv_m);
+    check($sformatf("ld2_fault @%0h", ld2_addr), 32'(ld2_fault), 32'(exp_fault));
+    exp_fault = expect_fault(st_addr, size_bytes(st_size), od_pmp_model::ACC_W, ls_priv_m);
     if (crosses(st_addr, st_size)) begin
       exp_fault = 1'b1;
       n_cross++;
@@ -226,6 +239,8 @@ module od_pmp_tb
     csr_we = 1'b0;
     csr_wdata = '0;
     priv = PRIV_M;
+    ls_priv = PRIV_M;
+    ld2_addr = '0;
     if_addr = '0;
     ld_addr = '0;
     ld_size = MEM_W;
