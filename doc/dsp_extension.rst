@@ -13,7 +13,11 @@ Status per group, in this release: custom-0 (MAC unit, pipe 1), custom-1 (SIMD A
 custom-2 and predication of every extension instruction (branch file, either pipe), and the
 custom-3 pointer instructions (pointer set-up, PGET, PLW, PLH, PSW, PSH, PLXY; AGU in pipe 0)
 execute and are checked against the reference model instruction by instruction; the CSRs
-``DSPSTAT`` and ``DSPFLAGS`` are implemented. The hardware-loop unit and the loop buffer are
+``DSPSTAT`` and ``DSPFLAGS`` are implemented. The Q31 fractional forms (section "Q31 fractional mode"), the
+dot products, SAD, ACC.RND, ACC.EXT.P and the custom-1 instructions of funct3 100 sub 4..7,
+101 sub 4..7, 110 and 111 are decoded and built in the MAC unit and the SIMD ALU; they are not
+yet checked against the reference model (the existing operations still are, by the MAC unit
+test and at the top level). The hardware-loop unit and the loop buffer are
 not built yet: LP.SETUP, LB.LOCK, LB.UNLOCK and the CSRs ``LPSTARTk``, ``LPENDk``,
 ``LPCOUNTk`` and ``LBCTL`` raise an illegal-instruction exception (the reference model
 implements them; the tests that use them are known failures until the loop unit lands).
@@ -53,6 +57,21 @@ Notation: ``x.h0`` = ``x[15:0]``, ``x.h1`` = ``x[31:16]``, ``x.bi`` = ``x[8i+7:8
 ``sext`` sign extension; ``>>>`` arithmetic shift right; ``clamp(v, lo, hi)`` = ``max(lo,
 min(hi, v))``. "rs1", "rs2" denote the GPR named by the field; "rs1-field", "rs2-field"
 denote the 5-bit field value itself.
+
+Saturation and rounding, used by every table below (section 2.2, Saturation, and section 2.3,
+Rounding, of the reference document):
+
+- ``sat_n(v)`` = ``clamp(v, -2^(n-1), 2^(n-1) - 1)``; ``satu_n(v)`` = ``clamp(v, 0, 2^n -
+  1)``; v is the exact (unbounded) value. V is set when the clamp changed the value.
+- ``rnd(x, s, mode)`` for an exact integer x and s >= 1: ``q = floor(x / 2^s)`` (``x >>>
+  s``); ``h`` = bit s-1 of x; ``t`` = 1 when any of bits s-2..0 of x is 1 (0 for s = 1).
+  mode *truncate*: q. *Two's-complement rounding*: ``q + h`` (round half up: exactly one half,
+  h = 1 and t = 0, rounds toward plus infinity, for negative x too). *Convergent rounding*:
+  ``q + (h & (t | q[0]))`` (exactly one half rounds to the even neighbour). ``rnd(x, 0,
+  mode)`` = x.
+- Lane order: lane 0 is the least significant (``x.h0``, ``x.b0``). A result built from two
+  sources takes its low lanes from rs1 and its high lanes from rs2 unless the table says
+  otherwise.
 
 Predication
 ===========
@@ -225,12 +244,51 @@ sext(rs1.h1) * sext(rs2.h1)``. The new accumulator value is formed in 40 bits, w
      - 6, 7
      - reserved
      - illegal
+   * - 010
+     - 6
+     - ACC.RND
+     - acc = rnd(acc, s, mode) << s, 40 bits, guard bits kept; s = rs2-field, mode =
+       rs1-field[1:0] (00 truncate, 01 two's complement, 10 convergent, 11 reserved);
+       rs1-field[4:2] = 0
    * - 011
-     - fmt
+     - 0, 1
      - ACC.EXT
      - GPR rd = extract(a[rs2-field[1:0]]), below
-   * - 1xx
-     - any
+   * - 011
+     - 2
+     - ACC.EXT.P
+     - GPR rd = {extract16(a[k+1]), extract16(a[k])}, k = rs2-field[1:0] (k[0] = 0), below
+   * - 011
+     - 3, 4
+     - MULHR.WQ, MULHRC.WQ
+     - GPR rd = Q31 multiply-high of rs1 and rs2, rounded, saturated (section "Q31 fractional
+       mode"); sub 3 two's-complement, sub 4 convergent rounding
+   * - 011
+     - 5..7
+     - reserved
+     - illegal
+   * - 100
+     - 0..7
+     - MACWL.Q, MACWH.Q, MSUWL.Q, MSUWH.Q, MACRWL.Q, MACRWH.Q, MACCWL.Q, MACCWH.Q
+     - Q31 x Q15 multiply-accumulate (section "Q31 fractional mode"); wrapping
+   * - 101
+     - 0..7
+     - MACWLS.Q .. MACCWHS.Q
+     - as funct3 100 with saturating accumulate
+   * - 110
+     - 0..6
+     - DOT4.BUU, DOT2.HBL, DOT2.HBH, SADA.BU, MACWW.Q, MSUWW.Q, MULWW.Q
+     - dot products, sum of absolute differences, Q31 x Q31 (below); wrapping
+   * - 110
+     - 7
+     - reserved
+     - illegal
+   * - 111
+     - 0..6
+     - DOT4S.BUU, DOT2S.HBL, DOT2S.HBH, SADAS.BU, MACWWS.Q, MSUWWS.Q, MULWWS.Q
+     - as funct3 110 with saturating accumulate
+   * - 111
+     - 7
      - reserved
      - illegal
 
@@ -269,6 +327,107 @@ fmt = 1, sat = 1. The discarded bits are ``0x8000`` = exactly half. rnd = 01 giv
 ``0x4001``; rnd = 10 gives ``0x4000`` (bit 16 is 0, so no increment); rnd = 00 gives
 ``0x4000``. With acc = ``0x00_4001_8000`` rnd = 10 gives ``0x4002``. With acc =
 ``0x01_0000_0000`` (2.0 in Q31 terms) fmt = 1, s = 16, sat = 1 gives ``0x0000_7FFF`` and V = 1.
+
+ACC.EXT.P: ``extract16`` is the fmt 1 extraction above (shift s = rs1-field, rnd =
+rs2-field[4:3], sat = rs2-field[2]) applied to each of the two accumulators on its own; lane 0
+comes from a[k], lane 1 from a[k+1]; rs2-field[0] = 0 (k is a0 or a2), otherwise illegal. V is
+set when either lane was clamped; Z and N describe the packed 32-bit result. One instruction
+converts two Q31 accumulators into a packed Q15 pair for a store.
+
+ACC.RND: rounds the accumulator in place to a multiple of 2^s, keeping the guard bits, for
+example s = 16 before a later ACC.EXT with truncation. The result ``rnd(acc, s, mode) << s`` is
+formed in 40 bits and wraps (only possible for acc within 2^(s-1) of 2^39 - 1; V = 0). s = 0
+leaves acc unchanged.
+
+Dot products and SAD (funct3 110, 111), added to acc like MAC2.H (integer, no shift):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 76
+
+   * - sub
+     - Mnemonic
+     - Value added
+   * - 0
+     - DOT4.BUU
+     - sum over i = 0..3 of zext(rs1.bi) * zext(rs2.bi) (u8 x u8)
+   * - 1
+     - DOT2.HBL
+     - sext(rs1.h0) * sext(rs2.b0) + sext(rs1.h1) * sext(rs2.b1) (16 x 8)
+   * - 2
+     - DOT2.HBH
+     - sext(rs1.h0) * sext(rs2.b2) + sext(rs1.h1) * sext(rs2.b3)
+   * - 3
+     - SADA.BU
+     - sum over i of \|zext(rs1.bi) - zext(rs2.bi)\| (sum of absolute differences)
+   * - 4..6
+     - MACWW.Q, MSUWW.Q, MULWW.Q
+     - Q31 x Q31, section "Q31 fractional mode"
+
+Q31 fractional mode
+===================
+
+Q31 operands are 32-bit GPR values with 31 fraction bits. The multiplier arrays are the two
+16 x 16 arrays of MAC2.H, extended by one bit so that a half can be unsigned, and, for the
+Q31 x Q31 forms, two cross arrays. Products are exact in E1; the partial products are added in
+E2 with the accumulator, in one carry-save sum and one adder.
+
+**Q31 x Q15 multiply-accumulate** (funct3 100 wrapping, 101 saturating). ``c`` =
+sext(rs2.h0) for sub[0] = 0 (``..WL``) and sext(rs2.h1) for sub[0] = 1 (``..WH``). The exact
+product ``x = rs1 * c`` is a Q46 value; the fractional left shift makes it Q47 and the Q31
+result drops 16 bits of that, so ``q = rnd(x, 15, mode)``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - sub[2:1]
+     - Mnemonic
+     - Operation
+   * - 00
+     - MACWL.Q, MACWH.Q
+     - acc += rnd(x, 15, truncate)
+   * - 01
+     - MSUWL.Q, MSUWH.Q
+     - acc -= rnd(x, 15, truncate)
+   * - 10
+     - MACRWL.Q, MACRWH.Q
+     - acc += rnd(x, 15, two's complement)
+   * - 11
+     - MACCWL.Q, MACCWH.Q
+     - acc += rnd(x, 15, convergent)
+
+The sum is formed in 40 bits (wrapping); the saturating forms then clamp it to [-2^31, 2^31 -
+1] sign-extended into the guard bits, as MAC2S.H. (-1) x (-1), rs1 = ``0x8000_0000`` and c =
+-2^15, gives q = 2^31, held in the guard bits. In hardware, with ``a0`` = zext(rs1.h0) and
+``a1`` = sext(rs1.h1): ``x = a1 * c * 2^16 + a0 * c``, so ``q = 2 * (a1 * c) + (a0 * c >>>
+15) + inc``, where inc depends only on bits 15..0 of ``a0 * c``; both terms and inc come from
+E1 and enter the E2 sum as two rows and a carry-in.
+
+**Q31 x Q31 multiply-accumulate** (funct3 110/111, sub 4 MACWW.Q acc += q, 5 MSUWW.Q acc -=
+q, 6 MULWW.Q acc = q). With ``a0`` = zext(rs1.h0), ``a1`` = sext(rs1.h1), ``b0`` =
+zext(rs2.h0), ``b1`` = sext(rs2.h1), the four exact partial products are ``hh = a1 * b1``,
+``hl = a1 * b0``, ``lh = a0 * b1``, ``ll = a0 * b0``, and
+
+  ``q = 2 * hh + (hl >>> 15) + (lh >>> 15) + (ll >> 31)``
+
+(the Q63 product ``2 * rs1 * rs2`` shifted right by 32, each partial product truncated on its
+own; no rounding). q is at most 2 below ``floor(rs1 * rs2 / 2^31)`` and never above it; (-1) x
+(-1) gives 2^31 exactly. The four terms enter the E2 sum as four rows, so the instruction
+issues in one cycle like MAC2.H. An exactly rounded Q31 product into a register is MULHR.WQ.
+
+**Q31 multiply-high into a register** (MULHR.WQ, MULHRC.WQ): GPR rd = ``sat_32(rnd(rs1 *
+rs2, 31, mode))`` on the exact 64-bit product, mode two's complement (sub 3) or convergent
+(sub 4). This is the requantization of a 32-bit value by a Q31 scale (``x * scale``, rounded).
+Only rs1 = rs2 = ``0x8000_0000`` saturates (to ``0x7FFF_FFFF``, V = 1). Examples: rs1 =
+``0x4000_0000`` (0.5), rs2 = ``0x0000_0001`` gives x = 2^30, exactly one half: MULHR.WQ gives
+1, MULHRC.WQ gives 0; rs2 = ``0x0000_0003`` gives 1.5 ulp: both give 2. rs1 = ``0xC000_0000``
+(-0.5), rs2 = 1: MULHR.WQ gives 0 (half rounds up), MULHRC.WQ gives 0 (even).
+
+Worked example, Q31 x Q15: rs1 = ``0x4000_0000`` (0.5), rs2.h0 = ``0x0001``: x = 2^30, q =
+``rnd(2^30, 15)`` = 2^15 for every mode. rs1 = ``0x0000_4000``, rs2.h0 = ``0x0001``: x =
+2^14, exactly one half: truncate adds 0, two's complement adds 1, convergent adds 0 (q = 0 is
+even). rs1 = ``0x0000_C000``: x = 3 * 2^14: truncate 1, two's complement 2, convergent 2.
 
 custom-1: packed SIMD and saturating ALU
 ========================================
@@ -338,9 +497,24 @@ its signed range and set V when any lane clamped; the wrapping forms set V = 0.
      - SLLS.W
      - saturating left shift by rs2[4:0]
    * - 100
-     - 4..7
-     - reserved
-     - illegal
+     - 4
+     - CLS.W, CLS.H
+     - count leading sign bits: rs2-field 0: rd = number of bits below bit 31 equal to bit 31
+       (0..31); rs2-field 1: per halfword lane, the same below bit 15 (0..15); other
+       rs2-field values reserved
+   * - 100
+     - 5
+     - UNPK.BL, UNPK.BH, UNPKU.BL, UNPKU.BH
+     - byte-to-halfword widening by rs2-field: 0 {sext(rs1.b1), sext(rs1.b0)}; 1
+       {sext(rs1.b3), sext(rs1.b2)}; 2, 3 the same with zext; other values reserved
+   * - 100
+     - 6
+     - NARS.WH
+     - saturating narrowing 2x32 to 2x16: rd = {sat_16(rs2), sat_16(rs1)}
+   * - 100
+     - 7
+     - NARSU.WH
+     - unsigned saturating narrowing: rd = {satu_16(rs2), satu_16(rs1)}
    * - 101
      - 0
      - CLIP.W
@@ -358,13 +532,76 @@ its signed range and set V when any lane clamped; the wrapping forms set V = 0.
      - SRARC.W
      - as SRAR.W with convergent rounding (round half to even); V = 0
    * - 101
-     - 4..7
+     - 4, 5
+     - SRARI.H, SRARCI.H
+     - per lane rnd(rs1.h, n, mode), n = rs2-field[3:0] (rs2-field[4] = 0), mode two's
+       complement (4) or convergent (5); exact, never overflows; V = 0
+   * - 101
+     - 6
+     - NARS.HB
+     - saturating narrowing 4x16 to 4x8: rd = {sat_8(rs2.h1), sat_8(rs2.h0), sat_8(rs1.h1),
+       sat_8(rs1.h0)}
+   * - 101
+     - 7
+     - NARSU.HB
+     - the same with satu_8 (unsigned lane saturation of signed halfwords to pixels)
+   * - 110
+     - 0
+     - ASX.H
+     - add-subtract with exchange: rd.h1 = rs1.h1 + rs2.h0, rd.h0 = rs1.h0 - rs2.h1
+   * - 110
+     - 1
+     - SAX.H
+     - rd.h1 = rs1.h1 - rs2.h0, rd.h0 = rs1.h0 + rs2.h1
+   * - 110
+     - 2, 3
+     - ASXS.H, SAXS.H
+     - as ASX.H, SAX.H with sat_16 per lane
+   * - 110
+     - 4, 5
+     - HADD.H, HSUB.H
+     - halving: per lane (rs1 + rs2) >>> 1, (rs1 - rs2) >>> 1 on the exact 17-bit value
+       (truncation toward minus infinity); never overflows; V = 0
+   * - 110
+     - 6
+     - ABSD.H
+     - per signed lane \|rs1 - rs2\| as an unsigned 16-bit value (0..65535); V = 0
+   * - 110
+     - 7
      - reserved
      - illegal
-   * - 110, 111
-     - any
-     - reserved
-     - illegal
+   * - 111
+     - 0, 1
+     - ADDUS.B, SUBUS.B
+     - per unsigned byte satu_8(rs1 + rs2), satu_8(rs1 - rs2)
+   * - 111
+     - 2, 3
+     - MINU.B, MAXU.B
+     - per unsigned byte minimum, maximum
+   * - 111
+     - 4
+     - ABSDU.B
+     - per unsigned byte \|rs1 - rs2\| (0..255); V = 0
+   * - 111
+     - 5
+     - PACKHH.H
+     - rd = {rs2.h1, rs1.h1}
+   * - 111
+     - 6
+     - PACKHL.H
+     - rd = {rs2.h0, rs1.h1} (cross pack)
+   * - 111
+     - 7
+     - PACKLH.H
+     - rd = {rs2.h1, rs1.h0} (cross pack)
+
+Radix-2 butterfly on complex Q15 values (real part in h0, imaginary in h1): with u = a + b
+and v = a - b computed by ADDS.H and SUBS.H, the twiddle -j is applied by the exchange forms:
+``SAXS.H rd, x, y`` gives x + (-j) * y = {x.im - y.re, x.re + y.im}.
+
+Compare-select per lane is MIN.H, MAX.H, MIN.B, MAX.B (signed) and MINU.B, MAXU.B (unsigned)
+with the predicate of the instruction choosing whether it executes; a select between two
+registers under a per-lane mask needs a third register operand and is not provided.
 
 A saturating left shift clamps a lane whose shifted value does not fit the lane to the
 maximum or minimum of the lane's sign (section 2.2, Saturation, of the reference document).
@@ -721,9 +958,13 @@ Latency *L* as defined in the timing chapter (a consumer at distance *d* stalls 
      - 1
      - *L* = 1 to the next custom-0 instruction reading that accumulator (forwarded in E2);
        flags *L* = 2
-   * - ACC.EXT
+   * - ACC.EXT, ACC.EXT.P, MULHR.WQ, MULHRC.WQ
      - 1
      - GPR *L* = 2; flags *L* = 2
+   * - Q31 forms, DOT2, DOT4.BUU, SADA.BU, ACC.RND into an accumulator
+     - 1
+     - as custom-0 arithmetic: *L* = 1 to the next custom-0 instruction on that accumulator;
+       one issue cycle each
    * - custom-1
      - 1
      - GPR and flags *L* = 1

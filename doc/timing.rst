@@ -120,6 +120,23 @@ Instruction classes
      - 2
      - 1
      - like a load
+   * - ACC.EXT.P, MULHR.WQ, MULHRC.WQ to GPR consumer
+     - 1
+     - 2
+     - 1
+     - like ACC.EXT; MULHR: four partial products in E1, one carry-save sum and adder in E2
+   * - Q31 x Q15 and Q31 x Q31 multiply-accumulate, DOT2.HBL/HBH, DOT4.BUU, SADA.BU, ACC.RND
+       to MAC on the same accumulator
+     - 1
+     - 1
+     - 1
+     - as MAC; one issue cycle each (Q31 x Q31 on four arrays in E1)
+   * - SIMD second set (CLS, UNPK, NARS, NARSU, SRARI.H, SRARCI.H, ASX, SAX, HADD, HSUB,
+       ABSD, ADDUS.B, SUBUS.B, MINU.B, MAXU.B, ABSDU.B, PACKHH/HL/LH)
+     - 1
+     - 1
+     - 1
+     - as SIMD; flags *L* = 1
    * - custom-0 Z, N, V to predicate
      - 1
      - 2

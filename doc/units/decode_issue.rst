@@ -37,7 +37,10 @@ Interfaces
      - 16-bit in, 32-bit and illegal out; combinational
    * - ``od_decoder``
      - ``od_fetch_instr_t`` in, ``od_decoded_t`` out; combinational; ``rd_we`` = 0 for x0;
-       ``fetch_fault`` forces ``UNIT_NONE``; ``pred`` = ``PRED_ALWAYS`` for the base ISA
+       ``fetch_fault`` forces ``UNIT_NONE``; ``pred`` = ``PRED_ALWAYS`` for the base ISA;
+       the groups are decoded inside it by ``od_decoder_base`` (RV32IMF, Zicsr, fences,
+       privileged) and ``od_decoder_dsp`` (custom-0 to custom-3), one decoded instruction per
+       group, selected by the major opcode
    * - ``od_regfile``
      - 4 read ports, 3 write ports (two pipes and the second destination of PLXY), and one
        read and one write port of the debugger; write-through, x0 reads 0, no reset of the

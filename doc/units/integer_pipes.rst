@@ -42,8 +42,11 @@ Units
    * - ``od_simd_alu``
      - 1
      - E1
-     - custom-1 operations; one 35-bit adder split into lanes by separator bits; ``sat_o``
-       for V; combinational
+     - custom-1 operations; one 35-bit adder split into lanes by separator bits, with a
+       subtract and a rounding carry per lane; lane conversions, absolute differences and
+       packs in ``od_simd_conv``; ``sat_o`` for V; combinational. Standalone synthesis
+       (Yosys and OpenROAD, ASAP7 slow corner, before placement, indicative): 3,248 cells,
+       operands to result 1.66 ns, operation to result 1.79 ns
 
 Hazards
 =======

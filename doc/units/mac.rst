@@ -13,10 +13,13 @@ unit lands.
 Function
 ========
 
-Two 16x16 signed products (or four 8x8) per cycle summed into one of four 40-bit accumulators
-with 8 guard bits; Q15/Q31 fractional mode with the left shift; saturation to 32 bits;
-extraction with truncation, two's-complement or convergent rounding and saturation to 32 or
-16 bits. Operations are defined in the DSP extension chapter (custom-0).
+Two 16x16 signed products (or four 8x8, two 16x8, four absolute byte differences, a Q31 x Q15
+or a Q31 x Q31 product) per cycle summed into one of four 40-bit accumulators with 8 guard
+bits; Q15/Q31 fractional mode with the left shift; saturation to 32 bits; extraction with
+truncation, two's-complement or convergent rounding and saturation to 32 or 16 bits, also of
+two accumulators into a packed 2x16 result; rounding in the accumulator; the exactly rounded,
+saturating Q31 multiply-high into a GPR. Operations are defined in the DSP extension chapter
+(custom-0).
 
 Pipeline placement
 ==================
@@ -28,11 +31,16 @@ Pipeline placement
    * - Stage
      - Work
    * - E1
-     - decode and products (``od_mac_mult``), registered into E2 when ``e1_en_i``
+     - decode and products (``od_mac_mult``): four 17x17 arrays (two for the lanes, two cross
+       arrays for Q31 x Q31 and MULHR), four 9x9 byte arrays, four byte subtractors; the
+       products are aligned into four 40-bit rows and a rounding carry-in, registered into E2
+       when ``e1_en_i``
    * - E2
-     - sum and accumulate, shift, extract (``od_mac_acc``) with the accumulator read from the
-       file or forwarded from the W register when W holds a write to the same accumulator;
-       saturation; registered into W when ``e2_en_i`` and not ``e2_kill_i``
+     - sum and accumulate (one carry-save sum of the base, the four rows and the ACC.ADD
+       source, one 40-bit adder), shift, round and extract (``od_mac_acc``, two ``od_mac_ext``
+       for the two halves of ACC.EXT.P), the 48-bit MULHR sum, with the accumulators read from
+       the file or forwarded from the W register when W holds a write to the same
+       accumulator; saturation; registered into W when ``e2_en_i`` and not ``e2_kill_i``
    * - W
      - accumulator file written at the end of the cycle unless ``w_kill_i``; ACC.EXT GPR
        result and flags Z, N, V presented
@@ -83,8 +91,21 @@ ACC.EXT to a dependent instruction, 1 stall; MAC then ACC.EXT, no stall.
 Timing
 ======
 
-E1 holds one 16x16 multiplier level (about 1.5 ns); E2 holds the 40-bit sum and accumulate
-with the saturation mux.
+E1 holds one 17x17 multiplier array (about 1.5 ns) after a two-level operand multiplexer;
+its outputs are aligned by wiring and one row multiplexer. Q31 x Q15 splits the Q31 operand
+into its halves on the two lane arrays; the rounding carry uses only the low 16 bits of one
+product, so E1 has no adder after the arrays. E2 holds the carry-save sum and one 40-bit adder
+with the saturation mux; ACC.EXT, ACC.EXT.P and ACC.RND one 40-bit rounding increment; MULHR
+one 48-bit adder (the low 16 product bits carry nothing). No stage has two carry chains in
+series.
+
+Standalone synthesis of ``od_mac`` (Yosys with ``abc -D 2500`` on the ASAP7 RVT slow-corner
+libraries, then OpenROAD with ``repair_design`` before placement and a 2.5 ns clock, ideal
+clocks, no wires, inputs arriving at the clock edge; indicative only): 13,049 cells, 1,295
+um2. Worst register-to-register path (E2, accumulator read through ACC.EXT rounding into the W
+register) 1.84 ns, slack +0.64 ns; worst path from the E1 operands into the E2 registers (a
+17x17 array and the row multiplexer) 1.66 ns, slack +0.81 ns, which leaves about 0.8 ns for
+the core's forwarding multiplexers in front of it. Not yet timed inside ``make synth``.
 
 Configuration
 =============

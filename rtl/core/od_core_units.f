@@ -1,4 +1,6 @@
 rtl/core/od_rvc_expander.sv
+rtl/core/od_decoder_base.sv
+rtl/core/od_decoder_dsp.sv
 rtl/core/od_decoder.sv
 rtl/core/od_regfile.sv
 rtl/core/od_alu.sv

@@ -1,21 +1,21 @@
-// od_mac: MAC unit of the DSP extension (custom-0): two 16x16 or four 8x8 products, four
-// 40-bit accumulators with 8 guard bits, saturation, rounding and extraction.
+// od_mac: MAC unit of the DSP extension (custom-0): two 16x16 products, four 8x8, Q31 x Q15
+// and Q31 x Q31 products, four 40-bit accumulators with 8 guard bits, saturation, rounding,
+// extraction and the Q31 multiply-high into a GPR.
 //
 // Pipeline, for an op entering with e1_valid_i in cycle t (E1):
-// - E1 (t): decode and products (od_mac_mult), registered into E2 when e1_en_i. While
-//   e1_en_i is low the op stays in E1 and the caller holds the E1 inputs.
-// - E2 (first cycle u >= t+1 with e2_en_i): accumulate, shift or extract (od_mac_acc) on the
-//   accumulators read from the file, or from the W register when W holds a write to the same
-//   one (back-to-back MACs every cycle); registered into W when e2_en_i and not e2_kill_i.
-//   With e2_en_i low the op stays in E2 and W takes a bubble.
-// - W (u+1, always exactly one cycle): w_acc_we_o / w_gpr_valid_o with the result and the
-//   flags Z, N, V; the accumulator file is written at the end of the cycle unless w_kill_i.
-//   Forwarding from W ignores w_kill_i: a kill in W also kills every younger op (e2_kill_i).
-// With no stall, an op in E1 at t commits at the end of t+2; ACC.EXT is in W at t+2.
+// - E1 (t): decode and products as four rows and a carry-in (od_mac_mult), registered into
+//   E2 when e1_en_i. While e1_en_i is low the op stays in E1 and the caller holds the inputs.
+// - E2 (first cycle u >= t+1 with e2_en_i): accumulate, shift, round or extract (od_mac_acc)
+//   on the accumulators read from the file, or from the W register when W holds a write to
+//   the same one (back-to-back MACs every cycle); registered into W when e2_en_i and not
+//   e2_kill_i. With e2_en_i low the op stays in E2 and W takes a bubble.
+// - W (u+1, always one cycle): w_acc_we_o / w_gpr_valid_o with the result and the flags Z, N,
+//   V; the accumulator file is written at the end of the cycle unless w_kill_i. Forwarding
+//   from W ignores w_kill_i: a kill in W also kills every younger op (e2_kill_i).
+// With no stall, an op in E1 at t commits at the end of t+2; GPR results are in W at t+2.
 // The caller squashes an op in E1 by not asserting e1_valid_i (there is no E1 kill), and never
 // advances E1 into an occupied, stalled E2. acc_restore_i loads every accumulator (shadow-stack
-// return) at the end of the cycle and takes priority over a W commit. The accumulators reset
-// to zero.
+// return) at the end of the cycle and takes priority over a W commit. Accumulators reset to 0.
 module od_mac
   import od_pkg::*;
 (
@@ -51,14 +51,18 @@ module od_mac
   input  logic [ACC_W-1:0]   acc_restore_data_i [NUM_ACC]
 );
 
-  localparam int unsigned PROD_W = 33;
+  localparam int unsigned NUM_ROWS = 4;
   localparam int unsigned RSEL_W = NUM_ACC + 1;  // read select: W register, then a3..a0
 
   // funct3 of the custom-0 table.
   localparam logic [2:0] F3_MAC = 3'b000;
   localparam logic [2:0] F3_MACS = 3'b001;  // saturating accumulate
   localparam logic [2:0] F3_ACC = 3'b010;
-  localparam logic [2:0] F3_EXT = 3'b011;
+  localparam logic [2:0] F3_EXT = 3'b011;  // GPR results
+  localparam logic [2:0] F3_WH = 3'b100;  // Q31 x Q15
+  localparam logic [2:0] F3_WHS = 3'b101;
+  localparam logic [2:0] F3_DOT = 3'b110;  // dot products, SAD, Q31 x Q31
+  localparam logic [2:0] F3_DOTS = 3'b111;
 
   // sub of the multiply-accumulate family (sub 0 is MAC2.H).
   localparam logic [2:0] MOP_MSU = 3'd1;
@@ -69,52 +73,97 @@ module od_mac
   localparam logic [2:0] MOP_DOT = 3'd6;
   localparam logic [2:0] MOP_DOTSU = 3'd7;
 
-  // sub of the accumulator operations and of ACC.EXT.
+  // sub of funct3 110/111.
+  localparam logic [2:0] DOP_BUU = 3'd0;
+  localparam logic [2:0] DOP_HBL = 3'd1;
+  localparam logic [2:0] DOP_HBH = 3'd2;
+  localparam logic [2:0] DOP_SAD = 3'd3;
+  localparam logic [2:0] DOP_MACWW = 3'd4;
+  localparam logic [2:0] DOP_MSUWW = 3'd5;
+  localparam logic [2:0] DOP_MULWW = 3'd6;
+
+  // sub of the accumulator operations and of funct3 011.
   localparam logic [2:0] AOP_CLR = 3'd0;
   localparam logic [2:0] AOP_WLO = 3'd1;
   localparam logic [2:0] AOP_WHI = 3'd2;
   localparam logic [2:0] AOP_SRA = 3'd3;
   localparam logic [2:0] AOP_SLL = 3'd4;
   localparam logic [2:0] AOP_ADD = 3'd5;
+  localparam logic [2:0] AOP_RND = 3'd6;
   localparam logic [2:0] XOP_W32 = 3'd0;
   localparam logic [2:0] XOP_W16 = 3'd1;
+  localparam logic [2:0] XOP_PAIR = 3'd2;
+  localparam logic [2:0] XOP_MULHR = 3'd3;
+  localparam logic [2:0] XOP_MULHRC = 3'd4;
+
+  // Multiplier modes and b-operand forms (od_mac_mult).
+  localparam logic [2:0] MODE_H = 3'd0;
+  localparam logic [2:0] MODE_DOT = 3'd1;
+  localparam logic [2:0] MODE_SAD = 3'd2;
+  localparam logic [2:0] MODE_WH = 3'd3;
+  localparam logic [2:0] MODE_WW = 3'd4;
+  localparam logic [2:0] MODE_MULH = 3'd5;
+  localparam logic [2:0] MODE_NONE = 3'd7;  // rows zero (accumulator operations)
+  localparam logic [1:0] BSEL_HALVES = 2'd0;
+  localparam logic [1:0] BSEL_BYTES_LO = 2'd1;
+  localparam logic [1:0] BSEL_BYTES_HI = 2'd2;
+  localparam logic [1:0] BSEL_ONE_HALF = 2'd3;
+  localparam logic [1:0] RND_TWOS = 2'b01;
+  localparam logic [1:0] RND_CONV = 2'b10;
 
   // Operation class, one-hot for a defined operation.
-  typedef enum logic [7:0] {
-    CLS_NONE = 8'b0000_0000,
-    CLS_MAC  = 8'b0000_0001,
-    CLS_CLR  = 8'b0000_0010,
-    CLS_WLO  = 8'b0000_0100,
-    CLS_WHI  = 8'b0000_1000,
-    CLS_SRA  = 8'b0001_0000,
-    CLS_SLL  = 8'b0010_0000,
-    CLS_ADD  = 8'b0100_0000,
-    CLS_EXT  = 8'b1000_0000
+  typedef enum logic [10:0] {
+    CLS_NONE = 11'b000_0000_0000,
+    CLS_MAC  = 11'b000_0000_0001,
+    CLS_CLR  = 11'b000_0000_0010,
+    CLS_WLO  = 11'b000_0000_0100,
+    CLS_WHI  = 11'b000_0000_1000,
+    CLS_SRA  = 11'b000_0001_0000,
+    CLS_SLL  = 11'b000_0010_0000,
+    CLS_ADD  = 11'b000_0100_0000,
+    CLS_EXT  = 11'b000_1000_0000,
+    CLS_RND  = 11'b001_0000_0000,
+    CLS_EXTP = 11'b010_0000_0000,
+    CLS_MULH = 11'b100_0000_0000
   } cls_e;
 
   // Control carried from E1 into E2.
   typedef struct packed {
     cls_e       cls;
-    logic       sub;        // MSU2
-    logic       zero_base;  // MUL2
+    logic       sub;        // MSU forms
+    logic       zero_base;  // MUL forms
     logic       sat;        // saturating accumulate
     logic [1:0] dst;        // accumulator written
     logic [1:0] idx_a;      // read port A: destination, or the source of ACC.EXT
-    logic [1:0] idx_b;      // read port B: source of ACC.ADD
+    logic [1:0] idx_b;      // read port B: source of ACC.ADD, second one of ACC.EXT.P
     logic [4:0] shamt;
     logic [1:0] rnd;
     logic       ext_sat;
     logic       ext_half;
+    logic       mulh_conv;
   } e2_ctrl_t;
+
+  // Multiplier control, used in E1 only.
+  typedef struct packed {
+    logic [2:0] mode;
+    logic       frac;
+    logic [1:0] bsel;
+    logic       half;
+    logic       a_unsigned;
+    logic       b_unsigned;
+    logic [1:0] rnd;
+  } mult_ctrl_t;
 
   // ------------------------------------------------------------------------------------------
   // E1: decode
   // ------------------------------------------------------------------------------------------
-  e2_ctrl_t e1_ctrl;
-  logic     e1_dot;
-  logic     e1_a_unsigned;
-  logic     e1_frac;
+  e2_ctrl_t   e1_ctrl;
+  mult_ctrl_t e1_mult;
+  logic [2:0] e1_sub;
 
+  assign e1_sub = e1_op_i.sub;
+
+  // Accumulator operations and GPR results (funct3 010, 011).
   always_comb begin
     e1_ctrl = '0;
     e1_ctrl.cls = CLS_NONE;
@@ -122,57 +171,110 @@ module od_mac
     e1_ctrl.idx_a = e1_acc_dst_i;
     e1_ctrl.idx_b = e1_acc_src_i;
     e1_ctrl.shamt = e1_rs2_field_i;
-    e1_ctrl.rnd = e1_rs2_field_i[4:3];
     e1_ctrl.ext_sat = e1_rs2_field_i[2];
+    e1_mult = '0;
+    e1_mult.mode = MODE_NONE;
+    e1_mult.bsel = BSEL_HALVES;
     unique case (e1_op_i.funct3)
       F3_MAC, F3_MACS: begin
         e1_ctrl.cls = CLS_MAC;
-        e1_ctrl.sat = (e1_op_i.funct3 == F3_MACS);
-        e1_ctrl.sub = (e1_op_i.sub == MOP_MSU) || (e1_op_i.sub == MOP_MSUQ);
-        e1_ctrl.zero_base = (e1_op_i.sub == MOP_MUL) || (e1_op_i.sub == MOP_MULQ);
+        e1_ctrl.sat = e1_op_i.funct3[0];
+        e1_mult.mode = MODE_H;
+        e1_ctrl.sub = (e1_sub == MOP_MSU) || (e1_sub == MOP_MSUQ);
+        e1_ctrl.zero_base = (e1_sub == MOP_MUL) || (e1_sub == MOP_MULQ);
+        e1_mult.frac = (e1_sub == MOP_MACQ) || (e1_sub == MOP_MSUQ) || (e1_sub == MOP_MULQ);
+        if ((e1_sub == MOP_DOT) || (e1_sub == MOP_DOTSU)) begin
+          e1_mult.mode = MODE_DOT;
+          e1_mult.a_unsigned = (e1_sub == MOP_DOTSU);
+        end
+      end
+      F3_WH, F3_WHS: begin  // sub[0] half of rs2; sub[2:1] MAC, MSU, MAC two's, MAC conv.
+        e1_ctrl.cls = CLS_MAC;
+        e1_ctrl.sat = e1_op_i.funct3[0];
+        e1_ctrl.sub = (e1_sub[2:1] == 2'b01);
+        e1_mult.mode = MODE_WH;
+        e1_mult.bsel = BSEL_ONE_HALF;
+        e1_mult.half = e1_sub[0];
+        e1_mult.rnd = !e1_sub[2] ? 2'b00 : (e1_sub[1] ? RND_CONV : RND_TWOS);
+      end
+      F3_DOT, F3_DOTS: begin
+        e1_ctrl.cls = CLS_MAC;
+        e1_ctrl.sat = e1_op_i.funct3[0];
+        e1_ctrl.sub = (e1_sub == DOP_MSUWW);
+        e1_ctrl.zero_base = (e1_sub == DOP_MULWW);
+        e1_mult.mode = MODE_H;
+        unique case (e1_sub)
+          DOP_BUU: begin
+            e1_mult.mode = MODE_DOT;
+            e1_mult.a_unsigned = 1'b1;
+            e1_mult.b_unsigned = 1'b1;
+          end
+          DOP_HBL: e1_mult.bsel = BSEL_BYTES_LO;
+          DOP_HBH: e1_mult.bsel = BSEL_BYTES_HI;
+          DOP_SAD: e1_mult.mode = MODE_SAD;
+          DOP_MACWW, DOP_MSUWW, DOP_MULWW: e1_mult.mode = MODE_WW;
+          default: begin
+            e1_ctrl.cls = CLS_NONE;
+            e1_mult.mode = MODE_NONE;
+          end
+        endcase
       end
       F3_ACC: begin
-        unique case (e1_op_i.sub)
+        unique case (e1_sub)
           AOP_CLR: e1_ctrl.cls = CLS_CLR;
           AOP_WLO: e1_ctrl.cls = CLS_WLO;
           AOP_WHI: e1_ctrl.cls = CLS_WHI;
           AOP_SRA: e1_ctrl.cls = CLS_SRA;
           AOP_SLL: e1_ctrl.cls = CLS_SLL;
           AOP_ADD: e1_ctrl.cls = CLS_ADD;
+          AOP_RND: begin
+            e1_ctrl.cls = CLS_RND;
+            e1_ctrl.rnd = e1_rs1_field_i[1:0];
+          end
           default: e1_ctrl.cls = CLS_NONE;
         endcase
       end
       F3_EXT: begin
-        if ((e1_op_i.sub == XOP_W32) || (e1_op_i.sub == XOP_W16)) begin
-          e1_ctrl.cls = CLS_EXT;
-        end
         e1_ctrl.idx_a = e1_acc_src_i;
+        e1_ctrl.idx_b = {e1_acc_src_i[1], 1'b1};
         e1_ctrl.shamt = e1_rs1_field_i;
-        e1_ctrl.ext_half = (e1_op_i.sub == XOP_W16);
+        e1_ctrl.rnd = e1_rs2_field_i[4:3];
+        e1_ctrl.ext_half = (e1_sub == XOP_W16) || (e1_sub == XOP_PAIR);
+        unique case (e1_sub)
+          XOP_W32, XOP_W16: e1_ctrl.cls = CLS_EXT;
+          XOP_PAIR: e1_ctrl.cls = CLS_EXTP;
+          XOP_MULHR, XOP_MULHRC: begin
+            e1_ctrl.cls = CLS_MULH;
+            e1_ctrl.mulh_conv = (e1_sub == XOP_MULHRC);
+            e1_mult.mode = MODE_MULH;
+          end
+          default: e1_ctrl.cls = CLS_NONE;
+        endcase
       end
       default: e1_ctrl.cls = CLS_NONE;
     endcase
   end
 
-  assign e1_dot = (e1_op_i.sub == MOP_DOT) || (e1_op_i.sub == MOP_DOTSU);
-  assign e1_a_unsigned = (e1_op_i.sub == MOP_DOTSU);
-  assign e1_frac = (e1_op_i.sub == MOP_MACQ) || (e1_op_i.sub == MOP_MSUQ) ||
-                   (e1_op_i.sub == MOP_MULQ);
-
   // ------------------------------------------------------------------------------------------
   // E1: products
   // ------------------------------------------------------------------------------------------
-  logic [PROD_W-1:0] e1_prod[2];
+  logic [ACC_W-1:0] e1_row [NUM_ROWS];
+  logic             e1_cin;
 
   od_mac_mult #(
-    .ProdW(PROD_W)
+    .RowW(ACC_W)
   ) u_mult (
-    .dot_i        (e1_dot),
-    .a_unsigned_i (e1_a_unsigned),
-    .frac_i       (e1_frac),
+    .mode_i       (e1_mult.mode),
+    .frac_i       (e1_mult.frac),
+    .bsel_i       (e1_mult.bsel),
+    .half_i       (e1_mult.half),
+    .a_unsigned_i (e1_mult.a_unsigned),
+    .b_unsigned_i (e1_mult.b_unsigned),
+    .rnd_i        (e1_mult.rnd),
     .a_i          (e1_a_i),
     .b_i          (e1_b_i),
-    .prod_o       (e1_prod)
+    .row_o        (e1_row),
+    .cin_o        (e1_cin)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -182,7 +284,8 @@ module od_mac
   logic              e2_valid_q;
   logic              e2_load;     // E2 data registers take the E1 op
   e2_ctrl_t          e2_ctrl_q;
-  logic [PROD_W-1:0] e2_prod_q [2];
+  logic [ACC_W-1:0]  e2_row_q [NUM_ROWS];
+  logic              e2_cin_q;
   logic [31:0]       e2_wdata_q;
 
   // An op leaves E2 when e2_en_i is set or when it is killed; E1 fills E2 when e1_en_i is set.
@@ -210,7 +313,8 @@ module od_mac
   always_ff @(posedge clk_i) begin
     if (e2_load) begin
       e2_ctrl_q <= e1_ctrl;
-      e2_prod_q <= e1_prod;
+      e2_row_q <= e1_row;
+      e2_cin_q <= e1_cin;
       e2_wdata_q <= e1_a_i;
     end
   end
@@ -232,6 +336,7 @@ module od_mac
   logic [ACC_W-1:0]  w_res_q;
   logic              w_sat_q;
   logic              e2_writes_acc;
+  logic              e2_gpr;       // E2 op writes a GPR (ACC.EXT, ACC.EXT.P, MULHR)
   logic [RSEL_W-1:0] e1_rsel_a;
   logic [RSEL_W-1:0] e1_rsel_b;
   logic [RSEL_W-1:0] e2_rsel_a_d;
@@ -247,7 +352,9 @@ module od_mac
   endfunction
 
   assign w_valid_d = e2_en_i && e2_valid_q && !e2_kill_i;
-  assign e2_writes_acc = (e2_ctrl_q.cls != CLS_EXT) && (e2_ctrl_q.cls != CLS_NONE);
+  assign e2_gpr = (e2_ctrl_q.cls == CLS_EXT) || (e2_ctrl_q.cls == CLS_EXTP) ||
+                  (e2_ctrl_q.cls == CLS_MULH);
+  assign e2_writes_acc = !e2_gpr && (e2_ctrl_q.cls != CLS_NONE);
   assign e1_rsel_a = read_sel(w_valid_d && e2_writes_acc && (e2_ctrl_q.dst == e1_ctrl.idx_a),
                               e1_ctrl.idx_a);
   assign e1_rsel_b = read_sel(w_valid_d && e2_writes_acc && (e2_ctrl_q.dst == e1_ctrl.idx_b),
@@ -278,9 +385,7 @@ module od_mac
   logic [ACC_W-1:0] e2_res;
   logic             e2_sat;
 
-  od_mac_acc #(
-    .ProdW(PROD_W)
-  ) u_acc (
+  od_mac_acc u_acc (
     .sel_mac_i   (e2_ctrl_q.cls[0]),
     .sel_clr_i   (e2_ctrl_q.cls[1]),
     .sel_wlo_i   (e2_ctrl_q.cls[2]),
@@ -289,6 +394,9 @@ module od_mac
     .sel_sll_i   (e2_ctrl_q.cls[5]),
     .sel_add_i   (e2_ctrl_q.cls[6]),
     .sel_ext_i   (e2_ctrl_q.cls[7]),
+    .sel_rnd_i   (e2_ctrl_q.cls[8]),
+    .sel_extp_i  (e2_ctrl_q.cls[9]),
+    .sel_mulh_i  (e2_ctrl_q.cls[10]),
     .sub_i       (e2_ctrl_q.sub),
     .zero_base_i (e2_ctrl_q.zero_base),
     .sat_i       (e2_ctrl_q.sat),
@@ -296,7 +404,9 @@ module od_mac
     .rnd_i       (e2_ctrl_q.rnd),
     .ext_sat_i   (e2_ctrl_q.ext_sat),
     .ext_half_i  (e2_ctrl_q.ext_half),
-    .prod_i      (e2_prod_q),
+    .mulh_conv_i (e2_ctrl_q.mulh_conv),
+    .row_i       (e2_row_q),
+    .cin_i       (e2_cin_q),
     .wdata_i     (e2_wdata_q),
     .acc_a_i     (e2_acc_a),
     .acc_b_i     (e2_acc_b),
@@ -322,7 +432,7 @@ module od_mac
   always_ff @(posedge clk_i) begin
     if (w_load) begin
       w_acc_q <= e2_writes_acc;
-      w_gpr_q <= (e2_ctrl_q.cls == CLS_EXT);
+      w_gpr_q <= e2_gpr;
       w_dst_q <= e2_ctrl_q.dst;
       w_res_q <= e2_res;
       w_sat_q <= e2_sat;

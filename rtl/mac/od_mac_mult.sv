@@ -1,84 +1,204 @@
-// od_mac_mult: E1 products of the MAC unit.
+// od_mac_mult: E1 products of the MAC unit, delivered as four 40-bit rows and a carry-in that
+// E2 adds to the accumulator in one carry-save sum and one adder.
 //
-// - 16x16 mode (MAC2/MSU2/MUL2, .H and .HQ): prod_o[h] = a.h * b.h for the two signed
-//   halfwords, shifted left by one in fractional mode (Q15 x Q15 to Q31, "Scalable DSP Core
-//   Architecture Addressing Compiler Requirements", section 2.4, Figure 6).
-// - dot mode (DOT4.B, DOT4.BSU): prod_o[0] = the sum of the four byte products a.b(i) * b.b(i),
-//   the bytes of b signed and those of a signed or unsigned; prod_o[1] = 0.
-// The products are exact: -1.0 x -1.0 in fractional mode gives +2^31, which the guard bits of
-// the accumulator hold (no saturation of a single product). The two outputs are summed with
-// the accumulator in E2.
-// The byte products have their own 9x9 arrays instead of sharing the partial products of the
-// 16x16 arrays: sharing needs a second carry-propagate adder after the byte arrays to form the
-// 16x16 product, which lengthens the E1 path by about 0.7 ns for no saving in area.
-//
-// Combinational (E1: operand forwarding plus a 16x16 multiply, within 2.5 ns); no handshake.
+// Four 17x17 signed arrays (a half extended by its sign or by zero): M0 = a.h0 x b0 and
+// M1 = a.h1 x b1, with b0/b1 the halves of b, one half of b for both (Q31 x Q15) or sign-
+// extended bytes of b (DOT2.HBL/HBH); the cross arrays M2 = a.h1 x zext(b.h0) and
+// M3 = zext(a.h0) x b.h1 serve Q31 x Q31 and MULHR. Rows by mode:
+// - MODE_H: M0, M1, shifted left by one when frac_i ("Scalable DSP Core Architecture
+//   Addressing Compiler Requirements", section 2.4, Figure 6); DOT2: M0, M1.
+// - MODE_DOT: the sum of four byte products (9x9 arrays; a and b bytes signed or unsigned).
+// - MODE_SAD: the four absolute byte differences |a.bi - b.bi| (unsigned bytes).
+// - MODE_WH: Q31 x Q15: 2*M1, M0 >>> 15 and the rounding carry of M0[15:0] (rnd_i).
+// - MODE_WW: Q31 x Q31: 2*M1, M2 >>> 15, M3 >>> 15, M0 >> 31.
+// - MODE_MULH: M1, M2, M3, M0 unshifted; E2 aligns them in its own sum. Other modes: zero.
+// Products are exact; (-1) x (-1) fractional gives +2^31, held by the guard bits.
+// Each path is one multiplier array or one byte subtractor: no carry chain follows another.
+// Combinational (E1: operand forwarding plus a 17x17 multiply, within 2.5 ns); no handshake.
 module od_mac_mult
   import od_pkg::*;
 #(
-  parameter int unsigned ProdW = 33  // 16x16 product with the fractional shift
+  parameter int unsigned RowW = 40  // row width, that of the accumulator
 ) (
-  // mode
-  input  logic             dot_i,         // sum of four byte products instead of 16x16 products
-  input  logic             a_unsigned_i,  // dot mode: bytes of a unsigned (DOT4.BSU)
-  input  logic             frac_i,        // 16x16 mode: fractional left shift by one
+  // mode and operand forms
+  input  logic [2:0]      mode_i,        // od_mac MODE_* code
+  input  logic            frac_i,        // MODE_H: fractional left shift by one
+  input  logic [1:0]      bsel_i,        // b operand of M0/M1: 0 halves, 1 bytes 0/1,
+                                         // 2 bytes 2/3, 3 one half (half_i)
+  input  logic            half_i,        // bsel_i = 3: rs2.h1 instead of rs2.h0
+  input  logic            a_unsigned_i,  // MODE_DOT: bytes of a unsigned
+  input  logic            b_unsigned_i,  // MODE_DOT: bytes of b unsigned
+  input  logic [1:0]      rnd_i,         // MODE_WH: 00 truncate, 01 two's compl., 10 convergent
   // operands rs1 and rs2
-  input  logic [31:0]      a_i,
-  input  logic [31:0]      b_i,
-  // products, two's complement
-  output logic [ProdW-1:0] prod_o [2]
+  input  logic [31:0]     a_i,
+  input  logic [31:0]     b_i,
+  // rows and carry-in of the E2 sum, two's complement
+  output logic [RowW-1:0] row_o [4],
+  output logic            cin_o
 );
 
-  localparam int unsigned NUM_HALVES = 2;
+  localparam int unsigned NUM_ROWS = 4;
   localparam int unsigned NUM_BYTES = 4;
+  localparam int unsigned ARR_W = 17;  // array operand: a half with one extension bit
+  localparam int unsigned MUL_W = 34;
   localparam int unsigned BYTE_PROD_W = 18;  // 9x9 signed product
   localparam int unsigned DOT_W = 20;  // sum of four byte products
+  localparam logic [2:0] MODE_H = 3'd0;
+  localparam logic [2:0] MODE_DOT = 3'd1;
+  localparam logic [2:0] MODE_SAD = 3'd2;
+  localparam logic [2:0] MODE_WH = 3'd3;
+  localparam logic [2:0] MODE_WW = 3'd4;
+  localparam logic [2:0] MODE_MULH = 3'd5;
+  localparam logic [1:0] BSEL_HALVES = 2'd0;
+  localparam logic [1:0] BSEL_BYTES_LO = 2'd1;
+  localparam logic [1:0] BSEL_BYTES_HI = 2'd2;
+  localparam logic [1:0] RND_TWOS = 2'b01;
+  localparam logic [1:0] RND_CONV = 2'b10;
 
-  if (ProdW != 33) begin : gen_prod_w_check
-    $fatal(1, "od_mac_mult: ProdW must be 33 (16x16 product shifted left by one)");
+  if (RowW != 40) begin : gen_row_w_check
+    $fatal(1, "od_mac_mult: RowW must be 40 (the accumulator width)");
   end
 
-  // 16x16 signed products.
-  logic signed [31:0] half_prod[NUM_HALVES];
+  // ------------------------------------------------------------------------------------------
+  // Array operands
+  // ------------------------------------------------------------------------------------------
+  logic              a0_unsigned;   // a.h0 is the low half of a Q31 value
+  logic              b0_unsigned;   // b.h0 is the low half of a Q31 value (WW, MULH)
+  logic [ARR_W-1:0]  x0;
+  logic [ARR_W-1:0]  x1;
+  logic [ARR_W-1:0]  y0;
+  logic [ARR_W-1:0]  y1;
+  logic [15:0]       b_half;
 
-  for (genvar h = 0; h < NUM_HALVES; h++) begin : gen_half
-    assign half_prod[h] = $signed(a_i[16*h+:16]) * $signed(b_i[16*h+:16]);
+  assign a0_unsigned = (mode_i == MODE_WH) || (mode_i == MODE_WW) || (mode_i == MODE_MULH);
+  assign b0_unsigned = (mode_i == MODE_WW) || (mode_i == MODE_MULH);
+  assign b_half = half_i ? b_i[31:16] : b_i[15:0];
+  assign x0 = {a_i[15] & !a0_unsigned, a_i[15:0]};
+  assign x1 = {a_i[31], a_i[31:16]};
+
+  always_comb begin
+    unique case (bsel_i)
+      BSEL_HALVES: begin
+        y0 = {b_i[15] & !b0_unsigned, b_i[15:0]};
+        y1 = {b_i[31], b_i[31:16]};
+      end
+      BSEL_BYTES_LO: begin
+        y0 = ARR_W'($signed(b_i[7:0]));
+        y1 = ARR_W'($signed(b_i[15:8]));
+      end
+      BSEL_BYTES_HI: begin
+        y0 = ARR_W'($signed(b_i[23:16]));
+        y1 = ARR_W'($signed(b_i[31:24]));
+      end
+      default: begin  // one half of b for both arrays (Q31 x Q15)
+        y0 = {b_half[15], b_half};
+        y1 = {b_half[15], b_half};
+      end
+    endcase
   end
 
-  // Byte products: each byte extended by one bit, the sign or zero for the unsigned bytes.
+  // ------------------------------------------------------------------------------------------
+  // Arrays
+  // ------------------------------------------------------------------------------------------
+  logic signed [MUL_W-1:0] m0;
+  logic signed [MUL_W-1:0] m1;
+  logic signed [MUL_W-1:0] m2;
+  logic signed [MUL_W-1:0] m3;
+
+  assign m0 = $signed(x0) * $signed(y0);
+  assign m1 = $signed(x1) * $signed(y1);
+  assign m2 = $signed(x1) * $signed({1'b0, b_i[15:0]});
+  assign m3 = $signed({1'b0, a_i[15:0]}) * $signed({b_i[31], b_i[31:16]});
+
+  // Byte products: each byte extended by one bit, its sign or zero.
   logic signed [BYTE_PROD_W-1:0] byte_prod [NUM_BYTES];
   logic signed [      DOT_W-1:0] dot_sum;
+  logic        [            8:0] byte_absd [NUM_BYTES];
 
   for (genvar k = 0; k < NUM_BYTES; k++) begin : gen_byte
     logic signed [8:0] a_x;
     logic signed [8:0] b_x;
+    logic signed [8:0] diff;  // zext(a.bk) - zext(b.bk)
+    logic signed [8:0] rdiff;  // zext(b.bk) - zext(a.bk)
     assign a_x = {a_i[8*k+7] & !a_unsigned_i, a_i[8*k+:8]};
-    assign b_x = {b_i[8*k+7], b_i[8*k+:8]};
+    assign b_x = {b_i[8*k+7] & !b_unsigned_i, b_i[8*k+:8]};
     assign byte_prod[k] = a_x * b_x;
+    // Both differences in parallel, the non-negative one selected: no negation after a
+    // subtraction.
+    assign diff = $signed({1'b0, a_i[8*k+:8]}) - $signed({1'b0, b_i[8*k+:8]});
+    assign rdiff = $signed({1'b0, b_i[8*k+:8]}) - $signed({1'b0, a_i[8*k+:8]});
+    assign byte_absd[k] = diff[8] ? rdiff : diff;
   end
 
   assign dot_sum = DOT_W'(byte_prod[0]) + DOT_W'(byte_prod[1]) + DOT_W'(byte_prod[2]) +
                    DOT_W'(byte_prod[3]);
 
+  // ------------------------------------------------------------------------------------------
+  // Rounding carry of Q31 x Q15: x = M1 * 2^16 + M0, discarded bits M0[14:0], result bit 0 is
+  // M0[15] (2 * M1 is even)
+  // ------------------------------------------------------------------------------------------
+  logic wh_half;
+  logic wh_sticky;
+  logic wh_inc;
+
+  assign wh_half = m0[14];
+  assign wh_sticky = |m0[13:0];
   always_comb begin
-    if (dot_i) begin
-      prod_o[0] = ProdW'(dot_sum);
-      prod_o[1] = '0;
-    end else if (frac_i) begin
-      prod_o[0] = {half_prod[0], 1'b0};
-      prod_o[1] = {half_prod[1], 1'b0};
-    end else begin
-      prod_o[0] = ProdW'(half_prod[0]);
-      prod_o[1] = ProdW'(half_prod[1]);
+    unique case (rnd_i)
+      RND_TWOS: wh_inc = wh_half;
+      RND_CONV: wh_inc = wh_half & (wh_sticky | m0[15]);
+      default:  wh_inc = 1'b0;
+    endcase
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Rows
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_ROWS; r++) begin
+      row_o[r] = '0;
     end
+    cin_o = 1'b0;
+    unique case (mode_i)
+      MODE_H: begin
+        row_o[0] = frac_i ? RowW'($signed({m0, 1'b0})) : RowW'(m0);
+        row_o[1] = frac_i ? RowW'($signed({m1, 1'b0})) : RowW'(m1);
+      end
+      MODE_DOT: row_o[0] = RowW'(dot_sum);
+      MODE_SAD: begin
+        for (int unsigned r = 0; r < NUM_ROWS; r++) begin
+          row_o[r] = RowW'(byte_absd[r]);
+        end
+      end
+      MODE_WH: begin
+        row_o[0] = RowW'($signed({m1, 1'b0}));
+        row_o[1] = RowW'(m0 >>> 15);
+        cin_o = wh_inc;
+      end
+      MODE_WW: begin
+        row_o[0] = RowW'($signed({m1, 1'b0}));
+        row_o[1] = RowW'(m2 >>> 15);
+        row_o[2] = RowW'(m3 >>> 15);
+        row_o[3] = RowW'(m0 >>> 31);
+      end
+      MODE_MULH: begin
+        row_o[0] = RowW'(m1);
+        row_o[1] = RowW'(m2);
+        row_o[2] = RowW'(m3);
+        row_o[3] = RowW'(m0);
+      end
+      default: ;
+    endcase
   end
 
 `ifdef OD_ASSERT_ON
   // Combinational unit: immediate checks whenever an input changes.
   always_comb begin
-    if (!$isunknown({dot_i, a_unsigned_i, frac_i, a_i, b_i})) begin
-      assert (!$isunknown({prod_o[0], prod_o[1]}))
-      else $error("od_mac_mult: unknown product with known inputs");
+    if (!$isunknown(
+            {mode_i, frac_i, bsel_i, half_i, a_unsigned_i, b_unsigned_i, rnd_i, a_i, b_i}
+        )) begin
+      assert (!$isunknown({row_o[0], row_o[1], row_o[2], row_o[3], cin_o}))
+      else $error("od_mac_mult: unknown row with known inputs");
     end
   end
 `endif

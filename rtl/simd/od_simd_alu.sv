@@ -60,20 +60,60 @@ module od_simd_alu
   localparam logic [2:0] COP_CLIPU = 3'd1;
   localparam logic [2:0] COP_SRAR = 3'd2;
   localparam logic [2:0] COP_SRARC = 3'd3;
+  localparam logic [2:0] WOP_CLS = 3'd4;
+  localparam logic [2:0] WOP_UNPK = 3'd5;
+  localparam logic [2:0] WOP_NARS = 3'd6;
+  localparam logic [2:0] WOP_NARSU = 3'd7;
+  localparam logic [2:0] COP_SRARI_H = 3'd4;
+  localparam logic [2:0] COP_SRARCI_H = 3'd5;
+  localparam logic [2:0] COP_NARS_HB = 3'd6;
+  localparam logic [2:0] COP_NARSU_HB = 3'd7;
+
+  // funct3 110 (halfword exchange, halving, difference) and 111 (unsigned bytes, packs).
+  localparam logic [2:0] F3_HX = 3'b110;
+  localparam logic [2:0] F3_BX = 3'b111;
+  localparam logic [2:0] XOP_ASX = 3'd0;
+  localparam logic [2:0] XOP_SAX = 3'd1;
+  localparam logic [2:0] XOP_ASXS = 3'd2;
+  localparam logic [2:0] XOP_SAXS = 3'd3;
+  localparam logic [2:0] XOP_HADD = 3'd4;
+  localparam logic [2:0] XOP_HSUB = 3'd5;
+  localparam logic [2:0] XOP_ABSD = 3'd6;
+  localparam logic [2:0] UOP_ADDUS = 3'd0;
+  localparam logic [2:0] UOP_SUBUS = 3'd1;
+  localparam logic [2:0] UOP_MINU = 3'd2;
+  localparam logic [2:0] UOP_MAXU = 3'd3;
+  localparam logic [2:0] UOP_ABSDU = 3'd4;
+  localparam logic [2:0] UOP_PACKHH = 3'd5;
+  localparam logic [2:0] UOP_PACKHL = 3'd6;
+  localparam logic [2:0] UOP_PACKLH = 3'd7;
 
   localparam int unsigned NUM_BYTES = 4;
   localparam int unsigned NUM_HALVES = 2;
 
   // Result select, one-hot for every defined operation, zero for a reserved one.
-  typedef enum logic [5:0] {
-    RES_NONE   = 6'b00_0000,
-    RES_ADDER  = 6'b00_0001,  // lane arithmetic and the rounding shifts
-    RES_PACK   = 6'b00_0010,
-    RES_SHIFTH = 6'b00_0100,
-    RES_SHIFTB = 6'b00_1000,
-    RES_SLLSW  = 6'b01_0000,
-    RES_CLIP   = 6'b10_0000
+  typedef enum logic [10:0] {
+    RES_NONE   = 11'b000_0000_0000,
+    RES_ADDER  = 11'b000_0000_0001,  // lane arithmetic and the rounding shifts
+    RES_PACK   = 11'b000_0000_0010,
+    RES_SHIFTH = 11'b000_0000_0100,
+    RES_SHIFTB = 11'b000_0000_1000,
+    RES_SLLSW  = 11'b000_0001_0000,
+    RES_CLIP   = 11'b000_0010_0000,
+    RES_HALVE  = 11'b000_0100_0000,  // HADD.H, HSUB.H: the adder's 17-bit lanes halved
+    RES_ABSD   = 11'b000_1000_0000,
+    RES_CLS    = 11'b001_0000_0000,
+    RES_UNPK   = 11'b010_0000_0000,
+    RES_NARROW = 11'b100_0000_0000
   } res_sel_e;
+
+  // Variant of the packs (RES_PACK): halves of rs1 and rs2 taken.
+  typedef enum logic [1:0] {
+    PACK_LL = 2'd0,
+    PACK_HH = 2'd1,
+    PACK_HL = 2'd2,  // {rs2.h0, rs1.h1}
+    PACK_LH = 2'd3   // {rs2.h1, rs1.h0}
+  } pack_e;
 
   // ------------------------------------------------------------------------------------------
   // Operation decode
@@ -88,6 +128,14 @@ module od_simd_alu
   logic            add_round;    // operand x is the shifted rs1, carry-in the round bit
   logic            conv_round;   // round half to even (SRARC.W)
   logic            clip_uns;     // CLIPU.W
+  logic [1:0]      lane_sub;     // per halfword lane: subtract (exchange forms)
+  logic            add_xchg;     // second operand with its halves exchanged
+  logic            lane_round;   // per-lane rounding shift (SRARI.H, SRARCI.H)
+  logic            add_uns;      // unsigned byte lanes: saturate on the lane carry
+  pack_e           pack_sel;
+  logic            absd_bytes;   // ABSDU.B (else ABSD.H)
+  logic            narrow_bytes; // NARS.HB, NARSU.HB (else the word forms)
+  logic            narrow_uns;   // unsigned saturation of a narrowing
 
   always_comb begin
     res_sel = RES_NONE;
@@ -100,6 +148,14 @@ module od_simd_alu
     add_round = 1'b0;
     conv_round = 1'b0;
     clip_uns = 1'b0;
+    lane_sub = 2'b00;
+    add_xchg = 1'b0;
+    lane_round = 1'b0;
+    add_uns = 1'b0;
+    pack_sel = PACK_LL;
+    absd_bytes = 1'b0;
+    narrow_bytes = 1'b0;
+    narrow_uns = 1'b0;
     unique case (op_i.funct3)
       F3_HALF, F3_BYTE: begin
         lane_cut = (op_i.funct3 == F3_BYTE) ? 3'b111 : 3'b010;
@@ -134,7 +190,12 @@ module od_simd_alu
             add_abs = 1'b1;
           end
           WOP_SLLS: res_sel = RES_SLLSW;
-          default:  res_sel = RES_NONE;
+          WOP_CLS:  res_sel = RES_CLS;
+          WOP_UNPK: res_sel = RES_UNPK;
+          WOP_NARS, WOP_NARSU: begin
+            res_sel = RES_NARROW;
+            narrow_uns = (op_i.sub == WOP_NARSU);
+          end
         endcase
       end
       F3_CLIP: begin
@@ -144,7 +205,7 @@ module od_simd_alu
             res_sel = RES_CLIP;
             clip_uns = 1'b1;
           end
-          COP_SRAR:  begin
+          COP_SRAR: begin
             res_sel = RES_ADDER;
             add_round = 1'b1;
           end
@@ -153,12 +214,84 @@ module od_simd_alu
             add_round = 1'b1;
             conv_round = 1'b1;
           end
-          default:   res_sel = RES_NONE;
+          COP_SRARI_H, COP_SRARCI_H: begin
+            res_sel = RES_ADDER;
+            lane_cut = 3'b010;
+            lane_round = 1'b1;
+            conv_round = (op_i.sub == COP_SRARCI_H);
+          end
+          COP_NARS_HB, COP_NARSU_HB: begin
+            res_sel = RES_NARROW;
+            narrow_bytes = 1'b1;
+            narrow_uns = (op_i.sub == COP_NARSU_HB);
+          end
         endcase
       end
-      default: res_sel = RES_NONE;
+      F3_HX: begin
+        lane_cut = 3'b010;
+        res_sel = RES_ADDER;
+        unique case (op_i.sub)
+          XOP_ASX, XOP_ASXS: begin
+            add_xchg = 1'b1;
+            lane_sub = 2'b01;
+            add_sat = (op_i.sub == XOP_ASXS);
+          end
+          XOP_SAX, XOP_SAXS: begin
+            add_xchg = 1'b1;
+            lane_sub = 2'b10;
+            add_sat = (op_i.sub == XOP_SAXS);
+          end
+          XOP_HADD: res_sel = RES_HALVE;
+          XOP_HSUB: begin
+            res_sel = RES_HALVE;
+            add_sub = 1'b1;
+          end
+          XOP_ABSD: res_sel = RES_ABSD;
+          default:  res_sel = RES_NONE;
+        endcase
+      end
+      default: begin  // F3_BX
+        lane_cut = 3'b111;
+        unique case (op_i.sub)
+          UOP_ADDUS: begin
+            res_sel = RES_ADDER;
+            add_uns = 1'b1;
+          end
+          UOP_SUBUS: begin
+            res_sel = RES_ADDER;
+            add_sub = 1'b1;
+            add_uns = 1'b1;
+          end
+          UOP_MINU, UOP_MAXU: begin
+            res_sel = RES_ADDER;
+            add_sub = 1'b1;
+            add_min = (op_i.sub == UOP_MINU);
+            add_max = (op_i.sub == UOP_MAXU);
+          end
+          UOP_ABSDU: begin
+            res_sel = RES_ABSD;
+            absd_bytes = 1'b1;
+          end
+          UOP_PACKHH: begin
+            res_sel = RES_PACK;
+            pack_sel = PACK_HH;
+          end
+          UOP_PACKHL: begin
+            res_sel = RES_PACK;
+            pack_sel = PACK_HL;
+          end
+          UOP_PACKLH: begin
+            res_sel = RES_PACK;
+            pack_sel = PACK_LH;
+          end
+        endcase
+      end
     endcase
   end
+
+  // Unsigned lane compare of MINU.B/MAXU.B from the same subtraction.
+  logic lane_unsigned;
+  assign lane_unsigned = (op_i.funct3 == F3_BX);
 
   // ------------------------------------------------------------------------------------------
   // Rounding shift: q = rs1 >>> n and the increment of two's-complement or convergent rounding
@@ -176,6 +309,26 @@ module od_simd_alu
   assign rnd_sticky = |(a_i & (rnd_low_mask >> 1));
   assign rnd_inc = rnd_half & (!conv_round || rnd_sticky || rnd_q[0]);
 
+  // The same per halfword lane by rs2-field[3:0] (SRARI.H, SRARCI.H); each lane's increment is
+  // the carry-in of its lane of the adder.
+  logic [31:0]           lround_q;
+  logic [NUM_HALVES-1:0] lround_inc;
+
+  for (genvar h = 0; h < NUM_HALVES; h++) begin : gen_lround
+    logic [15:0] x;
+    logic [15:0] q;
+    logic [15:0] low_mask;
+    logic        half;
+    logic        sticky;
+    assign x = a_i[16*h+:16];
+    assign q = $unsigned($signed(x) >>> imm_i[3:0]);
+    assign low_mask = ~(16'hFFFF << imm_i[3:0]);
+    assign half = |(x & low_mask & ~(low_mask >> 1));
+    assign sticky = |(x & (low_mask >> 1));
+    assign lround_q[16*h+:16] = q;
+    assign lround_inc[h] = half & (!conv_round || sticky || q[0]);
+  end
+
   // ------------------------------------------------------------------------------------------
   // Lane-partitioned adder: x + (y or ~y) + carry, with separator bits between the bytes
   // ------------------------------------------------------------------------------------------
@@ -187,6 +340,8 @@ module od_simd_alu
   logic [34:0] ext_sum;
   logic [31:0] add_s;
   logic        add_cin;
+  logic [NUM_BYTES-1:0] byte_inv;    // byte of y inverted (subtracting lane)
+  logic [NUM_BYTES-1:0] byte_cin;    // carry-in of a byte that starts a lane
 
   always_comb begin
     add_x = a_i;
@@ -197,20 +352,31 @@ module od_simd_alu
     end else if (add_round) begin
       add_x = rnd_q;
       add_y = '0;
+    end else if (lane_round) begin
+      add_x = lround_q;
+      add_y = '0;
+    end else if (add_xchg) begin
+      add_y = {b_i[15:0], b_i[31:16]};
     end
   end
 
-  assign add_yi = add_sub ? ~add_y : add_y;
-  assign add_cin = add_sub | (add_round & rnd_inc);
+  for (genvar k = 0; k < NUM_BYTES; k++) begin : gen_inv
+    assign byte_inv[k] = add_sub | lane_sub[k/2];
+    assign add_yi[8*k+:8] = byte_inv[k] ? ~add_y[8*k+:8] : add_y[8*k+:8];
+    assign byte_cin[k] = byte_inv[k] | (lane_round & lround_inc[k/2]);
+  end
 
-  // A cut separator of 0/0 (add) absorbs the carry of the lane below; 1/1 (subtract) gives
-  // the next lane its carry-in of one. An uncut separator of 1/0 passes the carry on.
+  assign add_cin = byte_cin[0] | (add_round & rnd_inc);
+
+  // A cut separator of 0/0 absorbs the carry of the lane below; 1/1 gives the next lane a
+  // carry-in of one (a subtracting lane, or the rounding increment of a lane). An uncut
+  // separator of 1/0 passes the carry on.
   for (genvar k = 0; k < NUM_BYTES; k++) begin : gen_ext
     assign ext_x[9*k +: 8] = add_x[8*k +: 8];
     assign ext_y[9*k +: 8] = add_yi[8*k +: 8];
     if (k < NUM_BYTES - 1) begin : gen_sep
-      assign ext_x[9*k + 8] = lane_cut[k] ? add_sub : 1'b1;
-      assign ext_y[9*k + 8] = lane_cut[k] ? add_sub : 1'b0;
+      assign ext_x[9*k + 8] = lane_cut[k] ? byte_cin[k+1] : 1'b1;
+      assign ext_y[9*k + 8] = lane_cut[k] ? byte_cin[k+1] : 1'b0;
     end
   end
 
@@ -233,8 +399,19 @@ module od_simd_alu
   logic [NUM_BYTES-1:0] lane_x_neg;   // per byte: operand x of its lane is negative
   logic [31:0]          arith_res;
 
+  logic [NUM_BYTES-1:0] byte_cout;    // carry out of the top bit of every byte
+  logic [NUM_BYTES-1:0] byte_uovf;    // unsigned byte lane left its range
+
   for (genvar k = 0; k < NUM_BYTES; k++) begin : gen_byte_ovf
-    assign byte_ovf[k] = (add_x[8*k+7] == add_yi[8*k+7]) && (add_s[8*k+7] != add_x[8*k+7]);
+    logic x7;
+    logic y7;
+    logic c7;  // carry into bit 7 of the byte
+    assign x7 = add_x[8*k+7];
+    assign y7 = add_yi[8*k+7];
+    assign c7 = add_s[8*k+7] ^ x7 ^ y7;
+    assign byte_ovf[k] = (x7 == y7) && (add_s[8*k+7] != x7);
+    assign byte_cout[k] = (x7 & y7) | (c7 & (x7 ^ y7));
+    assign byte_uovf[k] = add_sub ? !byte_cout[k] : byte_cout[k];
   end
 
   assign lane_top = {1'b1, lane_cut};
@@ -251,7 +428,7 @@ module od_simd_alu
       end
     end
     assign lane_ovf[k] = byte_ovf[top];
-    assign lane_less[k] = add_s[8*top+7] ^ byte_ovf[top];
+    assign lane_less[k] = lane_unsigned ? !byte_cout[top] : (add_s[8*top+7] ^ byte_ovf[top]);
     assign lane_a_neg[k] = a_i[8*top+7];
     assign lane_x_neg[k] = add_x[8*top+7];
 
@@ -278,12 +455,22 @@ module od_simd_alu
         arith_res[8*k+:8] = lane_less[k] ? b_i[8*k+:8] : a_i[8*k+:8];
       end else if (add_sat && lane_ovf[k]) begin
         arith_res[8*k+:8] = sat_val;
+      end else if (add_uns && byte_uovf[k]) begin
+        arith_res[8*k+:8] = add_sub ? 8'h00 : 8'hFF;
       end
     end
   end
 
   logic arith_sat;
-  assign arith_sat = add_sat && |(byte_ovf & lane_top);
+  assign arith_sat = (add_sat && |(byte_ovf & lane_top)) || (add_uns && |byte_uovf);
+
+  // HADD.H, HSUB.H: the exact 17-bit lane value is {sign, sum}, its sign the sum's top bit
+  // corrected by the lane overflow; halving drops bit 0.
+  logic [31:0] halve_res;
+
+  for (genvar h = 0; h < NUM_HALVES; h++) begin : gen_halve
+    assign halve_res[16*h+:16] = {add_s[16*h+15] ^ byte_ovf[2*h+1], add_s[16*h+15:16*h+1]};
+  end
 
   // ------------------------------------------------------------------------------------------
   // Lane shifters: one amount for every lane; no bit crosses a lane boundary
@@ -380,20 +567,53 @@ module od_simd_alu
   end
 
   // ------------------------------------------------------------------------------------------
+  // Conversions, absolute differences and packs
+  // ------------------------------------------------------------------------------------------
+  logic [31:0] absd_h;
+  logic [31:0] absd_b;
+  logic [31:0] cls_res;
+  logic [31:0] unpk_res;
+  logic [31:0] narrow_res;
+  logic [3:0]  narrow_clamp;
+  logic [31:0] pack_res;
+
+  od_simd_conv u_conv (
+    .a_i            (a_i),
+    .b_i            (b_i),
+    .imm_i          (imm_i[1:0]),
+    .pack_sel_i     (pack_sel),
+    .narrow_bytes_i (narrow_bytes),
+    .narrow_uns_i   (narrow_uns),
+    .absd_h_o       (absd_h),
+    .absd_b_o       (absd_b),
+    .cls_o          (cls_res),
+    .unpk_o         (unpk_res),
+    .narrow_o       (narrow_res),
+    .narrow_clamp_o (narrow_clamp),
+    .pack_o         (pack_res)
+  );
+
+  // ------------------------------------------------------------------------------------------
   // Result select (one-hot AND-OR)
   // ------------------------------------------------------------------------------------------
   always_comb begin
     result_o = ({32{res_sel[0]}} & arith_res) |
-               ({32{res_sel[1]}} & {b_i[15:0], a_i[15:0]}) |
+               ({32{res_sel[1]}} & pack_res) |
                ({32{res_sel[2]}} & shift_h_res) |
                ({32{res_sel[3]}} & shift_b_res) |
                ({32{res_sel[4]}} & sllw_res) |
-               ({32{res_sel[5]}} & clip_res);
+               ({32{res_sel[5]}} & clip_res) |
+               ({32{res_sel[6]}} & halve_res) |
+               ({32{res_sel[7]}} & (absd_bytes ? absd_b : absd_h)) |
+               ({32{res_sel[8]}} & cls_res) |
+               ({32{res_sel[9]}} & unpk_res) |
+               ({32{res_sel[10]}} & narrow_res);
     sat_o = (res_sel[0] & arith_sat) |
             (res_sel[2] & shift_slls & |shift_h_ovf) |
             (res_sel[3] & shift_slls & |shift_b_ovf) |
             (res_sel[4] & sllw_ovf) |
-            (res_sel[5] & clip_ovf);
+            (res_sel[5] & clip_ovf) |
+            (res_sel[10] & |narrow_clamp);
   end
 
 `ifdef OD_ASSERT_ON
