@@ -5,7 +5,7 @@ Test plan
 The tests and the reference model are written from this specification. Expected values come
 from the reference model, from QEMU, or from figures of this specification, never from the
 design. "Exists" means the test is in the repository; "planned" means it is not written yet.
-This plan records no results: it was written without running the tests.
+This plan records no results (the README has the measured ones).
 
 Environment
 ===========
@@ -42,8 +42,25 @@ Environment
        traps, the DSP extension); one instruction per DPI call; no timing
    * - scoreboard
      - every retired instruction, in program order: pc, encoding, destinations and data,
-       memory access, trap. ``mcycle``/``minstret`` reads are copied from the design. The
-       first mismatch fails the test.
+       memory access, trap. ``mcycle``/``minstret`` reads are copied from the design (the
+       registers chapter names them the only values a model cannot predict). The first
+       mismatch fails the test.
+   * - interrupt prediction
+     - the model holds a transaction-level interrupt controller (``dv/model/od_model_irq.h``:
+       pending state of level and edge sources, enables, trigger, threshold, morphing, the
+       two-cycle resolution and the acknowledge suppression, active state, the register map)
+       and the trap unit's entry rule (``mie.MEIE``, ``mstatus.MIE`` or U mode, running level,
+       W-stage rule, overflow). Only the cycle of each entry and the synchronized inputs come
+       from the design (``od_core_probe_if``). An entry, tail-chain or overflow the model does
+       not allow fails; so does a request the model allows that is not entered within the
+       timing chapter's entry bound. The model takes the entry itself and the handler's first
+       instruction must report the model's cause and level. Loads of the controller's
+       registers are predicted (the state of the read's response cycle).
+   * - initial state
+     - the specification leaves the registers and the TCM content undefined after reset; at
+       reset release the testbench gives the model the design's integer and FP registers and
+       every TCM word the ELF file does not cover, so any legal program passes
+       (``nocrt_prologue``: start-up code of its own, prologues saving unwritten registers)
    * - QEMU comparison
      - base-ISA and F programs and the constrained-random streams are also compared with
        ``qemu-system-riscv32`` (``-d cpu,fpu,nochain``, one instruction per block), the
@@ -52,9 +69,16 @@ Environment
    * - agents
      - plain classes (transaction, driver, monitor, agent), no external methodology library
    * - random streams
-     - ``dv/scripts/gen_random.py``: constrained-random streams of several kinds (mixed,
-       hazards, branches, memory, compressed) on fixed seeds (``RANDOM_STREAMS`` in the
-       Makefile)
+     - ``dv/scripts/gen_random.py``: a body of 500 static instructions run 60 times in an
+       outer loop (20,000 to 50,000 retired instructions per stream), 14 fixed seeds of ten
+       kinds on both configurations: mixed, hazard, branch, mem, compressed, fp, trap (ECALL,
+       illegal instructions, CSRs), full (integer, FP and DSP instructions, hardware loops,
+       ECALL, illegal, misaligned and access-fault traps, user-mode sections, CSRs and
+       ``mstatus.MIE`` toggling, AXI and controller accesses, interrupts from the agent on two
+       edge and one level source with morphing, and pair templates aimed at both slots), dsp
+       and dspcore. QEMU compares the first seed of each kind it executes (all but full, dsp,
+       dspcore) on both configurations. ``make test`` prints the number of instructions
+       compared with the model and fails below 10,000,000
    * - program checks
      - each program checks its own results and ends by writing to ``tohost``; timing programs
        (``od_timing.h``) measure blocks with ``mcycle`` against this specification's figures
@@ -83,14 +107,15 @@ Feature list
      - ``branches``, ``jumps`` (exist; QEMU); ``timing_btb_alias`` (BTB set aliasing within
        and beyond the two ways), ``timing_ras`` (return stack nested 1 to ``ras_depth`` + 1
        deep) (exist, both configurations, make test)
-     - ``cg_insn``; planned ``cg_bp``: BTB hit/miss, direction, RAS push/pop/overflow,
-       straddling branch
+     - ``cg_insn``; ``cg_bp`` (exists): resolution taken / not taken x predicted /
+       mispredicted, returns; planned: BTB hit/miss, RAS overflow, straddling branch
    * - M extension
      - ``muldiv`` (exists; QEMU)
      - ``cg_insn``; divide by zero, overflow
    * - C extension, realignment, straddling
      - ``compressed`` (exists; QEMU)
-     - planned ``cg_align``: 32-bit at each halfword offset, straddle, bundle of two 16-bit
+     - ``cg_align`` (exists): 32-bit at each halfword offset of its line (offset 3 straddles);
+       ``cg_rvc_pair``: bundle of two 16-bit
    * - dual issue and pairing
      - ``dual_issue_hazards`` (exists; QEMU), ``timing_dual_issue`` (exists)
      - ``cg_pair`` class x class; ``cg_cycle`` 0/1/2 retired
@@ -102,6 +127,8 @@ Feature list
        SB, SH then LW or LH of the covering word replay at 6 cycles, full coverage forwards
        with no stall; the model checks every value); ``sb_full`` (planned)
      - planned ``cg_sb``: occupancy 0..4, full, forward full/partial, drain blocked
+     - ``loads_stores``, ``misaligned`` (exist); ``sb_forward_partial``, ``sb_full`` (planned)
+     - ``cg_sb`` (exists): occupancy 0..4; planned: forward full/partial, drain blocked
    * - CSRs, counters
      - ``csr`` (exists); ``hpm_events`` (exists, known failure: event selects, inhibit, exact
        counts of load-use stalls, mispredicts, divide busy cycles and dual retirements over
@@ -114,8 +141,8 @@ Feature list
      - ``sort``, ``crc``, ``matmul``, ``fir`` (exist; QEMU)
      - 
    * - random streams
-     - ``random_<kind>_<seed>`` (exist; npu-control with QEMU and the model, sensor-hub with
-       the model)
+     - ``random_<kind>_<seed>`` (exist; both configurations with the model, the first seed of
+       each QEMU kind with QEMU too)
      - ``cg_insn``, ``cg_pair``
    * - mispredict and taken-branch timing
      - ``timing_mispredict``, ``timing_taken_branch`` (exist); ``timing_branch`` (planned:
@@ -129,20 +156,21 @@ Feature list
      - planned ``cg_simd``: op x saturated
    * - MAC unit
      - ``dsp_mac``, ``dsp_acc_ext``, ``timing_dsp`` (planned); ``od_mac`` unit test (planned)
-     - planned ``cg_mac``: op x saturating x rnd x fmt x clamped; back-to-back same
-       accumulator
+     - ``cg_mac`` (exists): funct3 x operation; ``cg_mac_b2b``: back-to-back MACs into one
+       accumulator; planned: rnd x fmt x clamped
    * - AGU and addressing modes
      - ``dsp_agu_modes``, ``dsp_plxy`` (planned)
-     - planned ``cg_amode``: amode x pointer mode x wrap (above, below) x bit-reverse carry
+     - ``cg_amode`` (exists): pointer load, store, dual load, set-up x mode; planned: pointer
+       mode x wrap (above, below) x bit-reverse carry
    * - hardware loops
      - ``hwloop_basic``, ``hwloop_corners``, ``hwloop_nested_shared_end``, ``timing_hwloop``
        (planned)
-     - planned ``cg_loop``: set-up error kind, one-instruction body, compressed end,
-       straddling end, shared end, early exit, trap and interrupt in body, CSR read in body
+     - ``cg_loop`` (exists): back edge by slot, 16-bit end, straddling end; planned: set-up
+       error kind, shared end, early exit, CSR read in body
    * - loop buffer
      - ``lb_hit_miss``, ``lb_lock`` (planned)
-     - planned ``cg_lb``: hit, miss, fill, replacement of non-executed, all-locked set,
-       slave invalidation
+     - ``cg_lb`` (exists): lookup hit, miss, fill, fill with lock; planned: replacement of
+       non-executed, all-locked set, slave invalidation
    * - FPU
      - ``fp_arith`` (every arithmetic, sign-injection, min/max, compare, classify and move
        instruction), ``fp_round`` (five static modes and the dynamic mode; conversions at the
@@ -158,10 +186,13 @@ Feature list
        interrupt (planned, with the interrupt unit)
      - planned ``cg_fpu``: op x rounding mode x flags x subnormal/NaN/infinity
    * - interrupt controller and trap unit
-     - ``irq_basic``, ``irq_preempt``, ``irq_tail_chain``, ``irq_morph``, ``irq_return``,
-       ``irq_latency_worst`` (planned)
-     - planned ``cg_irq``: source, priority, level/edge, nesting depth, tail-chain, morph up
-       and down, threshold
+     - ``irq_periph``, ``irq_vectored``, ``irq_nested``, ``irq_shadow``, ``irq_overflow``,
+       ``irq_random``, ``irq_fpdiv``, ``irq_hwloop``, ``irq_latency``, ``irq_enable`` (each
+       enable blocks a pending source: ``mstatus.MIE``, ``mie.MEIE``, ``IC_CTRL.EN``, the
+       threshold, ``IE``), ``corner_mac_pred_irq``, the full random streams (exist; every
+       entry predicted by the model); ``irq_latency_worst`` (planned)
+     - ``cg_irq`` (exists): source, level, shadow-stack depth at entry; planned: tail-chain,
+       morph up and down, threshold
    * - shadow stack
      - ``irq_overflow``, ``irq_hwloop`` (``make test``)
      - overflow, refill, DEPTH 0..capacity
@@ -181,6 +212,10 @@ Feature list
        ``+load=axi +axi_readback``, ``plxy_axi_both``, ``corner_plxy_axi_wrap``.
        ``od_axi_slave`` unit testbench (exists)
      - planned ``cg_axi``: burst type x length x size x ID, SLVERR, 4 outstanding
+       (make bench), ``corner_plxy_axi_wrap``. ``od_axi_slave`` unit testbench (exists).
+       ``axi_slv_backpressure`` at the top level (planned)
+     - ``cg_axi`` (exists): master read and write, slave write and read, SLVERR;
+       ``cg_axi_slv``: burst type, length; planned: size x ID, 4 outstanding
    * - bus interface unit
      - top level (exist, make test): ``axi_mem``, ``axi_errors`` with random latency and
        backpressure and with out-of-order responses across IDs (``+axi_mem_ooo``;
@@ -216,35 +251,42 @@ Feature list
 Mandatory corner cases
 ======================
 
+Each case is checked to have happened as named, not only that the program passed: the
+reference model counts it (``od_model_corner_count``, printed by the testbench as
+``corners ...``) and ``+expect_corner=NAME`` in ``tests.list`` fails the run unless it
+happened.
+
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 36 22 42
 
    * - Case
-     - Test (planned unless marked)
+     - Test
      - Check
    * - interrupt on the last instruction of a loop body while the loop buffer refills after a
        mispredict inside it
-     - ``irq_hwloop``
-     - ``mepc`` = ``LPSTART`` or fall-through as specified; count exact; entry latency within
-       12 cycles; results equal the model
+     - ``irq_hwloop`` (exists, npu-control with ``+expect_corner=irq_loop_end_refill``)
+     - an entry in the W cycle of a loop's last body instruction, at most 16 cycles after a
+       mispredict inside an active loop body followed by a loop-buffer fill; results equal the
+       model. On sensor-hub the sweep does not produce the meeting (run without the check)
    * - dual X/Y load and an AXI burst hitting one bank in the cycle a modulo pointer wraps
      - ``corner_plxy_axi_wrap`` (exists, make test, both configurations, with
        ``+axi_traffic=fixed +axi_traffic_bank=0 +expect_wrap_conflict``)
-     - both loads and the burst data exact; starvation bound respected; pointer wraps to the
-       specified value; the testbench requires a slave request for the bank in a wrap cycle
+     - both loads and the burst data exact; the testbench requires a slave request for the
+       bank in a wrap cycle
    * - MAC in E2 feeding a predicated instruction in the paired slot, with an interrupt
        between them
-     - ``corner_mac_pred_irq``
-     - the MAC commits before entry; the predicated instruction replays after return with
-       the restored flags; model equality
+     - ``corner_mac_pred_irq`` (exists, both configurations, ``+expect_corner=mac_pred_irq``)
+     - an entry whose youngest retiring instruction is a MAC and whose next instruction is an
+       extension instruction predicated on Z, N or V; the replayed instruction equals the
+       model
    * - shadow-stack overflow while morphing raises a pending source
-     - ``corner_shadow_morph``
-     - overflow exception, spill, then the raised source is taken first; frames restored in
-       order
+     - ``irq_overflow`` (exists, both configurations, ``+expect_corner=shadow_morph``)
+     - a morphing step of a pending source while the overflow or refill exception is handled;
+       every instruction and entry equals the model
    * - single step across a loop end
-     - ``corner_step_loop_end``
-     - ``DBG_DPC`` = ``LPSTART`` (count left) or fall-through; count decremented once
+     - ``debug_run`` (exists, both configurations, ``+expect_corner=step_loop_end``)
+     - a debug step whose one instruction is a loop end
 
 Targets
 =======
@@ -294,14 +336,19 @@ CI targets
      - exists
      - the performance programs on npu-control (``bench_fir``, ``bench_fir_rv32``,
        ``bench_fir`` with AXI slave traffic into the Y DTCM, ``bench_control``), printing the
-       measured figures and whether each target is met; it fails if a figure is missing or the
-       FIR inner-loop target (2 MACs and IPC >= 1.9, no ITCM read after the first iteration)
-       is not met
+       measured figures and whether each target is met; it fails if a figure is missing or
+       any requirement figure is missed (FIR inner loop, AXI slave during the FIR,
+       control-code IPC, interrupt entry and return)
    * - ``make coverage``
-     - planned
-     - the test suite with coverage collection and the 90 % check
+     - exists (not in CI)
+     - a coverage build of each configuration (``--coverage-line --coverage-user``, split
+       output, ``-O0``), every top-level simulation of ``make test`` with its data file
+       (unit testbenches and QEMU not included), merged with ``verilator_coverage``;
+       ``dv/scripts/coverage.py`` prints line, branch and cover-point figures of rtl/ with the
+       exclusions of ``dv/tb/coverage_exclusions.txt`` (each with its reason) and fails below
+       90 % of lines or branches
    * - ``make formal``
-     - planned
+     - exists
      - every ``dv/formal/*.sby``
    * - ``make mutants``
      - planned

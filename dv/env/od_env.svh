@@ -12,10 +12,10 @@ class od_env;
 
   function new(virtual od_rvfi_if rvfi_vif, virtual od_axi_mst_if axi_mst_vif,
                virtual od_axi_slv_if axi_slv_vif, virtual od_apb_if apb_vif,
-               virtual od_irq_if irq_vif);
+               virtual od_irq_if irq_vif, virtual od_core_probe_if probe_vif);
     sb = new();
     cov = new();
-    mon = new(rvfi_vif, sb, cov);
+    mon = new(rvfi_vif, probe_vif, sb, cov);
     axi_mem = new(axi_mst_vif);
     axi_mst = new(axi_slv_vif);
     apb = new(apb_vif);

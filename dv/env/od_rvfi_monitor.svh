@@ -1,9 +1,12 @@
 // od_rvfi_monitor: samples both retirement channels of od_top every cycle, in program order
 // (slot 0 first), and passes each instruction to the scoreboard and the coverage collector.
+// The channels are registered (they show in cycle n the instructions that left W in n-1), so
+// the probes of cycle n-1 (od_core_probe_if) go to the scoreboard after the instructions.
 // Optionally writes the commit trace, one line per instruction, in the reference model's
 // trace format, up to and including the first store to the end-of-test word (tohost_addr).
 class od_rvfi_monitor;
   virtual od_rvfi_if vif;
+  virtual od_core_probe_if pvif;
   od_scoreboard sb;
   od_coverage cov;
   longint unsigned cycles;
@@ -11,8 +14,10 @@ class od_rvfi_monitor;
   int trace_fd;
   logic [31:0] tohost_addr;
 
-  function new(virtual od_rvfi_if vif, od_scoreboard sb, od_coverage cov);
+  function new(virtual od_rvfi_if vif, virtual od_core_probe_if pvif, od_scoreboard sb,
+               od_coverage cov);
     this.vif = vif;
+    this.pvif = pvif;
     this.sb = sb;
     this.cov = cov;
     cycles = 0;
@@ -42,6 +47,16 @@ class od_rvfi_monitor;
   task run();
     od_rvfi_txn t[od_pkg::NUM_SLOTS];
     od_pkg::od_rvfi_t r;
+    logic [63:0] p_sync;
+    bit p_entry;
+    bit p_halted;
+    bit p_rd_req;
+    logic [31:0] p_rd_addr;
+    bit p_mispredict;
+    logic [31:0] p_mispredict_pc;
+    bit p_lb_fill;
+    bit p_valid;
+    p_valid = 0;
     forever begin
       @(vif.cb);
       if (vif.cb.rst_ni !== 1'b1) continue;
@@ -60,6 +75,29 @@ class od_rvfi_monitor;
         if (cov != null) cov.sample_insn(t[s]);
       end
       if (cov != null) cov.sample_cycle(t[0], t[1]);
+`ifdef OD_COVERAGE
+      if (cov != null) begin
+        cov.sample_probe(
+            pvif.cb.bp_valid === 1'b1, pvif.cb.bp_taken === 1'b1, pvif.cb.mispredict === 1'b1,
+            pvif.cb.bp_ret === 1'b1, pvif.cb.sb_count, pvif.cb.lb_lookup === 1'b1,
+            pvif.cb.lb_hit === 1'b1, pvif.cb.lb_fill === 1'b1, pvif.cb.lb_lock === 1'b1,
+            pvif.cb.mst_ar === 1'b1, pvif.cb.mst_aw === 1'b1, pvif.cb.slv_aw === 1'b1,
+            pvif.cb.slv_ar === 1'b1, pvif.cb.slv_burst, pvif.cb.slv_len, pvif.cb.slv_err === 1'b1);
+      end
+`endif
+      if (sb != null && p_valid) begin
+        sb.cycle(p_sync, p_entry, p_halted, p_rd_req, p_rd_addr, p_mispredict, p_mispredict_pc,
+                 p_lb_fill);
+      end
+      p_sync = pvif.cb.irq_sync;
+      p_entry = pvif.cb.entry === 1'b1;
+      p_halted = pvif.cb.halted === 1'b1;
+      p_rd_req = pvif.cb.rd_req === 1'b1;
+      p_rd_addr = pvif.cb.rd_addr;
+      p_mispredict = pvif.cb.mispredict === 1'b1;
+      p_mispredict_pc = pvif.cb.mispredict_pc;
+      p_lb_fill = pvif.cb.lb_fill === 1'b1;
+      p_valid = 1;
     end
   endtask
 

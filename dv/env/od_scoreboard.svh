@@ -5,12 +5,14 @@
 // and data, second destination, FP destination, memory access (address, masks, store data)
 // and trap. A read of mcycle, minstret, cycle, instret or an event counter (or their high
 // halves) is not deterministic for the model: the design's value is copied into the model's
-// destination register before the compare. Likewise a load from the core-local peripheral
-// region (the interrupt controller's registers, which the model does not model): the design's
-// load value becomes the model's. An interrupt entry (intr with intr_cause[31] set) is given to
-// the model (od_model_raise_irq with the cause and its level) before the instruction is
-// stepped, so the model takes the same interrupt, or the same shadow-stack overflow, at the
-// same boundary.
+// destination register before the compare (the registers chapter names them the only such
+// values). Interrupts are predicted: once per cycle (cycle()), after that cycle's
+// instructions, the model's interrupt controller advances and judges the design's entry of
+// that cycle, if any: it must be one the model allows (source, level, enables, threshold,
+// running level, W-stage rule), and the model takes it itself; a request the model allows that
+// is not entered within the specification's bound fails. The first instruction of the handler
+// must then report the cause and level the model chose. Loads of the controller's registers
+// are predicted too.
 // The first mismatch fails the test; later instructions are not checked because the model
 // has diverged.
 class od_scoreboard;
@@ -38,6 +40,27 @@ class od_scoreboard;
     return rc;
   endfunction
 
+  // One cycle of the interrupt controller, after the instructions that left W in that cycle.
+  // Also the branch mispredicts and loop-buffer fills of the cycle, for the corner-case counts.
+  function void cycle(logic [63:0] irq_sync, bit entry, bit halted, bit rd_req,
+                      logic [31:0] rd_addr, bit mispredict, logic [31:0] mispredict_pc,
+                      bit lb_fill);
+    if (failed) return;
+    if (od_model_cycle(
+            irq_sync[31:0],
+            irq_sync[63:32],
+            32'(entry),
+            32'(halted),
+            32'(rd_req),
+            rd_addr,
+            32'(mispredict),
+            mispredict_pc,
+            32'(lb_fill)
+        ) != 0) begin
+      fail($sformatf("interrupt: %s", od_model_error()));
+    end
+  endfunction
+
   function void fail(string msg);
     errors++;
     if (!failed) begin
@@ -48,17 +71,32 @@ class od_scoreboard;
   endfunction
 
   // True for a read of a counter whose value the model cannot know.
-  // Core-local peripheral region (interrupt controller registers), 64 KB.
-  static function bit is_periph(logic [31:0] addr);
-    return addr[31:16] == 16'h8030;
-  endfunction
-
   static function bit is_counter_csr(int csr);
     case (csr)
       'hB00, 'hB02, 'hB80, 'hB82, 'hC00, 'hC02, 'hC80, 'hC82: return 1;
       // event counters mhpmcounter3..31(h), hpmcounter3..31(h)
       default: return (csr[4:0] >= 3) && (csr[11:5] inside {'h58, 'h5C, 'h60, 'h64});
     endcase
+  endfunction
+
+  // The model's commit in the layout of od_rvfi_txn::sprint, destinations and memory access
+  // only where the instruction has them.
+  static function string model_line(
+      int unsigned pc, int unsigned insn, int unsigned rd_addr, int unsigned rd_wdata,
+      int unsigned rd2_addr, int unsigned rd2_wdata, int unsigned frd_we, int unsigned frd_addr,
+      int unsigned frd_wdata, int unsigned mem_addr, int unsigned mem_rmask, int unsigned mem_wmask,
+      int unsigned mem_wdata, int unsigned trap, int unsigned pc_next);
+    string s;
+    s = $sformatf("pc=%08x insn=%08x", pc, insn);
+    if (rd_addr != 0) s = {s, $sformatf(" rd=x%0d:%08x", rd_addr, rd_wdata)};
+    if (rd2_addr != 0) s = {s, $sformatf(" rd2=x%0d:%08x", rd2_addr, rd2_wdata)};
+    if (frd_we != 0) s = {s, $sformatf(" f%0d:%08x", frd_addr, frd_wdata)};
+    if (mem_rmask != 0) s = {s, $sformatf(" load %08x mask %01x", mem_addr, mem_rmask)};
+    if (mem_wmask != 0) begin
+      s = {s, $sformatf(" store %08x mask %01x data %08x", mem_addr, mem_wmask, mem_wdata)};
+    end
+    if (trap != 0) s = {s, " trap"};
+    return {s, $sformatf(" next=%08x", pc_next)};
   endfunction
 
   function void check(od_rvfi_txn t);
@@ -77,6 +115,9 @@ class od_scoreboard;
     int unsigned m_mem_wdata;
     int unsigned m_trap;
     int unsigned m_pc_next;
+    int unsigned m_cause;
+    int unsigned m_level;
+    bit m_taken;
     logic [31:0] wbytes;
     string where;
     od_pkg::od_rvfi_t r;
@@ -89,9 +130,36 @@ class od_scoreboard;
       return;
     end
     expected_order++;
+    m_taken = od_model_intr_taken(m_cause, m_level) != 0;
     if (r.intr && r.intr_cause[31]) begin
-      od_model_set_irq_level(32'(r.intr_level));
-      od_model_raise_irq({1'b0, r.intr_cause[30:0]});
+      if (!m_taken) begin
+        fail($sformatf(
+             "%s: handler entry of cause %08x level %0d, the model took no interrupt",
+             where,
+             r.intr_cause,
+             r.intr_level
+             ));
+        return;
+      end else if (r.intr_cause != m_cause || 32'(r.intr_level) != m_level) begin
+        fail($sformatf(
+             "%s: interrupt cause %08x level %0d, model cause %08x level %0d",
+             where,
+             r.intr_cause,
+             r.intr_level,
+             m_cause,
+             m_level
+             ));
+        return;
+      end
+    end else if (m_taken) begin
+      fail($sformatf(
+           "%s: the model took interrupt cause %08x level %0d before it, the design %s",
+           where,
+           m_cause,
+           m_level,
+           r.intr ? "reports an exception" : "none"
+           ));
+      return;
     end else if (r.intr && !prev_trap) begin
       fail($sformatf("%s: handler entry without a trap or an interrupt cause", where));
       return;
@@ -122,13 +190,6 @@ class od_scoreboard;
     // Non-deterministic counter read: the design's value becomes the model's.
     if (!r.trap && m_trap == 0 && is_counter_csr(
             t.csr_addr()
-        ) && r.rd_addr != 0 && m_rd_addr == 32'(r.rd_addr)) begin
-      od_model_set_reg(32'(r.rd_addr), r.rd_wdata);
-      m_rd_wdata = r.rd_wdata;
-    end
-    // Interrupt-controller register read: the design's value becomes the model's.
-    if (!r.trap && m_trap == 0 && r.mem_rmask != 0 && is_periph(
-            r.mem_addr
         ) && r.rd_addr != 0 && m_rd_addr == 32'(r.rd_addr)) begin
       od_model_set_reg(32'(r.rd_addr), r.rd_wdata);
       m_rd_wdata = r.rd_wdata;
@@ -195,11 +256,9 @@ class od_scoreboard;
     end
     if (failed) begin
       $display("[scoreboard]   design: %s", t.sprint());
-      $display(
-          {"[scoreboard]   model:  pc=%08x insn=%08x rd=x%0d:%08x rd2=x%0d:%08x f%0d(%0d):%08x ",
-           "mem=%08x r%01x w%01x:%08x trap=%0d next=%08x"}, m_pc, m_insn, m_rd_addr, m_rd_wdata,
-            m_rd2_addr, m_rd2_wdata, m_frd_addr, m_frd_we, m_frd_wdata, m_mem_addr, m_mem_rmask,
-            m_mem_wmask, m_mem_wdata, m_trap, m_pc_next);
+      $display("[scoreboard]   model:  %s", model_line(
+               m_pc, m_insn, m_rd_addr, m_rd_wdata, m_rd2_addr, m_rd2_wdata, m_frd_we, m_frd_addr,
+               m_frd_wdata, m_mem_addr, m_mem_rmask, m_mem_wmask, m_mem_wdata, m_trap, m_pc_next));
     end else begin
       compared++;
     end

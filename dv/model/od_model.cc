@@ -134,6 +134,14 @@ int Model::init(int config) {
   axidev_.data.assign(kAxiDevBytes, 0);
   bus_errors = 0;
   symbols_.clear();
+  irq_.reset((config == 0) ? 64u : 16u);
+  periph_reads_.clear();
+  cyc_blocked_ = cyc_retired_ = cyc_irq_ret_ = false;
+  started_ = wait_first_ = intr_pending_ = run_active_ = false;
+  for (int i = 0; i < kCorners; ++i) corner[i] = 0;
+  cyc_loop_end_ = cyc_last_mac_ = mispredict_seen_ = fill_after_mispredict_ = false;
+  halted_prev_ = step_loop_end_ = false;
+  step_retired_ = 0;
   return 0;
 }
 
@@ -226,6 +234,16 @@ bool Model::symbol(const std::string& name, uint32_t* value) const {
 // ---------------------------------------------------------------------------------------------
 // Memory
 // ---------------------------------------------------------------------------------------------
+void Model::write_mem32(uint32_t addr, uint32_t value) {
+  addr &= ~3u;
+  for (Region* r : {&itcm_, &xdtcm_, &ydtcm_, &axi_}) {
+    if (r->contains(addr, 4)) {
+      uint8_t* p = &r->data[addr - r->base];
+      for (int i = 0; i < 4; ++i) p[i] = (uint8_t)(value >> (8 * i));
+    }
+  }
+}
+
 uint32_t Model::read_mem32(uint32_t addr) const {
   addr &= ~3u;
   for (const Region* r : {&itcm_, &xdtcm_, &ydtcm_, &axi_, &axidev_}) {
@@ -341,11 +359,15 @@ Region* Model::data_region(uint32_t addr, uint32_t size) {
 void Model::exec_load(uint32_t addr, int size, bool is_unsigned, Commit* c, uint32_t* value) {
   if ((addr & (size - 1)) != 0) throw TrapException{kExcLoadMisaligned, addr};
   if (!pmp_allows(addr, size, kPmpR)) throw TrapException{kExcLoadAccess, addr};
-  // Interrupt-controller registers: the model does not model the controller; a 32-bit read
-  // returns 0 here and the scoreboard supplies the design's value.
+  // Interrupt-controller registers (od_model_irq.h): the state of the read's response cycle;
+  // an unmapped offset answers with an error, a load access fault.
   if (in_periph(addr)) {
     if (size != 4) throw TrapException{kExcLoadAccess, addr};
-    *value = 0;
+    uint32_t v = 0;
+    if (!irq_.read(addr - kPeriphBase, periph_read(addr), &v)) {
+      throw TrapException{kExcLoadAccess, addr};
+    }
+    *value = v;
     c->mem_addr = addr;
     c->mem_rmask = 0xfu;
     return;
@@ -364,9 +386,11 @@ void Model::exec_load(uint32_t addr, int size, bool is_unsigned, Commit* c, uint
 void Model::exec_store(uint32_t addr, int size, uint32_t value, Commit* c) {
   if ((addr & (size - 1)) != 0) throw TrapException{kExcStoreMisaligned, addr};
   if (!pmp_allows(addr, size, kPmpW)) throw TrapException{kExcStoreAccess, addr};
-  // A 32-bit write of an interrupt-controller register: no effect on the model's state.
+  // A 32-bit write of an interrupt-controller register: it acts at the end of the cycle after
+  // the store's W cycle; a write to an unmapped offset is ignored.
   if (in_periph(addr)) {
     if (size != 4) throw TrapException{kExcStoreAccess, addr};
+    irq_.write(addr - kPeriphBase, value);
     c->mem_addr = addr;
     c->mem_wmask = 0xfu;
     c->mem_wdata = value;
@@ -566,6 +590,9 @@ void Model::do_mret(uint32_t insn, uint32_t* next_pc) {
     sh_ovf = 0;
     sh_refill = 0;
   } else if (irq_ret && !shadow.empty()) {
+    // The running source's handler is done; the controller may present it again.
+    if (cur_level != 0) irq_.done(cur_id);
+    cyc_irq_ret_ = true;
     restore_frame(shadow.back());
     shadow.pop_back();
   }
@@ -749,6 +776,140 @@ bool Model::hpm_csr_write(uint32_t addr, uint32_t v) {
     return true;
   }
   return group == 0xB00 || group == 0xB80;
+// ---------------------------------------------------------------------------------------------
+// Interrupt controller and trap-unit entry, one clk_i cycle (interrupt controller and trap unit
+// chapter; interrupt entry bound of the timing chapter)
+// ---------------------------------------------------------------------------------------------
+// Entry bound: the first handler instruction is in D at most 12 cycles after c0; the request
+// is presented in c3 and the entry at W is 3 cycles before D, so an entry comes at most 6
+// cycles after the first cycle of the request, plus one per W cycle with a CSR, system or
+// loop-unit instruction and per cycle waiting for the previous handler's first instruction.
+constexpr uint64_t kEntryBoundCycles = 12 - 3 - 3;
+
+// Response cycle of the register read of a load to addr now in W: the newest read request for
+// its word whose response came before the W cycle (older ones were squashed loads).
+uint32_t Model::periph_read(uint32_t addr) {
+  uint64_t now = irq_.cycle();
+  uint64_t at = (now > 0) ? now - 1 : 0;
+  bool found = false;
+  while (!periph_reads_.empty() && periph_reads_.front().cycle < now) {
+    if ((periph_reads_.front().addr >> 3) == (addr >> 3)) {
+      at = periph_reads_.front().cycle;
+      found = true;
+    }
+    periph_reads_.pop_front();
+  }
+  (void)found;
+  return (uint32_t)at;
+}
+
+bool Model::cycle(const CycleIn& in, std::string* err) {
+  char buf[256];
+  bool ok = true;
+  uint32_t mie_bit = (mstatus >> 3) & 1u;
+  bool enabled = ((mie >> 11) & 1u) && (mie_bit || priv == kPrivU);
+  IrqCtrl::Request r = irq_.request(cur_level);
+  bool takeable = r.valid && enabled && !sh_ovf && started_ && !in.halted;
+  bool blocked = cyc_blocked_ && !cyc_irq_ret_;
+  bool waiting = wait_first_ && !cyc_retired_;
+  // Corner cases (od_model_corner_count).
+  if (in.mispredict) {
+    for (int i = 0; i < 2; ++i) {
+      if (lp_count[i] != 0 && in.mispredict_pc >= lp_start[i] && in.mispredict_pc <= lp_end[i]) {
+        mispredict_seen_ = true;
+        mispredict_cycle_ = irq_.cycle();
+        fill_after_mispredict_ = false;
+      }
+    }
+  }
+  if (in.lb_fill && mispredict_seen_) fill_after_mispredict_ = true;
+  bool refill_window = mispredict_seen_ && fill_after_mispredict_ &&
+                       irq_.cycle() - mispredict_cycle_ <= 16;
+  if (sh_ovf && irq_.morph_steps() != 0) ++corner[2];
+  if (in.halted && !halted_prev_ && step_retired_ == 1 && step_loop_end_) ++corner[3];
+  if (in.halted) step_retired_ = 0;
+  halted_prev_ = in.halted;
+  if (in.entry) {
+    const char* why = nullptr;
+    if (!r.valid) why = "no source is presented above the running level and the threshold";
+    else if (!enabled) why = "mstatus.MIE = 0 in M mode or mie.MEIE = 0";
+    else if (sh_ovf) why = "an overflow or refill exception is being handled";
+    else if (blocked) why = "an exception, CSR, system or loop-unit instruction is in W";
+    else if (waiting) why = "the previous handler's first instruction has not retired";
+    else if (!started_) why = "no instruction has retired since reset";
+    if (why != nullptr) {
+      std::snprintf(buf, sizeof(buf),
+                    "cycle %llu: interrupt entry the model does not allow: %s (running level "
+                    "%u, model request %s source %u level %u)",
+                    (unsigned long long)irq_.cycle(), why, cur_level, r.valid ? "of" : "none",
+                    r.id, r.level);
+      *err = buf;
+      ok = false;
+    } else {
+      bool full = shadow.size() >= shadow_capacity;
+      if (cyc_loop_end_ && refill_window) ++corner[0];
+      if (cyc_last_mac_ && next_is_flag_predicated()) ++corner[1];
+      set_irq_level(r.level);
+      raise_irq(kIrqExtBase + r.id);
+      if (!full) irq_.ack(r.id);
+      intr_pending_ = true;
+      intr_cause_ = 0x80000000u | (kIrqExtBase + r.id);
+      intr_level_ = r.level;
+      wait_first_ = true;
+    }
+    run_active_ = false;
+  } else if (takeable) {
+    if (!run_active_) {
+      run_active_ = true;
+      run_start_ = irq_.cycle();
+      run_id_ = r.id;
+      run_allow_ = 0;
+    }
+    if (blocked || waiting) ++run_allow_;
+    if (irq_.cycle() - run_start_ > kEntryBoundCycles + run_allow_) {
+      std::snprintf(buf, sizeof(buf),
+                    "cycle %llu: source %u (level %u) takeable since cycle %llu was not entered "
+                    "within the entry bound (%llu cycles, %u more for CSR, system and entry "
+                    "waits in W)",
+                    (unsigned long long)irq_.cycle(), run_id_, r.level,
+                    (unsigned long long)run_start_, (unsigned long long)kEntryBoundCycles,
+                    run_allow_);
+      *err = buf;
+      ok = false;
+      run_active_ = false;
+    }
+  } else {
+    run_active_ = false;
+  }
+  if (cyc_retired_ && !in.entry) wait_first_ = false;
+  if (in.rd_req) periph_reads_.push_back(PeriphRead{in.rd_addr, irq_.cycle() + 1});
+  irq_.end_cycle(in.sync);
+  cyc_blocked_ = cyc_retired_ = cyc_irq_ret_ = false;
+  cyc_loop_end_ = cyc_last_mac_ = false;
+  return ok;
+}
+
+// The instruction at pc is an extension instruction predicated on Z, N or V (predicates 9 to
+// 14), the dynamic flags a MAC sets.
+bool Model::next_is_flag_predicated() const {
+  bool ok = false;
+  uint32_t lo = fetch16(pc, &ok);
+  if (!ok || (lo & 3u) != 3u) return false;
+  uint32_t hi = fetch16(pc + 2, &ok);
+  if (!ok) return false;
+  uint32_t insn = lo | (hi << 16);
+  uint32_t opc = insn & 0x7fu;
+  uint32_t pred = insn >> 28;
+  bool ext = opc == 0x0bu || opc == 0x2bu || opc == 0x5bu || opc == 0x7bu;
+  return ext && pred >= 9 && pred <= 14;
+}
+
+bool Model::intr_taken(uint32_t* cause, uint32_t* level) {
+  if (!intr_pending_) return false;
+  intr_pending_ = false;
+  *cause = intr_cause_;
+  *level = intr_level_;
+  return true;
 }
 
 uint32_t Model::csr_peek(uint32_t addr) {
@@ -822,6 +983,16 @@ Commit Model::step() {
     c.pc_next = pc;
   }
   csr_override_.clear();
+  // W-cycle facts for the entry rule: an exception, a CSR, system, FENCE or loop-unit
+  // instruction in W delays an entry to the next W cycle.
+  uint32_t opc = c.insn & 0x7fu;
+  bool loop_unit = opc == 0x7bu && ((c.insn >> 12) & 7u) >= 6u;
+  if (c.trap || opc == 0x73u || opc == 0x0fu || loop_unit) cyc_blocked_ = true;
+  cyc_retired_ = true;
+  started_ = true;
+  cyc_last_mac_ = !c.trap && opc == 0x0bu && ((c.insn >> 12) & 7u) <= 1u;
+  ++step_retired_;
+  step_loop_end_ = false;
   // A counter written by the instruction holds the written value (the write takes effect after
   // the increment).
   if (!mcycle_written_) ++mcycle;
@@ -832,6 +1003,8 @@ Commit Model::step() {
     uint32_t seq_pc = next_pc;
     for (int i = 0; i < 2; ++i) {
       if (lp_count[i] != 0 && c.pc == lp_end[i]) {
+        cyc_loop_end_ = true;
+        step_loop_end_ = true;
         bool back = lp_count[i] > 1;
         --lp_count[i];
         if (back) {
@@ -1244,11 +1417,54 @@ void od_model_set_reg(unsigned int rd, unsigned int value) {
 
 unsigned int od_model_read_mem(unsigned int addr) { return g_model.read_mem32(addr); }
 
+void od_model_write_mem(unsigned int addr, unsigned int value) {
+  g_model.write_mem32(addr, value);
+}
+
 unsigned int od_model_bus_errors(void) { return g_model.bus_errors; }
 
 void od_model_raise_irq(unsigned int cause) { g_model.raise_irq(cause); }
 
 void od_model_set_irq_level(unsigned int level) { g_model.set_irq_level(level); }
+
+namespace {
+std::string g_error;
+}  // namespace
+
+int od_model_cycle(unsigned int sync_lo, unsigned int sync_hi, unsigned int entry,
+                   unsigned int halted, unsigned int rd_req, unsigned int rd_addr,
+                   unsigned int mispredict, unsigned int mispredict_pc, unsigned int lb_fill) {
+  if (!g_ready) return 1;
+  od::Model::CycleIn in;
+  in.sync = (uint64_t)sync_lo | ((uint64_t)sync_hi << 32);
+  in.entry = entry != 0;
+  in.halted = halted != 0;
+  in.rd_req = rd_req != 0;
+  in.rd_addr = rd_addr;
+  in.mispredict = mispredict != 0;
+  in.mispredict_pc = mispredict_pc;
+  in.lb_fill = lb_fill != 0;
+  return g_model.cycle(in, &g_error) ? 0 : 1;
+}
+
+unsigned int od_model_corner_count(unsigned int id) {
+  return (id < (unsigned)od::Model::kCorners) ? (unsigned)g_model.corner[id] : 0u;
+}
+
+int od_model_intr_taken(unsigned int* cause, unsigned int* level) {
+  uint32_t c = 0;
+  uint32_t l = 0;
+  if (!g_model.intr_taken(&c, &l)) return 0;
+  *cause = c;
+  *level = l;
+  return 1;
+}
+
+const char* od_model_error(void) { return g_error.c_str(); }
+
+void od_model_set_freg(unsigned int rd, unsigned int value) {
+  if (rd < 32) g_model.f[rd] = value;
+}
 
 unsigned int od_model_get_reg(unsigned int r) { return (r < 32) ? g_model.x[r] : 0; }
 

@@ -41,6 +41,11 @@ void od_model_set_reg(unsigned int rd, unsigned int value);
 // 32-bit read of the model memory at addr & ~3 (0 outside the TCMs and the AXI memory).
 unsigned int od_model_read_mem(unsigned int addr);
 
+// 32-bit write of the model memory at addr & ~3 (TCMs and the AXI memory; ignored elsewhere):
+// the testbench gives the model the design's initial content of memory the ELF file does not
+// cover, which the specification leaves undefined after reset.
+void od_model_write_mem(unsigned int addr, unsigned int value);
+
 // Stores so far that the AXI memory answers with an error (imprecise bus errors).
 unsigned int od_model_bus_errors(void);
 
@@ -56,6 +61,38 @@ void od_model_raise_irq(unsigned int cause);
 
 // Effective priority of the next interrupt entry (od_model_raise_irq).
 void od_model_set_irq_level(unsigned int level);
+
+// One clk_i cycle of the interrupt controller model, called after the instructions that left
+// W in that cycle have been stepped. sync_lo/sync_hi: the synchronized source inputs of the
+// cycle; entry: the design took an interrupt entry, a tail-chain or a shadow-stack overflow
+// at W in this cycle; halted: the core is halted by the debug unit; rd_req/rd_addr: a read
+// request on the controller's register port in this cycle. The model decides whether the
+// entry is legal, which source and level it takes (and takes it before the next
+// instruction), and whether a request it allows has waited past the specification's entry
+// bound. Returns 0, or nonzero with a message in od_model_error().
+int od_model_cycle(unsigned int sync_lo, unsigned int sync_hi, unsigned int entry,
+                   unsigned int halted, unsigned int rd_req, unsigned int rd_addr,
+                   unsigned int mispredict, unsigned int mispredict_pc, unsigned int lb_fill);
+
+// The interrupt entry the model took before the next instruction: returns 1 and the cause
+// (0x8000_0000 | (32 + source)) and level once per entry, then 0.
+int od_model_intr_taken(unsigned int* cause, unsigned int* level);
+
+// Corner cases of the requirements seen so far (od_model_cycle), by index: 0 an interrupt
+// entry in the W cycle of a loop's last body instruction while the loop buffer refills after a
+// mispredict inside the body; 1 an entry between a MAC and the next instruction, an extension
+// instruction predicated on a dynamic flag the MAC sets (the MAC retires, the predicated one
+// replays after the return); 2 a morphing step of a pending source while a shadow-stack
+// overflow or refill exception is handled; 3 a debug single step whose one instruction is a
+// loop end.
+unsigned int od_model_corner_count(unsigned int id);
+
+// Text of the last error of od_model_cycle.
+const char* od_model_error(void);
+
+// Overrides an FP register (the specification leaves the registers undefined after reset:
+// the testbench gives the model the design's initial values).
+void od_model_set_freg(unsigned int rd, unsigned int value);
 
 unsigned int od_model_get_reg(unsigned int r);
 unsigned int od_model_get_pc(void);
@@ -75,9 +112,12 @@ int od_model_elf_symbol(const char* name, unsigned int* value);
 #endif
 
 #ifdef __cplusplus
+#include <deque>
 #include <map>
 #include <string>
 #include <vector>
+
+#include "od_model_irq.h"
 
 namespace od {
 
@@ -193,8 +233,24 @@ class Model {
   Commit step();
   void raise_irq(uint32_t cause);
   void set_irq_level(uint32_t level) { irq_level_ = level & 0xfu; }
+  // Interrupt controller and trap-unit entry decision for one cycle (od_model_cycle).
+  struct CycleIn {
+    uint64_t sync = 0;
+    bool entry = false;
+    bool halted = false;
+    bool rd_req = false;
+    uint32_t rd_addr = 0;
+    bool mispredict = false;  // a branch resolved mispredicted in E1, at mispredict_pc
+    uint32_t mispredict_pc = 0;
+    bool lb_fill = false;     // the loop buffer wrote a line
+  };
+  static constexpr int kCorners = 4;
+  uint64_t corner[kCorners] = {};
+  bool cycle(const CycleIn& in, std::string* err);
+  bool intr_taken(uint32_t* cause, uint32_t* level);
   void set_csr_override(uint32_t addr, uint32_t value) { csr_override_[addr] = value; }
   uint32_t read_mem32(uint32_t addr) const;
+  void write_mem32(uint32_t addr, uint32_t value);
   uint32_t csr_peek(uint32_t addr);
   bool symbol(const std::string& name, uint32_t* value) const;
 
@@ -304,6 +360,36 @@ class Model {
   void save_trap_state();
   void do_mret(uint32_t insn, uint32_t* next_pc);
   uint32_t irq_level_ = 0;
+  // Interrupt controller model and the trap unit's entry state.
+  IrqCtrl irq_;
+  struct PeriphRead {
+    uint32_t addr;   // request address (64-bit word of the register port)
+    uint64_t cycle;  // response cycle: the state the read returns
+  };
+  std::deque<PeriphRead> periph_reads_;
+  bool cyc_blocked_ = false;   // an exception, CSR, system or loop-unit instruction left W
+  bool cyc_retired_ = false;   // an instruction left W in this cycle
+  bool cyc_irq_ret_ = false;   // an interrupt-return MRET popped a frame in this cycle
+  bool started_ = false;       // an instruction has retired since reset
+  bool wait_first_ = false;    // entered; the handler's first instruction has not retired
+  bool intr_pending_ = false;  // entry taken, not yet reported by intr_taken
+  uint32_t intr_cause_ = 0;
+  uint32_t intr_level_ = 0;
+  bool run_active_ = false;    // the model's request has been continuously takeable
+  uint64_t run_start_ = 0;
+  uint32_t run_id_ = 0;
+  uint32_t run_allow_ = 0;     // cycles the bound allows on top (CSR/system in W, wait)
+  uint32_t periph_read(uint32_t addr);
+  // Corner-case tracking.
+  bool cyc_loop_end_ = false;     // a loop's last body instruction left W in this cycle
+  bool cyc_last_mac_ = false;     // the youngest instruction that left W is a MAC
+  uint64_t mispredict_cycle_ = 0; // last mispredict inside an active loop body
+  bool mispredict_seen_ = false;
+  bool fill_after_mispredict_ = false;
+  bool halted_prev_ = false;
+  uint32_t step_retired_ = 0;     // instructions retired since the last resume
+  bool step_loop_end_ = false;
+  bool next_is_flag_predicated() const;
   [[noreturn]] static void illegal(uint32_t insn);
 
   std::map<uint32_t, uint32_t> csr_override_;

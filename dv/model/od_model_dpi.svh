@@ -37,9 +37,34 @@ import "DPI-C" function void od_model_set_reg(
   input int unsigned value
 );
 import "DPI-C" function int unsigned od_model_read_mem(input int unsigned addr);
+import "DPI-C" function void od_model_write_mem(
+  input int unsigned addr,
+  input int unsigned value
+);
 import "DPI-C" function int unsigned od_model_bus_errors();
 import "DPI-C" function void od_model_raise_irq(input int unsigned cause);
 import "DPI-C" function void od_model_set_irq_level(input int unsigned level);
+import "DPI-C" function int od_model_cycle(
+  input int unsigned sync_lo,
+  input int unsigned sync_hi,
+  input int unsigned entry,
+  input int unsigned halted,
+  input int unsigned rd_req,
+  input int unsigned rd_addr,
+  input int unsigned mispredict,
+  input int unsigned mispredict_pc,
+  input int unsigned lb_fill
+);
+import "DPI-C" function int unsigned od_model_corner_count(input int unsigned id);
+import "DPI-C" function int od_model_intr_taken(
+  output int unsigned cause,
+  output int unsigned level
+);
+import "DPI-C" function string od_model_error();
+import "DPI-C" function void od_model_set_freg(
+  input int unsigned rd,
+  input int unsigned value
+);
 import "DPI-C" function int unsigned od_model_get_reg(input int unsigned r);
 import "DPI-C" function int unsigned od_model_get_pc();
 import "DPI-C" function int unsigned od_model_get_freg(input int unsigned r);

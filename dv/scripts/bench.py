@@ -16,8 +16,10 @@ presence flag and its eight event counts (printed as a breakdown only when the c
 read and are not all 0). irq_latency leaves, in
 t0..t3 at irq_report, the minimum and maximum interrupt entry latency and the minimum and
 maximum return latency over its pipeline states.
-Exits non-zero if a run fails or its figures are missing, and if the FIR requirement (inner
-loop: 2 MACs per cycle, IPC >= 1.9, no ITCM read after the first iteration) is not met.
+Exits non-zero if a run fails or its figures are missing, and if any requirement figure is
+missed: the FIR inner loop (2 MACs per cycle, IPC >= 1.9, no ITCM read after the first
+iteration), the AXI slave during the FIR (>= 0.5 beats per cycle, <= 10 % slow-down), the
+control-code IPC (>= 1.1), and the interrupt entry (<= 12 cycles) and return (<= 8 cycles).
 """
 import argparse
 import os
@@ -173,7 +175,14 @@ def main():
     irq_met = lat[1] <= IRQ_ENTRY_BOUND and lat[3] <= IRQ_RETURN_BOUND
     print(f"requirement, entry <= {IRQ_ENTRY_BOUND} and return <= {IRQ_RETURN_BOUND}: " +
           ("met" if irq_met else "NOT met"))
-    return 0 if met else 1
+    missed = [name for name, ok in (("FIR inner loop", met), ("AXI slave during the FIR", met_axi),
+                                    ("control-code IPC", ctl[1] / ctl[0] >= 1.1),
+                                    ("interrupt entry and return", irq_met)) if not ok]
+    if missed:
+        print("requirements NOT met: " + ", ".join(missed))
+        return 1
+    print("every requirement figure met")
+    return 0
 
 
 if __name__ == "__main__":

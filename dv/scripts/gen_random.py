@@ -2,11 +2,14 @@
 """Constrained-random instruction-stream generator for the base ISA and the F extension.
 
 Writes a self-contained assembly test: a function `main` (called by the start-up code, returns
-0) that enables the FPU, initializes every register it uses, runs COUNT random instructions
-of the chosen kind and returns. Loads and stores stay aligned inside a scratch buffer in
-.data; branches go forward to local labels or close short loops with a bounded count, so the
-program always terminates. No counter CSR is read, so an instruction-set simulator and the
-reference model agree exactly. The same seed always gives the same file.
+0) that enables the FPU, initializes every register it uses, then runs a body of COUNT random
+static instructions of the chosen kind ITERS times in an outer loop (counter in x4), so that
+a stream of a few kilobytes of code executes tens of thousands of instructions, and returns.
+Loads and stores stay aligned inside a scratch buffer in .data (except the traps and AXI
+accesses of the kinds that have them); branches go forward to local labels or close short
+loops with a bounded count, so the program always terminates. No counter CSR is read, so an
+instruction-set simulator and the reference model agree exactly. The same seed always gives
+the same file.
 
 Kinds: hazard (dense register dependences, load-use, multiply and divide chains), branch
 (forward branches, jumps, bounded loops), mem (loads and stores of every size), mixed (all
@@ -15,9 +18,16 @@ mode, special values, fflags reads), dsp (the DSP extension through .insn: MAC a
 accumulator operations, packed SIMD, compares and flag logic, predicates, pointer loads and
 stores in linear and modulo addressing, dual X/Y loads, hardware loops; for comparison with
 the reference model only, since other simulators do not know the extension), dspcore (dsp
-without hardware loops and loop-buffer control).
+without hardware loops and loop-buffer control), trap (mixed with ECALL, illegal
+instructions and CSR accesses, every trap instruction 32 bits so the handler skips it; QEMU
+runs it too), full (everything in one stream, reference model only: integer, FP and DSP
+instructions, hardware loops, ECALL, illegal, misaligned and access-fault traps, user-mode
+sections, machine CSRs and mstatus.MIE toggling, loads and stores over the AXI master port
+and reads of the interrupt controller, interrupts from the testbench's interrupt agent
+(irq_agent_cfg) on two edge sources and one level source with morphing, and templates that
+aim dependent pairs at both issue slots).
 
-Usage: gen_random.py --seed N --kind KIND --count N -o out.S
+Usage: gen_random.py --seed N --kind KIND --count N [--iters N] -o out.S
 """
 
 import argparse
@@ -33,6 +43,9 @@ POOL_C = [10, 11, 12, 13, 14, 15]
 BASE = 8
 LOOP = 9
 BUF_BYTES = 256
+OUTER = 4  # x4 (tp): count of the outer loop around the body
+AXI_BASE = 0x90000000  # the testbench's memory behind the AXI master port
+PERIPH_BASE = 0x80300000  # interrupt controller registers
 FRAME = 128  # stack frame of main; C.LWSP and C.SWSP address it
 
 ALU_RR = ["add", "sub", "and", "or", "xor", "sll", "srl", "sra", "slt", "sltu"]
@@ -66,10 +79,12 @@ def freg(r):
 
 
 class Gen:
-    def __init__(self, seed, kind, count):
+    def __init__(self, seed, kind, count, iters=1):
         self.rng = random.Random(seed)
+        self.seed = seed
         self.kind = kind
         self.count = count
+        self.iters = iters
         self.lines = []
         self.label = 0
         self.emitted = 0
@@ -167,7 +182,21 @@ class Gen:
             return self.fp()
         if k in ("dsp", "dspcore"):
             return self.dsp(allow_branch and k == "dsp")
+        if k == "full":
+            return self.full(allow_branch)
         r = self.rng.random()
+        if k == "trap":
+            if r < 0.04:
+                self.trap(qemu=True)
+            elif r < 0.08:
+                self.csr(machine=False)
+            elif r < 0.12 and allow_branch:
+                self.pair()
+            else:
+                self.kind = "mixed"
+                self.body_insn(allow_branch)
+                self.kind = "trap"
+            return
         if k == "hazard":
             if r < 0.45:
                 self.alu()
@@ -427,6 +456,165 @@ class Gen:
             self.hwloop_body(body)
         self.lines.append("  .option pop")
 
+    # -- traps, CSRs, user mode, AXI and controller accesses, pair templates -------------
+    def norvc(self, lines):
+        """32-bit encodings only: the trap handler skips 4 bytes."""
+        self.lines.append("  .option push")
+        self.lines.append("  .option norvc")
+        for ln in lines:
+            self.emit(ln)
+        self.lines.append("  .option pop")
+
+    def trap(self, qemu):
+        r = self.rng.random()
+        t = xreg(self.dst())
+        if r < 0.35 or (qemu and r < 0.6):
+            self.norvc(["ecall"])
+        elif qemu or r < 0.6:
+            # CSRRW of the read-only cycle CSR: the 32-bit illegal instruction (UNIMP)
+            self.norvc([".word 0xc0001073"])
+        elif r < 0.8:
+            op, size = self.rng.choice([("lw", 4), ("lh", 2), ("lhu", 2), ("sw", 4), ("sh", 2)])
+            off = self.rng.randrange(0, BUF_BYTES // 4) * 4 + self.rng.randrange(1, size)
+            if op[0] == "l":
+                self.norvc(["%s %s, %d(%s)" % (op, t, off, xreg(BASE))])
+            else:
+                self.norvc(["%s %s, %d(%s)" % (op, xreg(self.src()), off, xreg(BASE))])
+        else:
+            # data access to the ITCM: a load access fault
+            self.emit("la %s, main" % t)
+            self.norvc(["lw %s, %d(%s)" % (xreg(self.dst()), 4 * self.rng.randrange(16), t)])
+
+    def csr(self, machine):
+        """CSR accesses. Without machine: only mscratch, mepc and mcause, whose values QEMU
+        agrees with (misa, mstatus.FS and mtval differ between QEMU and this design)."""
+        r = self.rng.random()
+        t = xreg(self.dst())
+        if r < 0.3:
+            self.emit("csrrw %s, mscratch, %s" % (t, xreg(self.src())))
+        elif r < 0.45:
+            self.emit("csrr %s, mepc" % t)
+        elif r < 0.55:
+            self.emit("csrr %s, mcause" % t)
+        elif r < 0.65 or not machine:
+            self.emit("csrs mscratch, %s" % xreg(self.src()))
+        elif r < 0.7:
+            self.emit("csrr %s, mstatus" % t)
+        elif r < 0.75:
+            self.emit("csrr %s, mtval" % t)
+        elif r < 0.85:
+            self.emit("csrr %s, 0x801" % t)  # DSPFLAGS
+        elif r < 0.9:
+            self.emit("csrci mstatus, 8")
+            for _ in range(self.rng.randrange(1, 6)):
+                self.alu()
+            self.emit("csrsi mstatus, 8")
+        elif r < 0.95:
+            self.emit("csrr %s, 0x7C0" % t)  # SHSTAT
+        else:
+            self.emit("csrr %s, fcsr" % t)
+
+    def user_section(self):
+        """MRET to user mode, a few instructions, ECALL back (the handler returns to M)."""
+        t = xreg(self.dst())
+        lab = self.new_label("user")
+        self.emit("la %s, %s" % (t, lab))
+        self.emit("csrw mepc, %s" % t)
+        self.emit("li %s, 0x1800" % t)
+        self.emit("csrc mstatus, %s" % t)
+        self.emit("csrw mcause, zero")
+        self.emit("mret")
+        self.lines.append("%s:" % lab)
+        for _ in range(self.rng.randrange(2, 12)):
+            r = self.rng.random()
+            if r < 0.5:
+                self.alu()
+            elif r < 0.8:
+                self.mem()
+            elif r < 0.9:
+                self.muldiv()
+            else:
+                self.dsp_simple()
+        self.norvc(["ecall"])
+
+    def axi(self):
+        """A load or store over the AXI master port (the testbench's AXI memory window)."""
+        t = xreg(self.dst())
+        off = 8 * self.rng.randrange(64)
+        self.emit("li %s, 0x%08x" % (t, AXI_BASE + off))
+        if self.rng.random() < 0.5:
+            self.emit("sw %s, 0(%s)" % (xreg(self.src()), t))
+        self.emit("lw %s, 0(%s)" % (xreg(self.dst()), t))
+
+    def periph(self):
+        """A read of an interrupt-controller register (the model predicts the value)."""
+        t = xreg(self.dst())
+        off = self.rng.choice([0x0, 0x4, 0x8, 0x100, 0x108, 0x120, 0x128, 0x200, 0x1000,
+                               0x1004, 0x1008])
+        self.emit("li %s, 0x%08x" % (t, PERIPH_BASE + off))
+        self.emit("lw %s, 0(%s)" % (xreg(self.dst()), t))
+
+    def pair(self):
+        """A producer and its consumer next to each other, so that the two land in one bundle
+        (slot 0 then slot 1) or in consecutive ones: ALU-ALU, load-use, multiply-use,
+        compare-predicated DSP, MAC-ACC.EXT, FP-FP."""
+        r = self.rng.random()
+        a = self.dst()
+        if r < 0.3:
+            self.emit("add %s, %s, %s" % (xreg(a), xreg(self.src()), xreg(self.src())))
+            self.emit("xor %s, %s, %s" % (xreg(self.dst()), xreg(a), xreg(self.src())))
+        elif r < 0.5:
+            self.emit("lw %s, %d(%s)" % (xreg(a), 4 * self.rng.randrange(BUF_BYTES // 4),
+                                         xreg(BASE)))
+            self.emit("addi %s, %s, 1" % (xreg(self.dst()), xreg(a)))
+        elif r < 0.65:
+            self.emit("mul %s, %s, %s" % (xreg(a), xreg(self.src()), xreg(self.src())))
+            self.emit("sub %s, %s, %s" % (xreg(self.dst()), xreg(a), xreg(self.src())))
+        elif self.kind in ("full",) and r < 0.85:
+            # compare setting a static flag, then an extension instruction predicated on it
+            f = self.rng.randrange(8)
+            self.xr(0x5B, 0, self.rng.randrange(7), f, self.src(), self.src())
+            self.xr(0x0B, 0, self.rng.randrange(8), self.rng.randrange(4), self.src(),
+                    self.src(), pred=1 + f)
+        elif self.kind in ("full",):
+            acc = self.rng.randrange(4)
+            self.xr(0x0B, 0, self.rng.randrange(8), acc, self.src(), self.src())
+            self.xr(0x0B, 3, 0, self.dst(), acc, 0)
+        else:
+            self.emit("sw %s, %d(%s)" % (xreg(a), 4 * self.rng.randrange(BUF_BYTES // 4),
+                                         xreg(BASE)))
+            self.emit("lw %s, %d(%s)" % (xreg(self.dst()), 4 * self.rng.randrange(BUF_BYTES // 4),
+                                         xreg(BASE)))
+
+    def full(self, allow_branch):
+        r = self.rng.random()
+        if r < 0.25:
+            self.alu()
+        elif r < 0.32:
+            self.muldiv()
+        elif r < 0.45:
+            self.mem()
+        elif r < 0.53 and allow_branch:
+            self.branch()
+        elif r < 0.6:
+            self.pair()
+        elif r < 0.75:
+            self.dsp(allow_branch)
+        elif r < 0.85:
+            self.fp()
+        elif r < 0.88:
+            self.trap(qemu=False)
+        elif r < 0.92:
+            self.csr(machine=True)
+        elif r < 0.93 and allow_branch:
+            self.user_section()
+        elif r < 0.935:
+            self.axi()
+        elif r < 0.94:
+            self.periph()
+        else:
+            self.alu()
+
     def fp_rm(self):
         return self.rng.choice(RMS)
 
@@ -490,11 +678,49 @@ class Gen:
         if self.rng.random() < 0.05:
             self.alu()
 
+    def trap_setup(self):
+        """Vectored mtvec (exceptions to word 0), PMP region 0 opening the whole address space
+        to user mode; for full, the interrupt controller: edge source 0 at priority 3 morphing
+        up to 5, edge source 1 at 5, level source 2 at 3 (at most two levels nest, within the
+        sensor-hub shadow stack), presentation on, mie.MEIE and mstatus.MIE set."""
+        h = ["la t0, rnd_vectors", "ori t0, t0, 1", "csrw mtvec, t0",
+             "li t0, -1", "csrw pmpaddr0, t0", "li t0, 0x1f", "csrw pmpcfg0, t0"]
+        if self.kind == "full":
+            cfg = [(0, 3 | (5 << 4) | (2 << 8) | (1 << 13) | (40 << 16)), (1, 5), (2, 3)]
+            h.append("li t1, 0x%08x" % (PERIPH_BASE + 0x1000))
+            for src, word in cfg:
+                h.append("li t0, 0x%08x" % word)
+                h.append("sw t0, %d(t1)" % (4 * src))
+            h.append("li t1, 0x%08x" % PERIPH_BASE)
+            h += ["li t0, 3", "sw t0, 0x120(t1)",   # TRIG: 0 and 1 edge
+                  "li t0, 7", "sw t0, 0x100(t1)",   # IE
+                  "li t0, 1", "sw t0, 4(t1)",       # IC_CTRL.EN
+                  "li t0, 0x800", "csrs mie, t0", "csrsi mstatus, 8"]
+        return h
+
+    def handlers(self):
+        """Exception handler: skips the 4-byte trapping instruction and returns to machine
+        mode. Interrupt handler: saves t0 on the stack, reads IC_STATUS, returns (a
+        higher-level source may preempt it; sp is never written by the stream)."""
+        out = ["", "  .balign 256", "rnd_vectors:", "  .option push", "  .option norvc"]
+        out += ["  j rnd_exception"] * 32
+        out += ["  j rnd_interrupt"] * 4
+        out += ["  .option pop", "rnd_exception:"]
+        for ln in ["addi sp, sp, -16", "sw t0, 0(sp)", "csrr t0, mepc", "addi t0, t0, 4",
+                   "csrw mepc, t0", "li t0, 0x1800", "csrs mstatus, t0", "lw t0, 0(sp)",
+                   "addi sp, sp, 16", "mret"]:
+            out.append("  " + ln)
+        out.append("rnd_interrupt:")
+        for ln in ["addi sp, sp, -16", "sw t0, 0(sp)", "li t0, 0x%08x" % PERIPH_BASE,
+                   "lw t0, 8(t0)", "lw t0, 0(sp)", "addi sp, sp, 16", "mret"]:
+            out.append("  " + ln)
+        return out
+
     # -- program -------------------------------------------------------------------------
     def program(self):
         out = []
-        out.append("# Generated by gen_random.py: seed %s, kind %s, count %d." % (
-            self.seed_text, self.kind, self.count))
+        out.append("# Generated by gen_random.py: seed %s, kind %s, count %d, iters %d." % (
+            self.seed_text, self.kind, self.count, self.iters))
         out.append("# Self-contained: main initializes its registers and returns 0.")
         out.append("  .text")
         out.append("  .globl main")
@@ -506,6 +732,7 @@ class Gen:
         head.append("sw ra, %d(sp)" % (FRAME + 12))
         head.append("sw s0, %d(sp)" % (FRAME + 8))
         head.append("sw s1, %d(sp)" % (FRAME + 4))
+        head.append("sw tp, %d(sp)" % (FRAME + 0))
         # Enable the FPU (mstatus.FS = initial) for instruction-set simulators that check it.
         head.append("li t0, 0x2000")
         head.append("csrs mstatus, t0")
@@ -515,7 +742,9 @@ class Gen:
             head.append("li %s, 0x%08x" % (xreg(r), self.rand_int()))
         for k in range(FRAME // 4):
             head.append("sw %s, %d(sp)" % (xreg(self.rng.choice(POOL)), 4 * k))
-        if self.kind == "fp":
+        if self.kind in ("trap", "full"):
+            head += self.trap_setup()
+        if self.kind in ("fp", "full"):
             head.append("fsrmi 0")
             head.append("fsflags zero")
             for r in range(32):
@@ -524,7 +753,7 @@ class Gen:
                 head.append("li t0, 0x%08x" % v)
                 head.append("fmv.w.x %s, t0" % freg(r))
             head.append("li t0, 0x%08x" % self.rand_int())
-        if self.kind in ("dsp", "dspcore"):
+        if self.kind in ("dsp", "dspcore", "full"):
             # Pointers p0..p3 in the X buffer and p4..p7 in the Y buffer, modulo addressing
             # over the whole buffer so that every access stays inside it; x9 is the index of
             # [p + rs2] accesses.
@@ -543,15 +772,23 @@ class Gen:
             head.append("li %s, %d" % (xreg(LOOP), 4 * self.rng.randrange(4)))
             for r in POOL:
                 head.append("li %s, 0x%08x" % (xreg(r), self.rand_int()))
+        head.append("li %s, %d" % (xreg(OUTER), self.iters))
         out += ["  " + h for h in head]
+        out.append(".Louter:")
         while self.emitted < self.count:
             self.body_insn(True)
         out += self.lines
-        tail = ["lw ra, %d(sp)" % (FRAME + 12), "lw s0, %d(sp)" % (FRAME + 8),
-                "lw s1, %d(sp)" % (FRAME + 4), "addi sp, sp, %d" % (FRAME + 16),
-                "li a0, 0", "ret"]
-        out += ["  " + t for t in tail]
+        tail = ["addi %s, %s, -1" % (xreg(OUTER), xreg(OUTER)),
+                "beqz %s, .Ldone" % xreg(OUTER), "j .Louter", ".Ldone:"]
+        if self.kind in ("trap", "full"):
+            tail += ["csrci mstatus, 8", "csrw mtvec, zero"]
+        tail += ["lw ra, %d(sp)" % (FRAME + 12), "lw s0, %d(sp)" % (FRAME + 8),
+                 "lw s1, %d(sp)" % (FRAME + 4), "lw tp, %d(sp)" % (FRAME + 0),
+                 "addi sp, sp, %d" % (FRAME + 16), "li a0, 0", "ret"]
+        out += [(t if t.endswith(":") else "  " + t) for t in tail]
         out.append("  .size main, .-main")
+        if self.kind in ("trap", "full"):
+            out += self.handlers()
         out.append("")
         out.append("  .data")
         out.append("  .align 3")
@@ -564,7 +801,14 @@ class Gen:
                 words.append(self.rand_int())
         for i in range(0, len(words), 8):
             out.append("  .word " + ", ".join("0x%08x" % w for w in words[i:i + 8]))
-        if self.kind in ("dsp", "dspcore"):
+        if self.kind == "full":
+            # Interrupt agent schedule (od_test_program): edge sources 0 and 1, level source 2.
+            out.append("  .globl irq_agent_cfg")
+            out.append("  .align 2")
+            out.append("irq_agent_cfg:")
+            out.append("  .word 0x3, 0x4, %d, %d" % (self.seed * 7919 + 1,
+                                                     max(4, self.count * self.iters // 150)))
+        if self.kind in ("dsp", "dspcore", "full"):
             out.append("")
             out.append("  .section .ydata, \"aw\"")
             out.append("  .align 3")
@@ -581,13 +825,14 @@ def main():
     ap.add_argument("--seed", type=int, required=True)
     ap.add_argument("--kind", required=True,
                     choices=["hazard", "branch", "mem", "mixed", "compressed", "fp", "dsp",
-                             "dspcore"])
+                             "dspcore", "trap", "full"])
     ap.add_argument("--count", type=int, required=True)
+    ap.add_argument("--iters", type=int, default=1, help="outer-loop iterations of the body")
     ap.add_argument("-o", "--output", required=True)
     args = ap.parse_args()
     if args.count < 1:
         ap.error("--count must be at least 1")
-    g = Gen(args.seed, args.kind, args.count)
+    g = Gen(args.seed, args.kind, args.count, args.iters)
     g.seed_text = str(args.seed)
     text = g.program()
     with open(args.output, "w") as f:

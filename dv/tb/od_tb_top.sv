@@ -104,6 +104,10 @@ module od_tb_top #(
     .clk_i  (clk),
     .rst_ni (rst_n)
   );
+  od_core_probe_if u_probe_if (
+    .clk_i  (clk),
+    .rst_ni (rst_n)
+  );
 
   od_rvfi_t rvfi [NUM_SLOTS];
   logic     core_halted;
@@ -135,6 +139,73 @@ module od_tb_top #(
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : gen_rvfi
     assign u_rvfi_if.rvfi[s] = rvfi[s];
   end
+
+  // Cycles of design events for the scoreboard's interrupt prediction (od_core_probe_if).
+  assign u_probe_if.irq_sync = 64'(u_top.u_irq_ctrl.irq_sync);
+  assign u_probe_if.entry = u_top.u_core.u_stage_w.u_commit.u_trap.entry_o;
+  assign u_probe_if.halted = core_halted;
+  assign u_probe_if.rd_req = u_top.u_irq_ctrl.reg_req_i.req && !u_top.u_irq_ctrl.reg_req_i.we;
+  assign u_probe_if.rd_addr = u_top.u_irq_ctrl.reg_req_i.addr;
+  assign u_probe_if.mispredict = u_top.u_core.bp_update_o.valid &&
+                                 u_top.u_core.bp_update_o.mispredict;
+  assign u_probe_if.mispredict_pc = u_top.u_core.bp_update_o.pc;
+  assign u_probe_if.lb_fill = u_top.u_align.u_loop_buffer.fill_valid_i;
+  assign u_probe_if.bp_valid = u_top.u_core.bp_update_o.valid;
+  assign u_probe_if.bp_taken = u_top.u_core.bp_update_o.taken;
+  assign u_probe_if.bp_ret = u_top.u_core.bp_update_o.is_ret;
+  assign u_probe_if.sb_count = 3'(u_top.u_core.u_mem_pipe.u_lsu.u_store_buffer.count_q);
+  assign u_probe_if.lb_lookup = u_top.u_align.u_loop_buffer.lookup_valid_i;
+  assign u_probe_if.lb_hit = u_top.u_align.u_loop_buffer.lookup_hit_o;
+  assign u_probe_if.lb_lock = u_top.u_align.u_loop_buffer.lock_on_fill_i;
+  assign u_probe_if.mst_ar = u_axi_mst_if.req.ar_valid && u_axi_mst_if.resp.ar_ready;
+  assign u_probe_if.mst_aw = u_axi_mst_if.req.aw_valid && u_axi_mst_if.resp.aw_ready;
+  assign u_probe_if.slv_aw = u_axi_slv_if.req.aw_valid && u_axi_slv_if.resp.aw_ready;
+  assign u_probe_if.slv_ar = u_axi_slv_if.req.ar_valid && u_axi_slv_if.resp.ar_ready;
+  assign u_probe_if.slv_burst = u_axi_slv_if.req.aw_valid ? u_axi_slv_if.req.aw.burst :
+                                                            u_axi_slv_if.req.ar.burst;
+  assign u_probe_if.slv_len = u_axi_slv_if.req.aw_valid ? u_axi_slv_if.req.aw.len :
+                                                          u_axi_slv_if.req.ar.len;
+  assign u_probe_if.slv_err = (u_axi_slv_if.resp.b_valid && u_axi_slv_if.resp.b.resp[1]) ||
+                              (u_axi_slv_if.resp.r_valid && u_axi_slv_if.resp.r.resp[1]);
+
+  // The specification leaves the integer and FP registers and the TCM content undefined after
+  // reset; the design starts from the simulator's random initial state. The reference model
+  // takes those values (memory: every 32-bit word the ELF file does not cover), so that any
+  // legal program (one that saves a register it never wrote, or reads memory it never wrote)
+  // passes.
+  task automatic copy_tcm_words(input logic [31:0] base, input int unsigned words, input int t);
+    logic [63:0] data;
+    int unsigned v;
+    for (int unsigned w = 0; w < words; w++) begin
+      for (int unsigned b = 0; b < 2; b++) begin
+        case (t)
+          0: data = (b == 0) ? u_top.u_itcm.gen_bank[0].u_ram.mem_q[w] :
+                               u_top.u_itcm.gen_bank[1].u_ram.mem_q[w];
+          1: data = (b == 0) ? u_top.u_xdtcm.gen_bank[0].u_ram.mem_q[w] :
+                               u_top.u_xdtcm.gen_bank[1].u_ram.mem_q[w];
+          default: data = (b == 0) ? u_top.u_ydtcm.gen_bank[0].u_ram.mem_q[w] :
+                                     u_top.u_ydtcm.gen_bank[1].u_ram.mem_q[w];
+        endcase
+        for (int unsigned h = 0; h < 2; h++) begin
+          logic [31:0] a;
+          a = base + 16 * w + 8 * b + 4 * h;
+          if (od_tb_elf_word(a, v) == 0) od_model_write_mem(a, data[32*h+:32]);
+        end
+      end
+    end
+  endtask
+
+  task automatic copy_initial_registers();
+    for (int unsigned r = 1; r < 32; r++) begin
+      od_model_set_reg(r, u_top.u_core.u_stage_d.u_regfile.regs[r]);
+    end
+    for (int unsigned r = 0; r < 32; r++) begin
+      od_model_set_freg(r, u_top.u_core.u_stage_d.u_fp_regfile.regs[r]);
+    end
+    copy_tcm_words(Cfg.itcm_base, ItcmWords, 0);
+    copy_tcm_words(Cfg.xdtcm_base, XdtcmWords, 1);
+    copy_tcm_words(Cfg.ydtcm_base, YdtcmWords, 2);
+  endtask
 
   // ------------------------------------------------------------------------------------------
   // Program load: TCM word w of bank b holds the TCM's 64-bit word w * banks + b.
@@ -482,6 +553,19 @@ module od_tb_top #(
     reset_done = 1'b1;
   endtask
 
+  // True when name is one of the colon-separated names of list.
+  function automatic bit corner_named(input string list, input string name);
+    int start;
+    start = 0;
+    for (int i = 0; i <= list.len(); i++) begin
+      if (i == list.len() || list[i] == ":") begin
+        if (list.substr(start, i - 1) == name) return 1'b1;
+        start = i + 1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic finish_test(input bit pass, input string reason);
     // Let the monitor see the instructions of the last cycle.
     @(posedge clk);
@@ -539,6 +623,24 @@ module od_tb_top #(
       reason = $sformatf("bus_error_o %0b, reference model saw %0d store errors", bus_error,
                          od_model_bus_errors());
     end
+    // Corner cases of the requirements seen by the reference model; +expect_corner=A:B:...
+    // fails the test unless each named one happened.
+    begin
+      string names[4] = '{"irq_loop_end_refill", "mac_pred_irq", "shadow_morph",
+                          "step_loop_end"};
+      string want;
+      string line;
+      line = "corners";
+      if (!$value$plusargs("expect_corner=%s", want)) want = "";
+      for (int k = 0; k < 4; k++) begin
+        line = {line, $sformatf(" %s=%0d", names[k], od_model_corner_count(k))};
+        if (pass && corner_named(want, names[k]) && od_model_corner_count(k) == 0) begin
+          pass = 1'b0;
+          reason = $sformatf("corner case %s did not happen", names[k]);
+        end
+      end
+      $display("%s", line);
+    end
     $display("cycles=%0d retired=%0d compared=%0d", cycles, env.mon.retired, env.sb.compared);
     if (pass && !env.sb.failed) begin
       $display("PASS");
@@ -590,7 +692,7 @@ module od_tb_top #(
     $display("[tb] config %s, program %s, tohost %08x, watchdog %0d cycles", cfg_name(), elf_path,
              tohost_addr, watchdog);
 
-    env = new(u_rvfi_if, u_axi_mst_if, u_axi_slv_if, u_apb_if, u_irq_if);
+    env = new(u_rvfi_if, u_axi_mst_if, u_axi_slv_if, u_apb_if, u_irq_if, u_probe_if);
     test = new(env, elf_path, CfgSel);
     env.mon.tohost_addr = tohost_addr;
     if ($value$plusargs("trace=%s", trace_path)) env.mon.open_trace(trace_path);
@@ -605,6 +707,7 @@ module od_tb_top #(
       test.run();
     join_none
     repeat (ResetCycles) @(posedge clk);
+    copy_initial_registers();
     #1;
     rst_n = 1'b1;
     dbg_rst_n = 1'b1;

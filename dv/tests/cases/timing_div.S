@@ -28,9 +28,9 @@ TEST_BEGIN
   time_block s1, body_add, N
   time_block s2, body_rem, N
   check s1, N, 1
-  check s0, 34 * N, 2
-  check s2, 34 * N, 3
+  check s0, OD_SPEC_OCC_DIV * N, 2
+  check s2, OD_SPEC_OCC_DIV * N, 3
   sub a0, s0, s1
-  check a0, 33 * N, 4
+  check a0, (OD_SPEC_OCC_DIV - 1) * N, 4
   .option pop
   pass

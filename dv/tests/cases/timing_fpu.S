@@ -103,11 +103,11 @@ TEST_BEGIN
   time_block s2, body_flw_use, N
   check s2, 2 * N, 7
   time_block s2, body_fdiv, N
-  check s2, 28 * N, 8
+  check s2, OD_SPEC_OCC_FDIV * N, 8
   time_block s2, body_fsqrt, N
-  check s2, 28 * N, 9
+  check s2, OD_SPEC_OCC_FDIV * N, 9
   time_block s2, body_fdiv_addi, N
-  check s2, 28 * N, 10
+  check s2, OD_SPEC_OCC_FDIV * N, 10
   time_block s2, body_fdiv_dep, N
   check s2, 31 * N, 11
   time_block s2, body_br_fdiv, N

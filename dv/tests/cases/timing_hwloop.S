@@ -71,11 +71,11 @@ TEST_BEGIN
   time_loop s4, 1
   time_plain s5, 1
   sub a0, s4, s5
-  check a0, 3, 2             /* set-up 3, exit 0 */
+  check a0, OD_SPEC_LP_SETUP, 2             /* set-up 3, exit 0 */
   time_loop s4, N
   time_plain s5, N
   sub a0, s4, s5
-  check a0, 3, 3             /* set-up 3, N - 1 back edges and the exit: 0 */
+  check a0, OD_SPEC_LP_SETUP, 3             /* set-up 3, N - 1 back edges and the exit: 0 */
   li t2, 5 * N + 2
   check_eq s2, t2, 4
   time_nest s4, 2

@@ -43,7 +43,7 @@ TEST_BEGIN
   time_block s3, body_use2, N
   check s1, N, 1             /* calibration: LW and ADD pair every cycle */
   sub a0, s0, s1
-  check a0, N, 2
+  check a0, (OD_SPEC_L_LOAD - 1) * N, 2
   /* use two cycles after the load: no stall */
   check s3, 3 * N, 3
   .option pop

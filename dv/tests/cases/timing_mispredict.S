@@ -32,6 +32,6 @@ TEST_BEGIN
   check a7, 3 * N, 2
   check s1, N, 3
   sub a0, s0, s1
-  check a0, 3 * N, 4
+  check a0, OD_SPEC_MISPREDICT * N, 4
   .option pop
   pass

@@ -27,6 +27,6 @@ TEST_BEGIN
   time_block s1, body_indep, N
   check s1, 2 * N, 1
   sub a0, s0, s1
-  check a0, 2 * N, 2
+  check a0, 2 * (OD_SPEC_L_MUL - 1) * N, 2
   .option pop
   pass

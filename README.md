@@ -104,17 +104,25 @@ make lint elab formal test                # the checks CI runs (.ci/run)
 make bench                                # acceptance figures
 make synth                                # npu-control synthesized for ASAP7, slow-corner timing
 make formal                               # SymbiYosys proofs
+make coverage                             # line, branch and cover-point coverage (not in CI)
 ```
 
 Programs link with `sw/crt0.S` and `sw/link/<config>.ld` and end by writing `tohost`
-(1 passes; any other odd value fails with code value >> 1). The testbench prints cycles,
-retired instructions and the number of instructions compared with the reference model.
+(1 passes; any other odd value fails with code value >> 1); a program named `nocrt_*` brings
+its own start-up code. The testbench prints cycles, retired instructions and the number of
+instructions compared with the reference model. Registers and TCM content are undefined after
+reset: the testbench gives the model the design's initial registers and every TCM word the ELF
+file does not cover, so any ELF with any start-up code runs with `make sim PROG=`.
 
 `make test` compares every retired instruction of both slots with the C++ reference model
-(dv/model) over DPI-C. Spike is not served by this machine's package registries; the nearest
-served equivalent, QEMU (`qemu-system-riscv32 -d cpu`), stands in for `spike --log-commits`:
-dv/scripts/qemu_cmp.py compares the design's commit trace with QEMU's per-instruction state
-for the base-ISA and F programs and the random instruction streams. The FPU unit test takes its
+(dv/model) over DPI-C. The model predicts interrupts: its transaction-level interrupt
+controller decides which entry, tail-chain or overflow is legal at the cycle the design takes
+it, fails a request it allows that is not entered within the entry bound, and predicts reads
+of the controller's registers. Spike is not served by this machine's package registries; the
+nearest served equivalent, QEMU (`qemu-system-riscv32 -d cpu`), stands in for
+`spike --log-commits`: dv/scripts/qemu_cmp.py compares the design's commit trace with QEMU's
+per-instruction state for the base-ISA and F programs and the first seed of every random
+stream kind QEMU executes, on both configurations. The FPU unit test takes its
 expected values from Berkeley SoftFloat (PyPI package softfloatpy, installed by the Makefile
 into a virtual environment of the build folder).
 
@@ -126,9 +134,12 @@ stated. The timing programs fail unless the measured count equals the timing tab
 
 | what | figure | make target |
 |---|---|---|
-| regression | 239 passed, 0 failed, 1 known failure (listed below) | `make test` |
-| instructions compared with the reference model | every retired instruction of every program | `make test` |
-| QEMU commit-log comparison | base-ISA and F programs and the random streams, 0 mismatches | `make test` |
+| regression | 535 passed, 0 failed, 1 known failure (listed below) | `make test` |
+| instructions compared with the reference model | every retired instruction of every program: 11,754,982 in one run, 10.1 million of them in 280 random streams (14 seeds of 10 kinds, both configurations) | `make test` |
+| interrupt entries | every entry, tail-chain and overflow judged by the model's interrupt controller, none outside the entry bound | `make test` |
+| QEMU commit-log comparison | base-ISA and F programs and the first seed of 7 random-stream kinds, both configurations, 0 mismatches | `make test` |
+| coverage of rtl/ (merge of 257 of the 470 coverage runs: every directed program and 103 random streams, both configurations; the one `make coverage` run was stopped from outside after 40 minutes on the shared machine, and that run now fails the target) | lines 97.6 % (1034 of 1059 line points), branches 97.7 % (1298 of 1328 arms), one exclusion (the RAM macro model); cover points 294 of 506 bins, every non-cross bin but AXI WRAP bursts and entry levels 9, 12, 13 | `make coverage` |
+| make test wall time | 15 min 9 s including every build (2 simulation models, 18 unit testbenches, all programs), on the 8 shared cores at a load average of 33 (other work running); not measured on an idle machine | `make -j8 test` |
 | ALU to dependent ALU / load-use / multiply-use | 0 / 1 / 1 stall cycles (both configurations) | `make test` |
 | two independent ALU instructions | 2 per cycle | `make test` |
 | mispredict penalty / predicted-taken branch | 3 cycles / 1 bubble | `make test` |
@@ -180,8 +191,23 @@ and a reason each. A release needs all of them closed except the missed targets.
   TCM and the bus interface unit so the hold does not wait for the grant, speed-mapped address
   adders, and breaking the combinational path from the E1 hold into fetch.
 - `make pnr` (layout of sensor-hub) and the gate-level test have not been run.
-- The coverage and mutation targets of the requirements are not built (no line, branch or
-  cover-point coverage figures; no mutant table).
+- The mutation target of the requirements is not built (no mutant table).
+- RTL files with no coverage point are not counted in the coverage figures: od_clk_gate,
+  od_pulse_cdc, od_ram_2p, od_dsp_pipe (no simulation instantiates them or they hold
+  continuous assignments only), od_top_sensor_hub (the testbench instantiates od_top with the
+  sensor-hub configuration) and the packages; `make coverage` prints the list.
+- `make coverage` covers the top-level tests only (the unit testbenches and QEMU runs write no
+  coverage data); several cover points of the test plan are still planned (BTB hit and miss,
+  RAS overflow, store-buffer forwarding, morphing up and down, tail-chain bins).
+- The corner case "interrupt on the last instruction of a loop body while the loop buffer
+  refills after a mispredict" is shown to happen on npu-control only: `irq_hwloop`'s sweep
+  does not produce it on sensor-hub.
+- Only the load-use, multiply-use, divide, mispredict, FDIV/FSQRT and LP.SETUP counts of the
+  timing programs are taken from the timing chapter (dv/scripts/timing_spec.py); the other
+  timing programs still write their expected counts as numbers derived from it by hand.
+- The 10-minute CI budget of `make test` was not measured on an idle 8-core machine: the one
+  measured run (15 min, builds included) shared the cores with other work at four times their
+  number.
 - A mispredict costs 4 cycles instead of 3, and a predicted-taken branch 2 bubbles instead of 1,
   when the target is a 32-bit instruction in the last halfword of a fetch line (fetch reads one
   64-bit line per cycle).
