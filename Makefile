@@ -294,3 +294,118 @@ formal:
 	    || { tail -20 $(BUILD_DIR)/formal/$$p.log; echo "formal: $$p did not pass"; exit 1; }; \
 	  echo "formal: $$p PASS"; \
 	done
+
+# ---------------------------------------------------------------------------------------------
+# make pnr: layout of the sensor-hub configuration through the stock OpenROAD flow on ASAP7,
+# unit by unit (its synthesis gives about 202,000 cells, past what one layout routes in the
+# machine's memory). Every unit uses the one config syn/pnr.mk and the one SDC syn/pnr.sdc;
+# a repeated unit (the X and Y DTCMs, which differ in their base address only) is laid out
+# once. Units run one after another with PNR_CORES cores; syn/pnr_report.sh then prints, per
+# unit, cells, area, utilisation, worst setup and hold slack at the slow (WC) and fast (BC)
+# corners, router DRC violations and unrouted nets, and fails on a missing report or a miss.
+# Then make gates runs the gate-level test of the whole sensor-hub netlist.
+# PNR_UNITS=... lays out a subset. Not part of CI: a unit takes minutes to hours.
+# ---------------------------------------------------------------------------------------------
+PNR_DIR    = $(abspath $(BUILD_DIR))/pnr
+PNR_CORES ?= 4
+PNR_PKG_F := rtl/pkg/od_pkg.sv rtl/pkg/od_bus_pkg.sv $(shell sh syn/flist.sh rtl/common/od_common.f)
+# Per unit: module, file lists, top-level parameters besides Cfg, platform macros, utilisation.
+pnr_mod_itcm      := od_tcm
+pnr_f_itcm        := rtl/tcm/od_tcm.f
+pnr_par_itcm      := Base od_pkg::ITCM_BASE Bytes od_pkg::OD_CFG_SENSOR_HUB.itcm_bytes
+pnr_mac_itcm      := fakeram7_256x32 fakeram_512x8
+pnr_util_itcm     := 7
+pnr_mod_dtcm      := od_tcm
+pnr_f_dtcm        := rtl/tcm/od_tcm.f
+pnr_par_dtcm      := Base od_pkg::XDTCM_BASE Bytes od_pkg::OD_CFG_SENSOR_HUB.xdtcm_bytes
+pnr_mac_dtcm      := fakeram7_256x32 fakeram_512x8
+pnr_util_dtcm     := 7
+pnr_mod_axi_slave := od_axi_slave
+pnr_f_axi_slave   := rtl/axi/od_axi.f
+pnr_mod_biu       := od_biu
+pnr_f_biu         := rtl/biu/od_biu.f
+pnr_mod_irq_ctrl  := od_irq_ctrl
+pnr_f_irq_ctrl    := rtl/irq/od_irq.f
+pnr_mod_debug     := od_debug
+pnr_f_debug       := rtl/debug/od_debug.f
+pnr_mod_fetch     := od_fetch
+pnr_f_fetch       := rtl/hwloop/od_hwloop.f rtl/fetch/od_fetch.f
+pnr_mod_align     := od_align
+pnr_f_align       := rtl/align/od_align.f
+# Units of the back end of the core (od_core is about 157,000 cells), each laid out on its own
+# with the parameters od_core gives it; the two ALUs and the two decoders once each. The
+# pipeline registers and selects of od_core itself are in no unit.
+PNR_CORE_F := rtl/hwloop/od_hwloop.f rtl/pmp/od_pmp.f rtl/debug/od_debug.f rtl/core/od_core.f
+PNR_CORE   := agu regfile fp_regfile dsp_pipe fpu commit hwloop mul lsu retire pmp alu \
+              decoder issue div fwd flag_pipe branch_unit dbg_ctrl
+$(foreach u,$(PNR_CORE),$(eval pnr_mod_$(u) := od_$(u))$(eval pnr_f_$(u) := $(PNR_CORE_F)))
+pnr_mod_fp_regfile := od_regfile
+pnr_par_regfile    := NumRead 5 NumWrite 4
+pnr_par_fp_regfile := NumRead 6 NumWrite 2 ZeroReg 0
+pnr_par_dbg_ctrl   := NumBp od_pkg::OD_CFG_SENSOR_HUB.dbg_breakpoints
+PNR_PERIPH := itcm dtcm axi_slave biu irq_ctrl debug
+PNR_FRONT  := fetch align
+PNR_UNITS ?= $(PNR_PERIPH) $(PNR_FRONT) $(PNR_CORE)
+
+pnr_files = $(addprefix $(CURDIR)/,$(PNR_PKG_F) \
+  $(foreach f,$(pnr_f_$(1)),$(shell sh syn/flist.sh $(f))) $(pnr_v_$(1)))
+PNR_FLOW = env -u MAKEFLAGS -u MAKELEVEL TMPDIR=/tmp $(MAKE) --no-print-directory \
+  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk WORK_HOME=$(PNR_DIR) \
+  NUM_CORES=$(PNR_CORES) OD_ROOT=$(CURDIR) OD_UNIT=$(pnr_mod_$(1)) OD_NAME=$(1) \
+  OD_VERILOG_FILES="$(call pnr_files,$(1))" OD_PARAMS="$(pnr_par_$(1))" \
+  OD_MACROS="$(pnr_mac_$(1))" OD_UTILIZATION="$(pnr_util_$(1))"
+
+.PHONY: pnr pnr-units
+pnr-units:
+	@mkdir -p $(PNR_DIR)
+	@set -e; for u in $(PNR_UNITS); do echo "pnr: $$u"; done
+	$(foreach u,$(PNR_UNITS),$(call PNR_FLOW,$(u)) finish > $(PNR_DIR)/$(u).log 2>&1 \
+	  || { tail -30 $(PNR_DIR)/$(u).log; echo "pnr: flow stopped in $(u)"; };)
+
+pnr: pnr-units
+	$(PYTHON) syn/pnr_report.py $(PNR_DIR) $(PNR_UNITS)
+	$(MAKE) --no-print-directory gates
+
+# ---------------------------------------------------------------------------------------------
+# make gates: the sensor-hub netlist from the flow's synthesis (od_top_sensor_hub, TCM banks on
+# fakeram_512x8 macros) in Icarus with the platform's RVT cell models and the macro
+# model of dv/gates; from unknown initial state it runs GATES_PROG to its pass (tohost) and
+# checks every control output known in each cycle after reset (dv/gates/od_gates_tb.sv).
+# ---------------------------------------------------------------------------------------------
+pnr_mod_sensor_hub := od_top_sensor_hub
+pnr_f_sensor_hub   := rtl/tcm/od_tcm.f rtl/axi/od_axi.f rtl/irq/od_irq.f rtl/biu/od_biu.f \
+                      rtl/pmp/od_pmp.f rtl/hwloop/od_hwloop.f rtl/fetch/od_fetch.f \
+                      rtl/align/od_align.f rtl/debug/od_debug.f rtl/core/od_core.f
+pnr_v_sensor_hub   := rtl/top/od_top.sv rtl/top/od_top_sensor_hub.sv
+pnr_mac_sensor_hub := fakeram7_256x32 fakeram_512x8
+GATES_PROG    ?= alu_reg
+GATES_DIR      = $(abspath $(BUILD_DIR))/gates
+GATES_NETLIST  = $(PNR_DIR)/results/asap7/sensor_hub/base/1_2_yosys.v
+ASAP7_VMODELS  = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+RV_OBJCOPY    ?= riscv64-unknown-elf-objcopy
+RV_NM         ?= riscv64-unknown-elf-nm
+
+# Synthesized with its hierarchy kept (every module mapped on its own), which takes a fraction
+# of the time of a flat synthesis of the 203,000 cells.
+$(GATES_NETLIST): $(RTL_DEPS) syn/pnr.mk syn/pnr.sdc
+	@mkdir -p $(PNR_DIR)
+	$(call PNR_FLOW,sensor_hub) SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0 synth \
+	  > $(PNR_DIR)/sensor_hub.log 2>&1 \
+	  || { tail -30 $(PNR_DIR)/sensor_hub.log; false; }
+
+$(GATES_DIR)/od_gates_tb.vvp: $(GATES_NETLIST) $(wildcard dv/gates/*.sv)
+	@mkdir -p $(@D)
+	iverilog -g2012 -o $@ -s od_gates_tb dv/gates/od_gates_tb.sv dv/gates/fakeram_512x8.sv \
+	  $(ASAP7_VMODELS) $(GATES_NETLIST) > $(GATES_DIR)/iverilog.log 2>&1 \
+	  || { tail -30 $(GATES_DIR)/iverilog.log; false; }
+
+.PHONY: gates
+gates: $(GATES_DIR)/od_gates_tb.vvp $(BUILD_DIR)/sw/sensor-hub/$(GATES_PROG).elf
+	$(RV_OBJCOPY) -O verilog --change-addresses=-0x80000000 \
+	  $(BUILD_DIR)/sw/sensor-hub/$(GATES_PROG).elf $(GATES_DIR)/$(GATES_PROG).hex
+	tohost=$$($(RV_NM) $(BUILD_DIR)/sw/sensor-hub/$(GATES_PROG).elf \
+	  | awk '$$3 == "tohost" {print $$1}'); \
+	vvp -n $(GATES_DIR)/od_gates_tb.vvp +hex=$(GATES_DIR)/$(GATES_PROG).hex +tohost=$$tohost \
+	  | tee $(GATES_DIR)/$(GATES_PROG).log
+	grep -q '^PASS$$' $(GATES_DIR)/$(GATES_PROG).log

@@ -354,3 +354,141 @@ mapping, which chooses the macros by depth: ``fakeram7_2048x39`` for the 64 KB T
 ones. ``syn/flow.mk`` defines it and lists the three macros' LEF and Liberty views; the
 macros' simulation models are ``rtl/common/tech/od_tech_asap7.f``, for simulation only. With
 the mapping the TCMs have no backdoor: load programs through the AXI slave port.
+
+Synthesis and layout
+====================
+
+``make synth`` synthesizes npu-control with the stock OpenROAD flow on ASAP7 (``syn/flow.mk``,
+``syn/od_top.sdc``) and times it at the slow corner before placement.
+
+``make pnr`` lays out the sensor-hub configuration. Its synthesis gives about 203,000 cells,
+past what one layout routes in 24 GB of memory, so the flow takes it unit by unit, each unit
+elaborated with ``Cfg = OD_CFG_SENSOR_HUB`` as ``od_top`` instantiates it, all from one flow
+configuration (``syn/pnr.mk``, given the unit's module, file lists and parameters by the
+Makefile) and one SDC (``syn/pnr.sdc``). Sizes from a hierarchical synthesis of
+``od_top_sensor_hub``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 16 44
+
+   * - Unit
+     - Cells
+     - Layout
+   * - ``od_tcm`` (ITCM 8 KB; X and Y DTCM 4 KB)
+     - 940 each, 16 macros
+     - ITCM and X DTCM; the Y DTCM differs from the X DTCM only in its base address
+   * - ``od_axi_slave``, ``od_biu``, ``od_irq_ctrl``, ``od_debug``
+     - 5,200; 2,200; 9,400; 4,300
+     - each a unit
+   * - ``od_fetch``, ``od_align``
+     - 9,400; 11,500
+     - each a unit
+   * - ``od_core``
+     - 157,000
+     - its parts, each a unit: AGU, integer and FP register files, DSP pipe, FPU, commit
+       (trap unit, CSRs, shadow stack), hardware loops, multiplier, load-store unit,
+       retirement, PMP, ALU and decoder (each once, of two), issue, divider, forwarding,
+       flag pipe, branch unit, debug control
+   * - ``od_top``'s own logic (reset synchronizers, TCM arbiters)
+     - 930
+     - not laid out
+   * - ``od_core``'s own pipeline registers and selects
+     - 13,800
+     - not laid out
+
+The SDC gives every port of a unit a delay of 30% of its clock's period: the share of a
+unit-to-unit path that the other unit and the top-level wiring take, the same share that
+``od_top.sdc`` gives the SoC side. Ports are driven by a ``BUFx2`` cell and loaded with 3 fF;
+the clocks carry 50 ps of uncertainty. The resets of a unit come from ``od_reset_sync`` and are
+timed (recovery and removal); the interrupt sources go to ``od_sync`` first and their paths
+are false. The clock-domain crossings of the debug unit are bounded by a datapath-only maximum
+delay of one destination period (``set_max_delay -ignore_clock_latency``, OpenSTA's form of
+``-datapath_only``) instead of being cut by an asynchronous clock group, and their hold checks
+are false: the destination samples the data only after the handshake has passed its
+synchronizer. ``od_top.sdc`` constrains the crossings the same way.
+
+The TCM macros (``fakeram_512x8``, one per byte lane of each 64-bit bank) are placed on a fixed
+grid (``syn/pnr_macros.tcl``) with the platform's halo of 10 um on each side and on the pitch
+of the platform's M5 power straps, so that every macro's power pins meet a strap; the flow's
+automatic macro placer found no tiling for the sixteen narrow macros. Units with macros use a
+7% core utilisation, the others 40%.
+
+Every unit is routed and then timed after extraction at the slow (WC) and fast (BC) corners.
+``syn/pnr_report.py`` prints, per unit, cells, area, utilisation, worst setup and hold slack
+at each corner, router DRC violations and unrouted nets from the flow's reports (the per-corner
+slack and the unrouted nets are written by ``syn/pnr_corners.tcl`` after the final report); it
+fails on a missing report and on any negative slack, violation or unrouted net. The fakeram
+Liberty views are characterized at the typical corner only and are used unchanged at both
+corners, which is optimistic for paths through a macro.
+
+``make gates`` synthesizes ``od_top_sensor_hub`` with the same configuration, its hierarchy kept
+(a flat synthesis of the whole configuration takes over 40 minutes), and runs the netlist in
+Icarus with the platform's RVT cell models and a model of ``fakeram_512x8`` of
+``dv/gates``, which reads and writes the test bench's image of the three TCMs. Every flop
+starts unknown; the program (``GATES_PROG``, default ``alu_reg``) runs from reset to its
+tohost pass, and every control output of ``od_top_sensor_hub`` (AXI valid and ready, APB
+ready and error, status outputs, retirement valid) must be 0 or 1 in each cycle after reset.
+Memory the program does not cover reads as zero.
+
+Results of ``make pnr`` (sensor-hub, ASAP7, routed and extracted; slack in ps):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 9 8 10 9 9 9 9 9 6 8
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area um2
+     - Util %
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Unrouted
+   * - ``od_axi_slave``
+     - 5,095
+     - 0
+     - 641.9
+     - 44.7
+     - 915.3
+     - 49.1
+     - 1322.6
+     - -1.3
+     - 0
+     - 0
+   * - ``od_tcm`` (ITCM)
+     - 10,102
+     - 16
+     - 3198.1
+     - 7.7
+     - 481.9
+     - 68.1
+     - 742.3
+     - 4.1
+     - 0
+     - 0
+   * - ``od_biu``
+     - 3,292
+     - 0
+     - 400.8
+     - 48.8
+     - 604.1
+     - 66.3
+     - 793.8
+     - 5.7
+     - 0
+     - 0
+
+Run so far: ``od_axi_slave`` routed with a hold repair margin of 0 ps and misses hold at the
+fast corner by 1.3 ps; its second run, with the 5 ps margin of ``syn/pnr.mk``, has not been
+run. The ITCM and ``od_biu`` meet setup and hold at both corners with no DRC violation and no
+unrouted net (the ITCM's cell count includes the tap cells and the repair buffers of a core
+sized for the macros' halos). ``od_debug``,
+``od_irq_ctrl``, the X DTCM, ``od_fetch``, ``od_align`` and the units of the core have not been
+laid out; the figures of the core's units, when run, are of the current core. ``make gates``
+passed: the hierarchical netlist of 203,183 cells ran ``alu_reg`` to its pass in 191 cycles
+after reset with every control output known in each; with both resets held high instead, the
+same bench fails at the first cycle on unknown control outputs.

@@ -10,8 +10,19 @@ create_clock -name core_clk -period $core_period [get_ports clk_i]
 create_clock -name dbg_clk -period $dbg_period [get_ports dbg_clk_i]
 
 # The two clocks have no phase relation; every crossing goes through the common-cell
-# synchronizers (od_sync, od_pulse_cdc, od_handshake_cdc).
-set_clock_groups -asynchronous -group {core_clk} -group {dbg_clk}
+# synchronizers (od_sync, od_pulse_cdc, od_handshake_cdc). The data of a crossing must settle
+# within one period of the destination clock, before the synchronized handshake lets the
+# destination sample it: a maximum delay of one destination period on the data path alone,
+# clock latency left out (-ignore_clock_latency, OpenSTA's form of a datapath-only maximum
+# delay; an asynchronous clock group would cut these paths instead of bounding them). The
+# destination samples the data only after the handshake has passed the synchronizer, so a hold
+# check between the clocks has no meaning.
+set_max_delay $dbg_period -ignore_clock_latency -from [get_clocks core_clk] \
+  -to [get_clocks dbg_clk]
+set_max_delay $core_period -ignore_clock_latency -from [get_clocks dbg_clk] \
+  -to [get_clocks core_clk]
+set_false_path -hold -from [get_clocks core_clk] -to [get_clocks dbg_clk]
+set_false_path -hold -from [get_clocks dbg_clk] -to [get_clocks core_clk]
 
 set dbg_ports [get_ports {apb_req_i* apb_resp_o*}]
 set async_inputs [get_ports {rst_ni dbg_rst_ni irq_i*}]

@@ -776,6 +776,8 @@ bool Model::hpm_csr_write(uint32_t addr, uint32_t v) {
     return true;
   }
   return group == 0xB00 || group == 0xB80;
+}
+
 // ---------------------------------------------------------------------------------------------
 // Interrupt controller and trap-unit entry, one clk_i cycle (interrupt controller and trap unit
 // chapter; interrupt entry bound of the timing chapter)

@@ -173,6 +173,10 @@ module od_tb_top #(
   // takes those values (memory: every 32-bit word the ELF file does not cover), so that any
   // legal program (one that saves a register it never wrote, or reads memory it never wrote)
   // passes.
+  // With the ASAP7 macro mapping (OD_TECH_ASAP7) the RAM contents sit in the macro models and
+  // the program is loaded through the AXI slave: the model keeps zero for the words the ELF
+  // file does not cover, so those runs must not read memory they never wrote.
+`ifndef OD_TECH_ASAP7
   task automatic copy_tcm_words(input logic [31:0] base, input int unsigned words, input int t);
     logic [63:0] data;
     int unsigned v;
@@ -194,6 +198,10 @@ module od_tb_top #(
       end
     end
   endtask
+`else
+  task automatic copy_tcm_words(input logic [31:0] base, input int unsigned words, input int t);
+  endtask
+`endif
 
   task automatic copy_initial_registers();
     for (int unsigned r = 1; r < 32; r++) begin

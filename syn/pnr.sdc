@@ -1,0 +1,77 @@
+# Timing constraints of one unit of the sensor-hub configuration laid out on its own (make pnr):
+# od_tcm, od_axi_slave, od_biu, od_irq_ctrl, od_debug, od_fetch, od_align and the parts of
+# od_core. ASAP7 units: picoseconds. Core and AXI clock 400 MHz; debug (APB) clock 100 MHz.
+set core_period 2500
+set dbg_period 10000
+
+# Every port between two units is one path split in two: the launching flop and logic in one
+# unit, the wires and select logic of od_top, and the capturing logic in the other. The far
+# side of each port (the other unit and the top-level wiring) is given 30% of the period, the
+# share the SoC side of od_top's own ports is given in od_top.sdc; interfaces between units
+# are registered on at least one side, so the other side keeps the rest.
+set io_share 0.3
+
+# Clock tree and jitter margin, and the drive and load of a port: a unit's inputs are driven
+# and its outputs loaded by ordinary cells of the neighbouring unit.
+set clk_uncertainty 50
+set port_driver BUFx2_ASAP7_75t_R
+set port_load 3.0
+
+create_clock -name core_clk -period $core_period [get_ports clk_i]
+set dbg_clk_port [get_ports -quiet dbg_clk_i]
+set has_dbg [expr {[llength $dbg_clk_port] > 0}]
+if {$has_dbg} {
+  create_clock -name dbg_clk -period $dbg_period $dbg_clk_port
+}
+set_clock_uncertainty $clk_uncertainty [all_clocks]
+
+# Ports of the debug clock domain: the APB slave port and its reset (od_debug only).
+set dbg_inputs [get_ports -quiet {apb_req_i* dbg_rst_ni}]
+set dbg_outputs [get_ports -quiet {apb_resp_o*}]
+# Interrupt sources enter od_irq_ctrl unsynchronized and go to od_sync first.
+set async_inputs [get_ports -quiet {irq_i*}]
+set core_inputs [all_inputs -no_clocks]
+if {[llength $dbg_inputs] > 0} {
+  set core_inputs [delete_from_list $core_inputs $dbg_inputs]
+}
+if {[llength $async_inputs] > 0} {
+  set core_inputs [delete_from_list $core_inputs $async_inputs]
+}
+set core_outputs [all_outputs]
+if {[llength $dbg_outputs] > 0} {
+  set core_outputs [delete_from_list $core_outputs $dbg_outputs]
+}
+
+# The resets rst_ni and dbg_rst_ni of a unit come from the od_reset_sync flops of od_top and are
+# released synchronously: they are timed like data (recovery and removal).
+set_input_delay [expr {$core_period * $io_share}] -clock core_clk $core_inputs
+set_output_delay [expr {$core_period * $io_share}] -clock core_clk $core_outputs
+if {$has_dbg} {
+  set_input_delay [expr {$dbg_period * $io_share}] -clock dbg_clk $dbg_inputs
+  set_output_delay [expr {$dbg_period * $io_share}] -clock dbg_clk $dbg_outputs
+}
+set_driving_cell -lib_cell $port_driver -pin Y [all_inputs -no_clocks]
+set_load $port_load [all_outputs]
+
+# The interrupt sources have no phase relation to clk_i; their path to the first synchronizer
+# flop is false. The input delay is given for the flow's port checks.
+if {[llength $async_inputs] > 0} {
+  set_input_delay [expr {$core_period * $io_share}] -clock core_clk $async_inputs
+  set_false_path -from $async_inputs
+}
+
+# Clock-domain crossings (od_debug): the two clocks have no phase relation, and every crossing
+# goes through the common-cell synchronizers (od_sync, od_pulse_cdc, od_handshake_cdc). The
+# data of a crossing must settle within one period of the destination clock, before the
+# synchronized handshake lets the destination sample it: a maximum delay of one destination
+# period on the data path alone, clock latency left out (-ignore_clock_latency, OpenSTA's
+# form of a datapath-only maximum delay). The destination samples the data only after the
+# handshake has passed the synchronizer, so a hold check between the clocks has no meaning.
+if {$has_dbg} {
+  set_max_delay $dbg_period -ignore_clock_latency -from [get_clocks core_clk] \
+    -to [get_clocks dbg_clk]
+  set_max_delay $core_period -ignore_clock_latency -from [get_clocks dbg_clk] \
+    -to [get_clocks core_clk]
+  set_false_path -hold -from [get_clocks core_clk] -to [get_clocks dbg_clk]
+  set_false_path -hold -from [get_clocks dbg_clk] -to [get_clocks core_clk]
+}
