@@ -50,6 +50,7 @@ class od_rvfi_monitor;
     logic [63:0] p_sync;
     bit p_entry;
     bit p_halted;
+    bit p_serial;
     bit p_rd_req;
     logic [31:0] p_rd_addr;
     bit p_mispredict;
@@ -86,12 +87,13 @@ class od_rvfi_monitor;
       end
 `endif
       if (sb != null && p_valid) begin
-        sb.cycle(p_sync, p_entry, p_halted, p_rd_req, p_rd_addr, p_mispredict, p_mispredict_pc,
-                 p_lb_fill);
+        sb.cycle(p_sync, p_entry, p_halted, p_serial, p_rd_req, p_rd_addr, p_mispredict,
+                 p_mispredict_pc, p_lb_fill);
       end
       p_sync = pvif.cb.irq_sync;
       p_entry = pvif.cb.entry === 1'b1;
       p_halted = pvif.cb.halted === 1'b1;
+      p_serial = pvif.cb.serial_wait === 1'b1;
       p_rd_req = pvif.cb.rd_req === 1'b1;
       p_rd_addr = pvif.cb.rd_addr;
       p_mispredict = pvif.cb.mispredict === 1'b1;

@@ -42,7 +42,7 @@ class od_scoreboard;
 
   // One cycle of the interrupt controller, after the instructions that left W in that cycle.
   // Also the branch mispredicts and loop-buffer fills of the cycle, for the corner-case counts.
-  function void cycle(logic [63:0] irq_sync, bit entry, bit halted, bit rd_req,
+  function void cycle(logic [63:0] irq_sync, bit entry, bit halted, bit serial_wait, bit rd_req,
                       logic [31:0] rd_addr, bit mispredict, logic [31:0] mispredict_pc,
                       bit lb_fill);
     if (failed) return;
@@ -51,6 +51,7 @@ class od_scoreboard;
             irq_sync[63:32],
             32'(entry),
             32'(halted),
+            32'(serial_wait),
             32'(rd_req),
             rd_addr,
             32'(mispredict),

@@ -138,6 +138,7 @@ int Model::init(int config) {
   periph_reads_.clear();
   cyc_blocked_ = cyc_retired_ = cyc_irq_ret_ = false;
   started_ = wait_first_ = intr_pending_ = run_active_ = false;
+  progress_wait_ = false;
   for (int i = 0; i < kCorners; ++i) corner[i] = 0;
   cyc_loop_end_ = cyc_last_mac_ = mispredict_seen_ = fill_after_mispredict_ = false;
   halted_prev_ = step_loop_end_ = false;
@@ -794,7 +795,9 @@ uint32_t Model::periph_read(uint32_t addr) {
   uint64_t now = irq_.cycle();
   uint64_t at = (now > 0) ? now - 1 : 0;
   bool found = false;
-  while (!periph_reads_.empty() && periph_reads_.front().cycle < now) {
+  // The read is made at W by the load itself (never speculatively): its response may be in the
+  // cycle the load is stepped.
+  while (!periph_reads_.empty() && periph_reads_.front().cycle <= now) {
     if ((periph_reads_.front().addr >> 3) == (addr >> 3)) {
       at = periph_reads_.front().cycle;
       found = true;
@@ -867,7 +870,9 @@ bool Model::cycle(const CycleIn& in, std::string* err) {
       run_id_ = r.id;
       run_allow_ = 0;
     }
-    if (blocked || waiting) ++run_allow_;
+    // An access outside the TCMs held at W delays the entry without bound (timing chapter,
+    // "Accesses outside the TCMs"): its cycles do not count.
+    if (blocked || waiting || in.serial_wait || progress_wait_) ++run_allow_;
     if (irq_.cycle() - run_start_ > kEntryBoundCycles + run_allow_) {
       std::snprintf(buf, sizeof(buf),
                     "cycle %llu: source %u (level %u) takeable since cycle %llu was not entered "
@@ -886,6 +891,9 @@ bool Model::cycle(const CycleIn& in, std::string* err) {
   if (cyc_retired_ && !in.entry) wait_first_ = false;
   if (in.rd_req) periph_reads_.push_back(PeriphRead{in.rd_addr, irq_.cycle() + 1});
   irq_.end_cycle(in.sync);
+  // The instruction at mepc retired after the return: entries may follow again.
+  if (progress_wait_ && cyc_retired_ && !cyc_irq_ret_) progress_wait_ = false;
+  if (cyc_irq_ret_) progress_wait_ = true;
   cyc_blocked_ = cyc_retired_ = cyc_irq_ret_ = false;
   cyc_loop_end_ = cyc_last_mac_ = false;
   return ok;
@@ -989,7 +997,9 @@ Commit Model::step() {
   // instruction in W delays an entry to the next W cycle.
   uint32_t opc = c.insn & 0x7fu;
   bool loop_unit = opc == 0x7bu && ((c.insn >> 12) & 7u) >= 6u;
-  if (c.trap || opc == 0x73u || opc == 0x0fu || loop_unit) cyc_blocked_ = true;
+  // WFI lets the entry follow it in the same W cycle.
+  bool wfi = (c.insn == 0x10500073u);
+  if (c.trap || (opc == 0x73u && !wfi) || opc == 0x0fu || loop_unit) cyc_blocked_ = true;
   cyc_retired_ = true;
   started_ = true;
   cyc_last_mac_ = !c.trap && opc == 0x0bu && ((c.insn >> 12) & 7u) <= 1u;
@@ -1434,13 +1444,15 @@ std::string g_error;
 }  // namespace
 
 int od_model_cycle(unsigned int sync_lo, unsigned int sync_hi, unsigned int entry,
-                   unsigned int halted, unsigned int rd_req, unsigned int rd_addr,
-                   unsigned int mispredict, unsigned int mispredict_pc, unsigned int lb_fill) {
+                   unsigned int halted, unsigned int serial_wait, unsigned int rd_req,
+                   unsigned int rd_addr, unsigned int mispredict, unsigned int mispredict_pc,
+                   unsigned int lb_fill) {
   if (!g_ready) return 1;
   od::Model::CycleIn in;
   in.sync = (uint64_t)sync_lo | ((uint64_t)sync_hi << 32);
   in.entry = entry != 0;
   in.halted = halted != 0;
+  in.serial_wait = serial_wait != 0;
   in.rd_req = rd_req != 0;
   in.rd_addr = rd_addr;
   in.mispredict = mispredict != 0;

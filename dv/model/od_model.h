@@ -65,14 +65,16 @@ void od_model_set_irq_level(unsigned int level);
 // One clk_i cycle of the interrupt controller model, called after the instructions that left
 // W in that cycle have been stepped. sync_lo/sync_hi: the synchronized source inputs of the
 // cycle; entry: the design took an interrupt entry, a tail-chain or a shadow-stack overflow
-// at W in this cycle; halted: the core is halted by the debug unit; rd_req/rd_addr: a read
+// at W in this cycle; halted: the core is halted by the debug unit; serial_wait: an access
+// outside the TCMs holds W (entries wait for it, outside the bound); rd_req/rd_addr: a read
 // request on the controller's register port in this cycle. The model decides whether the
 // entry is legal, which source and level it takes (and takes it before the next
 // instruction), and whether a request it allows has waited past the specification's entry
 // bound. Returns 0, or nonzero with a message in od_model_error().
 int od_model_cycle(unsigned int sync_lo, unsigned int sync_hi, unsigned int entry,
-                   unsigned int halted, unsigned int rd_req, unsigned int rd_addr,
-                   unsigned int mispredict, unsigned int mispredict_pc, unsigned int lb_fill);
+                   unsigned int halted, unsigned int serial_wait, unsigned int rd_req,
+                   unsigned int rd_addr, unsigned int mispredict, unsigned int mispredict_pc,
+                   unsigned int lb_fill);
 
 // The interrupt entry the model took before the next instruction: returns 1 and the cause
 // (0x8000_0000 | (32 + source)) and level once per entry, then 0.
@@ -238,6 +240,7 @@ class Model {
     uint64_t sync = 0;
     bool entry = false;
     bool halted = false;
+    bool serial_wait = false;  // an access outside the TCMs holds W
     bool rd_req = false;
     uint32_t rd_addr = 0;
     bool mispredict = false;  // a branch resolved mispredicted in E1, at mispredict_pc
@@ -370,6 +373,9 @@ class Model {
   bool cyc_blocked_ = false;   // an exception, CSR, system or loop-unit instruction left W
   bool cyc_retired_ = false;   // an instruction left W in this cycle
   bool cyc_irq_ret_ = false;   // an interrupt-return MRET popped a frame in this cycle
+  // After an interrupt return that pops a frame, no entry until the instruction at mepc
+  // retires (forward progress of a replayed divide; interrupt and trap unit chapter).
+  bool progress_wait_ = false;
   bool started_ = false;       // an instruction has retired since reset
   bool wait_first_ = false;    // entered; the handler's first instruction has not retired
   bool intr_pending_ = false;  // entry taken, not yet reported by intr_taken

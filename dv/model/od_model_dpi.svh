@@ -49,6 +49,7 @@ import "DPI-C" function int od_model_cycle(
   input int unsigned sync_hi,
   input int unsigned entry,
   input int unsigned halted,
+  input int unsigned serial_wait,
   input int unsigned rd_req,
   input int unsigned rd_addr,
   input int unsigned mispredict,

@@ -14,6 +14,7 @@ interface od_core_probe_if (
   logic [63:0] irq_sync;
   logic        entry;
   logic        halted;
+  logic        serial_wait;
   logic        rd_req;
   logic [31:0] rd_addr;
   logic        mispredict;
@@ -39,6 +40,7 @@ interface od_core_probe_if (
     input irq_sync;
     input entry;
     input halted;
+    input serial_wait;
     input rd_req;
     input rd_addr;
     input mispredict;

@@ -144,6 +144,7 @@ module od_tb_top #(
   assign u_probe_if.irq_sync = 64'(u_top.u_irq_ctrl.irq_sync);
   assign u_probe_if.entry = u_top.u_core.u_stage_w.u_commit.u_trap.entry_o;
   assign u_probe_if.halted = core_halted;
+  assign u_probe_if.serial_wait = u_top.u_core.serial_active;
   assign u_probe_if.rd_req = u_top.u_irq_ctrl.reg_req_i.req && !u_top.u_irq_ctrl.reg_req_i.we;
   assign u_probe_if.rd_addr = u_top.u_irq_ctrl.reg_req_i.addr;
   assign u_probe_if.mispredict = u_top.u_core.bp_update_o.valid &&
