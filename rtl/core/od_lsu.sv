@@ -304,7 +304,9 @@ module od_lsu
   assign read_y = read_go && (e1_dual_i ? !sb_hit_y : ((tcm_sel == TcmY) && !sb_hit));
   assign drain_x = ((dr_claim_x & ~xrefuse_i) != '0) && !read_x;
   assign drain_y = ((dr_claim_y & ~yrefuse_i) != '0) && !read_y;
-  assign sb_drain_ack = (drain_x && xdtcm_rsp_i.gnt) || (drain_y && ydtcm_rsp_i.gnt);
+  // A drain never requests a refused bank, and the TCM grants every other core request: the
+  // drain completes in its request cycle without waiting for the grant (asserted below).
+  assign sb_drain_ack = drain_x || drain_y;
 
   // The store buffer holds a 32-bit word; the TCM word is 64 bits with byte enables.
   function automatic tcm_req_t tcm_request(
@@ -411,6 +413,10 @@ module od_lsu
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!read_x || xdtcm_rsp_i.gnt));
   a_read_y_gnt :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!read_y || ydtcm_rsp_i.gnt));
+  a_drain_x_gnt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!drain_x || xdtcm_rsp_i.gnt));
+  a_drain_y_gnt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!drain_y || ydtcm_rsp_i.gnt));
   // Every bank the core requests is claimed.
   a_claim_x :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!xdtcm_req_o.req || !in_x_req(

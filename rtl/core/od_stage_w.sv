@@ -228,7 +228,10 @@ module od_stage_w
   end
 
   // W results offered to forwarding: the MAC unit's, never the FPU's.
-  assign w_result_fwd_o[0] = w_o[0].result;
+  // An access outside the TCMs completes while E1 stalls and holds nothing (its first held
+  // cycle flushed E1), and its consumers read the register file in D: its data is not
+  // forwarded, so the peripheral and bus read data do not reach the forwarding network.
+  assign w_result_fwd_o[0] = w_reg_q[0].result;
   assign w_result_fwd_o[1] = (w_o[1].unit == UNIT_MAC) ? mac_gpr_i : w_o[1].result;
 
   // W results and flags: a MAC-unit instruction in pipe 1 takes them from the MAC unit.
