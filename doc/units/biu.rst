@@ -95,9 +95,9 @@ Integration in this release
        flight and every B response has returned (``wr_pending_o`` low), so a program that
        writes code into AXI memory runs it after FENCE.I
    * - privilege
-     - the requests are ``od_biu_req_t`` (``od_tcm_req_t`` and ``priv_m``). The fetch side
-       drives ``priv_m`` = 1 and the core's data port, which carries no mode yet, is
-       converted in ``od_top`` with ``priv_m`` = 1, so every access is marked privileged
+     - the requests are ``od_biu_req_t`` (``od_tcm_req_t`` and ``priv_m``). ``od_top`` takes
+       ``priv_m`` from the core: for fetch the current mode, for data the load and store
+       privilege (MPP under ``mstatus.MPRV``) of the access performed at W
    * - PMP
      - the PMP check applies to AXI accesses as to TCM accesses (E1 for data, F2 for fetch)
 

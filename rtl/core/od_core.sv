@@ -49,6 +49,8 @@ module od_core
   input  tcm_rsp_t        periph_rsp_i,
   // bus interface unit, data side (AXI loads and posted stores)
   output tcm_req_t        biu_req_o,
+  output logic            biu_priv_m_o,      // the data access is made in machine mode
+  output logic            fetch_priv_m_o,    // fetch runs in machine mode
   input  tcm_rsp_t        biu_rsp_i,
   input  logic            biu_wr_pending_i,
   // PMP check of the fetch line in F2: fault bit k for the 4 bytes at line + 4k
@@ -191,6 +193,11 @@ module od_core
   logic                 pmp_ld2_fault;
   logic [31:0]          mem_addr_y;
   od_priv_e             ls_priv;
+
+  // AxPROT[0] of the bus interface unit: loads and stores under MPRV take the load and store
+  // privilege, fetch the current mode.
+  assign biu_priv_m_o = (ls_priv == PRIV_M);
+  assign fetch_priv_m_o = (priv == PRIV_M);
   logic                 pmp_csr_hit;
   logic [31:0]          pmp_csr_rdata;
   logic                 pmp_csr_we;

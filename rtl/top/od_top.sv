@@ -213,6 +213,8 @@ module od_top
   od_tcm_req_t periph_req;
   od_tcm_rsp_t periph_rsp;
   od_tcm_req_t biu_data_req;
+  logic        core_biu_priv_m;
+  logic        core_fetch_priv_m;
   od_tcm_rsp_t biu_data_rsp;
   logic        biu_wr_pending;
   logic                  irq_valid;
@@ -279,6 +281,8 @@ module od_top
     .periph_req_o  (periph_req),
     .periph_rsp_i  (periph_rsp),
     .biu_req_o        (biu_data_req),
+    .biu_priv_m_o     (core_biu_priv_m),
+    .fetch_priv_m_o   (core_fetch_priv_m),
     .biu_rsp_i        (biu_data_rsp),
     .biu_wr_pending_i (biu_wr_pending),
     .pmp_if_addr_i    (pmp_if_addr),
@@ -364,14 +368,14 @@ module od_top
   od_biu_req_t biu_port_req;
   od_tcm_rsp_t biu_port_rsp;
 
-  // The privilege of each access sets AxPROT[0]. Fetch and the core's data port carry no mode
-  // yet: both are taken as machine mode.
+  // The privilege of each access sets AxPROT[0]: the core gives the mode of fetch and of its
+  // data accesses.
   function automatic od_biu_req_t biu_req(input od_tcm_req_t r, input logic priv_m);
     return '{req: r.req, we: r.we, addr: r.addr, wdata: r.wdata, be: r.be, priv_m: priv_m};
   endfunction
 
-  assign biu_fetch_req_p = biu_req(biu_fetch_req, 1'b1);
-  assign biu_data_req_p = biu_req(biu_data_req, 1'b1);
+  assign biu_fetch_req_p = biu_req(biu_fetch_req, core_fetch_priv_m);
+  assign biu_data_req_p = biu_req(biu_data_req, core_biu_priv_m);
 
   od_biu #(
     .Cfg        (Cfg),
