@@ -53,6 +53,22 @@ inline int64_t shift_round(int64_t v, uint32_t s, uint32_t rnd) {
   return q;
 }
 
+// ACC.EXT with a 16-bit result: the shifted and rounded accumulator, clamped to the signed
+// 16-bit range when sat_en is set (setting *sat), as its low 16 bits.
+inline uint32_t extract16(int64_t acc_v, uint32_t s, uint32_t rnd, uint32_t sat_en, bool* sat) {
+  int64_t v = shift_round(acc_v, s, rnd);
+  if (sat_en) v = clamp(v, INT16_MIN, INT16_MAX, sat);
+  return (uint32_t)v & 0xffffu;
+}
+
+// Number of bits below bit w-1 of the w-bit value v equal to bit w-1.
+inline uint32_t count_sign(uint32_t v, int w) {
+  uint32_t top = (v >> (w - 1)) & 1u;
+  uint32_t n = 0;
+  for (int i = w - 2; i >= 0 && ((v >> i) & 1u) == top; --i) ++n;
+  return n;
+}
+
 }  // namespace
 
 bool Model::pred_true(uint32_t pred) const {
@@ -132,6 +148,7 @@ void Model::exec_custom0(uint32_t insn, Commit* c) {
       case 3:
       case 4: if (rs1 != 0) illegal(insn); break;
       case 5: if (rs2 != 0 || field(rs1, 4, 2) != 0) illegal(insn); break;
+      case 6: if (field(rs1, 4, 2) != 0 || field(rs1, 1, 0) == 3) illegal(insn); break;
       default: illegal(insn);
     }
     if (!pred_true(pred)) return;
@@ -144,31 +161,89 @@ void Model::exec_custom0(uint32_t insn, Commit* c) {
       case 3: r = acc_r >> rs2; break;
       case 4: r = wrap40((int64_t)((uint64_t)acc_r << rs2)); break;
       case 5: r = wrap40(acc_r + acc[rs1 & 3]); break;
+      case 6:  // ACC.RND: round to a multiple of 2^s in place, wrapping in 40 bits
+        r = wrap40((int64_t)((uint64_t)shift_round(acc_r, rs2, rs1 & 3) << rs2));
+        break;
     }
     acc_r = r;
     set_dyn_flags(r == 0, (uint32_t)((r >> 39) & 1), 0);
     return;
   }
-  if (funct3 == 3) {  // ACC.EXT
+  if (funct3 == 3 && sub <= 2) {  // ACC.EXT, ACC.EXT.P
     uint32_t rnd = field(rs2, 4, 3);
     uint32_t sat_en = field(rs2, 2, 2);
-    if (sub > 1 || rnd == 3) illegal(insn);
+    if (rnd == 3 || (sub == 2 && (rs2 & 1u) != 0)) illegal(insn);
     if (!pred_true(pred)) return;
-    int64_t v = shift_round(acc[rs2 & 3], rs1, rnd);
     bool sat = false;
     uint32_t r = 0;
     if (sub == 0) {
+      int64_t v = shift_round(acc[rs2 & 3], rs1, rnd);
       if (sat_en) v = clamp(v, INT32_MIN, INT32_MAX, &sat);
       r = (uint32_t)v;
+    } else if (sub == 1) {
+      r = (uint32_t)(int32_t)(int16_t)extract16(acc[rs2 & 3], rs1, rnd, sat_en, &sat);
     } else {
-      if (sat_en) v = clamp(v, INT16_MIN, INT16_MAX, &sat);
-      r = (uint32_t)(int32_t)(int16_t)v;
+      uint32_t k = rs2 & 2u;
+      uint32_t lo = extract16(acc[k], rs1, rnd, sat_en, &sat);
+      uint32_t hi = extract16(acc[k + 1], rs1, rnd, sat_en, &sat);
+      r = (hi << 16) | lo;
     }
     write_x(rd, r, c);
     set_dyn_flags(r == 0, r >> 31, sat);
     return;
   }
-  illegal(insn);
+  if (funct3 == 3) {  // MULHR.WQ, MULHRC.WQ
+    if (sub >= 5) illegal(insn);
+    if (!pred_true(pred)) return;
+    int64_t p = (int64_t)(int32_t)a * (int64_t)(int32_t)b;
+    bool sat = false;
+    int64_t v = clamp(shift_round(p, 31, sub == 3 ? 1u : 2u), INT32_MIN, INT32_MAX, &sat);
+    uint32_t r = (uint32_t)v;
+    write_x(rd, r, c);
+    set_dyn_flags(r == 0, r >> 31, sat);
+    return;
+  }
+  // funct3 100..111: Q31 x Q15, dot products, SAD, Q31 x Q31; odd funct3 saturates.
+  if (field(rd, 4, 2) != 0) illegal(insn);
+  if (funct3 >= 6 && sub == 7) illegal(insn);
+  if (!pred_true(pred)) return;
+  int64_t& acc_r = acc[rd & 3];
+  int64_t r = 0;
+  if (funct3 <= 5) {
+    int64_t cq = lane_h(b, sub & 1u);
+    int64_t xq = (int64_t)(int32_t)a * cq;
+    uint32_t mode = 0;
+    if (sub >= 4) mode = (sub >= 6) ? 2u : 1u;
+    int64_t q = shift_round(xq, 15, mode);
+    r = (field(sub, 2, 1) == 1) ? acc_r - q : acc_r + q;
+  } else if (sub <= 3) {
+    int64_t sum = 0;
+    for (int i = 0; i < 4; ++i) {
+      int64_t ua = lane_bu(a, i);
+      int64_t ub = lane_bu(b, i);
+      if (sub == 0) sum += ua * ub;
+      if (sub == 3) sum += (ua > ub) ? ua - ub : ub - ua;
+    }
+    if (sub == 1 || sub == 2) {
+      int base = (sub == 1) ? 0 : 2;
+      sum = (int64_t)lane_h(a, 0) * lane_b(b, base) + (int64_t)lane_h(a, 1) * lane_b(b, base + 1);
+    }
+    r = acc_r + sum;
+  } else {
+    int64_t a0 = a & 0xffffu;
+    int64_t a1 = lane_h(a, 1);
+    int64_t b0 = b & 0xffffu;
+    int64_t b1 = lane_h(b, 1);
+    int64_t q = 2 * (a1 * b1) + ((a1 * b0) >> 15) + ((a0 * b1) >> 15) + ((a0 * b0) >> 31);
+    if (sub == 4) r = acc_r + q;
+    if (sub == 5) r = acc_r - q;
+    if (sub == 6) r = q;
+  }
+  r = wrap40(r);
+  bool sat = false;
+  if (funct3 & 1u) r = clamp(r, INT32_MIN, INT32_MAX, &sat);
+  acc_r = r;
+  set_dyn_flags(r == 0, (uint32_t)((r >> 39) & 1), sat);
 }
 
 // ---------------------------------------------------------------------------------------------
@@ -196,13 +271,17 @@ void Model::exec_custom1(uint32_t insn, Commit* c) {
       if (sub >= 4 && field(rs2, 4, 3) != 0) illegal(insn);
       break;
     case 4:
-      if (sub >= 4) illegal(insn);
       if (sub == 2 && rs2 != 0) illegal(insn);
+      if (sub == 4 && rs2 > 1) illegal(insn);
+      if (sub == 5 && rs2 > 3) illegal(insn);
       break;
     case 5:
-      if (sub >= 4) illegal(insn);
+      if ((sub == 4 || sub == 5) && field(rs2, 4, 4) != 0) illegal(insn);
       break;
-    default: illegal(insn);
+    case 6:
+      if (sub == 7) illegal(insn);
+      break;
+    default: break;
   }
   if (!pred_true(pred)) return;
   uint32_t a = x[rs1];
@@ -262,8 +341,32 @@ void Model::exec_custom1(uint32_t insn, Commit* c) {
       case 1: r = (uint32_t)clamp(sa - sb, INT32_MIN, INT32_MAX, &sat); break;
       case 2: r = (uint32_t)clamp(sa < 0 ? -sa : sa, INT32_MIN, INT32_MAX, &sat); break;
       case 3: r = (uint32_t)clamp(sa * ((int64_t)1 << (b & 31)), INT32_MIN, INT32_MAX, &sat); break;
+      case 4:  // CLS.W, CLS.H
+        if (rs2 == 0) {
+          r = count_sign(a, 32);
+        } else {
+          r = (count_sign(a >> 16, 16) << 16) | count_sign(a & 0xffffu, 16);
+        }
+        break;
+      case 5: {  // UNPK.BL, UNPK.BH, UNPKU.BL, UNPKU.BH
+        int base = (rs2 & 1u) ? 2 : 0;
+        for (int i = 0; i < 2; ++i) {
+          uint32_t v = (rs2 >= 2) ? lane_bu(a, base + i) : (uint32_t)lane_b(a, base + i);
+          r |= (v & 0xffffu) << (16 * i);
+        }
+        break;
+      }
+      case 6:  // NARS.WH
+      case 7: {  // NARSU.WH
+        int64_t lo = (sub == 6) ? INT16_MIN : 0;
+        int64_t hi = (sub == 6) ? INT16_MAX : UINT16_MAX;
+        uint32_t l0 = (uint32_t)clamp(sa, lo, hi, &sat) & 0xffffu;
+        uint32_t l1 = (uint32_t)clamp(sb, lo, hi, &sat) & 0xffffu;
+        r = (l1 << 16) | l0;
+        break;
+      }
     }
-  } else {  // funct3 5
+  } else if (funct3 == 5) {
     int64_t sa = (int32_t)a;
     uint32_t n = rs2;
     switch (sub) {
@@ -271,6 +374,60 @@ void Model::exec_custom1(uint32_t insn, Commit* c) {
       case 1: r = (uint32_t)clamp(sa, 0, ((int64_t)1 << n) - 1, &sat); break;
       case 2: r = (uint32_t)shift_round(sa, n, 1); break;
       case 3: r = (uint32_t)shift_round(sa, n, 2); break;
+      case 4:  // SRARI.H
+      case 5:  // SRARCI.H
+        for (int i = 0; i < 2; ++i) {
+          uint32_t v = (uint32_t)shift_round(lane_h(a, i), n & 15u, sub == 4 ? 1u : 2u);
+          r |= (v & 0xffffu) << (16 * i);
+        }
+        break;
+      case 6:  // NARS.HB
+      case 7:  // NARSU.HB
+        for (int i = 0; i < 4; ++i) {
+          int64_t lo = (sub == 6) ? INT8_MIN : 0;
+          int64_t hi = (sub == 6) ? INT8_MAX : UINT8_MAX;
+          uint32_t v = (uint32_t)clamp(lane_h(i < 2 ? a : b, i & 1), lo, hi, &sat);
+          r |= (v & 0xffu) << (8 * i);
+        }
+        break;
+    }
+  } else if (funct3 == 6) {
+    for (int i = 0; i < 2; ++i) {
+      int64_t xa = lane_h(a, i);
+      int64_t xb = lane_h(b, i);
+      int64_t xc = lane_h(b, 1 - i);  // the exchanged lane of rs2
+      int64_t v = 0;
+      switch (sub) {
+        case 0: v = (i == 1) ? xa + xc : xa - xc; break;
+        case 1: v = (i == 1) ? xa - xc : xa + xc; break;
+        case 2: v = clamp((i == 1) ? xa + xc : xa - xc, INT16_MIN, INT16_MAX, &sat); break;
+        case 3: v = clamp((i == 1) ? xa - xc : xa + xc, INT16_MIN, INT16_MAX, &sat); break;
+        case 4: v = (xa + xb) >> 1; break;
+        case 5: v = (xa - xb) >> 1; break;
+        case 6: v = (xa > xb) ? xa - xb : xb - xa; break;
+      }
+      r |= ((uint32_t)v & 0xffffu) << (16 * i);
+    }
+  } else {  // funct3 7
+    switch (sub) {
+      case 5: r = (b & 0xffff0000u) | (a >> 16); break;
+      case 6: r = (b << 16) | (a >> 16); break;
+      case 7: r = (b & 0xffff0000u) | (a & 0xffffu); break;
+      default:
+        for (int i = 0; i < 4; ++i) {
+          int64_t ua = lane_bu(a, i);
+          int64_t ub = lane_bu(b, i);
+          int64_t v = 0;
+          switch (sub) {
+            case 0: v = clamp(ua + ub, 0, UINT8_MAX, &sat); break;
+            case 1: v = clamp(ua - ub, 0, UINT8_MAX, &sat); break;
+            case 2: v = (ua < ub) ? ua : ub; break;
+            case 3: v = (ua > ub) ? ua : ub; break;
+            case 4: v = (ua > ub) ? ua - ub : ub - ua; break;
+          }
+          r |= ((uint32_t)v & 0xffu) << (8 * i);
+        }
+        break;
     }
   }
   write_x(rd, r, c);

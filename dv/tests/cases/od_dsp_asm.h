@@ -15,7 +15,8 @@
             (((\rs1) & 31) << 15) | (((\f3) & 7) << 12) | (((\rd) & 31) << 7) | (\opc))
 .endm
 
-/* custom-0: MAC unit. od_mac f3 (0 plain, 1 saturating), sub (0 MAC2.H, 1 MSU2.H, 2 MUL2.H,
+/* custom-0: MAC unit. od_mac f3 (0 plain, 1 saturating; 4..7 the Q31, dot-product and SAD
+ * forms of the specification, odd funct3 saturating), sub (0 MAC2.H, 1 MSU2.H, 2 MUL2.H,
  * 3 MAC2.HQ, 4 MSU2.HQ, 5 MUL2.HQ, 6 DOT4.B, 7 DOT4.BSU), accumulator, rs1, rs2 */
 .macro od_mac f3, sub, acc, a, b, p=0
   od_xr 0x0B, \f3, \sub, \acc, \a, \b, \p
@@ -48,6 +49,25 @@
  * 2 convergent; sat 0/1; half 0 = 32-bit result, 1 = 16-bit result */
 .macro acc_ext rd, src, shift, rnd=0, sat=0, half=0, p=0
   od_xr 0x0B, 3, \half, \rd, \shift, ((\rnd << 3) | (\sat << 2) | \src), \p
+.endm
+
+/* ACC.RND: acc = rnd(acc, s, mode) << s, mode 0 truncate, 1 two's complement, 2 convergent */
+.macro acc_rnd acc, s, mode, p=0
+  od_xr 0x0B, 2, 6, \acc, \mode, \s, \p
+.endm
+/* ACC.EXT.P: GPR rd = {extract16(a[k + 1]), extract16(a[k])}, k = 0 or 2 */
+.macro acc_ext_p rd, k, shift, rnd=0, sat=0, p=0
+  od_xr 0x0B, 3, 2, \rd, \shift, ((\rnd << 3) | (\sat << 2) | \k), \p
+.endm
+/* MULHR.WQ (conv 0) and MULHRC.WQ (conv 1): rounded, saturated Q31 multiply-high */
+.macro mulhr_wq rd, a, b, conv=0, p=0
+  od_xr 0x0B, 3, (3 + \conv), \rd, \a, \b, \p
+.endm
+/* Fails with code unless the dynamic flags Z, N, V are z, n, v (scratch t5, t6). */
+.macro check_znv z, n, v, code
+  csrr t5, OD_CSR_DSPFLAGS
+  andi t5, t5, 0x700
+  check t5, ((\v << 10) | (\n << 9) | (\z << 8)), \code
 .endm
 
 /* custom-1: packed SIMD and saturating ALU: funct3, sub, rd, rs1, rs2 (or immediate) */
