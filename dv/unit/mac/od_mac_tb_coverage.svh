@@ -1,7 +1,7 @@
 // od_mac_tb_coverage: functional coverage of the MAC unit test.
 //
 // cg_op, one sample per committed operation: the legal combinations of operation, result
-// format, rounding mode and saturation (combo, 34 values, see combo_of()) crossed with
+// format, rounding mode and saturation (combo, 75 values, see combo_of()) crossed with
 // whether the operation depended on the accumulator written by the operation in W in the
 // cycle it left E2 (forwarded). cg_ext: ACC.EXT format x rounding x saturation x forwarded,
 // and every shift 0..31 with every rounding mode. cg_shift: ACC.SRA and ACC.SLL with every
@@ -47,12 +47,21 @@ class od_mac_tb_coverage;
     foreach (events[i]) events[i] = 0;
   endfunction
 
-  // 0..15 multiply-accumulate forms x saturation, 16..21 ACC.CLR..ACC.ADD,
-  // 22..33 ACC.EXT format x rounding x saturation.
+  // 0..15 multiply-accumulate forms of funct3 000/001 x saturation, 16..21 ACC.CLR..ACC.ADD,
+  // 22..33 ACC.EXT format x rounding x saturation, 34..36 ACC.RND rounding, 37..42 ACC.EXT.P
+  // rounding x saturation, 43, 44 MULHR.WQ, MULHRC.WQ, 45..74 the Q31, dot-product and SAD
+  // forms x saturation.
   static function int unsigned combo_of(od_mac_tb_txn t);
+    if (t.kind >= K_MACWL_Q) return 45 + 2 * (int'(t.kind) - int'(K_MACWL_Q)) + int'(t.sat);
     if (t.is_arith()) return 2 * int'(t.kind) + int'(t.sat);
-    if (!t.is_ext()) return 16 + int'(t.kind) - int'(K_ACC_CLR);
-    return 22 + 6 * int'(t.fmt) + 2 * int'(t.rnd) + int'(t.sat);
+    case (t.kind)
+      K_ACC_EXT: return 22 + 6 * int'(t.fmt) + 2 * int'(t.rnd) + int'(t.sat);
+      K_ACC_RND: return 34 + int'(t.rnd);
+      K_ACC_EXTP: return 37 + 2 * int'(t.rnd) + int'(t.sat);
+      K_MULHR: return 43;
+      K_MULHRC: return 44;
+      default: return 16 + int'(t.kind) - int'(K_ACC_CLR);
+    endcase
   endfunction
 
   function void sample_op(od_mac_tb_txn t);

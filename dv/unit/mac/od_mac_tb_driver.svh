@@ -106,7 +106,7 @@ class od_mac_tb_driver;
     vif.e1_valid     = 1'b1;
     vif.e1_op.funct3 = t.funct3();
     vif.e1_op.sub    = t.sub();
-    vif.e1_acc_dst   = t.is_ext() ? t.rd[1:0] : t.acc;
+    vif.e1_acc_dst   = t.is_gpr() ? t.rd[1:0] : t.acc;
     vif.e1_acc_src   = t.acc_src_idx();
     vif.e1_rs1_field = t.rs1;
     vif.e1_rs2_field = t.rs2;

@@ -7,8 +7,8 @@
 // accumulator values, runs random stimulus until +ops=N operations (default 100000) are checked,
 // with resets under traffic at random and one forced after +reset_at=C cycles (default
 // 3000), then drains the pipeline. It ends with the line "mac: N ops checked, M mismatches"
-// and fails on a mismatch, on fewer than +min_ops=N checked operations (default 1000) or on
-// the cycle limit (50 cycles per operation).
+// and fails on a mismatch, on an operation kind never checked, on fewer than +min_ops=N
+// checked operations (default 1000) or on the cycle limit (50 cycles per operation).
 class od_mac_tb_env;
   virtual od_mac_tb_if  vif;
   od_mac_tb_gen         gen;
@@ -61,9 +61,9 @@ class od_mac_tb_env;
 
     $display("mac: %0d cycles, %0d operations issued, bursts random %0d chain %0d guard %0d",
              cycle, drv.issued, gen.bursts[B_RANDOM], gen.bursts[B_CHAIN], gen.bursts[B_GUARD]);
-    $display("mac: bursts ext-after-mac %0d ext-sweep %0d acc-ops %0d spec %0d",
+    $display("mac: bursts ext-after-mac %0d ext-sweep %0d acc-ops %0d spec %0d q31 %0d",
              gen.bursts[B_EXT_AFTER_MAC], gen.bursts[B_EXT_SWEEP], gen.bursts[B_ACC_OPS],
-             gen.bursts[B_SPEC]);
+             gen.bursts[B_SPEC], gen.bursts[B_Q31]);
     $display("mac: profiles no-stall %0d light %0d heavy %0d e2-stall %0d", drv.profiles[0],
              drv.profiles[1], drv.profiles[2], drv.profiles[3]);
     sb.report();

@@ -7,7 +7,8 @@
 package od_mac_tb_pkg;
   import od_pkg::*;
 
-  // custom-0 operations; the multiply-accumulate forms in sub order, then ACC.* in sub order
+  // custom-0 operations; the multiply-accumulate forms in sub order, then ACC.* in sub order,
+  // then the forms of the Q31 fractional mode, the dot products and SAD
   typedef enum int unsigned {
     K_MAC2_H   = 0,
     K_MSU2_H   = 1,
@@ -23,11 +24,33 @@ package od_mac_tb_pkg;
     K_ACC_SRA  = 11,
     K_ACC_SLL  = 12,
     K_ACC_ADD  = 13,
-    K_ACC_EXT  = 14
+    K_ACC_EXT  = 14,
+    // accumulator round, packed extract and the Q31 multiply-high into a GPR
+    K_ACC_RND  = 15,
+    K_ACC_EXTP = 16,
+    K_MULHR    = 17,
+    K_MULHRC   = 18,
+    // Q31 x Q15 (funct3 100/101) in sub order
+    K_MACWL_Q  = 19,
+    K_MACWH_Q  = 20,
+    K_MSUWL_Q  = 21,
+    K_MSUWH_Q  = 22,
+    K_MACRWL_Q = 23,
+    K_MACRWH_Q = 24,
+    K_MACCWL_Q = 25,
+    K_MACCWH_Q = 26,
+    // dot products, SAD and Q31 x Q31 (funct3 110/111) in sub order
+    K_DOT4_BUU = 27,
+    K_DOT2_HBL = 28,
+    K_DOT2_HBH = 29,
+    K_SADA_BU  = 30,
+    K_MACWW_Q  = 31,
+    K_MSUWW_Q  = 32,
+    K_MULWW_Q  = 33
   } od_mac_tb_kind_e;
-  localparam int NumKind = 15;
+  localparam int NumKind = 34;
   // legal operation x format x rounding x saturation combinations (od_mac_tb_coverage)
-  localparam int NumCombo = 34;
+  localparam int NumCombo = 75;
 
   typedef enum int unsigned {
     B_RANDOM        = 0,
@@ -36,9 +59,10 @@ package od_mac_tb_pkg;
     B_EXT_AFTER_MAC = 3,
     B_EXT_SWEEP     = 4,
     B_ACC_OPS       = 5,
-    B_SPEC          = 6
+    B_SPEC          = 6,
+    B_Q31           = 7
   } od_mac_tb_burst_e;
-  localparam int NumBurst = 7;
+  localparam int NumBurst = 8;
 
   typedef enum int unsigned {
     EV_E1_STALL         = 0,   // operation held in E1 (e1_en_i low)

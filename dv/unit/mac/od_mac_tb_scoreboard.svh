@@ -5,12 +5,14 @@
 // - acc_o must equal the model's accumulators: the state after every commit, restore and
 //   reset of the earlier cycles (in a reset cycle: zero);
 // - an operation in W that commits (no w_kill_i) is executed by the model on that state;
-//   w_acc_we_o, w_gpr_valid_o, w_gpr_result_o (ACC.EXT) and w_z_o, w_n_o, w_v_o must equal
+//   w_acc_we_o, w_gpr_valid_o, w_gpr_result_o (ACC.EXT, ACC.EXT.P, MULHR.WQ, MULHRC.WQ) and
+//   w_z_o, w_n_o, w_v_o must equal
 //   what the model wrote; without a commit w_acc_we_o and w_gpr_valid_o must be low;
 // - a restore loads the model's accumulators with the restore data.
 // Operations with a value from the specification's worked examples are also checked against
 // that value where the source accumulator holds the example's value (the operations that set
-// it may have been squashed), which checks the model as well. Mismatches are counted and the
+// it may have been squashed) or the example reads no accumulator, which checks the model as
+// well. Mismatches are counted and the
 // first ones printed with the operation.
 class od_mac_tb_scoreboard;
   od_mac_tb_coverage cov;
@@ -84,6 +86,7 @@ class od_mac_tb_scoreboard;
       bit [ACC_W-1:0] old_v = ACC_W'(od_mac_ref_get_acc(32'(t.acc)));
       bit [ACC_W-1:0] old_src = ACC_W'(od_mac_ref_get_acc(32'(t.src)));
       bit [ACC_W-1:0] new_v;
+      bit             spec_holds;
       st = od_mac_ref_exec(t.encode(), t.a, t.b, gpr, z, n, v);
       if (st != 0 || z > 1 || n > 1 || v > 1) begin
         $fatal(1, "od_mac_tb: the model did not execute %s (status %0d)", t.sprint(), st);
@@ -91,8 +94,8 @@ class od_mac_tb_scoreboard;
       new_v = ACC_W'(od_mac_ref_get_acc(32'(t.acc)));
       checked++;
       per_kind[t.kind]++;
-      if (o.w_acc_we !== t.writes_acc() || o.w_gpr_valid !== t.is_ext() ||
-          (t.is_ext() && o.w_gpr_result !== gpr) ||
+      if (o.w_acc_we !== t.writes_acc() || o.w_gpr_valid !== t.is_gpr() ||
+          (t.is_gpr() && o.w_gpr_result !== gpr) ||
           o.w_z !== 1'(z) || o.w_n !== 1'(n) || o.w_v !== 1'(v)) begin
         mismatch(c.cycle, $sformatf(
                  {
@@ -110,7 +113,7 @@ class od_mac_tb_scoreboard;
                  o.w_n,
                  o.w_v,
                  t.writes_acc(),
-                 t.is_ext(),
+                 t.is_gpr(),
                  gpr,
                  z,
                  n,
@@ -120,8 +123,9 @@ class od_mac_tb_scoreboard;
                  new_v
                  ));
       end
-      if (t.has_spec && old_src == t.spec_acc) spec_checked++;
-      if (t.has_spec && old_src == t.spec_acc && (gpr != t.spec_gpr || v != 32'(t.spec_v))) begin
+      spec_holds = t.has_spec && (t.spec_any_acc || old_src == t.spec_acc);
+      if (spec_holds) spec_checked++;
+      if (spec_holds && (gpr != t.spec_gpr || v != 32'(t.spec_v))) begin
         mismatch(c.cycle, $sformatf(
                  "%s: model gives %08x v=%0d, the specification %08x v=%0d",
                  t.sprint(),
@@ -154,6 +158,10 @@ class od_mac_tb_scoreboard;
     $display("mac: %0d worked examples of the specification checked", spec_checked);
     for (int i = 0; i < NumKind; i++) begin
       $display("mac: checked %-11s %0d", od_mac_tb_kind_e'(i), per_kind[i]);
+      if (per_kind[i] == 0) begin
+        mismatches++;
+        $display("mac: FAIL: no %s operation was checked", od_mac_tb_kind_e'(i));
+      end
     end
   endfunction
 endclass

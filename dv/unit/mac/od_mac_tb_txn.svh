@@ -12,12 +12,13 @@
 class od_mac_tb_txn;
   int unsigned     id;
   od_mac_tb_kind_e kind;
-  bit              sat;          // funct3 001 form, or ACC.EXT rs2-field[2]
+  bit              sat;          // saturating form (odd funct3), or ACC.EXT(.P) rs2-field[2]
   bit              fmt;          // ACC.EXT: 0 32-bit result, 1 16-bit result (sub)
-  bit        [1:0] rnd;          // ACC.EXT: 00 truncate, 01 two's complement, 10 convergent
-  bit        [4:0] shift;        // ACC.EXT rs1-field, ACC.SRA/SLL rs2-field
+  bit        [1:0] rnd;          // ACC.EXT, ACC.EXT.P, ACC.RND: 00 truncate, 01 two's
+                                 // complement, 10 convergent
+  bit        [4:0] shift;        // ACC.EXT(.P) rs1-field, ACC.SRA/SLL/RND rs2-field
   bit        [1:0] acc;          // destination accumulator (rd[1:0])
-  bit        [1:0] src;          // source accumulator of ACC.ADD and ACC.EXT
+  bit        [1:0] src;          // source accumulator of ACC.ADD and ACC.EXT (ACC.EXT.P: k)
   bit        [4:0] rd;
   bit        [4:0] rs1;
   bit        [4:0] rs2;
@@ -30,6 +31,7 @@ class od_mac_tb_txn;
   bit  [ACC_W-1:0] spec_acc;
   bit       [31:0] spec_gpr;
   bit              spec_v;
+  bit              spec_any_acc; // the example holds whatever the accumulators hold
   // filled in by the driver when the operation leaves E2
   bit              fwd;          // depends on the accumulator written by the operation in W
   bit              fwd_from_arith;  // and that operation was a multiply-accumulate form
@@ -38,28 +40,36 @@ class od_mac_tb_txn;
     id = id_i;
   endfunction
 
+  // Multiply-accumulate forms (funct3 000/001, 100/101, 110/111), with a saturating form.
   function bit is_arith();
-    return kind <= K_DOT4_BSU;
+    return kind <= K_DOT4_BSU || kind >= K_MACWL_Q;
   endfunction
 
+  // ACC.EXT (the operation with format, rounding and saturation options)
   function bit is_ext();
     return kind == K_ACC_EXT;
   endfunction
 
+  // Operations with a GPR result: ACC.EXT, ACC.EXT.P, MULHR.WQ, MULHRC.WQ.
+  function bit is_gpr();
+    return kind == K_ACC_EXT || kind == K_ACC_EXTP || kind == K_MULHR || kind == K_MULHRC;
+  endfunction
+
   function bit writes_acc();
-    return kind != K_ACC_EXT;
+    return !is_gpr();
   endfunction
 
   // Operations that read their destination accumulator before writing it.
   function bit reads_dst();
     case (kind)
-      K_MUL2_H, K_MUL2_HQ, K_ACC_CLR, K_ACC_WLO, K_ACC_EXT: return 1'b0;
-      default: return 1'b1;
+      K_MUL2_H, K_MUL2_HQ, K_MULWW_Q, K_ACC_CLR, K_ACC_WLO: return 1'b0;
+      default: return !is_gpr();
     endcase
   endfunction
 
+  // Operations that read a source accumulator (ACC.EXT.P: src and src + 1).
   function bit reads_src();
-    return (kind == K_ACC_ADD) || (kind == K_ACC_EXT);
+    return (kind == K_ACC_ADD) || (kind == K_ACC_EXT) || (kind == K_ACC_EXTP);
   endfunction
 
   // True where this operation reads (or, for the write-only forms, overwrites) an accumulator
@@ -67,24 +77,36 @@ class od_mac_tb_txn;
   function bit depends_on(od_mac_tb_txn older);
     if (older == null || !older.writes_acc()) return 1'b0;
     if (reads_src() && (src == older.acc)) return 1'b1;
+    if (kind == K_ACC_EXTP && ((src | 2'd1) == older.acc)) return 1'b1;
     if (writes_acc() && (acc == older.acc)) return 1'b1;
     return 1'b0;
   endfunction
 
   function bit [2:0] funct3();
-    if (is_arith()) return sat ? 3'b001 : 3'b000;
-    if (is_ext()) return 3'b011;
+    if (kind <= K_DOT4_BSU) return sat ? 3'b001 : 3'b000;
+    if (kind >= K_DOT4_BUU) return sat ? 3'b111 : 3'b110;
+    if (kind >= K_MACWL_Q) return sat ? 3'b101 : 3'b100;
+    if (is_gpr()) return 3'b011;
     return 3'b010;
   endfunction
 
   function bit [2:0] sub();
-    if (is_arith()) return 3'(kind - K_MAC2_H);
-    if (is_ext()) return {2'b00, fmt};
+    case (kind)
+      K_ACC_EXT: return {2'b00, fmt};
+      K_ACC_EXTP: return 3'd2;
+      K_MULHR: return 3'd3;
+      K_MULHRC: return 3'd4;
+      K_ACC_RND: return 3'd6;
+      default: ;
+    endcase
+    if (kind <= K_DOT4_BSU) return 3'(kind - K_MAC2_H);
+    if (kind >= K_DOT4_BUU) return 3'(kind - K_DOT4_BUU);
+    if (kind >= K_MACWL_Q) return 3'(kind - K_MACWL_Q);
     return 3'(kind - K_ACC_CLR);
   endfunction
 
-  // Accumulator index the decoder presents on e1_acc_src_i: the source field for ACC.ADD and
-  // ACC.EXT, the destination for every other operation.
+  // Accumulator index the decoder presents on e1_acc_src_i: the source field for ACC.ADD,
+  // ACC.EXT and ACC.EXT.P, the destination for every other operation.
   function bit [1:0] acc_src_idx();
     return reads_src() ? src : acc;
   endfunction
@@ -97,10 +119,21 @@ class od_mac_tb_txn;
   // Builds rd, rs1 and rs2 from the kind and the options.
   function void set_fields();
     case (kind)
-      K_ACC_EXT: begin
+      K_ACC_EXT, K_ACC_EXTP: begin
+        if (kind == K_ACC_EXTP) src[0] = 1'b0;
         rd  = 5'(urand(1, 31));
         rs1 = shift;
         rs2 = {rnd, sat, src};
+      end
+      K_ACC_RND: begin
+        rd  = {3'b000, acc};
+        rs1 = {3'b000, rnd};
+        rs2 = shift;
+      end
+      K_MULHR, K_MULHRC: begin
+        rd  = 5'(urand(1, 31));
+        rs1 = rand_gpr();
+        rs2 = rand_gpr();
       end
       K_ACC_CLR: begin
         rd  = {3'b000, acc};
@@ -128,16 +161,14 @@ class od_mac_tb_txn;
         rs2 = rand_gpr();
       end
     endcase
-    if (!is_ext()) begin
-      fmt = 1'b0;
-      rnd = 2'b00;
-    end
-    if (!is_arith() && !is_ext()) sat = 1'b0;
+    if (!is_ext()) fmt = 1'b0;
+    if (!is_ext() && kind != K_ACC_EXTP && kind != K_ACC_RND) rnd = 2'b00;
+    if (!is_arith() && !is_ext() && kind != K_ACC_EXTP) sat = 1'b0;
   endfunction
 
   // Makes the used operands those of a register file.
   function void fix_operands();
-    if (is_arith()) begin
+    if (is_arith() || kind == K_MULHR || kind == K_MULHRC) begin
       if (rs1 == 5'd0) a = 32'd0;
       if (rs2 == 5'd0) b = 32'd0;
       if (rs1 == rs2) b = a;
