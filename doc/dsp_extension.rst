@@ -10,17 +10,15 @@ follow "Scalable DSP Core Architecture Addressing Compiler Requirements", sectio
 Saturation, section 2.3, Rounding and section 2.4, Fixed-Point, Floating-Point.
 
 Status per group, in this release: custom-0 (MAC unit, pipe 1), custom-1 (SIMD ALU, pipe 1),
-custom-2 and predication of every extension instruction (branch file, either pipe), and the
+custom-2 and predication of every extension instruction (branch file, either pipe), the
 custom-3 pointer instructions (pointer set-up, PGET, PLW, PLH, PSW, PSH, PLXY; AGU in pipe 0)
-execute and are checked against the reference model instruction by instruction; the CSRs
-``DSPSTAT`` and ``DSPFLAGS`` are implemented. The Q31 fractional forms (section "Q31 fractional mode"), the
-dot products, SAD, ACC.RND, ACC.EXT.P and the custom-1 instructions of funct3 100 sub 4..7,
-101 sub 4..7, 110 and 111 are decoded and built in the MAC unit and the SIMD ALU; they are not
-yet checked against the reference model (the existing operations still are, by the MAC unit
-test and at the top level). The hardware-loop unit and the loop buffer are
-not built yet: LP.SETUP, LB.LOCK, LB.UNLOCK and the CSRs ``LPSTARTk``, ``LPENDk``,
-``LPCOUNTk`` and ``LBCTL`` raise an illegal-instruction exception (the reference model
-implements them; the tests that use them are known failures until the loop unit lands).
+and the hardware-loop and loop-buffer instructions execute and are checked against the
+reference model instruction by instruction; the CSRs ``DSPSTAT`` and ``DSPFLAGS`` are
+implemented. The Q31 fractional forms (section "Q31 fractional mode"), the dot products, SAD,
+ACC.RND, ACC.EXT.P and the custom-1 instructions of funct3 100 sub 4..7, 101 sub 4..7, 110
+and 111 are checked by the MAC unit test and by the top-level programs ``dsp_q31``,
+``dsp_simd2``, ``dsp_ext_illegal``, ``dsp_ext_hazards``, ``dsp_ext_sweep`` and
+``timing_q31``; the random instruction streams do not generate them.
 
 Instruction format XR
 =====================
@@ -241,15 +239,15 @@ sext(rs1.h1) * sext(rs2.h1)``. The new accumulator value is formed in 40 bits, w
      - ACC.ADD
      - acc = acc + a[rs1-field[1:0]], wraps in 40 bits (rs1-field[4:2] = 0, rs2-field = 0)
    * - 010
-     - 6, 7
-     - reserved
-     - illegal
-   * - 010
      - 6
      - ACC.RND
      - acc = rnd(acc, s, mode) << s, 40 bits, guard bits kept; s = rs2-field, mode =
        rs1-field[1:0] (00 truncate, 01 two's complement, 10 convergent, 11 reserved);
        rs1-field[4:2] = 0
+   * - 010
+     - 7
+     - reserved
+     - illegal
    * - 011
      - 0, 1
      - ACC.EXT
