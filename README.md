@@ -9,6 +9,19 @@ every interrupt takes a known number of cycles (doc/timing.rst).
 This file says what the current release does. The specification is in doc/ (reStructuredText);
 each unit page starts with its status in this release.
 
+## Set-up on a fresh machine
+
+The EDA tools (Verilator 5.052, slang, Verible, Yosys with read_slang, SymbiYosys, and for
+`make synth` and `make pnr` the OpenROAD flow with ASAP7 in `$FLOW_HOME`) are taken from the
+machine; everything else comes from Debian's packages.
+
+```
+bash .ci/install && make sim    # installs the RISC-V toolchain, picolibc, QEMU and Python venv,
+                                # checks the EDA tools, then runs a shipped program on npu-control
+make test                       # the regression: every unit and top-level test (what CI runs,
+                                # with make lint elab formal, through .ci/run)
+```
+
 ## Block diagram
 
 ```
@@ -43,41 +56,69 @@ each unit page starts with its status in this release.
 - Six-stage pipeline F1, F2, D, E1, E2, W; in-order dual issue with slot steering (slot 0:
   load/store, branch, ALU, CSR, system, address generation, loop set-up; slot 1: ALU, multiply,
   divide, MAC, SIMD, FPU), full forwarding, one-cycle load-use and multiply-use interlocks.
+- Pipeline control from registered state (doc/units/pipe_ctrl.rst): the E1 stall is an OR of
+  flops (divide and FDIV/FSQRT busy, the DTCMs' registered refusal, an access held at W),
+  checked structurally by `make elab`; a mispredict redirects in its first E1 cycle whatever E1
+  waits for; a load partly covered by the store buffer replays from W; loads outside the TCMs
+  and AXI stores are performed at W, never speculative and never repeated (memory attributes:
+  doc/programmers_model.rst).
+- The back end in stage units (od_stage_d, od_stage_e1, od_mem_pipe, od_stage_w under od_core),
+  branch targets and the prediction compares formed in D.
 - Fetch of 64-bit ITCM lines with a 2-way set-associative BTB, a bimodal table of 2-bit
-  counters and a speculative return stack; branches resolve in E1 with a fixed 3-cycle
-  mispredict penalty.
+  counters and a speculative return stack; the redirect is registered at the front-end
+  boundary; branches resolve in E1 with a fixed 3-cycle mispredict penalty. A prediction never
+  changes instruction bits: a BTB or loop-end mark inside a 32-bit instruction is refetched
+  without prediction (or is the loop set-up exception), and FENCE.I clears the BTB and the loop
+  buffer. A taken branch that straddles two lines is predicted.
 - Align unit: four-line fetch queue, realignment of 16/32-bit instructions at any halfword into
   two-instruction bundles, including instructions that straddle two lines.
 - Loop buffer (32 lines, 4-way; sensor-hub 8 lines, 2-way) with lock and executed bits, looked
-  up beside the ITCM read: a hit suppresses the ITCM read, a miss costs no cycle. Two nested
-  hardware loops with end-of-body detection in fetch (free back edge) and the count decremented
-  at commit.
+  up beside the ITCM read: a hit suppresses the ITCM read, a miss costs no cycle; a locked line
+  is never replaced. Two nested hardware loops with end-of-body detection in fetch (free back
+  edge, also for a last instruction that straddles two lines) and the count decremented at
+  commit.
 - The DSP extension (doc/dsp_extension.rst): a two-stage MAC unit with 2x16 SIMD
-  multiply-accumulate and 4x8 dot products into four 40-bit accumulators, Q15 fractional mode,
-  saturation, two's-complement and convergent rounding, accumulator forwarding; packed 2x16 and
-  4x8 SIMD and saturating ALU operations; a branch file of eight static flags and the Z, N, V
-  flags with predication of every extension instruction; eight pointer registers with linear,
-  modulo (any alignment) and bit-reversed pre/post-modify and indexed modes at no extra cycle;
-  a dual X/Y load issued as one instruction.
-- FPU: IEEE 754 single precision per the F extension, a pipelined fused multiply-add path,
-  iterative divide and square root that a flush cancels.
-- Interrupt controller: 64 level or edge sources (16 in sensor-hub), 16 priority levels,
-  priority morphing, vectored entry, preemption and tail-chaining; a shadow stack (4 deep; 2 in
-  sensor-hub) that saves the hardware-loop registers, the flags and the accumulators on entry,
-  with a software spill and refill on overflow.
-- Machine and user modes, the machine CSRs, precise exceptions.
+  multiply-accumulate and 4x8, u8xu8 and 16x8 dot products and a sum of absolute differences
+  into four 40-bit accumulators, Q15 and Q31 fractional modes (Q31xQ15 and Q31xQ31
+  multiply-accumulate, a rounding saturating Q31 multiply-high into a register), saturation,
+  two's-complement and convergent rounding, accumulator forwarding, packed extraction and
+  in-accumulator rounding; packed 2x16 and 4x8 SIMD and saturating ALU operations (count
+  leading sign bits, narrowing, widening, packs, halving add and subtract, absolute
+  differences, add-subtract with exchange, per-lane rounding shifts, unsigned byte
+  saturation); a branch file of eight static flags and the Z, N, V flags with predication of
+  every extension instruction; eight pointer registers with linear, modulo (any alignment) and
+  bit-reversed pre/post-modify and indexed modes at no extra cycle; a dual X/Y load issued as
+  one instruction.
+- FPU: IEEE 754 single precision per the F extension, a pipelined fused multiply-add path
+  (carry-save multiply in E1, one adder with a leading-zero anticipator in E2, normalize and
+  round in W), iterative divide and square root that a flush cancels.
+- Interrupt controller: 64 level or edge sources (16 in sensor-hub), 16 usable priority
+  levels, priority morphing, vectored entry, preemption and tail-chaining, a software-interrupt
+  register, a per-source handler table, a bus-error source with its status register; a shadow
+  stack (4 deep; 2 in sensor-hub) that saves the hardware-loop registers, the flags and the
+  accumulators on entry, with a software spill and refill on overflow.
+- Trap unit: machine and user modes, precise exceptions, exceptions inside interrupt handlers
+  (the handler's trap state saved in hardware, nested exceptions counted), WFI waiting for an
+  interrupt and driving `core_sleeping_o`, forward progress of a divide cancelled by an
+  interrupt, MPRV, event counters mhpmcounter3 and up with their selects (8 in npu-control, 4
+  in sensor-hub).
 - Load-store unit with precise load faults, misaligned-access traps and a four-entry store
-  buffer with load forwarding; TCMs of two 64-bit banks each with core priority and a
-  starvation counter that guarantees the slave port a grant.
+  buffer with load forwarding; TCMs of two 64-bit banks each on ASAP7 RAM macros with room for
+  SECDED check bits (24 macros at npu-control), sub-word writes as read-merge-write, core
+  priority and a starvation counter that guarantees the slave port a grant, announced to the
+  core one cycle ahead.
 - AXI4 64-bit slave into the ITCM and both DTCMs: INCR, WRAP and FIXED bursts, narrow
-  transfers, strobes, four IDs outstanding, SLVERR out of range.
-- AXI4 64-bit master (bus interface unit) for fetch and data outside the TCMs, with precise
-  load faults and an imprecise store-error flag; PMP with 8 regions (4 in sensor-hub), TOR, NA4
-  and NAPOT, lock bits and user-mode enforcement on fetch, load and store.
+  transfers, strobes, four IDs outstanding, SLVERR out of range and for the bursts the protocol
+  forbids.
+- AXI4 64-bit master (bus interface unit) for fetch and data outside the TCMs, with AxCACHE from
+  the memory attribute, precise load faults and a bus-error event per failed store; PMP with 8
+  regions (4 in sensor-hub), TOR, NA4 and NAPOT, lock bits and user-mode enforcement on fetch,
+  load, store and the Y address of a dual load.
 - RVFI retirement interface, one channel per slot.
 - Debug unit: an APB slave in its own 100 MHz clock domain with halt, resume, single step,
-  breakpoints, integer register access, TCM memory access and loop-buffer inspection, every
-  crossing through the common-cell handshake cells.
+  breakpoints, integer register access, memory access to the TCMs and through the bus interface
+  unit with a timeout, PPROT checks and loop-buffer inspection, every crossing through the
+  common-cell handshake cells.
 
 See the known-issues list for what is not yet built.
 
@@ -101,6 +142,8 @@ configurations are the constants `OD_CFG_NPU_CONTROL` and `OD_CFG_SENSOR_HUB`.
 make sim                                  # runs a shipped program on npu-control
 make sim PROG=my.elf CONFIG=sensor-hub    # runs any ELF linked with sw/link/<config>.ld
 make lint elab formal test                # the checks CI runs (.ci/run)
+make pnr                                  # layout of sensor-hub unit by unit (not in CI)
+make gates                                # gate-level test of the sensor-hub netlist (not in CI)
 make bench                                # acceptance figures
 make synth                                # npu-control synthesized for ASAP7, slow-corner timing
 make formal                               # SymbiYosys proofs
@@ -129,125 +172,139 @@ into a virtual environment of the build folder).
 ## Measured results
 
 Every figure below was measured by the make target named with it, on npu-control unless
-stated. The timing programs fail unless the measured count equals the timing table
-(doc/timing.rst).
+stated, on the design of this release. The timing programs fail unless the measured count
+equals the timing table (doc/timing.rst).
 
 | what | figure | make target |
 |---|---|---|
-| regression | 535 passed, 0 failed, 1 known failure (listed below) | `make test` |
-| instructions compared with the reference model | every retired instruction of every program: 11,754,982 in one run, 10.1 million of them in 280 random streams (14 seeds of 10 kinds, both configurations) | `make test` |
+| regression | 602 passed, 0 failed, 7 known failures (listed below) | `make test` |
+| instructions compared with the reference model | every retired instruction of every program: 12,130,519 in one run, most of them in 280 random streams of 20,000 to 50,000 retired instructions (14 seeds of 10 kinds, both configurations) | `make test` |
 | interrupt entries | every entry, tail-chain and overflow judged by the model's interrupt controller, none outside the entry bound | `make test` |
 | QEMU commit-log comparison | base-ISA and F programs and the first seed of 7 random-stream kinds, both configurations, 0 mismatches | `make test` |
-| coverage of rtl/ (merge of 257 of the 470 coverage runs: every directed program and 103 random streams, both configurations; the one `make coverage` run was stopped from outside after 40 minutes on the shared machine, and that run now fails the target) | lines 97.6 % (1034 of 1059 line points), branches 97.7 % (1298 of 1328 arms), one exclusion (the RAM macro model); cover points 294 of 506 bins, every non-cross bin but AXI WRAP bursts and entry levels 9, 12, 13 | `make coverage` |
-| make test wall time | 15 min 9 s including every build (2 simulation models, 18 unit testbenches, all programs), on the 8 shared cores at a load average of 33 (other work running); not measured on an idle machine | `make -j8 test` |
+| E1 stall from registered state | the stall's input cone, up to the flip-flops, holds no adder, compare or multiplier and no top-level input, on both configurations | `make elab` |
 | ALU to dependent ALU / load-use / multiply-use | 0 / 1 / 1 stall cycles (both configurations) | `make test` |
 | two independent ALU instructions | 2 per cycle | `make test` |
-| mispredict penalty / predicted-taken branch | 3 cycles / 1 bubble | `make test` |
+| mispredict penalty, also with a younger load waiting on AXI / predicted-taken branch | 3 cycles / 1 bubble | `make test` |
+| device loads behind mispredicts and under interrupts | never read on the wrong path, never read twice (the AXI agent's counts per address) | `make test` |
+| load partly covered by the store buffer / peripheral load / peripheral store | replay 6 cycles / 7 cycles back to back / no stall | `make test` |
 | return stack, nesting up to its depth / one deeper | every return predicted / one 3-cycle mispredict | `make test` |
 | DIV/REM | 34 cycles in E1 | `make test` |
 | FADD, FMUL, FMA to dependent / FDIV, FSQRT | latency 3 / 28 cycles in E1, result at 30 | `make test` |
 | hardware loop back edge / set-up and exit | 0 / 3 cycles | `make test` |
 | loop-buffer miss | 0 cycles (same loop time hit or miss) | `make test` |
-| back-to-back MACs into one accumulator / ACC.EXT-use | 1 per cycle / 1 stall | `make test` |
+| back-to-back MACs into one accumulator / ACC.EXT-use / MULHR.WQ-use | 1 per cycle / 1 stall / 1 stall | `make test` |
 | PLXY with post-modify; predicated-off instruction | no extra cycle; same timing as executed | `make test` |
+| event counters | exact load-use, mispredict, divide-busy and dual-retire counts | `make test` (`hpm_events`) |
 | Q15 FIR, 64 taps x 256 samples, inner loop | IPC 2.00, 2.00 MACs per cycle (requirement: 2 MACs, IPC >= 1.9) | `make bench` |
 | Q15 FIR in two nested hardware loops, ITCM reads after the first iteration | 0 (also with AXI slave traffic) | `make bench` |
 | Q15 FIR kernel, whole | 16384 MACs in 9610 cycles: IPC 1.92, 1.70 MACs per cycle | `make bench` |
 | same FIR in plain RV32IMC | 100628 cycles, IPC 1.17: 10.5 times the DSP kernel | `make bench` |
 | AXI slave bursts into Y DTCM during the FIR | 0.95 beats per cycle, 0.0 % core slow-down (requirement: >= 0.5, <= 10 %) | `make bench` |
-| table-driven control code (decoder state machine and interpreter) | IPC 1.107 (requirement: 1.1) | `make bench` |
+| table-driven control code (decoder state machine and interpreter) | IPC 1.156 (measured pass: 45899 instructions in 39710 cycles) (requirement: 1.1) | `make bench` |
+| its cycles by cause (event counters) | pairing refused 41.8 %, load use 9.1 %, fetch empty 5.9 %, multiply use 0.1 % of the cycles; 969 mispredicts; 33.9 % of the cycles retire two instructions | `make bench` |
 | interrupt entry, synchronized request to first handler instruction in D | 6 cycles, min = max over idle, divide in flight, MAC in E2 and store-buffer drain (requirement: <= 12) | `make bench` |
 | interrupt return | 6 cycles (requirement: <= 8) | `make bench` |
 | AXI slave, 64-beat INCR burst, unit testbench | 1.00 read / 0.98 write beats per cycle | `make test` (dv/unit/axi_slave) |
-| unit testbenches (align, loop buffer, MAC, FPU against SoftFloat, interrupt controller, AXI slave, bus interface unit, PMP, debug) | 0 mismatches on every seed run | `make test` (dv/unit) |
-| formal proofs: FIFO, spill register, both arbiters, TCM starvation bound | 5 of 5 PASS | `make formal` |
-| synthesis of npu-control, ASAP7, before placement | worst setup slack -3864 ps at a 2500 ps clock; 288,256 cells with 384 fakeram_512x8 macros; 101,862 um2 | `make synth` |
+| unit testbenches (align, loop buffer, MAC with the Q31 forms, FPU against SoftFloat on 838,610 vectors, interrupt controller, AXI slave, bus interface unit, PMP, debug, debugger memory router, event counters) | 0 mismatches on every seed run | `make test` (dv/unit) |
+| formal proofs: FIFO, spill register, both arbiters, TCM arbitration with the registered refusal, BIU credit counters | 6 of 6 PASS | `make formal` |
+| synthesis of npu-control, ASAP7, before placement | worst setup slack -1705 ps at a 2500 ps clock (slow corner; was -3864 ps before the pipeline-control redesign); 333,068 cells with 24 fakeram7_2048x39 macros; 121,700 um2. Run on the release RTL before the connection of the AxPROT privilege (two mode decodes to the bus interface unit) | `make synth` |
+| layout of sensor-hub units (earlier RTL and RAM mapping, see the known issues) | ITCM and bus interface unit: routed, 0 DRC, no negative setup or hold slack at either corner; AXI slave: hold -1.3 ps at the fast corner | `make pnr` |
+| gate-level test of the sensor-hub netlist (earlier RTL and RAM mapping) | `alu_reg` passes from X in Icarus, every control output known after reset | `make gates` |
 
 ## Known issues
 
-Features not yet connected, missed targets, failing test cases and known weaknesses; a line
-and a reason each. A release needs all of them closed except the missed targets.
+Features not yet built, missed targets, failing test cases and known weaknesses; a line and a
+reason each. A release needs all of them closed except the missed targets.
 
-- Bus interface unit: fetch from AXI keeps one line read outstanding at a time (the
-  requirement allows four), so code in AXI memory runs slowly; `bus_error_o` stays set until
-  reset, and the bus-error interrupt (`mip` bit 16, cause 16) and the error-address register
-  are not connected; a load squashed while its AXI read is outstanding is executed again
-  later, so an AXI read can repeat.
-- PMP: the fetch check is per 64-bit line, so an allowed instruction in a line whose other
-  4-byte half is denied faults too; the Y address of a dual X/Y load is not checked.
-- Debug unit: watchpoints and the EBREAK halt are not acted on by the core; register access
-  covers the integer registers and the resume pc only (FP, CSR, accumulator and pointer
-  spaces answer PSLVERR); debugger memory and resume-pc writes are not tested and the
-  reference model is not told of them; a halt completes only once the next instruction
-  reaches D.
-- 400 MHz is not met after two attempts at the RTL: `make synth` reports a worst setup slack
-  of -3864 ps at the slow corner before placement on the full design. The two attempts took
-  the design as it stood (without the bus interface unit, PMP and debug connections) from
-  -2954 ps to -2730 ps, and the base core of the first synthesis run was at -1127 ps. The worst
-  path runs from the FPU's W-stage register through operand forwarding, the pointer-indexed
-  address adder (a ripple chain after technology mapping), the load-address checks and
-  store-buffer lookup, the TCM and bus-interface grants and the E1 hold into fetch, the loop
-  buffer and the hardware-loop fetch counters. Remaining fixes: a registered refusal from the
-  TCM and the bus interface unit so the hold does not wait for the grant, speed-mapped address
-  adders, and breaking the combinational path from the E1 hold into fetch.
-- `make pnr` (layout of sensor-hub) and the gate-level test have not been run.
-- The mutation target of the requirements is not built (no mutant table).
-- RTL files with no coverage point are not counted in the coverage figures: od_clk_gate,
-  od_pulse_cdc, od_ram_2p, od_dsp_pipe (no simulation instantiates them or they hold
-  continuous assignments only), od_top_sensor_hub (the testbench instantiates od_top with the
-  sensor-hub configuration) and the packages; `make coverage` prints the list.
-- `make coverage` covers the top-level tests only (the unit testbenches and QEMU runs write no
-  coverage data); several cover points of the test plan are still planned (BTB hit and miss,
-  RAS overflow, store-buffer forwarding, morphing up and down, tail-chain bins).
-- The corner case "interrupt on the last instruction of a loop body while the loop buffer
-  refills after a mispredict" is shown to happen on npu-control only: `irq_hwloop`'s sweep
-  does not produce it on sensor-hub.
-- Only the load-use, multiply-use, divide, mispredict, FDIV/FSQRT and LP.SETUP counts of the
-  timing programs are taken from the timing chapter (dv/scripts/timing_spec.py); the other
-  timing programs still write their expected counts as numbers derived from it by hand.
-- The 10-minute CI budget of `make test` was not measured on an idle 8-core machine: the one
-  measured run (15 min, builds included) shared the cores with other work at four times their
-  number.
-- A mispredict costs 4 cycles instead of 3, and a predicted-taken branch 2 bubbles instead of 1,
-  when the target is a 32-bit instruction in the last halfword of a fetch line (fetch reads one
-  64-bit line per cycle).
-- A taken branch whose encoding straddles two fetch lines is never allocated in the BTB and
-  mispredicts (3 cycles) every time it is taken; a hardware-loop body whose last instruction
-  straddles two lines costs a mispredict per back edge.
-- FENCE.I does not clear the BTB: after code in the ITCM is rewritten (for example through the
-  AXI slave), a stale entry can cut a 32-bit instruction at the old branch position and the core
-  executes an instruction with a wrong upper half. Data corruption; blocks a release.
-- Align unit: when the head line ends in a predicted-taken instruction and the target line
-  starts with a 32-bit instruction in its last halfword, D presents one instruction for a cycle
-  though three lines are queued. Known failure: the align unit testbench run with
-  `+STRICT_WINDOW` (dv/unit/units.list).
-- Loop buffer replacement: when no unlocked executed line is free, a line never executed is
-  replaced even if locked (lines fetched on a wrong path would otherwise block a set); the
-  requirement replaces only unlocked, executed lines.
-- Interrupt entry is measured for software-set requests; a request that arrives during another
-  entry can wait up to 5 more cycles, and with a CSR instruction in W and an AXI slave grant on
-  the vector fetch the derived worst case is 13 cycles, over the 12-cycle bound (not measured).
-- WFI retires as a no-op; `core_sleeping_o` stays 0. `mip` reads 0.
+Missed targets:
+- 400 MHz is not met after two attempts at the RTL: `make synth` (npu-control, slow corner,
+  before placement) reports a worst setup slack of -1705 ps at 2500 ps. The redesign of the
+  pipeline control took it from -3864 ps to -1945 ps (first attempt: the E1 stall from flops,
+  the registered redirect and refusal, accesses at W, the pointer E2 register) and to
+  -1698 ps (second attempt: the divider's stall from its state, claims without the indexed
+  adder, branch compares in D, the FPU multiply-add rebalanced); cutting the TCM grant from the
+  store-buffer drain and the access data from integer forwarding left -1705 ps. Worst path:
+  the interrupt controller's register read data, through the W view of the access at W and the
+  FP operand bypass (which still takes the W view), into the pointer-indexed address adder (a
+  32-bit ripple chain of 1.3 ns), the DTCM region decode, the store-buffer lookup and the drain
+  decision, into the read-merge-write address register of the X DTCM. Remaining fixes: the FP
+  bypass from the W registers, the indexed address add in D or split from the store-buffer
+  lookup, and the drain decision from the bank claims.
+- A peripheral register load costs 7 cycles and an AXI load its bus latency plus 4 (every
+  access outside the TCMs is performed at W with a flush and refetch, AXI memory regions
+  included); code that polls device registers in a loop runs slowly.
+
+Features not yet built:
+- Interrupt decision timing: the compare of the winner with the top shadow frame's level is
+  not registered before an MRET reaches W, and the vector is still formed by an adder (the
+  interrupt and trap unit page states the rule, 512-byte aligned tables).
+- Late arrival: a higher-priority request during an entry does not re-vector it; a CSR,
+  system or loop instruction in W delays an entry by one cycle.
+- The trap unit gives the interrupt controller a 4-bit running level (the controller's 5-bit
+  encoding is formed in od_top, so a level-0 handler runs as if in thread mode), does not use
+  the handler table (irq_handler_o) and takes 6-bit source numbers, so the bus-error source
+  (64) is not connected: `bus_err_i` of the controller is tied low and the bus interface
+  unit's bus-error event only sets the sticky `bus_error_o`.
+- mstatus.FS is specified but not built (the FPU is always on); WFI is refetched while it
+  waits instead of holding W (wake-up up to 6 cycles, not measured).
+- The forward-progress rule (no entry after a popping MRET until the instruction at mepc
+  retires) adds up to 34 cycles to an entry that arrives just after a return to a divide, which
+  the 12-cycle entry bound over an in-flight divide does not allow for.
+- Debug: watchpoints and the EBREAK halt are not acted on by the core; halt completes only
+  when an instruction reaches D (no halt out of reset with fetch disabled); register access
+  covers the integer registers and the resume pc only; debugger AXI accesses, PPROT and the
+  timeout are tested at unit level only.
+- The bus interface unit's fetch side keeps one line read in flight (the requirement allows
+  four), so code in AXI memory runs slowly.
+- DSP extension: the dynamic flags are one global Z/N/V triple (not per register); the
+  bit-reversed update is three carry chains in series; misaligned Q15 loads trap; pointer
+  fields other than p cannot be read back; the Q31xQ31 multiply-accumulate truncates each
+  partial product (up to 2 LSB below the exact floor); `make bench` has no biquad,
+  requantization or FFT benchmark.
+- Front end: a mispredict costs 4 cycles and a predicted-taken branch 2 bubbles when the target
+  is a 32-bit instruction in the last halfword of a fetch line (the align testbench's
+  `+STRICT_WINDOW` run is a known failure); the hardware-loop unit recomputes the loop step at
+  W; the refetch of a cut instruction, `no_pred` and the FENCE.I clear have unit tests but no
+  top-level test.
 - Data accesses to the ITCM are not supported (access fault); misaligned loads and stores trap.
-- A dual X/Y load holds E1 until both DTCM ports grant in the same cycle; with AXI slave traffic
-  on both DTCMs it can stall (not measured).
-- MAC unit testbench: 3 of 47 blind one-line faults in a copy of the MAC RTL were not detected
-  and are not yet classified (equivalent or a missing check).
-- od_core.sv is past the coding standard's split guideline of about 600 lines of logic.
-- Eleven small modules have no assertion section: the combinational FPU sub-blocks
-  (od_fpu_fma, od_fpu_round, od_fpu_misc, od_fpu_lzc, od_fpu_f2i), od_axi_burst, od_sync,
-  od_reset_sync, od_clk_gate, the RAM macro model and od_top_sensor_hub.
-- mstatus.FS is not implemented (the FPU is always on); PMP ignores mstatus.MPRV.
-- The testbench releases od_top's two reset synchronizers for 1 ps at time 0, so that under a
-  random initial state the asynchronous reset of the debug crossing sees an edge in simulation.
+- A base + offset load claims every bank of both DTCMs in its E1 cycle (its address is late),
+  so the AXI slave is granted those banks only in its starvation slot while such loads run.
+- `make pnr` and `make gates` ran on an earlier RAM mapping (fakeram_512x8 byte lanes) and an
+  earlier RTL, on three units only (ITCM, bus interface unit, AXI slave: hold -1.3 ps at the
+  fast corner); the core and the other units have not been laid out, and the flow's macro grid
+  has not been run on the current macros.
+- `make coverage` gives no figure for this release: in its coverage build (Verilator
+  `--coverage-line --coverage-user`, `-O0`, `-Wno-UNOPTFLAT`) every run stops on the issue
+  unit's assertion `a_count_le_valid` within its first cycles, while the same programs pass in
+  the ordinary build of `make test`; the cause (suspected: the coverage build's evaluation order
+  of the combinational paths between units that it reports as UNOPTFLAT) is not found. On an
+  earlier RTL, 257 of its 470 runs gave lines 97.6 %, branches 97.7 %, cover points 294 of 506
+  bins.
+
+Known failures kept in make test (listed in the test lists, not counted):
+- `irq_exc_nested`: the reference model decides an interrupt return by mcause[31] and keeps
+  no saved handler trap state.
+- `mprv`: the reference model keeps no MPRV bit.
+- `axi_mem` with `+axi_mem_ooo,+expect_reorder`: with its loads performed at W one at a time
+  and its code in the ITCM, the program never has two reads outstanding to reorder.
+- The align testbench with `+STRICT_WINDOW` (above).
+
+Weaknesses:
+- `od_irq_ctrl` alone misses 2.5 ns by 216 ps as mapped (+485 ps after sizing: its resolution
+  selects have fanouts of 71 to 73); `od_axi_slave` alone misses by 0.45 ns under plain ABC
+  mapping (an unbuffered 144-load enable).
+- The fakeram Liberty views are characterized at the typical corner only and are used at both
+  corners.
+- The check bits of the TCM words are written as zeros and never read.
+- A debugger AXI access whose response never comes blocks later debugger memory accesses.
 
 ## Repository
 
 | folder | content |
 |---|---|
 | rtl/ | the design, a folder per unit: pkg (shared definitions), common (cells, RAM wrappers), tcm, axi, fetch, align, hwloop, core, mac, simd, bfile, fpu, irq, biu, pmp, debug, top; `rtl/od_top.f` is the file list |
-| dv/ | testbench (tb), environment classes (env), reference model (model), unit testbenches (unit), formal proofs (formal), test programs (tests/cases), scripts |
+| dv/ | testbench (tb), environment classes (env), reference model (model), unit testbenches (unit), formal proofs (formal), gate-level bench (gates), test programs (tests/cases), scripts |
 | doc/ | specification: architecture, programmer's model, DSP extension, timing, units, registers, integration, test plan |
-| syn/ | timing constraints and flow settings for ASAP7 |
+| syn/ | timing constraints and flow settings for ASAP7: synthesis of npu-control, the unit-by-unit layout of sensor-hub and its report script |
 | lint/ | Verilator waivers with their reasons, Verible format settings |
 | sw/ | start-up code, linker scripts, DSP intrinsics, CSR and interrupt-controller headers |
