@@ -743,10 +743,13 @@ Pointer update ``upd(p)``
        buffer. l = 0 behaves as linear. b and l have any alignment (multiple of the access
        size in practice).
    * - 2 bit-reversed
-     - o = p - b; bits [k-1:0] of o and of m are added with the carry propagating from bit
-       k-1 downwards (reversed carry), k = log2(l) with l rounded down to a power of two; the
-       carry out of bit 0 is discarded; bits k and above of o are kept; p = b + o. l = 0
-       behaves as linear; l = 1 leaves p unchanged.
+     - k = log2(l) with l rounded down to a power of two; e = log2 of the access size (1 for
+       PLH and PSH, 2 for PLW, PSW and PLXY). Bits [k-1:e] of p and of m are added with the
+       carry propagating from bit k-1 downwards (reversed carry); the carry out of bit e is
+       discarded, so after 2^(k-e) updates p is back at offset 0; every other bit of p is
+       kept, and b is not read. The buffer must start at a multiple of 2^k (b aligned to the
+       buffer size): bits [k-1:0] of p are its offset. l = 0 behaves as linear; k <= e
+       leaves p unchanged.
    * - 3
      - not stored (PMODE writes 0)
 
@@ -754,8 +757,10 @@ All updates take no extra cycle: the AGU computes the address and the updated po
 and the next instruction sees the new pointer. The pointer is committed at W; a squashed or
 trapped instruction leaves it unchanged. These modes follow section 2.6, Addressing Modes
 (register indirect with pre/post modification, indexing, modulo and bit reversal), of the
-reference document; unlike the aligned circular buffers discussed there, the base here is
-programmable with any alignment.
+reference document; unlike the aligned circular buffers discussed there, the base of a modulo
+buffer is programmable with any alignment. A bit-reversed buffer is aligned to its size, as in
+the reverse-carry addressing discussed there: its update is then one reversed-carry addition
+on the offset bits, with no subtract of the base and no add back, and fits E1.
 
 Worked examples
 ---------------
@@ -773,11 +778,12 @@ mode 1. Starting at p2 = ``0x8020_0012``, successive post-modify PLH accesses re
 minus 10). With m2 = -2 from ``0x8020_0012`` the pointer goes to ``0x8020_001A``
 (``0x10`` < b, plus 10).
 
-Bit-reversed: an 8-point buffer of words at b3 = ``0x8010_0200``, l3 = 32 (k = 5), m3 = 16
-(half the buffer), mode 2, p3 = b3. Post-modify loads visit offsets 0, 16, 8, 24, 4, 20, 12,
-28: word indices 0, 4, 2, 6, 1, 5, 3, 7, the bit-reversed order of an 8-point FFT. The carry
-also runs through the two bits below the word, so a ninth step gives offset 2: software
-reloads p3 for each pass.
+Bit-reversed: an 8-point buffer of words at b3 = ``0x8010_0200`` (a multiple of 32), l3 = 32
+(k = 5), m3 = 16 (half the buffer), mode 2, p3 = b3. Post-modify PLW loads visit offsets 0,
+16, 8, 24, 4, 20, 12, 28: word indices 0, 4, 2, 6, 1, 5, 3, 7, the bit-reversed order of an
+8-point FFT. The carry out of bit 2 is discarded, so the ninth load is at offset 0 again and
+the next pass needs no reload. With the same p3, m3 and l3, PLH (e = 1) sees a 16-point
+buffer of halfwords: indices 0, 8, 4, 12, 2, 10, 6, 14, 1, ..., 15, then 0.
 
 Dual X/Y load, FIR inner loop (two taps per cycle): p0 = coefficients in X DTCM, p4 =
 samples in Y DTCM (modulo delay line), m0 = m4 = 4. ``PLXY x10, x11, sub = 3`` loads x10 from

@@ -358,8 +358,9 @@ Data hazards and interlocks
    * - store buffer full
      - the store waits in D until an entry drains
    * - store buffer drain
-     - in order, in cycles where the load path does not use that DTCM; stores to X and Y
-       drain independently
+     - in order, in cycles where no load in E1 reads that DTCM (a load reads the DTCMs whose
+       banks it claims, below: a base + offset or [p + rs2] load reads both); stores to X and
+       Y drain independently
    * - load partially covered by the store buffer
      - replay: the load goes on to W without its data, is flushed there with the instructions
        after it and refetched from its own pc (in D 3 cycles after its W, in E1 4 cycles

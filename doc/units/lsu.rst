@@ -8,7 +8,8 @@ the pointer registers and address modes (``od_agu``), the pointer loads and stor
 dual X/Y load PLXY, and the accesses outside the TCMs performed at W (``od_serial_access``),
 all in ``rtl/core``. Checked against the reference model at the top level (``dsp_agu``,
 ``dsp_plxy``, ``dsp_pred``, ``axi_mem``, ``axi_errors``, ``irq_periph``, the ``dspcore``
-random streams, ``bench_fir``) and timed (``timing_plxy``, ``timing_pred_off``).
+random streams, ``bench_fir``, ``lsu_bitrev_wrap``) and timed (``timing_plxy``,
+``timing_pred_off``).
 
 Function
 ========
@@ -30,13 +31,16 @@ Pipeline placement
      - Work
    * - E1
      - address (rs1 + imm, or pointer, pointer + m, pointer + rs2); pointer update (modulo:
-       two adders and a compare; bit-reversed: a reversed-carry adder); misalignment, PMP and
-       range checks; store-buffer lookup; the DTCM read registered into the RAM, or the
-       store-buffer allocation. The read is made in every cycle E1 advances (the stall comes
-       from flops) for a live load in a DTCM, whatever its predicate or a kill by an older
-       mispredict: a TCM read has no side effect, and its data is dropped with the
-       instruction. A load partly covered by the store buffer is marked for replay; an access
-       outside the TCMs is marked for W
+       three candidate sums and compares in parallel, one select; bit-reversed: one
+       reversed-carry adder on the offset bits); misalignment, PMP and range checks;
+       store-buffer lookup; the DTCM read registered into the RAM, or the store-buffer
+       allocation. The read is made in every cycle E1 advances (the stall comes from flops)
+       for a live load on every DTCM port whose banks it claims, whatever its predicate, a
+       kill by an older mispredict, its late address, alignment or store-buffer hit: a TCM
+       read has no side effect, an address outside that TCM is answered with an error the
+       load ignores, and the data is dropped with the instruction or replaced by the
+       forwarded bytes in E2. A load partly covered by the store buffer is marked for replay;
+       an access outside the TCMs is marked for W
    * - E2
      - TCM word returns; forwarded bytes merged; lane aligned and extended; ``err`` is a
        precise load access fault
@@ -57,8 +61,17 @@ E1), every bank of both DTCMs for a base + offset or indexed load, and the bank 
 store-buffer entry at the head. ``xrefuse_i`` / ``yrefuse_i``: the TCMs' refusal flops (the
 slave's starvation slot). A load whose claimed banks include a refused one stalls E1 for that
 cycle (``e1_refused_o``) before it reads, so a read is always granted and PLXY reads both
-halves in one cycle; a drain never requests a refused bank. The peripheral port and the data
-side of the bus interface unit are driven by ``od_serial_access`` at W.
+halves in one cycle; a drain never requests a refused bank.
+
+Every request decision is made from flops: a port's read request is the E1 load's claim on
+that port (so a base + offset or indexed load reads both DTCMs with its address and keeps the
+answer of the one its address selects), and the drain goes on a port that the E1 load does
+not read. The E1 address, its region decode and the store-buffer lookup therefore reach only
+the RAM address and the E2 registers, never a request, a drain decision or the TCM's
+read-merge-write registers. A store allocates its entry on the region decode alone, whatever
+its misalignment or PMP check: a faulting store never retires, and its trap's flush drops the
+uncommitted entry. The peripheral port and the data side of the bus interface unit are driven
+by ``od_serial_access`` at W.
 
 State
 =====
@@ -95,10 +108,14 @@ Hazards
 Address modes (``od_agu``): [p]; [p] then p += m; p += m then [p]; [p + rs2]. The modify
 follows the pointer's mode: linear p + m; modulo (l != 0): t = p + m, minus l when
 t >= b + l, plus l when t < b (unsigned compares, any alignment of b and l); bit-reversed
-(l != 0): b + the reversed-carry sum of p - b and m over the bits below the highest set bit
-of l (the carry runs from that bit down to bit 0 and leaves at bit 0, so it also reaches the
-byte-offset bits). Mode 3 written by PMODE is taken as linear. A pre-modify address is the
-modified pointer kept in the record. PLXY: X word through p0..p3, Y word through p4..p7,
+(l != 0, buffer aligned to 2^k): bits [k-1:e] of p replaced by the reversed-carry sum of
+those bits of p and m, k from the highest set bit of l, e the access size (1 for halfwords,
+2 for words), the carry out of bit e discarded. The record keeps the byte-granular sum
+(e = 0, one reversed-carry adder when the record is written); an access takes its bits
+[k-1:e] and its own bits [e-1:0] of p, a select of flops: the bits of a reversed-carry sum at
+and above a position do not depend on the bits below it. Mode 3 written by PMODE is taken as
+linear. A pre-modify address is the modified pointer kept in the record, through that
+select. PLXY: X word through p0..p3, Y word through p4..p7,
 each post-modified or not; both reads are made in the same cycle on the two ports, each with
 its own store-buffer lookup (the X lookup on the X DTCM, the Y lookup on the Y DTCM); a
 partial overlap of either replays. Fault order of PLXY: X misaligned, X outside the X DTCM,

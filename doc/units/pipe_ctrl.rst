@@ -12,7 +12,11 @@ One unit holds the whole stall, kill, flush and redirect logic of the back end, 
 the event-counter events (programmer's model, event counters). The rule it enforces: no
 signal that is known only late in a cycle (an address compare, a grant, a forwarded value, a
 branch compare) holds a stage or reaches another stage's enables. Conditions known late are
-handled by replay from W.
+handled by replay from W. The same rule holds for the memory requests of E1: the DTCM read
+requests and the store-buffer drain decision are formed from the bank claims (flops), so the
+E1 address adders, the region decode and the store-buffer lookup reach only the RAM address
+and the E2 registers (load-store unit page); the FP operand bypass of an FLW in W takes the W
+register, not the data of an access completing at W.
 
 Stall
 =====

@@ -341,7 +341,7 @@ class Model {
   void exec_custom3(uint32_t insn, Commit* c);
   bool pred_true(uint32_t pred) const;
   void set_dyn_flags(uint32_t z, uint32_t n, uint32_t v);
-  uint32_t ptr_update(int p) const;
+  uint32_t ptr_update(int p, uint32_t esz) const;
   bool csr_read(uint32_t addr, uint32_t* value);
   bool csr_write(uint32_t addr, uint32_t value);
   void write_x(uint32_t rd, uint32_t value, Commit* c);

@@ -497,8 +497,9 @@ void Model::exec_custom2(uint32_t insn, Commit* c) {
 // ---------------------------------------------------------------------------------------------
 // custom-3: address generation, hardware loops, loop buffer
 // ---------------------------------------------------------------------------------------------
-// Pointer p after one modify by its modifier, in the pointer's addressing mode.
-uint32_t Model::ptr_update(int p) const {
+// Pointer p after one modify by its modifier, in the pointer's addressing mode, for an access
+// of esz bytes (2 or 4: the element of a bit-reversed buffer).
+uint32_t Model::ptr_update(int p, uint32_t esz) const {
   uint32_t ptr = ptr_p[p];
   uint32_t m = ptr_m[p];
   uint32_t b = ptr_b[p];
@@ -511,18 +512,21 @@ uint32_t Model::ptr_update(int p) const {
     return t;
   }
   if (mode == 2 && l != 0) {
-    // Reversed-carry addition over the bits below l (a power of two; otherwise its highest
-    // set bit gives the width).
+    // Reversed-carry addition of bits [k-1:e] of p and m, k = log2(l) rounded down, e =
+    // log2(esz); the carry out of bit e is discarded and every other bit of p is kept (the
+    // buffer starts at a multiple of 2^k, so b is not read).
     int k = 31 - __builtin_clz(l);
-    uint32_t mask = (k == 0) ? 0 : ((1u << k) - 1u);
-    uint32_t off = ptr - b;
-    auto rev = [k](uint32_t v) {
+    int e = (esz == 2) ? 1 : 2;
+    if (k <= e) return ptr;
+    int w = k - e;
+    uint32_t fmask = ((1u << w) - 1u) << e;
+    auto rev = [w](uint32_t v) {
       uint32_t r = 0;
-      for (int i = 0; i < k; ++i) r |= ((v >> i) & 1u) << (k - 1 - i);
+      for (int i = 0; i < w; ++i) r |= ((v >> i) & 1u) << (w - 1 - i);
       return r;
     };
-    uint32_t sum = rev((rev(off & mask) + rev(m & mask)) & mask);
-    return b + ((off & ~mask) | sum);
+    uint32_t field = rev((rev((ptr & fmask) >> e) + rev((m & fmask) >> e)) & ((1u << w) - 1u));
+    return (ptr & ~fmask) | (field << e);
   }
   return ptr + m;
 }
@@ -542,7 +546,7 @@ void Model::exec_custom3(uint32_t insn, Commit* c) {
       if (sub != 3 && rs2 != 0) illegal(insn);
       if (!pred_true(pred)) return;
       int p = rs1 & 7;
-      uint32_t upd = ptr_update(p);
+      uint32_t upd = ptr_update(p, funct3 == 0 ? 4 : 2);
       uint32_t addr = ptr_p[p];
       if (sub == 2) addr = upd;
       if (sub == 3) addr = ptr_p[p] + x[rs2];
@@ -558,7 +562,7 @@ void Model::exec_custom3(uint32_t insn, Commit* c) {
       if (sub >= 3 || field(rd, 4, 3) != 0 || rs1 != 0) illegal(insn);
       if (!pred_true(pred)) return;
       int p = rd & 7;
-      uint32_t upd = ptr_update(p);
+      uint32_t upd = ptr_update(p, funct3 == 2 ? 4 : 2);
       uint32_t addr = (sub == 2) ? upd : ptr_p[p];
       exec_store(addr, funct3 == 2 ? 4 : 2, x[rs2], c);
       if (sub != 0) ptr_p[p] = upd;
@@ -580,8 +584,8 @@ void Model::exec_custom3(uint32_t insn, Commit* c) {
       exec_load(ay, 4, false, &scratch, &vy);
       uint32_t vx = 0;
       exec_load(ax, 4, false, c, &vx);
-      uint32_t ux = ptr_update(px);
-      uint32_t uy = ptr_update(py);
+      uint32_t ux = ptr_update(px, 4);
+      uint32_t uy = ptr_update(py, 4);
       if (sub & 1u) ptr_p[px] = ux;
       if (sub & 2u) ptr_p[py] = uy;
       write_x(rd, vx, c);

@@ -5,9 +5,9 @@
 // E1: the pointer instruction reads the speculative pointer file, forms its addresses
 // ([p], [p] then modify, modify then [p], [p + rs2]; the Y pointer of a dual load) and its
 // update (post/pre-modify in the pointer's mode: linear p + m; modulo: t = p + m, minus l
-// when t >= b + l, plus l when t < b; bit-reversed: b + reversed-carry sum of p - b and m
-// over the bits below the highest set bit of l; modulo and bit-reversed with l = 0 are
-// linear). PSET..PMODE write one field from rs1; PGET returns p. The update is written into
+// when t >= b + l, plus l when t < b; bit-reversed: bits [k-1:e] of p, k from the top bit of
+// l, e the access size, replaced by their reversed-carry sum with m; l = 0 is linear).
+// PSET..PMODE write one field from rs1; PGET returns p. The update is written into
 // the E2 register in every cycle E1 advances (e1_adv_i, from flops); whether it counts
 // (e1_fire_i, late: predicate and kill) is its valid bit only. The speculative file applies
 // the E2 update one cycle later, and E1 reads through a bypass of it, so the next pointer
@@ -30,6 +30,7 @@ module od_agu
   input  logic [2:0]  e1_sub_i,      // sub field: set-up field, Y post-modify
   input  od_amode_e   e1_amode_i,
   input  logic        e1_dual_i,
+  input  logic        e1_half_i,     // halfword access (PLH, PSH): element of 2 bytes, else 4
   input  logic [2:0]  e1_ptr_x_i,
   input  logic [2:0]  e1_ptr_y_i,
   input  logic [31:0] e1_rs1_i,      // set-up value
@@ -112,44 +113,62 @@ module od_agu
     return lt_b ? pmpl : pm[31:0];
   endfunction
 
-  // Bit-reversed: the carry of the masked sum runs from the top bit of the mask down to bit 0,
-  // which is an ordinary sum of the bit-reversed masked operands (no carry enters the masked
-  // field from the zero bits below it in reversed order).
+  // Bit-reversed: the buffer starts at a multiple of 2^k (the specification's rule), so the
+  // update reads neither b nor a subtract: bits [k-1:0] of p are the offset. The carry of the
+  // masked sum runs from bit k-1 down to bit 0, which is an ordinary sum of the bit-reversed
+  // masked operands: one carry chain. This is the byte-granular sum (e = 0), kept as the
+  // record's n; an access of 2^e bytes takes bits [k-1:e] of it and its own bits [e-1:0]
+  // (elem_adjust): the bits of a reversed sum above a position do not depend on the bits
+  // below it in reversed order, and dropping them discards the carry out of bit e.
   function automatic logic [31:0] bitrev(input logic [31:0] p, input logic [31:0] m,
-                                         input logic [31:0] b, input logic [31:0] l);
-    logic [31:0] off;
+                                         input logic [31:0] l);
     logic [31:0] mask;
-    logic [31:0] rev_off;
+    logic [31:0] rev_p;
     logic [31:0] rev_m;
-    logic [31:0] rev_mask;
     logic [31:0] rev_sum;
     logic [31:0] sum;
-    off = p - b;
     // mask: the bits below the highest set bit of l.
     for (int i = 0; i < 32; i++) begin
       mask[i] = (i < 31) ? |(l >> (i + 1)) : 1'b0;
     end
     for (int i = 0; i < 32; i++) begin
-      rev_off[i] = off[31-i];
-      rev_m[i] = m[31-i];
-      rev_mask[i] = mask[31-i];
+      rev_p[i] = p[31-i] && mask[31-i];
+      rev_m[i] = m[31-i] && mask[31-i];
     end
-    rev_sum = (rev_off & rev_mask) + (rev_m & rev_mask);
+    rev_sum = rev_p + rev_m;
     for (int i = 0; i < 32; i++) begin
-      sum[i] = mask[i] ? rev_sum[31-i] : off[i];
+      sum[i] = mask[i] ? rev_sum[31-i] : p[i];
     end
-    return b + sum;
+    return sum;
   endfunction
 
+  // The b operand is read by the modulo update only.
   function automatic logic [31:0] modify(input logic [31:0] p, input logic [31:0] m,
                                          input logic [31:0] b, input logic [31:0] l,
                                          input logic [1:0] mode);
     if ((mode == PMODE_MODULO) && (l != '0)) begin
       return modulo(p, m, b, l);
     end else if ((mode == PMODE_BITREV) && (l != '0)) begin
-      return bitrev(p, m, b, l);
+      return bitrev(p, m, l);
     end
     return p + m;
+  endfunction
+
+  // The modified pointer for an access of 2 (half) or 4 bytes: in bit-reversed mode the bits
+  // below the element come from p, so the carry out of bit e is discarded and a pass of
+  // 2^(k-e) updates returns to offset 0. A select of flops.
+  function automatic logic [31:0] elem_adjust(input logic [31:0] n, input logic [1:0] p_lo,
+                                              input logic [1:0] mode, input logic l_zero,
+                                              input logic half);
+    logic [31:0] v;
+    v = n;
+    if ((mode == PMODE_BITREV) && !l_zero) begin
+      v[0] = p_lo[0];
+      if (!half) begin
+        v[1] = p_lo[1];
+      end
+    end
+    return v;
   endfunction
 
   function automatic ptr_t apply(input ptr_t r, input logic [2:0] idx, input upd_t w);
@@ -211,8 +230,10 @@ module od_agu
   // Bypass of the update in E2, which the speculative file applies at the end of this cycle.
   assign rec_x = e2_valid_q ? apply(sel_x, e1_ptr_x_i, e2_upd_q) : sel_x;
   assign rec_y = e2_valid_q ? apply(sel_y, e1_ptr_y_i, e2_upd_q) : sel_y;
-  assign mod_x = rec_x.n;
-  assign mod_y = rec_y.n;
+  // A dual load reads words through both pointers.
+  assign mod_x = elem_adjust(rec_x.n, rec_x.p[1:0], rec_x.mode, rec_x.l == '0,
+                             e1_half_i && !e1_dual_i);
+  assign mod_y = elem_adjust(rec_y.n, rec_y.p[1:0], rec_y.mode, rec_y.l == '0, 1'b0);
 
   always_comb begin
     unique case (e1_amode_i)
@@ -231,7 +252,8 @@ module od_agu
                    {30'h0, (e1_rs1_i[1:0] == 2'd3) ? PMODE_LINEAR : e1_rs1_i[1:0]} : e1_rs1_i;
 
   // The modify of each record the instruction may write: after a post/pre-modify (from the
-  // registered n, early in the cycle) and after a set-up write (from rs1).
+  // registered n through the element select, early in the cycle) and after a set-up write
+  // (from rs1).
   always_comb begin
     cfg_p = rec_x.p;
     cfg_m = rec_x.m;
@@ -247,8 +269,8 @@ module od_agu
     endcase
   end
 
-  assign nxt_step_x = modify(rec_x.n, rec_x.m, rec_x.b, rec_x.l, rec_x.mode);
-  assign nxt_step_y = modify(rec_y.n, rec_y.m, rec_y.b, rec_y.l, rec_y.mode);
+  assign nxt_step_x = modify(mod_x, rec_x.m, rec_x.b, rec_x.l, rec_x.mode);
+  assign nxt_step_y = modify(mod_y, rec_y.m, rec_y.b, rec_y.l, rec_y.mode);
   assign nxt_cfg_x = modify(cfg_p, cfg_m, cfg_b, cfg_l, cfg_mode);
 
   always_comb begin

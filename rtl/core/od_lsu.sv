@@ -2,21 +2,19 @@
 //
 // E1: address (rs1 + imm, or the pointer address of od_agu), misalignment, PMP and range
 // checks, store-buffer lookup, the DTCM read (address registered into the RAM at the end of
-// E1) or the store-buffer allocation. The read is made in every cycle E1 advances
-// (e1_stall_i low, from flops) for a live load in a DTCM, whatever its predicate or a kill:
-// a TCM read has no side effect. The core has priority on every bank it claims
-// (xclaim_o/yclaim_o, formed from flops: the banks of a pointer address, known at the start
-// of E1, or every bank for a base + offset or indexed address, and the bank of the drain); a
-// claimed bank is refused only in the slave's starvation slot, announced by the TCM's
-// refusal flop one cycle ahead, and then E1 stalls (e1_refused_o) before it reads, so a read
-// is always granted and a dual X/Y load reads both halves in one cycle. A load whose bytes
-// are partly in the store buffer reads nothing and replays from W (e1_replay_o). Accesses
-// outside the DTCMs (peripheral region, AXI) do nothing here and are performed at W by
-// od_serial_access (e1_serial_o).
+// E1) or the store-buffer allocation. Requests are decided from flops: a live load reads every
+// DTCM port whose banks it claims (xclaim_o/yclaim_o: the banks of a pointer address, known at
+// the start of E1, or every bank for a base + offset or indexed address) in each cycle E1
+// advances, whatever its predicate, kill, late address or store-buffer hit (a TCM read has no
+// side effect), and a committed store drains on a port the load does not read. A claimed bank
+// is refused only in the slave's starvation slot, announced by the TCM's refusal flop one
+// cycle ahead; then E1 stalls (e1_refused_o) before it reads, so a read is always granted and
+// a dual X/Y load reads both halves in one cycle. A load whose bytes are partly in the store
+// buffer replays from W (e1_replay_o). Accesses outside the DTCMs do nothing here and are
+// performed at W by od_serial_access (e1_serial_o).
 // E2: the TCM word returns (one cycle after the read), forwarded bytes are merged, the lane is
 // aligned and extended (e2_rdata_o); rvalid with err is a precise load access fault.
 // W: w_commit_i marks the oldest uncommitted store committed; flush_i squashes the rest.
-// Committed stores drain in order in cycles where the load does not use their DTCM port.
 module od_lsu
   import od_pkg::*;
 #(
@@ -247,7 +245,11 @@ module od_lsu
   logic        sb_tcm_empty;
 
   assign load_ok = e1_valid_i && !e1_store_i && !e1_exc_o && !in_p && !in_a;
-  assign store_ok = e1_valid_i && e1_store_i && !e1_exc_o && !in_p && !in_a;
+  // A store to a DTCM allocates whatever its exception (misaligned, PMP): a faulting store
+  // never retires, so its entry is never committed and the flush of its trap drops it. The
+  // allocation therefore waits for the region decode of the address only, not for the PMP
+  // compares that follow the address adder.
+  assign store_ok = e1_valid_i && e1_store_i && (in_x || in_y);
   assign sb_alloc = store_ok && !e1_stall_i && !e1_kill_i;
 
   od_store_buffer #(
@@ -290,18 +292,27 @@ module od_lsu
   assign e1_replay_o = load_ok && (sb_partial || (e1_dual_i && sb_partial_y));
 
   // ------------------------------------------------------------------------------------------
-  // DTCM requests. The read of E1 has priority over the drain on its port; the drain never
-  // requests a refused bank.
+  // DTCM requests, decided from flops: a live load reads every DTCM port whose banks it
+  // claims in each cycle E1 advances, whatever its late address, region, alignment or
+  // store-buffer hit (a TCM read has no side effect; an address outside that TCM is answered
+  // with an error the load ignores, and a store-buffer hit takes its bytes in E2). So the
+  // address adder and the store-buffer lookup reach only the RAM address and E2 registers,
+  // never a request, a drain or a grant. The read of E1 has priority over the drain on its
+  // port; the drain goes when the E1 load does not read that port and never requests a
+  // refused bank.
   // ------------------------------------------------------------------------------------------
+  logic ld_go;
   logic read_go;
   logic read_x;
   logic read_y;
   logic drain_x;
   logic drain_y;
 
-  assign read_go = ld_live && !e1_stall_i && (in_x || in_y) && !misaligned;
-  assign read_x = read_go && (tcm_sel == TcmX) && !sb_hit;
-  assign read_y = read_go && (e1_dual_i ? !sb_hit_y : ((tcm_sel == TcmY) && !sb_hit));
+  assign ld_go = ld_live && !e1_stall_i;
+  assign read_x = ld_go && (ld_claim_x != '0);
+  assign read_y = ld_go && (ld_claim_y != '0);
+  // the load's own TCM was read (late, E2 registers only)
+  assign read_go = ld_go && (in_x || in_y);
   assign drain_x = ((dr_claim_x & ~xrefuse_i) != '0) && !read_x;
   assign drain_y = ((dr_claim_y & ~yrefuse_i) != '0) && !read_y;
   // A drain never requests a refused bank, and the TCM grants every other core request: the
@@ -351,8 +362,8 @@ module od_lsu
       e2_read_q <= 1'b0;
       e2_read_y_q <= 1'b0;
     end else begin
-      e2_read_q <= e1_dual_i ? read_x : (read_x || read_y);
-      e2_read_y_q <= e1_dual_i && read_y;
+      e2_read_q <= read_go;
+      e2_read_y_q <= ld_go && e1_dual_i;
     end
   end
 

@@ -85,6 +85,7 @@ module od_mem_pipe
     .e1_sub_i    (e1_dec_i.dsp_op.sub),
     .e1_amode_i  (e1_dec_i.amode),
     .e1_dual_i   (e1_dec_i.mem_dual),
+    .e1_half_i   (e1_dec_i.mem_size == MEM_H),
     .e1_ptr_x_i  (e1_dec_i.ptr_x),
     .e1_ptr_y_i  (e1_dec_i.ptr_y),
     .e1_rs1_i    (e1_rs1_i),

@@ -103,9 +103,14 @@ module od_stage_e1
 
   // FP operands bypass the integer network (address 0 never matches an integer producer).
   // Their only producer still in flight when a consumer is in E1 is an FLW in W (load latency
-  // 2): FPU results are written at W and reach the consumer through the D-stage read.
-  logic w_flw;  // an FLW in W (pipe 0) writes FP register w_i[0].rd
-  assign w_flw = w_valid_i[0] && w_i[0].frd_we;
+  // 2): FPU results are written at W and reach the consumer through the D-stage read. The
+  // bypass takes the W register (w_result_fwd_i[0]), not the W view: an FLW outside the TCMs
+  // completes at W while E1 stalls and holds nothing (its first held cycle flushed E1), so the
+  // peripheral and bus read data of the view never reach the FP operands or the address adders.
+  logic        w_flw;      // a DTCM FLW in W (pipe 0) writes FP register w_i[0].rd
+  logic [31:0] w_flw_data;
+  assign w_flw = w_valid_i[0] && w_i[0].load && w_i[0].frd_we;
+  assign w_flw_data = w_result_fwd_i[0];
 
   function automatic logic flw_hit(input logic flw, input logic [4:0] rd, input logic [4:0] a);
     return flw && (rd == a);
@@ -121,10 +126,10 @@ module od_stage_e1
     assign e1_rs1_addr[p] = rs1_fp ? 5'd0 : e1_dec[p].rs1;
     assign e1_rs2_addr[p] = rs2_fp ? 5'd0 : e1_dec[p].rs2;
     assign e1_rs1_o[p] = (rs1_fp && flw_hit(w_flw, w_i[0].rd, e1_dec[p].rs1)) ?
-                         w_i[0].result : e1_rs1_int[p];
+                         w_flw_data : e1_rs1_int[p];
     assign e1_rs2_o[p] = (rs2_fp && flw_hit(w_flw, w_i[0].rd, e1_dec[p].rs2)) ?
-                         w_i[0].result : e1_rs2_int[p];
-    assign e1_rs3_o[p] = flw_hit(w_flw, w_i[0].rd, e1_dec[p].rs3) ? w_i[0].result :
+                         w_flw_data : e1_rs2_int[p];
+    assign e1_rs3_o[p] = flw_hit(w_flw, w_i[0].rd, e1_dec[p].rs3) ? w_flw_data :
                          e1_i[p].rs3;
   end
 

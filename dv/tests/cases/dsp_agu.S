@@ -2,22 +2,24 @@
  * address mode of the pointer loads and stores ([p], post-modify, pre-modify, [p + rs2]) in
  * linear, modulo and bit-reversed modes: modulo sweeps with positive and negative modifiers
  * over buffers whose base is not aligned to their length (word and halfword elements), a
- * bit-reversed sweep of eight words and of seven halfwords, modulo and bit-reversed with
- * length 0 (linear), back-to-back pointer accesses on one pointer (no stall), pointer stores
+ * bit-reversed sweep of eight words (wrapping to offset 0) and of seven halfwords over buffers
+ * aligned to their length, modulo and bit-reversed with length 0 (linear), back-to-back
+ * pointer accesses on one pointer (no stall), pointer stores
  * read back through the store buffer, and the address faults of pointer accesses. Expected
  * values follow the specification's custom-3 table and post/pre-modify rules. */
 #include "od_test.h"
 #include "od_dsp_asm.h"
 
   .section .data
-  .balign 8
+  /* aligned to the bit-reversed buffers below (the specification's rule) */
+  .balign 32
 xbuf:
   .word 0x100, 0x101, 0x102, 0x103, 0x104, 0x105, 0x106, 0x107
   .word 0x108, 0x109, 0x10a, 0x10b, 0x10c, 0x10d, 0x10e, 0x10f
 xout:
   .space 64
   .section .ydata, "aw"
-  .balign 8
+  .balign 32
 ybuf:
   .word 0x200, 0x201, 0x202, 0x203, 0x204, 0x205, 0x206, 0x207
 yout:
@@ -185,9 +187,8 @@ TEST_BEGIN
   check a0, 0x206, 18
   lw a0, 24(s5)
   check a0, 0x304, 19        /* ybuf[3], written by the modulo stores above */
-  pget 10, 7                 /* the reversed carry reaches the byte bits: offset 2 */
-  addi a1, s3, 2
-  check_eq a0, a1, 20
+  pget 10, 7                 /* the carry out of the word bit is discarded: offset 0 */
+  check_eq a0, s3, 20
   /* bit-reversed halfwords: base xbuf + 16, length 16, m = 8, pre-modify */
   addi t1, s2, 16
   li t2, 16
