@@ -60,7 +60,8 @@ its size.
      - ``0x8000_0000``
      - 64 KB
      - 8 KB
-     - fetch; AXI slave read/write. Core loads and stores: access fault.
+     - fetch; core loads and stores of any size (aligned), performed at W, behind fetch's
+       port; AXI slave read/write.
    * - X DTCM
      - ``0x8010_0000``
      - 64 KB
@@ -102,9 +103,13 @@ written exactly once, in program order, by an instruction that will retire.
    * - Region
      - Attribute
      - Access by loads and stores
-   * - ITCM, X DTCM, Y DTCM
+   * - X DTCM, Y DTCM
      - memory
      - in E1 (loads) and from the store buffer (stores)
+   * - ITCM
+     - memory
+     - at W on the ITCM's core port, which the access takes from fetch for its request cycle;
+       stores are not buffered
    * - core-local peripherals (``0x8030_0000``, 64 KB)
      - device
      - loads at W; stores at W when they commit
@@ -125,7 +130,14 @@ The timing chapter gives the cycles.
 
 Program placement (the linker scripts ``sw/link/<config>.ld``): ``.text`` in the ITCM;
 ``.data``, ``.bss``, ``.rodata``, the stack and ``tohost`` in X DTCM; ``.ydata`` in Y DTCM.
-Program constants go in X DTCM, because data accesses to the ITCM fault.
+Constant tables may also be read from the ITCM (each load costs the timing chapter's ITCM
+load; the X and Y DTCMs are read in E1 at no cost).
+
+Code written by the core (an overlay, a patched table of jumps): a store to the ITCM is
+written when it retires at W. Fetch sees it only after a FENCE.I that retires after the store:
+FENCE.I empties the fetch queue and clears the loop buffer and the BTB, and the refetch reads
+the ITCM after the write. Without the FENCE.I, the core may execute the old or the new
+instruction at that address.
 
 Privilege modes
 ===============
@@ -421,8 +433,8 @@ Exceptions (``mcause[31]`` = 0), from ``od_exc_cause_e``:
      - address
    * - 5
      - ``EXC_LOAD_ACCESS``
-     - load outside the DTCMs (until the BIU), ITCM load, PLXY X address not in X DTCM or Y
-       address not in Y DTCM, PMP, AXI read error, U-mode peripheral access
+     - PLXY X address not in X DTCM or Y address not in Y DTCM, PMP, AXI read error,
+       U-mode peripheral access, peripheral load other than 32-bit or at an unmapped offset
      - address (PLXY: the faulting one, X checked first)
    * - 6
      - ``EXC_STORE_MISALIGNED``
@@ -430,7 +442,7 @@ Exceptions (``mcause[31]`` = 0), from ``od_exc_cause_e``:
      - address
    * - 7
      - ``EXC_STORE_ACCESS``
-     - store outside the DTCMs (until the BIU), ITCM store, PMP, U-mode peripheral access
+     - PMP, U-mode peripheral access, peripheral store other than 32-bit
      - address
    * - 8
      - ``EXC_ECALL_U``

@@ -387,8 +387,9 @@ Data hazards and interlocks
 Accesses outside the TCMs
 =========================
 
-Loads from the core-local peripheral region and every load or store through the AXI master
-port are performed at W, never speculatively (programmer's model, memory attributes). The
+Loads from the core-local peripheral region and the ITCM and every load or store through the
+AXI master port or to the ITCM are performed at W, never speculatively (programmer's model,
+memory attributes). The
 instruction passes E1 and E2 without accessing anything; in its W cycle t the older
 instruction of its pair retires and, unless the access completes in t, the younger
 instructions are flushed and the instruction stays in W; E1 stalls from t + 1. In the cycle
@@ -416,6 +417,19 @@ in E1 at c + 4.
      - posted in t when the bus interface unit grants it in t: retires in t, no flush and no
        stall; otherwise the younger instructions are flushed as for a load, the store retires
        in the cycle c it is granted and the next instruction is in E1 at c + 4
+   * - load from the ITCM (LB, LH, LW, their unsigned forms, FLW, PLW, PLH)
+     - request in t on the ITCM's core port, which fetch does not get in t; granted in t
+       unless the bank is refused (the AXI slave's forced slot or the write cycle of a
+       read-merge-write, announced by the TCM's flop), then in the next cycle it is not;
+       retires in the cycle after the grant: with the grant in t, the next instruction is in
+       E1 at t + 5 and back-to-back ITCM loads take 7 cycles each, as peripheral loads
+       (``lsu_itcm_timing``)
+   * - store to the ITCM (SB, SH, SW, FSW, PSW, PSH)
+     - written in t when granted in t (a byte or halfword store is a read-merge-write, its
+       write cycle t + 1 takes the bank): retires in t, no flush and no stall; fetch loses
+       the ITCM port in t (and the bank in t + 1 for a read-merge-write). Refused in t: as
+       an AXI store that is not granted in t. A fetch after a later FENCE.I reads the new
+       data (FENCE.I row)
    * - mispredict of an older branch while such an access is younger in E1 or E2
      - 3 cycles, as every mispredict: the access is squashed before it was issued
 

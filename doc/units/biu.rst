@@ -4,7 +4,8 @@ Bus interface unit
 
 Status: built, unit-tested and connected in ``od_top``: instruction fetch outside the ITCM
 and loads and stores outside the TCMs and the peripheral region go through it. Fetch from
-the X or Y DTCM or the peripheral region and data accesses to the ITCM still fault. The
+the X or Y DTCM or the peripheral region still faults; data accesses to the ITCM never reach
+the unit (``od_top`` steers them to the ITCM). The
 differences between this release and the protocol below are listed under "Integration in
 this release".
 

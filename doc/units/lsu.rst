@@ -14,8 +14,8 @@ random streams, ``bench_fir``, ``lsu_bitrev_wrap``) and timed (``timing_plxy``,
 Function
 ========
 
-Slot-0 loads and stores to X and Y DTCM (later the peripheral region and the AXI master
-port), a dual X/Y load as one instruction, the pointer registers with post/pre-modify,
+Slot-0 loads and stores to X and Y DTCM (and, at W, to the ITCM, the peripheral region and
+the AXI master port), a dual X/Y load as one instruction, the pointer registers with post/pre-modify,
 indexed, modulo and bit-reversed updates, and a store buffer with load forwarding. The X/Y
 organization follows "Scalable DSP Core Architecture Addressing Compiler Requirements",
 section 2.7, Multiple Memory Banks; the addressing modes its section 2.6, Addressing Modes.
@@ -133,9 +133,15 @@ performed at W, never speculative, never repeated. An AXI read error or a periph
 a precise load access fault at the load (mtval its address); an AXI write error is the
 imprecise bus error.
 
+Data accesses to the ITCM (any size, aligned; not PLXY) are performed at W like those through
+the AXI master port: ``od_serial_access`` drives them on its data port, and ``od_top`` steers a
+request whose address is in the ITCM to the ITCM's core port, which fetch does not get in
+that cycle (programmer's model, memory map; timing chapter, accesses outside the TCMs). A
+store to the ITCM is not buffered: it is written when it retires.
+
 Measured (make test): ``timing_plxy``: PLXY with post-modify of both pointers, one per cycle,
-the same as without modify; MAC2.HQ paired with PLXY, one pair per cycle. Data accesses to the
-ITCM fault. Misaligned accesses trap.
+the same as without modify; MAC2.HQ paired with PLXY, one pair per cycle. Misaligned accesses
+trap.
 
 Configuration
 =============

@@ -67,10 +67,14 @@ Interfaces
      - parameter, 1 by default: an assertion checks that the core never requests a bank in a
        refused cycle. 0 for a core that holds a refused request on ``gnt`` instead
 
-In this release ``od_top`` ties each TCM's ``core_claim_i`` to the bank that ``core_req_i``
-addresses and sets ``CoreHonoursRefuse`` to 0: the core learns of a refused cycle from
-``gnt``. A core that drives the claim from its flops and reads ``core_refuse_o`` never needs
-the combinational ``gnt``.
+In this release the X and Y DTCMs take the claim from the load-store unit's flops and set
+``CoreHonoursRefuse`` to 1: the core never requests a refused bank and never needs the
+combinational ``gnt``. The ITCM's core port carries fetch and the core's data accesses to the
+ITCM, which are performed at W (load-store unit page): ``od_top`` gives the port to the data
+access in its request cycle (the steering decodes the W registers' address) and refuses fetch
+then, and returns the response of the cycle after a granted data read to the data port. The
+ITCM's ``core_claim_i`` is the bank its core request addresses and ``CoreHonoursRefuse`` is 0:
+fetch and the data access learn of a refused cycle from ``gnt`` and hold their request.
 
 Words, lanes and check bits
 ===========================

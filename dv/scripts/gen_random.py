@@ -481,9 +481,9 @@ class Gen:
             else:
                 self.norvc(["%s %s, %d(%s)" % (op, xreg(self.src()), off, xreg(BASE))])
         else:
-            # data access to the ITCM: a load access fault
-            self.emit("la %s, main" % t)
-            self.norvc(["lw %s, %d(%s)" % (xreg(self.dst()), 4 * self.rng.randrange(16), t)])
+            # byte load from the peripheral region (32-bit accesses only): a load access fault
+            self.emit("li %s, 0x80300000" % t)
+            self.norvc(["lb %s, %d(%s)" % (xreg(self.dst()), 4 * self.rng.randrange(16), t)])
 
     def csr(self, machine):
         """CSR accesses. Without machine: only mscratch, mepc and mcause, whose values QEMU

@@ -100,7 +100,6 @@ module od_lsu
   logic        y_misaligned;
   logic        in_p;
   logic        in_p_region;
-  logic        in_itcm;
   logic        in_a;
 
   assign addr = e1_ptr_i ? e1_ptr_addr_i : (e1_base_i + e1_imm_i);
@@ -108,9 +107,9 @@ module od_lsu
   assign in_y = od_in_region(addr, Cfg.ydtcm_base, Cfg.ydtcm_bytes);
   assign in_p_region = od_in_region(addr, Cfg.periph_base, PeriphBytes);
   assign in_p = in_p_region && !e1_dual_i && (e1_size_i == MEM_W);
-  assign in_itcm = od_in_region(addr, Cfg.itcm_base, Cfg.itcm_bytes);
-  // Data accesses to the ITCM fault; a dual load reaches the DTCMs only.
-  assign in_a = !in_x && !in_y && !in_p_region && !in_itcm && !e1_dual_i;
+  // Accesses on the data port at W: the ITCM (which od_top steers to the ITCM's core port)
+  // and every address outside the TCM map (AXI); a dual load reaches the DTCMs only.
+  assign in_a = !in_x && !in_y && !in_p_region && !e1_dual_i;
   assign tcm_sel = (in_y && !e1_dual_i) ? TcmY : TcmX;
   assign y_in_y = od_in_region(e1_addr_y_i, Cfg.ydtcm_base, Cfg.ydtcm_bytes);
   assign y_misaligned = (e1_addr_y_i[1:0] != 2'b00);

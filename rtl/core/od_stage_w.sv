@@ -436,10 +436,12 @@ module od_stage_w
   // A lone instruction in W sits in the pipe its order bit names.
   a_w_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(w_valid_o == 2'b10) || w_p1_older_o));
-  // FP results are written only by FLW (pipe 0) and the FPU (pipe 1).
+  // FP results are written only by FLW (pipe 0: from a DTCM, or performed at W) and the FPU
+  // (pipe 1).
   a_frd_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ((!frf_we_o[0] || w_o[0].load) && (!frf_we_o[1] || (w_o[1].unit == UNIT_FPU))));
+    ((!frf_we_o[0] || w_o[0].load || w_o[0].serial) &&
+     (!frf_we_o[1] || (w_o[1].unit == UNIT_FPU))));
   // The two instructions of a W pair never write the same static flag.
   a_sflag_pair_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

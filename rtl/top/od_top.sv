@@ -6,7 +6,8 @@
 // (od_axi_slave), and the interrupt controller (od_irq_ctrl) on irq_i, whose registers the
 // core's load-store unit reaches in the core-local peripheral region, and the bus interface
 // unit (od_biu) on the AXI4 master port, which carries instruction fetch outside the ITCM and
-// data accesses outside the TCMs and the peripheral region; its imprecise store error is
+// data accesses outside the TCMs and the peripheral region (the core's data accesses to the
+// ITCM are steered to the ITCM's core port, ahead of fetch); its imprecise store error is
 // bus_error_o. The debug unit (od_debug) is the APB slave in dbg_clk_i; its run control,
 // register port and breakpoints reach the core, its loop-buffer read port the align unit,
 // and its memory port (od_debug_mem) the slave ports of the three TCMs, each shared with the
@@ -374,8 +375,58 @@ module od_top
     return '{req: r.req, we: r.we, addr: r.addr, wdata: r.wdata, be: r.be, priv_m: priv_m};
   endfunction
 
+  // The core's data accesses to the ITCM (loads and stores performed at W by the core's
+  // od_serial_access on its data port) take the ITCM's core port in their request cycle; fetch
+  // is refused that cycle (its grant low) and holds its request. The steering decodes the
+  // address of the W registers, so neither fetch's grant nor the access's grant waits for a
+  // late signal; the response of the cycle after a granted data read is the data port's. A
+  // later fetch sees a stored word from the cycle after the store's write; FENCE.I clears what
+  // the front end holds (programmer's model, memory map).
+  logic        data_itcm;
+  logic        data_itcm_rd_q;  // this cycle's ITCM response answers a data read
+  od_tcm_req_t itcm_core_req;
+  od_tcm_rsp_t itcm_core_rsp;
+  od_tcm_req_t biu_data_req_ext;  // the core's data requests to the bus interface unit
+  od_tcm_rsp_t biu_data_rsp_ext;
+
+  assign data_itcm = biu_data_req.req &&
+                     od_in_region(biu_data_req.addr, Cfg.itcm_base, Cfg.itcm_bytes);
+  assign itcm_core_req = data_itcm ? biu_data_req : itcm_req;
+
+  always_comb begin
+    itcm_rsp = itcm_core_rsp;
+    itcm_rsp.gnt = itcm_core_rsp.gnt && !data_itcm;
+    if (data_itcm_rd_q) begin
+      itcm_rsp.rvalid = 1'b0;
+      itcm_rsp.rdata = '0;
+      itcm_rsp.err = 1'b0;
+    end
+  end
+
+  always_comb begin
+    biu_data_req_ext = biu_data_req;
+    biu_data_req_ext.req = biu_data_req.req && !data_itcm;
+    biu_data_rsp = biu_data_rsp_ext;
+    if (data_itcm) begin
+      biu_data_rsp.gnt = itcm_core_rsp.gnt;
+    end
+    if (data_itcm_rd_q) begin
+      biu_data_rsp.rvalid = itcm_core_rsp.rvalid;
+      biu_data_rsp.rdata = itcm_core_rsp.rdata;
+      biu_data_rsp.err = itcm_core_rsp.err;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      data_itcm_rd_q <= 1'b0;
+    end else begin
+      data_itcm_rd_q <= data_itcm && itcm_core_rsp.gnt && !biu_data_req.we;
+    end
+  end
+
   assign biu_fetch_req_p = biu_req(biu_fetch_req, core_fetch_priv_m);
-  assign biu_data_req_p = biu_req(biu_data_req, core_biu_priv_m);
+  assign biu_data_req_p = biu_req(biu_data_req_ext, core_biu_priv_m);
 
   od_biu #(
     .Cfg        (Cfg),
@@ -472,7 +523,7 @@ module od_top
     .tcm_req_o        (tcm_slv_req),
     .tcm_rsp_i        (tcm_slv_rsp),
     .core_biu_req_i   (biu_data_req_p),
-    .core_biu_rsp_o   (biu_data_rsp),
+    .core_biu_rsp_o   (biu_data_rsp_ext),
     .biu_req_o        (biu_port_req),
     .biu_rsp_i        (biu_port_rsp),
     .biu_wr_pending_i (biu_wr_pending),
@@ -497,11 +548,12 @@ module od_top
   ) u_itcm (
     .clk_i      (clk_i),
     .rst_ni     (rst_core_n),
-    .core_req_i (itcm_req),
-    .core_rsp_o (itcm_rsp),
-    // the claim is the bank this request addresses: the core holds a refused request on gnt
-    .core_claim_i  (Cfg.tcm_banks'(itcm_req.req) <<
-                    ((itcm_req.addr >> 3) & (Cfg.tcm_banks - 1))),
+    .core_req_i (itcm_core_req),
+    .core_rsp_o (itcm_core_rsp),
+    // the claim is the bank this request addresses: fetch and the core's data access at W
+    // hold a refused request on gnt
+    .core_claim_i  (Cfg.tcm_banks'(itcm_core_req.req) <<
+                    ((itcm_core_req.addr >> 3) & (Cfg.tcm_banks - 1))),
     // unread: the core learns of a forced slot from gnt
     /* verilator lint_off PINCONNECTEMPTY */
     .core_refuse_o (),
@@ -615,6 +667,14 @@ module od_top
   end
 
 `ifdef OD_ASSERT_ON
+
+  // The ITCM answers a granted data read in the next cycle, and fetch is never granted in the
+  // cycle of a data request.
+  a_itcm_data_rvalid :
+  assert property (@(posedge clk_i) disable iff (!rst_core_n)
+      (!data_itcm_rd_q || itcm_core_rsp.rvalid));
+  a_itcm_fetch_refused :
+  assert property (@(posedge clk_i) disable iff (!rst_core_n) (!(data_itcm && itcm_rsp.gnt)));
 
   // The retirement channels are filled in program order: slot 1 never retires alone.
   a_rvfi_order :

@@ -224,8 +224,8 @@ TEST_BEGIN
   pget 10, 1
   addi a1, t1, 12
   check_eq a0, a1, 23
-  /* faults: a misaligned pointer load and a pointer store to the ITCM (a data access there
-   * is an access fault); the pointer does not move */
+  /* faults: a misaligned pointer load and a halfword pointer store to the peripheral region
+   * (32-bit accesses only there: an access fault); the pointer does not move */
   la t0, rec_cause
   addi t1, s2, 2
   pset 0, 6
@@ -239,9 +239,9 @@ TEST_BEGIN
   check_eq a0, t1, 25
   pget 10, 0
   check_eq a0, t1, 26
-  li t1, 0x80000000
+  li t1, 0x80300000
   pset 0, 6
-  psw 0, 11, 2
+  psh 0, 11, 2
   lw a0, 0(t0)
   check a0, 7, 27
   lw a0, 4(t0)

@@ -1,8 +1,8 @@
 /* Misaligned data accesses trap (the core does not split them): LH and LHU at odd
  * addresses and LW at addresses 1, 2 and 3 modulo 4 raise cause 4, SH and SW raise cause 6,
  * mtval holds the address, the destination register is unchanged and a trapped store writes
- * nothing. A load the AXI memory answers with an error and a data access to the ITCM raise an
- * access fault (5 or 7). */
+ * nothing. A load the AXI memory answers with an error and a halfword or byte access to the
+ * peripheral region (32-bit accesses only) raise an access fault (5 or 7). */
 #include "od_test.h"
 
   .section .data
@@ -64,13 +64,13 @@ TEST_BEGIN
   check a3, 0x11111111, 10
   lw a3, 4(s0)
   check a3, 0x22222222, 11
-  /* access faults: a load the AXI memory answers with an error, data accesses to the ITCM
-   * (a store outside the TCMs is posted to AXI and does not trap) */
+  /* access faults: a load the AXI memory answers with an error, sub-word accesses to the
+   * peripheral region (a store outside the TCMs is posted to AXI and does not trap) */
   li s0, 0x40000000
   expect_trap "lw a1, 0(s0)", 5, 0, 12
-  li s0, 0x80000000
-  expect_trap "sw a2, 8(s0)", 7, 8, 13
-  expect_trap "lw a1, 0(s0)", 5, 0, 14
+  li s0, 0x80300000
+  expect_trap "sh a2, 8(s0)", 7, 8, 13
+  expect_trap "lb a1, 0(s0)", 5, 0, 14
   check a1, 0x5a5a5a5a, 15
   lw a3, 8(s1)
   check a3, 11, 16
