@@ -15,8 +15,12 @@ branch compare) holds a stage or reaches another stage's enables. Conditions kno
 handled by replay from W. The same rule holds for the memory requests of E1: the DTCM read
 requests and the store-buffer drain decision are formed from the bank claims (flops), so the
 E1 address adders, the region decode and the store-buffer lookup reach only the RAM address
-and the E2 registers (load-store unit page); the FP operand bypass of an FLW in W takes the W
-register, not the data of an access completing at W.
+and the E2 registers (load-store unit page). Operand forwarding from W, integer and FP,
+takes the W registers, not the W view in which an access completing at W delivers its data
+and error: E1 is empty while such an access is held (its first held cycle flushed E1, and E1
+stalls until it completes), so its read data never reaches an operand or an address adder.
+The W view's Z and N flags of such a load still reach the branch file's forwarding (they are
+its commit data too).
 
 Stall
 =====

@@ -137,6 +137,7 @@ module od_core
   logic [NUM_SLOTS-1:0] w_valid;
   logic                 w_p1_older;
   od_ex_t               w [NUM_SLOTS];
+  od_ex_t               w_reg [NUM_SLOTS];  // the W registers, without the W view's access data
   logic [31:0]          w_result_fwd [NUM_SLOTS];
   od_flag_wr_t          w_fwr [NUM_SLOTS];
   logic [NUM_SLOTS-1:0] retire;
@@ -313,7 +314,7 @@ module od_core
     .e2_o               (e2),
     // W
     .w_valid_i          (w_valid),
-    .w_i                (w),
+    .w_i                (w_reg),
     .w_result_fwd_i     (w_result_fwd),
     .w_fwr_i            (w_fwr),
     .w_p1_older_i       (w_p1_older),
@@ -416,6 +417,7 @@ module od_core
     .w_valid_o          (w_valid),
     .w_p1_older_o       (w_p1_older),
     .w_o                (w),
+    .w_reg_o            (w_reg),
     .w_result_fwd_o     (w_result_fwd),
     .w_fwr_o            (w_fwr),
     .retire_o           (retire),

@@ -103,14 +103,15 @@ module od_stage_e1
 
   // FP operands bypass the integer network (address 0 never matches an integer producer).
   // Their only producer still in flight when a consumer is in E1 is an FLW in W (load latency
-  // 2): FPU results are written at W and reach the consumer through the D-stage read. The
-  // bypass takes the W register (w_result_fwd_i[0]), not the W view: an FLW outside the TCMs
+  // 2): FPU results are written at W and reach the consumer through the D-stage read. Both
+  // networks take the W registers (w_i), not the W view of od_stage_w: a load outside the TCMs
   // completes at W while E1 stalls and holds nothing (its first held cycle flushed E1), so the
-  // peripheral and bus read data of the view never reach the FP operands or the address adders.
-  logic        w_flw;      // a DTCM FLW in W (pipe 0) writes FP register w_i[0].rd
+  // peripheral, ITCM and bus read data of the view and its error never reach the operands or
+  // the address adders.
+  logic        w_flw;      // an FLW in W (pipe 0) writes FP register w_i[0].rd
   logic [31:0] w_flw_data;
-  assign w_flw = w_valid_i[0] && w_i[0].load && w_i[0].frd_we;
-  assign w_flw_data = w_result_fwd_i[0];
+  assign w_flw = w_valid_i[0] && w_i[0].frd_we;
+  assign w_flw_data = w_i[0].result;
 
   function automatic logic flw_hit(input logic flw, input logic [4:0] rd, input logic [4:0] a);
     return flw && (rd == a);

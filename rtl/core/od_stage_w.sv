@@ -38,6 +38,7 @@ module od_stage_w
   output logic [NUM_SLOTS-1:0] w_valid_o,
   output logic                 w_p1_older_o,
   output od_ex_t               w_o [NUM_SLOTS],
+  output od_ex_t               w_reg_o [NUM_SLOTS],  // the W registers (E1 forwarding)
   output logic [31:0]          w_result_fwd_o [NUM_SLOTS],
   output od_flag_wr_t          w_fwr_o [NUM_SLOTS],
   output logic [NUM_SLOTS-1:0] retire_o,
@@ -231,6 +232,7 @@ module od_stage_w
   // An access outside the TCMs completes while E1 stalls and holds nothing (its first held
   // cycle flushed E1), and its consumers read the register file in D: its data is not
   // forwarded, so the peripheral and bus read data do not reach the forwarding network.
+  assign w_reg_o = w_reg_q;
   assign w_result_fwd_o[0] = w_reg_q[0].result;
   assign w_result_fwd_o[1] = (w_o[1].unit == UNIT_MAC) ? mac_gpr_i : w_o[1].result;
 
