@@ -460,6 +460,10 @@ The back edge is predicted in F1: the line holding ``LPENDk`` is followed direct
 redirect (hardware-loop unit page), so a mispredict inside the body does not cost a second
 redirect at the loop end.
 
+The align unit's window takes the first four unconsumed halfwords of the fetch queue wherever
+they lie (up to four queue lines), so D is presented two instructions whenever the queue holds
+two complete instructions, at any alignment (align-unit page).
+
 Fetch bandwidth is one 64-bit line per cycle. A body that issues two instructions per cycle
 needs ``LPSTART`` on an 8-byte boundary and whole lines of instructions; otherwise the first and
 last lines of every iteration are partly used and the body may become fetch-limited (the count

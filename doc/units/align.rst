@@ -13,6 +13,24 @@ bundle of up to two instructions in program order, including instructions that s
 lines. Only the instruction length is found here (``instr[1:0]`` != 3 is 16-bit); expansion
 is in decode.
 
+Window
+======
+
+The bundle is read from a window of four halfwords, the first four unconsumed valid
+halfwords of the queue in program order, wherever they lie: a queue line may hold a single
+valid halfword (a target in the last halfword of its line, or a line that ends at halfword 0
+with the upper half of a predicted-taken branch), so the window reaches as many lines as the
+four halfwords need, up to ``min(4, fq_lines)``. D is presented two instructions whenever the
+queue holds two complete instructions, at any alignment. The window is formed from flops
+only: for each of the first four entries from the head, its count of valid halfwords left
+(1 to 4) and the number of valid halfwords before it (a 3-bit sum saturated at 5, one past
+the window); window halfword w comes from the entry whose range holds w (only the first
+w + 1 entries can), and each slot's fields (pc, bits, fault, prediction, target) from the
+entries holding its halfwords. The outcome of consuming one and two instructions (entries
+freed, the new first halfword of the entry the consumption ends in, the executed marks of
+every entry with a consumed halfword) is formed beforehand; ``issue_count_i`` only
+selects.
+
 Pipeline placement
 ==================
 
@@ -76,10 +94,15 @@ invalid, as after a predicted-taken branch) and the next instruction comes from 
 Verification
 ============
 
-``dv/unit/align`` (``make test``: npu-control with three seeds, sensor-hub with one) checks
-every cycle against a model written from this page: valid count, pc, bits, fault, prediction
-and cut of each slot, the queue occupancy, the registered redirect (nothing valid in the flush
-cycle), and throughput phases of exactly two instructions per cycle. Executed-mark rounds
+``dv/unit/align`` (``make test``: npu-control with four seeds, sensor-hub with one) checks
+every cycle against a model written from this page: the valid count (exactly the number of
+complete instructions the whole queue holds, up to two), pc, bits, fault, prediction and cut
+of each slot, the queue occupancy, the registered redirect (nothing valid in the flush
+cycle), and throughput phases of exactly two instructions per cycle. Directed sequences put
+the two instructions of a bundle across three lines (a predicted-taken last instruction, then
+a 32-bit target in the last halfword of its line) and across four lines (a straddling
+predicted-taken branch whose line ends at halfword 0, then such a target); the run fails
+unless both occur, and prints how many cycles ended in each queue line. Executed-mark rounds
 start from a buffer emptied by a FENCE.I redirect, offer fetched lines for fills (as many as
 the buffer holds without a replacement), drain, and read every entry through the debug port:
 each held line must be an offered one and its executed bit must say whether an instruction

@@ -39,7 +39,8 @@ Pipeline placement
    * - D
      - every fetch-queue entry keeps the way of its line; when an instruction of the line
        issues, the line's executed bit is set (after a tag check, so a line replaced meanwhile
-       is not marked)
+       is not marked). One issue cycle can consume halfwords of up to four lines (the align
+       unit's window), so the buffer takes up to four executed marks per cycle
 
 Organization
 ============

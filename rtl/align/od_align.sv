@@ -4,10 +4,11 @@
 // range, fault flag, the predicted-taken branch or loop back edge that ends the line and its
 // target, the loop-buffer way of the line), written at the end of F2 (line_*_i from od_fetch),
 // visible in D the next cycle; fq_count_o is the registered occupancy. Realignment: the valid
-// halfwords of the head line, then those of the next line, form the instruction stream;
-// instr_o[0] starts at the first unconsumed halfword, instr_o[1] follows. instr[1:0] != 2'b11
-// is 16-bit (upper half zero); a 32-bit one may straddle the two lines and is valid only when
-// both halves are present. After a predicted-taken instruction the next one comes from the
+// halfwords of the queued lines, from the head, form the instruction stream; the window spans
+// as many lines as its four halfwords need (a line may hold one), so D sees two instructions
+// whenever the queue holds them. instr_o[0] starts at the first unconsumed halfword,
+// instr_o[1] follows. instr[1:0] != 2'b11 is 16-bit (upper half zero); a 32-bit one may
+// straddle two lines and is valid only when both halves are present. After a predicted-taken instruction the next one comes from the
 // target line; a mark on the first half of a 32-bit instruction cuts it (cut, one halfword, last
 // of its bundle). A halfword of a faulting line gives fetch_fault. Fields other than valid are
 // undefined in an invalid slot; pred_target is zero unless pred_taken. issue_count_i (0..2,
@@ -75,8 +76,15 @@ module od_align
   localparam int unsigned PtrW = od_clog2(Lines);
   localparam int unsigned HwCntW = HwIdxW + 1;  // a count of 0..FETCH_HALFWORDS
   localparam int unsigned WinHw = 2 * NUM_SLOTS;  // halfwords that two instructions span
-  localparam int unsigned SrcHw = 2 * FETCH_HALFWORDS;  // halfwords of the head and next line
-  localparam int unsigned WinCntW = $clog2(SrcHw + 1);  // a count of 0..SrcHw
+  // Entries the window may reach: every valid entry holds at least one halfword, so window
+  // halfword w lies in one of the first w + 1 entries.
+  localparam int unsigned WinEnt = (Lines < WinHw) ? Lines : WinHw;
+  localparam int unsigned SrcHw = WinEnt * FETCH_HALFWORDS;  // halfwords of those entries
+  // Halfword counts before an entry saturate at CumMax, one past the window: a count of
+  // CumMax means "beyond every halfword that two instructions consume".
+  localparam int unsigned CumMax = WinHw + 1;
+  localparam int unsigned CumW = $clog2(CumMax + 1);
+  localparam int unsigned WinCntW = $clog2(WinHw + 1);  // a count of 0..WinHw
 
   typedef struct packed {
     logic [31:LineOffW]  line;    // line address
@@ -107,25 +115,22 @@ module od_align
   logic               wr_valid;
   fq_entry_t          wr_entry;
   logic [HwIdxW-1:0]  wr_first;
-  // window over the head line (line 0) and the next line (line 1)
-  logic [PtrW-1:0]    head_next;
-  fq_entry_t          ln0;
-  fq_entry_t          ln1;
-  logic [HwIdxW-1:0]  ln0_first;
-  logic [HwIdxW-1:0]  ln1_first;
-  logic               ln0_valid;
-  logic               ln1_valid;
-  logic [HwCntW-1:0]  ln0_cnt;           // valid halfwords left in line 0 (1..4)
-  logic [HwCntW-1:0]  ln1_cnt;
+  // window: the queue entries from the head (relative entry k is fq_q[head_q + k])
+  fq_entry_t          ent      [WinEnt];
+  logic [HwIdxW-1:0]  ent_first[WinEnt];
+  logic [WinEnt-1:0]  ent_valid;
+  logic [HwCntW-1:0]  ent_cnt  [WinEnt];  // valid halfwords left in the entry (1..4)
+  logic [CumW-1:0]    cum      [WinEnt+1];  // halfwords before entry k, saturated at CumMax
   logic [15:0]        src_hw   [SrcHw];
   logic [SrcHw-1:0]   win_sel  [WinHw];  // one-hot source of each window halfword
+  logic [WinEnt-1:0]  win_ent  [WinHw];  // one-hot entry of each window halfword
   logic [15:0]        win_hw   [WinHw];
   logic [WinHw-1:0]   win_valid;
-  logic [WinHw-1:0]   win_in_ln1;        // window halfword comes from line 1
   logic [WinHw-1:0]   win_fault;
   logic [WinHw-1:0]   win_taken;         // last halfword of a predicted-taken instruction
   logic [WinHw-1:0]   win_loop;          // ... marked by a hardware-loop end
-  logic [31:1]        win_pc   [WinHw];
+  logic [31:1]        win_pc     [WinHw];
+  logic [31:1]        win_target [WinHw];  // predicted target of the halfword's entry
   // instructions
   logic [NUM_SLOTS-1:0] slot_valid;
   logic [NUM_SLOTS-1:0] slot_is32;
@@ -136,29 +141,25 @@ module od_align
   // hold of this cycle), so the outcomes of one and two instructions are formed beforehand
   // and issue_count_i only selects.
   typedef struct packed {
-    logic [1:0]        free_lines;
-    logic              upd0;
-    logic              upd1;
-    logic [HwIdxW-1:0] upd0_first;
-    logic [HwIdxW-1:0] upd1_first;
-    logic              exec0;      // a halfword of line 0 is consumed
-    logic              exec1;      // the consumption reaches into line 1
+    logic [PtrW:0]     free_lines;
+    logic [WinEnt-1:0] upd;        // entry k stays and its first halfword moves to upd_first
+    logic [HwIdxW-1:0] upd_first;
+    logic [WinEnt-1:0] exec;       // a halfword of entry k is consumed
   } cons_t;
   cons_t              cons_one;
   cons_t              cons_two;
   cons_t              cons_by [3];       // outcome for an issue count of 0, 1, 2
   logic [1:0]         cnt_sel;           // issue count as a select
-  logic [1:0]         free_lines;
-  logic               upd0;              // line 0 stays, its first halfword moves
-  logic               upd1;              // line 0 leaves, line 1's first halfword moves
+  logic [PtrW:0]      free_lines;
+  logic [WinEnt-1:0]  upd;
   // loop buffer
   logic               lb_f2_hit;
   logic [LbWayW-1:0]  lb_f2_way;
   logic               lb_fill_done;
   logic [LbWayW-1:0]  lb_fill_way;
-  logic               lb_exec_valid [NUM_SLOTS];
-  logic [31:LineOffW] lb_exec_line  [NUM_SLOTS];
-  logic [LbWayW-1:0]  lb_exec_way   [NUM_SLOTS];
+  logic               lb_exec_valid [WinEnt];
+  logic [31:LineOffW] lb_exec_line  [WinEnt];
+  logic [LbWayW-1:0]  lb_exec_way   [WinEnt];
 
   // ------------------------------------------------------------------------------------------
   // Fetch-line source: od_fetch presents the ITCM line or, on a loop-buffer hit, the buffer's
@@ -179,7 +180,8 @@ module od_align
   end
 
   od_loop_buffer #(
-    .Cfg(Cfg)
+    .Cfg    (Cfg),
+    .NumExec(WinEnt)
   ) u_loop_buffer (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -212,68 +214,75 @@ module od_align
     .dbg_data_o     (dbg_lb_data_o)
   );
 
-  // Executed marks: the head line when any of its halfwords issues, the next line when the
-  // issued halfwords reach into it.
-  always_comb begin
-    lb_exec_valid[0] = !flush_q && ln0_valid && ln0.lb_valid && cons_by[cnt_sel].exec0;
-    lb_exec_line[0]  = ln0.line;
-    lb_exec_way[0]   = ln0.lb_way;
-    lb_exec_valid[1] = !flush_q && ln1_valid && ln1.lb_valid && cons_by[cnt_sel].exec1;
-    lb_exec_line[1]  = ln1.line;
-    lb_exec_way[1]   = ln1.lb_way;
+  // Executed marks: every entry of which a halfword issues.
+  for (genvar k = 0; k < WinEnt; k++) begin : gen_exec
+    assign lb_exec_valid[k] = !flush_q && ent_valid[k] && ent[k].lb_valid &&
+                              cons_by[cnt_sel].exec[k];
+    assign lb_exec_line[k]  = ent[k].line;
+    assign lb_exec_way[k]   = ent[k].lb_way;
   end
 
   // ------------------------------------------------------------------------------------------
-  // Window: the head line and the next one
+  // Window: the entries from the head, each with its valid halfword count and the count of
+  // valid halfwords before it (small saturating sums of flops)
   // ------------------------------------------------------------------------------------------
-  assign head_next = head_q + 1'b1;
-  assign ln0       = fq_q[head_q];
-  assign ln1       = fq_q[head_next];
-  assign ln0_first = first_q[head_q];
-  assign ln1_first = first_q[head_next];
-  assign ln0_valid = (cnt_q != '0);
-  assign ln1_valid = (cnt_q > FqCntW'(1));
-  assign ln0_cnt   = HwCntW'(ln0.last) - HwCntW'(ln0_first) + 1'b1;
-  assign ln1_cnt   = HwCntW'(ln1.last) - HwCntW'(ln1_first) + 1'b1;
-
-  for (genvar h = 0; h < FETCH_HALFWORDS; h++) begin : gen_src
-    assign src_hw[h]                   = ln0.data[16*h+:16];
-    assign src_hw[FETCH_HALFWORDS + h] = ln1.data[16*h+:16];
-  end
-
-  // Window halfword w is line 0's halfword first0 + w while w < cnt0, else line 1's halfword
-  // first1 + (w - cnt0) while that is below cnt1.
-  for (genvar w = 0; w < WinHw; w++) begin : gen_win
-    logic              in_ln0;
-    logic [HwCntW-1:0] pos0;
-    logic [HwCntW-1:0] pos1;
-    logic              in_ln1;
-
-    assign in_ln0 = ln0_valid && (HwCntW'(w) < ln0_cnt);
-    assign pos0   = HwCntW'(ln0_first) + HwCntW'(w);
-    assign pos1   = HwCntW'(ln1_first) + (HwCntW'(w) - ln0_cnt);
-    assign in_ln1 = ln0_valid && ln1_valid && (HwCntW'(w) >= ln0_cnt) &&
-                    ((HwCntW'(w) - ln0_cnt) < ln1_cnt);
-
-    for (genvar h = 0; h < FETCH_HALFWORDS; h++) begin : gen_sel
-      assign win_sel[w][h]                   = in_ln0 && (pos0 == HwCntW'(h));
-      assign win_sel[w][FETCH_HALFWORDS + h] = in_ln1 && (pos1 == HwCntW'(h));
+  assign cum[0] = '0;
+  for (genvar k = 0; k < WinEnt; k++) begin : gen_ent
+    logic [PtrW-1:0] idx;
+    logic [CumW:0]   sum;
+    assign idx          = head_q + PtrW'(k);
+    assign ent[k]       = fq_q[idx];
+    assign ent_first[k] = first_q[idx];
+    assign ent_valid[k] = (cnt_q > FqCntW'(k));
+    assign ent_cnt[k]   = HwCntW'(ent[k].last) - HwCntW'(ent_first[k]) + 1'b1;
+    assign sum          = (CumW + 1)'(cum[k]) + (ent_valid[k] ? (CumW + 1)'(ent_cnt[k]) : '0);
+    assign cum[k+1]     = (sum > (CumW + 1)'(CumMax)) ? CumW'(CumMax) : CumW'(sum);
+    for (genvar h = 0; h < FETCH_HALFWORDS; h++) begin : gen_src
+      assign src_hw[k*FETCH_HALFWORDS+h] = ent[k].data[16*h+:16];
     end
+  end
 
-    always_comb begin
-      win_hw[w] = '0;
-      for (int unsigned s = 0; s < SrcHw; s++) begin
-        win_hw[w] = win_hw[w] | ({16{win_sel[w][s]}} & src_hw[s]);
+  // Window halfword w is halfword first + (w - cum[k]) of the entry k with
+  // cum[k] <= w < cum[k + 1]; only entries 0..w can hold it.
+  for (genvar w = 0; w < WinHw; w++) begin : gen_win
+    for (genvar k = 0; k < WinEnt; k++) begin : gen_in
+      logic [HwCntW-1:0] pos;
+      if (k <= w) begin : gen_reach
+        assign win_ent[w][k] = ent_valid[k] && (cum[k] <= CumW'(w)) && (CumW'(w) < cum[k+1]);
+        assign pos = HwCntW'(ent_first[k]) + HwCntW'(CumW'(w) - cum[k]);
+      end else begin : gen_beyond
+        assign win_ent[w][k] = 1'b0;
+        assign pos = '0;
+      end
+      for (genvar h = 0; h < FETCH_HALFWORDS; h++) begin : gen_sel
+        assign win_sel[w][k*FETCH_HALFWORDS+h] = win_ent[w][k] && (pos == HwCntW'(h));
       end
     end
 
-    assign win_valid[w]  = in_ln0 || in_ln1;
-    assign win_in_ln1[w] = !in_ln0;
-    assign win_fault[w]  = (in_ln0 && ln0.fault) || (in_ln1 && ln1.fault);
-    assign win_taken[w]  = (in_ln0 && ln0.taken && (pos0 == HwCntW'(ln0.last))) ||
-                           (in_ln1 && ln1.taken && (pos1 == HwCntW'(ln1.last)));
-    assign win_loop[w]   = in_ln0 ? ln0.loop : ln1.loop;
-    assign win_pc[w]     = in_ln0 ? {ln0.line, pos0[HwIdxW-1:0]} : {ln1.line, pos1[HwIdxW-1:0]};
+    always_comb begin
+      win_hw[w]     = '0;
+      win_fault[w]  = 1'b0;
+      win_taken[w]  = 1'b0;
+      win_loop[w]   = 1'b0;
+      win_pc[w]     = '0;
+      win_target[w] = '0;
+      for (int unsigned k = 0; k < WinEnt; k++) begin
+        for (int unsigned h = 0; h < FETCH_HALFWORDS; h++) begin
+          logic sel;
+          sel          = win_sel[w][k*FETCH_HALFWORDS+h];
+          win_hw[w]    = win_hw[w] | ({16{sel}} & src_hw[k*FETCH_HALFWORDS+h]);
+          win_pc[w]    = win_pc[w] | ({31{sel}} & {ent[k].line, HwIdxW'(h)});
+          win_taken[w] = win_taken[w] || (sel && ent[k].taken && (ent[k].last == HwIdxW'(h)));
+        end
+      end
+      for (int unsigned k = 0; k < WinEnt; k++) begin
+        win_fault[w]  = win_fault[w] || (win_ent[w][k] && ent[k].fault);
+        win_loop[w]   = win_loop[w] || (win_ent[w][k] && ent[k].loop);
+        win_target[w] = win_target[w] | ({31{win_ent[w][k]}} & ent[k].target);
+      end
+    end
+
+    assign win_valid[w] = (win_ent[w] != '0);
   end
 
   // ------------------------------------------------------------------------------------------
@@ -311,10 +320,10 @@ module od_align
       // The target is that of the line holding the predicted instruction's last halfword.
       if (!instr_o[s].pred_taken) begin
         instr_o[s].pred_target = '0;
-      end else if ((win_taken[b] ? win_in_ln1[b] : win_in_ln1[b+1])) begin
-        instr_o[s].pred_target = {ln1.target, 1'b0};
+      end else if (win_taken[b]) begin
+        instr_o[s].pred_target = {win_target[b], 1'b0};
       end else begin
-        instr_o[s].pred_target = {ln0.target, 1'b0};
+        instr_o[s].pred_target = {win_target[b+1], 1'b0};
       end
       b = b + 32'(slot_len[s]);
     end
@@ -323,24 +332,20 @@ module od_align
   // ------------------------------------------------------------------------------------------
   // Consumption: lines freed and the new first halfword
   // ------------------------------------------------------------------------------------------
+  // Consuming hw halfwords (1..WinHw) frees every entry that ends within them; the entry they
+  // end in, if any, keeps the rest.
   function automatic cons_t consume(input logic [WinCntW-1:0] hw);
     cons_t c;
     c = '0;
-    c.upd0_first = ln0_first + HwIdxW'(hw);
-    c.upd1_first = ln1_first + HwIdxW'(hw - WinCntW'(ln0_cnt));
-    c.exec0 = (hw != '0);
-    c.exec1 = (hw > WinCntW'(ln0_cnt));
-    if (hw == '0) begin
-      c.free_lines = 2'd0;
-    end else if (hw < WinCntW'(ln0_cnt)) begin
-      c.upd0 = 1'b1;
-    end else if (hw == WinCntW'(ln0_cnt)) begin
-      c.free_lines = 2'd1;
-    end else if (hw < (WinCntW'(ln0_cnt) + WinCntW'(ln1_cnt))) begin
-      c.free_lines = 2'd1;
-      c.upd1       = 1'b1;
-    end else begin
-      c.free_lines = 2'd2;
+    for (int unsigned k = 0; k < WinEnt; k++) begin
+      if (ent_valid[k] && (cum[k+1] <= CumW'(hw))) begin
+        c.free_lines = c.free_lines + 1'b1;
+      end
+      if (ent_valid[k] && (cum[k] < CumW'(hw)) && (CumW'(hw) < cum[k+1])) begin
+        c.upd[k]    = 1'b1;
+        c.upd_first = ent_first[k] + HwIdxW'(CumW'(hw) - cum[k]);
+      end
+      c.exec[k] = ent_valid[k] && (cum[k] < CumW'(hw));
     end
     return c;
   endfunction
@@ -355,8 +360,7 @@ module od_align
   assign cons_by[2] = cons_two;
 
   assign free_lines = cons_by[cnt_sel].free_lines;
-  assign upd0 = cons_by[cnt_sel].upd0;
-  assign upd1 = cons_by[cnt_sel].upd1;
+  assign upd        = cons_by[cnt_sel].upd;
 
   // ------------------------------------------------------------------------------------------
   // Pointers and occupancy; a flush overrides consumption and the write
@@ -410,13 +414,18 @@ module od_align
     logic [HwIdxW-1:0] first_by[3];
 
     for (genvar c = 0; c < 3; c++) begin : gen_first_by
+      logic upd_here;
+      always_comb begin
+        upd_here = 1'b0;
+        for (int unsigned k = 0; k < WinEnt; k++) begin
+          upd_here = upd_here || (cons_by[c].upd[k] && (PtrW'(head_q + PtrW'(k)) == PtrW'(e)));
+        end
+      end
       always_comb begin
         if (wr_valid && (tail_q == PtrW'(e))) begin
           first_by[c] = wr_first;
-        end else if (cons_by[c].upd0 && (head_q == PtrW'(e))) begin
-          first_by[c] = cons_by[c].upd0_first;
-        end else if (cons_by[c].upd1 && (head_next == PtrW'(e))) begin
-          first_by[c] = cons_by[c].upd1_first;
+        end else if (upd_here) begin
+          first_by[c] = cons_by[c].upd_first;
         end else begin
           first_by[c] = first_q[e];
         end
@@ -466,22 +475,25 @@ module od_align
       (32'(issue_count_i) <= 32'(instr_o[0].valid) + 32'(instr_o[1].valid)));
   a_slot_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!instr_o[1].valid || instr_o[0].valid));
-  // Consumption stays inside the window.
+  // Consumption stays inside the window and the queue.
   a_cons_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (flush_q || (free_lines <= 2'(cnt_q > FqCntW'(1) ? 2 : cnt_q))));
-  // Each window halfword has at most one source.
+      (flush_q || ((32'(free_lines) <= WinEnt) && (32'(free_lines) <= 32'(cnt_q)))));
+  a_upd_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ($onehot0(upd)));
+  // Each window halfword has at most one source and one entry.
   for (genvar w = 0; w < WinHw; w++) begin : gen_sel_assert
     a_win_sel_onehot :
     assert property (@(posedge clk_i) disable iff (!rst_ni) ($onehot0(win_sel[w])));
+    a_win_ent_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ($onehot0(win_ent[w])));
   end
   // The write and the first-halfword update never address the same entry.
-  a_wr_upd0_excl :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!(wr_valid && upd0 && (tail_q == head_q))));
-  a_wr_upd1_excl :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!(wr_valid && upd1 && (tail_q == head_next))));
+  for (genvar k = 0; k < WinEnt; k++) begin : gen_upd_assert
+    a_wr_upd_excl :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (!(wr_valid && upd[k] && (tail_q == PtrW'(head_q + PtrW'(k))))));
+  end
   // A line's valid halfword range is never empty.
   a_line_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

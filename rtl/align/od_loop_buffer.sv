@@ -21,13 +21,14 @@ module od_loop_buffer
   import od_pkg::*;
 #(
   parameter od_cfg_t Cfg = OD_CFG_NPU_CONTROL,
+  // executed-mark ports: the fetch-queue entries an issue cycle can consume from
+  parameter int unsigned NumExec = NUM_SLOTS,
   localparam int unsigned Ways = Cfg.lb_ways,
   localparam int unsigned Sets = Cfg.lb_lines / Cfg.lb_ways,
   localparam int unsigned WayW = od_clog2(Ways),
   localparam int unsigned SetW = od_clog2(Sets),
   localparam int unsigned LineOffW = $clog2(FETCH_BYTES),
-  localparam int unsigned TagW = 32 - LineOffW - SetW,
-  localparam int unsigned NumExec = NUM_SLOTS
+  localparam int unsigned TagW = 32 - LineOffW - SetW
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,

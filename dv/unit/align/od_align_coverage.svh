@@ -7,7 +7,8 @@
 //             line ending in the first half of a straddling instruction.
 //   cg_cycle: per cycle: valid count x issue count, queue occupancy including full, redirect
 //             x full queue, x half present straddling instruction, x line in F2 and x issue
-//             count, full queue x issue count, cycles limited to the head line and the next.
+//             count, full queue x issue count, queue line in which the presented instructions end
+//             (1 to 4).
 class od_align_coverage;
   covergroup cg_instr with function sample (
       bit [1:0] start_hw,
@@ -56,7 +57,7 @@ class od_align_coverage;
       bit redirect,
       bit half,
       bit line_in,
-      bit window_limited
+      bit [2:0] reach
   );
     cp_issue: coverpoint issue {bins none = {0}; bins one = {1}; bins two = {2};}
     cp_nvalid_issue: coverpoint nvalid_issue {
@@ -78,7 +79,7 @@ class od_align_coverage;
     cp_redirect: coverpoint redirect;
     cp_half: coverpoint half;
     cp_line_in: coverpoint line_in;
-    cp_window: coverpoint window_limited;
+    cp_reach: coverpoint reach {bins line[] = {[1 : 4]};}
     x_redirect_issue: cross cp_redirect, cp_issue;
     x_redirect_full: cross cp_redirect, cp_full;
     x_redirect_half: cross cp_redirect, cp_half;

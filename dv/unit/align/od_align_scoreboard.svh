@@ -1,9 +1,9 @@
 // od_align_scoreboard: checks the align unit against od_align_model in every cycle.
 // - fq_count equals the number of queue entries in use.
 // - instr[1].valid implies instr[0].valid.
-// - The valid count is exactly the number of complete instructions the queue holds, up to
-//   two (no bubble), counted within the head line and the line after it, which is the window
-//   the unit's specification realigns from; with strict_window, counted over the whole queue.
+// - The valid count is exactly the number of complete instructions the whole queue holds, up
+//   to two (no bubble), however many lines they span. Cycles whose instructions reach past
+//   the line after the head are counted by the line they reach (reach[3], reach[4]).
 // - Every valid slot shows the model's instruction at its position: pc, cut, fetch_fault,
 //   pred_taken and pred_target (zero unless pred_taken), and instr and compressed unless cut
 //   (a cut instruction's bits are not used).
@@ -15,12 +15,11 @@ class od_align_scoreboard;
   od_align_model       model;
   od_align_coverage    cov;
   int unsigned         lines;
-  bit                  strict_window;
   longint unsigned     cycle;
   int unsigned         checked;        // consumed instructions compared with the model
   int unsigned         compared;       // slot presentations compared with the model
   int unsigned         mismatches;
-  int unsigned         window_limited; // cycles with fewer valid than the whole queue holds
+  int unsigned         reach [5];      // cycles whose presented instructions end in line n
   int unsigned         flushed;        // instructions dropped by redirects
   int unsigned         max_print;
   bit                  consumed_line [bit [28:0]];  // lines with a consumed halfword
@@ -30,12 +29,11 @@ class od_align_scoreboard;
     lines = lines_i;
     model = new();
     cov = new();
-    strict_window = 1'b0;
     cycle = 0;
     checked = 0;
     compared = 0;
     mismatches = 0;
-    window_limited = 0;
+    foreach (reach[i]) reach[i] = 0;
     flushed = 0;
     max_print = 20;
   endfunction
@@ -73,17 +71,16 @@ class od_align_scoreboard;
     );
   endfunction
 
-  // Number of valid slots the model expects this cycle.
-  function int unsigned expected_valid(od_align_model::instr_q_t exp, output bit limited);
-    int unsigned in_window;
-    in_window = 0;
+  // Queue line (1..4) in which the last expected instruction of this cycle ends.
+  function int unsigned expected_reach(od_align_model::instr_q_t exp);
+    int unsigned r;
+    r = 0;
     foreach (exp[i]) begin
-      if (exp[i].span <= 2) begin
-        in_window++;
+      if (exp[i].span > r) begin
+        r = exp[i].span;
       end
     end
-    limited = (in_window < exp.size());
-    return strict_window ? exp.size() : in_window;
+    return (r > 4) ? 4 : r;
   endfunction
 
   // During reset: nothing valid, queue empty.
@@ -107,12 +104,13 @@ class od_align_scoreboard;
     int unsigned              nexp;
     int unsigned              occ;
     int unsigned              taken;
-    bit                       limited;
+    int unsigned              lines_reached;
     bit                       half;
     exp = model.parse(2);
     occ = model.occupancy();
     half = model.half_present();
-    nexp = redirect ? 0 : expected_valid(exp, limited);
+    nexp = redirect ? 0 : exp.size();
+    lines_reached = redirect ? 0 : expected_reach(exp);
     nvalid = 32'(vif.instr[0].valid) + 32'(vif.instr[1].valid);
     if (32'(vif.fq_count) != occ) begin
       mismatch($sformatf("fq_count %0d, expected %0d", vif.fq_count, occ));
@@ -129,9 +127,7 @@ class od_align_scoreboard;
                model.hwq.size()
                ));
     end
-    if (!redirect && limited && (nvalid < exp.size())) begin
-      window_limited++;
-    end
+    reach[lines_reached]++;
     for (int unsigned s = 0; s < 2; s++) begin
       o = vif.instr[s];
       if (!o.valid || (s >= exp.size())) begin
@@ -147,7 +143,7 @@ class od_align_scoreboard;
       end
     end
     cov.cg_cycle.sample(2'(issue), {2'(nvalid), 2'(issue)}, 3'((occ > 7) ? 7 : occ), occ >= lines,
-                        redirect, half, pushed != null, limited);
+                        redirect, half, pushed != null, 3'(lines_reached));
     if (issue > nvalid) begin
       mismatch($sformatf("testbench issued %0d of %0d valid", issue, nvalid));
     end

@@ -14,8 +14,7 @@
 // Inputs change at the falling edge of clk; issue_count is chosen 1 ns later from the valid
 // outputs, and outputs are checked 2 ns after the falling edge.
 // Plusargs: +seed=n or +SEED=n (default 1), +CYCLES=n random cycles (default 200000),
-// +STRICT_WINDOW (count available instructions over the whole queue, not the head line and the
-// next), +TRACE (one line per cycle).
+// +TRACE (one line per cycle).
 // Parameter CfgSel: 0 npu-control, 1 sensor-hub. Prints
 // "align: N instructions checked, M mismatches" and fails on a mismatch or too few checks.
 `timescale 1ns / 1ps
@@ -293,34 +292,59 @@ module od_align_tb
     return l;
   endfunction
 
-  // Directed: instr[0] is the predicted-taken last instruction of its line and instr[1] is a
-  // 32-bit instruction at halfword 3 of the target line, straddling into the line after it;
-  // all three lines are in the queue. The whole queue holds two instructions; the head line
-  // and the next line hold one.
-  task automatic directed_taken_to_hw3();
-    int unsigned  limited_before;
-    od_align_line line_a;
+  // Directed: instructions that span more lines than the head line and the next. The
+  // scoreboard requires two valid instructions whenever the queue holds them.
+  // Case 1: instr[0] is the predicted-taken last instruction of its line and instr[1] a 32-bit
+  // instruction at halfword 3 of the target line, straddling into the line after it (three
+  // lines). Case 2: instr[0] is a 32-bit predicted-taken branch that straddles two lines
+  // (its line ends at halfword 0) and instr[1] a 32-bit instruction at halfword 3 of its
+  // target line, straddling into the line after it (four lines).
+  task automatic directed_wide_window();
+    int unsigned  reach3_before;
+    int unsigned  reach4_before;
     drv.pct_stall = 0;
     flush.permille = 0;
     flush.permille_full = 0;
     flush.permille_half = 0;
+    reach3_before = sb.reach[3];
+    reach4_before = sb.reach[4];
     force_redirect = 1'b1;
     force_pc = 32'h8000_6000;
     // line A: four 16-bit instructions, the last predicted taken to 0x8000_7006
-    line_a = make_line(32'h8000_6000, 64'h0005_0004_0001_0000, 1'b1, 2'd3, 32'h8000_7006);
-    drv.script.push_back(line_a);
+    drv.script.push_back(make_line(32'h8000_6000, 64'h0005_0004_0001_0000, 1'b1, 2'd3, 32'h8000_7006
+                         ));
     // line B: halfword 3 is the lower half of a 32-bit instruction (halfwords 0..2 not valid)
     drv.script.push_back(make_line(32'h8000_7006, 64'h0073_ffff_ffff_ffff, 1'b0, 2'd3, '0));
     // line C: its upper half, then three 16-bit instructions
     drv.script.push_back(make_line(32'h8000_7008, 64'h0009_0008_0004_1234, 1'b0, 2'd3, '0));
     // redirect t; A in D t+3 (take 2), t+4 (take 1), B in t+5 (take 0), C in t+6 (take 2)
     cons.script = '{0, 0, 0, 2, 1, 0, 2, 2, 2, 2, 2};
-    limited_before = sb.window_limited;
     run_cycle();
     gen.restart(32'h8000_7010);
     repeat (11) run_cycle();
-    $display("directed taken to halfword 3: %0d cycle(s) with fewer valid than the queue holds",
-             sb.window_limited - limited_before);
+    force_redirect = 1'b1;
+    force_pc = 32'h8000_6800;
+    // line D: three 16-bit instructions and the lower half of a 32-bit branch
+    drv.script.push_back(make_line(32'h8000_6800, 64'h0063_0004_0001_0000, 1'b0, 2'd3, '0));
+    // line E: the branch's upper half, predicted taken to 0x8000_7806 (halfwords 1..3 not
+    // valid)
+    drv.script.push_back(make_line(32'h8000_6808, 64'hffff_ffff_ffff_1234, 1'b1, 2'd0, 32'h8000_7806
+                         ));
+    // line F: halfword 3 is the lower half of a 32-bit instruction
+    drv.script.push_back(make_line(32'h8000_7806, 64'h0073_ffff_ffff_ffff, 1'b0, 2'd3, '0));
+    // line G: its upper half, then three 16-bit instructions
+    drv.script.push_back(make_line(32'h8000_7808, 64'h0009_0008_0004_5678, 1'b0, 2'd3, '0));
+    // hold until the four lines are queued, then the first three instructions of D, then the
+    // branch and the instruction at F and G together
+    cons.script = '{0, 0, 0, 0, 0, 0, 2, 1, 2, 2, 2, 2, 2};
+    run_cycle();
+    gen.restart(32'h8000_7810);
+    repeat (13) run_cycle();
+    $display("directed wide window: %0d cycle(s) reaching a third line, %0d a fourth",
+             sb.reach[3] - reach3_before, sb.reach[4] - reach4_before);
+    if ((sb.reach[3] == reach3_before) || (sb.reach[4] == reach4_before)) begin
+      sb.mismatch("directed wide window: the third or the fourth queue line was never reached");
+    end
   endtask
 
   // Drain: no more fetch, no redirect, issue everything.
@@ -454,7 +478,6 @@ module od_align_tb
     cons = new();
     flush = new(gen);
     sb = new(vif, Lines);
-    sb.strict_window = $test$plusargs("STRICT_WINDOW");
     trace = $test$plusargs("TRACE");
     last_nvalid = 0;
     rd_q = 1'b0;
@@ -486,7 +509,7 @@ module od_align_tb
     throughput("32-bit from halfword 3", 32'h8000_3006, 0);
     throughput("16-bit", 32'h8000_4000, 100);
     throughput("16/32-bit mix", 32'h8000_5004, 50);
-    directed_taken_to_hw3();
+    directed_wide_window();
 
     // executed marks of the loop buffer
     exec_region = 32'h4000_0000;
@@ -521,8 +544,10 @@ module od_align_tb
     end
 
     min_checked = cycles / 5;
-    $display("lines %0d, redirects %0d, flushed instructions %0d, window-limited cycles %0d",
-             gen.made_lines, redirects, sb.flushed, sb.window_limited);
+    $display("lines %0d, redirects %0d, flushed instructions %0d", gen.made_lines, redirects,
+             sb.flushed);
+    $display("cycles whose instructions end in queue line 1, 2, 3, 4: %0d %0d %0d %0d",
+             sb.reach[1], sb.reach[2], sb.reach[3], sb.reach[4]);
     $display("align: %0d instructions checked, %0d mismatches", sb.checked,
              sb.mismatches + tput_errors + drv.flow_errors + exec_errors);
     fail = (sb.mismatches != 0) || (tput_errors != 0) || (drv.flow_errors != 0) ||

@@ -262,9 +262,8 @@ Features not yet built:
   partial product (up to 2 LSB below the exact floor); `make bench` has no biquad,
   requantization or FFT benchmark.
 - Front end: a mispredict costs 4 cycles and a predicted-taken branch 2 bubbles when the target
-  is a 32-bit instruction in the last halfword of a fetch line (the align testbench's
-  `+STRICT_WINDOW` run is a known failure); the hardware-loop unit recomputes the loop step at
-  W; the refetch of a cut instruction, `no_pred` and the FENCE.I clear have unit tests but no
+  is a 32-bit instruction in the last halfword of a fetch line (the line after it is fetched
+  one cycle later); the hardware-loop unit recomputes the loop step at W; the refetch of a cut instruction, `no_pred` and the FENCE.I clear have unit tests but no
   top-level test.
 - Data accesses to the ITCM are not supported (access fault); misaligned loads and stores trap.
 - A base + offset load claims every bank of both DTCMs in its E1 cycle (its address is late),
@@ -287,7 +286,6 @@ Known failures kept in make test (listed in the test lists, not counted):
 - `mprv`: the reference model keeps no MPRV bit.
 - `axi_mem` with `+axi_mem_ooo,+expect_reorder`: with its loads performed at W one at a time
   and its code in the ITCM, the program never has two reads outstanding to reorder.
-- The align testbench with `+STRICT_WINDOW` (above).
 
 Weaknesses:
 - `od_irq_ctrl` alone misses 2.5 ns by 216 ps as mapped (+485 ps after sizing: its resolution
