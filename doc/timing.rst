@@ -468,9 +468,16 @@ Fetch bandwidth is one 64-bit line per cycle. A body that issues two instruction
 needs ``LPSTART`` on an 8-byte boundary and whole lines of instructions; otherwise the first and
 last lines of every iteration are partly used and the body may become fetch-limited (the count
 of cycles is still fixed for a given placement). Lines outside the TCMs come from the AXI master
-port one at a time: a line every (read latency + 1) cycles, since F1 waits on a registered flag
-while F2 holds the line, also in the cycle its data returns (several lines in flight are not yet
-built).
+port by sequential prefetch (fetch page) with up to ``Cfg.axi_max_reads`` line reads in flight
+(4 at npu-control, 2 at sensor-hub). Fetch bandwidth from the AXI master port, straight-line
+code: a line read holds its credit from its grant to the cycle F2 takes its data, L + 4 cycles
+for a slave read latency of L cycles (AR handshake to R beat), so at most min(1, R / (L + 4))
+lines per cycle with R the reads in flight. Measured at npu-control (R = 4) on 64 lines of
+paired independent 32-bit instructions in AXI memory, with a program outside the suite (not
+yet a timing program of make test): L = 16: 319 cycles, L = 8: 191, L = 4: 127, L = 2: 101,
+L = 1: 88; at sensor-hub (R = 2): L = 16: 640, L = 4: 256, L = 1: 160. After a restart (a taken branch, a loop back edge or a redirect to an AXI line) the
+first line is requested in the restart cycle and F2 takes its data from the BIU response in
+the cycle it returns, as with one line read at a time.
 
 Interrupt entry: at most 12 cycles
 ==================================

@@ -27,7 +27,10 @@ Protocol
      - single-beat 64-bit reads, ARID 0, AxPROT[2] = 1; up to ``Cfg.axi_max_reads`` line
        reads outstanding to fill the fetch queue sequentially; lines of a flushed path are
        discarded when they return; SLVERR or DECERR marks the line faulting (instruction
-       access fault when an instruction from it reaches W)
+       access fault when an instruction from it reaches W). ``ifetch_flush_i``: every fetch
+       read granted before the flush cycle is counted into a registered discard counter and
+       its response dropped (the next fetch R beats, which return in grant order); a fetch
+       read granted in the flush cycle itself belongs to the new path and is delivered
    * - load
      - single-beat read of the addressed bytes, ARID 1; the load holds E1 until the data
        returns, then proceeds to E2; an outstanding load is never abandoned (interrupt
@@ -69,12 +72,14 @@ Integration in this release
    * - Side
      - Behaviour
    * - fetch (``od_fetch``)
-     - F1 requests the line on the instruction port (``gnt`` in the request cycle); F2
-       waits for its ``rvalid`` while F1 holds, so one line read is outstanding at a time
-       (the protocol allows ``Cfg.axi_max_reads``). A redirect in the cycle of the request
-       withholds it; a redirect while the read is outstanding raises ``ifetch_flush_i`` and
-       the response is dropped. An error response marks the line faulting (instruction access
-       fault, ``mtval`` the pc). Lines read over AXI never fill the loop buffer.
+     - sequential prefetch (``od_fetch_axi``, fetch page): up to ``Cfg.axi_max_reads``
+       line reads outstanding (4 at npu-control, 2 at sensor-hub), shared with the data reads
+       through the unit's read credits. A redirect, and every restart of the prefetch stream
+       (the first AXI line after a taken branch, a loop back edge or a return to AXI code),
+       raises ``ifetch_flush_i``, which drops every fetch read in flight; the restart's own
+       line is requested in the same cycle. An error response marks the line faulting
+       (instruction access fault, ``mtval`` the pc). Lines read over AXI never fill the loop
+       buffer.
    * - load (``od_lsu``)
      - requested from E1 once no AXI store is in E2, W or waiting for its grant and no
        earlier read is outstanding; E1 holds until the response, which is captured in a

@@ -3,15 +3,16 @@ Fetch and prediction
 =====================
 
 Status: in this release (``rtl/fetch``: ``od_fetch``, ``od_btb``, ``od_bht``, ``od_ras``,
-with the hardware-loop end detection ``od_hwloop_fetch`` and the loop-buffer lookup). Lines
+the AXI line prefetch ``od_fetch_axi``, with the hardware-loop end detection
+``od_hwloop_fetch`` and the loop-buffer lookup). Lines
 outside the TCMs and the peripheral region are read through the bus interface unit.
 
 Function
 ========
 
-Produces one 64-bit line per cycle from the ITCM or the loop buffer (or a line at a time from
-the AXI master port), predicts branches, jumps and returns, and hands each line with its
-prediction to the align unit's fetch queue.
+Produces one 64-bit line per cycle from the ITCM, the loop buffer or the AXI master port
+(read ahead by sequential prefetch), predicts branches, jumps and returns, and hands each line
+with its prediction to the align unit's fetch queue.
 
 Pipeline placement
 ==================
@@ -99,11 +100,54 @@ faulting line with zero data and no request. No path runs from the ITCM data bac
 request: the PMP result and the fill eligibility come from F1 registers, and the data of F2
 only feeds the fetch queue (with the mark position of a loop end), the loop-buffer fill data,
 the loop-end length record and the F1 address register. A line outside the TCMs and the
-peripheral region is read through the BIU: F1 waits while F2 holds such a line, on a registered
-flag (also in the cycle its data returns), so no bus response or flush reaches the ITCM request
-in its own cycle; a read started in the cycle of a redirect is dropped by the flush of the next
-cycle. The ITCM bank may be granted to the AXI slave
+peripheral region is read through the BIU (below). The ITCM bank may be granted to the AXI slave
 (starvation counter); the request is then held one more cycle.
+
+AXI line prefetch
+=================
+
+``od_fetch_axi`` reads sequential lines ahead of F1 through the BIU's instruction port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Item
+     - Rule
+   * - stream
+     - head (the line F1 takes next) and next (the next line to request), both line
+       addresses in flops; a count of lines granted and not yet taken by F1 (``ahead``) and
+       of lines granted and not yet given to F2 (``held``, in flight or buffered)
+   * - requests
+     - the next line while ``held`` < ``Cfg.axi_max_reads`` (4 at npu-control, 2 at
+       sensor-hub); in a device region (``od_axi_device``) only the line F1 fetches in that
+       cycle, never a line ahead of it. The BIU's read credits, shared with data reads, bound
+       the reads outstanding as well. Nothing from F2 reaches the request
+   * - F1
+     - an AXI line that is the stream's head is taken when it was granted earlier
+       (``ahead`` != 0, a flop) or is granted in this cycle; any other AXI line restarts the
+       stream: the line is requested in that cycle, ``biu_flush_o`` drops every read in flight
+       (the BIU counts them into its registered discard counter, so a stale line is never
+       delivered), the line buffer is emptied. A next F1 pc that is not the sequential line
+       (predicted-taken branch in F2, loop back edge, boot) ends the stream; the registered
+       redirect ends it in its own cycle
+   * - F2
+     - responses return in order; the F2 line's data is the oldest buffered line, or with the
+       buffer empty the BIU response of the cycle (bypass). F1 waits only while F2 holds an
+       AXI line whose data was not buffered at the start of the cycle (a registered flag, also
+       in the cycle its data returns), so no bus response reaches F1 or the ITCM request in
+       its own cycle. A restart happens only while F2 waits for no AXI line, so every read
+       in flight then belongs to the dropped path
+   * - line buffer
+     - ``Cfg.axi_max_reads`` entries (``od_fifo``): data and error of responses F2 did not
+       take; every response has room, since at most ``held`` lines are outstanding
+   * - fetch queue
+     - F1 takes a line only with room in the fetch queue (as for ITCM lines); prefetched
+       lines wait in the line buffer, not in the queue
+
+Assertions in ``od_fetch_axi``: ``held`` within the limit, the lines ahead and the buffered
+lines among the held ones, room for every buffered response, no restart while F2 waits, F2
+consuming only present data.
 
 Configuration
 =============

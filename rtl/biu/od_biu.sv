@@ -10,8 +10,8 @@
 // reads alternate on a conflict. r_ready and b_ready are always high: an R handshake in cycle
 // c gives rvalid, rdata and err (SLVERR or DECERR) in c+1 on the side of its ID, in request
 // order per side. A data read waits until no write is outstanding, a write until no data read
-// is. Flush: no fetch grant while ifetch_flush_i is high; a fetch read granted earlier gives no
-// rvalid from the flush cycle on (its AXI read completes, its data is dropped).
+// is. Flush: a fetch read granted before the ifetch_flush_i cycle gives no rvalid from the
+// flush cycle on (its AXI read completes, its data is dropped); one granted in it is kept.
 // Writes are posted; wr_pending_o is high from a write's grant to its B. A B handshake with
 // SLVERR or DECERR in cycle c gives a one-cycle bus_err_o pulse in c+1 with bus_err_addr_o the
 // failing write's address (the AXI address of the access) in that cycle; one pulse per error.
@@ -170,10 +170,11 @@ module od_biu
   assign rd_credit = (rd_out_q != RdLimit);
   assign wr_credit = (wr_out_q != WrLimit);
 
-  // A fetch is never granted in a flush cycle: it would belong to the dropped path. A data
-  // read waits until every write has its B response, a write until every data read has its
-  // R beat, so the slave sees the data accesses in request order.
-  assign fetch_want = ifetch_req_i.req && !ifetch_flush_i && rd_credit && ar_in_ready;
+  // A fetch granted in a flush cycle belongs to the new path (the discard count below takes
+  // the reads granted before it). A data read waits until every write has its B response, a
+  // write until every data read has its R beat, so the slave sees the data accesses in
+  // request order.
+  assign fetch_want = ifetch_req_i.req && rd_credit && ar_in_ready;
   assign data_rd_want = data_req_i.req && !data_req_i.we && rd_credit && ar_in_ready &&
                         (wr_out_q == '0);
   assign data_wr_want = data_req_i.req && data_req_i.we && wr_credit && aw_in_ready &&
@@ -238,7 +239,8 @@ module od_biu
 
   // Fetch R beats return in grant order (one ID), so dropping the data of the reads that were
   // outstanding at a flush is a count of the next fetch beats. A beat received in the flush
-  // cycle is dropped at once and not counted; no fetch is granted in that cycle.
+  // cycle is dropped at once and not counted; a fetch granted in that cycle is not counted
+  // either (fetch_out_q does not hold it yet), so its data is delivered.
   always_comb begin
     discard_d = discard_q;
     if (ifetch_flush_i) begin
@@ -512,11 +514,9 @@ module od_biu
   assert property (@(posedge clk_i) disable iff (!rst_ni) (discard_q <= fetch_out_q));
   a_wr_fifo_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (32'(wr_addr_usage) == 32'(wr_out_q)));
-  // Grants: one AR source per cycle, ordering rules, no fetch grant in a flush cycle.
+  // Grants: one AR source per cycle, ordering rules.
   a_rd_gnt_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(fetch_gnt && data_rd_gnt)));
-  a_fetch_gnt_no_flush :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(fetch_gnt && ifetch_flush_i)));
   a_rd_after_writes :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!data_rd_gnt || (wr_out_q == '0)));
   a_wr_after_reads :

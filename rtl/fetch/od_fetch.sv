@@ -15,9 +15,9 @@
 // that marked pc is dropped; fence_i clears the BTB. ITCM: itcm_req_o is held while gnt is low
 // until a redirect or a prediction replaces the address; rdata comes in the cycle after the
 // grant. A pc outside the ITCM, the DTCMs and the peripheral region is read through the bus
-// interface unit (gnt in the request cycle, rvalid later, in order): one line at a time; F1
-// waits on a registered flag while F2 holds it; err gives a faulting line; biu_flush_o (the
-// registered redirect) drops the responses in flight.
+// interface unit by sequential prefetch (od_fetch_axi: up to Cfg.axi_max_reads lines held);
+// F1 takes a line granted earlier or now, F2 waits for its data on a registered flag; err
+// gives a faulting line; biu_flush_o drops the responses in flight at a redirect or restart.
 module od_fetch
   import od_pkg::*;
   import od_hwloop_pkg::*;
@@ -109,9 +109,15 @@ module od_fetch
   logic               f1_active;
   logic               f1_in_itcm;
   logic               f1_in_axi;
-  logic               f1_areq;
-  logic               f1_block;    // F2 holds an AXI line read (registered): F1 waits
-  logic               f2_hold;     // ... whose response has not returned: F2 keeps it
+  logic               f1_axi_want; // F1 would take an AXI line this cycle
+  logic               f1_axi_take; // ... and takes it (granted earlier or now)
+  logic               f1_block;    // F2 waits for an AXI line's data (registered): F1 waits
+  logic               f2_hold;     // ... which has not returned: F2 keeps it
+  logic               axi_break;   // the next F1 pc is not the sequential line
+  logic               axi_ready;   // the F2 line's AXI data is buffered (a flop)
+  logic               axi_present; // the F2 line's AXI data is here this cycle
+  logic [FETCH_W-1:0] axi_data;
+  logic               axi_err;
   logic               f2_live;     // F2 holds a line whose data is present this cycle
   logic               f2_axi_q;    // the line in F2 is read through the bus interface unit
   logic               f1_space;
@@ -207,17 +213,16 @@ module od_fetch
                       !od_in_region({f1_pc, 1'b0}, Cfg.ydtcm_base, Cfg.ydtcm_bytes) &&
                       !od_in_region({f1_pc, 1'b0}, Cfg.periph_base, PeriphBytes);
   // F1 waits on a registered flag, never on the bus response of the same cycle: while F2
-  // holds an AXI line, F1 holds, also in the cycle its data returns.
-  assign f1_block   = f2_valid_q && f2_axi_q && !flush;
-  assign f2_hold    = f1_block && !biu_rsp_i.rvalid;
-  assign f2_live    = f2_valid_q && !flush && (!f2_axi_q || biu_rsp_i.rvalid);
-  assign f1_req     = f1_active && f1_space && !f1_block && f1_in_itcm && !lb_hit_i;
-  // An AXI read starts only for a line that is kept: not in a cycle whose F1 fetch F2
-  // replaces (a read started in the cycle of a late redirect is dropped by the flush).
-  assign f1_areq    = f1_active && f1_space && !f1_block && f1_in_axi && !f2_redirect;
-  assign f1_advance = f1_active && f1_space && !f1_block &&
-                      (f1_in_itcm ? (lb_hit_i || itcm_rsp_i.gnt) :
-                                    (!f1_in_axi || biu_rsp_i.gnt));
+  // holds an AXI line whose data was not buffered at the start of the cycle, F1 holds, also in
+  // the cycle its data returns.
+  assign f1_block    = f2_valid_q && f2_axi_q && !flush && !axi_ready;
+  assign f2_hold     = f1_block && !axi_present;
+  assign f2_live     = f2_valid_q && !flush && (!f2_axi_q || axi_present);
+  assign f1_req      = f1_active && f1_space && !f1_block && f1_in_itcm && !lb_hit_i;
+  assign f1_axi_want = f1_active && f1_space && !f1_block && f1_in_axi;
+  assign f1_advance  = f1_active && f1_space && !f1_block &&
+                       (f1_in_itcm ? (lb_hit_i || itcm_rsp_i.gnt) :
+                                     (!f1_in_axi || f1_axi_take));
 
   // The loop-buffer lookup does not depend on the grant, so the hit can gate the request.
   assign lb_lookup_valid_o = f1_active && f1_in_itcm;
@@ -228,16 +233,33 @@ module od_fetch
   assign lb_advance_o      = f1_advance;
   assign f1_seq_pc  = {f1_pc[31:LineOffW] + 1'b1, {(LineOffW - 1) {1'b0}}};
 
-  always_comb begin
-    biu_req_o       = '0;
-    biu_req_o.req   = f1_areq;
-    biu_req_o.we    = 1'b0;
-    biu_req_o.addr  = {f1_pc[31:LineOffW], {LineOffW{1'b0}}};
-    biu_req_o.wdata = '0;
-    biu_req_o.be    = '1;
-  end
+  // Sequential prefetch through the bus interface unit. A line F1 takes and F2 then drops (a
+  // predicted-taken branch in F2) ends the stream with the non-sequential next pc; the next
+  // AXI line F1 fetches restarts it, dropping every read in flight.
+  assign axi_break = !(npc_sel[NpcSeq] || npc_sel[NpcHold]);
 
-  assign biu_flush_o = flush;
+  od_fetch_axi #(
+    .Cfg      (Cfg),
+    .tcm_req_t(tcm_req_t),
+    .tcm_rsp_t(tcm_rsp_t)
+  ) u_fetch_axi (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .flush_i      (flush),
+    .break_i      (axi_break),
+    .f1_want_i    (f1_axi_want),
+    .f1_line_i    (f1_pc[31:LineOffW]),
+    .f1_take_o    (f1_axi_take),
+    .f2_wait_i    (f1_block),
+    .f2_ready_o   (axi_ready),
+    .f2_present_o (axi_present),
+    .f2_data_o    (axi_data),
+    .f2_err_o     (axi_err),
+    .f2_consume_i (f2_live && f2_axi_q),
+    .biu_req_o    (biu_req_o),
+    .biu_rsp_i    (biu_rsp_i),
+    .biu_flush_o  (biu_flush_o)
+  );
 
   always_comb begin
     itcm_req_o       = '0;
@@ -346,8 +368,8 @@ module od_fetch
   // ------------------------------------------------------------------------------------------
   assign f2_valid_d = f2_hold || (f1_advance && !f2_redirect);
 
-  assign f2_data  = f2_axi_q ? biu_rsp_i.rdata : (f2_lb_q ? lb_data_i : itcm_rsp_i.rdata);
-  assign f2_fault = f2_oor_q || (f2_axi_q && biu_rsp_i.err) ||
+  assign f2_data  = f2_axi_q ? axi_data : (f2_lb_q ? lb_data_i : itcm_rsp_i.rdata);
+  assign f2_fault = f2_oor_q || (f2_axi_q && axi_err) ||
                     (!f2_lb_q && !f2_axi_q && itcm_rsp_i.rvalid && itcm_rsp_i.err);
   assign f2_first = f2_pc_q[LineOffW-1:1];
   // A way predicts when its branch lies at or after the fetch pc in the line (an entry into
@@ -547,11 +569,10 @@ module od_fetch
   a_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (!(f2_valid_q && !f2_oor_q && !f2_lb_q && !f2_axi_q) || itcm_rsp_i.rvalid));
-  // One AXI line read at a time: none is requested while F2 waits for one.
-  a_axi_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(biu_req_o.req && f1_block)));
-  a_axi_no_itcm :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(biu_req_o.req && itcm_req_o.req)));
+  // An AXI line enters F2 only when F1 takes it from the prefetch stream.
+  a_axi_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!(f1_advance && f1_in_axi) || f1_axi_take));
   // A loop-buffer hit makes no ITCM request.
   a_lb_hit_no_req :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(lb_hit_i && itcm_req_o.req)));

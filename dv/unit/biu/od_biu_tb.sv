@@ -7,7 +7,8 @@
 // against the granted requests (address, size, strobes, data, and AxPROT and AxCACHE from the
 // specification's privilege and region rules), every read
 // response against the reference memory (updated in grant order), per side in order, with the
-// precise error per read, no fetch data of a flushed read, the sticky bus error and its address
+// precise error per read, no fetch data of a read granted before a flush (a read granted in
+// the flush cycle is kept), the sticky bus error and its address
 // event (one pulse per B error, with the write's address) against a model of every B
 // response, AXI valid/payload stability, the ordering of
 // data reads and writes, and the outstanding limits (which must also be reached). Phases with
@@ -355,10 +356,19 @@ module od_biu_tb #(
         end
       end
 
+      // flush: every fetch read granted before this cycle is dropped; one granted in the flush
+      // cycle is kept
+      if (fetch_flush) begin
+        foreach (fetch_q[i]) begin
+          if (!fetch_q[i].discarded) cov_discarded++;
+          fetch_q[i].discarded = 1;
+        end
+        if (fetch_rsp.gnt) cov_gnt_in_flush++;
+      end
+
       // grants: expected bus transactions and responses, reference memory in grant order
       if (fetch_rsp.gnt) begin
         check(fetch_req.req, "fetch gnt without req");
-        check(!fetch_flush, "fetch gnt in a flush cycle");
         fe.addr = fetch_req.addr;
         fe.data = ref_mem.read_line(fetch_req.addr);
         fe.err = (line_resp(fetch_req.addr) != RESP_OKAY);
@@ -496,13 +506,6 @@ module od_biu_tb #(
         wr_open--;
       end
 
-      // flush: every fetch read granted so far is dropped
-      if (fetch_flush) begin
-        foreach (fetch_q[i]) begin
-          if (!fetch_q[i].discarded) cov_discarded++;
-          fetch_q[i].discarded = 1;
-        end
-      end
       while ((fetch_q.size() != 0) && fetch_q[0].discarded && fetch_q[0].r_done) begin
         void'(fetch_q.pop_front());
       end
@@ -720,9 +723,11 @@ module od_biu_tb #(
              cov_data_rd_err, cov_wr_err);
     $display("biu: coverage: %0d flushed reads, %0d bus-error events, %0d resets under traffic",
              cov_discarded, cov_err_events, cov_resets);
+    $display("biu: coverage: %0d fetch grants in a flush cycle", cov_gnt_in_flush);
     goals_ok = (cov_rd_peak == MaxReads) && (cov_wr_peak == MaxWrites) &&
                (cov_r_out_of_order > 0) && (cov_fetch_err > 0) && (cov_data_rd_err > 0) &&
-               (cov_wr_err > 0) && (cov_discarded > 0) && (cov_err_events > 0) && (cov_resets >= 3);
+               (cov_wr_err > 0) && (cov_discarded > 0) && (cov_err_events > 0) && (cov_resets >= 3) &&
+               (cov_gnt_in_flush > 0);
     // every attribute combination: read and write, memory and device, user and machine mode
     for (int w = 0; w < 2; w++) begin
       for (int d = 0; d < 2; d++) begin

@@ -105,6 +105,7 @@ package od_biu_tb_pkg;
   longint unsigned cov_wr_err = 0;
   longint unsigned cov_discarded = 0;
   longint unsigned cov_err_events = 0;
+  longint unsigned cov_gnt_in_flush = 0;  // fetch grants in a flush cycle (kept)
   longint unsigned cov_resets = 0;
   longint unsigned cov_attr[2][2][2];  // AXI requests by [write][device][priv_m]
   longint unsigned cov_fetch_attr[2][2];  // fetch AR by [device][priv_m]

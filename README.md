@@ -254,8 +254,9 @@ Features not yet built:
   when an instruction reaches D (no halt out of reset with fetch disabled); register access
   covers the integer registers and the resume pc only; debugger AXI accesses, PPROT and the
   timeout are tested at unit level only.
-- The bus interface unit's fetch side keeps one line read in flight (the requirement allows
-  four), so code in AXI memory runs slowly.
+- Fetch from AXI memory (sequential prefetch, up to the configuration's outstanding reads) has
+  no timing program in make test: its bandwidth figures were measured with a program outside
+  the suite.
 - DSP extension: the dynamic flags are one global Z/N/V triple (not per register); the
   bit-reversed update is three carry chains in series; misaligned Q15 loads trap; pointer
   fields other than p cannot be read back; the Q31xQ31 multiply-accumulate truncates each
