@@ -18,7 +18,9 @@ from the DSP-extension chapter").
 The loop-end step
 =================
 
-One function, evaluated at three points so that they agree by construction: for the
+One function, evaluated in F1 (per fetch line, on the front end's speculative copy) and in E1
+(per instruction, on the E1 copy), so that they agree by construction; W applies the E1
+decisions (below). For the
 instruction at ``pc``, loop 0 is checked first; an active loop (``LPCOUNTk`` != 0) whose
 ``LPENDk`` = ``pc`` decrements its count; if the count was above 1 the next instruction is at
 ``LPSTARTk`` (when the instruction would otherwise continue sequentially) and loop 1 is not
@@ -63,9 +65,17 @@ Pipeline placement
        pc + 4, so the body is fetched with the new loop state
    * - W
      - the architectural ``LPSTARTk``, ``LPENDk``, ``LPCOUNTk`` and ``LBCTL``: LP.SETUP writes
-       loop k when it commits; a committed instruction at ``LPENDk`` of an active loop
-       decrements ``LPCOUNTk``; CSR reads and writes of 0x804..0x80A and 0x80C; LB.LOCK and
-       LB.UNLOCK. A CSR write of a loop register or ``LBCTL``, LB.LOCK and LB.UNLOCK refetch
+       loop k when it commits; a committed instruction decrements the counts of the loops its
+       E1 step decremented: the E1 step's decrement mask (one bit per loop) travels with the
+       instruction in the E2 and W registers (``od_ex_t.lp_dec``), and W subtracts the
+       committed instructions' decrements, one subtract per loop, with no loop-end compare.
+       The E1 copy is exact in program order for every instruction that commits: anything
+       that changes the loop registers at W (a CSR write of a loop register, an interrupt
+       return) refetches or flushes the younger instructions and reloads the E1 copy. The
+       one instruction whose E1 step saw other registers than its commit does is the one that
+       makes that change: a CSR write of a loop register and an interrupt return commit alone
+       and are stepped at W after their change, as the reference model orders them. CSR reads
+       and writes of 0x804..0x80A and 0x80C; LB.LOCK and LB.UNLOCK. A CSR write of a loop register or ``LBCTL``, LB.LOCK and LB.UNLOCK refetch
        the next instruction. Interrupt entry and return: see "Shadow stack" below
 
 State and restore

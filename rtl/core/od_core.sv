@@ -175,6 +175,8 @@ module od_core
   logic                 lp_setup_bad;
   logic [NUM_SLOTS-1:0] lp_back;
   logic [31:0]          lp_target [NUM_SLOTS];
+  logic [NUM_HWLOOPS-1:0] lp_dec [NUM_SLOTS];
+  logic [NUM_HWLOOPS-1:0] lp_w_dec [NUM_SLOTS];
   logic [31:0]          lp_e1_pc [NUM_SLOTS];
   logic [31:0]          lp_w_pc [NUM_SLOTS];
   logic                 lp_w_setup;
@@ -307,6 +309,7 @@ module od_core
     .lp_setup_bad_i     (lp_setup_bad),
     .lp_back_i          (lp_back),
     .lp_target_i        (lp_target),
+    .lp_dec_i           (lp_dec),
     // E2 registers
     .e2_valid_o         (e2_valid),
     .e2_p1_older_o      (e2_p1_older),
@@ -532,6 +535,7 @@ module od_core
   for (genvar p = 0; p < NUM_SLOTS; p++) begin : gen_lp_pc
     assign lp_e1_pc[p] = e1[p].dec.pc;
     assign lp_w_pc[p] = w[p].pc;
+    assign lp_w_dec[p] = w[p].lp_dec;
   end
 
   od_hwloop u_hwloop (
@@ -548,12 +552,14 @@ module od_core
     .e1_setup_bad_o     (lp_setup_bad),
     .e1_back_o          (lp_back),
     .e1_target_o        (lp_target),
+    .e1_dec_o           (lp_dec),
     .e1_adv_i           (!e1_stall),
     .e1_kill_i          (e1_kill),
     // W
     .w_older_i          (w_p1_older),
     .w_retire_i         (retire),
     .w_pc_i             (lp_w_pc),
+    .w_dec_i            (lp_w_dec),
     .w_setup_i          (lp_w_setup),
     .w_setup_idx_i      (w[0].insn[7]),
     .w_setup_offset_i   ({23'h0, w[0].insn[27:20], 1'b0}),

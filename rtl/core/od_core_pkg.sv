@@ -112,6 +112,7 @@ package od_core_pkg;
     logic [31:0]          tval;
     logic [31:0]          next_pc;
     logic                 loop_act;     // LP.SETUP, LB.LOCK or LB.UNLOCK with a true predicate
+    logic [od_pkg::NUM_HWLOOPS-1:0] lp_dec;  // loops its E1 loop-end step decremented
     od_pkg::od_sys_op_e   sys_op;
     od_pkg::od_csr_op_e   csr_op;
     logic [11:0]          csr_addr;

@@ -49,6 +49,7 @@ module od_stage_e1
   input  logic                 lp_setup_bad_i,
   input  logic [NUM_SLOTS-1:0] lp_back_i,
   input  logic [31:0]          lp_target_i [NUM_SLOTS],
+  input  logic [NUM_HWLOOPS-1:0] lp_dec_i [NUM_SLOTS],  // loops each E1 step decrements
   // E2 registers
   output logic [NUM_SLOTS-1:0] e2_valid_o,
   output logic                 e2_p1_older_o,
@@ -511,6 +512,7 @@ module od_stage_e1
                      '0;
       e2_d[p].next_pc = next_pc_o[p];
       e2_d[p].loop_act = act && (d.unit == UNIT_LOOP);
+      e2_d[p].lp_dec = lp_dec_i[p];
       e2_d[p].sys_op = d.sys_op;
       e2_d[p].csr_op = d.csr_op;
       e2_d[p].csr_addr = d.csr_addr;

@@ -1,9 +1,12 @@
 // od_hwloop: hardware-loop unit of the back end: two nested loops and the loop-buffer lock.
 //
 // W (architectural): LPSTARTk, LPENDk, LPCOUNTk and LBCTL. LP.SETUP writes loop k when it
-// commits; a committed instruction at LPENDk of an active loop decrements LPCOUNTk
-// (od_hwloop_pkg::od_lp_step); CSR writes of 0x804..0x80A and 0x80C are performed here, the
-// read value is csr_rdata_o for csr_addr_i. LB.LOCK and LB.UNLOCK commit here.
+// commits; a committed instruction decrements the loops its E1 step decremented (e1_dec_o,
+// carried to W as w_dec_i), since the E1 copy is exact in program order; only an instruction
+// that changes the loop registers at W before its own step (a CSR write of a loop register,
+// an interrupt return) is stepped again at W. CSR writes of 0x804..0x80A and 0x80C are
+// performed here, the read value is csr_rdata_o for csr_addr_i. LB.LOCK and LB.UNLOCK commit
+// here.
 // E1 (speculative, exact in program order): a copy of the loop registers that every
 // instruction leaving E1 steps. From it the E1 instructions learn whether a back edge follows
 // them (e1_back_o, e1_target_o: the core resolves it like a branch), an LP.SETUP is checked
@@ -35,12 +38,15 @@ module od_hwloop
   output logic                 e1_setup_bad_o,     // illegal set-up: EXC_HWLOOP_SETUP at W
   output logic [NUM_SLOTS-1:0] e1_back_o,          // a back edge follows the instruction
   output logic [31:0]          e1_target_o [NUM_SLOTS],
+  output logic [NUM_HWLOOPS-1:0] e1_dec_o [NUM_SLOTS],  // loops the instruction decrements
   input  logic                 e1_adv_i,           // E1 moves to E2 at the end of the cycle
   input  logic [NUM_SLOTS-1:0] e1_kill_i,          // squashed by the older E1 instruction
-  // W: committed instructions of pipes 0 and 1; w_older_i is the pipe of the older one
+  // W: committed instructions of pipes 0 and 1; w_older_i is the pipe of the older one (the
+  // commits need no order: their decrements were decided in E1)
   input  logic                 w_older_i,
   input  logic [NUM_SLOTS-1:0] w_retire_i,
   input  logic [31:0]          w_pc_i [NUM_SLOTS],
+  input  logic [NUM_HWLOOPS-1:0] w_dec_i [NUM_SLOTS],   // e1_dec_o of the W instructions
   input  logic                 w_setup_i,          // pipe 0: LP.SETUP with its predicate true
   input  logic                 w_setup_idx_i,
   input  logic [31:0]          w_setup_offset_i,
@@ -101,16 +107,12 @@ module od_hwloop
   logic            e1_in_outer;
   logic [1:0]      e1_start_cmp;  // {le, ge} of pc + 4 against LPSTART1
   logic [1:0]      e1_last_cmp;   // {le, ge} of pc + offset against LPEND1
-  // W, likewise
+  // W: the carried decrements, and the step of an instruction that writes the loop registers
   od_lp_runs_t     w_run;
-  od_lp_run_step_t w_p1a_step;
-  od_lp_runs_t     w_p1a_post;
-  od_lp_runs_t     w_p0_pre;
-  od_lp_runs_t     w_p0_set;      // with the LP.SETUP or CSR write of pipe 0 applied
+  od_lp_runs_t     w_dec_run;     // after the carried decrements of this cycle's commits
+  logic            w_rewrite;     // pipe 0 changes the loop registers before its own step
+  od_lp_runs_t     w_p0_set;      // with the CSR write or the interrupt return applied
   od_lp_run_step_t w_p0_step;
-  od_lp_runs_t     w_p0_post;
-  od_lp_run_step_t w_p1b_step;
-  od_lp_runs_t     w_p1b_post;
   od_lp_runs_t     w_csr_state;
   od_lp_set_t      w_pre_regs;    // the registers before pipe 0's write (its CSR write)
   od_lp_runs_t     w_commit_run;  // after this cycle's commits
@@ -160,6 +162,15 @@ module od_hwloop
 
   assign e1_post_older = e1_older_i ? e1_p1a_post : e1_p0_post;
   assign e1_post_both  = e1_older_i ? e1_p0_post : e1_p1b_post;
+
+  // Decrements of each instruction's step, carried to W: the loops whose decrement count the
+  // step raised.
+  for (genvar i = 0; i < NUM_HWLOOPS; i++) begin : gen_e1_dec
+    assign e1_dec_o[0][i] = e1_valid_i[0] && (e1_p0_step.run[i].ndec != e1_p0_set[i].ndec);
+    assign e1_dec_o[1][i] = e1_valid_i[1] &&
+                            (e1_older_i ? (e1_p1a_step.run[i].ndec != e1_run[i].ndec) :
+                                          (e1_p1b_step.run[i].ndec != e1_p0_post[i].ndec));
+  end
 
   assign e1_back_o[0]   = e1_valid_i[0] && e1_p0_step.back;
   assign e1_target_o[0] = {e1_p0_step.target, 1'b0};
@@ -211,20 +222,30 @@ module od_hwloop
     endcase
   end
 
-  assign w_run      = od_lp_run_init(arch_q, arch_f_q);
-  assign w_p1a_step = od_lp_run_step(w_run, w_pc_i[1][31:1]);
-  assign w_p1a_post = w_retire_i[1] ? w_p1a_step.run : w_run;
-  assign w_p0_pre   = w_older_i ? w_p1a_post : w_run;
+  assign w_run = od_lp_run_init(arch_q, arch_f_q);
 
-  // A CSR write takes effect before the step of its own instruction, as in the reference model.
-  assign w_pre_regs = od_lp_run_regs(w_p0_pre);
+  // The decrements of the committed instructions as decided in E1. An older pipe-1
+  // instruction commits before an LP.SETUP in pipe 0, which writes its loop last; the loop it
+  // writes took no step of its own.
+  always_comb begin
+    w_dec_run = w_run;
+    for (int unsigned i = 0; i < NUM_HWLOOPS; i++) begin
+      w_dec_run[i].ndec = 2'(w_retire_i[0] && w_dec_i[0][i]) + 2'(w_retire_i[1] && w_dec_i[1][i]);
+    end
+  end
+
+  // A CSR write takes effect before the step of its own instruction, as in the reference model;
+  // so does an interrupt return's load of the frame. Both instructions commit alone, and their
+  // E1 step was made on the registers before the change, so they are stepped here.
+  assign w_rewrite  = csr_we_i || (irq_restore_i && !irq_clear_i);
+  assign w_pre_regs = od_lp_run_regs(w_run);
 
   always_comb begin
     od_lp_regs_t cw0;
     od_lp_regs_t cw1;
     cw0 = w_pre_regs[0];
     cw1 = w_pre_regs[1];
-    w_csr_state = w_p0_pre;
+    w_csr_state = w_run;
     unique case (csr_addr_i)
       CSR_LPSTART0: w_csr_state[0].start = csr_wdata_i[31:1];
       CSR_LPEND0:   w_csr_state[0].last = csr_wdata_i[31:1];
@@ -246,26 +267,21 @@ module od_hwloop
       arch_q, w_setup_idx_i, w_pc_i[0], w_setup_offset_i, w_setup_count_i
   );
 
-  // As in E1, the loop an LP.SETUP writes takes no step in its cycle and is written last.
   always_comb begin
-    w_p0_set = w_p0_pre;
-    if (w_setup_i) begin
-      w_p0_set[w_setup_idx_i].eq0  = 1'b1;
-      w_p0_set[w_setup_idx_i].ndec = 2'd0;
-    end else if (csr_we_i) begin
-      w_p0_set = w_csr_state;
-    end else if (irq_restore_i && !irq_clear_i) begin
+    w_p0_set = w_csr_state;
+    if (!csr_we_i) begin
       w_p0_set = od_lp_run_init(irq_restore_data_i, od_lp_set_flags(irq_restore_data_i));
     end
   end
 
-  assign w_p0_step  = od_lp_run_step(w_p0_set, w_pc_i[0][31:1]);
-  assign w_p0_post  = w_retire_i[0] ? w_p0_step.run : w_p0_pre;
-  assign w_p1b_step = od_lp_run_step(w_p0_post, w_pc_i[1][31:1]);
-  assign w_p1b_post = w_retire_i[1] ? w_p1b_step.run : w_p0_post;
+  assign w_p0_step = od_lp_run_step(w_p0_set, w_pc_i[0][31:1]);
 
   always_comb begin
-    w_commit_run = w_older_i ? w_p0_post : w_p1b_post;
+    if (w_rewrite && w_retire_i[0]) begin
+      w_commit_run = w_p0_step.run;
+    end else begin
+      w_commit_run = w_dec_run;
+    end
     if (w_setup_i) begin
       w_commit_run[w_setup_idx_i] = od_lp_run_load(w_setup_regs[w_setup_idx_i]);
     end
@@ -275,7 +291,9 @@ module od_hwloop
   // loses no commit.
   assign arch_d     = clear_q ? '0 : w_commit;
   assign arch_f_d   = clear_q ? od_lp_set_flags('0) : od_lp_run_flags(w_commit_run);
-  assign w_back_o   = w_p0_step.back;
+  // The refetch after pipe 0 follows its next pc, which holds the E1 back edge; only the step
+  // made here after a CSR write can give another one.
+  assign w_back_o   = w_rewrite && w_retire_i[0] && w_p0_step.back;
   assign w_target_o = {w_p0_step.target, 1'b0};
 
   always_comb begin
@@ -327,8 +345,7 @@ module od_hwloop
   logic unused_steps;
   assign unused_steps = ^{e1_p1a_step.hit, e1_p0_step.hit, e1_p1b_step.hit,
                           e1_setup_start[0], e1_setup_last[0], e1_start_cmp[1], e1_last_cmp[0],
-                          w_p1a_step.hit, w_p1a_step.back, w_p1a_step.target, w_p0_step.hit,
-                          w_p1b_step.hit, w_p1b_step.back, w_p1b_step.target};
+                          w_p0_step.hit, w_pc_i[1], w_older_i};
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -339,6 +356,11 @@ module od_hwloop
   assert property (@(posedge clk_i) disable iff (!rst_ni) ($onehot0(
       {w_setup_i, w_lb_lock_i, w_lb_unlock_i, csr_we_i}
   )));
+  // An instruction that changes the loop registers at W commits alone, and only an instruction
+  // that its E1 step decremented carries a decrement.
+  a_w_rewrite_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!(w_rewrite && w_retire_i[0]) || !w_retire_i[1]));
   a_w_setup_retires :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!w_setup_i || w_retire_i[0]));
   a_e1_setup_valid :

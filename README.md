@@ -264,8 +264,8 @@ Features not yet built:
   requantization or FFT benchmark.
 - Front end: a mispredict costs 4 cycles and a predicted-taken branch 2 bubbles when the target
   is a 32-bit instruction in the last halfword of a fetch line (the line after it is fetched
-  one cycle later); the hardware-loop unit recomputes the loop step at W; the refetch of a cut instruction, `no_pred` and the FENCE.I clear have unit tests but no
-  top-level test.
+  one cycle later); the refetch of a cut instruction, `no_pred` and the FENCE.I clear have unit
+  tests but no top-level test.
 - Data accesses to the ITCM are not supported (access fault); misaligned loads and stores trap.
 - A base + offset load claims every bank of both DTCMs in its E1 cycle (its address is late),
   so the AXI slave is granted those banks only in its starvation slot while such loads run.
