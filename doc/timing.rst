@@ -285,9 +285,18 @@ Control transfers
    * - conditional branch, correctly predicted not taken
      - 0
      - not yet measured (planned ``timing_branch``, make test)
-   * - predicted-taken branch or jump, BTB hit (direction correct)
+   * - predicted-taken branch or jump, BTB hit (direction correct), target a 16-bit
+       instruction or a 32-bit instruction in halfword 0, 1 or 2 of its fetch line
      - at most 1
      - ``timing_taken_branch`` (make test)
+   * - predicted-taken branch or jump, BTB hit, target a 32-bit instruction in halfword 3
+       (the last) of its fetch line
+     - at most 2
+     - not a timing program of make test; measured with a program outside the suite (a
+       predicted JAL in a 16-iteration loop: 16 cycles more with a 32-bit target in halfword
+       3 than in halfword 0). The target's line and the line after it are fetched in
+       consecutive cycles, so the instruction is complete one cycle later than a target in
+       halfwords 0 to 2 (a missed target of the requirement: at most 1)
    * - return (JALR predicted by the return stack), correct
      - at most 1
      - ``timing_ras`` (make test): nesting up to the stack depth, every return predicted;
@@ -297,9 +306,19 @@ Control transfers
      - ``timing_btb_alias`` (make test)
    * - mispredict: direction, target, BTB miss on a taken branch or jump, wrong return address
      - 3, fixed
-     - ``timing_mispredict`` (BTB miss on a taken branch; make test)
+     - ``timing_mispredict`` (BTB miss on a taken branch; make test); the correct-path
+       instruction is a 16-bit instruction or a 32-bit instruction in halfword 0, 1 or 2 of
+       its fetch line
+   * - mispredict, or any redirect (trap entry, MRET, FENCE.I, CSR write refetch, cut
+       instruction), to a 32-bit instruction in halfword 3 (the last) of its fetch line
+     - 4
+     - not a timing program of make test; measured with a program outside the suite (8
+       mispredicted BEQs: 8 cycles more with a 32-bit target in halfword 3 than in halfword
+       2; a 16-bit target costs the same in halfword 3 as in halfword 1). The target is in D
+       at t + 4, its upper half being in the next line, fetched one cycle after the target's
+       line (a missed target of the requirement: 3)
    * - trap entry (exception), MRET, FENCE.I, CSR write: redirect from W in cycle t
-     - target in D at t + 3
+     - target in D at t + 3 (t + 4 for a 32-bit target in halfword 3, row above)
      - not yet measured (planned ``timing_trap``, make test)
    * - LP.SETUP
      - 3, fixed
@@ -316,7 +335,10 @@ branch is in E1 in cycle t and redirects in its first E1 cycle, even when E1 is 
 divide or FDIV.S older in its pair, a TCM refusal); the redirect is registered at the
 front-end boundary at the end of t, F1 addresses the target in t + 1 (and the fetch queue is
 emptied at the end of t + 1), the target is in D in t + 3 and in E1 in t + 4 (later only if
-E1 is still stalled then). An instruction whose first halfword carries a prediction that cuts
+E1 is still stalled then); a 32-bit target in the last halfword of its fetch line is in D in
+t + 4, since its upper half is in the next line, which F1 fetches in t + 2 (fetching both lines
+in t + 1 is not built). The figure does not depend on the fetch queue: the align unit's window
+reaches every queued line. An instruction whose first halfword carries a prediction that cuts
 it (``CUT_PRED``) costs the same 3 cycles: D redirects to its own pc with prediction
 suppressed. A predicted-taken
 branch is seen in F2; F1 is redirected in the next cycle and the sequential fetch of that

@@ -103,6 +103,21 @@ the loop-end length record and the F1 address register. A line outside the TCMs 
 peripheral region is read through the BIU (below). The ITCM bank may be granted to the AXI slave
 (starvation counter); the request is then held one more cycle.
 
+Alignment of a fetch target
+===========================
+
+A redirect, a predicted-taken branch or a loop back edge to the last halfword of a line gives a
+line with one valid halfword. A 16-bit instruction there is complete; a 32-bit one needs the
+first halfword of the next line, which F1 fetches in the next cycle, so it reaches D one cycle
+later than a target in halfwords 0 to 2: a mispredict to it costs 4 cycles and a predicted
+jump to it 2 bubbles (timing chapter, control transfers). The requirement's figures (3 and at
+most 1 at any alignment) need both lines in the target's F1 cycle; that is not built in this
+release. The design it needs: a second ITCM read of the next 64-bit word in the other bank (a
+second core read port of the ITCM), the PMP check of the next line's first 4-byte granule, the
+next line's BTB and bimodal entries and loop ends at its halfword 0, a matching second
+loop-buffer lookup, and a second fetch-queue write (the next line's halfword 0 as its own
+entry, the sequential fetch going on at halfword 1).
+
 AXI line prefetch
 =================
 
