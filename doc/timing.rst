@@ -285,9 +285,18 @@ Control transfers
    * - conditional branch, correctly predicted not taken
      - 0
      - not yet measured (planned ``timing_branch``, make test)
-   * - predicted-taken branch or jump, BTB hit (direction correct)
+   * - predicted-taken branch or jump, BTB hit (direction correct), target a 16-bit
+       instruction or a 32-bit instruction in halfword 0, 1 or 2 of its fetch line
      - at most 1
      - ``timing_taken_branch`` (make test)
+   * - predicted-taken branch or jump, BTB hit, target a 32-bit instruction in halfword 3
+       (the last) of its fetch line
+     - at most 2
+     - not a timing program of make test; measured with a program outside the suite (a
+       predicted JAL in a 16-iteration loop: 16 cycles more with a 32-bit target in halfword
+       3 than in halfword 0). The target's line and the line after it are fetched in
+       consecutive cycles, so the instruction is complete one cycle later than a target in
+       halfwords 0 to 2 (a missed target of the requirement: at most 1)
    * - return (JALR predicted by the return stack), correct
      - at most 1
      - ``timing_ras`` (make test): nesting up to the stack depth, every return predicted;
@@ -297,9 +306,19 @@ Control transfers
      - ``timing_btb_alias`` (make test)
    * - mispredict: direction, target, BTB miss on a taken branch or jump, wrong return address
      - 3, fixed
-     - ``timing_mispredict`` (BTB miss on a taken branch; make test)
+     - ``timing_mispredict`` (BTB miss on a taken branch; make test); the correct-path
+       instruction is a 16-bit instruction or a 32-bit instruction in halfword 0, 1 or 2 of
+       its fetch line
+   * - mispredict, or any redirect (trap entry, MRET, FENCE.I, CSR write refetch, cut
+       instruction), to a 32-bit instruction in halfword 3 (the last) of its fetch line
+     - 4
+     - not a timing program of make test; measured with a program outside the suite (8
+       mispredicted BEQs: 8 cycles more with a 32-bit target in halfword 3 than in halfword
+       2; a 16-bit target costs the same in halfword 3 as in halfword 1). The target is in D
+       at t + 4, its upper half being in the next line, fetched one cycle after the target's
+       line (a missed target of the requirement: 3)
    * - trap entry (exception), MRET, FENCE.I, CSR write: redirect from W in cycle t
-     - target in D at t + 3
+     - target in D at t + 3 (t + 4 for a 32-bit target in halfword 3, row above)
      - not yet measured (planned ``timing_trap``, make test)
    * - LP.SETUP
      - 3, fixed
@@ -316,7 +335,10 @@ branch is in E1 in cycle t and redirects in its first E1 cycle, even when E1 is 
 divide or FDIV.S older in its pair, a TCM refusal); the redirect is registered at the
 front-end boundary at the end of t, F1 addresses the target in t + 1 (and the fetch queue is
 emptied at the end of t + 1), the target is in D in t + 3 and in E1 in t + 4 (later only if
-E1 is still stalled then). An instruction whose first halfword carries a prediction that cuts
+E1 is still stalled then); a 32-bit target in the last halfword of its fetch line is in D in
+t + 4, since its upper half is in the next line, which F1 fetches in t + 2 (fetching both lines
+in t + 1 is not built). The figure does not depend on the fetch queue: the align unit's window
+reaches every queued line. An instruction whose first halfword carries a prediction that cuts
 it (``CUT_PRED``) costs the same 3 cycles: D redirects to its own pc with prediction
 suppressed. A predicted-taken
 branch is seen in F2; F1 is redirected in the next cycle and the sequential fetch of that
@@ -475,13 +497,24 @@ The back edge is predicted in F1: the line holding ``LPENDk`` is followed direct
 redirect (hardware-loop unit page), so a mispredict inside the body does not cost a second
 redirect at the loop end.
 
+The align unit's window takes the first four unconsumed halfwords of the fetch queue wherever
+they lie (up to four queue lines), so D is presented two instructions whenever the queue holds
+two complete instructions, at any alignment (align-unit page).
+
 Fetch bandwidth is one 64-bit line per cycle. A body that issues two instructions per cycle
 needs ``LPSTART`` on an 8-byte boundary and whole lines of instructions; otherwise the first and
 last lines of every iteration are partly used and the body may become fetch-limited (the count
 of cycles is still fixed for a given placement). Lines outside the TCMs come from the AXI master
-port one at a time: a line every (read latency + 1) cycles, since F1 waits on a registered flag
-while F2 holds the line, also in the cycle its data returns (several lines in flight are not yet
-built).
+port by sequential prefetch (fetch page) with up to ``Cfg.axi_max_reads`` line reads in flight
+(4 at npu-control, 2 at sensor-hub). Fetch bandwidth from the AXI master port, straight-line
+code: a line read holds its credit from its grant to the cycle F2 takes its data, L + 4 cycles
+for a slave read latency of L cycles (AR handshake to R beat), so at most min(1, R / (L + 4))
+lines per cycle with R the reads in flight. Measured at npu-control (R = 4) on 64 lines of
+paired independent 32-bit instructions in AXI memory, with a program outside the suite (not
+yet a timing program of make test): L = 16: 319 cycles, L = 8: 191, L = 4: 127, L = 2: 101,
+L = 1: 88; at sensor-hub (R = 2): L = 16: 640, L = 4: 256, L = 1: 160. After a restart (a taken branch, a loop back edge or a redirect to an AXI line) the
+first line is requested in the restart cycle and F2 takes its data from the BIU response in
+the cycle it returns, as with one line read at a time.
 
 Interrupt entry: at most 12 cycles
 ==================================

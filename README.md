@@ -254,18 +254,18 @@ Features not yet built:
   when an instruction reaches D (no halt out of reset with fetch disabled); register access
   covers the integer registers and the resume pc only; debugger AXI accesses, PPROT and the
   timeout are tested at unit level only.
-- The bus interface unit's fetch side keeps one line read in flight (the requirement allows
-  four), so code in AXI memory runs slowly.
+- Fetch from AXI memory (sequential prefetch, up to the configuration's outstanding reads) has
+  no timing program in make test: its bandwidth figures were measured with a program outside
+  the suite.
 - DSP extension: the dynamic flags are one global Z/N/V triple (not per register); the
   bit-reversed update is three carry chains in series; misaligned Q15 loads trap; pointer
   fields other than p cannot be read back; the Q31xQ31 multiply-accumulate truncates each
   partial product (up to 2 LSB below the exact floor); `make bench` has no biquad,
   requantization or FFT benchmark.
 - Front end: a mispredict costs 4 cycles and a predicted-taken branch 2 bubbles when the target
-  is a 32-bit instruction in the last halfword of a fetch line (the align testbench's
-  `+STRICT_WINDOW` run is a known failure); the hardware-loop unit recomputes the loop step at
-  W; the refetch of a cut instruction, `no_pred` and the FENCE.I clear have unit tests but no
-  top-level test.
+  is a 32-bit instruction in the last halfword of a fetch line (the line after it is fetched
+  one cycle later); the refetch of a cut instruction, `no_pred` and the FENCE.I clear have unit
+  tests but no top-level test.
 - Data accesses to the ITCM are not supported (access fault); misaligned loads and stores trap.
 - A base + offset load claims every bank of both DTCMs in its E1 cycle (its address is late),
   so the AXI slave is granted those banks only in its starvation slot while such loads run.
@@ -287,7 +287,6 @@ Known failures kept in make test (listed in the test lists, not counted):
 - `mprv`: the reference model keeps no MPRV bit.
 - `axi_mem` with `+axi_mem_ooo,+expect_reorder`: with its loads performed at W one at a time
   and its code in the ITCM, the program never has two reads outstanding to reorder.
-- The align testbench with `+STRICT_WINDOW` (above).
 
 Weaknesses:
 - `od_irq_ctrl` alone misses 2.5 ns by 216 ps as mapped (+485 ps after sizing: its resolution
