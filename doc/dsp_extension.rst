@@ -18,7 +18,9 @@ implemented. The Q31 fractional forms (section "Q31 fractional mode"), the dot p
 ACC.RND, ACC.EXT.P and the custom-1 instructions of funct3 100 sub 4..7, 101 sub 4..7, 110
 and 111 are checked by the MAC unit test and by the top-level programs ``dsp_q31``,
 ``dsp_simd2``, ``dsp_ext_illegal``, ``dsp_ext_hazards``, ``dsp_ext_sweep`` and
-``timing_q31``; the random instruction streams do not generate them.
+``timing_q31``; the random instruction streams do not generate them. The per-register dynamic
+flags (section "Branch file"), FGET and PGET of every pointer field are specified here; their
+status is given in the branch-file and address-generation sections of the unit pages.
 
 Instruction format XR
 =====================
@@ -75,7 +77,10 @@ Predication
 ===========
 
 Every extension instruction carries a predicate in [31:28] (``od_pred_e``). The predicate is
-evaluated in E1 with the branch-file values forwarded from older instructions.
+evaluated in E1 with the branch-file values forwarded from older instructions. A predicate
+names a flag kind; a dynamic predicate (9..14) also names a register, its *flag register*,
+through the instruction's own register fields (below), so a predicated instruction tests the
+Z, N or V flag of one particular register's latest write.
 
 .. list-table::
    :header-rows: 1
@@ -92,13 +97,43 @@ evaluated in E1 with the branch-file values forwarded from older instructions.
      - static flag f(pred-1) = 1
    * - 9, 10, 11
      - ``PRED_Z``, ``PRED_N``, ``PRED_V``
-     - Z = 1, N = 1, V = 1
+     - Z = 1, N = 1, V = 1 of the flag register
    * - 12, 13, 14
      - ``PRED_NZ``, ``PRED_NN``, ``PRED_NV``
-     - Z = 0, N = 0, V = 0
+     - Z = 0, N = 0, V = 0 of the flag register
    * - 15
      - ``PRED_RSVD``
      - never: illegal instruction
+
+Flag register of an instruction (the same for every predicate value; only 9..14 use it):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Instruction
+     - Flag register
+   * - custom-0 forms with an accumulator destination (funct3 000, 001, 010, 100..111)
+     - accumulator a[rd[1:0]] (the destination)
+   * - custom-0 funct3 011 (ACC.EXT, ACC.EXT.P, MULHR.WQ, MULHRC.WQ)
+     - GPR x[rd] (the destination)
+   * - custom-1
+     - GPR x[rd] (the destination)
+   * - PLW, PLH, PGET; PLXY
+     - GPR x[rd]; for PLXY x[rd], the X destination
+   * - FGET (custom-2 funct3 011)
+     - the register it reads: x[rs1-field] (sub 0..2) or a[rs1-field[1:0]] (sub 3..5)
+   * - every other extension instruction (CMP, CMPI, flag logic, PSW, PSH, PSET, MSET, BSET,
+       LSET, PMODE, LP.SETUP, LB.LOCK, LB.UNLOCK)
+     - GPR x[rs1-field]; where that field must be zero (PSW, PSH, LB.LOCK, LB.UNLOCK, FSET,
+       FCLR) it is x0
+
+A predicate on a destination's flags makes a conditional update of that register (for
+example ``SUB.H x5, x0, x5`` under ``PRED_N`` of x5 is a lane-0 sign test followed by a
+negate, ``MAC2S.H a1`` under ``PRED_NV`` stops accumulating once a1 has saturated). A predicate
+on the flags of any other register is formed by FGET into a static flag (one instruction,
+usable by the next instruction with no stall), or by a compare. x0 is never written: its flags
+are constant Z = 1, N = 0, V = 0.
 
 A predicated-off instruction retires (it counts in ``minstret``, appears on ``rvfi_o`` with
 ``rd_addr`` = 0 and no memory mask) with no side effect at all: no GPR, accumulator, flag,
@@ -111,6 +146,14 @@ not predicated (``PRED_ALWAYS``).
 Branch file
 ===========
 
+The branch file holds the eight static flags and, per register, the dynamic flags of the
+register's latest write: Z, N and V for each integer register x1..x31 and for each accumulator
+a0..a3. The flags are related to the destination register, as in "Scalable DSP Core
+Architecture Addressing Compiler Requirements", section 4.4, HLL-Compiler Friendly Core
+Architecture (no mode register: the status flags are destination-register related and kept in
+a separate branch file), so that the scheduler may place any instruction between a flag's
+producer and its predicate; section 3.4, xDSPcore, gives the same organisation.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 80
@@ -119,22 +162,51 @@ Branch file
      - Definition
    * - f0..f7 (static)
      - written only by custom-2 instructions and by ``DSPFLAGS`` writes
-   * - Z
-     - result = 0 (GPR result: 32 bits; accumulator result: 40 bits)
-   * - N
-     - result sign: bit 31 of a GPR result, bit 39 of an accumulator result
-   * - V
-     - the instruction saturated or clamped (any lane); 0 for non-saturating forms
+   * - Z(xk), N(xk), V(xk)
+     - written by every write of xk (k = 1..31) through an integer register write port:
+       both slots at W and the second destination of PLXY, base ISA included (ALU, LUI,
+       AUIPC, JAL and JALR links, loads, MUL, DIV, CSR reads, FP instructions with an integer
+       destination) and the debugger's register write. Z = (value = 0) on the 32-bit value
+       written, N = bit 31 of it; V = 1 when the instruction saturated or clamped (any lane),
+       defined below; V = 0 for every other write
+   * - Z(ak), N(ak), V(ak)
+     - written by every executed custom-0 instruction with accumulator destination ak:
+       Z = (40-bit value = 0), N = bit 39, V = 1 when a saturating form clamped; V = 0 for
+       the wrapping forms, ACC.CLR, ACC.WLO, ACC.WHI, ACC.SRA, ACC.SLL, ACC.ADD and ACC.RND
    * - ``DSPSTAT.SV``
-     - sticky OR of every V written; cleared only by a CSR write
+     - sticky OR of every V written (integer registers and accumulators); cleared only by a
+       CSR write
 
-Z, N and V are written together by every executed extension instruction that writes a GPR or
-an accumulator (custom-0, custom-1, PGET, PLW, PLH, PLXY). For PLXY the flags describe the X
-data. Compares and flag operations (custom-2) and base-ISA instructions leave Z, N, V
-unchanged. A flag written in E1 (custom-1, custom-2, PGET) is usable by the next
-instruction's predicate with no stall; a flag written in E2 (custom-0, loads) costs one stall
-at distance 1 (timing chapter). The branch file is read and written as a whole through
-``DSPFLAGS`` and is saved in a shadow-stack frame on interrupt entry.
+V = 1 of an integer register comes only from: the custom-1 forms that saturate or clamp
+(those the custom-1 table says set V), ACC.EXT and ACC.EXT.P with sat = 1 that clamped, and
+MULHR.WQ / MULHRC.WQ that saturated. Every base-ISA write, every load (PLW, PLH, both
+destinations of PLXY), PGET, the wrapping custom-1 forms and a debugger write set V(xk) = 0.
+Z(xk) and N(xk) therefore always equal the zero test and the sign of xk's value. Two
+instructions of one issue pair never write the same register, so a register's flags have one
+writer per cycle. A predicated-off or trapping instruction writes no flag.
+
+Timing: a register's flags are ready for a predicate when the register's value is ready for
+an operand (timing chapter): from an instruction whose result is formed in E1 (base ALU, LUI,
+AUIPC, JAL/JALR links, custom-1, PGET) the next instruction's predicate sees them with no
+stall; from loads, MUL, ACC.EXT, ACC.EXT.P, MULHR.WQ, MULHRC.WQ, CSR reads and FP
+instructions with an integer destination the predicate waits as an operand would. The flags
+of an accumulator have *L* = 2 (one stall at distance 1), although a custom-0 instruction
+reads the accumulator itself at *L* = 1. Static flags written by custom-2 have *L* = 1.
+
+CSR access and saving:
+
+- ``DSPFLAGS`` (``0x801``): [7:0] f0..f7 (bit i = fi); for k = 0..3: [8 + 3k] Z(ak),
+  [9 + 3k] N(ak), [10 + 3k] V(ak) (a0 in bits 10:8 as the former global Z, N, V); [31:20]
+  read 0, writes ignored.
+- ``DSPXV`` (``0x802``): [k] V(xk) for k = 1..31; [0] reads 0, writes ignored. A write
+  changes only V; Z(xk) and N(xk) follow xk's value.
+- A shadow-stack frame (shadow-stack chapter) saves the static flags, the accumulator flags
+  and ``DSPSTAT.SV`` (word 9, ``DSPFLAGS`` layout with SV in bit 20) and V of x1..x31 (word
+  18, ``DSPXV`` layout); MRET restores them. Z(xk) and N(xk) are state of the registers: a
+  handler that saves and restores xk restores them with the value; V(xk) comes back from the
+  frame even when the handler's restoring load wrote V(xk) = 0. An RTOS that switches
+  contexts saves and restores ``DSPFLAGS``, ``DSPXV`` and ``DSPSTAT`` with the registers
+  (``DSPXV`` after the register loads, which clear V).
 
 Fixed-point formats and accumulators
 ====================================
@@ -607,8 +679,8 @@ maximum or minimum of the lane's sign (section 2.2, Saturation, of the reference
 custom-2: branch file
 =====================
 
-Either slot, one cycle. ``fd`` = rd[2:0] (rd[4:3] = 0). Compares and flag operations do not
-change Z, N, V. Predicated off, the destination flag keeps its value.
+Either slot, one cycle. ``fd`` = rd[2:0] (rd[4:3] = 0). Custom-2 instructions write no
+register and no dynamic flag. Predicated off, the destination flag keeps its value.
 
 .. list-table::
    :header-rows: 1
@@ -644,10 +716,26 @@ change Z, N, V. Predicated off, the destination flag keeps its value.
      - 6, 7
      - reserved
      - illegal
-   * - 011..111
+   * - 011
+     - 0, 1, 2
+     - FGET.Z, FGET.N, FGET.V fd, xr
+     - f[fd] = Z, N, V of GPR x[rs1-field] (rs2-field = 0); for x0: Z = 1, N = 0, V = 0
+   * - 011
+     - 3, 4, 5
+     - FGET.Z, FGET.N, FGET.V fd, ak
+     - f[fd] = Z, N, V of accumulator a[rs1-field[1:0]] (rs1-field[4:2] = 0, rs2-field = 0)
+   * - 011
+     - 6, 7
+     - reserved
+     - illegal
+   * - 100..111
      - any
      - reserved
      - illegal
+
+FGET reads the flags of the named register's latest write with the forwarding of a predicate
+(branch file), so it waits exactly as a predicate on that register would (section "Branch
+file", timing) and its static flag is usable by the next instruction with no stall.
 
 custom-3: address generation, loops, loop buffer
 ================================================
@@ -699,8 +787,10 @@ Slot 0. Pointer registers p0..p7, each with modifier m, base b, length l (bytes)
      - mode[rd[2:0]] = rs1[1:0]; the value 3 is written as 0 (linear)
    * - 101
      - 5
-     - PGET rd, pN
-     - GPR rd = p[rs1-field[2:0]]
+     - PGET rd, pN, field
+     - GPR rd = one field of pointer register p[rs1-field[2:0]] (rs1-field[4:3] = 0), chosen
+       by rs2-field: 0 p, 1 m, 2 b, 3 l, 4 mode (zero-extended, 0..2); rs2-field 5..31
+       reserved (illegal). ``PGET rd, pN`` is field 0
    * - 101
      - 6, 7
      - reserved
@@ -722,7 +812,12 @@ Slot 0. Pointer registers p0..p7, each with modifier m, base b, length l (bytes)
      - reserved
      - illegal
 
-A PSET, MSET, BSET, LSET, PMODE is visible to the next instruction with no stall. Alignment
+A PSET, MSET, BSET, LSET, PMODE is visible to the next instruction with no stall, PGET of any
+field included. With the set-up instructions, PGET lets a handler or an RTOS save and restore
+the whole addressing state of a context (for each pointer: PGET of the five fields, later
+PSET, MSET, BSET, LSET, PMODE of the saved values; PMODE last is not required, every field is
+stored as written). The debug unit reads the same fields through the pointer unit's
+architectural read port (debug-unit chapter). Alignment
 and access rules are those of LW, LH, SW, SH (misaligned: cause 4 or 6). For a dual load the
 two halves are checked X first; if either faults, neither register nor pointer is written.
 
@@ -966,9 +1061,9 @@ Latency *L* as defined in the timing chapter (a consumer at distance *d* stalls 
    * - custom-1
      - 1
      - GPR and flags *L* = 1
-   * - custom-2
+   * - custom-2 (FGET included)
      - 0, 1
-     - flag *L* = 1
+     - static flag *L* = 1; FGET waits on its register's flags as a predicate would
    * - PLW, PLH, PLXY
      - 0
      - GPR and flags *L* = 2; pointer update *L* = 1
