@@ -28,12 +28,13 @@ Architectural state
    * - accumulators a0..a3
      - 40
      - 8 guard bits above a 32-bit value
-   * - static flags f0..f7; dynamic flags Z, N, V
+   * - static flags f0..f7; dynamic flags Z, N, V of each of x1..x31 and a0..a3
      - 1 each
-     - the branch file; CSR ``DSPFLAGS``
+     - the branch file; CSRs ``DSPFLAGS`` (static and accumulator flags), ``DSPXV`` (V of
+       the integer registers)
    * - pointer registers p0..p7 with modifier m, base b, length l, mode
      - 32, 32, 32, 32, 2
-     - the AGU; written by PSET, MSET, BSET, LSET, PMODE; p read by PGET
+     - the AGU; written by PSET, MSET, BSET, LSET, PMODE; every field read by PGET
    * - loop registers ``LPSTARTk``, ``LPENDk``, ``LPCOUNTk``, k = 0, 1
      - 32
      - loop 0 inner, loop 1 outer
@@ -196,7 +197,12 @@ instructions. "Status" gives the build step that adds the CSR.
    * - ``0x801``
      - ``DSPFLAGS``
      - U
-     - [7:0] f0..f7, [8] Z, [9] N, [10] V
+     - [7:0] f0..f7; [8 + 3k] Z, [9 + 3k] N, [10 + 3k] V of ak, k = 0..3
+     - with the branch file
+   * - ``0x802``
+     - ``DSPXV``
+     - U
+     - [31:1] V of x31..x1
      - with the branch file
    * - ``0x804`` ``0x805`` ``0x806``
      - ``LPSTART0`` ``LPEND0`` ``LPCOUNT0``

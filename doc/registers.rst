@@ -181,7 +181,12 @@ CSRs: DSP extension
    * - ``DSPFLAGS`` ``0x801``
      - 0
      - RW
-     - [7:0] static flags f7..f0 (bit i = fi), [8] Z, [9] N, [10] V
+     - [7:0] static flags f7..f0 (bit i = fi); for k = 0..3: [8 + 3k] Z, [9 + 3k] N,
+       [10 + 3k] V of accumulator ak; [31:20] read 0
+   * - ``DSPXV`` ``0x802``
+     - 0
+     - RW
+     - [31:1] V of x31..x1 (bit k = V(xk)); [0] reads 0. Z and N of xk follow its value
    * - ``LPSTART0`` ``0x804``
      - 0
      - RW
@@ -222,11 +227,11 @@ CSRs: DSP extension
    * - ``SHWSEL`` ``0x7C1`` (M)
      - 0
      - RW
-     - [4:0] word of the oldest frame that ``SHWDATA`` accesses (0..17)
+     - [4:0] word of the oldest frame that ``SHWDATA`` accesses (0..18)
    * - ``SHWDATA`` ``0x7C2`` (M)
      - 
      - RW
-     - word ``SHWSEL`` of the oldest frame (0 when DEPTH = 0 or ``SHWSEL`` > 17); a write
+     - word ``SHWSEL`` of the oldest frame (0 when DEPTH = 0 or ``SHWSEL`` > 18); a write
        changes it (ignored when DEPTH = 0); frame layout in the shadow-stack chapter
    * - ``fflags`` ``0x001``
      - 0

@@ -137,14 +137,24 @@ Instruction classes
      - 1
      - 1
      - as SIMD; flags *L* = 1
-   * - custom-0 Z, N, V to predicate
+   * - custom-0 Z, N, V of an accumulator to a predicate on that accumulator or FGET
      - 1
      - 2
      - 1
-     - flags formed in E2
-   * - load Z, N, V (PLW, PLH, PLXY) to predicate
-     - 0
-     - 2
+     - flags formed at W from the MAC unit's W register (the accumulator itself reaches the
+       next custom-0 instruction at *L* = 1)
+   * - Z, N, V of a GPR to a predicate on that GPR or FGET
+     - 0, 1
+     - 
+     - 1
+     - the latency of the GPR's value (this table): *L* = 1 from E1 results (ALU, LUI,
+       AUIPC, JAL/JALR links, custom-1, PGET), *L* = 2 from loads (LW .. PLXY, both
+       destinations), MUL, ACC.EXT, ACC.EXT.P, MULHR.WQ; *L* = 3 from CSR reads and FP
+       instructions with an integer destination. Z and N are formed in E1 from the forwarded
+       value of the E2 or W producer, V travels with it
+   * - custom-2 (compare, flag logic, FGET) to a predicate on the static flag
+     - 0, 1
+     - 1
      - 1
      - 
    * - FADD FSUB FMUL FMADD FMSUB FNMADD FNMSUB
@@ -191,9 +201,9 @@ Instruction classes
      - issues alone; written at W. A write to a CSR that younger instructions use before W
        (``LPSTARTk``, ``LPENDk``, ``LPCOUNTk``, ``LBCTL``, ``mstatus``, ``pmpcfg``,
        ``pmpaddr``) flushes them and refetches: the next instruction is in D 3 cycles after
-       the CSR instruction is in W. ``DSPFLAGS`` and ``DSPSTAT`` need no flush: a CSR
-       instruction in E1 or E2 holds every flag reader in D (the flags are read in E1 after
-       the CSR's W). Other CSR writes cost nothing more
+       the CSR instruction is in W. ``DSPFLAGS``, ``DSPXV`` and ``DSPSTAT`` need no flush:
+       a CSR instruction in E1 or E2 holds every flag reader in D (the flags are read in E1
+       after the CSR's W). Other CSR writes cost nothing more
    * - ECALL, EBREAK, MRET
      - 0
      - 
@@ -261,9 +271,12 @@ A predicated-off extension instruction has exactly the timing of the executed on
    * - predicated-off extension instruction: same timing as executed (MAC2.HQ with PLXY,
        pointer load to use, ACC.EXT to use)
      - ``timing_pred_off`` (make test)
-   * - compare to predicate at *d* = 1: 0 stall; MAC or pointer-load flags to a predicate on
-       Z, N, V at *d* = 1: 1 stall
+   * - compare to predicate at *d* = 1: 0 stall; MAC flags to a predicate on the accumulator
+       or FGET of it, pointer-load flags to a predicate on the loaded GPR at *d* = 1: 1 stall
      - checked for function, not timed (``dsp_pred``, ``dsp_corner``, make test)
+   * - MULHR.WQ to a predicate on V of its destination at *d* = 1: 1 stall; SUBUS.B to a
+       predicate on Z of its destination: 0 stall
+     - ``timing_q31`` (make test)
    * - FPU: FADD, FMADD, FSGNJX to dependent at *d* = 1: 2 stalls; FCVT.W.S to integer
        consumer: 2 stalls; FMV.W.X to dependent FADD: 4 cycles (one slot); FLW to FP
        consumer: 1 stall; independent FADD: one per cycle; FDIV.S, FSQRT.S: 28 cycles, with

@@ -4,21 +4,27 @@ Branch file
 
 Status: implemented in this release and in the pipeline: ``od_flag_pipe`` (``rtl/core``) holds
 the architectural flags (``od_branch_file``), forwards them to E1 and evaluates, for each
-pipe, the predicate (``od_pred_eval``) and the compare or flag operation (``od_flag_alu``).
-Custom-2 instructions issue in either slot; every extension instruction is predicable.
-Checked against the reference model at the top level (``dsp_pred``, ``dsp_corner``,
-``dsp_smoke``, the ``dspcore`` random streams) and timed (``timing_pred_off``). The
-shadow-stack port (``flags_o``, ``restore_i``) is wired but unused until the interrupt unit
-lands.
+pipe, the predicate (``od_pred_eval``) and the compare, flag operation or FGET
+(``od_flag_alu``). The dynamic flags are kept per register (Z, N, V of x1..x31 and of a0..a3)
+and written by every register write, base ISA and debugger included; ``DSPXV`` and the
+shadow-stack frame words 9 and 18 hold them for software and interrupts. Custom-2
+instructions issue in either slot; every extension instruction is predicable. Lint and
+elaboration are clean on both configurations; the directed programs (``dsp_pred``,
+``dsp_corner``, ``dsp_simd2``, ``dsp_q31``, ``corner_mac_pred_irq``) are written for the
+per-register flags and pass their own checks only with a reference model that follows the
+specification's branch-file section (see the test lists).
 
 Function
 ========
 
-Holds the static flags f0..f7 and the dynamic flags Z, N, V; computes compares and flag
-logic (custom-2); evaluates the predicate of every extension instruction. Predicated execution
-driven by flags follows "Scalable DSP Core Architecture Addressing Compiler Requirements",
-section 4.1.4, Predicated Execution using Loop Flags, with the flags held in a separate
-register file.
+Holds the static flags f0..f7 and, per register, the dynamic flags Z, N, V of the register's
+latest write; computes compares, flag logic and FGET (custom-2); evaluates the predicate of
+every extension instruction on the static flags or on the flags of its flag register (the
+destination, else x[rs1]). Predicated execution driven by flags follows "Scalable DSP Core
+Architecture Addressing Compiler Requirements", section 4.1.4, Predicated Execution using
+Loop Flags, with the flags held in a separate register file; the flags are related to the
+destination register as in section 4.4, HLL-Compiler Friendly Core Architecture, of that
+document, so no instruction between a producer and its predicate can change the flags it tests.
 
 Pipeline placement
 ==================
@@ -30,27 +36,38 @@ Pipeline placement
    * - Stage
      - Work
    * - E1
-     - ``od_pred_eval`` for each pipe on the flags seen by the instruction: the architectural
-       flags overlaid by the writes of the W instructions and then of the E2 instructions,
-       each stage in program order (the younger write wins); ``od_flag_alu`` result for
-       custom-2; dynamic flags of E1 producers (custom-1, PGET) formed from the result
+     - ``od_pred_eval`` for each pipe. Static flags: the architectural ones overlaid by the
+       writes of the W instructions and then of the E2 instructions, each stage in program
+       order. Dynamic flags of the flag register: for a GPR, the architectural bits overlaid
+       by the W producer of that register and then the E2 producer (the two instructions of
+       a stage never write one register), with Z and N formed from the value the operand
+       network forwards (five 32-bit zero detects on flops, shared by both pipes) and V from
+       the producer's flag write; for an accumulator, the architectural bits overlaid by a
+       MAC-unit write in W. ``od_flag_alu`` result for custom-2; V of custom-1 results
    * - E2
-     - dynamic flags of pointer loads (formed from the load data on its way to W)
+     - nothing: the flag writes travel in the E2 register (``od_flag_wr_t``)
    * - W
-     - dynamic flags of custom-0 (from the MAC unit's W register); the branch file is
-       written for the retiring instructions in program order; ``DSPSTAT.SV`` accumulates V;
-       ``DSPFLAGS`` and ``DSPSTAT`` CSR read and write (through ``od_csr``)
+     - V, Z, N of custom-0 (from the MAC unit's W register); the integer register-file write
+       ports (both slots, the second destination of PLXY) and the debugger's port set Z, N of
+       their register from the value written and V from the instruction; the accumulator and
+       static flags are written for the retiring instructions in program order;
+       ``DSPSTAT.SV`` accumulates every V; ``DSPFLAGS``, ``DSPXV`` and ``DSPSTAT`` CSR read and
+       write (through ``od_csr``)
 
 Interfaces
 ==========
 
-``od_flag_alu``: operation, operands, field values and the static flags in; the flag value
-out. ``od_pred_eval``: predicate and flags in; enable out (reserved predicate gives 0; it is
-illegal in decode). ``od_branch_file``: two W write ports in program order, the CSR port and
-the shadow-stack port. ``od_flag_pipe``: per pipe the E1 predicate, operands and fields in,
-enable and flag value out; the branch-file writes of E2 and W (``od_flag_wr_t``: static flag
-index and value, dynamic flags) with their program-order bits; the W retire strobes; the CSR
-port.
+``od_flag_alu``: operation, operands, field values, the static flags and the flag register's
+Z, N, V in; the flag value out. ``od_pred_eval``: predicate, static flags and the flag
+register's Z, N, V in; enable out (reserved predicate gives 0; it is illegal in decode).
+``od_branch_file``: the integer write ports (enable, address, data, V), per slot the
+accumulator and static-flag writes with the program-order bit, the CSR port (DSPFLAGS, DSPXV,
+DSPSTAT), the read outputs and the shadow-stack restore. ``od_flag_pipe``: per pipe the E1
+predicate, flag register, operands and fields in, enable and flag value out; the E2 and W
+producers as the operand network sees them (``od_ex_t``, the W results offered to
+forwarding) and their flag writes (``od_flag_wr_t``: static flag index and value, V, the
+accumulator written and its Z, N); the W retire strobes; the register-file write ports; the
+CSR port; the frame state (``od_bf_save_t``).
 
 A predicated-off instruction retires (it is reported on the retirement port with no
 destination and no memory access) with no effect: no GPR, accumulator, flag, pointer or
@@ -61,26 +78,29 @@ instruction, so its timing is the same.
 State
 =====
 
-f0..f7, Z, N, V (reset 0); ``DSPSTAT.SV`` (reset 0).
+f0..f7; Z, N, V of x1..x31 (x0 reads Z = 1, N = 0, V = 0); Z, N, V of a0..a3; ``DSPSTAT.SV``;
+every bit resets to 0. 113 flip-flops.
 
 Hazards
 =======
 
-The scoreboard has two flag rows: the static flags (read by predicates on f0..f7 and by FAND,
-FOR, FXOR, FNOT) and the dynamic flags (read by predicates on Z, N, V). Static flags are always
-ready for the next instruction (compares and flag operations complete in E1). The dynamic
-flags of pointer loads and custom-0 instructions in E1 are late: a reader waits one cycle. A
-CSR instruction in E1 or E2 blocks every flag reader (it may write ``DSPFLAGS`` at W), so no
-flush is needed. In a pair, the younger does not read a flag class the older writes and the
-two do not write the same static flag; both may write the dynamic flags (PLXY paired with
-MAC2.HQ, as in the FIR inner loop), applied in program order.
+The scoreboard (decode and issue page) has one static-flag row and follows the registers for
+the dynamic flags: a predicate or FGET on GPR xk waits while xk's row is busy (a load, MUL,
+MAC-unit, CSR or FPU writer of xk whose value is not forwardable), so a register's flags are
+ready exactly when its value is; a predicate or FGET on accumulator ak waits while a MAC-unit
+instruction writing ak is in E1 (its flags are formed at W). Static flags are always ready for
+the next instruction (compares, flag operations and FGET complete in E1). A CSR instruction in
+E1 or E2 blocks every flag reader (it may write ``DSPFLAGS`` or ``DSPXV`` at W), so no flush is
+needed. In a pair, the younger does not read a static flag the older writes nor the flags of a
+register the older writes; the two never write the same static flag or register.
 
 Measured: ``timing_pred_off`` (make test): predicated-off MAC2.HQ with PLXY, pointer load and
-ACC.EXT have the timing of the executed ones; a compare feeds the predicate of the next
-instruction with no stall (``dsp_pred``); a MAC's flags feed it one cycle later
-(``dsp_corner``).
+ACC.EXT have the timing of the executed ones; ``timing_q31``: MULHR.WQ to a predicate on V of
+its destination one stall, SUBUS.B to a predicate on Z of its destination none. A compare
+feeds the predicate of the next instruction with no stall (``dsp_pred``); a MAC's flags feed
+an FGET or a predicate on its accumulator one cycle later (``dsp_corner``).
 
 Configuration
 =============
 
-Fixed: ``NUM_SFLAGS`` = 8.
+Fixed: ``NUM_SFLAGS`` = 8, ``NUM_ACC`` = 4, 31 integer registers with flags.

@@ -59,10 +59,23 @@ older instruction may take either pipe.
 Scoreboard
 ==========
 
-One row per register of each class: 32 integer, 32 FP, 4 accumulators, the branch file. A row
-is busy while an instruction in E1 or E2 will write it with a result not yet forwardable to an
-E1 consumer in the next cycle (loads and MUL in E1; results that reach only the register
-file, such as CSR reads). Store-buffer space: a store issues only when an entry is free,
+One row per register of each class: 32 integer, 32 FP, 4 accumulators, the static flags and
+the flags of the 4 accumulators. A row is busy while an instruction in E1 or E2 will write it
+with a result not yet forwardable to an E1 consumer in the next cycle (loads and MUL in E1;
+results that reach only the register file, such as CSR reads).
+
+Flag scoreboard. The decoder names each instruction's flag register (``freg_acc``, ``freg``:
+its GPR or accumulator destination, else x[rs1]; FGET's is the register it reads). An
+instruction with a dynamic predicate (Z, N, V, !Z, !N, !V) or an FGET reads the flags of that
+register: for GPR xk it waits exactly while xk's integer row is busy, since the flags of xk
+are forwarded with its value (branch-file page); for accumulator ak it waits while a MAC-unit
+instruction writing ak is in E1 (accumulator-flag row; the flags are formed at W, *L* = 2,
+while the accumulator value itself is forwarded in E2). A predicate on a static flag or a
+static-flag operand (FAND, FOR, FXOR, FNOT) waits only for a CSR instruction in E1 or E2,
+which blocks every flag reader (it may write ``DSPFLAGS`` or ``DSPXV`` at W). In a pair the
+younger may not read the flags of a register or the static flag the older writes; the two
+never write one register or one static flag (pairing rule), so each register's flags have at
+most one writer per stage. Store-buffer space: a store issues only when an entry is free,
 counting a store in E1. FENCE and FENCE.I issue only when the store buffer is empty and E1
 holds no store.
 

@@ -76,9 +76,11 @@ Hazards
 Back-to-back MACs into one accumulator issue every cycle (forwarding from W): the accumulator
 rows of the scoreboard are never busy, because every accumulator reader is a custom-0
 instruction that reads in E2. ACC.EXT to a GPR consumer: 1 stall at distance 1 (ACC.EXT in E1
-is a late writer of its GPR in the scoreboard). Custom-0 flags to a predicate on Z, N or V:
-1 stall at distance 1 (late writer of the dynamic flags); a predicate on a static flag does not
-wait for a MAC. A predicated-off custom-0 instruction never enters the unit; the next
+is a late writer of its GPR in the scoreboard). The flags of an accumulator (``w_z_o``, ``w_n_o``, ``w_v_o``,
+kept per accumulator in the branch file) to a predicate on that accumulator or an FGET of it:
+1 stall at distance 1 (accumulator-flag row of the scoreboard); for ACC.EXT, ACC.EXT.P and
+MULHR.WQ the branch file takes Z and N of the GPR from the value written and V from
+``w_v_o``, with the GPR's latency; a predicate on a static flag does not wait for a MAC. A predicated-off custom-0 instruction never enters the unit; the next
 operation on the same accumulator reads the file or the W register of the last executed one.
 A kill in W also kills every younger operation; forwarding from W ignores the kill because the
 younger operation is killed too. Interrupt entry with a MAC in E2 (shadow-stack push) waits

@@ -14,7 +14,8 @@ Function
 On an interrupt entry the shadow stack saves the state that a handler would otherwise need a
 save prologue for and that a two-stage execute could leave inconsistent: the trap state of the
 interrupted context (``mepc``, ``mcause``, ``MPIE``, ``MPP``, running level and source), the
-loop registers, the branch file (static flags, Z, N, V and DSPSTAT.SV) and the four
+loop registers, the branch file (static flags, Z, N, V of each accumulator, DSPSTAT.SV and
+V of each integer register) and the four
 accumulators. A handler may change all of them without saving; the interrupt return restores
 them. Depth ``Cfg.shadow_depth`` (4 in npu-control, 2 in sensor-hub); deeper nesting is
 spilled to memory by software. Integer and FP registers, pointer registers, ``fcsr`` and
@@ -26,7 +27,7 @@ exceptions inside a handler).
 Frame
 =====
 
-Eighteen 32-bit words, as the window ``SHWDATA`` shows them:
+Nineteen 32-bit words, as the window ``SHWDATA`` shows them:
 
 .. list-table::
    :header-rows: 1
@@ -53,11 +54,16 @@ Eighteen 32-bit words, as the window ``SHWDATA`` shows them:
      - ``LPSTART1``, ``LPEND1``, ``LPCOUNT1``
      - the same for loop 1
    * - 9
-     - [7:0] f0..f7, [8] Z, [9] N, [10] V, [11] SV
-     - ``DSPFLAGS`` layout, with ``DSPSTAT.SV`` in bit 11
+     - [7:0] f0..f7, [19:8] Z, N, V of a0..a3 ([8 + 3k] Z, [9 + 3k] N, [10 + 3k] V of ak),
+       [20] SV
+     - ``DSPFLAGS`` layout, with ``DSPSTAT.SV`` in bit 20
    * - 10..17
      - a0[31:0], a0[39:32], a1[31:0], a1[39:32], a2[31:0], a2[39:32], a3[31:0], a3[39:32]
      - accumulators; the high words hold 8 bits (zero-extended on read)
+   * - 18
+     - [31:1] V of x31..x1, [0] reads 0
+     - ``DSPXV`` layout: the saturation flags of the integer registers (their Z and N follow
+       the register values, which the frame does not hold)
 
 Operation
 =========
@@ -71,7 +77,7 @@ Operation
    * - push (entry)
      - in the W cycle t of the entry the trap part (words 0..2) is written from the live
        CSRs; in t + 1, when the commits of t are architectural and no instruction is in E2 or
-       W, the DSP part (words 3..17) is captured from the architectural loop registers, the
+       W, the DSP part (words 3..18) is captured from the architectural loop registers, the
        branch file and the accumulators; DEPTH + 1. Both hardware loops are inactive in the
        handler: the front-end and E1 copies of the loop registers are loaded with 0 by the
        entry's redirect, the architectural registers at the end of t + 1, after the capture;
@@ -114,14 +120,14 @@ must then have saved).
    * - Case
      - Sequence
    * - spill (``REFILL`` = 0)
-     - for w = 0..17: write w to ``SHWSEL``, read ``SHWDATA`` (word w of the oldest frame)
+     - for w = 0..18: write w to ``SHWSEL``, read ``SHWDATA`` (word w of the oldest frame)
        and store it on a software stack of frames; write ``SHSTAT`` with [31:30] = 1 (DROP:
        the oldest frame is removed, the others move down, DEPTH - 1, SPILLED + 1); MRET. The
        still-pending interrupt is then taken with a free frame, or a higher one if morphing
        or a new request raised it meanwhile
    * - refill (``REFILL`` = 1)
      - write ``SHSTAT`` with [31:30] = 2 (INSERT: a zero frame is added below the oldest,
-       DEPTH + 1, SPILLED - 1); for w = 0..17: load word w of the newest spilled frame from
+       DEPTH + 1, SPILLED - 1); for w = 0..18: load word w of the newest spilled frame from
        the software stack, write w to ``SHWSEL`` and the word to ``SHWDATA`` (written into
        the oldest frame); pop it from the software stack; MRET. It returns to the
        interrupted MRET, which now pops the refilled frame

@@ -4,11 +4,12 @@
 // rs2 field as a sign-extended 5-bit immediate (zero-extended for TST); cond (sub) is
 // 0 EQ, 1 NE, 2 LT, 3 GE, 4 LTU, 5 GEU, 6 TST (rs1 & rs2 != 0). funct3 010 combines flags:
 // sub 0 FAND, 1 FOR, 2 FXOR of f[rs1 field] and f[rs2 field], 3 FNOT of f[rs1 field],
-// 4 FSET, 5 FCLR. Reserved encodings are illegal in decode and give flag_o = 0 here.
+// 4 FSET, 5 FCLR. funct3 011 FGET copies Z (sub 0, 3), N (1, 4) or V (2, 5) of the flag
+// register (a GPR or an accumulator, chosen in decode). Reserved encodings are illegal in
+// decode and give flag_o = 0 here.
 // One unsigned comparator serves both orderings (signed order flips the sign bits); equality
 // and TST use their own reduction trees so that they do not wait for the carry chain. The
-// flags Z, N and V are not changed by these instructions; the caller writes flag_o to
-// f[rd field].
+// caller writes flag_o to f[rd field].
 //
 // Combinational (E1, one cycle); no handshake.
 module od_flag_alu
@@ -22,8 +23,11 @@ module od_flag_alu
   // encoding fields: flag indices (flag ops) and the 5-bit immediate (CMPI)
   input  logic [4:0]            rs1_field_i,
   input  logic [4:0]            rs2_field_i,
-  // static flags seen by the instruction (after forwarding)
+  // static flags and the flag register's Z, N, V seen by the instruction (after forwarding)
   input  logic [NUM_SFLAGS-1:0] sflags_i,
+  input  logic                  z_i,
+  input  logic                  n_i,
+  input  logic                  v_i,
   // value for f[rd field]
   output logic                  flag_o
 );
@@ -32,6 +36,7 @@ module od_flag_alu
   localparam logic [2:0] F3_CMP = 3'b000;
   localparam logic [2:0] F3_CMPI = 3'b001;
   localparam logic [2:0] F3_FLOP = 3'b010;
+  localparam logic [2:0] F3_FGET = 3'b011;
 
   // Compare conditions (sub field).
   localparam logic [2:0] COND_EQ = 3'd0;
@@ -61,6 +66,7 @@ module od_flag_alu
   logic        flag_a;        // f[rs1 field]
   logic        flag_b;        // f[rs2 field]
   logic        flop_flag;
+  logic        fget_flag;     // Z, N or V of the flag register
 
   // Second operand. TST zero-extends the immediate; every other condition sign-extends it.
   always_comb begin
@@ -113,11 +119,22 @@ module od_flag_alu
     endcase
   end
 
+  // FGET: sub 0..2 name Z, N, V of a GPR and sub 3..5 of an accumulator.
+  always_comb begin
+    unique case (op_i.sub)
+      3'd0, 3'd3: fget_flag = z_i;
+      3'd1, 3'd4: fget_flag = n_i;
+      3'd2, 3'd5: fget_flag = v_i;
+      default:    fget_flag = 1'b0;
+    endcase
+  end
+
   always_comb begin
     unique case (op_i.funct3)
       F3_CMP,
       F3_CMPI: flag_o = cmp_flag;
       F3_FLOP: flag_o = flop_flag;
+      F3_FGET: flag_o = fget_flag;
       default: flag_o = 1'b0;
     endcase
   end
@@ -125,7 +142,7 @@ module od_flag_alu
 `ifdef OD_ASSERT_ON
   // Combinational unit: immediate checks whenever an input changes.
   always_comb begin
-    if (!$isunknown({op_i, a_i, b_i, rs1_field_i, rs2_field_i, sflags_i})) begin
+    if (!$isunknown({op_i, a_i, b_i, rs1_field_i, rs2_field_i, sflags_i, z_i, n_i, v_i})) begin
       assert (!$isunknown(flag_o))
       else $error("od_flag_alu: unknown flag with known inputs");
     end

@@ -1,11 +1,11 @@
 // od_pred_eval: predicate evaluation of a DSP-extension instruction.
 //
 // enable_o is set when the instruction selected by pred_i executes: PRED_ALWAYS always,
-// PRED_F0..PRED_F7 when the static flag is set, PRED_Z/N/V when the dynamic flag is set,
-// PRED_NZ/NN/NV when it is clear. The reserved predicate is decoded as an illegal instruction
-// and gives enable_o = 0 here, so a reserved predicate never enables a side effect.
-// The caller passes the flags as seen by the instruction (with forwarding of a flag written
-// by an older instruction in E1, E2 or W).
+// PRED_F0..PRED_F7 when the static flag is set, PRED_Z/N/V when the dynamic flag of the
+// instruction's flag register is set, PRED_NZ/NN/NV when it is clear. The reserved predicate
+// is decoded as an illegal instruction and gives enable_o = 0 here, so a reserved predicate
+// never enables a side effect. The caller passes the static flags and the flag register's
+// Z, N, V as seen by the instruction (forwarded from older instructions in E2 or W).
 //
 // Combinational; no latency, no handshake.
 module od_pred_eval
@@ -13,7 +13,7 @@ module od_pred_eval
 (
   // predicate field of the instruction
   input  od_pred_e              pred_i,
-  // branch-file flags seen by the instruction
+  // branch-file flags seen by the instruction: static flags, flags of the flag register
   input  logic [NUM_SFLAGS-1:0] sflags_i,
   input  logic                  z_i,
   input  logic                  n_i,

@@ -7,7 +7,10 @@
 // update (post/pre-modify in the pointer's mode: linear p + m; modulo: t = p + m, minus l
 // when t >= b + l, plus l when t < b; bit-reversed: b + reversed-carry sum of p - b and m
 // over the bits below the highest set bit of l; modulo and bit-reversed with l = 0 are
-// linear). PSET..PMODE write one field from rs1; PGET returns p. The update is written into
+// linear). PSET..PMODE write one field from rs1; PGET returns the field e1_pget_field_i
+// (p, m, b, l or mode) of the record E1 reads. The debugger reads a field through the same
+// record select and field select (dbg_ptr_*: the core is halted, E1 and E2 hold no pointer
+// update, so the record read is the architectural one). The update is written into
 // the E2 register in every cycle E1 advances (e1_adv_i, from flops); whether it counts
 // (e1_fire_i, late: predicate and kill) is its valid bit only. The speculative file applies
 // the E2 update one cycle later, and E1 reads through a bypass of it, so the next pointer
@@ -39,7 +42,13 @@ module od_agu
   output logic [31:0] e1_addr_x_o,
   output logic [31:0] e1_addr_x_early_o,  // [p] or the pre-modify address: a select of flops
   output logic [31:0] e1_addr_y_o,
+  input  logic [2:0]  e1_pget_field_i,  // PGET field: 0 p, 1 m, 2 b, 3 l, 4 mode
   output logic [31:0] e1_pget_o,
+  // debugger read of a pointer field (while halted)
+  input  logic        dbg_ptr_req_i,     // from flops: the debugger reads this cycle
+  input  logic [2:0]  dbg_ptr_idx_i,
+  input  logic [2:0]  dbg_ptr_field_i,
+  output logic [31:0] dbg_ptr_rdata_o,
   // W
   input  logic        w_retire_i,    // the pipe-0 instruction in W retires
   input  logic        flush_i
@@ -199,17 +208,21 @@ module od_agu
   // The pointer records are read through a decoded (one-hot) select: each select line then
   // drives one record rather than the many multiplexers of an index, which keeps its fanout
   // and buffering short.
+  // The debugger's read takes the X record select while the core is halted.
+  logic [2:0] idx_x;
+  assign idx_x = dbg_ptr_req_i ? dbg_ptr_idx_i : e1_ptr_x_i;
+
   always_comb begin
     sel_x = '0;
     sel_y = '0;
     for (int unsigned i = 0; i < NUM_PTR; i++) begin
-      sel_x = sel_x | ({$bits(ptr_t){e1_ptr_x_i == 3'(i)}} & spec_q[i]);
+      sel_x = sel_x | ({$bits(ptr_t){idx_x == 3'(i)}} & spec_q[i]);
       sel_y = sel_y | ({$bits(ptr_t){e1_ptr_y_i == 3'(i)}} & spec_q[i]);
     end
   end
 
   // Bypass of the update in E2, which the speculative file applies at the end of this cycle.
-  assign rec_x = e2_valid_q ? apply(sel_x, e1_ptr_x_i, e2_upd_q) : sel_x;
+  assign rec_x = e2_valid_q ? apply(sel_x, idx_x, e2_upd_q) : sel_x;
   assign rec_y = e2_valid_q ? apply(sel_y, e1_ptr_y_i, e2_upd_q) : sel_y;
   assign mod_x = rec_x.n;
   assign mod_y = rec_y.n;
@@ -224,7 +237,25 @@ module od_agu
 
   assign e1_addr_x_early_o = (e1_amode_i == AMODE_PTR_PRE) ? mod_x : rec_x.p;
   assign e1_addr_y_o = rec_y.p;
-  assign e1_pget_o = rec_x.p;
+
+  // PGET and the debugger: one field of the X record.
+  logic [2:0]  field_sel;
+  logic [31:0] field_val;
+
+  assign field_sel = dbg_ptr_req_i ? dbg_ptr_field_i : e1_pget_field_i;
+
+  always_comb begin
+    unique case (od_ptr_field_e'(field_sel))
+      PF_M:    field_val = rec_x.m;
+      PF_B:    field_val = rec_x.b;
+      PF_L:    field_val = rec_x.l;
+      PF_MODE: field_val = {30'h0, rec_x.mode};
+      default: field_val = rec_x.p;
+    endcase
+  end
+
+  assign e1_pget_o = field_val;
+  assign dbg_ptr_rdata_o = field_val;
 
   // Set-up value; mode 3 is reserved and taken as linear.
   assign cfg_val = (e1_sub_i == SubPmode) ?
@@ -348,6 +379,10 @@ module od_agu
   a_dual_distinct :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!(e1_upd.u.we_x && e1_upd.u.we_y) || (e1_upd.u.idx_x != e1_upd.u.idx_y)));
+  // The debugger reads only while no pointer instruction is in E1 or E2.
+  a_dbg_read_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!(dbg_ptr_req_i && (e1_access_i || e1_cfg_i || e2_valid_q))));
   // The update pipeline is always known.
   a_known_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!$isunknown({e2_valid_q, w_valid_q})));

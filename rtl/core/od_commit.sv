@@ -59,8 +59,10 @@ module od_commit
   output od_priv_e             ls_priv_o,      // privilege of loads and stores (MPRV)
   input  logic [31:0]          dspstat_i,
   input  logic [31:0]          dspflags_i,
+  input  logic [31:0]          dspxv_i,
   output logic                 dspstat_we_o,
   output logic                 dspflags_we_o,
+  output logic                 dspxv_we_o,
   output logic [31:0]          dsp_wdata_o,
   // F extension: flags of the FP instruction retiring in W, dynamic rounding mode
   input  logic                 fflags_acc_valid_i,
@@ -384,8 +386,10 @@ module od_commit
     .frm_o         (frm_o),
     .dspstat_i     (dspstat_i),
     .dspflags_i    (dspflags_i),
+    .dspxv_i       (dspxv_i),
     .dspstat_we_o  (dspstat_we_o),
     .dspflags_we_o (dspflags_we_o),
+    .dspxv_we_o    (dspxv_we_o),
     .dsp_wdata_o   (dsp_wdata_o)
   );
 

@@ -166,7 +166,9 @@ module od_core
   logic                 dspflags_we;
   logic [31:0]          dspstat;
   logic [31:0]          dspflags;
-  logic [NUM_SFLAGS+3:0] flags_saved;
+  logic                 dspxv_we;
+  logic [31:0]          dspxv;
+  od_bf_save_t          flags_saved;
   logic [ACC_W-1:0]     acc [NUM_ACC];
   logic                 dsp_restore;
   od_sh_dsp_t           dsp_restore_data;
@@ -318,11 +320,19 @@ module od_core
     .w_fwr_i            (w_fwr),
     .w_p1_older_i       (w_p1_older),
     .w_retire_i         (retire),
+    .rf_we_i            (rf_we),
+    .rf_waddr_i         (rf_waddr),
+    .rf_wdata_i         (rf_wdata),
+    .dbg_gpr_we_i       (dbg_gpr_we),
+    .dbg_gpr_waddr_i    (dbg_gpr_waddr),
+    .dbg_gpr_wdata_i    (dbg_gpr_wdata),
     // branch-file CSRs, interrupt save and restore
     .dspflags_we_i      (dspflags_we),
+    .dspxv_we_i         (dspxv_we),
     .dspstat_we_i       (dspstat_we),
     .dsp_wdata_i        (dsp_wdata),
     .dspflags_o         (dspflags),
+    .dspxv_o            (dspxv),
     .dspstat_o          (dspstat),
     .flags_saved_o      (flags_saved),
     .acc_o              (acc),
@@ -455,8 +465,10 @@ module od_core
     // CSRs
     .dspstat_i          (dspstat),
     .dspflags_i         (dspflags),
+    .dspxv_i            (dspxv),
     .dspstat_we_o       (dspstat_we),
     .dspflags_we_o      (dspflags_we),
+    .dspxv_we_o         (dspxv_we),
     .dsp_wdata_o        (dsp_wdata),
     .frm_o              (frm),
     .priv_o             (priv),

@@ -9,18 +9,32 @@ package od_core_pkg;
   // dual X/Y load (the debugger's port comes after them).
   localparam int unsigned W_RF_PORTS = od_pkg::NUM_SLOTS + 1;
 
-  // Write of the branch file by one instruction: a static flag (compares and flag logic)
-  // and/or the dynamic flags Z, N, V (extension instructions that write a GPR or an
-  // accumulator). Applied at W in program order; forwarded to E1 from E2 and W.
+  // Write of the branch file by one instruction, besides the Z and N of its integer
+  // destinations (formed from the values written): a static flag (compares, flag logic, FGET),
+  // V of its integer destination rd (saturating extension forms) and the flags of an
+  // accumulator destination (custom-0; Z and N from the MAC unit at W). Applied at W; the
+  // static flags are forwarded to E1 from E2 and W, the accumulator flags from W.
   typedef struct packed {
     logic       sflag_we;
     logic [2:0] sflag_idx;
     logic       sflag_val;
-    logic       dflags_we;
-    logic       z;
-    logic       n;
-    logic       v;
+    logic       v;          // V of rd or of the accumulator
+    logic       acc_we;     // accumulator flags written
+    logic [1:0] acc_idx;
+    logic       z;          // accumulator Z (40-bit value = 0)
+    logic       n;          // accumulator N (bit 39)
   } od_flag_wr_t;
+
+  // Branch-file state a shadow-stack frame saves: the static flags, Z, N, V of each
+  // accumulator (a0 in [2:0] as {V, N, Z}), DSPSTAT.SV and V of x31..x1. Z and N of the
+  // integer registers are state of the registers.
+  localparam int unsigned BF_AFLAGS_W = 3 * od_pkg::NUM_ACC;
+  typedef struct packed {
+    logic [31:1]                   xv;
+    logic                          sv;
+    logic [BF_AFLAGS_W-1:0]        aflags;
+    logic [od_pkg::NUM_SFLAGS-1:0] sflags;
+  } od_bf_save_t;
 
   // Field of a pointer register written by an update.
   typedef enum logic [2:0] {
@@ -148,7 +162,7 @@ package od_core_pkg;
   // cycle (captured one cycle later, when no instruction is in E2 or W).
   typedef struct packed {
     od_hwloop_pkg::od_lp_set_t                      lp;
-    logic [od_pkg::NUM_SFLAGS+3:0]                  flags;  // {SV, V, N, Z, f7..f0}
+    od_bf_save_t                                    flags;  // branch file
     logic [od_pkg::NUM_ACC-1:0][od_pkg::ACC_W-1:0]  acc;
   } od_sh_dsp_t;
 

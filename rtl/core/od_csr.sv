@@ -80,8 +80,10 @@ module od_csr
   // DSP-extension CSRs of the branch file
   input  logic [31:0]   dspstat_i,
   input  logic [31:0]   dspflags_i,
+  input  logic [31:0]   dspxv_i,
   output logic          dspstat_we_o,
   output logic          dspflags_we_o,
+  output logic          dspxv_we_o,
   output logic [31:0]   dsp_wdata_o
 );
 
@@ -92,8 +94,9 @@ module od_csr
   // order; it never shares W with a CSR instruction (CSR instructions issue alone). frm_o is the
   // dynamic rounding mode, read by the FP instruction in E1 and checked in D (issue holds an FP
   // instruction with dynamic rounding while a CSR instruction on frm or fcsr is in flight).
-  // DSPSTAT and DSPFLAGS of the DSP extension are held by the branch file: read through
-  // dspstat_i/dspflags_i, written at the end of the cycle through dsp*_we_o and dsp_wdata_o.
+  // DSPSTAT, DSPFLAGS and DSPXV of the DSP extension are held by the branch file: read
+  // through dspstat_i/dspflags_i/dspxv_i, written at the end of the cycle through dsp*_we_o
+  // and dsp_wdata_o.
   // The hardware-loop and loop-buffer CSRs (LPSTART0..LPCOUNT1, LBCTL) are held by the
   // hardware-loop unit: read through hwloop_rdata_i when hwloop_hit_i names one, written at the
   // end of the cycle through hwloop_we_o and dsp_wdata_o. The PMP CSRs (pmpcfg0..3,
@@ -178,6 +181,7 @@ module od_csr
       CSR_FCSR:       csr_rdata_o = 32'({frm_q, fflags_q});
       CSR_DSPSTAT:    csr_rdata_o = dspstat_i;
       CSR_DSPFLAGS:   csr_rdata_o = dspflags_i;
+      CSR_DSPXV:      csr_rdata_o = dspxv_i;
       CSR_CYCLE: begin
         csr_rdata_o = mcycle_q[31:0];
         counter_fail = !mcounteren_q[CntCy];
@@ -343,6 +347,7 @@ module od_csr
   assign shwsel_we_o = wr_hit(CSR_SHWSEL);
   assign shwdata_we_o = wr_hit(CSR_SHWDATA);
   assign dspflags_we_o = wr_hit(CSR_DSPFLAGS);
+  assign dspxv_we_o = wr_hit(CSR_DSPXV);
   assign dsp_wdata_o = wr_value;
   assign hwloop_we_o = wr_en && hwloop_hit_i;
   assign pmp_we_o = wr_en && pmp_hit_i;

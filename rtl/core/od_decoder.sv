@@ -189,7 +189,6 @@ module od_decoder
       fin.acc_rd = 1'b0;
       fin.acc_we = 1'b0;
       fin.flag_we = 1'b0;
-      fin.dflags_we = 1'b0;
       fin.flags_rd = 1'b0;
     end
 

@@ -7,7 +7,8 @@
 // Each output is the decode of ins_i as if it belonged to that opcode; od_decoder selects one
 // and applies the predicate in [31:28]. A reserved encoding or a non-zero must-be-zero field
 // sets illegal. LP.SETUP: imm is the byte offset 2*n of the last body instruction from the
-// set-up pc.
+// set-up pc. freg_acc/freg name the flag register whose Z, N, V a dynamic predicate tests:
+// the GPR or accumulator destination, else x[rs1 field]; FGET's is the register it reads.
 // Combinational; no latency, no handshake.
 module od_decoder_dsp
   import od_pkg::*;
@@ -61,6 +62,9 @@ module od_decoder_dsp
   localparam logic [2:0] FLAG_F3_CMP = 3'b000;
   localparam logic [2:0] FLAG_F3_CMPI = 3'b001;
   localparam logic [2:0] FLAG_F3_LOGIC = 3'b010;
+  localparam logic [2:0] FLAG_F3_FGET = 3'b011;  // FGET: sub 0..2 GPR, 3..5 accumulator
+  localparam logic [2:0] FLAG_SUB_FGET_ACC = 3'd3;
+  localparam logic [2:0] FLAG_SUB_FGET_LAST = 3'd5;
   localparam logic [2:0] FLAG_COND_TST = 3'd6;
   localparam logic [2:0] FLAG_COND_RSVD = 3'd7;
   localparam logic [2:0] FLAG_SUB_FNOT = 3'd3;
@@ -77,6 +81,7 @@ module od_decoder_dsp
   localparam logic [2:0] PST_AMODE_PRE = 3'd2;  // highest pointer-store address mode
   localparam logic [2:0] PCFG_SUB_PMODE = 3'd4;  // PSET..PMODE write a pointer field
   localparam logic [2:0] PCFG_SUB_PGET = 3'd5;
+  localparam logic [4:0] PGET_FIELD_LAST = 5'd4;  // PGET field (rs2 field): p, m, b, l, mode
   localparam logic [2:0] LB_SUB_UNLOCK = 3'd1;
 
   // ------------------------------------------------------------------------------------------
@@ -110,8 +115,9 @@ module od_decoder_dsp
   always_comb begin
     dec_mac = dflt;
     dec_mac.unit = UNIT_MAC;
-    dec_mac.dflags_we = 1'b1;
     dec_mac.rd_we = 1'b1;
+    dec_mac.freg_acc = 1'b1;  // flag register: the destination (ACC.EXT: GPR rd)
+    dec_mac.freg = f_rd;
     dec_mac.rd_class = RC_ACC;
     dec_mac.acc_we = 1'b1;
     dec_mac.acc_dst = f_rd[1:0];
@@ -156,6 +162,7 @@ module od_decoder_dsp
         // MULHRC.WQ: rd = Q31 multiply-high of GPRs rs1 and rs2.
         dec_mac.rd_class = RC_INT;
         dec_mac.acc_we = 1'b0;
+        dec_mac.freg_acc = 1'b0;
         if (sub <= EXT_SUB_PAIR) begin
           dec_mac.acc_rd = 1'b1;
           dec_mac.acc_src = f_rs2[1:0];
@@ -189,8 +196,8 @@ module od_decoder_dsp
   always_comb begin
     dec_simd = dflt;
     dec_simd.unit = UNIT_SIMD;
-    dec_simd.dflags_we = 1'b1;
     dec_simd.rd_we = 1'b1;
+    dec_simd.freg = f_rd;
     dec_simd.rs1_used = 1'b1;
     dec_simd.rs2_used = 1'b1;
     dec_simd.imm = imm_rs2;
@@ -256,6 +263,7 @@ module od_decoder_dsp
     dec_flag.flag_we = 1'b1;
     dec_flag.flag_dst = f_rd[2:0];
     dec_flag.illegal = (f_rd[4:3] != '0);
+    dec_flag.freg = f_rs1;  // flag register x[rs1 field]
     unique case (funct3)
       FLAG_F3_CMP: begin
         dec_flag.rs1_used = 1'b1;
@@ -282,6 +290,12 @@ module od_decoder_dsp
           dec_flag.illegal = 1'b1;
         end
       end
+      FLAG_F3_FGET: begin  // f[fd] = Z, N or V of x[rs1] (sub 0..2) or a[rs1[1:0]] (3..5)
+        dec_flag.flags_rd = 1'b1;
+        dec_flag.freg_acc = (sub >= FLAG_SUB_FGET_ACC);
+        dec_flag.illegal |= (sub > FLAG_SUB_FGET_LAST) || (f_rs2 != '0) ||
+                            ((sub >= FLAG_SUB_FGET_ACC) && (f_rs1[4:2] != '0));
+      end
       default: dec_flag.illegal = 1'b1;
     endcase
   end
@@ -300,7 +314,7 @@ module od_decoder_dsp
         dec_agu.ptr_x = f_rs1[2:0];
         dec_agu.amode = od_amode_e'({1'b0, sub[1:0]} + 3'd1);
         dec_agu.rd_we = 1'b1;
-        dec_agu.dflags_we = 1'b1;
+        dec_agu.freg = f_rd;
         dec_agu.rs2_used = (sub == PLD_AMODE_IDX);
         dec_agu.illegal = (sub > PLD_AMODE_IDX) || (f_rs1[4:3] != '0) ||
                           ((sub != PLD_AMODE_IDX) && (f_rs2 != '0));
@@ -323,7 +337,7 @@ module od_decoder_dsp
         dec_agu.amode = sub[0] ? AMODE_PTR_POST : AMODE_PTR;
         dec_agu.rd_we = 1'b1;
         dec_agu.rd2_we = 1'b1;
-        dec_agu.dflags_we = 1'b1;
+        dec_agu.freg = f_rd;
         dec_agu.illegal = sub[2] || f_rs1[4] || (f_rd == f_rs2);
       end
       AGU_F3_PCFG: begin
@@ -331,18 +345,21 @@ module od_decoder_dsp
         if (sub <= PCFG_SUB_PMODE) begin  // PSET, MSET, BSET, LSET, PMODE of p[rd[2:0]]
           dec_agu.rs1_used = 1'b1;
           dec_agu.ptr_x = f_rd[2:0];
+          dec_agu.freg = f_rs1;
           dec_agu.illegal = (f_rd[4:3] != '0) || (f_rs2 != '0);
-        end else begin  // PGET rd = p[rs1[2:0]]
+        end else begin  // PGET rd = field rs2[2:0] of p[rs1[2:0]]
           dec_agu.rd_we = 1'b1;
-          dec_agu.dflags_we = 1'b1;
+          dec_agu.freg = f_rd;
           dec_agu.ptr_x = f_rs1[2:0];
-          dec_agu.illegal = (sub != PCFG_SUB_PGET) || (f_rs1[4:3] != '0) || (f_rs2 != '0);
+          dec_agu.illegal = (sub != PCFG_SUB_PGET) || (f_rs1[4:3] != '0) ||
+                            (f_rs2 > PGET_FIELD_LAST);
         end
       end
       AGU_F3_LPSETUP: begin  // end offset n in [27:20] (halfwords), count in GPR rs1
         dec_agu.unit = UNIT_LOOP;
         dec_agu.rs1_used = 1'b1;
         dec_agu.hwloop_idx = f_rd[0];
+        dec_agu.freg = f_rs1;
         dec_agu.imm = {23'b0, ins[27:20], 1'b0};
         dec_agu.illegal = (f_rd[4:1] != '0);
       end

@@ -4,16 +4,19 @@
 // dual X/Y load), BRANCH, ALU, CSR, SYS, FLAG, AGU and every instruction that traps in D; pipe
 // 1 takes ALU, MUL, DIV, MAC, SIMD, FLAG and FPU. Loop-unit instructions trap as illegal.
 // Two instructions pair when one fits each pipe, neither issues alone, the younger neither
-// reads nor writes a register (integer, FP, accumulator, static flag) the older writes, and
-// neither is blocked; both may write the dynamic flags (applied at W in program order). A DIV
+// reads nor writes a register (integer, FP, accumulator, static flag) the older writes, nor
+// reads the flags of a register the older writes, and neither is blocked. A DIV
 // pairs only as the older one; FDIV.S/FSQRT.S either way. If the older cannot issue, nothing
 // issues. Scoreboard: a row is busy while an E1 or E2 instruction will write it with a result
 // that an E1 consumer of the next cycle cannot take from forwarding: loads (both destinations
 // of a dual load, FLW), MUL and ACC.EXT in E1; FPU instructions in E1 and E2 (their results
-// are read in D during their W); CSR reads in E1 and E2; the dynamic flags of loads and
-// MAC-unit instructions in E1; any flag for a CSR in E1 or E2. Pointers and accumulators need
-// no row. An FP instruction with rm = 7 waits while a CSR instruction on frm or fcsr is in E1,
-// E2 or W (frm_busy_i), so frm is the one in program order; a reserved frm makes it illegal.
+// are read in D during their W); CSR reads in E1 and E2; any flag for a CSR in E1 or E2. The
+// dynamic flags of a register (read by a dynamic predicate or FGET through the flag register
+// freg) follow the register: a GPR's flags are busy exactly when its row is, an accumulator's
+// while a MAC-unit instruction writing it is in E1 (its flags come from the MAC unit at W).
+// Pointers and accumulator values need no row. An FP instruction with rm = 7 waits while a
+// CSR instruction on frm or fcsr is in E1, E2 or W (frm_busy_i), so frm is the one in program
+// order; a reserved frm makes it illegal.
 // Store-buffer space: a store issues only when an entry is free counting a store in E1.
 // FENCE and FENCE.I issue only when the store buffer is empty and E1 holds no store.
 // issue_count_o is 0 while E1 holds or a redirect flushes D in this cycle.
@@ -69,7 +72,7 @@ module od_issue
   logic [NUM_SLOTS-1:0] is_store;
   logic [NUM_SLOTS-1:0] is_fence;
   logic [NUM_SLOTS-1:0] reads_sflags;
-  logic [NUM_SLOTS-1:0] reads_dflags;
+  logic [NUM_SLOTS-1:0] reads_freg;  // reads the dynamic flags of its flag register
   logic [NUM_SLOTS-1:0] dyn_rm;     // FP instruction that rounds with rm = 7 (frm)
 
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : gen_class
@@ -128,7 +131,8 @@ module od_issue
     assign reads_sflags[i] = (d.flags_rd && (d.unit == UNIT_FLAG) &&
                               (d.dsp_op.funct3 == 3'b010) && (d.dsp_op.sub <= 3'd3)) ||
                              ((d.pred >= PRED_F0) && (d.pred <= PRED_F7));
-    assign reads_dflags[i] = (d.pred >= PRED_Z) && (d.pred <= PRED_NV);
+    assign reads_freg[i] = ((d.pred >= PRED_Z) && (d.pred <= PRED_NV)) ||
+                           (d.flags_rd && (d.unit == UNIT_FLAG) && (d.dsp_op.funct3 == 3'b011));
   end
 
   // ------------------------------------------------------------------------------------------
@@ -141,7 +145,6 @@ module od_issue
   od_reg_class_e        wr_rd_class [NumWr];
   logic [4:0]           wr_rd_addr  [NumWr];
   logic [NumWr-1:0]     wr_flags;
-  logic [NumWr-1:0]     wr_dflags;
   logic [NumWr-1:0]     wr_is_load;   // the writer is a load in E1
   logic [NumWr-1:0]     wr_is_mul;    // the writer is a MUL or MAC-unit instruction in E1
 
@@ -165,8 +168,6 @@ module od_issue
     assign wr_rd_addr[NUM_SLOTS+p] = e2_csr_rd_i[p];
     assign wr_flags[p] = e1_live_i[p] && csr;
     assign wr_flags[NUM_SLOTS+p] = e2_csr_i[p];
-    assign wr_dflags[p] = e1_live_i[p] && e.dflags_we && (load || (e.unit == UNIT_MAC));
-    assign wr_dflags[NUM_SLOTS+p] = 1'b0;
     assign wr_is_load[p] = load;
     assign wr_is_load[NUM_SLOTS+p] = 1'b0;
     assign wr_is_mul[p] = (e.unit inside {UNIT_MUL, UNIT_MAC});
@@ -177,7 +178,6 @@ module od_issue
   assign wr_rd_class[2*NUM_SLOTS] = RC_INT;
   assign wr_rd_addr[2*NUM_SLOTS] = e1_dec_i[0].rd2;
   assign wr_flags[2*NUM_SLOTS] = 1'b0;
-  assign wr_dflags[2*NUM_SLOTS] = 1'b0;
   assign wr_is_load[2*NUM_SLOTS] = 1'b1;
   assign wr_is_mul[2*NUM_SLOTS] = 1'b0;
 
@@ -185,7 +185,6 @@ module od_issue
   assign wr_rd_class[2*NUM_SLOTS+1] = e2_fpu_rd_class_i;
   assign wr_rd_addr[2*NUM_SLOTS+1] = e2_fpu_rd_i;
   assign wr_flags[2*NUM_SLOTS+1] = 1'b0;
-  assign wr_dflags[2*NUM_SLOTS+1] = 1'b0;
   assign wr_is_load[2*NUM_SLOTS+1] = 1'b0;
   assign wr_is_mul[2*NUM_SLOTS+1] = 1'b0;
 
@@ -196,7 +195,7 @@ module od_issue
   logic [31:0]        busy_fp;
   logic [NUM_ACC-1:0] busy_acc;
   logic               busy_flags;
-  logic               busy_dflags;
+  logic [NUM_ACC-1:0] busy_aflags;  // accumulator flags: a MAC-unit writer in E1
   logic [31:0]        busy_int_ld;  // rows busy because of a load (event counters only)
   logic [31:0]        busy_fp_ld;
   logic [31:0]        busy_int_mul;
@@ -225,7 +224,6 @@ module od_issue
     busy_fp = '0;
     busy_acc = '0;
     busy_flags = 1'b0;
-    busy_dflags = 1'b0;
     for (int unsigned w = 0; w < NumWr; w++) begin
       if (wr_rd[w] && (wr_rd_class[w] == RC_INT)) begin
         busy_int[wr_rd_addr[w]] = 1'b1;
@@ -235,14 +233,16 @@ module od_issue
       end
       if (wr_flags[w]) begin
         busy_flags = 1'b1;
-        busy_dflags = 1'b1;
-      end
-      if (wr_dflags[w]) begin
-        busy_dflags = 1'b1;
       end
     end
     // x0 is never written.
     busy_int[0] = 1'b0;
+  end
+
+  for (genvar k = 0; k < NUM_ACC; k++) begin : gen_aflags_busy
+    assign busy_aflags[k] =
+        (e1_live_i[0] && e1_dec_i[0].acc_we && (e1_dec_i[0].acc_dst == 2'(k))) ||
+        (e1_live_i[1] && e1_dec_i[1].acc_we && (e1_dec_i[1].acc_dst == 2'(k)));
   end
 
   function automatic logic reg_busy(input od_reg_class_e cls, input logic [4:0] addr,
@@ -269,12 +269,16 @@ module od_issue
     logic        fence_block;
     logic        raw;
     logic        frm_block;
+    logic        freg_busy;
     assign d = d_instr_i[i];
+    // x0's flags are constant and its row is never busy.
+    assign freg_busy = d.freg_acc ? busy_aflags[d.freg[1:0]] : busy_int[d.freg];
     assign raw = (d.rs1_used && reg_busy(d.rs1_class, d.rs1, busy_int, busy_fp)) ||
                  (d.rs2_used && reg_busy(d.rs2_class, d.rs2, busy_int, busy_fp)) ||
                  (d.rs3_used && busy_fp[d.rs3]) ||
                  (d.acc_rd && busy_acc[d.acc_src]) ||
-                 (reads_sflags[i] && busy_flags) || (reads_dflags[i] && busy_dflags);
+                 (reads_sflags[i] && busy_flags) ||
+                 (reads_freg[i] && (busy_flags || freg_busy));
     assign sb_block = is_store[i] && (e1_store_i ? sb_almost_full_i : sb_full_i);
     assign fence_block = is_fence[i] && (!sb_empty_i || e1_store_i);
     // Checked before the exception: a reserved frm seen in D counts only once frm is settled.
@@ -319,11 +323,23 @@ module od_issue
            (c.rs3_used && (cls == RC_FP) && (c.rs3 == addr));
   endfunction
 
+  // The older writes the register whose flags the younger reads.
+  // Only the destination fields of the producer and the flag register of the consumer are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic writes_freg(input od_decoded_t p, input od_decoded_t c);
+    /* verilator lint_on UNUSEDSIGNAL */
+    if (c.freg_acc) begin
+      return p.acc_we && (p.acc_dst == c.freg[1:0]);
+    end
+    return (p.rd_we && (p.rd_class == RC_INT) && (p.rd == c.freg)) ||
+           (p.rd2_we && (p.rd2 == c.freg));
+  endfunction
+
   assign reads_older =
       (older.rd_we && reads_reg(younger, older.rd_class, older.rd)) ||
       (older.rd2_we && reads_reg(younger, RC_INT, older.rd2)) ||
       (older.acc_we && younger.acc_rd && (younger.acc_src == older.acc_dst)) ||
-      (older.flag_we && reads_sflags[1]) || (older.dflags_we && reads_dflags[1]);
+      (older.flag_we && reads_sflags[1]) || (reads_freg[1] && writes_freg(older, younger));
 
   assign same_dest =
       (older.rd_we && younger.rd_we && (older.rd_class == younger.rd_class) &&

@@ -77,6 +77,11 @@ module od_mem_pipe
   assign lsu_ptr = (e1_dec_i.amode != AMODE_BASE_IMM);
 
   // Pointer registers and address modes
+  // The debugger's pointer read port of the AGU is not connected in this release.
+  logic [31:0] agu_dbg_rdata;
+  logic        unused_agu_dbg;
+  assign unused_agu_dbg = ^agu_dbg_rdata;
+
   od_agu u_agu (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -94,7 +99,12 @@ module od_mem_pipe
     .e1_addr_x_o (agu_addr_x),
     .e1_addr_x_early_o (agu_addr_x_early),
     .e1_addr_y_o (agu_addr_y),
+    .e1_pget_field_i (e1_dec_i.rs2[2:0]),
     .e1_pget_o   (e1_o.pget),
+    .dbg_ptr_req_i   (1'b0),
+    .dbg_ptr_idx_i   (3'd0),
+    .dbg_ptr_field_i (3'd0),
+    .dbg_ptr_rdata_o (agu_dbg_rdata),
     .w_retire_i  (w_retire_i),
     .flush_i     (flush_i)
   );

@@ -62,7 +62,7 @@ module od_shadow_stack
       5'd6: v = {f.dsp.lp[1].start, 1'b0};
       5'd7: v = {f.dsp.lp[1].last, 1'b0};
       5'd8: v = f.dsp.lp[1].count;
-      5'd9: v = 32'(f.dsp.flags);
+      5'd9: v = 32'({f.dsp.flags.sv, f.dsp.flags.aflags, f.dsp.flags.sflags});
       5'd10: v = f.dsp.acc[0][31:0];
       5'd11: v = 32'(f.dsp.acc[0][ACC_W-1:32]);
       5'd12: v = f.dsp.acc[1][31:0];
@@ -71,6 +71,7 @@ module od_shadow_stack
       5'd15: v = 32'(f.dsp.acc[2][ACC_W-1:32]);
       5'd16: v = f.dsp.acc[3][31:0];
       5'd17: v = 32'(f.dsp.acc[3][ACC_W-1:32]);
+      5'd18: v = {f.dsp.flags.xv, 1'b0};
       default: v = '0;
     endcase
     return v;
@@ -96,7 +97,11 @@ module od_shadow_stack
       5'd6: r.dsp.lp[1].start = d[31:1];
       5'd7: r.dsp.lp[1].last = d[31:1];
       5'd8: r.dsp.lp[1].count = d;
-      5'd9: r.dsp.flags = d[NUM_SFLAGS+3:0];
+      5'd9: begin
+        r.dsp.flags.sflags = d[NUM_SFLAGS-1:0];
+        r.dsp.flags.aflags = d[NUM_SFLAGS+BF_AFLAGS_W-1:NUM_SFLAGS];
+        r.dsp.flags.sv = d[NUM_SFLAGS+BF_AFLAGS_W];
+      end
       5'd10: r.dsp.acc[0][31:0] = d;
       5'd11: r.dsp.acc[0][ACC_W-1:32] = d[ACC_W-33:0];
       5'd12: r.dsp.acc[1][31:0] = d;
@@ -105,6 +110,7 @@ module od_shadow_stack
       5'd15: r.dsp.acc[2][ACC_W-1:32] = d[ACC_W-33:0];
       5'd16: r.dsp.acc[3][31:0] = d;
       5'd17: r.dsp.acc[3][ACC_W-1:32] = d[ACC_W-33:0];
+      5'd18: r.dsp.flags.xv = d[31:1];
       default: ;
     endcase
     return r;

@@ -60,16 +60,25 @@ module od_stage_e1
   input  od_flag_wr_t          w_fwr_i [NUM_SLOTS],
   input  logic                 w_p1_older_i,
   input  logic [NUM_SLOTS-1:0] w_retire_i,
+  // integer register writes of W and of the debugger: Z, N, V of the branch file
+  input  logic                 rf_we_i    [W_RF_PORTS],
+  input  logic [4:0]           rf_waddr_i [W_RF_PORTS],
+  input  logic [31:0]          rf_wdata_i [W_RF_PORTS],
+  input  logic                 dbg_gpr_we_i,
+  input  logic [4:0]           dbg_gpr_waddr_i,
+  input  logic [31:0]          dbg_gpr_wdata_i,
   // branch-file CSRs and interrupt save and restore
   input  logic                 dspflags_we_i,
+  input  logic                 dspxv_we_i,
   input  logic                 dspstat_we_i,
   input  logic [31:0]          dsp_wdata_i,
   output logic [31:0]          dspflags_o,
+  output logic [31:0]          dspxv_o,
   output logic [31:0]          dspstat_o,
-  output logic [NUM_SFLAGS+3:0] flags_saved_o,
+  output od_bf_save_t          flags_saved_o,
   output logic [ACC_W-1:0]     acc_o [NUM_ACC],
   input  logic                 dsp_restore_i,
-  input  logic [NUM_SFLAGS+3:0] flags_restore_i,
+  input  od_bf_save_t          flags_restore_i,
   input  logic [NUM_ACC-1:0][ACC_W-1:0] acc_restore_i,
   // results delivered in E2 and W
   input  logic [2:0]           frm_i,
@@ -177,6 +186,8 @@ module od_stage_e1
   od_dsp_op_t  e1_op    [NUM_SLOTS];
   logic [4:0]  e1_f_rs1 [NUM_SLOTS];
   logic [4:0]  e1_f_rs2 [NUM_SLOTS];
+  logic        e1_freg_acc [NUM_SLOTS];
+  logic [4:0]  e1_freg  [NUM_SLOTS];
   od_flag_wr_t e2_fwr   [NUM_SLOTS];
   logic        w_retire [NUM_SLOTS];
   logic [NUM_SLOTS-1:0] e1_en;
@@ -188,6 +199,8 @@ module od_stage_e1
     assign e1_op[p] = e1_dec[p].dsp_op;
     assign e1_f_rs1[p] = e1_dec[p].rs1;
     assign e1_f_rs2[p] = e1_dec[p].rs2;
+    assign e1_freg_acc[p] = e1_dec[p].freg_acc;
+    assign e1_freg[p] = e1_dec[p].freg;
     assign e1_en[p] = e1_ok_o[p] && pred_en[p];
     assign w_retire[p] = w_retire_i[p];
   end
@@ -195,23 +208,39 @@ module od_stage_e1
   od_flag_pipe u_flag_pipe (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
+    .e1_live_i         (e1_ok_o),
     .e1_pred_i         (e1_pred),
     .e1_op_i           (e1_op),
     .e1_a_i            (e1_rs1_o),
     .e1_b_i            (alu_b),
     .e1_rs1_field_i    (e1_f_rs1),
     .e1_rs2_field_i    (e1_f_rs2),
+    .e1_freg_acc_i     (e1_freg_acc),
+    .e1_freg_i         (e1_freg),
     .e1_enable_o       (pred_en),
     .e1_flag_o         (flag_val),
+    .e2_valid_i        (e2_valid_o),
+    .e2_i              (e2_o),
     .e2_wr_i           (e2_fwr),
     .e2_p1_older_i     (e2_p1_older_o),
+    .w_valid_i         (w_fwd_valid),
+    .w_i               (w_i),
+    .w_result_i        (w_result_fwd_i),
     .w_wr_i            (w_fwr_i),
     .w_p1_older_i      (w_p1_older_i),
     .w_retire_i        (w_retire),
+    .x_we_i            (rf_we_i),
+    .x_waddr_i         (rf_waddr_i),
+    .x_wdata_i         (rf_wdata_i),
+    .dbg_we_i          (dbg_gpr_we_i),
+    .dbg_waddr_i       (dbg_gpr_waddr_i),
+    .dbg_wdata_i       (dbg_gpr_wdata_i),
     .csr_flags_we_i    (dspflags_we_i),
+    .csr_xv_we_i       (dspxv_we_i),
     .csr_stat_we_i     (dspstat_we_i),
     .csr_wdata_i       (dsp_wdata_i),
     .csr_flags_rdata_o (dspflags_o),
+    .csr_xv_rdata_o    (dspxv_o),
     .csr_stat_rdata_o  (dspstat_o),
     .saved_o           (flags_saved_o),
     .restore_i         (dsp_restore_i),
@@ -497,14 +526,14 @@ module od_stage_e1
       e2_d[p].result = result;
       e2_d[p].rd2_we = (p == 0) && act && d.rd2_we;
       e2_d[p].rd2 = d.rd2;
-      // Flags of E1 results; loads and MAC-unit instructions get theirs in E2 and W.
+      // Flag writes: the static flag, V of a SIMD result (MAC-unit instructions get theirs at
+      // W), the accumulator written; Z and N of integer results come from their values.
       e2_d[p].fwr.sflag_we = act && d.flag_we;
       e2_d[p].fwr.sflag_idx = d.flag_dst;
       e2_d[p].fwr.sflag_val = flag_val[p];
-      e2_d[p].fwr.dflags_we = act && d.dflags_we;
-      e2_d[p].fwr.z = (result == '0);
-      e2_d[p].fwr.n = result[31];
       e2_d[p].fwr.v = (d.unit == UNIT_SIMD) && simd_sat;
+      e2_d[p].fwr.acc_we = act && d.acc_we;
+      e2_d[p].fwr.acc_idx = d.acc_dst;
       e2_d[p].exc = exc;
       e2_d[p].cause = e1_i[p].exc ? e1_i[p].cause : (mem_i.exc ? mem_i.cause : EXC_HWLOOP_SETUP);
       e2_d[p].tval = (e1_i[p].exc || mem_i.exc) ? (e1_i[p].exc ? e1_i[p].tval : mem_i.tval) :

@@ -77,8 +77,10 @@ module od_stage_w
   // branch-file CSRs, CSR write data, rounding mode, privilege
   input  logic [31:0]          dspstat_i,
   input  logic [31:0]          dspflags_i,
+  input  logic [31:0]          dspxv_i,
   output logic                 dspstat_we_o,
   output logic                 dspflags_we_o,
+  output logic                 dspxv_we_o,
   output logic [31:0]          dsp_wdata_o,
   output logic [2:0]           frm_o,
   output od_priv_e             priv_o,
@@ -86,7 +88,7 @@ module od_stage_w
   output logic                 sleeping_o,     // WFI waits for an interrupt
   // state saved by the shadow stack on interrupt entry, and its restore
   input  od_hwloop_pkg::od_lp_set_t lp_arch_i,
-  input  logic [NUM_SFLAGS+3:0] flags_saved_i,
+  input  od_bf_save_t          flags_saved_i,
   input  logic [ACC_W-1:0]     acc_i [NUM_ACC],
   output logic                 dsp_restore_o,
   output od_sh_dsp_t           dsp_restore_data_o,
@@ -120,8 +122,6 @@ module od_stage_w
       w_d[0].result = mem_e2_i.rdata;
       w_d[0].result2 = mem_e2_i.word_y;
       w_d[0].mem_rdata = mem_e2_i.word;
-      w_d[0].fwr.z = (mem_e2_i.rdata == '0);
-      w_d[0].fwr.n = mem_e2_i.rdata[31];
       w_d[0].fwr.v = 1'b0;
       if (mem_e2_i.err) begin
         w_d[0].exc = 1'b1;
@@ -212,8 +212,6 @@ module od_stage_w
     if (ser_rdone) begin
       w_o[0].result = ser_rdata;
       w_o[0].mem_rdata = ser_word;
-      w_o[0].fwr.z = (ser_rdata == '0);
-      w_o[0].fwr.n = ser_rdata[31];
       w_o[0].fwr.v = 1'b0;
       if (ser_err) begin
         w_o[0].exc = 1'b1;
@@ -317,8 +315,10 @@ module od_stage_w
     .ls_priv_o          (ls_priv_o),
     .dspstat_i          (dspstat_i),
     .dspflags_i         (dspflags_i),
+    .dspxv_i            (dspxv_i),
     .dspstat_we_o       (dspstat_we_o),
     .dspflags_we_o      (dspflags_we_o),
+    .dspxv_we_o         (dspxv_we_o),
     .dsp_wdata_o        (dsp_wdata_o),
     .fflags_acc_valid_i (fpu_accrue),
     .fflags_acc_i       (fpu_fflags_i),

@@ -446,7 +446,8 @@ package od_pkg;
     logic              acc_we;        // writes an accumulator
     logic [2:0]        flag_dst;      // static flag written by a compare or flag operation
     logic              flag_we;       // writes a static flag
-    logic              dflags_we;     // updates the dynamic flags Z, N, V
+    logic              freg_acc;      // flag register (dynamic predicate, FGET): accumulator
+    logic [4:0]        freg;          // ... its index: GPR x[freg] or accumulator a[freg[1:0]]
     logic              flags_rd;      // reads the branch file (predicate or flag operand)
     logic              hwloop_idx;    // hardware loop set up by LP.SETUP
   } od_decoded_t;
@@ -564,7 +565,8 @@ package od_pkg;
     CSR_FCSR      = 12'h003,
     // DSP extension, user read/write
     CSR_DSPSTAT   = 12'h800,  // sticky saturation, default rounding
-    CSR_DSPFLAGS  = 12'h801,  // static flags [7:0], Z [8], N [9], V [10]
+    CSR_DSPFLAGS  = 12'h801,  // static flags [7:0], accumulator Z, N, V [19:8]
+    CSR_DSPXV     = 12'h802,  // V of the integer registers x31..x1 [31:1]
     CSR_LPSTART0  = 12'h804,
     CSR_LPEND0    = 12'h805,
     CSR_LPCOUNT0  = 12'h806,

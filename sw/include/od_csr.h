@@ -14,7 +14,8 @@
 #define OD_CSR_FCSR       0x003
 /* DSP extension, user read/write */
 #define OD_CSR_DSPSTAT    0x800 /* bit 0 SV: sticky saturation */
-#define OD_CSR_DSPFLAGS   0x801 /* f0..f7 [7:0], Z [8], N [9], V [10] */
+#define OD_CSR_DSPFLAGS   0x801 /* f0..f7 [7:0]; Z, N, V of ak in [8+3k], [9+3k], [10+3k] */
+#define OD_CSR_DSPXV      0x802 /* V of xk in bit k (k = 1..31) */
 #define OD_CSR_LPSTART0   0x804
 #define OD_CSR_LPEND0     0x805
 #define OD_CSR_LPCOUNT0   0x806
@@ -138,10 +139,13 @@
 #define OD_HPM_DUAL_RETIRE  14u /* cycles in which two instructions retire */
 #define OD_HPM_NUM_EVENTS   15u
 
-/* DSPFLAGS fields */
-#define OD_DSPFLAGS_Z 0x100u
-#define OD_DSPFLAGS_N 0x200u
-#define OD_DSPFLAGS_V 0x400u
+/* DSPFLAGS fields: Z, N, V of accumulator k (OD_DSPFLAGS_Z is that of a0) */
+#define OD_DSPFLAGS_ACC_Z(k) (0x100u << (3 * (k)))
+#define OD_DSPFLAGS_ACC_N(k) (0x200u << (3 * (k)))
+#define OD_DSPFLAGS_ACC_V(k) (0x400u << (3 * (k)))
+#define OD_DSPFLAGS_Z OD_DSPFLAGS_ACC_Z(0)
+#define OD_DSPFLAGS_N OD_DSPFLAGS_ACC_N(0)
+#define OD_DSPFLAGS_V OD_DSPFLAGS_ACC_V(0)
 
 #ifndef __ASSEMBLER__
 #include <stdint.h>

@@ -22,7 +22,9 @@
 #ifndef OD_DSP_H
 #define OD_DSP_H
 
-/* Predicates (instr[31:28]) */
+/* Predicates (instr[31:28]). Z, N, V test the flags of the instruction's flag register: its
+ * GPR or accumulator destination, else the GPR of the rs1 field (FGET: the register it reads).
+ * A predicate on another register's flags goes through FGET into a static flag. */
 #define OD_PRED_ALWAYS 0
 #define OD_PRED_F(n) (1 + (n)) /* static flag fn set, n = 0..7 */
 #define OD_PRED_Z 9
@@ -36,6 +38,13 @@
 #define OD_RND_TRUNC 0
 #define OD_RND_TC 1   /* two's-complement: add 2^(shift-1) before the shift */
 #define OD_RND_CONV 2 /* convergent: round half to even */
+
+/* Pointer fields read by PGET (rs2 field) */
+#define OD_PF_P 0
+#define OD_PF_M 1
+#define OD_PF_B 2
+#define OD_PF_L 3
+#define OD_PF_MODE 4
 
 /* Pointer modes (PMODE) */
 #define OD_PMODE_LINEAR 0
@@ -109,6 +118,20 @@
                      : "memory");                                                   \
     od_r_;                                                                          \
   })
+/* GPR rd = op(numbered rs1 field, numbered rs2 field) */
+#define OD__RNN(opc, f3, sub, pred, old, n1, n2)                                    \
+  ({                                                                                \
+    uint32_t od_r_ = (uint32_t)(old);                                               \
+    __asm__ volatile(".insn r %1, %2, %3, %0, " OD_XREG(n1) ", " OD_XREG(n2)       \
+                     : "+r"(od_r_)                                                  \
+                     : "i"(opc), "i"(f3), "i"(OD_F7(pred, sub)));                   \
+    od_r_;                                                                          \
+  })
+/* numbered rd field, GPR rs1, rs2 field 0 */
+#define OD__NR0(opc, f3, sub, pred, n, a)                                           \
+  __asm__ volatile(".insn r %1, %2, %3, " OD_XREG(n) ", %0, x0"                     \
+                   :                                                                \
+                   : "r"((uint32_t)(a)), "i"(opc), "i"(f3), "i"(OD_F7(pred, sub)))
 /* GPR rd = op(numbered rs1 field, immediate in the rs2 field) */
 #define OD__RNI(opc, f3, sub, pred, old, n1, imm)                                   \
   ({                                                                                \
@@ -431,6 +454,13 @@
 #define OD_FNOT_P(p, fd, fa) OD__NNN(OD_OPC_FLAG, 2, 3, p, fd, fa, 0)
 #define OD_FSET_P(p, fd) OD__NNN(OD_OPC_FLAG, 2, 4, p, fd, 0, 0)
 #define OD_FCLR_P(p, fd) OD__NNN(OD_OPC_FLAG, 2, 5, p, fd, 0, 0)
+/* FGET: fd = Z, N or V of the register holding v (its latest write), or of accumulator acc */
+#define OD_FGET_Z_P(p, fd, v) OD__NR0(OD_OPC_FLAG, 3, 0, p, fd, v)
+#define OD_FGET_N_P(p, fd, v) OD__NR0(OD_OPC_FLAG, 3, 1, p, fd, v)
+#define OD_FGET_V_P(p, fd, v) OD__NR0(OD_OPC_FLAG, 3, 2, p, fd, v)
+#define OD_FGET_ZA_P(p, fd, acc) OD__NNN(OD_OPC_FLAG, 3, 3, p, fd, acc, 0)
+#define OD_FGET_NA_P(p, fd, acc) OD__NNN(OD_OPC_FLAG, 3, 4, p, fd, acc, 0)
+#define OD_FGET_VA_P(p, fd, acc) OD__NNN(OD_OPC_FLAG, 3, 5, p, fd, acc, 0)
 
 #define OD_CMP_EQ(fd, a, b) OD_CMP_EQ_P(0, fd, a, b)
 #define OD_CMP_NE(fd, a, b) OD_CMP_NE_P(0, fd, a, b)
@@ -452,6 +482,12 @@
 #define OD_FNOT(fd, fa) OD_FNOT_P(0, fd, fa)
 #define OD_FSET(fd) OD_FSET_P(0, fd)
 #define OD_FCLR(fd) OD_FCLR_P(0, fd)
+#define OD_FGET_Z(fd, v) OD_FGET_Z_P(0, fd, v)
+#define OD_FGET_N(fd, v) OD_FGET_N_P(0, fd, v)
+#define OD_FGET_V(fd, v) OD_FGET_V_P(0, fd, v)
+#define OD_FGET_ZA(fd, acc) OD_FGET_ZA_P(0, fd, acc)
+#define OD_FGET_NA(fd, acc) OD_FGET_NA_P(0, fd, acc)
+#define OD_FGET_VA(fd, acc) OD_FGET_VA_P(0, fd, acc)
 
 /* ------------------------------------------------------------------------------------------
  * custom-3: address generation (ptr = p0..p7, a literal 0..7), hardware loops, loop buffer
@@ -502,13 +538,15 @@
                    : "i"(OD_OPC_AGU), "i"(4),                                         \
                      "i"(OD_F7(p, ((post_x) & 1) | (((post_y) & 1) << 1)))            \
                    : "memory")
-/* pointer set-up: p, m, b, l and mode of pointer ptr from a GPR; PGET reads p */
+/* pointer set-up: p, m, b, l and mode of pointer ptr from a GPR; PGET reads p, PGET_F the
+ * field OD_PF_P, OD_PF_M, OD_PF_B, OD_PF_L or OD_PF_MODE (a decimal literal 0..4) */
 #define OD_PSET_P(p, ptr, v) OD__NRR(OD_OPC_AGU, 5, 0, p, ptr, v, 0)
 #define OD_MSET_P(p, ptr, v) OD__NRR(OD_OPC_AGU, 5, 1, p, ptr, v, 0)
 #define OD_BSET_P(p, ptr, v) OD__NRR(OD_OPC_AGU, 5, 2, p, ptr, v, 0)
 #define OD_LSET_P(p, ptr, v) OD__NRR(OD_OPC_AGU, 5, 3, p, ptr, v, 0)
 #define OD_PMODE_P(p, ptr, v) OD__NRR(OD_OPC_AGU, 5, 4, p, ptr, v, 0)
 #define OD_PGET_P(p, old, ptr) OD__RNR(OD_OPC_AGU, 5, 5, p, old, ptr, 0)
+#define OD_PGET_F_P(p, old, ptr, field) OD__RNN(OD_OPC_AGU, 5, 5, p, old, ptr, field)
 /* LP.SETUP: loop idx (0 inner, 1 outer) runs count times over the body from the next
  * instruction to the instruction at pc + 2 * n (n a constant 2..255, in halfwords) */
 #define OD_LP_SETUP_P(p, idx, count, n)                                          \
@@ -542,6 +580,7 @@
 #define OD_LSET(ptr, v) OD_LSET_P(0, ptr, v)
 #define OD_PMODE(ptr, v) OD_PMODE_P(0, ptr, v)
 #define OD_PGET(ptr) OD_PGET_P(0, 0, ptr)
+#define OD_PGET_F(ptr, field) OD_PGET_F_P(0, 0, ptr, field)
 #define OD_LP_SETUP(idx, count, n) OD_LP_SETUP_P(0, idx, count, n)
 #define OD_LB_LOCK() OD_LB_LOCK_P(0)
 #define OD_LB_UNLOCK() OD_LB_UNLOCK_P(0)

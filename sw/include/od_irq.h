@@ -72,7 +72,7 @@
 #define OD_SHSTAT_SPILLED_SHIFT  16
 #define OD_SHSTAT_CMD_DROP       0x40000000 /* remove the oldest frame (it has been spilled) */
 #define OD_SHSTAT_CMD_INSERT     0x80000000 /* add a zero frame below the oldest */
-#define OD_SH_FRAME_WORDS        18
+#define OD_SH_FRAME_WORDS        19
 #define OD_SH_FRAME_BYTES        (4 * OD_SH_FRAME_WORDS)
 
 #ifdef __ASSEMBLER__

@@ -66,16 +66,14 @@ TEST_BEGIN
   mac2_h 2, 17, 17           /* a2 = 0x7fff^2 + 3^2 */
   acc_ext 10, 2, 0
   check a0, 0x3fff000a, 10
-  /* flags of an E2 writer used by the next predicate */
+  /* flags of an E2 writer used by the next predicate, which tests its own destination */
   li a1, 0x80000000
-  li a0, 0x1111
-  mulhr_wq 15, 11, 11, 0     /* (-1) x (-1): V = 1 */
-  od_simd 7, 5, 10, 12, 12, 11   /* PACKHH.H under V: executes */
-  check a0, 0x00000000, 11
-  li a0, 0x1111
-  mulhr_wq 15, 12, 12, 0     /* V = 0 */
-  od_simd 7, 5, 10, 11, 11, 11   /* under V: off */
-  check a0, 0x1111, 12
+  mulhr_wq 15, 11, 11, 0     /* (-1) x (-1): V(a5) = 1 */
+  od_simd 7, 5, 15, 12, 12, 11   /* PACKHH.H a5 under V(a5): executes */
+  check a5, 0x00000000, 11
+  mulhr_wq 15, 12, 12, 0     /* a5 = 0, V = 0 */
+  od_simd 7, 5, 15, 11, 11, 11   /* under V(a5): off */
+  check a5, 0, 12
   acc_clr 3
   acc_ext_p 10, 2, 0, 0, 1   /* {sat16(a3) = 0, sat16(a2) = 0x7fff}, V = 1 */
   od_simd 7, 6, 10, 11, 11, 14   /* PACKHL.H under !V: off */
@@ -86,9 +84,9 @@ TEST_BEGIN
   /* flags of an E1 writer */
   li a1, 0x00000000
   li a2, 0x00000001
-  od_simd 7, 1, 17, 11, 12   /* SUBUS.B: clamps, V = 1, result 0: Z = 1 */
-  od_simd 7, 7, 10, 12, 12, 9    /* PACKLH.H under Z: executes, {0, 1} */
-  check a0, 0x00000001, 15
+  od_simd 7, 1, 17, 11, 12   /* SUBUS.B: clamps, V = 1, result 0: Z(a7) = 1 */
+  od_simd 7, 7, 17, 12, 12, 9    /* PACKLH.H a7 under Z(a7): executes, {0, 1} */
+  check a7, 0x00000001, 15
   /* base ALU instructions paired with ASXS.H */
   li t1, 0
   li t2, 8

@@ -11,22 +11,8 @@
 
   .text
   .balign 4
-/* records mcause in s11 and resumes after the trapping instruction */
-handler:
-  csrr s11, mcause
-  csrr s10, mepc
-  addi s10, s10, 4
-  csrw mepc, s10
-  mret
+od_skip_handler handler
 
-/* the XR instruction (opc, f3, sub, rd, rs1, rs2, p) must trap with cause 2 and leave a0 */
-.macro illegal_xr opc, f3, sub, rd, rs1, rs2, p, code
-  li s11, 0
-  li a0, 0x1234
-  od_xr \opc, \f3, \sub, \rd, \rs1, \rs2, \p
-  check s11, 2, \code
-  check a0, 0x1234, (\code + 100)
-.endm
 
 TEST_BEGIN
   .option push

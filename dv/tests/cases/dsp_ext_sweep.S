@@ -17,10 +17,13 @@ operands:
   .word 0xc0000000, 0x00004000, 0x0001c000, 0x9e3779b9
 operands_end:
 
-/* a0 = result of the XR instruction in rd = a0; folds a0 and the flags into s5 */
+/* a0 = result of the XR instruction in rd = a0; folds a0 and the flags into s5 (DSPFLAGS:
+ * the accumulators' flags; DSPXV: V of a0, whose Z and N follow its value) */
 .macro fold
   xor s5, s5, a0
   csrr t0, OD_CSR_DSPFLAGS
+  add s5, s5, t0
+  csrr t0, OD_CSR_DSPXV
   add s5, s5, t0
 .endm
 .macro rr f3, sub

@@ -126,10 +126,9 @@ TEST_BEGIN
   check_eq a3, t0, 9
   sw zero, 0(s2)
   sw zero, 0(s3)
-  plxy 12, 13, 0, 0, 0       /* Z from the X word */
-  csrr a0, OD_CSR_DSPFLAGS
-  andi a0, a0, 0x700
-  check a0, 0x100, 10
+  plxy 12, 13, 0, 0, 0       /* Z(a2) from the X word, Z(a3) from the Y word */
+  check_znv 1, 0, 0, 10, 12
+  check_znv 1, 0, 0, 110, 13
   /* faults */
   la s4, rec_cause
   li a0, 111

@@ -4,9 +4,10 @@
  * accumulator operation, ACC.EXT, SIMD, compare, flag operation, pointer load with
  * post-modify from a misaligned pointer, pointer store, dual X/Y load, pointer set-up, PGET):
  * it retires with no register, accumulator, flag, pointer or memory change and no trap.
- * Flags written in E1 (compares, SIMD) feed the next instruction's predicate; flags of a MAC
- * or a pointer load feed it one cycle later. Expected values follow the specification's
- * branch-file rules. */
+ * A dynamic predicate tests the flags of the instruction's flag register (its destination):
+ * flags written in E1 (compares, SIMD, base ALU) feed the next instruction's predicate;
+ * flags of a MAC or a pointer load feed it one cycle later. Expected values follow the
+ * specification's branch-file rules. */
 #include "od_test.h"
 #include "od_dsp_asm.h"
 
@@ -19,7 +20,7 @@ xbuf:
 ybuf:
   .word 0x55555555, 0x66666666, 0x77777777, 0x88888888
 
-/* pred_pair p, on, off: with DSPFLAGS = on the predicate p is true, with off it is false */
+/* pred_pair p, on, off: with DSPFLAGS = on the static predicate p is true, with off false */
 .macro pred_pair p, on, off, code
   li t0, \on
   csrw OD_CSR_DSPFLAGS, t0
@@ -31,6 +32,17 @@ ybuf:
   li a0, 7
   od_simd 0, 0, 10, 11, 12, \p
   check a0, 7, (\code + 100)
+.endm
+
+/* dyn_pair p, on, off: ADD.H a0 = a1 + a2 under the dynamic predicate p, which tests a0's own
+ * flags: true after a0 = on (a base-ISA write), false after a0 = off */
+.macro dyn_pair p, on, off, code
+  li a0, \on
+  od_simd 0, 0, 10, 11, 12, \p
+  check a0, 3, \code
+  li a0, \off
+  od_simd 0, 0, 10, 11, 12, \p
+  check a0, \off, (\code + 100)
 .endm
 
 TEST_BEGIN
@@ -76,7 +88,7 @@ TEST_BEGIN
   od_flop 5, 7, 0, 0         /* f7 = 0 */
   csrr a0, OD_CSR_DSPFLAGS
   check a0, 0x5f, 3
-  /* the flag register: static flags and Z, N, V written and read back */
+  /* DSPFLAGS: static flags and Z, N, V of the accumulators written and read back */
   li t0, 0x7ff
   csrw OD_CSR_DSPFLAGS, t0
   csrr a0, OD_CSR_DSPFLAGS
@@ -84,7 +96,8 @@ TEST_BEGIN
   li t0, 0xfffff8a5
   csrw OD_CSR_DSPFLAGS, t0
   csrr a0, OD_CSR_DSPFLAGS
-  check a0, 0xa5, 5
+  li t0, 0xff8a5
+  check_eq a0, t0, 5
   /* every predicate code: SIMD ADD.H a0 = 1 + 2 when it executes */
   li a1, 1
   li a2, 2
@@ -96,12 +109,23 @@ TEST_BEGIN
   pred_pair 6, 0x020, 0x7df, 15
   pred_pair 7, 0x040, 0x7bf, 16
   pred_pair 8, 0x080, 0x77f, 17
-  pred_pair 9, 0x100, 0x6ff, 18
-  pred_pair 10, 0x200, 0x5ff, 19
-  pred_pair 11, 0x400, 0x3ff, 20
-  pred_pair 12, 0x6ff, 0x100, 21
-  pred_pair 13, 0x5ff, 0x200, 22
-  pred_pair 14, 0x3ff, 0x400, 23
+  dyn_pair 9, 0, 7, 18
+  dyn_pair 10, -1, 7, 19
+  dyn_pair 12, 7, 0, 21
+  dyn_pair 13, 7, -1, 22
+  /* V of a0: set by a saturating ADDS.H into a0, cleared by any other write */
+  li a3, 0x7fff7fff
+  od_simd 0, 2, 10, 13, 13   /* a0 = 0x7fff7fff, V */
+  od_simd 0, 0, 10, 11, 12, 11
+  check a0, 3, 20
+  li a0, 7
+  od_simd 0, 0, 10, 11, 12, 11
+  check a0, 7, 120
+  od_simd 0, 0, 10, 11, 12, 14
+  check a0, 3, 23
+  od_simd 0, 2, 10, 13, 13   /* V again */
+  od_simd 0, 0, 10, 11, 12, 14
+  check_eq a0, a3, 123
   /* flag forwarding: a compare feeds the predicate of the next instruction */
   li a0, 0
   cmpi 0, 7, 11, 1           /* f7 = (1 == 1) */
@@ -110,28 +134,43 @@ TEST_BEGIN
   cmpi 1, 7, 11, 1           /* f7 = 0 */
   od_simd 0, 0, 10, 10, 12, 8
   check a0, 3, 31
-  /* a SIMD result's Z feeds the next predicate */
-  od_simd 0, 1, 13, 11, 11   /* 1 - 1 = 0: Z */
-  od_simd 0, 0, 10, 10, 12, 9
-  check a0, 5, 32
-  od_simd 0, 0, 13, 11, 11   /* 2: not Z */
-  od_simd 0, 0, 10, 10, 12, 9
-  check a0, 5, 33
-  /* a MAC's N feeds the next predicate (one stall); that SIMD result clears N again */
+  /* a SIMD result's Z feeds the next predicate on the same register */
+  od_simd 0, 1, 13, 11, 11   /* a3 = 1 - 1 = 0: Z(a3) */
+  od_simd 0, 0, 13, 11, 12, 9
+  check a3, 3, 32            /* executed: a3 = 3, Z(a3) clear */
+  od_simd 0, 0, 13, 13, 12, 9
+  check a3, 3, 33            /* not executed */
+  /* flags of another register through FGET: f6 = N(a1), f5 = Z(a4 = 0) */
+  li a4, 0
+  fget 1, 6, 11              /* N(a1 = 1) = 0 */
+  fget 0, 5, 14              /* Z(a4) = 1 */
+  li a0, 0
+  od_simd 0, 0, 10, 11, 12, 7
+  check a0, 0, 37            /* f6 clear: not executed */
+  od_simd 0, 0, 10, 11, 12, 6
+  check a0, 3, 38            /* f5 set: executed */
+  /* an accumulator's N feeds a predicate on that accumulator one cycle later */
   li t0, -1
-  acc_wlo 2, 5               /* N */
-  od_simd 0, 0, 10, 10, 12, 10
-  od_simd 0, 0, 10, 10, 12, 10
-  check a0, 7, 34
-  acc_clr 2                  /* Z */
-  od_simd 0, 0, 10, 10, 12, 10
-  check a0, 7, 35
-  /* a pointer load's flags feed the next predicate */
+  acc_wlo 2, 5               /* a2 = -1: N(a2) */
+  acc_wlo 2, 11, 10          /* under N(a2): a2 = 1 */
+  acc_wlo 2, 5, 10           /* N(a2) clear: not executed */
+  acc_ext 10, 2, 0
+  check a0, 1, 34
+  acc_clr 2                  /* Z(a2) */
+  fget 0, 4, 2, 1            /* f4 = Z(a2) */
+  fget 1, 3, 2, 1            /* f3 = N(a2) = 0 */
+  li a0, 0
+  od_simd 0, 0, 10, 11, 12, 5
+  check a0, 3, 35
+  od_simd 0, 0, 10, 10, 12, 4
+  check a0, 3, 135
+  /* a pointer load's flags feed the next predicate on the loaded register */
   la s2, xbuf
   pset 0, 18
-  plw 14, 0, 0               /* 0x11111111: not Z, not N */
-  od_simd 0, 0, 10, 10, 12, 12
-  check a0, 9, 36
+  plw 14, 0, 0               /* a4 = 0x11111111: not Z, not N */
+  od_simd 0, 0, 14, 14, 12, 12
+  li t0, 0x11111113
+  check_eq a4, t0, 36
 
   /* predicated off (f1 clear) instructions of every kind: no effect at all */
   li t0, 0x1fd               /* f1 clear, Z set, every other static flag set */
@@ -206,7 +245,7 @@ TEST_BEGIN
   lw a2, 4(s2)
   check a2, 4, 51
   csrr a0, OD_CSR_DSPFLAGS
-  check a0, 0x0fd, 52        /* PLXY cleared Z (0x11111111); PSW writes no flag */
+  check a0, 0x1fd, 52        /* PLXY writes the flags of a0 and a1 only; PSW none */
   csrw OD_CSR_DSPFLAGS, zero
   .option pop
   pass

@@ -46,14 +46,14 @@ TEST_BEGIN
   od_mac 4, 0, 0, 11, 12     /* MACWL: 0.5 x 2^-15 = 2^15 in Q31 */
   check_acc 0, 0x8000, 1
   od_mac 4, 1, 0, 11, 12     /* MACWH: + 0.5 x 2 x 2^-15 */
-  check_znv 0, 0, 0, 3
+  check_znv 0, 0, 0, 3, 0, 1
   check_acc 0, 0x18000, 2
   od_mac 4, 3, 0, 11, 12     /* MSUWH */
   od_mac 4, 2, 0, 11, 12     /* MSUWL: back to 0 */
-  check_znv 1, 0, 0, 5
+  check_znv 1, 0, 0, 5, 0, 1
   check_acc 0, 0, 4
   od_mac 4, 2, 0, 11, 12     /* MSUWL below 0 */
-  check_znv 0, 1, 0, 7
+  check_znv 0, 1, 0, 7, 0, 1
   check_acc_hi 0, 0xffffff80, 6
   /* exactly one half: rs1 = 0x4000, c = 1, x = 2^14 */
   li a3, 0x00004000
@@ -89,7 +89,7 @@ TEST_BEGIN
   li a6, 0x12348000          /* h0 = -1.0, h1 other */
   acc_clr 2
   od_mac 4, 0, 2, 15, 16
-  check_znv 0, 0, 0, 24
+  check_znv 0, 0, 0, 24, 2, 1
   check_acc 2, 0x80000000, 22
   check_acc_hi 2, 0x00800000, 23
   acc_ext 10, 2, 0, 0, 1     /* saturating extract: 2^31 - 1 */
@@ -102,19 +102,19 @@ TEST_BEGIN
   check_acc 2, 0x7fffffff, 27
   acc_clr 3
   od_mac 5, 0, 3, 15, 16
-  check_znv 0, 0, 1, 28
+  check_znv 0, 0, 1, 28, 3, 1
   csrr a0, OD_CSR_DSPSTAT
   check a0, 1, 29
   /* MSUWLS at the lower limit: -2^31 - 2^15 clamps to -2^31, N and V */
   set_acc 3, 0x80000000, 0xff
   od_mac 5, 2, 3, 11, 12
-  check_znv 0, 1, 1, 30
+  check_znv 0, 1, 1, 30, 3, 1
   check_acc_hi 3, 0xff800000, 31
   check_acc 3, 0x80000000, 32
   /* MACRWHS inside the range: no clamp, V = 0 */
   acc_clr 3
   od_mac 5, 5, 3, 11, 12
-  check_znv 0, 0, 0, 33
+  check_znv 0, 0, 0, 33, 3, 1
   check_acc 3, 0x10000, 34
   /* wrapping form past 2^31: 0x7fff_ffff + 2^15 goes into the guard bits */
   set_acc 3, 0x7fffffff, 0x00
@@ -128,17 +128,17 @@ TEST_BEGIN
   od_mac 6, 6, 0, 11, 11     /* MULWW: 0.25 */
   check_acc 0, 0x20000000, 40
   od_mac 6, 4, 0, 11, 12     /* MACWW: + (0.5 x -0.5) = 0 */
-  check_znv 1, 0, 0, 42
+  check_znv 1, 0, 0, 42, 0, 1
   check_acc 0, 0, 41
   od_mac 6, 5, 0, 11, 11     /* MSUWW: -0.25 */
-  check_znv 0, 1, 0, 44
+  check_znv 0, 1, 0, 44, 0, 1
   check_acc_hi 0, 0xffe00000, 43
   od_mac 6, 6, 1, 12, 11     /* MULWW: -0.25 */
   check_acc 1, 0xe0000000, 45
   /* (-1) x (-1) = 2^31 exactly, in the guard bits */
   li a3, 0x80000000
   od_mac 6, 6, 1, 13, 13
-  check_znv 0, 0, 0, 47
+  check_znv 0, 0, 0, 47, 1, 1
   check_acc_hi 1, 0x00800000, 46
   /* each partial product truncated on its own: (2^31 - 1)^2 gives 2^31 - 3 */
   li a4, 0x7fffffff
@@ -155,19 +155,19 @@ TEST_BEGIN
   check_acc 1, 3, 50
   /* saturating: MULWWS of (-1) x (-1) clamps to 2^31 - 1 with V */
   od_mac 7, 6, 2, 13, 13
-  check_znv 0, 0, 1, 51
+  check_znv 0, 0, 1, 51, 2, 1
   check_acc_hi 2, 0x007fffff, 52
   /* MACWWS at the upper limit, MSUWWS at the lower */
   set_acc 2, 0x7fffffff, 0x00
   od_mac 7, 4, 2, 11, 11
-  check_znv 0, 0, 1, 54
+  check_znv 0, 0, 1, 54, 2, 1
   check_acc 2, 0x7fffffff, 53
   set_acc 2, 0x80000000, 0xff
   od_mac 7, 5, 2, 11, 11
-  check_znv 0, 1, 1, 56
+  check_znv 0, 1, 1, 56, 2, 1
   check_acc_hi 2, 0xff800000, 55
   od_mac 7, 4, 2, 11, 11     /* -1 + 0.25 inside the range: V = 0 */
-  check_znv 0, 1, 0, 57
+  check_znv 0, 1, 0, 57, 2, 1
   check_acc 2, 0xa0000000, 58
 
   /* ---- MULHR.WQ (two's complement), MULHRC.WQ (convergent) into a GPR */
@@ -177,7 +177,7 @@ TEST_BEGIN
   check a0, 1, 60
   mulhr_wq 10, 11, 12, 1     /* even: 0 */
   check a0, 0, 61
-  check_znv 1, 0, 0, 62
+  check_znv 1, 0, 0, 62, 10, 0
   li a2, 3
   mulhr_wq 10, 11, 12, 0     /* 1.5: 2 */
   check a0, 2, 63
@@ -199,17 +199,17 @@ TEST_BEGIN
   check a0, 0xffffffff, 69
   mulhr_wq 10, 11, 12, 1     /* -1.5: -2 */
   check a0, 0xfffffffe, 70
-  check_znv 0, 1, 0, 71
+  check_znv 0, 1, 0, 71, 10, 0
   li a3, 0x80000000
   mulhr_wq 10, 13, 13, 0     /* (-1) x (-1) saturates */
   check a0, 0x7fffffff, 72
-  check_znv 0, 0, 1, 73
+  check_znv 0, 0, 1, 73, 10, 0
   mulhr_wq 10, 13, 13, 1
   check a0, 0x7fffffff, 74
   li a4, 0x7fffffff
   mulhr_wq 10, 13, 14, 0     /* -1 x (1 - 2^-31) = -(2^31 - 1), exact, V = 0 */
   check a0, 0x80000001, 75
-  check_znv 0, 1, 0, 76
+  check_znv 0, 1, 0, 76, 10, 0
 
   /* ---- ACC.RND (funct3 010 sub 6): round in place to a multiple of 2^s, guard bits kept */
   set_acc 0, 0x40008000, 0x00
@@ -226,14 +226,14 @@ TEST_BEGIN
   check_acc 0, 0x40020000, 83
   set_acc 0, 0xffff8000, 0xff   /* -0.5 x 2^16 */
   acc_rnd 0, 16, 1           /* two's complement: 0 */
-  check_znv 1, 0, 0, 85
+  check_znv 1, 0, 0, 85, 0, 1
   check_acc 0, 0, 84
   set_acc 0, 0xffff8000, 0xff
   acc_rnd 0, 16, 2           /* convergent: 0 */
   check_acc 0, 0, 86
   set_acc 0, 0xffff8000, 0xff
   acc_rnd 0, 16, 0           /* truncate: -2^16 */
-  check_znv 0, 1, 0, 88
+  check_znv 0, 1, 0, 88, 0, 1
   check_acc 0, 0xffff0000, 87
   set_acc 1, 0x34568000, 0x12   /* guard bits kept */
   acc_rnd 1, 16, 1
@@ -242,7 +242,7 @@ TEST_BEGIN
   check_acc_hi 1, 0x12345700, 90
   set_acc 1, 0xffff8000, 0x7f   /* wraps at 2^39: V = 0, N = 1 */
   acc_rnd 1, 16, 1
-  check_znv 0, 1, 0, 91
+  check_znv 0, 1, 0, 91, 1, 1
   check_acc_hi 1, 0x80000000, 92
 
   /* ---- ACC.EXT.P (funct3 011 sub 2): {extract16(a[k + 1]), extract16(a[k])} */
@@ -254,19 +254,19 @@ TEST_BEGIN
   check a0, 0x40024000, 101
   acc_ext_p 10, 0, 16, 0, 1  /* truncate */
   check a0, 0x40014000, 102
-  check_znv 0, 0, 0, 103
+  check_znv 0, 0, 0, 103, 10, 0
   set_acc 2, 0x00000000, 0x01   /* 2.0: lane 0 clamps to 0x7fff */
   set_acc 3, 0x00000000, 0xff   /* -2.0: lane 1 clamps to 0x8000 */
   acc_ext_p 10, 2, 16, 1, 1
   check a0, 0x80007fff, 104
-  check_znv 0, 1, 1, 105
+  check_znv 0, 1, 1, 105, 10, 0
   acc_ext_p 10, 2, 16, 0, 0  /* no saturation: low 16 bits of each, 0 */
   check a0, 0, 106
-  check_znv 1, 0, 0, 107
+  check_znv 1, 0, 0, 107, 10, 0
   set_acc 3, 0x12345678, 0x00   /* only lane 1 in range */
   acc_ext_p 10, 2, 16, 0, 1
   check a0, 0x12347fff, 108
-  check_znv 0, 0, 1, 109
+  check_znv 0, 0, 1, 109, 10, 0
 
   /* ---- dot products and SAD (funct3 110 sub 0..3), saturating at funct3 111 */
   li a1, 0x04030201
@@ -279,7 +279,7 @@ TEST_BEGIN
   check_acc 0, 261381, 111
   set_acc 1, 0x7fffffff, 0x00
   od_mac 7, 0, 1, 13, 13     /* DOT4S.BUU at the upper limit */
-  check_znv 0, 0, 1, 113
+  check_znv 0, 0, 1, 113, 1, 1
   check_acc 1, 0x7fffffff, 112
   li a4, 0x80007fff          /* h1 = -32768, h0 = 32767 */
   li a5, 0x010280ff          /* b3 = 1, b2 = 2, b1 = -128, b0 = -1 */
@@ -293,18 +293,18 @@ TEST_BEGIN
   li a7, 0x00008080          /* b1 = b0 = -128 */
   set_acc 2, 0x80000000, 0xff
   od_mac 7, 1, 2, 16, 17     /* DOT2S.HBL at the lower limit */
-  check_znv 0, 1, 1, 117
+  check_znv 0, 1, 1, 117, 2, 1
   check_acc_hi 2, 0xff800000, 116
   li a1, 0x00ff1080
   li a2, 0xff001090          /* |0x80 - 0x90| + 0 + 255 + 255 = 526 */
   li t1, 100
   acc_wlo 3, 6
   od_mac 6, 3, 3, 11, 12     /* SADA.BU */
-  check_znv 0, 0, 0, 119
+  check_znv 0, 0, 0, 119, 3, 1
   check_acc 3, 626, 118
   set_acc 3, 0x7fffff00, 0x00
   od_mac 7, 3, 3, 11, 12     /* SADAS.BU at the upper limit */
-  check_znv 0, 0, 1, 121
+  check_znv 0, 0, 1, 121, 3, 1
   check_acc 3, 0x7fffffff, 120
 
   /* ---- predication: a false static flag leaves the accumulator, GPR and flags unchanged */
@@ -317,19 +317,20 @@ TEST_BEGIN
   od_mac 7, 6, 0, 11, 11, 1  /* MULWWS under f0: off */
   od_mac 6, 0, 0, 11, 11, 1  /* DOT4.BUU under f0: off */
   acc_rnd 0, 4, 1, 1
-  check_znv 1, 0, 0, 130
+  check_znv 1, 0, 0, 130, 0, 1
   li a0, 0x5555
   mulhr_wq 10, 11, 11, 0, 1  /* under f0: off, a0 kept */
   check a0, 0x5555, 131
   acc_ext_p 10, 0, 0, 0, 1, 1
   check a0, 0x5555, 132
-  check_znv 1, 0, 0, 133
+  check_znv 1, 0, 0, 133, 0, 1   /* a0's flags still those of ACC.CLR */
+  check_znv 0, 0, 0, 139         /* x10's those of the LI */
   check_acc 0, 0, 134
   od_mac 4, 0, 0, 11, 12, 2  /* MACWL under f1: executes, (-1) x (-1) = 2^31 */
   check_acc_hi 0, 0x00800000, 135
   mulhr_wq 10, 11, 11, 0, 2  /* under f1: executes, saturates */
   check a0, 0x7fffffff, 136
-  check_znv 0, 0, 1, 137
+  check_znv 0, 0, 1, 137, 10, 0
   mulhr_wq 10, 11, 11, 0, 14 /* under !V: off */
   check a0, 0x7fffffff, 138
   .option pop

@@ -18,9 +18,7 @@ TEST_BEGIN
   check a0, 0, 2
   od_simd 0, 2, 10, 11, 12   /* ADDS.H: h1 saturates */
   check a0, 0x7fff0004, 3
-  csrr a0, OD_CSR_DSPFLAGS
-  srli a0, a0, 10
-  check a0, 1, 4             /* V */
+  check_znv 0, 0, 1, 4       /* V of a0 */
   li a1, 0x00010003
   li a2, 0x00020001
   od_simd 0, 1, 10, 11, 12   /* SUB.H */

@@ -116,27 +116,29 @@ TEST_BEGIN
   op_rr 7, 6, 0x11112222, 0x33334444, 0x44441111, 91  /* PACKHL.H {rs2.h0, rs1.h1} */
   op_rr 7, 7, 0x11112222, 0x33334444, 0x33332222, 92  /* PACKLH.H {rs2.h1, rs1.h0} */
 
-  /* ---- predication: a false flag leaves rd and the flags unchanged */
+  /* ---- predication: a false flag leaves rd and the flags unchanged; a predicate on V of
+   * the destination */
   od_flop 5, 2, 0, 0         /* FCLR f2 */
   li a1, 0xff801001
   li a2, 0x01802002
   li a0, 0x00005555
   od_simd 7, 0, 13, 11, 11   /* ADDUS.B of rs1 with itself: 0xffff2002, N = 1, V = 1 */
-  check_znv 0, 1, 1, 100
+  check_znv 0, 1, 1, 100, 13
   od_simd 7, 1, 10, 11, 12, 3    /* SUBUS.B under f2: off */
   od_simd 4, 6, 10, 11, 12, 3    /* NARS.WH under f2: off */
   od_simd 6, 3, 10, 11, 12, 3    /* SAXS.H under f2: off */
   od_simd 5, 4, 10, 11, 1, 3     /* SRARI.H under f2: off */
   od_simd 4, 4, 10, 11, 0, 3     /* CLS.W under f2: off */
   check a0, 0x00005555, 101
-  check_znv 0, 1, 1, 102
-  od_simd 7, 5, 10, 11, 12, 11   /* PACKHH.H under V: executes, V = 0 */
-  check a0, 0x0180ff80, 103
-  check_znv 0, 0, 0, 104
-  od_simd 4, 6, 10, 11, 12, 11   /* NARS.WH under V (now 0): off */
-  check a0, 0x0180ff80, 105
-  od_simd 7, 0, 10, 11, 12, 14   /* ADDUS.B under !V: executes */
-  check a0, 0xffff3003, 106
+  check_znv 0, 0, 0, 102         /* a0: the flags of the LI */
+  check_znv 0, 1, 1, 108, 13
+  od_simd 7, 5, 13, 11, 12, 11   /* PACKHH.H a3 under V(a3): executes, V = 0 */
+  check a3, 0x0180ff80, 103
+  check_znv 0, 0, 0, 104, 13
+  od_simd 4, 6, 13, 11, 12, 11   /* NARS.WH a3 under V(a3) (now 0): off */
+  check a3, 0x0180ff80, 105
+  od_simd 7, 0, 13, 11, 12, 14   /* ADDUS.B a3 under !V(a3): executes */
+  check a3, 0xffff3003, 106
   csrr a0, OD_CSR_DSPSTAT
   check a0, 1, 107
   .option pop

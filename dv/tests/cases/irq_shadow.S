@@ -3,9 +3,10 @@
  * (priority 4) clobbers everything, sets source 2 (priority 9), which preempts it and
  * clobbers everything again; source 1 then checks that its own values survived. The thread
  * checks its values after the return. Then the interrupt point is swept (k = 0..23 cycles
- * after the IPSET store) over a stream in which a MAC (flags in E2) feeds a predicated
- * instruction at distance 2 and a MAC sequence accumulates: the model checks every
- * instruction, so a predicate evaluated on the handler's flags or a lost MAC shows. */
+ * after the IPSET store) over a stream in which a MAC (flags in E2) feeds a MAC predicated on
+ * the same accumulator's N at distance 2 and an FGET of that N, and a MAC sequence
+ * accumulates: the model checks every instruction, so a predicate evaluated on the handler's
+ * flags or a lost MAC shows. */
 #include "od_irq_test.h"
 #include "od_dsp_asm.h"
 
@@ -133,9 +134,9 @@ stream:
   .rept 4
   mac2_h 0, X_S2, X_S3
   nop
-  acc_clr 1, 13
-  mac2_h 0, X_S2, X_S2
-  acc_wlo 1, X_S2, 10
+  mac2_h 0, X_S2, X_S2, 10   /* under N(a0) */
+  fget 1, 1, 0, 1            /* f1 = N(a0) */
+  acc_wlo 1, X_S2, 2         /* under f1 */
   .endr
   .rept 30
   nop

@@ -5,7 +5,8 @@
  * [11:7] rd, [6:0] opcode. Register operands are register numbers (x0..x31 as 0..31: a0 = 10,
  * a1 = 11, ..., s2 = 18, t0 = 5, t3 = 28); accumulators, static flags and pointers are given
  * by their index; p is the predicate (0 always, 1..8 f0..f7, 9 Z, 10 N, 11 V, 12 !Z, 13 !N,
- * 14 !V) and defaults to 0.
+ * 14 !V of the instruction's flag register: its GPR or accumulator destination, else the GPR
+ * of the rs1 field) and defaults to 0.
  */
 #ifndef OD_DSP_ASM_H
 #define OD_DSP_ASM_H
@@ -63,11 +64,15 @@
 .macro mulhr_wq rd, a, b, conv=0, p=0
   od_xr 0x0B, 3, (3 + \conv), \rd, \a, \b, \p
 .endm
-/* Fails with code unless the dynamic flags Z, N, V are z, n, v (scratch t5, t6). */
-.macro check_znv z, n, v, code
+/* Fails with code unless the dynamic flags Z, N, V of GPR r (acc = 0, default a0) or of
+ * accumulator r (acc = 1) are z, n, v: FGET into f5, f6, f7 (overwritten; scratch t5, t6). */
+.macro check_znv z, n, v, code, r=10, acc=0
+  fget 0, 5, \r, \acc
+  fget 1, 6, \r, \acc
+  fget 2, 7, \r, \acc
   csrr t5, OD_CSR_DSPFLAGS
-  andi t5, t5, 0x700
-  check t5, ((\v << 10) | (\n << 9) | (\z << 8)), \code
+  andi t5, t5, 0xe0
+  check t5, ((\v << 7) | (\n << 6) | (\z << 5)), \code
 .endm
 
 /* custom-1: packed SIMD and saturating ALU: funct3, sub, rd, rs1, rs2 (or immediate) */
@@ -85,6 +90,10 @@
 .endm
 .macro od_flop sub, fd, fa, fb, p=0
   od_xr 0x5B, 2, \sub, \fd, \fa, \fb, \p
+.endm
+/* FGET: f[fd] = flag kind (0 Z, 1 N, 2 V) of GPR r (acc=0) or of accumulator r (acc=1) */
+.macro fget kind, fd, r, acc=0, p=0
+  od_xr 0x5B, 3, (\kind + 3 * \acc), \fd, \r, 0, \p
 .endm
 
 /* custom-3: pointer accesses. amode 0 [p], 1 [p] then p += m, 2 p += m then [p],
@@ -122,6 +131,30 @@
 .endm
 .macro pget rd, ptr, p=0
   od_xr 0x7B, 5, 5, \rd, \ptr, 0, \p
+.endm
+/* PGET of a field: 0 p, 1 m, 2 b, 3 l, 4 mode */
+.macro pgetf rd, ptr, field, p=0
+  od_xr 0x7B, 5, 5, \rd, \ptr, \field, \p
+.endm
+
+/* Trap handler at label: records mcause in s11 and resumes after the trapping (32-bit)
+ * instruction (scratch s10). */
+.macro od_skip_handler label
+\label:
+  csrr s11, mcause
+  csrr s10, mepc
+  addi s10, s10, 4
+  csrw mepc, s10
+  mret
+.endm
+/* The XR instruction (opc, f3, sub, rd, rs1, rs2, p) must trap with cause 2 and leave a0
+ * (with od_skip_handler as the trap handler) */
+.macro illegal_xr opc, f3, sub, rd, rs1, rs2, p, code
+  li s11, 0
+  li a0, 0x1234
+  od_xr \opc, \f3, \sub, \rd, \rs1, \rs2, \p
+  check s11, 2, \code
+  check a0, 0x1234, (\code + 100)
 .endm
 
 #endif

@@ -8,9 +8,11 @@
  *   cycle, 6 cycles per block (the accumulator forwarded in E2);
  * - five added custom-1 forms, each using the result of the one before, each paired with an
  *   ALU instruction: 5 cycles per block;
- * - MULHR.WQ then an instruction predicated on V: one stall more than with a predicate on a
- *   static flag (2 cycles per block);
- * - SUBUS.B then an instruction predicated on Z: no stall (2 cycles per block). */
+ * - MULHR.WQ then an instruction predicated on V of the MULHR.WQ destination (its own
+ *   destination, the flag register): one stall more than with a predicate on a static flag
+ *   (2 cycles per block);
+ * - SUBUS.B then an instruction predicated on Z of the SUBUS.B destination: no stall (2 cycles
+ *   per block). */
 #include "od_timing.h"
 #include "od_dsp_asm.h"
 
@@ -51,15 +53,15 @@
 .endm
 .macro body_flag_use
   mulhr_wq 13, 11, 12
-  od_simd 7, 5, 14, 11, 12, 11
+  od_simd 7, 5, 13, 11, 12, 11
 .endm
 .macro body_flag_static
   mulhr_wq 13, 11, 12
-  od_simd 7, 5, 14, 11, 12, 1
+  od_simd 7, 5, 13, 11, 12, 1
 .endm
 .macro body_simd_flag
   od_simd 7, 1, 13, 11, 12
-  od_simd 7, 5, 14, 11, 12, 9
+  od_simd 7, 5, 13, 11, 12, 9
 .endm
 
 TEST_BEGIN

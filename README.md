@@ -256,9 +256,9 @@ Features not yet built:
   timeout are tested at unit level only.
 - The bus interface unit's fetch side keeps one line read in flight (the requirement allows
   four), so code in AXI memory runs slowly.
-- DSP extension: the dynamic flags are one global Z/N/V triple (not per register); the
-  bit-reversed update is three carry chains in series; misaligned Q15 loads trap; pointer
-  fields other than p cannot be read back; the Q31xQ31 multiply-accumulate truncates each
+- DSP extension: the bit-reversed update is three carry chains in series; misaligned Q15
+  loads trap; the debug unit does not yet use the pointer unit's read port (debug pointer
+  space); the Q31xQ31 multiply-accumulate truncates each
   partial product (up to 2 LSB below the exact floor); `make bench` has no biquad,
   requantization or FFT benchmark.
 - Front end: a mispredict costs 4 cycles and a predicted-taken branch 2 bubbles when the target
