@@ -536,8 +536,9 @@ its signed range and set V when any lane clamped; the wrapping forms set V = 0.
      - as funct3 000 on four 8-bit lanes; \|-128\| = 127
    * - 001
      - 7
-     - reserved
-     - illegal
+     - SEL.B
+     - lane select under the lane mask m = {f7, f6, f5, f4}: rd.bi = f(4 + i) ? rs1.bi :
+       rs2.bi for i = 0..3 (with a mask written by CMPL.H, a halfword select); V = 0
    * - 010
      - 0..3
      - SLL.H, SRL.H, SRA.H, SLLS.H
@@ -669,9 +670,16 @@ Radix-2 butterfly on complex Q15 values (real part in h0, imaginary in h1): with
 and v = a - b computed by ADDS.H and SUBS.H, the twiddle -j is applied by the exchange forms:
 ``SAXS.H rd, x, y`` gives x + (-j) * y = {x.im - y.re, x.re + y.im}.
 
-Compare-select per lane is MIN.H, MAX.H, MIN.B, MAX.B (signed) and MINU.B, MAXU.B (unsigned)
-with the predicate of the instruction choosing whether it executes; a select between two
-registers under a per-lane mask needs a third register operand and is not provided.
+Compare-select per lane: MIN.H, MAX.H, MIN.B, MAX.B (signed) and MINU.B, MAXU.B (unsigned)
+choose by the comparison of the two operands. Any other per-lane choice is a lane compare into
+the lane mask and a select under it: CMPL.cond.B or CMPL.cond.H (custom-2) writes the mask
+m = {f7, f6, f5, f4}, one static flag per byte lane, and SEL.B takes each byte from rs1 where
+its mask flag is set and from rs2 where it is clear. The mask is held in the branch file, so
+it can be combined with FAND, FOR, FXOR, FNOT, kept across other instructions and read by
+predicates; the select needs no third register operand. Example, a per-lane clamp of x to
+the range of y at the signed halfword lanes where c is set: ``CMPL.LT.H x, y`` then ``SEL.B
+r, x, y`` gives the lane-wise minimum; ``CMPL.EQ.H c, zero`` then ``FNOT`` of the mask flags
+and a ``SEL.B`` keeps x where c = 0.
 
 A saturating left shift clamps a lane whose shifted value does not fit the lane to the
 maximum or minimum of the lane's sign (section 2.2, Saturation, of the reference document).
@@ -728,10 +736,26 @@ register and no dynamic flag. Predicated off, the destination flag keeps its val
      - 6, 7
      - reserved
      - illegal
-   * - 100..111
+   * - 100
+     - cond
+     - CMPL.cond.B m, rs1, rs2
+     - lane mask: f(4 + i) = cond(rs1.bi, rs2.bi) for byte lanes i = 0..3; cond as CMP
+       (0 EQ, 1 NE, 2 LT, 3 GE, 4 LTU, 5 GEU on the lane values, 6 TST = lanes AND non-zero,
+       7 reserved); rd-field = 4 (other values reserved)
+   * - 101
+     - cond
+     - CMPL.cond.H m, rs1, rs2
+     - f(4 + 2i) = f(5 + 2i) = cond(rs1.hi, rs2.hi) for halfword lanes i = 0, 1; cond and
+       rd-field as CMPL.B
+   * - 110, 111
      - any
      - reserved
      - illegal
+
+CMPL writes the four flags f4..f7 together; for the pairing rule (two instructions of one
+issue pair never write the same static flag, nor does the younger read a static flag the
+older writes) it writes each of them. SEL.B reads the four. Both complete in E1: a predicate
+or a SEL.B at distance 1 sees the new mask with no stall.
 
 FGET reads the flags of the named register's latest write with the forwarding of a predicate
 (branch file), so it waits exactly as a predicate on that register would (section "Branch
