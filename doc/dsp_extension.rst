@@ -676,10 +676,9 @@ the lane mask and a select under it: CMPL.cond.B or CMPL.cond.H (custom-2) write
 m = {f7, f6, f5, f4}, one static flag per byte lane, and SEL.B takes each byte from rs1 where
 its mask flag is set and from rs2 where it is clear. The mask is held in the branch file, so
 it can be combined with FAND, FOR, FXOR, FNOT, kept across other instructions and read by
-predicates; the select needs no third register operand. Example, a per-lane clamp of x to
-the range of y at the signed halfword lanes where c is set: ``CMPL.LT.H x, y`` then ``SEL.B
-r, x, y`` gives the lane-wise minimum; ``CMPL.EQ.H c, zero`` then ``FNOT`` of the mask flags
-and a ``SEL.B`` keeps x where c = 0.
+predicates; the select needs no third register operand. Examples: ``CMPL.LT.H x, y`` then
+``SEL.B r, x, y`` gives the signed halfword minimum of x and y; ``CMPL.EQ.B c, x0`` then
+``SEL.B r, y, x`` takes y in the byte lanes where c is zero and x in the others.
 
 A saturating left shift clamps a lane whose shifted value does not fit the lane to the
 maximum or minimum of the lane's sign (section 2.2, Saturation, of the reference document).

@@ -152,11 +152,13 @@ Instruction classes
        destinations), MUL, ACC.EXT, ACC.EXT.P, MULHR.WQ; *L* = 3 from CSR reads and FP
        instructions with an integer destination. Z and N are formed in E1 from the forwarded
        value of the E2 or W producer, V travels with it
-   * - custom-2 (compare, flag logic, FGET) to a predicate on the static flag
+   * - custom-2 (compare, flag logic, FGET, CMPL) to a predicate on the static flag or to
+       SEL.B
      - 0, 1
      - 1
      - 1
-     - 
+     - the lane mask of CMPL is forwarded from E2 and W like a static flag; SEL.B is custom-1
+       (*L* = 1)
    * - FADD FSUB FMUL FMADD FMSUB FNMADD FNMSUB
      - 1
      - 3

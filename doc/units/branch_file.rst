@@ -10,9 +10,12 @@ and written by every register write, base ISA and debugger included; ``DSPXV`` a
 shadow-stack frame words 9 and 18 hold them for software and interrupts. Custom-2
 instructions issue in either slot; every extension instruction is predicable. Lint and
 elaboration are clean on both configurations; the directed programs (``dsp_pred``,
-``dsp_corner``, ``dsp_simd2``, ``dsp_q31``, ``corner_mac_pred_irq``) are written for the
-per-register flags and pass their own checks only with a reference model that follows the
-specification's branch-file section (see the test lists).
+``dsp_corner``, ``dsp_simd2``, ``dsp_q31``, ``corner_mac_pred_irq``, ``dsp_regflags``,
+``timing_flags``) are written for the per-register flags and pass only with a reference model
+that follows the specification's branch-file section. The lane compares CMPL.cond.B and
+CMPL.cond.H write the lane mask f4..f7 (``od_flag_alu``, one comparator per lane) that SEL.B
+(SIMD ALU) reads; ``dsp_sel`` checks them and is a known failure until the reference model
+implements them.
 
 Function
 ========
@@ -43,7 +46,9 @@ Pipeline placement
        a stage never write one register), with Z and N formed from the value the operand
        network forwards (five 32-bit zero detects on flops, shared by both pipes) and V from
        the producer's flag write; for an accumulator, the architectural bits overlaid by a
-       MAC-unit write in W. ``od_flag_alu`` result for custom-2; V of custom-1 results
+       MAC-unit write in W. ``od_flag_alu`` result for custom-2 (a static flag, or the
+       lane mask f4..f7 of CMPL, forwarded with the static flags and given to the SIMD ALU
+       for SEL.B); V of custom-1 results
    * - E2
      - nothing: the flag writes travel in the E2 register (``od_flag_wr_t``)
    * - W
@@ -93,6 +98,11 @@ the next instruction (compares, flag operations and FGET complete in E1). A CSR 
 E1 or E2 blocks every flag reader (it may write ``DSPFLAGS`` or ``DSPXV`` at W), so no flush is
 needed. In a pair, the younger does not read a static flag the older writes nor the flags of a
 register the older writes; the two never write the same static flag or register.
+
+Standalone synthesis of ``od_flag_pipe`` (Yosys with abc on the ASAP7 RVT slow-corner
+libraries, OpenSTA, no placement, indicative only): 2,846 cells with 114 flip-flops; from
+the E1 registers (flag register, predicate) to the predicate enable 0.57 ns, from the E2
+results 0.47 ns, to the lane mask of SEL.B 0.41 ns.
 
 Measured: ``timing_pred_off`` (make test): predicated-off MAC2.HQ with PLXY, pointer load and
 ACC.EXT have the timing of the executed ones; ``timing_q31``: MULHR.WQ to a predicate on V of

@@ -73,9 +73,10 @@ instruction writing ak is in E1 (accumulator-flag row; the flags are formed at W
 while the accumulator value itself is forwarded in E2). A predicate on a static flag or a
 static-flag operand (FAND, FOR, FXOR, FNOT) waits only for a CSR instruction in E1 or E2,
 which blocks every flag reader (it may write ``DSPFLAGS`` or ``DSPXV`` at W). In a pair the
-younger may not read the flags of a register or the static flag the older writes; the two
-never write one register or one static flag (pairing rule), so each register's flags have at
-most one writer per stage. Store-buffer space: a store issues only when an entry is free,
+younger may not read the flags of a register or the static flag the older writes (SEL.B
+reads the lane mask f4..f7); the two never write one register or one static flag (pairing
+rule; CMPL writes all of f4..f7), so each register's flags have at most one writer per
+stage. Store-buffer space: a store issues only when an entry is free,
 counting a store in E1. FENCE and FENCE.I issue only when the store buffer is empty and E1
 holds no store.
 

@@ -44,7 +44,9 @@ Units
      - E1
      - custom-1 operations; one 35-bit adder split into lanes by separator bits, with a
        subtract and a rounding carry per lane; lane conversions, absolute differences and
-       packs in ``od_simd_conv``; ``sat_o`` for V; combinational. Standalone synthesis
+       packs in ``od_simd_conv``; SEL.B, a byte multiplexer under the lane mask f4..f7
+       that the branch file forwards into E1 (``lmask_i``); ``sat_o`` for V; combinational.
+       Standalone synthesis (before SEL.B)
        (Yosys and OpenROAD, ASAP7 slow corner, before placement, indicative): 3,248 cells,
        operands to result 1.66 ns, operation to result 1.79 ns
 

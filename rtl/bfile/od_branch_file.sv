@@ -45,6 +45,8 @@ module od_branch_file
   input  logic                  w_sflag_we_i [NUM_SLOTS],
   input  logic [2:0]            w_sflag_idx_i [NUM_SLOTS],
   input  logic                  w_sflag_data_i [NUM_SLOTS],
+  input  logic                  w_lmask_we_i [NUM_SLOTS],      // lane mask f4..f7 (CMPL)
+  input  logic [3:0]            w_lmask_i [NUM_SLOTS],
   // CSR port: writes at W, reads of the current state
   input  logic                  csr_flags_we_i,                // DSPFLAGS
   input  logic                  csr_xv_we_i,                   // DSPXV
@@ -123,8 +125,14 @@ module od_branch_file
     if (w_sflag_we_i[old_slot]) begin
       sflags_d[w_sflag_idx_i[old_slot]] = w_sflag_data_i[old_slot];
     end
+    if (w_lmask_we_i[old_slot]) begin
+      sflags_d[7:4] = w_lmask_i[old_slot];
+    end
     if (w_sflag_we_i[young_slot]) begin
       sflags_d[w_sflag_idx_i[young_slot]] = w_sflag_data_i[young_slot];
+    end
+    if (w_lmask_we_i[young_slot]) begin
+      sflags_d[7:4] = w_lmask_i[young_slot];
     end
     if (restore_i) begin
       sflags_d = restore_sflags_i;
@@ -270,7 +278,7 @@ module od_branch_file
     end
   end
   assign slot_write = w_sflag_we_i[0] || w_sflag_we_i[1] || w_acc_we_i[0] || w_acc_we_i[1] ||
-                      x_write;
+                      w_lmask_we_i[0] || w_lmask_we_i[1] || x_write;
 
   // CSR instructions issue alone: a CSR write never meets a slot write (a CSR instruction's
   // own rd write comes with it).

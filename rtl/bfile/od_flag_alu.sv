@@ -5,8 +5,10 @@
 // 0 EQ, 1 NE, 2 LT, 3 GE, 4 LTU, 5 GEU, 6 TST (rs1 & rs2 != 0). funct3 010 combines flags:
 // sub 0 FAND, 1 FOR, 2 FXOR of f[rs1 field] and f[rs2 field], 3 FNOT of f[rs1 field],
 // 4 FSET, 5 FCLR. funct3 011 FGET copies Z (sub 0, 3), N (1, 4) or V (2, 5) of the flag
-// register (a GPR or an accumulator, chosen in decode). Reserved encodings are illegal in
-// decode and give flag_o = 0 here.
+// register (a GPR or an accumulator, chosen in decode). funct3 100 CMPL.cond.B and 101
+// CMPL.cond.H compare byte or halfword lanes with the same conditions into lmask_o (f4..f7,
+// lane i of bytes in bit i, lane i of halfwords in bits 2i and 2i + 1), each lane with its
+// own narrow comparator. Reserved encodings are illegal in decode and give flag_o = 0 here.
 // One unsigned comparator serves both orderings (signed order flips the sign bits); equality
 // and TST use their own reduction trees so that they do not wait for the carry chain. The
 // caller writes flag_o to f[rd field].
@@ -28,8 +30,9 @@ module od_flag_alu
   input  logic                  z_i,
   input  logic                  n_i,
   input  logic                  v_i,
-  // value for f[rd field]
-  output logic                  flag_o
+  // value for f[rd field]; lane mask of CMPL for f4..f7
+  output logic                  flag_o,
+  output logic [3:0]            lmask_o
 );
 
   // funct3 of the custom-2 table.
@@ -37,6 +40,8 @@ module od_flag_alu
   localparam logic [2:0] F3_CMPI = 3'b001;
   localparam logic [2:0] F3_FLOP = 3'b010;
   localparam logic [2:0] F3_FGET = 3'b011;
+  localparam logic [2:0] F3_CMPL_B = 3'b100;
+  localparam logic [2:0] F3_CMPL_H = 3'b101;
 
   // Compare conditions (sub field).
   localparam logic [2:0] COND_EQ = 3'd0;
@@ -139,11 +144,55 @@ module od_flag_alu
     endcase
   end
 
+  // Lane compares of CMPL: one condition per lane on 8-bit or 16-bit values.
+  function automatic logic lane_cond(input logic [2:0] cond, input logic sgn_a,
+                                     input logic [15:0] a, input logic [15:0] b, input logic sgn_b);
+    logic [16:0] oa;
+    logic [16:0] ob;
+    logic        lt;
+    // sgn_a/sgn_b: the lane's sign bits, moved to bit 16 and flipped for signed order.
+    oa = {sgn_a ^ ((cond == COND_LT) || (cond == COND_GE)), a};
+    ob = {sgn_b ^ ((cond == COND_LT) || (cond == COND_GE)), b};
+    lt = (oa < ob);
+    unique case (cond)
+      COND_EQ:  return (a == b) && (sgn_a == sgn_b);
+      COND_NE:  return (a != b) || (sgn_a != sgn_b);
+      COND_LT:  return lt;
+      COND_GE:  return !lt;
+      COND_LTU: return lt;
+      COND_GEU: return !lt;
+      COND_TST: return (|(a & b)) || (sgn_a && sgn_b);
+      default:  return 1'b0;
+    endcase
+  endfunction
+
+  logic [3:0] lane_b;  // byte lanes
+  logic [1:0] lane_h;  // halfword lanes
+
+  for (genvar i = 0; i < 4; i++) begin : gen_lane_b
+    assign lane_b[i] = lane_cond(
+        op_i.sub, a_i[8*i+7], {9'd0, a_i[8*i+6:8*i]}, {9'd0, b_i[8*i+6:8*i]}, b_i[8*i+7]
+    );
+  end
+  for (genvar i = 0; i < 2; i++) begin : gen_lane_h
+    assign lane_h[i] = lane_cond(
+        op_i.sub, a_i[16*i+15], {1'b0, a_i[16*i+14:16*i]}, {1'b0, b_i[16*i+14:16*i]}, b_i[16*i+15]
+    );
+  end
+
+  always_comb begin
+    unique case (op_i.funct3)
+      F3_CMPL_B: lmask_o = lane_b;
+      F3_CMPL_H: lmask_o = {lane_h[1], lane_h[1], lane_h[0], lane_h[0]};
+      default:   lmask_o = 4'b0000;
+    endcase
+  end
+
 `ifdef OD_ASSERT_ON
   // Combinational unit: immediate checks whenever an input changes.
   always_comb begin
     if (!$isunknown({op_i, a_i, b_i, rs1_field_i, rs2_field_i, sflags_i, z_i, n_i, v_i})) begin
-      assert (!$isunknown(flag_o))
+      assert (!$isunknown({flag_o, lmask_o}))
       else $error("od_flag_alu: unknown flag with known inputs");
     end
   end

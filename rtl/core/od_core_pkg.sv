@@ -18,6 +18,8 @@ package od_core_pkg;
     logic       sflag_we;
     logic [2:0] sflag_idx;
     logic       sflag_val;
+    logic       lmask_we;   // lane mask f4..f7 written (CMPL)
+    logic [3:0] lmask;      // ... its value, f4 in bit 0
     logic       v;          // V of rd or of the accumulator
     logic       acc_we;     // accumulator flags written
     logic [1:0] acc_idx;

@@ -65,6 +65,9 @@ module od_decoder_dsp
   localparam logic [2:0] FLAG_F3_FGET = 3'b011;  // FGET: sub 0..2 GPR, 3..5 accumulator
   localparam logic [2:0] FLAG_SUB_FGET_ACC = 3'd3;
   localparam logic [2:0] FLAG_SUB_FGET_LAST = 3'd5;
+  localparam logic [2:0] FLAG_F3_CMPL_B = 3'b100;  // lane compares into the mask f4..f7
+  localparam logic [2:0] FLAG_F3_CMPL_H = 3'b101;
+  localparam logic [4:0] FLAG_LANE_MASK = 5'd4;  // rd field of CMPL: the mask f4..f7
   localparam logic [2:0] FLAG_COND_TST = 3'd6;
   localparam logic [2:0] FLAG_COND_RSVD = 3'd7;
   localparam logic [2:0] FLAG_SUB_FNOT = 3'd3;
@@ -208,8 +211,9 @@ module od_decoder_dsp
           dec_simd.rs2_used = 1'b0;
           dec_simd.illegal = (f_rs2 != '0);
         end
+        // funct3 001 sub 7 is SEL.B: bytes of rs1 or rs2 under the lane mask f4..f7.
         if ((funct3 == SIMD_F3_B) && (sub == SIMD_SUB_PACK)) begin
-          dec_simd.illegal = 1'b1;
+          dec_simd.flags_rd = 1'b1;
         end
       end
       SIMD_F3_SH_H, SIMD_F3_SH_B: begin
@@ -295,6 +299,12 @@ module od_decoder_dsp
         dec_flag.freg_acc = (sub >= FLAG_SUB_FGET_ACC);
         dec_flag.illegal |= (sub > FLAG_SUB_FGET_LAST) || (f_rs2 != '0) ||
                             ((sub >= FLAG_SUB_FGET_ACC) && (f_rs1[4:2] != '0));
+      end
+      FLAG_F3_CMPL_B, FLAG_F3_CMPL_H: begin  // f4..f7 = lane compares of rs1 and rs2
+        dec_flag.rs1_used = 1'b1;
+        dec_flag.rs2_used = 1'b1;
+        dec_flag.flag_lanes = 1'b1;
+        dec_flag.illegal = (f_rd != FLAG_LANE_MASK) || (sub == FLAG_COND_RSVD);
       end
       default: dec_flag.illegal = 1'b1;
     endcase

@@ -24,6 +24,7 @@ module od_dsp_pipe
   input  logic [4:0]       e1_rs2_field_i,
   input  logic [31:0]      e1_a_i,
   input  logic [31:0]      e1_b_i,
+  input  logic [3:0]       e1_lmask_i,     // lane mask f4..f7 seen in E1 (SEL.B)
   input  logic             e1_adv_i,
   output logic [31:0]      e1_simd_result_o,
   output logic             e1_simd_sat_o,
@@ -50,6 +51,7 @@ module od_dsp_pipe
     .a_i      (e1_a_i),
     .b_i      (e1_b_i),
     .imm_i    (e1_rs2_field_i),
+    .lmask_i  (e1_lmask_i),
     .result_o (e1_simd_result_o),
     .sat_o    (e1_simd_sat_o)
   );

@@ -11,7 +11,8 @@
 // is not final in E2 (loads, MUL, MAC unit, CSR, FPU) keep their readers out of E1 through the
 // scoreboard, as for the register itself; two instructions of one stage never write one
 // register. e1_enable_o: the predicate is true (od_pred_eval); e1_flag_o: the static flag
-// value of a compare, a flag operation or FGET (od_flag_alu).
+// value of a compare, a flag operation or FGET, e1_lmask_o the lane mask of CMPL
+// (od_flag_alu); e1_mask_o: the lane mask f4..f7 seen in E1 (SEL.B).
 // W: the register-file write ports (x_*) set Z, N, V of their registers; the flag writes of
 // the retiring instructions (w_wr_i, qualified by w_retire_i) update the accumulator and
 // static flags in program order; SV collects every V. The CSR port (DSPFLAGS, DSPXV, DSPSTAT)
@@ -35,6 +36,8 @@ module od_flag_pipe
   input  logic [4:0]  e1_freg_i      [NUM_SLOTS],  // ... its index
   output logic        e1_enable_o    [NUM_SLOTS],
   output logic        e1_flag_o      [NUM_SLOTS],
+  output logic [3:0]  e1_lmask_o     [NUM_SLOTS],
+  output logic [3:0]  e1_mask_o,
   // producers in E2 and W (as forwarded by od_fwd) and their flag writes, valid entries only
   input  logic [NUM_SLOTS-1:0] e2_valid_i,
   input  od_ex_t      e2_i           [NUM_SLOTS],
@@ -86,6 +89,8 @@ module od_flag_pipe
   logic                  w_sflag_we [NUM_SLOTS];
   logic [2:0]            w_sflag_idx [NUM_SLOTS];
   logic                  w_sflag_val [NUM_SLOTS];
+  logic                  w_lmask_we [NUM_SLOTS];
+  logic [3:0]            w_lmask [NUM_SLOTS];
 
   // V of an integer write: the slot's saturation for rd; the second destination of a dual
   // load writes V = 0.
@@ -106,6 +111,8 @@ module od_flag_pipe
     assign w_sflag_we[p] = w_retire_i[p] && w_wr_i[p].sflag_we;
     assign w_sflag_idx[p] = w_wr_i[p].sflag_idx;
     assign w_sflag_val[p] = w_wr_i[p].sflag_val;
+    assign w_lmask_we[p] = w_retire_i[p] && w_wr_i[p].lmask_we;
+    assign w_lmask[p] = w_wr_i[p].lmask;
   end
 
   od_branch_file #(
@@ -129,6 +136,8 @@ module od_flag_pipe
     .w_sflag_we_i      (w_sflag_we),
     .w_sflag_idx_i     (w_sflag_idx),
     .w_sflag_data_i    (w_sflag_val),
+    .w_lmask_we_i      (w_lmask_we),
+    .w_lmask_i         (w_lmask),
     .csr_flags_we_i    (csr_flags_we_i),
     .csr_xv_we_i       (csr_xv_we_i),
     .csr_stat_we_i     (csr_stat_we_i),
@@ -172,8 +181,13 @@ module od_flag_pipe
       if (chain[k].sflag_we) begin
         fwd_sflags[chain[k].sflag_idx] = chain[k].sflag_val;
       end
+      if (chain[k].lmask_we) begin
+        fwd_sflags[7:4] = chain[k].lmask;
+      end
     end
   end
+
+  assign e1_mask_o = fwd_sflags[7:4];
 
   // ------------------------------------------------------------------------------------------
   // Dynamic flags of the integer producers in W and E2: Z and N of the forwarded values, each
@@ -265,7 +279,8 @@ module od_flag_pipe
       .z_i         (fwd_z[p]),
       .n_i         (fwd_n[p]),
       .v_i         (fwd_v[p]),
-      .flag_o      (e1_flag_o[p])
+      .flag_o      (e1_flag_o[p]),
+      .lmask_o     (e1_lmask_o[p])
     );
   end
 

@@ -128,8 +128,10 @@ module od_issue
     assign is_fence[i] = !d_exc_o[i] && (d.unit == UNIT_SYS) &&
                          (d.sys_op inside {SYS_FENCE, SYS_FENCE_I});
     // FAND, FOR, FXOR and FNOT read static flags; FSET, FCLR and compares read none.
+    // SEL.B reads the lane mask f4..f7.
     assign reads_sflags[i] = (d.flags_rd && (d.unit == UNIT_FLAG) &&
                               (d.dsp_op.funct3 == 3'b010) && (d.dsp_op.sub <= 3'd3)) ||
+                             (d.flags_rd && (d.unit == UNIT_SIMD)) ||
                              ((d.pred >= PRED_F0) && (d.pred <= PRED_F7));
     assign reads_freg[i] = ((d.pred >= PRED_Z) && (d.pred <= PRED_NV)) ||
                            (d.flags_rd && (d.unit == UNIT_FLAG) && (d.dsp_op.funct3 == 3'b011));
@@ -349,7 +351,9 @@ module od_issue
        (older.rd2 == younger.rd)) ||
       (older.rd2_we && younger.rd2_we && (older.rd2 == younger.rd2)) ||
       (older.acc_we && younger.acc_we && (older.acc_dst == younger.acc_dst)) ||
-      (older.flag_we && younger.flag_we && (older.flag_dst == younger.flag_dst));
+      (older.flag_we && younger.flag_we &&
+       ((older.flag_dst == younger.flag_dst) || (older.flag_lanes && younger.flag_dst[2]) ||
+        (younger.flag_lanes && older.flag_dst[2])));
 
   // ------------------------------------------------------------------------------------------
   // Pairing and steering

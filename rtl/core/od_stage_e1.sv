@@ -182,6 +182,8 @@ module od_stage_e1
   // Branch file: flags forwarded to E1, predicates, compares and flag logic of both pipes.
   logic        pred_en  [NUM_SLOTS];
   logic        flag_val [NUM_SLOTS];
+  logic [3:0]  lmask_val [NUM_SLOTS];
+  logic [3:0]  e1_mask;      // lane mask f4..f7 seen in E1
   od_pred_e    e1_pred  [NUM_SLOTS];
   od_dsp_op_t  e1_op    [NUM_SLOTS];
   logic [4:0]  e1_f_rs1 [NUM_SLOTS];
@@ -219,6 +221,8 @@ module od_stage_e1
     .e1_freg_i         (e1_freg),
     .e1_enable_o       (pred_en),
     .e1_flag_o         (flag_val),
+    .e1_lmask_o        (lmask_val),
+    .e1_mask_o         (e1_mask),
     .e2_valid_i        (e2_valid_o),
     .e2_i              (e2_o),
     .e2_wr_i           (e2_fwr),
@@ -465,6 +469,7 @@ module od_stage_e1
     .e1_rs2_field_i     (e1_dec[1].rs2),
     .e1_a_i             (e1_rs1_o[1]),
     .e1_b_i             (e1_rs2_o[1]),
+    .e1_lmask_i         (e1_mask),
     .e1_adv_i           (e1_adv),
     .e1_simd_result_o   (simd_result),
     .e1_simd_sat_o      (simd_sat),
@@ -528,9 +533,11 @@ module od_stage_e1
       e2_d[p].rd2 = d.rd2;
       // Flag writes: the static flag, V of a SIMD result (MAC-unit instructions get theirs at
       // W), the accumulator written; Z and N of integer results come from their values.
-      e2_d[p].fwr.sflag_we = act && d.flag_we;
+      e2_d[p].fwr.sflag_we = act && d.flag_we && !d.flag_lanes;
       e2_d[p].fwr.sflag_idx = d.flag_dst;
       e2_d[p].fwr.sflag_val = flag_val[p];
+      e2_d[p].fwr.lmask_we = act && d.flag_lanes;
+      e2_d[p].fwr.lmask = lmask_val[p];
       e2_d[p].fwr.v = (d.unit == UNIT_SIMD) && simd_sat;
       e2_d[p].fwr.acc_we = act && d.acc_we;
       e2_d[p].fwr.acc_idx = d.acc_dst;

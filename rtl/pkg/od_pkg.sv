@@ -446,6 +446,7 @@ package od_pkg;
     logic              acc_we;        // writes an accumulator
     logic [2:0]        flag_dst;      // static flag written by a compare or flag operation
     logic              flag_we;       // writes a static flag
+    logic              flag_lanes;    // ... the lane mask f4..f7 (CMPL; flag_dst = 4)
     logic              freg_acc;      // flag register (dynamic predicate, FGET): accumulator
     logic [4:0]        freg;          // ... its index: GPR x[freg] or accumulator a[freg[1:0]]
     logic              flags_rd;      // reads the branch file (predicate or flag operand)

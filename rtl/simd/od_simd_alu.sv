@@ -10,6 +10,7 @@
 // clamped (ADDS, SUBS, ABS, SLLS, ABSS.W, CLIP.W, CLIPU.W) and is 0 for every other operation.
 // One 35-bit adder, cut into lanes by separator bits, serves add, subtract, absolute value,
 // minimum and maximum at every lane width and the rounding increment of SRAR.W/SRARC.W.
+// SEL.B (funct3 001 sub 7) takes byte i from rs1 where lmask_i[i] is set, else from rs2.
 // Reserved encodings are illegal in decode and give result_o = 0, sat_o = 0 here.
 //
 // Combinational (E1, one cycle: forwarding, shift and add fit in 2.5 ns); no handshake.
@@ -23,6 +24,8 @@ module od_simd_alu
   input  logic [31:0] b_i,
   // rs2 field of the encoding: shift amount or clip width
   input  logic [4:0]  imm_i,
+  // lane mask f4..f7 of the branch file (SEL.B), f4 in bit 0
+  input  logic [3:0]  lmask_i,
   // result for rd and saturation of any lane
   output logic [31:0] result_o,
   output logic        sat_o
@@ -92,19 +95,20 @@ module od_simd_alu
   localparam int unsigned NUM_HALVES = 2;
 
   // Result select, one-hot for every defined operation, zero for a reserved one.
-  typedef enum logic [10:0] {
-    RES_NONE   = 11'b000_0000_0000,
-    RES_ADDER  = 11'b000_0000_0001,  // lane arithmetic and the rounding shifts
-    RES_PACK   = 11'b000_0000_0010,
-    RES_SHIFTH = 11'b000_0000_0100,
-    RES_SHIFTB = 11'b000_0000_1000,
-    RES_SLLSW  = 11'b000_0001_0000,
-    RES_CLIP   = 11'b000_0010_0000,
-    RES_HALVE  = 11'b000_0100_0000,  // HADD.H, HSUB.H: the adder's 17-bit lanes halved
-    RES_ABSD   = 11'b000_1000_0000,
-    RES_CLS    = 11'b001_0000_0000,
-    RES_UNPK   = 11'b010_0000_0000,
-    RES_NARROW = 11'b100_0000_0000
+  typedef enum logic [11:0] {
+    RES_NONE   = 12'b0000_0000_0000,
+    RES_ADDER  = 12'b0000_0000_0001,  // lane arithmetic and the rounding shifts
+    RES_PACK   = 12'b0000_0000_0010,
+    RES_SHIFTH = 12'b0000_0000_0100,
+    RES_SHIFTB = 12'b0000_0000_1000,
+    RES_SLLSW  = 12'b0000_0001_0000,
+    RES_CLIP   = 12'b0000_0010_0000,
+    RES_HALVE  = 12'b0000_0100_0000,  // HADD.H, HSUB.H: the adder's 17-bit lanes halved
+    RES_ABSD   = 12'b0000_1000_0000,
+    RES_CLS    = 12'b0001_0000_0000,
+    RES_UNPK   = 12'b0010_0000_0000,
+    RES_NARROW = 12'b0100_0000_0000,
+    RES_SEL    = 12'b1000_0000_0000   // SEL.B
   } res_sel_e;
 
   // Variant of the packs (RES_PACK): halves of rs1 and rs2 taken.
@@ -167,7 +171,7 @@ module od_simd_alu
         add_min = (op_i.sub == LOP_MIN);
         add_max = (op_i.sub == LOP_MAX);
         if ((op_i.funct3 == F3_BYTE) && (op_i.sub == LOP_PACK)) begin
-          res_sel = RES_NONE;
+          res_sel = RES_SEL;
         end
       end
       F3_SHIFT_H: res_sel = RES_SHIFTH;
@@ -593,6 +597,13 @@ module od_simd_alu
     .pack_o         (pack_res)
   );
 
+  // SEL.B: a byte multiplexer per lane under the lane mask.
+  logic [31:0] sel_res;
+
+  for (genvar i = 0; i < NUM_BYTES; i++) begin : gen_sel
+    assign sel_res[8*i+7:8*i] = lmask_i[i] ? a_i[8*i+7:8*i] : b_i[8*i+7:8*i];
+  end
+
   // ------------------------------------------------------------------------------------------
   // Result select (one-hot AND-OR)
   // ------------------------------------------------------------------------------------------
@@ -607,7 +618,8 @@ module od_simd_alu
                ({32{res_sel[7]}} & (absd_bytes ? absd_b : absd_h)) |
                ({32{res_sel[8]}} & cls_res) |
                ({32{res_sel[9]}} & unpk_res) |
-               ({32{res_sel[10]}} & narrow_res);
+               ({32{res_sel[10]}} & narrow_res) |
+               ({32{res_sel[11]}} & sel_res);
     sat_o = (res_sel[0] & arith_sat) |
             (res_sel[2] & shift_slls & |shift_h_ovf) |
             (res_sel[3] & shift_slls & |shift_b_ovf) |
@@ -623,7 +635,7 @@ module od_simd_alu
       assert ($onehot0(res_sel))
       else $error("od_simd_alu: result select is not one-hot");
     end
-    if (!$isunknown({op_i, a_i, b_i, imm_i})) begin
+    if (!$isunknown({op_i, a_i, b_i, imm_i, lmask_i})) begin
       assert (!$isunknown({result_o, sat_o}))
       else $error("od_simd_alu: unknown result with known inputs");
     end

@@ -304,6 +304,8 @@
 #define OD_ABS_B_P(p, old, a) OD__RRI(OD_OPC_SIMD, 1, 4, p, old, a, 0)
 #define OD_MIN_B_P(p, old, a, b) OD__RRR(OD_OPC_SIMD, 1, 5, p, old, a, b)
 #define OD_MAX_B_P(p, old, a, b) OD__RRR(OD_OPC_SIMD, 1, 6, p, old, a, b)
+/* SEL.B: byte i of a where the lane-mask flag f(4 + i) is set, else of b */
+#define OD_SEL_B_P(p, old, a, b) OD__RRR(OD_OPC_SIMD, 1, 7, p, old, a, b)
 /* lane shifts by a register (rs2[3:0] for halves, rs2[2:0] for bytes) */
 #define OD_SLL_H_P(p, old, a, b) OD__RRR(OD_OPC_SIMD, 2, 0, p, old, a, b)
 #define OD_SRL_H_P(p, old, a, b) OD__RRR(OD_OPC_SIMD, 2, 1, p, old, a, b)
@@ -378,6 +380,7 @@
 #define OD_ABS_B(a) OD_ABS_B_P(0, 0, a)
 #define OD_MIN_B(a, b) OD_MIN_B_P(0, 0, a, b)
 #define OD_MAX_B(a, b) OD_MAX_B_P(0, 0, a, b)
+#define OD_SEL_B(a, b) OD_SEL_B_P(0, 0, a, b)
 #define OD_SLL_H(a, b) OD_SLL_H_P(0, 0, a, b)
 #define OD_SRL_H(a, b) OD_SRL_H_P(0, 0, a, b)
 #define OD_SRA_H(a, b) OD_SRA_H_P(0, 0, a, b)
@@ -461,6 +464,23 @@
 #define OD_FGET_ZA_P(p, fd, acc) OD__NNN(OD_OPC_FLAG, 3, 3, p, fd, acc, 0)
 #define OD_FGET_NA_P(p, fd, acc) OD__NNN(OD_OPC_FLAG, 3, 4, p, fd, acc, 0)
 #define OD_FGET_VA_P(p, fd, acc) OD__NNN(OD_OPC_FLAG, 3, 5, p, fd, acc, 0)
+/* lane compares into the lane mask f4..f7 (byte lane i in f(4 + i); a halfword lane in both
+ * of its byte flags): EQ, NE, LT, GE, LTU, GEU, TST */
+#define OD__CMPL(f3, cond, p, a, b) OD__NRR(OD_OPC_FLAG, f3, cond, p, 4, a, b)
+#define OD_CMPL_EQ_B_P(p, a, b) OD__CMPL(4, 0, p, a, b)
+#define OD_CMPL_NE_B_P(p, a, b) OD__CMPL(4, 1, p, a, b)
+#define OD_CMPL_LT_B_P(p, a, b) OD__CMPL(4, 2, p, a, b)
+#define OD_CMPL_GE_B_P(p, a, b) OD__CMPL(4, 3, p, a, b)
+#define OD_CMPL_LTU_B_P(p, a, b) OD__CMPL(4, 4, p, a, b)
+#define OD_CMPL_GEU_B_P(p, a, b) OD__CMPL(4, 5, p, a, b)
+#define OD_CMPL_TST_B_P(p, a, b) OD__CMPL(4, 6, p, a, b)
+#define OD_CMPL_EQ_H_P(p, a, b) OD__CMPL(5, 0, p, a, b)
+#define OD_CMPL_NE_H_P(p, a, b) OD__CMPL(5, 1, p, a, b)
+#define OD_CMPL_LT_H_P(p, a, b) OD__CMPL(5, 2, p, a, b)
+#define OD_CMPL_GE_H_P(p, a, b) OD__CMPL(5, 3, p, a, b)
+#define OD_CMPL_LTU_H_P(p, a, b) OD__CMPL(5, 4, p, a, b)
+#define OD_CMPL_GEU_H_P(p, a, b) OD__CMPL(5, 5, p, a, b)
+#define OD_CMPL_TST_H_P(p, a, b) OD__CMPL(5, 6, p, a, b)
 
 #define OD_CMP_EQ(fd, a, b) OD_CMP_EQ_P(0, fd, a, b)
 #define OD_CMP_NE(fd, a, b) OD_CMP_NE_P(0, fd, a, b)
@@ -488,6 +508,20 @@
 #define OD_FGET_ZA(fd, acc) OD_FGET_ZA_P(0, fd, acc)
 #define OD_FGET_NA(fd, acc) OD_FGET_NA_P(0, fd, acc)
 #define OD_FGET_VA(fd, acc) OD_FGET_VA_P(0, fd, acc)
+#define OD_CMPL_EQ_B(a, b) OD_CMPL_EQ_B_P(0, a, b)
+#define OD_CMPL_NE_B(a, b) OD_CMPL_NE_B_P(0, a, b)
+#define OD_CMPL_LT_B(a, b) OD_CMPL_LT_B_P(0, a, b)
+#define OD_CMPL_GE_B(a, b) OD_CMPL_GE_B_P(0, a, b)
+#define OD_CMPL_LTU_B(a, b) OD_CMPL_LTU_B_P(0, a, b)
+#define OD_CMPL_GEU_B(a, b) OD_CMPL_GEU_B_P(0, a, b)
+#define OD_CMPL_TST_B(a, b) OD_CMPL_TST_B_P(0, a, b)
+#define OD_CMPL_EQ_H(a, b) OD_CMPL_EQ_H_P(0, a, b)
+#define OD_CMPL_NE_H(a, b) OD_CMPL_NE_H_P(0, a, b)
+#define OD_CMPL_LT_H(a, b) OD_CMPL_LT_H_P(0, a, b)
+#define OD_CMPL_GE_H(a, b) OD_CMPL_GE_H_P(0, a, b)
+#define OD_CMPL_LTU_H(a, b) OD_CMPL_LTU_H_P(0, a, b)
+#define OD_CMPL_GEU_H(a, b) OD_CMPL_GEU_H_P(0, a, b)
+#define OD_CMPL_TST_H(a, b) OD_CMPL_TST_H_P(0, a, b)
 
 /* ------------------------------------------------------------------------------------------
  * custom-3: address generation (ptr = p0..p7, a literal 0..7), hardware loops, loop buffer
