@@ -19,8 +19,12 @@ ACC.RND, ACC.EXT.P and the custom-1 instructions of funct3 100 sub 4..7, 101 sub
 and 111 are checked by the MAC unit test and by the top-level programs ``dsp_q31``,
 ``dsp_simd2``, ``dsp_ext_illegal``, ``dsp_ext_hazards``, ``dsp_ext_sweep`` and
 ``timing_q31``; the random instruction streams do not generate them. The per-register dynamic
-flags (section "Branch file"), FGET and PGET of every pointer field are specified here; their
-status is given in the branch-file and address-generation sections of the unit pages.
+flags (section "Branch file"), FGET, ``DSPXV``, PGET of every pointer field and the lane
+compares CMPL.cond.B/H with SEL.B are implemented; lint and elaboration are clean on both
+configurations, and the directed programs ``dsp_regflags``, ``timing_flags`` and ``dsp_sel``
+and the predicated programs pass their own checks on both configurations. The comparison of
+every instruction with the reference model needs a model that follows the sections "Branch
+file", custom-2 and custom-3 of this chapter (CMPL and SEL.B included).
 
 Instruction format XR
 =====================
