@@ -18,7 +18,13 @@ implemented. The Q31 fractional forms (section "Q31 fractional mode"), the dot p
 ACC.RND, ACC.EXT.P and the custom-1 instructions of funct3 100 sub 4..7, 101 sub 4..7, 110
 and 111 are checked by the MAC unit test and by the top-level programs ``dsp_q31``,
 ``dsp_simd2``, ``dsp_ext_illegal``, ``dsp_ext_hazards``, ``dsp_ext_sweep`` and
-``timing_q31``; the random instruction streams do not generate them.
+``timing_q31``; the random instruction streams do not generate them. The per-register dynamic
+flags (section "Branch file"), FGET, ``DSPXV``, PGET of every pointer field and the lane
+compares CMPL.cond.B/H with SEL.B are implemented; lint and elaboration are clean on both
+configurations, and the directed programs ``dsp_regflags``, ``timing_flags`` and ``dsp_sel``
+and the predicated programs pass their own checks on both configurations. The comparison of
+every instruction with the reference model needs a model that follows the sections "Branch
+file", custom-2 and custom-3 of this chapter (CMPL and SEL.B included).
 
 Instruction format XR
 =====================
@@ -75,7 +81,10 @@ Predication
 ===========
 
 Every extension instruction carries a predicate in [31:28] (``od_pred_e``). The predicate is
-evaluated in E1 with the branch-file values forwarded from older instructions.
+evaluated in E1 with the branch-file values forwarded from older instructions. A predicate
+names a flag kind; a dynamic predicate (9..14) also names a register, its *flag register*,
+through the instruction's own register fields (below), so a predicated instruction tests the
+Z, N or V flag of one particular register's latest write.
 
 .. list-table::
    :header-rows: 1
@@ -92,13 +101,43 @@ evaluated in E1 with the branch-file values forwarded from older instructions.
      - static flag f(pred-1) = 1
    * - 9, 10, 11
      - ``PRED_Z``, ``PRED_N``, ``PRED_V``
-     - Z = 1, N = 1, V = 1
+     - Z = 1, N = 1, V = 1 of the flag register
    * - 12, 13, 14
      - ``PRED_NZ``, ``PRED_NN``, ``PRED_NV``
-     - Z = 0, N = 0, V = 0
+     - Z = 0, N = 0, V = 0 of the flag register
    * - 15
      - ``PRED_RSVD``
      - never: illegal instruction
+
+Flag register of an instruction (the same for every predicate value; only 9..14 use it):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Instruction
+     - Flag register
+   * - custom-0 forms with an accumulator destination (funct3 000, 001, 010, 100..111)
+     - accumulator a[rd[1:0]] (the destination)
+   * - custom-0 funct3 011 (ACC.EXT, ACC.EXT.P, MULHR.WQ, MULHRC.WQ)
+     - GPR x[rd] (the destination)
+   * - custom-1
+     - GPR x[rd] (the destination)
+   * - PLW, PLH, PGET; PLXY
+     - GPR x[rd]; for PLXY x[rd], the X destination
+   * - FGET (custom-2 funct3 011)
+     - the register it reads: x[rs1-field] (sub 0..2) or a[rs1-field[1:0]] (sub 3..5)
+   * - every other extension instruction (CMP, CMPI, flag logic, PSW, PSH, PSET, MSET, BSET,
+       LSET, PMODE, LP.SETUP, LB.LOCK, LB.UNLOCK)
+     - GPR x[rs1-field]; where that field must be zero (PSW, PSH, LB.LOCK, LB.UNLOCK, FSET,
+       FCLR) it is x0
+
+A predicate on a destination's flags makes a conditional update of that register (for
+example ``SUB.H x5, x0, x5`` under ``PRED_N`` of x5 is a lane-0 sign test followed by a
+negate, ``MAC2S.H a1`` under ``PRED_NV`` stops accumulating once a1 has saturated). A predicate
+on the flags of any other register is formed by FGET into a static flag (one instruction,
+usable by the next instruction with no stall), or by a compare. x0 is never written: its flags
+are constant Z = 1, N = 0, V = 0.
 
 A predicated-off instruction retires (it counts in ``minstret``, appears on ``rvfi_o`` with
 ``rd_addr`` = 0 and no memory mask) with no side effect at all: no GPR, accumulator, flag,
@@ -111,6 +150,14 @@ not predicated (``PRED_ALWAYS``).
 Branch file
 ===========
 
+The branch file holds the eight static flags and, per register, the dynamic flags of the
+register's latest write: Z, N and V for each integer register x1..x31 and for each accumulator
+a0..a3. The flags are related to the destination register, as in "Scalable DSP Core
+Architecture Addressing Compiler Requirements", section 4.4, HLL-Compiler Friendly Core
+Architecture (no mode register: the status flags are destination-register related and kept in
+a separate branch file), so that the scheduler may place any instruction between a flag's
+producer and its predicate; section 3.4, xDSPcore, gives the same organisation.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 80
@@ -119,22 +166,51 @@ Branch file
      - Definition
    * - f0..f7 (static)
      - written only by custom-2 instructions and by ``DSPFLAGS`` writes
-   * - Z
-     - result = 0 (GPR result: 32 bits; accumulator result: 40 bits)
-   * - N
-     - result sign: bit 31 of a GPR result, bit 39 of an accumulator result
-   * - V
-     - the instruction saturated or clamped (any lane); 0 for non-saturating forms
+   * - Z(xk), N(xk), V(xk)
+     - written by every write of xk (k = 1..31) through an integer register write port:
+       both slots at W and the second destination of PLXY, base ISA included (ALU, LUI,
+       AUIPC, JAL and JALR links, loads, MUL, DIV, CSR reads, FP instructions with an integer
+       destination) and the debugger's register write. Z = (value = 0) on the 32-bit value
+       written, N = bit 31 of it; V = 1 when the instruction saturated or clamped (any lane),
+       defined below; V = 0 for every other write
+   * - Z(ak), N(ak), V(ak)
+     - written by every executed custom-0 instruction with accumulator destination ak:
+       Z = (40-bit value = 0), N = bit 39, V = 1 when a saturating form clamped; V = 0 for
+       the wrapping forms, ACC.CLR, ACC.WLO, ACC.WHI, ACC.SRA, ACC.SLL, ACC.ADD and ACC.RND
    * - ``DSPSTAT.SV``
-     - sticky OR of every V written; cleared only by a CSR write
+     - sticky OR of every V written (integer registers and accumulators); cleared only by a
+       CSR write
 
-Z, N and V are written together by every executed extension instruction that writes a GPR or
-an accumulator (custom-0, custom-1, PGET, PLW, PLH, PLXY). For PLXY the flags describe the X
-data. Compares and flag operations (custom-2) and base-ISA instructions leave Z, N, V
-unchanged. A flag written in E1 (custom-1, custom-2, PGET) is usable by the next
-instruction's predicate with no stall; a flag written in E2 (custom-0, loads) costs one stall
-at distance 1 (timing chapter). The branch file is read and written as a whole through
-``DSPFLAGS`` and is saved in a shadow-stack frame on interrupt entry.
+V = 1 of an integer register comes only from: the custom-1 forms that saturate or clamp
+(those the custom-1 table says set V), ACC.EXT and ACC.EXT.P with sat = 1 that clamped, and
+MULHR.WQ / MULHRC.WQ that saturated. Every base-ISA write, every load (PLW, PLH, both
+destinations of PLXY), PGET, the wrapping custom-1 forms and a debugger write set V(xk) = 0.
+Z(xk) and N(xk) therefore always equal the zero test and the sign of xk's value. Two
+instructions of one issue pair never write the same register, so a register's flags have one
+writer per cycle. A predicated-off or trapping instruction writes no flag.
+
+Timing: a register's flags are ready for a predicate when the register's value is ready for
+an operand (timing chapter): from an instruction whose result is formed in E1 (base ALU, LUI,
+AUIPC, JAL/JALR links, custom-1, PGET) the next instruction's predicate sees them with no
+stall; from loads, MUL, ACC.EXT, ACC.EXT.P, MULHR.WQ, MULHRC.WQ, CSR reads and FP
+instructions with an integer destination the predicate waits as an operand would. The flags
+of an accumulator have *L* = 2 (one stall at distance 1), although a custom-0 instruction
+reads the accumulator itself at *L* = 1. Static flags written by custom-2 have *L* = 1.
+
+CSR access and saving:
+
+- ``DSPFLAGS`` (``0x801``): [7:0] f0..f7 (bit i = fi); for k = 0..3: [8 + 3k] Z(ak),
+  [9 + 3k] N(ak), [10 + 3k] V(ak) (a0 in bits 10:8 as the former global Z, N, V); [31:20]
+  read 0, writes ignored.
+- ``DSPXV`` (``0x802``): [k] V(xk) for k = 1..31; [0] reads 0, writes ignored. A write
+  changes only V; Z(xk) and N(xk) follow xk's value.
+- A shadow-stack frame (shadow-stack chapter) saves the static flags, the accumulator flags
+  and ``DSPSTAT.SV`` (word 9, ``DSPFLAGS`` layout with SV in bit 20) and V of x1..x31 (word
+  18, ``DSPXV`` layout); MRET restores them. Z(xk) and N(xk) are state of the registers: a
+  handler that saves and restores xk restores them with the value; V(xk) comes back from the
+  frame even when the handler's restoring load wrote V(xk) = 0. An RTOS that switches
+  contexts saves and restores ``DSPFLAGS``, ``DSPXV`` and ``DSPSTAT`` with the registers
+  (``DSPXV`` after the register loads, which clear V).
 
 Fixed-point formats and accumulators
 ====================================
@@ -464,8 +540,9 @@ its signed range and set V when any lane clamped; the wrapping forms set V = 0.
      - as funct3 000 on four 8-bit lanes; \|-128\| = 127
    * - 001
      - 7
-     - reserved
-     - illegal
+     - SEL.B
+     - lane select under the lane mask m = {f7, f6, f5, f4}: rd.bi = f(4 + i) ? rs1.bi :
+       rs2.bi for i = 0..3 (with a mask written by CMPL.H, a halfword select); V = 0
    * - 010
      - 0..3
      - SLL.H, SRL.H, SRA.H, SLLS.H
@@ -597,9 +674,15 @@ Radix-2 butterfly on complex Q15 values (real part in h0, imaginary in h1): with
 and v = a - b computed by ADDS.H and SUBS.H, the twiddle -j is applied by the exchange forms:
 ``SAXS.H rd, x, y`` gives x + (-j) * y = {x.im - y.re, x.re + y.im}.
 
-Compare-select per lane is MIN.H, MAX.H, MIN.B, MAX.B (signed) and MINU.B, MAXU.B (unsigned)
-with the predicate of the instruction choosing whether it executes; a select between two
-registers under a per-lane mask needs a third register operand and is not provided.
+Compare-select per lane: MIN.H, MAX.H, MIN.B, MAX.B (signed) and MINU.B, MAXU.B (unsigned)
+choose by the comparison of the two operands. Any other per-lane choice is a lane compare into
+the lane mask and a select under it: CMPL.cond.B or CMPL.cond.H (custom-2) writes the mask
+m = {f7, f6, f5, f4}, one static flag per byte lane, and SEL.B takes each byte from rs1 where
+its mask flag is set and from rs2 where it is clear. The mask is held in the branch file, so
+it can be combined with FAND, FOR, FXOR, FNOT, kept across other instructions and read by
+predicates; the select needs no third register operand. Examples: ``CMPL.LT.H x, y`` then
+``SEL.B r, x, y`` gives the signed halfword minimum of x and y; ``CMPL.EQ.B c, x0`` then
+``SEL.B r, y, x`` takes y in the byte lanes where c is zero and x in the others.
 
 A saturating left shift clamps a lane whose shifted value does not fit the lane to the
 maximum or minimum of the lane's sign (section 2.2, Saturation, of the reference document).
@@ -607,8 +690,8 @@ maximum or minimum of the lane's sign (section 2.2, Saturation, of the reference
 custom-2: branch file
 =====================
 
-Either slot, one cycle. ``fd`` = rd[2:0] (rd[4:3] = 0). Compares and flag operations do not
-change Z, N, V. Predicated off, the destination flag keeps its value.
+Either slot, one cycle. ``fd`` = rd[2:0] (rd[4:3] = 0). Custom-2 instructions write no
+register and no dynamic flag. Predicated off, the destination flag keeps its value.
 
 .. list-table::
    :header-rows: 1
@@ -644,10 +727,42 @@ change Z, N, V. Predicated off, the destination flag keeps its value.
      - 6, 7
      - reserved
      - illegal
-   * - 011..111
+   * - 011
+     - 0, 1, 2
+     - FGET.Z, FGET.N, FGET.V fd, xr
+     - f[fd] = Z, N, V of GPR x[rs1-field] (rs2-field = 0); for x0: Z = 1, N = 0, V = 0
+   * - 011
+     - 3, 4, 5
+     - FGET.Z, FGET.N, FGET.V fd, ak
+     - f[fd] = Z, N, V of accumulator a[rs1-field[1:0]] (rs1-field[4:2] = 0, rs2-field = 0)
+   * - 011
+     - 6, 7
+     - reserved
+     - illegal
+   * - 100
+     - cond
+     - CMPL.cond.B m, rs1, rs2
+     - lane mask: f(4 + i) = cond(rs1.bi, rs2.bi) for byte lanes i = 0..3; cond as CMP
+       (0 EQ, 1 NE, 2 LT, 3 GE, 4 LTU, 5 GEU on the lane values, 6 TST = lanes AND non-zero,
+       7 reserved); rd-field = 4 (other values reserved)
+   * - 101
+     - cond
+     - CMPL.cond.H m, rs1, rs2
+     - f(4 + 2i) = f(5 + 2i) = cond(rs1.hi, rs2.hi) for halfword lanes i = 0, 1; cond and
+       rd-field as CMPL.B
+   * - 110, 111
      - any
      - reserved
      - illegal
+
+CMPL writes the four flags f4..f7 together; for the pairing rule (two instructions of one
+issue pair never write the same static flag, nor does the younger read a static flag the
+older writes) it writes each of them. SEL.B reads the four. Both complete in E1: a predicate
+or a SEL.B at distance 1 sees the new mask with no stall.
+
+FGET reads the flags of the named register's latest write with the forwarding of a predicate
+(branch file), so it waits exactly as a predicate on that register would (section "Branch
+file", timing) and its static flag is usable by the next instruction with no stall.
 
 custom-3: address generation, loops, loop buffer
 ================================================
@@ -699,8 +814,10 @@ Slot 0. Pointer registers p0..p7, each with modifier m, base b, length l (bytes)
      - mode[rd[2:0]] = rs1[1:0]; the value 3 is written as 0 (linear)
    * - 101
      - 5
-     - PGET rd, pN
-     - GPR rd = p[rs1-field[2:0]]
+     - PGET rd, pN, field
+     - GPR rd = one field of pointer register p[rs1-field[2:0]] (rs1-field[4:3] = 0), chosen
+       by rs2-field: 0 p, 1 m, 2 b, 3 l, 4 mode (zero-extended, 0..2); rs2-field 5..31
+       reserved (illegal). ``PGET rd, pN`` is field 0
    * - 101
      - 6, 7
      - reserved
@@ -722,7 +839,12 @@ Slot 0. Pointer registers p0..p7, each with modifier m, base b, length l (bytes)
      - reserved
      - illegal
 
-A PSET, MSET, BSET, LSET, PMODE is visible to the next instruction with no stall. Alignment
+A PSET, MSET, BSET, LSET, PMODE is visible to the next instruction with no stall, PGET of any
+field included. With the set-up instructions, PGET lets a handler or an RTOS save and restore
+the whole addressing state of a context (for each pointer: PGET of the five fields, later
+PSET, MSET, BSET, LSET, PMODE of the saved values; PMODE last is not required, every field is
+stored as written). The debug unit reads the same fields through the pointer unit's
+architectural read port (debug-unit chapter). Alignment
 and access rules are those of LW, LH, SW, SH (misaligned: cause 4 or 6). For a dual load the
 two halves are checked X first; if either faults, neither register nor pointer is written.
 
@@ -972,9 +1094,9 @@ Latency *L* as defined in the timing chapter (a consumer at distance *d* stalls 
    * - custom-1
      - 1
      - GPR and flags *L* = 1
-   * - custom-2
+   * - custom-2 (FGET included)
      - 0, 1
-     - flag *L* = 1
+     - static flag *L* = 1; FGET waits on its register's flags as a predicate would
    * - PLW, PLH, PLXY
      - 0
      - GPR and flags *L* = 2; pointer update *L* = 1
