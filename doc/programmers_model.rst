@@ -508,7 +508,12 @@ Trap entry and return
        ``DSPSTAT``, accumulators); ``mcause`` = code with bit 31; ``MPIE`` = ``MIE``;
        ``MIE`` keeps its value, so a higher-priority source can preempt; ``MPP`` = mode;
        mode = M; level = the source's effective priority; both hardware loops are made
-       inactive; pc = ``mtvec.BASE`` (direct) or ``mtvec.BASE + 4 * code`` (vectored).
+       inactive and ``LBCTL`` reads 0; pc = the source's ``SRC_VEC.HANDLER`` when its
+       ``HWV`` bit is set, else ``mtvec.BASE`` (direct) or ``{mtvec.BASE[31:9], code[6:0],
+       2'b00}`` (vectored: the table is 512-byte aligned). A CSR, system (other than MRET
+       and WFI) or loop-unit instruction in W does not delay the entry: it is taken before
+       that instruction, which is replayed (``mepc`` = its pc). A higher request during an
+       entry re-vectors it (trap unit page, late arrival).
    * - exception in an interrupt handler
      - as an exception; before it, when the running level is not 0 and no handler trap
        state is saved (``SAVED`` = 0), ``mepc``, ``mcause``, ``MPIE`` and ``MPP`` are
@@ -520,9 +525,9 @@ Trap entry and return
        ``XNEST`` > 0: ``XNEST`` - 1. With ``XNEST`` = 0: ``mepc``, ``mcause``, ``MPIE`` and
        ``MPP`` are then reloaded from ``SH_SAVE``, ``SAVED`` = 0 (the overflow and refill
        exceptions use the same save)
-   * - MRET, ``SAVED`` = 0, running level 0
+   * - MRET, ``SAVED`` = 0, thread mode
      - pc = ``mepc``; ``MIE`` = ``MPIE``; ``MPIE`` = 1; mode = ``MPP``; ``MPP`` = U
-   * - MRET, ``SAVED`` = 0, running level > 0
+   * - MRET, ``SAVED`` = 0, in a handler
      - as above, and the shadow stack pops the frame, restoring everything it saved; or,
        when an eligible source outranks the level being returned to, tail-chains into it
        (interrupt-return details in the trap unit page). ``mcause`` is not consulted: the
@@ -550,9 +555,10 @@ status in ``mstatus``). The FP state is ``f0``..``f31`` and ``fcsr`` (``fflags``
      - every F instruction (FLW, FSW, the FP arithmetic, conversion, move, compare and
        classify instructions, C.FLW, C.FSW, C.FLWSP, C.FSWSP) raises the illegal-instruction
        exception (``mtval`` = the instruction bits), and every CSR instruction on
-       ``fflags``, ``frm`` or ``fcsr`` is illegal, read or write. The check is made in D
-       with the FS of the issue cycle; a CSR write of ``mstatus`` refetches the instructions
-       after it, so the next instruction sees the new FS
+       ``fflags``, ``frm`` or ``fcsr`` is illegal, read or write. The F instructions are
+       checked in D with the FS of the issue cycle, the CSR instructions at W with the other
+       CSR rules; a CSR write of ``mstatus`` that turns FS from 0 to another value or back
+       refetches the instructions after it, so the next instruction sees the new FS
    * - Dirty
      - FS becomes 3 at the end of the W cycle of every instruction that retires and writes
        FP state: an FP register write (FLW, C.FLW, C.FLWSP, every FP instruction with an FP
@@ -569,5 +575,6 @@ status in ``mstatus``). The FP state is ``f0``..``f31`` and ``fcsr`` (``fflags``
        read FS to skip the save when FS is not 3 in the interrupted context, and restores
        FS by writing ``mstatus`` before its MRET
    * - status in this release
-     - the design keeps FS at 0 on reads and never makes F instructions illegal (FS is not
-       yet built): the rules above are the specification's
+     - built as above (``od_csr`` holds FS and SD and sets Dirty at W; the decoders raise
+       the illegal-instruction exception for F instructions with FS = 0); ``sw/crt0.S`` and
+       every program with its own start-up code that uses the FPU write FS = Initial

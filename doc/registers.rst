@@ -37,7 +37,8 @@ CSRs: base core
      - RW
      - FP state: 0 Off (FP instructions and ``fflags``/``frm``/``fcsr`` illegal), 1 Initial,
        2 Clean, 3 Dirty; reset 0; every retired write of FP state sets 3 (programmer's model,
-       FP state). Specified; the design reads 0 and does not yet check it.
+       FP state). F instructions are checked in D, the FP CSRs at W; a write that turns FS
+       on or off refetches the next instruction
    * - 17
      - MPRV
      - RW

@@ -216,10 +216,15 @@ Instruction classes
      - 
      - 
      - alone; retires at W once an external interrupt is pending and enabled (``mip.MEIP``
-       and ``mie.MEIE``, whatever ``mstatus.MIE``); until then it is sent back to fetch from
-       W and returns to W every 6 cycles (3-cycle refetch and D, E1, E2), with
-       ``sleeping_o`` = 1 from the cycle after its first waiting W cycle; it wakes in at
-       most 6 cycles after the condition holds. Not measured
+       or the controller's request, and ``mie.MEIE``, whatever ``mstatus.MIE``) or a debug
+       halt is requested; until then it holds W: its first waiting W cycle flushes the
+       younger instructions and refetches after it, E1 then stalls, and ``sleeping_o`` is 1
+       from the cycle after its first waiting W cycle to the cycle after it retires. Wake-up:
+       the WFI retires in the first W cycle in which the condition holds (``mip.MEIP`` is
+       registered: the cycle after the controller's request condition); the next
+       instruction is in W 2 cycles later (E2 one cycle later), or, when an interrupt is
+       taken in that cycle, the handler's first instruction is in D 3 cycles later. Not
+       measured
    * - LP.SETUP
      - 0
      - 
@@ -477,7 +482,7 @@ controller's input (the input synchronizer is excluded; for a software set throu
 cycle of the bus interface unit's failed-write pulse) to the cycle in which the first instruction of
 the handler (the instruction at the vector) is in D. The figure holds while the source is
 enabled and outranks the running level and the threshold, ``mie.MEIE`` = 1, ``mstatus.MIE`` = 1
-(or U mode), and W holds no CSR or system instruction in c3 (see below).
+(or U mode), and c3 is not in a forward-progress wait (see below).
 
 .. list-table::
    :header-rows: 1
@@ -497,8 +502,10 @@ enabled and outranks the running level and the threshold, ``mie.MEIE`` = 1, ``ms
      - interrupt controller
    * - c3
      - request presented (compared with the running level and threshold); the trap unit
-       takes it at W after the instructions retiring in c3: ``mepc``, ``mcause``, level,
-       shadow-stack push, acknowledge; E2, E1, D squashed (a divide killed); redirect
+       takes it at W after the instructions retiring in c3 (before a CSR, system or
+       loop-unit instruction in W): ``mepc``, ``mcause``, level, shadow-stack push,
+       acknowledge; E2, E1, D squashed (a divide killed); redirect to the handler
+       (``SRC_VEC.HANDLER`` or the ``mtvec`` table)
      - trap unit
    * - c4
      - F1 at the vector address; shadow stack captures the flags, the accumulators and the
@@ -539,29 +546,31 @@ Entry latency: 6 cycles, the same in every pipeline state:
      - 0
      - the count update and back edge commit first; ``mepc`` = ``LPSTARTk`` (not timed by
        ``irq_latency``; checked for function by the model)
-   * - CSR or system instruction in W
-     - 1 per such instruction
-     - the entry waits for the next W cycle (a CSR write may change ``mstatus`` or ``mie``);
-       a WFI in W does not delay the entry
-   * - WFI waiting (sent back to fetch)
-     - up to 5
-     - the entry is taken when the WFI is back in W, so that ``mepc`` is the pc after it
-       (not measured)
+   * - CSR, system (ECALL, EBREAK, FENCE, FENCE.I) or loop-unit instruction in W
+     - 0
+     - the entry is taken before it; it does not retire and is replayed after the return
+       (``mepc`` = its pc). A WFI in W retires with the entry (``mepc`` = the pc after it)
+   * - WFI waiting (held in W)
+     - 0
+     - the entry is taken in c3 with the WFI in W, which retires with it
    * - exception handler of an exception taken in a handler (``SAVED`` = 1)
      - software time
      - no entry until its MRET (trap unit page, exceptions inside a handler); not covered
        by the bound
-   * - instruction at ``mepc`` after a return not yet retired (forward progress)
+   * - return to a cancelled divide (forward progress)
      - up to 34
-     - after an MRET that pops a frame, the instruction at ``mepc`` retires before the next
-       entry (trap unit page, forward progress): a divide at ``mepc`` (34 cycles) or an
-       FDIV.S/FSQRT.S (28 cycles) completes first, so the bound for a request arriving just
-       after a return is the 12 cycles plus up to 34 (not measured; ``irq_div_progress``
-       checks the function)
-   * - first instruction of the previous entry not yet retired
-     - up to 5
-     - a request arriving during another entry waits until that handler's first instruction
-       retires (one entry per retired instruction, so that each entry is reported)
+     - after an MRET that pops a frame whose entry cancelled a divide, FDIV.S or FSQRT.S
+       (``DIVC``), no entry is taken until such an instruction retires (trap unit page,
+       forward progress): the replayed divide (34 cycles in E1) completes first. The
+       specification's bound for a request that arrives during this wait is 46 cycles (the
+       12-cycle bound plus 34); the 12-cycle bound does not apply to it. A return to a frame
+       without ``DIVC`` adds nothing (not measured; ``irq_div_progress`` checks the
+       function)
+   * - another entry under way (its handler's first instruction not retired)
+     - 0
+     - a request that beats the entered level re-vectors that entry in c3 (late arrival:
+       no new frame, the entered source withdrawn); its first handler instruction is in D
+       in c6
    * - ITCM bank granted to the AXI slave at the vector fetch
      - 1
      - starvation counter at its limit in c4
@@ -569,14 +578,14 @@ Entry latency: 6 cycles, the same in every pipeline state:
      - 0
      - the overflow exception is taken in c3 instead; its handler's first instruction is in
        D in c6
-   * - **worst case** (one CSR instruction in W, AXI slave at the vector fetch)
-     - **8**
-     - 4 cycles below the 12-cycle bound, for a request that does not arrive during another
-       entry; one that does can take up to 13 (a known issue)
+   * - **worst case** (AXI slave at the vector fetch)
+     - **7**
+     - 5 cycles below the 12-cycle bound, in every pipeline state above but the wait after
+       a return to a cancelled divide
 
 Not covered by the bound: an exception taken in c3 by the W instruction (``MIE`` becomes 0 and
-the interrupt waits for software), a stream of back-to-back CSR or system instructions, and
-debug halt. Measured: ``irq_latency`` (make test) asserts 6 cycles for 32 entries: idle, a
+the interrupt waits for software), an access outside the TCMs held at W, the wait after a
+return to a cancelled divide (its own bound above), and debug halt. Measured: ``irq_latency`` (make test) asserts 6 cycles for 32 entries: idle, a
 divide in flight, 30 MACs in flight and the store buffer full and draining, each with the
 interrupt point at 8 positions; ``make bench`` reports minimum and maximum: 6 and 6.
 
@@ -733,8 +742,9 @@ Performance targets
      - 1.103 (``bench_control``, make bench; byte and halfword stores take a read-merge-write)
    * - interrupt entry, worst case
      - <= 12
-     - 6 in every measured state (``irq_latency``, make test and make bench); 8 by the
-       table above with a CSR instruction in W and the AXI slave at the vector fetch
+     - 6 in every measured state (``irq_latency``, make test and make bench); 7 by the
+       table above with the AXI slave at the vector fetch (46, the specification's bound,
+       for a request during the wait after a return to a cancelled divide)
    * - interrupt return, worst case
      - <= 8
      - 6 (``irq_latency``, make test and make bench)

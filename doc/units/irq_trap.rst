@@ -3,19 +3,18 @@ Interrupt controller and trap unit
 ======================================
 
 Status: in this release. The interrupt controller (``od_irq_ctrl``, with ``od_irq_resolve``,
-``od_irq_morph`` and ``od_irq_berr``) sits in ``od_top`` on ``irq_i``; its registers are reached by the
-load-store unit in the core-local peripheral region. The trap unit is ``od_csr`` (CSRs, trap
-entry and MRET), ``od_trap`` (interrupt entry, running level, tail-chaining, the overflow and
-refill exceptions and the shadow-stack CSRs) and ``od_shadow_stack``, all under ``od_commit``
-at W. The controller has the bus-error source, the handler table and the pending output;
-in ``od_top`` its ``bus_err_i`` is tied low (the bus interface unit's failed-write pulse is
-not connected yet, because the trap unit takes 6-bit source numbers and the bus-error source
-is 64), and the trap unit does not yet use ``irq_handler_o`` or ``irq_handler_en_o`` and
-gives the running level in its earlier 4-bit form (``od_top`` extends it, so a level-0
-handler runs as if in thread mode until the trap unit gives the 5-bit level). Not in this
-release: the machine software and timer interrupts (``mip.MSIP`` and ``mip.MTIP`` read 0),
-the late re-vectoring of an entry under way, and the rules of the section "Decision timing"
-below, which are the specification's and not yet the design's (known issues).
+``od_irq_morph`` and ``od_irq_berr``) sits in ``od_top`` on ``irq_i``, with ``bus_err_i`` and
+``bus_err_addr_i`` from the bus interface unit's failed-write event; its registers are reached
+by the load-store unit in the core-local peripheral region. The trap unit is ``od_csr`` (CSRs,
+trap entry and MRET), ``od_trap`` (interrupt entry, late arrival, running level,
+tail-chaining, the overflow and refill exceptions and the shadow-stack CSRs) and
+``od_shadow_stack``, all under ``od_commit`` at W. The trap unit takes 7-bit source numbers,
+gives the 5-bit running level and vectors through the handler table. Not in this release: the
+machine software and timer interrupts (``mip.MSIP`` and ``mip.MTIP`` read 0). Specified here
+and not yet in the design: the 7-bit source numbers, 5-bit running level and handler table at
+the trap unit, the bus-error wiring, late arrival, the entry before a CSR, system or loop-unit
+instruction, the WFI hold, the ``DIVC`` forward-progress rule, the registered level select
+and the concatenated vector (known issues).
 
 Function
 ========
@@ -116,8 +115,9 @@ Rules
        beats the running level (``cur_level_i``), and it was not acknowledged in the last
        two cycles
    * - active
-     - set by the acknowledge (entry or tail-chain), cleared by the done of its handler; an
-       active source is not presented again, even when pending
+     - set by the acknowledge (entry, tail-chain or re-vector), cleared by the done of its
+       handler or the withdrawal of its entry (``irq_done_repend_i``: an edge source is then
+       pending again); an active source is not presented again, even when pending
    * - bus-error source
      - pending while ``IC_BERR.FLAG`` = 1, like a level source on the flag: the acknowledge
        does not clear it, its handler clears it by writing 1 to ``IC_BERR``, and if it does
@@ -147,9 +147,11 @@ selective hardware vectoring of the RISC-V core-local interrupt controller (CLIC
 that the table is held in the controller's registers rather than in memory. The entry of the
 winner is delivered with the request: ``irq_handler_o`` = ``{HANDLER, 2'b00}`` and
 ``irq_handler_en_o`` = ``HWV``, in the same cycle and with the same validity as
-``irq_id_o``. The trap unit is meant to redirect fetch to ``irq_handler_o``, the handler's
-own first instruction, when ``irq_handler_en_o`` = 1, and to the ``mtvec`` table otherwise;
-the controller does not take part in that choice.
+``irq_id_o``. At an entry, a tail-chain or a re-vector (late arrival) the trap unit
+redirects fetch to ``irq_handler_o``, the handler's own first instruction, when
+``irq_handler_en_o`` = 1, and to the ``mtvec`` table otherwise; the controller does not take
+part in that choice. With ``HWV`` = 1 the first instruction in D is the handler's own, with no
+jump from a table word.
 
 The entry leaves a flop with the winner: each candidate carries its entry through the selects
 of the two resolution stages, next to its number and level, so the request keeps its
@@ -215,21 +217,24 @@ Controller ports
      - running level: ``5'b0_0000`` thread mode, ``{1'b1, L}`` a handler of level L
    * - ``irq_ack_i``, ``irq_ack_id_i``
      - 1, 7
-     - entry or tail-chain of ``irq_id_o``, only in a cycle with ``irq_valid_o``
-   * - ``irq_done_i``, ``irq_done_id_i``
-     - 1, 7
-     - the handler of an active source returned
+     - entry, tail-chain or re-vector to ``irq_id_o``, only in a cycle with ``irq_valid_o``
+   * - ``irq_done_i``, ``irq_done_id_i``, ``irq_done_repend_i``
+     - 1, 7, 1
+     - the handler of an active source returned; with ``irq_done_repend_i``, its entry was
+       withdrawn by a re-vector: an edge source's pending bit is set again (the bus-error
+       source and level sources follow their flag and input)
 
 Trap unit: interrupt entry
 ==========================
 
 The request is taken in a W cycle when all of these hold: ``irq_valid`` from the controller,
-``mie.MEIE`` = 1, ``mstatus.MIE`` = 1 or the core in U mode, no exception, CSR, system
-(ECALL, EBREAK, MRET, FENCE, FENCE.I) or loop-unit instruction in W (a WFI in W does not
-prevent the entry: section "Sleep"), no handler trap state saved (``SAVED`` = 0: no
-overflow, refill or handler exception being handled, section "Exceptions inside a handler"),
-the first instruction of the previous entry has retired (or retires in this cycle), and an
-instruction has retired since reset.
+``mie.MEIE`` = 1, ``mstatus.MIE`` = 1 or the core in U mode, no exception in W and no MRET in
+W (an MRET of an interrupt handler tail-chains instead, section "Return, tail-chaining,
+refill"), no handler trap state saved (``SAVED`` = 0: no overflow, refill or handler exception
+being handled, section "Exceptions inside a handler"), no forward-progress wait (section
+"Forward progress"), no access outside the TCMs issued and held at W, and an instruction has
+retired since reset. While an entry is under way (its handler's first instruction has not
+retired) a request is taken as a re-vector of that entry (section "Late arrival").
 
 .. list-table::
    :header-rows: 1
@@ -241,36 +246,95 @@ instruction has retired since reset.
      - the instructions in W that retire in this cycle complete (results, stores committed
        to the store buffer, accumulators, flags, a loop end's count and back edge); the
        interrupt comes after them (``mepc`` = ``LPSTARTk`` after a loop end with iterations
-       left). A CSR, system or loop-unit instruction in W (LP.SETUP, LB.LOCK, LB.UNLOCK)
-       makes the entry wait one cycle
+       left). A CSR instruction, a system instruction other than MRET and WFI (ECALL,
+       EBREAK, FENCE, FENCE.I) or a loop-unit instruction (LP.SETUP, LB.LOCK, LB.UNLOCK)
+       in W does not delay the entry: the interrupt is taken before it, it does not retire
+       (no CSR is written, no loop set up) and it is replayed after the return (``mepc`` =
+       its pc). A WFI in W retires with the entry (section "Sleep")
    * - E2
      - squashed and replayed after the return: a MAC in E2 does not accumulate, a load's data
        is dropped, a store's uncommitted buffer entry is removed
    * - E1
-     - squashed and replayed: an iterating divide is killed (``od_div`` ``kill_i``); a load
-       waiting on the store buffer or a bank grant is dropped
+     - squashed and replayed: an iterating divide is killed (``od_div`` ``kill_i``), as is
+       an iterating FDIV.S or FSQRT.S; a load waiting on the store buffer or a bank grant
+       is dropped
    * - D and the front end
-     - flushed; fetch restarts at the vector
+     - flushed; fetch restarts at the handler
    * - store buffer
      - committed entries keep draining in the background; a committed store is never lost
 
 ``mepc`` is the next pc of the youngest instruction retiring in that cycle, or, with none,
-of the last instruction retired (or the target of the last trap or return). Then, at the end
+the pc of the instruction in W that the entry comes before, or, with neither, the next pc of
+the last instruction retired (or the target of the last trap or return). Then, at the end
 of the cycle: ``mcause`` = ``0x8000_0000 | (32 + source)``, ``MPIE`` = ``MIE``, ``MIE``
 unchanged (a handler runs with interrupts enabled; only a higher level preempts it), ``MPP``
-= mode, mode = M, ``mtval`` = 0; the shadow stack pushes a frame (loop registers included)
-and both hardware loops become inactive (``lp_clear``: the E1 and front-end copies with the
-entry's redirect, the architectural registers one cycle later, after the frame's DSP part is
-captured; every loop register reads 0 in the handler); the running level becomes
-the source's effective priority (``irq_level``) and the running source the source; the
-controller is acknowledged (``irq_ack``, the source becomes active and, for an edge source,
-not pending); fetch is redirected to ``mtvec.BASE + 4 x mcause[6:0]`` in vectored mode
-(``mtvec.MODE`` = 1) or to ``mtvec.BASE`` in direct mode. Exceptions always enter at
-``mtvec.BASE``.
+= mode, mode = M, ``mtval`` = 0; the shadow stack pushes a frame (loop registers and
+``LBCTL`` included) and both hardware loops become inactive (``lp_clear``: the E1 and
+front-end copies with the entry's redirect, the architectural registers and ``LBCTL`` one
+cycle later, after the frame's DSP part is captured; every loop register and ``LBCTL`` read 0
+in the handler); the running level becomes ``{1, irq_level}`` and the running source the
+source; the controller is acknowledged (``irq_ack``, the source becomes active and, for an
+edge source, not pending); fetch is redirected to the handler:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Condition
+     - Handler address
+   * - ``irq_handler_en`` = 1 (the source's ``SRC_VEC.HWV``)
+     - ``irq_handler`` (``SRC_VEC.HANDLER``): the handler's own first instruction
+   * - else, ``mtvec.MODE`` = 1 (vectored)
+     - ``{mtvec.BASE[31:9], mcause[6:0], 2'b00}``: the table word of the cause, formed by
+       concatenation (no adder); ``mtvec.BASE`` of a vectored table must be 512-byte
+       aligned, ``mtvec[8:2]`` are ignored for interrupts
+   * - else (direct)
+     - ``mtvec.BASE``
+
+Exceptions always enter at ``mtvec.BASE`` as written (all of ``mtvec[31:2]``).
 
 With the shadow stack full, the entry raises the exception ``EXC_SHADOW_OVERFLOW`` (24)
 instead, with ``mtval`` = 0 and ``mepc`` as above; the source is not acknowledged and stays
 pending (shadow-stack chapter).
+
+Late arrival
+============
+
+An entry (or a tail-chain) is under way from the cycle after its W cycle until the first
+instruction of its handler retires (or takes an exception). A request presented in that
+window beats the running level, which is already the entered source's: it is of a strictly
+higher level. It is taken at W in the cycle it is presented, as a re-vector of the entry under
+way, in the manner of the late-arrival handling of the Arm NVIC:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Item
+     - Rule
+   * - shadow stack
+     - no push: the frame of the entry under way stays, with the interrupted context's
+       state; the re-vector cannot overflow
+   * - trap state
+     - ``mepc``, ``MPIE``, ``MPP``, mode and ``MIE`` unchanged (still the entry's);
+       ``mcause`` = ``0x8000_0000 | (32 + new source)``, ``mtval`` = 0
+   * - running level and source
+     - the new source's (``{1, irq_level}``, ``irq_id``)
+   * - controller
+     - the new source is acknowledged (``irq_ack``); the source of the entry under way is
+       withdrawn in the same cycle (``irq_done`` with ``irq_done_repend``): it is no longer
+       active and, if it is an edge source, pending again, so it is entered (or
+       tail-chained) after the new handler returns
+   * - pipeline
+     - D, E1, E2 and the front end are flushed (they hold only handler instructions, none
+       retired); fetch is redirected to the new source's handler (table above)
+   * - retirement port
+     - the first retired handler instruction reports the last entry cause and level; the
+       re-vector cycle is an entry cycle (``entry_o``)
+
+The window repeats: a still higher request re-vectors the re-vectored entry. A W cycle in
+which the handler's first instruction retires is a boundary like any other: a request
+presented then preempts after it, with a new frame.
 
 Running level and preemption
 ============================
@@ -295,7 +359,8 @@ holds:
    * - State
      - Meaning
    * - running level
-     - 0 in thread code, the handler's effective priority (never 0) in an interrupt handler
+     - thread mode (``5'b0_0000``) in thread code, ``{1, L}`` in an interrupt handler of
+       effective priority L (0 to 15)
    * - ``SAVED``
      - the trap state of the running interrupt handler (``mepc``, ``mcause``, ``MPIE``,
        ``MPP``) is held in the trap unit's save register (``SH_SAVE``), because an exception
@@ -311,7 +376,7 @@ holds:
 
    * - Event at W
      - Action
-   * - synchronous exception, ``SAVED`` = 0, running level != 0
+   * - synchronous exception, ``SAVED`` = 0, in a handler
      - before the exception writes ``mepc``, ``mcause``, ``MPIE`` and ``MPP``, their values
        (the running handler's) are copied to ``SH_SAVE``; ``SAVED`` = ``HEXC`` = 1, ``XNEST`` = 0. Then
        the privileged specification's exception entry (``mepc``, ``mcause``, ``mtval``,
@@ -324,7 +389,7 @@ holds:
        ``MPP`` are overwritten (an exception handler that may itself trap saves them first,
        as on any RISC-V hart); ``XNEST`` + 1. Past 15 the count stays at 15 and the behaviour
        of the returns is the specification's limit: not defined
-   * - synchronous exception, running level 0
+   * - synchronous exception, thread mode
      - the privileged specification's entry; no save (thread code)
    * - MRET, ``SAVED`` = 1, ``XNEST`` > 0
      - the privileged specification's MRET; ``XNEST`` - 1
@@ -332,9 +397,9 @@ holds:
      - the privileged specification's MRET (pc = ``mepc``, ``MIE`` = ``MPIE``, mode =
        ``MPP``), then ``mepc``, ``mcause``, ``MPIE`` and ``MPP`` reloaded from ``SH_SAVE``;
        ``SAVED`` = ``OVF`` = ``HEXC`` = ``REFILL`` = 0. The handler continues with its own trap state
-   * - MRET, ``SAVED`` = 0, running level != 0
+   * - MRET, ``SAVED`` = 0, in a handler
      - interrupt return (next section)
-   * - MRET, ``SAVED`` = 0, running level 0
+   * - MRET, ``SAVED`` = 0, thread mode
      - the privileged specification's MRET
 
 While ``SAVED`` = 1 no interrupt is taken: the exception handler runs to its MRET as with
@@ -349,9 +414,10 @@ vector) follows the same rule: the running level is already the handler's.
 Return, tail-chaining, refill
 =============================
 
-MRET at W with the running level != 0 and ``SAVED`` = 0 is an interrupt return. In its
-W cycle the trap unit gives the controller the level of the newest frame (the level being
-returned to) as ``cur_level_i``.
+MRET at W in a handler (running level ``{1, L}``) with ``SAVED`` = 0 is an interrupt return.
+In its W cycle the trap unit gives the controller the level of the newest frame (the level
+being returned to) as ``cur_level_i``; that choice is registered in the MRET's E2 cycle
+(section "Decision timing").
 
 .. list-table::
    :header-rows: 1
@@ -374,7 +440,8 @@ returned to) as ``cur_level_i``.
        inactive as at an entry (the frame keeps the interrupted loops); ``mcause`` = the new
        cause, the level and source replaced, ``MIE`` = ``MPIE``; ``mepc``, ``MPIE``, ``MPP``
        unchanged;
-       redirect to the new vector. The result equals an MRET followed at once by the entry
+       redirect to the new handler (``irq_handler`` or the ``mtvec`` table, as at an
+       entry). The result equals an MRET followed at once by the entry
    * - refill
      - the stack is empty and ``SHSTAT.SPILLED`` > 0: the MRET does not execute; it traps with
        ``EXC_SHADOW_OVERFLOW``, ``mtval`` = 1, ``mepc`` = the MRET (shadow-stack chapter)
@@ -382,7 +449,7 @@ returned to) as ``cur_level_i``.
      - MRET while ``SAVED`` = 1 and ``XNEST`` = 0: MRET, then ``mepc``, ``mcause``,
        ``MPIE``, ``MPP`` are reloaded from ``SH_SAVE``; ``SAVED`` = ``OVF`` = 0; no pop
    * - exception return
-     - running level 0, or ``XNEST`` > 0: RISC-V MRET, no frame
+     - thread mode, or ``XNEST`` > 0: RISC-V MRET, no frame
 
 A source that becomes eligible after the MRET's W cycle enters normally after the return.
 
@@ -390,45 +457,55 @@ Sleep
 =====
 
 WFI (M mode; illegal in U mode) waits at W while no external interrupt is both pending and
-enabled: it retires in the first W cycle with ``mip.MEIP`` = 1 and ``mie.MEIE`` = 1, whatever
-``mstatus.MIE``, the running level and ``IC_CTRL.THRESH`` hold (the privileged
-specification's wake-up condition). ``mip.MEIP`` is the controller's ``irq_pending_o``: an
-eligible source (pending, ``IE`` set, not active, effective priority > 0) with
-``IC_CTRL.EN`` = 1. A WFI that finds the condition false in W does not retire: it flushes
-the younger instructions and is fetched again (a flush to its own pc), so it is back in W
-every 6 cycles and nothing younger retires. ``od_commit`` drives ``sleeping_o`` from a flop
-(set by the first waiting W cycle, cleared when the WFI retires or a trap or entry is
-taken); ``od_core`` passes it to its ``sleeping_o``. While a sent-back WFI is on its way to
-W no entry is taken, so the entry follows the WFI. A WFI in W does not block an entry: when the request is
-taken in a cycle with WFI in W, WFI retires in that cycle and ``mepc`` = the pc after the
-WFI. With the wake-up condition met and the interrupt not taken (``MIE`` = 0 in M mode, a
-level at or below the running level or the threshold), WFI retires and execution continues
-after it. A debug halt stops the issue of the re-fetched WFI, as of any instruction. Until the
-controller's ``irq_pending_o`` is connected, ``od_core`` drives ``od_commit``'s
-``irq_pending_i`` with the request ``irq_valid_i``, which is also masked by the running level
-and the threshold: a source at or below either does not yet wake a WFI (known issue).
+enabled and no debug halt is requested: it retires in the first W cycle with ``mip.MEIP`` = 1
+(or the controller's request ``irq_valid``) and ``mie.MEIE`` = 1, whatever ``mstatus.MIE``,
+the running level and ``IC_CTRL.THRESH`` hold (the privileged specification's wake-up
+condition), or with a debug halt request. ``mip.MEIP`` is the controller's ``irq_pending_o``
+(an eligible source above the running level and the threshold, whatever ``IC_CTRL.EN``).
+
+A WFI that finds the condition false in W stays in W (a hold, like an access outside the
+TCMs): in its first waiting cycle the younger instructions are flushed and fetch restarts at
+the pc after the WFI; from the next cycle E1 stalls on a registered flag, so the instructions
+after the WFI wait in D and E1 and nothing younger enters W. ``od_commit`` drives
+``sleeping_o`` from a flop: high from the cycle after the first waiting W cycle until the
+cycle after the WFI retires; ``od_core`` and ``od_top`` pass it on as ``core_sleeping_o``.
+When the condition holds, the WFI retires in that W cycle; the instruction after it enters E2
+in the next cycle and W one cycle later (timing chapter). The entry of a request taken in a
+W cycle with a WFI in W (waiting or not) follows the WFI: the WFI retires in that cycle and
+``mepc`` = the pc after the WFI. With the wake-up condition met and the interrupt not taken
+(``MIE`` = 0 in M mode, a level at or below the running level or the threshold), WFI retires
+and execution continues after it. A debug halt request ends the wait: the WFI retires and the
+core halts after it.
 
 Forward progress
 ================
 
-A divide (DIV, DIVU, REM, REMU) or an FDIV.S or FSQRT.S cancelled by an entry is replayed
-after the return. So that it completes under any interrupt rate: after an MRET that pops a
-frame, no entry is taken until the instruction at ``mepc`` (the first instruction of the
-interrupted code) has retired or taken an exception; the entry may be taken in the cycle it
-retires, after it. A tail-chain does not pop and is not affected. The bound this adds to the
-entry latency (the longest instruction, a divide of 34 cycles) is in the timing chapter.
+A divide (DIV, DIVU, REM, REMU), FDIV.S or FSQRT.S iterating in E1 when an entry is taken is
+cancelled (killed) and replayed after the return. So that it completes under any interrupt
+rate, the entry that cancels one records it in the frame it pushes (word 2 bit 3, ``DIVC``,
+shadow-stack chapter). After an MRET that pops a frame with ``DIVC`` = 1, no entry (and no
+re-vector) is taken until a DIV, DIVU, REM, REMU, FDIV.S or FSQRT.S retires or an exception
+is taken; the entry may be taken in the cycle that instruction retires, after it. The
+instructions before the cancelled divide (at most the squashed E2 pair and the divide's
+partner) issue with it, so the wait ends with the replayed divide. A return to a frame with
+``DIVC`` = 0 has no wait, so a return to ordinary code adds nothing to the entry latency. A
+tail-chain does not pop and is not affected. The bound for a request that arrives during the
+wait is the specification's and is in the timing chapter.
 
 Decision timing
 ===============
 
-The interrupt decision adds no logic to the core's critical path: the compare of the
-controller's winner with the level of the newest frame (for the tail-chain of an MRET) is
-made and registered every cycle before the MRET reaches W, and the vector is formed by
-concatenation, ``{mtvec.BASE[31:9], code[6:0], 2'b00}``: in vectored mode ``mtvec.BASE``
-must be 512-byte aligned (``mtvec[8:2]`` are ignored for the interrupt vector; exceptions
-enter at ``mtvec.BASE`` as written). These rules are the specification's; the current design
-adds ``4 x code`` to ``mtvec.BASE``, which gives the same address for every 512-byte
-aligned table.
+The interrupt decision adds no logic to the core's critical path:
+
+- the level that the controller compares its winner with is chosen from flops: the trap unit
+  registers, in the cycle an MRET is in E2 and not flushed, that the next W cycle holds an
+  MRET (``ret_sel_q``); in that W cycle ``cur_level`` is the newest frame's level when the
+  trap unit is in a handler with ``SAVED`` = 0 and a frame held, else the running level. The
+  controller's compare (``{1, irq_level} > cur_level``) is made on its winner flops and the
+  trap unit's flops, so ``irq_valid`` never depends on the W instruction's decode, and the
+  MRET's tail-chain is the AND of its decode with a request already made;
+- the vector is formed by concatenation, ``{mtvec.BASE[31:9], code[6:0], 2'b00}``, or taken
+  from the handler table flops (``irq_handler``): no adder follows the winner flop.
 
 Register access
 ===============
@@ -450,19 +527,27 @@ Interfaces
 
    * - Signal (od_core)
      - Meaning
-   * - ``irq_valid_i``, ``irq_id_i``, ``irq_level_i``
+   * - ``irq_valid_i``, ``irq_id_i`` (7), ``irq_level_i`` (4)
      - the controller's request of this cycle (combinational from ``irq_cur_level_o``)
-   * - ``irq_cur_level_o``
-     - running level; in the W cycle of an interrupt-return MRET, the newest frame's level
-   * - ``irq_ack_o``, ``irq_ack_id_o``
-     - entry or tail-chain of ``irq_id_i``, in a cycle with ``irq_valid_i``
-   * - ``irq_done_o``, ``irq_done_id_o``
-     - the running source's handler returned (pop or tail-chain)
+   * - ``irq_handler_i`` (32), ``irq_handler_en_i``
+     - the winner's handler table entry; with ``irq_handler_en_i`` the entry, tail-chain or
+       re-vector goes to ``irq_handler_i``
+   * - ``irq_pending_i``
+     - the controller's ``irq_pending_o``: ``mip.MEIP`` and the WFI wake-up
+   * - ``irq_cur_level_o`` (5)
+     - running level (``5'b0_0000`` thread mode, ``{1, L}`` level L), from flops; in the W
+       cycle of an interrupt-return MRET, the newest frame's level
+   * - ``irq_ack_o``, ``irq_ack_id_o`` (7)
+     - entry, tail-chain or re-vector to ``irq_id_i``, in a cycle with ``irq_valid_i``
+   * - ``irq_done_o``, ``irq_done_id_o`` (7), ``irq_done_repend_o``
+     - the running source's handler returned (pop or tail-chain), or, with
+       ``irq_done_repend_o``, its entry was withdrawn by a re-vector (an edge source is
+       pending again)
    * - ``periph_req_o``, ``periph_rsp_i``
      - register port (``od_tcm_req_t`` / ``od_tcm_rsp_t``), to ``od_irq_ctrl``
 
-Retirement port: the first instruction retired after an entry (or an overflow exception, or a
-tail-chain) has ``intr`` = 1 with ``intr_cause`` = ``0x8000_0000 | (32 + source)`` and
+Retirement port: the first instruction retired after an entry (or an overflow exception, a
+tail-chain or a re-vector: the last of them) has ``intr`` = 1 with ``intr_cause`` = ``0x8000_0000 | (32 + source)`` and
 ``intr_level`` = the effective priority; after an exception ``intr`` = 1 with ``intr_cause`` =
 0. The scoreboard gives these to the reference model, which takes the same interrupt (or the
 same overflow) before that instruction.

@@ -14,7 +14,7 @@ Function
 On an interrupt entry the shadow stack saves the state that a handler would otherwise need a
 save prologue for and that a two-stage execute could leave inconsistent: the trap state of the
 interrupted context (``mepc``, ``mcause``, ``MPIE``, ``MPP``, running level and source), the
-loop registers, the branch file (static flags, Z, N, V and DSPSTAT.SV) and the four
+loop registers and ``LBCTL.LOCK``, the branch file (static flags, Z, N, V and DSPSTAT.SV) and the four
 accumulators. A handler may change all of them without saving; the interrupt return restores
 them. Depth ``Cfg.shadow_depth`` (4 in npu-control, 2 in sensor-hub); deeper nesting is
 spilled to memory by software. Integer and FP registers, pointer registers, ``fcsr`` and
@@ -42,9 +42,11 @@ Eighteen 32-bit words, as the window ``SHWDATA`` shows them:
      - ``mcause``
      - before the entry
    * - 2
-     - [0] MPIE, [2:1] MPP, [7:4] level, [13:8] source
-     - ``mstatus`` fields before the entry; running level (0: thread) and its source; a
-       write of MPP other than 3 stores U
+     - [0] MPIE, [2:1] MPP, [3] DIVC, [8:4] level, [15:9] source
+     - ``mstatus`` fields before the entry; a write of MPP other than 3 stores U. DIVC: the
+       entry cancelled a divide, FDIV.S or FSQRT.S iterating in E1 (trap unit page, forward
+       progress). The running level of the interrupted context in its 5-bit form
+       (``5'b0_0000`` thread mode, ``{1, L}`` a handler of level L) and its source (7 bits)
    * - 3, 4, 5
      - ``LPSTART0``, ``LPEND0``, ``LPCOUNT0``
      - the interrupted context's loop 0, after the commits of the entry cycle; bit 0 of the
@@ -53,8 +55,9 @@ Eighteen 32-bit words, as the window ``SHWDATA`` shows them:
      - ``LPSTART1``, ``LPEND1``, ``LPCOUNT1``
      - the same for loop 1
    * - 9
-     - [7:0] f0..f7, [8] Z, [9] N, [10] V, [11] SV
-     - ``DSPFLAGS`` layout, with ``DSPSTAT.SV`` in bit 11
+     - [7:0] f0..f7, [8] Z, [9] N, [10] V, [11] SV, [12] LBCTL.LOCK
+     - ``DSPFLAGS`` layout, with ``DSPSTAT.SV`` in bit 11 and the interrupted context's
+       loop-buffer lock-on-fill bit (``LBCTL[0]``) in bit 12
    * - 10..17
      - a0[31:0], a0[39:32], a1[31:0], a1[39:32], a2[31:0], a2[39:32], a3[31:0], a3[39:32]
      - accumulators; the high words hold 8 bits (zero-extended on read)
@@ -71,20 +74,26 @@ Operation
    * - push (entry)
      - in the W cycle t of the entry the trap part (words 0..2) is written from the live
        CSRs; in t + 1, when the commits of t are architectural and no instruction is in E2 or
-       W, the DSP part (words 3..17) is captured from the architectural loop registers, the
-       branch file and the accumulators; DEPTH + 1. Both hardware loops are inactive in the
-       handler: the front-end and E1 copies of the loop registers are loaded with 0 by the
-       entry's redirect, the architectural registers at the end of t + 1, after the capture;
-       every loop register then reads 0 until the handler sets a loop up
+       W, the DSP part (words 3..17) is captured from the architectural loop registers,
+       ``LBCTL``, the branch file and the accumulators; DEPTH + 1. Both hardware loops are
+       inactive in the handler: the front-end and E1 copies of the loop registers are loaded
+       with 0 by the entry's redirect, the architectural registers and ``LBCTL.LOCK`` at the
+       end of t + 1, after the capture; every loop register and ``LBCTL`` then read 0 until
+       the handler sets a loop up (a handler's loops are not locked into the loop buffer
+       unless it sets ``LBCTL.LOCK`` itself)
    * - pop (interrupt return)
      - in the MRET's W cycle the newest frame restores ``mepc``, ``mcause``, ``MPIE``,
        ``MPP`` (after the MRET's own update), the running level and source, the loop
-       registers (architectural, E1 and front-end copies, with the MRET's redirect), the
+       registers (architectural, E1 and front-end copies, with the MRET's redirect) and
+       ``LBCTL.LOCK``, the
        branch file and the accumulators (``acc_restore_i``) at the end of the cycle; DEPTH - 1
    * - tail-chain
      - the newest frame's flags and accumulators are restored, the frame stays with the
-       interrupted context's loop registers, and both loops are made inactive again for the
-       new handler (as at an entry)
+       interrupted context's loop registers and ``LBCTL.LOCK``, and both loops are made
+       inactive and ``LBCTL.LOCK`` cleared again for the new handler (as at an entry)
+   * - re-vector (late arrival)
+     - no push and no restore: the frame of the entry under way stays (trap unit page, late
+       arrival)
    * - overflow
      - an entry at DEPTH = CAPACITY raises ``EXC_SHADOW_OVERFLOW`` (``mtval`` = 0) instead of
        pushing; the interrupt stays pending. Before the exception writes ``mepc``,
