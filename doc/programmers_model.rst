@@ -510,8 +510,8 @@ Trap entry and return
        mode = M; level = the source's effective priority; both hardware loops are made
        inactive and ``LBCTL`` reads 0; pc = the source's ``SRC_VEC.HANDLER`` when its
        ``HWV`` bit is set, else ``mtvec.BASE`` (direct) or ``{mtvec.BASE[31:9], code[6:0],
-       2'b00}`` (vectored: the table is 512-byte aligned). A CSR, system (other than MRET
-       and WFI) or loop-unit instruction in W does not delay the entry: it is taken before
+       2'b00}`` (vectored: the table is 512-byte aligned). A CSR, FENCE, FENCE.I or
+       loop-unit instruction in W does not delay the entry: it is taken before
        that instruction, which is replayed (``mepc`` = its pc). A higher request during an
        entry re-vectors it (trap unit page, late arrival).
    * - exception in an interrupt handler

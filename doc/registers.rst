@@ -100,8 +100,9 @@ CSRs: base core
    * - ``mip`` ``0x344``
      - 0
      - RO / RW
-     - reads 0 in this release (the controller's state is in its own registers: ``IP``,
-       ``IC_STATUS``); writes are ignored. Planned: [16] BEIP with the bus interface unit
+     - [11] MEIP RO: the interrupt controller's ``irq_pending_o`` (an enabled, pending, not
+       active source above the running level and the threshold, whatever ``IC_CTRL.EN``);
+       every other bit reads 0 (the bus error is controller source 64); writes are ignored
    * - ``mcycle(h)`` ``0xB00`` / ``0xB80``
      - 0
      - RW

@@ -222,7 +222,8 @@ Instruction classes
        from the cycle after its first waiting W cycle to the cycle after it retires. Wake-up:
        the WFI retires in the first W cycle in which the condition holds (``mip.MEIP`` is
        registered: the cycle after the controller's request condition); the next
-       instruction is in W 2 cycles later (E2 one cycle later), or, when an interrupt is
+       instruction, waiting in E1, is in E2 2 cycles later and in W 3 cycles later (the E1
+       stall is a flop, released the cycle after the WFI retires), or, when an interrupt is
        taken in that cycle, the handler's first instruction is in D 3 cycles later. Not
        measured
    * - LP.SETUP
@@ -546,13 +547,17 @@ Entry latency: 6 cycles, the same in every pipeline state:
      - 0
      - the count update and back edge commit first; ``mepc`` = ``LPSTARTk`` (not timed by
        ``irq_latency``; checked for function by the model)
-   * - CSR, system (ECALL, EBREAK, FENCE, FENCE.I) or loop-unit instruction in W
+   * - CSR instruction, FENCE, FENCE.I or loop-unit instruction in W
      - 0
      - the entry is taken before it; it does not retire and is replayed after the return
        (``mepc`` = its pc). A WFI in W retires with the entry (``mepc`` = the pc after it)
    * - WFI waiting (held in W)
      - 0
      - the entry is taken in c3 with the WFI in W, which retires with it
+   * - MRET in W
+     - 0 or 1
+     - an interrupt return tail-chains the request in its W cycle (return table below); an
+       exception return retires first and the entry follows in the next W cycle
    * - exception handler of an exception taken in a handler (``SAVED`` = 1)
      - software time
      - no entry until its MRET (trap unit page, exceptions inside a handler); not covered
@@ -560,8 +565,9 @@ Entry latency: 6 cycles, the same in every pipeline state:
    * - return to a cancelled divide (forward progress)
      - up to 34
      - after an MRET that pops a frame whose entry cancelled a divide, FDIV.S or FSQRT.S
-       (``DIVC``), no entry is taken until such an instruction retires (trap unit page,
-       forward progress): the replayed divide (34 cycles in E1) completes first. The
+       (``DIVC``), no entry is taken until such an instruction retires, an exception is
+       taken or four instructions have retired (trap unit page, forward progress): the
+       replayed divide (34 cycles in E1) completes first. The
        specification's bound for a request that arrives during this wait is 46 cycles (the
        12-cycle bound plus 34); the 12-cycle bound does not apply to it. A return to a frame
        without ``DIVC`` adds nothing (not measured; ``irq_div_progress`` checks the
@@ -578,9 +584,9 @@ Entry latency: 6 cycles, the same in every pipeline state:
      - 0
      - the overflow exception is taken in c3 instead; its handler's first instruction is in
        D in c6
-   * - **worst case** (AXI slave at the vector fetch)
-     - **7**
-     - 5 cycles below the 12-cycle bound, in every pipeline state above but the wait after
+   * - **worst case** (an exception-return MRET in W, AXI slave at the vector fetch)
+     - **8**
+     - 4 cycles below the 12-cycle bound, in every pipeline state above but the wait after
        a return to a cancelled divide
 
 Not covered by the bound: an exception taken in c3 by the W instruction (``MIE`` becomes 0 and
@@ -742,9 +748,9 @@ Performance targets
      - 1.103 (``bench_control``, make bench; byte and halfword stores take a read-merge-write)
    * - interrupt entry, worst case
      - <= 12
-     - 6 in every measured state (``irq_latency``, make test and make bench); 7 by the
-       table above with the AXI slave at the vector fetch (46, the specification's bound,
-       for a request during the wait after a return to a cancelled divide)
+     - 6 in every measured state (``irq_latency``, make test and make bench); 8 by the
+       table above (46, the specification's bound, for a request during the wait after a
+       return to a cancelled divide)
    * - interrupt return, worst case
      - <= 8
      - 6 (``irq_latency``, make test and make bench)

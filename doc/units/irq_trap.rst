@@ -10,11 +10,12 @@ trap entry and MRET), ``od_trap`` (interrupt entry, late arrival, running level,
 tail-chaining, the overflow and refill exceptions and the shadow-stack CSRs) and
 ``od_shadow_stack``, all under ``od_commit`` at W. The trap unit takes 7-bit source numbers,
 gives the 5-bit running level and vectors through the handler table. Not in this release: the
-machine software and timer interrupts (``mip.MSIP`` and ``mip.MTIP`` read 0). Specified here
-and not yet in the design: the 7-bit source numbers, 5-bit running level and handler table at
-the trap unit, the bus-error wiring, late arrival, the entry before a CSR, system or loop-unit
-instruction, the WFI hold, the ``DIVC`` forward-progress rule, the registered level select
-and the concatenated vector (known issues).
+machine software and timer interrupts (``mip.MSIP`` and ``mip.MTIP`` read 0). Late arrival,
+the entry before a CSR, FENCE or loop-unit instruction, the WFI hold, hardware vectoring
+through the handler table, the bus-error source at the top level and the ``DIVC``
+forward-progress rule are built and run under the programs of ``make test``, but have no
+directed top-level program of their own yet, and the reference model does not yet follow
+every one of them (known issues).
 
 Function
 ========
@@ -156,22 +157,26 @@ jump from a table word.
 The entry leaves a flop with the winner: each candidate carries its entry through the selects
 of the two resolution stages, next to its number and level, so the request keeps its
 three-cycle latency and no adder or table lookup follows the winner flop. The table is 31
-flops per source (2015 bits for the 65 sources of npu-control, below the limit above which arrays go to the RAM
-macros), so it stays in flops and is read in parallel by the resolution; a RAM would need the
-winner's number one cycle earlier than the resolution has it.
+flops per source (2015 bits for the 65 sources of npu-control, below the limit above which
+arrays go to the RAM macros), so it stays in flops and is read in parallel by the
+resolution; a RAM would need the winner's number one cycle earlier than the resolution has
+it.
+
+Each resolution stage selects its winner in one compare level rather than a tree of them:
+every pair of candidates of a group (stage 1, 8 candidates) or of the group winners (stage
+2, up to 16) is compared at once, the candidate that beats all others (a higher level, or
+the same level and a lower number) gives a one-hot select, and an AND-OR of the selected
+43-bit candidates (valid, level, number, table entry) forms the result. The wide selects so
+sit behind one compare instead of three or four in series (a balanced tree left selects of
+fanouts 71 to 73 on its critical path).
 
 Unit synthesis of ``od_irq_ctrl`` at npu-control (Yosys with ABC at 2.5 ns on the ASAP7 RVT
-slow-corner libraries, then OpenSTA in OpenROAD, a 2.5 ns clock, no placement and no wires;
-indicative only, ``make synth`` not run): 33,018 cells, 4,534 um2 (53 % in 6,345 flops).
-As mapped by ABC, the worst register-to-register path has -216 ps of slack: it runs through
-the compare-and-select tree of the resolution, whose selects steer the whole 43-bit
-candidate (valid, level, number, table entry) and are left at fanouts of 71 to 73 on the
-smallest cells. After OpenROAD's ``repair_design`` (sizing to a fanout of 16) the same
-netlist's worst path arrives at 1,960 ps, +485 ps of slack. The combinational path from
-``cur_level_i`` to ``irq_valid_o`` takes 119 ps. Without the table entry in the candidate
-the mapped controller had +1,041 ps. Two restructurings were tried and dropped: a compare tree
-on a (valid, level, position) key with a final select by position came out slower (-545 ps
-after sizing), and leaving the entry ungated by ``eligible`` gained 40 ps.
+slow-corner libraries, then OpenSTA, a 2.5 ns clock, ports with zero delay, no placement,
+no wires and no sizing; indicative only, ``make synth`` not run): 33,259 cells, 4,608 um2
+(52 % in flops); as mapped by ABC the worst register-to-register path has +726 ps of slack
+(a register-map decode of fanout 64). The balanced compare-and-select trees of the earlier
+resolution gave -216 ps as mapped (+485 ps after OpenROAD's ``repair_design``) with 33,018
+cells and 4,534 um2.
 
 Latency: a source whose synchronized input rises in cycle c0 (for the bus-error source: whose
 ``bus_err_i`` pulse is in c0) is pending in c1, requested in c3, and shown on
@@ -246,11 +251,12 @@ retired) a request is taken as a re-vector of that entry (section "Late arrival"
      - the instructions in W that retire in this cycle complete (results, stores committed
        to the store buffer, accumulators, flags, a loop end's count and back edge); the
        interrupt comes after them (``mepc`` = ``LPSTARTk`` after a loop end with iterations
-       left). A CSR instruction, a system instruction other than MRET and WFI (ECALL,
-       EBREAK, FENCE, FENCE.I) or a loop-unit instruction (LP.SETUP, LB.LOCK, LB.UNLOCK)
-       in W does not delay the entry: the interrupt is taken before it, it does not retire
-       (no CSR is written, no loop set up) and it is replayed after the return (``mepc`` =
-       its pc). A WFI in W retires with the entry (section "Sleep")
+       left). A CSR instruction, FENCE, FENCE.I or a loop-unit instruction (LP.SETUP,
+       LB.LOCK, LB.UNLOCK) in W does not delay the entry: the interrupt is taken before it,
+       it does not retire (no CSR is written, no loop set up) and it is replayed after the
+       return (``mepc`` = its pc). A WFI in W retires with the entry (section "Sleep"). An
+       instruction in W that takes an exception (ECALL, EBREAK, an illegal CSR access) is
+       taken first, with ``MIE`` = 0 in its handler
    * - E2
      - squashed and replayed after the return: a MAC in E2 does not accumulate, a load's data
        is dropped, a store's uncommitted buffer entry is removed
@@ -469,8 +475,8 @@ the pc after the WFI; from the next cycle E1 stalls on a registered flag, so the
 after the WFI wait in D and E1 and nothing younger enters W. ``od_commit`` drives
 ``sleeping_o`` from a flop: high from the cycle after the first waiting W cycle until the
 cycle after the WFI retires; ``od_core`` and ``od_top`` pass it on as ``core_sleeping_o``.
-When the condition holds, the WFI retires in that W cycle; the instruction after it enters E2
-in the next cycle and W one cycle later (timing chapter). The entry of a request taken in a
+When the condition holds, the WFI retires in that W cycle; the instruction after it, waiting
+in E1, enters E2 two cycles later and W three cycles later (timing chapter). The entry of a request taken in a
 W cycle with a WFI in W (waiting or not) follows the WFI: the WFI retires in that cycle and
 ``mepc`` = the pc after the WFI. With the wake-up condition met and the interrupt not taken
 (``MIE`` = 0 in M mode, a level at or below the running level or the threshold), WFI retires
@@ -485,10 +491,12 @@ cancelled (killed) and replayed after the return. So that it completes under any
 rate, the entry that cancels one records it in the frame it pushes (word 2 bit 3, ``DIVC``,
 shadow-stack chapter). After an MRET that pops a frame with ``DIVC`` = 1, no entry (and no
 re-vector) is taken until a DIV, DIVU, REM, REMU, FDIV.S or FSQRT.S retires or an exception
-is taken; the entry may be taken in the cycle that instruction retires, after it. The
-instructions before the cancelled divide (at most the squashed E2 pair and the divide's
-partner) issue with it, so the wait ends with the replayed divide. A return to a frame with
-``DIVC`` = 0 has no wait, so a return to ordinary code adds nothing to the entry latency. A
+is taken, or four instructions have retired since the return; the entry may be taken in the
+cycle the divide retires, after it. At most three instructions precede the cancelled divide
+(the squashed E2 pair and the divide's E1 partner), so the replayed divide is among the
+first four: the wait ends with it, and a handler that changed ``mepc`` to return elsewhere
+waits for four instructions at most. A return to a frame with ``DIVC`` = 0 has no wait, so a
+return to ordinary code adds nothing to the entry latency. A
 tail-chain does not pop and is not affected. The bound for a request that arrives during the
 wait is the specification's and is in the timing chapter.
 
@@ -572,10 +580,17 @@ no save, preemption inside a handler's loop, tail-chaining, spill and refill of 
 words on sensor-hub), ``irq_overflow``
 (overflow, spill, refill, and overflow while morphing raises a pending source), ``irq_random``
 (level and edge sources driven by the interrupt agent on a fixed seed over a DSP workload),
-``irq_latency`` (exact entry and return cycles; ``make bench`` reports them), ``irq_wfi``
+``irq_latency`` (exact entry and return cycles; ``make bench`` reports them; its own vector
+table is 512-byte aligned), ``irq_wfi``
 (WFI with a source pending and masked by ``MIE`` = 0, and an entry that follows a WFI with
 ``mepc`` after it), ``irq_exc_nested`` (ECALL and an emulated misaligned load in handlers at
 nesting depths 1 and 2, an exception by the first instruction of a handler; a known failure
 until the reference model follows "Exceptions inside a handler"), ``irq_div_progress`` (a
 divide and an FDIV.S under back-to-back entries, each retiring after at most two entries). Level sources
 are driven only by the agent (software cannot set them).
+
+The controller's unit testbench (``dv/unit/irq``, ``od_irq_tb``, in ``make test``) checks
+every output in every cycle against its own transaction-level model: all 16 levels with thread
+mode below level 0 and the threshold rules, the handler table entry with each winner, the
+bus-error source, ``IC_SWI``, ``irq_pending_o``, and dones that withdraw an entry
+(``irq_done_repend_i``, a quarter of the random dones).

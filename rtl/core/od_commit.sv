@@ -6,16 +6,16 @@
 // squashed; a younger one with an exception traps after the older retires. flush_o (trap,
 // mret, FENCE.I or a PMP CSR write, after which fetch is checked again) squashes E2, E1, D
 // and the front end in the same cycle and redirects fetch to flush_pc_o. Combinational from
-// the W registers; the CSR file updates at the end of the cycle. The DSP-extension CSRs DSPSTAT
-// and DSPFLAGS are held by the branch file. The
-// exception flags of the FP instruction retiring in W go to fflags (fflags_acc_*); frm_o is
-// the dynamic rounding mode for issue and E1.
-// Interrupts (od_trap): an entry is taken after this cycle's retiring instructions when W
-// holds no exception, CSR or system instruction; it flushes like a trap. An MRET of an
-// interrupt handler pops the shadow stack or tail-chains; one that finds every frame spilled
-// traps with EXC_SHADOW_OVERFLOW (mtval 1). entry_o reports an entry for the retirement port.
-// WFI retires when an external interrupt is pending and enabled (irq_pending_i, mie.MEIE);
-// until then it is re-fetched from W (flush to its own pc) and sleeping_o is 1.
+// the W registers; the CSR file updates at the end of the cycle (DSPSTAT and DSPFLAGS are held
+// by the branch file). FP flags of the W instruction go to fflags; frm_o is the rounding mode.
+// Interrupts (od_trap): an entry is taken after this cycle's retiring instructions, or before
+// a CSR, system or loop-unit instruction in W (which then does not retire and is replayed),
+// when W holds no exception, MRET or held access; it flushes like a trap, as does a
+// re-vector. An MRET of a handler pops the shadow stack or tail-chains; one that finds every
+// frame spilled traps with EXC_SHADOW_OVERFLOW (mtval 1). entry_o reports an entry.
+// WFI retires when an external interrupt is pending and enabled (irq_pending_i or the
+// request, mie.MEIE) or a debug halt is requested; until then it holds W (w_hold_o; its first
+// waiting cycle flushes and refetches after it) and sleeping_o, a flop, stalls E1.
 module od_commit
   import od_pkg::*;
   import od_core_pkg::*;
@@ -71,14 +71,21 @@ module od_commit
   input  logic [31:0]           lp_flush_pc_i,
   // interrupt controller
   input  logic                  irq_valid_i,
-  input  logic [5:0]            irq_id_i,
+  input  logic [IRQ_ID_W-1:0]   irq_id_i,
   input  logic [IRQ_PRIO_W-1:0] irq_level_i,
-  input  logic                  irq_pending_i,  // mip.MEIP: an eligible source, any level
-  output logic [IRQ_PRIO_W-1:0] irq_cur_level_o,
+  input  logic [31:0]           irq_handler_i,     // the winner's handler table entry
+  input  logic                  irq_handler_en_i,
+  input  logic                  irq_pending_i,  // mip.MEIP: an eligible source above the level
+  output logic [IRQ_PRIO_W:0]   irq_cur_level_o,
   output logic                  irq_ack_o,
-  output logic [5:0]            irq_ack_id_o,
+  output logic [IRQ_ID_W-1:0]   irq_ack_id_o,
   output logic                  irq_done_o,
-  output logic [5:0]            irq_done_id_o,
+  output logic [IRQ_ID_W-1:0]   irq_done_id_o,
+  output logic                  irq_done_repend_o,
+  input  logic                  dbg_wake_i,     // a debug halt is requested: WFI retires
+  // E2 and E1 facts for the trap unit
+  input  logic                  e2_mret_i,      // an MRET is in E2
+  input  logic                  div_kill_i,     // E1 holds a DIV/REM, FDIV.S or FSQRT.S
   // shadow stack: DSP state
   input  od_sh_dsp_t            dsp_i,
   output logic                  dsp_restore_o,
@@ -86,8 +93,11 @@ module od_commit
   output logic                  lp_clear_o,
   // events of the event counters
   input  logic [HPM_NUM_EVENTS-1:0] hpm_event_i,
-  // a WFI waits for an interrupt (registered)
+  // a WFI waits for an interrupt: it holds W (w_hold_o), sleeping_o from a flop
+  output logic                  w_hold_o,
   output logic                  sleeping_o,
+  // mstatus.FS = Off: F instructions are illegal in D
+  output logic                  fs_off_o,
   // interrupt entry, for the retirement port
   output logic                  entry_o,
   output logic [31:0]           entry_cause_o,
@@ -164,12 +174,13 @@ module od_commit
   logic                 meie;
   logic                 wfi;        // a WFI is in W and may retire
   logic                 wfi_sleep;  // ... but no interrupt is pending and enabled
-  logic                 wfi_wait_q; // a WFI was sent back to fetch and has not retired
+  logic                 wfi_hold_q; // a WFI held W in the last cycle
 
-  // WFI issues alone, so it is the only instruction of its W pair.
+  // WFI issues alone, so it is the only instruction of its W pair. The request is a subset
+  // of the pending condition one cycle earlier, so an entry is never kept from a WFI.
   assign wfi = w_valid_i[0] && !w_exc[0] && (w_i[0].unit == UNIT_SYS) &&
                (w_i[0].sys_op == SYS_WFI);
-  assign wfi_sleep = wfi && !(irq_pending_i && meie);
+  assign wfi_sleep = wfi && !(((irq_pending_i || irq_valid_i) && meie) || dbg_wake_i);
   assign replay = w_valid_i[0] && w_i[0].replay && !w_exc[0];
   assign stop[0] = w_valid_i[0] && !w_exc[0] && (w_i[0].replay || w_hold_i || wfi_sleep);
   assign stop[1] = 1'b0;
@@ -181,14 +192,27 @@ module od_commit
   assign trap = take_older || take_younger;
   assign trap_pipe = take_older ? wo : wy;
 
+  logic [NUM_SLOTS-1:0] retire_pre;  // without an entry before the pipe-0 instruction
+  logic [NUM_SLOTS-1:0] retire_bef;  // with it: only an older pipe-1 instruction retires
+  logic                 sys_in_w;     // an entry comes before the pipe-0 instruction
+  logic                 kill;        // ... and one is taken
+
   always_comb begin
-    retire = '0;
+    retire_pre = '0;
     trapped = '0;
-    retire[wo] = w_valid_i[wo] && !w_exc[wo] && !stop[wo];
+    retire_pre[wo] = w_valid_i[wo] && !w_exc[wo] && !stop[wo];
     trapped[wo] = take_older;
-    retire[wy] = w_valid_i[wy] && !w_exc[wy] && !take_older && !stop[wo] && !stop[wy];
+    retire_pre[wy] = w_valid_i[wy] && !w_exc[wy] && !take_older && !stop[wo] && !stop[wy];
     trapped[wy] = take_younger;
   end
+
+  // A CSR, system (not MRET or WFI) or loop-unit instruction in W does not delay an entry:
+  // the entry is taken before it, and it is replayed after the return.
+  assign sys_in_w = w_valid_i[0] && !w_exc[0] && !stop[0] &&
+                  (w_i[0].unit inside {UNIT_CSR, UNIT_SYS, UNIT_LOOP}) &&
+                  !((w_i[0].unit == UNIT_SYS) && (w_i[0].sys_op inside {SYS_WFI, SYS_MRET}));
+  assign retire_bef = {retire_pre[1] && w_p1_older_i, 1'b0};
+  assign retire = kill ? retire_bef : retire_pre;
 
   assign mret = retire[0] && (w_i[0].unit == UNIT_SYS) && (w_i[0].sys_op == SYS_MRET);
   assign fence_i = retire[0] && (w_i[0].unit == UNIT_SYS) && (w_i[0].sys_op == SYS_FENCE_I);
@@ -201,9 +225,15 @@ module od_commit
   logic                  ls_priv_change;  // an mstatus write changes the load privilege
   logic                  boundary_ok;
   logic                  retire_any;
-  logic [31:0]           w_next_pc;
   logic                  irq_take;
   logic                  irq_ovf;
+  logic                  revector;
+  logic                  dec_retire;
+  logic [31:0]           dec_next_pc;
+  logic                  div_w;       // pipe 1 of W holds a DIV/REM, FDIV.S or FSQRT.S
+  logic                  div_retire;
+  logic                  div_dec;     // ... that retires with an entry taken
+  logic                  fs_change;
   logic [6:0]            irq_cause;
   logic [31:0]           irq_epc;
   logic                  tail;
@@ -229,21 +259,27 @@ module od_commit
   logic [31:0]           csr_tval;
   logic [31:0]           csr_epc;
 
-  // An MRET in W, from the W registers only: it selects the level the controller compares
-  // with, so it must not depend on the retirement, which depends on the request.
+  // An MRET in W, from the W registers only (the retirement depends on the request).
   assign mret_w = w_valid_i[0] && !w_i[0].exc && (w_i[0].unit == UNIT_SYS) &&
                   (w_i[0].sys_op == SYS_MRET);
   assign refill_trap = trap && trapped[0] && (w_i[0].unit == UNIT_SYS) &&
                        (w_i[0].sys_op == SYS_MRET) && (priv == PRIV_M);
-  // CSR, system and loop-unit instructions change the state the entry depends on, or
-  // redirect: the entry waits for the next cycle. A WFI that retires does not: the entry
-  // follows it (mepc = the pc after it).
-  // A held or replaying access, too: an issued access completes before any entry.
-  assign boundary_ok = !trap && (stop == '0) &&
-                       !(w_valid_i[0] && !wfi &&
-                         (w_i[0].unit inside {UNIT_CSR, UNIT_SYS, UNIT_LOOP}));
+  // An MRET is a return (od_trap tail-chains it); a held or replaying access completes
+  // before any entry. A WFI that retires lets the entry follow it (mepc = the pc after it).
+  assign boundary_ok = !trap && (stop == '0) && !mret_w;
   assign retire_any = retire[0] || retire[1];
-  assign w_next_pc = retire[wy] ? w_i[wy].next_pc : w_i[wo].next_pc;
+  // The retirement the entry decision assumes: without the instruction it comes before.
+  assign dec_retire = sys_in_w ? retire_bef[1] : (retire_pre[0] || retire_pre[1]);
+  assign dec_next_pc = sys_in_w ? w_i[1].next_pc :
+                       (retire_pre[wy] ? w_i[wy].next_pc : w_i[wo].next_pc);
+  assign kill = sys_in_w && (irq_take || irq_ovf || revector);
+  // DIV/REM issue to pipe 1 (UNIT_DIV); FDIV.S and FSQRT.S are OP-FP with funct7 0001100 and
+  // 0101100.
+  assign div_w = (w_i[1].unit == UNIT_DIV) ||
+                 ((w_i[1].unit == UNIT_FPU) && (w_i[1].insn[6:0] == 7'b101_0011) &&
+                  (w_i[1].insn[31:25] inside {7'b000_1100, 7'b010_1100}));
+  assign div_retire = retire[1] && div_w;
+  assign div_dec = (sys_in_w ? retire_bef[1] : retire_pre[1]) && div_w;
 
   od_trap #(
     .Cfg(Cfg)
@@ -258,6 +294,7 @@ module od_commit
     .irq_ack_id_o       (irq_ack_id_o),
     .irq_done_o         (irq_done_o),
     .irq_done_id_o      (irq_done_id_o),
+    .irq_done_repend_o  (irq_done_repend_o),
     .mstatus_mie_i      (mstatus_mie),
     .mpie_i             (mpie),
     .mpp_i              (mpp),
@@ -267,16 +304,24 @@ module od_commit
     .mcause_i           (mcause),
     .boundary_ok_i      (boundary_ok),
     .retire_any_i       (retire_any),
-    .w_next_pc_i        (w_next_pc),
+    .retire_n_i         (2'(retire[0]) + 2'(retire[1])),
+    .dec_retire_i       (dec_retire),
+    .w_next_pc_i        (dec_next_pc),
+    .retire_pc_i        (retire[wy] ? w_i[wy].next_pc : w_i[wo].next_pc),
+    .sys_in_w_i           (sys_in_w),
+    .sys_pc_i        (w_i[0].pc),
     .mret_i             (mret),
-    .mret_w_i           (mret_w),
+    .e2_mret_i          (e2_mret_i),
     .refill_trap_i      (refill_trap),
     .exc_take_i         (trap),
-    .wfi_wait_i         (wfi_wait_q && !wfi),
+    .div_kill_i         (div_kill_i),
+    .div_retire_i       (div_retire),
+    .div_dec_i          (div_dec),
     .flush_i            (flush_o || lp_flush_i),
     .flush_pc_i         (lp_flush_i ? lp_flush_pc_i : flush_pc_o),
     .irq_take_o         (irq_take),
     .irq_ovf_o          (irq_ovf),
+    .revector_o         (revector),
     .irq_cause_o        (irq_cause),
     .irq_epc_o          (irq_epc),
     .tail_o             (tail),
@@ -305,29 +350,29 @@ module od_commit
 
   // The CSR file sees an exception, an interrupt entry or an overflow as one trap.
   assign csr_trap = trap || irq_take || irq_ovf;
-  assign csr_irq = !trap && (irq_take || tail);
+  assign csr_irq = !trap && (irq_take || tail || revector);
   assign csr_cause = trap ? 7'(w_cause[trap_pipe]) :
-                     ((irq_take || tail) ? irq_cause : 7'(EXC_SHADOW_OVERFLOW));
+                     ((irq_take || tail || revector) ? irq_cause : 7'(EXC_SHADOW_OVERFLOW));
   assign csr_tval = trap ? w_tval[trap_pipe] : 32'h0;
   assign csr_epc = trap ? w_i[trap_pipe].pc : irq_epc;
 
-  assign flush_o = trap || mret || fence_i || pmp_we_o || ls_priv_change || irq_take ||
-                   irq_ovf || replay || wfi_sleep || w_hold_first_i || (w_serial_done_i && retire[0]);
-  assign flush_pc_o = (csr_trap || tail) ? trap_pc :
-                      (mret ? mepc : ((replay || wfi_sleep) ? w_i[0].pc : w_i[0].next_pc));
+  // The first waiting cycle of a WFI flushes the younger instructions and refetches after
+  // it; they then wait in D and E1 (E1 stalls on sleeping_o) until the WFI retires.
+  assign flush_o = trap || mret || fence_i || pmp_we_o || ls_priv_change || fs_change ||
+                   irq_take || irq_ovf || revector || replay || (wfi_sleep && !wfi_hold_q) ||
+                   w_hold_first_i || (w_serial_done_i && retire[0]);
+  assign flush_pc_o = (csr_trap || tail || revector) ? trap_pc :
+                      (mret ? mepc : (replay ? w_i[0].pc : w_i[0].next_pc));
 
-  // The waiting WFI is back in W within the refetch time; until then no entry is taken, so
-  // that mepc is the pc after the WFI, as the privileged architecture defines.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wfi_wait_q <= 1'b0;
-    end else if (wfi_sleep) begin
-      wfi_wait_q <= 1'b1;
-    end else if (retire[0] || retire[1] || trap || irq_take || irq_ovf) begin
-      wfi_wait_q <= 1'b0;
+      wfi_hold_q <= 1'b0;
+    end else begin
+      wfi_hold_q <= wfi_sleep;
     end
   end
-  assign sleeping_o = wfi_wait_q;
+  assign w_hold_o = wfi_sleep;
+  assign sleeping_o = wfi_hold_q;
   assign fence_i_o = fence_i;
   assign replay_o = replay && !csr_trap;
 
@@ -343,6 +388,7 @@ module od_commit
     .pmp_rdata_i    (pmp_rdata_i),
     .pmp_we_o       (pmp_we_o),
     .csr_valid_i   (csr_valid),
+    .csr_cancel_i  (kill),
     .csr_op_i      (w_i[0].csr_op),
     .csr_addr_i    (w_i[0].csr_addr),
     .csr_wdata_i   (w_i[0].csr_wdata),
@@ -361,11 +407,15 @@ module od_commit
     .mret_mpie_i   (mret_mpie),
     .mret_mpp_i    (mret_mpp),
     .tail_i        (tail),
+    .revector_i    (revector),
+    .handler_i     (irq_handler_i),
+    .handler_en_i  (irq_handler_en_i),
     .trap_pc_o     (trap_pc),
     .mepc_o        (mepc),
     .priv_o        (priv),
     .ls_priv_o     (ls_priv_o),
     .ls_priv_change_o (ls_priv_change),
+    .meip_i        (irq_pending_i),
     .mstatus_mie_o (mstatus_mie),
     .mpie_o        (mpie),
     .mpp_o         (mpp),
@@ -381,6 +431,9 @@ module od_commit
     .hpm_event_i   (hpm_event_i),
     .fflags_acc_valid_i (fflags_acc_valid_i),
     .fflags_acc_i  (fflags_acc_i),
+    .fp_reg_we_i   ((retire[0] && w_i[0].frd_we) || (retire[1] && w_i[1].frd_we)),
+    .fs_off_o      (fs_off_o),
+    .fs_change_o   (fs_change),
     .frm_o         (frm_o),
     .dspstat_i     (dspstat_i),
     .dspflags_i    (dspflags_i),

@@ -58,13 +58,17 @@ module od_core
   output logic [1:0]      pmp_if_fault_o,
   // interrupt controller
   input  logic                  irq_valid_i,
-  input  logic [5:0]            irq_id_i,
+  input  logic [IRQ_ID_W-1:0]   irq_id_i,
   input  logic [IRQ_PRIO_W-1:0] irq_level_i,
-  output logic [IRQ_PRIO_W-1:0] irq_cur_level_o,
+  input  logic [31:0]           irq_handler_i,     // the winner's handler table entry
+  input  logic                  irq_handler_en_i,
+  input  logic                  irq_pending_i,     // mip.MEIP and the WFI wake-up
+  output logic [IRQ_PRIO_W:0]   irq_cur_level_o,   // 0 thread mode, {1, L} level L
   output logic                  irq_ack_o,
-  output logic [5:0]            irq_ack_id_o,
+  output logic [IRQ_ID_W-1:0]   irq_ack_id_o,
   output logic                  irq_done_o,
-  output logic [5:0]            irq_done_id_o,
+  output logic [IRQ_ID_W-1:0]   irq_done_id_o,
+  output logic                  irq_done_repend_o, // the done withdraws a re-vectored entry
   // debug unit: run control, register port, breakpoints (od_dbg_ctrl)
   input  logic                 dbg_halt_req_i,
   input  logic                 dbg_resume_req_i,
@@ -104,6 +108,8 @@ module od_core
   logic                 d_squash;       // D issues nothing (the cycle after a redirect)
   logic                 div_wait;
   logic                 fdiv_wait;
+  logic                 e1_div;         // E1 holds a DIV/REM, FDIV.S or FSQRT.S
+  logic                 fs_off;         // mstatus.FS = Off
   logic                 lsu_refused;
   logic                 serial_active;
   logic [NUM_SLOTS-1:0] mispredict;
@@ -245,6 +251,7 @@ module od_core
     .w0_valid_i        (w_valid[0]),
     .w0_i              (w[0]),
     .frm_i             (frm),
+    .fs_off_i          (fs_off),
     // store buffer
     .sb_empty_i        (sb_empty),
     .sb_full_i         (sb_full),
@@ -462,8 +469,10 @@ module od_core
     .priv_o             (priv),
     .ls_priv_o          (ls_priv),
     .sleeping_o         (sleeping_o),
+    .fs_off_o           (fs_off),
     // shadow-stack save and restore
     .lp_arch_i          (lp_arch),
+    .lbctl_i            (lb_lock_on_fill_o),
     .flags_saved_i      (flags_saved),
     .acc_i              (acc),
     .dsp_restore_o      (dsp_restore),
@@ -473,11 +482,16 @@ module od_core
     .irq_valid_i        (irq_valid_i),
     .irq_id_i           (irq_id_i),
     .irq_level_i        (irq_level_i),
+    .irq_handler_i      (irq_handler_i),
+    .irq_handler_en_i   (irq_handler_en_i),
+    .irq_pending_i      (irq_pending_i),
     .irq_cur_level_o    (irq_cur_level_o),
     .irq_ack_o          (irq_ack_o),
     .irq_ack_id_o       (irq_ack_id_o),
     .irq_done_o         (irq_done_o),
     .irq_done_id_o      (irq_done_id_o),
+    .irq_done_repend_o  (irq_done_repend_o),
+    .div_kill_i         (e1_div),
     // event counters
     .hpm_event_i        (hpm_event),
     // retirement
@@ -574,6 +588,7 @@ module od_core
     .irq_clear_i        (lp_clear),
     .irq_restore_i      (dsp_restore),
     .irq_restore_data_i (dsp_restore_data.lp),
+    .irq_restore_lbctl_i (dsp_restore_data.lbctl),
     // front end and loop buffer
     .restore_o          (lp_restore_o),
     .lb_lock_on_fill_o  (lb_lock_on_fill_o),
@@ -620,6 +635,12 @@ module od_core
     assign d_valid_u[i] = instr_i[i].valid;
     assign d_pc_u[i] = instr_i[i].pc;
   end
+
+  // An interrupt entry cancels a divide of E1 (DIV/REM issue to pipe 1, as do FDIV.S and
+  // FSQRT.S); the entry records it for the forward-progress rule.
+  assign e1_div = e1_valid[1] && ((e1[1].dec.unit == UNIT_DIV) ||
+                                  ((e1[1].dec.unit == UNIT_FPU) &&
+                                   (e1[1].dec.fpu_op inside {FPU_DIV, FPU_SQRT})));
 
   assign dbg_idle = (e1_valid == '0) && (e2_valid == '0) && (w_valid == '0) && sb_empty &&
                     !biu_wr_pending_i && !flush_w && !e1_redirect && !serial_active;

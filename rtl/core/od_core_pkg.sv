@@ -140,14 +140,16 @@ package od_core_pkg;
     logic [31:0]                   mcause;
     logic                          mpie;
     logic                          mpp_m;    // MPP = M (else U)
-    logic [od_pkg::IRQ_PRIO_W-1:0] level;    // running level, 0 = no handler
-    logic [5:0]                    id;       // source of the running handler
+    logic                          divc;     // the entry cancelled a divide in E1
+    logic [od_pkg::IRQ_PRIO_W:0]   level;    // running level: 0 thread mode, {1, L} level L
+    logic [6:0]                    id;       // source of the running handler
   } od_sh_trap_t;
 
   // Shadow-stack frame, DSP part: the architectural state after the commits of the entry
   // cycle (captured one cycle later, when no instruction is in E2 or W).
   typedef struct packed {
     od_hwloop_pkg::od_lp_set_t                      lp;
+    logic                                           lbctl;  // LBCTL.LOCK (lock-on-fill)
     logic [od_pkg::NUM_SFLAGS+3:0]                  flags;  // {SV, V, N, Z, f7..f0}
     logic [od_pkg::NUM_ACC-1:0][od_pkg::ACC_W-1:0]  acc;
   } od_sh_dsp_t;

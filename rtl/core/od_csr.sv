@@ -3,16 +3,17 @@
 // All accesses happen at W. The CSR instruction in W (csr_valid_i, alone in its pair) reads
 // csr_rdata_o combinationally; csr_illegal_o flags an unknown CSR, a write to a read-only CSR,
 // an access above the current privilege and a user counter read not enabled in mcounteren.
-// The write takes effect at the end of the cycle when the instruction is not illegal.
+// The write takes effect at the end of the cycle when the instruction is not illegal and not
+// cancelled by an interrupt entry taken before it (csr_cancel_i).
 // Trap entry (trap_i) and mret (mret_i) update mstatus, mepc, mcause, mtval and the mode at
-// the end of the cycle; trap_pc_o (mtvec, direct or vectored for interrupts: base + 4 x cause,
-// cause up to 95) and mepc_o are combinational from the registers for the redirect of the
-// same cycle. An interrupt entry leaves mstatus.MIE unchanged (the running level gates
-// preemption); mret_load_i makes an mret then load mepc, mcause, MPIE and MPP (shadow-stack
-// pop or the return of a spill handler); tail_i (an mret that tail-chains) only sets mcause
-// and MIE = MPIE. SHSTAT, SHWSEL and SHWDATA are held by the trap unit (sh*_i, sh*_we_o).
-// ls_priv_o is the privilege of loads and stores (MPP when mstatus.MPRV is set); a write of
-// mstatus that changes it raises ls_priv_change_o, for a refetch of the younger accesses.
+// the end of the cycle; trap_pc_o (an interrupt: handler_i with handler_en_i, else mtvec
+// vectored by concatenation {BASE[31:9], cause, 00} or direct) and mepc_o are combinational
+// from the registers for the redirect of the same cycle. An interrupt entry leaves
+// mstatus.MIE unchanged; mret_load_i makes an mret then load mepc, mcause, MPIE and MPP; tail_i
+// (an mret that tail-chains) only sets mcause and MIE = MPIE; revector_i only sets mcause.
+// mstatus.FS: reset Off, Dirty at the end of a cycle that writes FP state; fs_off_o makes F
+// instructions illegal in D, fflags/frm/fcsr accesses are illegal here; fs_change_o (a write
+// that turns FS on or off) and ls_priv_change_o (MPRV privilege) refetch the younger ones.
 // mcycle counts every cycle; minstret counts the instructions retired by both slots; both
 // stop while their mcountinhibit bit is set. The event counters, their selects and
 // mcountinhibit are held by od_hpm, instanced here.
@@ -33,6 +34,7 @@ module od_csr
   output logic          pmp_we_o,
   // CSR instruction in W
   input  logic          csr_valid_i,
+  input  logic          csr_cancel_i,   // an interrupt entry is taken before it: no write
   input  od_csr_op_e    csr_op_i,
   input  logic [11:0]   csr_addr_i,
   input  logic [31:0]   csr_wdata_i,    // rs1 value or zero-extended immediate
@@ -52,11 +54,16 @@ module od_csr
   input  logic          mret_mpie_i,
   input  od_priv_e      mret_mpp_i,
   input  logic          tail_i,
+  input  logic          revector_i,     // re-vector of an entry under way: mcause only
+  input  logic [31:0]   handler_i,      // the interrupt's handler table entry
+  input  logic          handler_en_i,
   output logic [31:0]   trap_pc_o,
   output logic [31:0]   mepc_o,
   output od_priv_e      priv_o,
   output od_priv_e      ls_priv_o,
   output logic          ls_priv_change_o,
+  // mip.MEIP: the interrupt controller's pending output
+  input  logic          meip_i,
   // state for the trap unit
   output logic          mstatus_mie_o,
   output logic          mpie_o,
@@ -76,6 +83,9 @@ module od_csr
   // F extension: flag accrual at W and the dynamic rounding mode
   input  logic          fflags_acc_valid_i,
   input  logic [4:0]    fflags_acc_i,
+  input  logic          fp_reg_we_i,    // an FP register is written at W
+  output logic          fs_off_o,
+  output logic          fs_change_o,
   output logic [2:0]    frm_o,
   // DSP-extension CSRs of the branch file
   input  logic [31:0]   dspstat_i,
@@ -105,7 +115,12 @@ module od_csr
   localparam int unsigned MstatusMpie = 7;
   localparam int unsigned MstatusMppLo = 11;
   localparam int unsigned MstatusMppHi = 12;
+  localparam int unsigned MstatusFsLo = 13;
+  localparam int unsigned MstatusFsHi = 14;
   localparam int unsigned MstatusMprv = 17;
+  localparam int unsigned MstatusSd = 31;
+  localparam logic [1:0] FsOff = 2'd0;
+  localparam logic [1:0] FsDirty = 2'd3;
   // mie bits that exist: software, timer, external and the platform interrupts 16..31
   localparam logic [31:0] MieMask = 32'hFFFF_0888;
   localparam int unsigned MieMeie = 11;
@@ -128,6 +143,8 @@ module od_csr
   od_priv_e    mpp_d;
   logic        mprv_q;
   logic        mprv_d;
+  logic [1:0]  fs_q;
+  logic [1:0]  fs_d;
   logic [31:0] mie_q;
   logic [31:0] mie_d;
   logic [31:0] mtvec_q;
@@ -163,10 +180,14 @@ module od_csr
   logic        read_only;
   logic        priv_fail;
   logic        counter_fail;
+  logic        fp_csr;
   logic [31:0] mstatus_value;
 
   assign mstatus_value = (32'(mie_bit_q) << MstatusMie) | (32'(mpie_q) << MstatusMpie) |
-                         (32'(mpp_q) << MstatusMppLo) | (32'(mprv_q) << MstatusMprv);
+                         (32'(mpp_q) << MstatusMppLo) | (32'(fs_q) << MstatusFsLo) |
+                         (32'(mprv_q) << MstatusMprv) | (32'(fs_q == FsDirty) << MstatusSd);
+  assign fp_csr = (csr_addr_i == CSR_FFLAGS) || (csr_addr_i == CSR_FRM) ||
+                  (csr_addr_i == CSR_FCSR);
 
   always_comb begin
     exists = 1'b1;
@@ -198,7 +219,7 @@ module od_csr
       CSR_MSTATUSH:   csr_rdata_o = '0;
       CSR_MISA:       csr_rdata_o = MISA_VALUE;
       CSR_MIE:        csr_rdata_o = mie_q;
-      CSR_MIP:        csr_rdata_o = '0;
+      CSR_MIP:        csr_rdata_o = 32'(meip_i) << MieMeie;
       CSR_MTVEC:      csr_rdata_o = mtvec_q;
       CSR_MCOUNTEREN: csr_rdata_o = mcounteren_q;
       CSR_MSCRATCH:   csr_rdata_o = mscratch_q;
@@ -228,7 +249,8 @@ module od_csr
   assign priv_fail = (priv_q == PRIV_U) && (csr_addr_i[9:8] != 2'b00);
   assign csr_illegal_o = csr_valid_i &&
                          (!exists || (read_only && csr_write_i) || priv_fail ||
-                          ((priv_q == PRIV_U) && counter_fail) || (hpm_hit && hpm_illegal));
+                          ((priv_q == PRIV_U) && counter_fail) || (hpm_hit && hpm_illegal) ||
+                          (fp_csr && (fs_q == FsOff)));
 
   // ------------------------------------------------------------------------------------------
   // Write value
@@ -236,7 +258,7 @@ module od_csr
   logic        wr_en;
   logic [31:0] wr_value;
 
-  assign wr_en = csr_valid_i && csr_write_i && !csr_illegal_o;
+  assign wr_en = csr_valid_i && csr_write_i && !csr_illegal_o && !csr_cancel_i;
 
   always_comb begin
     unique case (csr_op_i)
@@ -270,6 +292,10 @@ module od_csr
       mepc_d = trap_epc_i & ~32'h1;
       mcause_d = {trap_irq_i, 24'h0, trap_cause_i};
       mtval_d = trap_tval_i;
+    end else if (revector_i) begin
+      // The entry under way serves another source: mepc, mstatus and the mode stay.
+      mcause_d = {1'b1, 24'h0, trap_cause_i};
+      mtval_d = '0;
     end else if (tail_i) begin
       // MRET followed by the entry of the next handler: mepc, MPIE, MPP and the mode stay.
       mie_bit_d = mpie_q;
@@ -311,6 +337,18 @@ module od_csr
       if (wr_hit(CSR_MTVAL)) begin
         mtval_d = wr_value;
       end
+    end
+  end
+
+  // mstatus.FS: a CSR write of mstatus sets the written value; otherwise every retired write
+  // of FP state (register, non-zero flag accrual, fflags/frm/fcsr write) makes it Dirty.
+  always_comb begin
+    fs_d = fs_q;
+    if (wr_hit(CSR_MSTATUS)) begin
+      fs_d = wr_value[MstatusFsHi:MstatusFsLo];
+    end else if (fp_reg_we_i || (fflags_acc_valid_i && (fflags_acc_i != '0)) ||
+                 (wr_en && fp_csr)) begin
+      fs_d = FsDirty;
     end
   end
 
@@ -356,6 +394,7 @@ module od_csr
     .csr_hit_o         (hpm_hit),
     .csr_rdata_o       (hpm_rdata),
     .csr_we_i          (csr_valid_i && csr_write_i && hpm_hit),
+    .csr_cancel_i      (csr_cancel_i),
     .csr_wdata_i       (wr_value),
     .priv_i            (priv_q),
     .mcounteren_i      (mcounteren_q),
@@ -390,6 +429,7 @@ module od_csr
       mpie_q <= 1'b0;
       mpp_q <= PRIV_M;
       mprv_q <= 1'b0;
+      fs_q <= FsOff;
       mie_q <= '0;
       mtvec_q <= '0;
       mscratch_q <= '0;
@@ -407,6 +447,7 @@ module od_csr
       mpie_q <= mpie_d;
       mpp_q <= mpp_d;
       mprv_q <= mprv_d;
+      fs_q <= fs_d;
       mie_q <= mie_d;
       mtvec_q <= mtvec_d;
       mscratch_q <= mscratch_d;
@@ -424,15 +465,26 @@ module od_csr
   // ------------------------------------------------------------------------------------------
   // Outputs
   // ------------------------------------------------------------------------------------------
-  // Vectored mode applies to interrupts only: exceptions enter at the base.
-  assign trap_pc_o = (mtvec_q[0] && trap_irq_i) ?
-                     ({mtvec_q[31:2], 2'b00} + {23'h0, trap_cause_i, 2'b00}) :
-                     {mtvec_q[31:2], 2'b00};
+  // An interrupt enters at its handler table entry when that enables hardware vectoring, else
+  // at its vectored table word, formed by concatenation (the table is 512-byte aligned, so no
+  // adder follows the controller's winner flops); exceptions enter at the base.
+  always_comb begin
+    if (trap_irq_i && handler_en_i) begin
+      trap_pc_o = handler_i;
+    end else if (trap_irq_i && mtvec_q[0]) begin
+      trap_pc_o = {mtvec_q[31:9], trap_cause_i, 2'b00};
+    end else begin
+      trap_pc_o = {mtvec_q[31:2], 2'b00};
+    end
+  end
   assign mepc_o = mepc_q;
   assign priv_o = priv_q;
   assign ls_priv_o = mprv_q ? mpp_q : priv_q;
   // Loads and stores behind the mstatus write were checked under the old privilege in E1.
   assign ls_priv_change_o = wr_hit(CSR_MSTATUS) && ((mprv_d ? mpp_d : priv_d) != ls_priv_o);
+  // F instructions behind the mstatus write were checked in D under the old FS.
+  assign fs_change_o = wr_hit(CSR_MSTATUS) && ((fs_d == FsOff) != (fs_q == FsOff));
+  assign fs_off_o = (fs_q == FsOff);
   assign frm_o = frm_q;
   assign mstatus_mie_o = mie_bit_q;
   assign mpie_o = mpie_q;

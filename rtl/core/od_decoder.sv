@@ -21,6 +21,7 @@ module od_decoder
 (
   // instruction from the align unit
   input  od_fetch_instr_t instr_i,
+  input  logic            fp_off_i,  // mstatus.FS = Off: F instructions are illegal
   // decoded instruction to issue
   output od_decoded_t     dec_o
 );
@@ -104,6 +105,7 @@ module od_decoder
   od_decoder_base u_base (
     .ins_i     (ins),
     .dflt_i    (dflt),
+    .fp_off_i  (fp_off_i),
     .dec_int_o (dec_int),
     .dec_sys_o (dec_sys),
     .dec_fp_o  (dec_fp)

@@ -5,7 +5,7 @@
 // every group shares (raw register fields, integer classes, no unit, no reads or writes). Each
 // output is the decode of ins_i as if it belonged to that group; od_decoder selects one by
 // the major opcode and applies the predicate, slot and trap rules. A reserved encoding within
-// a group sets illegal.
+// a group sets illegal; with fp_off_i (mstatus.FS = Off) every F instruction is illegal.
 // Combinational; no latency, no handshake.
 module od_decoder_base
   import od_pkg::*;
@@ -13,6 +13,7 @@ module od_decoder_base
   // instruction and shared defaults
   input  logic [31:0] ins_i,
   input  od_decoded_t dflt_i,
+  input  logic        fp_off_i,    // mstatus.FS = Off
   // decode per group
   output od_decoded_t dec_int_o,   // LUI, AUIPC, JAL, JALR, BRANCH, LOAD, STORE, OP-IMM, OP
   output od_decoded_t dec_sys_o,   // MISC-MEM, SYSTEM
@@ -384,7 +385,11 @@ module od_decoder_base
 
   assign dec_int_o = dec_int;
   assign dec_sys_o = dec_sys;
-  assign dec_fp_o = dec_fp;
+  // FS = Off: every F instruction (C.FLW, C.FSW, C.FLWSP, C.FSWSP expand to FLW and FSW) traps.
+  always_comb begin
+    dec_fp_o = dec_fp;
+    dec_fp_o.illegal = dec_fp.illegal || fp_off_i;
+  end
 
   // f_rd is part of dflt_i; it is declared for symmetry of the field list only.
   logic unused_rd;

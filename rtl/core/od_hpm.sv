@@ -29,6 +29,7 @@ module od_hpm
   output logic                      csr_hit_o,      // address of this block, implemented or not
   output logic [31:0]               csr_rdata_o,
   input  logic                      csr_we_i,       // the instruction writes this address
+  input  logic                      csr_cancel_i,   // an interrupt is taken before it: no write
   input  logic [31:0]               csr_wdata_i,    // value after the set/clear operation
   input  od_priv_e                  priv_i,
   input  logic [31:0]               mcounteren_i,
@@ -93,7 +94,7 @@ module od_hpm
   assign csr_illegal_o = (user_view && csr_we_i) ||
                          ((priv_i == PRIV_U) && machine_csr) ||
                          ((priv_i == PRIV_U) && user_view && !mcounteren_i[idx]);
-  assign write_ok = csr_we_i && !csr_illegal_o;
+  assign write_ok = csr_we_i && !csr_illegal_o && !csr_cancel_i;
 
   // ------------------------------------------------------------------------------------------
   // mcountinhibit (bits 0, 2 and 3..2+NumCnt exist; the others read 0)

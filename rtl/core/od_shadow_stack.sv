@@ -55,14 +55,14 @@ module od_shadow_stack
     unique case (w)
       5'd0: v = f.trap.mepc;
       5'd1: v = f.trap.mcause;
-      5'd2: v = {18'h0, f.trap.id, f.trap.level, 1'b0, {2{f.trap.mpp_m}}, f.trap.mpie};
+      5'd2: v = {16'h0, f.trap.id, f.trap.level, f.trap.divc, {2{f.trap.mpp_m}}, f.trap.mpie};
       5'd3: v = {f.dsp.lp[0].start, 1'b0};
       5'd4: v = {f.dsp.lp[0].last, 1'b0};
       5'd5: v = f.dsp.lp[0].count;
       5'd6: v = {f.dsp.lp[1].start, 1'b0};
       5'd7: v = {f.dsp.lp[1].last, 1'b0};
       5'd8: v = f.dsp.lp[1].count;
-      5'd9: v = 32'(f.dsp.flags);
+      5'd9: v = 32'({f.dsp.lbctl, f.dsp.flags});
       5'd10: v = f.dsp.acc[0][31:0];
       5'd11: v = 32'(f.dsp.acc[0][ACC_W-1:32]);
       5'd12: v = f.dsp.acc[1][31:0];
@@ -87,8 +87,9 @@ module od_shadow_stack
       5'd2: begin
         r.trap.mpie = d[0];
         r.trap.mpp_m = (d[2:1] == 2'b11);
-        r.trap.level = d[7:4];
-        r.trap.id = d[13:8];
+        r.trap.divc = d[3];
+        r.trap.level = d[8:4];
+        r.trap.id = d[15:9];
       end
       5'd3: r.dsp.lp[0].start = d[31:1];
       5'd4: r.dsp.lp[0].last = d[31:1];
@@ -96,7 +97,10 @@ module od_shadow_stack
       5'd6: r.dsp.lp[1].start = d[31:1];
       5'd7: r.dsp.lp[1].last = d[31:1];
       5'd8: r.dsp.lp[1].count = d;
-      5'd9: r.dsp.flags = d[NUM_SFLAGS+3:0];
+      5'd9: begin
+        r.dsp.flags = d[NUM_SFLAGS+3:0];
+        r.dsp.lbctl = d[NUM_SFLAGS+4];
+      end
       5'd10: r.dsp.acc[0][31:0] = d;
       5'd11: r.dsp.acc[0][ACC_W-1:32] = d[ACC_W-33:0];
       5'd12: r.dsp.acc[1][31:0] = d;

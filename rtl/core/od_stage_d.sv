@@ -46,6 +46,7 @@ module od_stage_d
   input  od_ex_t               w0_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic [2:0]           frm_i,            // dynamic rounding mode (CSR frm)
+  input  logic                 fs_off_i,         // mstatus.FS = Off: F instructions illegal
   // store buffer
   input  logic                 sb_empty_i,
   input  logic                 sb_full_i,
@@ -91,8 +92,9 @@ module od_stage_d
 
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : gen_decode
     od_decoder u_decoder (
-      .instr_i (instr_i[i]),
-      .dec_o   (dec_raw[i])
+      .instr_i  (instr_i[i]),
+      .fp_off_i (fs_off_i),
+      .dec_o    (dec_raw[i])
     );
 
     // The debug run control blocks issue (both slots) or lets slot 0 issue alone.

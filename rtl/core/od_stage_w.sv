@@ -8,7 +8,8 @@
 // port (od_retire).
 //
 // Latency: W never stalls but for an access outside the TCMs, which stays in W (hold) until
-// it completes; the flush of its first held cycle empties E2 and E1. Results written at W
+// it completes, and a WFI, which stays in W until it wakes; the flush of the first held cycle
+// empties E2 and E1, and serial_active_o (registered) stalls E1 while either holds. Results written at W
 // reach D through the register files' write-through. Handshakes: the access at W with the
 // peripheral registers and the bus interface unit (req/gnt, rvalid) in od_serial_access.
 module od_stage_w
@@ -47,7 +48,7 @@ module od_stage_w
   output logic [31:0]          flush_pc_o,
   output logic                 fence_i_o,
   output logic                 replay_o,
-  output logic                 serial_active_o,  // an access held at W (registered)
+  output logic                 serial_active_o,  // an access or a WFI held at W (registered)
   // register-file writes
   output logic                 rf_we_o    [W_RF_PORTS],
   output logic [4:0]           rf_waddr_o [W_RF_PORTS],
@@ -84,8 +85,10 @@ module od_stage_w
   output od_priv_e             priv_o,
   output od_priv_e             ls_priv_o,      // privilege of loads and stores (MPRV)
   output logic                 sleeping_o,     // WFI waits for an interrupt
+  output logic                 fs_off_o,       // mstatus.FS = Off: F instructions illegal
   // state saved by the shadow stack on interrupt entry, and its restore
   input  od_hwloop_pkg::od_lp_set_t lp_arch_i,
+  input  logic                 lbctl_i,        // LBCTL.LOCK
   input  logic [NUM_SFLAGS+3:0] flags_saved_i,
   input  logic [ACC_W-1:0]     acc_i [NUM_ACC],
   output logic                 dsp_restore_o,
@@ -93,13 +96,19 @@ module od_stage_w
   // interrupt controller (irq_mask_i: the debug unit masks interrupts)
   input  logic                 irq_mask_i,
   input  logic                 irq_valid_i,
-  input  logic [5:0]           irq_id_i,
+  input  logic [IRQ_ID_W-1:0]  irq_id_i,
   input  logic [IRQ_PRIO_W-1:0] irq_level_i,
-  output logic [IRQ_PRIO_W-1:0] irq_cur_level_o,
+  input  logic [31:0]          irq_handler_i,
+  input  logic                 irq_handler_en_i,
+  input  logic                 irq_pending_i,
+  output logic [IRQ_PRIO_W:0]  irq_cur_level_o,
   output logic                 irq_ack_o,
-  output logic [5:0]           irq_ack_id_o,
+  output logic [IRQ_ID_W-1:0]  irq_ack_id_o,
   output logic                 irq_done_o,
-  output logic [5:0]           irq_done_id_o,
+  output logic [IRQ_ID_W-1:0]  irq_done_id_o,
+  output logic                 irq_done_repend_o,
+  // E1 holds a DIV/REM, FDIV.S or FSQRT.S (an entry cancels it)
+  input  logic                 div_kill_i,
   // event counters
   input  logic [HPM_NUM_EVENTS-1:0] hpm_event_i,
   // retirement
@@ -112,6 +121,12 @@ module od_stage_w
   od_ex_t w_d     [NUM_SLOTS];
   od_ex_t w_reg_q [NUM_SLOTS];  // W pipeline registers
   logic   ser_hold;
+  logic   wfi_hold;             // a WFI waits in W
+  logic   w_hold;
+  logic   ser_active;
+  logic   sleeping;
+
+  assign w_hold = ser_hold || wfi_hold;
 
   always_comb begin
     w_d[0] = e2_i[0];
@@ -139,13 +154,13 @@ module od_stage_w
     end
   end
 
-  // An access outside the TCMs that has not completed stays in W (ser_hold); the flush of its
-  // first held cycle empties E2, so nothing else enters W meanwhile.
+  // An access outside the TCMs that has not completed, or a waiting WFI, stays in W (both are
+  // alone in pipe 0); the flush of the first held cycle empties E2, so nothing else enters W.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_valid_o <= '0;
       w_p1_older_o <= 1'b0;
-    end else if (ser_hold) begin
+    end else if (w_hold) begin
       w_valid_o <= 2'b01;
       w_p1_older_o <= 1'b0;
     end else begin
@@ -156,7 +171,7 @@ module od_stage_w
 
   for (genvar p = 0; p < NUM_SLOTS; p++) begin : gen_w_regs
     always_ff @(posedge clk_i) begin
-      if (e2_valid_i[p] && !ser_hold) begin
+      if (e2_valid_i[p] && !w_hold) begin
         w_reg_q[p] <= w_d[p];
       end
     end
@@ -191,7 +206,7 @@ module od_stage_w
     .w_wdata_i    (w_reg_q[0].mem_wdata),
     .hold_o       (ser_hold),
     .first_o      (ser_first),
-    .active_o     (serial_active_o),
+    .active_o     (ser_active),
     .complete_o   (ser_complete),
     .rdone_o      (ser_rdone),
     .rdata_o      (ser_rdata),
@@ -275,8 +290,17 @@ module od_stage_w
   logic [31:0]          entry_cause;
   logic [IRQ_PRIO_W-1:0] entry_level;
 
+  // An MRET in E2, from the E2 registers: the trap unit registers the level select with it.
+  logic e2_mret;
+
+  assign e2_mret = e2_valid_i[0] && !e2_i[0].exc && (e2_i[0].unit == UNIT_SYS) &&
+                   (e2_i[0].sys_op == SYS_MRET);
+  assign sleeping_o = sleeping;
+  assign serial_active_o = ser_active || sleeping;
+
   always_comb begin
     dsp_saved.lp = lp_arch_i;
+    dsp_saved.lbctl = lbctl_i;
     dsp_saved.flags = flags_saved_i;
     for (int unsigned i = 0; i < NUM_ACC; i++) begin
       dsp_saved.acc[i] = acc_i[i];
@@ -301,7 +325,7 @@ module od_stage_w
     .w_p1_older_i       (w_p1_older_o),
     .w_hold_i           (ser_hold),
     .w_hold_first_i     (ser_first),
-    .w_serial_done_i    (ser_valid && ser_complete && serial_active_o),
+    .w_serial_done_i    (ser_valid && ser_complete && ser_active),
     .retire_o           (retire),
     .trapped_o          (trapped),
     .trap_o             (trap),
@@ -328,18 +352,26 @@ module od_stage_w
     .irq_valid_i        (irq_valid_i && !irq_mask_i),
     .irq_id_i           (irq_id_i),
     .irq_level_i        (irq_level_i),
-    .irq_pending_i      (irq_valid_i && !irq_mask_i),
+    .irq_handler_i      (irq_handler_i),
+    .irq_handler_en_i   (irq_handler_en_i),
+    .irq_pending_i      (irq_pending_i && !irq_mask_i),
     .irq_cur_level_o    (irq_cur_level_o),
     .irq_ack_o          (irq_ack_o),
     .irq_ack_id_o       (irq_ack_id_o),
     .irq_done_o         (irq_done_o),
     .irq_done_id_o      (irq_done_id_o),
+    .irq_done_repend_o  (irq_done_repend_o),
+    .dbg_wake_i         (irq_mask_i),
+    .e2_mret_i          (e2_mret),
+    .div_kill_i         (div_kill_i),
     .dsp_i              (dsp_saved),
     .dsp_restore_o      (dsp_restore_o),
     .dsp_restore_data_o (dsp_restore_data_o),
     .lp_clear_o         (lp_clear_o),
     .hpm_event_i        (hpm_event_i),
-    .sleeping_o         (sleeping_o),
+    .w_hold_o           (wfi_hold),
+    .sleeping_o         (sleeping),
+    .fs_off_o           (fs_off_o),
     .entry_o            (entry),
     .entry_cause_o      (entry_cause),
     .entry_level_o      (entry_level)
@@ -432,7 +464,7 @@ module od_stage_w
   // (a refetch) never reaches W.
   a_replay_no_retire :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (!(retire[0] && (w_o[0].replay || ser_hold))));
+    (!(retire[0] && (w_o[0].replay || w_hold))));
   // A lone instruction in W sits in the pipe its order bit names.
   a_w_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(w_valid_o == 2'b10) || w_p1_older_o));

@@ -1,23 +1,22 @@
-// od_trap: interrupt part of the trap unit: entry at an instruction boundary of W, running
-// level and source, shadow stack (od_shadow_stack), tail-chaining and the overflow and refill
-// exceptions with their saved trap state, and the CSRs SHSTAT, SHWSEL and SHWDATA.
-// Entry rule, cycle t: the controller's request (irq_valid_i, with mie.MEIE and mstatus.MIE
-// or U mode) is taken after the instructions that retire at W in t, unless W holds an
-// exception, a CSR or a system instruction, or the first instruction of the previous entry
-// has not yet retired. mepc = next pc of the youngest retiring instruction, else of the last
-// one retired (arch_pc_q). E2, E1, D and the front end are squashed and replayed (a divide is
-// killed); committed stores keep draining. irq_take_o pushes a frame and acknowledges the
-// source; with the stack full, irq_ovf_o raises EXC_SHADOW_OVERFLOW instead (no acknowledge:
-// the source stays pending). MRET of an interrupt handler (mcause[31], mret_i at W): the
-// level compared is the top frame's (cur_level_o); a request that beats it is tail-chained
-// (tail_o: no pop, the frame's flags and accumulators restored, new mcause and level), else
-// the frame is popped (pop_o: all of its DSP part restored, loops included). An entry and a
-// tail-chain make both hardware loops inactive (lp_clear_o). With every frame spilled,
-// refill_o makes that MRET trap (cause 24, mtval 1). An MRET is an interrupt return when the
-// running level is raised and no handler trap state is saved; a synchronous exception
-// (exc_take_i) in a handler saves the handler's mepc, mcause, MPIE and MPP (saved_q) and the
-// MRET that matches it (xnest_q counts the exceptions nested above it) reloads them.
-// Outputs are combinational from the registers and the W stage; updates at the end of t.
+// od_trap: interrupt part of the trap unit: entry at an instruction boundary of W, late
+// arrival, running level and source, shadow stack (od_shadow_stack), tail-chaining, the
+// overflow and refill exceptions with their saved trap state, and SHSTAT, SHWSEL, SHWDATA.
+// Entry, cycle t: the controller's request (irq_valid_i, with mie.MEIE and mstatus.MIE or U
+// mode) is taken after the instructions that retire at W in t (or before a CSR, system or
+// loop-unit instruction in W, sys_in_w_i), unless W holds an exception, an MRET or a held
+// access, a handler's trap state is saved, or the wait after a return to a cancelled divide
+// runs. mepc = next pc of the youngest retiring instruction, else the pc of the instruction
+// the entry comes before, else arch_pc_q. irq_take_o pushes a frame and acknowledges; with
+// the stack full irq_ovf_o raises EXC_SHADOW_OVERFLOW (no acknowledge). While an entry is
+// under way (its handler's first instruction has not retired) a request re-vectors it
+// (revector_o: no push, the entered source withdrawn with irq_done_repend_o). MRET of a
+// handler: the controller compares with the top frame's level (selected by ret_sel_q, a flop
+// set in the MRET's E2 cycle); a request that beats it tail-chains (tail_o), else the frame
+// is popped (pop_o). An entry, re-vector and tail-chain make both loops inactive
+// (lp_clear_o). With every frame spilled, refill_o makes that MRET trap (cause 24, mtval 1).
+// A synchronous exception in a handler saves its mepc, mcause, MPIE, MPP (saved_q); the
+// matching MRET reloads them. Outputs are combinational from the registers and W; updates at
+// the end of t. The handler address (irq_handler_i) is used by od_csr.
 module od_trap
   import od_pkg::*;
   import od_core_pkg::*;
@@ -31,13 +30,14 @@ module od_trap
   /* verilator lint_on SYNCASYNCNET */
   // interrupt controller
   input  logic                  irq_valid_i,
-  input  logic [5:0]            irq_id_i,
+  input  logic [IRQ_ID_W-1:0]   irq_id_i,
   input  logic [IRQ_PRIO_W-1:0] irq_level_i,
-  output logic [IRQ_PRIO_W-1:0] cur_level_o,
+  output logic [IRQ_PRIO_W:0]   cur_level_o,    // 0 thread mode, {1, L} a handler of level L
   output logic                  irq_ack_o,
-  output logic [5:0]            irq_ack_id_o,
+  output logic [IRQ_ID_W-1:0]   irq_ack_id_o,
   output logic                  irq_done_o,
-  output logic [5:0]            irq_done_id_o,
+  output logic [IRQ_ID_W-1:0]   irq_done_id_o,
+  output logic                  irq_done_repend_o,  // the done withdraws an entry (re-vector)
   // CSR state (od_csr)
   input  logic                  mstatus_mie_i,
   input  logic                  mpie_i,
@@ -47,19 +47,27 @@ module od_trap
   input  logic [31:0]           mepc_i,
   input  logic [31:0]           mcause_i,
   // W stage
-  input  logic                  boundary_ok_i,  // no exception, CSR or system instruction in W
-  input  logic                  retire_any_i,
-  input  logic [31:0]           w_next_pc_i,    // next pc of the youngest retiring instruction
+  input  logic                  boundary_ok_i,  // no exception, MRET or held access in W
+  input  logic                  retire_any_i,   // an instruction retires (final)
+  input  logic [1:0]            retire_n_i,     // instructions retiring (final)
+  input  logic                  dec_retire_i,   // ... would retire with an entry taken
+  input  logic [31:0]           w_next_pc_i,    // next pc of the youngest of dec_retire_i
+  input  logic [31:0]           retire_pc_i,    // next pc of the youngest retiring (final)
+  input  logic                  sys_in_w_i,       // an entry comes before the pipe-0 W insn
+  input  logic [31:0]           sys_pc_i,
   input  logic                  mret_i,         // an MRET retires
-  input  logic                  mret_w_i,       // an MRET is in W (from the W registers only)
+  input  logic                  e2_mret_i,      // an MRET is in E2 (from the E2 registers)
   input  logic                  refill_trap_i,  // the MRET traps for a refill (refill_o)
   input  logic                  exc_take_i,     // a synchronous exception is taken at W
-  input  logic                  wfi_wait_i,     // a WFI waits for its wake-up: no entry
+  input  logic                  div_kill_i,     // E1 holds a DIV/REM, FDIV.S or FSQRT.S
+  input  logic                  div_retire_i,   // a DIV/REM, FDIV.S or FSQRT.S retires
+  input  logic                  div_dec_i,      // ... would retire with an entry taken
   input  logic                  flush_i,        // flush from W this cycle, to flush_pc_i
   input  logic [31:0]           flush_pc_i,
   // decisions of this cycle
   output logic                  irq_take_o,
   output logic                  irq_ovf_o,
+  output logic                  revector_o,     // re-vector of the entry under way
   output logic [6:0]            irq_cause_o,    // IRQ_EXT_BASE + irq_id_i
   output logic [31:0]           irq_epc_o,
   output logic                  tail_o,
@@ -92,16 +100,19 @@ module od_trap
   localparam int unsigned PtrW = od_shadow_ptr_w(Cfg);
   localparam logic [1:0] CmdDrop = 2'd1;
   localparam logic [1:0] CmdInsert = 2'd2;
+  localparam logic [IRQ_PRIO_W:0] LevelThread = '0;
 
   // ------------------------------------------------------------------------------------------
   // Registers
   // ------------------------------------------------------------------------------------------
-  logic [IRQ_PRIO_W-1:0] level_q;
-  logic [5:0]            id_q;
+  logic [IRQ_PRIO_W:0]   level_q;      // running level: [4] in a handler, [3:0] its level
+  logic [IRQ_ID_W-1:0]   id_q;
   logic [31:0]           arch_pc_q;    // next pc after the last retired instruction
   logic                  started_q;    // an instruction has retired since reset
   logic                  wait_q;       // entered; the handler's first instruction not retired
-  logic                  resume_q;     // popped; the instruction at mepc not yet retired
+  logic                  progress_q;   // popped a DIVC frame; no divide retired since
+  logic [1:0]            progress_n_q; // instructions retired since that pop (saturating)
+  logic                  ret_sel_q;    // an MRET is in W: compare with the top frame's level
   logic                  ovf_q;        // an overflow or refill exception is being handled
   logic                  saved_q;      // the running handler's trap state is in save_*_q
   logic [3:0]            xnest_q;      // exceptions above the saved one, MRET not yet done
@@ -130,6 +141,7 @@ module od_trap
   assign push_trap.mcause = mcause_i;
   assign push_trap.mpie = mpie_i;
   assign push_trap.mpp_m = (mpp_i == PRIV_M);
+  assign push_trap.divc = div_kill_i;
   assign push_trap.level = level_q;
   assign push_trap.id = id_q;
 
@@ -159,21 +171,26 @@ module od_trap
   );
 
   // ------------------------------------------------------------------------------------------
-  // Entry at a boundary
+  // Entry at a boundary, and the re-vector of an entry under way
   // ------------------------------------------------------------------------------------------
   logic irq_enabled;
   logic take;
+  logic under_way;
 
   assign irq_enabled = irq_valid_i && meie_i && (mstatus_mie_i || (priv_i == PRIV_U));
   // While a handler's trap state is saved, its exception handler runs to its MRET with no
-  // entry; a WFI that waits is re-fetched and takes the entry when it is back in W. After a
-  // pop, the interrupted instruction retires first, so a cancelled divide makes progress.
-  assign take = irq_enabled && boundary_ok_i && started_q && !saved_q && !wfi_wait_i &&
-                (!(wait_q || resume_q) || retire_any_i);
-  assign irq_take_o = take && !full;
-  assign irq_ovf_o = take && full;
+  // entry. After a pop of a frame whose entry cancelled a divide, the next entry waits for a
+  // divide to retire (it may follow it in the same cycle), so the divide makes progress.
+  assign take = irq_enabled && boundary_ok_i && started_q && !saved_q &&
+                (!progress_q || div_dec_i);
+  // An entry under way whose handler has retired nothing: a request, which beats the entered
+  // level, replaces it in the same frame.
+  assign under_way = wait_q && !dec_retire_i;
+  assign irq_take_o = take && !under_way && !full;
+  assign irq_ovf_o = take && !under_way && full;
+  assign revector_o = take && under_way;
   assign irq_cause_o = IRQ_EXT_BASE + 7'(irq_id_i);
-  assign irq_epc_o = retire_any_i ? w_next_pc_i : arch_pc_q;
+  assign irq_epc_o = dec_retire_i ? w_next_pc_i : (sys_in_w_i ? sys_pc_i : arch_pc_q);
 
   // ------------------------------------------------------------------------------------------
   // Interrupt return: tail-chain, pop, refill; return of a spill or refill handler
@@ -186,13 +203,14 @@ module od_trap
 
   // The trap unit's own state, never mcause, tells an interrupt return from an exception
   // return: mcause is overwritten by every exception and may be written by software.
-  assign in_handler = (level_q != '0) && !saved_q;
+  assign in_handler = level_q[IRQ_PRIO_W] && !saved_q;
   assign irq_ret = mret_i && in_handler;
   assign saved_ret = mret_i && saved_q && (xnest_q == '0);
-  assign save = !saved_q && (irq_ovf_o || refill_trap_i || (exc_take_i && (level_q != '0)));
+  assign save = !saved_q &&
+                (irq_ovf_o || refill_trap_i || (exc_take_i && level_q[IRQ_PRIO_W]));
   // The controller compares against the level being returned to in the MRET's W cycle. The
-  // W registers alone select it (not the retirement, which depends on the request).
-  assign cur_level_o = (mret_w_i && in_handler && !empty) ? top_trap.level : level_q;
+  // select is a flop set in the MRET's E2 cycle, so the request never waits for the W decode.
+  assign cur_level_o = (ret_sel_q && in_handler && !empty) ? top_trap.level : level_q;
   assign tail_enabled = irq_valid_i && meie_i && (mpie_i || (mpp_i == PRIV_U));
   assign tail_o = irq_ret && !empty && tail_enabled;
   assign pop_o = irq_ret && !empty && !tail_enabled;
@@ -209,19 +227,20 @@ module od_trap
   assign dsp_restore_o = pop_o || tail_o;
   assign dsp_restore_data_o = top_dsp;
 
-  // Both hardware loops are inactive in the handler of an entry or a tail-chain; the
+  // Both hardware loops are inactive in the handler of an entry, re-vector or tail-chain; the
   // hardware-loop unit clears its architectural registers one cycle later, after the capture.
-  assign lp_clear_o = irq_take_o || tail_o;
+  assign lp_clear_o = irq_take_o || revector_o || tail_o;
 
   // ------------------------------------------------------------------------------------------
   // Controller handshake
   // ------------------------------------------------------------------------------------------
-  assign irq_ack_o = irq_take_o || tail_o;
+  assign irq_ack_o = irq_take_o || revector_o || tail_o;
   assign irq_ack_id_o = irq_id_i;
-  assign irq_done_o = (pop_o || tail_o) && (level_q != '0);
+  assign irq_done_o = ((pop_o || tail_o) && level_q[IRQ_PRIO_W]) || revector_o;
   assign irq_done_id_o = id_q;
+  assign irq_done_repend_o = revector_o;
 
-  assign entry_o = irq_take_o || irq_ovf_o || tail_o;
+  assign entry_o = irq_take_o || irq_ovf_o || revector_o || tail_o;
   assign entry_cause_o = {1'b1, 24'h0, irq_cause_o};
   assign entry_level_o = irq_level_i;
 
@@ -247,11 +266,13 @@ module od_trap
   // ------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      level_q <= '0;
+      level_q <= LevelThread;
       id_q <= '0;
       started_q <= 1'b0;
       wait_q <= 1'b0;
-      resume_q <= 1'b0;
+      progress_q <= 1'b0;
+      progress_n_q <= '0;
+      ret_sel_q <= 1'b0;
       ovf_q <= 1'b0;
       saved_q <= 1'b0;
       xnest_q <= '0;
@@ -262,20 +283,28 @@ module od_trap
       if (retire_any_i || flush_i) begin
         started_q <= 1'b1;
       end
-      if (irq_take_o || irq_ovf_o || tail_o) begin
+      // An MRET in E2 that no flush removes is in W in the next cycle (E2 never stalls).
+      ret_sel_q <= e2_mret_i && !flush_i;
+      if (irq_take_o || irq_ovf_o || revector_o || tail_o) begin
         wait_q <= 1'b1;
-      end else if (retire_any_i) begin
+      end else if (retire_any_i || exc_take_i) begin
         wait_q <= 1'b0;
       end
-      // Forward progress: the instruction at mepc retires (a replayed divide completes)
-      // before the next entry; the popping MRET itself retires in the cycle of the pop.
+      // Forward progress: after the pop of a frame whose entry cancelled a divide, the
+      // replayed divide retires before the next entry. At most three instructions precede it
+      // (the squashed E2 pair and its E1 partner), so four retired instructions without a
+      // divide end the wait too (software returned elsewhere).
       if (pop_o) begin
-        resume_q <= 1'b1;
-      end else if (retire_any_i || exc_take_i) begin
-        resume_q <= 1'b0;
+        progress_q <= top_trap.divc;
+        progress_n_q <= '0;
+      end else if (div_retire_i || exc_take_i ||
+                   ((3'(progress_n_q) + 3'(retire_n_i)) >= 3'd4)) begin
+        progress_q <= 1'b0;
+      end else if (progress_q) begin
+        progress_n_q <= progress_n_q + retire_n_i;
       end
-      if (irq_take_o || tail_o) begin
-        level_q <= irq_level_i;
+      if (irq_take_o || revector_o || tail_o) begin
+        level_q <= {1'b1, irq_level_i};
         id_q <= irq_id_i;
       end else if (pop_o) begin
         level_q <= top_trap.level;
@@ -323,7 +352,7 @@ module od_trap
     end else if (flush_i) begin
       arch_pc_q <= flush_pc_i;
     end else if (retire_any_i) begin
-      arch_pc_q <= w_next_pc_i;
+      arch_pc_q <= retire_pc_i;
     end
   end
 
@@ -331,24 +360,27 @@ module od_trap
   // Assertions
   // ------------------------------------------------------------------------------------------
 `ifdef OD_ASSERT_ON
-  // Entry, overflow and tail-chain are exclusive; a tail-chain needs an MRET.
+  // Entry, overflow, re-vector, tail-chain and pop are exclusive; a tail-chain needs an MRET.
   a_entry_excl :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ($onehot0(
-      {irq_take_o, irq_ovf_o, tail_o, pop_o}
+      {irq_take_o, irq_ovf_o, revector_o, tail_o, pop_o}
   )));
   a_tail_mret :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!tail_o || mret_i));
   // An acknowledge only with the controller's request.
   a_ack_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!irq_ack_o || irq_valid_i));
-  // A running handler has a non-zero level.
+  // A re-vector replaces an entry of a handler: the running level is a handler's.
+  a_revector_handler :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!revector_o || level_q[IRQ_PRIO_W]));
   a_level_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!$isunknown({level_q, ovf_q})));
   // The overflow and refill exceptions are handled with the trap state saved; no entry then.
   a_ovf_saved :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!ovf_q || saved_q));
   a_no_take_saved :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(irq_take_o || irq_ovf_o) || !saved_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!(irq_take_o || irq_ovf_o || revector_o) || !saved_q));
 `endif
 
 endmodule

@@ -13,8 +13,8 @@
 // Shadow stack: arch_o is the architectural state; an interrupt entry or tail-chain
 // (irq_clear_i, with the flush of its W cycle t) reloads the E1 and front-end copies with both
 // loops inactive (all registers 0) in t, and the architectural registers at the end of t + 1,
-// after the shadow stack has captured them with the commits of t. An interrupt return
-// (irq_restore_i, the MRET at W) loads the frame's loop registers before the MRET's own step.
+// after the shadow stack has captured them and LBCTL.LOCK with the commits of t. A return
+// (irq_restore_i, MRET at W) loads the frame's loops before the MRET's step, and LBCTL.LOCK.
 // Timing: the E1 and W copies keep registered count flags (0, 1, 2); every decision uses
 // them, and each cycle ends in one subtract per loop. Latency: an LP.SETUP's registers reach
 // the front end with its E1 redirect; the architectural ones change at the end of its W.
@@ -61,6 +61,7 @@ module od_hwloop
   input  logic                 irq_clear_i,        // entry or tail-chain: loops inactive
   input  logic                 irq_restore_i,      // interrupt return: load the frame's loops
   input  od_lp_set_t           irq_restore_data_i,
+  input  logic                 irq_restore_lbctl_i, // the frame's LBCTL.LOCK
   // front end: loop state to restore with every redirect, loop-buffer lock control
   output od_lp_set_t           restore_o,
   output logic                 lb_lock_on_fill_o,
@@ -278,9 +279,14 @@ module od_hwloop
   assign w_back_o   = w_p0_step.back;
   assign w_target_o = {w_p0_step.target, 1'b0};
 
+  // The handler of an entry runs with LBCTL.LOCK clear from t + 1, after the frame captured it.
   always_comb begin
     lbctl_d = lbctl_q;
-    if (w_lb_lock_i) begin
+    if (clear_q) begin
+      lbctl_d = 1'b0;
+    end else if (irq_restore_i && !irq_clear_i) begin
+      lbctl_d = irq_restore_lbctl_i;
+    end else if (w_lb_lock_i) begin
       lbctl_d = 1'b1;
     end else if (w_lb_unlock_i) begin
       lbctl_d = 1'b0;

@@ -13,7 +13,8 @@
 // Trap unit: irq_ack_i with irq_ack_id_i = irq_id_o only in a cycle with irq_valid_o (entry,
 // preemption, tail-chain; at an MRET cur_level_i is the level returned to); an ack makes the
 // source active (not presented, counter held) and clears an edge source's pending bit;
-// irq_done_i names an active source whose handler returned (done and ack may share a cycle).
+// irq_done_i names an active source whose handler returned (done and ack may share a cycle);
+// with irq_done_repend_i its entry was withdrawn (re-vector): an edge source is pending again.
 // Register port: gnt = req; a request of cycle t is performed in t+1: a read returns rvalid
 // and rdata (the word in both lanes) with the state of t+1; a write acts at the end of t+1,
 // without rvalid; an error (unmapped offset, misaligned, not 32 bits) gives rvalid and err.
@@ -52,7 +53,8 @@ module od_irq_ctrl
   input  logic                  irq_ack_i,     // irq_id_o taken this cycle
   input  logic [IdW-1:0]        irq_ack_id_i,
   input  logic                  irq_done_i,    // handler of an active source finished
-  input  logic [IdW-1:0]        irq_done_id_i
+  input  logic [IdW-1:0]        irq_done_id_i,
+  input  logic                  irq_done_repend_i  // ... or its entry was withdrawn
 );
 
   // ------------------------------------------------------------------------------------------
@@ -426,10 +428,12 @@ module od_irq_ctrl
     assign ie_d[i] = (vec_wmask[i] && (vec_reg == VEC_IE)) ? vec_wdata[i] : ie_q[i];
     assign trig_d[i] = (vec_wmask[i] && (vec_reg == VEC_TRIG)) ? vec_wdata[i] : trig_q[i];
 
-    // A rising edge wins over an ack or a software clear in the same cycle.
+    // A rising edge, and the withdrawal of the source's entry, win over an ack or a software
+    // clear in the same cycle.
     always_comb begin
       if (trig_q[i]) begin
-        pend_d[i] = (pend_q[i] && !ack_hit[i] && !sw_clr[i]) || sw_set[i] || irq_rise[i];
+        pend_d[i] = (pend_q[i] && !ack_hit[i] && !sw_clr[i]) || sw_set[i] || irq_rise[i] ||
+                    (done_hit[i] && irq_done_repend_i);
       end else begin
         pend_d[i] = irq_sync[i];
       end

@@ -4,11 +4,12 @@
 // source number. Two register stages: in cycle t the sources are split into groups of
 // GroupSize and each group's winner is registered (stage 1); in t+1 the group winners are
 // reduced to one and registered (stage 2), so valid_o, id_o, level_o and data_o in cycle t+2
-// describe the eligible set of cycle t. Each reduction is a balanced tree of 4-bit compares
-// and selects (3 levels in stage 1, up to 4 in stage 2). data_i is carried with each
-// candidate through the same selects (no adder, no second lookup), so data_o leaves a flop
-// with the winner. With no eligible source every output is zero. Both stages reset to empty,
-// so the first two cycles after reset present nothing.
+// describe the eligible set of cycle t. Stage 1 is a balanced tree of 4-bit compares and
+// selects (3 levels); stage 2 compares every pair of group winners at once and selects the
+// one that beats all others with a one-hot AND-OR (one compare level, so its wide selects do
+// not sit behind a chain of compares). data_i is carried with each candidate (no adder, no
+// second lookup), so data_o leaves a flop with the winner. With no eligible source every
+// output is zero. Both stages reset to empty: the first two cycles present nothing.
 module od_irq_resolve
   import od_pkg::*;
 #(
@@ -38,9 +39,6 @@ module od_irq_resolve
 
   localparam int unsigned NumGroups = (NumSrc + GroupSize - 1) / GroupSize;
   localparam int unsigned NumPadded = NumGroups * GroupSize;
-  // stage 2 reduces a power of two of group winners
-  localparam int unsigned Stage2Size = (NumGroups <= 2) ? 2 : (NumGroups <= 4) ? 4 :
-                                       (NumGroups <= 8) ? 8 : MaxGroups;
 
   // One candidate of a reduction: an invalid candidate carries zero fields.
   typedef struct packed {
@@ -71,6 +69,30 @@ module od_irq_resolve
     return stage[0];
   endfunction
 
+  // Of up to MaxGroups candidates ordered by source number, the first size ones: the one that
+  // beats every other (a higher level, or the same level and a lower number), by all pairwise
+  // compares in parallel and a one-hot AND-OR select; zero with no valid candidate.
+  function automatic cand_t pick_matrix(input cand_t [MaxGroups-1:0] cand, input int unsigned size);
+    logic [MaxGroups-1:0] win;
+    cand_t                r;
+    win = '0;
+    for (int unsigned i = 0; i < size; i++) begin
+      win[i] = cand[i].valid;
+      for (int unsigned j = 0; j < size; j++) begin
+        if (j < i) begin
+          win[i] &= !cand[j].valid || (cand[i].level > cand[j].level);
+        end else if (j > i) begin
+          win[i] &= !cand[j].valid || (cand[i].level >= cand[j].level);
+        end
+      end
+    end
+    r = '0;
+    for (int unsigned i = 0; i < size; i++) begin
+      r |= win[i] ? cand[i] : '0;
+    end
+    return r;
+  endfunction
+
   cand_t [NumPadded-1:0] src_cand;
   cand_t [MaxGroups-1:0] group_cand;
   cand_t [NumGroups-1:0] group_d;
@@ -96,7 +118,7 @@ module od_irq_resolve
     for (int unsigned g = 0; g < NumGroups; g++) begin
       group_src = '0;
       group_src[GroupSize-1:0] = src_cand[g*GroupSize+:GroupSize];
-      group_d[g] = pick_tree(group_src, GroupSize);
+      group_d[g] = pick_matrix(group_src, GroupSize);
     end
   end
 
@@ -106,7 +128,7 @@ module od_irq_resolve
     for (int unsigned g = 0; g < NumGroups; g++) begin
       group_cand[g] = group_q[g];
     end
-    winner_d = pick_tree(group_cand, Stage2Size);
+    winner_d = pick_matrix(group_cand, NumGroups);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

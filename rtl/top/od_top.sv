@@ -6,8 +6,8 @@
 // (od_axi_slave), and the interrupt controller (od_irq_ctrl) on irq_i, whose registers the
 // core's load-store unit reaches in the core-local peripheral region, and the bus interface
 // unit (od_biu) on the AXI4 master port, which carries instruction fetch outside the ITCM and
-// data accesses outside the TCMs and the peripheral region; its imprecise store error is
-// bus_error_o. The debug unit (od_debug) is the APB slave in dbg_clk_i; its run control,
+// data accesses outside the TCMs and the peripheral region; its imprecise store error raises
+// the controller's bus-error source and the sticky bus_error_o. The debug unit (od_debug) is the APB slave in dbg_clk_i; its run control,
 // register port and breakpoints reach the core, its loop-buffer read port the align unit,
 // and its memory port (od_debug_mem) the slave ports of the three TCMs, each shared with the
 // AXI slave by round robin, and every other address through the BIU's data port.
@@ -218,13 +218,19 @@ module od_top
   od_tcm_rsp_t biu_data_rsp;
   logic        biu_wr_pending;
   logic                  irq_valid;
-  logic [5:0]            irq_id;
+  logic [IRQ_ID_W-1:0]   irq_id;
   logic [IRQ_PRIO_W-1:0] irq_level;
-  logic [IRQ_PRIO_W-1:0] irq_cur_level;
+  logic [IRQ_PRIO_W:0]   irq_cur_level;
   logic                  irq_ack;
-  logic [5:0]            irq_ack_id;
+  logic [IRQ_ID_W-1:0]   irq_ack_id;
   logic                  irq_done;
-  logic [5:0]            irq_done_id;
+  logic [IRQ_ID_W-1:0]   irq_done_id;
+  logic                  irq_done_repend;
+  // handler table entry of the request, for the trap unit's hardware vectoring
+  logic [31:0]           irq_handler;
+  logic                  irq_handler_en;
+  // a source waits above the running level, for mip.MEIP and the WFI wake-up
+  logic                  irq_pending;
   // debug unit to core
   localparam int unsigned NumBp = Cfg.dbg_breakpoints;
   localparam int unsigned NumWp = Cfg.dbg_watchpoints;
@@ -287,14 +293,18 @@ module od_top
     .biu_wr_pending_i (biu_wr_pending),
     .pmp_if_addr_i    (pmp_if_addr),
     .pmp_if_fault_o   (pmp_if_fault),
-    .irq_valid_i     (irq_valid),
-    .irq_id_i        (irq_id),
-    .irq_level_i     (irq_level),
-    .irq_cur_level_o (irq_cur_level),
-    .irq_ack_o       (irq_ack),
-    .irq_ack_id_o    (irq_ack_id),
-    .irq_done_o      (irq_done),
-    .irq_done_id_o   (irq_done_id),
+    .irq_valid_i       (irq_valid),
+    .irq_id_i          (irq_id),
+    .irq_level_i       (irq_level),
+    .irq_handler_i     (irq_handler),
+    .irq_handler_en_i  (irq_handler_en),
+    .irq_pending_i     (irq_pending),
+    .irq_cur_level_o   (irq_cur_level),
+    .irq_ack_o         (irq_ack),
+    .irq_ack_id_o      (irq_ack_id),
+    .irq_done_o        (irq_done),
+    .irq_done_id_o     (irq_done_id),
+    .irq_done_repend_o (irq_done_repend),
     .dbg_halt_req_i   (dbg_halt_req),
     .dbg_resume_req_i (dbg_resume_req),
     .dbg_step_req_i   (dbg_step_req),
@@ -319,14 +329,11 @@ module od_top
   // ------------------------------------------------------------------------------------------
   // Interrupt controller: sources irq_i, registers at Cfg.periph_base
   // ------------------------------------------------------------------------------------------
-  // handler table entry of the request, for the trap unit's hardware vectoring
-  logic [31:0]           irq_handler;
-  logic                  irq_handler_en;
-  // a source waits above the running level, for mip.MEIP
-  logic                  irq_pending;
-  // top bit of the 7-bit source number: set only for the bus-error source (64), which is not
-  // raised while bus_err_i is tied low; the trap unit takes 6 bits
-  logic                  irq_id_msb;
+  // Store bus errors: bus_err is one pulse per failing write of the core (od_debug_mem keeps
+  // the debugger's own write errors off it), bus_err_addr its address, from the bus interface
+  // unit; they raise the controller's bus-error source 64.
+  logic                  bus_err;
+  logic [31:0]           bus_err_addr;
 
   od_irq_ctrl #(
     .Cfg       (Cfg),
@@ -336,32 +343,28 @@ module od_top
     .clk_i         (clk_i),
     .rst_ni        (rst_core_n),
     .irq_i         (irq_i),
-    // the bus interface unit's failed-write pulse waits for a trap unit that takes 7-bit
-    // source numbers (the bus-error source is 64)
-    .bus_err_i      (1'b0),
-    .bus_err_addr_i ('0),
+    .bus_err_i      (bus_err),
+    .bus_err_addr_i (bus_err_addr),
     .reg_req_i     (periph_req),
     .reg_rsp_o     (periph_rsp),
     .irq_valid_o   (irq_valid),
-    .irq_id_o      ({irq_id_msb, irq_id}),
+    .irq_id_o      (irq_id),
     .irq_level_o   (irq_level),
     .irq_handler_o    (irq_handler),
     .irq_handler_en_o (irq_handler_en),
     .irq_pending_o    (irq_pending),
-    // the trap unit's 4-bit level (0 in thread code) in the controller's 5-bit encoding
-    .cur_level_i   ({irq_cur_level != '0, irq_cur_level}),
+    .cur_level_i   (irq_cur_level),
     .irq_ack_i     (irq_ack),
-    .irq_ack_id_i  ({1'b0, irq_ack_id}),
+    .irq_ack_id_i  (irq_ack_id),
     .irq_done_i    (irq_done),
-    .irq_done_id_i ({1'b0, irq_done_id})
+    .irq_done_id_i (irq_done_id),
+    .irq_done_repend_i (irq_done_repend)
   );
 
   // ------------------------------------------------------------------------------------------
   // Bus interface unit: AXI4 master for fetch and data outside the TCMs
   // ------------------------------------------------------------------------------------------
   logic        biu_bus_err;
-  logic        bus_err;
-  logic [31:0] bus_err_addr;
   logic        bus_error_q;
   od_biu_req_t biu_fetch_req_p;
   od_biu_req_t biu_data_req_p;
@@ -398,10 +401,8 @@ module od_top
     .axi_resp_i        (axi_mst_resp_i)
   );
 
-  // Store bus errors: bus_err is the interrupt controller's internal source (one pulse per
-  // failing write of the core, bus_err_addr its address; od_debug_mem keeps the debugger's
-  // own write errors off it). bus_error_o is a sticky copy, set by the first failing write and
-  // cleared only by reset.
+  // bus_error_o is a sticky copy of the store bus-error event, set by the first failing write
+  // and cleared only by reset.
   always_ff @(posedge clk_i or negedge rst_core_n) begin
     if (!rst_core_n) begin
       bus_error_q <= 1'b0;
@@ -600,12 +601,9 @@ module od_top
   assign core_halted_o = dbg_halted;
 
   // Watchpoints and the EBREAK halt are configured but not acted on by the core in this
-  // release; the bus-error event and its address wait for the interrupt controller's input;
-  // the trap unit does not yet take the controller's handler table entry and pending state.
+  // release.
   logic unused_inputs;
-  assign unused_inputs = ^{dbg_wp_addr[0], dbg_wp_en, dbg_wp_kind[0], dbg_ebreak_halt,
-                           bus_err_addr, irq_handler, irq_handler_en, irq_pending,
-                           irq_id_msb};
+  assign unused_inputs = ^{dbg_wp_addr[0], dbg_wp_en, dbg_wp_kind[0], dbg_ebreak_halt};
 
   // ------------------------------------------------------------------------------------------
   // Assertions

@@ -89,8 +89,14 @@
 #define OD_MSTATUS_MPP_MASK 0x00001800u
 #define OD_MSTATUS_MPP_M    0x00001800u
 #define OD_MSTATUS_MPP_U    0x00000000u
-#define OD_MSTATUS_FS_MASK  0x00006000u
+#define OD_MSTATUS_FS_MASK  0x00006000u /* 0 Off: F instructions and fcsr illegal */
 #define OD_MSTATUS_FS_INIT  0x00002000u
+#define OD_MSTATUS_FS_CLEAN 0x00004000u
+#define OD_MSTATUS_FS_DIRTY 0x00006000u /* set by every retired write of FP state */
+#define OD_MSTATUS_SD       0x80000000u /* read-only: FS = Dirty */
+
+/* mip fields */
+#define OD_MIP_MEIP         0x00000800u /* the interrupt controller's pending output */
 
 /* mtvec modes */
 #define OD_MTVEC_DIRECT   0u

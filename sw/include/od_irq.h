@@ -4,8 +4,9 @@
  *
  * The controller's registers sit at OD_IRQ_BASE (the core-local peripheral region); only
  * aligned 32-bit loads and stores reach them (a byte or halfword access is an access fault).
- * Source i enters with mcause = 0x8000_0000 | (32 + i) at mtvec.BASE + 4 * (32 + i) in
- * vectored mode; source 64 is the bus-error source. The defines are usable from assembly; the driver functions from C only.
+ * Source i enters with mcause = 0x8000_0000 | (32 + i) at its SRC_VEC handler when HWV is
+ * set, else at mtvec.BASE + 4 * (32 + i) in vectored mode (the table 512-byte aligned: the
+ * word is formed by concatenation); source 64 is the bus-error source. The defines are usable from assembly; the driver functions from C only.
  */
 #ifndef OD_IRQ_H
 #define OD_IRQ_H
@@ -74,14 +75,21 @@
 #define OD_SHSTAT_CMD_INSERT     0x80000000 /* add a zero frame below the oldest */
 #define OD_SH_FRAME_WORDS        18
 #define OD_SH_FRAME_BYTES        (4 * OD_SH_FRAME_WORDS)
+/* Frame word 2: [0] MPIE, [2:1] MPP, [3] DIVC, [8:4] running level, [15:9] source */
+#define OD_SH_W2_DIVC            0x00000008 /* the entry cancelled a divide in E1 */
+#define OD_SH_W2_LEVEL_SHIFT     4          /* 5 bits: 0 thread mode, 16 + L level L */
+#define OD_SH_W2_SRC_SHIFT       9
+/* Frame word 9: DSPFLAGS layout, [11] DSPSTAT.SV, [12] LBCTL.LOCK */
+#define OD_SH_W9_LBCTL_LOCK      0x00001000
 
 #ifdef __ASSEMBLER__
 
-/* Vector table for mtvec mode 1, first part: label name (aligned to 64 bytes), then the
+/* Vector table for mtvec mode 1, first part: label name (aligned to 512 bytes, as vectored
+ * entry forms the table word by concatenation), then the
  * words of causes 0..31 (word 0 takes every exception) jumping to exc_label. The word of
  * source i (cause 32 + i) follows: the program lists `j handler` for sources 0, 1, ... */
 .macro OD_IRQ_VECTORS_HEAD name, exc_label
-  .balign 64
+  .balign 512
 \name:
   .rept 32
   j \exc_label

@@ -31,7 +31,7 @@ mis_data:
   .option norvc
 /* Table of the exception-during-entry phase: the vector of source 5 (cause 37) is an ECALL,
  * the word after it enters stub 5. */
-  .balign 64
+  .balign 512
 vtab2:
   .rept 37
   j irq_exception

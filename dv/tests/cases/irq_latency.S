@@ -32,7 +32,7 @@ lat_return:
   .popsection
 
   .text
-  .balign 64
+  .balign 512
 vtab:
   .rept 32
   j bad

@@ -44,6 +44,7 @@ module od_hpm_tb
     .csr_hit_o        (csr_hit),
     .csr_rdata_o      (csr_rdata),
     .csr_we_i         (csr_we),
+    .csr_cancel_i     (1'b0),
     .csr_wdata_i      (csr_wdata),
     .priv_i           (priv),
     .mcounteren_i     (mcounteren),

@@ -305,7 +305,8 @@ class od_irq_model;
   function void step(input bit raw[MaxSrc], input bit req, input bit we, input bit [31:0] addr,
                      input bit [63:0] wdata, input bit [7:0] be, input bit ack,
                      input int unsigned ack_src, input bit done, input int unsigned done_src,
-                     input int unsigned cur_level, input bit berr, input bit [31:0] berr_a);
+                     input bit repend, input int unsigned cur_level, input bit berr,
+                     input bit [31:0] berr_a);
     bit          n_pend   [NumIds];
     bit          n_active [NumIds];
     bit          n_ie     [NumIds];
@@ -414,7 +415,9 @@ class od_irq_model;
       if (i == BerrSrc) begin
         n_pend[i] = berr || (pend[i] && !berr_clr);
       end else if (trig[i]) begin
-        n_pend[i] = (pend[i] && !hit_ack && !clr_sw[i]) || set_sw[i] || rise;
+        // a done that withdraws the entry (repend) makes the edge source pending again
+        n_pend[i] = (pend[i] && !hit_ack && !clr_sw[i]) || set_sw[i] || rise ||
+                    (done && repend && (done_src == i));
       end else begin
         n_pend[i] = sync[i];
       end

@@ -38,6 +38,7 @@ module od_irq_tb
   logic [6:0]          ack_id;
   logic                done;
   logic [6:0]          done_id;
+  logic                done_repend;  // the done withdraws the source's entry (re-vector)
   logic                bus_err;
   logic [31:0]         bus_err_addr;
 
@@ -63,7 +64,8 @@ module od_irq_tb
     .irq_ack_i    (ack),
     .irq_ack_id_i (ack_id),
     .irq_done_i   (done),
-    .irq_done_id_i(done_id)
+    .irq_done_id_i(done_id),
+    .irq_done_repend_i(done_repend)
   );
 
   initial begin
@@ -81,6 +83,7 @@ module od_irq_tb
   int unsigned next_level;
   bit          next_done;
   bit [6:0]    next_done_id;
+  bit          next_repend;
   bit          next_berr;
   bit [31:0]   next_berr_addr;
   int unsigned berr_pct;      // chance of a bus-error pulse per cycle, in tenths of percent
@@ -90,6 +93,7 @@ module od_irq_tb
   int unsigned errors;
   int unsigned acks;
   int unsigned dones;
+  int unsigned repends;
   int unsigned reads;
   int unsigned writes;
   int unsigned reg_errors;
@@ -130,6 +134,7 @@ module od_irq_tb
     cur_level = 5'(next_level);
     done = next_done;
     done_id = next_done_id;
+    done_repend = next_repend;
     bus_err = next_berr;
     bus_err_addr = next_berr_addr;
     ack = 1'b0;
@@ -198,6 +203,7 @@ module od_irq_tb
         last_ack_level = 32'(irq_level);
       end
       if (done) dones++;
+      if (done && done_repend) repends++;
       if (ack && done) seen_ack_and_done++;
       if (ack && model.trig[ack_id] && model.sync[ack_id] && !model.sync_prev[ack_id]) begin
         seen_edge_rise_at_ack++;
@@ -213,13 +219,14 @@ module od_irq_tb
         else reads++;
       end
       model.step(raw, reg_req.req, reg_req.we, reg_req.addr, reg_req.wdata, reg_req.be, ack,
-                 32'(ack_id), done, 32'(done_id), next_level, bus_err, bus_err_addr);
+                 32'(ack_id), done, 32'(done_id), done_repend, next_level, bus_err, bus_err_addr);
       if (bus_err) berr_pulses++;
       if (reg_rsp.rvalid && reg_rsp.err) reg_errors++;
     end
     cycle++;
     next_req = '0;
     next_done = 0;
+    next_repend = 0;
     next_berr = ($urandom_range(999) < berr_pct);
     next_berr_addr = $urandom();
   endtask
@@ -805,6 +812,8 @@ module od_irq_tb
           if (!next_done && model.active[id]) begin
             next_done = 1;
             next_done_id = 7'(id);
+            // a quarter of the dones withdraw the entry, as the trap unit's re-vector does
+            next_repend = ($urandom_range(3) == 0);
           end
         end
       end
@@ -831,6 +840,7 @@ module od_irq_tb
     next_level = 0;
     next_done = 0;
     next_done_id = 0;
+    next_repend = 0;
     next_berr = 0;
     next_berr_addr = 0;
     berr_pct = 0;
@@ -896,6 +906,11 @@ module od_irq_tb
     $display("od_irq_tb: %0d cycles with irq_pending_o, %0d of them with IC_CTRL.EN = 0",
              pending_cycles, seen_pending_not_en);
     $display("od_irq_tb: %0d bus-error pulses, %0d bus-error entries", berr_pulses, berr_acks);
+    $display("od_irq_tb: %0d dones withdrawing an entry", repends);
+    if (repends == 0) begin
+      $display("FAIL: no done withdrew an entry");
+      errors++;
+    end
     if (errors == 0) begin
       $display("PASS");
       $finish;
