@@ -221,11 +221,13 @@ Instruction classes
        younger instructions and refetches after it, E1 then stalls, and ``sleeping_o`` is 1
        from the cycle after its first waiting W cycle to the cycle after it retires. Wake-up:
        the WFI retires in the first W cycle in which the condition holds (``mip.MEIP`` is
-       registered: the cycle after the controller's request condition); the next
-       instruction, waiting in E1, is in E2 2 cycles later and in W 3 cycles later (the E1
-       stall is a flop, released the cycle after the WFI retires), or, when an interrupt is
-       taken in that cycle, the handler's first instruction is in D 3 cycles later. Not
-       measured
+       registered: the cycle after the controller's request condition; the request itself
+       also wakes it). With w0 its first waiting W cycle and r the cycle it retires, the
+       next instruction (refetched from w0, waiting in D while E1 stalls, the stall a flop
+       released in r + 1) is in W in cycle max(w0 + 6, r + 4); when an interrupt is taken in
+       r, the handler's first instruction is in D in r + 3. A source set pending by a store
+       just before the WFI: the WFI waits 3 cycles and the next instruction is in W 8 cycles
+       after the store. No program of ``make test`` measures it
    * - LP.SETUP
      - 0
      - 

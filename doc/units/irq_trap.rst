@@ -471,12 +471,12 @@ condition), or with a debug halt request. ``mip.MEIP`` is the controller's ``irq
 
 A WFI that finds the condition false in W stays in W (a hold, like an access outside the
 TCMs): in its first waiting cycle the younger instructions are flushed and fetch restarts at
-the pc after the WFI; from the next cycle E1 stalls on a registered flag, so the instructions
-after the WFI wait in D and E1 and nothing younger enters W. ``od_commit`` drives
+the pc after the WFI; from the next cycle E1 stalls on a registered flag, so the instruction
+after the WFI waits in D and nothing younger enters W. ``od_commit`` drives
 ``sleeping_o`` from a flop: high from the cycle after the first waiting W cycle until the
 cycle after the WFI retires; ``od_core`` and ``od_top`` pass it on as ``core_sleeping_o``.
-When the condition holds, the WFI retires in that W cycle; the instruction after it, waiting
-in E1, enters E2 two cycles later and W three cycles later (timing chapter). The entry of a request taken in a
+When the condition holds, the WFI retires in that W cycle; the instruction after it issues
+from D in the next cycle and is in W four cycles after the WFI (timing chapter). The entry of a request taken in a
 W cycle with a WFI in W (waiting or not) follows the WFI: the WFI retires in that cycle and
 ``mepc`` = the pc after the WFI. With the wake-up condition met and the interrupt not taken
 (``MIE`` = 0 in M mode, a level at or below the running level or the threshold), WFI retires
@@ -514,6 +514,15 @@ The interrupt decision adds no logic to the core's critical path:
   MRET's tail-chain is the AND of its decode with a request already made;
 - the vector is formed by concatenation, ``{mtvec.BASE[31:9], code[6:0], 2'b00}``, or taken
   from the handler table flops (``irq_handler``): no adder follows the winner flop.
+
+Unit synthesis of ``od_trap`` with its shadow stack at npu-control (the same flow as the
+controller's above, then an OpenROAD floorplan, global placement, ``repair_design`` to a
+fanout of 16 and ``repair_timing`` with estimated wires; ports with zero delay, so the paths
+through the W stage are not included; indicative only): 11,125 cells, 1,488 um2 placed, worst
+register-to-register slack +5 ps at 2.5 ns, on the shadow stack's frame-select buffer trees
+(a drop or insert moves every frame, so one select reaches about 1,300 frame bits). As mapped
+by ABC without buffering the same select nets leave the unit far from timing (a fanout of
+1,291 on one cell), so the figure depends on the buffering.
 
 Register access
 ===============

@@ -368,9 +368,12 @@ module od_hwloop
   a_w_setup_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (!(w_setup_i && !w_older_i) || !w_retire_i[1]));
+  // Nothing commits in the cycle after an entry; a flush then is only the re-vector of that
+  // entry (late arrival), which clears the loops again.
   a_clear_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!clear_q || !(w_retire_i[0] || w_retire_i[1] || flush_i || irq_restore_i)));
+      (!clear_q || !(w_retire_i[0] || w_retire_i[1] || (flush_i && !irq_clear_i) ||
+                     irq_restore_i)));
 `endif
 
 endmodule

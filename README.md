@@ -29,7 +29,7 @@ make test                       # the regression: every unit and top-level test 
                    |                                     |  od_debug
  +-----------------v---------------------------------------v-------------------------------+
  | od_top    +---------------+                                                             |
- |           | od_irq_ctrl   |  priority tree, morphing, registers at 0x8030_0000          |
+ |           | od_irq_ctrl   |  priority resolution, morphing, registers at 0x8030_0000    |
  |           +-------+-------+                                                             |
  |  F1/F2            | D                      E1 ............ E2 ............ W            |
  | +----------+ line +-----------+ instr[2] +-----v--------------------------------------+ |
@@ -94,14 +94,17 @@ make test                       # the regression: every unit and top-level test 
   round in W), iterative divide and square root that a flush cancels.
 - Interrupt controller: 64 level or edge sources (16 in sensor-hub), 16 usable priority
   levels, priority morphing, vectored entry, preemption and tail-chaining, a software-interrupt
-  register, a per-source handler table, a bus-error source with its status register; a shadow
-  stack (4 deep; 2 in sensor-hub) that saves the hardware-loop registers, the flags and the
-  accumulators on entry, with a software spill and refill on overflow.
+  register, a per-source handler table (hardware vectoring to the handler itself), the store
+  bus error of the bus interface unit as source 64 with its status and address registers, late
+  arrival (a higher request re-vectors an entry under way in the same frame); a shadow stack
+  (4 deep; 2 in sensor-hub) that saves the hardware-loop registers, LBCTL.LOCK, the flags and
+  the accumulators on entry, with a software spill and refill on overflow.
 - Trap unit: machine and user modes, precise exceptions, exceptions inside interrupt handlers
-  (the handler's trap state saved in hardware, nested exceptions counted), WFI waiting for an
-  interrupt and driving `core_sleeping_o`, forward progress of a divide cancelled by an
-  interrupt, MPRV, event counters mhpmcounter3 and up with their selects (8 in npu-control, 4
-  in sensor-hub).
+  (the handler's trap state saved in hardware, nested exceptions counted), an entry taken
+  before a CSR, FENCE or loop-unit instruction in W, WFI held at W until an interrupt with
+  `core_sleeping_o`, forward progress of a divide cancelled by an interrupt, mstatus.FS (F
+  instructions illegal while Off), MPRV, event counters mhpmcounter3 and up with their
+  selects (8 in npu-control, 4 in sensor-hub).
 - Load-store unit with precise load faults, misaligned-access traps and a four-entry store
   buffer with load forwarding; TCMs of two 64-bit banks each on ASAP7 RAM macros with room for
   SECDED check bits (24 macros at npu-control), sub-word writes as read-merge-write, core
@@ -235,21 +238,12 @@ Missed targets:
   included); code that polls device registers in a loop runs slowly.
 
 Features not yet built:
-- Interrupt decision timing: the compare of the winner with the top shadow frame's level is
-  not registered before an MRET reaches W, and the vector is still formed by an adder (the
-  interrupt and trap unit page states the rule, 512-byte aligned tables).
-- Late arrival: a higher-priority request during an entry does not re-vector it; a CSR,
-  system or loop instruction in W delays an entry by one cycle.
-- The trap unit gives the interrupt controller a 4-bit running level (the controller's 5-bit
-  encoding is formed in od_top, so a level-0 handler runs as if in thread mode), does not use
-  the handler table (irq_handler_o) and takes 6-bit source numbers, so the bus-error source
-  (64) is not connected: `bus_err_i` of the controller is tied low and the bus interface
-  unit's bus-error event only sets the sticky `bus_error_o`.
-- mstatus.FS is specified but not built (the FPU is always on); WFI is refetched while it
-  waits instead of holding W (wake-up up to 6 cycles, not measured).
-- The forward-progress rule (no entry after a popping MRET until the instruction at mepc
-  retires) adds up to 34 cycles to an entry that arrives just after a return to a divide, which
-  the 12-cycle entry bound over an in-flight divide does not allow for.
+- Trap unit: late arrival (re-vector), the entry before a CSR, FENCE or loop-unit instruction
+  in W, the WFI hold, hardware vectoring through the handler table, the bus-error interrupt
+  and the cancelled-divide forward-progress wait have no directed top-level program yet, and
+  the reference model does not yet follow mstatus.FS, the frame's word-2 layout (5-bit level,
+  7-bit source, DIVC) or the bus-error source (see the failures below); the WFI wake-up and
+  the 46-cycle bound after a return to a cancelled divide are not measured.
 - Debug: watchpoints and the EBREAK halt are not acted on by the core; halt completes only
   when an instruction reaches D (no halt out of reset with fetch disabled); register access
   covers the integer registers and the resume pc only; debugger AXI accesses, PPROT and the
@@ -281,6 +275,11 @@ Features not yet built:
   earlier RTL, 257 of its 470 runs gave lines 97.6 %, branches 97.7 %, cover points 294 of 506
   bins.
 
+Failing in make test because the reference model does not yet follow the specification:
+- `user_mode` (both configurations): reads mstatus with FS = Initial (the model keeps no FS).
+- `irq_overflow` (both configurations): reads frame word 2 in its new layout (the model keeps
+  the 4-bit level and 6-bit source at [7:4] and [13:8]).
+
 Known failures kept in make test (listed in the test lists, not counted):
 - `irq_exc_nested`: the reference model decides an interrupt return by mcause[31] and keeps
   no saved handler trap state.
@@ -290,9 +289,8 @@ Known failures kept in make test (listed in the test lists, not counted):
 - The align testbench with `+STRICT_WINDOW` (above).
 
 Weaknesses:
-- `od_irq_ctrl` alone misses 2.5 ns by 216 ps as mapped (+485 ps after sizing: its resolution
-  selects have fanouts of 71 to 73); `od_axi_slave` alone misses by 0.45 ns under plain ABC
-  mapping (an unbuffered 144-load enable).
+- `od_axi_slave` alone misses 2.5 ns by 0.45 ns under plain ABC mapping (an unbuffered
+  144-load enable).
 - The fakeram Liberty views are characterized at the typical corner only and are used at both
   corners.
 - The check bits of the TCM words are written as zeros and never read.
