@@ -219,7 +219,7 @@ Instruction classes
        or the controller's request, and ``mie.MEIE``, whatever ``mstatus.MIE``) or a debug
        halt is requested; until then it holds W: its first waiting W cycle flushes the
        younger instructions and refetches after it, E1 then stalls, and ``sleeping_o`` is 1
-       from the cycle after its first waiting W cycle to the cycle after it retires. Wake-up:
+       from the cycle after its first waiting W cycle up to the cycle it retires. Wake-up:
        the WFI retires in the first W cycle in which the condition holds (``mip.MEIP`` is
        registered: the cycle after the controller's request condition; the request itself
        also wakes it). With w0 its first waiting W cycle and r the cycle it retires, the

@@ -174,7 +174,8 @@ Unit synthesis of ``od_irq_ctrl`` at npu-control (Yosys with ABC at 2.5 ns on th
 slow-corner libraries, then OpenSTA, a 2.5 ns clock, ports with zero delay, no placement,
 no wires and no sizing; indicative only, ``make synth`` not run): 33,259 cells, 4,608 um2
 (52 % in flops); as mapped by ABC the worst register-to-register path has +726 ps of slack
-(a register-map decode of fanout 64). The balanced compare-and-select trees of the earlier
+(a register-map decode of fanout 64), and +530 ps after an OpenROAD floorplan, global
+placement, ``repair_design`` to a fanout of 16 and ``repair_timing`` with estimated wires. The balanced compare-and-select trees of the earlier
 resolution gave -216 ps as mapped (+485 ps after OpenROAD's ``repair_design``) with 33,018
 cells and 4,534 um2.
 
@@ -473,15 +474,16 @@ A WFI that finds the condition false in W stays in W (a hold, like an access out
 TCMs): in its first waiting cycle the younger instructions are flushed and fetch restarts at
 the pc after the WFI; from the next cycle E1 stalls on a registered flag, so the instruction
 after the WFI waits in D and nothing younger enters W. ``od_commit`` drives
-``sleeping_o`` from a flop: high from the cycle after the first waiting W cycle until the
-cycle after the WFI retires; ``od_core`` and ``od_top`` pass it on as ``core_sleeping_o``.
-When the condition holds, the WFI retires in that W cycle; the instruction after it issues
-from D in the next cycle and is in W four cycles after the WFI (timing chapter). The entry of a request taken in a
-W cycle with a WFI in W (waiting or not) follows the WFI: the WFI retires in that cycle and
-``mepc`` = the pc after the WFI. With the wake-up condition met and the interrupt not taken
-(``MIE`` = 0 in M mode, a level at or below the running level or the threshold), WFI retires
-and execution continues after it. A debug halt request ends the wait: the WFI retires and the
-core halts after it.
+``sleeping_o`` from a flop: high from the cycle after the first waiting W cycle up to the
+cycle the WFI retires; ``od_core`` and ``od_top`` pass it on as ``core_sleeping_o``.
+When the condition holds, the WFI retires in that W cycle; the instruction after it issues from
+D in the next cycle at the earliest and is in W four cycles after the WFI (six after its
+first waiting cycle at the earliest; timing chapter). The entry of a
+request taken in a W cycle with a WFI in W (waiting or not) follows the WFI: the WFI retires in
+that cycle and ``mepc`` = the pc after the WFI. With the wake-up condition met and the
+interrupt not taken (``MIE`` = 0 in M mode, a level at or below the running level or the
+threshold), WFI retires and execution continues after it. A debug halt request ends the wait:
+the WFI retires and the core halts after it.
 
 Forward progress
 ================

@@ -308,8 +308,8 @@ module od_commit
     .dec_retire_i       (dec_retire),
     .w_next_pc_i        (dec_next_pc),
     .retire_pc_i        (retire[wy] ? w_i[wy].next_pc : w_i[wo].next_pc),
-    .sys_in_w_i           (sys_in_w),
-    .sys_pc_i        (w_i[0].pc),
+    .sys_in_w_i         (sys_in_w),
+    .sys_pc_i           (w_i[0].pc),
     .mret_i             (mret),
     .e2_mret_i          (e2_mret_i),
     .refill_trap_i      (refill_trap),
@@ -357,7 +357,7 @@ module od_commit
   assign csr_epc = trap ? w_i[trap_pipe].pc : irq_epc;
 
   // The first waiting cycle of a WFI flushes the younger instructions and refetches after
-  // it; they then wait in D and E1 (E1 stalls on sleeping_o) until the WFI retires.
+  // it; the next one then waits in D (E1 stalls on sleeping_o) until the WFI retires.
   assign flush_o = trap || mret || fence_i || pmp_we_o || ls_priv_change || fs_change ||
                    irq_take || irq_ovf || revector || replay || (wfi_sleep && !wfi_hold_q) ||
                    w_hold_first_i || (w_serial_done_i && retire[0]);

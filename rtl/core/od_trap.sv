@@ -53,8 +53,8 @@ module od_trap
   input  logic                  dec_retire_i,   // ... would retire with an entry taken
   input  logic [31:0]           w_next_pc_i,    // next pc of the youngest of dec_retire_i
   input  logic [31:0]           retire_pc_i,    // next pc of the youngest retiring (final)
-  input  logic                  sys_in_w_i,       // an entry comes before the pipe-0 W insn
-  input  logic [31:0]           sys_pc_i,
+  input  logic                  sys_in_w_i,     // CSR, FENCE or loop-unit insn in W pipe 0
+  input  logic [31:0]           sys_pc_i,       // its pc: mepc of an entry taken before it
   input  logic                  mret_i,         // an MRET retires
   input  logic                  e2_mret_i,      // an MRET is in E2 (from the E2 registers)
   input  logic                  refill_trap_i,  // the MRET traps for a refill (refill_o)
