@@ -37,7 +37,8 @@ CSRs: base core
      - RW
      - FP state: 0 Off (FP instructions and ``fflags``/``frm``/``fcsr`` illegal), 1 Initial,
        2 Clean, 3 Dirty; reset 0; every retired write of FP state sets 3 (programmer's model,
-       FP state). Specified; the design reads 0 and does not yet check it.
+       FP state). F instructions are checked in D, the FP CSRs at W; a write that turns FS
+       on or off refetches the next instruction
    * - 17
      - MPRV
      - RW
@@ -99,8 +100,9 @@ CSRs: base core
    * - ``mip`` ``0x344``
      - 0
      - RO / RW
-     - reads 0 in this release (the controller's state is in its own registers: ``IP``,
-       ``IC_STATUS``); writes are ignored. Planned: [16] BEIP with the bus interface unit
+     - [11] MEIP RO: the interrupt controller's ``irq_pending_o`` (an enabled, pending, not
+       active source above the running level and the threshold, whatever ``IC_CTRL.EN``);
+       every other bit reads 0 (the bus error is controller source 64); writes are ignored
    * - ``mcycle(h)`` ``0xB00`` / ``0xB80``
      - 0
      - RW
