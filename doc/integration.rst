@@ -40,7 +40,8 @@ cannot override a struct parameter.
    * - ``fetch_enable_i``
      - in
      - logic
-     - fetch starts one cycle after it is first seen high (level; keep high)
+     - fetch starts one cycle after it is first seen high (level; keep high); low, fetch
+       stays off until the debugger resumes the halted core (debug port, below)
    * - ``axi_mst_req_o`` / ``axi_mst_resp_i``
      - out / in
      - ``od_axi_mst_req_t`` / ``_resp_t``
@@ -110,9 +111,17 @@ or ``0b101`` (secure, privileged): any other PPROT answers PSLVERR on every regi
 slave port with the AXI slave by round robin (each waits for at most one access of the
 other), and reach every other address, except the core-local peripheral region, through the
 bus interface unit's data port as privileged data accesses on the AXI master; a memory access
-that gets no answer within 1024 ``clk_i`` cycles answers PSLVERR. Watchpoints and the EBREAK
-halt are accepted by the register map but not acted on in this release, and register spaces
-other than GPR and the resume pc answer PSLVERR.
+that gets no answer within 1024 ``clk_i`` cycles answers PSLVERR and does not hold later
+accesses. Watchpoints, the EBREAK halt and register access to every space (through an
+instruction injected into the halted core) are in the debug-unit chapter, whose status says
+what this release builds.
+
+Halting out of reset: hold ``fetch_enable_i`` low; the debugger halts the idle core
+(``DBG_CTRL.HALT_REQ``: halted pc the boot address), loads code through ``DBG_ACMD`` memory
+writes into the ITCM, writes ``DBG_DPC`` and resumes; the resume starts fetch at ``DBG_DPC``
+whatever ``fetch_enable_i`` (until the next core reset). Alternatively ``DBG_CTRL.HALT_ON_RESET``
+(kept through core resets, cleared by ``dbg_rst_ni``) halts the core before its first
+instruction each time ``rst_ni`` is released.
 
 Clocks
 ======

@@ -417,7 +417,9 @@ register except ``DBG_ID``, ``DBG_STATUS`` and ``DBG_COUNT`` takes only a secure
 access; PPROT[1] = 1 (non-secure) or PPROT[0] = 0 (unprivileged) returns PSLVERR and changes
 nothing. Memory accesses (``DBG_ACMD`` space 3) reach the ITCM, the X and Y DTCMs and, through
 the bus interface unit, every AXI address; the core-local peripheral region answers PSLVERR.
-Status: implemented in this release.
+Every other ``DBG_ACMD`` space but GPR executes one instruction injected into the halted core
+(the debug-unit chapter, "Instruction injection"). Status: register map version 2; the
+debug-unit chapter's status says what of it is built.
 
 .. list-table::
    :header-rows: 1
@@ -430,21 +432,23 @@ Status: implemented in this release.
      - Fields
    * - ``0x000``
      - ``DBG_ID``
-     - ``0x4F44_0001``
+     - ``0x4F44_0002``
      - RO
-     - identification and version
+     - identification and version (register map version 2)
    * - ``0x004``
      - ``DBG_CTRL``
      - 0
      - W1 / RW
      - [0] HALT_REQ W1; [1] RESUME_REQ W1; [2] STEP RW (a resume executes one instruction,
-       then halts); [3] EBREAK_HALT RW (EBREAK halts instead of trapping)
+       then halts); [3] EBREAK_HALT RW (EBREAK halts instead of trapping); [4] HALT_ON_RESET
+       RW (reset by the debug reset only: the core halts out of each reset before its first
+       instruction)
    * - ``0x008``
      - ``DBG_STATUS``
      - 0
      - RO / W1C
      - [0] HALTED; [3:1] CAUSE: 0 none, 1 request, 2 step, 3 breakpoint, 4 watchpoint, 5
-       EBREAK; [8] BUSY; [9] ERR W1C
+       EBREAK, 6 reset; [5:4] INDEX (breakpoint or watchpoint number); [8] BUSY; [9] ERR W1C
    * - ``0x00C``
      - ``DBG_DPC``
      - 0
@@ -455,8 +459,9 @@ Status: implemented in this release.
      - 0
      - RW
      - [15:0] REGNO, [19:16] SPACE (0 GPR, 1 FPR, 2 CSR, 3 memory word at ``DBG_AADDR``, 4
-       accumulator [31:0], 5 accumulator [39:32], 6 p, 7 m, 8 b, 9 l, 10 pointer mode), [24]
-       WRITE; a write starts the access (BUSY until done)
+       accumulator [31:0], 5 accumulator [39:32], 6 p, 7 m, 8 b, 9 l, 10 pointer mode, 12
+       program buffer; spaces 7 to 10 write only), [24] WRITE; a write starts the access (BUSY
+       until done)
    * - ``0x014``
      - ``DBG_AADDR``
      - 0
@@ -466,7 +471,7 @@ Status: implemented in this release.
      - ``DBG_ADATA``
      - 0
      - RW
-     - write data, or read data after the access
+     - write data, or read data after the access; data register of an injected instruction
    * - ``0x020`` + 8k
      - ``BP_ADDR[k]``
      - 0
@@ -481,12 +486,14 @@ Status: implemented in this release.
      - ``WP_ADDR[k]``
      - 0
      - RW
-     - data word address of watchpoint k < ``Cfg.dbg_watchpoints`` (bits [31:2] compared)
+     - data word address of watchpoint k < ``Cfg.dbg_watchpoints`` (bits [31:2] compared,
+       except those set in ``WP_MASK[k]``)
    * - ``0x044`` + 8k
      - ``WP_CTRL[k]``
      - 0
      - RW
-     - [0] EN, [1] LOAD, [2] STORE: halt after the matching access retires
+     - [0] EN, [1] LOAD, [2] STORE: halt after the matching access retires (both words of a
+       dual X/Y load are compared)
    * - ``0x060``
      - ``LB_INDEX``
      - 0
@@ -508,3 +515,13 @@ Status: implemented in this release.
      - 0
      - RO
      - line bits [63:32]
+   * - ``0x070``
+     - ``DBG_PROGBUF``
+     - 0
+     - RW
+     - instruction executed by ``DBG_ACMD`` space 12 (16-bit encodings in [15:0])
+   * - ``0x080`` + 4k
+     - ``WP_MASK[k]``
+     - 0
+     - RW
+     - address bits of watchpoint k left out of the compare (1: don't care)

@@ -709,6 +709,48 @@ iteration. Measured:
    * - ``bench_fir`` ITCM reads of the loop bodies after the first outer iteration
      - 0 (also with AXI slave traffic)
 
+Debug halt and register access
+==============================
+
+In ``clk_i`` cycles on the core side of the debug unit (the debug-unit chapter adds the APB and
+crossing time, 5 to 8 debug cycles per transfer). A halt is not bounded by the interrupt-entry
+bound: a divide or an access outside the TCMs in flight completes first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 14 40
+
+   * - Event
+     - Cycles
+     - Measured from / to
+   * - halt request, pipeline idle
+     - 2
+     - ``halt_req_o`` rises to ``halted_i`` high, with or without an instruction in D and with
+       fetch disabled
+   * - halt request, pipeline busy
+     - 2
+     - the pipeline is idle (E1, E2, W, store buffer and posted writes empty) to ``halted_i``
+   * - HALT_ON_RESET
+     - 6
+     - the core reset's synchronized release to ``halted_i``; no instruction issues
+   * - watchpoint halt after a load
+     - 2
+     - the watched load retires in W to ``halted_i`` (a store: after the store-buffer drain)
+   * - EBREAK halt, breakpoint
+     - 2
+     - the older instructions have left W to ``halted_i``
+   * - resume, step: redirect
+     - 1
+     - the resume or step pulse to the front-end redirect; the first instruction is in D 3
+       cycles later, as after a mispredict
+   * - GPR and resume-pc access
+     - 0
+     - request to acknowledge (the same cycle)
+   * - injected instruction with a one-cycle result (FPR, CSR, accumulator, pointer, program
+       buffer)
+     - 6
+     - request to acknowledge; plus the instruction's E1 stall cycles
+
 Performance targets
 ===================
 

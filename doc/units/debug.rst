@@ -2,22 +2,24 @@
 Debug unit
 ==========
 
-Status: unit built and unit-tested (``rtl/debug``: ``od_debug`` with ``od_debug_core`` and
-the memory-access router ``od_debug_mem``; testbenches ``dv/unit/debug``) and connected in
-``od_top``: APB port, ``core_halted_o``, the core's run control (``od_dbg_ctrl`` in the
-core), the loop buffer's debug read port, the TCM slave ports and the BIU's data port. Built
-in the core: halt, resume, single step, breakpoints, GPR and resume-pc access, memory access
-to the three TCMs and, through the BIU, to AXI, loop-buffer inspection. Not built yet (see
-"Core-side integration"): watchpoints, the EBREAK halt, and register spaces other than GPR
-and the resume pc; the debug unit accepts their settings, and the core refuses the other
-register spaces (PSLVERR).
+Status: unit built and unit-tested (``rtl/debug``: ``od_debug`` with ``od_debug_core``, the
+memory-access router ``od_debug_mem`` and the watchpoint compare ``od_debug_watch``;
+testbenches ``dv/unit/debug``) and connected in ``od_top``: APB port, ``core_halted_o``, the
+core's run control (``od_dbg_ctrl`` in the core), the loop buffer's debug read port, the TCM
+slave ports and the BIU's data port. Specified in this page and being built: the halt from any
+pipeline state (also with fetch disabled, and ``DBG_CTRL.HALT_ON_RESET``), the debugger's start
+of fetch, watchpoints with a mask, the EBREAK halt, register access to every space through an
+instruction injected into D (``DBG_PROGBUF`` and ``DBG_ACMD`` spaces 1, 2, 4 to 10 and 12), and
+the debugger memory router's abandoned AXI accesses; the "Built" column of "Core-side
+integration" says what the current RTL does.
 
 Function
 ========
 
-An APB slave in the ``dbg_clk_i`` domain (100 MHz) with halt, resume and single step; access
-to GPRs, FP registers, CSRs, accumulators, pointer registers, the resume pc and memory while
-halted; ``Cfg.dbg_breakpoints`` instruction breakpoints and ``Cfg.dbg_watchpoints`` data
+An APB slave in the ``dbg_clk_i`` domain (100 MHz) with halt (from any pipeline state, also
+out of reset), resume and single step; access to GPRs, FP registers, CSRs, accumulators,
+pointer registers, the flags (through their CSRs), the resume pc and memory while halted, and
+the execution of one instruction from a program buffer; ``Cfg.dbg_breakpoints`` instruction breakpoints and ``Cfg.dbg_watchpoints`` data
 watchpoints (4 and 2 in npu-control, 2 and 1 in sensor-hub); and loop-buffer inspection
 through the loop buffer's debug read port, which has no side effects. The design is our own
 and follows no external debug specification.
@@ -40,11 +42,16 @@ Structure
      - executes one command: run control, breakpoint and watchpoint registers, register,
        memory and loop-buffer accesses; reports the core's status (halted, cause, index, halt
        and step counts)
+   * - ``od_debug_watch`` (``clk_i``, in the core)
+     - the watchpoint compare of the E2 addresses and its register into W
+   * - ``od_dbg_ctrl`` (``clk_i``, in the core)
+     - run control: halt, resume, step, breakpoints, the EBREAK halt, the watchpoint halt,
+       the GPR port and instruction injection
    * - crossings
      - one ``od_handshake_cdc`` for commands (debug to core: operation, write, space, address,
        data) and one for responses (core to debug: response flag, error, three data words and
-       the status); two ``od_reset_sync`` for the crossing reset. No other signal joins the
-       two domains
+       the status); one ``od_sync`` for the level ``DBG_CTRL.HALT_ON_RESET``; two
+       ``od_reset_sync`` for the crossing reset. No other signal joins the two domains
 
 Every response and every status update carries the whole status, and a status update is sent
 whenever the registered status differs from the last one sent. The debug domain therefore
@@ -55,9 +62,9 @@ step, ``DBG_STATUS`` shows the core running or a later halt. ``DBG_STATUS`` and
 Registers
 =========
 
-16-bit APB address; the map uses offsets ``0x000`` to ``0x06C`` and any other address,
-including ``paddr[1:0] != 0`` and aliases above ``0x0FF``, is unmapped. Reset values are 0
-except ``DBG_ID``.
+16-bit APB address; the map uses offsets ``0x000`` to ``0x08C`` and any other address,
+including ``paddr[1:0] != 0``, the holes ``0x074`` to ``0x07C`` and aliases above ``0x0FF``, is
+unmapped. Reset values are 0 except ``DBG_ID``.
 
 .. list-table::
    :header-rows: 1
@@ -70,22 +77,25 @@ except ``DBG_ID``.
    * - ``0x000``
      - ``DBG_ID``
      - RO
-     - ``0x4F44_0001``
+     - ``0x4F44_0002`` (register map version 2: this page)
    * - ``0x004``
      - ``DBG_CTRL``
      - W1 / RW
      - [0] HALT_REQ W1; [1] RESUME_REQ W1; [2] STEP RW (with RESUME_REQ: execute one
-       instruction, then halt); [3] EBREAK_HALT RW (EBREAK halts instead of trapping). A write
-       with both HALT_REQ and RESUME_REQ fails. A resume while the core is not halted fails
-       and changes nothing. A write completes when the core side has taken it: for a resume or
-       step, once the core has left the halted state
+       instruction, then halt); [3] EBREAK_HALT RW (EBREAK halts instead of trapping); [4]
+       HALT_ON_RESET RW (held in the debug domain and reset by ``dbg_rst_ni`` only: each time
+       the core leaves reset, it halts before its first instruction issues, cause reset). A
+       write with both HALT_REQ and RESUME_REQ fails. A resume while the core is not halted
+       fails and changes nothing. A write completes when the core side has taken it: for a
+       resume or step, once the core has left the halted state. HALT_ON_RESET takes effect at
+       the core's next reset; a write that changes only [4] still crosses to the core side
    * - ``0x008``
      - ``DBG_STATUS``
      - RO / W1C
      - [0] HALTED; [3:1] CAUSE: 0 none (running), 1 request, 2 step, 3 breakpoint, 4
-       watchpoint, 5 EBREAK; [5:4] INDEX (breakpoint or watchpoint number, else 0); [8] BUSY,
-       reads 0 (an access holds PREADY until it is done); [9] ERR, sticky, set by every
-       PSLVERR, write 1 to clear
+       watchpoint, 5 EBREAK, 6 reset (HALT_ON_RESET); [5:4] INDEX (breakpoint or watchpoint
+       number, else 0); [8] BUSY, reads 0 (an access holds PREADY until it is done); [9] ERR,
+       sticky, set by every PSLVERR, write 1 to clear
    * - ``0x00C``
      - ``DBG_DPC``
      - RW
@@ -95,11 +105,13 @@ except ``DBG_ID``.
      - RW
      - [15:0] REGNO, [19:16] SPACE, [24] WRITE; a write starts the access (read: the result
        goes to ``DBG_ADATA``; write: the data comes from ``DBG_ADATA``) and completes with
-       it; only while halted. Spaces: 0 GPR (0..31), 1 FPR (0..31), 2 CSR (0..4095), 3 memory
-       word at ``DBG_AADDR`` (REGNO ignored), 4 accumulator [31:0] (0..3), 5 accumulator
-       [39:32] (0..3), 6 p, 7 m, 8 b, 9 l, 10 pointer mode (0..7). Other spaces, a number
-       out of range or an unaligned ``DBG_AADDR`` fail without an access. Reads back the last
-       command started
+       it; only while halted. Spaces and numbers: 0 GPR (0..31), 1 FPR (0..31), 2 CSR
+       (0..4095), 3 memory word at ``DBG_AADDR`` (REGNO ignored), 4 accumulator [31:0]
+       (0..3), 5 accumulator [39:32] in [7:0] (0..3), 6 pointer p, 7 modifier m, 8 base b, 9
+       length l, 10 pointer mode (0..7), 12 program buffer (REGNO ignored; see "Instruction
+       injection"). Reads of spaces 7 to 10 fail (no instruction reads those fields back).
+       Other spaces, a number out of range or an unaligned ``DBG_AADDR`` fail without an
+       access. Reads back the last command started
    * - ``0x014``
      - ``DBG_AADDR``
      - RW
@@ -107,7 +119,8 @@ except ``DBG_ID``.
    * - ``0x018``
      - ``DBG_ADATA``
      - RW
-     - write data, or read data after an accepted read
+     - write data, or read data after an accepted read; the data register of an injected
+       instruction (spaces 1, 2, 4 to 10 and 12)
    * - ``0x01C``
      - ``DBG_COUNT``
      - RO
@@ -125,11 +138,13 @@ except ``DBG_ID``.
    * - ``0x040`` + 8k
      - ``WP_ADDR[k]``
      - RW
-     - data address of watchpoint k < ``Cfg.dbg_watchpoints`` (the core compares bits [31:2])
+     - data address of watchpoint k < ``Cfg.dbg_watchpoints``; bits [31:2] are compared,
+       except those set in ``WP_MASK[k]``; writable while running
    * - ``0x044`` + 8k
      - ``WP_CTRL[k]``
      - RW
      - [0] EN, [1] LOAD, [2] STORE: halt after a matching access of a selected kind retires
+       (LOAD and STORE both set: either kind)
    * - ``0x060``
      - ``LB_INDEX``
      - RW
@@ -148,31 +163,99 @@ except ``DBG_ID``.
      - ``LB_DATA1``
      - RO
      - line bits [63:32]
+   * - ``0x070``
+     - ``DBG_PROGBUF``
+     - RW
+     - the instruction that ``DBG_ACMD`` space 12 executes: a 32-bit encoding, or a 16-bit
+       one in [15:0] ([1:0] != ``2'b11``, [31:16] ignored); held in the debug domain
+   * - ``0x080`` + 4k
+     - ``WP_MASK[k]``
+     - RW
+     - address bits of watchpoint k < ``Cfg.dbg_watchpoints`` left out of the compare (1:
+       don't care; bits [1:0] are never compared); writable while running
 
 PSLVERR (and ``DBG_STATUS.ERR``) for: an unmapped address, a breakpoint or watchpoint number
 not configured, a write strobe other than ``4'hF`` (the strobe of a read is ignored), a write
 to a read-only register, a protection fault (below), the ``DBG_CTRL``, ``DBG_ACMD`` and
 ``LB_INDEX`` cases above, a command the core side rejects (register, memory, ``DBG_DPC``,
-resume or step while the core is not halted; a register the core refuses; a memory fault or
-a memory timeout), and any access while the core or the debug domain of the crossing is in
-reset. A failed write changes nothing but ``DBG_STATUS.ERR`` and, for a command the core side
-rejects, ``DBG_ACMD`` (the last command started).
+resume or step while the core is not halted; a register the core refuses; an injected
+instruction that does not retire (it trapped); a memory fault or a memory timeout), and any
+access while the core or the debug domain of the crossing is in reset. A failed write changes
+nothing but ``DBG_STATUS.ERR`` and, for a command the core side rejects, ``DBG_ACMD`` (the last
+command started); an injected instruction that trapped has also taken the trap (below).
 
 Protection: every register except ``DBG_ID``, ``DBG_STATUS`` and ``DBG_COUNT`` (that is the
 run-control registers ``DBG_CTRL`` and ``DBG_DPC``, the access registers ``DBG_ACMD``,
-``DBG_AADDR`` and ``DBG_ADATA``, the breakpoint and watchpoint registers and the loop-buffer
-registers) takes only a secure, privileged access: a read or write with PPROT[1] = 1
-(non-secure) or PPROT[0] = 0 (unprivileged) answers PSLVERR in the first access cycle,
-changes nothing and sets ``DBG_STATUS.ERR``. PPROT[2] (instruction or data) is not checked.
-``DBG_ID``, ``DBG_STATUS`` (including the write that clears ``ERR``) and ``DBG_COUNT`` take
-any PPROT.
+``DBG_AADDR``, ``DBG_ADATA`` and ``DBG_PROGBUF``, the breakpoint and watchpoint registers and
+the loop-buffer registers) takes only a secure, privileged access: a read or write with
+PPROT[1] = 1 (non-secure) or PPROT[0] = 0 (unprivileged) answers PSLVERR in the first access
+cycle, changes nothing and sets ``DBG_STATUS.ERR``. PPROT[2] (instruction or data) is not
+checked. ``DBG_ID``, ``DBG_STATUS`` (including the write that clears ``ERR``) and
+``DBG_COUNT`` take any PPROT.
 
 Memory timeout: a memory access (``DBG_ACMD`` space 3) that has not answered
 ``DBG_MEM_TIMEOUT`` = 1024 ``clk_i`` cycles (2.56 us at 400 MHz) after the core side took the
 command is abandoned: the request is withdrawn if not yet granted, a response that comes later
-is ignored, and the APB transfer ends with PSLVERR. An abandoned AXI access still holds the
-memory router until its response or B has returned, so the next memory access waits for it
-(and can time out in turn).
+is ignored, and the APB transfer ends with PSLVERR. An abandoned access does not hold the
+memory router: the next access, to a TCM or to AXI, is routed at once; the late read data or
+write response of the abandoned AXI access is dropped when it comes (read data returns in
+order, so the router counts the abandoned reads still outstanding and drops that many debugger
+read responses). An AXI access still needs a free credit of the bus interface unit, so after
+as many abandoned reads as the BIU has read credits (``Cfg.axi_max_reads``) that never answer,
+every further AXI read times out too; TCM accesses are not affected.
+
+Instruction injection
+---------------------
+
+``DBG_ACMD`` spaces 1, 2, 4 to 10 and 12 execute one instruction in the halted core, injected
+into D slot 0 at the halted pc with slot 1 empty, through the ordinary datapaths. The core
+side forms it from the space and number, or takes ``DBG_PROGBUF`` (space 12). Operands and
+results: with WRITE = 1 the instruction's rs1 operand is ``DBG_ADATA`` instead of the register
+named by its rs1 field; the value it writes to an integer destination register (the first
+destination, rd) goes to ``DBG_ADATA`` and not to the register file (a read with WRITE = 0
+returns it; an instruction with no integer destination leaves ``DBG_ADATA`` unchanged). Every
+other effect is that of the instruction in a program: FP register, CSR, accumulator, pointer,
+flag and memory writes, the second destination of PLXY, ``minstret`` and the event counters.
+The injected instruction is not reported on the retirement port (``rvfi_o``), takes no
+hardware-loop step (its pc is never a loop end for the loop unit), is not checked against
+breakpoints, watchpoints or the EBREAK halt, and leaves the halted pc unchanged. The access
+completes when the instruction has left W and the pipeline is idle again; it fails (PSLVERR)
+when the instruction did not retire, that is when it took an exception: the trap was taken as
+in a program (``mepc``, ``mcause``, ``mtval``, ``mstatus`` and the privilege changed; the core
+stays halted at its halted pc, the front end's redirect to the handler is discarded).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - Space
+     - Read (WRITE = 0): instruction, ``DBG_ADATA`` from
+     - Write (WRITE = 1): instruction, with rs1 = ``DBG_ADATA``
+   * - 1 FPR k
+     - ``FMV.X.W x1, fk``
+     - ``FMV.W.X fk, x1``
+   * - 2 CSR a
+     - ``CSRRS x1, a, x0`` (an absent CSR traps: PSLVERR)
+     - ``CSRRW x0, a, x1`` (a read-only or absent CSR traps: PSLVERR); flags through the
+       branch-file CSRs (``DSPFLAGS``, ``DSPSTAT``)
+   * - 4 accumulator k [31:0]
+     - ``ACC.EXT x1, ak`` with shift 0, no rounding, no saturation
+     - ``ACC.WLO ak, x1``: the whole accumulator becomes sext40(data); write space 5 after it
+       to set the guard bits
+   * - 5 accumulator k [39:32]
+     - ``ACC.EXT x1, ak`` with shift 8; ``DBG_ADATA`` = result[31:24], zero-extended
+     - ``ACC.WHI ak, x1``: guard bits = data[7:0]
+   * - 6 to 10 pointer k: p, m, b, l, mode
+     - p: ``PGET x1, pk``; m, b, l, mode: refused (PSLVERR before any injection)
+     - ``PSET``, ``MSET``, ``BSET``, ``LSET``, ``PMODE`` of pk with x1
+   * - 12 program buffer
+     - ``DBG_PROGBUF`` with its own operands
+     - ``DBG_PROGBUF`` with rs1 = ``DBG_ADATA``
+
+``x1`` in the table is only a field value: the register file's x1 is neither read nor
+written. A branch, jump or MRET in ``DBG_PROGBUF`` redirects the front end, which the resume
+redirects again; WFI, ``FENCE.I`` and stores behave as in a program (a store goes through the
+store buffer, which drains before the access completes).
 
 Timing
 ======
@@ -209,6 +292,35 @@ response (for AXI, the read data or, for a write, every B; at most the memory ti
 fall of ``halted_i``. A halt request completes at once; the debugger polls
 ``DBG_STATUS`` for the halt. The loop-buffer read takes 2 ``clk_i`` cycles in the core domain.
 
+Core-side times, in ``clk_i`` cycles, from the cycle the core side presents the request (or,
+for a halt, raises ``halt_req_o``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event
+     - Cycles
+   * - halt request, pipeline idle (nothing in E1, E2, W, the store buffer, the posted AXI
+       writes), with or without an instruction in D, also with fetch disabled
+     - ``halted_i`` in the 2nd cycle; otherwise in the 2nd cycle after the pipeline became
+       idle
+   * - HALT_ON_RESET
+     - ``halted_i`` in the 6th cycle after the core reset's synchronized release; nothing
+       issues before
+   * - watchpoint: the matching access retires in W in cycle t
+     - the younger instructions are flushed in t; ``halted_i`` from t + 2 once the store
+       buffer and the posted AXI writes are empty
+   * - EBREAK in D slot 0 with EBREAK_HALT
+     - as a breakpoint: the 2nd cycle after the older instructions have left W
+   * - GPR and resume-pc access
+     - acknowledge in the request cycle
+   * - injected instruction (spaces 1, 2, 4 to 10, 12)
+     - acknowledge after the instruction has left W and the pipeline is idle: 6 cycles for an
+       instruction with a one-cycle result (CSR, pointer and accumulator writes, ``PGET``,
+       ``FMV``), plus its E1 stall cycles (divide, FP divide and square root) and, for a
+       store, the store-buffer drain; a load outside the TCMs its bus latency
+
 Core-side interface
 ===================
 
@@ -232,20 +344,25 @@ a TCM slave-port arbiter, and the align unit.
      - one-cycle pulses, only while ``halted_i``, one at a time; the core drops ``halted_i``
        afterwards (a step: executes exactly one instruction, then halts with cause step)
    * - ``reg_req_o``, ``reg_we_o``, ``reg_space_o`` (``od_dbg_space_e``), ``reg_addr_o``
-       [11:0], ``reg_wdata_o``; ``reg_rdata_i``, ``reg_ack_i``, ``reg_err_i``
+       [11:0], ``reg_instr_o`` [31:0], ``reg_wdata_o``; ``reg_rdata_i``, ``reg_ack_i``,
+       ``reg_err_i``
      - one port with a space selector (GPR, FPR, CSR, accumulator halves, p, m, b, l, pointer
-       mode, and the resume pc for ``DBG_DPC`` writes); request only while halted, held with
-       stable fields until ``reg_ack_i`` (same cycle allowed); ``reg_err_i`` with the
-       acknowledge refuses the access (no such register, or read-only)
+       mode, the program buffer, and the resume pc for ``DBG_DPC`` writes); request only while
+       halted, held with stable fields until ``reg_ack_i`` (same cycle allowed); ``reg_err_i``
+       with the acknowledge refuses the access (no such register, or the injected instruction
+       did not retire); ``reg_instr_o`` is ``DBG_PROGBUF`` for space 12
    * - ``mem_req_o``, ``mem_rsp_i`` (type parameters, default ``od_tcm_req_t`` /
        ``od_tcm_rsp_t``)
      - TCM-port protocol, 32-bit accesses on the 64-bit port (byte enables ``0x0F`` or
        ``0xF0`` by address bit 2, write data in both halves); request held until ``gnt`` or
        the timeout; a read or a write ends with one ``rvalid`` (with ``err`` for a fault) one
        or more cycles after the grant (``od_debug_mem`` gives TCM writes their ``rvalid``)
-   * - ``bp_addr_o[N]``, ``bp_en_o``, ``wp_addr_o[M]``, ``wp_en_o``, ``wp_kind_o[M]``
-       ([0] loads, [1] stores), ``ebreak_halt_o``
+   * - ``bp_addr_o[N]``, ``bp_en_o``, ``wp_addr_o[M]``, ``wp_mask_o[M]``, ``wp_en_o``,
+       ``wp_kind_o[M]`` ([0] loads, [1] stores), ``ebreak_halt_o``
      - settings, changed only by accepted APB writes
+   * - ``halt_on_reset_o``
+     - ``DBG_CTRL.HALT_ON_RESET`` through an ``od_sync`` in ``clk_i`` (reset with ``rst_ni``
+       to 0, so it is valid from the 3rd cycle after the core reset's release); a level
    * - ``lb_dbg_req_o``, ``lb_dbg_set_o``, ``lb_dbg_way_o``; ``lb_dbg_valid_i``,
        ``lb_dbg_lock_i``, ``lb_dbg_exec_i``, ``lb_dbg_tag_i``, ``lb_dbg_data_i``
      - set and way from registers; the loop buffer's combinational outputs are sampled one
@@ -270,18 +387,29 @@ are the outputs of ``od_top``'s two reset synchronizers, and ``core_halted_o`` i
    * - halt request
      - issue stops at the next instruction boundary; E1, E2 and W drain (a divide in E1
        completes); ``halted_pc_i`` = next pc; interrupts are not taken while halted
-     - yes: D issues nothing from the request on; halted once E1, E2, W, the store buffer
-       and the posted AXI writes are empty and the align unit presents the next
-       instruction, whose pc is the halted pc; the interrupt request is masked from the halt
-       request to the resume
+     - D issues nothing from the request on; halted once E1, E2, W, the store buffer and the
+       posted AXI writes are empty and no redirect is in flight, whether or not an
+       instruction is in D: the halted pc is the pc of the instruction in D or, with D empty,
+       the pc the front end fetches next (the last redirect's target, or the predicted next pc
+       of the last instruction issued; the boot address before any). So a core whose fetch is
+       disabled (``fetch_enable_i`` low out of reset) or that waits for an instruction fetch
+       halts too. The interrupt request is masked from the halt request to the resume
+   * - HALT_ON_RESET
+     - the core halts out of reset before any instruction issues, cause reset, halted pc the
+       boot address
+     - ``od_dbg_ctrl`` blocks issue for the first 3 cycles after reset and then halts if
+       ``halt_on_reset_i`` is high
    * - resume
-     - fetch restarts at the halted pc (as written through ``DBG_DPC``)
-     - yes: the cycle after the pulse redirects the front end to the halted pc (loop state
-       restored as for any redirect); ``DBG_DPC`` writes go to the halted pc (bit 0 cleared)
+     - fetch restarts at the halted pc (as written through ``DBG_DPC``), also when
+       ``fetch_enable_i`` is low
+     - the cycle after the pulse redirects the front end to the halted pc (loop state
+       restored as for any redirect); ``DBG_DPC`` writes go to the halted pc (bit 0
+       cleared); the first resume or step sets ``dbg_fetch_en_o``, which ``od_top`` ORs into
+       the front end's fetch enable until the core is reset
    * - step
      - exactly one instruction executes and retires (or traps: then the halted pc is the
        handler), interrupts masked during the step, then halt with cause step
-     - yes: after the redirect, slot 0 alone may issue, once; then the drain above
+     - after the redirect, slot 0 alone may issue, once; then the drain above
    * - step across a loop end
      - the stepped last instruction commits with its back edge or exit; the halted pc is
        ``LPSTARTk`` or the fall-through
@@ -290,22 +418,40 @@ are the outputs of ``od_top``'s two reset synchronizers, and ``core_halted_o`` i
      - halt before the instruction at ``BP_ADDR[k]`` executes, every time it is reached (also
        inside loops); the first instruction after a resume or step is not checked, so
        stepping off a breakpoint executes it
-     - yes: compared with the pcs of both D instructions; a match in slot 1 lets slot 0
-       issue alone first; the lowest matching breakpoint number is the index
+     - compared with the pcs of both D instructions (not in the cycle after a redirect, when
+       D holds squashed instructions); a match in slot 1 lets slot 0 issue alone first; the
+       lowest matching breakpoint number is the index. A redirect during the drain (an older
+       instruction mispredicted or trapped: the instruction was on a wrong path) cancels the
+       halt
    * - watchpoint
-     - halt after the load or store to the word at ``WP_ADDR[k]`` retires
-     - no: the settings are ignored by the core
+     - halt after a load or store whose address matches ``WP_ADDR[k]`` under ``WP_MASK[k]``,
+       of a kind ``WP_CTRL[k]`` selects, retires; both words of a dual X/Y load are compared
+     - ``od_debug_watch`` compares the E2 addresses of pipe 0 (the X or only address and the
+       Y address of PLXY, the Y address registered at the E1-to-E2 step) with every enabled
+       watchpoint and registers the hits into W (no compare on an E1 address, nothing into the
+       stall); when the access retires in W with a hit, W flushes the younger instructions and
+       refetches after the W pair (as for a refetching CSR write, the loop back edge
+       included), and the core halts with cause watchpoint, the lowest matching number as the
+       index, and the halted pc the next instruction. A trap or interrupt entry taken in the
+       same W cycle has priority: the core then halts at the handler's first instruction,
+       cause watchpoint. A hit during a step or a halt request's drain makes the cause
+       watchpoint
    * - EBREAK
      - with ``ebreak_halt_o``: halt with cause EBREAK and the pc of the EBREAK; otherwise the
        breakpoint exception
-     - no: EBREAK always takes the breakpoint exception
+     - an EBREAK (``0x0010_0073`` or C.EBREAK) in D is handled as a breakpoint on its pc, with
+       no skip after a resume: it is never issued, so a resume at its pc halts again (the
+       debugger writes ``DBG_DPC`` past it)
    * - register and memory access
      - only while halted; a refused register or a memory fault fails the APB access
      - GPRs (a dedicated read port and write port of the register file; a write takes
-       effect at the end of its acknowledge cycle, one-cycle acknowledge) and the resume pc;
-       every other space is refused. Memory: through ``od_debug_mem`` (below), the three
-       TCMs, the peripheral region (refused) and AXI. A debugger write into the ITCM
-       invalidates its loop-buffer line like an AXI write
+       effect at the end of its acknowledge cycle, one-cycle acknowledge), the resume pc, and
+       every other space by instruction injection (above): ``od_dbg_ctrl`` presents the
+       instruction to ``od_stage_d`` in place of D slot 0, with the rs1 operand override and
+       the capture of the integer register-file writes of W, masks the retirement port and
+       the loop unit's E1 and W inputs while it runs. Memory: through ``od_debug_mem``
+       (below), the three TCMs, the peripheral region (refused) and AXI. A debugger write into
+       the ITCM invalidates its loop-buffer line like an AXI write
 
 Memory-access router
 --------------------
@@ -338,8 +484,11 @@ address:
        offered only when no write is pending and ends when every B has returned, failing
        when a bus-error event came meanwhile; that event is kept from the interrupt
        controller, which sees only the core's failing writes
-   * - while an AXI access of the debugger is open
-     - no new debugger access is granted (one access at a time, also after a timeout)
+   * - an AXI access of the debugger abandoned at the timeout
+     - no longer holds the router: the next debugger access is routed at once; the router
+       counts the abandoned reads whose data has not returned and drops that many debugger
+       read responses (the BIU returns data reads in order), and an abandoned write's B and
+       bus-error event are dropped until ``wr_pending`` falls
 
 Latency: a TCM access 1 cycle after its grant; an AXI read the BIU's read latency; an AXI
 write its B latency plus one cycle.
@@ -354,8 +503,11 @@ synchronized resets of the two domains. Either one resets both sides of both cro
 core-side state (their AND, asserted at once and released through ``od_reset_sync`` in each
 domain): ``halt_req_o``, the breakpoints, watchpoints and EBREAK setting drop, a halted core
 stays halted, the counts restart. A transfer waiting for the core ends with PSLVERR when the
-crossing resets. ``DBG_ACMD``, ``DBG_AADDR``, ``DBG_ADATA``, ``DBG_STATUS.ERR`` and the APB
-transfer state reset with ``dbg_rst_ni`` only.
+crossing resets. ``DBG_ACMD``, ``DBG_AADDR``, ``DBG_ADATA``, ``DBG_PROGBUF``,
+``DBG_CTRL.HALT_ON_RESET``, ``DBG_STATUS.ERR`` and the APB transfer state reset with
+``dbg_rst_ni`` only. ``DBG_CTRL.HALT_ON_RESET`` reaches the core domain as a level through one
+``od_sync`` (two flops reset by ``rst_ni``), the only crossing besides the two handshakes; it
+changes only by an APB write, and the core samples it only in the 4th cycle after its reset.
 
 Configuration
 =============
