@@ -729,16 +729,19 @@ bound: a divide or an access outside the TCMs in flight completes first.
        fetch disabled
    * - halt request, pipeline busy
      - 2
-     - the pipeline is idle (E1, E2, W, store buffer and posted writes empty) to ``halted_i``
+     - the W cycle of the last instruction in flight (or the store buffer's last drain) to
+       ``halted_i``
    * - HALT_ON_RESET
-     - 6
-     - the core reset's synchronized release to ``halted_i``; no instruction issues
+     - 4
+     - the first cycle out of the core reset (synchronized) to ``halted_i``; no instruction
+       issues
    * - watchpoint halt after a load
-     - 2
-     - the watched load retires in W to ``halted_i`` (a store: after the store-buffer drain)
+     - 3
+     - the W cycle in which the watched load retires to ``halted_i`` (a store: after the
+       store-buffer drain)
    * - EBREAK halt, breakpoint
      - 2
-     - the older instructions have left W to ``halted_i``
+     - the W cycle of the last older instruction to ``halted_i``
    * - resume, step: redirect
      - 1
      - the resume or step pulse to the front-end redirect; the first instruction is in D 3
@@ -748,8 +751,13 @@ bound: a divide or an access outside the TCMs in flight completes first.
      - request to acknowledge (the same cycle)
    * - injected instruction with a one-cycle result (FPR, CSR, accumulator, pointer, program
        buffer)
-     - 6
-     - request to acknowledge; plus the instruction's E1 stall cycles
+     - 5
+     - request to acknowledge; 6 when it traps; plus its E1 stall cycles
+
+Measured with a probe of ``od_dbg_ctrl`` on ``debug_features`` and ``debug_run`` (the
+injected accesses, the watchpoint and request halts) and on a testbench variant that holds
+``fetch_enable_i`` low (the idle halt, the program load over APB and ``HALT_ON_RESET``); the
+variant and the probe are not part of ``make test``.
 
 Performance targets
 ===================

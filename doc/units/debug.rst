@@ -2,27 +2,29 @@
 Debug unit
 ==========
 
-Status: unit built and unit-tested (``rtl/debug``: ``od_debug`` with ``od_debug_core``, the
+Status: built, unit-tested (``rtl/debug``: ``od_debug`` with ``od_debug_core``, the
 memory-access router ``od_debug_mem`` and the watchpoint compare ``od_debug_watch``;
 testbenches ``dv/unit/debug``) and connected in ``od_top``: APB port, ``core_halted_o``, the
 core's run control (``od_dbg_ctrl`` in the core), the loop buffer's debug read port, the TCM
-slave ports and the BIU's data port. Specified in this page and being built: the halt from any
-pipeline state (also with fetch disabled, and ``DBG_CTRL.HALT_ON_RESET``), the debugger's start
-of fetch, watchpoints with a mask, the EBREAK halt, register access to every space through an
-instruction injected into D (``DBG_PROGBUF`` and ``DBG_ACMD`` spaces 1, 2, 4 to 10 and 12), and
-the debugger memory router's abandoned AXI accesses; the "Built" column of "Core-side
-integration" says what the current RTL does.
+slave ports and the BIU's data port. Built in the core: halt from any pipeline state (also
+with fetch disabled, and ``DBG_CTRL.HALT_ON_RESET``), resume (which also starts a disabled
+fetch), single step, breakpoints, watchpoints with a mask, the EBREAK halt, GPR and resume-pc
+access, every other register space by instruction injection (``DBG_PROGBUF`` and
+``DBG_ACMD`` spaces 1, 2, 4 to 10 and 12), memory access to the three TCMs and, through the
+BIU, to AXI, with abandoned AXI accesses that hold no later access, and loop-buffer
+inspection. Tested at the top level by ``debug_run`` and ``debug_features`` (see
+"Verification"); the halt out of reset ran on a testbench variant outside ``make test``.
 
 Function
 ========
 
-An APB slave in the ``dbg_clk_i`` domain (100 MHz) with halt (from any pipeline state, also
-out of reset), resume and single step; access to GPRs, FP registers, CSRs, accumulators,
-pointer registers, the flags (through their CSRs), the resume pc and memory while halted, and
-the execution of one instruction from a program buffer; ``Cfg.dbg_breakpoints`` instruction breakpoints and ``Cfg.dbg_watchpoints`` data
-watchpoints (4 and 2 in npu-control, 2 and 1 in sensor-hub); and loop-buffer inspection
-through the loop buffer's debug read port, which has no side effects. The design is our own
-and follows no external debug specification.
+An APB slave in the ``dbg_clk_i`` domain (100 MHz) with halt (from any pipeline state, also out of
+reset), resume and single step; access to GPRs, FP registers, CSRs, accumulators, pointer registers,
+the flags (through their CSRs), the resume pc and memory while halted, and the execution of one
+instruction from a program buffer; ``Cfg.dbg_breakpoints`` instruction breakpoints and
+``Cfg.dbg_watchpoints`` data watchpoints (4 and 2 in npu-control, 2 and 1 in sensor-hub); and
+loop-buffer inspection through the loop buffer's debug read port, which has no side effects. The
+design is our own and follows no external debug specification.
 
 Structure
 =========
@@ -301,25 +303,26 @@ for a halt, raises ``halt_req_o``):
 
    * - Event
      - Cycles
-   * - halt request, pipeline idle (nothing in E1, E2, W, the store buffer, the posted AXI
-       writes), with or without an instruction in D, also with fetch disabled
-     - ``halted_i`` in the 2nd cycle; otherwise in the 2nd cycle after the pipeline became
-       idle
+   * - halt request in cycle t, pipeline idle (nothing in E1, E2, W, the store buffer, the
+       posted AXI writes), with or without an instruction in D, also with fetch disabled
+     - ``halted_i`` in t + 2; with instructions in flight, 2 cycles after the W cycle of the
+       last of them (or the store buffer's last drain)
    * - HALT_ON_RESET
-     - ``halted_i`` in the 6th cycle after the core reset's synchronized release; nothing
-       issues before
+     - ``halted_i`` in cycle 4, cycle 0 being the first after the core reset's synchronized
+       release; nothing issues before
    * - watchpoint: the matching access retires in W in cycle t
-     - the younger instructions are flushed in t; ``halted_i`` from t + 2 once the store
-       buffer and the posted AXI writes are empty
+     - the younger instructions are flushed in t; ``halted_i`` in t + 3, later when the
+       store buffer or the posted AXI writes are not empty yet
    * - EBREAK in D slot 0 with EBREAK_HALT
-     - as a breakpoint: the 2nd cycle after the older instructions have left W
+     - as a breakpoint: 2 cycles after the W cycle of the last older instruction
    * - GPR and resume-pc access
      - acknowledge in the request cycle
-   * - injected instruction (spaces 1, 2, 4 to 10, 12)
-     - acknowledge after the instruction has left W and the pipeline is idle: 6 cycles for an
-       instruction with a one-cycle result (CSR, pointer and accumulator writes, ``PGET``,
-       ``FMV``), plus its E1 stall cycles (divide, FP divide and square root) and, for a
-       store, the store-buffer drain; a load outside the TCMs its bus latency
+   * - injected instruction (spaces 1, 2, 4 to 10, 12), requested in cycle t
+     - acknowledge after the instruction has left W and the pipeline is idle: in t + 5 for an
+       instruction with a one-cycle result (CSR, pointer and accumulator accesses, ``PGET``,
+       ``FMV``), t + 6 when it traps, plus its E1 stall cycles (divide, FP divide and square
+       root) and, for a store, the store-buffer drain; a load outside the TCMs its bus
+       latency
 
 Core-side interface
 ===================
@@ -362,7 +365,7 @@ a TCM slave-port arbiter, and the align unit.
      - settings, changed only by accepted APB writes
    * - ``halt_on_reset_o``
      - ``DBG_CTRL.HALT_ON_RESET`` through an ``od_sync`` in ``clk_i`` (reset with ``rst_ni``
-       to 0, so it is valid from the 3rd cycle after the core reset's release); a level
+       to 0, so it is valid from cycle 2 after the core reset's release); a level
    * - ``lb_dbg_req_o``, ``lb_dbg_set_o``, ``lb_dbg_way_o``; ``lb_dbg_valid_i``,
        ``lb_dbg_lock_i``, ``lb_dbg_exec_i``, ``lb_dbg_tag_i``, ``lb_dbg_data_i``
      - set and way from registers; the loop buffer's combinational outputs are sampled one
@@ -397,8 +400,8 @@ are the outputs of ``od_top``'s two reset synchronizers, and ``core_halted_o`` i
    * - HALT_ON_RESET
      - the core halts out of reset before any instruction issues, cause reset, halted pc the
        boot address
-     - ``od_dbg_ctrl`` blocks issue for the first 3 cycles after reset and then halts if
-       ``halt_on_reset_i`` is high
+     - ``od_dbg_ctrl`` blocks issue in cycles 0 to 2 after reset (no instruction reaches D
+       before cycle 3) and halts in cycle 4 if ``halt_on_reset_i`` was high in cycle 2
    * - resume
      - fetch restarts at the halted pc (as written through ``DBG_DPC``), also when
        ``fetch_enable_i`` is low
@@ -486,9 +489,11 @@ address:
        controller, which sees only the core's failing writes
    * - an AXI access of the debugger abandoned at the timeout
      - no longer holds the router: the next debugger access is routed at once; the router
-       counts the abandoned reads whose data has not returned and drops that many debugger
-       read responses (the BIU returns data reads in order), and an abandoned write's B and
-       bus-error event are dropped until ``wr_pending`` falls
+       takes the next request while the access is open as its abandonment, counts the
+       abandoned reads whose data has not returned and drops that many debugger read
+       responses (the BIU returns data reads in order), and drops an abandoned write's B and
+       bus-error event until ``wr_pending`` falls. A late response that comes before the next
+       request reaches ``od_debug_core``, which ignores it (no access open)
 
 Latency: a TCM access 1 cycle after its grant; an AXI read the BIU's read latency; an AXI
 write its B latency plus one cycle.
@@ -507,7 +512,8 @@ crossing resets. ``DBG_ACMD``, ``DBG_AADDR``, ``DBG_ADATA``, ``DBG_PROGBUF``,
 ``DBG_CTRL.HALT_ON_RESET``, ``DBG_STATUS.ERR`` and the APB transfer state reset with
 ``dbg_rst_ni`` only. ``DBG_CTRL.HALT_ON_RESET`` reaches the core domain as a level through one
 ``od_sync`` (two flops reset by ``rst_ni``), the only crossing besides the two handshakes; it
-changes only by an APB write, and the core samples it only in the 4th cycle after its reset.
+changes only by an APB write, and the core samples it only in cycle 2 after its reset (the
+synchronizer's output is valid from then on).
 
 Configuration
 =============
@@ -525,8 +531,11 @@ above (instructions of random length at random pcs, halts after a random drain, 
 instruction, register file and memory with random acknowledge, grant and data delays,
 refused CSRs, memory faults, breakpoint, watchpoint and EBREAK halts when a pc or data
 address matches); a loop-buffer model behind the debug read port; random sequences of halt,
-resume, step, register, memory, DPC, breakpoint, watchpoint and loop-buffer accesses and
-faulty accesses (unmapped, misaligned and aliased addresses, partial strobes, read-only
+resume, step, register (every space, the program buffer among them, with ``DBG_PROGBUF``
+writes; the core model answers a program-buffer access with a function of ``reg_instr_o``
+and the data, and the scoreboard checks ``reg_instr_o`` and the ``DBG_ADATA`` it gives),
+memory, DPC, breakpoint, watchpoint (with ``WP_MASK``) and loop-buffer accesses and faulty
+accesses (unmapped, misaligned and aliased addresses, partial strobes, read-only
 writes, invalid spaces and numbers, non-secure and unprivileged accesses); memory accesses to
 a window where the core model never grants or answers only after the timeout (PSLVERR
 checked, with the transfer's time between the timeout and the timeout plus 4 crossing
@@ -549,7 +558,9 @@ alternate with halted phases (debugger accesses to the TCMs, the peripheral regi
 memory, an AXI error window and a window slower than the debugger's timeout, started while
 core reads are still outstanding). It checks every debugger response against one memory
 model, every AXI-slave and core response, the AXI slave's wait (at most two starvation
-limits), a late response of an abandoned access never taken for the next, ``bus_err_o`` for
+limits), a late response of an abandoned access never taken for the next, TCM and
+peripheral accesses answered while an abandoned AXI access is still outstanding (an AXI access
+behind it may time out in turn, as the in-order BIU holds it), ``bus_err_o`` for
 each failing core write and never for the debugger's, and ``priv_m`` on every BIU request.
 Build and run (``od_debug_tb``; ``od_debug_mem_tb`` likewise)::
 
@@ -569,9 +580,20 @@ instruction; GPR reads, a GPR write (the sequence tells the model with
 DTCM; five single steps, across the loop end (the halted pc becomes the loop start) and
 through the body, each checked against the model's next pc; every loop-buffer entry read
 twice with equal results and the loop's line present; ``DBG_COUNT``; resume, and the program
-checks the loop's full count and completes. Not yet tested at the top level: memory writes
-(the model has no memory-write function for the debugger yet), ``DBG_DPC`` writes, a step
-into a trap, a breakpoint in slot 1.
+checks the loop's full count and completes. ``dv/tests/cases/debug_features.S`` with the
+same sequence's ``run_features``, both configurations, every retired instruction compared
+with the reference model: a halt while the program polls a flag; FP register, CSR,
+accumulator, pointer and program-buffer accesses by instruction injection (reads compared with
+the model, writes told to the model or restored, the refused modifier read, an absent CSR and
+an ECALL failing with PSLVERR, ``DBG_DPC`` unchanged); a memory write of the flag (told to the
+model); watchpoints on an X load, on the Y word of a dual X/Y load (the last watchpoint) and
+on a store through a masked address, each halting with cause watchpoint and its index at the
+model's next pc; the EBREAK halt at the EBREAK's pc, then the EBREAK's breakpoint exception
+once the halt is turned off. Not yet tested at the top level: the halt out of reset with
+fetch disabled and ``HALT_ON_RESET`` (the testbench holds ``fetch_enable_i`` low only while it
+loads a program over AXI; ``od_dbg_sequence.halt_load_run`` is the debugger's side), the
+debugger's AXI accesses and their timeout, ``DBG_DPC`` writes, a step into a trap, a
+breakpoint in slot 1.
 
 Unit runs in this release: ``make test`` runs both testbenches on both configurations
 (``dv/unit/units.list``). Verilator ``-Wall`` and slang are clean on both

@@ -8,7 +8,13 @@
 // model with od_model_set_reg), a memory read of dbg_data; single steps across the loop end
 // (the halted pc becomes dbg_loop_start) and through the body, each halting with cause step
 // at the model's next pc; every loop-buffer entry read twice with equal results and the
-// loop's line present; the breakpoint disabled and a resume. A failure fails the scoreboard.
+// loop's line present; the breakpoint disabled and a resume. For a program that defines
+// dbg_feat_go (debug_features), run_features: a halt while the program waits on dbg_go,
+// register access through instruction injection (FP registers, CSRs, accumulators, pointer
+// registers, the program buffer, the refused and trapping cases), watchpoints on an X load,
+// the Y word of a dual load and a masked store address, and the EBREAK halt. Helpers for
+// other scenarios: acmd_read, acmd_write, exec_progbuf, set_watch, set_ctrl_bits, halt_load_run.
+// A failure fails the scoreboard.
 class od_dbg_sequence;
   localparam logic [15:0] A_CTRL = 16'h004;
   localparam logic [15:0] A_STATUS = 16'h008;
@@ -23,6 +29,23 @@ class od_dbg_sequence;
   localparam logic [15:0] A_LB_TAG = 16'h064;
   localparam logic [15:0] A_LB_DATA0 = 16'h068;
   localparam logic [15:0] A_LB_DATA1 = 16'h06C;
+  localparam logic [15:0] A_WP_ADDR0 = 16'h040;  // WP_ADDR[k] at + 8k, WP_CTRL[k] at + 8k + 4
+  localparam logic [15:0] A_PROGBUF = 16'h070;
+  localparam logic [15:0] A_WP_MASK0 = 16'h080;  // WP_MASK[k] at + 4k
+  // DBG_ACMD spaces and DBG_STATUS causes of the debug-unit chapter
+  localparam int unsigned S_GPR = 0;
+  localparam int unsigned S_FPR = 1;
+  localparam int unsigned S_CSR = 2;
+  localparam int unsigned S_MEM = 3;
+  localparam int unsigned S_ACC_LO = 4;
+  localparam int unsigned S_ACC_HI = 5;
+  localparam int unsigned S_PTR = 6;
+  localparam int unsigned S_MOD = 7;
+  localparam int unsigned S_PROG = 12;
+  localparam int unsigned C_REQ = 1;
+  localparam int unsigned C_WP = 4;
+  localparam int unsigned C_EBREAK = 5;
+  localparam int unsigned C_RESET = 6;
   localparam int unsigned GprWrite = 18;
   localparam logic [31:0] GprValue = 32'h5A5A_1234;
 
@@ -31,15 +54,20 @@ class od_dbg_sequence;
   int unsigned loop_last;
   int unsigned data_addr;
   int unsigned steps;
+  int unsigned feat_go;
+  logic [31:0] ctrl_keep;  // DBG_CTRL state bits kept by every CTRL write (EBREAK_HALT, ...)
 
   function new(od_env env);
     this.env = env;
     steps = 0;
+    ctrl_keep = '0;
   endfunction
 
   function bit enabled();
-    return od_model_elf_symbol("dbg_loop_start", loop_start) != 0 && od_model_elf_symbol(
-        "dbg_loop_last", loop_last) != 0 && od_model_elf_symbol("dbg_data", data_addr) != 0;
+    if (od_model_elf_symbol("dbg_feat_go", feat_go) != 0) return 1'b1;
+    if (od_model_elf_symbol("dbg_loop_start", loop_start) == 0) return 1'b0;
+    if (od_model_elf_symbol("dbg_loop_last", loop_last) == 0) return 1'b0;
+    return od_model_elf_symbol("dbg_data", data_addr) != 0;
   endfunction
 
   function void fail(string msg);
@@ -96,6 +124,218 @@ class od_dbg_sequence;
       fail($sformatf("step %0d: DPC %08x, expected %08x", steps, dpc, expect_pc));
   endtask
 
+  // ------------------------------------------------------------------------------------------
+  // Helpers of the register map (debug-unit chapter)
+  // ------------------------------------------------------------------------------------------
+  // DBG_CTRL write with the kept state bits (EBREAK_HALT [3], HALT_ON_RESET [4]).
+  task ctrl(input logic [31:0] bits, input bit expect_err = 1'b0);
+    wr(A_CTRL, bits | ctrl_keep, expect_err);
+  endtask
+
+  task set_ctrl_bits(input bit ebreak_halt, input bit halt_on_reset);
+    ctrl_keep = {27'b0, halt_on_reset, ebreak_halt, 3'b000};
+    ctrl(32'h0);
+  endtask
+
+  // One DBG_ACMD access; err is its PSLVERR.
+  task acmd_read(input int unsigned space, input int unsigned num, output logic [31:0] v,
+                 output bit err);
+    env.apb.write(A_ACMD, {12'h000, 4'(space), 16'(num)}, err);
+    v = '0;
+    if (!err) rd(A_ADATA, v);
+  endtask
+
+  task acmd_write(input int unsigned space, input int unsigned num, input logic [31:0] v,
+                  output bit err);
+    wr(A_ADATA, v);
+    env.apb.write(A_ACMD, {7'h00, 1'b1, 4'h0, 4'(space), 16'(num)}, err);
+  endtask
+
+  // Executes instr from the program buffer; with we its rs1 operand is din; dout is DBG_ADATA
+  // afterwards (its integer result, or din when it wrote no integer register).
+  task exec_progbuf(input logic [31:0] instr, input bit we, input logic [31:0] din,
+                    output logic [31:0] dout, output bit err);
+    wr(A_PROGBUF, instr);
+    wr(A_ADATA, din);
+    env.apb.write(A_ACMD, {7'h00, we, 4'h0, 4'(S_PROG), 16'h0}, err);
+    rd(A_ADATA, dout);
+  endtask
+
+  // Watchpoint k: address, mask (1: don't care), kind [0] loads, [1] stores; 0 disables.
+  task set_watch(input int unsigned k, input logic [31:0] addr, input logic [31:0] mask,
+                 input logic [1:0] kind);
+    wr(A_WP_ADDR0 + 16'(8 * k), addr);
+    wr(A_WP_MASK0 + 16'(4 * k), mask);
+    wr(A_WP_ADDR0 + 16'(8 * k + 4), {29'b0, kind, (kind != 2'b00)});
+  endtask
+
+  // Polls DBG_STATUS for HALTED with the given cause and index; dpc is DBG_DPC. The model's pc
+  // is not compared (for halts the model does not follow, out of reset).
+  task wait_halted_any(input int unsigned cause, input int unsigned index, output logic [31:0] dpc);
+    logic [31:0] st;
+    int unsigned n;
+    n = 0;
+    do begin
+      rd(A_STATUS, st);
+      n++;
+    end while (!st[0] && n < 20000 && !env.sb.failed);
+    dpc = '0;
+    if (!st[0]) begin
+      fail("no halt");
+      return;
+    end
+    if (st[3:1] != 3'(cause) || st[5:4] != 2'(index)) begin
+      fail($sformatf("halt cause %0d index %0d, expected %0d %0d", st[3:1], st[5:4], cause, index));
+    end
+    rd(A_DPC, dpc);
+  endtask
+
+  // A core that waits out of reset (fetch disabled, or HALT_ON_RESET): halt it, write words
+  // into memory from addr on (the ITCM: the program), set the resume pc and resume.
+  task halt_load_run(input logic [31:0] addr, input logic [31:0] words[$], input logic [31:0] entry,
+                     input int unsigned cause = 1);
+    logic [31:0] dpc;
+    if (cause == C_REQ) ctrl(32'h1);
+    wait_halted_any(cause, 0, dpc);
+    foreach (words[i]) begin
+      wr(A_AADDR, addr + 32'(4 * i));
+      wr(A_ADATA, words[i]);
+      wr(A_ACMD, 32'h0103_0000);
+    end
+    wr(A_DPC, entry);
+    ctrl(32'h2);
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // debug_features: injection, watchpoints, EBREAK
+  // ------------------------------------------------------------------------------------------
+  task check_read(input int unsigned space, input int unsigned num, input logic [31:0] want,
+                  input string what);
+    logic [31:0] v;
+    bit err;
+    acmd_read(space, num, v, err);
+    if (err) fail($sformatf("%s: read failed", what));
+    else if (v != want) fail($sformatf("%s reads %08x, expected %08x", what, v, want));
+  endtask
+
+  task run_features();
+    logic [31:0] v;
+    logic [31:0] orig;
+    logic [31:0] orig_hi;
+    logic [31:0] dpc;
+    logic [31:0] st;
+    bit err;
+    int unsigned sym;
+    int unsigned wp_y;
+    int unsigned x_addr;
+    int unsigned y_addr;
+    int unsigned st_addr;
+    int unsigned ebreak_pc;
+    void'(od_model_elf_symbol("dbg_wp_x", x_addr));
+    void'(od_model_elf_symbol("dbg_wp_y", y_addr));
+    void'(od_model_elf_symbol("dbg_wp_st", st_addr));
+    void'(od_model_elf_symbol("dbg_ebreak", ebreak_pc));
+
+    // Halt while the program polls dbg_go.
+    repeat (40) @(env.apb.vif.cb);
+    ctrl(32'h1);
+    wait_halted(C_REQ, dpc);
+
+    // FP registers: f5 as the program set it; f6 written, told to the model, read back.
+    check_read(S_FPR, 5, od_model_get_freg(5), "f5");
+    acmd_write(S_FPR, 6, 32'h4049_0FDB, err);
+    if (err) fail("f6 write failed");
+    od_model_set_freg(6, 32'h4049_0FDB);
+    check_read(S_FPR, 6, 32'h4049_0FDB, "f6");
+    // CSRs: mscratch written and read back; an absent CSR traps: PSLVERR.
+    check_read(S_CSR, 32'h340, od_model_get_csr(32'h340), "mscratch");
+    acmd_write(S_CSR, 32'h340, 32'h5EED_0001, err);
+    if (err) fail("mscratch write failed");
+    od_model_set_csr(32'h340, 32'h5EED_0001);
+    check_read(S_CSR, 32'h340, 32'h5EED_0001, "mscratch");
+    acmd_read(S_CSR, 32'h7FF, v, err);
+    if (!err) fail("absent CSR 0x7FF read did not fail");
+    wr(A_STATUS, 32'h200);
+    // Accumulators: a1 as the program set it; a2 written and read back, then restored.
+    check_read(S_ACC_LO, 1, od_model_get_acc_lo(1), "a1[31:0]");
+    check_read(S_ACC_HI, 1, od_model_get_acc_hi(1), "a1[39:32]");
+    acmd_read(S_ACC_LO, 2, orig, err);
+    acmd_read(S_ACC_HI, 2, orig_hi, err);
+    acmd_write(S_ACC_LO, 2, 32'h8000_1234, err);
+    check_read(S_ACC_HI, 2, 32'hFF, "a2[39:32] after ACC.WLO of a negative word");
+    acmd_write(S_ACC_HI, 2, 32'h5A, err);
+    check_read(S_ACC_LO, 2, 32'h8000_1234, "a2[31:0]");
+    check_read(S_ACC_HI, 2, 32'h5A, "a2[39:32]");
+    acmd_write(S_ACC_LO, 2, orig, err);
+    acmd_write(S_ACC_HI, 2, orig_hi, err);
+    check_read(S_ACC_LO, 2, od_model_get_acc_lo(2), "a2[31:0] restored");
+    check_read(S_ACC_HI, 2, od_model_get_acc_hi(2), "a2[39:32] restored");
+    // Pointer registers: p0 = dbg_wp_x; p5 written, read back, restored; m5 written and
+    // restored; reading m fails.
+    check_read(S_PTR, 0, x_addr, "p0");
+    acmd_read(S_PTR, 5, orig, err);
+    acmd_write(S_PTR, 5, 32'h0000_1230, err);
+    if (err) fail("p5 write failed");
+    check_read(S_PTR, 5, 32'h0000_1230, "p5");
+    acmd_write(S_PTR, 5, orig, err);
+    acmd_write(S_MOD, 5, 32'd8, err);
+    if (err) fail("m5 write failed");
+    acmd_write(S_MOD, 5, 32'd0, err);
+    env.apb.write(A_ACMD, {12'h000, 4'(S_MOD), 16'd5}, err);
+    if (!err) fail("m5 read did not fail");
+    wr(A_STATUS, 32'h200);
+    // Program buffer: ADDI x7, x3, 5 with rs1 = DBG_ADATA; ADD x7, x0, x3 with its own
+    // operands; neither writes x7; ECALL traps: PSLVERR.
+    exec_progbuf(32'h0051_8393, 1'b1, 32'd100, v, err);
+    if (err || v != 32'd105) fail($sformatf("program buffer ADDI: %08x err %0d", v, err));
+    exec_progbuf(32'h0030_03B3, 1'b0, 32'd0, v, err);
+    if (err || v != od_model_get_reg(3)) fail($sformatf("program buffer ADD: %08x", v));
+    read_gpr(7, v);
+    exec_progbuf(32'h0000_0073, 1'b0, 32'd0, v, err);
+    if (!err) fail("program buffer ECALL did not fail");
+    wr(A_STATUS, 32'h200);
+    rd(A_DPC, v);
+    if (v != dpc) fail($sformatf("DPC %08x changed by the injections (was %08x)", v, dpc));
+
+    // Watchpoints: the X load, the Y word of the dual load (the last watchpoint), a store
+    // matched only under the mask.
+    wp_y = 0;
+    env.apb.write(A_WP_ADDR0 + 16'd8, 32'h0, err);
+    if (!err) wp_y = 1;
+    set_watch(0, x_addr, 32'h0, 2'b01);
+    wr(A_AADDR, feat_go);
+    wr(A_ADATA, 32'h1);
+    wr(A_ACMD, 32'h0103_0000);
+    od_model_write_mem(feat_go, 32'h1);
+    ctrl(32'h2);
+    wait_halted(C_WP, dpc);
+    rd(A_STATUS, st);
+    if (st[5:4] != 2'd0) fail("X watchpoint index");
+    set_watch(0, 32'h0, 32'h0, 2'b00);
+    set_watch(wp_y, y_addr, 32'h0, 2'b11);
+    ctrl(32'h2);
+    wait_halted(C_WP, dpc);
+    rd(A_STATUS, st);
+    if (st[5:4] != 2'(wp_y)) fail($sformatf("Y watchpoint index %0d", st[5:4]));
+    set_watch(wp_y, 32'h0, 32'h0, 2'b00);
+    set_watch(0, st_addr ^ 32'h40, 32'h40, 2'b10);
+    ctrl(32'h2);
+    wait_halted(C_WP, dpc);
+    set_watch(0, 32'h0, 32'h0, 2'b00);
+
+    // EBREAK halt: halted at the EBREAK; with the halt off again it traps to the program's
+    // handler, which skips it.
+    set_ctrl_bits(1'b1, 1'b0);
+    ctrl(32'h2);
+    wait_halted(C_EBREAK, dpc);
+    if (dpc != ebreak_pc) fail($sformatf("EBREAK DPC %08x, expected %08x", dpc, ebreak_pc));
+    rd(A_CTRL, v);
+    if (v[3] != 1'b1) fail("CTRL.EBREAK_HALT does not read 1");
+    ctrl_keep = '0;
+    ctrl(32'h2);
+    $display("[dbg] injection, watchpoints (Y on %0d), EBREAK halt: done", wp_y);
+  endtask
+
   task run();
     logic [31:0] v;
     logic [31:0] dpc;
@@ -107,6 +347,10 @@ class od_dbg_sequence;
     bit found;
     int unsigned n;
 
+    if (feat_go != 0) begin
+      run_features();
+      return;
+    end
     // Halt request while the program runs.
     repeat (60) @(env.apb.vif.cb);
     wr(A_ACMD, 32'd19, 1'b1);  // refused while running

@@ -7,8 +7,9 @@
 // od_commit, the register-file writes and the retirement port (rvfi_o reports the
 // instructions that left W in the previous cycle). Here: od_pipe_ctrl (stall, kill, flush,
 // redirect_o), od_hwloop (loop state at E1 and W), od_pmp (CSRs at W, load and store checks
-// in E1, fetch-line check in F2 through pmp_if_*) and od_dbg_ctrl (halt, resume, step,
-// breakpoints at D, the debugger's GPR port). Latencies: ALU, SIMD, flag results: no stall;
+// in E1, fetch-line check in F2 through pmp_if_*), od_dbg_ctrl (halt, resume, step,
+// breakpoints, EBREAK and watchpoint halts, GPR port, instruction injection) and od_debug_watch
+// (watchpoint compare in E2). Latencies: ALU, SIMD, flag results: no stall;
 // load, MUL, ACC.EXT results and the dynamic flags of loads and MAC-unit instructions: one
 // stall at distance 1; MAC to MAC on one accumulator: none; CSR read and FPU results: two. A
 // mispredict in E1 redirects the front end in the same cycle, a flush from W likewise; the
@@ -81,8 +82,17 @@ module od_core
   output logic [31:0]          dbg_reg_rdata_o,
   output logic                 dbg_reg_ack_o,
   output logic                 dbg_reg_err_o,
+  input  logic [31:0]          dbg_reg_instr_i,
   input  logic [31:0]          dbg_bp_addr_i [Cfg.dbg_breakpoints],
   input  logic [Cfg.dbg_breakpoints-1:0] dbg_bp_en_i,
+  input  logic [31:0]          dbg_wp_addr_i [Cfg.dbg_watchpoints],
+  input  logic [31:0]          dbg_wp_mask_i [Cfg.dbg_watchpoints],
+  input  logic [Cfg.dbg_watchpoints-1:0] dbg_wp_en_i,
+  input  logic [1:0]           dbg_wp_kind_i [Cfg.dbg_watchpoints],
+  input  logic                 dbg_ebreak_halt_i,
+  input  logic                 dbg_halt_on_reset_i,
+  input  logic [31:0]          dbg_boot_addr_i,   // the halted pc before any fetch
+  output logic                 dbg_fetch_en_o,    // a debugger resume has started fetch
   // status
   output logic            sleeping_o,   // WFI
   // retirement
@@ -213,6 +223,24 @@ module od_core
   logic                 dbg_gpr_we;
   logic [4:0]           dbg_gpr_waddr;
   logic [31:0]          dbg_gpr_wdata;
+  logic                 dbg_inj_valid;
+  od_fetch_instr_t      dbg_inj_instr;
+  logic                 dbg_inj_rs1_en;
+  logic [31:0]          dbg_inj_rs1;
+  logic                 dbg_exec;       // an injected instruction is in the pipeline
+  logic                 dbg_rf_mask;
+  logic                 dbg_watch_en;
+  logic [Cfg.dbg_watchpoints-1:0] dbg_e2_wp_hit;
+  logic [Cfg.dbg_watchpoints-1:0] dbg_wp_hit;
+  logic [1:0]           d_issue_count;  // D's issue count (to the align unit unless injected)
+  logic                 d_rf_we [W_RF_PORTS];
+
+  // The align unit does not advance for an injected instruction; its W integer writes go to
+  // the debugger instead of the register file.
+  assign issue_count_o = dbg_exec ? 2'd0 : d_issue_count;
+  for (genvar k = 0; k < W_RF_PORTS; k++) begin : gen_dbg_rf
+    assign d_rf_we[k] = rf_we[k] && !(dbg_rf_mask && (k < NUM_SLOTS));
+  end
 
   // ------------------------------------------------------------------------------------------
   // D
@@ -222,10 +250,14 @@ module od_core
     .rst_ni            (rst_ni),
     // front end
     .instr_i           (instr_i),
-    .issue_count_o     (issue_count_o),
+    .issue_count_o     (d_issue_count),
     // debug run control
     .dbg_block_i       (dbg_block),
     .dbg_single_i      (dbg_single),
+    .dbg_inj_valid_i   (dbg_inj_valid),
+    .dbg_inj_instr_i   (dbg_inj_instr),
+    .dbg_inj_rs1_en_i  (dbg_inj_rs1_en),
+    .dbg_inj_rs1_i     (dbg_inj_rs1),
     // pipeline control
     .e1_stall_i        (e1_stall),
     .d_squash_i        (d_squash),
@@ -250,7 +282,7 @@ module od_core
     .sb_full_i         (sb_full),
     .sb_almost_full_i  (sb_almost_full),
     // register-file writes of W
-    .rf_we_i           (rf_we),
+    .rf_we_i           (d_rf_we),
     .rf_waddr_i        (rf_waddr),
     .rf_wdata_i        (rf_wdata),
     .frf_we_i          (frf_we),
@@ -480,6 +512,10 @@ module od_core
     .irq_done_id_o      (irq_done_id_o),
     // event counters
     .hpm_event_i        (hpm_event),
+    // debug
+    .e2_wp_hit_i        (dbg_e2_wp_hit),
+    .wp_hit_o           (dbg_wp_hit),
+    .dbg_exec_i         (dbg_exec),
     // retirement
     .rvfi_o             (rvfi_o)
   );
@@ -539,7 +575,7 @@ module od_core
     .rst_ni             (rst_ni),
     // E1
     .e1_older_i         (e1_p1_older),
-    .e1_valid_i         (e1_ok),
+    .e1_valid_i         (dbg_exec ? '0 : e1_ok),
     .e1_pc_i            (lp_e1_pc),
     .e1_setup_i         (lp_setup_e1),
     .e1_setup_idx_i     (e1[0].dec.hwloop_idx),
@@ -552,7 +588,7 @@ module od_core
     .e1_kill_i          (e1_kill),
     // W
     .w_older_i          (w_p1_older),
-    .w_retire_i         (retire),
+    .w_retire_i         (dbg_exec ? '0 : retire),
     .w_pc_i             (lp_w_pc),
     .w_setup_i          (lp_w_setup),
     .w_setup_idx_i      (w[0].insn[7]),
@@ -611,60 +647,100 @@ module od_core
   );
 
   // ------------------------------------------------------------------------------------------
-  // Debug run control: halt at an instruction boundary, resume, step, breakpoints, GPR access
+  // Debug run control: halt at an instruction boundary, resume, step, breakpoints, EBREAK,
+  // watchpoints, GPR access and instruction injection
   // ------------------------------------------------------------------------------------------
-  logic        d_valid_u [NUM_SLOTS];
-  logic [31:0] d_pc_u    [NUM_SLOTS];
+  logic rf_we_w [NUM_SLOTS];
+  logic [31:0] rf_wdata_w [NUM_SLOTS];
 
-  for (genvar i = 0; i < NUM_SLOTS; i++) begin : gen_dbg_d
-    assign d_valid_u[i] = instr_i[i].valid;
-    assign d_pc_u[i] = instr_i[i].pc;
+  for (genvar i = 0; i < NUM_SLOTS; i++) begin : gen_dbg_w
+    assign rf_we_w[i] = rf_we[i];
+    assign rf_wdata_w[i] = rf_wdata[i];
   end
 
   assign dbg_idle = (e1_valid == '0) && (e2_valid == '0) && (w_valid == '0) && sb_empty &&
                     !biu_wr_pending_i && !flush_w && !e1_redirect && !serial_active;
 
-  od_dbg_ctrl #(
-    .NumBp(Cfg.dbg_breakpoints)
-  ) u_dbg_ctrl (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    // run control
-    .halt_req_i    (dbg_halt_req_i),
-    .resume_req_i  (dbg_resume_req_i),
-    .step_req_i    (dbg_step_req_i),
-    .halted_o      (dbg_halted_o),
-    .halted_pc_o   (dbg_halted_pc_o),
-    .halt_cause_o  (dbg_halt_cause_o),
-    .halt_index_o  (dbg_halt_index_o),
-    // breakpoints and D
-    .bp_addr_i     (dbg_bp_addr_i),
-    .bp_en_i       (dbg_bp_en_i),
-    .d_valid_i     (d_valid_u),
-    .d_pc_i        (d_pc_u),
-    .issue_count_i (issue_count_o),
-    .d_block_o     (dbg_block),
-    .d_single_o    (dbg_single),
-    .idle_i        (dbg_idle),
-    .irq_mask_o    (dbg_irq_mask),
-    .redirect_o    (dbg_redirect),
-    .redirect_pc_o (dbg_redirect_pc),
-    // register access
-    .reg_req_i     (dbg_reg_req_i),
-    .reg_we_i      (dbg_reg_we_i),
-    .reg_space_i   (dbg_reg_space_i),
-    .reg_addr_i    (dbg_reg_addr_i),
-    .reg_wdata_i   (dbg_reg_wdata_i),
-    .reg_rdata_o   (dbg_reg_rdata_o),
-    .reg_ack_o     (dbg_reg_ack_o),
-    .reg_err_o     (dbg_reg_err_o),
-    .gpr_raddr_o   (dbg_gpr_raddr),
-    .gpr_rdata_i   (dbg_gpr_rdata),
-    .gpr_we_o      (dbg_gpr_we),
-    .gpr_waddr_o   (dbg_gpr_waddr),
-    .gpr_wdata_o   (dbg_gpr_wdata)
+  od_debug_watch #(
+    .NumWp(Cfg.dbg_watchpoints)
+  ) u_dbg_watch (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .e1_adv_i    (!e1_stall),
+    .e1_dual_i   (e1[0].dec.mem_dual),
+    .e1_addr_y_i (mem_addr_y),
+    .e2_valid_i  (e2_valid[0]),
+    .e2_addr_i   (e2[0].mem_addr),
+    .e2_rmask_i  (e2[0].mem_rmask),
+    .e2_wmask_i  (e2[0].mem_wmask),
+    .watch_en_i  (dbg_watch_en),
+    .wp_addr_i   (dbg_wp_addr_i),
+    .wp_mask_i   (dbg_wp_mask_i),
+    .wp_en_i     (dbg_wp_en_i),
+    .wp_kind_i   (dbg_wp_kind_i),
+    .e2_hit_o    (dbg_e2_wp_hit)
   );
 
+  od_dbg_ctrl #(
+    .NumBp(Cfg.dbg_breakpoints),
+    .NumWp(Cfg.dbg_watchpoints)
+  ) u_dbg_ctrl (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    // run control
+    .halt_req_i      (dbg_halt_req_i),
+    .resume_req_i    (dbg_resume_req_i),
+    .step_req_i      (dbg_step_req_i),
+    .halt_on_reset_i (dbg_halt_on_reset_i),
+    .ebreak_halt_i   (dbg_ebreak_halt_i),
+    .halted_o        (dbg_halted_o),
+    .halted_pc_o     (dbg_halted_pc_o),
+    .halt_cause_o    (dbg_halt_cause_o),
+    .halt_index_o    (dbg_halt_index_o),
+    .bp_addr_i       (dbg_bp_addr_i),
+    .bp_en_i         (dbg_bp_en_i),
+    .fetch_en_o      (dbg_fetch_en_o),
+    .boot_addr_i     (dbg_boot_addr_i),
+    // D
+    .d_instr_i       (instr_i),
+    .issue_count_i   (d_issue_count),
+    .d_squash_i      (d_squash),
+    .d_block_o       (dbg_block),
+    .d_single_o      (dbg_single),
+    // instruction injection
+    .inj_valid_o     (dbg_inj_valid),
+    .inj_instr_o     (dbg_inj_instr),
+    .inj_rs1_en_o    (dbg_inj_rs1_en),
+    .inj_rs1_o       (dbg_inj_rs1),
+    .exec_o          (dbg_exec),
+    // pipeline
+    .idle_i          (dbg_idle),
+    .redirect_i      (redirect_o),
+    .retire_i        (retire),
+    .wp_hit_i        (dbg_wp_hit),
+    .watch_en_o      (dbg_watch_en),
+    .rf_we_i         (rf_we_w),
+    .rf_wdata_i      (rf_wdata_w),
+    .rf_mask_o       (dbg_rf_mask),
+    .irq_mask_o      (dbg_irq_mask),
+    .redirect_o      (dbg_redirect),
+    .redirect_pc_o   (dbg_redirect_pc),
+    // register access
+    .reg_req_i       (dbg_reg_req_i),
+    .reg_we_i        (dbg_reg_we_i),
+    .reg_space_i     (dbg_reg_space_i),
+    .reg_addr_i      (dbg_reg_addr_i),
+    .reg_instr_i     (dbg_reg_instr_i),
+    .reg_wdata_i     (dbg_reg_wdata_i),
+    .reg_rdata_o     (dbg_reg_rdata_o),
+    .reg_ack_o       (dbg_reg_ack_o),
+    .reg_err_o       (dbg_reg_err_o),
+    .gpr_raddr_o     (dbg_gpr_raddr),
+    .gpr_rdata_i     (dbg_gpr_rdata),
+    .gpr_we_o        (dbg_gpr_we),
+    .gpr_waddr_o     (dbg_gpr_waddr),
+    .gpr_wdata_o     (dbg_gpr_wdata)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Assertions

@@ -1,6 +1,7 @@
 // od_stage_d: D stage of the back end and the E1 pipeline registers.
 //
-// Two decoders (gated by the debug run control), the integer register file (four read ports
+// Two decoders (gated by the debug run control, which may also replace D slot 0 by an injected
+// instruction whose rs1 operand it can override), the integer register file (four read ports
 // for the two pipes, one for the debugger; write-through from W) and the FP register file,
 // od_issue (pairing, scoreboard, store-buffer space), which returns issue_count_o (0..2) to
 // the align unit in the same cycle, and the E1 registers of both pipes. D also forms, per
@@ -24,6 +25,11 @@ module od_stage_d
   // debug run control: block issue, or issue slot 0 alone
   input  logic            dbg_block_i,
   input  logic            dbg_single_i,
+  // debug instruction injection: replaces D slot 0 (slot 1 empty); rs1 operand override
+  input  logic            dbg_inj_valid_i,
+  input  od_fetch_instr_t dbg_inj_instr_i,
+  input  logic            dbg_inj_rs1_en_i,
+  input  logic [31:0]     dbg_inj_rs1_i,
   // pipeline control
   input  logic                 e1_stall_i,
   input  logic                 d_squash_i,
@@ -89,16 +95,25 @@ module od_stage_d
   logic [4:0]  frf_raddr [FpNumRead];
   logic [31:0] frf_rdata [FpNumRead];
 
+  od_fetch_instr_t d_instr [NUM_SLOTS];
+
+  // An injected instruction takes the place of the front end's D instructions.
+  always_comb begin
+    d_instr[0] = dbg_inj_valid_i ? dbg_inj_instr_i : instr_i[0];
+    d_instr[1] = instr_i[1];
+    d_instr[1].valid = instr_i[1].valid && !dbg_inj_valid_i;
+  end
+
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : gen_decode
     od_decoder u_decoder (
-      .instr_i (instr_i[i]),
+      .instr_i (d_instr[i]),
       .dec_o   (dec_raw[i])
     );
 
     // The debug run control blocks issue (both slots) or lets slot 0 issue alone.
     always_comb begin
       dec[i] = dec_raw[i];
-      dec[i].valid = instr_i[i].valid && !dbg_block_i && !((i == 1) && dbg_single_i);
+      dec[i].valid = d_instr[i].valid && !dbg_block_i && !((i == 1) && dbg_single_i);
     end
 
     assign rf_raddr[2*i] = dec[i].rs1;
@@ -285,7 +300,11 @@ module od_stage_d
       if (e1_adv) begin
         if (pipe_valid[p]) begin
           e1_o[p].dec <= dec[s];
-          e1_o[p].rs1 <= (dec[s].rs1_class == RC_FP) ? frf_rdata[3*s] : rf_rdata[2*s];
+          if (dbg_inj_valid_i && dbg_inj_rs1_en_i) begin
+            e1_o[p].rs1 <= dbg_inj_rs1_i;
+          end else begin
+            e1_o[p].rs1 <= (dec[s].rs1_class == RC_FP) ? frf_rdata[3*s] : rf_rdata[2*s];
+          end
           e1_o[p].rs2 <= (dec[s].rs2_class == RC_FP) ? frf_rdata[3*s+1] : rf_rdata[2*s+1];
           e1_o[p].rs3 <= frf_rdata[3*s+2];
           e1_o[p].exc <= d_exc[s] && (dec[s].cut != CUT_PRED);
@@ -316,7 +335,7 @@ module od_stage_d
   // The issue count never exceeds what the align unit presents.
   a_issue_le_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (issue_count_o <= 2'(instr_i[0].valid) + 2'(instr_i[1].valid)));
+    (issue_count_o <= 2'(d_instr[0].valid) + 2'(d_instr[1].valid)));
   // Nothing issues while E1 stalls or D is squashed after a redirect.
   a_no_issue_stall :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -5,7 +5,9 @@
 // completing access at W takes its data here), the results and flags of the MAC unit and the
 // FPU, od_commit (precise exceptions, retirement, CSRs, interrupt entry and return), the
 // loop-unit commits at W, the flush from W, the register-file write ports and the retirement
-// port (od_retire).
+// port (od_retire). Debug: the watchpoint hits of pipe 0 step from E2 into W with the W
+// registers; a retiring hit refetches after the W pair (as a loop CSR write does) and is
+// reported on wp_hit_o; an instruction the debugger injected is not reported on rvfi_o.
 //
 // Latency: W never stalls but for an access outside the TCMs, which stays in W (hold) until
 // it completes; the flush of its first held cycle empties E2 and E1. Results written at W
@@ -102,6 +104,10 @@ module od_stage_w
   output logic [5:0]           irq_done_id_o,
   // event counters
   input  logic [HPM_NUM_EVENTS-1:0] hpm_event_i,
+  // debug: watchpoint hits of the E2 access of pipe 0, the retiring hits, injection
+  input  logic [Cfg.dbg_watchpoints-1:0] e2_wp_hit_i,
+  output logic [Cfg.dbg_watchpoints-1:0] wp_hit_o,
+  input  logic                 dbg_exec_i,     // the W instructions are the debugger's
   // retirement
   output od_rvfi_t             rvfi_o [NUM_SLOTS]
 );
@@ -358,13 +364,29 @@ module od_stage_w
                      (w_o[0].insn[27:25] == 3'd0);
   assign lp_unlock_o = retire[0] && w_o[0].loop_act && (w_o[0].insn[14:12] == 3'b111) &&
                        (w_o[0].insn[27:25] == 3'd1);
+  // A retiring watched access of pipe 0 refetches after the W pair; a flush of od_commit in the
+  // same cycle (a trap of the pair's other instruction, an interrupt entry) has priority.
+  logic [Cfg.dbg_watchpoints-1:0] wp_hit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wp_hit_q <= '0;
+    end else if (!ser_hold) begin
+      wp_hit_q <= e2_valid_i[0] ? e2_wp_hit_i : '0;
+    end
+  end
+
+  logic wp_flush;
+
+  assign wp_hit_o = retire[0] ? wp_hit_q : '0;
+  assign wp_flush = (wp_hit_o != '0);
   assign lp_flush = lp_lock_o || lp_unlock_o || lp_csr_we_o;
   // LB.LOCK and LB.UNLOCK pair: when a younger pipe-1 instruction retires with them, the
   // refetch starts after it.
   assign lp_flush_pc = (retire[1] && !w_p1_older_o) ? w_o[1].next_pc :
                        (lp_back_i ? lp_target_i : w_o[0].next_pc);
-  assign flush_o = commit_flush || lp_flush;
-  assign flush_pc_o = lp_flush ? lp_flush_pc : commit_flush_pc;
+  assign flush_o = commit_flush || lp_flush || wp_flush;
+  assign flush_pc_o = (lp_flush || !commit_flush) ? lp_flush_pc : commit_flush_pc;
 
   // ------------------------------------------------------------------------------------------
   // Register-file writes; the third integer port is the second destination of PLXY
@@ -377,8 +399,8 @@ module od_stage_w
   assign retire_o = retire;
 
   for (genvar p = 0; p < NUM_SLOTS; p++) begin : gen_rf_write
-    assign retire_u[p] = retire[p];
-    assign trapped_u[p] = trapped[p];
+    assign retire_u[p] = retire[p] && !dbg_exec_i;
+    assign trapped_u[p] = trapped[p] && !dbg_exec_i;
     assign rd_we_u[p] = rf_we_o[p];
     assign w_rd_data[p] = (w_o[p].unit == UNIT_CSR) ? csr_rdata : w_result[p];
     assign rf_we_o[p] = retire[p] && w_o[p].rd_we;
@@ -411,7 +433,7 @@ module od_stage_w
     .rd2_we_i      (rf_we_o[2]),
     .frd_we_i      (frf_we_o),
     .frd_wdata_i   (frf_wdata_o),
-    .trap_i        (trap),
+    .trap_i        (trap && !dbg_exec_i),
     .trap_pc_i     (trap_pc),
     .mret_i        (mret),
     .mepc_i        (mepc),

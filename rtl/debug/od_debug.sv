@@ -1,7 +1,8 @@
 // od_debug: debug unit; APB slave and register file in dbg_clk_i, od_debug_core in clk_i.
 //
-// APB (dbg_clk_i): setup, then access phase until pready. Registers held here (ID, CTRL.STEP
-// and EBREAK_HALT, STATUS, COUNT, ACMD, AADDR, ADATA, BP/WP copies, LB_*) answer in the first
+// APB (dbg_clk_i): setup, then access phase until pready. Registers held here (ID, CTRL.STEP,
+// EBREAK_HALT, HALT_ON_RESET, STATUS, COUNT, ACMD, AADDR, ADATA, PROGBUF, BP/WP copies, LB_*)
+// answer in the first
 // access cycle (2 cycles per transfer). Accesses that need the core domain (CTRL write, DPC,
 // ACMD write, BP/WP write, LB_INDEX write) send one command through od_handshake_cdc and hold
 // pready low until the response has crossed back: 5 to 8 cycles at 400/100 and 400/70 MHz with
@@ -15,8 +16,9 @@
 // the crossing is in reset; every pslverr sets STATUS.ERR. Status arrives with every response
 // and as updates from the core side. Resets: rst_ni (clk_i), dbg_rst_ni (dbg_clk_i), each
 // synchronized; either resets both sides of every crossing (their AND through od_reset_sync
-// into each domain). ACMD, AADDR, ADATA, STATUS.ERR and the APB state reset with dbg_rst_ni
-// only; all else with the crossing. No other path joins the two domains.
+// into each domain). ACMD, AADDR, ADATA, PROGBUF, CTRL.HALT_ON_RESET, STATUS.ERR and the APB
+// state reset with dbg_rst_ni only; all else with the crossing. HALT_ON_RESET reaches clk_i
+// through od_sync (halt_on_reset_o); no other path joins the two domains.
 module od_debug
   import od_pkg::*;
   import od_debug_pkg::*;
@@ -57,6 +59,7 @@ module od_debug
   output logic                 reg_we_o,
   output od_dbg_space_e        reg_space_o,
   output logic [11:0]          reg_addr_o,
+  output logic [31:0]          reg_instr_o,   // DBG_PROGBUF for SPACE_PROG
   output logic [31:0]          reg_wdata_o,
   input  logic [31:0]          reg_rdata_i,
   input  logic                 reg_ack_i,
@@ -68,9 +71,11 @@ module od_debug
   output logic [31:0]          bp_addr_o [NumBp],
   output logic [NumBp-1:0]     bp_en_o,
   output logic [31:0]          wp_addr_o [NumWp],
+  output logic [31:0]          wp_mask_o [NumWp],
   output logic [NumWp-1:0]     wp_en_o,
   output logic [1:0]           wp_kind_o [NumWp],
   output logic                 ebreak_halt_o,
+  output logic                 halt_on_reset_o,  // DBG_CTRL.HALT_ON_RESET, synchronized
   // loop-buffer debug read port (clk_i)
   output logic                 lb_dbg_req_o,
   output logic [LbSetW-1:0]    lb_dbg_set_o,
@@ -121,6 +126,7 @@ module od_debug
   logic [1:0]         idx;
   logic               is_bp;
   logic               is_wp;
+  logic               is_wpm;
   logic               mapped;
   logic               read_only;
   logic               bad_strobe;
@@ -142,6 +148,8 @@ module od_debug
   // registers
   logic               ctrl_step_q;
   logic               ctrl_ebreak_q;
+  logic               ctrl_hor_q;
+  logic [31:0]        progbuf_q;
   od_dbg_status_t     status_q;
   logic               err_q;
   logic [24:0]        acmd_q;
@@ -151,12 +159,14 @@ module od_debug
   logic [NumBp-1:0]   bp_en_q;
   logic [31:0]        wp_addr_q [NumWp];
   logic [2:0]         wp_ctrl_q [NumWp];
+  logic [31:0]        wp_mask_q [NumWp];
   logic [7:0]         lb_index_q;
   // the copies padded to the size of the register map, for the read multiplexer
   logic [31:0]        bp_addr_rd [DBG_MAX_BP];
   logic               bp_en_rd [DBG_MAX_BP];
   logic [31:0]        wp_addr_rd [DBG_MAX_WP];
   logic [2:0]         wp_ctrl_rd [DBG_MAX_WP];
+  logic [31:0]        wp_mask_rd [DBG_MAX_WP];
   logic [31:0]        lb_tag_q;
   logic [31:0]        lb_data0_q;
   logic [31:0]        lb_data1_q;
@@ -192,6 +202,7 @@ module od_debug
   assign idx = off[4:3];
   assign is_bp = (off[7:5] == REG_BP_BASE[7:5]) && (32'(idx) < NumBp);
   assign is_wp = (off[7:5] == REG_WP_BASE[7:5]) && (32'(idx) < NumWp);
+  assign is_wpm = (off[7:4] == REG_WP_MASK_BASE[7:4]) && (32'(off[3:2]) < NumWp);
   assign acmd_regno = apb_req_i.pwdata[15:0];
   assign acmd_space = od_dbg_space_e'(apb_req_i.pwdata[19:16]);
 
@@ -201,9 +212,12 @@ module od_debug
       SPACE_CSR: acmd_ok = (acmd_regno < 16'd4096);
       SPACE_MEM: acmd_ok = (aaddr_q[1:0] == 2'b00);
       SPACE_ACC_LO, SPACE_ACC_HI: acmd_ok = (acmd_regno < 16'(NUM_ACC));
-      SPACE_PTR, SPACE_MOD, SPACE_BASE, SPACE_LEN, SPACE_PMODE: begin
-        acmd_ok = (acmd_regno < 16'(NUM_PTR));
+      SPACE_PTR: acmd_ok = (acmd_regno < 16'(NUM_PTR));
+      // no instruction reads m, b, l or the mode back: write only
+      SPACE_MOD, SPACE_BASE, SPACE_LEN, SPACE_PMODE: begin
+        acmd_ok = (acmd_regno < 16'(NUM_PTR)) && apb_req_i.pwdata[24];
       end
+      SPACE_PROG: acmd_ok = 1'b1;
       default: acmd_ok = 1'b0;
     endcase
   end
@@ -222,6 +236,10 @@ module od_debug
       mapped = 1'b1;
       need_cmd = apb_req_i.pwrite;
       local_rdata = off[2] ? 32'(wp_ctrl_rd[idx]) : wp_addr_rd[idx];
+    end else if (is_wpm) begin
+      mapped = 1'b1;
+      need_cmd = apb_req_i.pwrite;
+      local_rdata = wp_mask_rd[off[3:2]];
     end else begin
       unique case (off)
         REG_ID: begin
@@ -233,7 +251,7 @@ module od_debug
           mapped = 1'b1;
           need_cmd = apb_req_i.pwrite;
           bad_field = apb_req_i.pwdata[CTRL_HALT] && apb_req_i.pwdata[CTRL_RESUME];
-          local_rdata = 32'({ctrl_ebreak_q, ctrl_step_q, 2'b00});
+          local_rdata = 32'({ctrl_hor_q, ctrl_ebreak_q, ctrl_step_q, 2'b00});
         end
         REG_STATUS: begin
           mapped = 1'b1;
@@ -283,6 +301,10 @@ module od_debug
           read_only = 1'b1;
           local_rdata = lb_data1_q;
         end
+        REG_PROGBUF: begin
+          mapped = 1'b1;
+          local_rdata = progbuf_q;
+        end
         default: begin
           mapped = 1'b0;
         end
@@ -318,7 +340,11 @@ module od_debug
         cmd.op = (acmd_space == SPACE_MEM) ? CMD_MEM : CMD_REG;
         cmd.we = apb_req_i.pwdata[24];
         cmd.space = acmd_space;
-        cmd.addr = (acmd_space == SPACE_MEM) ? aaddr_q : 32'(acmd_regno);
+        unique case (acmd_space)
+          SPACE_MEM: cmd.addr = aaddr_q;
+          SPACE_PROG: cmd.addr = progbuf_q;
+          default: cmd.addr = 32'(acmd_regno);
+        endcase
         cmd.wdata = adata_q;
       end
       REG_LB_INDEX: begin
@@ -407,6 +433,8 @@ module od_debug
       acmd_q <= '0;
       aaddr_q <= '0;
       adata_q <= '0;
+      progbuf_q <= '0;
+      ctrl_hor_q <= 1'b0;
     end else begin
       state_q <= state_d;
       if (done && done_err) begin
@@ -423,8 +451,17 @@ module od_debug
       end
       if (local_done && !local_err && apb_req_i.pwrite && (off == REG_ADATA)) begin
         adata_q <= apb_req_i.pwdata;
-      end else if (cmd_ok && (pend_off_q == REG_ACMD) && !pend_wdata_q[24]) begin
+      end else if (cmd_ok && (pend_off_q == REG_ACMD) &&
+                   (!pend_wdata_q[24] || (pend_wdata_q[19:16] == SPACE_PROG))) begin
+        // a read, or the program buffer (the core answers DBG_ADATA itself when the
+        // instruction wrote no integer register)
         adata_q <= rsp.data0;
+      end
+      if (local_done && !local_err && apb_req_i.pwrite && (off == REG_PROGBUF)) begin
+        progbuf_q <= apb_req_i.pwdata;
+      end
+      if (cmd_ok && (pend_off_q == REG_CTRL)) begin
+        ctrl_hor_q <= pend_wdata_q[CTRL_HALT_ON_RESET];
       end
     end
   end
@@ -499,6 +536,18 @@ module od_debug
     end
   end
 
+  for (genvar k = 0; k < NumWp; k++) begin : gen_wpm
+    logic sel;
+    assign sel = cmd_ok && (pend_off_q[7:4] == REG_WP_MASK_BASE[7:4]) && (pend_off_q[3:2] == 2'(k));
+    always_ff @(posedge dbg_clk_i or negedge xrst_dbg_n) begin
+      if (!xrst_dbg_n) begin
+        wp_mask_q[k] <= '0;
+      end else if (sel) begin
+        wp_mask_q[k] <= pend_wdata_q;
+      end
+    end
+  end
+
   for (genvar k = 0; k < DBG_MAX_BP; k++) begin : gen_bp_rd
     if (k < NumBp) begin : gen_used
       assign bp_addr_rd[k] = bp_addr_q[k];
@@ -513,15 +562,29 @@ module od_debug
     if (k < NumWp) begin : gen_used
       assign wp_addr_rd[k] = wp_addr_q[k];
       assign wp_ctrl_rd[k] = wp_ctrl_q[k];
+      assign wp_mask_rd[k] = wp_mask_q[k];
     end else begin : gen_unused
       assign wp_addr_rd[k] = '0;
       assign wp_ctrl_rd[k] = '0;
+      assign wp_mask_rd[k] = '0;
     end
   end
 
   // ------------------------------------------------------------------------------------------
   // Core-domain side
   // ------------------------------------------------------------------------------------------
+  // HALT_ON_RESET: a level that changes only by an APB write, synchronized into clk_i by flops
+  // reset with the core (the core side samples it after its own reset, od_dbg_ctrl).
+  od_sync #(
+    .Width      (1),
+    .ResetValue (1'b0)
+  ) u_hor_sync (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .d_i    (ctrl_hor_q),
+    .q_o    (halt_on_reset_o)
+  );
+
   od_debug_core #(
     .Cfg       (Cfg),
     .mem_req_t (mem_req_t),
@@ -546,6 +609,7 @@ module od_debug
     .reg_we_o       (reg_we_o),
     .reg_space_o    (reg_space_o),
     .reg_addr_o     (reg_addr_o),
+    .reg_instr_o    (reg_instr_o),
     .reg_wdata_o    (reg_wdata_o),
     .reg_rdata_i    (reg_rdata_i),
     .reg_ack_i      (reg_ack_i),
@@ -555,6 +619,7 @@ module od_debug
     .bp_addr_o      (bp_addr_o),
     .bp_en_o        (bp_en_o),
     .wp_addr_o      (wp_addr_o),
+    .wp_mask_o      (wp_mask_o),
     .wp_en_o        (wp_en_o),
     .wp_kind_o      (wp_kind_o),
     .ebreak_halt_o  (ebreak_halt_o),

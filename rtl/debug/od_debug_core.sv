@@ -1,23 +1,23 @@
 // od_debug_core: core-clock-domain side of the debug unit; executes one command at a time.
 //
-// cmd_*_i (destination of od_handshake_cdc): taken when idle with no response pending. CTRL:
-// halt sets halt_req_o (unless halted_i) and answers at once; resume or step (rejected unless
-// halted_i) pulses resume_req_o or step_req_o for one cycle and answers once halted_i has
-// fallen. CFG writes a breakpoint/watchpoint register (one cycle). REG (rejected unless
-// halted_i) holds reg_req_o with stable fields until reg_ack_i (same cycle allowed); reg_err_i
-// with the acknowledge rejects it. MEM (rejected unless halted_i): one 32-bit access on the
-// 64-bit TCM-style port, req held until gnt; a read or write ends with rvalid (one or more
-// cycles after gnt), failing with err; DBG_MEM_TIMEOUT cycles after the command without it,
-// the request is withdrawn and the command fails (a late rvalid is ignored). PC_RD returns
-// halted_pc_i. LB registers the entry (set, way) and samples the loop buffer's combinational
-// debug outputs in the next cycle (lb_dbg_req_o high), answering in 2 cycles.
-// rsp_*_o (source of od_handshake_cdc): a response, or a status update whenever the registered
-// status differs from the last one sent; every word carries the status (halted, cause, index,
-// halt and step counts), so the debug domain never sees a response older than its status.
-// halt_req_o is a level, high from a halt command until halted_i. The core halts only at an
-// instruction boundary; halted_i, halted_pc_i, halt_cause_i and halt_index_i are valid while
-// halted_i; resume and step pulses come only while halted_i. rst_ni is the crossing reset: it
-// resets every register here, so halt_req_o and the breakpoints drop; a halted core stays.
+// cmd_*_i (destination of od_handshake_cdc): taken when idle with no response pending. CTRL: halt
+// sets halt_req_o (unless halted_i) and answers at once; resume or step (rejected unless halted_i)
+// pulses resume_req_o or step_req_o for one cycle and answers once halted_i has fallen. CFG writes
+// a breakpoint or watchpoint register (one cycle). REG (rejected unless halted_i) holds reg_req_o
+// with stable fields (reg_instr_o: the program buffer) until reg_ack_i (same cycle allowed);
+// reg_err_i with the acknowledge rejects it. MEM (rejected unless halted_i): one 32-bit access on
+// the 64-bit TCM-style port, req held until gnt; a read or write ends with rvalid (one or more
+// cycles after gnt), failing with err; DBG_MEM_TIMEOUT cycles after the command without it, the
+// request is withdrawn and the command fails (a late rvalid is ignored). PC_RD returns halted_pc_i.
+// LB registers the entry (set, way) and samples the loop buffer's combinational debug outputs in
+// the next cycle (lb_dbg_req_o high), answering in 2 cycles. rsp_*_o (source of od_handshake_cdc):
+// a response, or a status update whenever the registered status differs from the last one sent;
+// every word carries the status (halted, cause, index, halt and step counts), so the debug domain
+// never sees a response older than its status. halt_req_o is a level, high from a halt command
+// until halted_i. The core halts only at an instruction boundary; halted_i, halted_pc_i,
+// halt_cause_i and halt_index_i are valid while halted_i; resume and step pulses come only while
+// halted_i. rst_ni is the crossing reset: it resets every register here, so halt_req_o and the
+// breakpoints drop; a halted core stays.
 module od_debug_core
   import od_pkg::*;
   import od_debug_pkg::*;
@@ -54,6 +54,7 @@ module od_debug_core
   output logic                 reg_we_o,
   output od_dbg_space_e        reg_space_o,
   output logic [11:0]          reg_addr_o,
+  output logic [31:0]          reg_instr_o,  // SPACE_PROG: the instruction to inject
   output logic [31:0]          reg_wdata_o,
   input  logic [31:0]          reg_rdata_i,
   input  logic                 reg_ack_i,
@@ -65,6 +66,7 @@ module od_debug_core
   output logic [31:0]          bp_addr_o [NumBp],
   output logic [NumBp-1:0]     bp_en_o,
   output logic [31:0]          wp_addr_o [NumWp],
+  output logic [31:0]          wp_mask_o [NumWp],  // address bits left out of the compare
   output logic [NumWp-1:0]     wp_en_o,
   output logic [1:0]           wp_kind_o [NumWp],  // [0] loads, [1] stores
   output logic                 ebreak_halt_o,      // EBREAK halts instead of trapping
@@ -136,6 +138,7 @@ module od_debug_core
   logic                 cfg_we;
   logic                 cfg_is_bp;
   logic                 cfg_is_wp;
+  logic                 cfg_is_wpm;
   logic                 cfg_is_ctrl;
   logic [1:0]           cfg_idx;
   logic [31:0]          bp_addr_q [NumBp];
@@ -143,6 +146,7 @@ module od_debug_core
   logic [31:0]          wp_addr_q [NumWp];
   logic [NumWp-1:0]     wp_en_q;
   logic [1:0]           wp_kind_q [NumWp];
+  logic [31:0]          wp_mask_q [NumWp];
   logic [LbSetW-1:0]    lb_set_q;
   logic [LbWayW-1:0]    lb_way_q;
   logic                 primed_q;
@@ -293,10 +297,12 @@ module od_debug_core
 
   assign cfg_is_bp = (cmd_i.addr[7:5] == REG_BP_BASE[7:5]) && (32'(cfg_idx) < NumBp);
   assign cfg_is_wp = (cmd_i.addr[7:5] == REG_WP_BASE[7:5]) && (32'(cfg_idx) < NumWp);
+  assign cfg_is_wpm = (cmd_i.addr[7:4] == REG_WP_MASK_BASE[7:4]) &&
+                      (32'(cmd_i.addr[3:2]) < NumWp);
   assign cfg_is_ctrl = cmd_i.addr[2];
   assign cfg_idx = cmd_i.addr[4:3];
   assign cfg_we = (cmd_i.addr[31:8] == '0) && (cmd_i.addr[1:0] == 2'b00) &&
-                  (cfg_is_bp || cfg_is_wp);
+                  (cfg_is_bp || cfg_is_wp || cfg_is_wpm);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -344,6 +350,17 @@ module od_debug_core
         end else begin
           wp_addr_q[k] <= cmd_i.wdata;
         end
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NumWp; k++) begin : gen_wpm
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wp_mask_q[k] <= '0;
+      end else if (accept && (cmd_i.op == CMD_CFG) && cfg_we && cfg_is_wpm &&
+                   (cmd_i.addr[3:2] == 2'(k))) begin
+        wp_mask_q[k] <= cmd_i.wdata;
       end
     end
   end
@@ -439,6 +456,7 @@ module od_debug_core
   assign reg_we_o = cmd_we_q;
   assign reg_space_o = cmd_space_q;
   assign reg_addr_o = cmd_addr_q[11:0];
+  assign reg_instr_o = cmd_addr_q;
   assign reg_wdata_o = cmd_wdata_q;
 
   always_comb begin
@@ -453,6 +471,7 @@ module od_debug_core
   assign bp_addr_o = bp_addr_q;
   assign bp_en_o = bp_en_q;
   assign wp_addr_o = wp_addr_q;
+  assign wp_mask_o = wp_mask_q;
   assign wp_en_o = wp_en_q;
   assign wp_kind_o = wp_kind_q;
 

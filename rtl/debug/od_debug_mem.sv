@@ -11,9 +11,12 @@
 // halted, so it does not compete; its reads still outstanding are answered first, in order,
 // tracked per read in a FIFO of owners). A debugger write is offered only when no write is
 // pending and answers once every B has returned (wr_pending low), with err when a bus-error
-// event came meanwhile; that event is kept off bus_err_o. While a debugger access to AXI is
-// open (read without data, write without its B) no new debugger access is granted, so an
-// access the debugger abandoned (timeout) drains before the next; its late rvalid is ignored.
+// event came meanwhile; that event is kept off bus_err_o. The debugger raises a new request
+// while its AXI access is still open (read without data, write without its B) only after it
+// abandoned that access (timeout): the open read then counts as stale, and as many debugger
+// read responses as there are stale reads are dropped (the BIU answers reads in order); an
+// abandoned write's B and bus-error event are dropped until wr_pending falls. So a response
+// that never comes blocks no later access.
 // Latency: TCM 1 cycle after the grant; AXI as the BIU. All outputs are combinational from
 // the inputs and registers; gnt follows the TCM's or the BIU's combinational gnt.
 module od_debug_mem
@@ -76,7 +79,11 @@ module od_debug_mem
   logic              dbg_wr_open_d;
   logic              dbg_wr_err_q;   // a bus-error event came while the write was open
   logic              dbg_wr_err_d;
-  logic              dbg_busy;
+  logic              dbg_wr_stale_q;  // an abandoned write's B has not all returned
+  logic              dbg_wr_stale_d;
+  logic [OwnCntW-1:0] dbg_rd_stale_q;  // abandoned debugger reads whose data has not returned
+  logic [OwnCntW-1:0] dbg_rd_stale_d;
+  logic              abandon;         // a new request while an AXI access is still open
   logic              dbg_free;
 
   assign dbg_tcm_sel[0] = od_in_region(dbg_req_i.addr, Cfg.itcm_base, Cfg.itcm_bytes);
@@ -85,8 +92,8 @@ module od_debug_mem
   assign dbg_periph = od_in_region(dbg_req_i.addr, Cfg.periph_base, PeriphBytes);
   assign dbg_axi = (dbg_tcm_sel == '0) && !dbg_periph;
 
-  assign dbg_busy = dbg_rd_open_q || dbg_wr_open_q;
-  assign dbg_free = dbg_req_i.req && !dbg_busy;
+  assign abandon = dbg_req_i.req && (dbg_rd_open_q || dbg_wr_open_q);
+  assign dbg_free = dbg_req_i.req;
 
   // ------------------------------------------------------------------------------------------
   // TCM slave ports: round-robin between the AXI slave and the debugger
@@ -184,32 +191,51 @@ module od_debug_mem
   // Open debugger accesses to AXI
   // ------------------------------------------------------------------------------------------
   logic wr_done;
+  logic rsp_stale;  // the debugger-owned read data belongs to an abandoned read
 
-  assign wr_done = dbg_wr_open_q && !biu_wr_pending_i;
+  assign wr_done = dbg_wr_open_q && !abandon && !biu_wr_pending_i;
+  assign rsp_stale = rsp_dbg && ((dbg_rd_stale_q != '0) || !dbg_rd_open_q || abandon);
 
   always_comb begin
     dbg_rd_open_d = dbg_rd_open_q;
-    if (dbg_biu_gnt && !dbg_req_i.we) begin
-      dbg_rd_open_d = 1'b1;
+    dbg_rd_stale_d = dbg_rd_stale_q;
+    // The oldest debugger read returns: a stale one first, else the open one.
+    if (rsp_dbg && (dbg_rd_stale_q != '0)) begin
+      dbg_rd_stale_d = dbg_rd_stale_q - 1'b1;
     end else if (rsp_dbg) begin
       dbg_rd_open_d = 1'b0;
+    end
+    // An abandoned open read whose data did not return in this cycle becomes stale.
+    if (abandon && dbg_rd_open_q && !(rsp_dbg && (dbg_rd_stale_q == '0))) begin
+      dbg_rd_open_d = 1'b0;
+      dbg_rd_stale_d = dbg_rd_stale_d + 1'b1;
+    end else if (abandon) begin
+      dbg_rd_open_d = 1'b0;
+    end
+    if (dbg_biu_gnt && !dbg_req_i.we) begin
+      dbg_rd_open_d = 1'b1;
     end
   end
 
   always_comb begin
     dbg_wr_open_d = dbg_wr_open_q;
     dbg_wr_err_d = dbg_wr_err_q;
-    if (dbg_biu_gnt && dbg_req_i.we) begin
-      dbg_wr_open_d = 1'b1;
-      dbg_wr_err_d = 1'b0;
+    dbg_wr_stale_d = dbg_wr_stale_q && biu_wr_pending_i;
+    if (abandon && dbg_wr_open_q) begin
+      dbg_wr_open_d = 1'b0;
+      dbg_wr_stale_d = biu_wr_pending_i;
     end else if (wr_done) begin
       dbg_wr_open_d = 1'b0;
     end else if (dbg_wr_open_q && biu_bus_err_i) begin
       dbg_wr_err_d = 1'b1;
     end
+    if (dbg_biu_gnt && dbg_req_i.we) begin
+      dbg_wr_open_d = 1'b1;
+      dbg_wr_err_d = 1'b0;
+    end
   end
 
-  assign bus_err_o = biu_bus_err_i && !dbg_wr_open_q;
+  assign bus_err_o = biu_bus_err_i && !dbg_wr_open_q && !dbg_wr_stale_q;
 
   // ------------------------------------------------------------------------------------------
   // Responses to the debugger
@@ -229,7 +255,7 @@ module od_debug_mem
         dbg_rsp_o.err = !tcm_own_we_q && tcm_rsp_i[t].err;
       end
     end
-    if (rsp_dbg) begin
+    if (rsp_dbg && !rsp_stale) begin
       dbg_rsp_o.rvalid = 1'b1;
       dbg_rsp_o.rdata = biu_rsp_i.rdata;
       dbg_rsp_o.err = biu_rsp_i.err;
@@ -255,6 +281,8 @@ module od_debug_mem
       dbg_rd_open_q <= 1'b0;
       dbg_wr_open_q <= 1'b0;
       dbg_wr_err_q <= 1'b0;
+      dbg_wr_stale_q <= 1'b0;
+      dbg_rd_stale_q <= '0;
     end else begin
       tcm_own_q <= tcm_dbg_gnt;
       tcm_own_we_q <= dbg_req_i.we;
@@ -262,6 +290,8 @@ module od_debug_mem
       dbg_rd_open_q <= dbg_rd_open_d;
       dbg_wr_open_q <= dbg_wr_open_d;
       dbg_wr_err_q <= dbg_wr_err_d;
+      dbg_wr_stale_q <= dbg_wr_stale_d;
+      dbg_rd_stale_q <= dbg_rd_stale_d;
     end
   end
 
@@ -302,8 +332,12 @@ module od_debug_mem
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!dbg_rsp_o.gnt || dbg_req_i.req));
   a_dbg_rsp_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ($onehot0(
-      {tcm_own_q, rsp_dbg, wr_done, periph_q}
+      {tcm_own_q, rsp_dbg && !rsp_stale, wr_done, periph_q}
   )));
+  // Stale reads are outstanding reads of the BIU: never more than its owner entries.
+  a_stale_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (32'(dbg_rd_stale_q) + 32'(dbg_rd_open_q) <= OwnDepth));
   // The owner FIFO has room for every read the BIU grants, and an rvalid has an owner.
   a_owner_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!biu_rd_gnt || own_in_ready));

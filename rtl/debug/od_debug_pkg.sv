@@ -21,8 +21,10 @@ package od_debug_pkg;
   localparam logic [7:0] REG_LB_TAG = 8'h64;
   localparam logic [7:0] REG_LB_DATA0 = 8'h68;
   localparam logic [7:0] REG_LB_DATA1 = 8'h6C;
+  localparam logic [7:0] REG_PROGBUF = 8'h70;
+  localparam logic [7:0] REG_WP_MASK_BASE = 8'h80;  // WP_MASK[k] at + 4k
 
-  localparam logic [31:0] DBG_ID_VALUE = 32'h4F44_0001;
+  localparam logic [31:0] DBG_ID_VALUE = 32'h4F44_0002;
   // Core-clock cycles a memory access may take from its request to its response; a longer
   // one is abandoned and answers PSLVERR.
   localparam int unsigned DBG_MEM_TIMEOUT = 1024;
@@ -35,6 +37,7 @@ package od_debug_pkg;
   localparam int unsigned CTRL_RESUME = 1;
   localparam int unsigned CTRL_STEP = 2;
   localparam int unsigned CTRL_EBREAK = 3;
+  localparam int unsigned CTRL_HALT_ON_RESET = 4;
 
   // Register-access spaces (DBG_ACMD.SPACE, reg_space_o). SPACE_MEM is served by the memory
   // port; SPACE_PC (the resume pc, DBG_DPC) only through DBG_DPC.
@@ -50,7 +53,8 @@ package od_debug_pkg;
     SPACE_BASE   = 4'd8,   // modulo base b0..b7
     SPACE_LEN    = 4'd9,   // modulo length l0..l7
     SPACE_PMODE  = 4'd10,  // pointer mode 0..7
-    SPACE_PC     = 4'd11   // resume pc (DBG_DPC)
+    SPACE_PC     = 4'd11,  // resume pc (DBG_DPC)
+    SPACE_PROG   = 4'd12   // the program-buffer instruction (DBG_PROGBUF)
   } od_dbg_space_e;
 
   // Halt causes (DBG_STATUS.CAUSE, halt_cause_i).
@@ -60,14 +64,15 @@ package od_debug_pkg;
     CAUSE_STEP   = 3'd2,  // single step completed
     CAUSE_BP     = 3'd3,  // breakpoint halt_index_i
     CAUSE_WP     = 3'd4,  // watchpoint halt_index_i
-    CAUSE_EBREAK = 3'd5   // EBREAK with ebreak_halt_o
+    CAUSE_EBREAK = 3'd5,  // EBREAK with ebreak_halt_o
+    CAUSE_RESET  = 3'd6   // out of reset with DBG_CTRL.HALT_ON_RESET
   } od_dbg_cause_e;
 
   // Commands from the debug domain to the core domain.
   typedef enum logic [2:0] {
     CMD_CTRL  = 3'd0,  // wdata: DBG_CTRL value (halt, resume, step, EBREAK halt)
-    CMD_CFG   = 3'd1,  // addr[7:0]: offset of BP_ADDR/BP_CTRL/WP_ADDR/WP_CTRL, wdata
-    CMD_REG   = 3'd2,  // space, addr[11:0] register number, we, wdata
+    CMD_CFG   = 3'd1,  // addr[7:0]: offset of BP_*, WP_ADDR, WP_CTRL, WP_MASK; wdata
+    CMD_REG   = 3'd2,  // space, addr register number (SPACE_PROG: instruction), we, wdata
     CMD_MEM   = 3'd3,  // addr byte address (word aligned), we, wdata
     CMD_PC_RD = 3'd4,  // read the halted pc
     CMD_LB    = 3'd5   // addr[7:0] loop-buffer entry (set x ways + way)

@@ -8,7 +8,8 @@
 // unit (od_biu) on the AXI4 master port, which carries instruction fetch outside the ITCM and
 // data accesses outside the TCMs and the peripheral region; its imprecise store error is
 // bus_error_o. The debug unit (od_debug) is the APB slave in dbg_clk_i; its run control,
-// register port and breakpoints reach the core, its loop-buffer read port the align unit,
+// register port, breakpoints, watchpoints and EBREAK halt reach the core (whose debugger resume
+// also enables fetch, with fetch_enable_i), its loop-buffer read port the align unit,
 // and its memory port (od_debug_mem) the slave ports of the three TCMs, each shared with the
 // AXI slave by round robin, and every other address through the BIU's data port.
 // core_halted_o is the core's halted state.
@@ -123,6 +124,11 @@ module od_top
   logic                       unused_dbg_lb;
   assign unused_dbg_lb = dbg_lb_req;
 
+  // fetch runs while fetch_enable_i is high, or once a debugger resume has started it
+  logic            dbg_fetch_en;
+  logic            fetch_enable;
+  assign fetch_enable = fetch_enable_i || dbg_fetch_en;
+
   logic [31:0]     pmp_if_addr;
   logic [1:0]      pmp_if_fault;
   od_tcm_req_t     biu_fetch_req;
@@ -136,7 +142,7 @@ module od_top
   ) u_fetch (
     .clk_i          (clk_i),
     .rst_ni         (rst_core_n),
-    .fetch_enable_i (fetch_enable_i),
+    .fetch_enable_i (fetch_enable),
     .boot_addr_i    (boot_addr_i),
     .redirect_i     (redirect),
     .bp_update_i    (bp_update),
@@ -246,6 +252,9 @@ module od_top
   logic [31:0]           dbg_bp_addr [NumBp];
   logic [NumBp-1:0]      dbg_bp_en;
   logic [31:0]           dbg_wp_addr [NumWp];
+  logic [31:0]           dbg_wp_mask [NumWp];
+  logic [31:0]           dbg_reg_instr;
+  logic                  dbg_halt_on_reset;
   logic [NumWp-1:0]      dbg_wp_en;
   logic [1:0]            dbg_wp_kind [NumWp];
   logic                  dbg_ebreak_halt;
@@ -310,8 +319,17 @@ module od_top
     .dbg_reg_rdata_o  (dbg_reg_rdata),
     .dbg_reg_ack_o    (dbg_reg_ack),
     .dbg_reg_err_o    (dbg_reg_err),
+    .dbg_reg_instr_i  (dbg_reg_instr),
     .dbg_bp_addr_i    (dbg_bp_addr),
     .dbg_bp_en_i      (dbg_bp_en),
+    .dbg_wp_addr_i    (dbg_wp_addr),
+    .dbg_wp_mask_i    (dbg_wp_mask),
+    .dbg_wp_en_i      (dbg_wp_en),
+    .dbg_wp_kind_i    (dbg_wp_kind),
+    .dbg_ebreak_halt_i   (dbg_ebreak_halt),
+    .dbg_halt_on_reset_i (dbg_halt_on_reset),
+    .dbg_boot_addr_i     (boot_addr_i),
+    .dbg_fetch_en_o      (dbg_fetch_en),
     .sleeping_o    (core_sleeping_o),
     .rvfi_o        (rvfi_o)
   );
@@ -575,6 +593,7 @@ module od_top
     .reg_we_o       (dbg_reg_we),
     .reg_space_o    (dbg_reg_space),
     .reg_addr_o     (dbg_reg_addr),
+    .reg_instr_o    (dbg_reg_instr),
     .reg_wdata_o    (dbg_reg_wdata),
     .reg_rdata_i    (dbg_reg_rdata),
     .reg_ack_i      (dbg_reg_ack),
@@ -584,9 +603,11 @@ module od_top
     .bp_addr_o      (dbg_bp_addr),
     .bp_en_o        (dbg_bp_en),
     .wp_addr_o      (dbg_wp_addr),
+    .wp_mask_o      (dbg_wp_mask),
     .wp_en_o        (dbg_wp_en),
     .wp_kind_o      (dbg_wp_kind),
     .ebreak_halt_o  (dbg_ebreak_halt),
+    .halt_on_reset_o(dbg_halt_on_reset),
     .lb_dbg_req_o   (dbg_lb_req),
     .lb_dbg_set_o   (dbg_lb_set),
     .lb_dbg_way_o   (dbg_lb_way),
@@ -599,13 +620,10 @@ module od_top
 
   assign core_halted_o = dbg_halted;
 
-  // Watchpoints and the EBREAK halt are configured but not acted on by the core in this
-  // release; the bus-error event and its address wait for the interrupt controller's input;
-  // the trap unit does not yet take the controller's handler table entry and pending state.
+  // The bus-error event and its address wait for the interrupt controller's input; the trap
+  // unit does not yet take the controller's handler table entry and pending state.
   logic unused_inputs;
-  assign unused_inputs = ^{dbg_wp_addr[0], dbg_wp_en, dbg_wp_kind[0], dbg_ebreak_halt,
-                           bus_err_addr, irq_handler, irq_handler_en, irq_pending,
-                           irq_id_msb};
+  assign unused_inputs = ^{bus_err_addr, irq_handler, irq_handler_en, irq_pending, irq_id_msb};
 
   // ------------------------------------------------------------------------------------------
   // Assertions

@@ -1,23 +1,23 @@
 // od_debug_mem_tb: unit test of od_debug_mem, the debugger's memory-access router.
 //
-// Around the router: three TCM slave-port models (combinational gnt, refusing at random but at
-// most StarveLimit cycles in a row as od_tcm's starvation counter guarantees, read data in the
-// next cycle), an AXI-slave requester per TCM (random reads and writes in the upper half of a
-// window of each TCM), a BIU data-port model (random gnt, in-order read data after a random
-// latency, posted writes with wr_pending and a bus-error pulse per failing B, as the BIU's
-// chapter specifies), a core requester on the BIU and a debugger requester that behaves as
-// od_debug_core (request held until gnt, then one rvalid; abandoned after DbgTimeout cycles).
-// One byte-accurate memory holds every address; an error window on AXI answers errors and a
-// slow window answers after the debugger's timeout. The test alternates running phases (core
-// traffic on the BIU) and halted phases (debugger accesses to the TCMs, the peripheral
-// region and AXI, started while core reads are still outstanding), with the AXI slave always
-// on. Checks, from the router's specification: every debugger access answered once with the
-// memory's data or the expected error (peripheral region, AXI error window; a failing AXI
-// write by err and not by bus_err_o), a late response of an abandoned access never taken as
-// the next one's, the AXI slave's and the core's data routed to them in order and the AXI
-// slave never waiting more than one debugger grant, and bus_err_o pulsing for each of the
-// core's failing writes. Prints "debug_mem: N checks, M mismatches" and PASS. CfgSel: 0
-// npu-control, 1 sensor-hub. Plusargs: +rounds=N (default 40).
+// Around the router: three TCM slave-port models (combinational gnt, refusing at random but at most
+// StarveLimit cycles in a row as od_tcm's starvation counter guarantees, read data in the next
+// cycle), an AXI-slave requester per TCM (random reads and writes in the upper half of a window of
+// each TCM), a BIU data-port model (random gnt, in-order read data after a random latency, posted
+// writes with wr_pending and a bus-error pulse per failing B, as the BIU's chapter specifies), a
+// core requester on the BIU and a debugger requester that behaves as od_debug_core (request held
+// until gnt, then one rvalid; abandoned after DbgTimeout cycles). One byte-accurate memory holds
+// every address; an error window on AXI answers errors and a slow window answers after the
+// debugger's timeout. The test alternates running phases (core traffic on the BIU) and halted
+// phases (debugger accesses to the TCMs, the peripheral region and AXI, started while core reads
+// are still outstanding), with the AXI slave always on. Checks, from the router's specification:
+// every debugger access answered once with the memory's data or the expected error (peripheral
+// region, AXI error window; a failing AXI write by err and not by bus_err_o), a late response of an
+// abandoned access never taken as the next one's, TCM and peripheral accesses never delayed by an
+// abandoned AXI access, the AXI slave's and the core's data routed to them in order and the AXI
+// slave never waiting more than one debugger grant, and bus_err_o pulsing for each of the core's
+// failing writes. Prints "debug_mem: N checks, M mismatches" and PASS. CfgSel: 0 npu-control, 1
+// sensor-hub. Plusargs: +rounds=N (default 40).
 module od_debug_mem_tb #(
   parameter int CfgSel = 0
 );
@@ -348,7 +348,9 @@ module od_debug_mem_tb #(
   // ------------------------------------------------------------------------------------------
   // Debugger: one access at a time, as od_debug_core makes them
   // ------------------------------------------------------------------------------------------
-  int unsigned stale_allowed;  // responses still due to abandoned AXI accesses
+  longint      stale_until = 0;  // an abandoned AXI access may still be answered before this
+  longint unsigned dbg_behind = 0;  // TCM or peripheral accesses made while one was stale
+  longint unsigned dbg_axi_behind = 0;  // AXI accesses that timed out behind a stale one
   bit          dbg_waiting;
   logic [31:0] dbg_exp_word;
   bit          dbg_exp_err;
@@ -362,11 +364,10 @@ module od_debug_mem_tb #(
 
   // Responses outside an access the debugger waits for belong to an abandoned one.
   always @(posedge clk) begin
-    if (rst_n && dbg_rsp.rvalid && !dbg_waiting) begin
-      check(stale_allowed != 0, "debugger rvalid with no access outstanding");
-      if (stale_allowed != 0) stale_allowed--;
-      dbg_stale++;
-    end
+    // Before the next access starts, the router cannot know the access was abandoned: its
+    // late response may show while the debugger waits for nothing (od_debug_core ignores it);
+    // once the next access has started it is dropped (the data checks below catch it).
+    if (rst_n && dbg_rsp.rvalid && !dbg_waiting) dbg_stale++;
     if (rst_n && dbg_rsp.rvalid && dbg_waiting) begin
       dbg_got = 1'b1;
       check(dbg_rsp.err == dbg_exp_err, $sformatf(
@@ -384,8 +385,11 @@ module od_debug_mem_tb #(
   task automatic dbg_access(int unsigned kind, bit we, logic [31:0] addr);
     int unsigned waited;
     bit          granted;
+    bit          behind;
     logic [31:0] wdata;
     wdata = $urandom();
+    behind = (cycle < stale_until);
+    if (behind && (kind <= 1)) dbg_behind++;
     @(negedge clk);
     dbg_req = '0;
     dbg_req.req = 1'b1;
@@ -420,8 +424,12 @@ module od_debug_mem_tb #(
     end
     dbg_waiting = 0;
     if (!dbg_got) begin
-      check(kind == 4, $sformatf("debugger access to %h not answered", addr));
-      stale_allowed++;
+      // the slow window, or an AXI access the in-order BIU holds behind an abandoned one
+      bit may_time_out;
+      may_time_out = (kind == 4) || (behind && kind >= 2);
+      check(may_time_out, $sformatf("debugger access to %h not answered", addr));
+      if (kind != 4) dbg_axi_behind++;
+      stale_until = cycle + longint'(SlowLatency) + 20;
       dbg_abandoned++;
       return;
     end
@@ -462,7 +470,6 @@ module od_debug_mem_tb #(
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 40;
     dbg_req = '0;
     dbg_waiting = 0;
-    stale_allowed = 0;
     axi_en = 1'b0;
     core_en = 1'b0;
     rst_n = 1'b0;
@@ -483,15 +490,16 @@ module od_debug_mem_tb #(
     end
     axi_en = 1'b0;
     repeat (SlowLatency + 40) @(posedge clk);
-    check(stale_allowed == 0, $sformatf("%0d abandoned responses never came", stale_allowed));
     $display("debug_mem: debugger accesses %0d answered (%0d errors), %0d abandoned, %0d late",
              dbg_done, dbg_errs, dbg_abandoned, dbg_stale);
+    $display("debug_mem: %0d TCM or peripheral accesses behind an abandoned AXI access, %s",
+             dbg_behind, $sformatf("%0d AXI accesses timed out behind one", dbg_axi_behind));
     $display("debug_mem: kinds TCM %0d, peripheral %0d, AXI %0d, AXI error %0d, slow %0d, %s",
              dbg_kinds[0], dbg_kinds[1], dbg_kinds[2], dbg_kinds[3], dbg_kinds[4],
              $sformatf("read-back %0d", dbg_kinds[5]));
     $display("debug_mem: %0d AXI slave TCM accesses, %0d core bus-error events, %s", axi_beats,
              core_err_events, $sformatf("%0d halts with core reads open", cov_core_open));
-    goals_ok = (dbg_stale > 0) && (core_err_events > 0) && (dbg_kinds[5] > 0) &&
+    goals_ok = (dbg_behind > 0) && (core_err_events > 0) && (dbg_kinds[5] > 0) &&
                (dbg_errs > 0) && (cov_core_open > 0);
     $display("debug_mem: %0d checks, %0d mismatches", checks, mismatches);
     if (mismatches != 0) $fatal(1, "debug_mem: FAIL (mismatches)");

@@ -99,6 +99,7 @@ module od_debug_tb #(
   logic [31:0]        wp_addr [NumWp];
   logic [NumWp-1:0]   wp_en;
   logic [1:0]         wp_kind [NumWp];
+  logic [31:0]        wp_mask [NumWp];
   logic [LbSetW-1:0]  lb_set;
   logic [LbWayW-1:0]  lb_way;
   logic               lb_valid;
@@ -133,6 +134,7 @@ module od_debug_tb #(
     .reg_we_o       (core_if.reg_we),
     .reg_space_o    (reg_space),
     .reg_addr_o     (core_if.reg_addr),
+    .reg_instr_o    (core_if.reg_instr),
     .reg_wdata_o    (core_if.reg_wdata),
     .reg_rdata_i    (core_if.reg_rdata),
     .reg_ack_i      (core_if.reg_ack),
@@ -142,9 +144,11 @@ module od_debug_tb #(
     .bp_addr_o      (bp_addr),
     .bp_en_o        (bp_en),
     .wp_addr_o      (wp_addr),
+    .wp_mask_o      (wp_mask),
     .wp_en_o        (wp_en),
     .wp_kind_o      (wp_kind),
     .ebreak_halt_o  (core_if.ebreak_halt),
+    .halt_on_reset_o(core_if.halt_on_reset),
     .lb_dbg_req_o   (core_if.lb_req),
     .lb_dbg_set_o   (lb_set),
     .lb_dbg_way_o   (lb_way),
@@ -171,10 +175,12 @@ module od_debug_tb #(
       assign core_if.wp_addr[k] = wp_addr[k];
       assign core_if.wp_en[k] = wp_en[k];
       assign core_if.wp_kind[k] = wp_kind[k];
+      assign core_if.wp_mask[k] = wp_mask[k];
     end else begin : gen_no_wp
       assign core_if.wp_addr[k] = '0;
       assign core_if.wp_en[k] = 1'b0;
       assign core_if.wp_kind[k] = '0;
+      assign core_if.wp_mask[k] = '0;
     end
   end
 

@@ -15,6 +15,7 @@ interface od_debug_tb_core_if (
   logic                reg_we;
   logic [3:0]          reg_space;
   logic [11:0]         reg_addr;
+  logic [31:0]         reg_instr;
   logic [31:0]         reg_wdata;
   od_pkg::od_tcm_req_t mem_req;
   logic [31:0]         bp_addr [4];
@@ -22,7 +23,9 @@ interface od_debug_tb_core_if (
   logic [31:0]         wp_addr [4];
   logic [3:0]          wp_en;
   logic [1:0]          wp_kind [4];
+  logic [31:0]         wp_mask [4];
   logic                ebreak_halt;
+  logic                halt_on_reset;
   logic                lb_req;
   logic [7:0]          lb_set;
   logic [7:0]          lb_way;

@@ -45,6 +45,7 @@ class od_debug_tb_core_model;
   // ports
   int        reg_delay;
   bit        reg_ack_q;
+  bit [31:0] last_instr;  // reg_instr_o of the last program-buffer access
   int        gnt_delay;
   bit        gnt_q;
   bit        gnt_we;
@@ -136,10 +137,16 @@ class od_debug_tb_core_model;
   endfunction
 
   // Register access as the core answers it: returns 1 on error.
-  function bit reg_access(bit we, int space, int num, bit [31:0] wdata, output bit [31:0] rdata);
+  function bit reg_access(bit we, int space, int num, bit [31:0] instr, bit [31:0] wdata,
+                          output bit [31:0] rdata);
     bit [15:0] key;
     key = 16'(space * 4096 + num);
     rdata = 0;
+    if (space == S_PROG) begin
+      last_instr = instr;
+      rdata = prog_result(instr, wdata);
+      return 1'b0;
+    end
     if (space == S_CSR && num[7:4] == 4'hF) return 1'b1;
     if (space == S_CSR && we && num[11:10] == 2'b11) return 1'b1;
     if (space == S_PC) begin
@@ -324,7 +331,8 @@ class od_debug_tb_core_model;
       if (!halted) error("register request while running");
       if (reg_delay < 0) reg_delay = $urandom_range(3);
       if (reg_delay == 0) begin
-        err = reg_access(vif.reg_we, int'(vif.reg_space), int'(vif.reg_addr), vif.reg_wdata, rdata);
+        err = reg_access(vif.reg_we, int'(vif.reg_space), int'(vif.reg_addr), vif.reg_instr,
+                         vif.reg_wdata, rdata);
         vif.reg_ack <= 1'b1;
         vif.reg_err <= err;
         vif.reg_rdata <= rdata;

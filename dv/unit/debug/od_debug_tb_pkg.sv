@@ -21,7 +21,9 @@ package od_debug_tb_pkg;
   localparam bit [15:0] A_LB_TAG = 16'h064;
   localparam bit [15:0] A_LB_DATA0 = 16'h068;
   localparam bit [15:0] A_LB_DATA1 = 16'h06C;
-  localparam bit [31:0] ID_VALUE = 32'h4F44_0001;
+  localparam bit [15:0] A_PROGBUF = 16'h070;
+  localparam bit [15:0] A_WPM = 16'h080;  // + 4k
+  localparam bit [31:0] ID_VALUE = 32'h4F44_0002;
 
   // DBG_ACMD spaces and halt causes
   localparam int S_GPR = 0;
@@ -33,12 +35,15 @@ package od_debug_tb_pkg;
   localparam int S_PTR = 6;
   localparam int S_PMODE = 10;
   localparam int S_PC = 11;  // core-side space of DBG_DPC writes
+  localparam int S_PROG = 12;
   localparam int C_NONE = 0;
   localparam int C_REQ = 1;
   localparam int C_STEP = 2;
   localparam int C_BP = 3;
   localparam int C_WP = 4;
   localparam int C_EBREAK = 5;
+  localparam int C_RESET = 6;
+
 
   // Core model memory: one word-addressed region; everything else faults.
   localparam bit [31:0] MEM_BASE = 32'h8010_0000;
@@ -63,6 +68,12 @@ package od_debug_tb_pkg;
     x = x * 32'h85EB_CA6B;
     x = x ^ (x >> 13);
     return x;
+  endfunction
+
+  // The core model's answer to an injected program-buffer instruction: a function of the
+  // instruction and the data register, so that the scoreboard knows it.
+  function automatic bit [31:0] prog_result(bit [31:0] instr, bit [31:0] data);
+    return mix32(instr ^ 32'h5052_4F47, data);
   endfunction
 
   // Reset value of a core register (space, number) in the core model.

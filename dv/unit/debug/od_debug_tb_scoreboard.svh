@@ -36,6 +36,9 @@ class od_debug_tb_scoreboard;
   // model of the unit's registers; *_known = 0 where a reset made the value uncertain
   bit          step;
   bit          ebreak;
+  bit          hor;           // CTRL.HALT_ON_RESET (debug domain)
+  bit [31:0]   progbuf;
+  bit [31:0]   wp_mask [4];
   bit          err;
   bit          err_known;
   bit [31:0]   acmd;
@@ -103,7 +106,9 @@ class od_debug_tb_scoreboard;
       bp_en[k] = 0;
       wp_addr[k] = 0;
       wp_ctrl[k] = 0;
+      wp_mask[k] = 0;
       lb_regs[k] = 0;
+      unknown.delete(A_WPM + 16'(4 * k));
       unknown.delete(A_BP + 16'(8 * k));
       unknown.delete(A_BP + 16'(8 * k + 4));
       unknown.delete(A_WP + 16'(8 * k));
@@ -119,6 +124,9 @@ class od_debug_tb_scoreboard;
     acmd = 0;
     aaddr = 0;
     adata = 0;
+    hor = 0;
+    progbuf = 0;
+    unknown.delete(A_PROGBUF);
     unknown.delete(A_ACMD);
     unknown.delete(A_AADDR);
     unknown.delete(A_ADATA);
@@ -161,11 +169,16 @@ class od_debug_tb_scoreboard;
     return a[15:5] == A_WP[15:5] && a[1:0] == 0 && k < num_wp;
   endfunction
 
+  function bit is_wpm(bit [15:0] a, output int k);
+    k = int'(a[3:2]);
+    return a[15:4] == A_WPM[15:4] && a[1:0] == 0 && k < num_wp;
+  endfunction
+
   function bit mapped(bit [15:0] a);
     int k;
-    if (is_bp(a, k) || is_wp(a, k)) return 1;
+    if (is_bp(a, k) || is_wp(a, k) || is_wpm(a, k)) return 1;
     return a inside {A_ID, A_CTRL, A_STATUS, A_DPC, A_ACMD, A_AADDR, A_ADATA, A_COUNT,
-                     A_LB_INDEX, A_LB_TAG, A_LB_DATA0, A_LB_DATA1};
+                     A_LB_INDEX, A_LB_TAG, A_LB_DATA0, A_LB_DATA1, A_PROGBUF};
   endfunction
 
   function bit read_only(bit [15:0] a);
@@ -182,7 +195,9 @@ class od_debug_tb_scoreboard;
       S_CSR: return num < 4096;
       S_MEM: return aaddr[1:0] == 0;
       S_ACC_LO, S_ACC_HI: return num < 4;
-      6, 7, 8, 9, S_PMODE: return num < 8;
+      S_PTR: return num < 8;
+      7, 8, 9, S_PMODE: return num < 8 && v[24];  // write only
+      S_PROG: return 1;
       default: return 0;
     endcase
   endfunction
@@ -214,9 +229,13 @@ class od_debug_tb_scoreboard;
   // Writes whose outcome is unknown after an unpredicted transfer.
   function void forget(bit [15:0] a, bit write, bit [31:0] wdata);
     int k;
+    bit point;
     err_known = 0;
     if (!write) return;
-    if (is_bp(a, k) || is_wp(a, k) || (a inside {A_CTRL, A_AADDR, A_ADATA})) unknown[a] = 1;
+    point = is_bp(a, k) || is_wp(a, k) || is_wpm(a, k);
+    if (point || (a inside {A_CTRL, A_AADDR, A_ADATA, A_PROGBUF})) begin
+      unknown[a] = 1;
+    end
     case (a)
       A_LB_INDEX: begin
         for (int i = 0; i < 4; i++) unknown[A_LB_INDEX+16'(4*i)] = 1;
@@ -284,7 +303,8 @@ class od_debug_tb_scoreboard;
     end
     need_cmd = 0;
     if (mapped(a) && write) begin
-      need_cmd = is_bp(a, k) || is_wp(a, k) || (a inside {A_CTRL, A_DPC, A_ACMD, A_LB_INDEX});
+      need_cmd = is_bp(a, k) || is_wp(a, k) || is_wpm(a, k) ||
+          (a inside {A_CTRL, A_DPC, A_ACMD, A_LB_INDEX});
       if (a == A_CTRL && wdata[0] && wdata[1]) local_err = 1;
       if (a == A_ACMD && unknown.exists(A_AADDR)) begin
         unpredicted++;
@@ -383,6 +403,13 @@ class od_debug_tb_scoreboard;
       else check(cvif.wp_addr[k] == wp_addr[k], $sformatf("wp_addr_o[%0d]", k));
       return;
     end
+    if (is_wpm(a, k)) begin
+      check(!err_o, "watchpoint mask write failed");
+      wp_mask[k] = wdata;
+      unknown.delete(a);
+      check(cvif.wp_mask[k] == wp_mask[k], $sformatf("wp_mask_o[%0d]", k));
+      return;
+    end
     case (a)
       A_CTRL: begin
         verdict = wdata[1] ? run_verdict(hc0) : 0;
@@ -390,6 +417,7 @@ class od_debug_tb_scoreboard;
         if (!err_o) begin
           step = wdata[2];
           ebreak = wdata[3];
+          hor = wdata[4];
           unknown.delete(A_CTRL);
           check(cvif.ebreak_halt == ebreak, "ebreak_halt output");
         end
@@ -449,6 +477,28 @@ class od_debug_tb_scoreboard;
           if (space == S_MEM) verdict = core.mem_in_range(aaddr) ? 0 : 1;
           else verdict = reg_rejected(we, space, num) ? 1 : 0;
         end
+        if (space == S_PROG) begin
+          // the core model answers prog_result(instruction, DBG_ADATA) for either direction
+          expect_err(verdict, err_o, $sformatf("ACMD %h", wdata));
+          if (err_o) begin
+            n_err_kind["acmd_rejected"]++;
+            return;
+          end
+          n_err_kind["prog"]++;
+          if (unknown.exists(A_PROGBUF)) begin
+            // written by a transfer a reset overlapped: adopt the value the core side got
+            progbuf = core.last_instr;
+            unknown.delete(A_PROGBUF);
+          end
+          check(core.last_instr == progbuf, $sformatf(
+                "reg_instr_o %h, DBG_PROGBUF %h", core.last_instr, progbuf));
+          if (unknown.exists(A_ADATA)) begin
+            unknown[A_ADATA] = 1;
+          end else begin
+            adata = prog_result(progbuf, adata);
+          end
+          return;
+        end
         if (we && unknown.exists(A_ADATA) && !err_o) begin
           // data of unknown value written: take the core's copy at the next read
           if (space == S_MEM) mem_unknown[aaddr] = 1;
@@ -493,6 +543,11 @@ class od_debug_tb_scoreboard;
         adata = wdata;
         unknown.delete(A_ADATA);
       end
+      A_PROGBUF: begin
+        check(!err_o, "PROGBUF write failed");
+        progbuf = wdata;
+        unknown.delete(A_PROGBUF);
+      end
       A_LB_INDEX: begin
         lb_entry_t e;
         int set;
@@ -533,10 +588,13 @@ class od_debug_tb_scoreboard;
       exp = a[2] ? 32'(bp_en[k]) : bp_addr[k];
     end else if (is_wp(a, k)) begin
       exp = a[2] ? 32'(wp_ctrl[k]) : wp_addr[k];
+    end else if (is_wpm(a, k)) begin
+      exp = wp_mask[k];
     end else begin
       case (a)
         A_ID: exp = ID_VALUE;
-        A_CTRL: exp = {28'b0, ebreak, step, 2'b00};
+        A_CTRL: exp = {27'b0, hor, ebreak, step, 2'b00};
+        A_PROGBUF: exp = progbuf;
         A_STATUS: begin
           check(status_seen(rdata, 0, $time), $sformatf("STATUS %h not a recent core status",
                                                          rdata));
@@ -577,12 +635,16 @@ class od_debug_tb_scoreboard;
     end else if (is_wp(a, k)) begin
       if (a[2]) wp_ctrl[k] = rdata[2:0];
       else wp_addr[k] = rdata;
+    end else if (is_wpm(a, k)) begin
+      wp_mask[k] = rdata;
     end else begin
       case (a)
         A_CTRL: begin
           step = rdata[2];
           ebreak = rdata[3];
+          hor = rdata[4];
         end
+        A_PROGBUF: progbuf = rdata;
         A_ACMD: acmd = rdata;
         A_AADDR: aaddr = rdata;
         A_ADATA: adata = rdata;

@@ -59,7 +59,7 @@ class od_debug_tb_seq;
   endtask
 
   function bit [31:0] ctrl_bits(bit halt, bit resume, bit step);
-    return {28'b0, 1'($urandom_range(1)), step, resume, halt};
+    return {27'b0, 1'($urandom_range(1)), 1'($urandom_range(1)), step, resume, halt};
   endfunction
 
   function bit [31:0] acmd_word(int space, bit we);
@@ -85,9 +85,11 @@ class od_debug_tb_seq;
     bit        we;
     space = $urandom_range(10);
     if (space == S_MEM) space = S_GPR;
+    if ($urandom_range(7) == 0) space = S_PROG;
     if ($urandom_range(30) == 0) space = $urandom_range(11, 15);
     we = 1'($urandom_range(1));
     if (we) wr_full(A_ADATA, $urandom(), ok);
+    if (space == S_PROG && $urandom_range(1) == 0) wr(A_PROGBUF, $urandom(), ok);
     wr(A_ACMD, acmd_word(space, we), ok);
     rd(A_ADATA, r, ok);
     if ($urandom_range(3) == 0) rd(A_ACMD, r, ok);
@@ -134,6 +136,11 @@ class od_debug_tb_seq;
     wr(a + 4, 32'($urandom_range(7)) | ($urandom() & 32'hFFFF_FFF0), ok);
     rd(a, r, ok);
     rd(a + 4, r, ok);
+    if ($urandom_range(1) == 0) begin
+      a = A_WPM + 16'(4 * k);
+      wr(a, ($urandom_range(1) == 0) ? 32'h0 : ($urandom() & 32'h0000_00FF), ok);
+      rd(a, r, ok);
+    end
   endtask
 
   task op_lb();
@@ -156,8 +163,10 @@ class od_debug_tb_seq;
     bit        ok;
     bit [15:0] a;
     int        sel;
-    sel = $urandom_range(4);
+    sel = $urandom_range(6);
     case (sel)
+      5: a = A_PROGBUF;
+      6: a = A_WPM + 16'(4 * $urandom_range(num_wp - 1));
       0: a = A_BP + 16'(8 * $urandom_range(num_bp - 1)) + 16'(4 * $urandom_range(1));
       1: a = A_WP + 16'(8 * $urandom_range(num_wp - 1)) + 16'(4 * $urandom_range(1));
       2: a = A_LB_INDEX + 16'(4 * $urandom_range(3));

@@ -115,10 +115,14 @@ make test                       # the regression: every unit and top-level test 
   regions (4 in sensor-hub), TOR, NA4 and NAPOT, lock bits and user-mode enforcement on fetch,
   load, store and the Y address of a dual load.
 - RVFI retirement interface, one channel per slot.
-- Debug unit: an APB slave in its own 100 MHz clock domain with halt, resume, single step,
-  breakpoints, integer register access, memory access to the TCMs and through the bus interface
-  unit with a timeout, PPROT checks and loop-buffer inspection, every crossing through the
-  common-cell handshake cells.
+- Debug unit: an APB slave in its own 100 MHz clock domain with halt from any pipeline state
+  (also out of reset with fetch disabled, or by HALT_ON_RESET), resume, single step,
+  breakpoints, watchpoints with an address mask on loads, stores and both words of a dual load,
+  the EBREAK halt, register access to every space (GPRs directly; FP registers, CSRs,
+  accumulators, pointer registers and a one-instruction program buffer by instruction
+  injection), memory access to the TCMs and through the bus interface unit with a timeout that
+  blocks no later access, PPROT checks and loop-buffer inspection, every crossing through the
+  common cells.
 
 See the known-issues list for what is not yet built.
 
@@ -250,10 +254,15 @@ Features not yet built:
 - The forward-progress rule (no entry after a popping MRET until the instruction at mepc
   retires) adds up to 34 cycles to an entry that arrives just after a return to a divide, which
   the 12-cycle entry bound over an in-flight divide does not allow for.
-- Debug: watchpoints and the EBREAK halt are not acted on by the core; halt completes only
-  when an instruction reaches D (no halt out of reset with fetch disabled); register access
-  covers the integer registers and the resume pc only; debugger AXI accesses, PPROT and the
-  timeout are tested at unit level only.
+- Debug: the halt out of reset with fetch disabled, the program load over APB and
+  HALT_ON_RESET ran only on a testbench variant outside `make test` (the testbench holds
+  `fetch_enable_i` low only while it loads a program over AXI); debugger AXI accesses, PPROT
+  and the memory timeout are tested at unit level only.
+- Debug: an injected instruction counts in `minstret` and the event counters, which the
+  reference model does not follow; one that traps has changed `mepc`, `mcause`, `mtval`,
+  `mstatus` and the privilege when its access fails; the pointer fields m, b, l and the mode
+  cannot be read (no instruction reads them); the injection multiplexer adds a 2:1 level to
+  D's issue path, not yet timed by `make synth`.
 - The bus interface unit's fetch side keeps one line read in flight (the requirement allows
   four), so code in AXI memory runs slowly.
 - DSP extension: the dynamic flags are one global Z/N/V triple (not per register); the
@@ -296,7 +305,8 @@ Weaknesses:
 - The fakeram Liberty views are characterized at the typical corner only and are used at both
   corners.
 - The check bits of the TCM words are written as zeros and never read.
-- A debugger AXI access whose response never comes blocks later debugger memory accesses.
+- After as many abandoned debugger AXI reads as the bus interface unit has read credits, all
+  never answered, every later debugger AXI read times out too (TCM accesses are not affected).
 
 ## Repository
 
