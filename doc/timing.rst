@@ -789,6 +789,56 @@ iteration. Measured:
    * - ``bench_fir`` ITCM reads of the loop bodies after the first outer iteration
      - 0 (also with AXI slave traffic)
 
+Debug halt and register access
+==============================
+
+In ``clk_i`` cycles on the core side of the debug unit (the debug-unit chapter adds the APB and
+crossing time, 5 to 8 debug cycles per transfer). A halt is not bounded by the interrupt-entry
+bound: a divide or an access outside the TCMs in flight completes first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 14 40
+
+   * - Event
+     - Cycles
+     - Measured from / to
+   * - halt request, pipeline idle
+     - 2
+     - ``halt_req_o`` rises to ``halted_i`` high, with or without an instruction in D and with
+       fetch disabled
+   * - halt request, pipeline busy
+     - 2
+     - the W cycle of the last instruction in flight (or the store buffer's last drain) to
+       ``halted_i``
+   * - HALT_ON_RESET
+     - 4
+     - the first cycle out of the core reset (synchronized) to ``halted_i``; no instruction
+       issues
+   * - watchpoint halt after a load
+     - 3
+     - the W cycle in which the watched load retires to ``halted_i`` (a store: after the
+       store-buffer drain)
+   * - EBREAK halt, breakpoint
+     - 2
+     - the W cycle of the last older instruction to ``halted_i``
+   * - resume, step: redirect
+     - 1
+     - the resume or step pulse to the front-end redirect; the first instruction is in D 3
+       cycles later, as after a mispredict
+   * - GPR and resume-pc access
+     - 0
+     - request to acknowledge (the same cycle)
+   * - injected instruction with a one-cycle result (FPR, CSR, accumulator, pointer, program
+       buffer)
+     - 5
+     - request to acknowledge; 6 when it traps; plus its E1 stall cycles
+
+Measured with a probe of ``od_dbg_ctrl`` on ``debug_features`` and ``debug_run`` (the
+injected accesses, the watchpoint and request halts) and on a testbench variant that holds
+``fetch_enable_i`` low (the idle halt, the program load over APB and ``HALT_ON_RESET``); the
+variant and the probe are not part of ``make test``.
+
 Performance targets
 ===================
 
