@@ -8,6 +8,11 @@
 package od_env_pkg;
   timeunit 1ps; timeprecision 1ps;
 
+  // mstatus.FS of the programmer's model (FP state) is built in the design: the reference
+  // model checks FS, its reset value Off and the illegal F instructions only when it is.
+  // A run may override it with +fs_built=0 or +fs_built=1.
+  localparam bit DesignFsBuilt = 1'b0;
+
   `include "od_model_dpi.svh"
   `include "od_tb_elf_dpi.svh"
   `include "od_rvfi_txn.svh"

@@ -35,6 +35,9 @@ class od_scoreboard;
   // Loads the program into the model. Returns 0 on success.
   function int init(string elf_path, int config_sel);
     int rc;
+    int fs_built;
+    if (!$value$plusargs("fs_built=%d", fs_built)) fs_built = int'(DesignFsBuilt);
+    od_model_set_fs_built(32'(fs_built != 0));
     rc = od_model_init(elf_path, config_sel);
     if (rc != 0) fail($sformatf("reference model could not load %s (code %0d)", elf_path, rc));
     return rc;

@@ -28,6 +28,16 @@ constexpr uint32_t kMstatusMie = 1u << 3;
 constexpr uint32_t kMstatusMpie = 1u << 7;
 constexpr uint32_t kMstatusMppShift = 11;
 constexpr uint32_t kMstatusMppMask = 3u << kMstatusMppShift;
+constexpr uint32_t kMstatusMprv = 1u << 17;
+constexpr uint32_t kMstatusFsShift = 13;
+constexpr uint32_t kMstatusFsMask = 3u << kMstatusFsShift;
+constexpr uint32_t kFsOff = 0;
+constexpr uint32_t kFsDirty = 3;
+constexpr uint32_t kMstatusSd = 1u << 31;
+// SHSTAT fields of the trap state save (registers chapter).
+constexpr int kShstatHexcShift = 10;
+constexpr int kShstatXnestShift = 12;
+constexpr uint32_t kXnestMax = 15;
 
 // Writable bits of mie: MSIE, MTIE, MEIE and the platform interrupts 16..31.
 constexpr uint32_t kMieMask = 0xffff0888u;
@@ -96,6 +106,8 @@ void Model::reset() {
   sh_refill = 0;
   sh_wsel = 0;
   for (int i = 0; i < 4; ++i) sh_save[i] = 0;
+  sh_hexc = 0;
+  sh_xnest = 0;
   cur_level = 0;
   cur_id = 0;
   irq_level_ = 0;
@@ -269,7 +281,8 @@ uint32_t Model::fetch16(uint32_t addr, bool* ok) const {
 // ---------------------------------------------------------------------------------------------
 // Physical memory protection
 // ---------------------------------------------------------------------------------------------
-bool Model::pmp_allows(uint32_t addr, uint32_t size, uint32_t perm) const {
+bool Model::pmp_allows_priv(uint32_t addr, uint32_t size, uint32_t perm,
+                            uint32_t acc_priv) const {
   if (pmp_regions_ == 0) return true;
   const uint64_t a_lo = addr;
   const uint64_t a_hi = (uint64_t)addr + size;  // exclusive
@@ -294,10 +307,15 @@ bool Model::pmp_allows(uint32_t addr, uint32_t size, uint32_t perm) const {
     if (a_hi <= lo || a_lo >= hi) continue;  // no byte of the access matches
     // The lowest-numbered entry matching any byte decides and must hold every byte.
     if (a_lo < lo || a_hi > hi) return false;
-    if (priv == kPrivM && !(pmpcfg_[i] & kPmpL)) return true;
+    if (acc_priv == kPrivM && !(pmpcfg_[i] & kPmpL)) return true;
     return (pmpcfg_[i] & perm) != 0;
   }
-  return priv == kPrivM;
+  return acc_priv == kPrivM;
+}
+
+uint32_t Model::ls_priv() const {
+  if (mstatus & kMstatusMprv) return (mstatus >> kMstatusMppShift) & 3u;
+  return priv;
 }
 
 bool Model::pmp_csr_read(uint32_t addr, uint32_t* value) const {
@@ -359,7 +377,7 @@ Region* Model::data_region(uint32_t addr, uint32_t size) {
 
 void Model::exec_load(uint32_t addr, int size, bool is_unsigned, Commit* c, uint32_t* value) {
   if ((addr & (size - 1)) != 0) throw TrapException{kExcLoadMisaligned, addr};
-  if (!pmp_allows(addr, size, kPmpR)) throw TrapException{kExcLoadAccess, addr};
+  if (!pmp_allows_priv(addr, size, kPmpR, ls_priv())) throw TrapException{kExcLoadAccess, addr};
   // Interrupt-controller registers (od_model_irq.h): the state of the read's response cycle;
   // an unmapped offset answers with an error, a load access fault.
   if (in_periph(addr)) {
@@ -386,7 +404,9 @@ void Model::exec_load(uint32_t addr, int size, bool is_unsigned, Commit* c, uint
 
 void Model::exec_store(uint32_t addr, int size, uint32_t value, Commit* c) {
   if ((addr & (size - 1)) != 0) throw TrapException{kExcStoreMisaligned, addr};
-  if (!pmp_allows(addr, size, kPmpW)) throw TrapException{kExcStoreAccess, addr};
+  if (!pmp_allows_priv(addr, size, kPmpW, ls_priv())) {
+    throw TrapException{kExcStoreAccess, addr};
+  }
   // A 32-bit write of an interrupt-controller register: it acts at the end of the cycle after
   // the store's W cycle; a write to an unmapped offset is ignored.
   if (in_periph(addr)) {
@@ -435,12 +455,22 @@ void Model::write_x2(uint32_t rd, uint32_t value, Commit* c) {
 
 void Model::write_f(uint32_t rd, uint32_t value, Commit* c) {
   f[rd] = value;
+  fp_state_written_ = true;
   c->frd_we = 1;
   c->frd_addr = rd;
   c->frd_wdata = value;
 }
 
 void Model::illegal(uint32_t insn) { throw TrapException{kExcIllegal, insn}; }
+
+bool Model::fs_off() const {
+  return fs_built && ((mstatus & kMstatusFsMask) >> kMstatusFsShift) == kFsOff;
+}
+
+void Model::accrue_fflags(uint32_t fl) {
+  fflags |= fl;
+  if (fl != 0) fp_state_written_ = true;
+}
 
 // ---------------------------------------------------------------------------------------------
 // Traps
@@ -528,12 +558,30 @@ void Model::restore_frame(const Frame& fr) {
   }
 }
 
-// The running handler's trap state, kept while an overflow or refill exception is handled.
+// The running handler's trap state, kept in SH_SAVE while an exception taken in the handler
+// (the overflow and refill exceptions included) is handled.
 void Model::save_trap_state() {
   sh_save[0] = mepc;
   sh_save[1] = mcause;
   sh_save[2] = (mstatus & kMstatusMpie) ? 1u : 0u;
   sh_save[3] = (mstatus >> kMstatusMppShift) & 3u;
+}
+
+// A synchronous exception at W (trap unit page, exceptions inside a handler): in a running
+// interrupt handler with no state saved, the handler's mepc, mcause, MPIE and MPP go to
+// SH_SAVE first (HEXC); with the state saved already, XNEST counts the nesting. The overflow
+// and refill exceptions have made their own save (OVF) before they reach here.
+void Model::take_exception(uint32_t cause, uint32_t tval, uint32_t epc) {
+  if (cause != kExcShadowOverflow) {
+    if (trap_state_saved()) {
+      if (sh_xnest < kXnestMax) ++sh_xnest;
+    } else if (cur_level != 0) {
+      save_trap_state();
+      sh_hexc = 1;
+      sh_xnest = 0;
+    }
+  }
+  take_trap(cause, tval, false, epc);
 }
 
 void Model::raise_irq(uint32_t cause) {
@@ -565,12 +613,15 @@ void Model::raise_irq(uint32_t cause) {
   cur_id = (cause - kIrqExtBase) & 0x3fu;
 }
 
-// MRET: the return of a spill or refill handler reloads the saved trap state; an interrupt
-// return (mcause[31]) pops the newest frame, or raises the refill exception when every frame
-// has been spilled.
+// MRET (trap unit page, exceptions inside a handler; return, tail-chaining, refill): the
+// trap unit's state decides, never mcause. With the handler's trap state saved, the MRET of a
+// nested exception counts XNEST down and the last one reloads SH_SAVE; otherwise, in a running
+// handler, it is an interrupt return that pops the newest frame, or raises the refill
+// exception when every frame has been spilled; in thread code it is the privileged MRET.
 void Model::do_mret(uint32_t insn, uint32_t* next_pc) {
   if (priv != kPrivM) illegal(insn);
-  bool irq_ret = (mcause >> 31) != 0 && !sh_ovf;
+  bool saved = trap_state_saved();
+  bool irq_ret = !saved && cur_level != 0;
   if (irq_ret && shadow.empty() && sh_spilled > 0) {
     save_trap_state();
     sh_ovf = 1;
@@ -581,18 +632,25 @@ void Model::do_mret(uint32_t insn, uint32_t* next_pc) {
   uint32_t mpie = (mstatus & kMstatusMpie) ? 1u : 0u;
   mstatus &= ~(kMstatusMie | kMstatusMppMask);
   mstatus |= (mpie ? kMstatusMie : 0u) | kMstatusMpie;  // MPP = U
+  // An MRET to a mode below M clears MPRV (privileged specification, mstatus).
+  if (mpp != kPrivM) mstatus &= ~kMstatusMprv;
   priv = mpp;
   *next_pc = mepc;
-  if (sh_ovf) {
+  if (saved) {
+    if (sh_xnest > 0) {
+      --sh_xnest;
+      return;
+    }
     mepc = sh_save[0];
     mcause = sh_save[1];
     mstatus &= ~(kMstatusMpie | kMstatusMppMask);
     mstatus |= (sh_save[2] ? kMstatusMpie : 0u) | (sh_save[3] << kMstatusMppShift);
     sh_ovf = 0;
     sh_refill = 0;
+    sh_hexc = 0;
   } else if (irq_ret && !shadow.empty()) {
     // The running source's handler is done; the controller may present it again.
-    if (cur_level != 0) irq_.done(cur_id);
+    irq_.done(cur_id);
     cyc_irq_ret_ = true;
     restore_frame(shadow.back());
     shadow.pop_back();
@@ -627,7 +685,10 @@ bool Model::csr_read(uint32_t addr, uint32_t* value) {
     case 0xB02: v = (uint32_t)minstret; break;
     case 0xC82:
     case 0xB82: v = (uint32_t)(minstret >> 32); break;
-    case 0x300: v = mstatus; break;
+    case 0x300:
+      v = mstatus;
+      if ((mstatus & kMstatusFsMask) == kMstatusFsMask) v |= kMstatusSd;
+      break;
     case 0x301: v = kMisa; break;
     case 0x304: v = mie; break;
     case 0x305: v = mtvec; break;
@@ -640,7 +701,7 @@ bool Model::csr_read(uint32_t addr, uint32_t* value) {
     case 0x344: v = mip; break;
     case 0x7C0:
       v = (uint32_t)shadow.size() | (shadow_capacity << 4) | (sh_ovf << 8) | (sh_refill << 9) |
-          (sh_spilled << 16);
+          (sh_hexc << kShstatHexcShift) | (sh_xnest << kShstatXnestShift) | (sh_spilled << 16);
       break;
     case 0x7C1: v = sh_wsel; break;
     case 0x7C2: v = (!shadow.empty() && sh_wsel < (uint32_t)kFrameWords) ? shadow[0].w[sh_wsel] : 0;
@@ -660,11 +721,18 @@ bool Model::csr_read(uint32_t addr, uint32_t* value) {
 // Writes a CSR (address known to exist and to be writable).
 bool Model::csr_write(uint32_t addr, uint32_t v) {
   switch (addr) {
-    case 0x001: fflags = v & 0x1f; break;
-    case 0x002: frm = v & 0x7; break;
+    case 0x001:
+      fflags = v & 0x1f;
+      fp_state_written_ = true;
+      break;
+    case 0x002:
+      frm = v & 0x7;
+      fp_state_written_ = true;
+      break;
     case 0x003:
       fflags = v & 0x1f;
       frm = (v >> 5) & 0x7;
+      fp_state_written_ = true;
       break;
     case 0x800: dspstat = v & 1u; break;
     case 0x801:
@@ -701,7 +769,8 @@ bool Model::csr_write(uint32_t addr, uint32_t v) {
       uint32_t old_mpp = (mstatus >> kMstatusMppShift) & 3u;
       // MPP holds M or U only; another value leaves the field unchanged.
       if (mpp != kPrivM && mpp != kPrivU) mpp = old_mpp;
-      mstatus = (v & (kMstatusMie | kMstatusMpie)) | (mpp << kMstatusMppShift);
+      uint32_t keep = kMstatusMie | kMstatusMpie | kMstatusMprv | (fs_built ? kMstatusFsMask : 0u);
+      mstatus = (v & keep) | (mpp << kMstatusMppShift);
       break;
     }
     case 0x301: break;  // misa: not writable
@@ -814,7 +883,7 @@ bool Model::cycle(const CycleIn& in, std::string* err) {
   uint32_t mie_bit = (mstatus >> 3) & 1u;
   bool enabled = ((mie >> 11) & 1u) && (mie_bit || priv == kPrivU);
   IrqCtrl::Request r = irq_.request(cur_level);
-  bool takeable = r.valid && enabled && !sh_ovf && started_ && !in.halted;
+  bool takeable = r.valid && enabled && !trap_state_saved() && started_ && !in.halted;
   bool blocked = cyc_blocked_ && !cyc_irq_ret_;
   bool waiting = wait_first_ && !cyc_retired_;
   // Corner cases (od_model_corner_count).
@@ -838,7 +907,7 @@ bool Model::cycle(const CycleIn& in, std::string* err) {
     const char* why = nullptr;
     if (!r.valid) why = "no source is presented above the running level and the threshold";
     else if (!enabled) why = "mstatus.MIE = 0 in M mode or mie.MEIE = 0";
-    else if (sh_ovf) why = "an overflow or refill exception is being handled";
+    else if (trap_state_saved()) why = "a handler's trap state is saved (SHSTAT.OVF or HEXC)";
     else if (blocked) why = "an exception, CSR, system or loop-unit instruction is in W";
     else if (waiting) why = "the previous handler's first instruction has not retired";
     else if (!started_) why = "no instruction has retired since reset";
@@ -946,6 +1015,8 @@ void Model::exec_csr(uint32_t insn, Commit* c) {
       !((mcounteren >> (addr & 0x1fu)) & 1u)) {
     illegal(insn);
   }
+  // fflags, frm and fcsr with FS = Off: illegal, read or write.
+  if (addr >= 0x001 && addr <= 0x003 && fs_off()) illegal(insn);
   uint32_t old = 0;
   if (!csr_read(addr, &old)) illegal(insn);
   uint32_t nv = old;
@@ -965,6 +1036,7 @@ Commit Model::step() {
   uint32_t next_pc = pc;
   mcycle_written_ = false;
   minstret_written_ = false;
+  fp_state_written_ = false;
   bool retired = false;
   try {
     bool ok = false;
@@ -989,7 +1061,7 @@ Commit Model::step() {
     c.mem_addr = c.mem_rmask = c.mem_wmask = c.mem_wdata = 0;
     c.trap = 1;
     c.cause = t.cause;
-    take_trap(t.cause, t.tval, false, c.pc);
+    take_exception(t.cause, t.tval, c.pc);
     c.pc_next = pc;
   }
   csr_override_.clear();
@@ -1010,6 +1082,9 @@ Commit Model::step() {
   if (!mcycle_written_) ++mcycle;
   if (retired) {
     if (!minstret_written_) ++minstret;
+    // FS Dirty at the end of the W cycle of an instruction that wrote FP state; a CSR write
+    // of mstatus in the same instruction is not an FP write, so its written FS stands.
+    if (fs_built && fp_state_written_) mstatus |= kMstatusFsMask;
     // Hardware loops: the end instruction of a body decrements the count when it retires and
     // branches back to the body start while the count was above one. Loop 0 is the inner loop.
     uint32_t seq_pc = next_pc;
@@ -1212,7 +1287,10 @@ void Model::execute32(uint32_t insn, Commit* c, uint32_t* next_pc) {
     case 0x47:
     case 0x4B:
     case 0x4F:
-    case 0x53: exec_fp(insn, c); break;
+    case 0x53:
+      if (fs_off()) illegal(insn);
+      exec_fp(insn, c);
+      break;
     case 0x0B: exec_custom0(insn, c); break;
     case 0x2B: exec_custom1(insn, c); break;
     case 0x5B: exec_custom2(insn, c); break;
@@ -1250,13 +1328,17 @@ void Model::execute16(uint32_t insn, Commit* c, uint32_t* next_pc) {
         break;
       }
       case 3: {  // C.FLW
+        if (fs_off()) illegal(insn);
         uint32_t v = 0;
         exec_load(x[rs1p] + uimm_w, 4, true, c, &v);
         write_f(rdp, v, c);
         break;
       }
       case 6: exec_store(x[rs1p] + uimm_w, 4, x[rdp], c); break;  // C.SW
-      case 7: exec_store(x[rs1p] + uimm_w, 4, f[rdp], c); break;  // C.FSW
+      case 7:  // C.FSW
+        if (fs_off()) illegal(insn);
+        exec_store(x[rs1p] + uimm_w, 4, f[rdp], c);
+        break;
       default: illegal(insn);  // C.FLD, C.FSD and reserved
     }
   } else if (op == 1) {
@@ -1337,6 +1419,7 @@ void Model::execute16(uint32_t insn, Commit* c, uint32_t* next_pc) {
         break;
       }
       case 3: {  // C.FLWSP
+        if (fs_off()) illegal(insn);
         uint32_t v = 0;
         exec_load(x[2] + uimm_lwsp, 4, true, c, &v);
         write_f(rd, v, c);
@@ -1363,7 +1446,10 @@ void Model::execute16(uint32_t insn, Commit* c, uint32_t* next_pc) {
         }
         break;
       case 6: exec_store(x[2] + uimm_swsp, 4, x[rs2], c); break;  // C.SWSP
-      case 7: exec_store(x[2] + uimm_swsp, 4, f[rs2], c); break;  // C.FSWSP
+      case 7:  // C.FSWSP
+        if (fs_off()) illegal(insn);
+        exec_store(x[2] + uimm_swsp, 4, f[rs2], c);
+        break;
       default: illegal(insn);  // C.FLDSP, C.FSDSP
     }
   }
@@ -1438,6 +1524,8 @@ unsigned int od_model_bus_errors(void) { return g_model.bus_errors; }
 void od_model_raise_irq(unsigned int cause) { g_model.raise_irq(cause); }
 
 void od_model_set_irq_level(unsigned int level) { g_model.set_irq_level(level); }
+
+void od_model_set_fs_built(unsigned int built) { g_model.fs_built = built != 0; }
 
 namespace {
 std::string g_error;

@@ -59,6 +59,12 @@ unsigned int od_model_bus_errors(void);
 // instead (mtval = 0, loops unchanged). Any other cause clears MIE.
 void od_model_raise_irq(unsigned int cause);
 
+// mstatus.FS (programmer's model, FP state): 1 when the design builds it (reset Off, F
+// instructions and fflags/frm/fcsr illegal while Off, Dirty on every retired write of FP
+// state, SD); 0 for a design without it (FS and SD read 0, F instructions always legal).
+// Takes effect at the next od_model_init; the default is 1.
+void od_model_set_fs_built(unsigned int built);
+
 // Effective priority of the next interrupt entry (od_model_raise_irq).
 void od_model_set_irq_level(unsigned int level);
 
@@ -235,6 +241,7 @@ class Model {
   Commit step();
   void raise_irq(uint32_t cause);
   void set_irq_level(uint32_t level) { irq_level_ = level & 0xfu; }
+  bool fs_built = true;  // mstatus.FS is implemented (od_model_set_fs_built)
   // Interrupt controller and trap-unit entry decision for one cycle (od_model_cycle).
   struct CycleIn {
     uint64_t sync = 0;
@@ -263,7 +270,7 @@ class Model {
   uint32_t pc;
   uint32_t priv;  // 3 machine, 0 user
   // Machine CSRs
-  uint32_t mstatus;  // MIE [3], MPIE [7], MPP [12:11]
+  uint32_t mstatus;  // MIE [3], MPIE [7], MPP [12:11], MPRV [17]
   uint32_t mie;
   uint32_t mip;
   uint32_t mtvec;
@@ -303,7 +310,9 @@ class Model {
   uint32_t sh_ovf;            // an overflow or refill exception is being handled
   uint32_t sh_refill;         // it is a refill
   uint32_t sh_wsel;           // SHWSEL
-  uint32_t sh_save[4];        // mepc, mcause, MPIE, MPP saved by the overflow exception
+  uint32_t sh_save[4];        // SH_SAVE: mepc, mcause, MPIE, MPP of the running handler
+  uint32_t sh_hexc;           // SHSTAT.HEXC: saved by a synchronous exception in a handler
+  uint32_t sh_xnest;          // SHSTAT.XNEST: exceptions taken while the state is saved
   uint32_t cur_level;         // running level, 0 = no handler
   uint32_t cur_id;            // source of the running handler
 
@@ -347,12 +356,21 @@ class Model {
   void write_x(uint32_t rd, uint32_t value, Commit* c);
   void write_x2(uint32_t rd, uint32_t value, Commit* c);
   void write_f(uint32_t rd, uint32_t value, Commit* c);
+  // FP state (programmer's model, FP state): F instructions and the fflags, frm and fcsr
+  // CSRs are illegal with FS = Off; a retired write of FP state (an FP register, a non-zero
+  // flag accrual, a CSR write of fflags, frm or fcsr) makes FS Dirty.
+  bool fs_off() const;
+  void accrue_fflags(uint32_t fl);
+  bool fp_state_written_ = false;
   Region* data_region(uint32_t addr, uint32_t size);
   static bool in_periph(uint32_t addr) { return (addr & ~(kPeriphBytes - 1u)) == kPeriphBase; }
   bool in_tcm_map(uint32_t addr) const;  // ITCM, X or Y DTCM or the peripheral region
   // PMP: true when an access of size bytes at addr with permission bit perm (1 R, 2 W, 4 X)
   // is allowed in the current mode.
-  bool pmp_allows(uint32_t addr, uint32_t size, uint32_t perm) const;
+  bool pmp_allows(uint32_t addr, uint32_t size, uint32_t perm) const {
+    return pmp_allows_priv(addr, size, perm, priv);
+  }
+  bool pmp_allows_priv(uint32_t addr, uint32_t size, uint32_t perm, uint32_t acc_priv) const;
   bool pmp_csr_read(uint32_t addr, uint32_t* value) const;
   bool hpm_csr_read(uint32_t addr, uint32_t* value) const;
   bool hpm_csr_write(uint32_t addr, uint32_t value);
@@ -361,6 +379,11 @@ class Model {
   void restore_frame(const Frame& fr);
   static uint32_t frame_word_mask(int word, uint32_t v);
   void save_trap_state();
+  // SAVED of the trap unit page: the running handler's trap state is held in SH_SAVE.
+  bool trap_state_saved() const { return sh_ovf != 0 || sh_hexc != 0; }
+  void take_exception(uint32_t cause, uint32_t tval, uint32_t epc);
+  // Effective privilege of loads and stores: MPP when mstatus.MPRV = 1, else the mode.
+  uint32_t ls_priv() const;
   void do_mret(uint32_t insn, uint32_t* next_pc);
   uint32_t irq_level_ = 0;
   // Interrupt controller model and the trap unit's entry state.

@@ -501,7 +501,7 @@ void Model::exec_fp(uint32_t insn, Commit* c) {
     bool neg_prod = (opcode == 0x4B) || (opcode == 0x4F);
     bool neg_add = (opcode == 0x47) || (opcode == 0x4F);
     uint32_t r = fp::fma(a, b, f[rs3], neg_prod, neg_add, rm, &fl);
-    fflags |= fl;
+    accrue_fflags(fl);
     write_f(rd, r, c);
     return;
   }
@@ -516,7 +516,7 @@ void Model::exec_fp(uint32_t insn, Commit* c) {
       if (funct7 == 0x04) r = fp::sub(a, b, rm, &fl);
       if (funct7 == 0x08) r = fp::mul(a, b, rm, &fl);
       if (funct7 == 0x0C) r = fp::div(a, b, rm, &fl);
-      fflags |= fl;
+      accrue_fflags(fl);
       write_f(rd, r, c);
       return;
     }
@@ -524,7 +524,7 @@ void Model::exec_fp(uint32_t insn, Commit* c) {
       if (rs2 != 0) illegal(insn);
       int rm = rounding();
       uint32_t r = fp::sqrt(a, rm, &fl);
-      fflags |= fl;
+      accrue_fflags(fl);
       write_f(rd, r, c);
       return;
     }
@@ -542,7 +542,7 @@ void Model::exec_fp(uint32_t insn, Commit* c) {
       if (funct3 == 0) r = fp::min(a, b, &fl);
       else if (funct3 == 1) r = fp::max(a, b, &fl);
       else illegal(insn);
-      fflags |= fl;
+      accrue_fflags(fl);
       write_f(rd, r, c);
       return;
     }
@@ -552,7 +552,7 @@ void Model::exec_fp(uint32_t insn, Commit* c) {
       if (rs2 == 0) r = fp::to_i32(a, rm, &fl);
       else if (rs2 == 1) r = fp::to_u32(a, rm, &fl);
       else illegal(insn);
-      fflags |= fl;
+      accrue_fflags(fl);
       write_x(rd, r, c);
       return;
     }
@@ -562,7 +562,7 @@ void Model::exec_fp(uint32_t insn, Commit* c) {
       if (rs2 == 0) r = fp::from_i32(x[rs1], rm, &fl);
       else if (rs2 == 1) r = fp::from_u32(x[rs1], rm, &fl);
       else illegal(insn);
-      fflags |= fl;
+      accrue_fflags(fl);
       write_f(rd, r, c);
       return;
     }
@@ -581,7 +581,7 @@ void Model::exec_fp(uint32_t insn, Commit* c) {
       else if (funct3 == 1) r = fp::lt(a, b, &fl);
       else if (funct3 == 0) r = fp::le(a, b, &fl);
       else illegal(insn);
-      fflags |= fl;
+      accrue_fflags(fl);
       write_x(rd, r, c);
       return;
     }
