@@ -56,6 +56,8 @@ class od_rvfi_monitor;
     bit p_mispredict;
     logic [31:0] p_mispredict_pc;
     bit p_lb_fill;
+    bit p_bus_err;
+    logic [31:0] p_bus_err_addr;
     bit p_valid;
     p_valid = 0;
     forever begin
@@ -88,7 +90,7 @@ class od_rvfi_monitor;
 `endif
       if (sb != null && p_valid) begin
         sb.cycle(p_sync, p_entry, p_halted, p_serial, p_rd_req, p_rd_addr, p_mispredict,
-                 p_mispredict_pc, p_lb_fill);
+                 p_mispredict_pc, p_lb_fill, p_bus_err, p_bus_err_addr);
       end
       p_sync = pvif.cb.irq_sync;
       p_entry = pvif.cb.entry === 1'b1;
@@ -98,6 +100,8 @@ class od_rvfi_monitor;
       p_rd_addr = pvif.cb.rd_addr;
       p_mispredict = pvif.cb.mispredict === 1'b1;
       p_mispredict_pc = pvif.cb.mispredict_pc;
+      p_bus_err = pvif.cb.bus_err === 1'b1;
+      p_bus_err_addr = pvif.cb.bus_err_addr;
       p_lb_fill = pvif.cb.lb_fill === 1'b1;
       p_valid = 1;
     end

@@ -35,9 +35,9 @@ class od_scoreboard;
   // Loads the program into the model. Returns 0 on success.
   function int init(string elf_path, int config_sel);
     int rc;
-    int fs_built;
-    if (!$value$plusargs("fs_built=%d", fs_built)) fs_built = int'(DesignFsBuilt);
-    od_model_set_fs_built(32'(fs_built != 0));
+    int unsigned features;
+    if (!$value$plusargs("model_features=%h", features)) features = DesignFeatures;
+    od_model_set_features(features);
     rc = od_model_init(elf_path, config_sel);
     if (rc != 0) fail($sformatf("reference model could not load %s (code %0d)", elf_path, rc));
     return rc;
@@ -46,8 +46,8 @@ class od_scoreboard;
   // One cycle of the interrupt controller, after the instructions that left W in that cycle.
   // Also the branch mispredicts and loop-buffer fills of the cycle, for the corner-case counts.
   function void cycle(logic [63:0] irq_sync, bit entry, bit halted, bit serial_wait, bit rd_req,
-                      logic [31:0] rd_addr, bit mispredict, logic [31:0] mispredict_pc,
-                      bit lb_fill);
+                      logic [31:0] rd_addr, bit mispredict, logic [31:0] mispredict_pc, bit lb_fill,
+                      bit bus_err, logic [31:0] bus_err_addr);
     if (failed) return;
     if (od_model_cycle(
             irq_sync[31:0],
@@ -59,7 +59,9 @@ class od_scoreboard;
             rd_addr,
             32'(mispredict),
             mispredict_pc,
-            32'(lb_fill)
+            32'(lb_fill),
+            32'(bus_err),
+            bus_err_addr
         ) != 0) begin
       fail($sformatf("interrupt: %s", od_model_error()));
     end

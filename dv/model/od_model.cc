@@ -101,6 +101,7 @@ void Model::reset() {
   }
   lbctl = 0;
   shadow.clear();
+  shadow_divc.clear();
   sh_spilled = 0;
   sh_ovf = 0;
   sh_refill = 0;
@@ -145,6 +146,10 @@ int Model::init(int config) {
   axidev_.bytes = kAxiDevBytes;
   axidev_.data.assign(kAxiDevBytes, 0);
   bus_errors = 0;
+  revectors = 0;
+  failed_stores_.clear();
+  irq_handler_ = 0;
+  irq_hwv_ = false;
   symbols_.clear();
   irq_.reset((config == 0) ? 64u : 16u);
   periph_reads_.clear();
@@ -423,7 +428,10 @@ void Model::exec_store(uint32_t addr, int size, uint32_t value, Commit* c) {
   if (r == nullptr) {
     if (in_tcm_map(addr)) throw TrapException{kExcStoreAccess, addr};
     // A posted AXI write answered with an error: the store retires, the error is imprecise.
-    if (addr - kTestDevBase >= kTestDevBytes) ++bus_errors;
+    if (addr - kTestDevBase >= kTestDevBytes) {
+      ++bus_errors;
+      failed_stores_.push_back(addr & ~3u);
+    }
     c->mem_addr = addr & ~3u;
     c->mem_wmask = ((1u << size) - 1u) << lane;
     c->mem_wdata = (value & mask) << (8 * lane);
@@ -464,7 +472,7 @@ void Model::write_f(uint32_t rd, uint32_t value, Commit* c) {
 void Model::illegal(uint32_t insn) { throw TrapException{kExcIllegal, insn}; }
 
 bool Model::fs_off() const {
-  return fs_built && ((mstatus & kMstatusFsMask) >> kMstatusFsShift) == kFsOff;
+  return feat(OD_FEAT_FS) && ((mstatus & kMstatusFsMask) >> kMstatusFsShift) == kFsOff;
 }
 
 void Model::accrue_fflags(uint32_t fl) {
@@ -489,18 +497,23 @@ void Model::take_trap(uint32_t cause, uint32_t tval, bool interrupt, uint32_t ep
 
 // ---------------------------------------------------------------------------------------------
 // Shadow stack (programmer's model, shadow-stack chapter): frame words of the SHWDATA window
-//   0 mepc, 1 mcause, 2 [0] MPIE [2:1] MPP [7:4] level [13:8] source, 3..8 LPSTART0, LPEND0,
-//   LPCOUNT0, LPSTART1, LPEND1, LPCOUNT1, 9 [7:0] f0..f7 [8] Z [9] N [10] V [11] SV,
-//   10..17 a0[31:0], a0[39:32], a1[31:0], ..., a3[39:32]
+//   0 mepc, 1 mcause, 2 [0] MPIE [2:1] MPP [3] DIVC [8:4] level (5-bit) [15:9] source
+//   (without OD_FEAT_LEVEL5: [7:4] level, 0 thread, [13:8] source), 3..8 LPSTART0, LPEND0,
+//   LPCOUNT0, LPSTART1, LPEND1, LPCOUNT1, 9 [7:0] f0..f7 [8] Z [9] N [10] V [11] SV
+//   [12] LBCTL.LOCK (OD_FEAT_LEVEL5), 10..17 a0[31:0], a0[39:32], a1[31:0], ..., a3[39:32].
+//   DIVC is timing (whether the entry found a divide iterating in E1): the model keeps it 0 in
+//   the frame words and tracks the possibility in shadow_divc.
 // ---------------------------------------------------------------------------------------------
 // The bits a frame word holds.
-uint32_t Model::frame_word_mask(int word, uint32_t v) {
+uint32_t Model::frame_word_mask(int word, uint32_t v) const {
+  bool level5 = feat(OD_FEAT_LEVEL5);
   switch (word) {
     case 0:
     case 1: return v;
     case 2: {
       uint32_t mpp = (((v >> 1) & 3u) == 3u) ? 3u : 0u;
-      return (v & 1u) | (mpp << 1) | (v & 0xf0u) | (v & 0x3f00u);
+      uint32_t keep = level5 ? 0xfff9u : 0x3ff1u;  // MPP rebuilt below
+      return (v & keep) | (mpp << 1);
     }
     case 3:
     case 4:
@@ -508,7 +521,7 @@ uint32_t Model::frame_word_mask(int word, uint32_t v) {
     case 7: return v & ~1u;
     case 5:
     case 8: return v;
-    case 9: return v & 0xfffu;
+    case 9: return v & (level5 ? 0x1fffu : 0xfffu);
     default: return (word & 1) ? (v & 0xffu) : v;  // odd words 11..17: accumulator bits 39:32
   }
 }
@@ -517,15 +530,20 @@ Model::Frame Model::make_frame() const {
   Frame fr;
   uint32_t mpie = (mstatus & kMstatusMpie) ? 1u : 0u;
   uint32_t mpp = (mstatus >> kMstatusMppShift) & 3u;
+  if (feat(OD_FEAT_LEVEL5)) {
+    fr.w[2] = mpie | (mpp << 1) | (cur_level << 4) | (cur_id << 9);
+  } else {
+    fr.w[2] = mpie | (mpp << 1) | ((cur_level & 0xfu) << 4) | ((cur_id & 0x3fu) << 8);
+  }
   fr.w[0] = mepc;
   fr.w[1] = mcause;
-  fr.w[2] = mpie | (mpp << 1) | (cur_level << 4) | (cur_id << 8);
   for (int i = 0; i < 2; ++i) {
     fr.w[3 + 3 * i] = lp_start[i];
     fr.w[4 + 3 * i] = lp_end[i];
     fr.w[5 + 3 * i] = lp_count[i];
   }
-  fr.w[9] = sflags | (flag_z << 8) | (flag_n << 9) | (flag_v << 10) | ((dspstat & 1u) << 11);
+  fr.w[9] = sflags | (flag_z << 8) | (flag_n << 9) | (flag_v << 10) | ((dspstat & 1u) << 11) |
+            ((lbctl & 1u) << 12);
   for (int i = 0; i < 4; ++i) {
     uint64_t a = (uint64_t)acc[i];
     fr.w[10 + 2 * i] = (uint32_t)a;
@@ -540,8 +558,14 @@ void Model::restore_frame(const Frame& fr) {
   mcause = fr.w[1];
   mstatus &= ~(kMstatusMpie | kMstatusMppMask);
   mstatus |= ((fr.w[2] & 1u) ? kMstatusMpie : 0u) | (((fr.w[2] >> 1) & 3u) << kMstatusMppShift);
-  cur_level = (fr.w[2] >> 4) & 0xfu;
-  cur_id = (fr.w[2] >> 8) & 0x3fu;
+  if (feat(OD_FEAT_LEVEL5)) {
+    cur_level = (fr.w[2] >> 4) & 0x1fu;
+    cur_id = (fr.w[2] >> 9) & 0x7fu;
+  } else {
+    uint32_t level = (fr.w[2] >> 4) & 0xfu;
+    cur_level = (level != 0) ? IrqCtrl::handler_level(level) : IrqCtrl::kThreadMode;
+    cur_id = (fr.w[2] >> 8) & 0x3fu;
+  }
   for (int i = 0; i < 2; ++i) {
     lp_start[i] = fr.w[3 + 3 * i] & ~1u;
     lp_end[i] = fr.w[4 + 3 * i] & ~1u;
@@ -552,6 +576,7 @@ void Model::restore_frame(const Frame& fr) {
   flag_n = (fr.w[9] >> 9) & 1u;
   flag_v = (fr.w[9] >> 10) & 1u;
   dspstat = (fr.w[9] >> 11) & 1u;
+  if (feat(OD_FEAT_LEVEL5)) lbctl = (lbctl & ~1u) | ((fr.w[9] >> 12) & 1u);
   for (int i = 0; i < 4; ++i) {
     uint64_t a = (uint64_t)fr.w[10 + 2 * i] | ((uint64_t)(fr.w[11 + 2 * i] & 0xffu) << 32);
     acc[i] = (int64_t)(a << 24) >> 24;
@@ -584,6 +609,49 @@ void Model::take_exception(uint32_t cause, uint32_t tval, uint32_t epc) {
   take_trap(cause, tval, false, epc);
 }
 
+// Handler of an interrupt entry (trap unit page, interrupt entry): the source's own handler
+// when its handler table entry has HWV set, else the vectored table word of the cause, else
+// mtvec.BASE. With OD_FEAT_LEVEL5 the table word is {mtvec.BASE[31:9], cause[6:0], 2'b00}.
+uint32_t Model::irq_vector(uint32_t cause) const {
+  uint32_t base = mtvec & ~3u;
+  if (feat(OD_FEAT_LEVEL5) && irq_hwv_) return irq_handler_;
+  if (!(mtvec & 1u)) return base;
+  if (feat(OD_FEAT_LEVEL5)) return (base & ~0x1ffu) | ((cause & 0x7fu) << 2);
+  return base + 4u * cause;
+}
+
+bool Model::is_divide(uint32_t insn) {
+  uint32_t opc = insn & 0x7fu;
+  if (opc == 0x33u && (insn >> 25) == 1u && ((insn >> 12) & 7u) >= 4u) return true;
+  uint32_t f7 = insn >> 25;
+  return opc == 0x53u && (f7 == 0x0cu || f7 == 0x2cu);
+}
+
+// A divide, FDIV.S or FSQRT.S among the first instructions at at in program order, which an
+// entry at at may have found iterating in E1 (it then sits at most behind the squashed E2
+// pair and its own partner); a control transfer there leaves the path unknown and counts.
+bool Model::divide_near(uint32_t at) const {
+  uint32_t a = at;
+  for (int k = 0; k < 4; ++k) {
+    bool ok = false;
+    uint32_t lo = fetch16(a, &ok);
+    if (!ok) return false;
+    uint32_t insn = lo;
+    if ((lo & 3u) == 3u) {
+      insn |= fetch16(a + 2, &ok) << 16;
+      if (!ok) return false;
+    }
+    uint32_t opc = insn & 0x7fu;
+    if (is_divide(insn)) return true;
+    bool ctl = ((lo & 3u) == 3u) ? (opc == 0x63u || opc == 0x67u || opc == 0x6fu)
+                                 : ((lo & 3u) == 1u && ((lo >> 13) == 1u || (lo >> 13) >= 5u)) ||
+                                       ((lo & 3u) == 2u && (lo >> 13) == 4u && ((lo >> 2) & 31u) == 0);
+    if (ctl) return true;
+    a += ((lo & 3u) == 3u) ? 4u : 2u;
+  }
+  return false;
+}
+
 void Model::raise_irq(uint32_t cause) {
   cause &= 0x7fffffffu;
   if (cause < kIrqExtBase) {
@@ -599,18 +667,22 @@ void Model::raise_irq(uint32_t cause) {
     return;
   }
   shadow.push_back(make_frame());
+  shadow_divc.push_back(divide_near(pc));
   // The handler runs with both hardware loops inactive: every loop register reads 0 until the
-  // handler sets a loop up; the return restores the interrupted loops from the frame.
+  // handler sets a loop up; the return restores the interrupted loops from the frame. With
+  // LBCTL.LOCK in the frame, LBCTL reads 0 in the handler too.
   for (int i = 0; i < 2; ++i) {
     lp_start[i] = 0;
     lp_end[i] = 0;
     lp_count[i] = 0;
   }
+  if (feat(OD_FEAT_LEVEL5)) lbctl = 0;
   uint32_t mie_bit = mstatus & kMstatusMie;
   take_trap(cause, 0, true, pc);
   mstatus |= mie_bit;  // MIE unchanged: a higher level preempts the handler
-  cur_level = irq_level_;
-  cur_id = (cause - kIrqExtBase) & 0x3fu;
+  pc = irq_vector(cause);
+  cur_level = IrqCtrl::handler_level(irq_level_);
+  cur_id = (cause - kIrqExtBase) & 0x7fu;
 }
 
 // MRET (trap unit page, exceptions inside a handler; return, tail-chaining, refill): the
@@ -652,8 +724,10 @@ void Model::do_mret(uint32_t insn, uint32_t* next_pc) {
     // The running source's handler is done; the controller may present it again.
     irq_.done(cur_id);
     cyc_irq_ret_ = true;
+    cyc_ret_divc_ = shadow_divc.back() || (feat(OD_FEAT_LEVEL5) && ((shadow.back().w[2] >> 3) & 1u));
     restore_frame(shadow.back());
     shadow.pop_back();
+    shadow_divc.pop_back();
   }
 }
 
@@ -698,7 +772,10 @@ bool Model::csr_read(uint32_t addr, uint32_t* value) {
     case 0x341: v = mepc; break;
     case 0x342: v = mcause; break;
     case 0x343: v = mtval; break;
-    case 0x344: v = mip; break;
+    case 0x344:
+      v = mip;
+      if (feat(OD_FEAT_LEVEL5) && irq_.pending_out()) v |= 1u << 11;  // MEIP
+      break;
     case 0x7C0:
       v = (uint32_t)shadow.size() | (shadow_capacity << 4) | (sh_ovf << 8) | (sh_refill << 9) |
           (sh_hexc << kShstatHexcShift) | (sh_xnest << kShstatXnestShift) | (sh_spilled << 16);
@@ -769,7 +846,7 @@ bool Model::csr_write(uint32_t addr, uint32_t v) {
       uint32_t old_mpp = (mstatus >> kMstatusMppShift) & 3u;
       // MPP holds M or U only; another value leaves the field unchanged.
       if (mpp != kPrivM && mpp != kPrivU) mpp = old_mpp;
-      uint32_t keep = kMstatusMie | kMstatusMpie | kMstatusMprv | (fs_built ? kMstatusFsMask : 0u);
+      uint32_t keep = kMstatusMie | kMstatusMpie | kMstatusMprv | (feat(OD_FEAT_FS) ? kMstatusFsMask : 0u);
       mstatus = (v & keep) | (mpp << kMstatusMppShift);
       break;
     }
@@ -788,11 +865,13 @@ bool Model::csr_write(uint32_t addr, uint32_t v) {
       uint32_t cmd = v >> 30;
       if (cmd == 1 && !shadow.empty()) {
         shadow.erase(shadow.begin());
+        shadow_divc.erase(shadow_divc.begin());
         if (sh_spilled < 255) ++sh_spilled;
       } else if (cmd == 2 && shadow.size() < shadow_capacity && sh_spilled > 0) {
         Frame fr;
         for (int k = 0; k < kFrameWords; ++k) fr.w[k] = 0;
         shadow.insert(shadow.begin(), fr);
+        shadow_divc.insert(shadow_divc.begin(), false);
         --sh_spilled;
       }
       break;
@@ -878,14 +957,36 @@ uint32_t Model::periph_read(uint32_t addr) {
 }
 
 bool Model::cycle(const CycleIn& in, std::string* err) {
-  char buf[256];
+  char buf[320];
   bool ok = true;
+  bool late = feat(OD_FEAT_LATE);
   uint32_t mie_bit = (mstatus >> 3) & 1u;
   bool enabled = ((mie >> 11) & 1u) && (mie_bit || priv == kPrivU);
   IrqCtrl::Request r = irq_.request(cur_level);
   bool takeable = r.valid && enabled && !trap_state_saved() && started_ && !in.halted;
   bool blocked = cyc_blocked_ && !cyc_irq_ret_;
+  // An entry (or tail-chain) is under way until its handler's first instruction retires.
   bool waiting = wait_first_ && !cyc_retired_;
+  // Bus-error pulse: the failed write must be one the model executed.
+  if (in.bus_err && feat(OD_FEAT_BERR)) {
+    bool found = false;
+    for (auto it = failed_stores_.begin(); it != failed_stores_.end(); ++it) {
+      if (*it == (in.bus_err_addr & ~3u)) {
+        failed_stores_.erase(it);
+        found = true;
+        break;
+      }
+    }
+    if (!found) {
+      std::snprintf(buf, sizeof(buf),
+                    "cycle %llu: bus-error pulse for address %08x, which no store the model "
+                    "executed failed at",
+                    (unsigned long long)irq_.cycle(), in.bus_err_addr);
+      *err = buf;
+      ok = false;
+    }
+    irq_.bus_error(in.bus_err_addr);
+  }
   // Corner cases (od_model_corner_count).
   if (in.mispredict) {
     for (int i = 0; i < 2; ++i) {
@@ -908,8 +1009,8 @@ bool Model::cycle(const CycleIn& in, std::string* err) {
     if (!r.valid) why = "no source is presented above the running level and the threshold";
     else if (!enabled) why = "mstatus.MIE = 0 in M mode or mie.MEIE = 0";
     else if (trap_state_saved()) why = "a handler's trap state is saved (SHSTAT.OVF or HEXC)";
-    else if (blocked) why = "an exception, CSR, system or loop-unit instruction is in W";
-    else if (waiting) why = "the previous handler's first instruction has not retired";
+    else if (blocked) why = "an exception, CSR, system or loop-unit instruction left W";
+    else if (waiting && !late) why = "the previous handler's first instruction has not retired";
     else if (!started_) why = "no instruction has retired since reset";
     if (why != nullptr) {
       std::snprintf(buf, sizeof(buf),
@@ -919,11 +1020,30 @@ bool Model::cycle(const CycleIn& in, std::string* err) {
                     r.id, r.level);
       *err = buf;
       ok = false;
+    } else if (waiting) {
+      // Late arrival (trap unit page): the entry under way is re-vectored to the higher
+      // source; no new frame, mepc, MPIE, MPP, mode and MIE stay the entry's; the entered
+      // source is withdrawn (an edge source pending again).
+      irq_.done(cur_id, true);
+      irq_.ack(r.id);
+      irq_handler_ = r.handler;
+      irq_hwv_ = r.hwv;
+      mcause = 0x80000000u | (kIrqExtBase + r.id);
+      mtval = 0;
+      cur_level = IrqCtrl::handler_level(r.level);
+      cur_id = r.id;
+      pc = irq_vector(kIrqExtBase + r.id);
+      intr_pending_ = true;
+      intr_cause_ = mcause;
+      intr_level_ = r.level;
+      ++revectors;
     } else {
       bool full = shadow.size() >= shadow_capacity;
       if (cyc_loop_end_ && refill_window) ++corner[0];
       if (cyc_last_mac_ && next_is_flag_predicated()) ++corner[1];
       set_irq_level(r.level);
+      irq_handler_ = r.handler;
+      irq_hwv_ = r.hwv;
       raise_irq(kIrqExtBase + r.id);
       if (!full) irq_.ack(r.id);
       intr_pending_ = true;
@@ -940,13 +1060,15 @@ bool Model::cycle(const CycleIn& in, std::string* err) {
       run_allow_ = 0;
     }
     // An access outside the TCMs held at W delays the entry without bound (timing chapter,
-    // "Accesses outside the TCMs"): its cycles do not count.
-    if (blocked || waiting || in.serial_wait || progress_wait_) ++run_allow_;
+    // "Accesses outside the TCMs"): its cycles do not count. Without late arrival, a CSR,
+    // system or loop-unit instruction in W and an entry under way delay it too.
+    bool delayed = late ? false : (blocked || waiting);
+    if (delayed || in.serial_wait || progress_wait_) ++run_allow_;
     if (irq_.cycle() - run_start_ > kEntryBoundCycles + run_allow_) {
       std::snprintf(buf, sizeof(buf),
                     "cycle %llu: source %u (level %u) takeable since cycle %llu was not entered "
-                    "within the entry bound (%llu cycles, %u more for CSR, system and entry "
-                    "waits in W)",
+                    "within the entry bound (%llu cycles, %u more for the waits the "
+                    "specification allows)",
                     (unsigned long long)irq_.cycle(), run_id_, r.level,
                     (unsigned long long)run_start_, (unsigned long long)kEntryBoundCycles,
                     run_allow_);
@@ -959,11 +1081,18 @@ bool Model::cycle(const CycleIn& in, std::string* err) {
   }
   if (cyc_retired_ && !in.entry) wait_first_ = false;
   if (in.rd_req) periph_reads_.push_back(PeriphRead{in.rd_addr, irq_.cycle() + 1});
+  irq_.set_cur_level(cur_level);
   irq_.end_cycle(in.sync);
-  // The instruction at mepc retired after the return: entries may follow again.
-  if (progress_wait_ && cyc_retired_ && !cyc_irq_ret_) progress_wait_ = false;
-  if (cyc_irq_ret_) progress_wait_ = true;
-  cyc_blocked_ = cyc_retired_ = cyc_irq_ret_ = false;
+  // Forward progress: after a return that popped a frame, entries wait for the instruction at
+  // mepc (with OD_FEAT_LATE: only after a DIVC frame, for a divide to retire).
+  if (late) {
+    if (progress_wait_ && cyc_divide_ && !cyc_irq_ret_) progress_wait_ = false;
+    if (cyc_irq_ret_) progress_wait_ = cyc_ret_divc_;
+  } else {
+    if (progress_wait_ && cyc_retired_ && !cyc_irq_ret_) progress_wait_ = false;
+    if (cyc_irq_ret_) progress_wait_ = true;
+  }
+  cyc_blocked_ = cyc_retired_ = cyc_irq_ret_ = cyc_ret_divc_ = cyc_divide_ = false;
   cyc_loop_end_ = cyc_last_mac_ = false;
   return ok;
 }
@@ -1073,6 +1202,7 @@ Commit Model::step() {
   bool wfi = (c.insn == 0x10500073u);
   if (c.trap || (opc == 0x73u && !wfi) || opc == 0x0fu || loop_unit) cyc_blocked_ = true;
   cyc_retired_ = true;
+  if (c.trap || is_divide(c.insn)) cyc_divide_ = true;
   started_ = true;
   cyc_last_mac_ = !c.trap && opc == 0x0bu && ((c.insn >> 12) & 7u) <= 1u;
   ++step_retired_;
@@ -1084,7 +1214,7 @@ Commit Model::step() {
     if (!minstret_written_) ++minstret;
     // FS Dirty at the end of the W cycle of an instruction that wrote FP state; a CSR write
     // of mstatus in the same instruction is not an FP write, so its written FS stands.
-    if (fs_built && fp_state_written_) mstatus |= kMstatusFsMask;
+    if (feat(OD_FEAT_FS) && fp_state_written_) mstatus |= kMstatusFsMask;
     // Hardware loops: the end instruction of a body decrements the count when it retires and
     // branches back to the body start while the count was above one. Loop 0 is the inner loop.
     uint32_t seq_pc = next_pc;
@@ -1525,7 +1655,7 @@ void od_model_raise_irq(unsigned int cause) { g_model.raise_irq(cause); }
 
 void od_model_set_irq_level(unsigned int level) { g_model.set_irq_level(level); }
 
-void od_model_set_fs_built(unsigned int built) { g_model.fs_built = built != 0; }
+void od_model_set_features(unsigned int features) { g_model.features = features & OD_FEAT_ALL; }
 
 namespace {
 std::string g_error;
@@ -1534,7 +1664,7 @@ std::string g_error;
 int od_model_cycle(unsigned int sync_lo, unsigned int sync_hi, unsigned int entry,
                    unsigned int halted, unsigned int serial_wait, unsigned int rd_req,
                    unsigned int rd_addr, unsigned int mispredict, unsigned int mispredict_pc,
-                   unsigned int lb_fill) {
+                   unsigned int lb_fill, unsigned int bus_err, unsigned int bus_err_addr) {
   if (!g_ready) return 1;
   od::Model::CycleIn in;
   in.sync = (uint64_t)sync_lo | ((uint64_t)sync_hi << 32);
@@ -1546,6 +1676,8 @@ int od_model_cycle(unsigned int sync_lo, unsigned int sync_hi, unsigned int entr
   in.mispredict = mispredict != 0;
   in.mispredict_pc = mispredict_pc;
   in.lb_fill = lb_fill != 0;
+  in.bus_err = bus_err != 0;
+  in.bus_err_addr = bus_err_addr;
   return g_model.cycle(in, &g_error) ? 0 : 1;
 }
 

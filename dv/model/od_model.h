@@ -59,18 +59,32 @@ unsigned int od_model_bus_errors(void);
 // instead (mtval = 0, loops unchanged). Any other cause clears MIE.
 void od_model_raise_irq(unsigned int cause);
 
-// mstatus.FS (programmer's model, FP state): 1 when the design builds it (reset Off, F
-// instructions and fflags/frm/fcsr illegal while Off, Dirty on every retired write of FP
-// state, SD); 0 for a design without it (FS and SD read 0, F instructions always legal).
-// Takes effect at the next od_model_init; the default is 1.
-void od_model_set_fs_built(unsigned int built);
+// Features of the specification the design builds (od_model_set_features): the model applies
+// a rule only when its bit is set, so that the design of a release without it still compares.
+//   OD_FEAT_FS     mstatus.FS and SD (programmer's model, FP state): reset Off, F instructions
+//                  and fflags/frm/fcsr illegal while Off, Dirty on every retired FP write
+//   OD_FEAT_LEVEL5 the trap unit's 5-bit running level and 7-bit sources: the frame word 2
+//                  layout with DIVC, entry through the handler table (SRC_VEC.HWV), the
+//                  concatenated vector, LBCTL.LOCK in the frame, mip.MEIP from the controller
+//   OD_FEAT_LATE   late arrival (a request during an entry re-vectors it), the entry taken
+//                  before a CSR, system or loop-unit instruction in W, the forward-progress
+//                  wait only after a return to a frame whose entry cancelled a divide
+//   OD_FEAT_BERR   the bus interface unit's failed-write pulse reaches the bus-error source
+// The default (before any call) is every feature; a call takes effect at once.
+#define OD_FEAT_FS 0x1u
+#define OD_FEAT_LEVEL5 0x2u
+#define OD_FEAT_LATE 0x4u
+#define OD_FEAT_BERR 0x8u
+#define OD_FEAT_ALL 0xfu
+void od_model_set_features(unsigned int features);
 
 // Effective priority of the next interrupt entry (od_model_raise_irq).
 void od_model_set_irq_level(unsigned int level);
 
 // One clk_i cycle of the interrupt controller model, called after the instructions that left
 // W in that cycle have been stepped. sync_lo/sync_hi: the synchronized source inputs of the
-// cycle; entry: the design took an interrupt entry, a tail-chain or a shadow-stack overflow
+// cycle; bus_err/bus_err_addr: the bus interface unit's failed-write pulse of the cycle and
+// its address (it must be a store the model saw fail); entry: the design took an interrupt entry, a tail-chain or a shadow-stack overflow
 // at W in this cycle; halted: the core is halted by the debug unit; serial_wait: an access
 // outside the TCMs holds W (entries wait for it, outside the bound); rd_req/rd_addr: a read
 // request on the controller's register port in this cycle. The model decides whether the
@@ -80,7 +94,7 @@ void od_model_set_irq_level(unsigned int level);
 int od_model_cycle(unsigned int sync_lo, unsigned int sync_hi, unsigned int entry,
                    unsigned int halted, unsigned int serial_wait, unsigned int rd_req,
                    unsigned int rd_addr, unsigned int mispredict, unsigned int mispredict_pc,
-                   unsigned int lb_fill);
+                   unsigned int lb_fill, unsigned int bus_err, unsigned int bus_err_addr);
 
 // The interrupt entry the model took before the next instruction: returns 1 and the cause
 // (0x8000_0000 | (32 + source)) and level once per entry, then 0.
@@ -241,7 +255,8 @@ class Model {
   Commit step();
   void raise_irq(uint32_t cause);
   void set_irq_level(uint32_t level) { irq_level_ = level & 0xfu; }
-  bool fs_built = true;  // mstatus.FS is implemented (od_model_set_fs_built)
+  uint32_t features = OD_FEAT_ALL;  // od_model_set_features
+  bool feat(uint32_t mask) const { return (features & mask) != 0; }
   // Interrupt controller and trap-unit entry decision for one cycle (od_model_cycle).
   struct CycleIn {
     uint64_t sync = 0;
@@ -253,6 +268,8 @@ class Model {
     bool mispredict = false;  // a branch resolved mispredicted in E1, at mispredict_pc
     uint32_t mispredict_pc = 0;
     bool lb_fill = false;     // the loop buffer wrote a line
+    bool bus_err = false;     // the bus interface unit's failed-write pulse
+    uint32_t bus_err_addr = 0;
   };
   static constexpr int kCorners = 4;
   uint64_t corner[kCorners] = {};
@@ -305,6 +322,9 @@ class Model {
     uint32_t w[kFrameWords];
   };
   std::vector<Frame> shadow;  // index 0 is the oldest frame held
+  // Per frame (same index): its entry may have cancelled a divide, FDIV.S or FSQRT.S in E1
+  // (a DIVC frame; the model knows no pipeline state, so it infers this from the program).
+  std::vector<bool> shadow_divc;
   uint32_t shadow_capacity;
   uint32_t sh_spilled;        // frames moved to software (SHSTAT.SPILLED)
   uint32_t sh_ovf;            // an overflow or refill exception is being handled
@@ -313,7 +333,7 @@ class Model {
   uint32_t sh_save[4];        // SH_SAVE: mepc, mcause, MPIE, MPP of the running handler
   uint32_t sh_hexc;           // SHSTAT.HEXC: saved by a synchronous exception in a handler
   uint32_t sh_xnest;          // SHSTAT.XNEST: exceptions taken while the state is saved
-  uint32_t cur_level;         // running level, 0 = no handler
+  uint32_t cur_level;         // running level, 5 bits: 0 thread mode, 16 + L level L
   uint32_t cur_id;            // source of the running handler
 
   int config_;
@@ -333,6 +353,7 @@ class Model {
   uint32_t hpm_event_[29] = {};
   uint32_t mcountinhibit_ = 0;
   uint32_t bus_errors = 0;   // stores answered with an error on the AXI master port
+  uint32_t revectors = 0;    // late-arrival re-vectors taken
 
  private:
   void reset();
@@ -377,7 +398,14 @@ class Model {
   bool pmp_csr_write(uint32_t addr, uint32_t value);
   Frame make_frame() const;
   void restore_frame(const Frame& fr);
-  static uint32_t frame_word_mask(int word, uint32_t v);
+  uint32_t frame_word_mask(int word, uint32_t v) const;
+  // Address of the handler of an interrupt entry of cause (controller source cause - 32).
+  uint32_t irq_vector(uint32_t cause) const;
+  bool divide_near(uint32_t at) const;
+  static bool is_divide(uint32_t insn);
+  uint32_t irq_handler_ = 0;    // the request's SRC_VEC.HANDLER, for the next entry
+  bool irq_hwv_ = false;        // the request's SRC_VEC.HWV
+  std::deque<uint32_t> failed_stores_;  // addresses of stores answered with an error
   void save_trap_state();
   // SAVED of the trap unit page: the running handler's trap state is held in SH_SAVE.
   bool trap_state_saved() const { return sh_ovf != 0 || sh_hexc != 0; }
@@ -396,6 +424,8 @@ class Model {
   bool cyc_blocked_ = false;   // an exception, CSR, system or loop-unit instruction left W
   bool cyc_retired_ = false;   // an instruction left W in this cycle
   bool cyc_irq_ret_ = false;   // an interrupt-return MRET popped a frame in this cycle
+  bool cyc_ret_divc_ = false;  // the popped frame is a DIVC frame
+  bool cyc_divide_ = false;    // a divide, FDIV.S or FSQRT.S retired, or an exception
   // After an interrupt return that pops a frame, no entry until the instruction at mepc
   // retires (forward progress of a replayed divide; interrupt and trap unit chapter).
   bool progress_wait_ = false;

@@ -44,7 +44,7 @@ import "DPI-C" function void od_model_write_mem(
 import "DPI-C" function int unsigned od_model_bus_errors();
 import "DPI-C" function void od_model_raise_irq(input int unsigned cause);
 import "DPI-C" function void od_model_set_irq_level(input int unsigned level);
-import "DPI-C" function void od_model_set_fs_built(input int unsigned built);
+import "DPI-C" function void od_model_set_features(input int unsigned features);
 import "DPI-C" function int od_model_cycle(
   input int unsigned sync_lo,
   input int unsigned sync_hi,
@@ -55,7 +55,9 @@ import "DPI-C" function int od_model_cycle(
   input int unsigned rd_addr,
   input int unsigned mispredict,
   input int unsigned mispredict_pc,
-  input int unsigned lb_fill
+  input int unsigned lb_fill,
+  input int unsigned bus_err,
+  input int unsigned bus_err_addr
 );
 import "DPI-C" function int unsigned od_model_corner_count(input int unsigned id);
 import "DPI-C" function int od_model_intr_taken(

@@ -2,7 +2,8 @@
 // interrupt inputs at the controller (the specification's c0 reference), the trap unit's entry
 // at W (entry, tail-chain or shadow-stack overflow), the debug halt and the read requests on
 // the controller's register port; for the corner-case checks, the branch resolutions that
-// mispredicted and the loop buffer's line writes; for the functional coverage, the branch
+// mispredicted and the loop buffer's line writes; the bus interface unit's failed-write pulse
+// and its address (the bus-error source's input); for the functional coverage, the branch
 // resolutions, the store-buffer occupancy, the loop-buffer lookups and the AXI address
 // handshakes of both ports. The reference model decides what each event must be.
 // The clocking block samples just before the rising edge of clk_i: the values of the cycle
@@ -20,6 +21,8 @@ interface od_core_probe_if (
   logic        mispredict;
   logic [31:0] mispredict_pc;
   logic        lb_fill;
+  logic        bus_err;
+  logic [31:0] bus_err_addr;
   logic        bp_valid;
   logic        bp_taken;
   logic        bp_ret;
@@ -46,6 +49,8 @@ interface od_core_probe_if (
     input mispredict;
     input mispredict_pc;
     input lb_fill;
+    input bus_err;
+    input bus_err_addr;
     input bp_valid;
     input bp_taken;
     input bp_ret;

@@ -151,6 +151,8 @@ module od_tb_top #(
                                  u_top.u_core.bp_update_o.mispredict;
   assign u_probe_if.mispredict_pc = u_top.u_core.bp_update_o.pc;
   assign u_probe_if.lb_fill = u_top.u_align.u_loop_buffer.fill_valid_i;
+  assign u_probe_if.bus_err = u_top.bus_err;
+  assign u_probe_if.bus_err_addr = u_top.bus_err_addr;
   assign u_probe_if.bp_valid = u_top.u_core.bp_update_o.valid;
   assign u_probe_if.bp_taken = u_top.u_core.bp_update_o.taken;
   assign u_probe_if.bp_ret = u_top.u_core.bp_update_o.is_ret;
