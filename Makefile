@@ -183,7 +183,7 @@ test: $(foreach c,$(SIM_VARIANTS),$(call sim_bin,$(c))) $(TEST_ELFS) $(RANDOM_EL
 	  --units $(UNIT_LIST) --random "$(RANDOM_STREAMS)" --qemu-kinds "$(RANDOM_KINDS_QEMU)" \
 	  --min-compared $(MIN_COMPARED)
 
-BENCH_PROGS := bench_fir bench_fir_rv32 bench_control irq_latency
+BENCH_PROGS := bench_fir bench_fir_rv32 bench_control irq_latency irq_latency_pin irq_late_arrival
 .PHONY: bench
 bench: $(call sim_bin,npu-control) \
     $(foreach p,$(BENCH_PROGS),$(BUILD_DIR)/sw/npu-control/$(p).elf)

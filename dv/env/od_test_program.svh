@@ -2,7 +2,8 @@
 // from the TCMs, each retired instruction is checked against the reference model, and the
 // program's own checks decide pass or fail through tohost. A program that defines the symbol
 // irq_agent_cfg gets a random interrupt schedule (stimulus), one that defines dbg_loop_start,
-// dbg_loop_last and dbg_data the debug-unit scenario (od_dbg_sequence). Plusargs:
+// dbg_loop_last and dbg_data the debug-unit scenario (od_dbg_sequence), one that defines
+// irq_lat_go pin events timed by od_irq_latency_meter. Plusargs:
 //   +axi_mem_latency=MIN:MAX   latency of the memory behind the AXI master port (MIN,MAX is
 //                              accepted too, outside a tests.list line, which splits at commas)
 //   +axi_mem_ready=PCT         ready percentage of that memory (backpressure)
@@ -36,6 +37,13 @@ class od_test_program extends od_test_base;
     int unsigned seed;
     int unsigned events;
     od_dbg_sequence dbg;
+    od_irq_latency_meter lat;
+    lat = new(env.mon.vif, env.mon.pvif, env.irq, env.sb);
+    if (lat.enabled()) begin
+      fork
+        lat.run();
+      join_none
+    end
     dbg = new(env);
     if (dbg.enabled()) dbg.run();
     if (od_model_elf_symbol("irq_agent_cfg", addr) == 0) return;

@@ -15,7 +15,14 @@ instructions of its measured pass and of both passes the same way, and at bench_
 presence flag and its eight event counts (printed as a breakdown only when the counters were
 read and are not all 0). irq_latency leaves, in
 t0..t3 at irq_report, the minimum and maximum interrupt entry latency and the minimum and
-maximum return latency over its pipeline states.
+maximum return latency over its pipeline states (requests set by IPSET stores).
+irq_latency_pin and irq_late_arrival request their interrupts through the pins (the
+testbench's interrupt agent and synchronizer); the testbench's latency meter prints one line
+per measured event, and bench takes minimum and maximum of each figure: entry to the table word and to the handler's own
+first instruction over the combined worst case (divide in flight, MAC in E2, loop end in
+fetch, store buffer draining), late arrival, tail-chain and return. A program that the test
+list marks as a known failure is run and its figures printed, but its failure does not fail
+the benchmark (the known-issues list carries it).
 Exits non-zero if a run fails or its figures are missing, and if any requirement figure is
 missed: the FIR inner loop (2 MACs per cycle, IPC >= 1.9, no ITCM read after the first
 iteration), the AXI slave during the FIR (>= 0.5 beats per cycle, <= 10 % slow-down), the
@@ -35,6 +42,71 @@ RV32_INNER_MACS = TAPS
 # Requirement: interrupt entry and return bounds, in cycles.
 IRQ_ENTRY_BOUND = 12
 IRQ_RETURN_BOUND = 8
+TESTS_LIST = os.path.join("dv", "tests", "cases", "tests.list")
+IRQ_FIGURES = (("entry_table", "entry, synchronized pin request to the vector table word in D",
+                IRQ_ENTRY_BOUND),
+               ("entry_handler", "entry, synchronized pin request to the handler's own first "
+                "instruction in D", IRQ_ENTRY_BOUND),
+               ("late_arrival", "late arrival, the later request to its re-vectored handler's "
+                "own first instruction in D", IRQ_ENTRY_BOUND),
+               ("tail_chain", "tail-chain, MRET in D to the chained handler's first "
+                "instruction in D", IRQ_RETURN_BOUND),
+               ("return", "return, MRET in D to the interrupted instruction in D",
+                IRQ_RETURN_BOUND))
+
+
+def known_failure(name, cfg):
+    """True when the test list marks program name on configuration cfg as a known failure."""
+    with open(TESTS_LIST, encoding="utf-8") as f:
+        for line in f:
+            text = line.split("#", 1)[0].split()
+            if len(text) >= 4 and text[0] == name and cfg in text[1].split(","):
+                return text[3] == "known-fail"
+    return False
+
+
+def irq_pin_figures(bdir, cfg, name):
+    """Runs a program timed by the testbench's latency meter; returns its figures
+    ({figure: (count, min, max)}), whether the run passed and its log."""
+    elf = os.path.join(bdir, "sw", cfg, name + ".elf")
+    log = os.path.join(bdir, "bench", name + ".log")
+    os.makedirs(os.path.dirname(log), exist_ok=True)
+    cmd = [os.path.join(bdir, "sim", cfg, "Vod_tb_top"), "+verilator+rand+reset+2",
+           "+elf=" + elf]
+    with open(log, "w", encoding="utf-8") as out:
+        rc = subprocess.run(cmd, stdout=out, stderr=subprocess.STDOUT, check=False).returncode
+    with open(log, encoding="utf-8", errors="replace") as f:
+        lines = f.read().splitlines()
+    # one line per measured event: "[irq_lat] FIGURE source S: V cycles" (also when the run
+    # stops at a figure above its bound, before the summary)
+    values = {}
+    for line in lines:
+        words = line.split()
+        if len(words) == 6 and words[0] == "[irq_lat]" and words[2] == "source":
+            values.setdefault(words[1], []).append(int(words[4]))
+    figures = {k: (len(v), min(v), max(v)) for k, v in values.items()}
+    return figures, rc == 0 and "PASS" in lines, log
+
+
+def irq_pin_report(bdir, cfg):
+    """Prints the pin-timed interrupt figures; returns the names of missed requirements."""
+    missed = []
+    for name in ("irq_latency_pin", "irq_late_arrival"):
+        known = known_failure(name, cfg)
+        figures, passed, log = irq_pin_figures(bdir, cfg, name)
+        for key, text, bound in IRQ_FIGURES:
+            if key not in figures:
+                continue
+            n, lo, hi = figures[key]
+            print(f"{name}: interrupt {text}: min {lo}, max {hi} cycles over {n} "
+                  f"(bound {bound})")
+        status = "passed" if passed else f"FAILED (see {log})"
+        if not passed and known:
+            status += ", a known failure of the test list"
+        print(f"{name}: {status}")
+        if not passed and not known:
+            missed.append(name)
+    return missed
 
 
 def run(bdir, cfg, name, plusargs=(), tag="", symbol="bench_report", count=4, events=0):
@@ -172,7 +244,8 @@ def main():
           f"min {lat[0]}, max {lat[1]} cycles")
     print(f"interrupt return, MRET in D to the interrupted instruction in D: min {lat[2]}, "
           f"max {lat[3]} cycles")
-    irq_met = lat[1] <= IRQ_ENTRY_BOUND and lat[3] <= IRQ_RETURN_BOUND
+    pin_missed = irq_pin_report(args.build_dir, args.config)
+    irq_met = lat[1] <= IRQ_ENTRY_BOUND and lat[3] <= IRQ_RETURN_BOUND and not pin_missed
     print(f"requirement, entry <= {IRQ_ENTRY_BOUND} and return <= {IRQ_RETURN_BOUND}: " +
           ("met" if irq_met else "NOT met"))
     missed = [name for name, ok in (("FIR inner loop", met), ("AXI slave during the FIR", met_axi),

@@ -3,7 +3,8 @@
 // at W (entry, tail-chain or shadow-stack overflow), the debug halt and the read requests on
 // the controller's register port; for the corner-case checks, the branch resolutions that
 // mispredicted and the loop buffer's line writes; the bus interface unit's failed-write pulse
-// and its address (the bus-error source's input); for the functional coverage, the branch
+// and its address (the bus-error source's input); the instructions presented to decode (D),
+// for the interrupt timing measured at the pins; for the functional coverage, the branch
 // resolutions, the store-buffer occupancy, the loop-buffer lookups and the AXI address
 // handshakes of both ports. The reference model decides what each event must be.
 // The clocking block samples just before the rising edge of clk_i: the values of the cycle
@@ -23,6 +24,9 @@ interface od_core_probe_if (
   logic        lb_fill;
   logic        bus_err;
   logic [31:0] bus_err_addr;
+  logic [1:0]  d_valid;
+  logic [31:0] d_pc0;
+  logic [31:0] d_pc1;
   logic        bp_valid;
   logic        bp_taken;
   logic        bp_ret;
@@ -51,6 +55,9 @@ interface od_core_probe_if (
     input lb_fill;
     input bus_err;
     input bus_err_addr;
+    input d_valid;
+    input d_pc0;
+    input d_pc1;
     input bp_valid;
     input bp_taken;
     input bp_ret;

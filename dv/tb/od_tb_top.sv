@@ -153,6 +153,9 @@ module od_tb_top #(
   assign u_probe_if.lb_fill = u_top.u_align.u_loop_buffer.fill_valid_i;
   assign u_probe_if.bus_err = u_top.bus_err;
   assign u_probe_if.bus_err_addr = u_top.bus_err_addr;
+  assign u_probe_if.d_valid = {u_top.u_core.instr_i[1].valid, u_top.u_core.instr_i[0].valid};
+  assign u_probe_if.d_pc0 = u_top.u_core.instr_i[0].pc;
+  assign u_probe_if.d_pc1 = u_top.u_core.instr_i[1].pc;
   assign u_probe_if.bp_valid = u_top.u_core.bp_update_o.valid;
   assign u_probe_if.bp_taken = u_top.u_core.bp_update_o.taken;
   assign u_probe_if.bp_ret = u_top.u_core.bp_update_o.is_ret;
