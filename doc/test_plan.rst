@@ -55,7 +55,23 @@ Environment
        not allow fails; so does a request the model allows that is not entered within the
        timing chapter's entry bound. The model takes the entry itself and the handler's first
        instruction must report the model's cause and level. Loads of the controller's
-       registers are predicted (the state of the read's response cycle).
+       registers are predicted (the state of the read's response cycle), the handler table
+       ``SRC_VEC``, ``IC_SWI`` and the bus-error source included: the bus interface unit's
+       failed-write pulse comes from the probe and must be a store the model saw fail. The
+       trap unit's rules that a release may not build yet are applied by a feature mask
+       (``od_model_set_features``: ``mstatus.FS``; the 5-bit running level with the handler
+       table, the concatenated vector and ``LBCTL.LOCK`` in the frame; late arrival with the
+       entry before a CSR instruction and the divide-only forward-progress wait; the bus-error
+       source), set from the environment's ``DesignFeatures`` (``+model_features=HEX``
+       overrides it); the exceptions inside a handler (``SH_SAVE``, ``HEXC``, ``XNEST``) and
+       ``mstatus.MPRV`` are always applied
+   * - interrupt timing at the pins
+     - ``od_irq_latency_meter`` (a program that defines ``irq_lat_go``): a store of the
+       program asks the interrupt agent for a pin pulse after a delay; the meter takes c0 at
+       the synchronizer's output and the D cycles from the decode probe and times entry (to
+       the table word and to the handler's own first instruction), late arrival, tail-chain
+       and return against the requirement's bounds (12, 12, 8, 8); ``make bench`` prints the
+       figures
    * - initial state
      - the specification leaves the registers and the TCM content undefined after reset; at
        reset release the testbench gives the model the design's integer and FP registers and
@@ -190,7 +206,19 @@ Feature list
        ``irq_random``, ``irq_fpdiv``, ``irq_hwloop``, ``irq_latency``, ``irq_enable`` (each
        enable blocks a pending source: ``mstatus.MIE``, ``mie.MEIE``, ``IC_CTRL.EN``, the
        threshold, ``IE``), ``corner_mac_pred_irq``, the full random streams (exist; every
-       entry predicted by the model); ``irq_latency_worst`` (planned)
+       entry predicted by the model); ``irq_exc_nested`` (ECALL and an emulated misaligned
+       load in handlers at depths 1 and 2, an exception by a handler's first instruction),
+       ``irq_div_progress`` (a divide under back-to-back entries), ``irq_wfi``, ``mprv``;
+       ``irq_latency_pin`` (entry over the combined worst case, a hardware-loop body with the
+       store buffer draining, MACs and a divide in flight swept over 48 request points,
+       through the vector table and the handler table; return; tail-chain),
+       ``irq_late_arrival`` (late arrival timed), ``irq_csr_stream`` (the entry before a CSR
+       instruction, timed over a stream of CSR reads), ``irq_levels`` (16 levels and the
+       5-bit running level, ``SRC_VEC`` with ``HWV``, ``LBCTL.LOCK`` in the frame),
+       ``berr_store`` (failed AXI stores through the bus-error source, ``IC_BERR`` and
+       ``IC_BERR_ADDR``, re-entry while the flag stays set), ``fs_state`` (``mstatus.FS`` and
+       SD, the illegal F instructions and FP CSRs with FS = Off); the last five are known
+       failures until the trap unit builds the features
      - ``cg_irq`` (exists): source, level, shadow-stack depth at entry; planned: tail-chain,
        morph up and down, threshold
    * - shadow stack
@@ -232,7 +260,12 @@ Feature list
      - ``pmp_modes`` (planned)
      - mode x permission x privilege x lock
    * - debug
-     - ``dbg_halt_step``, ``dbg_access``, ``dbg_bp_wp``, ``dbg_lb_read`` (planned)
+     - ``debug_run`` (exists); ``dbg_axi_mem`` (debugger AXI reads and writes compared with
+       the model, a read past the memory timeout failing after 1024 to 1152 core cycles, TCM
+       reads after the abandoned access and under AXI slave traffic within 36 core cycles;
+       a known failure while an abandoned access holds the router); planned: halt out of reset
+       with fetch disabled and a program load over APB, watchpoints, the EBREAK halt and
+       register spaces by instruction injection from this plan
      - halt cause, step over each instruction class, access space
    * - reset under traffic
      - ``axi_dev_mispredict`` with ``+reset_at=400 +axi_traffic=both`` (exists, make test):

@@ -3,7 +3,8 @@
 // program's own checks decide pass or fail through tohost. A program that defines the symbol
 // irq_agent_cfg gets a random interrupt schedule (stimulus), one that defines dbg_loop_start,
 // dbg_loop_last and dbg_data the debug-unit scenario (od_dbg_sequence), one that defines
-// irq_lat_go pin events timed by od_irq_latency_meter. Plusargs:
+// irq_lat_go pin events timed by od_irq_latency_meter, one that defines dbgm_go the debugger
+// memory scenario (od_dbg_mem_sequence). Plusargs:
 //   +axi_mem_latency=MIN:MAX   latency of the memory behind the AXI master port (MIN,MAX is
 //                              accepted too, outside a tests.list line, which splits at commas)
 //   +axi_mem_ready=PCT         ready percentage of that memory (backpressure)
@@ -38,10 +39,17 @@ class od_test_program extends od_test_base;
     int unsigned events;
     od_dbg_sequence dbg;
     od_irq_latency_meter lat;
+    od_dbg_mem_sequence dbgm;
     lat = new(env.mon.vif, env.mon.pvif, env.irq, env.sb);
     if (lat.enabled()) begin
       fork
         lat.run();
+      join_none
+    end
+    dbgm = new(env);
+    if (dbgm.enabled()) begin
+      fork
+        dbgm.run();
       join_none
     end
     dbg = new(env);
