@@ -28,6 +28,16 @@ constexpr uint32_t kMstatusMie = 1u << 3;
 constexpr uint32_t kMstatusMpie = 1u << 7;
 constexpr uint32_t kMstatusMppShift = 11;
 constexpr uint32_t kMstatusMppMask = 3u << kMstatusMppShift;
+constexpr uint32_t kMstatusMprv = 1u << 17;
+constexpr uint32_t kMstatusFsShift = 13;
+constexpr uint32_t kMstatusFsMask = 3u << kMstatusFsShift;
+constexpr uint32_t kFsOff = 0;
+constexpr uint32_t kFsDirty = 3;
+constexpr uint32_t kMstatusSd = 1u << 31;
+// SHSTAT fields of the trap state save (registers chapter).
+constexpr int kShstatHexcShift = 10;
+constexpr int kShstatXnestShift = 12;
+constexpr uint32_t kXnestMax = 15;
 
 // Writable bits of mie: MSIE, MTIE, MEIE and the platform interrupts 16..31.
 constexpr uint32_t kMieMask = 0xffff0888u;
@@ -91,11 +101,14 @@ void Model::reset() {
   }
   lbctl = 0;
   shadow.clear();
+  shadow_divc.clear();
   sh_spilled = 0;
   sh_ovf = 0;
   sh_refill = 0;
   sh_wsel = 0;
   for (int i = 0; i < 4; ++i) sh_save[i] = 0;
+  sh_hexc = 0;
+  sh_xnest = 0;
   cur_level = 0;
   cur_id = 0;
   irq_level_ = 0;
@@ -133,6 +146,10 @@ int Model::init(int config) {
   axidev_.bytes = kAxiDevBytes;
   axidev_.data.assign(kAxiDevBytes, 0);
   bus_errors = 0;
+  revectors = 0;
+  failed_stores_.clear();
+  irq_handler_ = 0;
+  irq_hwv_ = false;
   symbols_.clear();
   irq_.reset((config == 0) ? 64u : 16u);
   periph_reads_.clear();
@@ -269,7 +286,8 @@ uint32_t Model::fetch16(uint32_t addr, bool* ok) const {
 // ---------------------------------------------------------------------------------------------
 // Physical memory protection
 // ---------------------------------------------------------------------------------------------
-bool Model::pmp_allows(uint32_t addr, uint32_t size, uint32_t perm) const {
+bool Model::pmp_allows_priv(uint32_t addr, uint32_t size, uint32_t perm,
+                            uint32_t acc_priv) const {
   if (pmp_regions_ == 0) return true;
   const uint64_t a_lo = addr;
   const uint64_t a_hi = (uint64_t)addr + size;  // exclusive
@@ -294,10 +312,15 @@ bool Model::pmp_allows(uint32_t addr, uint32_t size, uint32_t perm) const {
     if (a_hi <= lo || a_lo >= hi) continue;  // no byte of the access matches
     // The lowest-numbered entry matching any byte decides and must hold every byte.
     if (a_lo < lo || a_hi > hi) return false;
-    if (priv == kPrivM && !(pmpcfg_[i] & kPmpL)) return true;
+    if (acc_priv == kPrivM && !(pmpcfg_[i] & kPmpL)) return true;
     return (pmpcfg_[i] & perm) != 0;
   }
-  return priv == kPrivM;
+  return acc_priv == kPrivM;
+}
+
+uint32_t Model::ls_priv() const {
+  if (mstatus & kMstatusMprv) return (mstatus >> kMstatusMppShift) & 3u;
+  return priv;
 }
 
 bool Model::pmp_csr_read(uint32_t addr, uint32_t* value) const {
@@ -359,7 +382,7 @@ Region* Model::data_region(uint32_t addr, uint32_t size) {
 
 void Model::exec_load(uint32_t addr, int size, bool is_unsigned, Commit* c, uint32_t* value) {
   if ((addr & (size - 1)) != 0) throw TrapException{kExcLoadMisaligned, addr};
-  if (!pmp_allows(addr, size, kPmpR)) throw TrapException{kExcLoadAccess, addr};
+  if (!pmp_allows_priv(addr, size, kPmpR, ls_priv())) throw TrapException{kExcLoadAccess, addr};
   // Interrupt-controller registers (od_model_irq.h): the state of the read's response cycle;
   // an unmapped offset answers with an error, a load access fault.
   if (in_periph(addr)) {
@@ -386,7 +409,9 @@ void Model::exec_load(uint32_t addr, int size, bool is_unsigned, Commit* c, uint
 
 void Model::exec_store(uint32_t addr, int size, uint32_t value, Commit* c) {
   if ((addr & (size - 1)) != 0) throw TrapException{kExcStoreMisaligned, addr};
-  if (!pmp_allows(addr, size, kPmpW)) throw TrapException{kExcStoreAccess, addr};
+  if (!pmp_allows_priv(addr, size, kPmpW, ls_priv())) {
+    throw TrapException{kExcStoreAccess, addr};
+  }
   // A 32-bit write of an interrupt-controller register: it acts at the end of the cycle after
   // the store's W cycle; a write to an unmapped offset is ignored.
   if (in_periph(addr)) {
@@ -403,7 +428,10 @@ void Model::exec_store(uint32_t addr, int size, uint32_t value, Commit* c) {
   if (r == nullptr) {
     if (in_tcm_map(addr)) throw TrapException{kExcStoreAccess, addr};
     // A posted AXI write answered with an error: the store retires, the error is imprecise.
-    if (addr - kTestDevBase >= kTestDevBytes) ++bus_errors;
+    if (addr - kTestDevBase >= kTestDevBytes) {
+      ++bus_errors;
+      failed_stores_.push_back(addr & ~3u);
+    }
     c->mem_addr = addr & ~3u;
     c->mem_wmask = ((1u << size) - 1u) << lane;
     c->mem_wdata = (value & mask) << (8 * lane);
@@ -435,12 +463,22 @@ void Model::write_x2(uint32_t rd, uint32_t value, Commit* c) {
 
 void Model::write_f(uint32_t rd, uint32_t value, Commit* c) {
   f[rd] = value;
+  fp_state_written_ = true;
   c->frd_we = 1;
   c->frd_addr = rd;
   c->frd_wdata = value;
 }
 
 void Model::illegal(uint32_t insn) { throw TrapException{kExcIllegal, insn}; }
+
+bool Model::fs_off() const {
+  return feat(OD_FEAT_FS) && ((mstatus & kMstatusFsMask) >> kMstatusFsShift) == kFsOff;
+}
+
+void Model::accrue_fflags(uint32_t fl) {
+  fflags |= fl;
+  if (fl != 0) fp_state_written_ = true;
+}
 
 // ---------------------------------------------------------------------------------------------
 // Traps
@@ -459,18 +497,23 @@ void Model::take_trap(uint32_t cause, uint32_t tval, bool interrupt, uint32_t ep
 
 // ---------------------------------------------------------------------------------------------
 // Shadow stack (programmer's model, shadow-stack chapter): frame words of the SHWDATA window
-//   0 mepc, 1 mcause, 2 [0] MPIE [2:1] MPP [7:4] level [13:8] source, 3..8 LPSTART0, LPEND0,
-//   LPCOUNT0, LPSTART1, LPEND1, LPCOUNT1, 9 [7:0] f0..f7 [8] Z [9] N [10] V [11] SV,
-//   10..17 a0[31:0], a0[39:32], a1[31:0], ..., a3[39:32]
+//   0 mepc, 1 mcause, 2 [0] MPIE [2:1] MPP [3] DIVC [8:4] level (5-bit) [15:9] source
+//   (without OD_FEAT_LEVEL5: [7:4] level, 0 thread, [13:8] source), 3..8 LPSTART0, LPEND0,
+//   LPCOUNT0, LPSTART1, LPEND1, LPCOUNT1, 9 [7:0] f0..f7 [8] Z [9] N [10] V [11] SV
+//   [12] LBCTL.LOCK (OD_FEAT_LEVEL5), 10..17 a0[31:0], a0[39:32], a1[31:0], ..., a3[39:32].
+//   DIVC is timing (whether the entry found a divide iterating in E1): the model keeps it 0 in
+//   the frame words and tracks the possibility in shadow_divc.
 // ---------------------------------------------------------------------------------------------
 // The bits a frame word holds.
-uint32_t Model::frame_word_mask(int word, uint32_t v) {
+uint32_t Model::frame_word_mask(int word, uint32_t v) const {
+  bool level5 = feat(OD_FEAT_LEVEL5);
   switch (word) {
     case 0:
     case 1: return v;
     case 2: {
       uint32_t mpp = (((v >> 1) & 3u) == 3u) ? 3u : 0u;
-      return (v & 1u) | (mpp << 1) | (v & 0xf0u) | (v & 0x3f00u);
+      uint32_t keep = level5 ? 0xfff9u : 0x3ff1u;  // MPP rebuilt below
+      return (v & keep) | (mpp << 1);
     }
     case 3:
     case 4:
@@ -478,7 +521,7 @@ uint32_t Model::frame_word_mask(int word, uint32_t v) {
     case 7: return v & ~1u;
     case 5:
     case 8: return v;
-    case 9: return v & 0xfffu;
+    case 9: return v & (level5 ? 0x1fffu : 0xfffu);
     default: return (word & 1) ? (v & 0xffu) : v;  // odd words 11..17: accumulator bits 39:32
   }
 }
@@ -487,15 +530,20 @@ Model::Frame Model::make_frame() const {
   Frame fr;
   uint32_t mpie = (mstatus & kMstatusMpie) ? 1u : 0u;
   uint32_t mpp = (mstatus >> kMstatusMppShift) & 3u;
+  if (feat(OD_FEAT_LEVEL5)) {
+    fr.w[2] = mpie | (mpp << 1) | (cur_level << 4) | (cur_id << 9);
+  } else {
+    fr.w[2] = mpie | (mpp << 1) | ((cur_level & 0xfu) << 4) | ((cur_id & 0x3fu) << 8);
+  }
   fr.w[0] = mepc;
   fr.w[1] = mcause;
-  fr.w[2] = mpie | (mpp << 1) | (cur_level << 4) | (cur_id << 8);
   for (int i = 0; i < 2; ++i) {
     fr.w[3 + 3 * i] = lp_start[i];
     fr.w[4 + 3 * i] = lp_end[i];
     fr.w[5 + 3 * i] = lp_count[i];
   }
-  fr.w[9] = sflags | (flag_z << 8) | (flag_n << 9) | (flag_v << 10) | ((dspstat & 1u) << 11);
+  fr.w[9] = sflags | (flag_z << 8) | (flag_n << 9) | (flag_v << 10) | ((dspstat & 1u) << 11) |
+            ((lbctl & 1u) << 12);
   for (int i = 0; i < 4; ++i) {
     uint64_t a = (uint64_t)acc[i];
     fr.w[10 + 2 * i] = (uint32_t)a;
@@ -510,8 +558,14 @@ void Model::restore_frame(const Frame& fr) {
   mcause = fr.w[1];
   mstatus &= ~(kMstatusMpie | kMstatusMppMask);
   mstatus |= ((fr.w[2] & 1u) ? kMstatusMpie : 0u) | (((fr.w[2] >> 1) & 3u) << kMstatusMppShift);
-  cur_level = (fr.w[2] >> 4) & 0xfu;
-  cur_id = (fr.w[2] >> 8) & 0x3fu;
+  if (feat(OD_FEAT_LEVEL5)) {
+    cur_level = (fr.w[2] >> 4) & 0x1fu;
+    cur_id = (fr.w[2] >> 9) & 0x7fu;
+  } else {
+    uint32_t level = (fr.w[2] >> 4) & 0xfu;
+    cur_level = (level != 0) ? IrqCtrl::handler_level(level) : IrqCtrl::kThreadMode;
+    cur_id = (fr.w[2] >> 8) & 0x3fu;
+  }
   for (int i = 0; i < 2; ++i) {
     lp_start[i] = fr.w[3 + 3 * i] & ~1u;
     lp_end[i] = fr.w[4 + 3 * i] & ~1u;
@@ -522,18 +576,80 @@ void Model::restore_frame(const Frame& fr) {
   flag_n = (fr.w[9] >> 9) & 1u;
   flag_v = (fr.w[9] >> 10) & 1u;
   dspstat = (fr.w[9] >> 11) & 1u;
+  if (feat(OD_FEAT_LEVEL5)) lbctl = (lbctl & ~1u) | ((fr.w[9] >> 12) & 1u);
   for (int i = 0; i < 4; ++i) {
     uint64_t a = (uint64_t)fr.w[10 + 2 * i] | ((uint64_t)(fr.w[11 + 2 * i] & 0xffu) << 32);
     acc[i] = (int64_t)(a << 24) >> 24;
   }
 }
 
-// The running handler's trap state, kept while an overflow or refill exception is handled.
+// The running handler's trap state, kept in SH_SAVE while an exception taken in the handler
+// (the overflow and refill exceptions included) is handled.
 void Model::save_trap_state() {
   sh_save[0] = mepc;
   sh_save[1] = mcause;
   sh_save[2] = (mstatus & kMstatusMpie) ? 1u : 0u;
   sh_save[3] = (mstatus >> kMstatusMppShift) & 3u;
+}
+
+// A synchronous exception at W (trap unit page, exceptions inside a handler): in a running
+// interrupt handler with no state saved, the handler's mepc, mcause, MPIE and MPP go to
+// SH_SAVE first (HEXC); with the state saved already, XNEST counts the nesting. The overflow
+// and refill exceptions have made their own save (OVF) before they reach here.
+void Model::take_exception(uint32_t cause, uint32_t tval, uint32_t epc) {
+  if (cause != kExcShadowOverflow) {
+    if (trap_state_saved()) {
+      if (sh_xnest < kXnestMax) ++sh_xnest;
+    } else if (cur_level != 0) {
+      save_trap_state();
+      sh_hexc = 1;
+      sh_xnest = 0;
+    }
+  }
+  take_trap(cause, tval, false, epc);
+}
+
+// Handler of an interrupt entry (trap unit page, interrupt entry): the source's own handler
+// when its handler table entry has HWV set, else the vectored table word of the cause, else
+// mtvec.BASE. With OD_FEAT_LEVEL5 the table word is {mtvec.BASE[31:9], cause[6:0], 2'b00}.
+uint32_t Model::irq_vector(uint32_t cause) const {
+  uint32_t base = mtvec & ~3u;
+  if (feat(OD_FEAT_LEVEL5) && irq_hwv_) return irq_handler_;
+  if (!(mtvec & 1u)) return base;
+  if (feat(OD_FEAT_LEVEL5)) return (base & ~0x1ffu) | ((cause & 0x7fu) << 2);
+  return base + 4u * cause;
+}
+
+bool Model::is_divide(uint32_t insn) {
+  uint32_t opc = insn & 0x7fu;
+  if (opc == 0x33u && (insn >> 25) == 1u && ((insn >> 12) & 7u) >= 4u) return true;
+  uint32_t f7 = insn >> 25;
+  return opc == 0x53u && (f7 == 0x0cu || f7 == 0x2cu);
+}
+
+// A divide, FDIV.S or FSQRT.S among the first instructions at at in program order, which an
+// entry at at may have found iterating in E1 (it then sits at most behind the squashed E2
+// pair and its own partner); a control transfer there leaves the path unknown and counts.
+bool Model::divide_near(uint32_t at) const {
+  uint32_t a = at;
+  for (int k = 0; k < 4; ++k) {
+    bool ok = false;
+    uint32_t lo = fetch16(a, &ok);
+    if (!ok) return false;
+    uint32_t insn = lo;
+    if ((lo & 3u) == 3u) {
+      insn |= fetch16(a + 2, &ok) << 16;
+      if (!ok) return false;
+    }
+    uint32_t opc = insn & 0x7fu;
+    if (is_divide(insn)) return true;
+    bool ctl = ((lo & 3u) == 3u) ? (opc == 0x63u || opc == 0x67u || opc == 0x6fu)
+                                 : ((lo & 3u) == 1u && ((lo >> 13) == 1u || (lo >> 13) >= 5u)) ||
+                                       ((lo & 3u) == 2u && (lo >> 13) == 4u && ((lo >> 2) & 31u) == 0);
+    if (ctl) return true;
+    a += ((lo & 3u) == 3u) ? 4u : 2u;
+  }
+  return false;
 }
 
 void Model::raise_irq(uint32_t cause) {
@@ -551,26 +667,33 @@ void Model::raise_irq(uint32_t cause) {
     return;
   }
   shadow.push_back(make_frame());
+  shadow_divc.push_back(divide_near(pc));
   // The handler runs with both hardware loops inactive: every loop register reads 0 until the
-  // handler sets a loop up; the return restores the interrupted loops from the frame.
+  // handler sets a loop up; the return restores the interrupted loops from the frame. With
+  // LBCTL.LOCK in the frame, LBCTL reads 0 in the handler too.
   for (int i = 0; i < 2; ++i) {
     lp_start[i] = 0;
     lp_end[i] = 0;
     lp_count[i] = 0;
   }
+  if (feat(OD_FEAT_LEVEL5)) lbctl = 0;
   uint32_t mie_bit = mstatus & kMstatusMie;
   take_trap(cause, 0, true, pc);
   mstatus |= mie_bit;  // MIE unchanged: a higher level preempts the handler
-  cur_level = irq_level_;
-  cur_id = (cause - kIrqExtBase) & 0x3fu;
+  pc = irq_vector(cause);
+  cur_level = IrqCtrl::handler_level(irq_level_);
+  cur_id = (cause - kIrqExtBase) & 0x7fu;
 }
 
-// MRET: the return of a spill or refill handler reloads the saved trap state; an interrupt
-// return (mcause[31]) pops the newest frame, or raises the refill exception when every frame
-// has been spilled.
+// MRET (trap unit page, exceptions inside a handler; return, tail-chaining, refill): the
+// trap unit's state decides, never mcause. With the handler's trap state saved, the MRET of a
+// nested exception counts XNEST down and the last one reloads SH_SAVE; otherwise, in a running
+// handler, it is an interrupt return that pops the newest frame, or raises the refill
+// exception when every frame has been spilled; in thread code it is the privileged MRET.
 void Model::do_mret(uint32_t insn, uint32_t* next_pc) {
   if (priv != kPrivM) illegal(insn);
-  bool irq_ret = (mcause >> 31) != 0 && !sh_ovf;
+  bool saved = trap_state_saved();
+  bool irq_ret = !saved && cur_level != 0;
   if (irq_ret && shadow.empty() && sh_spilled > 0) {
     save_trap_state();
     sh_ovf = 1;
@@ -581,21 +704,30 @@ void Model::do_mret(uint32_t insn, uint32_t* next_pc) {
   uint32_t mpie = (mstatus & kMstatusMpie) ? 1u : 0u;
   mstatus &= ~(kMstatusMie | kMstatusMppMask);
   mstatus |= (mpie ? kMstatusMie : 0u) | kMstatusMpie;  // MPP = U
+  // An MRET to a mode below M clears MPRV (privileged specification, mstatus).
+  if (mpp != kPrivM) mstatus &= ~kMstatusMprv;
   priv = mpp;
   *next_pc = mepc;
-  if (sh_ovf) {
+  if (saved) {
+    if (sh_xnest > 0) {
+      --sh_xnest;
+      return;
+    }
     mepc = sh_save[0];
     mcause = sh_save[1];
     mstatus &= ~(kMstatusMpie | kMstatusMppMask);
     mstatus |= (sh_save[2] ? kMstatusMpie : 0u) | (sh_save[3] << kMstatusMppShift);
     sh_ovf = 0;
     sh_refill = 0;
+    sh_hexc = 0;
   } else if (irq_ret && !shadow.empty()) {
     // The running source's handler is done; the controller may present it again.
-    if (cur_level != 0) irq_.done(cur_id);
+    irq_.done(cur_id);
     cyc_irq_ret_ = true;
+    cyc_ret_divc_ = shadow_divc.back() || (feat(OD_FEAT_LEVEL5) && ((shadow.back().w[2] >> 3) & 1u));
     restore_frame(shadow.back());
     shadow.pop_back();
+    shadow_divc.pop_back();
   }
 }
 
@@ -627,7 +759,10 @@ bool Model::csr_read(uint32_t addr, uint32_t* value) {
     case 0xB02: v = (uint32_t)minstret; break;
     case 0xC82:
     case 0xB82: v = (uint32_t)(minstret >> 32); break;
-    case 0x300: v = mstatus; break;
+    case 0x300:
+      v = mstatus;
+      if ((mstatus & kMstatusFsMask) == kMstatusFsMask) v |= kMstatusSd;
+      break;
     case 0x301: v = kMisa; break;
     case 0x304: v = mie; break;
     case 0x305: v = mtvec; break;
@@ -637,10 +772,13 @@ bool Model::csr_read(uint32_t addr, uint32_t* value) {
     case 0x341: v = mepc; break;
     case 0x342: v = mcause; break;
     case 0x343: v = mtval; break;
-    case 0x344: v = mip; break;
+    case 0x344:
+      v = mip;
+      if (feat(OD_FEAT_LEVEL5) && irq_.pending_out()) v |= 1u << 11;  // MEIP
+      break;
     case 0x7C0:
       v = (uint32_t)shadow.size() | (shadow_capacity << 4) | (sh_ovf << 8) | (sh_refill << 9) |
-          (sh_spilled << 16);
+          (sh_hexc << kShstatHexcShift) | (sh_xnest << kShstatXnestShift) | (sh_spilled << 16);
       break;
     case 0x7C1: v = sh_wsel; break;
     case 0x7C2: v = (!shadow.empty() && sh_wsel < (uint32_t)kFrameWords) ? shadow[0].w[sh_wsel] : 0;
@@ -660,11 +798,18 @@ bool Model::csr_read(uint32_t addr, uint32_t* value) {
 // Writes a CSR (address known to exist and to be writable).
 bool Model::csr_write(uint32_t addr, uint32_t v) {
   switch (addr) {
-    case 0x001: fflags = v & 0x1f; break;
-    case 0x002: frm = v & 0x7; break;
+    case 0x001:
+      fflags = v & 0x1f;
+      fp_state_written_ = true;
+      break;
+    case 0x002:
+      frm = v & 0x7;
+      fp_state_written_ = true;
+      break;
     case 0x003:
       fflags = v & 0x1f;
       frm = (v >> 5) & 0x7;
+      fp_state_written_ = true;
       break;
     case 0x800: dspstat = v & 1u; break;
     case 0x801:
@@ -701,7 +846,8 @@ bool Model::csr_write(uint32_t addr, uint32_t v) {
       uint32_t old_mpp = (mstatus >> kMstatusMppShift) & 3u;
       // MPP holds M or U only; another value leaves the field unchanged.
       if (mpp != kPrivM && mpp != kPrivU) mpp = old_mpp;
-      mstatus = (v & (kMstatusMie | kMstatusMpie)) | (mpp << kMstatusMppShift);
+      uint32_t keep = kMstatusMie | kMstatusMpie | kMstatusMprv | (feat(OD_FEAT_FS) ? kMstatusFsMask : 0u);
+      mstatus = (v & keep) | (mpp << kMstatusMppShift);
       break;
     }
     case 0x301: break;  // misa: not writable
@@ -719,11 +865,13 @@ bool Model::csr_write(uint32_t addr, uint32_t v) {
       uint32_t cmd = v >> 30;
       if (cmd == 1 && !shadow.empty()) {
         shadow.erase(shadow.begin());
+        shadow_divc.erase(shadow_divc.begin());
         if (sh_spilled < 255) ++sh_spilled;
       } else if (cmd == 2 && shadow.size() < shadow_capacity && sh_spilled > 0) {
         Frame fr;
         for (int k = 0; k < kFrameWords; ++k) fr.w[k] = 0;
         shadow.insert(shadow.begin(), fr);
+        shadow_divc.insert(shadow_divc.begin(), false);
         --sh_spilled;
       }
       break;
@@ -809,14 +957,36 @@ uint32_t Model::periph_read(uint32_t addr) {
 }
 
 bool Model::cycle(const CycleIn& in, std::string* err) {
-  char buf[256];
+  char buf[320];
   bool ok = true;
+  bool late = feat(OD_FEAT_LATE);
   uint32_t mie_bit = (mstatus >> 3) & 1u;
   bool enabled = ((mie >> 11) & 1u) && (mie_bit || priv == kPrivU);
   IrqCtrl::Request r = irq_.request(cur_level);
-  bool takeable = r.valid && enabled && !sh_ovf && started_ && !in.halted;
+  bool takeable = r.valid && enabled && !trap_state_saved() && started_ && !in.halted;
   bool blocked = cyc_blocked_ && !cyc_irq_ret_;
+  // An entry (or tail-chain) is under way until its handler's first instruction retires.
   bool waiting = wait_first_ && !cyc_retired_;
+  // Bus-error pulse: the failed write must be one the model executed.
+  if (in.bus_err && feat(OD_FEAT_BERR)) {
+    bool found = false;
+    for (auto it = failed_stores_.begin(); it != failed_stores_.end(); ++it) {
+      if (*it == (in.bus_err_addr & ~3u)) {
+        failed_stores_.erase(it);
+        found = true;
+        break;
+      }
+    }
+    if (!found) {
+      std::snprintf(buf, sizeof(buf),
+                    "cycle %llu: bus-error pulse for address %08x, which no store the model "
+                    "executed failed at",
+                    (unsigned long long)irq_.cycle(), in.bus_err_addr);
+      *err = buf;
+      ok = false;
+    }
+    irq_.bus_error(in.bus_err_addr);
+  }
   // Corner cases (od_model_corner_count).
   if (in.mispredict) {
     for (int i = 0; i < 2; ++i) {
@@ -838,9 +1008,9 @@ bool Model::cycle(const CycleIn& in, std::string* err) {
     const char* why = nullptr;
     if (!r.valid) why = "no source is presented above the running level and the threshold";
     else if (!enabled) why = "mstatus.MIE = 0 in M mode or mie.MEIE = 0";
-    else if (sh_ovf) why = "an overflow or refill exception is being handled";
-    else if (blocked) why = "an exception, CSR, system or loop-unit instruction is in W";
-    else if (waiting) why = "the previous handler's first instruction has not retired";
+    else if (trap_state_saved()) why = "a handler's trap state is saved (SHSTAT.OVF or HEXC)";
+    else if (blocked) why = "an exception, CSR, system or loop-unit instruction left W";
+    else if (waiting && !late) why = "the previous handler's first instruction has not retired";
     else if (!started_) why = "no instruction has retired since reset";
     if (why != nullptr) {
       std::snprintf(buf, sizeof(buf),
@@ -850,11 +1020,30 @@ bool Model::cycle(const CycleIn& in, std::string* err) {
                     r.id, r.level);
       *err = buf;
       ok = false;
+    } else if (waiting) {
+      // Late arrival (trap unit page): the entry under way is re-vectored to the higher
+      // source; no new frame, mepc, MPIE, MPP, mode and MIE stay the entry's; the entered
+      // source is withdrawn (an edge source pending again).
+      irq_.done(cur_id, true);
+      irq_.ack(r.id);
+      irq_handler_ = r.handler;
+      irq_hwv_ = r.hwv;
+      mcause = 0x80000000u | (kIrqExtBase + r.id);
+      mtval = 0;
+      cur_level = IrqCtrl::handler_level(r.level);
+      cur_id = r.id;
+      pc = irq_vector(kIrqExtBase + r.id);
+      intr_pending_ = true;
+      intr_cause_ = mcause;
+      intr_level_ = r.level;
+      ++revectors;
     } else {
       bool full = shadow.size() >= shadow_capacity;
       if (cyc_loop_end_ && refill_window) ++corner[0];
       if (cyc_last_mac_ && next_is_flag_predicated()) ++corner[1];
       set_irq_level(r.level);
+      irq_handler_ = r.handler;
+      irq_hwv_ = r.hwv;
       raise_irq(kIrqExtBase + r.id);
       if (!full) irq_.ack(r.id);
       intr_pending_ = true;
@@ -871,13 +1060,15 @@ bool Model::cycle(const CycleIn& in, std::string* err) {
       run_allow_ = 0;
     }
     // An access outside the TCMs held at W delays the entry without bound (timing chapter,
-    // "Accesses outside the TCMs"): its cycles do not count.
-    if (blocked || waiting || in.serial_wait || progress_wait_) ++run_allow_;
+    // "Accesses outside the TCMs"): its cycles do not count. Without late arrival, a CSR,
+    // system or loop-unit instruction in W and an entry under way delay it too.
+    bool delayed = late ? false : (blocked || waiting);
+    if (delayed || in.serial_wait || progress_wait_) ++run_allow_;
     if (irq_.cycle() - run_start_ > kEntryBoundCycles + run_allow_) {
       std::snprintf(buf, sizeof(buf),
                     "cycle %llu: source %u (level %u) takeable since cycle %llu was not entered "
-                    "within the entry bound (%llu cycles, %u more for CSR, system and entry "
-                    "waits in W)",
+                    "within the entry bound (%llu cycles, %u more for the waits the "
+                    "specification allows)",
                     (unsigned long long)irq_.cycle(), run_id_, r.level,
                     (unsigned long long)run_start_, (unsigned long long)kEntryBoundCycles,
                     run_allow_);
@@ -890,11 +1081,18 @@ bool Model::cycle(const CycleIn& in, std::string* err) {
   }
   if (cyc_retired_ && !in.entry) wait_first_ = false;
   if (in.rd_req) periph_reads_.push_back(PeriphRead{in.rd_addr, irq_.cycle() + 1});
+  irq_.set_cur_level(cur_level);
   irq_.end_cycle(in.sync);
-  // The instruction at mepc retired after the return: entries may follow again.
-  if (progress_wait_ && cyc_retired_ && !cyc_irq_ret_) progress_wait_ = false;
-  if (cyc_irq_ret_) progress_wait_ = true;
-  cyc_blocked_ = cyc_retired_ = cyc_irq_ret_ = false;
+  // Forward progress: after a return that popped a frame, entries wait for the instruction at
+  // mepc (with OD_FEAT_LATE: only after a DIVC frame, for a divide to retire).
+  if (late) {
+    if (progress_wait_ && cyc_divide_ && !cyc_irq_ret_) progress_wait_ = false;
+    if (cyc_irq_ret_) progress_wait_ = cyc_ret_divc_;
+  } else {
+    if (progress_wait_ && cyc_retired_ && !cyc_irq_ret_) progress_wait_ = false;
+    if (cyc_irq_ret_) progress_wait_ = true;
+  }
+  cyc_blocked_ = cyc_retired_ = cyc_irq_ret_ = cyc_ret_divc_ = cyc_divide_ = false;
   cyc_loop_end_ = cyc_last_mac_ = false;
   return ok;
 }
@@ -946,6 +1144,8 @@ void Model::exec_csr(uint32_t insn, Commit* c) {
       !((mcounteren >> (addr & 0x1fu)) & 1u)) {
     illegal(insn);
   }
+  // fflags, frm and fcsr with FS = Off: illegal, read or write.
+  if (addr >= 0x001 && addr <= 0x003 && fs_off()) illegal(insn);
   uint32_t old = 0;
   if (!csr_read(addr, &old)) illegal(insn);
   uint32_t nv = old;
@@ -965,6 +1165,7 @@ Commit Model::step() {
   uint32_t next_pc = pc;
   mcycle_written_ = false;
   minstret_written_ = false;
+  fp_state_written_ = false;
   bool retired = false;
   try {
     bool ok = false;
@@ -989,7 +1190,7 @@ Commit Model::step() {
     c.mem_addr = c.mem_rmask = c.mem_wmask = c.mem_wdata = 0;
     c.trap = 1;
     c.cause = t.cause;
-    take_trap(t.cause, t.tval, false, c.pc);
+    take_exception(t.cause, t.tval, c.pc);
     c.pc_next = pc;
   }
   csr_override_.clear();
@@ -1001,6 +1202,7 @@ Commit Model::step() {
   bool wfi = (c.insn == 0x10500073u);
   if (c.trap || (opc == 0x73u && !wfi) || opc == 0x0fu || loop_unit) cyc_blocked_ = true;
   cyc_retired_ = true;
+  if (c.trap || is_divide(c.insn)) cyc_divide_ = true;
   started_ = true;
   cyc_last_mac_ = !c.trap && opc == 0x0bu && ((c.insn >> 12) & 7u) <= 1u;
   ++step_retired_;
@@ -1010,6 +1212,9 @@ Commit Model::step() {
   if (!mcycle_written_) ++mcycle;
   if (retired) {
     if (!minstret_written_) ++minstret;
+    // FS Dirty at the end of the W cycle of an instruction that wrote FP state; a CSR write
+    // of mstatus in the same instruction is not an FP write, so its written FS stands.
+    if (feat(OD_FEAT_FS) && fp_state_written_) mstatus |= kMstatusFsMask;
     // Hardware loops: the end instruction of a body decrements the count when it retires and
     // branches back to the body start while the count was above one. Loop 0 is the inner loop.
     uint32_t seq_pc = next_pc;
@@ -1212,7 +1417,10 @@ void Model::execute32(uint32_t insn, Commit* c, uint32_t* next_pc) {
     case 0x47:
     case 0x4B:
     case 0x4F:
-    case 0x53: exec_fp(insn, c); break;
+    case 0x53:
+      if (fs_off()) illegal(insn);
+      exec_fp(insn, c);
+      break;
     case 0x0B: exec_custom0(insn, c); break;
     case 0x2B: exec_custom1(insn, c); break;
     case 0x5B: exec_custom2(insn, c); break;
@@ -1250,13 +1458,17 @@ void Model::execute16(uint32_t insn, Commit* c, uint32_t* next_pc) {
         break;
       }
       case 3: {  // C.FLW
+        if (fs_off()) illegal(insn);
         uint32_t v = 0;
         exec_load(x[rs1p] + uimm_w, 4, true, c, &v);
         write_f(rdp, v, c);
         break;
       }
       case 6: exec_store(x[rs1p] + uimm_w, 4, x[rdp], c); break;  // C.SW
-      case 7: exec_store(x[rs1p] + uimm_w, 4, f[rdp], c); break;  // C.FSW
+      case 7:  // C.FSW
+        if (fs_off()) illegal(insn);
+        exec_store(x[rs1p] + uimm_w, 4, f[rdp], c);
+        break;
       default: illegal(insn);  // C.FLD, C.FSD and reserved
     }
   } else if (op == 1) {
@@ -1337,6 +1549,7 @@ void Model::execute16(uint32_t insn, Commit* c, uint32_t* next_pc) {
         break;
       }
       case 3: {  // C.FLWSP
+        if (fs_off()) illegal(insn);
         uint32_t v = 0;
         exec_load(x[2] + uimm_lwsp, 4, true, c, &v);
         write_f(rd, v, c);
@@ -1363,7 +1576,10 @@ void Model::execute16(uint32_t insn, Commit* c, uint32_t* next_pc) {
         }
         break;
       case 6: exec_store(x[2] + uimm_swsp, 4, x[rs2], c); break;  // C.SWSP
-      case 7: exec_store(x[2] + uimm_swsp, 4, f[rs2], c); break;  // C.FSWSP
+      case 7:  // C.FSWSP
+        if (fs_off()) illegal(insn);
+        exec_store(x[2] + uimm_swsp, 4, f[rs2], c);
+        break;
       default: illegal(insn);  // C.FLDSP, C.FSDSP
     }
   }
@@ -1439,6 +1655,8 @@ void od_model_raise_irq(unsigned int cause) { g_model.raise_irq(cause); }
 
 void od_model_set_irq_level(unsigned int level) { g_model.set_irq_level(level); }
 
+void od_model_set_features(unsigned int features) { g_model.features = features & OD_FEAT_ALL; }
+
 namespace {
 std::string g_error;
 }  // namespace
@@ -1446,7 +1664,7 @@ std::string g_error;
 int od_model_cycle(unsigned int sync_lo, unsigned int sync_hi, unsigned int entry,
                    unsigned int halted, unsigned int serial_wait, unsigned int rd_req,
                    unsigned int rd_addr, unsigned int mispredict, unsigned int mispredict_pc,
-                   unsigned int lb_fill) {
+                   unsigned int lb_fill, unsigned int bus_err, unsigned int bus_err_addr) {
   if (!g_ready) return 1;
   od::Model::CycleIn in;
   in.sync = (uint64_t)sync_lo | ((uint64_t)sync_hi << 32);
@@ -1458,6 +1676,8 @@ int od_model_cycle(unsigned int sync_lo, unsigned int sync_hi, unsigned int entr
   in.mispredict = mispredict != 0;
   in.mispredict_pc = mispredict_pc;
   in.lb_fill = lb_fill != 0;
+  in.bus_err = bus_err != 0;
+  in.bus_err_addr = bus_err_addr;
   return g_model.cycle(in, &g_error) ? 0 : 1;
 }
 
