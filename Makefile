@@ -198,14 +198,16 @@ bench: $(call sim_bin,npu-control) \
 # with the exclusions of dv/tb/coverage_exclusions.txt. Not part of CI.
 # ---------------------------------------------------------------------------------------------
 COV_DIR    := $(BUILD_DIR)/cov
-COV_VFLAGS := --binary --timing --assert -DOD_ASSERT_ON -DOD_COVERAGE -j 0 \
+COV_JOBS   ?= 3
+COV_VFLAGS := --binary --timing --assert -DOD_ASSERT_ON -DOD_COVERAGE -j $(COV_JOBS) \
               --x-initial unique --x-assign unique --timescale 1ps/1ps lint/verilator.vlt \
-              -CFLAGS "-O0 -std=c++17" --top-module od_tb_top --coverage-line --coverage-user \
-              -Wno-UNOPTFLAT --output-split 20000 --output-split-cfuncs 2000
+              dv/tb/coverage.vlt -CFLAGS "-O0 -std=c++17" --top-module od_tb_top \
+              --coverage-line --coverage-user -Wno-UNOPTFLAT --output-split 20000 \
+              --output-split-cfuncs 2000
 cov_bin = $(COV_DIR)/sim/$(1)/Vod_tb_top
 
 define COV_RULE
-$(call cov_bin,$(1)): $(RTL_DEPS) $(DV_DEPS) $(TB_CC) lint/verilator.vlt
+$(call cov_bin,$(1)): $(RTL_DEPS) $(DV_DEPS) $(TB_CC) lint/verilator.vlt dv/tb/coverage.vlt
 	@mkdir -p $(COV_DIR)/sim/$(1)
 	$(VERILATOR) $(COV_VFLAGS) -GCfgSel=$(cfg_sel_$(1)) $(RTL_INC) $(DV_INC) \
 	  -f $(RTL_F) $(DV_SV) $(abspath $(TB_CC)) --Mdir $(COV_DIR)/sim/$(1) -o Vod_tb_top \
@@ -368,9 +370,10 @@ pnr: pnr-units
 
 # ---------------------------------------------------------------------------------------------
 # make gates: the sensor-hub netlist from the flow's synthesis (od_top_sensor_hub, TCM banks on
-# fakeram_512x8 macros) in Icarus with the platform's RVT cell models and the macro
-# model of dv/gates; from unknown initial state it runs GATES_PROG to its pass (tohost) and
-# checks every control output known in each cycle after reset (dv/gates/od_gates_tb.sv).
+# fakeram7_256x32 data and fakeram_512x8 check-bit macros) in Icarus with the platform's RVT
+# cell models and the macro models of dv/gates; from unknown initial state it runs GATES_PROG
+# to its pass (tohost) and checks every control output known in each cycle after reset
+# (dv/gates/od_gates_tb.sv).
 # ---------------------------------------------------------------------------------------------
 pnr_mod_sensor_hub := od_top_sensor_hub
 pnr_f_sensor_hub   := rtl/tcm/od_tcm.f rtl/axi/od_axi.f rtl/irq/od_irq.f rtl/biu/od_biu.f \
@@ -378,6 +381,7 @@ pnr_f_sensor_hub   := rtl/tcm/od_tcm.f rtl/axi/od_axi.f rtl/irq/od_irq.f rtl/biu
                       rtl/align/od_align.f rtl/debug/od_debug.f rtl/core/od_core.f
 pnr_v_sensor_hub   := rtl/top/od_top.sv rtl/top/od_top_sensor_hub.sv
 pnr_mac_sensor_hub := fakeram7_256x32 fakeram_512x8
+GATES_MACROS   = $(addprefix dv/gates/,$(addsuffix .sv,$(pnr_mac_sensor_hub)))
 GATES_PROG    ?= alu_reg
 GATES_DIR      = $(abspath $(BUILD_DIR))/gates
 GATES_NETLIST  = $(PNR_DIR)/results/asap7/sensor_hub/base/1_2_yosys.v
@@ -396,7 +400,7 @@ $(GATES_NETLIST): $(RTL_DEPS) syn/pnr.mk syn/pnr.sdc
 
 $(GATES_DIR)/od_gates_tb.vvp: $(GATES_NETLIST) $(wildcard dv/gates/*.sv)
 	@mkdir -p $(@D)
-	iverilog -g2012 -o $@ -s od_gates_tb dv/gates/od_gates_tb.sv dv/gates/fakeram_512x8.sv \
+	iverilog -g2012 -o $@ -s od_gates_tb dv/gates/od_gates_tb.sv $(GATES_MACROS) \
 	  $(ASAP7_VMODELS) $(GATES_NETLIST) > $(GATES_DIR)/iverilog.log 2>&1 \
 	  || { tail -30 $(GATES_DIR)/iverilog.log; false; }
 

@@ -108,7 +108,9 @@ Feature list
        and beyond the two ways), ``timing_ras`` (return stack nested 1 to ``ras_depth`` + 1
        deep) (exist, both configurations, make test)
      - ``cg_insn``; ``cg_bp`` (exists): resolution taken / not taken x predicted /
-       mispredicted, returns; planned: BTB hit/miss, RAS overflow, straddling branch
+       mispredicted, returns; cover properties of ``od_btb``: a hit in each way, a new
+       entry, a replacement of the round-robin victim, a straddling branch, invalidation,
+       clear; of ``od_ras``: a push onto the full stack, a pop of the empty one, a restore
    * - M extension
      - ``muldiv`` (exists; QEMU)
      - ``cg_insn``; divide by zero, overflow
@@ -126,9 +128,9 @@ Feature list
      - ``loads_stores``, ``misaligned`` (exist); ``timing_sb_partial`` (exists, known failure:
        SB, SH then LW or LH of the covering word replay at 6 cycles, full coverage forwards
        with no stall; the model checks every value); ``sb_full`` (planned)
-     - planned ``cg_sb``: occupancy 0..4, full, forward full/partial, drain blocked
-     - ``loads_stores``, ``misaligned`` (exist); ``sb_forward_partial``, ``sb_full`` (planned)
-     - ``cg_sb`` (exists): occupancy 0..4; planned: forward full/partial, drain blocked
+     - ``cg_sb`` (exists): occupancy 0..4; cover properties of ``od_store_buffer``: full,
+       forwarding full and partial to either load of a dual load, drain refused, squash of
+       uncommitted entries
    * - CSRs, counters
      - ``csr`` (exists); ``hpm_events`` (exists, known failure: event selects, inhibit, exact
        counts of load-use stalls, mispredicts, divide busy cycles and dual retirements over
@@ -157,20 +159,28 @@ Feature list
    * - MAC unit
      - ``dsp_mac``, ``dsp_acc_ext``, ``timing_dsp`` (planned); ``od_mac`` unit test (planned)
      - ``cg_mac`` (exists): funct3 x operation; ``cg_mac_b2b``: back-to-back MACs into one
-       accumulator; planned: rnd x fmt x clamped
+       accumulator; cover properties of ``od_mac`` in E2: ACC.EXT with each rounding, with
+       the 16-bit result, clamped, clamped with convergent rounding and clamped 16-bit,
+       ACC.RND convergent, a clamped saturating multiply-accumulate, a clamped MULHR
    * - AGU and addressing modes
      - ``dsp_agu_modes``, ``dsp_plxy`` (planned)
-     - ``cg_amode`` (exists): pointer load, store, dual load, set-up x mode; planned: pointer
-       mode x wrap (above, below) x bit-reverse carry
+     - ``cg_amode`` (exists): pointer load, store, dual load, set-up x mode; cover
+       properties of ``od_agu``: a modulo step that wraps above and below, on the X pointer
+       and on the Y pointer of a dual load, a bit-reversed step, one whose reversed carry
+       returns to the base
    * - hardware loops
      - ``hwloop_basic``, ``hwloop_corners``, ``hwloop_nested_shared_end``, ``timing_hwloop``
        (planned)
-     - ``cg_loop`` (exists): back edge by slot, 16-bit end, straddling end; planned: set-up
-       error kind, shared end, early exit, CSR read in body
+     - ``cg_loop`` (exists): back edge by slot, 16-bit end, straddling end; cover properties
+       of ``od_hwloop``: a set-up error, a back edge at commit, a loop CSR written, the loops
+       cleared by an interrupt entry and restored by its return; planned: shared end, early
+       exit
    * - loop buffer
      - ``lb_hit_miss``, ``lb_lock`` (planned)
-     - ``cg_lb`` (exists): lookup hit, miss, fill, fill with lock; planned: replacement of
-       non-executed, all-locked set, slave invalidation
+     - ``cg_lb`` (exists): lookup hit, miss, fill, fill with lock; cover properties of
+       ``od_loop_buffer``: a fill into an invalid way, replacing a never-executed line,
+       replacing an executed line, a fill refused (every way locked), a lock, invalidation
+       by the AXI slave, also of the line being filled, unlock, clear
    * - FPU
      - ``fp_arith`` (every arithmetic, sign-injection, min/max, compare, classify and move
        instruction), ``fp_round`` (five static modes and the dynamic mode; conversions at the
@@ -191,8 +201,10 @@ Feature list
        enable blocks a pending source: ``mstatus.MIE``, ``mie.MEIE``, ``IC_CTRL.EN``, the
        threshold, ``IE``), ``corner_mac_pred_irq``, the full random streams (exist; every
        entry predicted by the model); ``irq_latency_worst`` (planned)
-     - ``cg_irq`` (exists): source, level, shadow-stack depth at entry; planned: tail-chain,
-       morph up and down, threshold
+     - ``cg_irq`` (exists): source, level, shadow-stack depth at entry; cover properties of
+       ``od_trap``: tail-chain, pop, shadow-stack overflow and refill; of ``od_irq_morph``: a
+       morphing step up, down and held at its limit; of ``od_irq_ctrl``: a winner held back
+       by the threshold, by the running level, and with IC_CTRL.EN off
    * - shadow stack
      - ``irq_overflow``, ``irq_hwloop`` (``make test``)
      - overflow, refill, DEPTH 0..capacity
@@ -211,11 +223,10 @@ Feature list
        slave port (``+axi_slv_ready=PCT``, ``+axi_slv_valid=PCT``): ``loads_stores`` with
        ``+load=axi +axi_readback``, ``plxy_axi_both``, ``corner_plxy_axi_wrap``.
        ``od_axi_slave`` unit testbench (exists)
-     - planned ``cg_axi``: burst type x length x size x ID, SLVERR, 4 outstanding
-       (make bench), ``corner_plxy_axi_wrap``. ``od_axi_slave`` unit testbench (exists).
-       ``axi_slv_backpressure`` at the top level (planned)
      - ``cg_axi`` (exists): master read and write, slave write and read, SLVERR;
-       ``cg_axi_slv``: burst type, length; planned: size x ID, 4 outstanding
+       ``cg_axi_slv``: burst type, length; cover properties of ``od_axi_slave_rd`` and
+       ``od_axi_slave_wr``: each beat size, every transaction slot and as many IDs as slots
+       outstanding at once, R and B backpressure
    * - bus interface unit
      - top level (exist, make test): ``axi_mem``, ``axi_errors`` with random latency and
        backpressure and with out-of-order responses across IDs (``+axi_mem_ooo``;
@@ -342,11 +353,17 @@ CI targets
    * - ``make coverage``
      - exists (not in CI)
      - a coverage build of each configuration (``--coverage-line --coverage-user``, split
-       output, ``-O0``), every top-level simulation of ``make test`` with its data file
-       (unit testbenches and QEMU not included), merged with ``verilator_coverage``;
-       ``dv/scripts/coverage.py`` prints line, branch and cover-point figures of rtl/ with the
-       exclusions of ``dv/tb/coverage_exclusions.txt`` (each with its reason) and fails below
-       90 % of lines or branches
+       output, ``-O0``, the settings of ``dv/tb/coverage.vlt``), every top-level simulation
+       of ``make test`` with its data file (unit testbenches and QEMU not included), merged
+       with ``verilator_coverage``; ``dv/scripts/coverage.py`` prints line, branch and
+       cover-point figures (covergroup bins and the cover properties at the end of the RTL
+       modules) of rtl/ with the exclusions of ``dv/tb/coverage_exclusions.txt`` (each with
+       its reason) and fails below 90 % of lines or branches. With line counters Verilator
+       keeps an always block whole instead of splitting it by the variables it assigns; the
+       debug run control's state-machine block then closes a combinational loop through the
+       issue unit that Verilator mis-schedules (the issue count keeps an old value and
+       ``a_count_le_valid`` fails), so ``od_dbg_ctrl`` is built without line counters and
+       excluded
    * - ``make formal``
      - exists
      - every ``dv/formal/*.sby``

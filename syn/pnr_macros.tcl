@@ -1,5 +1,5 @@
 # Placement of a unit's RAM macros (MACRO_PLACEMENT_TCL in syn/pnr.mk): the TCM banks' macros
-# in rows, in the order of their instance names (bank, then byte lane), centred in the core,
+# in rows, in the order of their instance names (bank, lane, then macro), centred in the core,
 # with the platform's halo (MACRO_PLACE_HALO) kept free on each side, so that two neighbours
 # are at least two halos apart. A fixed grid replaces the automatic macro placer, which found
 # no tiling for sixteen narrow macros whose halos cover most of the core.
@@ -16,7 +16,14 @@ foreach inst [$block getInsts] {
 }
 set macros [lsort -dictionary -index 0 $macros]
 if {[llength $macros] > 0} {
-  lassign [lindex $macros 0] name width height
+  # One grid cell fits the largest macro (the sensor-hub TCMs mix fakeram7_256x32 data macros
+  # with narrower fakeram_512x8 check-bit macros); each macro sits at its cell's lower left.
+  set width 0
+  set height 0
+  foreach m $macros {
+    set width [expr {max($width, [lindex $m 1])}]
+    set height [expr {max($height, [lindex $m 2])}]
+  }
   # The macro's power pins are M4 bars across its width, joined to the platform's vertical M5
   # power straps (pitch 5.4 um from the core's left edge, VDD 0.3 um and VSS 0.492 um into
   # each pitch): a macro starting on a multiple of the strap pitch has both straps over it.

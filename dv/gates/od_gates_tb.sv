@@ -1,5 +1,6 @@
 // od_gates_tb: gate-level test of the synthesized sensor-hub netlist (od_top_sensor_hub) in
-// Icarus, with the ASAP7 cell models and the RAM macro model fakeram_512x8 of this folder.
+// Icarus, with the ASAP7 cell models and the RAM macro models of this folder (fakeram7_256x32
+// for the TCM data, fakeram_512x8 for the check bits).
 //
 // Every flop starts unknown (Icarus's initial value); nothing is forced. Both resets are held
 // for ResetCycles core cycles. The program (+hex=PATH: the ELF file as Verilog hex with

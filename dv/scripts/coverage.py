@@ -2,12 +2,12 @@
 """Line, branch and cover-point figures of a merged Verilator coverage data file.
 
 Reads COVERAGE.dat (verilator_coverage --write of every run), keeps the points of files
-under rtl/ for line and branch coverage and the covergroup bins of the environment for the
-cover points, merges each point over instances and runs (covered when any count is
-non-zero), drops the points that the exclusion file names (each with its reason), prints the
-three figures, the uncovered cover-point bins and the least covered RTL files, writes an lcov
-info file of the RTL lines (--info) and exits non-zero when lines or branches are below --min
-percent.
+under rtl/ for line and branch coverage, and for the cover points the covergroup bins of the
+environment and the cover properties at the end of the RTL modules; merges each point over
+instances and runs (covered when any count is non-zero), drops the line and branch points
+that the exclusion file names (each with its reason), prints the figures, the uncovered bins
+and cover properties and the least covered RTL files, writes an lcov info file of the RTL
+lines (--info) and exits non-zero when lines or branches are below --min percent.
 
 Line points: Verilator's v_line points (a block of statements); branch points: its v_branch
 points (each arm of an if/else or case). Exclusion file: one line per exclusion,
@@ -92,6 +92,7 @@ def main():
     lines = {}  # (file, line) -> covered
     branches = {}
     bins = {}
+    props = {}
     per_file = collections.defaultdict(lambda: [0, 0])
     for (kind, fname, line, comment, _n, page), count in points.items():
         rtl = "rtl/" in fname
@@ -104,6 +105,11 @@ def main():
             else:
                 key = (fname, line, comment)
                 branches[key] = branches.get(key, False) or count > 0
+        elif kind.startswith("v_user") and rtl:
+            # a cover property at the end of an RTL module, merged over its instances and
+            # over the module's parameterizations (Verilator's page suffix __C...)
+            key = (page.split("__", 1)[0], comment)
+            props[key] = props.get(key, False) or count > 0
         elif kind.startswith("v_user") or kind.startswith("v_covergroup") or "cover" in kind:
             if "dv/" in fname or not rtl:
                 key = (page, comment)
@@ -123,11 +129,15 @@ def main():
           f"{pct(branches):.1f} %")
     print(f"cover points (covergroup bins): {sum(bins.values())} of {len(bins)}: "
           f"{pct(bins):.1f} %")
+    print(f"cover points (cover properties of rtl/): {sum(props.values())} of {len(props)}: "
+          f"{pct(props):.1f} %")
     missing = sorted(k for k, v in bins.items() if not v)
     for _page, name in missing[:80]:
         print(f"  bin not hit: {name.replace('__vlAnonCG_', '')}")
     if len(missing) > 80:
         print(f"  ... and {len(missing) - 80} more bins not hit")
+    for page, name in sorted(k for k, v in props.items() if not v):
+        print(f"  cover property not hit: {page.split('/', 1)[-1]}.{name}")
     # RTL files without a single point: packages, modules made only of continuous assignments,
     # and modules no simulation instantiates (named, so that the figures hide nothing).
     all_rtl = sorted(os.path.join(d, f).replace(os.sep, "/") for d, _, fs in os.walk("rtl")

@@ -344,6 +344,30 @@ module od_loop_buffer
         (!fill_valid_i || !valid_q[fl_set][w] || (tag_q[fl_set][w] != fl_tag) ||
          (fl_way == WayW'(w)) || !fill_done_o));
   end
+  // Cover points of the test plan (doc/test_plan.rst, make coverage): fill into an invalid
+  // way, of a never-executed line, of an executed line, a fill refused (every way locked), a lock,
+  // invalidation by the AXI slave (also of a line being filled), unlock and clear.
+  c_fill_invalid :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (fill_done_o && (fl_invalid != '0)));
+  c_fill_unused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (fill_done_o && (fl_invalid == '0) && (fl_unused != '0)));
+  c_fill_executed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (fill_done_o && (fl_invalid == '0) && (fl_unused == '0)));
+  c_fill_refused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (fill_valid_i && !fl_any));
+  c_lock :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (lock_on_fill_i && exec_valid_i[0]));
+  c_invalidate :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (inv_valid_i));
+  c_invalidate_fill :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (inv_valid_i && fill_valid_i && (inv_line_i == fill_line_i)));
+  c_unlock_all :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (unlock_all_i));
+  c_clear :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (clear_i));
 `endif
 
 endmodule

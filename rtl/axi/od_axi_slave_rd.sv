@@ -434,6 +434,22 @@ module od_axi_slave_rd
   a_tcm_rvalid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!(rsp_valid_q && (rsp_tgt_q != '0)) || ((rvalid_vec & rsp_tgt_q) != '0)));
+  // Cover points of the test plan (doc/test_plan.rst, make coverage): each beat size, every
+  // transaction slot and as many IDs as slots outstanding at once, R backpressure.
+  c_ar_size_byte :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (ar_push && (ar_size_i == 3'd0)));
+  c_ar_size_half :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (ar_push && (ar_size_i == 3'd1)));
+  c_ar_size_word :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (ar_push && (ar_size_i == 3'd2)));
+  c_ar_size_dword :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (ar_push && (ar_size_i == 3'd3)));
+  c_ar_txn_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (32'(txn_q) == MaxTxn));
+  c_ar_ids_all :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ($countones(id_busy) == MaxTxn));
+  c_r_backpressure :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (r_valid_o && !r_ready_i));
 `endif
 
 endmodule

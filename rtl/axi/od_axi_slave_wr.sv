@@ -393,6 +393,22 @@ module od_axi_slave_wr
                      (tcm_sel_o == tcm_sel_prev_q))));
   a_tcm_sel_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!tcm_req_o.req || $onehot(tcm_sel_o)));
+  // Cover points of the test plan (doc/test_plan.rst, make coverage): each beat size, every
+  // transaction slot and as many IDs as slots outstanding at once, B backpressure.
+  c_aw_size_byte :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (aw_push && (aw_size_i == 3'd0)));
+  c_aw_size_half :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (aw_push && (aw_size_i == 3'd1)));
+  c_aw_size_word :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (aw_push && (aw_size_i == 3'd2)));
+  c_aw_size_dword :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (aw_push && (aw_size_i == 3'd3)));
+  c_aw_txn_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (32'(txn_q) == MaxTxn));
+  c_aw_ids_all :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ($countones(id_busy) == MaxTxn));
+  c_b_backpressure :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (b_valid_o && !b_ready_i));
 `endif
 
 endmodule

@@ -351,6 +351,33 @@ module od_agu
   // The update pipeline is always known.
   a_known_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!$isunknown({e2_valid_q, w_valid_q})));
+  // Cover points of the test plan (doc/test_plan.rst, make coverage): an access whose next
+  // modulo step wraps above (minus l) and below (plus l), on X and on the Y pointer of a dual
+  // load, and a bit-reversed step whose reversed carry leaves the buffer (back to b).
+  logic cov_fire;
+  logic cov_mod_x;
+  logic cov_mod_y;
+  logic cov_brev_x;
+  assign cov_fire = e1_access_i && e1_fire_i;
+  assign cov_mod_x = cov_fire && (rec_x.mode == PMODE_MODULO) && (rec_x.l != '0);
+  assign cov_mod_y = cov_fire && e1_dual_i && (rec_y.mode == PMODE_MODULO) && (rec_y.l != '0);
+  assign cov_brev_x = cov_fire && (rec_x.mode == PMODE_BITREV) && (rec_x.l != '0);
+  c_mod_above :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (cov_mod_x && (rec_x.l != rec_x.m) && (nxt_step_x == rec_x.n + rec_x.m - rec_x.l)));
+  c_mod_below :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (cov_mod_x && (nxt_step_x == rec_x.n + rec_x.m + rec_x.l)));
+  c_mod_y_above :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (cov_mod_y && (rec_y.l != rec_y.m) && (nxt_step_y == rec_y.n + rec_y.m - rec_y.l)));
+  c_mod_y_below :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (cov_mod_y && (nxt_step_y == rec_y.n + rec_y.m + rec_y.l)));
+  c_bitrev :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (cov_brev_x));
+  c_bitrev_wrap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (cov_brev_x && (nxt_step_x == rec_x.b)));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

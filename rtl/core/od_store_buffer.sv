@@ -230,6 +230,23 @@ module od_store_buffer
   )));
   a_ack_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!drain_ack_i || drain_valid_o));
+  // Cover points of the test plan (doc/test_plan.rst, make coverage): full, load forwarding
+  // full and partial (both loads of a dual load), drain refused, squash of uncommitted entries.
+  c_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (full_o));
+  c_fwd_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ((lookup_be_i != '0) && lookup_hit_o));
+  c_fwd_partial :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ((lookup_be_i != '0) && lookup_partial_o));
+  c_fwd2_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ((lookup2_be_i != '0) && lookup2_hit_o));
+  c_fwd2_partial :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    ((lookup2_be_i != '0) && lookup2_partial_o));
+  c_drain_blocked :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (drain_valid_o && !drain_ack_i));
+  c_squash_uncommitted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (squash_i && (ccount_q < count_q)));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

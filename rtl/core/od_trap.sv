@@ -349,6 +349,16 @@ module od_trap
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!ovf_q || saved_q));
   a_no_take_saved :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(irq_take_o || irq_ovf_o) || !saved_q));
+  // Cover points of the test plan (doc/test_plan.rst, make coverage): tail-chain, pop, overflow and
+  // refill of the shadow stack.
+  c_tail_chain :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (tail_o));
+  c_pop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (pop_o));
+  c_overflow :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (irq_ovf_o));
+  c_refill :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (refill_o));
 `endif
 
 endmodule

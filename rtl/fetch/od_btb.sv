@@ -224,6 +224,22 @@ module od_btb
   // A branch is held in at most one way, so a lookup never sees two entries for one offset.
   a_same_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ($onehot0(upd_same)));
+  // Cover points of the test plan (doc/test_plan.rst, make coverage): lookup hit in each way, a
+  // new entry, a replacement of the round-robin victim, a straddling branch, invalidation.
+  c_hit_way0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (hit_o[0]));
+  c_hit_way1 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (hit_o[Ways-1]));
+  c_alloc :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (upd_alloc && (upd_same == '0)));
+  c_alloc_victim :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (upd_alloc && upd_use_victim));
+  c_alloc_straddle :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (upd_alloc && upd_straddle));
+  c_invalidate :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (inv_valid_i));
+  c_clear :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (clear_i));
 `endif
 
 endmodule

@@ -134,6 +134,15 @@ module od_ras
   assert property (@(posedge clk_i) disable iff (!rst_ni) (spec_cnt_q <= CntW'(Depth)));
   a_res_cnt_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (res_cnt_q <= CntW'(Depth)));
+  // Cover points of the test plan (doc/test_plan.rst, make coverage): a push onto the full return
+  // stack (overflow), a pop of the empty one, a restore after a redirect.
+  c_overflow :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (spec_push_i && (spec_cnt_q == CntW'(Depth))));
+  c_pop_empty :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (spec_pop_i && empty_o));
+  c_restore :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (restore_i));
 `endif
 
 endmodule

@@ -365,6 +365,18 @@ module od_hwloop
   a_clear_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (!clear_q || !(w_retire_i[0] || w_retire_i[1] || flush_i || irq_restore_i)));
+  // Cover points of the test plan (doc/test_plan.rst, make coverage): a set-up error, a back edge
+  // at commit, a loop CSR written, the loops cleared by an entry and restored by a return.
+  c_setup_bad :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (e1_setup_bad_o));
+  c_w_back :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (w_back_o));
+  c_csr_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (csr_we_i && csr_hit_o));
+  c_irq_clear :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (irq_clear_i));
+  c_irq_restore :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (irq_restore_i));
 `endif
 
 endmodule

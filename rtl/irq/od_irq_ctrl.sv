@@ -784,6 +784,15 @@ module od_irq_ctrl
     (win_valid || ((irq_handler_o == '0) && !irq_handler_en_o)));
   a_eligible_resolved :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (win_valid == any_eligible_q2));
+  // Cover points of the test plan (doc/test_plan.rst, make coverage): a winner held back by the
+  // threshold, by the running level, and presented while IC_CTRL.EN is off.
+  c_thresh_block :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (present && ctrl_en_q && !thresh_pass));
+  c_level_block :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (present && ctrl_en_q && thresh_pass && !level_pass));
+  c_disabled :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (present && !ctrl_en_q));
 `endif
 
 endmodule

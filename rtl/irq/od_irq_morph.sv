@@ -116,6 +116,17 @@ module od_irq_morph
     (!counting || !period_done ||
      (dir_i ? (eff_stepped <= eff_q) && ((eff_stepped >= limit_i) || (eff_stepped == eff_q)) :
               (eff_stepped >= eff_q) && ((eff_stepped <= limit_i) || (eff_stepped == eff_q)))));
+  // Cover points of the test plan (doc/test_plan.rst, make coverage): a morphing step up and
+  // down, and a step held at its limit.
+  c_step_up :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (counting && period_done && !dir_i && (eff_stepped > eff_q)));
+  c_step_down :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (counting && period_done && dir_i && (eff_stepped < eff_q)));
+  c_at_limit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (counting && period_done && (eff_stepped == eff_q)));
 `endif
 
 endmodule

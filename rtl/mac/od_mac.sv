@@ -523,6 +523,39 @@ module od_mac
   else $error("od_mac: unknown W valid");
   assert property (@(posedge clk_i) disable iff (!rst_ni) acc_known)
   else $error("od_mac: unknown accumulator");
+  // Cover points of the test plan (doc/test_plan.rst, make coverage): in E2, ACC.EXT with each
+  // rounding (rnd: 00 truncate, 01 two's complement, 10 convergent), with the 16-bit result and
+  // clamped, ACC.RND convergent, a clamped saturating multiply-accumulate and MULHR.
+  c_ext_trunc :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (e2_valid_q && e2_en_i && (e2_ctrl_q.cls == CLS_EXT) && (e2_ctrl_q.rnd == 2'b00)));
+  c_ext_twos :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (e2_valid_q && e2_en_i && (e2_ctrl_q.cls == CLS_EXT) && (e2_ctrl_q.rnd == 2'b01)));
+  c_ext_conv :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (e2_valid_q && e2_en_i && (e2_ctrl_q.cls == CLS_EXT) && (e2_ctrl_q.rnd == 2'b10)));
+  c_ext_half :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (e2_valid_q && e2_en_i && (e2_ctrl_q.cls == CLS_EXT) && e2_ctrl_q.ext_half));
+  c_ext_clamped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (e2_valid_q && e2_en_i && (e2_ctrl_q.cls == CLS_EXT) && e2_sat));
+  c_ext_half_clamped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (e2_valid_q && e2_en_i && (e2_ctrl_q.cls == CLS_EXT) && e2_ctrl_q.ext_half && e2_sat));
+  c_ext_conv_clamped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (e2_valid_q && e2_en_i && (e2_ctrl_q.cls == CLS_EXT) && (e2_ctrl_q.rnd == 2'b10) && e2_sat));
+  c_rnd_conv :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (e2_valid_q && e2_en_i && (e2_ctrl_q.cls == CLS_RND) && (e2_ctrl_q.rnd == 2'b10)));
+  c_mac_clamped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (e2_valid_q && e2_en_i && (e2_ctrl_q.cls == CLS_MAC) && e2_ctrl_q.sat && e2_sat));
+  c_mulh_clamped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (e2_valid_q && e2_en_i && (e2_ctrl_q.cls == CLS_MULH) && e2_sat));
 `endif
 
 endmodule
