@@ -108,6 +108,16 @@ the buffer holds without a replacement), drain, and read every entry through the
 each held line must be an offered one and its executed bit must say whether an instruction
 with a halfword in it issued (a fault that loses a mark fails the run).
 
+Synthesis
+=========
+
+``od_align`` synthesized on its own at npu-control (Yosys with ``read_slang``, ABC mapping to
+the ASAP7 RVT slow-corner libraries, OpenSTA at 2.5 ns before placement, ideal clock, no wires,
+input delays of 200 ps, 1.5 ns on the late ``redirect_i`` and ``issue_count_i``, output delays
+of 500 ps; indicative only): area 3,067 um2, worst path +518 ps slack, from ``issue_count_i``
+through the consumption select into a first-halfword register; the window over four queue lines
+is formed from flops before it.
+
 Configuration
 =============
 

@@ -162,7 +162,24 @@ AXI line prefetch
 
 Assertions in ``od_fetch_axi``: ``held`` within the limit, the lines ahead and the buffered
 lines among the held ones, room for every buffered response, no restart while F2 waits, F2
-consuming only present data.
+consuming only present data. SymbiYosys proves them for every reachable state
+(``dv/formal/od_fetch_axi_npu.sby`` and ``od_fetch_axi_sh.sby``, ``make formal``) with a real
+``od_biu`` behind the unit on each configuration's limits, free front-end inputs that follow
+od_fetch's protocol (F2 holds at most one taken line, F1 wants a line only while F2 does not
+wait, a taken line may be dropped in its cycle, which ends the stream), free data requests and a
+free AXI slave that answers only what it accepted; the BIU's own assertions are proved in the
+same run. The same assertions run in every simulation.
+
+Synthesis
+=========
+
+``od_fetch`` with ``od_fetch_axi`` synthesized on its own at npu-control (Yosys with
+``read_slang``, ABC mapping to the ASAP7 RVT slow-corner libraries, OpenSTA at 2.5 ns before
+placement, ideal clock, no wires, input delays of 200 ps, 1.5 ns on the late ``redirect_i`` and
+``issue_count_i``, output delays of 500 ps; indicative only): area 4,126 um2 (``od_fetch_axi``
+alone 224 um2, +1,310 ps), worst path +869 ps slack, from ``redirect_i``; worst register-to-
+register path +1,147 ps; the prefetch request to the BIU leaves the unit 758 ps after the clock
+(from the pc and stream registers), and the BIU's grant has 1.2 ns left in the unit.
 
 Configuration
 =============

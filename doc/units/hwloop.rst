@@ -214,6 +214,15 @@ included; exit: 0 cycles; the shared-end step of nested loops (inner exit and ou
 0 cycles. Measured by ``timing_hwloop`` (``make test``); see the timing chapter. A loop-buffer
 miss costs no cycle (``lb_itcm_reads``).
 
+Synthesis
+=========
+
+``od_hwloop`` synthesized on its own at npu-control (Yosys with ``read_slang``, ABC mapping to
+the ASAP7 RVT slow-corner libraries, OpenSTA at 2.5 ns before placement, ideal clock, no wires,
+input delays of 200 ps, 1.5 ns on the late ``redirect_i`` and ``issue_count_i``, output delays
+of 500 ps; indicative only): area 488 um2 (552 um2 when W stepped every committed instruction),
+worst path +298 ps slack, from the E1 pc through the LP.SETUP adders to ``restore_o``.
+
 Configuration
 =============
 

@@ -9,7 +9,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DOD_ASSERT_ON od_pkg.sv od_bus_pkg.sv od_spill_reg.sv od_fifo.sv od_biu.sv od_biu_fv.sv --top od_biu_fv
+read_slang -DOD_ASSERT_ON od_pkg.sv od_bus_pkg.sv od_spill_reg.sv od_fifo.sv od_biu.sv od_axi_slave_fv.sv od_biu_fv.sv --top od_biu_fv
 prep -top od_biu_fv
 memory_map
 
@@ -20,4 +20,5 @@ rtl/pkg/od_bus_pkg.sv
 rtl/common/od_spill_reg.sv
 rtl/common/od_fifo.sv
 rtl/biu/od_biu.sv
+dv/formal/od_axi_slave_fv.sv
 dv/formal/od_biu_fv.sv

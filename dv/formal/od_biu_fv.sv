@@ -23,7 +23,6 @@ module od_biu_fv
 );
 
   localparam int unsigned NumCfg = 2;
-  localparam int unsigned CntW = 4;  // above every configuration's credit count
 
   // Formal harness only: an initial value marks the first cycle, where reset is assumed.
   /* verilator lint_off PROCASSINIT */
@@ -54,12 +53,6 @@ module od_biu_fv
     localparam od_cfg_t Cfg = (c == 0) ? OD_CFG_NPU_CONTROL : OD_CFG_SENSOR_HUB;
 
     od_bus_pkg::od_axi_mst_resp_t axi_resp;
-    logic [CntW-1:0]              ar_open_q [2];  // per ID: AR handshakes not yet answered
-    logic [CntW-1:0]              aw_open_q;      // AW handshakes without B
-    logic [CntW-1:0]              w_open_q;       // W handshakes without B
-    logic                         ar_hs;
-    logic                         aw_hs;
-    logic                         w_hs;
     // The responses, the error event and the AXI payload are checked by the assertions
     // inside od_biu only.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -72,9 +65,6 @@ module od_biu_fv
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign axi_resp = (c == 0) ? axi_resp_npu_i : axi_resp_sh_i;
-    assign ar_hs = axi_req.ar_valid && axi_resp.ar_ready;
-    assign aw_hs = axi_req.aw_valid && axi_resp.aw_ready;
-    assign w_hs = axi_req.w_valid && axi_resp.w_ready;
 
     od_biu #(
       .Cfg        (Cfg),
@@ -97,38 +87,13 @@ module od_biu_fv
       .axi_resp_i     (axi_resp)
     );
 
-    // What the slave has accepted and not yet answered (r_ready and b_ready are high).
-    for (genvar i = 0; i < 2; i++) begin : gen_ar_open
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          ar_open_q[i] <= '0;
-        end else begin
-          ar_open_q[i] <= ar_open_q[i] + CntW'(ar_hs && (axi_req.ar.id == 2'(i)))
-                          - CntW'(axi_resp.r_valid && (axi_resp.r.id == 2'(i)));
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        aw_open_q <= '0;
-        w_open_q <= '0;
-      end else begin
-        aw_open_q <= aw_open_q + CntW'(aw_hs) - CntW'(axi_resp.b_valid);
-        w_open_q <= w_open_q + CntW'(w_hs) - CntW'(axi_resp.b_valid);
-      end
-    end
-
     // Slave obligations.
-    always_comb begin
-      if (rst_ni && axi_resp.r_valid) begin
-        assume ((axi_resp.r.id < 2'd2) && axi_resp.r.last);
-        assume (ar_open_q[axi_resp.r.id[0]] != '0);
-      end
-      if (rst_ni && axi_resp.b_valid) begin
-        assume ((axi_resp.b.id == 2'd1) && (aw_open_q != '0) && (w_open_q != '0));
-      end
-    end
+    od_axi_slave_fv u_slave (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .axi_req_i  (axi_req),
+      .axi_resp_i (axi_resp)
+    );
   end
 
 endmodule
