@@ -170,6 +170,20 @@ wait, a taken line may be dropped in its cycle, which ends the stream), free dat
 free AXI slave that answers only what it accepted; the BIU's own assertions are proved in the
 same run. The same assertions run in every simulation.
 
+Verification
+============
+
+There is no unit testbench of ``od_fetch``; its prediction, redirect and loop-end behaviour is
+checked by the top-level programs against the reference model (every retired instruction) and
+by the align unit's and loop buffer's testbenches on its interface. AXI fetch: ``axi_mem``,
+``axi_errors``, ``axi_ooo_errors`` and ``axi_dev_mispredict`` (``make test``) run code in AXI
+memory with the memory agent's default and random latency, backpressure, out-of-order answers
+across IDs and a reset under traffic, on both configurations; the prefetch's credits and
+line-buffer room are proved (above). Not in the suite: a hardware loop and a branch loop in AXI
+memory (run once with a program outside the suite on both configurations, latencies 0 to 30,
+ready 20 % to 90 %, out-of-order answers and a reset under traffic: every instruction compared,
+all passing) and a timing program of AXI fetch bandwidth.
+
 Synthesis
 =========
 
