@@ -127,8 +127,8 @@ Flag register of an instruction (the same for every predicate value; only 9..14 
      - GPR x[rd]; for PLXY x[rd], the X destination
    * - FGET (custom-2 funct3 011)
      - the register it reads: x[rs1-field] (sub 0..2) or a[rs1-field[1:0]] (sub 3..5)
-   * - every other extension instruction (CMP, CMPI, flag logic, PSW, PSH, PSET, MSET, BSET,
-       LSET, PMODE, LP.SETUP, LB.LOCK, LB.UNLOCK)
+   * - every other extension instruction (CMP, CMPI, flag logic, CMPL, PSW, PSH, PSET, MSET,
+       BSET, LSET, PMODE, LP.SETUP, LB.LOCK, LB.UNLOCK)
      - GPR x[rs1-field]; where that field must be zero (PSW, PSH, LB.LOCK, LB.UNLOCK, FSET,
        FCLR) it is x0
 
@@ -200,8 +200,7 @@ reads the accumulator itself at *L* = 1. Static flags written by custom-2 have *
 CSR access and saving:
 
 - ``DSPFLAGS`` (``0x801``): [7:0] f0..f7 (bit i = fi); for k = 0..3: [8 + 3k] Z(ak),
-  [9 + 3k] N(ak), [10 + 3k] V(ak) (a0 in bits 10:8 as the former global Z, N, V); [31:20]
-  read 0, writes ignored.
+  [9 + 3k] N(ak), [10 + 3k] V(ak); [31:20] read 0, writes ignored.
 - ``DSPXV`` (``0x802``): [k] V(xk) for k = 1..31; [0] reads 0, writes ignored. A write
   changes only V; Z(xk) and N(xk) follow xk's value.
 - A shadow-stack frame (shadow-stack chapter) saves the static flags, the accumulator flags
