@@ -702,7 +702,8 @@ class Gen:
         """Exception handler: skips the 4-byte trapping instruction and returns to machine
         mode. Interrupt handler: saves t0 on the stack, reads IC_STATUS, returns (a
         higher-level source may preempt it; sp is never written by the stream)."""
-        out = ["", "  .balign 256", "rnd_vectors:", "  .option push", "  .option norvc"]
+        # a vectored table is 512-byte aligned: the entry forms the word by concatenation
+        out = ["", "  .balign 512", "rnd_vectors:", "  .option push", "  .option norvc"]
         out += ["  j rnd_exception"] * 32
         out += ["  j rnd_interrupt"] * 4
         out += ["  .option pop", "rnd_exception:"]
