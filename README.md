@@ -180,7 +180,7 @@ equals the timing table (doc/timing.rst).
 
 | what | figure | make target |
 |---|---|---|
-| regression | 602 passed, 0 failed, 7 known failures (listed below) | `make test` |
+| regression | 578 passed, 24 failed (the reference model does not yet follow the trap unit's new rules: listed below), 7 known failures; counted from one full run (572 passed, 30 failed) and a rerun of the 28 `random_full` streams after their vector table was aligned to 512 bytes | `make test` |
 | instructions compared with the reference model | every retired instruction of every program: 12,130,519 in one run, most of them in 280 random streams of 20,000 to 50,000 retired instructions (14 seeds of 10 kinds, both configurations) | `make test` |
 | interrupt entries | every entry, tail-chain and overflow judged by the model's interrupt controller, none outside the entry bound | `make test` |
 | QEMU commit-log comparison | base-ISA and F programs and the first seed of 7 random-stream kinds, both configurations, 0 mismatches | `make test` |
@@ -279,6 +279,9 @@ Failing in make test because the reference model does not yet follow the specifi
 - `user_mode` (both configurations): reads mstatus with FS = Initial (the model keeps no FS).
 - `irq_overflow` (both configurations): reads frame word 2 in its new layout (the model keeps
   the 4-bit level and 6-bit source at [7:4] and [13:8]).
+- `random_full` seeds 1, 2, 3, 5, 6, 7, 8, 9, 11 and 13 (both configurations): mstatus reads
+  with FS set, and entries the model's earlier rules do not allow or expect sooner (the entry
+  before a CSR instruction, late arrival, the wait after a return to a cancelled divide).
 
 Known failures kept in make test (listed in the test lists, not counted):
 - `irq_exc_nested`: the reference model decides an interrupt return by mcause[31] and keeps
