@@ -181,7 +181,7 @@ equals the timing table (doc/timing.rst).
 | what | figure | make target |
 |---|---|---|
 | regression | 578 passed, 24 failed (the reference model does not yet follow the trap unit's new rules: listed below), 7 known failures; counted from one full run (572 passed, 30 failed) and a rerun of the 28 `random_full` streams after their vector table was aligned to 512 bytes | `make test` |
-| instructions compared with the reference model | every retired instruction of every program: 12,130,519 in one run, most of them in 280 random streams of 20,000 to 50,000 retired instructions (14 seeds of 10 kinds, both configurations) | `make test` |
+| instructions compared with the reference model | every retired instruction of every program up to its first mismatch: 10,858,239 in one run, most of them in 280 random streams of 20,000 to 50,000 retired instructions (14 seeds of 10 kinds, both configurations) | `make test` |
 | interrupt entries | every entry, tail-chain and overflow judged by the model's interrupt controller, none outside the entry bound | `make test` |
 | QEMU commit-log comparison | base-ISA and F programs and the first seed of 7 random-stream kinds, both configurations, 0 mismatches | `make test` |
 | E1 stall from registered state | the stall's input cone, up to the flip-flops, holds no adder, compare or multiplier and no top-level input, on both configurations | `make elab` |
