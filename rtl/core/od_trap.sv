@@ -2,7 +2,7 @@
 // arrival, running level and source, shadow stack (od_shadow_stack), tail-chaining, the
 // overflow and refill exceptions with their saved trap state, and SHSTAT, SHWSEL, SHWDATA.
 // Entry, cycle t: the controller's request (irq_valid_i, with mie.MEIE and mstatus.MIE or U
-// mode) is taken after the instructions that retire at W in t (or before a CSR, system or
+// mode) is taken after the instructions that retire at W in t (or before a CSR, FENCE or
 // loop-unit instruction in W, sys_in_w_i), unless W holds an exception, an MRET or a held
 // access, a handler's trap state is saved, or the wait after a return to a cancelled divide
 // runs. mepc = next pc of the youngest retiring instruction, else the pc of the instruction
@@ -16,7 +16,7 @@
 // (lp_clear_o). With every frame spilled, refill_o makes that MRET trap (cause 24, mtval 1).
 // A synchronous exception in a handler saves its mepc, mcause, MPIE, MPP (saved_q); the
 // matching MRET reloads them. Outputs are combinational from the registers and W; updates at
-// the end of t. The handler address (irq_handler_i) is used by od_csr.
+// the end of t. od_csr forms the handler address (handler table entry or mtvec).
 module od_trap
   import od_pkg::*;
   import od_core_pkg::*;
