@@ -183,7 +183,8 @@ test: $(foreach c,$(SIM_VARIANTS),$(call sim_bin,$(c))) $(TEST_ELFS) $(RANDOM_EL
 	  --units $(UNIT_LIST) --random "$(RANDOM_STREAMS)" --qemu-kinds "$(RANDOM_KINDS_QEMU)" \
 	  --min-compared $(MIN_COMPARED)
 
-BENCH_PROGS := bench_fir bench_fir_rv32 bench_control irq_latency
+BENCH_PROGS := bench_fir bench_fir_rv32 bench_control irq_latency bench_biquad bench_biquad_rv32 \
+               bench_requant bench_requant_rv32 bench_fft bench_fft_rv32
 .PHONY: bench
 bench: $(call sim_bin,npu-control) \
     $(foreach p,$(BENCH_PROGS),$(BUILD_DIR)/sw/npu-control/$(p).elf)

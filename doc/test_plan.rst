@@ -247,6 +247,18 @@ Feature list
      - ``bench_fir`` runs its kernel in the two nested hardware loops: the testbench fails it
        unless no line of the outer loop body is read from the ITCM after the first outer
        iteration (also in make test)
+   * - DSP kernels against plain C
+     - ``bench_biquad`` (four Q31 biquad sections over 256 samples: MULWW.Q, MACWW.Q,
+       MSUWW.Q, ACC.SLL, ACC.EXT), ``bench_requant`` (256 int32 values to int8 with a Q31
+       scale, a rounding shift and a zero point: MULHR.WQ, SRAR.W, NARS.WH, NARS.HB),
+       ``bench_fft`` (256-point radix-2 complex FFT in Q15: bit-reversed PLW post-modify,
+       MUL2.HQ, ACC.EXT.P, HADD.H, HSUB.H) and their ``_rv32`` builds (exist; make bench on
+       npu-control, make test on both configurations)
+     - one C source per kernel built twice, with the intrinsics and as plain RV32IMC, whose
+       operations are the specification's arithmetic in C; the DSP build runs both kernels
+       and fails on the first differing result; make bench prints cycles per section-sample,
+       per element and per FFT and fails if the two builds' result checksums differ (no
+       requirement figure)
 
 Mandatory corner cases
 ======================
@@ -338,7 +350,9 @@ CI targets
        ``bench_fir`` with AXI slave traffic into the Y DTCM, ``bench_control``), printing the
        measured figures and whether each target is met; it fails if a figure is missing or
        any requirement figure is missed (FIR inner loop, AXI slave during the FIR,
-       control-code IPC, interrupt entry and return)
+       control-code IPC, interrupt entry and return); the biquad, requantization and FFT
+       kernels with the DSP extension and as plain RV32IMC, printed, failing if the two
+       builds' results differ
    * - ``make coverage``
      - exists (not in CI)
      - a coverage build of each configuration (``--coverage-line --coverage-user``, split

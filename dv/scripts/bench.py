@@ -16,8 +16,15 @@ presence flag and its eight event counts (printed as a breakdown only when the c
 read and are not all 0). irq_latency leaves, in
 t0..t3 at irq_report, the minimum and maximum interrupt entry latency and the minimum and
 maximum return latency over its pipeline states.
-Exits non-zero if a run fails or its figures are missing, and if any requirement figure is
-missed: the FIR inner loop (2 MACs per cycle, IPC >= 1.9, no ITCM read after the first
+bench_biquad (four Q31 biquad sections over 256 samples), bench_requant (256 int32 values to
+int8 with a Q31 scale) and bench_fft (256-point radix-2 complex FFT in Q15) are C programs
+built twice from one source, with the DSP-extension intrinsics and as plain RV32IMC
+(NAME_rv32); each leaves, at bench_report, the kernel's cycles and instructions, a checksum of
+its results and its count of work units (section-samples, elements, points). The DSP build
+checks its results against the plain C kernel itself; the checksums of the two builds must
+be equal. These figures have no requirement: they are printed only.
+Exits non-zero if a run fails or its figures are missing, if the two builds of a C benchmark
+give different results, and if any requirement figure is missed: the FIR inner loop (2 MACs per cycle, IPC >= 1.9, no ITCM read after the first
 iteration), the AXI slave during the FIR (>= 0.5 beats per cycle, <= 10 % slow-down), the
 control-code IPC (>= 1.1), and the interrupt entry (<= 12 cycles) and return (<= 8 cycles).
 """
@@ -116,6 +123,30 @@ def print_events(hpm, cycles):
         print(f"  {label}: {n} ({100.0 * n / cycles:.1f} % of the cycles)")
 
 
+# C benchmarks built with the DSP extension and as plain RV32IMC: program, what it computes,
+# the work unit of its per-unit figure.
+DSP_RV32_BENCHES = [
+    ("bench_biquad", "Q31 biquad cascade, 4 sections x 256 samples", "sample per section"),
+    ("bench_requant", "requantization of 256 int32 values to int8 with a Q31 scale", "element"),
+    ("bench_fft", "256-point radix-2 complex FFT in Q15, bit reversal included", "point"),
+]
+
+
+def dsp_rv32_bench(bdir, cfg, name, what, unit):
+    """Runs both builds of a C benchmark, prints its figures; False if the results differ."""
+    dsp, _ = run(bdir, cfg, name)
+    ref, _ = run(bdir, cfg, name + "_rv32")
+    print(f"{name}: {what}, {cfg}")
+    for label, fig in (("DSP extension", dsp), ("plain RV32IMC", ref)):
+        print(f"  {label}: {fig[0]} cycles, {fig[1]} instructions, IPC {fig[1] / fig[0]:.2f}, "
+              f"{fig[0] / fig[3]:.2f} cycles per {unit}")
+    print(f"  kernel cycles, RV32IMC / DSP extension: {ref[0] / dsp[0]:.1f}")
+    same = dsp[2] == ref[2] and dsp[3] == ref[3]
+    print(f"  results of the two builds (checksum {dsp[2]:08x} and {ref[2]:08x}): " +
+          ("equal" if same else "DIFFERENT"))
+    return same
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--build-dir", default="build")
@@ -175,11 +206,16 @@ def main():
     irq_met = lat[1] <= IRQ_ENTRY_BOUND and lat[3] <= IRQ_RETURN_BOUND
     print(f"requirement, entry <= {IRQ_ENTRY_BOUND} and return <= {IRQ_RETURN_BOUND}: " +
           ("met" if irq_met else "NOT met"))
+    differ = [name for name, what, unit in DSP_RV32_BENCHES
+              if not dsp_rv32_bench(args.build_dir, args.config, name, what, unit)]
     missed = [name for name, ok in (("FIR inner loop", met), ("AXI slave during the FIR", met_axi),
                                     ("control-code IPC", ctl[1] / ctl[0] >= 1.1),
                                     ("interrupt entry and return", irq_met)) if not ok]
+    if differ:
+        print("results of the DSP and plain RV32IMC builds differ: " + ", ".join(differ))
     if missed:
         print("requirements NOT met: " + ", ".join(missed))
+    if differ or missed:
         return 1
     print("every requirement figure met")
     return 0

@@ -18,6 +18,10 @@
  *
  * Every macro is a volatile asm: extension instructions update the branch file's dynamic flags
  * and the accumulators, which the compiler does not see.
+ *
+ * A register operand that a form leaves unused is passed as the constant 0 with the "rJ"
+ * constraint and the %z modifier, so that its field encodes x0 (an unused field must be zero,
+ * or the instruction is illegal) whatever register the compiler has free.
  */
 #ifndef OD_DSP_H
 #define OD_DSP_H
@@ -85,9 +89,9 @@
   })
 /* numbered rd field (accumulator, flag, pointer), GPR rs1, GPR rs2 */
 #define OD__NRR(opc, f3, sub, pred, n, a, b)                                        \
-  __asm__ volatile(".insn r %2, %3, %4, " OD_XREG(n) ", %0, %1"                     \
+  __asm__ volatile(".insn r %2, %3, %4, " OD_XREG(n) ", %0, %z1"                    \
                    :                                                                \
-                   : "r"((uint32_t)(a)), "r"((uint32_t)(b)), "i"(opc), "i"(f3),     \
+                   : "r"((uint32_t)(a)), "rJ"((uint32_t)(b)), "i"(opc), "i"(f3),    \
                      "i"(OD_F7(pred, sub)))
 /* numbered rd field, GPR rs1, immediate in the rs2 field */
 #define OD__NRI(opc, f3, sub, pred, n, a, imm)                                      \
@@ -103,9 +107,9 @@
 #define OD__RNR(opc, f3, sub, pred, old, n1, b)                                     \
   ({                                                                                \
     uint32_t od_r_ = (uint32_t)(old);                                               \
-    __asm__ volatile(".insn r %2, %3, %4, %0, " OD_XREG(n1) ", %1"                  \
+    __asm__ volatile(".insn r %2, %3, %4, %0, " OD_XREG(n1) ", %z1"                 \
                      : "+r"(od_r_)                                                  \
-                     : "r"((uint32_t)(b)), "i"(opc), "i"(f3), "i"(OD_F7(pred, sub)) \
+                     : "rJ"((uint32_t)(b)), "i"(opc), "i"(f3), "i"(OD_F7(pred, sub)) \
                      : "memory");                                                   \
     od_r_;                                                                          \
   })
