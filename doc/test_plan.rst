@@ -149,7 +149,18 @@ Feature list
        not-taken, return)
      - 
    * - predication and branch file
-     - ``dsp_pred``, ``dsp_flags`` (planned)
+     - ``dsp_pred``, ``dsp_flags`` (planned); per-register flags: ``pred_regflags`` (a
+       base-ISA, load, MUL, ACC.EXT, MAC or PLXY result tested by a later predicated
+       instruction with other instructions between, each of Z, N, V, NZ, NN, NV true and
+       false, V set by the saturating forms and cleared by base-ISA writes, loads and CSR
+       reads, DSPXV and DSPFLAGS layouts, x0's constant flags, FGET of integer and accumulator
+       flags, accumulator flags apart from their value, PGET of every pointer field),
+       ``pred_timing`` (flags to FGET or a predicate at distances 1, 2, 3, the stall
+       max(0, L - d) with L from the timing table, npu-control), ``pred_frame`` (static,
+       accumulator and integer V flags and SV saved in the shadow-stack frame and restored by
+       MRET over a handler that overwrites them and restores registers with loads); the
+       random streams generate FGET, DSPXV accesses, PGET fields and predicates on the flags
+       of base-ISA, load and saturating results
      - planned ``cg_pred``: predicate 0..14 x true/false x unit; flag forwarding distance
    * - SIMD ALU
      - ``dsp_simd`` (planned; every lane edge value, saturation)

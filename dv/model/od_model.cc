@@ -72,9 +72,8 @@ void Model::reset() {
   fflags = 0;
   frm = 0;
   sflags = 0;
-  flag_z = 0;
-  flag_n = 0;
-  flag_v = 0;
+  xv = 0;
+  for (int i = 0; i < 4; ++i) acc_flags[i] = 0;
   dspstat = 0;
   for (int i = 0; i < 4; ++i) acc[i] = 0;
   for (int i = 0; i < 8; ++i) {
@@ -419,9 +418,12 @@ void Model::exec_store(uint32_t addr, int size, uint32_t value, Commit* c) {
 // ---------------------------------------------------------------------------------------------
 // Register writes (recorded in the commit)
 // ---------------------------------------------------------------------------------------------
+// Every integer register write sets V of its register to 0 (Z and N follow the value); the
+// saturating extension forms then set V with set_x_v.
 void Model::write_x(uint32_t rd, uint32_t value, Commit* c) {
   if (rd == 0) return;
   x[rd] = value;
+  xv &= ~(1u << rd);
   c->rd_addr = rd;
   c->rd_wdata = value;
 }
@@ -429,6 +431,7 @@ void Model::write_x(uint32_t rd, uint32_t value, Commit* c) {
 void Model::write_x2(uint32_t rd, uint32_t value, Commit* c) {
   if (rd == 0) return;
   x[rd] = value;
+  xv &= ~(1u << rd);
   c->rd2_addr = rd;
   c->rd2_wdata = value;
 }
@@ -460,8 +463,9 @@ void Model::take_trap(uint32_t cause, uint32_t tval, bool interrupt, uint32_t ep
 // ---------------------------------------------------------------------------------------------
 // Shadow stack (programmer's model, shadow-stack chapter): frame words of the SHWDATA window
 //   0 mepc, 1 mcause, 2 [0] MPIE [2:1] MPP [7:4] level [13:8] source, 3..8 LPSTART0, LPEND0,
-//   LPCOUNT0, LPSTART1, LPEND1, LPCOUNT1, 9 [7:0] f0..f7 [8] Z [9] N [10] V [11] SV,
-//   10..17 a0[31:0], a0[39:32], a1[31:0], ..., a3[39:32]
+//   LPCOUNT0, LPSTART1, LPEND1, LPCOUNT1, 9 DSPFLAGS ([7:0] f0..f7, [10+3k:8+3k] V, N, Z of
+//   ak) with [20] SV, 10..17 a0[31:0], a0[39:32], a1[31:0], ..., a3[39:32], 18 DSPXV (V of
+//   x1..x31)
 // ---------------------------------------------------------------------------------------------
 // The bits a frame word holds.
 uint32_t Model::frame_word_mask(int word, uint32_t v) {
@@ -478,7 +482,8 @@ uint32_t Model::frame_word_mask(int word, uint32_t v) {
     case 7: return v & ~1u;
     case 5:
     case 8: return v;
-    case 9: return v & 0xfffu;
+    case 9: return v & 0x1fffffu;
+    case 18: return v & ~1u;
     default: return (word & 1) ? (v & 0xffu) : v;  // odd words 11..17: accumulator bits 39:32
   }
 }
@@ -495,7 +500,8 @@ Model::Frame Model::make_frame() const {
     fr.w[4 + 3 * i] = lp_end[i];
     fr.w[5 + 3 * i] = lp_count[i];
   }
-  fr.w[9] = sflags | (flag_z << 8) | (flag_n << 9) | (flag_v << 10) | ((dspstat & 1u) << 11);
+  fr.w[9] = dspflags() | ((dspstat & 1u) << 20);
+  fr.w[18] = xv;
   for (int i = 0; i < 4; ++i) {
     uint64_t a = (uint64_t)acc[i];
     fr.w[10 + 2 * i] = (uint32_t)a;
@@ -517,11 +523,9 @@ void Model::restore_frame(const Frame& fr) {
     lp_end[i] = fr.w[4 + 3 * i] & ~1u;
     lp_count[i] = fr.w[5 + 3 * i];
   }
-  sflags = fr.w[9] & 0xffu;
-  flag_z = (fr.w[9] >> 8) & 1u;
-  flag_n = (fr.w[9] >> 9) & 1u;
-  flag_v = (fr.w[9] >> 10) & 1u;
-  dspstat = (fr.w[9] >> 11) & 1u;
+  set_dspflags(fr.w[9]);
+  dspstat = (fr.w[9] >> 20) & 1u;
+  xv = fr.w[18] & ~1u;
   for (int i = 0; i < 4; ++i) {
     uint64_t a = (uint64_t)fr.w[10 + 2 * i] | ((uint64_t)(fr.w[11 + 2 * i] & 0xffu) << 32);
     acc[i] = (int64_t)(a << 24) >> 24;
@@ -611,7 +615,8 @@ bool Model::csr_read(uint32_t addr, uint32_t* value) {
     case 0x002: v = frm; break;
     case 0x003: v = (frm << 5) | fflags; break;
     case 0x800: v = dspstat; break;
-    case 0x801: v = sflags | (flag_z << 8) | (flag_n << 9) | (flag_v << 10); break;
+    case 0x801: v = dspflags(); break;
+    case 0x802: v = xv & ~1u; break;
     case 0x804: v = lp_start[0]; break;
     case 0x805: v = lp_end[0]; break;
     case 0x806: v = lp_count[0]; break;
@@ -667,12 +672,8 @@ bool Model::csr_write(uint32_t addr, uint32_t v) {
       frm = (v >> 5) & 0x7;
       break;
     case 0x800: dspstat = v & 1u; break;
-    case 0x801:
-      sflags = v & 0xff;
-      flag_z = (v >> 8) & 1;
-      flag_n = (v >> 9) & 1;
-      flag_v = (v >> 10) & 1;
-      break;
+    case 0x801: set_dspflags(v); break;
+    case 0x802: xv = v & ~1u; break;
     case 0x804: lp_start[0] = v & ~1u; break;
     case 0x805: lp_end[0] = v & ~1u; break;
     case 0x806: lp_count[0] = v; break;
@@ -1424,7 +1425,11 @@ void od_model_set_csr(unsigned int addr, unsigned int value) {
 }
 
 void od_model_set_reg(unsigned int rd, unsigned int value) {
-  if (rd != 0 && rd < 32) g_model.x[rd] = value;
+  // the debugger's register write and the design's counter values: V(xk) = 0
+  if (rd != 0 && rd < 32) {
+    g_model.x[rd] = value;
+    g_model.xv &= ~(1u << rd);
+  }
 }
 
 unsigned int od_model_read_mem(unsigned int addr) { return g_model.read_mem32(addr); }

@@ -197,7 +197,11 @@ constexpr uint32_t kAxiDevBytes = 0x1000u;
 constexpr uint8_t kPmpR = 1, kPmpW = 2, kPmpX = 4, kPmpL = 0x80;
 constexpr uint32_t kPmpOff = 0, kPmpTor = 1, kPmpNa4 = 2, kPmpNapot = 3;
 // Shadow-stack frame: words of the SHWDATA window.
-constexpr int kFrameWords = 18;
+constexpr int kFrameWords = 19;
+// Flag register of a predicate: 0..31 the integer register xk, kFlagRegAcc + k accumulator ak.
+constexpr uint32_t kFlagRegAcc = 32;
+// Dynamic flags of one register: Z [0], N [1], V [2].
+enum : uint32_t { kDynZ = 1, kDynN = 2, kDynV = 4 };
 
 // IEEE 754 exception flags in fflags order.
 enum : uint32_t { kFlagNX = 1, kFlagUF = 2, kFlagOF = 4, kFlagDZ = 8, kFlagNV = 16 };
@@ -255,6 +259,8 @@ class Model {
   uint32_t read_mem32(uint32_t addr) const;
   void write_mem32(uint32_t addr, uint32_t value);
   uint32_t csr_peek(uint32_t addr);
+  // Dynamic flags (kDynZ, kDynN, kDynV) of flag register freg (kFlagRegAcc + k: ak).
+  uint32_t reg_flags(uint32_t freg) const;
   bool symbol(const std::string& name, uint32_t* value) const;
 
   // Architectural state (public for the driver and DPI accessors).
@@ -278,11 +284,10 @@ class Model {
   uint32_t fflags;
   uint32_t frm;
   // DSP extension
-  uint32_t sflags;  // f0..f7
-  uint32_t flag_z;
-  uint32_t flag_n;
-  uint32_t flag_v;
-  uint32_t dspstat;  // SV [0]
+  uint32_t sflags;        // f0..f7
+  uint32_t xv;            // V of xk in bit k (bit 0 is 0); Z and N of xk follow x[k]
+  uint32_t acc_flags[4];  // Z, N, V of each accumulator (kDynZ, kDynN, kDynV)
+  uint32_t dspstat;       // SV [0]
   int64_t acc[4];    // 40-bit values, sign-extended
   uint32_t ptr_p[8];
   uint32_t ptr_m[8];
@@ -339,8 +344,11 @@ class Model {
   void exec_custom1(uint32_t insn, Commit* c);
   void exec_custom2(uint32_t insn, Commit* c);
   void exec_custom3(uint32_t insn, Commit* c);
-  bool pred_true(uint32_t pred) const;
-  void set_dyn_flags(uint32_t z, uint32_t n, uint32_t v);
+  bool pred_true(uint32_t pred, uint32_t freg) const;
+  void set_acc_flags(uint32_t k, int64_t value, bool v);
+  void set_x_v(uint32_t rd, bool v);
+  uint32_t dspflags() const;
+  void set_dspflags(uint32_t v);
   uint32_t ptr_update(int p) const;
   bool csr_read(uint32_t addr, uint32_t* value);
   bool csr_write(uint32_t addr, uint32_t value);

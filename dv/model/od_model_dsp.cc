@@ -2,7 +2,9 @@
 // [27:25] sub-operation, [24:20] rs2, [19:15] rs1, [14:12] funct3, [11:7] rd, [6:0] opcode.
 // custom-0 MAC unit and accumulators, custom-1 packed SIMD and saturating ALU, custom-2 branch
 // file, custom-3 pointer registers, addressing modes, hardware loops and loop-buffer control.
-// A predicated-off instruction retires with no side effect; a reserved predicate or a nonzero
+// The dynamic flags Z, N, V belong to each integer register and accumulator (written with
+// the register); a dynamic predicate tests those of the instruction's flag register. A
+// predicated-off instruction retires with no side effect; a reserved predicate or a nonzero
 // must-be-zero field is an illegal instruction.
 #include "od_model.h"
 
@@ -71,25 +73,60 @@ inline uint32_t count_sign(uint32_t v, int w) {
 
 }  // namespace
 
-bool Model::pred_true(uint32_t pred) const {
+// Branch file: static flags, and the dynamic flags of each register's latest write. Z and N
+// of an integer register are those of its value (x0: Z = 1, N = 0, V = 0); V is kept per
+// register. An accumulator's Z, N and V are kept as written (DSPFLAGS may set them apart from
+// the value).
+uint32_t Model::reg_flags(uint32_t freg) const {
+  if (freg >= kFlagRegAcc) return acc_flags[(freg - kFlagRegAcc) & 3u];
+  uint32_t k = freg & 31u;
+  uint32_t v = x[k];
+  if (k == 0) v = 0;
+  const bool vf = k != 0 && ((xv >> k) & 1u) != 0;
+  return (v == 0 ? kDynZ : 0u) | ((v >> 31) ? kDynN : 0u) | (vf ? kDynV : 0u);
+}
+
+// A predicate on the flag register freg of the instruction (dsp_extension, "Predication").
+bool Model::pred_true(uint32_t pred, uint32_t freg) const {
   if (pred == 0) return true;
   if (pred <= 8) return (sflags >> (pred - 1)) & 1u;
+  uint32_t fl = reg_flags(freg);
   switch (pred) {
-    case 9: return flag_z != 0;
-    case 10: return flag_n != 0;
-    case 11: return flag_v != 0;
-    case 12: return flag_z == 0;
-    case 13: return flag_n == 0;
-    case 14: return flag_v == 0;
+    case 9: return (fl & kDynZ) != 0;
+    case 10: return (fl & kDynN) != 0;
+    case 11: return (fl & kDynV) != 0;
+    case 12: return (fl & kDynZ) == 0;
+    case 13: return (fl & kDynN) == 0;
+    case 14: return (fl & kDynV) == 0;
     default: return false;
   }
 }
 
-void Model::set_dyn_flags(uint32_t z, uint32_t n, uint32_t v) {
-  flag_z = z;
-  flag_n = n;
-  flag_v = v;
+// An accumulator write: Z on the 40-bit value, N its bit 39, V from a saturating form.
+void Model::set_acc_flags(uint32_t k, int64_t value, bool v) {
+  acc_flags[k & 3u] = (value == 0 ? kDynZ : 0u) | (((value >> 39) & 1) ? kDynN : 0u) |
+                      (v ? kDynV : 0u);
   if (v) dspstat |= 1u;
+}
+
+// V of an integer register after its write (write_x set it to 0). x0 is never written, so a
+// saturating result discarded into x0 writes no V and leaves DSPSTAT.SV unchanged.
+void Model::set_x_v(uint32_t rd, bool v) {
+  if (rd == 0 || !v) return;
+  xv |= 1u << rd;
+  dspstat |= 1u;
+}
+
+// DSPFLAGS: [7:0] f0..f7, [8 + 3k] Z, [9 + 3k] N, [10 + 3k] V of ak; [31:20] read 0.
+uint32_t Model::dspflags() const {
+  uint32_t v = sflags & 0xffu;
+  for (uint32_t k = 0; k < 4; ++k) v |= (acc_flags[k] & 7u) << (8 + 3 * k);
+  return v;
+}
+
+void Model::set_dspflags(uint32_t v) {
+  sflags = v & 0xffu;
+  for (uint32_t k = 0; k < 4; ++k) acc_flags[k] = (v >> (8 + 3 * k)) & 7u;
 }
 
 // ---------------------------------------------------------------------------------------------
@@ -105,9 +142,11 @@ void Model::exec_custom0(uint32_t insn, Commit* c) {
   if (pred == 15) illegal(insn);
   uint32_t a = x[rs1];
   uint32_t b = x[rs2];
+  // flag register: the destination, accumulator or (funct3 011) GPR
+  const uint32_t freg = (funct3 == 3) ? rd : kFlagRegAcc + (rd & 3u);
   if (funct3 == 0 || funct3 == 1) {
     if (field(rd, 4, 2) != 0) illegal(insn);
-    if (!pred_true(pred)) return;
+    if (!pred_true(pred, freg)) return;
     int64_t sum = 0;
     uint32_t kind = sub;
     if (kind <= 5) {
@@ -136,7 +175,7 @@ void Model::exec_custom0(uint32_t insn, Commit* c) {
     bool sat = false;
     if (funct3 == 1) r = clamp(r, INT32_MIN, INT32_MAX, &sat);
     acc_r = r;
-    set_dyn_flags(r == 0, (uint32_t)((r >> 39) & 1), sat);
+    set_acc_flags(rd, r, sat);
     return;
   }
   if (funct3 == 2) {
@@ -151,7 +190,7 @@ void Model::exec_custom0(uint32_t insn, Commit* c) {
       case 6: if (field(rs1, 4, 2) != 0 || field(rs1, 1, 0) == 3) illegal(insn); break;
       default: illegal(insn);
     }
-    if (!pred_true(pred)) return;
+    if (!pred_true(pred, freg)) return;
     int64_t& acc_r = acc[rd & 3];
     int64_t r = 0;
     switch (sub) {
@@ -166,14 +205,14 @@ void Model::exec_custom0(uint32_t insn, Commit* c) {
         break;
     }
     acc_r = r;
-    set_dyn_flags(r == 0, (uint32_t)((r >> 39) & 1), 0);
+    set_acc_flags(rd, r, false);
     return;
   }
   if (funct3 == 3 && sub <= 2) {  // ACC.EXT, ACC.EXT.P
     uint32_t rnd = field(rs2, 4, 3);
     uint32_t sat_en = field(rs2, 2, 2);
     if (rnd == 3 || (sub == 2 && (rs2 & 1u) != 0)) illegal(insn);
-    if (!pred_true(pred)) return;
+    if (!pred_true(pred, freg)) return;
     bool sat = false;
     uint32_t r = 0;
     if (sub == 0) {
@@ -189,24 +228,23 @@ void Model::exec_custom0(uint32_t insn, Commit* c) {
       r = (hi << 16) | lo;
     }
     write_x(rd, r, c);
-    set_dyn_flags(r == 0, r >> 31, sat);
+    set_x_v(rd, sat);
     return;
   }
   if (funct3 == 3) {  // MULHR.WQ, MULHRC.WQ
     if (sub >= 5) illegal(insn);
-    if (!pred_true(pred)) return;
+    if (!pred_true(pred, freg)) return;
     int64_t p = (int64_t)(int32_t)a * (int64_t)(int32_t)b;
     bool sat = false;
     int64_t v = clamp(shift_round(p, 31, sub == 3 ? 1u : 2u), INT32_MIN, INT32_MAX, &sat);
-    uint32_t r = (uint32_t)v;
-    write_x(rd, r, c);
-    set_dyn_flags(r == 0, r >> 31, sat);
+    write_x(rd, (uint32_t)v, c);
+    set_x_v(rd, sat);
     return;
   }
   // funct3 100..111: Q31 x Q15, dot products, SAD, Q31 x Q31; odd funct3 saturates.
   if (field(rd, 4, 2) != 0) illegal(insn);
   if (funct3 >= 6 && sub == 7) illegal(insn);
-  if (!pred_true(pred)) return;
+  if (!pred_true(pred, freg)) return;
   int64_t& acc_r = acc[rd & 3];
   int64_t r = 0;
   if (funct3 <= 5) {
@@ -243,7 +281,7 @@ void Model::exec_custom0(uint32_t insn, Commit* c) {
   bool sat = false;
   if (funct3 & 1u) r = clamp(r, INT32_MIN, INT32_MAX, &sat);
   acc_r = r;
-  set_dyn_flags(r == 0, (uint32_t)((r >> 39) & 1), sat);
+  set_acc_flags(rd, r, sat);
 }
 
 // ---------------------------------------------------------------------------------------------
@@ -283,7 +321,7 @@ void Model::exec_custom1(uint32_t insn, Commit* c) {
       break;
     default: break;
   }
-  if (!pred_true(pred)) return;
+  if (!pred_true(pred, rd)) return;  // flag register: the destination
   uint32_t a = x[rs1];
   uint32_t b = x[rs2];
   uint32_t r = 0;
@@ -431,7 +469,7 @@ void Model::exec_custom1(uint32_t insn, Commit* c) {
     }
   }
   write_x(rd, r, c);
-  set_dyn_flags(r == 0, r >> 31, sat);
+  set_x_v(rd, sat);
 }
 
 // ---------------------------------------------------------------------------------------------
@@ -448,9 +486,10 @@ void Model::exec_custom2(uint32_t insn, Commit* c) {
   if (pred == 15) illegal(insn);
   if (field(rd, 4, 3) != 0) illegal(insn);
   uint32_t fd = rd & 7;
+  // flag register: x[rs1-field] (FGET: the register it reads)
   if (funct3 == 0 || funct3 == 1) {
     if (sub == 7) illegal(insn);
-    if (!pred_true(pred)) return;
+    if (!pred_true(pred, rs1)) return;
     uint32_t a = x[rs1];
     uint32_t b = 0;
     if (funct3 == 0) {
@@ -476,7 +515,7 @@ void Model::exec_custom2(uint32_t insn, Commit* c) {
     if (field(rs1, 4, 3) != 0 || field(rs2, 4, 3) != 0) illegal(insn);
     if (sub == 3 && rs2 != 0) illegal(insn);
     if (sub >= 4 && (rs1 != 0 || rs2 != 0)) illegal(insn);
-    if (!pred_true(pred)) return;
+    if (!pred_true(pred, rs1)) return;
     uint32_t fa = (sflags >> (rs1 & 7)) & 1u;
     uint32_t fb = (sflags >> (rs2 & 7)) & 1u;
     uint32_t t = 0;
@@ -488,6 +527,15 @@ void Model::exec_custom2(uint32_t insn, Commit* c) {
       case 4: t = 1; break;
       case 5: t = 0; break;
     }
+    sflags = (sflags & ~(1u << fd)) | (t << fd);
+    return;
+  }
+  if (funct3 == 3) {  // FGET.Z, FGET.N, FGET.V of x[rs1-field] (sub 0..2) or a[rs1-field]
+    if (sub >= 6 || rs2 != 0) illegal(insn);
+    if (sub >= 3 && field(rs1, 4, 2) != 0) illegal(insn);
+    const uint32_t freg = (sub >= 3) ? kFlagRegAcc + (rs1 & 3u) : rs1;
+    if (!pred_true(pred, freg)) return;
+    const uint32_t t = (reg_flags(freg) >> (sub % 3)) & 1u;
     sflags = (sflags & ~(1u << fd)) | (t << fd);
     return;
   }
@@ -540,7 +588,7 @@ void Model::exec_custom3(uint32_t insn, Commit* c) {
     case 1: {  // PLW, PLH
       if (sub >= 4 || field(rs1, 4, 3) != 0) illegal(insn);
       if (sub != 3 && rs2 != 0) illegal(insn);
-      if (!pred_true(pred)) return;
+      if (!pred_true(pred, rd)) return;
       int p = rs1 & 7;
       uint32_t upd = ptr_update(p);
       uint32_t addr = ptr_p[p];
@@ -550,13 +598,12 @@ void Model::exec_custom3(uint32_t insn, Commit* c) {
       exec_load(addr, funct3 == 0 ? 4 : 2, false, c, &v);
       if (sub == 1 || sub == 2) ptr_p[p] = upd;
       write_x(rd, v, c);
-      set_dyn_flags(v == 0, v >> 31, 0);
       return;
     }
     case 2:
     case 3: {  // PSW, PSH
       if (sub >= 3 || field(rd, 4, 3) != 0 || rs1 != 0) illegal(insn);
-      if (!pred_true(pred)) return;
+      if (!pred_true(pred, 0)) return;
       int p = rd & 7;
       uint32_t upd = ptr_update(p);
       uint32_t addr = (sub == 2) ? upd : ptr_p[p];
@@ -566,7 +613,7 @@ void Model::exec_custom3(uint32_t insn, Commit* c) {
     }
     case 4: {  // PLXY
       if (field(rs1, 4, 4) != 0 || field(sub, 2, 2) != 0 || rd == rs2) illegal(insn);
-      if (!pred_true(pred)) return;
+      if (!pred_true(pred, rd)) return;
       int px = rs1 & 3;
       int py = 4 + ((rs1 >> 2) & 3);
       uint32_t ax = ptr_p[px];
@@ -586,14 +633,13 @@ void Model::exec_custom3(uint32_t insn, Commit* c) {
       if (sub & 2u) ptr_p[py] = uy;
       write_x(rd, vx, c);
       write_x2(rs2, vy, c);
-      set_dyn_flags(vx == 0, vx >> 31, 0);
       return;
     }
     case 5: {  // PSET, MSET, BSET, LSET, PMODE, PGET
-      if (sub >= 6 || rs2 != 0) illegal(insn);
+      if (sub >= 6 || (sub <= 4 && rs2 != 0) || (sub == 5 && rs2 > 4)) illegal(insn);
       if (sub <= 4 && field(rd, 4, 3) != 0) illegal(insn);
       if (sub == 5 && field(rs1, 4, 3) != 0) illegal(insn);
-      if (!pred_true(pred)) return;
+      if (!pred_true(pred, sub == 5 ? rd : rs1)) return;
       uint32_t v = x[rs1];
       int p = rd & 7;
       switch (sub) {
@@ -602,10 +648,10 @@ void Model::exec_custom3(uint32_t insn, Commit* c) {
         case 2: ptr_b[p] = v; break;
         case 3: ptr_l[p] = v; break;
         case 4: ptr_mode[p] = ((v & 3u) == 3u) ? 0u : (v & 3u); break;
-        case 5: {
-          uint32_t r = ptr_p[rs1 & 7];
-          write_x(rd, r, c);
-          set_dyn_flags(r == 0, r >> 31, 0);
+        case 5: {  // PGET of field rs2-field: 0 p, 1 m, 2 b, 3 l, 4 mode
+          const int q = rs1 & 7;
+          const uint32_t fields[5] = {ptr_p[q], ptr_m[q], ptr_b[q], ptr_l[q], ptr_mode[q]};
+          write_x(rd, fields[rs2], c);
           break;
         }
       }
@@ -613,7 +659,7 @@ void Model::exec_custom3(uint32_t insn, Commit* c) {
     }
     case 6: {  // LP.SETUP
       if (field(rd, 4, 1) != 0) illegal(insn);
-      if (!pred_true(pred)) return;
+      if (!pred_true(pred, rs1)) return;
       uint32_t n = field(insn, 27, 20);
       uint32_t idx = rd & 1u;
       uint32_t count = x[rs1];
@@ -629,7 +675,7 @@ void Model::exec_custom3(uint32_t insn, Commit* c) {
     }
     case 7: {  // LB.LOCK, LB.UNLOCK
       if (sub >= 2 || rd != 0 || rs1 != 0 || rs2 != 0) illegal(insn);
-      if (!pred_true(pred)) return;
+      if (!pred_true(pred, 0)) return;
       lbctl = (sub == 0) ? 1u : 0u;
       return;
     }

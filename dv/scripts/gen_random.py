@@ -15,7 +15,9 @@ Kinds: hazard (dense register dependences, load-use, multiply and divide chains)
 (forward branches, jumps, bounded loops), mem (loads and stores of every size), mixed (all
 integer kinds), compressed (explicit 16-bit encodings), fp (F extension, every rounding
 mode, special values, fflags reads), dsp (the DSP extension through .insn: MAC and
-accumulator operations, packed SIMD, compares and flag logic, predicates, pointer loads and
+accumulator operations, packed SIMD, compares, flag logic and FGET, predicates on static
+flags and on the per-register flags of base-ISA, load and saturating results, DSPFLAGS and
+DSPXV accesses, PGET of every pointer field, pointer loads and
 stores in linear and modulo addressing, dual X/Y loads, hardware loops; for comparison with
 the reference model only, since other simulators do not know the extension), dspcore (dsp
 without hardware loops and loop-buffer control), trap (mixed with ECALL, illegal
@@ -377,11 +379,46 @@ class Gen:
             f3 = self.rng.randrange(2)
             rs2 = self.src() if f3 == 0 else self.rng.randrange(32)
             self.xr(0x5B, f3, self.rng.randrange(7), self.rng.randrange(8), self.src(), rs2)
-        else:  # flag logic
+        elif r < 0.95:  # flag logic
             sub = self.rng.randrange(6)
             fa = self.rng.randrange(8) if sub <= 3 else 0
             fb = self.rng.randrange(8) if sub <= 2 else 0
             self.xr(0x5B, 2, sub, self.rng.randrange(8), fa, fb)
+        else:  # FGET.Z/N/V of an integer register (sub 0..2) or an accumulator (3..5)
+            sub = self.rng.randrange(6)
+            src = self.rng.randrange(4) if sub >= 3 else self.rng.choice([0] + POOL)
+            self.xr(0x5B, 3, sub, self.rng.randrange(8), src, 0)
+
+    def flag_pred(self):
+        """A register's flags tested by a later predicated extension instruction (dynamic
+        predicates test the flags of the instruction's flag register, its destination): a
+        base-ISA, load or saturating producer of t, 0..3 other instructions, then a custom-1
+        instruction writing t under PRED_Z .. PRED_NV, or FGET of t and a predicate on the
+        static flag."""
+        t = self.dst()
+        r = self.rng.random()
+        if r < 0.4:
+            self.emit("%s %s, %s, %s" % (self.rng.choice(["sub", "and", "xor", "slt"]),
+                                         xreg(t), xreg(self.src()), xreg(self.src())))
+        elif r < 0.6:
+            self.emit("lw %s, %d(%s)" % (xreg(t), 4 * self.rng.randrange(BUF_BYTES // 4),
+                                         xreg(BASE)))
+        else:  # saturating forms (ADDS.H, SUBS.H, ADDS.W, SUBS.W) that may set V(t)
+            f3, sub = self.rng.choice([(0, 2), (0, 3), (4, 0), (4, 1)])
+            self.xr(0x2B, f3, sub, t, self.src(), self.src())
+        keep = self.protect
+        self.protect = keep | {t}
+        for _ in range(self.rng.randrange(4)):
+            self.alu()
+        self.protect = keep
+        if self.rng.random() < 0.75:
+            f3, sub = self.rng.choice([(0, 0), (0, 1), (0, 2), (0, 3), (4, 0), (4, 1), (4, 3)])
+            self.xr(0x2B, f3, sub, t, self.src(), self.src(), pred=self.rng.randrange(9, 15))
+        else:
+            f = self.rng.randrange(8)
+            self.xr(0x5B, 3, self.rng.randrange(3), f, t, 0)
+            self.xr(0x2B, 0, self.rng.randrange(4), self.dst(), self.src(), self.src(),
+                    pred=1 + f)
 
     def dsp(self, allow_branch):
         r = self.rng.random()
@@ -401,21 +438,24 @@ class Gen:
             while rdy == rdx:
                 rdy = self.dst()
             self.xr(0x7B, 4, self.rng.randrange(4), rdx, self.rng.randrange(16), rdy)
-        elif r < 0.76:  # PGET
-            self.xr(0x7B, 5, 5, self.dst(), self.rng.randrange(8), 0)
+        elif r < 0.76:  # PGET of a field: 0 p, 1 m, 2 b, 3 l, 4 mode
+            self.xr(0x7B, 5, 5, self.dst(), self.rng.randrange(8), self.rng.randrange(5))
         elif r < 0.79:  # new modifier for a pointer
             t = self.dst()
             self.emit("li %s, %d" % (xreg(t), 4 * self.rng.randrange(-16, 17)))
             self.xr(0x7B, 5, 1, self.rng.randrange(8), t, 0, pred=0)
         elif r < 0.81 and self.kind == "dsp":
             self.xr(0x7B, 7, self.rng.randrange(2), 0, 0, 0)  # LB.LOCK, LB.UNLOCK
-        elif r < 0.83:
+        elif r < 0.83:  # DSPFLAGS, DSPXV
             t = self.dst()
+            csr = self.rng.choice(["0x801", "0x802"])
             if self.rng.random() < 0.5:
-                self.emit("csrr %s, 0x801" % xreg(t))
+                self.emit("csrr %s, %s" % (xreg(t), csr))
             else:
-                self.emit("csrw 0x801, %s" % xreg(self.src()))
-        elif r < 0.93 and allow_branch:
+                self.emit("csrw %s, %s" % (csr, xreg(self.src())))
+        elif r < 0.87:
+            self.flag_pred()
+        elif r < 0.95 and allow_branch:
             self.hwloop()
         else:
             self.alu()

@@ -56,19 +56,21 @@ int od_mac_ref_exec(unsigned int insn, unsigned int a, unsigned int b, unsigned 
   if (rs1 != 0) g_ref->x[rs1] = a;
   for (int i = 0; i < 4; ++i) g_ref->itcm_.data[i] = (uint8_t)(insn >> (8 * i));
   g_ref->pc = g_ref->itcm_.base;
-  // Flags start from a value no instruction leaves, so a missing update is visible.
-  g_ref->flag_z = 2;
-  g_ref->flag_n = 2;
-  g_ref->flag_v = 2;
+  // Accumulator flags start from a value no instruction leaves, so a missing update is
+  // visible; the flags read are those of the destination (an accumulator, or the GPR of
+  // funct3 011).
+  for (int i = 0; i < 4; ++i) g_ref->acc_flags[i] = 8u;
+  const uint32_t freg = (((insn >> 12) & 7u) == 3u) ? rd : od::kFlagRegAcc + (rd & 3u);
   od::Commit c = g_ref->step();
   if (c.trap != 0) {
     std::fprintf(stderr, "od_mac_ref: model trapped on insn %08x (cause %u)\n", insn, c.cause);
     return 1;
   }
   *gpr = (rd != 0 && c.rd_addr == rd) ? c.rd_wdata : 0u;
-  *z = g_ref->flag_z;
-  *n = g_ref->flag_n;
-  *v = g_ref->flag_v;
+  const uint32_t fl = g_ref->reg_flags(freg);
+  *z = (fl & 8u) ? 2u : (fl & od::kDynZ) ? 1u : 0u;
+  *n = (fl & 8u) ? 2u : (fl & od::kDynN) ? 1u : 0u;
+  *v = (fl & 8u) ? 2u : (fl & od::kDynV) ? 1u : 0u;
   return 0;
 }
 
