@@ -112,6 +112,17 @@ Feature list
    * - M extension
      - ``muldiv`` (exists; QEMU)
      - ``cg_insn``; divide by zero, overflow
+   * - front end: rewritten code, stale predictions, target alignment
+     - ``fe_smc_axi`` (a predicted JAL, a line locked in the loop buffer and a branch target
+       rewritten through the AXI slave port, then FENCE.I: the new code runs),
+       ``fe_cut_pred`` (rewritten with no FENCE.I under stale BTB marks: a mark on the first
+       half of a 32-bit instruction that straddles two lines is refetched with no_pred, timed
+       against the mispredict penalty; marks on a 16-bit and on a 32-bit non-branch resolve
+       as mispredicts; known failure on the timing), ``fe_target_align`` and
+       ``fe_target_last`` (32-bit targets at halfword offsets 0..2 and 3: a predicted-taken
+       loop costs at most one bubble, a mispredict the fixed penalty; offset 3 a known
+       failure) (exist, both configurations; the rewrite through ``od_axi_patch_sequence``)
+     - 
    * - C extension, realignment, straddling
      - ``compressed`` (exists; QEMU)
      - ``cg_align`` (exists): 32-bit at each halfword offset of its line (offset 3 straddles);

@@ -23,5 +23,6 @@ package od_env_pkg;
   `include "od_env.svh"
   `include "od_test_base.svh"
   `include "od_dbg_sequence.svh"
+  `include "od_axi_patch_sequence.svh"
   `include "od_test_program.svh"
 endpackage

@@ -2,7 +2,9 @@
 // from the TCMs, each retired instruction is checked against the reference model, and the
 // program's own checks decide pass or fail through tohost. A program that defines the symbol
 // irq_agent_cfg gets a random interrupt schedule (stimulus), one that defines dbg_loop_start,
-// dbg_loop_last and dbg_data the debug-unit scenario (od_dbg_sequence). Plusargs:
+// dbg_loop_last and dbg_data the debug-unit scenario (od_dbg_sequence), one that defines
+// axi_patch_table and axi_patch_at its words rewritten through the AXI slave port
+// (od_axi_patch_sequence). Plusargs:
 //   +axi_mem_latency=MIN:MAX   latency of the memory behind the AXI master port (MIN,MAX is
 //                              accepted too, outside a tests.list line, which splits at commas)
 //   +axi_mem_ready=PCT         ready percentage of that memory (backpressure)
@@ -36,6 +38,13 @@ class od_test_program extends od_test_base;
     int unsigned seed;
     int unsigned events;
     od_dbg_sequence dbg;
+    od_axi_patch_sequence patch;
+    patch = new(env);
+    if (patch.enabled()) begin
+      fork
+        patch.run();
+      join_none
+    end
     dbg = new(env);
     if (dbg.enabled()) dbg.run();
     if (od_model_elf_symbol("irq_agent_cfg", addr) == 0) return;

@@ -299,7 +299,6 @@ void Model::exec_custom1(uint32_t insn, Commit* c) {
   switch (funct3) {
     case 0:
     case 1:
-      if (funct3 == 1 && sub == 7) illegal(insn);
       if (sub == 4 && rs2 != 0) illegal(insn);
       break;
     case 2:
@@ -334,6 +333,11 @@ void Model::exec_custom1(uint32_t insn, Commit* c) {
     uint32_t lmask = (1u << w) - 1u;
     if (funct3 == 0 && sub == 7) {
       r = (b << 16) | (a & 0xffffu);
+    } else if (funct3 == 1 && sub == 7) {  // SEL.B under the lane mask f4..f7
+      for (int i = 0; i < 4; ++i) {
+        uint32_t from = ((sflags >> (4 + i)) & 1u) ? a : b;
+        r |= from & (0xffu << (8 * i));
+      }
     } else {
       for (int i = 0; i < lanes; ++i) {
         int64_t xa = (w == 16) ? lane_h(a, i) : lane_b(a, i);
@@ -528,6 +532,33 @@ void Model::exec_custom2(uint32_t insn, Commit* c) {
       case 5: t = 0; break;
     }
     sflags = (sflags & ~(1u << fd)) | (t << fd);
+    return;
+  }
+  if (funct3 == 4 || funct3 == 5) {  // CMPL.cond.B, CMPL.cond.H into the lane mask f4..f7
+    if (sub == 7 || rd != 4) illegal(insn);
+    if (!pred_true(pred, rs1)) return;
+    const uint32_t a = x[rs1];
+    const uint32_t b = x[rs2];
+    const int w = (funct3 == 4) ? 8 : 16;
+    uint32_t mask = 0;
+    for (int i = 0; i < 32 / w; ++i) {
+      const uint32_t ua = (a >> (w * i)) & ((1u << w) - 1u);
+      const uint32_t ub = (b >> (w * i)) & ((1u << w) - 1u);
+      const int32_t sa = (w == 8) ? lane_b(a, i) : lane_h(a, i);
+      const int32_t sb = (w == 8) ? lane_b(b, i) : lane_h(b, i);
+      bool t = false;
+      switch (sub) {
+        case 0: t = ua == ub; break;
+        case 1: t = ua != ub; break;
+        case 2: t = sa < sb; break;
+        case 3: t = sa >= sb; break;
+        case 4: t = ua < ub; break;
+        case 5: t = ua >= ub; break;
+        case 6: t = (ua & ub) != 0; break;
+      }
+      if (t) mask |= ((w == 8) ? 1u : 3u) << (i * w / 8);
+    }
+    sflags = (sflags & 0x0fu) | (mask << 4);
     return;
   }
   if (funct3 == 3) {  // FGET.Z, FGET.N, FGET.V of x[rs1-field] (sub 0..2) or a[rs1-field]
