@@ -94,8 +94,8 @@ static uint32_t fft_ref[FFT_N];
 static inline int32_t fft_lim(int32_t v) { return v > 32767 ? 32767 : v < -32767 ? -32767 : v; }
 
 /* Twiddles exp(-2 pi i j / 256) from the rotation by 2 pi / 256 in Q30, rounded to Q15 and
- * limited to +-32767 (so that -im(w) is a Q15 value); the input is the tone exp(2 pi i 17 n / 256) / 2 from the same table plus
- * pseudo-random noise of amplitude 2^-5. */
+ * limited to +-32767 (so that -im(w) is a Q15 value); the input is the tone exp(2 pi i 17 n /
+ * 256) / 2 from the same table plus pseudo-random noise of amplitude 2^-5. */
 static void fft_setup(void) {
   int64_t c = 1 << 30;
   int64_t s = 0;

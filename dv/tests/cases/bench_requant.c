@@ -1,14 +1,14 @@
-/* Benchmark: requantization of a 256-element int32 vector to int8 with a Q31 scale, a right
- * shift and a zero point, y = clamp(srar(rnd(x * scale, 31), RQ_SHIFT) + zp, -128, 127), with
- * rnd the two's-complement rounding of the exact 64-bit product and srar the rounding shift
- * right. With the DSP extension (section "Q31 fractional mode" and custom-1): MULHR.WQ, SRAR.W,
- * the zero point added, NARS.WH to packed halves and NARS.HB to four bytes; the same C
- * source built for plain RV32IMC (bench_requant_rv32.c defines OD_BENCH_RV32) computes the
- * formula per element in C with a 64-bit product. The saturations of the DSP sequence
- * (32-bit rounding result, 16-bit and 8-bit narrowing) give the one clamp of the formula.
- * The DSP build also runs the plain kernel and fails with the index plus one of the first word that differs. bench_report
- * leaves kernel cycles, kernel instructions, a checksum of the outputs (make bench compares
- * the two builds' checksums) and the number of elements. */
+/* Benchmark: requantization of a 256-element int32 vector to int8 with a Q31 scale, a right shift
+ * and a zero point, y = clamp(srar(rnd(x * scale, 31), RQ_SHIFT) + zp, -128, 127), with rnd the
+ * two's-complement rounding of the exact 64-bit product and srar the rounding shift right. With
+ * the DSP extension (section "Q31 fractional mode" and custom-1): MULHR.WQ, SRAR.W, the zero
+ * point added, NARS.WH to packed halves and NARS.HB to four bytes; the same C source built for
+ * plain RV32IMC (bench_requant_rv32.c defines OD_BENCH_RV32) computes the formula per element in
+ * C with a 64-bit product. The saturations of the DSP sequence (32-bit rounding result, 16-bit
+ * and 8-bit narrowing) give the one clamp of the formula. The DSP build also runs the plain
+ * kernel and fails with the index plus one of the first word that differs. bench_report leaves
+ * kernel cycles, kernel instructions, a checksum of the outputs (make bench compares the two
+ * builds' checksums) and the number of elements. */
 #include <stdint.h>
 
 #include "od_bench.h"
@@ -45,11 +45,11 @@ static inline uint32_t rq_one(int32_t x, int32_t scale, int32_t zp) {
 
 #ifndef OD_BENCH_RV32
 /* ---- DSP extension ---- */
-/* The intrinsics are volatile asm statements and keep their order: the four loads are
- * made before the products (an empty asm statement takes their values), the four products
- * before the rounding shifts, so each consumer is two issue cycles after its producer (load
- * and MULHR.WQ: L = 2). r + zp cannot wrap (|r| <= 2^28), so the zero point is a base-ISA add and the
- * narrowing saturations give the clamp. */
+/* The intrinsics are volatile asm statements and keep their order: the four loads are made before
+ * the products (an empty asm statement takes their values), the four products before the rounding
+ * shifts, so each consumer is two issue cycles after its producer (load and MULHR.WQ: L = 2). r +
+ * zp cannot wrap (|r| <= 2^28), so the zero point is a base-ISA add and the narrowing saturations
+ * give the clamp. */
 #define RQ_SETUP
 #define RQ_FOUR(a, b, c, d)                                       \
   ({                                                              \
