@@ -184,7 +184,7 @@ test: $(foreach c,$(SIM_VARIANTS),$(call sim_bin,$(c))) $(TEST_ELFS) $(RANDOM_EL
 	  --min-compared $(MIN_COMPARED)
 
 BENCH_PROGS := bench_fir bench_fir_rv32 bench_control irq_latency bench_biquad bench_biquad_rv32 \
-               bench_requant bench_requant_rv32 bench_fft bench_fft_rv32
+               bench_requant bench_requant_rv32 bench_fft bench_fft_rv32 fe_axi_code
 .PHONY: bench
 bench: $(call sim_bin,npu-control) \
     $(foreach p,$(BENCH_PROGS),$(BUILD_DIR)/sw/npu-control/$(p).elf)

@@ -121,7 +121,10 @@ Feature list
        as mispredicts; known failure on the timing), ``fe_target_align`` and
        ``fe_target_last`` (32-bit targets at halfword offsets 0..2 and 3: a predicted-taken
        loop costs at most one bubble, a mispredict the fixed penalty; offset 3 a known
-       failure) (exist, both configurations; the rewrite through ``od_axi_patch_sequence``)
+       failure) (exist, both configurations; the rewrite through ``od_axi_patch_sequence``);
+       ``fe_axi_code`` (a loop linked into the AXI memory and into the ITCM, results equal,
+       with the default latency, random latency and backpressure, and out-of-order responses
+       required with ``+expect_reorder``; its throughput printed by make bench)
      - 
    * - C extension, realignment, straddling
      - ``compressed`` (exists; QEMU)
@@ -374,7 +377,7 @@ CI targets
        any requirement figure is missed (FIR inner loop, AXI slave during the FIR,
        control-code IPC, interrupt entry and return); the biquad, requantization and FFT
        kernels with the DSP extension and as plain RV32IMC, printed, failing if the two
-       builds' results differ
+       builds' results differ; the fetch throughput of code in the AXI memory, printed
    * - ``make coverage``
      - exists (not in CI)
      - a coverage build of each configuration (``--coverage-line --coverage-user``, split

@@ -22,7 +22,10 @@ built twice from one source, with the DSP-extension intrinsics and as plain RV32
 (NAME_rv32); each leaves, at bench_report, the kernel's cycles and instructions, a checksum of
 its results and its count of work units (section-samples, elements, points). The DSP build
 checks its results against the plain C kernel itself; the checksums of the two builds must
-be equal. These figures have no requirement: they are printed only.
+be equal. fe_axi_code leaves, at bench_report, the cycles and instructions of a loop running
+from the memory behind the AXI master port with its default latency, the loop's result and
+the instructions of one iteration: the fetch throughput from AXI memory. These figures have
+no requirement: they are printed only.
 Exits non-zero if a run fails or its figures are missing, if the two builds of a C benchmark
 give different results, and if any requirement figure is missed: the FIR inner loop (2 MACs per cycle, IPC >= 1.9, no ITCM read after the first
 iteration), the AXI slave during the FIR (>= 0.5 beats per cycle, <= 10 % slow-down), the
@@ -208,6 +211,10 @@ def main():
           ("met" if irq_met else "NOT met"))
     differ = [name for name, what, unit in DSP_RV32_BENCHES
               if not dsp_rv32_bench(args.build_dir, args.config, name, what, unit)]
+    axi, _ = run(args.build_dir, args.config, "fe_axi_code")
+    print(f"fe_axi_code: code from the AXI memory (default latency, {axi[3]} instructions per "
+          f"iteration, mixed 16-bit and 32-bit): {axi[1]} instructions in {axi[0]} cycles: "
+          f"IPC {axi[1] / axi[0]:.2f}")
     missed = [name for name, ok in (("FIR inner loop", met), ("AXI slave during the FIR", met_axi),
                                     ("control-code IPC", ctl[1] / ctl[0] >= 1.1),
                                     ("interrupt entry and return", irq_met)) if not ok]

@@ -25,7 +25,8 @@
 #define FFT_BIN 17
 
 static uint32_t fft_tw[FFT_N] __attribute__((section(".ydata")));
-static uint32_t fft_in[FFT_N] __attribute__((section(".ydata")));
+/* the bit-reversed buffer starts at a multiple of its length (pointer-update table) */
+static uint32_t fft_in[FFT_N] __attribute__((section(".ydata"), aligned(4 * FFT_N)));
 static uint32_t fft_x[FFT_N];
 
 static inline int32_t fft_re(uint32_t w) { return (int16_t)(w & 0xffffu); }

@@ -1,22 +1,26 @@
 /* Code running from the memory behind the AXI master port (section .axidata, fetched through
- * the bus interface unit; fetch page). The same kernel, a loop of 40 ALU instructions of
- * mixed 16-bit and 32-bit encodings and a backward branch, is linked once into the ITCM and
+ * the bus interface unit; fetch page). The same kernel, a loop of a load from the AXI memory
+ * and 41 ALU instructions of mixed 16-bit and 32-bit encodings and a backward branch, is linked once into the ITCM and
  * once into the AXI memory; both copies run for ITERS iterations from the same inputs and
  * their results must be equal (the ITCM copy is the reference). The AXI copy runs twice, so
  * the second run is measured with its lines fetched again (there is no instruction cache):
  * bench_report leaves its cycles and instructions (mcycle and minstret around the call), the
  * result and the instructions of one iteration, which make bench prints as the fetch
  * throughput from AXI memory. Run with the memory's default latency and with random latency,
- * backpressure and out-of-order responses (tests.list). */
+ * backpressure and out-of-order responses: a data read and the fetch reads in flight
+ * (tests.list). */
 #include "od_test.h"
 
 #define ITERS 16
 
-/* a1, a2 = f(a1, a2) over a0 iterations; 42 instructions per iteration */
+/* a1, a2 = f(a1, a2, the AXI memory word at s9) over a0 iterations; 44 instructions per
+ * iteration */
 .macro kernel name
   .balign 8
 \name:
 1:
+  lw a4, 0(s9)
+  add a2, a2, a4
   .rept 5
   c.addi a1, 3
   xor a2, a2, a1
@@ -33,6 +37,9 @@
 .endm
 
   .section .axidata, "awx"
+  .balign 8
+axi_word:
+  .word 0x13579bdf
   kernel axi_kernel
 
   .text
@@ -41,6 +48,7 @@
 TEST_BEGIN
   .option push
   .option norvc
+  la s9, axi_word
   li a0, ITERS
   li a1, 0x1234
   li a2, 0x5678
@@ -65,7 +73,7 @@ TEST_BEGIN
   check_eq a2, s3, 4
   sub s6, s6, s4
   sub s7, s7, s5
-  li s8, 42
+  li s8, 44
   .globl bench_report
 bench_report:
   mv t0, s6
