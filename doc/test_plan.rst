@@ -122,6 +122,10 @@ Feature list
        ``fe_target_last`` (32-bit targets at halfword offsets 0..2 and 3: a predicted-taken
        loop costs at most one bubble, a mispredict the fixed penalty; offset 3 a known
        failure) (exist, both configurations; the rewrite through ``od_axi_patch_sequence``);
+       ``fe_straddle`` (a taken 32-bit branch and a 32-bit hardware-loop end straddling two
+       lines, timed against the same bodies without the straddle), ``fe_lb_while_irq`` (a
+       while-loop under LB.LOCK with random interrupts whose handlers run other loops: no ITCM
+       read of its lines after its first iteration; known failure),
        ``fe_axi_code`` (a loop linked into the AXI memory and into the ITCM, results equal,
        with the default latency, random latency and backpressure, and out-of-order responses
        required with ``+expect_reorder``; its throughput printed by make bench)
