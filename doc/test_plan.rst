@@ -123,7 +123,10 @@ Feature list
        loop costs at most one bubble, a mispredict the fixed penalty; offset 3 a known
        failure) (exist, both configurations; the rewrite through ``od_axi_patch_sequence``);
        ``fe_straddle`` (a taken 32-bit branch and a 32-bit hardware-loop end straddling two
-       lines, timed against the same bodies without the straddle), ``fe_lb_while_irq`` (a
+       lines, timed against the same bodies without the straddle), ``fe_lpend_mid`` (LPEND0
+       inside a 32-bit instruction: the loop-end mark cuts the next 32-bit instruction, which
+       raises EXC_HWLOOP_SETUP with mtval its pc, or falls inside the instruction, which then
+       runs with no back edge), ``fe_lb_while_irq`` (a
        while-loop under LB.LOCK with random interrupts whose handlers run other loops: no ITCM
        read of its lines after its first iteration; known failure),
        ``fe_axi_code`` (a loop linked into the AXI memory and into the ITCM, results equal,

@@ -976,6 +976,10 @@ Commit Model::step() {
       next_pc = pc + 2;
       execute16(lo, &c, &next_pc);
     } else {
+      if (loop_end_cuts(pc)) {
+        c.insn = lo;
+        throw TrapException{kExcHwloopSetup, pc};
+      }
       uint32_t hi = fetch16(pc + 2, &ok);
       if (!ok) throw TrapException{kExcInstrAccess, pc + 2};
       c.insn = lo | (hi << 16);

@@ -347,6 +347,7 @@ class Model {
   bool pred_true(uint32_t pred, uint32_t freg) const;
   void set_acc_flags(uint32_t k, int64_t value, bool v);
   void set_x_v(uint32_t rd, bool v);
+  bool loop_end_cuts(uint32_t at) const;
   uint32_t dspflags() const;
   void set_dspflags(uint32_t v);
   uint32_t ptr_update(int p) const;

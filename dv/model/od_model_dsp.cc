@@ -606,6 +606,22 @@ uint32_t Model::ptr_update(int p) const {
   return ptr + m;
 }
 
+// A 32-bit instruction at pc is cut by a loop end when an active loop's end mark falls on its
+// first halfword: the front end takes the length of the body's last instruction from the
+// halfword at LPENDk, so with LPENDk in the middle of a 32-bit instruction whose upper half
+// reads as a 32-bit start, the mark lands on the halfword after it (align-unit page, cut
+// instructions). The cut instruction consumes one halfword and raises the hardware-loop set-up
+// exception with mtval = its pc (decode and issue page).
+bool Model::loop_end_cuts(uint32_t at) const {
+  for (int k = 0; k < 2; ++k) {
+    if (lp_count[k] == 0 || lp_end[k] + 2 != at) continue;
+    bool ok = false;
+    const uint32_t h = fetch16(lp_end[k], &ok);
+    if (ok && (h & 3u) == 3u) return true;
+  }
+  return false;
+}
+
 void Model::exec_custom3(uint32_t insn, Commit* c) {
   uint32_t pred = field(insn, 31, 28);
   uint32_t sub = field(insn, 27, 25);
