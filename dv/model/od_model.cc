@@ -348,7 +348,11 @@ bool Model::in_tcm_map(uint32_t addr) const {
 
 // Data accesses reach the X and Y DTCMs and the AXI memory; the ITCM and everything else in
 // the TCM map fault, and the rest of the AXI address space answers with an error.
+// Memory a load or store reaches: the DTCMs, the ITCM (performed at W on the ITCM's core
+// port; fetch sees a stored word after a later FENCE.I, which the model's fetch needs not
+// wait for) and the memory behind the AXI master port.
 Region* Model::data_region(uint32_t addr, uint32_t size) {
+  if (itcm_.contains(addr, size)) return &itcm_;
   if (xdtcm_.contains(addr, size)) return &xdtcm_;
   if (ydtcm_.contains(addr, size)) return &ydtcm_;
   if (axi_.contains(addr, size)) return &axi_;
