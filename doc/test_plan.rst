@@ -113,8 +113,9 @@ Feature list
      - ``muldiv`` (exists; QEMU)
      - ``cg_insn``; divide by zero, overflow
    * - front end: rewritten code, stale predictions, target alignment
-     - ``fe_smc_axi`` (a predicted JAL, a line locked in the loop buffer and a branch target
-       rewritten through the AXI slave port, then FENCE.I: the new code runs),
+     - ``fe_smc_axi`` and ``fe_smc_store`` (a predicted JAL, a line locked in the loop buffer
+       and a branch target rewritten through the AXI slave port or by core stores into the
+       ITCM, then FENCE.I: the new code runs),
        ``fe_cut_pred`` (rewritten with no FENCE.I under stale BTB marks: a mark on the first
        half of a 32-bit instruction that straddles two lines is refetched with no_pred, timed
        against the mispredict penalty; marks on a 16-bit and on a 32-bit non-branch resolve
@@ -132,6 +133,12 @@ Feature list
        ``fe_axi_code`` (a loop linked into the AXI memory and into the ITCM, results equal,
        with the default latency, random latency and backpressure, and out-of-order responses
        required with ``+expect_reorder``; its throughput printed by make bench)
+     - 
+   * - data accesses to the ITCM
+     - ``mem_itcm_code`` (a constant table in the ITCM through a modulo PLW pointer over two
+       passes, PLH pre-modify and FLW; a function of 16-bit and 32-bit instructions copied
+       into the ITCM by SH, SB and PSW post-modify, run after FENCE.I against the original;
+       exists, known failure), ``fe_smc_store``
      - 
    * - C extension, realignment, straddling
      - ``compressed`` (exists; QEMU)
