@@ -134,6 +134,12 @@ Feature list
        with the default latency, random latency and backpressure, and out-of-order responses
        required with ``+expect_reorder``; its throughput printed by make bench)
      - 
+   * - bit-reversed addressing
+     - ``mem_bitrev`` (two passes of the 256-point reorder with no reload, PLH over a buffer
+       whose length is not a power of two, a quarter-buffer modifier from a non-zero start,
+       PLXY with both pointers bit-reversed; each index checked against a software bit
+       reversal; exists)
+     - 
    * - data accesses to the ITCM
      - ``mem_itcm_code`` (a constant table in the ITCM through a modulo PLW pointer over two
        passes, PLH pre-modify and FLW; a function of 16-bit and 32-bit instructions copied
