@@ -15,10 +15,10 @@ Kinds: hazard (dense register dependences, load-use, multiply and divide chains)
 (forward branches, jumps, bounded loops), mem (loads and stores of every size), mixed (all
 integer kinds), compressed (explicit 16-bit encodings), fp (F extension, every rounding
 mode, special values, fflags reads), dsp (the DSP extension through .insn: MAC and
-accumulator operations, packed SIMD, compares, flag logic and FGET, predicates on static
-flags and on the per-register flags of base-ISA, load and saturating results, DSPFLAGS and
-DSPXV accesses, PGET of every pointer field, pointer loads and
-stores in linear and modulo addressing, dual X/Y loads, hardware loops; for comparison with
+accumulator operations, packed SIMD, compares, lane compares and SEL.B, flag logic and FGET,
+predicates on static flags and on the per-register flags of base-ISA, load and saturating
+results, DSPFLAGS and DSPXV accesses, PGET of every pointer field, pointer loads and stores
+in linear and modulo addressing, dual X/Y loads, hardware loops; for comparison with
 the reference model only, since other simulators do not know the extension), dspcore (dsp
 without hardware loops and loop-buffer control), trap (mixed with ECALL, illegal
 instructions and CSR accesses, every trap instruction 32 bits so the handler skips it; QEMU
@@ -361,7 +361,7 @@ class Gen:
             f3 = self.rng.choice([0, 0, 1, 2, 3, 4, 5])
             sub = self.rng.randrange(8)
             if f3 == 1:
-                sub = self.rng.randrange(7)
+                sub = self.rng.randrange(8)  # sub 7: SEL.B under the lane mask
             if f3 in (4, 5):
                 sub = self.rng.randrange(4)
             if f3 in (0, 1) and sub == 4 or f3 == 4 and sub == 2:
@@ -375,10 +375,13 @@ class Gen:
             else:
                 rs2 = self.src()
             self.xr(0x2B, f3, sub, self.dst(), self.src(), rs2)
-        elif r < 0.9:  # compares
+        elif r < 0.86:  # compares
             f3 = self.rng.randrange(2)
             rs2 = self.src() if f3 == 0 else self.rng.randrange(32)
             self.xr(0x5B, f3, self.rng.randrange(7), self.rng.randrange(8), self.src(), rs2)
+        elif r < 0.9:  # lane compares CMPL.cond.B, CMPL.cond.H into the lane mask f4..f7
+            self.xr(0x5B, self.rng.randrange(4, 6), self.rng.randrange(7), 4, self.src(),
+                    self.src())
         elif r < 0.95:  # flag logic
             sub = self.rng.randrange(6)
             fa = self.rng.randrange(8) if sub <= 3 else 0
