@@ -130,6 +130,40 @@ Feature list
    * - M extension
      - ``muldiv`` (exists; QEMU)
      - ``cg_insn``; divide by zero, overflow
+   * - front end: rewritten code, stale predictions, target alignment
+     - ``fe_smc_axi`` and ``fe_smc_store`` (a predicted JAL, a line locked in the loop buffer
+       and a branch target rewritten through the AXI slave port or by core stores into the
+       ITCM, then FENCE.I: the new code runs),
+       ``fe_cut_pred`` (rewritten with no FENCE.I under stale BTB marks: a mark on the first
+       half of a 32-bit instruction that straddles two lines is refetched with no_pred, timed
+       against the mispredict penalty; marks on a 16-bit and on a 32-bit non-branch resolve
+       as mispredicts; known failure on the timing), ``fe_target_align`` and
+       ``fe_target_last`` (32-bit targets at halfword offsets 0..2 and 3: a predicted-taken
+       loop costs at most one bubble, a mispredict the fixed penalty; offset 3 a known
+       failure) (exist, both configurations; the rewrite through ``od_axi_patch_sequence``);
+       ``fe_straddle`` (a taken 32-bit branch and a 32-bit hardware-loop end straddling two
+       lines, timed against the same bodies without the straddle), ``fe_lpend_mid`` (LPEND0
+       inside a 32-bit instruction: the loop-end mark cuts the next 32-bit instruction, which
+       raises EXC_HWLOOP_SETUP with mtval its pc, or falls inside the instruction, which then
+       runs with no back edge), ``fe_lb_while_irq`` (a
+       while-loop under LB.LOCK with random interrupts whose handlers run other loops: no ITCM
+       read of its lines after its first iteration; known failure),
+       ``fe_axi_code`` (a loop linked into the AXI memory and into the ITCM, results equal,
+       with the default latency, random latency and backpressure, and out-of-order responses
+       required with ``+expect_reorder``; its throughput printed by make bench)
+     - 
+   * - bit-reversed addressing
+     - ``mem_bitrev`` (two passes of the 256-point reorder with no reload, PLH over a buffer
+       whose length is not a power of two, a quarter-buffer modifier from a non-zero start,
+       PLXY with both pointers bit-reversed; each index checked against a software bit
+       reversal; exists)
+     - 
+   * - data accesses to the ITCM
+     - ``mem_itcm_code`` (a constant table in the ITCM through a modulo PLW pointer over two
+       passes, PLH pre-modify and FLW; a function of 16-bit and 32-bit instructions copied
+       into the ITCM by SH, SB and PSW post-modify, run after FENCE.I against the original;
+       exists, known failure), ``fe_smc_store``
+     - 
    * - C extension, realignment, straddling
      - ``compressed`` (exists; QEMU)
      - ``cg_align`` (exists): 32-bit at each halfword offset of its line (offset 3 straddles);
@@ -167,7 +201,18 @@ Feature list
        not-taken, return)
      - 
    * - predication and branch file
-     - ``dsp_pred``, ``dsp_flags`` (planned)
+     - ``dsp_pred``, ``dsp_flags`` (planned); per-register flags: ``pred_regflags`` (a
+       base-ISA, load, MUL, ACC.EXT, MAC or PLXY result tested by a later predicated
+       instruction with other instructions between, each of Z, N, V, NZ, NN, NV true and
+       false, V set by the saturating forms and cleared by base-ISA writes, loads and CSR
+       reads, DSPXV and DSPFLAGS layouts, x0's constant flags, FGET of integer and accumulator
+       flags, accumulator flags apart from their value, PGET of every pointer field),
+       ``pred_timing`` (flags to FGET or a predicate at distances 1, 2, 3, the stall
+       max(0, L - d) with L from the timing table, npu-control), ``pred_frame`` (static,
+       accumulator and integer V flags and SV saved in the shadow-stack frame and restored by
+       MRET over a handler that overwrites them and restores registers with loads); the
+       random streams generate FGET, DSPXV accesses, PGET fields and predicates on the flags
+       of base-ISA, load and saturating results
      - planned ``cg_pred``: predicate 0..14 x true/false x unit; flag forwarding distance
    * - SIMD ALU
      - ``dsp_simd`` (planned; every lane edge value, saturation)
@@ -291,6 +336,18 @@ Feature list
      - ``bench_fir`` runs its kernel in the two nested hardware loops: the testbench fails it
        unless no line of the outer loop body is read from the ITCM after the first outer
        iteration (also in make test)
+   * - DSP kernels against plain C
+     - ``bench_biquad`` (four Q31 biquad sections over 256 samples: MULWW.Q, MACWW.Q,
+       MSUWW.Q, ACC.SLL, ACC.EXT), ``bench_requant`` (256 int32 values to int8 with a Q31
+       scale, a rounding shift and a zero point: MULHR.WQ, SRAR.W, NARS.WH, NARS.HB),
+       ``bench_fft`` (256-point radix-2 complex FFT in Q15: bit-reversed PLW post-modify,
+       MUL2.HQ, ACC.EXT.P, HADD.H, HSUB.H) and their ``_rv32`` builds (exist; make bench on
+       npu-control, make test on both configurations)
+     - one C source per kernel built twice, with the intrinsics and as plain RV32IMC, whose
+       operations are the specification's arithmetic in C; the DSP build runs both kernels
+       and fails on the first differing result; make bench prints cycles per section-sample,
+       per element and per FFT and fails if the two builds' result checksums differ (no
+       requirement figure)
 
 Mandatory corner cases
 ======================
@@ -382,7 +439,9 @@ CI targets
        ``bench_fir`` with AXI slave traffic into the Y DTCM, ``bench_control``), printing the
        measured figures and whether each target is met; it fails if a figure is missing or
        any requirement figure is missed (FIR inner loop, AXI slave during the FIR,
-       control-code IPC, interrupt entry and return)
+       control-code IPC, interrupt entry and return); the biquad, requantization and FFT
+       kernels with the DSP extension and as plain RV32IMC, printed, failing if the two
+       builds' results differ; the fetch throughput of code in the AXI memory, printed
    * - ``make coverage``
      - exists (not in CI)
      - a coverage build of each configuration (``--coverage-line --coverage-user``, split

@@ -14,7 +14,7 @@ package od_env_pkg;
   // instruction and the divide-only forward-progress wait, 8 the bus-error source. The model
   // applies a rule only when the design builds it; a run may override the mask with
   // +model_features=HEX.
-  localparam int unsigned DesignFeatures = 32'h0;
+  localparam int unsigned DesignFeatures = 32'hF;
 
   `include "od_model_dpi.svh"
   `include "od_tb_elf_dpi.svh"
@@ -33,5 +33,6 @@ package od_env_pkg;
   `include "od_test_base.svh"
   `include "od_dbg_sequence.svh"
   `include "od_dbg_mem_sequence.svh"
+  `include "od_axi_patch_sequence.svh"
   `include "od_test_program.svh"
 endpackage

@@ -4,7 +4,8 @@
 // irq_agent_cfg gets a random interrupt schedule (stimulus), one that defines dbg_loop_start,
 // dbg_loop_last and dbg_data the debug-unit scenario (od_dbg_sequence), one that defines
 // irq_lat_go pin events timed by od_irq_latency_meter, one that defines dbgm_go the debugger
-// memory scenario (od_dbg_mem_sequence). Plusargs:
+// memory scenario (od_dbg_mem_sequence), one that defines axi_patch_table and axi_patch_at
+// its words rewritten through the AXI slave port (od_axi_patch_sequence). Plusargs:
 //   +axi_mem_latency=MIN:MAX   latency of the memory behind the AXI master port (MIN,MAX is
 //                              accepted too, outside a tests.list line, which splits at commas)
 //   +axi_mem_ready=PCT         ready percentage of that memory (backpressure)
@@ -40,10 +41,17 @@ class od_test_program extends od_test_base;
     od_dbg_sequence dbg;
     od_irq_latency_meter lat;
     od_dbg_mem_sequence dbgm;
+    od_axi_patch_sequence patch;
     lat = new(env.mon.vif, env.mon.pvif, env.irq, env.sb);
     if (lat.enabled()) begin
       fork
         lat.run();
+      join_none
+    end
+    patch = new(env);
+    if (patch.enabled()) begin
+      fork
+        patch.run();
       join_none
     end
     dbgm = new(env);

@@ -151,7 +151,7 @@ TEST_BEGIN
   check_log_len 2, 30
   la t0, frame_w9
   lw t1, 0(t0)
-  li t2, 0x1000
+  li t2, 0x200000  /* bit 21: LBCTL.LOCK (DSPFLAGS layout, then SV in bit 20) */
   and t1, t1, t2
   check_eq t1, t2, 31
   pass
