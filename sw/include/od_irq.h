@@ -79,8 +79,9 @@
 #define OD_SH_W2_DIVC            0x00000008 /* the entry cancelled a divide in E1 */
 #define OD_SH_W2_LEVEL_SHIFT     4          /* 5 bits: 0 thread mode, 16 + L level L */
 #define OD_SH_W2_SRC_SHIFT       9
-/* Frame word 9: DSPFLAGS layout, [11] DSPSTAT.SV, [12] LBCTL.LOCK */
-#define OD_SH_W9_LBCTL_LOCK      0x00001000
+/* Frame word 9: DSPFLAGS layout, [20] DSPSTAT.SV, [21] LBCTL.LOCK; word 18: DSPXV */
+#define OD_SH_W9_SV              0x00100000
+#define OD_SH_W9_LBCTL_LOCK      0x00200000
 
 #ifdef __ASSEMBLER__
 
