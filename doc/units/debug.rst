@@ -444,7 +444,8 @@ are the outputs of ``od_top``'s two reset synchronizers, and ``core_halted_o`` i
        breakpoint exception
      - an EBREAK (``0x0010_0073`` or C.EBREAK) in D is handled as a breakpoint on its pc, with
        no skip after a resume: it is never issued, so a resume at its pc halts again (the
-       debugger writes ``DBG_DPC`` past it)
+       debugger writes ``DBG_DPC`` past it); a step is not checked, so a step at an EBREAK
+       executes it (the breakpoint exception: the core halts at the handler, cause step)
    * - register and memory access
      - only while halted; a refused register or a memory fault fails the APB access
      - GPRs (a dedicated read port and write port of the register file; a write takes
@@ -588,12 +589,17 @@ the model, writes told to the model or restored, the refused modifier read, an a
 an ECALL failing with PSLVERR, ``DBG_DPC`` unchanged); a memory write of the flag (told to the
 model); watchpoints on an X load, on the Y word of a dual X/Y load (the last watchpoint) and
 on a store through a masked address, each halting with cause watchpoint and its index at the
-model's next pc; the EBREAK halt at the EBREAK's pc, then the EBREAK's breakpoint exception
-once the halt is turned off. Not yet tested at the top level: the halt out of reset with
-fetch disabled and ``HALT_ON_RESET`` (the testbench holds ``fetch_enable_i`` low only while it
-loads a program over AXI; ``od_dbg_sequence.halt_load_run`` is the debugger's side), the
-debugger's AXI accesses and their timeout, ``DBG_DPC`` writes, a step into a trap, a
-breakpoint in slot 1.
+model's next pc; debugger AXI accesses (a write and read-back in the AXI memory, a read
+outside every window failing, a device read slower than the memory timeout failing after
+2.62 us, the next TCM read completing in 70 ns, and an AXI read once the late response has
+come); the EBREAK halt at the EBREAK's pc, then the EBREAK's breakpoint exception once the
+halt is turned off; also with random AXI latency, backpressure and reordering. Not yet tested
+at the top level: the halt out of reset with fetch disabled and ``HALT_ON_RESET`` (the
+testbench holds ``fetch_enable_i`` low only while it loads a program over AXI;
+``od_dbg_sequence.halt_load_run`` is the debugger's side; both ran, with a program loaded
+over APB and compared with the model, on a testbench variant outside ``make test``), PPROT
+other than secure privileged, ``DBG_DPC`` writes, a step into a trap, a breakpoint in slot
+1.
 
 Unit runs in this release: ``make test`` runs both testbenches on both configurations
 (``dv/unit/units.list``). Verilator ``-Wall`` and slang are clean on both

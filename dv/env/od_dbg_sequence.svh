@@ -9,12 +9,13 @@
 // (the halted pc becomes dbg_loop_start) and through the body, each halting with cause step
 // at the model's next pc; every loop-buffer entry read twice with equal results and the
 // loop's line present; the breakpoint disabled and a resume. For a program that defines
-// dbg_feat_go (debug_features), run_features: a halt while the program waits on dbg_go,
-// register access through instruction injection (FP registers, CSRs, accumulators, pointer
-// registers, the program buffer, the refused and trapping cases), watchpoints on an X load,
-// the Y word of a dual load and a masked store address, and the EBREAK halt. Helpers for
-// other scenarios: acmd_read, acmd_write, exec_progbuf, set_watch, set_ctrl_bits, halt_load_run.
-// A failure fails the scoreboard.
+// dbg_feat_go (debug_features), run_features: a halt while the program waits on dbg_go, register
+// access through instruction injection (FP registers, CSRs, accumulators, pointer registers, the
+// program buffer, the refused and trapping cases), watchpoints on an X load, the Y word of a dual
+// load and a masked store address, debugger AXI accesses with a read slower than the memory timeout
+// followed at once by a TCM read, and the EBREAK halt. Helpers for other scenarios: acmd_read,
+// acmd_write, exec_progbuf, set_watch, set_ctrl_bits, halt_load_run. A failure fails the
+// scoreboard.
 class od_dbg_sequence;
   localparam logic [15:0] A_CTRL = 16'h004;
   localparam logic [15:0] A_STATUS = 16'h008;
@@ -218,6 +219,55 @@ class od_dbg_sequence;
     else if (v != want) fail($sformatf("%s reads %08x, expected %08x", what, v, want));
   endtask
 
+  // One memory access through DBG_ACMD space 3; returns its PSLVERR and its APB time in ps.
+  task mem_access(input logic [31:0] addr, input bit we, input logic [31:0] wdata,
+                  output logic [31:0] rdata, output bit err, output longint t);
+    longint t0;
+    wr(A_AADDR, addr);
+    if (we) wr(A_ADATA, wdata);
+    t0 = $time;
+    env.apb.write(A_ACMD, {7'h00, we, 4'h0, 4'(S_MEM), 16'h0}, err);
+    t = $time - t0;
+    rdata = '0;
+    if (!err && !we) rd(A_ADATA, rdata);
+  endtask
+
+  task axi_accesses(input logic [31:0] tcm_addr);
+    logic [31:0] v;
+    logic [31:0] mem_addr;
+    bit err;
+    longint t;
+    longint t_tmo;
+    longint t_tcm;
+    int unsigned latency_was;
+    mem_addr = env.axi_mem.mem_base + 32'h0000_F000;
+    mem_access(mem_addr, 1'b1, 32'hD0D0_1234, v, err, t);
+    if (err) fail("AXI memory write failed");
+    mem_access(mem_addr, 1'b0, 32'h0, v, err, t);
+    if (err || v != 32'hD0D0_1234) fail($sformatf("AXI memory reads %08x err %0d", v, err));
+    mem_access(32'hB000_0000, 1'b0, 32'h0, v, err, t);
+    if (!err) fail("AXI read outside every window did not fail");
+    // A device read slower than the timeout (1024 core cycles).
+    latency_was = env.axi_mem.io_latency;
+    env.axi_mem.io_latency = 3000;
+    mem_access(env.axi_mem.io_base, 1'b0, 32'h0, v, err, t_tmo);
+    env.axi_mem.io_latency = latency_was;
+    if (!err) fail("device read slower than the timeout did not fail");
+    mem_access(tcm_addr, 1'b0, 32'h0, v, err, t_tcm);
+    if (err || v != od_model_read_mem(tcm_addr)) begin
+      fail($sformatf("TCM read after an abandoned AXI read: %08x err %0d", v, err));
+    end
+    if (t_tcm > 400_000) begin
+      fail($sformatf("TCM read behind an abandoned AXI read took %0d ps", t_tcm));
+    end
+    repeat (1000) @(env.apb.vif.cb);
+    mem_access(mem_addr, 1'b0, 32'h0, v, err, t);
+    if (err || v != 32'hD0D0_1234) fail($sformatf("AXI read after the timeout: %08x", v));
+    wr(A_STATUS, 32'h200);
+    $display("[dbg] AXI: timeout after %0d ns, the next TCM read in %0d ns", t_tmo / 1000,
+             t_tcm / 1000);
+  endtask
+
   task run_features();
     logic [31:0] v;
     logic [31:0] orig;
@@ -322,6 +372,12 @@ class od_dbg_sequence;
     ctrl(32'h2);
     wait_halted(C_WP, dpc);
     set_watch(0, 32'h0, 32'h0, 2'b00);
+
+    // Debugger AXI accesses: a write and read-back in the AXI memory, a read of an address
+    // outside every window (SLVERR: PSLVERR), and a device read slower than the memory
+    // timeout (PSLVERR after it), after which a TCM read completes at once and, once the late
+    // response has come, an AXI read again.
+    axi_accesses(x_addr);
 
     // EBREAK halt: halted at the EBREAK; with the halt off again it traps to the program's
     // handler, which skips it.

@@ -5,7 +5,8 @@
  * injection (an absent CSR, a read of a modifier and an ECALL fail), then sets dbg_go and arms
  * watchpoints in turn: the X load of dbg_wp_x, the Y word dbg_wp_y of a dual X/Y load, and the
  * store to dbg_wp_st through a masked address; each halts after the access retires, at the
- * model's next pc. Last, with EBREAK_HALT the EBREAK at dbg_ebreak halts the core at its own
+ * model's next pc. Then debugger accesses to the AXI memory, outside every window and to a
+ * device slower than the memory timeout, which must not hold the next TCM access. Last, with EBREAK_HALT the EBREAK at dbg_ebreak halts the core at its own
  * pc; resumed with the halt off, it takes the breakpoint exception, whose handler skips it.
  * The program checks the loaded values, the store and the handler's count. */
 #include "od_test.h"

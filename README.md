@@ -256,8 +256,8 @@ Features not yet built:
   the 12-cycle entry bound over an in-flight divide does not allow for.
 - Debug: the halt out of reset with fetch disabled, the program load over APB and
   HALT_ON_RESET ran only on a testbench variant outside `make test` (the testbench holds
-  `fetch_enable_i` low only while it loads a program over AXI); debugger AXI accesses, PPROT
-  and the memory timeout are tested at unit level only.
+  `fetch_enable_i` low only while it loads a program over AXI); PPROT other than secure
+  privileged is tested at unit level only.
 - Debug: an injected instruction counts in `minstret` and the event counters, which the
   reference model does not follow; one that traps has changed `mepc`, `mcause`, `mtval`,
   `mstatus` and the privilege when its access fails; the pointer fields m, b, l and the mode
