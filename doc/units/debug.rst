@@ -324,6 +324,15 @@ for a halt, raises ``halt_req_o``):
        root) and, for a store, the store-buffer drain; a load outside the TCMs its bus
        latency
 
+Unit synthesis of the core-side blocks, indicative only (Yosys ``synth -flatten``, ABC on the
+ASAP7 RVT slow-corner libraries, OpenSTA at 2500 ps with 750 ps input and output delays on
+every port, no placement or wires), npu-control: ``od_dbg_ctrl`` 1659 cells, 166.6 um2, worst
+path from ``idle_regs_i`` to ``reg_rdata_o``, slack 117 ps (the acknowledge of an injected
+instruction is formed from flops only; the late redirect reaches only its state registers,
+and the late issue count only selects between the two slots' next pcs); ``od_debug_watch``
+411 cells, 40.3 um2, slack 801 ps (its inputs are E2 registers). Not yet measured: the D-stage
+path through the injection multiplexer of ``od_stage_d``.
+
 Core-side interface
 ===================
 

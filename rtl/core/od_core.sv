@@ -658,8 +658,11 @@ module od_core
     assign rf_wdata_w[i] = rf_wdata[i];
   end
 
-  assign dbg_idle = (e1_valid == '0) && (e2_valid == '0) && (w_valid == '0) && sb_empty &&
-                    !biu_wr_pending_i && !flush_w && !e1_redirect && !serial_active;
+  logic dbg_idle_regs;
+
+  assign dbg_idle_regs = (e1_valid == '0) && (e2_valid == '0) && (w_valid == '0) && sb_empty &&
+                         !biu_wr_pending_i && !serial_active;
+  assign dbg_idle = dbg_idle_regs && !flush_w && !e1_redirect;
 
   od_debug_watch #(
     .NumWp(Cfg.dbg_watchpoints)
@@ -715,6 +718,7 @@ module od_core
     .exec_o          (dbg_exec),
     // pipeline
     .idle_i          (dbg_idle),
+    .idle_regs_i     (dbg_idle_regs),
     .redirect_i      (redirect_o),
     .retire_i        (retire),
     .wp_hit_i        (dbg_wp_hit),

@@ -54,6 +54,7 @@ module od_dbg_ctrl
   output logic                 exec_o,         // an injected instruction is in the pipeline
   // pipeline: empty (E1, E2, W, store buffer, posted writes; no redirect), redirect, W
   input  logic                 idle_i,
+  input  logic                 idle_regs_i,    // the part of idle_i formed from flops only
   input  od_redirect_t         redirect_i,
   input  logic [NUM_SLOTS-1:0] retire_i,
   input  logic [NumWp-1:0]     wp_hit_i,       // a watched access retires in W
@@ -168,17 +169,16 @@ module od_dbg_ctrl
   logic        next_known_q;
   logic [31:0] next_pc_q;
   logic [31:0] next_pc;
+  logic [31:0] slot_next_pc [NUM_SLOTS];
   logic [31:0] issue_next_pc;
-  logic        last_slot;
 
-  assign last_slot = (issue_count_i == 2'd2);
-  always_comb begin
-    if (d_instr_i[last_slot].pred_taken) begin
-      issue_next_pc = d_instr_i[last_slot].pred_target;
-    end else begin
-      issue_next_pc = d_instr_i[last_slot].pc + (d_instr_i[last_slot].compressed ? 32'd2 : 32'd4);
-    end
+  // Each slot's predicted next pc is formed from D's instruction alone; the issue count, which
+  // is late, only selects between them.
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : gen_next_pc
+    assign slot_next_pc[s] = d_instr_i[s].pred_taken ? d_instr_i[s].pred_target :
+                             (d_instr_i[s].pc + (d_instr_i[s].compressed ? 32'd2 : 32'd4));
   end
+  assign issue_next_pc = (issue_count_i == 2'd2) ? slot_next_pc[1] : slot_next_pc[0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -323,7 +323,11 @@ module od_dbg_ctrl
     endcase
   end
 
-  assign exec_done = (state_q == ST_EXEC_WAIT) && halt_now;
+  // The injected instruction has left: from flops only (no redirect term, which is late: the
+  // acknowledge and its data go to the debug unit's registers). Interrupts are masked, so
+  // every flush or redirect of the cycle comes from a valid E1 or W instruction, and D is
+  // squashed in the cycle after it.
+  assign exec_done = (state_q == ST_EXEC_WAIT) && idle_regs_i && !d_squash_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
