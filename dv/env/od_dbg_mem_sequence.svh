@@ -55,8 +55,8 @@ class od_dbg_mem_sequence;
   task wr(input logic [15:0] addr, input logic [31:0] data, input bit expect_err = 1'b0);
     bit err;
     env.apb.write(addr, data, err);
-    if (err != expect_err) fail($sformatf("write %03x: PSLVERR %0b, expected %0b", addr, err,
-                                          expect_err));
+    if (err != expect_err)
+      fail($sformatf("write %03x: PSLVERR %0b, expected %0b", addr, err, expect_err));
   endtask
 
   task rd(input logic [15:0] addr, output logic [31:0] data);
@@ -95,8 +95,12 @@ class od_dbg_mem_sequence;
     $display("[dbg_mem] AXI read past the timeout: PSLVERR %0b after %0d core cycles", err, t);
     if (!err) fail("an AXI read slower than the timeout did not fail");
     if (t < MemTimeout || t > MemTimeout + TimeoutSlack) begin
-      fail($sformatf("timeout after %0d core cycles, expected %0d to %0d", t, MemTimeout,
-                     MemTimeout + TimeoutSlack));
+      fail($sformatf(
+           "timeout after %0d core cycles, expected %0d to %0d",
+           t,
+           MemTimeout,
+           MemTimeout + TimeoutSlack
+           ));
     end
     wr(A_STATUS, 32'h200);
   endtask
@@ -117,8 +121,14 @@ class od_dbg_mem_sequence;
       mem_read(axi_addr + 4 * k, v, err, t);
       if (err) fail($sformatf("AXI read %08x: PSLVERR", axi_addr + 4 * k));
       if (v != od_model_read_mem(axi_addr + 4 * k)) begin
-        fail($sformatf("AXI read %08x: %08x, model %08x", axi_addr + 4 * k, v,
-                       od_model_read_mem(axi_addr + 4 * k)));
+        fail($sformatf(
+             "AXI read %08x: %08x, model %08x",
+             axi_addr + 4 * k,
+             v,
+             od_model_read_mem(
+                 axi_addr + 4 * k
+             )
+             ));
       end
     end
     mem_write(axi_addr + 12, AxiWord);
@@ -134,12 +144,12 @@ class od_dbg_mem_sequence;
       mem_read(tcm_addr, v, err, t);
       if (err) fail($sformatf("TCM read %08x: PSLVERR", tcm_addr));
       if (v != od_model_read_mem(tcm_addr)) begin
-        fail($sformatf("TCM read %08x: %08x, model %08x", tcm_addr, v,
-                       od_model_read_mem(tcm_addr)));
+        fail($sformatf("TCM read %08x: %08x, model %08x", tcm_addr, v, od_model_read_mem(tcm_addr)
+             ));
       end
       if (k == 0 && !$test$plusargs("dbgm_no_timeout")) begin
-        $display("[dbg_mem] TCM read after the abandoned AXI read: %0d core cycles (bound %0d)",
-                 t, TcmBound);
+        $display("[dbg_mem] TCM read after the abandoned AXI read: %0d core cycles (bound %0d)", t,
+                 TcmBound);
         if (t > TcmBound) fail($sformatf("the abandoned AXI read held a TCM read %0d cycles", t));
       end else if (t > worst) begin
         worst = t;

@@ -33,5 +33,6 @@ package od_env_pkg;
   `include "od_test_base.svh"
   `include "od_dbg_sequence.svh"
   `include "od_dbg_mem_sequence.svh"
+  `include "od_dbg_loader.svh"
   `include "od_test_program.svh"
 endpackage

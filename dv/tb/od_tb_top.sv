@@ -15,7 +15,8 @@ module od_tb_top #(
   // Plusargs and configuration:
   // Plusargs: +elf=PATH (required), +watchdog=N, +trace=FILE (commit trace),
   // +load=axi: load through the AXI slave port after reset with fetch_enable_i low (default
-  // +load=backdoor; axi with the ASAP7 RAM mapping, which has no backdoor), +axi_readback:
+  // +load=backdoor; axi with the ASAP7 RAM mapping, which has no backdoor), +load=apb: the
+  // debugger halts the core out of reset with fetch disabled, loads and resumes it (od_dbg_loader), +axi_readback:
   // then read every loaded word back through AXI and check SLVERR, +axi_traffic=incr|fixed:
   // self-checking DMA bursts into a free TCM region while the program runs
   // (+axi_traffic_base=HEX, +axi_traffic_bytes=N, +axi_traffic_beats=N,
@@ -382,6 +383,15 @@ module od_tb_top #(
   od_axi_loader  axi_loader;
   od_axi_traffic axi_traffic;
 
+  task automatic load_program_apb();
+    od_dbg_loader dbg_loader;
+    dbg_loader = new(env);
+    dbg_loader.add_region(Cfg.itcm_base, Cfg.itcm_bytes);
+    dbg_loader.add_region(Cfg.xdtcm_base, Cfg.xdtcm_bytes);
+    dbg_loader.add_region(Cfg.ydtcm_base, Cfg.ydtcm_bytes);
+    dbg_loader.load();
+  endtask
+
   task automatic load_program_axi();
     axi_loader = new(env.axi_mst);
     axi_loader.add_region(Cfg.itcm_base, Cfg.itcm_bytes);
@@ -702,7 +712,9 @@ module od_tb_top #(
 `else
     if (!$value$plusargs("load=%s", load_mode)) load_mode = "backdoor";
 `endif
-    if (load_mode != "backdoor" && load_mode != "axi") $fatal(1, "+load=backdoor|axi");
+    if (load_mode != "backdoor" && load_mode != "axi" && load_mode != "apb") begin
+      $fatal(1, "+load=backdoor|axi|apb");
+    end
     $display("[tb] config %s, program %s, tohost %08x, watchdog %0d cycles", cfg_name(), elf_path,
              tohost_addr, watchdog);
 
@@ -733,7 +745,14 @@ module od_tb_top #(
       @(posedge clk);
       #1;
     end
-    fetch_enable = 1'b1;
+    // +load=apb: fetch stays disabled; the debugger loads the program and its resume starts
+    // fetch
+    if (load_mode == "apb") begin
+      repeat (4) @(posedge clk);
+      load_program_apb();
+    end else begin
+      fetch_enable = 1'b1;
+    end
 
     forever begin
       @(negedge clk);
