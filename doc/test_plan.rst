@@ -208,7 +208,9 @@ Feature list
        threshold, ``IE``), ``corner_mac_pred_irq``, the full random streams (exist; every
        entry predicted by the model); ``irq_exc_nested`` (ECALL and an emulated misaligned
        load in handlers at depths 1 and 2, an exception by a handler's first instruction),
-       ``irq_div_progress`` (a divide under back-to-back entries), ``irq_wfi``, ``mprv``;
+       ``irq_div_progress`` (a divide under back-to-back entries), ``irq_div_periodic`` (24
+       divides under a pin request every 20 cycles from the interrupt agent),
+       ``irq_wfi``, ``mprv``;
        ``irq_latency_pin`` (entry over the combined worst case, a hardware-loop body with the
        store buffer draining, MACs and a divide in flight swept over 48 request points,
        through the vector table and the handler table; return; tail-chain),
@@ -263,9 +265,11 @@ Feature list
      - ``debug_run`` (exists); ``dbg_axi_mem`` (debugger AXI reads and writes compared with
        the model, a read past the memory timeout failing after 1024 to 1152 core cycles, TCM
        reads after the abandoned access and under AXI slave traffic within 36 core cycles;
-       a known failure while an abandoned access holds the router); planned: halt out of reset
-       with fetch disabled and a program load over APB, watchpoints, the EBREAK halt and
-       register spaces by instruction injection from this plan
+       a known failure while an abandoned access holds the router); ``alu_reg`` and ``fir``
+       with ``+load=apb`` (the debugger halts the core out of reset with fetch disabled,
+       writes the program into the TCMs, reads it back and resumes; a known failure until
+       the halt with D empty is built); planned: watchpoints, the EBREAK halt and register
+       spaces by instruction injection from this plan
      - halt cause, step over each instruction class, access space
    * - reset under traffic
      - ``axi_dev_mispredict`` with ``+reset_at=400 +axi_traffic=both`` (exists, make test):

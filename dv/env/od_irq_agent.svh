@@ -61,6 +61,17 @@ class od_irq_agent;
     end
   endtask
 
+  // Periodic pulses: count pulses of 2 cycles on source, one every period cycles, the first
+  // after start cycles.
+  task run_periodic(int unsigned source, int unsigned start, int unsigned period,
+                    int unsigned count);
+    repeat (start) @(vif.cb);
+    for (int unsigned e = 0; e < count; e++) begin
+      pulse(source, 2);
+      repeat (period - 2) @(vif.cb);
+    end
+  endtask
+
   // 32-bit xorshift: the same schedule on every simulator and run.
   static function int unsigned next_rand(int unsigned x);
     x ^= x << 13;

@@ -4,7 +4,8 @@
 // irq_agent_cfg gets a random interrupt schedule (stimulus), one that defines dbg_loop_start,
 // dbg_loop_last and dbg_data the debug-unit scenario (od_dbg_sequence), one that defines
 // irq_lat_go pin events timed by od_irq_latency_meter, one that defines dbgm_go the debugger
-// memory scenario (od_dbg_mem_sequence). Plusargs:
+// memory scenario (od_dbg_mem_sequence), one that defines irq_periodic_cfg (words: source,
+// first cycle, period, count) periodic pulses from the interrupt agent. Plusargs:
 //   +axi_mem_latency=MIN:MAX   latency of the memory behind the AXI master port (MIN,MAX is
 //                              accepted too, outside a tests.list line, which splits at commas)
 //   +axi_mem_ready=PCT         ready percentage of that memory (backpressure)
@@ -37,6 +38,10 @@ class od_test_program extends od_test_base;
     int unsigned level_mask;
     int unsigned seed;
     int unsigned events;
+    int unsigned p_src;
+    int unsigned p_start;
+    int unsigned p_period;
+    int unsigned p_count;
     od_dbg_sequence dbg;
     od_irq_latency_meter lat;
     od_dbg_mem_sequence dbgm;
@@ -54,6 +59,16 @@ class od_test_program extends od_test_base;
     end
     dbg = new(env);
     if (dbg.enabled()) dbg.run();
+    if (od_model_elf_symbol("irq_periodic_cfg", addr) != 0) begin
+      // read before the fork: the forked call starts after this task has gone on
+      p_src = od_model_read_mem(addr);
+      p_start = od_model_read_mem(addr + 4);
+      p_period = od_model_read_mem(addr + 8);
+      p_count = od_model_read_mem(addr + 12);
+      fork
+        env.irq.run_periodic(p_src, p_start, p_period, p_count);
+      join_none
+    end
     if (od_model_elf_symbol("irq_agent_cfg", addr) == 0) return;
     edge_mask = od_model_read_mem(addr);
     level_mask = od_model_read_mem(addr + 4);
