@@ -34,5 +34,6 @@ package od_env_pkg;
   `include "od_dbg_sequence.svh"
   `include "od_dbg_mem_sequence.svh"
   `include "od_axi_patch_sequence.svh"
+  `include "od_dbg_loader.svh"
   `include "od_test_program.svh"
 endpackage
