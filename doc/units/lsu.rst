@@ -32,7 +32,8 @@ Pipeline placement
    * - E1
      - address (rs1 + imm, or pointer, pointer + m, pointer + rs2); pointer update (modulo:
        three candidate sums and compares in parallel, one select; bit-reversed: one
-       reversed-carry adder on the offset bits); misalignment, PMP and range checks;
+       reversed-carry adder on the offset bits); misalignment and range checks, the PMP check
+       of a dual load's Y address (from flops);
        store-buffer lookup; the DTCM read registered into the RAM, or the store-buffer
        allocation. The read is made in every cycle E1 advances (the stall comes from flops)
        for a live load on every DTCM port whose banks it claims, whatever its predicate, a
@@ -43,7 +44,10 @@ Pipeline placement
        an access outside the TCMs is marked for W
    * - E2
      - TCM word returns; forwarded bytes merged; lane aligned and extended; ``err`` is a
-       precise load access fault
+       precise load access fault; the PMP check of the registered address (``od_pmp`` in
+       ``od_core``): a denied load, store or access at W becomes a precise access fault in W,
+       writes nothing and is not performed (a denied store's entry is dropped by the trap's
+       flush)
    * - W
      - oldest uncommitted store marked committed; pointer registers committed; a replay
        flushes and refetches the load; an access outside the TCMs is performed
@@ -119,7 +123,8 @@ select. PLXY: X word through p0..p3, Y word through p4..p7,
 each post-modified or not; both reads are made in the same cycle on the two ports, each with
 its own store-buffer lookup (the X lookup on the X DTCM, the Y lookup on the Y DTCM); a
 partial overlap of either replays. Fault order of PLXY: X misaligned, X outside the X DTCM,
-Y misaligned, Y outside the Y DTCM; mtval is the faulting address.
+Y misaligned, Y outside the Y DTCM or denied by PMP (E1), X denied by PMP (E2); mtval is the
+faulting address.
 
 Full store buffer: the store waits in D. PLXY X address outside X DTCM or Y address outside
 Y DTCM: load access fault, no register or pointer written. Pointers have no scoreboard row:

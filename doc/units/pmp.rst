@@ -14,7 +14,8 @@ modes OFF, TOR, NA4 and NAPOT, permissions R, W and X, and the lock bit L. It ch
 instruction fetch line, a load, the Y word of a dual X/Y load and a store in the same cycle,
 the fetch under ``priv_i`` and the data accesses under ``ls_priv_i``.
 The checks are combinational from registers and the address inputs: no pipeline stage is
-added; the core uses them in F2 (fetch) and E1 (load and store). All sizes come from
+added; the core uses them in F2 (fetch), E2 (load and store, on the registered address) and
+E1 (the Y word of a dual X/Y load, whose address comes from flops). All sizes come from
 ``Cfg``; the configuration check at elaboration rejects more than 16 regions.
 
 Interface
@@ -145,7 +146,7 @@ Matching and permission
        crosses a 4-byte boundary (a halfword at offset 3, a word at offset 1 to 3) always
        faults: the LSU raises the misaligned exception for every such access, which has the
        higher priority, so the fault is never reported; it keeps a single compare per region
-       on the E1 path
+       on the check path
 
 Microarchitecture
 =================
@@ -217,18 +218,22 @@ Integration in the core
        ``ls_priv_i`` its load and store privilege (``od_commit`` ``ls_priv_o``: ``MPP`` when
        ``mstatus.MPRV`` = 1). A write of ``mstatus`` that changes the load and store
        privilege flushes and refetches the next instruction, like a PMP CSR write, so no
-       access checked in E1 under the old privilege executes; an MRET to U clears MPRV
+       access checked under the old privilege executes; an MRET to U clears MPRV
    * - CSRs
      - through the CSR file at W, like the other CSRs (``csr_hit_o`` makes the address
        exist; from U mode every PMP CSR is illegal by the privilege rule); a write flushes
        E2, E1, D and the front end and refetches the next instruction, so no instruction
        fetched or checked under the old setting executes after it
    * - load and store
-     - E1: ``ld_addr_i`` and ``st_addr_i`` are the LSU address of the slot-0 access with its
-       size; a denied access is a load or store access fault with ``mtval`` the address,
-       after the misaligned check. The Y address of a dual X/Y load (``ld2_addr_i``, the AGU's
-       Y address) is checked too: a denied Y word is a load access fault with ``mtval`` the Y
-       address, after the X checks and the Y misaligned and range checks
+     - E2: ``ld_addr_i`` and ``st_addr_i`` are the registered address of the slot-0 access in
+       E2 with its size, so the magnitude compares of TOR regions never follow the E1 address
+       adder in one cycle; a denied access (a DTCM load or store, or an access performed at W,
+       which is then not performed) is a load or store access fault with ``mtval`` the
+       address, after the misaligned and range checks of E1, raised from E2 into W. The Y
+       address of a dual X/Y load (``ld2_addr_i``, the AGU's Y address, from flops) is checked
+       in E1: a denied Y word is a load access fault with ``mtval`` the Y address, after the X
+       misaligned and range checks and the Y misaligned and range checks, and before the X
+       PMP check
    * - fetch
      - F2: ``if_addr_i`` is the line in F2 (from the ITCM, the loop buffer or AXI); the line
        is marked faulting when a half it presents is denied: half 0 when the fetch pc lies

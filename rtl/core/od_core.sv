@@ -191,6 +191,7 @@ module od_core
   // PMP
   logic                 pmp_ld_fault;
   logic                 pmp_st_fault;
+  logic                 e2_pmp_fault;
   logic                 pmp_ld2_fault;
   logic [31:0]          mem_addr_y;
   od_priv_e             ls_priv;
@@ -367,10 +368,8 @@ module od_core
     .e1_o             (mem_e1),
     .e2_o             (mem_e2),
     // PMP
-    .pmp_ld_fault_i   (pmp_ld_fault),
     .pmp_ld2_fault_i  (pmp_ld2_fault),
     .e1_addr_y_o      (mem_addr_y),
-    .pmp_st_fault_i   (pmp_st_fault),
     // W
     .w_retire_i       (retire[0]),
     .w_commit_i       (w_commit),
@@ -405,6 +404,7 @@ module od_core
     .e2_p1_older_i      (e2_p1_older),
     .e2_i               (e2),
     .mem_e2_i           (mem_e2),
+    .e2_pmp_fault_i     (e2_pmp_fault),
     .mul_result_i       (mul_result),
     // W results of the MAC unit and the FPU
     .mac_gpr_i          (mac_gpr),
@@ -583,7 +583,7 @@ module od_core
   );
 
   // ------------------------------------------------------------------------------------------
-  // PMP: CSRs at W, load and store checks in E1, fetch-line check in F2
+  // PMP: CSRs at W, load and store checks in E2, fetch-line check in F2
   // ------------------------------------------------------------------------------------------
   od_pmp #(
     .Cfg(Cfg)
@@ -603,14 +603,21 @@ module od_core
     // fetch line
     .if_addr_i   (pmp_if_addr_i),
     .if_fault_o  (pmp_if_fault_o),
-    // load and store of E1
-    .ld_addr_i   (mem_e1.addr),
-    .ld_size_i   (e1[0].dec.mem_size),
+    // load and store of E2: the registered address, so the PMP compares do not follow the
+    // E1 address adder in the same cycle
+    .ld_addr_i   (e2[0].mem_addr),
+    .ld_size_i   (e2[0].mem_size),
     .ld_fault_o  (pmp_ld_fault),
-    .st_addr_i   (mem_e1.addr),
-    .st_size_i   (e1[0].dec.mem_size),
+    .st_addr_i   (e2[0].mem_addr),
+    .st_size_i   (e2[0].mem_size),
     .st_fault_o  (pmp_st_fault)
   );
+
+  // A DTCM load or store or an access at W in E2 without an earlier exception; stores are
+  // those with write bytes.
+  assign e2_pmp_fault = e2_valid[0] && !e2[0].exc &&
+                        (e2[0].load || e2[0].store || e2[0].serial) &&
+                        ((e2[0].mem_wmask != 4'h0) ? pmp_st_fault : pmp_ld_fault);
 
   // ------------------------------------------------------------------------------------------
   // Debug run control: halt at an instruction boundary, resume, step, breakpoints, GPR access

@@ -1,7 +1,6 @@
 // od_lsu: load-store unit of slot 0 for the X and Y DTCMs, with the store buffer.
 //
-// E1: address (rs1 + imm, or the pointer address of od_agu), misalignment, PMP and range
-// checks, store-buffer lookup, the DTCM read (address registered into the RAM at the end of
+// E1: address (rs1 + imm, or the pointer address of od_agu), misalignment and range checks, store-buffer lookup, the DTCM read (address registered into the RAM at the end of
 // E1) or the store-buffer allocation. Requests are decided from flops: a live load reads every
 // DTCM port whose banks it claims (xclaim_o/yclaim_o: the banks of a pointer address, known at
 // the start of E1, or every bank for a base + offset or indexed address) in each cycle E1
@@ -74,10 +73,8 @@ module od_lsu
   input  tcm_rsp_t         ydtcm_rsp_i,
   output logic [Banks-1:0] yclaim_o,
   input  logic [Banks-1:0] yrefuse_i,
-  // PMP checks of this cycle's address (combinational from e1_addr_o and the size)
-  input  logic             pmp_ld_fault_i,
-  input  logic             pmp_st_fault_i,
-  // PMP check of the Y address of a dual X/Y load (e1_addr_y_i)
+  // PMP check of the Y address of a dual X/Y load (e1_addr_y_i, from flops); od_pmp checks
+  // the other loads and stores on their registered E2 address
   input  logic             pmp_ld2_fault_i
 );
 
@@ -147,9 +144,6 @@ module od_lsu
     if (misaligned) begin
       e1_exc_o = e1_valid_i;
       e1_cause_o = e1_store_i ? EXC_STORE_MISALIGNED : EXC_LOAD_MISALIGNED;
-    end else if (e1_store_i ? pmp_st_fault_i : pmp_ld_fault_i) begin
-      e1_exc_o = e1_valid_i;
-      e1_cause_o = e1_store_i ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
     end else if (!in_x && (!in_y || e1_dual_i) && !in_p && !in_a) begin
       e1_exc_o = e1_valid_i;
       e1_cause_o = e1_store_i ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
@@ -246,8 +240,8 @@ module od_lsu
   assign load_ok = e1_valid_i && !e1_store_i && !e1_exc_o && !in_p && !in_a;
   // A store to a DTCM allocates whatever its exception (misaligned, PMP): a faulting store
   // never retires, so its entry is never committed and the flush of its trap drops it. The
-  // allocation therefore waits for the region decode of the address only, not for the PMP
-  // compares that follow the address adder.
+  // allocation therefore waits for the region decode of the address only (od_pmp checks the
+  // E2 address).
   assign store_ok = e1_valid_i && e1_store_i && (in_x || in_y);
   assign sb_alloc = store_ok && !e1_stall_i && !e1_kill_i;
 

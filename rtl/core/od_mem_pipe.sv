@@ -2,10 +2,10 @@
 // (od_lsu, with the store buffer and the DTCM ports).
 //
 // E1: pointer-register address modes, the base + offset address, the DTCM request or the
-// store-buffer allocation, the PMP load and store checks (faults in from od_pmp, which checks
-// e1_o.addr), the replay decision and the choice of an access at W for addresses outside the
-// TCMs. E2: load data (od_mem_e2_t). W: a store commits into the store buffer (w_commit_i),
-// which drains into the DTCMs.
+// store-buffer allocation, the PMP check of a dual load's Y address (from flops), the replay
+// decision and the choice of an access at W for addresses outside the DTCMs. E2: load data
+// (od_mem_e2_t); od_pmp checks the E2 address. W: a store commits into the store buffer
+// (w_commit_i), which drains into the DTCMs.
 //
 // Latency: a DTCM load returns in E2 (one stall at distance 1, od_issue); the pointer update
 // of an access commits at W. Handshakes: the DTCM claims come from flops; a refused bank
@@ -39,8 +39,6 @@ module od_mem_pipe
   output od_mem_e1_t  e1_o,
   output od_mem_e2_t  e2_o,
   // PMP checks of the E1 address
-  input  logic        pmp_ld_fault_i,
-  input  logic        pmp_st_fault_i,
   input  logic        pmp_ld2_fault_i,   // PMP check of the Y address of a dual load
   output logic [31:0] e1_addr_y_o,       // the Y address, for that check
   // W: commit of the pipe-0 instruction and of a store
@@ -151,8 +149,6 @@ module od_mem_pipe
     .ydtcm_rsp_i      (ydtcm_rsp_i),
     .yclaim_o         (ydtcm_claim_o),
     .yrefuse_i        (ydtcm_refuse_i),
-    .pmp_ld_fault_i   (pmp_ld_fault_i),
-    .pmp_st_fault_i   (pmp_st_fault_i),
     .pmp_ld2_fault_i  (pmp_ld2_fault_i)
   );
 

@@ -26,6 +26,7 @@ module od_stage_w
   input  logic                 e2_p1_older_i,
   input  od_ex_t               e2_i [NUM_SLOTS],
   input  od_mem_e2_t           mem_e2_i,
+  input  logic                 e2_pmp_fault_i,   // PMP denies the pipe-0 access in E2
   input  logic [31:0]          mul_result_i,
   // W results of the MAC unit and the FPU (pipe 1)
   input  logic [31:0]          mac_gpr_i,
@@ -134,6 +135,20 @@ module od_stage_w
         w_d[0].fwr = '0;
         w_d[0].mem_rmask = 4'h0;
       end
+    end
+    // PMP checks the registered E2 address (not the E1 adder's): a denied load, store or
+    // access at W is a precise access fault that writes nothing and is not performed.
+    if (e2_pmp_fault_i) begin
+      w_d[0].exc = 1'b1;
+      w_d[0].cause = (e2_i[0].mem_wmask != 4'h0) ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+      w_d[0].tval = e2_i[0].mem_addr;
+      w_d[0].rd_we = 1'b0;
+      w_d[0].frd_we = 1'b0;
+      w_d[0].rd2_we = 1'b0;
+      w_d[0].fwr = '0;
+      w_d[0].mem_rmask = 4'h0;
+      w_d[0].mem_wmask = 4'h0;
+      w_d[0].replay = 1'b0;
     end
     if (e2_i[1].unit == UNIT_MUL) begin
       w_d[1].result = mul_result_i;
