@@ -125,20 +125,11 @@ module od_stage_w
       w_d[0].fwr.z = (mem_e2_i.rdata == '0);
       w_d[0].fwr.n = mem_e2_i.rdata[31];
       w_d[0].fwr.v = 1'b0;
-      if (mem_e2_i.err) begin
-        w_d[0].exc = 1'b1;
-        w_d[0].cause = EXC_LOAD_ACCESS;
-        w_d[0].tval = e2_i[0].mem_addr;
-        w_d[0].rd_we = 1'b0;
-        w_d[0].frd_we = 1'b0;
-        w_d[0].rd2_we = 1'b0;
-        w_d[0].fwr = '0;
-        w_d[0].mem_rmask = 4'h0;
-      end
     end
-    // PMP checks the registered E2 address (not the E1 adder's): a denied load, store or
-    // access at W is a precise access fault that writes nothing and is not performed.
-    if (e2_pmp_fault_i) begin
+    // A TCM error of a load, or PMP denying the registered E2 address (not the E1 adder's) of
+    // a load, store or access at W: a precise access fault that writes nothing and is not
+    // performed.
+    if ((e2_i[0].load && mem_e2_i.err) || e2_pmp_fault_i) begin
       w_d[0].exc = 1'b1;
       w_d[0].cause = (e2_i[0].mem_wmask != 4'h0) ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
       w_d[0].tval = e2_i[0].mem_addr;
