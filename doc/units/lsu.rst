@@ -148,6 +148,40 @@ Measured (make test): ``timing_plxy``: PLXY with post-modify of both pointers, o
 the same as without modify; MAC2.HQ paired with PLXY, one pair per cycle. Misaligned accesses
 trap.
 
+Timing
+======
+
+Unit synthesis of ``od_core`` at npu-control (the stock flow's synthesis as ``make synth``,
+hierarchical; OpenSTA at the slow corner with the unit SDC of ``make pnr``: 30 % of the period
+on the far side of every port, 50 ps clock uncertainty; no placement; indicative):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - RTL
+     - worst path
+     - worst register to register
+     - memory pipe
+   * - before the changes of this page's request, drain, bypass and bit-reversed rules
+     - -2415 ps (``periph_rsp_i`` to ``ydtcm_req_o``)
+     - -1407 ps (W register to a store-buffer address register)
+     - W view, FP and integer forwarding, indexed adder, region decode, store-buffer lookup,
+       drain decision, DTCM request
+   * - requests and drains from the claims, FP bypass from the W register, bit-reversed
+       update in one chain
+     - -1591 ps (``lp_restore_o``, hardware-loop unit)
+     - -1077 ps (W register to the E2 exception register)
+     - W view, forwarding, indexed adder, PMP compares, exception
+   * - and forwarding from the W registers
+     - -1554 ps (``lp_restore_o``)
+     - -804 ps (W register to the E2 exception register)
+     - forwarding, indexed adder, PMP compares, exception
+
+The PMP check on the E2 address (this page's E2 row) takes the PMP compares off that path; it
+has not been synthesized yet. What stays in E1 after the address adder is the region decode,
+the store-buffer lookup into the E2 registers and the RAM address.
+
 Configuration
 =============
 
