@@ -467,7 +467,7 @@ debug-unit chapter's status says what of it is built.
      - RW
      - [15:0] REGNO, [19:16] SPACE (0 GPR, 1 FPR, 2 CSR, 3 memory word at ``DBG_AADDR``, 4
        accumulator [31:0], 5 accumulator [39:32], 6 p, 7 m, 8 b, 9 l, 10 pointer mode, 12
-       program buffer; spaces 7 to 10 write only), [24] WRITE; a write starts the access (BUSY
+       program buffer; spaces 6 to 10 read and write), [24] WRITE; a write starts the access (BUSY
        until done)
    * - ``0x014``
      - ``DBG_AADDR``

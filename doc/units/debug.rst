@@ -111,8 +111,7 @@ unmapped. Reset values are 0 except ``DBG_ID``.
        (0..4095), 3 memory word at ``DBG_AADDR`` (REGNO ignored), 4 accumulator [31:0]
        (0..3), 5 accumulator [39:32] in [7:0] (0..3), 6 pointer p, 7 modifier m, 8 base b, 9
        length l, 10 pointer mode (0..7), 12 program buffer (REGNO ignored; see "Instruction
-       injection"). Reads of spaces 7 to 10 fail (no instruction reads those fields back).
-       Other spaces, a number out of range or an unaligned ``DBG_AADDR`` fail without an
+       injection"); spaces 6 to 10 read and write. Other spaces, a number out of range or an unaligned ``DBG_AADDR`` fail without an
        access. Reads back the last command started
    * - ``0x014``
      - ``DBG_AADDR``
@@ -215,9 +214,10 @@ side forms it from the space and number, or takes ``DBG_PROGBUF`` (space 12). Op
 results: with WRITE = 1 the instruction's rs1 operand is ``DBG_ADATA`` instead of the register
 named by its rs1 field; the value it writes to an integer destination register (the first
 destination, rd) goes to ``DBG_ADATA`` and not to the register file (a read with WRITE = 0
-returns it; an instruction with no integer destination leaves ``DBG_ADATA`` unchanged). Every
-other effect is that of the instruction in a program: FP register, CSR, accumulator, pointer,
-flag and memory writes, the second destination of PLXY, ``minstret`` and the event counters.
+returns it; an instruction with no integer destination leaves ``DBG_ADATA`` unchanged), and
+the flags of that register in the branch file (Z, N and V, which the instruction writes in a
+program) are not written either. Every other effect is that of the instruction in a program:
+FP register, CSR, accumulator, pointer, static and accumulator flag and memory writes, the second destination of PLXY, ``minstret`` and the event counters.
 The injected instruction is not reported on the retirement port (``rvfi_o``), takes no
 hardware-loop step (its pc is never a loop end for the loop unit), is not checked against
 breakpoints, watchpoints or the EBREAK halt, and leaves the halted pc unchanged. The access
@@ -248,7 +248,8 @@ stays halted at its halted pc, the front end's redirect to the handler is discar
      - ``ACC.EXT x1, ak`` with shift 8; ``DBG_ADATA`` = result[31:24], zero-extended
      - ``ACC.WHI ak, x1``: guard bits = data[7:0]
    * - 6 to 10 pointer k: p, m, b, l, mode
-     - p: ``PGET x1, pk``; m, b, l, mode: refused (PSLVERR before any injection)
+     - ``PGET x1, pk, field`` with field = space - 6 (0 p, 1 m, 2 b, 3 l, 4 mode, the mode
+       zero-extended)
      - ``PSET``, ``MSET``, ``BSET``, ``LSET``, ``PMODE`` of pk with x1
    * - 12 program buffer
      - ``DBG_PROGBUF`` with its own operands
@@ -403,7 +404,12 @@ are the outputs of ``od_top``'s two reset synchronizers, and ``core_halted_o`` i
        posted AXI writes are empty and no redirect is in flight, whether or not an
        instruction is in D: the halted pc is the pc of the instruction in D or, with D empty,
        the pc the front end fetches next (the last redirect's target, or the predicted next pc
-       of the last instruction issued; the boot address before any). So a core whose fetch is
+       of the last instruction issued; the boot address before any). A cut instruction
+       (``cut`` of ``od_fetch_instr_t``, align-unit page) always ends in a redirect: E1 to its
+       own pc for a BTB mark, the hardware-loop set-up exception for a loop end; the front end
+       meanwhile continues at the mark's target, which D does not present, so from its issue
+       to that redirect the instructions D presents are on a wrong path and do not update the
+       tracked pc, and the pipeline is not idle: the halted pc is that redirect's target. So a core whose fetch is
        disabled (``fetch_enable_i`` low out of reset) or that waits for an instruction fetch
        halts too. The interrupt request is masked from the halt request to the resume
    * - HALT_ON_RESET
@@ -594,8 +600,10 @@ checks the loop's full count and completes. ``dv/tests/cases/debug_features.S`` 
 same sequence's ``run_features``, both configurations, every retired instruction compared
 with the reference model: a halt while the program polls a flag; FP register, CSR,
 accumulator, pointer and program-buffer accesses by instruction injection (reads compared with
-the model, writes told to the model or restored, the refused modifier read, an absent CSR and
-an ECALL failing with PSLVERR, ``DBG_DPC`` unchanged); a memory write of the flag (told to the
+the model, writes told to the model or restored; every field of a pointer register, p, m, b,
+l and mode, read against the model, written with values the program checks after the resume
+by PGET, and read back; the flags of x1 unchanged by the injections, which the program checks
+by a PGET predicated on Z(x1); an absent CSR and an ECALL failing with PSLVERR, ``DBG_DPC`` unchanged); a memory write of the flag (told to the
 model); watchpoints on an X load, on the Y word of a dual X/Y load (the last watchpoint) and
 on a store through a masked address, each halting with cause watchpoint and its index at the
 model's next pc; debugger AXI accesses (a write and read-back in the AXI memory, a read

@@ -41,7 +41,6 @@ class od_dbg_sequence;
   localparam int unsigned S_ACC_LO = 4;
   localparam int unsigned S_ACC_HI = 5;
   localparam int unsigned S_PTR = 6;
-  localparam int unsigned S_MOD = 7;
   localparam int unsigned S_PROG = 12;
   localparam int unsigned C_REQ = 1;
   localparam int unsigned C_WP = 4;
@@ -281,13 +280,21 @@ class od_dbg_sequence;
     int unsigned y_addr;
     int unsigned st_addr;
     int unsigned ebreak_pc;
+    int unsigned ptr6_addr;
+    int unsigned wait_pc;
     void'(od_model_elf_symbol("dbg_wp_x", x_addr));
     void'(od_model_elf_symbol("dbg_wp_y", y_addr));
     void'(od_model_elf_symbol("dbg_wp_st", st_addr));
     void'(od_model_elf_symbol("dbg_ebreak", ebreak_pc));
+    void'(od_model_elf_symbol("dbg_ptr6", ptr6_addr));
 
-    // Halt while the program polls dbg_go.
-    repeat (40) @(env.apb.vif.cb);
+    // Halt while the program polls dbg_go: once the model has reached the polling loop (two
+    // instructions at dbg_wait_go), after the program has set the registers the debugger reads.
+    void'(od_model_elf_symbol("dbg_wait_go", wait_pc));
+    for (int unsigned n = 0; n < 20000; n++) begin
+      @(env.apb.vif.cb);
+      if ((od_model_get_pc() - wait_pc) < 32'd8) break;
+    end
     ctrl(32'h1);
     wait_halted(C_REQ, dpc);
 
@@ -320,20 +327,27 @@ class od_dbg_sequence;
     acmd_write(S_ACC_HI, 2, orig_hi, err);
     check_read(S_ACC_LO, 2, od_model_get_acc_lo(2), "a2[31:0] restored");
     check_read(S_ACC_HI, 2, od_model_get_acc_hi(2), "a2[39:32] restored");
-    // Pointer registers: p0 = dbg_wp_x; p5 written, read back, restored; m5 written and
-    // restored; reading m fails.
+    // Pointer registers: p0 = dbg_wp_x; p5 written, read back, restored. Every field of p6
+    // (p, m, b, l, mode: spaces 6..10) as the program set it, then written with the values
+    // the program checks after the resume (dbg_ptr6), told to the model and read back.
     check_read(S_PTR, 0, x_addr, "p0");
     acmd_read(S_PTR, 5, orig, err);
     acmd_write(S_PTR, 5, 32'h0000_1230, err);
     if (err) fail("p5 write failed");
     check_read(S_PTR, 5, 32'h0000_1230, "p5");
     acmd_write(S_PTR, 5, orig, err);
-    acmd_write(S_MOD, 5, 32'd8, err);
-    if (err) fail("m5 write failed");
-    acmd_write(S_MOD, 5, 32'd0, err);
-    env.apb.write(A_ACMD, {12'h000, 4'(S_MOD), 16'd5}, err);
-    if (!err) fail("m5 read did not fail");
-    wr(A_STATUS, 32'h200);
+    for (int unsigned f = 0; f < 5; f++) begin
+      check_read(S_PTR + f, 6, od_model_get_ptr(f, 6), $sformatf("p6 field %0d", f));
+    end
+    for (int unsigned f = 0; f < 5; f++) begin
+      v = od_model_read_mem(ptr6_addr + 4 * f);
+      acmd_write(S_PTR + f, 6, v, err);
+      if (err) fail($sformatf("p6 field %0d write failed", f));
+      od_model_set_ptr(f, 6, v);
+    end
+    for (int unsigned f = 0; f < 5; f++) begin
+      check_read(S_PTR + f, 6, od_model_get_ptr(f, 6), $sformatf("p6 field %0d written", f));
+    end
     // Program buffer: ADDI x7, x3, 5 with rs1 = DBG_ADATA; ADD x7, x0, x3 with its own
     // operands; neither writes x7; ECALL traps: PSLVERR.
     exec_progbuf(32'h0051_8393, 1'b1, 32'd100, v, err);

@@ -1728,6 +1728,30 @@ unsigned int od_model_get_acc_hi(unsigned int a) {
   return (a < 4) ? (uint32_t)(((uint64_t)g_model.acc[a] >> 32) & 0xffu) : 0;
 }
 
+unsigned int od_model_get_ptr(unsigned int field, unsigned int p) {
+  if (p >= 8) return 0;
+  switch (field) {
+    case 0: return g_model.ptr_p[p];
+    case 1: return g_model.ptr_m[p];
+    case 2: return g_model.ptr_b[p];
+    case 3: return g_model.ptr_l[p];
+    case 4: return g_model.ptr_mode[p];
+    default: return 0;
+  }
+}
+
+void od_model_set_ptr(unsigned int field, unsigned int p, unsigned int value) {
+  if (p >= 8) return;
+  switch (field) {
+    case 0: g_model.ptr_p[p] = value; break;
+    case 1: g_model.ptr_m[p] = value; break;
+    case 2: g_model.ptr_b[p] = value; break;
+    case 3: g_model.ptr_l[p] = value; break;
+    case 4: g_model.ptr_mode[p] = ((value & 3u) == 3u) ? 0u : (value & 3u); break;
+    default: break;
+  }
+}
+
 int od_model_elf_symbol(const char* name, unsigned int* value) {
   uint32_t v = 0;
   if (!g_model.symbol(name, &v)) return 0;

@@ -126,6 +126,10 @@ unsigned int od_model_get_csr(unsigned int addr);
 // Accumulator a (0..3): low 32 bits, and bits [39:32] zero-extended.
 unsigned int od_model_get_acc_lo(unsigned int a);
 unsigned int od_model_get_acc_hi(unsigned int a);
+// Pointer register p (0..7), field 0 p, 1 m, 2 b, 3 l, 4 mode (as PGET reads it); the set
+// writes it as PSET..PMODE would (a debugger write).
+unsigned int od_model_get_ptr(unsigned int field, unsigned int p);
+void od_model_set_ptr(unsigned int field, unsigned int p, unsigned int value);
 // Address of an ELF symbol of the last loaded file; returns 1 and writes *value when found.
 int od_model_elf_symbol(const char* name, unsigned int* value);
 

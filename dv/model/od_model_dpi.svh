@@ -75,6 +75,15 @@ import "DPI-C" function int unsigned od_model_get_freg(input int unsigned r);
 import "DPI-C" function int unsigned od_model_get_csr(input int unsigned addr);
 import "DPI-C" function int unsigned od_model_get_acc_lo(input int unsigned a);
 import "DPI-C" function int unsigned od_model_get_acc_hi(input int unsigned a);
+import "DPI-C" function int unsigned od_model_get_ptr(
+  input int unsigned field,
+  input int unsigned p
+);
+import "DPI-C" function void od_model_set_ptr(
+  input int unsigned field,
+  input int unsigned p,
+  input int unsigned value
+);
 import "DPI-C" function int od_model_elf_symbol(
   input string name,
   output int unsigned value

@@ -247,7 +247,7 @@ module od_core
   logic                 d_rf_we [W_RF_PORTS];
 
   // The align unit does not advance for an injected instruction; its W integer writes go to
-  // the debugger instead of the register file.
+  // the debugger instead of the register file and write no flag of the branch file.
   assign issue_count_o = dbg_exec ? 2'd0 : d_issue_count;
   for (genvar k = 0; k < W_RF_PORTS; k++) begin : gen_dbg_rf
     assign d_rf_we[k] = rf_we[k] && !(dbg_rf_mask && (k < NUM_SLOTS));
@@ -363,7 +363,7 @@ module od_core
     .w_fwr_i            (w_fwr),
     .w_p1_older_i       (w_p1_older),
     .w_retire_i         (retire),
-    .rf_we_i            (rf_we),
+    .rf_we_i            (d_rf_we),
     .rf_waddr_i         (rf_waddr),
     .rf_wdata_i         (rf_wdata),
     .dbg_gpr_we_i       (dbg_gpr_we),

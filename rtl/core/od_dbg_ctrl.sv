@@ -164,13 +164,20 @@ module od_dbg_ctrl
 
   // ------------------------------------------------------------------------------------------
   // Next pc of an idle pipeline: the last redirect's target, else the predicted next pc of the
-  // last instruction issued; the boot address before either.
+  // last instruction issued; the boot address before either. A cut instruction (cut of
+  // od_fetch_instr_t) always ends in a redirect (E1 to its own pc, or the hardware-loop set-up
+  // exception at W) and the front end continues at the mark's target, which D does not
+  // present: from its issue to the next redirect every instruction D presents is on a wrong
+  // path, its issue does not update the tracked pc, and the pipeline is never idle.
   // ------------------------------------------------------------------------------------------
   logic        next_known_q;
   logic [31:0] next_pc_q;
   logic [31:0] next_pc;
   logic [31:0] slot_next_pc [NUM_SLOTS];
   logic [31:0] issue_next_pc;
+  logic        cut_issue;   // a cut instruction issues
+  logic        cut_wait_q;  // a cut instruction issued; its redirect has not come
+  logic        track_issue; // an issue that updates the tracked pc
 
   // Each slot's predicted next pc is formed from D's instruction alone; the issue count, which
   // is late, only selects between them.
@@ -179,19 +186,28 @@ module od_dbg_ctrl
                              (d_instr_i[s].pc + (d_instr_i[s].compressed ? 32'd2 : 32'd4));
   end
   assign issue_next_pc = (issue_count_i == 2'd2) ? slot_next_pc[1] : slot_next_pc[0];
+  assign cut_issue = !exec_o && (((issue_count_i != 2'd0) && (d_instr_i[0].cut != CUT_NONE)) ||
+                                 ((issue_count_i == 2'd2) && (d_instr_i[1].cut != CUT_NONE)));
+  assign track_issue = (issue_count_i != 2'd0) && !exec_o && !cut_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_known_q <= 1'b0;
-    end else if (redirect_i.valid || ((issue_count_i != 2'd0) && !exec_o)) begin
-      next_known_q <= 1'b1;
+      cut_wait_q <= 1'b0;
+    end else begin
+      if (redirect_i.valid || track_issue) next_known_q <= 1'b1;
+      if (redirect_i.valid) begin
+        cut_wait_q <= 1'b0;
+      end else if (cut_issue) begin
+        cut_wait_q <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (redirect_i.valid) begin
       next_pc_q <= redirect_i.pc;
-    end else if ((issue_count_i != 2'd0) && !exec_o) begin
+    end else if (track_issue) begin
       next_pc_q <= issue_next_pc;
     end
   end
@@ -395,12 +411,13 @@ module od_dbg_ctrl
             {4'd0, 3'd0, 3'd0, reg_addr_i[1:0], 5'd8, 3'b011, RegX1, OpCustom0};
       end
       SPACE_PTR, SPACE_MOD, SPACE_BASE, SPACE_LEN, SPACE_PMODE: begin
-        // PSET/MSET/BSET/LSET/PMODE pk, x1 (sub 0..4); PGET x1, pk (sub 5)
+        // PSET/MSET/BSET/LSET/PMODE pk, x1 (sub 0..4); PGET x1, pk, field (sub 5, the field
+        // in rs2: 0 p, 1 m, 2 b, 3 l, 4 mode, in the order of the spaces)
         inj_word = reg_we_i ?
             {4'd0, 3'(reg_space_i - SPACE_PTR), 5'd0, RegX1, 3'b101, 2'd0, reg_addr_i[2:0],
              OpCustom3} :
-            {4'd0, 3'd5, 5'd0, 2'd0, reg_addr_i[2:0], 3'b101, RegX1, OpCustom3};
-        inj_ok = reg_we_i || (reg_space_i == SPACE_PTR);
+            {4'd0, 3'd5, 5'(reg_space_i - SPACE_PTR), 2'd0, reg_addr_i[2:0], 3'b101, RegX1,
+             OpCustom3};
       end
       SPACE_PROG: begin
         inj_word = reg_instr_i;
@@ -490,10 +507,16 @@ module od_dbg_ctrl
     (!(resume_req_i || step_req_i) || (state_q == ST_HALTED)));
   // The tracked next pc is the pc of every live instruction D presents: the halted pc of an
   // empty D is the one D would present.
+  // An instruction D presents after a cut one, before its redirect, is on a wrong path.
   a_next_pc :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (!(d_instr_i[0].valid && !d_squash_i && next_known_q && !exec_o) ||
+    (!(d_instr_i[0].valid && !d_squash_i && next_known_q && !exec_o && !cut_wait_q) ||
      (d_instr_i[0].pc == next_pc_q)));
+  // A cut instruction ends in a redirect: the pipeline is not idle (nor the core halted)
+  // before it comes.
+  a_cut_redirect :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!cut_wait_q || (!idle_i && (state_q != ST_HALTED))));
   // Watched accesses retire only while the core runs or drains, not while halted.
   a_wp_not_halted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(wp_any && halted_o)));

@@ -212,10 +212,9 @@ module od_debug
       SPACE_CSR: acmd_ok = (acmd_regno < 16'd4096);
       SPACE_MEM: acmd_ok = (aaddr_q[1:0] == 2'b00);
       SPACE_ACC_LO, SPACE_ACC_HI: acmd_ok = (acmd_regno < 16'(NUM_ACC));
-      SPACE_PTR: acmd_ok = (acmd_regno < 16'(NUM_PTR));
-      // no instruction reads m, b, l or the mode back: write only
-      SPACE_MOD, SPACE_BASE, SPACE_LEN, SPACE_PMODE: begin
-        acmd_ok = (acmd_regno < 16'(NUM_PTR)) && apb_req_i.pwdata[24];
+      // every pointer field: read by PGET with its field, written by PSET..PMODE
+      SPACE_PTR, SPACE_MOD, SPACE_BASE, SPACE_LEN, SPACE_PMODE: begin
+        acmd_ok = (acmd_regno < 16'(NUM_PTR));
       end
       SPACE_PROG: acmd_ok = 1'b1;
       default: acmd_ok = 1'b0;

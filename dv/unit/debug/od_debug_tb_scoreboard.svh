@@ -195,8 +195,7 @@ class od_debug_tb_scoreboard;
       S_CSR: return num < 4096;
       S_MEM: return aaddr[1:0] == 0;
       S_ACC_LO, S_ACC_HI: return num < 4;
-      S_PTR: return num < 8;
-      7, 8, 9, S_PMODE: return num < 8 && v[24];  // write only
+      S_PTR, 7, 8, 9, S_PMODE: return num < 8;  // every pointer field: read and write
       S_PROG: return 1;
       default: return 0;
     endcase

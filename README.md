@@ -254,8 +254,7 @@ Features not yet built:
   privileged is tested at unit level only.
 - Debug: an injected instruction counts in `minstret` and the event counters, which the
   reference model does not follow; one that traps has changed `mepc`, `mcause`, `mtval`,
-  `mstatus` and the privilege when its access fails; the pointer fields m, b, l and the mode
-  cannot be read (no instruction reads them); the injection multiplexer adds a 2:1 level to
+  `mstatus` and the privilege when its access fails; the injection multiplexer adds a 2:1 level to
   D's issue path, not yet timed by `make synth`.
 - Fetch from AXI memory (sequential prefetch, up to the configuration's outstanding reads) has
   no timing program in make test: its bandwidth figures were measured with a program outside
