@@ -192,8 +192,10 @@ bench: $(call sim_bin,npu-control) \
 # ---------------------------------------------------------------------------------------------
 # make coverage: Verilator line coverage (a point on every block and on every if/else and case
 # arm, so it also gives branch coverage) and user coverage (the environment's covergroups,
-# sampled only with OD_COVERAGE), one build per configuration at a low C++ optimization level
-# with split output; every simulation of make test writes its data file; verilator_coverage
+# sampled only with OD_COVERAGE, and the cover properties of the RTL), one build per
+# configuration with split output and the settings of dv/tb/coverage.vlt, at the C++
+# optimization level of the ordinary build (at -O0 the longer programs overran the runner's
+# time limit); every simulation of make test writes its data file; verilator_coverage
 # merges them and dv/scripts/coverage.py reports lines, branches and cover points of rtl/
 # with the exclusions of dv/tb/coverage_exclusions.txt. Not part of CI.
 # ---------------------------------------------------------------------------------------------
@@ -201,7 +203,7 @@ COV_DIR    := $(BUILD_DIR)/cov
 COV_JOBS   ?= 3
 COV_VFLAGS := --binary --timing --assert -DOD_ASSERT_ON -DOD_COVERAGE -j $(COV_JOBS) \
               --x-initial unique --x-assign unique --timescale 1ps/1ps lint/verilator.vlt \
-              dv/tb/coverage.vlt -CFLAGS "-O0 -std=c++17" --top-module od_tb_top \
+              dv/tb/coverage.vlt -CFLAGS "-O1 -std=c++17" --top-module od_tb_top \
               --coverage-line --coverage-user -Wno-UNOPTFLAT --output-split 20000 \
               --output-split-cfuncs 2000
 cov_bin = $(COV_DIR)/sim/$(1)/Vod_tb_top

@@ -173,8 +173,8 @@ Feature list
        (planned)
      - ``cg_loop`` (exists): back edge by slot, 16-bit end, straddling end; cover properties
        of ``od_hwloop``: a set-up error, a back edge at commit, a loop CSR written, the loops
-       cleared by an interrupt entry and restored by its return; planned: shared end, early
-       exit
+       cleared by an interrupt entry and restored by its return, both loops active, both
+       with one shared last instruction; planned: early exit
    * - loop buffer
      - ``lb_hit_miss``, ``lb_lock`` (planned)
      - ``cg_lb`` (exists): lookup hit, miss, fill, fill with lock; cover properties of
@@ -353,7 +353,7 @@ CI targets
    * - ``make coverage``
      - exists (not in CI)
      - a coverage build of each configuration (``--coverage-line --coverage-user``, split
-       output, ``-O0``, the settings of ``dv/tb/coverage.vlt``), every top-level simulation
+       output, the settings of ``dv/tb/coverage.vlt``), every top-level simulation
        of ``make test`` with its data file (unit testbenches and QEMU not included), merged
        with ``verilator_coverage``; ``dv/scripts/coverage.py`` prints line, branch and
        cover-point figures (covergroup bins and the cover properties at the end of the RTL

@@ -45,10 +45,13 @@ export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION       = $(if $(OD_UTILIZATION),$(OD_UTILIZATION),40)
 export PLACE_DENSITY          = 0.55
-# Hold is repaired with a 5 ps margin, kept through routing and extraction at the fast corner
-# (a zero margin left od_axi_slave at -1.3 ps after routing); a 20 ps margin made the repair
-# buffer most registers of od_axi_slave, up to the flow's buffer limit.
-export HOLD_SLACK_MARGIN      = 5
+# Hold is repaired (after the clock tree and after global routing) with a 12 ps margin, so that
+# it survives detailed routing and extraction at the fast corner: the wires of the detailed
+# route took up to 6 ps from the estimate of global routing (the ITCM's path into a macro's
+# data input ended at -0.7 ps with a 5 ps margin; a zero margin left od_axi_slave at -1.3 ps);
+# a 20 ps margin made the repair buffer most registers of od_axi_slave, up to the flow's buffer
+# limit.
+export HOLD_SLACK_MARGIN      = 12
 # After the final report: worst slack per corner and unrouted nets, for syn/pnr_report.py.
 export POST_FINAL_REPORT_TCL  = $(OD_ROOT)/syn/pnr_corners.tcl
 # Units with macros: a fixed grid with the platform's halo (syn/pnr_macros.tcl).

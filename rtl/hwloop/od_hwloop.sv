@@ -366,7 +366,8 @@ module od_hwloop
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (!clear_q || !(w_retire_i[0] || w_retire_i[1] || flush_i || irq_restore_i)));
   // Cover points of the test plan (doc/test_plan.rst, make coverage): a set-up error, a back edge
-  // at commit, a loop CSR written, the loops cleared by an entry and restored by a return.
+  // at commit, a loop CSR written, the loops cleared by an entry and restored by a return,
+  // both loops active, both active with one shared last instruction.
   c_setup_bad :
   cover property (@(posedge clk_i) disable iff (!rst_ni) (e1_setup_bad_o));
   c_w_back :
@@ -377,6 +378,12 @@ module od_hwloop
   cover property (@(posedge clk_i) disable iff (!rst_ni) (irq_clear_i));
   c_irq_restore :
   cover property (@(posedge clk_i) disable iff (!rst_ni) (irq_restore_i));
+  c_nested :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    ((arch_o[0].count != '0) && (arch_o[1].count != '0)));
+  c_shared_end :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    ((arch_o[0].count != '0) && (arch_o[1].count != '0) && (arch_o[0].last == arch_o[1].last)));
 `endif
 
 endmodule

@@ -209,7 +209,7 @@ equals the timing table (doc/timing.rst).
 | formal proofs: FIFO, spill register, both arbiters, TCM arbitration with the registered refusal, BIU credit counters | 6 of 6 PASS | `make formal` |
 | synthesis of npu-control, ASAP7, before placement | worst setup slack -1705 ps at a 2500 ps clock (slow corner; was -3864 ps before the pipeline-control redesign); 333,068 cells with 24 fakeram7_2048x39 macros; 121,700 um2. Run on the release RTL before the connection of the AxPROT privilege (two mode decodes to the bus interface unit) | `make synth` |
 | layout of sensor-hub units (earlier RTL and RAM mapping, see the known issues) | ITCM and bus interface unit: routed, 0 DRC, no negative setup or hold slack at either corner; AXI slave: hold -1.3 ps at the fast corner | `make pnr` |
-| gate-level test of the sensor-hub netlist (earlier RTL and RAM mapping) | `alu_reg` passes from X in Icarus, every control output known after reset | `make gates` |
+| gate-level test of the sensor-hub netlist (the flow's synthesis with the hierarchy kept; TCM data on fakeram7_256x32, check bits on fakeram_512x8) | `alu_reg` passes from X in Icarus, every control output known in each of its 191 cycles after reset | `make gates` |
 
 ## Known issues
 
