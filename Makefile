@@ -195,7 +195,9 @@ bench: $(call sim_bin,npu-control) \
 # sampled only with OD_COVERAGE, and the cover properties of the RTL), one build per
 # configuration with split output and the settings of dv/tb/coverage.vlt, at the C++
 # optimization level of the ordinary build (at -O0 the longer programs overran the runner's
-# time limit); every simulation of make test writes its data file; verilator_coverage
+# time limit); every simulation of make test writes its data file, but for the CONFIG-asap7
+# variants, which differ from their configuration only in the RAM macro models (excluded, and
+# not built for coverage); verilator_coverage
 # merges them and dv/scripts/coverage.py reports lines, branches and cover points of rtl/
 # with the exclusions of dv/tb/coverage_exclusions.txt. Not part of CI.
 # ---------------------------------------------------------------------------------------------
@@ -220,7 +222,10 @@ $(foreach c,$(CONFIGS),$(eval $(call COV_RULE,$(c))))
 .PHONY: coverage
 coverage: $(foreach c,$(CONFIGS),$(call cov_bin,$(c))) $(TEST_ELFS) $(RANDOM_ELFS)
 	rm -rf $(COV_DIR)/dat
-	$(PYTHON) dv/scripts/run_tests.py --build-dir $(BUILD_DIR) --list $(TESTS_LIST) \
+	awk '!/^#/ && NF {n = split($$2, c, ","); k = ""; \
+	  for (i = 1; i <= n; i++) if (c[i] !~ /-asap7$$/) k = k (k == "" ? "" : ",") c[i]; \
+	  if (k == "") next; $$2 = k} {print}' $(TESTS_LIST) > $(COV_DIR)/tests.list
+	$(PYTHON) dv/scripts/run_tests.py --build-dir $(BUILD_DIR) --list $(COV_DIR)/tests.list \
 	  --random "$(RANDOM_STREAMS)" --sim-root $(COV_DIR)/sim --coverage-dir $(COV_DIR)/dat \
 	  > $(COV_DIR)/run.log; echo $$? > $(COV_DIR)/run.status; tail -3 $(COV_DIR)/run.log
 	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/dat/*.dat

@@ -354,7 +354,8 @@ CI targets
      - exists (not in CI)
      - a coverage build of each configuration (``--coverage-line --coverage-user``, split
        output, the settings of ``dv/tb/coverage.vlt``), every top-level simulation
-       of ``make test`` with its data file (unit testbenches and QEMU not included), merged
+       of ``make test`` with its data file (unit testbenches, QEMU and the ``-asap7``
+       variants, which differ only in the RAM macro models, not included), merged
        with ``verilator_coverage``; ``dv/scripts/coverage.py`` prints line, branch and
        cover-point figures (covergroup bins and the cover properties at the end of the RTL
        modules) of rtl/ with the exclusions of ``dv/tb/coverage_exclusions.txt`` (each with

@@ -208,8 +208,22 @@ equals the timing table (doc/timing.rst).
 | unit testbenches (align, loop buffer, MAC with the Q31 forms, FPU against SoftFloat on 838,610 vectors, interrupt controller, AXI slave, bus interface unit, PMP, debug, debugger memory router, event counters) | 0 mismatches on every seed run | `make test` (dv/unit) |
 | formal proofs: FIFO, spill register, both arbiters, TCM arbitration with the registered refusal, BIU credit counters | 6 of 6 PASS | `make formal` |
 | synthesis of npu-control, ASAP7, before placement | worst setup slack -1705 ps at a 2500 ps clock (slow corner; was -3864 ps before the pipeline-control redesign); 333,068 cells with 24 fakeram7_2048x39 macros; 121,700 um2. Run on the release RTL before the connection of the AxPROT privilege (two mode decodes to the bus interface unit) | `make synth` |
-| layout of sensor-hub units (earlier RTL and RAM mapping, see the known issues) | ITCM and bus interface unit: routed, 0 DRC, no negative setup or hold slack at either corner; AXI slave: hold -1.3 ps at the fast corner | `make pnr` |
+| layout of sensor-hub, unit by unit (table below) | ITCM, AXI slave and bus interface unit laid out on the release RTL and RAM mapping: every net routed, 0 router DRC violations, setup met at both corners; hold met but for the ITCM at the fast corner (-0.7 ps); the other units not laid out (known issues) | `make pnr` |
 | gate-level test of the sensor-hub netlist (the flow's synthesis with the hierarchy kept; TCM data on fakeram7_256x32, check bits on fakeram_512x8) | `alu_reg` passes from X in Icarus, every control output known in each of its 191 cycles after reset | `make gates` |
+| line and branch coverage of rtl/ | lines 97.5 % (1189 of 1220 lines), branches 97.4 % (1485 of 1524 arms) (both configurations, 500 runs of make test's top-level programs and random streams, 0 failed, 12,026,257 instructions compared; exclusions, each with its reason, in dv/tb/coverage_exclusions.txt) | `make coverage` |
+| cover points | covergroup bins 340 of 506 (67.2 %); cover properties of the RTL 62 of 73 (84.9 %) | `make coverage` |
+
+Layout of sensor-hub by `make pnr` (the stock OpenROAD flow on ASAP7, one flow configuration
+syn/pnr.mk and one SDC syn/pnr.sdc, 2500 ps core clock, port delays of 30 % of the period;
+slack in ps after detailed routing and extraction, WC slow and BC fast corner; cells are the
+flow's standard-cell count after the final step, tap cells and repair buffers included; the
+ITCM ran with a hold-repair margin of 5 ps, the others with the 12 ps of syn/pnr.mk):
+
+| unit | cells | macros | area um2 | util % | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
+|---|---|---|---|---|---|---|---|---|---|---|
+| itcm (od_tcm, 8 KB) | 11,671 | 12 | 4,092.6 | 7.6 | 343.2 | 70.6 | 653.4 | -0.7 | 0 | 0 |
+| axi_slave (od_axi_slave) | 5,947 | 0 | 708.9 | 47.3 | 898.9 | 72.2 | 1340.0 | 8.1 | 0 | 0 |
+| biu (od_biu) | 3,292 | 0 | 404.8 | 48.1 | 622.9 | 76.5 | 805.4 | 9.2 | 0 | 0 |
 
 ## Known issues
 
@@ -269,17 +283,34 @@ Features not yet built:
 - Data accesses to the ITCM are not supported (access fault); misaligned loads and stores trap.
 - A base + offset load claims every bank of both DTCMs in its E1 cycle (its address is late),
   so the AXI slave is granted those banks only in its starvation slot while such loads run.
-- `make pnr` and `make gates` ran on an earlier RAM mapping (fakeram_512x8 byte lanes) and an
-  earlier RTL, on three units only (ITCM, bus interface unit, AXI slave: hold -1.3 ps at the
-  fast corner); the core and the other units have not been laid out, and the flow's macro grid
-  has not been run on the current macros.
-- `make coverage` gives no figure for this release: in its coverage build (Verilator
-  `--coverage-line --coverage-user`, `-O0`, `-Wno-UNOPTFLAT`) every run stops on the issue
-  unit's assertion `a_count_le_valid` within its first cycles, while the same programs pass in
-  the ordinary build of `make test`; the cause (suspected: the coverage build's evaluation order
-  of the combinational paths between units that it reports as UNOPTFLAT) is not found. On an
-  earlier RTL, 257 of its 470 runs gave lines 97.6 %, branches 97.7 %, cover points 294 of 506
-  bins.
+- `make pnr` is not complete: of the sensor-hub units only the ITCM, the AXI slave and the bus
+  interface unit have been laid out on this release (one at a time, on a machine shared with
+  seven other builds, a unit took 27 to 90 minutes); the X/Y DTCM, the interrupt controller,
+  the debug unit, fetch, align and the 19 units of the core back end have not, so `make pnr`
+  fails on their missing reports.
+- ITCM layout (od_tcm, 8 fakeram7_256x32 and 4 fakeram_512x8 on the macro grid, first
+  attempt): hold -0.7 ps at the fast corner, from `gen_bank[1].rmw_wdata_q[20]` to `wd_in[20]`
+  of `gen_bank[1].u_ram.gen_asap7_256x32.gen_lane[0].gen_data_row[0].u_macro` (the macro's
+  50 ps hold time of its typical-corner Liberty); it ran with a 5 ps hold-repair margin, which
+  the detailed route's wires ate. syn/pnr.mk now repairs hold with 12 ps (the AXI slave and
+  the bus interface unit: +8.1 and +9.2 ps at the fast corner); the ITCM has not been laid out
+  again with it.
+- `make coverage`: cover points below 90 %. Covergroup bins 340 of 506 (67.2 %): 139 of the
+  166 bins not hit are class pairs of `cg_pair.x_pair`, many of which the pairing rules
+  forbid but which carry no illegal or ignore bins; also 7 trap classes of `cg_trap`,
+  store-buffer occupancy 4 of `cg_sb`, 3 interrupt levels of `cg_irq`, WRAP bursts of
+  `cg_axi_slv`, 5 class-slot and 2 amode-mode crosses. Cover properties of the RTL 62 of 73
+  (84.9 %): not hit are AXI slave reads and writes of 8, 16 and 32-bit beats (six), a full
+  store buffer, a morphing step down, a BTB invalidation, a loop-buffer invalidation of the
+  line being filled and a bit-reversed step whose carry returns to the base.
+- `make coverage` builds `od_dbg_ctrl` without line counters (dv/tb/coverage.vlt) and
+  excludes its lines: with counters Verilator keeps its state-machine block whole, which closes
+  a combinational loop through the issue unit (issue count, D blocking, decoded instructions)
+  that Verilator scheduled with a stale issue count (`a_count_le_valid` fired in every run;
+  the deferred form `assert final` fails alike, since the count itself is wrong). Two smaller
+  loops of the coverage build remain (the BIU's AR record, the ITCM response through fetch and
+  the BIU) and are scheduled the same way; every run passed with them. The `-asap7`
+  simulation variants are not part of `make coverage`.
 
 Known failures kept in make test (listed in the test lists, not counted):
 - `irq_exc_nested`: the reference model decides an interrupt return by mcause[31] and keeps
@@ -291,8 +322,9 @@ Known failures kept in make test (listed in the test lists, not counted):
 
 Weaknesses:
 - `od_irq_ctrl` alone misses 2.5 ns by 216 ps as mapped (+485 ps after sizing: its resolution
-  selects have fanouts of 71 to 73); `od_axi_slave` alone misses by 0.45 ns under plain ABC
-  mapping (an unbuffered 144-load enable).
+  selects have fanouts of 71 to 73); `od_axi_slave` alone misses by 0.54 ns under
+  plain ABC mapping without buffering (a 144-load enable of the W register of its write
+  engine); laid out (`make pnr`), where the flow buffers it, it meets with 899 ps to spare.
 - The fakeram Liberty views are characterized at the typical corner only and are used at both
   corners.
 - The check bits of the TCM words are written as zeros and never read.
