@@ -285,9 +285,10 @@ Features not yet built:
   so the AXI slave is granted those banks only in its starvation slot while such loads run.
 - `make pnr` is not complete: of the sensor-hub units only the ITCM, the AXI slave and the bus
   interface unit have been laid out on this release (one at a time, on a machine shared with
-  seven other builds, a unit took 27 to 90 minutes); the X/Y DTCM, the interrupt controller,
-  the debug unit, fetch, align and the 19 units of the core back end have not, so `make pnr`
-  fails on their missing reports.
+  seven other builds, a unit took 27 to 90 minutes); the interrupt controller was in detailed
+  routing at the end (after global routing, an estimate: setup +360 ps, hold +12 ps), and the
+  X/Y DTCM, the debug unit, fetch, align and the 19 units of the core back end have not been
+  started, so `make pnr` fails on their missing reports.
 - ITCM layout (od_tcm, 8 fakeram7_256x32 and 4 fakeram_512x8 on the macro grid, first
   attempt): hold -0.7 ps at the fast corner, from `gen_bank[1].rmw_wdata_q[20]` to `wd_in[20]`
   of `gen_bank[1].u_ram.gen_asap7_256x32.gen_lane[0].gen_data_row[0].u_macro` (the macro's
