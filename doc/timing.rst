@@ -286,17 +286,29 @@ Control transfers
      - 0
      - not yet measured (planned ``timing_branch``, make test)
    * - predicted-taken branch or jump, BTB hit (direction correct), target a 16-bit
-       instruction or a 32-bit instruction in halfword 0, 1 or 2 of its fetch line
+       instruction at any halfword of its fetch line, or a 32-bit instruction in halfword 0, 1
+       or 2, or in halfword 3 of an ITCM line (its upper half comes with the target's line,
+       fetch page, section "Alignment of a fetch target") except in the cases of the next row
      - at most 1
-     - ``timing_taken_branch`` (make test)
+     - ``timing_taken_branch`` (make test); ``timing_target_align`` (make test): a trained
+       chain of predicted jumps, each to the next at halfword 0, 1, 2 or 3, 16-bit and 32-bit
+       (32-bit at halfword 3: next row), one issue cycle and at most one bubble per jump; a
+       predicted JAL to a 32-bit target at halfword 0, 1, 2 and 3 reaches it in the same
+       number of cycles (the target reads ``mcycle``)
    * - predicted-taken branch or jump, BTB hit, target a 32-bit instruction in halfword 3
-       (the last) of its fetch line
+       (the last) of its fetch line, when the next line's halfword 0 does not come with the
+       target's line: the next line's own lookup predicts there (a 32-bit predicted-taken
+       branch or jump at the target, which the BTB holds in the next line at halfword 0, or a
+       hardware-loop end at halfword 0 of the next line), code outside the ITCM, a target in
+       the ITCM's last line, the next line's ITCM bank refused in that cycle (the AXI slave's
+       forced slot or a read-merge-write), fewer than two free fetch-queue entries beyond the
+       line in F2, or the next line not fetched in the following cycle (fewer than three free
+       entries then, or its ITCM request refused)
      - at most 2
-     - not a timing program of make test; measured with a program outside the suite (a
-       predicted JAL in a 16-iteration loop: 16 cycles more with a 32-bit target in halfword
-       3 than in halfword 0). The target's line and the line after it are fetched in
-       consecutive cycles, so the instruction is complete one cycle later than a target in
-       halfwords 0 to 2 (a missed target of the requirement: at most 1)
+     - ``timing_target_align`` (make test): the trained chain of predicted 32-bit jumps at
+       halfword 3, at most two bubbles per jump. The target's line and the line after it are
+       fetched in consecutive cycles, so the instruction is complete one cycle later than a
+       target in halfwords 0 to 2
    * - return (JALR predicted by the return stack), correct
      - at most 1
      - ``timing_ras`` (make test): nesting up to the stack depth, every return predicted;
@@ -306,19 +318,21 @@ Control transfers
      - ``timing_btb_alias`` (make test)
    * - mispredict: direction, target, BTB miss on a taken branch or jump, wrong return address
      - 3, fixed
-     - ``timing_mispredict`` (BTB miss on a taken branch; make test); the correct-path
-       instruction is a 16-bit instruction or a 32-bit instruction in halfword 0, 1 or 2 of
-       its fetch line
+     - ``timing_mispredict`` (BTB miss on a taken branch; make test); ``timing_target_align``
+       (make test): taken BEQ and C.BEQZ missing the BTB, each to the next at halfword 0, 1,
+       2 and 3 of its line, 3 cycles at every offset. The correct-path instruction is a
+       16-bit instruction or a 32-bit instruction at any halfword except in the cases of the
+       next row
    * - mispredict, or any redirect (trap entry, MRET, FENCE.I, CSR write refetch, cut
-       instruction), to a 32-bit instruction in halfword 3 (the last) of its fetch line
+       instruction), to a 32-bit instruction in halfword 3 (the last) of its fetch line when
+       the next line's halfword 0 does not come with the target's line (the cases of the
+       second predicted-taken row above; the fetch queue is empty after a redirect, so room
+       never lacks)
      - 4
-     - not a timing program of make test; measured with a program outside the suite (8
-       mispredicted BEQs: 8 cycles more with a 32-bit target in halfword 3 than in halfword
-       2; a 16-bit target costs the same in halfword 3 as in halfword 1). The target is in D
-       at t + 4, its upper half being in the next line, fetched one cycle after the target's
-       line (a missed target of the requirement: 3)
+     - not a timing program of make test. The target is in D at t + 4, its upper half being
+       in the next line, fetched one cycle after the target's line
    * - trap entry (exception), MRET, FENCE.I, CSR write: redirect from W in cycle t
-     - target in D at t + 3 (t + 4 for a 32-bit target in halfword 3, row above)
+     - target in D at t + 3 (t + 4 in the cases of the row above)
      - not yet measured (planned ``timing_trap``, make test)
    * - LP.SETUP
      - 3, fixed
@@ -335,10 +349,15 @@ branch is in E1 in cycle t and redirects in its first E1 cycle, even when E1 is 
 divide or FDIV.S older in its pair, a TCM refusal); the redirect is registered at the
 front-end boundary at the end of t, F1 addresses the target in t + 1 (and the fetch queue is
 emptied at the end of t + 1), the target is in D in t + 3 and in E1 in t + 4 (later only if
-E1 is still stalled then); a 32-bit target in the last halfword of its fetch line is in D in
-t + 4, since its upper half is in the next line, which F1 fetches in t + 2 (fetching both lines
-in t + 1 is not built). The figure does not depend on the fetch queue: the align unit's window
-reaches every queued line. An instruction whose first halfword carries a prediction that cuts
+E1 is still stalled then). A 32-bit target in the last halfword of an ITCM line is in D in
+t + 3 too: F1 reads the next line's 64-bit word from the other ITCM bank (or the loop buffer)
+in t + 1, and the next line's halfword 0 enters the fetch queue with the target's line in
+t + 2, unless the next line's own lookup in t + 2 predicts at its halfword 0 (then t + 4, rows
+above). The instructions after such a target come from the next line, which F1 fetches in
+t + 2 from its halfword 1, so the target may issue alone in its bundle; a loop whose body
+starts at such a target still fetches one line more per iteration than one starting at
+halfword 0. The figure does not depend on the fetch queue: the align unit's window reaches
+every queued line. An instruction whose first halfword carries a prediction that cuts
 it (``CUT_PRED``) costs the same 3 cycles: D redirects to its own pc with prediction
 suppressed. A predicted-taken
 branch is seen in F2; F1 is redirected in the next cycle and the sequential fetch of that

@@ -47,6 +47,12 @@ Interfaces
      - Protocol
    * - ``line_*_i``
      - one line per cycle from fetch; never presented when the queue is full
+   * - ``line_next_valid_i``, ``line_next_hw_i``, ``line_next_fault_i``
+     - with a line that starts at halfword 3 and is not predicted taken: halfword 0 of the
+       next line, written as a second entry of one halfword (first = last = 0, no mark; its
+       consumption marks its line in the loop buffer by address) after it in the same cycle; fetch presents it only with two
+       free entries and then fetches that line from halfword 1 (fetch page, section
+       "Alignment of a fetch target")
    * - ``fq_count_o``
      - registered number of occupied entries
    * - ``instr_o[2]`` (``od_fetch_instr_t``)
@@ -65,7 +71,8 @@ Interfaces
 State
 =====
 
-``Cfg.fq_lines`` (4) entries: line address, data, first and last valid halfword, fault flag,
+``Cfg.fq_lines`` (4) entries, written one or two per cycle at the tail: line address, data,
+first and last valid halfword, fault flag,
 predicted-taken flag, its kind (BTB or loop end) and target. After a predicted-taken
 instruction the rest of its line is invalid. An instruction with any halfword in a faulting
 line has ``fetch_fault`` set.
@@ -98,7 +105,11 @@ Verification
 every cycle against a model written from this page: the valid count (exactly the number of
 complete instructions the whole queue holds, up to two), pc, bits, fault, prediction and cut
 of each slot, the queue occupancy, the registered redirect (nothing valid in the flush
-cycle), and throughput phases of exactly two instructions per cycle. Directed sequences put
+cycle), and throughput phases of exactly two instructions per cycle. The fetch driver
+presents the next line's halfword 0 as a second entry with most lines that start at halfword
+3 and are not taken (with two free entries and a sequential next line that does not end at
+halfword 0) and then that line from halfword 1; the run fails unless it happened. Directed
+sequences put
 the two instructions of a bundle across three lines (a predicted-taken last instruction, then
 a 32-bit target in the last halfword of its line) and across four lines (a straddling
 predicted-taken branch whose line ends at halfword 0, then such a target); the run fails
@@ -114,9 +125,12 @@ Synthesis
 ``od_align`` synthesized on its own at npu-control (Yosys with ``read_slang``, ABC mapping to
 the ASAP7 RVT slow-corner libraries, OpenSTA at 2.5 ns before placement, ideal clock, no wires,
 input delays of 200 ps, 1.5 ns on the late ``redirect_i`` and ``issue_count_i``, output delays
-of 500 ps; indicative only): area 3,067 um2, worst path +518 ps slack, from ``issue_count_i``
-through the consumption select into a first-halfword register; the window over four queue lines
-is formed from flops before it.
+of 500 ps; indicative only): area 3,406 um2, worst path +248 ps slack, from ``issue_count_i``
+through the executed marks by address into a loop-buffer lock bit (the line compares come
+from flops; the issue count only qualifies the mark); worst register-to-register path
++802 ps; the window over four queue lines is formed from flops before it. The second entry's
+write enable (``line_next_valid_i``, which fetch drives about 0.9 ns after the clock) has
++1,320 ps at an input delay of 900 ps.
 
 Configuration
 =============

@@ -29,11 +29,13 @@ Pipeline placement
        edge, sequential line; ITCM request for the line holding pc (held unchanged while
        ``gnt`` = 0); BTB and bimodal lookup of the line; PMP check of the line (registered
        into F2) and the loop-buffer fill eligibility (an ITCM line that missed the buffer
-       with no denied half at or after the fetch pc, registered into F2)
+       with no denied half at or after the fetch pc, registered into F2); with the pc in
+       halfword 3, the next line's word (section "Alignment of a fetch target")
    * - F2
      - line data returns; BTB hit evaluated; a predicted-taken hit loads its target into F1
        for the next cycle and drops the sequential F1 fetch of this cycle (one fetch bubble);
-       a return takes the top of the return stack; the line is written into the fetch queue
+       a return takes the top of the return stack; the line is written into the fetch queue,
+       with the next line's halfword 0 as a second entry after a halfword-3 target
 
 Interfaces
 ==========
@@ -60,12 +62,22 @@ Interfaces
      - first request, for ``boot_addr_i``, one cycle after ``fetch_enable_i`` is first seen
    * - ``itcm_req_o`` / ``itcm_rsp_i``
      - TCM port: request held until ``gnt``; ``rdata`` in the cycle after the grant
+   * - ``itcm_next_req_o`` / ``itcm_next_rsp_i``
+     - the ITCM's second core read port (another bank than ``itcm_req_o``'s): the next line's
+       word with an F1 pc in halfword 3; not held when refused; ``rdata`` in the cycle after
+       the grant
+   * - ``line_next_valid_o``, ``line_next_hw_o``, ``line_next_fault_o``
+     - with ``line_valid_o`` (a line from halfword 3, not predicted taken): halfword 0 of the
+       next line as a second fetch-queue entry
+   * - ``lb_next_lookup_o``, ``lb_next_hit_i``, ``lb_next_hw_i``
+     - the loop buffer's second lookup (the next line, F1) and its halfword 0 (F2)
    * - ``line_*_o`` to the align unit
      - line pc (first valid halfword), data, fault, predicted-taken flag, last valid halfword
        offset, target, and ``line_loop_o`` when the mark is a hardware-loop end (the align
        unit then reports an instruction it cuts as ``CUT_LOOP``, else ``CUT_PRED``)
    * - ``fq_count_i``
-     - F1 requests only when the queue has room for the line in F2 and this one
+     - F1 requests only when the queue has room for the line in F2 (two entries with a
+       second entry) and this one; the next line's word only with room for two more
 
 State
 =====
@@ -108,15 +120,60 @@ Alignment of a fetch target
 
 A redirect, a predicted-taken branch or a loop back edge to the last halfword of a line gives a
 line with one valid halfword. A 16-bit instruction there is complete; a 32-bit one needs the
-first halfword of the next line, which F1 fetches in the next cycle, so it reaches D one cycle
-later than a target in halfwords 0 to 2: a mispredict to it costs 4 cycles and a predicted
-jump to it 2 bubbles (timing chapter, control transfers). The requirement's figures (3 and at
-most 1 at any alignment) need both lines in the target's F1 cycle; that is not built in this
-release. The design it needs: a second ITCM read of the next 64-bit word in the other bank (a
-second core read port of the ITCM), the PMP check of the next line's first 4-byte granule, the
-next line's BTB and bimodal entries and loop ends at its halfword 0, a matching second
-loop-buffer lookup, and a second fetch-queue write (the next line's halfword 0 as its own
-entry, the sequential fetch going on at halfword 1).
+first halfword of the next line. For an ITCM line that halfword comes with the target's line,
+so the target reaches D in the same cycle as a target in halfwords 0 to 2 (a mispredict costs
+3 cycles, a predicted-taken branch at most 1 bubble; timing chapter, control transfers):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work
+   * - F1 (target line L, pc in halfword 3)
+     - from flops only (the F1 address, the queue occupancy): when L is an ITCM line other
+       than the ITCM's last and the fetch queue has room for two entries beyond the line in
+       F2, the 64-bit word of line L + 1 is read in the same cycle from the other ITCM bank
+       (``itcm_next_req_o``, the ITCM's second core read port; the two words of adjacent
+       lines lie in different banks) or, when the loop buffer's second lookup (next set, same
+       tag) hits, taken from the loop buffer, which suppresses that ITCM read. The line
+       request itself is unchanged. The word is used only when it was read (bank granted or
+       buffer hit) and L holds no hardware-loop back edge. The sequential next pc is line
+       L + 1 at halfword 0
+   * - F2 (line L) with F1 (line L + 1)
+     - F1 fetches L + 1 from halfword 0 with its normal BTB, bimodal, loop-end and PMP lookup.
+       When that lookup predicts nothing at halfword 0 (no BTB way whose branch ends there
+       and is taken by its kind and counter, no loop end there, which also covers a 32-bit
+       last instruction of a loop that straddles into L + 1), F1 advances in this cycle and
+       line L ends at halfword 3 without a predicted-taken mark, the halfword enters the fetch
+       queue with L as a second entry of one halfword (``line_next_*_o``: its data, and a
+       fault from this cycle's PMP check of the first 4-byte granule of L + 1), and L + 1
+       moves to F2 as a line from halfword 1. Otherwise the halfword is dropped and L + 1 is
+       presented from halfword 0 with its prediction, one cycle after L (the old timing: a
+       mispredict to the target costs 4 cycles, a predicted-taken branch 2 bubbles)
+   * - F2 (line L + 1)
+     - the line from halfword 1: its prediction, loop-end step and PMP fault as for any line
+       entered at halfword 1
+
+The early halfword never changes an instruction's bits or bypasses a check: its data is the
+ITCM or loop-buffer word of L + 1, a denied first granule of L + 1 makes it a faulting
+halfword (and L + 1 a faulting line), and a prediction at halfword 0 of L + 1 keeps the
+two-cycle delivery. Not covered (the old timing): AXI code, the ITCM's last line, a refused
+bank (the AXI slave's forced slot or a read-merge-write there), a queue without two free
+entries beyond the F2 line, or F1 not advancing with L + 1 in the next cycle (fewer than three
+free entries then, or its request refused; neither happens after a redirect, which empties the
+queue, unless the bank is refused), a 32-bit predicted-taken
+branch or jump at the target (the BTB holds it in L + 1 at halfword 0) and a loop end at
+halfword 0 of L + 1. A consumed early halfword marks its line executed in the loop buffer by
+address (loop-buffer page), also when that line is filled in the same cycle.
+
+Timing (400 MHz): the second ITCM request and the loop buffer's second lookup depend on the F1
+address flops, the queue occupancy and the lookup, like the line request (the next word's
+address is the sequential line address F1 already forms). The use of the halfword is decided
+in F2 from the F1 lookup of the same cycle (the BTB tag compare and kind, the bimodal counter
+of halfword 0, the loop-end compare, the ITCM grant) and ends in the fetch queue's write
+enables and count and in the F2 offset register; no carry chain follows another and nothing
+returns to the F1 address.
 
 AXI line prefetch
 =================
@@ -189,11 +246,18 @@ Synthesis
 
 ``od_fetch`` with ``od_fetch_axi`` synthesized on its own at npu-control (Yosys with
 ``read_slang``, ABC mapping to the ASAP7 RVT slow-corner libraries, OpenSTA at 2.5 ns before
-placement, ideal clock, no wires, input delays of 200 ps, 1.5 ns on the late ``redirect_i`` and
-``issue_count_i``, output delays of 500 ps; indicative only): area 4,126 um2 (``od_fetch_axi``
-alone 224 um2, +1,310 ps), worst path +869 ps slack, from ``redirect_i``; worst register-to-
-register path +1,147 ps; the prefetch request to the BIU leaves the unit 758 ps after the clock
-(from the pc and stream registers), and the BIU's grant has 1.2 ns left in the unit.
+placement, ideal clock, no wires, input delays of 200 ps (300 ps on the ITCM responses),
+1.5 ns on the late ``redirect_i`` and ``issue_count_i``, output delays of 500 ps (800 ps on the
+ITCM requests); indicative only): area 4,139 um2 (``od_fetch_axi`` alone 224 um2, +1,310 ps),
+worst path +753 ps slack, the address of the next line's ITCM read (947 ps after the clock,
+through the sequential-line incrementer); from ``redirect_i`` +869 ps; worst
+register-to-register path +1,151 ps; ``line_next_valid_o`` leaves the unit 871 ps after the
+clock (the F1 lookup of the next line and the grant); the line request leaves at 582 ps. The
+loop buffer's second lookup takes the sequential line address (947 ps) where the first takes
+the F1 address (391 ps), so the second ITCM request is decided about 0.5 ns after the first;
+in the align unit the second compare is no longer than the first (726 ps against 747 ps from
+its inputs). The prefetch request to the BIU leaves the unit 758 ps after the clock (from the
+pc and stream registers), and the BIU's grant has 1.2 ns left in the unit.
 
 Configuration
 =============

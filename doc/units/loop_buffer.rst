@@ -30,17 +30,30 @@ Pipeline placement
      - the fetch line address is compared with every way of its set (all ways in parallel,
        flops); a hit gates off the ITCM request of the same cycle and F1 advances as on a
        grant. A fill written in the same cycle is forwarded: the line being filled hits in its
-       victim way, and a way being overwritten does not hit
+       victim way, and a way being overwritten does not hit. With the fetch pc in halfword 3
+       (``lb_next_lookup_i``) the next line (``lb_next_line_i``, fetch's sequential line
+       address) is looked up too, in its own set, without forwarding and with no hit in a way
+       being overwritten; a hit
+       replaces the ITCM's second read of that line (fetch page, section "Alignment of a
+       fetch target")
    * - F2
      - the hit and its way are registered with the line; the data comes from that way (a
-       multiplexer over the flops), otherwise from the ITCM response. An ITCM line that follows
+       multiplexer over the flops), otherwise from the ITCM response; the second lookup's hit
+       and way are registered likewise and give halfword 0 of that line
+       (``lb_next_hw_o``). An ITCM line that follows
        the fill rule is written into the victim way at the end of F2, also when a redirect
        drops the line from the fetch queue
    * - D
      - every fetch-queue entry keeps the way of its line; when an instruction of the line
        issues, the line's executed bit is set (after a tag check, so a line replaced meanwhile
        is not marked). One issue cycle can consume halfwords of up to four lines (the align
-       unit's window), so the buffer takes up to four executed marks per cycle
+       unit's window), so the buffer takes up to four executed marks per cycle. A fetch-queue
+       entry holding only the next line's halfword 0 (fetch page, section "Alignment of a
+       fetch target") holds no way, since its line enters the buffer only with the line's own
+       fetch in the next cycle: its consumption marks the line by address (two such ports:
+       the window holds at most two of these entries), in the way of its set that holds it,
+       or, when the line is filled in that cycle, the filled line starts executed (and locked
+       with lock-on-fill)
 
 Organization
 ============
@@ -63,7 +76,8 @@ Organization
        that missed the buffer and has no PMP-denied half at or after its fetch pc (decided in
        F1 and registered, so no ITCM data reaches the F1 lookup through the fill);
        straight-line code outside loops does not displace buffered loop bodies. A filled line
-       starts unlocked and not executed
+       starts unlocked and not executed, unless it is marked by address in its fill cycle
+       (above)
    * - replacement
      - only unlocked ways, in the set of the line: the lowest invalid way; else the lowest way
        that was never executed (a line fetched on a path that was not executed, or not yet
@@ -92,7 +106,8 @@ Organization
 Interfaces
 ==========
 
-Line address, lookup valid and F1 advance from fetch; hit to fetch (same cycle); F2 data to
+Line address, lookup valid, the next-line lookup and F1 advance from fetch; both hits to fetch
+(same cycle); F2 data and the next line's halfword 0 to
 fetch, which presents it to the fetch queue as it presents an ITCM line; ITCM-line and
 hardware-loop-active marks from fetch for the fill rule; lock control from W (lock-on-fill
 level and unlock-all pulse from the hardware-loop unit); invalidation from the AXI slave's ITCM
@@ -119,8 +134,9 @@ Verification
 
 ``dv/unit/loop_buffer`` (``make test`` runs it on both configurations, two seeds each) drives
 random lookups of more tags per set than ways (the model follows the lock and replacement
-rules above), fills of missed lines, executed marks (also of
-stale tags), lock-on-fill changes, unlock-all pulses, FENCE.I clears, invalidations and a debug
+rules above), with the next-line lookup at random (its hit and the F2 halfword checked), fills
+of missed lines, executed marks (also of
+stale tags), marks by address (of held lines, of the line being filled and of absent lines), lock-on-fill changes, unlock-all pulses, FENCE.I clears, invalidations and a debug
 read every cycle, and checks the hit, the F2 data, the allocation and every debug field against
 a model written from this page; a reset under traffic; and a phase of debug reads only,
 bracketed by full debug-port dumps, that shows the debug port changes no state (the replacement

@@ -52,6 +52,13 @@ Interfaces
      - ``Cfg.tcm_banks`` bits, each the output of a flop: bit b high marks a refused cycle on
        bank b (the slave's forced slot, or the write cycle of a read-merge-write), decided at
        the end of the previous cycle; a core request to bank b is refused in it (``gnt`` = 0)
+   * - ``core_next_req_i`` / ``core_next_rsp_o``
+     - second core read (tied off when unused): a read of another bank than
+       ``core_req_i``'s in the same cycle, granted like the core port (not in a refused
+       cycle, not on a bank the slave wins), never held; ``rvalid``/``rdata`` one cycle after
+       the grant. A request outside the TCM, or to the core port's bank, is refused. The ITCM
+       uses it for fetch's next-line word (fetch page, section "Alignment of a fetch
+       target"); the claim covers both banks then
    * - ``slv_req_i`` / ``slv_rsp_o``
      - same protocol as the core port; ``gnt`` depends on the slave's request,
        ``core_claim_i`` and the refused-cycle flops only, never on ``core_req_i``; a refused
@@ -68,7 +75,7 @@ Interfaces
        refused cycle. 0 for a core that holds a refused request on ``gnt`` instead
 
 In this release ``od_top`` ties each TCM's ``core_claim_i`` to the bank that ``core_req_i``
-addresses and sets ``CoreHonoursRefuse`` to 0: the core learns of a refused cycle from
+addresses (the ITCM's also to the bank of ``core_next_req_i``) and sets ``CoreHonoursRefuse`` to 0: the core learns of a refused cycle from
 ``gnt``. A core that drives the claim from its flops and reads ``core_refuse_o`` never needs
 the combinational ``gnt``.
 

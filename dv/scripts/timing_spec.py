@@ -4,7 +4,7 @@
 The timing programs check their measured counts against these defines, so the expected
 values come from the specification's tables: each name below is read from the table row
 whose first column starts with the given text, in the given column (2 latency L, 3 occupancy,
-1 penalty of the branch table). A row that is missing or a cell that is not a number fails.
+1 penalty of the branch table; "at most N" gives N). A row that is missing or a cell that is not a number fails.
 
 Usage: timing_spec.py doc/timing.rst -o od_timing_spec.h
 """
@@ -15,6 +15,7 @@ import sys
 # define name, first-column text of the row, column index, form of the cell
 NUM = r"^(\d+)$"
 FIXED = r"^(\d+), fixed$"
+AT_MOST = r"^at most (\d+)$"
 FIGURES = [
     ("OD_SPEC_L_LOAD", "load: LB LH LW", 2, NUM),
     ("OD_SPEC_L_MUL", "MUL MULH MULHSU MULHU", 2, NUM),
@@ -24,6 +25,9 @@ FIGURES = [
     ("OD_SPEC_L_FDIV", "FDIV.S FSQRT.S", 2, NUM),
     ("OD_SPEC_MISPREDICT", "mispredict: direction", 1, FIXED),
     ("OD_SPEC_LP_SETUP", "LP.SETUP", 1, FIXED),
+    ("OD_SPEC_TAKEN", "predicted-taken branch or jump, BTB hit (direction correct)", 1, AT_MOST),
+    ("OD_SPEC_TAKEN_STRADDLE", "predicted-taken branch or jump, BTB hit, target a 32-bit", 1,
+     AT_MOST),
 ]
 
 

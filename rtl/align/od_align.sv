@@ -1,25 +1,22 @@
 // od_align: fetch queue, realignment and loop buffer of the front end (D stage).
 //
 // Fetch queue: Cfg.fq_lines entries of one 64-bit line each (line address, valid halfword
-// range, fault flag, the predicted-taken branch or loop back edge that ends the line and its
-// target, the loop-buffer way of the line), written at the end of F2 (line_*_i from od_fetch),
-// visible in D the next cycle; fq_count_o is the registered occupancy. Realignment: the valid
-// halfwords of the queued lines, from the head, form the instruction stream; the window spans
-// as many lines as its four halfwords need (a line may hold one), so D sees two instructions
-// whenever the queue holds them. instr_o[0] starts at the first unconsumed halfword,
-// instr_o[1] follows. instr[1:0] != 2'b11 is 16-bit (upper half zero); a 32-bit one may
-// straddle two lines and is valid only when both halves are present. After a predicted-taken instruction the next one comes from the
-// target line; a mark on the first half of a 32-bit instruction cuts it (cut, one halfword, last
-// of its bundle). A halfword of a faulting line gives fetch_fault. Fields other than valid are
-// undefined in an invalid slot; pred_target is zero unless pred_taken. issue_count_i (0..2,
-// same cycle) consumes that many instructions; a line leaves when its last valid halfword is
-// consumed. redirect_i is registered: in the next cycle nothing is valid, that cycle's line is
-// dropped and the queue is emptied at its end (the back end's redirect is late in its cycle).
-// Loop buffer (od_loop_buffer): looked up by fetch in F1 (lb_hit_o, same cycle), read in F2
-// (lb_data_o); an ITCM line (line_itcm_i) fetched in a hardware loop (line_in_loop_i) or with
-// lock-on-fill is filled at the end of F2; the lines of issued instructions get their executed
-// bit. Lock control from W; invalidation from ITCM writes; FENCE.I empties it; a debug read
-// port with no side effects.
+// range, fault, the predicted-taken branch or loop back edge that ends the line and its
+// target, loop-buffer way), written at the end of F2 (line_*_i from od_fetch), visible in D
+// the next cycle; fq_count_o is the registered occupancy. line_next_*_i: with a line entered
+// at its last halfword, halfword 0 of the next line as a second one-halfword entry. The
+// window spans as many lines as its four halfwords need, so D sees two instructions whenever
+// the queue holds them; instr_o[0] starts at the first unconsumed halfword. instr[1:0] != 3 is
+// 16-bit; a 32-bit one may straddle two lines. A mark on the first half of a 32-bit
+// instruction cuts it (cut, one halfword, last of its bundle). A faulting line's halfword gives
+// fetch_fault; fields other than valid are undefined in an invalid slot; pred_target is zero
+// unless pred_taken. issue_count_i (0..2, same cycle) consumes that many instructions; a line
+// leaves when its last valid halfword is consumed. redirect_i is registered: in the next cycle
+// nothing is valid, that cycle's line is dropped and the queue emptied at its end.
+// Loop buffer (od_loop_buffer): F1 lookup (lb_hit_o, same cycle, and the next line's with
+// lb_next_lookup_i), F2 read; an ITCM line fetched in a hardware loop or with lock-on-fill is
+// filled at the end of F2; lines of issued instructions get their executed bit. Lock control
+// from W; invalidation by ITCM writes; FENCE.I empties it; a debug read port, no side effects.
 module od_align
   import od_pkg::*;
 #(
@@ -44,6 +41,9 @@ module od_align
   input  logic                line_loop_i,      // the mark of line_taken_i is a loop end
   input  logic [HwIdxW-1:0]   line_last_i,
   input  logic [31:0]         line_target_i,
+  input  logic                line_next_valid_i = 1'b0,  // with line_valid_i: a second entry
+  input  logic [15:0]         line_next_hw_i = '0,       // ... holding this halfword 0
+  input  logic                line_next_fault_i = 1'b0,
   output logic [FqCntW-1:0]   fq_count_o,
   // loop buffer: F1 lookup and hit, F2 data and fill marking, from and to od_fetch
   input  logic                lb_lookup_valid_i,
@@ -51,6 +51,10 @@ module od_align
   input  logic                lb_advance_i,
   output logic                lb_hit_o,
   output logic [FETCH_W-1:0]  lb_data_o,
+  input  logic                lb_next_lookup_i = 1'b0,   // also look up the next line (F1)
+  input  logic [31:LineOffW]  lb_next_line_i = '0,
+  output logic                lb_next_hit_o,
+  output logic [15:0]         lb_next_hw_o,              // its halfword 0 (F2)
   input  logic                line_itcm_i,      // F2 line read from the ITCM without error
   input  logic                line_in_loop_i,   // F2 line fetched with a hardware loop active
   // loop-buffer invalidation: a write into the ITCM by the AXI slave
@@ -95,6 +99,7 @@ module od_align
     logic                fault;   // instruction access fault
     logic                lb_valid;  // the line is held in the loop buffer, in way lb_way
     logic [LbWayW-1:0]   lb_way;
+    logic                next_hw;   // the next line's halfword 0 (loop-buffer way not held)
     logic [FETCH_W-1:0]  data;
   } fq_entry_t;
 
@@ -115,6 +120,9 @@ module od_align
   logic               wr_valid;
   fq_entry_t          wr_entry;
   logic [HwIdxW-1:0]  wr_first;
+  logic               wr2_valid;         // second entry: halfword 0 of the next line
+  fq_entry_t          wr2_entry;
+  logic [PtrW-1:0]    tail2;
   // window: the queue entries from the head (relative entry k is fq_q[head_q + k])
   fq_entry_t          ent      [WinEnt];
   logic [HwIdxW-1:0]  ent_first[WinEnt];
@@ -160,6 +168,8 @@ module od_align
   logic               lb_exec_valid [WinEnt];
   logic [31:LineOffW] lb_exec_line  [WinEnt];
   logic [LbWayW-1:0]  lb_exec_way   [WinEnt];
+  logic               lb_any_valid  [2];  // executed marks by address
+  logic [31:LineOffW] lb_any_line   [2];
 
   // ------------------------------------------------------------------------------------------
   // Fetch-line source: od_fetch presents the ITCM line or, on a loop-buffer hit, the buffer's
@@ -175,9 +185,25 @@ module od_align
     wr_entry.fault    = line_fault_i;
     wr_entry.lb_valid = lb_f2_hit || lb_fill_done;
     wr_entry.lb_way   = lb_f2_hit ? lb_f2_way : lb_fill_way;
+    wr_entry.next_hw  = 1'b0;
     wr_entry.data     = line_data_i;
     wr_first          = line_pc_i[LineOffW-1:1];
   end
+
+  // The second entry is the next line with halfword 0 valid only (first = last = 0). Its line
+  // may enter the loop buffer only with the sequential fetch of that line in the next cycle,
+  // so the entry holds no way: a consumed halfword marks its line by address (below).
+  always_comb begin
+    wr2_valid          = wr_valid && line_next_valid_i;
+    wr2_entry          = '0;
+    wr2_entry.line     = line_pc_i[31:LineOffW] + 1'b1;
+    wr2_entry.last     = '0;
+    wr2_entry.fault    = line_next_fault_i;
+    wr2_entry.next_hw  = 1'b1;
+    wr2_entry.data     = FETCH_W'(line_next_hw_i);
+  end
+
+  assign tail2 = tail_q + 1'b1;
 
   od_loop_buffer #(
     .Cfg    (Cfg),
@@ -188,10 +214,14 @@ module od_align
     .lookup_valid_i (lb_lookup_valid_i),
     .lookup_line_i  (lb_lookup_line_i),
     .lookup_hit_o   (lb_hit_o),
+    .lookup_next_i  (lb_next_lookup_i),
+    .lookup_next_line_i (lb_next_line_i),
+    .lookup_next_hit_o (lb_next_hit_o),
     .advance_i      (lb_advance_i),
     .f2_hit_o       (lb_f2_hit),
     .f2_way_o       (lb_f2_way),
     .f2_data_o      (lb_data_o),
+    .f2_next_hw_o   (lb_next_hw_o),
     .fill_valid_i   (line_itcm_i && (line_in_loop_i || lb_lock_on_fill_i)),
     .fill_line_i    (line_pc_i[31:LineOffW]),
     .fill_data_i    (line_data_i),
@@ -200,6 +230,8 @@ module od_align
     .exec_valid_i   (lb_exec_valid),
     .exec_line_i    (lb_exec_line),
     .exec_way_i     (lb_exec_way),
+    .exec_any_valid_i (lb_any_valid),
+    .exec_any_line_i  (lb_any_line),
     .inv_valid_i    (lb_inv_valid_i),
     .inv_line_i     (lb_inv_line_i),
     .lock_on_fill_i (lb_lock_on_fill_i),
@@ -220,6 +252,31 @@ module od_align
                               cons_by[cnt_sel].exec[k];
     assign lb_exec_line[k]  = ent[k].line;
     assign lb_exec_way[k]   = ent[k].lb_way;
+  end
+
+  // Executed marks by address of the next-line halfword entries. Such entries lie at least
+  // three entries apart (each is followed by its line from halfword 1 and a line from halfword
+  // 3), so the window holds at most two: the first and the last of them, chosen from flops;
+  // the issue count only qualifies the marks.
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    for (int unsigned p = 0; p < 2; p++) begin
+      lb_any_valid[p] = 1'b0;
+      lb_any_line[p]  = '0;
+    end
+    for (int unsigned k = 0; k < WinEnt; k++) begin
+      if (ent_valid[k] && ent[k].next_hw) begin
+        if (!found) begin
+          lb_any_valid[0] = !flush_q && cons_by[cnt_sel].exec[k];
+          lb_any_line[0]  = ent[k].line;
+        end else begin
+          lb_any_valid[1] = !flush_q && cons_by[cnt_sel].exec[k];
+          lb_any_line[1]  = ent[k].line;
+        end
+        found = 1'b1;
+      end
+    end
   end
 
   // ------------------------------------------------------------------------------------------
@@ -372,7 +429,8 @@ module od_align
 
   for (genvar c = 0; c < 3; c++) begin : gen_ptr_by
     assign head_by[c] = head_q + PtrW'(cons_by[c].free_lines);
-    assign cnt_by[c]  = cnt_q - FqCntW'(cons_by[c].free_lines) + FqCntW'(wr_valid);
+    assign cnt_by[c]  = cnt_q - FqCntW'(cons_by[c].free_lines) + FqCntW'(wr_valid) +
+                        FqCntW'(wr2_valid);
   end
 
   always_comb begin
@@ -382,7 +440,7 @@ module od_align
       cnt_d  = '0;
     end else begin
       head_d = head_by[cnt_sel];
-      tail_d = tail_q + PtrW'(wr_valid);
+      tail_d = tail_q + PtrW'(wr_valid) + PtrW'(wr2_valid);
       cnt_d  = cnt_by[cnt_sel];
     end
   end
@@ -407,6 +465,8 @@ module od_align
     always_ff @(posedge clk_i) begin
       if (wr_valid && (tail_q == PtrW'(e))) begin
         fq_q[e] <= wr_entry;
+      end else if (wr2_valid && (tail2 == PtrW'(e))) begin
+        fq_q[e] <= wr2_entry;
       end
     end
 
@@ -424,6 +484,8 @@ module od_align
       always_comb begin
         if (wr_valid && (tail_q == PtrW'(e))) begin
           first_by[c] = wr_first;
+        end else if (wr2_valid && (tail2 == PtrW'(e))) begin
+          first_by[c] = '0;
         end else if (upd_here) begin
           first_by[c] = cons_by[c].upd_first;
         end else begin
@@ -463,6 +525,15 @@ module od_align
   a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (!line_valid_i || flush_q || (cnt_q < FqCntW'(Lines))));
+  a_no_overflow_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!(line_valid_i && line_next_valid_i) || flush_q ||
+       (32'(cnt_q) + 2 <= Lines)));
+  // The second entry follows a line entered at its last halfword.
+  a_next_after_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!(line_valid_i && line_next_valid_i) ||
+       ((line_pc_i[LineOffW-1:1] == HwIdxW'(FETCH_HALFWORDS - 1)) && !line_taken_i)));
   a_cnt_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (cnt_q <= FqCntW'(Lines)));
   a_cnt_ptrs :
@@ -479,6 +550,13 @@ module od_align
   a_cons_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (flush_q || ((32'(free_lines) <= WinEnt) && (32'(free_lines) <= 32'(cnt_q)))));
+  // At most two next-line halfword entries in the window (see the executed marks).
+  logic [WinEnt-1:0] ent_next_hw;
+  for (genvar k = 0; k < WinEnt; k++) begin : gen_next_hw
+    assign ent_next_hw[k] = ent_valid[k] && ent[k].next_hw;
+  end
+  a_next_hw_two :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ($countones(ent_next_hw) <= 2));
   a_upd_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ($onehot0(upd)));
   // Each window halfword has at most one source and one entry.
@@ -493,6 +571,9 @@ module od_align
     a_wr_upd_excl :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         (!(wr_valid && upd[k] && (tail_q == PtrW'(head_q + PtrW'(k))))));
+    a_wr2_upd_excl :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (!(wr2_valid && upd[k] && (tail2 == PtrW'(head_q + PtrW'(k))))));
   end
   // A line's valid halfword range is never empty.
   a_line_range :

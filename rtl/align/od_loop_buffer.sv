@@ -5,24 +5,27 @@
 // every way of its set in parallel; lookup_hit_o (combinational) lets fetch suppress the ITCM
 // request. A fill written in the same cycle is forwarded (the line counts as a hit in its
 // victim way), and a way that the fill overwrites does not hit. F2: with advance_i the hit and
-// its way are registered; f2_data_o is that way's line. Fill (end of F2): fill_valid_i writes
+// its way are registered; f2_data_o is that way's line. lookup_next_i: lookup_next_line_i too
+// (no fill forwarding, an overwritten way does not hit); f2_next_hw_o is its halfword 0.
+// Fill (end of F2): fill_valid_i writes
 // the ITCM line into an unlocked victim way of its set: the lowest invalid way, else the
 // lowest way never executed (a line fetched on a path that was not executed), else the next
 // executed way after the set's round-robin pointer; a set with none does not allocate
 // (fill_done_o = 0). Executed: exec_valid_i marks the line at (set of exec_line_i, exec_way_i)
-// executed when its tag still matches (the lines of issued instructions) and locks it while
-// lock_on_fill_i is on: only executed lines are locked, and no fill replaces a locked line.
+// when its tag still matches, exec_any_valid_i the line exec_any_line_i in any way or as it is
+// filled now (the lines of issued instructions); a mark locks while lock_on_fill_i is on.
 // unlock_all_i clears every lock bit, also one set in its cycle. Invalidation: inv_valid_i
 // (an AXI-slave write into the ITCM) clears the valid bit of the line inv_line_i, locked or
 // not, and drops a fill of that line in the same cycle. clear_i (FENCE.I) clears every valid
-// and lock bit, drops a fill and gives no hit in its cycle. Debug port: dbg_*_o show one
-// entry, combinationally, and change no state.
+// and lock bit, drops a fill and gives no hit. Debug port: dbg_*_o, one entry, no state.
 module od_loop_buffer
   import od_pkg::*;
 #(
   parameter od_cfg_t Cfg = OD_CFG_NPU_CONTROL,
   // executed-mark ports: the fetch-queue entries an issue cycle can consume from
   parameter int unsigned NumExec = NUM_SLOTS,
+  // executed-mark ports by line address (lines whose way the fetch queue does not hold)
+  parameter int unsigned ExecAny = 2,
   localparam int unsigned Ways = Cfg.lb_ways,
   localparam int unsigned Sets = Cfg.lb_lines / Cfg.lb_ways,
   localparam int unsigned WayW = od_clog2(Ways),
@@ -36,11 +39,15 @@ module od_loop_buffer
   input  logic                lookup_valid_i,
   input  logic [31:LineOffW]  lookup_line_i,
   output logic                lookup_hit_o,
+  input  logic                lookup_next_i = 1'b0,  // also look up the next line
+  input  logic [31:LineOffW]  lookup_next_line_i = '0,
+  output logic                lookup_next_hit_o,
   input  logic                advance_i,
   // F2: the registered hit and its line
   output logic                f2_hit_o,
   output logic [WayW-1:0]     f2_way_o,
   output logic [FETCH_W-1:0]  f2_data_o,
+  output logic [15:0]         f2_next_hw_o,  // halfword 0 of the next line's hit
   // F2: fill with the ITCM line
   input  logic                fill_valid_i,
   input  logic [31:LineOffW]  fill_line_i,
@@ -51,6 +58,9 @@ module od_loop_buffer
   input  logic                exec_valid_i [NumExec],
   input  logic [31:LineOffW]  exec_line_i  [NumExec],
   input  logic [WayW-1:0]     exec_way_i   [NumExec],
+  // D: lines marked wherever their set holds them, or as they are filled in this cycle
+  input  logic                exec_any_valid_i [ExecAny] = '{default: 1'b0},
+  input  logic [31:LineOffW]  exec_any_line_i  [ExecAny] = '{default: '0},
   // invalidation by a write into the ITCM
   input  logic                inv_valid_i,
   input  logic [31:LineOffW]  inv_line_i,
@@ -93,6 +103,12 @@ module od_loop_buffer
   logic                f2_hit_q;
   logic [SetW-1:0]     f2_set_q;
   logic [WayW-1:0]     f2_way_q;
+  // next-line lookup
+  logic [SetW-1:0]     nx_set;
+  logic [TagW-1:0]     nx_tag;
+  logic [Ways-1:0]     nx_match;
+  logic [SetW-1:0]     f2_nx_set_q;
+  logic [WayW-1:0]     f2_nx_way_q;
   // fill
   logic [SetW-1:0]     fl_set;
   logic [TagW-1:0]     fl_tag;
@@ -102,6 +118,7 @@ module od_loop_buffer
   logic [Ways-1:0]     fl_old_rot;  // fl_old rotated so that the pointer's way is bit 0
   logic                fl_any;
   logic [WayW-1:0]     fl_way;
+  logic                fill_marked;  // the filled line is marked by address in this cycle
 
   // Set index and tag of a line address: each function reads only its own field.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -153,6 +170,12 @@ module od_loop_buffer
     end
   end
 
+  always_comb begin
+    fill_marked = 1'b0;
+    for (int unsigned k = 0; k < ExecAny; k++) begin
+      fill_marked = fill_marked || (exec_any_valid_i[k] && (exec_any_line_i[k] == fill_line_i));
+    end
+  end
   assign fill_done_o = fill_valid_i && fl_any && !clear_i &&
                        !(inv_valid_i && (inv_line_i == fill_line_i));
   assign fill_way_o  = fl_way;
@@ -181,6 +204,18 @@ module od_loop_buffer
   assign lk_way = lowest(lk_hit_way);
   assign lookup_hit_o = lookup_valid_i && !clear_i && (lk_hit_way != '0);
 
+  // Second lookup: the line after the F1 line (its address is fetch's sequential line).
+  assign nx_set = set_of(lookup_next_line_i);
+  assign nx_tag = tag_of(lookup_next_line_i);
+
+  for (genvar w = 0; w < Ways; w++) begin : gen_lookup_next
+    logic overwritten;
+    assign overwritten = fill_done_o && (fl_set == nx_set) && (fl_way == WayW'(w));
+    assign nx_match[w] = valid_q[nx_set][w] && (tag_q[nx_set][w] == nx_tag) && !overwritten;
+  end
+
+  assign lookup_next_hit_o = lookup_valid_i && lookup_next_i && !clear_i && (nx_match != '0);
+
   // ------------------------------------------------------------------------------------------
   // F2 read
   // ------------------------------------------------------------------------------------------
@@ -196,12 +231,15 @@ module od_loop_buffer
     if (advance_i) begin
       f2_set_q <= lk_set;
       f2_way_q <= lk_way;
+      f2_nx_set_q <= nx_set;
+      f2_nx_way_q <= lowest(nx_match);
     end
   end
 
   assign f2_hit_o  = f2_hit_q;
   assign f2_way_o  = f2_way_q;
   assign f2_data_o = data_q[f2_set_q][f2_way_q];
+  assign f2_next_hw_o = data_q[f2_nx_set_q][f2_nx_way_q][15:0];
 
   // ------------------------------------------------------------------------------------------
   // State update: fill, executed marks, locks, replacement pointers
@@ -225,6 +263,21 @@ module od_loop_buffer
         end
       end
     end
+    // A mark by line address: the way of its set holding it (at most one).
+    for (int unsigned k = 0; k < ExecAny; k++) begin
+      logic [SetW-1:0] as;
+      as = set_of(exec_any_line_i[k]);
+      for (int unsigned w = 0; w < Ways; w++) begin
+        if (exec_any_valid_i[k] && valid_q[as][w] && (tag_q[as][w] == tag_of(
+                exec_any_line_i[k]
+            ))) begin
+          exec_d[as][w] = 1'b1;
+          if (lock_on_fill_i) begin
+            lock_d[as][w] = 1'b1;
+          end
+        end
+      end
+    end
     if (inv_valid_i) begin
       for (int unsigned w = 0; w < Ways; w++) begin
         if (tag_q[set_of(inv_line_i)][w] == tag_of(inv_line_i)) begin
@@ -234,8 +287,9 @@ module od_loop_buffer
     end
     if (fill_done_o) begin
       valid_d[fl_set][fl_way] = 1'b1;
-      lock_d[fl_set][fl_way]  = 1'b0;
-      exec_d[fl_set][fl_way]  = 1'b0;
+      // a line filled in the cycle it is marked by address starts executed
+      lock_d[fl_set][fl_way]  = fill_marked && lock_on_fill_i;
+      exec_d[fl_set][fl_way]  = fill_marked;
       rr_d[fl_set]            = fl_way + 1'b1;
     end
     if (unlock_all_i || clear_i) begin
@@ -338,6 +392,10 @@ module od_loop_buffer
   // A line is held in at most one way of its set.
   a_hit_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ($onehot0(lk_hit_way)));
+  a_next_hit_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!lookup_next_hit_o || $onehot(
+      nx_match
+  )));
   // A fill is only requested for a line that missed: it never duplicates a line.
   for (genvar w = 0; w < Ways; w++) begin : gen_assert_nodup
     a_fill_no_dup :

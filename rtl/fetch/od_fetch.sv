@@ -13,11 +13,11 @@
 // dropped, the return stack and loop state are restored; the target line is presented in t+2,
 // in D in t+3. no_pred: the first line at pc is fetched with no prediction and the BTB entry
 // that marked pc is dropped; fence_i clears the BTB. ITCM: itcm_req_o is held while gnt is low
-// until a redirect or a prediction replaces the address; rdata comes in the cycle after the
-// grant. A pc outside the ITCM, the DTCMs and the peripheral region is read through the bus
-// interface unit by sequential prefetch (od_fetch_axi: up to Cfg.axi_max_reads lines held);
-// F1 takes a line granted earlier or now, F2 waits for its data on a registered flag; err
-// gives a faulting line; biu_flush_o drops the responses in flight at a redirect or restart.
+// until a redirect or a prediction replaces it; rdata in the cycle after the grant. An F1 pc
+// in halfword 3 also reads the next line's word (itcm_next_req_o, other bank, or the loop
+// buffer): its halfword 0 is a second queue entry (line_next_*_o) unless the next F1 line
+// predicts there. Outside the ITCM, DTCMs and peripherals: bus interface unit, sequential
+// prefetch (od_fetch_axi), F2 waiting on a registered flag; biu_flush_o drops reads in flight.
 module od_fetch
   import od_pkg::*;
   import od_hwloop_pkg::*;
@@ -41,6 +41,9 @@ module od_fetch
   // ITCM read port: gnt in the request cycle, rdata in the next
   output tcm_req_t            itcm_req_o,
   input  tcm_rsp_t            itcm_rsp_i,
+  // ITCM second read port: the next line's word (other bank) with an F1 pc in halfword 3
+  output tcm_req_t            itcm_next_req_o,
+  input  tcm_rsp_t            itcm_next_rsp_i,
   // bus interface unit, instruction side: 64-bit line reads, in-order responses
   output tcm_req_t            biu_req_o,
   input  tcm_rsp_t            biu_rsp_i,
@@ -57,6 +60,11 @@ module od_fetch
   output logic                line_loop_o,      // the mark of line_taken_o is a loop end
   output logic [HwIdxW-1:0]   line_last_o,
   output logic [31:0]         line_target_o,
+  // halfword 0 of the next line, as a second fetch-queue entry after a line entered at its
+  // last halfword
+  output logic                line_next_valid_o,
+  output logic [15:0]         line_next_hw_o,
+  output logic                line_next_fault_o,
   input  logic [FqCntW-1:0]   fq_count_i,
   // loop buffer in the align unit: F1 lookup and hit, F2 data, fill marking
   output logic                lb_lookup_valid_o,
@@ -64,6 +72,10 @@ module od_fetch
   output logic                lb_advance_o,
   input  logic                lb_hit_i,
   input  logic [FETCH_W-1:0]  lb_data_i,
+  output logic                lb_next_lookup_o,  // F1: look up the next line too
+  output logic [31:LineOffW]  lb_next_line_o,
+  input  logic                lb_next_hit_i,
+  input  logic [15:0]         lb_next_hw_i,      // F2: its halfword 0
   output logic                line_itcm_o,
   output logic                line_in_loop_o
 );
@@ -188,6 +200,19 @@ module od_fetch
   logic               lp_cancel;      // ... and straddles into the next line: not marked
   logic               lp_take;
   logic               lp_accept;
+  // next line's halfword 0 with an F1 pc in the last halfword of its line
+  logic               f1_last_hw;     // the F1 pc is in halfword 3
+  logic               f1_next_itcm;   // the next line is in the ITCM too
+  logic               f1_next_want;   // read the next line's word in this F1 cycle
+  logic               f1_next_ok;     // ... it is read (ITCM grant or loop-buffer hit)
+  logic               f1_room2;       // the queue has room for the F2 line and two entries
+  logic               f1_pred0;       // the F1 line's lookup predicts at its halfword 0
+  logic               f2_next_q;      // F2 line has the next line's word
+  logic               f2_next_lb_q;   // ... from the loop buffer
+  logic               f2_entries;     // the F2 line may write two entries
+  logic               next_use;       // the next line's halfword 0 enters the queue now
+  logic [BtbWays-1:0] btb_at0;        // way predicts taken at halfword 0 of the F1 line
+  logic               lp_f1_end0;
   // fetch without prediction after a redirect with no_pred
   logic               nopred_q;       // the F1 line is fetched with every prediction off
   logic               nopred_d;
@@ -207,7 +232,12 @@ module od_fetch
   // Room for this line counts the occupied entries and the line now in F2 (written at the end
   // of this cycle); entries freed by D this cycle are not counted, which keeps issue_count out
   // of this path. The queue is emptied at the end of a flush cycle.
-  assign f1_space   = flush || ((32'(fq_count_i) + 32'(f2_valid_q)) < Cfg.fq_lines);
+  // A line in F2 with the next line's word writes two entries.
+  assign f2_entries = f2_valid_q && f2_next_q;
+  assign f1_space   = flush ||
+                      ((32'(fq_count_i) + 32'(f2_valid_q) + 32'(f2_entries)) < Cfg.fq_lines);
+  assign f1_room2   = flush ||
+                      ((32'(fq_count_i) + 32'(f2_valid_q) + 32'(f2_entries) + 2) <= Cfg.fq_lines);
   assign f1_in_axi  = !f1_in_itcm &&
                       !od_in_region({f1_pc, 1'b0}, Cfg.xdtcm_base, Cfg.xdtcm_bytes) &&
                       !od_in_region({f1_pc, 1'b0}, Cfg.ydtcm_base, Cfg.ydtcm_bytes) &&
@@ -232,6 +262,29 @@ module od_fetch
                              !((pmp_fault_i[0] && !f1_pc[LineOffW-1]) || pmp_fault_i[1]);
   assign lb_advance_o      = f1_advance;
   assign f1_seq_pc  = {f1_pc[31:LineOffW] + 1'b1, {(LineOffW - 1) {1'b0}}};
+
+  // Next line's halfword 0 (section "Alignment of a fetch target" of the fetch page). With
+  // the F1 pc in halfword 3 of an ITCM line that is not the ITCM's last, the next line's
+  // word is read in the same cycle from the other bank (itcm_next_req_o) or taken from the
+  // loop buffer's second lookup. Its use is decided in F2 (next_use, below); the request
+  // depends on flops and the loop-buffer lookup only.
+  assign f1_last_hw   = (f1_pc[LineOffW-1:1] == HwIdxW'(FETCH_HALFWORDS - 1));
+  assign f1_next_itcm = (f1_pc[$clog2(Cfg.itcm_bytes)-1:LineOffW] != '1);
+  assign f1_next_want = f1_active && f1_space && f1_room2 && !f1_block && f1_in_itcm &&
+                        f1_last_hw && f1_next_itcm;
+  assign lb_next_lookup_o = f1_last_hw && f1_next_itcm;
+  assign lb_next_line_o   = f1_seq_pc[31:LineOffW];
+  assign f1_next_ok   = f1_next_want && !lp_f1_back &&
+                        (lb_next_hit_i || itcm_next_rsp_i.gnt);
+
+  always_comb begin
+    itcm_next_req_o       = '0;
+    itcm_next_req_o.req   = f1_next_want && !lb_next_hit_i;
+    itcm_next_req_o.we    = 1'b0;
+    itcm_next_req_o.addr  = {f1_seq_pc[31:LineOffW], {LineOffW{1'b0}}};
+    itcm_next_req_o.wdata = '0;
+    itcm_next_req_o.be    = '1;
+  end
 
   // Sequential prefetch through the bus interface unit. A line F1 takes and F2 then drops (a
   // predicted-taken branch in F2) ends the stream with the non-sequential next pc; the next
@@ -310,6 +363,7 @@ module od_fetch
     .f1_advance_i    (f1_advance),
     .f1_back_o       (lp_f1_back),
     .f1_target_o     (lp_f1_target),
+    .f1_end0_o       (lp_f1_end0),
     .f2_valid_i      (f2_live),
     .f2_accept_i     (lp_accept),
     .f2_hit_o        (lp_f2_hit),
@@ -440,6 +494,23 @@ module od_fetch
     end
   end
 
+  // The next line's halfword 0 enters the queue with the F2 line when F1 now fetches that
+  // line (the sequential pc after the F2 line, asserted below) and its lookup of this cycle
+  // predicts nothing at halfword 0: a taken BTB branch ending there (a straddling branch
+  // begun at the F2 line's halfword 3) or a loop end there keeps the old timing, the line
+  // being fetched from halfword 0 with its prediction. F1 then fetches from halfword 1 (the
+  // F2 register takes offset 1). The PMP check of this cycle's F1 line covers halfword 0.
+  for (genvar w = 0; w < BtbWays; w++) begin : gen_at0
+    assign btb_at0[w] = btb_hit[w] && (btb_last[w] == '0) && (!btb_cond[w] || bht_taken[0]);
+  end
+  assign f1_pred0 = !f1_nopred && ((btb_at0 != '0) || lp_f1_end0);
+  assign next_use = f2_live && f2_next_q && !f2_redirect && f1_advance && !f1_pred0;
+
+  assign line_next_valid_o = next_use;
+  assign line_next_fault_o = pmp_fault_i[0] || (!f2_next_lb_q && itcm_next_rsp_i.err);
+  assign line_next_hw_o    = line_next_fault_o ? '0 :
+                             (f2_next_lb_q ? lb_next_hw_i : itcm_next_rsp_i.rdata[15:0]);
+
   // The PMP fault does not feed the prediction above: it only marks the line.
   assign f2_pmp_fault   = (f2_pmp_q[0] && !f2_first[HwIdxW-1]) ||
                           (f2_pmp_q[1] && line_last_o[HwIdxW-1]);
@@ -512,7 +583,9 @@ module od_fetch
       f2_lb_q         <= f1_in_itcm && lb_hit_i;
       f2_pmp_q        <= pmp_fault_i;
       f2_fill_ok_q    <= f1_fill_ok;
-      f2_pc_q         <= f1_pc;
+      f2_pc_q         <= next_use ? {f1_pc[31:LineOffW], HwIdxW'(1)} : f1_pc;
+      f2_next_q       <= f1_next_ok;
+      f2_next_lb_q    <= lb_next_hit_i;
       f2_nopred_q     <= f1_nopred;
       f2_btb_hit_q    <= btb_hit;
       f2_btb_cond_q   <= btb_cond;
@@ -549,6 +622,8 @@ module od_fetch
   // A refused request is presented again with the same address unless a redirect or a
   // prediction replaced the fetch address, or fetch was disabled.
   logic        req_refused;
+  logic [31:1] f1_seq_pc_of_f2;
+  assign f1_seq_pc_of_f2 = {f2_pc_q[31:LineOffW] + 1'b1, {(LineOffW - 1) {1'b0}}};
   logic        req_refused_q;
   logic [31:0] req_addr_q;
   assign req_refused = itcm_req_o.req && !itcm_rsp_i.gnt && !redirect_i.valid && !f2_redirect;
@@ -601,6 +676,19 @@ module od_fetch
         {f2_btb_cond_q[w], f2_btb_call_q[w], f2_btb_ret_q[w]}
     ) <= 1)));
   end
+  // A line with the next line's word is followed in F1 by that line from halfword 0, whose
+  // word came from the ITCM's second port when not from the loop buffer.
+  a_next_seq :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!(f2_valid_q && f2_next_q && !flush) ||
+       ((pc_q == f1_seq_pc_of_f2) && (f2_first == HwIdxW'(FETCH_HALFWORDS - 1)))));
+  a_next_rsp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!(f2_valid_q && f2_next_q && !f2_next_lb_q && !f2_oor_q) || itcm_next_rsp_i.rvalid));
+  a_next_req_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!itcm_next_req_o.req || (itcm_req_o.req && (itcm_next_req_o.addr[3] != itcm_req_o.addr[3]))
+       || lb_hit_i));
   a_way_sel_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ($onehot0(f2_way_sel)));
 `endif

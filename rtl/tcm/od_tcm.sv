@@ -14,7 +14,9 @@
 // cycle in which bank b refuses the core: the forced slot or a read-merge-write's write
 // cycle, both decided in the previous cycle. The core is granted every other request, so a
 // core that reads core_refuse_o never needs the combinational gnt; the slave's grant never
-// depends on core_req_i. Both ports are granted together on different banks.
+// depends on core_req_i. Both ports are granted together on different banks. core_next_req_i:
+// a second core read (fetch: the word after the fetch line) of a bank the core port does not
+// address, granted like the core port, answered on core_next_rsp_o with the same latency.
 module od_tcm
   import od_pkg::*;
 #(
@@ -38,6 +40,9 @@ module od_tcm
   output rsp_t                     core_rsp_o,
   input  logic [Cfg.tcm_banks-1:0] core_claim_i,
   output logic [Cfg.tcm_banks-1:0] core_refuse_o,
+  // second core read port: a read of another bank than core_req_i's, in the same cycle
+  input  req_t                     core_next_req_i = '0,
+  output rsp_t                     core_next_rsp_o,
   // slave port (AXI slave), granted at the latest one cycle after the starvation limit
   input  req_t                     slv_req_i,
   output rsp_t                     slv_rsp_o
@@ -94,6 +99,9 @@ module od_tcm
   logic [BankSelW-1:0] core_bank;
   logic [BankSelW-1:0] slv_bank;
   logic [  WordAW-1:0] core_word;
+  logic [BankSelW-1:0] next_bank;
+  logic [  WordAW-1:0] next_word;
+  logic                next_in_range;
   logic [  WordAW-1:0] slv_word;
   logic                core_partial;
   logic                slv_partial;
@@ -103,13 +111,21 @@ module od_tcm
 
   if (Banks > 1) begin : gen_bank_sel
     assign core_bank = core_req_i.addr[3+:BankBits];
+    assign next_bank = core_next_req_i.addr[3+:BankBits];
     assign slv_bank  = slv_req_i.addr[3+:BankBits];
   end else begin : gen_bank_none
     assign core_bank = '0;
+    assign next_bank = '0;
     assign slv_bank  = '0;
   end
 
   assign core_word = core_req_i.addr[WordLsb+:WordAW];
+  assign next_word = core_next_req_i.addr[WordLsb+:WordAW];
+  assign next_in_range = od_in_region(core_next_req_i.addr, Base, Bytes);
+
+  // The second port only reads: its write fields are not used.
+  logic unused_next;
+  assign unused_next = ^{core_next_req_i.we, core_next_req_i.wdata, core_next_req_i.be};
   assign slv_word  = slv_req_i.addr[WordLsb+:WordAW];
 
   // Lanes touched by byte enables be: any enable set; lanes that need a merge: some but not all.
@@ -134,6 +150,8 @@ module od_tcm
   logic [  Banks-1:0] core_hit;
   logic [  Banks-1:0] slv_hit;
   logic [  Banks-1:0] core_win;
+  logic [  Banks-1:0] next_hit;
+  logic [  Banks-1:0] next_win;
   logic [  Banks-1:0] slv_win;
   logic [  Banks-1:0] forced_d;
   logic [  Banks-1:0] forced_q;
@@ -170,6 +188,10 @@ module od_tcm
     // covers it, so the slave stays off).
     assign slv_win[b]  = slv_hit[b] && !rmw_q[b] && (!core_claim_i[b] || forced_q[b]);
     assign core_win[b] = core_hit[b] && !refuse_q[b] && !slv_win[b];
+    // The second read takes a bank the core port leaves free, with the core port's priority.
+    assign next_hit[b] = core_next_req_i.req && next_in_range && (next_bank == BankSelW'(b)) &&
+                         !core_hit[b];
+    assign next_win[b] = next_hit[b] && !refuse_q[b] && !slv_win[b];
 
     // A partial write granted now is read now and written in the next cycle.
     assign rmw_d[b] = (core_win[b] && core_partial) || (slv_win[b] && slv_partial);
@@ -234,6 +256,11 @@ module od_tcm
         ram_addr    = slv_word;
         ram_wdata   = slv_req_i.wdata;
         ram_lane_we = lanes_touched(slv_req_i.be);
+      end else if (next_win[b]) begin
+        ram_we      = 1'b0;
+        ram_addr    = next_word;
+        ram_wdata   = '0;
+        ram_lane_we = '0;
       end else begin
         ram_we      = core_req_i.we && !core_partial;
         ram_addr    = core_word;
@@ -242,7 +269,7 @@ module od_tcm
       end
     end
 
-    assign ram_req = rmw_q[b] || core_win[b] || slv_win[b];
+    assign ram_req = rmw_q[b] || core_win[b] || slv_win[b] || next_win[b];
 
     // The check bits are written as zeros and not read in this release.
     od_ram_1p #(
@@ -279,6 +306,9 @@ module od_tcm
   logic                slv_rvalid_q;
   logic                slv_err_q;
   logic [BankSelW-1:0] slv_bank_q;
+  logic                next_read;
+  logic                next_rvalid_q;
+  logic [BankSelW-1:0] next_bank_q;
 
   // A request outside the TCM is granted at once and answered with an error.
   assign core_out_range = core_req_i.req && !core_in_range;
@@ -287,15 +317,18 @@ module od_tcm
   assign slv_gnt = (slv_win != '0) || slv_out_range;
   assign core_read = (core_win != '0) && !core_req_i.we;
   assign slv_read = (slv_win != '0) && !slv_req_i.we;
+  assign next_read = (next_win != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       core_rvalid_q <= 1'b0;
       core_err_q <= 1'b0;
+      next_rvalid_q <= 1'b0;
       slv_rvalid_q <= 1'b0;
       slv_err_q <= 1'b0;
     end else begin
       core_rvalid_q <= core_read || core_out_range;
+      next_rvalid_q <= next_read;
       core_err_q <= core_out_range;
       slv_rvalid_q <= slv_read || slv_out_range;
       slv_err_q <= slv_out_range;
@@ -307,7 +340,11 @@ module od_tcm
     if (!rst_ni) begin
       core_bank_q <= '0;
       slv_bank_q  <= '0;
+      next_bank_q <= '0;
     end else begin
+      if (next_read) begin
+        next_bank_q <= next_bank;
+      end
       if (core_read) begin
         core_bank_q <= core_bank;
       end
@@ -328,6 +365,15 @@ module od_tcm
     core_rsp_o.rvalid = core_rvalid_q;
     core_rsp_o.rdata = (core_rvalid_q && !core_err_q) ? bank_rdata[core_bank_q] : '0;
     core_rsp_o.err = core_err_q;
+  end
+
+  // The second read is granted only inside the TCM; outside it is refused, never answered.
+  always_comb begin
+    core_next_rsp_o = '0;
+    core_next_rsp_o.gnt = next_read;
+    core_next_rsp_o.rvalid = next_rvalid_q;
+    core_next_rsp_o.rdata = next_rvalid_q ? bank_rdata[next_bank_q] : '0;
+    core_next_rsp_o.err = 1'b0;
   end
 
   always_comb begin
@@ -438,6 +484,13 @@ module od_tcm
     // At most one grant per bank per cycle, and none in a merge's write cycle.
     a_bank_one_gnt :
     assert property (@(posedge clk_i) disable iff (!rst_ni) (!(core_win[b] && slv_win[b])));
+    a_next_one_gnt :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!(next_win[b] && (core_win[b] || slv_win[b] || rmw_q[b]))));
+    a_next_claimed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (!next_hit[b] || core_claim_i[b]));
+    a_next_read_only :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (!next_hit[b] || !core_next_req_i.we));
     a_bank_merge_busy :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (!(merge_due_q[b] && (core_win[b] || slv_win[b]))));

@@ -78,6 +78,8 @@ module od_top
   // ------------------------------------------------------------------------------------------
   od_tcm_req_t     itcm_req;
   od_tcm_rsp_t     itcm_rsp;
+  od_tcm_req_t     itcm_next_req;
+  od_tcm_rsp_t     itcm_next_rsp;
   od_fetch_instr_t instr [NUM_SLOTS];
   logic [1:0]      issue_count;
   od_redirect_t    redirect;
@@ -96,12 +98,20 @@ module od_top
   logic [HwIdxW-1:0]  line_last;
   logic [31:0]        line_target;
   logic [FqCntW-1:0]  fq_count;
+  // halfword 0 of the line after a fetch line entered at its last halfword (same F2 cycle)
+  logic               line_next_valid;
+  logic [15:0]        line_next_hw;
+  logic               line_next_fault;
   // loop buffer (in the align unit) and hardware loops: front end to back end
   logic                       lb_lookup_valid;
   logic [31:3]                lb_lookup_line;
   logic                       lb_advance;
   logic                       lb_hit;
   logic [FETCH_W-1:0]         lb_data;
+  logic                       lb_next_lookup;
+  logic [31:3]                lb_next_line;
+  logic                       lb_next_hit;
+  logic [15:0]                lb_next_hw;
   logic                       line_itcm;
   logic                       line_in_loop;
   logic                       lb_inv_valid;
@@ -143,6 +153,8 @@ module od_top
     .lp_restore_i   (lp_restore),
     .itcm_req_o     (itcm_req),
     .itcm_rsp_i     (itcm_rsp),
+    .itcm_next_req_o (itcm_next_req),
+    .itcm_next_rsp_i (itcm_next_rsp),
     .biu_req_o      (biu_fetch_req),
     .biu_rsp_i      (biu_fetch_rsp),
     .biu_flush_o    (biu_fetch_flush),
@@ -156,12 +168,19 @@ module od_top
     .line_loop_o    (line_loop),
     .line_last_o    (line_last),
     .line_target_o  (line_target),
+    .line_next_valid_o (line_next_valid),
+    .line_next_hw_o    (line_next_hw),
+    .line_next_fault_o (line_next_fault),
     .fq_count_i     (fq_count),
     .lb_lookup_valid_o (lb_lookup_valid),
     .lb_lookup_line_o  (lb_lookup_line),
     .lb_advance_o      (lb_advance),
     .lb_hit_i          (lb_hit),
     .lb_data_i         (lb_data),
+    .lb_next_lookup_o  (lb_next_lookup),
+    .lb_next_line_o    (lb_next_line),
+    .lb_next_hit_i     (lb_next_hit),
+    .lb_next_hw_i      (lb_next_hw),
     .line_itcm_o       (line_itcm),
     .line_in_loop_o    (line_in_loop)
   );
@@ -180,12 +199,19 @@ module od_top
     .line_loop_i   (line_loop),
     .line_last_i   (line_last),
     .line_target_i (line_target),
+    .line_next_valid_i (line_next_valid),
+    .line_next_hw_i    (line_next_hw),
+    .line_next_fault_i (line_next_fault),
     .fq_count_o    (fq_count),
     .lb_lookup_valid_i (lb_lookup_valid),
     .lb_lookup_line_i  (lb_lookup_line),
     .lb_advance_i      (lb_advance),
     .lb_hit_o          (lb_hit),
     .lb_data_o         (lb_data),
+    .lb_next_lookup_i  (lb_next_lookup),
+    .lb_next_line_i    (lb_next_line),
+    .lb_next_hit_o     (lb_next_hit),
+    .lb_next_hw_o      (lb_next_hw),
     .line_itcm_i       (line_itcm),
     .line_in_loop_i    (line_in_loop),
     .lb_inv_valid_i    (lb_inv_valid),
@@ -499,13 +525,18 @@ module od_top
     .rst_ni     (rst_core_n),
     .core_req_i (itcm_req),
     .core_rsp_o (itcm_rsp),
-    // the claim is the bank this request addresses: the core holds a refused request on gnt
-    .core_claim_i  (Cfg.tcm_banks'(itcm_req.req) <<
-                    ((itcm_req.addr >> 3) & (Cfg.tcm_banks - 1))),
+    // the claim is the banks the fetch line and the next word address: the core holds a
+    // refused line request on gnt; a refused next-word read is not repeated
+    .core_claim_i  ((Cfg.tcm_banks'(itcm_req.req) <<
+                     ((itcm_req.addr >> 3) & (Cfg.tcm_banks - 1))) |
+                    (Cfg.tcm_banks'(itcm_next_req.req) <<
+                     ((itcm_next_req.addr >> 3) & (Cfg.tcm_banks - 1)))),
     // unread: the core learns of a forced slot from gnt
     /* verilator lint_off PINCONNECTEMPTY */
     .core_refuse_o (),
     /* verilator lint_on PINCONNECTEMPTY */
+    .core_next_req_i (itcm_next_req),
+    .core_next_rsp_o (itcm_next_rsp),
     .slv_req_i  (tcm_slv_req[0]),
     .slv_rsp_o  (tcm_slv_rsp[0])
   );
@@ -525,6 +556,11 @@ module od_top
     // the core's claim comes from its flops; it stalls E1 on the registered refusal
     .core_claim_i  (xdtcm_claim),
     .core_refuse_o (xdtcm_refuse),
+    // no second read port on a DTCM
+    .core_next_req_i ('0),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .core_next_rsp_o (),
+    /* verilator lint_on PINCONNECTEMPTY */
     .slv_req_i  (tcm_slv_req[1]),
     .slv_rsp_o  (tcm_slv_rsp[1])
   );
@@ -544,6 +580,11 @@ module od_top
     // the core's claim comes from its flops; it stalls E1 on the registered refusal
     .core_claim_i  (ydtcm_claim),
     .core_refuse_o (ydtcm_refuse),
+    // no second read port on a DTCM
+    .core_next_req_i ('0),
+    /* verilator lint_off PINCONNECTEMPTY */
+    .core_next_rsp_o (),
+    /* verilator lint_on PINCONNECTEMPTY */
     .slv_req_i  (tcm_slv_req[2]),
     .slv_rsp_o  (tcm_slv_rsp[2])
   );

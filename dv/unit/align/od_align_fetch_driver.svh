@@ -6,7 +6,11 @@
 // a wrong-path line); t+1 is the flush cycle, in which F1 fetches the redirect pc (whatever the
 // queue holds) and the F2 line is presented or not at random (the align unit drops it); the
 // target line is presented in t+2. Random grant stalls hold F1 for a cycle. Lines in script
-// are fetched before the generator's (directed sequences).
+// are fetched before the generator's (directed sequences). Next line's halfword 0: with a
+// presented line that starts at halfword 3 and is not taken, at random (pct_next), when the
+// queue has room for two entries and F1 now fetches the sequential line from the generator,
+// that line's halfword 0 is presented as a second entry (presented_next) and the line itself
+// is fetched from halfword 1, as od_fetch does; not when that line ends at halfword 0.
 class od_align_fetch_driver;
   virtual od_align_if  vif;
   od_align_stream_gen  gen;
@@ -15,6 +19,9 @@ class od_align_fetch_driver;
   bit                  enable;      // fetch enabled
   od_align_line        f2_line;     // line in F2 (presented this cycle), or null
   od_align_line        presented;   // line presented this cycle, or null
+  od_align_line        presented_next;  // second entry presented this cycle, or null
+  int unsigned         pct_next;    // a halfword-3 line is presented with the next halfword 0
+  int unsigned         next_count;  // second entries presented
   od_align_line        script[$];   // lines to fetch before the generator's
   int unsigned         flow_errors;
 
@@ -26,6 +33,9 @@ class od_align_fetch_driver;
     enable = 1'b1;
     f2_line = null;
     presented = null;
+    presented_next = null;
+    pct_next = 70;
+    next_count = 0;
     flow_errors = 0;
   endfunction
 
@@ -38,12 +48,16 @@ class od_align_fetch_driver;
     vif.line_loop = 1'b0;
     vif.line_last = '0;
     vif.line_target = '0;
+    vif.line_next_valid = 1'b0;
+    vif.line_next_hw = 16'($urandom());
+    vif.line_next_fault = 1'($urandom());
   endfunction
 
   // Reset: F1 and F2 empty; fetch restarts at start_pc.
   function void reset(logic [31:0] start_pc);
     f2_line = null;
     presented = null;
+    presented_next = null;
     gen.restart(start_pc);
     idle_outputs();
   endfunction
@@ -52,10 +66,13 @@ class od_align_fetch_driver;
   // for this cycle and advances F1 into F2 for the next one.
   function void step(bit redirect, logic [31:0] redirect_pc, bit flush, int unsigned occupancy);
     bit          room;
+    bit          room2;
     bit          request;
+    bit          early;
     int unsigned f2_busy;
     idle_outputs();
     presented = null;
+    presented_next = null;
     if ((f2_line != null) && (!flush || ((occupancy < lines) && ($urandom_range(1) == 1)))) begin
       presented = f2_line;
       vif.line_valid = 1'b1;
@@ -72,6 +89,10 @@ class od_align_fetch_driver;
     end
     f2_busy = (f2_line != null) ? 1 : 0;
     room = flush || ((32'(vif.fq_count) + f2_busy + 1) <= lines);
+    // A second entry needs room for it too, also in the next cycle's check.
+    room2 = (32'(vif.fq_count) + 3) <= lines;
+    early = (presented != null) && (presented.first() == 2'd3) && !presented.taken && !flush &&
+            !redirect && room2 && (script.size() == 0) && ($urandom_range(99) < pct_next);
     request = enable && room && ($urandom_range(99) >= pct_stall);
     if (!flush && (f2_line != null) && f2_line.taken) begin
       request = 1'b0;
@@ -84,6 +105,25 @@ class od_align_fetch_driver;
       f2_line = script.pop_front();
     end else if (request) begin
       f2_line = gen.next_line();
+      if (early && (f2_line.first() == 2'd0) && (f2_line.last != 2'd0) &&
+          (f2_line.pc[31:3] == presented.pc[31:3] + 29'd1)) begin
+        presented_next = new();
+        presented_next.id = gen.next_id;
+        gen.next_id++;
+        presented_next.pc = {f2_line.pc[31:3], 3'b000};
+        presented_next.data = {48'h0, f2_line.data[15:0]};
+        presented_next.fault = f2_line.fault;
+        presented_next.taken = 1'b0;
+        presented_next.loop = 1'b0;
+        presented_next.last = 2'd0;
+        presented_next.target = '0;
+        presented_next.straddles = 1'b0;
+        f2_line.pc = {f2_line.pc[31:3], 3'b010};
+        vif.line_next_valid = 1'b1;
+        vif.line_next_hw = f2_line.data[15:0];
+        vif.line_next_fault = f2_line.fault;
+        next_count++;
+      end
     end else begin
       f2_line = null;
     end

@@ -97,7 +97,8 @@ class od_align_scoreboard;
 
   // One cycle: compare the outputs, then apply this cycle's consumption and line, or the flush
   // (redirect: the cycle after a redirect, in which nothing is valid and the queue empties).
-  function void check_cycle(int unsigned issue, bit redirect, od_align_line pushed);
+  function void check_cycle(int unsigned issue, bit redirect, od_align_line pushed,
+                            od_align_line pushed_next = null);
     od_align_model::instr_q_t exp;
     od_fetch_instr_t          o;
     int unsigned              nvalid;
@@ -169,6 +170,9 @@ class od_align_scoreboard;
         model.push_line(pushed);
         cov.cg_line.sample({pushed.first(), pushed.last}, pushed.taken ? {1'b0, pushed.last} : 3'd4,
                            pushed.fault, pushed.straddles);
+      end
+      if ((pushed != null) && (pushed_next != null)) begin
+        model.push_line(pushed_next);
       end
     end else begin
       flushed += model.complete();

@@ -2,9 +2,10 @@
 // against the transaction-level model od_align_model (see od_align_scoreboard).
 //
 // Phases: reset from random state; throughput at one line per cycle and issue_count 2 with
-// 32-bit instructions from a line-aligned pc and from halfword 1 (every instruction after the
-// first straddles), 16-bit only and a 16/32-bit mix (each must be exactly two instructions
-// per cycle once the first line is in D); random traffic in epochs of changing mix (16/32-bit,
+// 32-bit instructions from halfword 0, 1 and 3 (every instruction after the first straddles;
+// the first in D three cycles after the redirect, from halfword 3 with the next line's
+// halfword 0), 16-bit only and a 16/32-bit mix (each then exactly two instructions per
+// cycle); random traffic in epochs of changing mix (16/32-bit,
 // predicted-taken cuts and targets at any halfword, faulting lines, fetch stalls, issue
 // counts, redirects at any time, more often while the queue is full or a straddling
 // instruction is half present) with a reset under traffic half-way; executed marks of the
@@ -44,6 +45,9 @@ module od_align_tb
   logic              lb_advance;
   logic              lb_hit;
   logic [63:0]       lb_data;
+  logic              lb_next_lookup;
+  logic              lb_next_hit;
+  logic [15:0]       lb_next_hw;
   logic              line_itcm;
   logic              line_in_loop;
   logic              lb_lock_on_fill;
@@ -74,12 +78,19 @@ module od_align_tb
     .line_loop_i      (vif.line_loop),
     .line_last_i      (vif.line_last),
     .line_target_i    (vif.line_target),
+    .line_next_valid_i(vif.line_next_valid),
+    .line_next_hw_i   (vif.line_next_hw),
+    .line_next_fault_i(vif.line_next_fault),
     .fq_count_o       (fq_count),
     .lb_lookup_valid_i(lb_lookup_valid),
     .lb_lookup_line_i (lb_lookup_line),
     .lb_advance_i     (lb_advance),
     .lb_hit_o         (lb_hit),
     .lb_data_o        (lb_data),
+    .lb_next_lookup_i (lb_next_lookup),
+    .lb_next_line_i   (lb_lookup_line + 1'b1),
+    .lb_next_hit_o    (lb_next_hit),
+    .lb_next_hw_o     (lb_next_hw),
     .line_itcm_i      (line_itcm),
     .line_in_loop_i   (line_in_loop),
     .lb_lock_on_fill_i(lb_lock_on_fill),
@@ -136,6 +147,7 @@ module od_align_tb
     lb_lookup_valid = 1'b0;
     lb_lookup_line = 29'($urandom());
     lb_advance = 1'b0;
+    lb_next_lookup = 1'($urandom());
     line_itcm = 1'b0;
     line_in_loop = 1'b0;
     lb_lock_on_fill = ($urandom_range(99) == 0);
@@ -215,7 +227,7 @@ module od_align_tb
           vif.instr[0].valid, vif.instr[0].pc, vif.instr[0].instr, vif.instr[1].valid,
           vif.instr[1].pc, vif.instr[1].instr, issue);
     end
-    sb.check_cycle(issue, rd_q, drv.presented);
+    sb.check_cycle(issue, rd_q, drv.presented, drv.presented_next);
     rd_q = rd;
     last_nvalid = nvalid;
     meas_consumed += issue;
@@ -252,17 +264,24 @@ module od_align_tb
     flush.permille = 0;
     flush.permille_full = 0;
     flush.permille_half = 0;
+    drv.pct_next = 100;
     force_redirect = 1'b1;
     force_pc = start_pc;
-    // redirect in t, line presented in t+2, first instruction in D in t+3; the first line
-    // may hold only one complete instruction, so the rate is measured from t+4 on
+    // redirect in t, line presented in t+2 (a halfword-3 line with the next line's halfword 0),
+    // first instruction in D in t+3 at every offset; the first line may hold only one
+    // complete instruction, and from halfword 3 the second one too (the next line comes from
+    // its halfword 1), so the rate is measured from t+4 on, from t+5 after halfword 3
     repeat (3) run_cycle();
     meas_full = 0;
     run_cycle();
-    if ((last_nvalid == 0) && !((start_pc[2:1] == 2'd3) && (pct_16 == 0))) begin
+    if (last_nvalid == 0) begin
       tput_errors++;
       $display("MISMATCH throughput %s: no instruction in D three cycles after the redirect", name);
     end
+    if (start_pc[2:1] == 2'd3) begin
+      run_cycle();
+    end
+    drv.pct_next = 70;
     meas_consumed = 0;
     meas_full = 0;
     repeat (ThroughputCycles) run_cycle();
@@ -550,9 +569,13 @@ module od_align_tb
              sb.reach[1], sb.reach[2], sb.reach[3], sb.reach[4]);
     $display("align: %0d instructions checked, %0d mismatches", sb.checked,
              sb.mismatches + tput_errors + drv.flow_errors + exec_errors);
+    $display("second entries (next line's halfword 0): %0d", drv.next_count);
     fail = (sb.mismatches != 0) || (tput_errors != 0) || (drv.flow_errors != 0) ||
-           (exec_errors != 0) ||
+           (exec_errors != 0) || (drv.next_count == 0) ||
            (sb.checked < min_checked);
+    if (drv.next_count == 0) begin
+      $display("FAIL: no line was presented with the next line's halfword 0");
+    end
     if (drv.flow_errors != 0) begin
       $display("MISMATCH: %0d lines presented to a full queue", drv.flow_errors);
     end

@@ -6,7 +6,10 @@
 // F2 with probability 3/4; a fill of the F2 line when it missed; executed marks of resident
 // lines (and of stale tags); invalidations of pool lines (an ITCM write), sometimes of the
 // line being filled; lock-on-fill toggling and unlock-all pulses; a debug read of a random
-// entry. Checked: lookup hit, F2 hit, way and data, fill allocation and way, and all
+// entry. Checked: lookup hit and the next line's lookup (the line after the F1 line, no
+// forwarding, a way being overwritten does not hit), F2 hit, way and data and the next line's
+// halfword 0, fill allocation and way, executed marks by line address (of a held line, or of
+// the line being filled, which then starts executed and, with lock-on-fill, locked), and all
 // debug-port fields. Phases: random traffic; a reset under traffic; a debug-only phase that
 // reads every entry repeatedly and then proves, by a full debug-port dump before and after
 // and by the replacement decisions that follow, that debug reads change no state.
@@ -37,6 +40,9 @@ module od_loop_buffer_tb
   logic               lookup_valid;
   logic [31:LineOffW] lookup_line;
   logic               lookup_hit;
+  logic               lookup_next;
+  logic               lookup_next_hit;
+  logic [15:0]        f2_next_hw;
   logic               advance;
   logic               f2_hit;
   logic [WayW-1:0]    f2_way;
@@ -49,6 +55,8 @@ module od_loop_buffer_tb
   logic               exec_valid [NUM_SLOTS];
   logic [31:LineOffW] exec_line  [NUM_SLOTS];
   logic [WayW-1:0]    exec_way   [NUM_SLOTS];
+  logic               any_valid  [2];
+  logic [31:LineOffW] any_line   [2];
   logic               lock_on_fill;
   logic               inv_valid;
   logic [31:LineOffW] inv_line;
@@ -70,10 +78,14 @@ module od_loop_buffer_tb
     .lookup_valid_i (lookup_valid),
     .lookup_line_i  (lookup_line),
     .lookup_hit_o   (lookup_hit),
+    .lookup_next_i  (lookup_next),
+    .lookup_next_line_i (lookup_line + 1'b1),
+    .lookup_next_hit_o (lookup_next_hit),
     .advance_i      (advance),
     .f2_hit_o       (f2_hit),
     .f2_way_o       (f2_way),
     .f2_data_o      (f2_data),
+    .f2_next_hw_o   (f2_next_hw),
     .fill_valid_i   (fill_valid),
     .fill_line_i    (fill_line),
     .fill_data_i    (fill_data),
@@ -82,6 +94,8 @@ module od_loop_buffer_tb
     .exec_valid_i   (exec_valid),
     .exec_line_i    (exec_line),
     .exec_way_i     (exec_way),
+    .exec_any_valid_i (any_valid),
+    .exec_any_line_i  (any_line),
     .inv_valid_i    (inv_valid),
     .inv_line_i     (inv_line),
     .lock_on_fill_i (lock_on_fill),
@@ -110,6 +124,9 @@ module od_loop_buffer_tb
   int unsigned     f2_set_m;
   int unsigned     f2_way_m;
   bit [31:LineOffW] f2_line_m;
+  bit              f2_next_hit_m;
+  int unsigned     f2_next_set_m;
+  int unsigned     f2_next_way_m;
 
   function automatic bit [31:LineOffW] make_line(int unsigned s, int unsigned t);
     // Tag values spread over the upper bits so that they differ in more than one bit.
@@ -140,6 +157,8 @@ module od_loop_buffer_tb
   task automatic cycle(bit debug_only);
     int          fw;
     int          hw;
+    int          nw;
+    bit [31:LineOffW] nl;
     int unsigned fs;
     bit [TagW-1:0] ft;
     bit          ev [2];
@@ -151,6 +170,7 @@ module od_loop_buffer_tb
     lookup_valid = ($urandom_range(0, 9) != 0);
     lookup_line  = make_line($urandom_range(0, Sets - 1), $urandom_range(0, PoolTags - 1));
     advance      = ($urandom_range(0, 3) != 0);
+    lookup_next  = ($urandom_range(0, 1) == 0);
     // F2 fill of a line that missed
     fill_valid = !debug_only && f2_valid_m && !f2_hit_m && ($urandom_range(0, 9) < 8);
     fill_line  = f2_line_m;
@@ -165,6 +185,21 @@ module od_loop_buffer_tb
       exec_line[k]  = ($urandom_range(0, 4) != 0) ? {m.tag[s][w], SetW'(s)} :
                                                     make_line(s, $urandom_range(0, PoolTags - 1));
       exec_way[k]   = WayW'(w);
+    end
+    // marks by address: a resident line, the line being filled, or a pool line
+    for (int k = 0; k < 2; k++) begin
+      int unsigned s;
+      int unsigned w;
+      s = $urandom_range(0, Sets - 1);
+      w = $urandom_range(0, Ways - 1);
+      any_valid[k] = !debug_only && ($urandom_range(0, 3) == 0);
+      case ($urandom_range(
+          0, 2
+      ))
+        0: any_line[k] = {m.tag[s][w], SetW'(s)};
+        1: any_line[k] = fill_line;
+        default: any_line[k] = make_line(s, $urandom_range(0, PoolTags - 1));
+      endcase
     end
     if (!debug_only && $urandom_range(0, 99) == 0) lock_on_fill = !lock_on_fill;
     unlock_all = !debug_only && ($urandom_range(0, 299) == 0);
@@ -182,6 +217,17 @@ module od_loop_buffer_tb
     if ((inv_valid && inv_line == fill_line) || clear) fw = -1;
     hw = clear ? -1 : m.lookup(set_of(lookup_line), tag_of(lookup_line), fs, ft, fw);
     check("lookup_hit", 64'(lookup_hit), 64'(lookup_valid && hw >= 0));
+    // next line: the next set with the same tag, never from the last set; no forwarding
+    nl = lookup_line + 1'b1;
+    nw = -1;
+    if (!clear) begin
+      nw = m.find(set_of(nl), tag_of(nl));
+      if ((nw >= 0) && (fw == nw) && (fs == set_of(nl))) nw = -1;
+    end
+    check("lookup_next_hit", 64'(lookup_next_hit), 64'(lookup_valid && lookup_next && nw >= 0));
+    if (f2_next_hit_m) begin
+      check("f2_next_hw", 64'(f2_next_hw), 64'(m.data[f2_next_set_m][f2_next_way_m][15:0]));
+    end
     check("f2_hit", 64'(f2_hit), 64'(f2_hit_m));
     if (f2_hit_m) begin
       check("f2_way", 64'(f2_way), 64'(f2_way_m));
@@ -212,11 +258,32 @@ module od_loop_buffer_tb
       f2_set_m   = set_of(lookup_line);
       f2_way_m   = (hw >= 0) ? hw : 0;
       f2_line_m  = lookup_line;
+      f2_next_hit_m = lookup_valid && lookup_next && nw >= 0;
+      f2_next_set_m = set_of(nl);
+      f2_next_way_m = (nw >= 0) ? nw : 0;
     end else begin
       f2_valid_m = 1'b0;
+      f2_next_hit_m = 1'b0;
+    end
+    // marks by address, on the state before this cycle's updates
+    for (int k = 0; k < 2; k++) begin
+      int unsigned s;
+      s = set_of(any_line[k]);
+      for (int w = 0; w < Ways; w++) begin
+        if (any_valid[k] && m.valid[s][w] && (m.tag[s][w] == tag_of(any_line[k]))) begin
+          m.exec[s][w] = 1'b1;
+          if (lock_on_fill) m.lock[s][w] = 1'b1;
+        end
+      end
     end
     m.update(ev, es, et, ew, fw, fs, ft, fill_data, lock_on_fill, unlock_all, inv_valid, set_of(
              inv_line), tag_of(inv_line));
+    // a line filled in the cycle it is marked by address starts executed
+    if ((fw >= 0) && ((any_valid[0] && (any_line[0] == fill_line)) ||
+                      (any_valid[1] && (any_line[1] == fill_line)))) begin
+      m.exec[fs][fw] = 1'b1;
+      m.lock[fs][fw] = lock_on_fill && !unlock_all;
+    end
     if (clear) m.clear();
   endtask
 
@@ -227,12 +294,15 @@ module od_loop_buffer_tb
       for (int w = 0; w < Ways; w++) begin
         @(negedge clk);
         lookup_valid = 1'b0;
+        lookup_next  = 1'b0;
         advance      = 1'b0;
         fill_valid   = 1'b0;
         unlock_all   = 1'b0;
         clear        = 1'b0;
         inv_valid    = 1'b0;
         for (int k = 0; k < 2; k++) exec_valid[k] = 1'b0;
+        for (int k = 0; k < 2; k++) any_valid[k] = 1'b0;
+        for (int k = 0; k < 2; k++) any_valid[k] = 1'b0;
         dbg_set = SetW'(st);
         dbg_way = WayW'(w);
         #1;
@@ -264,6 +334,8 @@ module od_loop_buffer_tb
     mismatches = 0;
     f2_valid_m = 1'b0;
     f2_hit_m = 1'b0;
+    f2_next_hit_m = 1'b0;
+    lookup_next = 1'b0;
     lookup_valid = 1'b0;
     advance = 1'b0;
     fill_valid = 1'b0;
@@ -272,6 +344,7 @@ module od_loop_buffer_tb
     clear = 1'b0;
     inv_valid = 1'b0;
     for (int k = 0; k < 2; k++) exec_valid[k] = 1'b0;
+    for (int k = 0; k < 2; k++) any_valid[k] = 1'b0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -287,9 +360,12 @@ module od_loop_buffer_tb
     clear = 1'b0;
     inv_valid = 1'b0;
     for (int k = 0; k < 2; k++) exec_valid[k] = 1'b0;
+    for (int k = 0; k < 2; k++) any_valid[k] = 1'b0;
     m.reset();
     f2_valid_m = 1'b0;
     f2_hit_m = 1'b0;
+    f2_next_hit_m = 1'b0;
+    lookup_next = 1'b0;
     @(negedge clk);
     rst_n = 1'b1;
     repeat (cycles) cycle(1'b0);

@@ -263,9 +263,11 @@ Features not yet built:
   partial product (up to 2 LSB below the exact floor); `make bench` has no biquad,
   requantization or FFT benchmark.
 - Front end: a mispredict costs 4 cycles and a predicted-taken branch 2 bubbles when the target
-  is a 32-bit instruction in the last halfword of a fetch line (the line after it is fetched
-  one cycle later); the refetch of a cut instruction, `no_pred` and the FENCE.I clear have unit
-  tests but no top-level test.
+  is a 32-bit instruction in the last halfword of a fetch line and the next line's halfword 0
+  does not come with it: a 32-bit predicted-taken branch or jump there, a loop end at the next
+  line's halfword 0, AXI code, the ITCM's last line, a refused ITCM bank; a loop whose body
+  starts in a line's last halfword still fetches one line more per iteration; the refetch of a
+  cut instruction, `no_pred` and the FENCE.I clear have unit tests but no top-level test.
 - Data accesses to the ITCM are not supported (access fault); misaligned loads and stores trap.
 - A base + offset load claims every bank of both DTCMs in its E1 cycle (its address is late),
   so the AXI slave is granted those banks only in its starvation slot while such loads run.
