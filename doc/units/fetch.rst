@@ -232,7 +232,11 @@ Verification
 
 There is no unit testbench of ``od_fetch``; its prediction, redirect and loop-end behaviour is
 checked by the top-level programs against the reference model (every retired instruction) and
-by the align unit's and loop buffer's testbenches on its interface. AXI fetch: ``axi_mem``,
+by the align unit's and loop buffer's testbenches on its interface. The next line's halfword 0
+with a halfword-3 target: ``timing_target_align`` (make test, both configurations) measures
+mispredicts and predicted-taken jumps at every halfword offset; the align unit's testbench
+drives second entries and the loop buffer's the second lookup and the marks by address; every
+top-level program runs with it (any control transfer to halfword 3 uses it). AXI fetch: ``axi_mem``,
 ``axi_errors``, ``axi_ooo_errors`` and ``axi_dev_mispredict`` (``make test``) run code in AXI
 memory with the memory agent's default and random latency, backpressure, out-of-order answers
 across IDs and a reset under traffic, on both configurations; the prefetch's credits and

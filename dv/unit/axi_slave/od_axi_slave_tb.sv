@@ -92,6 +92,7 @@ module od_axi_slave_tb #(
     .core_claim_i  (Cfg.tcm_banks'(core_req[0].req) <<
                     ((core_req[0].addr >> 3) & (Cfg.tcm_banks - 1))),
     .core_refuse_o (),
+    .core_next_rsp_o (),
     .slv_req_i  (slv_req[0]),
     .slv_rsp_o  (slv_rsp[0])
   );
@@ -110,6 +111,7 @@ module od_axi_slave_tb #(
     .core_claim_i  (Cfg.tcm_banks'(core_req[1].req) <<
                     ((core_req[1].addr >> 3) & (Cfg.tcm_banks - 1))),
     .core_refuse_o (),
+    .core_next_rsp_o (),
     .slv_req_i  (slv_req[1]),
     .slv_rsp_o  (slv_rsp[1])
   );
@@ -128,6 +130,7 @@ module od_axi_slave_tb #(
     .core_claim_i  (Cfg.tcm_banks'(core_req[2].req) <<
                     ((core_req[2].addr >> 3) & (Cfg.tcm_banks - 1))),
     .core_refuse_o (),
+    .core_next_rsp_o (),
     .slv_req_i  (slv_req[2]),
     .slv_rsp_o  (slv_rsp[2])
   );
