@@ -52,6 +52,13 @@ Interfaces
      - ``Cfg.tcm_banks`` bits, each the output of a flop: bit b high marks a refused cycle on
        bank b (the slave's forced slot, or the write cycle of a read-merge-write), decided at
        the end of the previous cycle; a core request to bank b is refused in it (``gnt`` = 0)
+   * - ``core_next_req_i`` / ``core_next_rsp_o``
+     - second core read (tied off when unused): a read of another bank than
+       ``core_req_i``'s in the same cycle, granted like the core port (not in a refused
+       cycle, not on a bank the slave wins), never held; ``rvalid``/``rdata`` one cycle after
+       the grant. A request outside the TCM, or to the core port's bank, is refused. The ITCM
+       uses it for fetch's next-line word (fetch page, section "Alignment of a fetch
+       target"); the claim covers both banks then
    * - ``slv_req_i`` / ``slv_rsp_o``
      - same protocol as the core port; ``gnt`` depends on the slave's request,
        ``core_claim_i`` and the refused-cycle flops only, never on ``core_req_i``; a refused
@@ -73,8 +80,10 @@ combinational ``gnt``. The ITCM's core port carries fetch and the core's data ac
 ITCM, which are performed at W (load-store unit page): ``od_top`` gives the port to the data
 access in its request cycle (the steering decodes the W registers' address) and refuses fetch
 then, and returns the response of the cycle after a granted data read to the data port. The
-ITCM's ``core_claim_i`` is the bank its core request addresses and ``CoreHonoursRefuse`` is 0:
-fetch and the data access learn of a refused cycle from ``gnt`` and hold their request.
+ITCM's ``core_claim_i`` is the bank its core request addresses and the bank of
+``core_next_req_i`` (fetch's next word), and ``CoreHonoursRefuse`` is 0: fetch and the data
+access learn of a refused cycle from ``gnt`` and hold their request; the next-word read takes
+a bank the core port leaves free and is not repeated when refused.
 
 Words, lanes and check bits
 ===========================
