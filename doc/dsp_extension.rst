@@ -723,8 +723,11 @@ Slot 0. Pointer registers p0..p7, each with modifier m, base b, length l (bytes)
      - illegal
 
 A PSET, MSET, BSET, LSET, PMODE is visible to the next instruction with no stall. Alignment
-and access rules are those of LW, LH, SW, SH (misaligned: cause 4 or 6). For a dual load the
-two halves are checked X first; if either faults, neither register nor pointer is written.
+and access rules are those of LW, LH, SW, SH: a PLW or PLH whose bytes lie in one 8-byte row
+of a DTCM is performed at any alignment, every other misaligned PLW or PLH traps with cause 4
+and a misaligned PSW or PSH with cause 6 (a trapped access moves no pointer). Both halves of
+PLXY stay word-aligned (a misaligned X or Y address: cause 4). For a dual load the two halves
+are checked X first; if either faults, neither register nor pointer is written.
 
 Pointer update ``upd(p)``
 -------------------------

@@ -429,7 +429,11 @@ Exceptions (``mcause[31]`` = 0), from ``od_exc_cause_e``:
      - 0
    * - 4
      - ``EXC_LOAD_MISALIGNED``
-     - halfword load not 2-aligned, word load not 4-aligned (also PLW, PLH, PLXY)
+     - halfword load not 2-aligned, word load not 4-aligned (also FLW, PLW, PLH, PLXY),
+       except a LH, LHU, LW, FLW, PLW or PLH whose bytes all lie in one 8-byte row (address
+       bits [31:3]) of the X or the Y DTCM, which is performed and returns the bytes at its
+       address; so a misaligned load traps when it runs into the next row, when it is in the
+       ITCM, the peripheral region or the AXI space, and when it is a PLXY half
      - address
    * - 5
      - ``EXC_LOAD_ACCESS``
@@ -438,7 +442,8 @@ Exceptions (``mcause[31]`` = 0), from ``od_exc_cause_e``:
      - address (PLXY: the faulting one, X checked first)
    * - 6
      - ``EXC_STORE_MISALIGNED``
-     - halfword store not 2-aligned, word store not 4-aligned
+     - halfword store not 2-aligned, word store not 4-aligned (also FSW, PSW, PSH), in every
+       region
      - address
    * - 7
      - ``EXC_STORE_ACCESS``

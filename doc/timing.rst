@@ -61,7 +61,10 @@ Instruction classes
      - 2
      - 1
      - data forwarded from the W register; PLXY writes two GPRs, both *L* = 2. TCM loads
-       only: a load outside the TCMs is performed at W (section "Accesses outside the TCMs")
+       only: a load outside the TCMs is performed at W (section "Accesses outside the TCMs").
+       A misaligned LH, LHU, LW, FLW, PLW or PLH wholly inside one 8-byte row of a DTCM takes
+       the same cycles as an aligned load (no extra cycle, no replay): the row is one read of
+       one bank; every other misaligned access traps (programmer's model, trap causes)
    * - store: SB SH SW, FSW, PSW, PSH
      - 0
      - 
@@ -365,7 +368,10 @@ Data hazards and interlocks
      - replay: the load goes on to W without its data, is flushed there with the instructions
        after it and refetched from its own pc (in D 3 cycles after its W, in E1 4 cycles
        after); by then the older stores have committed and drain. Full byte coverage from
-       the youngest matching entries forwards with no stall
+       the youngest matching entries forwards with no stall. A misaligned load inside a row
+       that runs past its word is looked up for each of its two words: each word fully
+       covered forwards, each word not covered at all is read from the DTCM, and a word
+       partly covered replays the load as above
    * - DTCM bank given to the AXI slave (starvation slot)
      - announced one cycle ahead by a flop of the TCM: in that cycle E1 stalls 1 cycle if it
        holds a load whose claimed banks (below) include a refused one; a store-buffer drain

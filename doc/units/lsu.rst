@@ -43,7 +43,8 @@ Pipeline placement
        forwarded bytes in E2. A load partly covered by the store buffer is marked for replay;
        an access outside the TCMs is marked for W
    * - E2
-     - TCM word returns; forwarded bytes merged; lane aligned and extended; ``err`` is a
+     - TCM row returns; forwarded words merged; the bytes at the address shifted down (a
+       funnel shift of the row's two words for a misaligned load) and extended; ``err`` is a
        precise load access fault; the PMP check of the registered address (``od_pmp`` in
        ``od_core``): a denied load, store or access at W becomes a precise access fault in W,
        writes nothing and is not performed (a denied store's entry is dropped by the trap's
@@ -145,8 +146,28 @@ that cycle (programmer's model, memory map; timing chapter, accesses outside the
 store to the ITCM is not buffered: it is written when it retires.
 
 Measured (make test): ``timing_plxy``: PLXY with post-modify of both pointers, one per cycle,
-the same as without modify; MAC2.HQ paired with PLXY, one pair per cycle. Misaligned accesses
-trap.
+the same as without modify; MAC2.HQ paired with PLXY, one pair per cycle.
+
+Misaligned loads. A TCM read returns a 64-bit row of one bank (``od_tcm``: banks interleaved
+on address bit 3), so a LH, LHU, LW, FLW, PLW or PLH whose bytes lie in one row of the X or
+the Y DTCM (a halfword at a row offset other than 7, a word at 0 to 4) is performed with the
+read an aligned load makes: the request, the bank claims and the refusal stall do not change
+(they never read the late address), and E2 takes the bytes at the address from the row by a
+byte shift of its two words ``{upper, lower} >> 8 * addr[1:0]``, the lower one selected by
+``addr[2]``. The store-buffer lookup of a load that runs past its word (``addr[2]`` = 0 then)
+covers both words: the first lookup the word at ``addr[31:2]``, the second (the Y lookup of a
+dual load) the upper word of the row with the bytes past the first; each word forwards when
+fully covered and is read from the DTCM when not covered, and partial coverage of either
+replays. ``od_pmp`` checks both granules of such a load on the registered E2 address. In E1
+the misaligned exception (cause 4) is raised for every other misaligned load: one that runs
+into the next row (the next row is in the other bank, or in the next row of bank 0, which one
+read of one port cannot reach), a PLXY half, and any load outside the DTCMs (ITCM, peripheral
+region, AXI: performed at W without splitting); misaligned stores raise cause 6 in every
+region. A load that leaves a DTCM crosses a row first, so it traps as misaligned. Measured
+(make test): ``misaligned`` and ``lsu_misaligned_q15`` (every size at every byte offset of
+four X DTCM rows across the bank and row boundaries and of two Y DTCM rows against byte
+loads, PLW and PLH with post- and pre-modify, store-buffer overlap of either word, a two-tap
+Q15 filter over an unshifted sample buffer); ``fp_misaligned``, ``dsp_agu``: the traps.
 
 Timing
 ======

@@ -142,11 +142,16 @@ Matching and permission
        faults)
    * - load and store
      - checked at the 4-byte granule of the first byte; a naturally aligned access and a
-       halfword at offset 1 lie inside one granule, so this is the exact rule. An access that
-       crosses a 4-byte boundary (a halfword at offset 3, a word at offset 1 to 3) always
-       faults: the LSU raises the misaligned exception for every such access, which has the
-       higher priority, so the fault is never reported; it keeps a single compare per region
-       on the check path
+       halfword at offset 1 lie inside one granule, so this is the exact rule. A load that
+       crosses a 4-byte boundary inside its 8-byte row (address bit 2 = 0: a halfword at
+       offset 3, a word at offset 1 to 3; the misaligned DTCM loads the LSU performs) is also
+       checked at the next granule, ``{granule[31:1], 1}`` (no adder: one more compare per
+       region beside the first, in parallel), and faults unless both granules are allowed
+       and the same region decides both: the lowest-numbered region matching any byte must
+       hold every byte, the privileged architecture's rule. A load crossing into the next
+       row and a store crossing a 4-byte boundary always fault: the LSU raises the
+       misaligned exception for every such access, which has the higher priority, so the
+       fault is never reported
 
 Microarchitecture
 =================
@@ -185,7 +190,9 @@ probability rises from epoch to epoch. It prints ``pmp: N checks, M mismatches``
 a mismatch, on fewer than 300,000 checks, or when a class of stimulus (each mode deciding an
 allowed and a denied access, U and M accesses matching nothing, partial matches, locked
 entries deciding M accesses, writes to locked bytes, to locked ``pmpaddr``, below a locked TOR
-entry, reserved writes) was never exercised.
+entry, reserved writes, loads crossing a granule inside their row allowed and denied) was
+never exercised. A load crossing a granule inside its 8-byte row is checked against the
+model's access of all its bytes; a load into the next row and a crossing store must fault.
 
 Build and run (from the repository root)::
 
@@ -196,7 +203,10 @@ Build and run (from the repository root)::
   obj_dir/Vod_pmp_tb +verilator+rand+reset+2 +verilator+seed+S +seed=S
 
 Run for this release: seeds 1, 2, 3, 7, 11 and 42 on both configurations, each about 730,000
-checks with no mismatch. Verilator ``-Wall`` lint and slang of ``od_pmp`` in both
+checks with no mismatch; with the check of both granules of a load inside its row, seeds 1
+and 2 on both configurations (about 850,000 checks each, no mismatch, about 1,000 denied and
+1,500 allowed such loads each), and the RTL without the same-region condition on the two
+granules fails seed 1 (71 mismatches). Verilator ``-Wall`` lint and slang of ``od_pmp`` in both
 configurations (through a wrapper that instantiates it) are clean. Seventeen single-line faults
 planted in the RTL by hand (compare bounds, NAPOT and NA4 masks, TOR lock, lock and reserved
 write rules, M-mode rule, no-match rule, priority, reserved bits, fetch half index, crossing

@@ -358,7 +358,11 @@ Region* Model::data_region(uint32_t addr, uint32_t size) {
 }
 
 void Model::exec_load(uint32_t addr, int size, bool is_unsigned, Commit* c, uint32_t* value) {
-  if ((addr & (size - 1)) != 0) throw TrapException{kExcLoadMisaligned, addr};
+  // A misaligned load wholly inside one 8-byte row of the X or the Y DTCM returns the bytes
+  // at its address; every other misaligned load traps.
+  const bool in_dtcm_row = ((addr & 7u) + (uint32_t)size <= 8u) &&
+                           (xdtcm_.contains(addr, size) || ydtcm_.contains(addr, size));
+  if ((addr & (size - 1)) != 0 && !in_dtcm_row) throw TrapException{kExcLoadMisaligned, addr};
   if (!pmp_allows(addr, size, kPmpR)) throw TrapException{kExcLoadAccess, addr};
   // Interrupt-controller registers (od_model_irq.h): the state of the read's response cycle;
   // an unmapped offset answers with an error, a load access fault.
@@ -381,7 +385,7 @@ void Model::exec_load(uint32_t addr, int size, bool is_unsigned, Commit* c, uint
   if (!is_unsigned && size < 4) v = (uint32_t)sext(v, 8 * size);
   *value = v;
   c->mem_addr = addr & ~3u;
-  c->mem_rmask = ((1u << size) - 1u) << (addr & 3u);
+  c->mem_rmask = (((1u << size) - 1u) << (addr & 3u)) & 0xfu;  // bytes of the first word
 }
 
 void Model::exec_store(uint32_t addr, int size, uint32_t value, Commit* c) {

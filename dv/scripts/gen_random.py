@@ -5,8 +5,9 @@ Writes a self-contained assembly test: a function `main` (called by the start-up
 0) that enables the FPU, initializes every register it uses, then runs a body of COUNT random
 static instructions of the chosen kind ITERS times in an outer loop (counter in x4), so that
 a stream of a few kilobytes of code executes tens of thousands of instructions, and returns.
-Loads and stores stay aligned inside a scratch buffer in .data (except the traps and AXI
-accesses of the kinds that have them); branches go forward to local labels or close short
+Loads and stores stay aligned inside a scratch buffer in .data (except the traps, the misaligned
+loads inside one 8-byte row of that buffer, which the DTCM performs, and the AXI accesses of the
+kinds that have them); branches go forward to local labels or close short
 loops with a bounded count, so the program always terminates. No counter CSR is read, so an
 instruction-set simulator and the reference model agree exactly. The same seed always gives
 the same file.
@@ -475,8 +476,15 @@ class Gen:
             self.norvc([".word 0xc0001073"])
         elif r < 0.8:
             op, size = self.rng.choice([("lw", 4), ("lh", 2), ("lhu", 2), ("sw", 4), ("sh", 2)])
-            off = self.rng.randrange(0, BUF_BYTES // 4) * 4 + self.rng.randrange(1, size)
+            word = self.rng.randrange(0, BUF_BYTES // 4)
+            sub = self.rng.randrange(1, size)
+            off = word * 4 + sub
             if op[0] == "l":
+                # A misaligned load inside one 8-byte row of the DTCM is performed (the buffer is
+                # 8-aligned): an even word starts one; from an odd word the load runs into the
+                # next row and traps.
+                if word % 2:
+                    off = word * 4 + 4 - size + sub
                 self.norvc(["%s %s, %d(%s)" % (op, t, off, xreg(BASE))])
             else:
                 self.norvc(["%s %s, %d(%s)" % (op, xreg(self.src()), off, xreg(BASE))])

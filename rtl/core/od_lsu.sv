@@ -11,8 +11,10 @@
 // a dual X/Y load reads both halves in one cycle. A load whose bytes are partly in the store
 // buffer replays from W (e1_replay_o). Accesses outside the DTCMs do nothing here and are
 // performed at W by od_serial_access (e1_serial_o).
-// E2: the TCM word returns (one cycle after the read), forwarded bytes are merged, the lane is
-// aligned and extended (e2_rdata_o); rvalid with err is a precise load access fault.
+// E2: the TCM row returns (one cycle after the read), forwarded words are merged, the bytes at
+// the address are shifted down (a load within one 64-bit DTCM row at any alignment: a funnel
+// shift of its two words) and extended (e2_rdata_o); rvalid with err is a precise load access
+// fault.
 // W: w_commit_i marks the oldest uncommitted store committed; flush_i squashes the rest.
 module od_lsu
   import od_pkg::*;
@@ -89,7 +91,10 @@ module od_lsu
   // ------------------------------------------------------------------------------------------
   logic [31:0] addr;
   logic [3:0]  be;
-  logic        misaligned;
+  logic [3:0]  be_hi;         // bytes of a misaligned load in the next word of its row
+  logic        unaligned;     // the address is not a multiple of the size
+  logic        in_row;        // ... and the bytes lie in one 64-bit row
+  logic        misaligned;    // trapped: unaligned and not a load within one DTCM row
   logic        in_x;
   logic        in_y;
   logic        tcm_sel;
@@ -111,24 +116,31 @@ module od_lsu
   assign y_in_y = od_in_region(e1_addr_y_i, Cfg.ydtcm_base, Cfg.ydtcm_bytes);
   assign y_misaligned = (e1_addr_y_i[1:0] != 2'b00);
 
+  // The byte enables of the word at addr[31:2] and, for a load that runs past it, of the next
+  // word: the size's mask shifted by addr[1:0] over eight bytes.
   always_comb begin
+    logic [7:0] mask;
     unique case (e1_size_i)
       MEM_B: begin
-        be = 4'b0001 << addr[1:0];
-        misaligned = 1'b0;
+        mask = 8'b0000_0001;
+        unaligned = 1'b0;
+        in_row = 1'b1;
         e1_lane_data_o = {4{e1_store_data_i[7:0]}};
       end
       MEM_H: begin
-        be = 4'b0011 << {addr[1], 1'b0};
-        misaligned = addr[0];
+        mask = 8'b0000_0011;
+        unaligned = addr[0];
+        in_row = (addr[2:0] != 3'd7);
         e1_lane_data_o = {2{e1_store_data_i[15:0]}};
       end
       default: begin
-        be = 4'b1111;
-        misaligned = (addr[1:0] != 2'b00);
+        mask = 8'b0000_1111;
+        unaligned = (addr[1:0] != 2'b00);
+        in_row = !addr[2] || (addr[1:0] == 2'b00);
         e1_lane_data_o = e1_store_data_i;
       end
     endcase
+    {be_hi, be} = mask << addr[1:0];
     for (int unsigned b = 0; b < 4; b++) begin
       if (!be[b]) begin
         e1_lane_data_o[8*b+:8] = 8'h00;
@@ -136,7 +148,12 @@ module od_lsu
     end
   end
 
-  // Misalignment is reported before the access fault, as on the reference simulator.
+  // A load (not a dual load) whose bytes lie in one 64-bit row of the X or the Y DTCM is
+  // performed whatever its alignment: the row is one TCM read of one bank, and E2 takes the
+  // bytes at the address from it. Every other unaligned access traps. Misalignment is
+  // reported before the access fault, as on the reference simulator.
+  assign misaligned = unaligned && !(!e1_store_i && !e1_dual_i && (in_x || in_y) && in_row);
+
   always_comb begin
     e1_exc_o = 1'b0;
     e1_cause_o = EXC_LOAD_ACCESS;
@@ -269,9 +286,9 @@ module od_lsu
     .lookup_hit_o     (sb_hit),
     .lookup_partial_o (sb_partial),
     .lookup_wdata_o   (sb_fwd_data),
-    .lookup2_tcm_i    (TcmY),
-    .lookup2_waddr_i  (e1_addr_y_i[31:2]),
-    .lookup2_be_i     (4'b1111),
+    .lookup2_tcm_i    (e1_dual_i ? TcmY : tcm_sel),
+    .lookup2_waddr_i  (e1_dual_i ? e1_addr_y_i[31:2] : {addr[31:3], 1'b1}),
+    .lookup2_be_i     (e1_dual_i ? 4'b1111 : be_hi),
     .lookup2_hit_o    (sb_hit_y),
     .lookup2_partial_o(sb_partial_y),
     .lookup2_wdata_o  (sb_fwd_data_y),
@@ -281,8 +298,12 @@ module od_lsu
   );
 
   assign sb_empty_o = sb_tcm_empty && !biu_wr_pending_i;
-  // The Y access of a dual load uses the second lookup; a single load uses the first only.
-  assign e1_replay_o = load_ok && (sb_partial || (e1_dual_i && sb_partial_y));
+  // The Y access of a dual load uses the second lookup; so does the second word of a load that
+  // runs past its word within the row (its bytes be_hi; none for another single load, which
+  // then never hits or partly hits there). Each word is forwarded when the buffer covers all
+  // of its bytes, read from the TCM when it covers none, and the load replays when it covers
+  // some of either word.
+  assign e1_replay_o = load_ok && (sb_partial || sb_partial_y);
 
   // ------------------------------------------------------------------------------------------
   // DTCM requests, decided from flops: a live load reads every DTCM port whose banks it
@@ -347,7 +368,7 @@ module od_lsu
   logic         e2_fwd_q;
   logic [31:0]  e2_fwd_data_q;
   logic         e2_offset_y_q;
-  logic         e2_fwd_y_q;
+  logic         e2_fwd_y_q;       // the second lookup forwards: Y word, or the next word
   logic [31:0]  e2_fwd_data_y_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -381,6 +402,7 @@ module od_lsu
   logic        rvalid;
   logic        rerr;
   logic [31:0] word;
+  logic [31:0] word_hi;  // the next word of the row, for a load that runs past its word
   logic [31:0] shifted;
 
   assign rdata64 = (e2_tcm_q == TcmY) ? ydtcm_rsp_i.rdata : xdtcm_rsp_i.rdata;
@@ -388,7 +410,10 @@ module od_lsu
   assign rerr = (e2_tcm_q == TcmY) ? ydtcm_rsp_i.err : xdtcm_rsp_i.err;
 
   assign word = e2_fwd_q ? e2_fwd_data_q : (e2_offset_q[2] ? rdata64[63:32] : rdata64[31:0]);
-  assign shifted = word >> {e2_offset_q[1:0], 3'b000};
+  // A load that runs past its word started in the lower word of the row (in_row in E1), so the
+  // next word is the upper one: the alignment is a funnel shift of the two, by bytes.
+  assign word_hi = e2_fwd_y_q ? e2_fwd_data_y_q : rdata64[63:32];
+  assign shifted = 32'({word_hi, word} >> {e2_offset_q[1:0], 3'b000});
   assign e2_word_o = word;
   assign e2_err_o = (e2_read_q && rvalid && rerr) ||
                     (e2_read_y_q && ydtcm_rsp_i.rvalid && ydtcm_rsp_i.err);
@@ -446,6 +471,10 @@ module od_lsu
   // Drains never reach an address outside the DTCMs, so a write never returns an error.
   a_no_alloc_fault :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!sb_alloc || in_x || in_y));
+  // A load performed past its word starts in the lower word of its row.
+  a_unaligned_in_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!(load_ok && (be_hi != '0)) || (!addr[2] && !e1_dual_i && in_row)));
   // A replaying load allocates nothing and is a load.
   a_replay_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!e1_replay_o || !e1_store_i));

@@ -15,9 +15,11 @@
 // matching region. Checks are combinational: a 64-bit fetch line under priv_i gives one X
 // fault bit per 4-byte half; a load (R), the Y word of a dual X/Y load (R) and a store (W)
 // are checked under ls_priv_i (MPP when mstatus.MPRV is set) at the granule of their first
-// byte, and an access that crosses a 4-byte boundary always faults (the LSU raises the
-// higher-priority misaligned exception for it). No match: M succeeds, U fails when a region
-// is implemented.
+// byte. A load that crosses into the next granule of its 8-byte row (a misaligned DTCM load,
+// ld_addr_i[2] = 0) is also checked there ({granule[31:1], 1}: no adder), and the
+// lowest-numbered region matching either granule must match both; any other crossing load,
+// and every crossing store, faults (the LSU traps it as misaligned first). No match: M
+// succeeds, U fails when a region is implemented.
 module od_pmp
   import od_pkg::*;
 #(
@@ -58,10 +60,11 @@ module od_pmp
   localparam int unsigned CfgPerCsr = 4;  // pmpcfg bytes per CSR (RV32)
   localparam int unsigned GrainW = $clog2(GrainBytes);
   localparam int unsigned PmpAddrW = 32;  // pmpaddr holds address bits [33:2]
-  localparam int unsigned NumChecks = IfGrains + 3;
+  localparam int unsigned NumChecks = IfGrains + 4;
   localparam int unsigned ChkLd = IfGrains;
   localparam int unsigned ChkSt = IfGrains + 1;
   localparam int unsigned ChkLd2 = IfGrains + 2;
+  localparam int unsigned ChkLdHi = IfGrains + 3;  // next granule of a crossing load
   localparam logic [11:0] CfgBase = CSR_PMPCFG0;
   localparam logic [11:0] AddrBase = CSR_PMPADDR0;
   localparam logic [7:0] CfgWarlMask = 8'b1001_1111;  // bits [6:5] read 0
@@ -229,6 +232,8 @@ module od_pmp
   logic [RegN-1:0]     chk_allow  [NumChecks];  // region grants this check's access
   logic                chk_fault  [NumChecks];
 
+  logic ld_cross;  // the load crosses into the next granule
+
   // Crossing: a halfword at offset 3 or a word at a non-zero offset.
   function automatic logic crosses_grain(input logic [GrainW-1:0] offset, input od_mem_size_e size);
     unique case (size)
@@ -238,6 +243,8 @@ module od_pmp
     endcase
   endfunction
 
+  assign ld_cross = crosses_grain(ld_addr_i[GrainW-1:0], ld_size_i);
+
   for (genvar k = 0; k < IfGrains; k++) begin : gen_if_chk
     assign chk_grain[k] = PmpAddrW'({if_addr_i[31:$clog2(FETCH_BYTES)], 1'(k)});
     assign chk_need[k]  = NEED_X;
@@ -246,12 +253,18 @@ module od_pmp
   end
   assign chk_grain[ChkLd] = PmpAddrW'(ld_addr_i[31:GrainW]);
   assign chk_need[ChkLd]  = NEED_R;
-  assign chk_cross[ChkLd] = crosses_grain(ld_addr_i[GrainW-1:0], ld_size_i);
+  assign chk_cross[ChkLd] = ld_cross && ld_addr_i[GrainW];
   assign chk_grain[ChkSt] = PmpAddrW'(st_addr_i[31:GrainW]);
   assign chk_need[ChkSt]  = NEED_W;
   assign chk_cross[ChkSt] = crosses_grain(st_addr_i[GrainW-1:0], st_size_i);
   assign chk_priv[ChkSt]  = ls_priv_i;
   assign chk_priv[ChkLd]  = ls_priv_i;
+  // The next granule of a load within its row (a crossing load with ld_addr_i[2] = 1 runs
+  // into the next row and faults through chk_cross of ChkLd).
+  assign chk_grain[ChkLdHi] = PmpAddrW'({ld_addr_i[31:GrainW+1], 1'b1});
+  assign chk_need[ChkLdHi] = NEED_R;
+  assign chk_cross[ChkLdHi] = 1'b0;
+  assign chk_priv[ChkLdHi] = ls_priv_i;
   assign chk_grain[ChkLd2] = PmpAddrW'(ld2_addr_i[31:GrainW]);
   assign chk_need[ChkLd2]  = NEED_R;
   assign chk_cross[ChkLd2] = 1'b0;
@@ -329,7 +342,11 @@ module od_pmp
   for (genvar k = 0; k < IfGrains; k++) begin : gen_if_fault
     assign if_fault_o[k] = chk_fault[k];
   end
-  assign ld_fault_o = chk_fault[ChkLd];
+  // A load into the next granule of its row: both granules are checked, and the region that
+  // decides one (the lowest-numbered matching it) must decide the other, or the lowest region
+  // matching either does not hold every byte.
+  assign ld_fault_o = chk_fault[ChkLd] || (ld_cross && !ld_addr_i[GrainW] &&
+                      (chk_fault[ChkLdHi] || (chk_first[ChkLd] != chk_first[ChkLdHi])));
   assign st_fault_o = chk_fault[ChkSt];
   assign ld2_fault_o = chk_fault[ChkLd2];
 

@@ -224,10 +224,11 @@ TEST_BEGIN
   pget 10, 1
   addi a1, t1, 12
   check_eq a0, a1, 23
-  /* faults: a misaligned pointer load and a halfword pointer store to the peripheral region
+  /* faults: a misaligned pointer load that runs into the next 8-byte row (a misaligned load
+   * inside one DTCM row is performed) and a halfword pointer store to the peripheral region
    * (32-bit accesses only there: an access fault); the pointer does not move */
   la t0, rec_cause
-  addi t1, s2, 2
+  addi t1, s2, 6
   pset 0, 6
   li t2, 4
   mset 0, 7

@@ -1,6 +1,7 @@
-/* F extension: FLW and FSW at addresses that are not 4-byte aligned trap like LW and SW
- * (load address misaligned, cause 4; store address misaligned, cause 6; mtval the address)
- * and change no register or memory. The handler records mcause and mtval and returns past
+/* F extension: FLW and FSW at addresses that are not 4-byte aligned follow LW and SW: an FLW
+ * that runs into the next 8-byte row of the DTCM and every misaligned FSW trap (load address
+ * misaligned, cause 4; store address misaligned, cause 6; mtval the address) and change no
+ * register or memory. The handler records mcause and mtval and returns past
  * the 32-bit instruction. */
 #include "od_fp_test.h"
 
@@ -26,9 +27,9 @@ TEST_BEGIN
   la s0, buf
   li s10, 0
   fset f12, 0x55555555
-  flw f12, 2(s0)
+  flw f12, 6(s0)
   check s10, 4, 1
-  addi a1, s0, 2
+  addi a1, s0, 6
   check_eq s11, a1, 2
   fcheck f12, 0x55555555, 3
   li s10, 0

@@ -1,15 +1,20 @@
-/* Misaligned data accesses trap (the core does not split them): LH and LHU at odd
- * addresses and LW at addresses 1, 2 and 3 modulo 4 raise cause 4, SH and SW raise cause 6,
- * mtval holds the address, the destination register is unchanged and a trapped store writes
- * nothing. A load the AXI memory answers with an error and a halfword or byte access to the
- * peripheral region (32-bit accesses only) raise an access fault (5 or 7). */
+/* Misaligned data accesses. A halfword or word load wholly inside one 8-byte row of a DTCM
+ * is performed at any alignment and returns the bytes at its address (LH signed, LHU zero
+ * extended). Every other misaligned access traps (the core does not split them): a load that
+ * runs into the next row, and LH, LHU or LW in the ITCM, the AXI memory or the peripheral
+ * region, raise cause 4; SH and SW raise cause 6 anywhere; mtval holds the address, the
+ * destination register is unchanged and a trapped store writes nothing. A load the AXI
+ * memory answers with an error and a halfword or byte access to the peripheral region
+ * (32-bit accesses only) raise an access fault (5 or 7). */
 #include "od_test.h"
 
   .section .data
   .balign 8
 mbuf:
-  .word 0x11111111
-  .word 0x22222222
+  .word 0x44332211
+  .word 0x88776655
+  .word 0xccbbaa99
+  .word 0x00ffeedd
 
   .section .bss
   .balign 4
@@ -49,21 +54,51 @@ TEST_BEGIN
   csrw mtvec, t0
   la s0, mbuf
   la s1, rec
+  /* loads inside one row of the X DTCM: the bytes at the address */
+  lh a1, 1(s0)
+  check a1, 0x3322, 20
+  lhu a1, 3(s0)
+  check a1, 0x5544, 21
+  lh a1, 5(s0)
+  check a1, 0x7766, 22
+  lw a1, 1(s0)
+  check a1, 0x55443322, 23
+  lw a1, 2(s0)
+  check a1, 0x66554433, 24
+  lw a1, 3(s0)
+  check a1, 0x77665544, 25
+  lh a1, 11(s0)
+  check a1, 0xffffddcc, 26
+  lhu a1, 11(s0)
+  check a1, 0xddcc, 27
+  lw a1, 9(s0)
+  check a1, 0xddccbbaa, 28
+  /* loads into the next row, and misaligned stores, trap */
   li a1, 0x5a5a5a5a
   li a2, 0x77777777
-  expect_trap "lh a1, 1(s0)", 4, 1, 1
-  expect_trap "lhu a1, 3(s0)", 4, 3, 2
-  expect_trap "lw a1, 1(s0)", 4, 1, 3
-  expect_trap "lw a1, 2(s0)", 4, 2, 4
-  expect_trap "lw a1, 3(s0)", 4, 3, 5
+  expect_trap "lh a1, 7(s0)", 4, 7, 1
+  expect_trap "lhu a1, 7(s0)", 4, 7, 2
+  expect_trap "lw a1, 5(s0)", 4, 5, 3
+  expect_trap "lw a1, 6(s0)", 4, 6, 4
+  expect_trap "lw a1, 7(s0)", 4, 7, 5
   check a1, 0x5a5a5a5a, 6
   expect_trap "sh a2, 1(s0)", 6, 1, 7
   expect_trap "sw a2, 2(s0)", 6, 2, 8
   expect_trap "sw a2, 5(s0)", 6, 5, 9
   lw a3, 0(s0)
-  check a3, 0x11111111, 10
+  check a3, 0x44332211, 10
   lw a3, 4(s0)
-  check a3, 0x22222222, 11
+  check a3, 0x88776655, 11
+  /* misaligned loads outside the DTCMs trap: ITCM, AXI memory, peripheral region */
+  li s0, 0x80000000
+  expect_trap "lw a1, 2(s0)", 4, 2, 29
+  expect_trap "lh a1, 1(s0)", 4, 1, 30
+  li s0, 0x90000000
+  expect_trap "lw a1, 1(s0)", 4, 1, 31
+  expect_trap "lhu a1, 3(s0)", 4, 3, 32
+  li s0, 0x80300000
+  expect_trap "lw a1, 2(s0)", 4, 2, 33
+  check a1, 0x5a5a5a5a, 34
   /* access faults: a load the AXI memory answers with an error, sub-word accesses to the
    * peripheral region (a store outside the TCMs is posted to AXI and does not trap) */
   li s0, 0x40000000
@@ -73,6 +108,6 @@ TEST_BEGIN
   expect_trap "lb a1, 0(s0)", 5, 0, 14
   check a1, 0x5a5a5a5a, 15
   lw a3, 8(s1)
-  check a3, 11, 16
+  check a3, 16, 16
   .option pop
   pass

@@ -5,9 +5,10 @@
 // a CSR access at a random address with a random write (od_pmp_stim), a random privilege
 // (M or U), a fetch line, a load and a store. Checked every cycle: csr_hit_o and csr_rdata_o;
 // each fetch fault bit against the model's 4-byte X access of that half of the line; the load
-// and store faults against the model's R and W accesses of the access bytes, except that an
-// access crossing a 4-byte boundary must fault (the unit's documented rule for misaligned
-// accesses). Epochs: a reset (under traffic: inputs keep changing while it is held), a burst
+// and store faults against the model's R and W accesses of the access bytes, except that a
+// store crossing a 4-byte boundary and a load crossing into the next 8-byte row must fault
+// (the unit's documented rule; a load crossing a 4-byte boundary within its row is checked
+// against the model's access of all its bytes). Epochs: a reset (under traffic: inputs keep changing while it is held), a burst
 // of CSR writes, then mixed traffic; the lock probability rises from epoch to epoch, so
 // later epochs run with many locked regions and writes to them. Plusargs: +CYCLES=n total
 // cycles (default 120000), +seed=n. Parameter CfgSel: 0 npu-control, 1 sensor-hub. Prints
@@ -87,6 +88,7 @@ module od_pmp_tb
   longint unsigned n_partial;
   longint unsigned n_locked_m;
   longint unsigned n_cross;
+  longint unsigned n_row_cross[2];  // loads crossing a granule within the row: denied, allowed
   longint unsigned coverage_gaps;
 
   task automatic check(string what, logic [31:0] got, logic [31:0] exp);
@@ -140,9 +142,14 @@ module od_pmp_tb
     endcase
   endfunction
 
-  // The unit's rule for accesses that cross a 4-byte boundary: always a fault.
+  // Accesses that cross a 4-byte boundary: a store always faults, and so does a load that
+  // runs into the next 8-byte row.
   function automatic bit crosses(bit [31:0] a, od_mem_size_e s);
     return (32'(a[1:0]) + size_bytes(s)) > 4;
+  endfunction
+
+  function automatic bit crosses_row(bit [31:0] a, od_mem_size_e s);
+    return (32'(a[2:0]) + size_bytes(s)) > 8;
   endfunction
 
   // One cycle. write_permille: probability of a CSR write; reset_hold: reset asserted.
@@ -179,9 +186,11 @@ module od_pmp_tb
       check($sformatf("if_fault[%0d] @%0h", k, half), 32'(if_fault[k]), 32'(exp_fault));
     end
     exp_fault = expect_fault(ld_addr, size_bytes(ld_size), od_pmp_model::ACC_R, ls_priv_m);
-    if (crosses(ld_addr, ld_size)) begin
+    if (crosses_row(ld_addr, ld_size)) begin
       exp_fault = 1'b1;
       n_cross++;
+    end else if (crosses(ld_addr, ld_size)) begin
+      n_row_cross[!exp_fault]++;
     end
     check($sformatf("ld_fault @%0h size %0d", ld_addr, ld_size), 32'(ld_fault), 32'(exp_fault));
     exp_fault = expect_fault(ld2_addr, 4, od_pmp_model::ACC_R, ls_priv_m);
@@ -233,6 +242,7 @@ module od_pmp_tb
     n_partial = 0;
     n_locked_m = 0;
     n_cross = 0;
+    n_row_cross = '{0, 0};
     coverage_gaps = 0;
     rst_n = 1'b0;
     csr_addr = '0;
@@ -268,6 +278,8 @@ module od_pmp_tb
              n_decide[2][1], n_decide[3][1], n_decide[1][0], n_decide[2][0], n_decide[3][0]);
     $display("pmp: no match U %0d, M %0d; partial %0d; locked deciding M %0d; crossing %0d",
              n_nomatch_u, n_nomatch_m, n_partial, n_locked_m, n_cross);
+    $display("pmp: loads crossing a granule within the row: denied %0d, allowed %0d",
+             n_row_cross[0], n_row_cross[1]);
     $display("pmp: writes to locked cfg %0d, locked addr %0d, TOR-locked addr %0d, reserved %0d",
              m.n_cfg_locked_writes, m.n_addr_locked_writes, m.n_addr_tor_locked_writes,
              m.n_reserved_writes);
@@ -277,6 +289,8 @@ module od_pmp_tb
       require($sformatf("mode %0d deciding a denied access", i), n_decide[i][0]);
     end
     require("U access matching no region", n_nomatch_u);
+    require("load crossing a granule within the row, denied", n_row_cross[0]);
+    require("load crossing a granule within the row, allowed", n_row_cross[1]);
     require("M access matching no region", n_nomatch_m);
     require("access partly inside the deciding region", n_partial);
     require("M access decided by a locked region", n_locked_m);
