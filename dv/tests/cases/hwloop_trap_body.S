@@ -33,14 +33,15 @@ TEST_BEGIN
   check s8, 4, 3
   check s9, 11, 4
 
-  /* misaligned load as the last instruction, in the second iteration */
-  la s1, word
+  /* misaligned load as the last instruction, in the second iteration: it runs into the
+   * next 8-byte row of the DTCM, so it traps (one inside a row would be performed) */
+  la s1, word + 4
   li a0, 3
   li s2, 0
   lp_setup 0, 10, 1f
   addi s2, s2, 1
   slli t1, s2, 1
-  addi t1, t1, -2            /* offset 0 in the first iteration, 2 in the second */
+  addi t1, t1, -2            /* word + 4 in the first iteration, word + 6 in the second */
   add t2, s1, t1
 1:
   lw t3, 0(t2)
@@ -54,7 +55,7 @@ TEST_BEGIN
   pass
 
   .data
-  .balign 4
+  .balign 8
 word:
   .word 0x12345678
   .word 0
