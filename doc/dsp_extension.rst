@@ -843,9 +843,12 @@ field included. With the set-up instructions, PGET lets a handler or an RTOS sav
 the whole addressing state of a context (for each pointer: PGET of the five fields, later
 PSET, MSET, BSET, LSET, PMODE of the saved values; PMODE last is not required, every field is
 stored as written). The debug unit reads the same fields through the pointer unit's
-architectural read port (debug-unit chapter). Alignment
-and access rules are those of LW, LH, SW, SH (misaligned: cause 4 or 6). For a dual load the
-two halves are checked X first; if either faults, neither register nor pointer is written.
+architectural read port (debug-unit chapter). Alignment and access rules are those of LW, LH,
+SW, SH: a PLW or PLH whose bytes lie in one 8-byte row of a DTCM is performed at any
+alignment, every other misaligned PLW or PLH traps with cause 4 and a misaligned PSW or PSH
+with cause 6 (a trapped access moves no pointer). Both halves of PLXY stay word-aligned (a
+misaligned X or Y address: cause 4). For a dual load the two halves are checked X first; if
+either faults, neither register nor pointer is written.
 
 Pointer update ``upd(p)``
 -------------------------
