@@ -81,9 +81,11 @@ ITCM, which are performed at W (load-store unit page): ``od_top`` gives the port
 access in its request cycle (the steering decodes the W registers' address) and refuses fetch
 then, and returns the response of the cycle after a granted data read to the data port. The
 ITCM's ``core_claim_i`` is the bank its core request addresses and the bank of
-``core_next_req_i`` (fetch's next word), and ``CoreHonoursRefuse`` is 0: fetch and the data
-access learn of a refused cycle from ``gnt`` and hold their request; the next-word read takes
-a bank the core port leaves free and is not repeated when refused.
+``core_next_req_i`` (fetch's next word), and ``CoreHonoursRefuse`` is 0: fetch learns of a
+refused cycle from ``gnt`` and holds its request; the data access, whose bank is claimed,
+takes its grant from ``core_refuse_o`` of its bank (a flop), which equals ``gnt`` for a
+claimed request (asserted in ``od_top``), so no late signal reaches the access at W; the
+next-word read takes a bank the core port leaves free and is not repeated when refused.
 
 Words, lanes and check bits
 ===========================

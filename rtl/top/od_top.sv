@@ -431,6 +431,8 @@ module od_top
   // later fetch sees a stored word from the cycle after the store's write; FENCE.I clears what
   // the front end holds (programmer's model, memory map).
   logic        data_itcm;
+  logic        itcm_data_gnt;  // the data access's grant, from flops
+  logic [Cfg.tcm_banks-1:0] itcm_refuse;
   logic        data_itcm_rd_q;  // this cycle's ITCM response answers a data read
   od_tcm_req_t itcm_core_req;
   od_tcm_rsp_t itcm_core_rsp;
@@ -439,6 +441,11 @@ module od_top
 
   assign data_itcm = biu_data_req.req &&
                      od_in_region(biu_data_req.addr, Cfg.itcm_base, Cfg.itcm_bytes);
+  // The data access claims its bank, so the ITCM grants it unless the bank is refused in this
+  // cycle, which the ITCM announces from a flop: the grant to the access at W is formed from
+  // flops only (the W registers' address and the refusal), never from fetch's late request
+  // or the slave's arbitration (asserted below against the ITCM's own grant).
+  assign itcm_data_gnt = !itcm_refuse[(biu_data_req.addr >> 3) & (Cfg.tcm_banks - 1)];
   assign itcm_core_req = data_itcm ? biu_data_req : itcm_req;
 
   always_comb begin
@@ -456,7 +463,7 @@ module od_top
     biu_data_req_ext.req = biu_data_req.req && !data_itcm;
     biu_data_rsp = biu_data_rsp_ext;
     if (data_itcm) begin
-      biu_data_rsp.gnt = itcm_core_rsp.gnt;
+      biu_data_rsp.gnt = itcm_data_gnt;
     end
     if (data_itcm_rd_q) begin
       biu_data_rsp.rvalid = itcm_core_rsp.rvalid;
@@ -469,7 +476,7 @@ module od_top
     if (!rst_core_n) begin
       data_itcm_rd_q <= 1'b0;
     end else begin
-      data_itcm_rd_q <= data_itcm && itcm_core_rsp.gnt && !biu_data_req.we;
+      data_itcm_rd_q <= data_itcm && itcm_data_gnt && !biu_data_req.we;
     end
   end
 
@@ -603,10 +610,8 @@ module od_top
                      ((itcm_core_req.addr >> 3) & (Cfg.tcm_banks - 1))) |
                     (Cfg.tcm_banks'(itcm_next_req.req) <<
                      ((itcm_next_req.addr >> 3) & (Cfg.tcm_banks - 1)))),
-    // unread: the core learns of a forced slot from gnt
-    /* verilator lint_off PINCONNECTEMPTY */
-    .core_refuse_o (),
-    /* verilator lint_on PINCONNECTEMPTY */
+    // read by the core's data access only; fetch learns of a forced slot from gnt
+    .core_refuse_o (itcm_refuse),
     .core_next_req_i (itcm_next_req),
     .core_next_rsp_o (itcm_next_rsp),
     .slv_req_i  (tcm_slv_req[0]),
@@ -732,6 +737,10 @@ module od_top
       (!data_itcm_rd_q || itcm_core_rsp.rvalid));
   a_itcm_fetch_refused :
   assert property (@(posedge clk_i) disable iff (!rst_core_n) (!(data_itcm && itcm_rsp.gnt)));
+  // The data access's grant from flops is the ITCM's own grant of its request.
+  a_itcm_data_gnt :
+  assert property (@(posedge clk_i) disable iff (!rst_core_n)
+      (!data_itcm || (itcm_data_gnt == itcm_core_rsp.gnt)));
 
   // The retirement channels are filled in program order: slot 1 never retires alone.
   a_rvfi_order :
