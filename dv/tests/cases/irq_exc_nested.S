@@ -1,7 +1,8 @@
 /* Synchronous exceptions inside interrupt handlers (trap unit page, exceptions inside a
  * handler): the handler of source 2 (priority 3) and, preempting it, the handler of source
- * 6 (priority 9) each take an ECALL and a misaligned word load that the exception handler
- * emulates byte by byte. Around the exceptions each handler checks that its mepc, mcause and
+ * 6 (priority 9) each take an ECALL and a misaligned word load across an 8-byte DTCM row (so
+ * it traps) that the exception handler emulates byte by byte. Around the exceptions each
+ * handler checks that its mepc, mcause and
  * mstatus (MIE, MPIE, MPP) are unchanged; the common handler's exit record takes the source
  * from mcause, and the MRET of each handler must pop its frame and lower the level (a level
  * left raised hangs the program). Then an exception during an entry: the vector word of
@@ -19,10 +20,11 @@
 exc_count:
   .space 8
   .section .data
-  .balign 4
+  .balign 8
 mis_data:
   .word 0x44332211
   .word 0x88776655
+  .word 0xccbbaa99
 
   .text
   irq_vectors vtab, 16
@@ -112,8 +114,8 @@ irq_action:
   ecall
   check_trap_state 40
   la t1, mis_data
-  lw a5, 1(t1)
-  li t2, 0x55443322
+  lw a5, 5(t1)                /* crosses an 8-byte DTCM row: trapped and emulated */
+  li t2, 0x99887766
   check_eq a5, t2, 43
   check_trap_state 44
   li t1, 2
