@@ -12,6 +12,7 @@
 #   make coverage          coverage builds of both configurations (line, branch, cover points),
 #                          every top-level test with its data file, merged and filtered to
 #                          rtl/; fails below 90 % of lines or branches (not part of CI)
+#   make mutants           the one-line RTL faults of dv/mutants/mutants.tsv against their tests
 #   make format            rewrite rtl/ and dv/ SystemVerilog in the project's format
 #   make synth             npu-control synthesized for ASAP7 and timed at the slow corner
 #   make formal            SymbiYosys proofs of the FIFO, spill register, arbiters and TCM
@@ -224,6 +225,26 @@ coverage: $(foreach c,$(CONFIGS),$(call cov_bin,$(c))) $(TEST_ELFS) $(RANDOM_ELF
 	  --exclusions dv/tb/coverage_exclusions.txt --min 90 --info $(COV_DIR)/rtl.info
 	@test "$$(cat $(COV_DIR)/run.status)" = 0 || \
 	  { echo "coverage: a run failed or the runs did not finish ($(COV_DIR)/run.log)"; false; }
+
+# ---------------------------------------------------------------------------------------------
+# make mutants: the one-line RTL faults of dv/mutants/mutants.tsv, each on its own copy of the
+# sources (BUILD_DIR/mutants/ID), its test built with the commands above (Verilator -j MUT_JOBS,
+# one build at a time) and run; fails unless every fault is killed, proved equivalent or waived.
+# Not part of CI.
+# ---------------------------------------------------------------------------------------------
+MUT_TABLE := dv/mutants/mutants.tsv
+MUT_JOBS  ?= 2
+MUT_PROGS  = $(shell awk -F'\t' '!/^\#/ && $$6 ~ /^prog:/ {sub(/^prog:/, "", $$6); \
+  print "$(BUILD_DIR)/sw/" $$7 "/" $$6 ".elf"}' $(MUT_TABLE))
+.PHONY: mutants
+mutants: $(MUT_PROGS) $(FPU_VECTORS)
+	nice -n 15 $(PYTHON) dv/scripts/mutants.py --table $(MUT_TABLE) \
+	  --build-dir $(abspath $(BUILD_DIR)) $(if $(MUT_ONLY),--only $(MUT_ONLY)) \
+	  --sim-cmd '$(VERILATOR) $(subst -j 0,-j $(MUT_JOBS),$(VERILATOR_FLAGS)) -GCfgSel={cfg} \
+	  $(RTL_INC) $(DV_INC) -f $(RTL_F) $(DV_SV) $(abspath $(TB_CC)) --Mdir {mdir} -o Vod_tb_top' \
+	  --unit-cmd '$(VERILATOR) $(subst -j 0,-j $(MUT_JOBS),$(UNIT_VFLAGS)) -GCfgSel={cfg} \
+	  $(RTL_INC) +incdir+dv/unit/{unit} +incdir+dv/model -f dv/unit/{unit}/{top}.f \
+	  --top-module {top} --Mdir {mdir} -o V{top}'
 
 TOPS := $(foreach c,$(CONFIGS),$(top_$(c)))
 
