@@ -106,7 +106,8 @@ Feature list
    * - branches, jumps, prediction
      - ``branches``, ``jumps`` (exist; QEMU); ``timing_btb_alias`` (BTB set aliasing within
        and beyond the two ways), ``timing_ras`` (return stack nested 1 to ``ras_depth`` + 1
-       deep) (exist, both configurations, make test)
+       deep), ``mut_btb_cut`` (a stale BTB mark on the first half of a 32-bit instruction:
+       cut once, one redirect, mark dropped) (exist, both configurations, make test)
      - ``cg_insn``; ``cg_bp`` (exists): resolution taken / not taken x predicted /
        mispredicted, returns; planned: BTB hit/miss, RAS overflow, straddling branch
    * - M extension
@@ -152,7 +153,8 @@ Feature list
      - ``dsp_pred``, ``dsp_flags`` (planned)
      - planned ``cg_pred``: predicate 0..14 x true/false x unit; flag forwarding distance
    * - SIMD ALU
-     - ``dsp_simd`` (planned; every lane edge value, saturation)
+     - ``dsp_simd`` (planned; every lane edge value, saturation); ``mut_slls_w`` (SLLS.W by
+       amounts 16 to 31, exists)
      - planned ``cg_simd``: op x saturated
    * - MAC unit
      - ``dsp_mac``, ``dsp_acc_ext``, ``timing_dsp`` (planned); ``od_mac`` unit test (planned)
@@ -181,6 +183,7 @@ Feature list
        dependents and independents, FP operation right after a write of frm or fcsr, FP and
        integer cross-class hazards, write after write, FDIV/FSQRT cancelled on the wrong path
        of an older mispredicted branch), ``timing_fpu`` (latencies of the timing table),
+       ``mut_fcvt_rs2`` (FCVT.W[U].S not held by a result in flight to f0 or f1),
        random ``fp`` streams (exist; all but ``fp_misaligned`` and ``timing_fpu`` also against
        QEMU); ``od_fpu`` unit test (exists); FDIV/FSQRT cancelled and replayed by an
        interrupt (planned, with the interrupt unit)
@@ -351,8 +354,24 @@ CI targets
      - exists
      - every ``dv/formal/*.sby``
    * - ``make mutants``
-     - planned
-     - the mutation table
+     - exists (not in CI)
+     - the 30 one-line RTL faults of ``dv/mutants/mutants.tsv``, marked there as deliberate
+       test bugs: lines drawn once with ``shuf`` (seed 2026, command in the table) over the
+       logic lines of the 16 units, 15 control and 15 datapath, each row with its old text,
+       new text and the test that catches it; ``dv/scripts/mutants.py`` applies each to a
+       copy of the sources under ``build/mutants`` (a row whose old text is not found on its
+       line fails), builds the test's simulator there with the Makefile's Verilator command
+       (unit testbench where the unit has one, otherwise ``od_tb_top``; sensor-hub, which has
+       every line; ``-j 2``, one build at a time) and runs it. Killed only by the test's own
+       check, an assertion or its cycle watchdog; a build error, crash or wall-clock time-out
+       fails the target, as does a test that fails on an unmodified copy (each is run there
+       first). A survivor gets a directed test or an eqy proof of equivalence; at most two are
+       waived, with the reason in the table. Run outside CI, like ``make coverage``. Last run:
+       28 killed (three by the directed programs ``mut_fcvt_rs2``, ``mut_slls_w`` and
+       ``mut_btb_cut``, written for faults that no earlier program caught), 1 proved
+       equivalent by eqy (the default of an always_comb block whose every field is assigned
+       after it), 1 waived (a MAC default arm for sub-operations the decoder makes illegal), 0
+       survived, 0 errors; 31 minutes on the loaded machine, unmodified-copy runs included.
 
 A test that has passed keeps passing; a failing new test stays in the list as
 ``known-fail`` with its reason.

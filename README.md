@@ -207,6 +207,7 @@ equals the timing table (doc/timing.rst).
 | AXI slave, 64-beat INCR burst, unit testbench | 1.00 read / 0.98 write beats per cycle | `make test` (dv/unit/axi_slave) |
 | unit testbenches (align, loop buffer, MAC with the Q31 forms, FPU against SoftFloat on 838,610 vectors, interrupt controller, AXI slave, bus interface unit, PMP, debug, debugger memory router, event counters) | 0 mismatches on every seed run | `make test` (dv/unit) |
 | formal proofs: FIFO, spill register, both arbiters, TCM arbitration with the registered refusal, BIU credit counters | 6 of 6 PASS | `make formal` |
+| mutation testing: 30 one-line RTL faults drawn once across the 16 units (15 control, 15 datapath), each on a copy of the RTL against its test on sensor-hub | 28 killed (3 by directed programs written for them), 1 proved equivalent by eqy, 1 waived (unreachable behind the decoder), 0 survived, 0 errors; 31 minutes | `make mutants` |
 | synthesis of npu-control, ASAP7, before placement | worst setup slack -1705 ps at a 2500 ps clock (slow corner; was -3864 ps before the pipeline-control redesign); 333,068 cells with 24 fakeram7_2048x39 macros; 121,700 um2. Run on the release RTL before the connection of the AxPROT privilege (two mode decodes to the bus interface unit) | `make synth` |
 | layout of sensor-hub units (earlier RTL and RAM mapping, see the known issues) | ITCM and bus interface unit: routed, 0 DRC, no negative setup or hold slack at either corner; AXI slave: hold -1.3 ps at the fast corner | `make pnr` |
 | gate-level test of the sensor-hub netlist (earlier RTL and RAM mapping) | `alu_reg` passes from X in Icarus, every control output known after reset | `make gates` |
@@ -264,8 +265,10 @@ Features not yet built:
 - Front end: a mispredict costs 4 cycles and a predicted-taken branch 2 bubbles when the target
   is a 32-bit instruction in the last halfword of a fetch line (the align testbench's
   `+STRICT_WINDOW` run is a known failure); the hardware-loop unit recomputes the loop step at
-  W; the refetch of a cut instruction, `no_pred` and the FENCE.I clear have unit tests but no
-  top-level test.
+  W; the FENCE.I clear has unit tests but no top-level test; a stale BTB mark that cuts a
+  32-bit instruction costs 4 cycles in `mut_btb_cut` (the refetch with `no_pred`, ITCM code),
+  one more than the 3 cycles the timing chapter gives a cut instruction: the program checks
+  only that it costs one redirect and less than two.
 - Data accesses to the ITCM are not supported (access fault); misaligned loads and stores trap.
 - A base + offset load claims every bank of both DTCMs in its E1 cycle (its address is late),
   so the AXI slave is granted those banks only in its starvation slot while such loads run.
