@@ -214,6 +214,7 @@ equals the timing table (doc/timing.rst).
 | AXI slave, 64-beat INCR burst, unit testbench | 1.00 read / 0.98 write beats per cycle | `make test` (dv/unit/axi_slave) |
 | unit testbenches (align, loop buffer, MAC with the Q31 forms, FPU against SoftFloat on 838,610 vectors, interrupt controller, AXI slave, bus interface unit, PMP, debug, debugger memory router, event counters) | 0 mismatches on every seed run | `make test` (dv/unit) |
 | formal proofs: FIFO, spill register, both arbiters, TCM arbitration with the registered refusal, BIU credit counters | 6 of 6 PASS | `make formal` |
+| mutation testing: 30 one-line RTL faults drawn once across the 16 units (15 control, 15 datapath), each on a copy of the RTL against its test on sensor-hub | 28 killed (3 by directed programs written for them), 1 proved equivalent by eqy, 1 waived (unreachable behind the decoder), 0 survived, 0 errors; 31 minutes | `make mutants` |
 | synthesis of npu-control, ASAP7, before placement | worst setup slack -1705 ps at a 2500 ps clock (slow corner; was -3864 ps before the pipeline-control redesign); 333,068 cells with 24 fakeram7_2048x39 macros; 121,700 um2. Run on the release RTL before the connection of the AxPROT privilege (two mode decodes to the bus interface unit) | `make synth` |
 | layout of sensor-hub, unit by unit (table below) | ITCM, AXI slave and bus interface unit laid out on the release RTL and RAM mapping: every net routed, 0 router DRC violations, setup met at both corners; hold met but for the ITCM at the fast corner (-0.7 ps); the other units not laid out (known issues) | `make pnr` |
 | gate-level test of the sensor-hub netlist (the flow's synthesis with the hierarchy kept; TCM data on fakeram7_256x32, check bits on fakeram_512x8) | `alu_reg` passes from X in Icarus, every control output known in each of its 191 cycles after reset | `make gates` |
