@@ -69,9 +69,15 @@ make test                       # the regression: every unit and top-level test 
   boundary; branches resolve in E1 with a fixed 3-cycle mispredict penalty. A prediction never
   changes instruction bits: a BTB or loop-end mark inside a 32-bit instruction is refetched
   without prediction (or is the loop set-up exception), and FENCE.I clears the BTB and the loop
-  buffer. A taken branch that straddles two lines is predicted.
+  buffer. A taken branch that straddles two lines is predicted. A target in the last halfword
+  of an ITCM line takes the next line's first halfword in the same F1 cycle (from the other
+  ITCM bank or a second loop-buffer lookup), so a 32-bit target there keeps the 3-cycle
+  mispredict and the one-bubble taken branch (the timing chapter lists the fallback cases).
+  Code in AXI memory is fetched by sequential prefetch with up to the configuration's
+  outstanding reads in flight.
 - Align unit: four-line fetch queue, realignment of 16/32-bit instructions at any halfword into
-  two-instruction bundles, including instructions that straddle two lines.
+  two-instruction bundles from the first four unconsumed halfwords wherever they lie in the
+  queue, including instructions that straddle two lines.
 - Loop buffer (32 lines, 4-way; sensor-hub 8 lines, 2-way) with lock and executed bits, looked
   up beside the ITCM read: a hit suppresses the ITCM read, a miss costs no cycle; a locked line
   is never replaced. Two nested hardware loops with end-of-body detection in fetch (free back
@@ -85,10 +91,13 @@ make test                       # the regression: every unit and top-level test 
   in-accumulator rounding; packed 2x16 and 4x8 SIMD and saturating ALU operations (count
   leading sign bits, narrowing, widening, packs, halving add and subtract, absolute
   differences, add-subtract with exchange, per-lane rounding shifts, unsigned byte
-  saturation); a branch file of eight static flags and the Z, N, V flags with predication of
-  every extension instruction; eight pointer registers with linear, modulo (any alignment) and
-  bit-reversed pre/post-modify and indexed modes at no extra cycle; a dual X/Y load issued as
-  one instruction.
+  saturation, lane compares into a lane mask and a byte select under it); a branch file of
+  eight static flags and Z, N, V flags per integer register and per accumulator, latched with
+  every register write (base ISA included), with predication of every extension instruction
+  on the flags of its own register and FGET into a static flag; eight pointer registers with
+  linear, modulo (any alignment) and bit-reversed (buffer aligned to its size, wrapping to
+  offset 0 after a pass) pre/post-modify and indexed modes at no extra cycle, every field
+  readable with PGET; a dual X/Y load issued as one instruction.
 - FPU: IEEE 754 single precision per the F extension, a pipelined fused multiply-add path
   (carry-save multiply in E1, one adder with a leading-zero anticipator in E2, normalize and
   round in W), iterative divide and square root that a flush cancels.
@@ -105,8 +114,10 @@ make test                       # the regression: every unit and top-level test 
   `core_sleeping_o`, forward progress of a divide cancelled by an interrupt, mstatus.FS (F
   instructions illegal while Off), MPRV, event counters mhpmcounter3 and up with their
   selects (8 in npu-control, 4 in sensor-hub).
-- Load-store unit with precise load faults, misaligned-access traps and a four-entry store
-  buffer with load forwarding; TCMs of two 64-bit banks each on ASAP7 RAM macros with room for
+- Load-store unit with precise load faults, PMP checked on the registered E2 address,
+  misaligned loads within one 8-byte DTCM row performed in hardware (other misaligned accesses
+  trap), loads and stores of the ITCM (performed at W, FENCE.I after a code rewrite), and a
+  four-entry store buffer with load forwarding; TCMs of two 64-bit banks each on ASAP7 RAM macros with room for
   SECDED check bits (24 macros at npu-control), sub-word writes as read-merge-write, core
   priority and a starvation counter that guarantees the slave port a grant, announced to the
   core one cycle ahead.
@@ -184,16 +195,16 @@ equals the timing table (doc/timing.rst).
 
 | what | figure | make target |
 |---|---|---|
-| regression | 578 passed, 24 failed (the reference model does not yet follow the trap unit's new rules: listed below), 7 known failures; counted from one full run (572 passed, 30 failed) and a rerun of the 28 `random_full` streams after their vector table was aligned to 512 bytes | `make test` |
-| instructions compared with the reference model | every retired instruction of every program up to its first mismatch: 10,858,239 in one run, most of them in 280 random streams of 20,000 to 50,000 retired instructions (14 seeds of 10 kinds, both configurations) | `make test` |
+| regression | @REGRESSION@ | `make test` |
+| instructions compared with the reference model | every retired instruction of every program: @COMPARED@ in one run, most of them in 280 random streams of 20,000 to 50,000 retired instructions (14 seeds of 10 kinds, both configurations) | `make test` |
 | interrupt entries | every entry, tail-chain and overflow judged by the model's interrupt controller, none outside the entry bound | `make test` |
 | QEMU commit-log comparison | base-ISA and F programs and the first seed of 7 random-stream kinds, both configurations, 0 mismatches | `make test` |
 | E1 stall from registered state | the stall's input cone, up to the flip-flops, holds no adder, compare or multiplier and no top-level input, on both configurations | `make elab` |
 | ALU to dependent ALU / load-use / multiply-use | 0 / 1 / 1 stall cycles (both configurations) | `make test` |
 | two independent ALU instructions | 2 per cycle | `make test` |
-| mispredict penalty, also with a younger load waiting on AXI / predicted-taken branch | 3 cycles / 1 bubble | `make test` |
+| mispredict penalty, also with a younger load waiting on AXI / predicted-taken branch | 3 cycles / 1 bubble, for 16- and 32-bit targets at every halfword of an ITCM line (`timing_target_align`; the fallback cases of a 32-bit target in a line's last halfword are in the known issues) | `make test` |
 | device loads behind mispredicts and under interrupts | never read on the wrong path, never read twice (the AXI agent's counts per address) | `make test` |
-| load partly covered by the store buffer / peripheral load / peripheral store | replay 6 cycles / 7 cycles back to back / no stall | `make test` |
+| load partly covered by the store buffer / peripheral or ITCM load / peripheral store | replay 6 cycles / 7 cycles back to back / no stall | `make test` |
 | return stack, nesting up to its depth / one deeper | every return predicted / one 3-cycle mispredict | `make test` |
 | DIV/REM | 34 cycles in E1 | `make test` |
 | FADD, FMUL, FMA to dependent / FDIV, FSQRT | latency 3 / 28 cycles in E1, result at 30 | `make test` |
@@ -205,20 +216,26 @@ equals the timing table (doc/timing.rst).
 | Q15 FIR, 64 taps x 256 samples, inner loop | IPC 2.00, 2.00 MACs per cycle (requirement: 2 MACs, IPC >= 1.9) | `make bench` |
 | Q15 FIR in two nested hardware loops, ITCM reads after the first iteration | 0 (also with AXI slave traffic) | `make bench` |
 | Q15 FIR kernel, whole | 16384 MACs in 9610 cycles: IPC 1.92, 1.70 MACs per cycle | `make bench` |
-| same FIR in plain RV32IMC | 100628 cycles, IPC 1.17: 10.5 times the DSP kernel | `make bench` |
+| same FIR in plain RV32IMC | 100658 cycles, IPC 1.16: 10.5 times the DSP kernel | `make bench` |
 | AXI slave bursts into Y DTCM during the FIR | 0.95 beats per cycle, 0.0 % core slow-down (requirement: >= 0.5, <= 10 %) | `make bench` |
-| table-driven control code (decoder state machine and interpreter) | IPC 1.156 (measured pass: 45899 instructions in 39710 cycles) (requirement: 1.1) | `make bench` |
-| its cycles by cause (event counters) | pairing refused 41.8 %, load use 9.1 %, fetch empty 5.9 %, multiply use 0.1 % of the cycles; 969 mispredicts; 33.9 % of the cycles retire two instructions | `make bench` |
-| interrupt entry, synchronized request to first handler instruction in D | 6 cycles, min = max over idle, divide in flight, MAC in E2 and store-buffer drain (requirement: <= 12) | `make bench` |
+| table-driven control code (decoder state machine and interpreter) | IPC 1.156 (measured pass: 45899 instructions in 39691 cycles) (requirement: 1.1) | `make bench` |
+| its cycles by cause (event counters) | pairing refused 42.8 %, load use 9.1 %, fetch empty 5.9 %, multiply use 0.1 % of the cycles; 969 mispredicts; 34.0 % of the cycles retire two instructions | `make bench` |
+| interrupt entry, synchronized request to first handler instruction in D | 6 cycles, min = max over idle, divide in flight, MAC in E2 and store-buffer drain (requests set by IPSET stores) (requirement: <= 12) | `make bench` |
 | interrupt return | 6 cycles (requirement: <= 8) | `make bench` |
+| interrupt entry from the pin (synchronizer, interrupt agent) over the combined worst case: divide in flight, MAC in E2, loop end in fetch, store buffer draining, swept over 104 request points | to the vector table word in D: 6 cycles; to the handler's own first instruction in D: 6 to 10 cycles (hardware vectoring or the table's jump) (requirement: <= 12) | `make bench` (`irq_latency_pin`) |
+| late arrival: a higher request during an entry, to its re-vectored handler's first instruction in D / tail-chain / return | 8 cycles (requirement: <= 12) / 6 to 7 cycles / 6 to 7 cycles (requirement: <= 8) | `make bench` (`irq_latency_pin`, `irq_late_arrival`) |
+| Q31 biquad cascade, 4 sections x 256 samples | 13.09 cycles per sample per section (plain RV32IMC of the same C source: 130.26, 9.9 times), results of both builds equal | `make bench` |
+| requantization of 256 int32 values to int8 with a Q31 scale | 5.29 cycles per element (plain RV32IMC: 31.73, 6.0 times), results equal | `make bench` |
+| 256-point radix-2 complex FFT in Q15, bit reversal included | 16364 cycles (plain RV32IMC: 49678, 3.0 times), results equal | `make bench` |
+| code running from AXI memory (sequential prefetch, default latency) | IPC 0.90 on a loop of mixed 16- and 32-bit instructions | `make bench` (`fe_axi_code`) |
 | AXI slave, 64-beat INCR burst, unit testbench | 1.00 read / 0.98 write beats per cycle | `make test` (dv/unit/axi_slave) |
 | unit testbenches (align, loop buffer, MAC with the Q31 forms, FPU against SoftFloat on 838,610 vectors, interrupt controller, AXI slave, bus interface unit, PMP, debug, debugger memory router, event counters) | 0 mismatches on every seed run | `make test` (dv/unit) |
-| formal proofs: FIFO, spill register, both arbiters, TCM arbitration with the registered refusal, BIU credit counters | 6 of 6 PASS | `make formal` |
-| mutation testing: 30 one-line RTL faults drawn once across the 16 units (15 control, 15 datapath), each on a copy of the RTL against its test on sensor-hub | 28 killed (3 by directed programs written for them), 1 proved equivalent by eqy, 1 waived (unreachable behind the decoder), 0 survived, 0 errors; 31 minutes | `make mutants` |
-| synthesis of npu-control, ASAP7, before placement | worst setup slack -1705 ps at a 2500 ps clock (slow corner; was -3864 ps before the pipeline-control redesign); 333,068 cells with 24 fakeram7_2048x39 macros; 121,700 um2. Run on the release RTL before the connection of the AxPROT privilege (two mode decodes to the bus interface unit) | `make synth` |
-| layout of sensor-hub, unit by unit (table below) | ITCM, AXI slave and bus interface unit laid out on the release RTL and RAM mapping: every net routed, 0 router DRC violations, setup met at both corners; hold met but for the ITCM at the fast corner (-0.7 ps); the other units not laid out (known issues) | `make pnr` |
-| gate-level test of the sensor-hub netlist (the flow's synthesis with the hierarchy kept; TCM data on fakeram7_256x32, check bits on fakeram_512x8) | `alu_reg` passes from X in Icarus, every control output known in each of its 191 cycles after reset | `make gates` |
-| line and branch coverage of rtl/ | lines 97.5 % (1189 of 1220 lines), branches 97.4 % (1485 of 1524 arms) (both configurations, 500 runs of make test's top-level programs and random streams, 0 failed, 12,026,257 instructions compared; exclusions, each with its reason, in dv/tb/coverage_exclusions.txt) | `make coverage` |
+| formal proofs: FIFO, spill register, both arbiters, TCM arbitration with the registered refusal, BIU credit counters, AXI line prefetch credits and line-buffer room with the BIU behind it (both configurations) | 8 of 8 PASS | `make formal` |
+| mutation testing: 30 one-line RTL faults drawn once across the 16 units (15 control, 15 datapath), each on a copy of the RTL against its test on sensor-hub | @MUTANTS@ | `make mutants` |
+| synthesis of npu-control, ASAP7, before placement | @SYNTH@ | `make synth` |
+| layout of sensor-hub, unit by unit (table below) | ITCM, AXI slave and bus interface unit laid out on the RTL at the start of this release's work (before its TCM, fetch and bus-interface changes), on the current RAM mapping: every net routed, 0 router DRC violations, setup met at both corners; hold met but for the ITCM at the fast corner (-0.7 ps); the other units not laid out (known issues) | `make pnr` |
+| gate-level test of the sensor-hub netlist (RTL at the start of this release's work; the flow's synthesis with the hierarchy kept; TCM data on fakeram7_256x32, check bits on fakeram_512x8) | `alu_reg` passes from X in Icarus, every control output known in each of its 191 cycles after reset | `make gates` |
+| line and branch coverage of rtl/ (RTL at the start of this release's work, with the cover properties) | lines 97.5 % (1189 of 1220 lines), branches 97.4 % (1485 of 1524 arms) (both configurations, 500 runs of make test's top-level programs and random streams, 0 failed, 12,026,257 instructions compared; exclusions, each with its reason, in dv/tb/coverage_exclusions.txt) | `make coverage` |
 | cover points | covergroup bins 340 of 506 (67.2 %); cover properties of the RTL 62 of 73 (84.9 %) | `make coverage` |
 
 Layout of sensor-hub by `make pnr` (the stock OpenROAD flow on ASAP7, one flow configuration
@@ -239,109 +256,94 @@ Features not yet built, missed targets, failing test cases and known weaknesses;
 reason each. A release needs all of them closed except the missed targets.
 
 Missed targets:
-- 400 MHz is not met after two attempts at the RTL: `make synth` (npu-control, slow corner,
-  before placement) reports a worst setup slack of -1705 ps at 2500 ps. The redesign of the
-  pipeline control took it from -3864 ps to -1945 ps (first attempt: the E1 stall from flops,
-  the registered redirect and refusal, accesses at W, the pointer E2 register) and to
-  -1698 ps (second attempt: the divider's stall from its state, claims without the indexed
-  adder, branch compares in D, the FPU multiply-add rebalanced); cutting the TCM grant from the
-  store-buffer drain and the access data from integer forwarding left -1705 ps. Worst path:
-  the interrupt controller's register read data, through the W view of the access at W and the
-  FP operand bypass (which still takes the W view), into the pointer-indexed address adder (a
-  32-bit ripple chain of 1.3 ns), the DTCM region decode, the store-buffer lookup and the drain
-  decision, into the read-merge-write address register of the X DTCM. Remaining fixes: the FP
-  bypass from the W registers, the indexed address add in D or split from the store-buffer
-  lookup, and the drain decision from the bank claims.
-- A peripheral register load costs 7 cycles and an AXI load its bus latency plus 4 (every
-  access outside the TCMs is performed at W with a flush and refetch, AXI memory regions
-  included); code that polls device registers in a loop runs slowly.
+- 400 MHz is not met: @SYNTH_MISS@
+- The interrupt entry bound: after an MRET that pops a frame whose entry cancelled a divide,
+  FDIV.S or FSQRT.S, no entry is taken until such an instruction retires (forward progress),
+  so a request that arrives in that window can wait up to 46 cycles (the specification's bound
+  for that case, timing chapter), not the requirement's 12; not measured by a program.
+- Control transfers to a 32-bit target in the last halfword of a fetch line keep the 3-cycle
+  mispredict and one-bubble taken branch only when the next line's first halfword comes in the
+  same F1 cycle; they cost 4 cycles and 2 bubbles when it does not: the target is itself a
+  predicted-taken 32-bit branch or jump, a loop end at the next line's halfword 0, AXI code,
+  the ITCM's last line, a refused ITCM bank, no queue room (timing chapter). A loop whose body
+  starts in a line's last halfword still fetches one line more per iteration (not measured).
+- A peripheral register load or an ITCM data load costs 7 cycles and an AXI load its bus
+  latency plus 4 (every access outside the DTCMs is performed at W with a flush and refetch);
+  an ITCM store takes the ITCM port from fetch for a cycle (its cost to fetch is not measured
+  by a program of `make test`).
 
 Features not yet built:
-- Trap unit: late arrival (re-vector), the entry before a CSR, FENCE or loop-unit instruction
-  in W, the WFI hold, hardware vectoring through the handler table, the bus-error interrupt
-  and the cancelled-divide forward-progress wait have no directed top-level program yet, and
-  the reference model does not yet follow mstatus.FS, the frame's word-2 layout (5-bit level,
-  7-bit source, DIVC) or the bus-error source (see the failures below); the WFI wake-up and
-  the 46-cycle bound after a return to a cancelled divide are not measured.
-- Debug: the halt out of reset with fetch disabled, the program load over APB and
-  HALT_ON_RESET ran only on a testbench variant outside `make test` (the testbench holds
-  `fetch_enable_i` low only while it loads a program over AXI); PPROT other than secure
-  privileged is tested at unit level only.
+- Misaligned loads that run into the next 8-byte DTCM row (LW at row offsets 5 to 7, LH at 7)
+  trap, as do misaligned stores and misaligned accesses outside the DTCMs, and both halves of
+  PLXY must be word-aligned: a sliding-window FIR over an unshifted buffer still needs a
+  shifted second copy of its samples (a row crossing needs address + 8 in E1, a second row
+  address in the DTCM request and a two-bank read).
+- A base + offset or indexed load reads both DTCMs in its E1 cycle (its address is late) and
+  holds back store-buffer drains on both ports; the AXI slave is granted the banks such a load
+  claims only in its starvation slot.
 - Debug: an injected instruction counts in `minstret` and the event counters, which the
   reference model does not follow; one that traps has changed `mepc`, `mcause`, `mtval`,
-  `mstatus` and the privilege when its access fails; the injection multiplexer adds a 2:1 level to
-  D's issue path, not yet timed by `make synth`.
-- Fetch from AXI memory (sequential prefetch, up to the configuration's outstanding reads) has
-  no timing program in make test: its bandwidth figures were measured with a program outside
-  the suite.
-- DSP extension: the bit-reversed update is three carry chains in series; misaligned Q15
-  loads trap; the debug unit does not yet use the pointer unit's read port (debug pointer
-  space); the Q31xQ31 multiply-accumulate truncates each
-  partial product (up to 2 LSB below the exact floor); `make bench` has no biquad,
-  requantization or FFT benchmark.
-- Front end: a mispredict costs 4 cycles and a predicted-taken branch 2 bubbles when the target
-  is a 32-bit instruction in the last halfword of a fetch line and the next line's halfword 0
-  does not come with it: a 32-bit predicted-taken branch or jump there, a loop end at the next
-  line's halfword 0, AXI code, the ITCM's last line, a refused ITCM bank; a loop whose body
-  starts in a line's last halfword still fetches one line more per iteration; the refetch of a
-  cut instruction, `no_pred` and the FENCE.I clear have unit tests but no top-level test.
-- Data accesses to the ITCM are not supported (access fault); misaligned loads and stores trap.
-- A base + offset load claims every bank of both DTCMs in its E1 cycle (its address is late),
-  so the AXI slave is granted those banks only in its starvation slot while such loads run.
+  `mstatus` and the privilege when its access fails; HALT_ON_RESET, a halt or step while a cut
+  instruction waits for its redirect, and PPROT other than secure privileged are checked at
+  unit level or by assertions only, not by a top-level program.
 - `make pnr` is not complete: of the sensor-hub units only the ITCM, the AXI slave and the bus
-  interface unit have been laid out on this release (one at a time, on a machine shared with
-  seven other builds, a unit took 27 to 90 minutes); the interrupt controller was in detailed
-  routing at the end (after global routing, an estimate: setup +360 ps, hold +12 ps), and the
-  X/Y DTCM, the debug unit, fetch, align and the 19 units of the core back end have not been
-  started, so `make pnr` fails on their missing reports.
-- ITCM layout (od_tcm, 8 fakeram7_256x32 and 4 fakeram_512x8 on the macro grid, first
-  attempt): hold -0.7 ps at the fast corner, from `gen_bank[1].rmw_wdata_q[20]` to `wd_in[20]`
-  of `gen_bank[1].u_ram.gen_asap7_256x32.gen_lane[0].gen_data_row[0].u_macro` (the macro's
-  50 ps hold time of its typical-corner Liberty); it ran with a 5 ps hold-repair margin, which
-  the detailed route's wires ate. syn/pnr.mk now repairs hold with 12 ps (the AXI slave and
-  the bus interface unit: +8.1 and +9.2 ps at the fast corner); the ITCM has not been laid out
-  again with it.
+  interface unit have been laid out on this release (one at a time, on a shared machine, 27 to
+  90 minutes a unit); the X/Y DTCM, the interrupt controller, the debug unit, fetch, align and
+  the units of the core back end have not, so `make pnr` fails on their missing reports; the
+  laid-out units ran on the RTL at the start of this release's work, before its changes to the
+  TCM, fetch and the bus interface unit. ITCM (first attempt): hold -0.7 ps at the fast corner, from
+  `gen_bank[1].rmw_wdata_q[20]` to `wd_in[20]` of a fakeram7_256x32 macro, run with a 5 ps
+  hold-repair margin; syn/pnr.mk now repairs with 12 ps, not yet rerun on the ITCM.
 - `make coverage`: cover points below 90 %. Covergroup bins 340 of 506 (67.2 %): 139 of the
-  166 bins not hit are class pairs of `cg_pair.x_pair`, many of which the pairing rules
-  forbid but which carry no illegal or ignore bins; also 7 trap classes of `cg_trap`,
-  store-buffer occupancy 4 of `cg_sb`, 3 interrupt levels of `cg_irq`, WRAP bursts of
-  `cg_axi_slv`, 5 class-slot and 2 amode-mode crosses. Cover properties of the RTL 62 of 73
-  (84.9 %): not hit are AXI slave reads and writes of 8, 16 and 32-bit beats (six), a full
-  store buffer, a morphing step down, a BTB invalidation, a loop-buffer invalidation of the
-  line being filled and a bit-reversed step whose carry returns to the base.
-- `make coverage` builds `od_dbg_ctrl` without line counters (dv/tb/coverage.vlt) and
-  excludes its lines: with counters Verilator keeps its state-machine block whole, which closes
-  a combinational loop through the issue unit (issue count, D blocking, decoded instructions)
-  that Verilator scheduled with a stale issue count (`a_count_le_valid` fired in every run;
-  the deferred form `assert final` fails alike, since the count itself is wrong). Two smaller
-  loops of the coverage build remain (the BIU's AR record, the ITCM response through fetch and
-  the BIU) and are scheduled the same way; every run passed with them. The `-asap7`
-  simulation variants are not part of `make coverage`.
-
-Failing in make test because the reference model does not yet follow the specification:
-- `user_mode` (both configurations): reads mstatus with FS = Initial (the model keeps no FS).
-- `irq_overflow` (both configurations): reads frame word 2 in its new layout (the model keeps
-  the 4-bit level and 6-bit source at [7:4] and [13:8]).
-- `random_full` seeds 1, 2, 3, 5, 6, 7, 8, 9, 11 and 13 (both configurations): mstatus reads
-  with FS set, and entries the model's earlier rules do not allow or expect sooner (the entry
-  before a CSR instruction, late arrival, the wait after a return to a cancelled divide).
+  166 bins not hit are class pairs of `cg_pair.x_pair`, many of which the pairing rules forbid
+  but which carry no illegal or ignore bins; also 7 trap classes of `cg_trap`, store-buffer
+  occupancy 4 of `cg_sb`, 3 interrupt levels of `cg_irq`, WRAP bursts of `cg_axi_slv`, 5
+  class-slot and 2 amode-mode crosses. Cover properties 62 of 73 (84.9 %): not hit are AXI
+  slave beats of 8, 16 and 32 bits (six), a full store buffer, a morphing step down, a BTB
+  invalidation, a loop-buffer invalidation of the line being filled and a bit-reversed step
+  whose carry returns to the base. The figures are of the RTL at the start of this release's
+  work (with the cover properties added); the coverage of the final RTL was not measured.
+- `make coverage` builds `od_dbg_ctrl` without line counters (dv/tb/coverage.vlt) and excludes
+  its lines: with counters Verilator keeps its state-machine block whole, which closes a
+  combinational loop through the issue unit that Verilator scheduled with a stale issue count
+  (the issue unit's `a_count_le_valid` fired in every run); the `-asap7` simulation variants
+  are not part of `make coverage`.
+- `make mutants` ran on the RTL at the start of this release's work (28 killed, 1 equivalent,
+  1 waived); its rows were re-anchored to the current lines but the whole table was not run
+  again on the final RTL (@MUT_RERUN@); it takes about 31 minutes and is not in CI. M19 is
+  waived: a MAC default arm for sub-operations the decoder turns into illegal instructions.
+- The Q31xQ31 multiply-accumulate truncates each partial product (up to 2 LSB below the exact
+  floor).
 
 Known failures kept in make test (listed in the test lists, not counted):
-- `irq_exc_nested`: the reference model decides an interrupt return by mcause[31] and keeps
-  no saved handler trap state.
-- `mprv`: the reference model keeps no MPRV bit.
-- `axi_mem` with `+axi_mem_ooo,+expect_reorder`: with its loads performed at W one at a time
-  and its code in the ITCM, the program never has two reads outstanding to reorder.
+@KNOWN_FAILS@
 
 Weaknesses:
-- `od_axi_slave` alone misses 2.5 ns by 0.54 ns under plain ABC mapping without buffering (a
-  144-load enable of the W register of its write engine); laid out (`make pnr`), where the
-  flow buffers it, it meets with 899 ps to spare.
+- The reference model applies the trap unit's rules (FS, the 5-bit level and handler table,
+  late arrival, the bus-error source) under a feature mask that the environment sets to all
+  of them (`DesignFeatures`); the code paths of the earlier rules are still in the model.
+- `od_trap` meets 2.5 ns alone only after the flow buffers its shadow-stack select (1,291
+  loads; +5 ps after repair); `od_axi_slave` alone misses by 0.54 ns under plain ABC mapping
+  without buffering (a 144-load enable), and meets with 899 ps to spare when laid out.
+- The predicate enable of E1 includes a 32-bit zero test of the forwarded value for the
+  per-register Z flag, and a load completing at W sends its Z and N flags into predicate
+  forwarding; the second loop-buffer lookup of the next-line fetch runs about 0.5 ns after the
+  first (timed per unit only).
+- The TCM proof does not exercise the ITCM's second read port (simulation assertions check its
+  arbitration); F1 claims both ITCM banks in a last-halfword cycle, so the AXI slave gets fewer
+  free ITCM slots.
+- RVFI `mem_rmask` and `mem_rdata` of a misaligned load that spans two words show only the
+  first word; the random streams of `make test` contain no in-row misaligned loads (directed
+  programs only).
+- Data accesses to the ITCM take the ITCM port ahead of fetch (fetch's request is late, so the
+  access could not wait for it).
+- `od_simd_alu.sv` is 645 lines, past the coding standard's split guideline of about 600.
 - The fakeram Liberty views are characterized at the typical corner only and are used at both
-  corners.
-- The check bits of the TCM words are written as zeros and never read.
+  corners; the check bits of the TCM words are written as zeros and never read.
 - After as many abandoned debugger AXI reads as the bus interface unit has read credits, all
   never answered, every later debugger AXI read times out too (TCM accesses are not affected).
+- Tail-chaining in `irq_late_arrival` takes 7 cycles where the timing chapter gives 6 (within
+  the 8-cycle bound); the cause is not found.
 
 ## Repository
 
