@@ -102,7 +102,11 @@ State
        E1 reads through a bypass of it, so the next pointer instruction uses it with no stall
        and a [p], pre- or post-modify address is a select of flops. The architectural file is
        written at W when the instruction retires; a flush at W reloads the speculative file
-       from it (including that cycle's commit). Both reset to zero
+       from it (including that cycle's commit). An access performed at W keeps its update
+       in the W register while it is held (the flush of its first held cycle drops only the
+       younger updates) and commits it once, in the cycle it completes and retires; the
+       flush of that cycle gives the refetched instructions the new pointer. A faulting
+       access commits nothing. Both reset to zero
    * - access at W
      - ``od_serial_access``: a flop for "held" and one for "issued, waiting for data"; the
        request leaves from the W registers

@@ -1,26 +1,22 @@
-// od_agu: pointer registers p0..p7 of the DSP extension (pointer p, modifier m, base b,
-// length l, mode) and the address generation of the pointer loads and stores and of the
-// dual X/Y load, in pipe 0.
-//
+// od_agu: pointer registers p0..p7 of the DSP extension (p, m, b, l, mode) and the address
+// generation of the pointer loads and stores and of the dual X/Y load, in pipe 0.
 // E1: the pointer instruction reads the speculative pointer file, forms its addresses
 // ([p], [p] then modify, modify then [p], [p + rs2]; the Y pointer of a dual load) and its
 // update (post/pre-modify in the pointer's mode: linear p + m; modulo: t = p + m, minus l
 // when t >= b + l, plus l when t < b; bit-reversed: bits [k-1:e] of p, k from the top bit of
 // l, e the access size, replaced by their reversed-carry sum with m; l = 0 is linear).
-// PSET..PMODE write one field from rs1; PGET returns the field e1_pget_field_i
-// (p, m, b, l or mode) of the record E1 reads. The debugger reads a field through the same
-// record select and field select (dbg_ptr_*: the core is halted, E1 and E2 hold no pointer
-// update, so the record read is the architectural one). The update is written into
-// the E2 register in every cycle E1 advances (e1_adv_i, from flops); whether it counts
-// (e1_fire_i, late: predicate and kill) is its valid bit only. The speculative file applies
-// the E2 update one cycle later, and E1 reads through a bypass of it, so the next pointer
-// instruction uses it with no stall (pre- and post-modify take no extra cycle) and the E1
-// address is a select of flops.
+// PSET..PMODE write one field from rs1; PGET returns the field e1_pget_field_i of the record
+// E1 reads; the debugger reads a field through the same selects (dbg_ptr_*: halted, E1 and E2
+// hold no update, so the record is the architectural one). The update is written into the E2
+// register in every cycle E1 advances (e1_adv_i, from flops); whether it counts (e1_fire_i,
+// late: predicate and kill) is its valid bit only. The speculative file applies the E2 update
+// one cycle later and E1 reads through a bypass of it: the next pointer instruction uses it
+// with no stall and the E1 address is a select of flops.
 // E2, W: the update travels with the instruction and is written into the architectural file
-// at the end of W when the instruction retires (w_retire_i). A flush at W (flush_i) drops the
-// updates in E2 and reloads the speculative file from the architectural one, including the
-// commit of that cycle. The pointer file resets to zero.
-// Combinational E1 outputs; no handshake.
+// at the end of W when it retires (w_retire_i), also after an access held at W (w_hold_i keeps
+// it with the W registers). A flush at W (flush_i) drops the updates in E2 and reloads the
+// speculative file from the architectural one, including the commit of that cycle. The
+// pointer file resets to zero. Combinational E1 outputs; no handshake.
 module od_agu
   import od_pkg::*;
   import od_core_pkg::*;
@@ -52,6 +48,7 @@ module od_agu
   output logic [31:0] dbg_ptr_rdata_o,
   // W
   input  logic        w_retire_i,    // the pipe-0 instruction in W retires
+  input  logic        w_hold_i,      // ... stays in W this cycle (an access at W, a WFI)
   input  logic        flush_i
 );
 
@@ -337,7 +334,12 @@ module od_agu
       w_valid_q <= 1'b0;
     end else begin
       e2_valid_q <= e1_write && !flush_i;
-      w_valid_q <= e2_valid_q && !flush_i;
+      // The update of an instruction held at W stays with it (as the W registers do): the
+      // flush of its first held cycle drops the younger updates only, and it commits in the
+      // cycle the access completes and retires.
+      if (!w_hold_i) begin
+        w_valid_q <= e2_valid_q && !flush_i;
+      end
     end
   end
 
@@ -345,7 +347,7 @@ module od_agu
     if (e1_adv_i) begin
       e2_upd_q <= e1_upd;
     end
-    if (e2_valid_q) begin
+    if (e2_valid_q && !flush_i) begin
       w_upd_q <= e2_upd_q;
     end
   end
@@ -405,6 +407,9 @@ module od_agu
   a_dbg_read_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!(dbg_ptr_req_i && (e1_access_i || e1_cfg_i || e2_valid_q))));
+  // An instruction held at W does not retire; its update waits with it.
+  a_no_retire_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(w_hold_i && w_retire_i)));
   // The update pipeline is always known.
   a_known_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!$isunknown({e2_valid_q, w_valid_q})));

@@ -122,6 +122,7 @@ module od_core
   logic                 fs_off;         // mstatus.FS = Off
   logic                 lsu_refused;
   logic                 serial_active;
+  logic                 w_hold;         // the pipe-0 instruction stays in W
   logic [NUM_SLOTS-1:0] mispredict;
   logic [NUM_SLOTS-1:0] refetch;
   logic [31:0]          next_pc [NUM_SLOTS];
@@ -424,6 +425,7 @@ module od_core
     .e1_addr_y_o      (mem_addr_y),
     // W
     .w_retire_i       (retire[0]),
+    .w_hold_i         (w_hold),
     .w_commit_i       (w_commit),
     // store buffer
     .biu_wr_pending_i (biu_wr_pending_i),
@@ -480,6 +482,7 @@ module od_core
     .fence_i_o          (w_fence_i),
     .replay_o           (w_replay),
     .serial_active_o    (serial_active),
+    .w_hold_o           (w_hold),
     // register-file writes
     .rf_we_o            (rf_we),
     .rf_waddr_o         (rf_waddr),

@@ -8,8 +8,9 @@
 // (w_commit_i), which drains into the DTCMs.
 //
 // Latency: a DTCM load returns in E2 (one stall at distance 1, od_issue); the pointer update
-// of an access commits at W. Handshakes: the DTCM claims come from flops; a refused bank
-// (refuse flops) holds E1 through refused_o; the store-buffer fill levels go to issue.
+// of an access commits at W when it retires, also after a hold at W. Handshakes: the DTCM
+// claims come from flops; a refused bank (refuse flops) holds E1 through refused_o; the
+// store-buffer fill levels go to issue.
 module od_mem_pipe
   import od_pkg::*;
   import od_core_pkg::*;
@@ -43,6 +44,7 @@ module od_mem_pipe
   output logic [31:0] e1_addr_y_o,       // the Y address, for that check
   // W: commit of the pipe-0 instruction and of a store
   input  logic        w_retire_i,
+  input  logic        w_hold_i,         // the pipe-0 instruction stays in W this cycle
   input  logic        w_commit_i,
   // store buffer
   input  logic        biu_wr_pending_i,
@@ -105,6 +107,7 @@ module od_mem_pipe
     .dbg_ptr_field_i (3'd0),
     .dbg_ptr_rdata_o (agu_dbg_rdata),
     .w_retire_i  (w_retire_i),
+    .w_hold_i    (w_hold_i),
     .flush_i     (flush_i)
   );
 

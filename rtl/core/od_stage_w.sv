@@ -53,6 +53,7 @@ module od_stage_w
   output logic                 fence_i_o,
   output logic                 replay_o,
   output logic                 serial_active_o,  // an access or a WFI held at W (registered)
+  output logic                 w_hold_o,         // the pipe-0 instruction stays in W (late)
   // register-file writes
   output logic                 rf_we_o    [W_RF_PORTS],
   output logic [4:0]           rf_waddr_o [W_RF_PORTS],
@@ -137,6 +138,7 @@ module od_stage_w
   logic   sleeping;
 
   assign w_hold = ser_hold || wfi_hold;
+  assign w_hold_o = w_hold;
 
   always_comb begin
     w_d[0] = e2_i[0];
