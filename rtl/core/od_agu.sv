@@ -48,7 +48,7 @@ module od_agu
   output logic [31:0] dbg_ptr_rdata_o,
   // W
   input  logic        w_retire_i,    // the pipe-0 instruction in W retires
-  input  logic        w_hold_i,      // ... stays in W this cycle (an access at W, a WFI)
+  input  logic        w_hold_i,      // ... stays in W (access at W, WFI; late: an enable)
   input  logic        flush_i
 );
 
