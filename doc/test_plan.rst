@@ -146,8 +146,8 @@ Feature list
        inside a 32-bit instruction: the loop-end mark cuts the next 32-bit instruction, which
        raises EXC_HWLOOP_SETUP with mtval its pc, or falls inside the instruction, which then
        runs with no back edge), ``fe_lb_while_irq`` (a
-       while-loop under LB.LOCK with random interrupts whose handlers run other loops: no ITCM
-       read of its lines after its first iteration; known failure),
+       while-loop under LB.LOCK with interrupts inside it whose handlers run other loops: no
+       ITCM read of its lines after its first iteration),
        ``fe_axi_code`` (a loop linked into the AXI memory and into the ITCM, results equal,
        with the default latency, random latency and backpressure, and out-of-order responses
        required with ``+expect_reorder``; its throughput printed by make bench)

@@ -91,6 +91,16 @@ Organization
        ``LBCTL`` sets lock-on-fill only. LB.LOCK and LB.UNLOCK
        commit at W and refetch the next instruction, so every line fetched after them follows
        the new setting
+   * - interrupts
+     - an interrupt entry, its handler and its return leave the lock bits as they are: the
+       entry's and the return's redirects are not FENCE.I and clear no valid or lock bit, and
+       LB.UNLOCK is the only unlock. The entry clears ``LBCTL.LOCK`` after the shadow frame has
+       saved it (shadow-stack unit page), so lines the handler fetches and executes, its own
+       hardware loops included, are filled unlocked and take only unlocked ways; the return
+       restores ``LBCTL.LOCK`` from the frame, so a locked while-loop hits its locked lines
+       again from the first refetch after the return and goes on locking the lines it
+       executes. A handler that wants its own lines held runs LB.LOCK itself; a handler that
+       runs LB.UNLOCK unlocks every line, the interrupted program's too
    * - invalidation
      - a write by the AXI slave into the ITCM invalidates a matching line, locked or not, in
        every cycle it is requested, and drops a fill of the same line in that cycle
@@ -149,7 +159,9 @@ One run::
 Top level (``make test``): ``lb_itcm_reads`` (a three-line hardware-loop body: no ITCM read of
 its lines after the first iteration, and the same cycle count when every line hits as when the
 first iteration misses) and ``lb_locked_while`` (a branch-based while-loop locked with LB.LOCK:
-no ITCM read of its lines after the first iteration). The testbench counts ITCM core-port reads
+no ITCM read of its lines after the first iteration) and ``fe_lb_while_irq`` (the same loop
+with five interrupts taken inside it, whose handlers run a hardware loop and a branch loop of
+their own: no ITCM read of the loop's lines after its first iteration). The testbench counts ITCM core-port reads
 and prints ``itcm_reads=N window_reads=M``; a program that defines ``lb_window_start`` and
 ``lb_window_end`` fails unless M = 0.
 

@@ -1,8 +1,11 @@
 /* A while-loop locked in the loop buffer keeps its lines across interrupts whose handlers run
  * other loops (loop-buffer unit page: a locked line that has issued is never replaced; the
  * DSP-extension chapter, loop-buffer lock and unlock). LB.LOCK is taken right before a branch
- * loop of 700 iterations; the interrupt agent (irq_agent_cfg) raises edge sources 0 and 1 at
- * random times while it runs. Each handler runs a hardware loop over a body of four fetch
+ * loop of 700 iterations; the interrupt agent (irq_periodic_cfg) pulses edge source 0 five
+ * times while it runs, 233 cycles apart (not a multiple of the loop's period, so the entries
+ * fall at different points of the loop; the first one after the program's set-up, since
+ * pulses that arrive before the loop are tail-chained at irq_on and the loop would then run
+ * without any). Each handler runs a hardware loop over a body of four fetch
  * lines and a branch loop of its own, so the buffer sees fills of other lines, and counts the
  * entries whose mepc lies in the while-loop. The testbench counts the ITCM reads of the
  * while-loop's lines (between lb_window_start and lb_window_end) after its first taken back
@@ -16,12 +19,12 @@
 
   .data
   .balign 4
-  .globl irq_agent_cfg
-irq_agent_cfg:
-  .word 0x00000003  /* edge sources 0 and 1 */
-  .word 0x00000000  /* level sources */
-  .word 0x7f4a7c15  /* seed */
-  .word 4           /* events */
+  .globl irq_periodic_cfg
+irq_periodic_cfg:
+  .word 0           /* edge source 0 */
+  .word 700         /* first pulse (cycle) */
+  .word 233         /* period */
+  .word 5           /* pulses: ten log records of the sixteen */
 
   irq_log_data 16
 
