@@ -160,8 +160,10 @@ Top level (``make test``): ``lb_itcm_reads`` (a three-line hardware-loop body: n
 its lines after the first iteration, and the same cycle count when every line hits as when the
 first iteration misses) and ``lb_locked_while`` (a branch-based while-loop locked with LB.LOCK:
 no ITCM read of its lines after the first iteration) and ``fe_lb_while_irq`` (the same loop
-with five interrupts taken inside it, whose handlers run a hardware loop and a branch loop of
-their own: no ITCM read of the loop's lines after its first iteration). The testbench counts ITCM core-port reads
+with interrupts taken inside it, whose handlers run a branch loop and a hardware loop over
+more lines than the buffer holds, so that every unlocked line is replaced: no ITCM read of the
+loop's lines after its first iteration; a design that unlocks at the entry fails it). The
+testbench counts ITCM core-port reads
 and prints ``itcm_reads=N window_reads=M``; a program that defines ``lb_window_start`` and
 ``lb_window_end`` fails unless M = 0.
 

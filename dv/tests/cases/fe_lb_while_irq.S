@@ -2,12 +2,12 @@
  * other loops (loop-buffer unit page: a locked line that has issued is never replaced; the
  * DSP-extension chapter, loop-buffer lock and unlock). LB.LOCK is taken right before a branch
  * loop of 700 iterations; the interrupt agent (irq_periodic_cfg) pulses edge source 0 five
- * times while it runs, 233 cycles apart (not a multiple of the loop's period, so the entries
+ * times while it runs, 311 cycles apart (not a multiple of the loop's period, so the entries
  * fall at different points of the loop; the first one after the program's set-up, since
  * pulses that arrive before the loop are tail-chained at irq_on and the loop would then run
- * without any). Each handler runs a hardware loop over a body of four fetch
- * lines and a branch loop of its own, so the buffer sees fills of other lines, and counts the
- * entries whose mepc lies in the while-loop. The testbench counts the ITCM reads of the
+ * without any). Each handler runs a hardware loop over a body of 40 fetch lines (more than
+ * the buffer holds, so its fills replace every unlocked line) and a branch loop of its own,
+ * and counts the entries whose mepc lies in the while-loop. The testbench counts the ITCM reads of the
  * while-loop's lines (between lb_window_start and lb_window_end) after its first taken back
  * branch and fails the test unless there are none: every refetch after a return hits the
  * locked lines. The program requires an entry inside the loop and checks the loop's sums. */
@@ -23,7 +23,7 @@
 irq_periodic_cfg:
   .word 0           /* edge source 0 */
   .word 700         /* first pulse (cycle) */
-  .word 233         /* period */
+  .word 311         /* period */
   .word 5           /* pulses: ten log records of the sixteen */
 
   irq_log_data 16
@@ -56,21 +56,18 @@ irq_action:
   addi t4, t4, 1
   sw t4, 0(t3)
 1:
-  /* a hardware loop over four lines, then a branch loop */
-  li t1, 12
+  /* a hardware loop over 40 lines (more than the buffer holds, so every set takes more of
+   * them than it has free ways and replaces its unlocked lines), then a branch loop */
+  li t1, 3
   li t2, 0
   .balign 8
   nop
   lp_setup 0, X_T1, 2f
+  .rept 79
   addi t2, t2, 1
-  addi t2, t2, 2
-  addi t2, t2, 3
-  addi t2, t2, 4
-  addi t2, t2, 5
-  addi t2, t2, 6
-  addi t2, t2, 7
+  .endr
 2:
-  addi t2, t2, 8
+  addi t2, t2, 1
   li t1, 30
 3:
   addi t2, t2, 1
@@ -116,10 +113,10 @@ TEST_BEGIN
   bnez t4, 4f
   fail 3
 4:
-  /* every handler added 12 * 36 + 30 */
+  /* every handler added 3 * 80 + 30 */
   la t3, handler_sum
   lw t4, 0(t3)
-  li t5, 12 * 36 + 30
+  li t5, 3 * 80 + 30
   remu a1, t4, t5
   check a1, 0, 4
   .option pop
