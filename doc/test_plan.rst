@@ -123,7 +123,10 @@ Feature list
      - ``branches``, ``jumps`` (exist; QEMU); ``timing_btb_alias`` (BTB set aliasing within
        and beyond the two ways), ``timing_ras`` (return stack nested 1 to ``ras_depth`` + 1
        deep), ``mut_btb_cut`` (a stale BTB mark on the first half of a 32-bit instruction:
-       cut once, one redirect, mark dropped) (exist, both configurations, make test)
+       cut once, one redirect, mark dropped), ``timing_target_align`` (16-bit and 32-bit
+       targets at every halfword offset of their line: the mispredict penalty, the
+       predicted-taken cost and the latency to a target that reads ``mcycle``) (exist, both
+       configurations, make test)
      - ``cg_insn``; ``cg_bp`` (exists): resolution taken / not taken x predicted /
        mispredicted, returns; cover properties of ``od_btb``: a hit in each way, a new
        entry, a replacement of the round-robin victim, a straddling branch, invalidation,
@@ -151,22 +154,31 @@ Feature list
        read of its lines after its first iteration; known failure),
        ``fe_axi_code`` (a loop linked into the AXI memory and into the ITCM, results equal,
        with the default latency, random latency and backpressure, and out-of-order responses
-       required with ``+expect_reorder``; its throughput printed by make bench)
+       required with ``+expect_reorder``; its throughput printed by make bench) (exist)
      - 
    * - bit-reversed addressing
      - ``mem_bitrev`` (two passes of the 256-point reorder with no reload, PLH over a buffer
        whose length is not a power of two, a quarter-buffer modifier from a non-zero start,
        PLXY with both pointers bit-reversed; each index checked against a software bit
-       reversal; exists)
+       reversal; exists), ``lsu_bitrev_wrap`` (bit-reversed updates wrapping to offset 0 over
+       consecutive passes with no reload: PLW post-modify, PLH pre-modify, PSH post-modify
+       and a dual X/Y load with a bit-reversed X pointer; the orders of the specification's
+       worked example; exists)
      - 
    * - data accesses to the ITCM
      - ``mem_itcm_code`` (a constant table in the ITCM through a modulo PLW pointer over two
        passes, PLH pre-modify and FLW; a function of 16-bit and 32-bit instructions copied
        into the ITCM by SH, SB and PSW post-modify, run after FENCE.I against the original;
-       exists, known failure), ``fe_smc_store``
+       exists), ``lsu_itcm_data`` (loads of every size and FLW from an ITCM table, stores and
+       FSW read back, a load right after a store to the same word, an instruction rewritten
+       by the core and run after FENCE.I; exists), ``lsu_itcm_timing`` (back-to-back ITCM
+       loads at 7 cycles each, a word store read back; exists), ``fe_smc_store``
      - 
    * - C extension, realignment, straddling
-     - ``compressed`` (exists; QEMU)
+     - ``compressed`` (exists; QEMU); ``od_align`` unit testbench (exists: throughput with
+       32-bit instructions at halfwords 0, 1 and 3, 16-bit and mixed streams, random traffic
+       with redirects and a reset under traffic, executed marks of the loop buffer; checked
+       in every cycle against a model)
      - ``cg_align`` (exists): 32-bit at each halfword offset of its line (offset 3 straddles);
        ``cg_rvc_pair``: bundle of two 16-bit
    * - dual issue and pairing
@@ -176,16 +188,21 @@ Feature list
      - ``timing_alu_alu``, ``timing_load_use``, ``timing_mul_use``, ``timing_div`` (exist)
      - ``cg_stall`` stall lengths
    * - loads, stores, store buffer
-     - ``loads_stores``, ``misaligned`` (exist); ``timing_sb_partial`` (exists, known failure:
-       SB, SH then LW or LH of the covering word replay at 6 cycles, full coverage forwards
-       with no stall; the model checks every value); ``sb_full`` (planned)
+     - ``loads_stores``, ``misaligned`` (exist); ``timing_sb_partial`` (exists: SB, SH then
+       LW or LH of the covering word replay at 6 cycles, full coverage forwards with no
+       stall; the model checks every value); ``lsu_misaligned_q15`` (exists: misaligned loads
+       inside one 8-byte DTCM row at the timing of an aligned load, a load into the next row
+       trapping with cause 4, PLW and PLH at odd addresses, loads behind buffered stores, a
+       two-tap Q15 filter over an unshifted buffer); ``sb_full`` (planned)
      - ``cg_sb`` (exists): occupancy 0..4; cover properties of ``od_store_buffer``: full,
        forwarding full and partial to either load of a dual load, drain refused, squash of
        uncommitted entries
    * - CSRs, counters
-     - ``csr`` (exists); ``hpm_events`` (exists, known failure: event selects, inhibit, exact
+     - ``csr`` (exists); ``hpm_events`` (exists, npu-control: event selects, inhibit, exact
        counts of load-use stalls, mispredicts, divide busy cycles and dual retirements over
-       n and 2n copies of a block); ``timing_csr_fence`` (planned)
+       n and 2n copies of a block); ``od_hpm`` unit testbench (exists: random events and CSR
+       accesses against a model in every cycle, resets under traffic);
+       ``timing_csr_fence`` (planned)
      - every CSR read and written
    * - traps and privilege
      - ``traps``, ``user_mode`` (exist)
@@ -195,14 +212,24 @@ Feature list
      - 
    * - random streams
      - ``random_<kind>_<seed>`` (exist; both configurations with the model, the first seed of
-       each QEMU kind with QEMU too)
+       each QEMU kind with QEMU too); listed in ``tests.list`` as well: ``random_dspcore_11``,
+       ``random_dspcore_12``, ``random_dspcore_13``, ``random_dsp_14`` (both configurations)
+       and ``random_fp_9`` (sensor-hub), compared with the model (exist)
      - ``cg_insn``, ``cg_pair``
    * - mispredict and taken-branch timing
-     - ``timing_mispredict``, ``timing_taken_branch`` (exist); ``timing_branch`` (planned:
-       not-taken, return)
+     - ``timing_mispredict``, ``timing_taken_branch`` (exist); the return is timed by
+       ``timing_ras`` (exists); ``timing_branch`` (planned: not-taken)
      - 
    * - predication and branch file
-     - ``dsp_pred``, ``dsp_flags`` (planned); per-register flags: ``pred_regflags`` (a
+     - ``dsp_pred`` (compares and flag logic into the static flags, every predicate code true
+       and false, a predicated-off instruction of every kind retiring with no change; exists),
+       ``dsp_regflags`` (Z, N, V latched by every kind of register write and seen at distance
+       1 and 2 and by FGET, V only from saturating forms, x0's constant flags, DSPFLAGS,
+       PGET of every pointer field; exists), ``dsp_corner`` (a MAC in E2 feeding a predicated
+       instruction or an FGET in the paired slot, MAC chains with a predicated-off MAC;
+       exists), ``timing_flags`` (flag to predicate or FGET stalls of ALU, load, MUL, MAC and
+       FGET producers; exists), ``timing_pred_off`` (a predicated-off instruction keeps its
+       timing; exists); per-register flags: ``pred_regflags`` (a
        base-ISA, load, MUL, ACC.EXT, MAC or PLXY result tested by a later predicated
        instruction with other instructions between, each of Z, N, V, NZ, NN, NV true and
        false, V set by the saturating forms and cleared by base-ISA writes, loads and CSR
@@ -211,35 +238,64 @@ Feature list
        ``pred_timing`` (flags to FGET or a predicate at distances 1, 2, 3, the stall
        max(0, L - d) with L from the timing table, npu-control), ``pred_frame`` (static,
        accumulator and integer V flags and SV saved in the shadow-stack frame and restored by
-       MRET over a handler that overwrites them and restores registers with loads); the
+       MRET over a handler that overwrites them and restores registers with loads) (exist); the
        random streams generate FGET, DSPXV accesses, PGET fields and predicates on the flags
        of base-ISA, load and saturating results
      - planned ``cg_pred``: predicate 0..14 x true/false x unit; flag forwarding distance
    * - SIMD ALU
-     - ``dsp_simd`` (planned; every lane edge value, saturation); ``mut_slls_w`` (SLLS.W by
-       amounts 16 to 31, exists)
+     - ``dsp_simd`` (exists; every lane edge value, saturation, back-to-back dependent SIMD
+       operations, V and SV); ``dsp_simd2`` (the added custom-1 forms: CLS, UNPK, NARS/NARSU,
+       rounding shifts at one half, ASX/SAX, HADD/HSUB, unsigned byte forms, packs; exists);
+       ``dsp_sel`` (CMPL.cond.B/H into the lane mask and SEL.B under it at distances 1, 2 and
+       later, reserved CMPL encodings; exists); ``dsp_smoke`` (the ``od_dsp.h`` intrinsics
+       from C; exists); ``mut_slls_w`` (SLLS.W by amounts 16 to 31, exists)
      - planned ``cg_simd``: op x saturated
    * - MAC unit
-     - ``dsp_mac``, ``dsp_acc_ext``, ``timing_dsp`` (planned); ``od_mac`` unit test (planned)
+     - ``dsp_mac`` (every multiply-accumulate, plain and saturating, the accumulator
+       operations, ACC.EXT with each rounding, back-to-back chains, guard-bit overflow, flags
+       and SV), ``dsp_q31`` (Q31 fractional mode and the added accumulator forms),
+       ``dsp_ext_hazards`` (hazards of the Q31 and added forms), ``dsp_ext_illegal`` (their
+       reserved encodings trap, also under a false predicate), ``dsp_ext_sweep`` (16 x 16
+       operand sweep of the added forms with the flags after each), ``timing_mac_b2b``
+       (back-to-back MACs into one accumulator, one per cycle), ``timing_accext_use``
+       (ACC.EXT result to a GPR consumer: one stall), ``timing_q31`` (timing of the Q31 and
+       added forms) (exist); ``od_mac`` unit testbench (exists: every operation, W output and
+       accumulator against the C++ reference model in every cycle)
      - ``cg_mac`` (exists): funct3 x operation; ``cg_mac_b2b``: back-to-back MACs into one
        accumulator; cover properties of ``od_mac`` in E2: ACC.EXT with each rounding, with
        the 16-bit result, clamped, clamped with convergent rounding and clamped 16-bit,
        ACC.RND convergent, a clamped saturating multiply-accumulate, a clamped MULHR
    * - AGU and addressing modes
-     - ``dsp_agu_modes``, ``dsp_plxy`` (planned)
+     - ``dsp_agu`` (the pointer registers and every address mode in linear, modulo and
+       bit-reversed modes, pointer stores through the store buffer, address faults),
+       ``dsp_plxy`` (every pointer pair, modify forms, both pointers wrapping, forwarding,
+       the X and Y faults), ``timing_plxy`` (PLXY one per cycle with post-modify, paired with
+       a MAC), ``mem_axi_ptr`` (pointer loads and stores through the AXI master port,
+       post/pre-modify, a modulo wrap, an error response as a precise load access fault;
+       also with random latency and backpressure) (exist)
      - ``cg_amode`` (exists): pointer load, store, dual load, set-up x mode; cover
        properties of ``od_agu``: a modulo step that wraps above and below, on the X pointer
        and on the Y pointer of a dual load, a bit-reversed step, one whose reversed carry
        returns to the base
    * - hardware loops
-     - ``hwloop_basic``, ``hwloop_corners``, ``hwloop_nested_shared_end``, ``timing_hwloop``
-       (planned)
+     - ``hwloop_basic`` (nested loops, a one-instruction body, 16-bit ends at every
+       halfword, a straddling 32-bit end, nested loops sharing their last instruction),
+       ``hwloop_random`` (bodies and counts drawn once), ``hwloop_mispredict`` (branches and
+       calls inside the body, a branch out of it), ``hwloop_csr`` (loop CSR reads and writes
+       inside the body, a loop set up by CSR writes), ``hwloop_setup_trap`` (illegal LP.SETUP
+       raises EXC_HWLOOP_SETUP), ``hwloop_trap_body`` (precise exceptions in the body),
+       ``dsp_hwloop`` (LP.SETUP of both loops, the loop CSRs, LB.LOCK, LB.UNLOCK, LBCTL),
+       ``timing_hwloop`` (back edge 0, set-up 3, exit 0, a shared end 0) (exist)
      - ``cg_loop`` (exists): back edge by slot, 16-bit end, straddling end; cover properties
        of ``od_hwloop``: a set-up error, a back edge at commit, a loop CSR written, the loops
        cleared by an interrupt entry and restored by its return, both loops active, both
        with one shared last instruction; planned: early exit
    * - loop buffer
-     - ``lb_hit_miss``, ``lb_lock`` (planned)
+     - ``lb_itcm_reads`` (no ITCM read of a fitting loop body after its first iteration, the
+       same cycle count on hits and misses), ``lb_locked_while`` (a branch while-loop under
+       LB.LOCK: no ITCM read of its lines after the first back branch, LBCTL) (exist);
+       ``od_loop_buffer`` unit testbench (exists: lookups, fills, executed marks,
+       invalidations, lock-on-fill and debug reads against a model in every cycle)
      - ``cg_lb`` (exists): lookup hit, miss, fill, fill with lock; cover properties of
        ``od_loop_buffer``: a fill into an invalid way, replacing a never-executed line,
        replacing an executed line, a fill refused (every way locked), a lock, invalidation
@@ -256,8 +312,8 @@ Feature list
        of an older mispredicted branch), ``timing_fpu`` (latencies of the timing table),
        ``mut_fcvt_rs2`` (FCVT.W[U].S not held by a result in flight to f0 or f1),
        random ``fp`` streams (exist; all but ``fp_misaligned`` and ``timing_fpu`` also against
-       QEMU); ``od_fpu`` unit test (exists); FDIV/FSQRT cancelled and replayed by an
-       interrupt (planned, with the interrupt unit)
+       QEMU); ``od_fpu`` unit test (exists); ``irq_fpdiv`` (FDIV/FSQRT cancelled by an
+       interrupt entry and replayed from scratch after MRET; exists)
      - planned ``cg_fpu``: op x rounding mode x flags x subnormal/NaN/infinity
    * - interrupt controller and trap unit
      - ``irq_periph``, ``irq_vectored``, ``irq_nested``, ``irq_shadow``, ``irq_overflow``,
@@ -277,17 +333,21 @@ Feature list
        5-bit running level, ``SRC_VEC`` with ``HWV``, ``LBCTL.LOCK`` in the frame),
        ``berr_store`` (failed AXI stores through the bus-error source, ``IC_BERR`` and
        ``IC_BERR_ADDR``, re-entry while the flag stays set), ``fs_state`` (``mstatus.FS`` and
-       SD, the illegal F instructions and FP CSRs with FS = Off); the last five are known
-       failures until the trap unit builds the features
+       SD, the illegal F instructions and FP CSRs with FS = Off) (exist; ``irq_latency_pin``
+       on npu-control only); ``od_irq_ctrl`` unit testbench (``od_irq_tb``, exists: latency
+       and morph step times, random traffic with a reset under it, against a model in every
+       cycle)
      - ``cg_irq`` (exists): source, level, shadow-stack depth at entry; cover properties of
        ``od_trap``: tail-chain, pop, shadow-stack overflow and refill; of ``od_irq_morph``: a
        morphing step up, down and held at its limit; of ``od_irq_ctrl``: a winner held back
        by the threshold, by the running level, and with IC_CTRL.EN off
    * - shadow stack
-     - ``irq_overflow``, ``irq_hwloop`` (``make test``)
+     - ``irq_overflow``, ``irq_hwloop`` (exist, ``make test``)
      - overflow, refill, DEPTH 0..capacity
    * - TCM arbitration
-     - ``od_tcm`` formal (exists); ``tcm_starvation`` (planned)
+     - ``od_tcm`` formal (exists); ``corner_plxy_axi_wrap`` (slave requests for a Y DTCM bank
+       that the core's dual loads hold in consecutive cycles; exists);
+       ``tcm_starvation`` (planned)
      - planned ``cg_bank``: core/slave conflict per bank, starvation grant
    * - AXI slave
      - top level (exist, make test): programs loaded through the AXI slave port
@@ -313,29 +373,43 @@ Feature list
        per-address read and write counts checked against the program's table
        (``+axi_counts``): ``axi_dev_mispredict`` (device loads on wrong paths never reach the
        bus), ``axi_dev_irq`` (an interrupt during a delayed device read, ``+axi_dev_latency``,
-       does not repeat it; known failure), ``timing_mispredict_axi`` (3 cycles with a
-       wrong-path AXI load); peripheral loads and stores ``timing_periph_load`` (known
-       failure), ``timing_periph_store``
+       does not repeat it), ``timing_mispredict_axi`` (3 cycles with a wrong-path AXI load);
+       peripheral loads and stores ``timing_periph_load``, ``timing_periph_store``. Known
+       failure: ``axi_mem`` on npu-control with ``+axi_mem_ooo +expect_reorder`` (its data
+       loads are performed at W one at a time and its code is in the ITCM, so no two reads
+       are outstanding to reorder; the same run passes on sensor-hub). ``od_biu`` unit
+       testbench (exists: random fetch and data requests against a random AXI slave with
+       out-of-order R beats and errors, checked against a byte-accurate model)
      - outstanding 1..max, latency, SLVERR and DECERR per traffic type
    * - PMP
-     - ``pmp_modes`` (planned)
+     - ``pmp`` (CSR WARL rules; NA4, NAPOT and TOR entries in user mode, a denial by a
+       lower-numbered entry, a read-only store, unmatched load and fetch; machine mode and
+       lock bits), ``pmp_plxy_user`` (PMP on the Y address of a dual X/Y load) (exist);
+       ``od_pmp`` unit testbench (exists: random CSR accesses, privileges, fetches, loads and
+       stores against a model in every cycle, locked regions, resets under traffic)
      - mode x permission x privilege x lock
    * - debug
      - ``debug_run`` (exists); ``dbg_axi_mem`` (debugger AXI reads and writes compared with
        the model, a read past the memory timeout failing after 1024 to 1152 core cycles, TCM
        reads after the abandoned access and under AXI slave traffic within 36 core cycles;
-       a known failure while an abandoned access holds the router); ``alu_reg`` and ``fir``
-       with ``+load=apb`` (the debugger halts the core out of reset with fetch disabled,
-       writes the program into the TCMs, reads it back and resumes; a known failure until
-       the halt with D empty is built); planned: watchpoints, the EBREAK halt and register
-       spaces by instruction injection from this plan
+       exists); ``alu_reg`` and ``fir`` with ``+load=apb`` (the debugger halts the core out of
+       reset with fetch disabled, writes the program into the TCMs, reads it back and
+       resumes; exist); ``debug_features`` (FP registers, CSRs, accumulators and pointer
+       registers read and written, program-buffer instructions by instruction injection,
+       watchpoints on an X load, the Y word of a dual load and a masked store address,
+       debugger AXI accesses, the EBREAK halt; exists, also with random latency and
+       out-of-order responses of the AXI memory); unit testbenches ``od_debug_tb`` (the debug
+       unit across its clock crossing with random debugger sequences and resets) and
+       ``od_debug_mem_tb`` (the debugger's memory-access router against a byte-accurate
+       memory) (exist)
      - halt cause, step over each instruction class, access space
    * - reset under traffic
      - ``axi_dev_mispredict`` with ``+reset_at=400 +axi_traffic=both`` (exists, make test):
        reset asserted in a cycle with bursts in flight on both AXI ports; the program runs
        again with the model restarted; after the reset no slave-port response is lost or
        unexpected, the slave traffic's data are exact and the device counts are those of the
-       run after the reset
+       run after the reset; ``axi_mem`` with ``+reset_at=600 +axi_traffic=both`` and
+       out-of-order responses (exists)
      - 
    * - performance
      - ``bench_fir``, ``bench_fir_rv32``, ``bench_fir`` with AXI slave traffic into the Y
@@ -348,8 +422,9 @@ Feature list
        MSUWW.Q, ACC.SLL, ACC.EXT), ``bench_requant`` (256 int32 values to int8 with a Q31
        scale, a rounding shift and a zero point: MULHR.WQ, SRAR.W, NARS.WH, NARS.HB),
        ``bench_fft`` (256-point radix-2 complex FFT in Q15: bit-reversed PLW post-modify,
-       MUL2.HQ, ACC.EXT.P, HADD.H, HSUB.H) and their ``_rv32`` builds (exist; make bench on
-       npu-control, make test on both configurations)
+       MUL2.HQ, ACC.EXT.P, HADD.H, HSUB.H) and their plain builds ``bench_biquad_rv32``,
+       ``bench_requant_rv32``, ``bench_fft_rv32`` (exist; make bench on npu-control, make test
+       on both configurations)
      - one C source per kernel built twice, with the intrinsics and as plain RV32IMC, whose
        operations are the specification's arithmetic in C; the DSP build runs both kernels
        and fails on the first differing result; make bench prints cycles per section-sample,
@@ -410,9 +485,10 @@ Targets
    * - functional coverage
      - every cover point of this plan hit; read from the Verilator coverage data file
    * - formal
-     - SymbiYosys proofs of ``od_fifo``, ``od_spill_reg``, ``od_arb_fixed``, ``od_arb_rr`` and
-       the ``od_tcm`` arbiter (exist in ``dv/formal``); planned: store-buffer pointers, AXI
-       slave outstanding counters, BIU credit counters
+     - SymbiYosys proofs of ``od_fifo``, ``od_spill_reg``, ``od_arb_fixed``, ``od_arb_rr``,
+       the ``od_tcm`` arbiter, the ``od_biu`` credit counters and grants, and the
+       ``od_fetch_axi`` line prefetch with its credits on both configurations (exist in
+       ``dv/formal``); planned: store-buffer pointers, AXI slave outstanding counters
    * - mutation
      - 30 one-line RTL faults drawn once with ``shuf`` across the units, half in control
        logic, kept in one table (old text, new text, catching test); each run against its
