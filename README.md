@@ -195,8 +195,8 @@ equals the timing table (doc/timing.rst).
 
 | what | figure | make target |
 |---|---|---|
-| regression | @REGRESSION@ | `make test` |
-| instructions compared with the reference model | every retired instruction of every program: @COMPARED@ in one run, most of them in 280 random streams of 20,000 to 50,000 retired instructions (14 seeds of 10 kinds, both configurations) | `make test` |
+| regression | 698 passed, 0 failed, 5 known failures (listed below): every program of the test list on its configurations (both shipped configurations and the `-asap7` RAM-mapping variants), the random streams, the unit testbenches and the QEMU comparisons | `make test` |
+| instructions compared with the reference model | every retired instruction of every program: 14,009,355 in one run, most of them in 280 random streams of 20,000 to 50,000 retired instructions (14 seeds of 10 kinds, both configurations) | `make test` |
 | interrupt entries | every entry, tail-chain and overflow judged by the model's interrupt controller, none outside the entry bound | `make test` |
 | QEMU commit-log comparison | base-ISA and F programs and the first seed of 7 random-stream kinds, both configurations, 0 mismatches | `make test` |
 | E1 stall from registered state | the stall's input cone, up to the flip-flops, holds no adder, compare or multiplier and no top-level input, on both configurations | `make elab` |
@@ -232,7 +232,7 @@ equals the timing table (doc/timing.rst).
 | unit testbenches (align, loop buffer, MAC with the Q31 forms, FPU against SoftFloat on 838,610 vectors, interrupt controller, AXI slave, bus interface unit, PMP, debug, debugger memory router, event counters) | 0 mismatches on every seed run | `make test` (dv/unit) |
 | formal proofs: FIFO, spill register, both arbiters, TCM arbitration with the registered refusal, BIU credit counters, AXI line prefetch credits and line-buffer room with the BIU behind it (both configurations) | 8 of 8 PASS | `make formal` |
 | mutation testing: 30 one-line RTL faults drawn once across the 16 units (15 control, 15 datapath), each on a copy of the RTL against its test on sensor-hub | @MUTANTS@ | `make mutants` |
-| synthesis of npu-control, ASAP7, before placement | @SYNTH@ | `make synth` |
+| synthesis of npu-control, ASAP7, before placement | worst setup slack -1317 ps at a 2500 ps clock (slow corner; -1705 ps at the start of this release's work, -3864 ps before the pipeline-control redesign); worst path: the align unit's queue head, the window select, the decoder and the issue count into the loop buffer's executed and lock marks; the worst path into the E1 registers -1100 ps; 349,264 cells, 123,651 um2. Run on the release RTL before the pointer-update fix of accesses held at W (the enable of one register of od_agu) | `make synth` |
 | layout of sensor-hub, unit by unit (table below) | ITCM, AXI slave and bus interface unit laid out on the RTL at the start of this release's work (before its TCM, fetch and bus-interface changes), on the current RAM mapping: every net routed, 0 router DRC violations, setup met at both corners; hold met but for the ITCM at the fast corner (-0.7 ps); the other units not laid out (known issues) | `make pnr` |
 | gate-level test of the sensor-hub netlist (RTL at the start of this release's work; the flow's synthesis with the hierarchy kept; TCM data on fakeram7_256x32, check bits on fakeram_512x8) | `alu_reg` passes from X in Icarus, every control output known in each of its 191 cycles after reset | `make gates` |
 | line and branch coverage of rtl/ (RTL at the start of this release's work, with the cover properties) | lines 97.5 % (1189 of 1220 lines), branches 97.4 % (1485 of 1524 arms) (both configurations, 500 runs of make test's top-level programs and random streams, 0 failed, 12,026,257 instructions compared; exclusions, each with its reason, in dv/tb/coverage_exclusions.txt) | `make coverage` |
@@ -256,7 +256,16 @@ Features not yet built, missed targets, failing test cases and known weaknesses;
 reason each. A release needs all of them closed except the missed targets.
 
 Missed targets:
-- 400 MHz is not met: @SYNTH_MISS@
+- 400 MHz is not met: `make synth` (npu-control, slow corner, before placement) reports a
+  worst setup slack of -1317 ps at 2500 ps. Attempts: the pipeline-control redesign (-3864 to
+  -1945 and -1698 ps), then the memory pipe's requests and drains from flops, E1 forwarding
+  from the W registers and the PMP check on the registered E2 address and the interrupt
+  controller's resolution (-1215 ps, its worst path through the ITCM's grant into the access
+  at W), then the ITCM data grant from the ITCM's registered refusal. Worst paths now: the align unit's window select
+  (1.1 ns from the queue head), the decoder and the issue count in one D cycle, into the loop
+  buffer's executed and lock marks (-1317 ps) and into the E1 registers (-1100 ps); then the
+  FP operand paths into the FPU's multiply registers. Remaining fixes: the window select or a
+  pre-decode in the cycle before D, and the executed marks applied from registered lines.
 - The interrupt entry bound: after an MRET that pops a frame whose entry cancelled a divide,
   FDIV.S or FSQRT.S, no entry is taken until such an instruction retires (forward progress),
   so a request that arrives in that window can wait up to 46 cycles (the specification's bound
@@ -316,7 +325,18 @@ Features not yet built:
   floor).
 
 Known failures kept in make test (listed in the test lists, not counted):
-@KNOWN_FAILS@
+- `fe_target_last` (both configurations), check 3: blocks of a BTB-missing taken BEQ to a
+  32-bit ADDI in the last halfword of the next line, then a C.J, cost one cycle more than the
+  timing table; the target itself reaches D at the fixed penalty (`timing_target_align`
+  passes), but probably the rest of its next line arrives a cycle after the first halfword,
+  so the ADDI does not pair with the C.J.
+- `fe_cut_pred` (both configurations): the refetch of a cut instruction (a 32-bit instruction
+  in the last halfword of its line under a stale BTB mark) costs 5 cycles instead of the 3 of
+  a mispredict; the results are correct (`mut_btb_cut` measures 4 cycles on the same refetch
+  of an ITCM line and checks only that it is one redirect).
+- `axi_mem` with `+axi_mem_ooo,+expect_reorder` on npu-control: with its data loads performed
+  at W one at a time and its code in the ITCM, the program never has two reads outstanding to
+  reorder (the sensor-hub run passes; `fe_axi_code` has reordered fetch responses).
 
 Weaknesses:
 - The reference model applies the trap unit's rules (FS, the 5-bit level and handler table,
