@@ -323,6 +323,10 @@ Features not yet built:
   waived: a MAC default arm for sub-operations the decoder turns into illegal instructions.
 - The Q31xQ31 multiply-accumulate truncates each partial product (up to 2 LSB below the exact
   floor).
+- The timing chapter's AXI fetch bandwidth figures (line reads in flight against slave
+  latency) were measured with a program outside the suite, so no make target measures them
+  (`make bench` prints only the IPC of `fe_axi_code`); the WFI wake-up time and the 46-cycle
+  forward-progress bound are not measured by any program.
 
 Known failures kept in make test (listed in the test lists, not counted):
 - `fe_target_last` (both configurations), check 3: blocks of a BTB-missing taken BEQ to a
