@@ -231,7 +231,7 @@ equals the timing table (doc/timing.rst).
 | AXI slave, 64-beat INCR burst, unit testbench | 1.00 read / 0.98 write beats per cycle | `make test` (dv/unit/axi_slave) |
 | unit testbenches (align, loop buffer, MAC with the Q31 forms, FPU against SoftFloat on 838,610 vectors, interrupt controller, AXI slave, bus interface unit, PMP, debug, debugger memory router, event counters) | 0 mismatches on every seed run | `make test` (dv/unit) |
 | formal proofs: FIFO, spill register, both arbiters, TCM arbitration with the registered refusal, BIU credit counters, AXI line prefetch credits and line-buffer room with the BIU behind it (both configurations) | 8 of 8 PASS | `make formal` |
-| mutation testing: 30 one-line RTL faults drawn once across the 16 units (15 control, 15 datapath), each on a copy of the RTL against its test on sensor-hub | @MUTANTS@ | `make mutants` |
+| mutation testing: 30 one-line RTL faults drawn once across the 16 units (15 control, 15 datapath), each on a copy of the RTL against its test on sensor-hub | 28 killed (3 by directed programs written for them), 1 proved equivalent by eqy, 1 waived (unreachable behind the decoder), 0 survived, 0 errors, in 1915 s; run on the release RTL before the pointer-update fix of accesses held at W (the table's two pointer-unit rows moved by three lines with it) | `make mutants` |
 | synthesis of npu-control, ASAP7, before placement | worst setup slack -1317 ps at a 2500 ps clock (slow corner; -1705 ps at the start of this release's work, -3864 ps before the pipeline-control redesign); worst path: the align unit's queue head, the window select, the decoder and the issue count into the loop buffer's executed and lock marks; the worst path into the E1 registers -1100 ps; 349,264 cells, 123,651 um2. Run on the release RTL before the pointer-update fix of accesses held at W (the enable of one register of od_agu) | `make synth` |
 | layout of sensor-hub, unit by unit (table below) | ITCM, AXI slave and bus interface unit laid out on the RTL at the start of this release's work (before its TCM, fetch and bus-interface changes), on the current RAM mapping: every net routed, 0 router DRC violations, setup met at both corners; hold met but for the ITCM at the fast corner (-0.7 ps); the other units not laid out (known issues) | `make pnr` |
 | gate-level test of the sensor-hub netlist (RTL at the start of this release's work; the flow's synthesis with the hierarchy kept; TCM data on fakeram7_256x32, check bits on fakeram_512x8) | `alu_reg` passes from X in Icarus, every control output known in each of its 191 cycles after reset | `make gates` |
@@ -317,10 +317,9 @@ Features not yet built:
   combinational loop through the issue unit that Verilator scheduled with a stale issue count
   (the issue unit's `a_count_le_valid` fired in every run); the `-asap7` simulation variants
   are not part of `make coverage`.
-- `make mutants` ran on the RTL at the start of this release's work (28 killed, 1 equivalent,
-  1 waived); its rows were re-anchored to the current lines but the whole table was not run
-  again on the final RTL (@MUT_RERUN@); it takes about 31 minutes and is not in CI. M19 is
-  waived: a MAC default arm for sub-operations the decoder turns into illegal instructions.
+- `make mutants` is not in CI (about 32 minutes); its last run was on the release RTL before the
+  pointer-update fix of accesses held at W. M19 is waived: a MAC default arm for
+  sub-operations the decoder turns into illegal instructions.
 - The Q31xQ31 multiply-accumulate truncates each partial product (up to 2 LSB below the exact
   floor).
 - The timing chapter's AXI fetch bandwidth figures (line reads in flight against slave
