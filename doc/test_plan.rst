@@ -58,13 +58,11 @@ Environment
        registers are predicted (the state of the read's response cycle), the handler table
        ``SRC_VEC``, ``IC_SWI`` and the bus-error source included: the bus interface unit's
        failed-write pulse comes from the probe and must be a store the model saw fail. The
-       trap unit's rules that a release may not build yet are applied by a feature mask
-       (``od_model_set_features``: ``mstatus.FS``; the 5-bit running level with the handler
-       table, the concatenated vector and ``LBCTL.LOCK`` in the frame; late arrival with the
-       entry before a CSR instruction and the divide-only forward-progress wait; the bus-error
-       source), set from the environment's ``DesignFeatures`` (``+model_features=HEX``
-       overrides it); the exceptions inside a handler (``SH_SAVE``, ``HEXC``, ``XNEST``) and
-       ``mstatus.MPRV`` are always applied
+       model applies every rule of the trap unit's chapter: ``mstatus.FS``, the 5-bit running
+       level with the handler table, the concatenated vector and ``LBCTL.LOCK`` in the frame,
+       late arrival with the entry before a CSR instruction, the divide-only forward-progress
+       wait, the bus-error source, the exceptions inside a handler (``SH_SAVE``, ``HEXC``,
+       ``XNEST``) and ``mstatus.MPRV``
    * - interrupt timing at the pins
      - ``od_irq_latency_meter`` (a program that defines ``irq_lat_go``): a store of the
        program asks the interrupt agent for a pin pulse after a delay; the meter takes c0 at

@@ -8,14 +8,6 @@
 package od_env_pkg;
   timeunit 1ps; timeprecision 1ps;
 
-  // Features of the specification the design builds, as the reference model's
-  // od_model_set_features mask (od_model.h): 1 mstatus.FS, 2 the 5-bit running level with the
-  // handler table and LBCTL in the frame, 4 late arrival with the entry before a CSR
-  // instruction and the divide-only forward-progress wait, 8 the bus-error source. The model
-  // applies a rule only when the design builds it; a run may override the mask with
-  // +model_features=HEX.
-  localparam int unsigned DesignFeatures = 32'hF;
-
   `include "od_model_dpi.svh"
   `include "od_tb_elf_dpi.svh"
   `include "od_rvfi_txn.svh"

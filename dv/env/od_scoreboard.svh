@@ -35,9 +35,6 @@ class od_scoreboard;
   // Loads the program into the model. Returns 0 on success.
   function int init(string elf_path, int config_sel);
     int rc;
-    int unsigned features;
-    if (!$value$plusargs("model_features=%h", features)) features = DesignFeatures;
-    od_model_set_features(features);
     rc = od_model_init(elf_path, config_sel);
     if (rc != 0) fail($sformatf("reference model could not load %s (code %0d)", elf_path, rc));
     return rc;

@@ -483,7 +483,7 @@ void Model::write_f(uint32_t rd, uint32_t value, Commit* c) {
 void Model::illegal(uint32_t insn) { throw TrapException{kExcIllegal, insn}; }
 
 bool Model::fs_off() const {
-  return feat(OD_FEAT_FS) && ((mstatus & kMstatusFsMask) >> kMstatusFsShift) == kFsOff;
+  return ((mstatus & kMstatusFsMask) >> kMstatusFsShift) == kFsOff;
 }
 
 void Model::accrue_fflags(uint32_t fl) {
@@ -508,23 +508,21 @@ void Model::take_trap(uint32_t cause, uint32_t tval, bool interrupt, uint32_t ep
 
 // ---------------------------------------------------------------------------------------------
 // Shadow stack (programmer's model, shadow-stack chapter): frame words of the SHWDATA window
-//   0 mepc, 1 mcause, 2 [0] MPIE [2:1] MPP [3] DIVC [8:4] level (5-bit) [15:9] source
-//   (without OD_FEAT_LEVEL5: [7:4] level, 0 thread, [13:8] source), 3..8 LPSTART0, LPEND0,
-//   LPCOUNT0, LPSTART1, LPEND1, LPCOUNT1, 9 DSPFLAGS ([7:0] f0..f7, [10+3k:8+3k] V, N, Z of
-//   ak) with [20] SV and [21] LBCTL.LOCK (OD_FEAT_LEVEL5), 10..17 a0[31:0], a0[39:32],
+//   0 mepc, 1 mcause, 2 [0] MPIE [2:1] MPP [3] DIVC [8:4] level (5-bit) [15:9] source,
+//   3..8 LPSTART0, LPEND0, LPCOUNT0, LPSTART1, LPEND1, LPCOUNT1, 9 DSPFLAGS ([7:0] f0..f7,
+//   [10+3k:8+3k] V, N, Z of ak) with [20] SV and [21] LBCTL.LOCK, 10..17 a0[31:0], a0[39:32],
 //   a1[31:0], ..., a3[39:32], 18 DSPXV (V of x1..x31).
 //   DIVC is timing (whether the entry found a divide iterating in E1): the model keeps it 0 in
 //   the frame words and tracks the possibility in shadow_divc.
 // ---------------------------------------------------------------------------------------------
 // The bits a frame word holds.
 uint32_t Model::frame_word_mask(int word, uint32_t v) const {
-  bool level5 = feat(OD_FEAT_LEVEL5);
   switch (word) {
     case 0:
     case 1: return v;
     case 2: {
       uint32_t mpp = (((v >> 1) & 3u) == 3u) ? 3u : 0u;
-      uint32_t keep = level5 ? 0xfff9u : 0x3ff1u;  // MPP rebuilt below
+      uint32_t keep = 0xfff9u;  // MPP rebuilt below
       return (v & keep) | (mpp << 1);
     }
     case 3:
@@ -533,7 +531,7 @@ uint32_t Model::frame_word_mask(int word, uint32_t v) const {
     case 7: return v & ~1u;
     case 5:
     case 8: return v;
-    case 9: return v & (level5 ? 0x3fffffu : 0x1fffffu);
+    case 9: return v & 0x3fffffu;
     case 18: return v & ~1u;
     default: return (word & 1) ? (v & 0xffu) : v;  // odd words 11..17: accumulator bits 39:32
   }
@@ -543,11 +541,7 @@ Model::Frame Model::make_frame() const {
   Frame fr;
   uint32_t mpie = (mstatus & kMstatusMpie) ? 1u : 0u;
   uint32_t mpp = (mstatus >> kMstatusMppShift) & 3u;
-  if (feat(OD_FEAT_LEVEL5)) {
-    fr.w[2] = mpie | (mpp << 1) | (cur_level << 4) | (cur_id << 9);
-  } else {
-    fr.w[2] = mpie | (mpp << 1) | ((cur_level & 0xfu) << 4) | ((cur_id & 0x3fu) << 8);
-  }
+  fr.w[2] = mpie | (mpp << 1) | (cur_level << 4) | (cur_id << 9);
   fr.w[0] = mepc;
   fr.w[1] = mcause;
   for (int i = 0; i < 2; ++i) {
@@ -571,14 +565,8 @@ void Model::restore_frame(const Frame& fr) {
   mcause = fr.w[1];
   mstatus &= ~(kMstatusMpie | kMstatusMppMask);
   mstatus |= ((fr.w[2] & 1u) ? kMstatusMpie : 0u) | (((fr.w[2] >> 1) & 3u) << kMstatusMppShift);
-  if (feat(OD_FEAT_LEVEL5)) {
-    cur_level = (fr.w[2] >> 4) & 0x1fu;
-    cur_id = (fr.w[2] >> 9) & 0x7fu;
-  } else {
-    uint32_t level = (fr.w[2] >> 4) & 0xfu;
-    cur_level = (level != 0) ? IrqCtrl::handler_level(level) : IrqCtrl::kThreadMode;
-    cur_id = (fr.w[2] >> 8) & 0x3fu;
-  }
+  cur_level = (fr.w[2] >> 4) & 0x1fu;
+  cur_id = (fr.w[2] >> 9) & 0x7fu;
   for (int i = 0; i < 2; ++i) {
     lp_start[i] = fr.w[3 + 3 * i] & ~1u;
     lp_end[i] = fr.w[4 + 3 * i] & ~1u;
@@ -587,7 +575,7 @@ void Model::restore_frame(const Frame& fr) {
   set_dspflags(fr.w[9]);
   dspstat = (fr.w[9] >> 20) & 1u;
   xv = fr.w[18] & ~1u;
-  if (feat(OD_FEAT_LEVEL5)) lbctl = (lbctl & ~1u) | ((fr.w[9] >> 21) & 1u);
+  lbctl = (lbctl & ~1u) | ((fr.w[9] >> 21) & 1u);
   for (int i = 0; i < 4; ++i) {
     uint64_t a = (uint64_t)fr.w[10 + 2 * i] | ((uint64_t)(fr.w[11 + 2 * i] & 0xffu) << 32);
     acc[i] = (int64_t)(a << 24) >> 24;
@@ -622,13 +610,12 @@ void Model::take_exception(uint32_t cause, uint32_t tval, uint32_t epc) {
 
 // Handler of an interrupt entry (trap unit page, interrupt entry): the source's own handler
 // when its handler table entry has HWV set, else the vectored table word of the cause, else
-// mtvec.BASE. With OD_FEAT_LEVEL5 the table word is {mtvec.BASE[31:9], cause[6:0], 2'b00}.
+// mtvec.BASE. The table word is {mtvec.BASE[31:9], cause[6:0], 2'b00}.
 uint32_t Model::irq_vector(uint32_t cause) const {
   uint32_t base = mtvec & ~3u;
-  if (feat(OD_FEAT_LEVEL5) && irq_hwv_) return irq_handler_;
+  if (irq_hwv_) return irq_handler_;
   if (!(mtvec & 1u)) return base;
-  if (feat(OD_FEAT_LEVEL5)) return (base & ~0x1ffu) | ((cause & 0x7fu) << 2);
-  return base + 4u * cause;
+  return (base & ~0x1ffu) | ((cause & 0x7fu) << 2);
 }
 
 bool Model::is_divide(uint32_t insn) {
@@ -687,7 +674,7 @@ void Model::raise_irq(uint32_t cause) {
     lp_end[i] = 0;
     lp_count[i] = 0;
   }
-  if (feat(OD_FEAT_LEVEL5)) lbctl = 0;
+  lbctl = 0;
   uint32_t mie_bit = mstatus & kMstatusMie;
   take_trap(cause, 0, true, pc);
   mstatus |= mie_bit;  // MIE unchanged: a higher level preempts the handler
@@ -735,7 +722,7 @@ void Model::do_mret(uint32_t insn, uint32_t* next_pc) {
     // The running source's handler is done; the controller may present it again.
     irq_.done(cur_id);
     cyc_irq_ret_ = true;
-    cyc_ret_divc_ = shadow_divc.back() || (feat(OD_FEAT_LEVEL5) && ((shadow.back().w[2] >> 3) & 1u));
+    cyc_ret_divc_ = shadow_divc.back() || ((shadow.back().w[2] >> 3) & 1u);
     restore_frame(shadow.back());
     shadow.pop_back();
     shadow_divc.pop_back();
@@ -786,7 +773,7 @@ bool Model::csr_read(uint32_t addr, uint32_t* value) {
     case 0x343: v = mtval; break;
     case 0x344:
       v = mip;
-      if (feat(OD_FEAT_LEVEL5) && irq_.pending_out()) v |= 1u << 11;  // MEIP
+      if (irq_.pending_out()) v |= 1u << 11;  // MEIP
       break;
     case 0x7C0:
       v = (uint32_t)shadow.size() | (shadow_capacity << 4) | (sh_ovf << 8) | (sh_refill << 9) |
@@ -854,7 +841,7 @@ bool Model::csr_write(uint32_t addr, uint32_t v) {
       uint32_t old_mpp = (mstatus >> kMstatusMppShift) & 3u;
       // MPP holds M or U only; another value leaves the field unchanged.
       if (mpp != kPrivM && mpp != kPrivU) mpp = old_mpp;
-      uint32_t keep = kMstatusMie | kMstatusMpie | kMstatusMprv | (feat(OD_FEAT_FS) ? kMstatusFsMask : 0u);
+      uint32_t keep = kMstatusMie | kMstatusMpie | kMstatusMprv | kMstatusFsMask;
       mstatus = (v & keep) | (mpp << kMstatusMppShift);
       break;
     }
@@ -967,7 +954,6 @@ uint32_t Model::periph_read(uint32_t addr) {
 bool Model::cycle(const CycleIn& in, std::string* err) {
   char buf[320];
   bool ok = true;
-  bool late = feat(OD_FEAT_LATE);
   uint32_t mie_bit = (mstatus >> 3) & 1u;
   bool enabled = ((mie >> 11) & 1u) && (mie_bit || priv == kPrivU);
   IrqCtrl::Request r = irq_.request(cur_level);
@@ -976,7 +962,7 @@ bool Model::cycle(const CycleIn& in, std::string* err) {
   // An entry (or tail-chain) is under way until its handler's first instruction retires.
   bool waiting = wait_first_ && !cyc_retired_;
   // Bus-error pulse: the failed write must be one the model executed.
-  if (in.bus_err && feat(OD_FEAT_BERR)) {
+  if (in.bus_err) {
     bool found = false;
     for (auto it = failed_stores_.begin(); it != failed_stores_.end(); ++it) {
       if (*it == (in.bus_err_addr & ~3u)) {
@@ -1018,7 +1004,6 @@ bool Model::cycle(const CycleIn& in, std::string* err) {
     else if (!enabled) why = "mstatus.MIE = 0 in M mode or mie.MEIE = 0";
     else if (trap_state_saved()) why = "a handler's trap state is saved (SHSTAT.OVF or HEXC)";
     else if (blocked) why = "an exception, CSR, system or loop-unit instruction left W";
-    else if (waiting && !late) why = "the previous handler's first instruction has not retired";
     else if (!started_) why = "no instruction has retired since reset";
     if (why != nullptr) {
       std::snprintf(buf, sizeof(buf),
@@ -1068,10 +1053,9 @@ bool Model::cycle(const CycleIn& in, std::string* err) {
       run_allow_ = 0;
     }
     // An access outside the TCMs held at W delays the entry without bound (timing chapter,
-    // "Accesses outside the TCMs"): its cycles do not count. Without late arrival, a CSR,
-    // system or loop-unit instruction in W and an entry under way delay it too.
-    bool delayed = late ? false : (blocked || waiting);
-    if (delayed || in.serial_wait || progress_wait_) ++run_allow_;
+    // "Accesses outside the TCMs"): its cycles do not count, nor those of the forward-progress
+    // wait after a return to a cancelled divide (its own bound).
+    if (in.serial_wait || progress_wait_) ++run_allow_;
     if (irq_.cycle() - run_start_ > kEntryBoundCycles + run_allow_) {
       std::snprintf(buf, sizeof(buf),
                     "cycle %llu: source %u (level %u) takeable since cycle %llu was not entered "
@@ -1091,15 +1075,10 @@ bool Model::cycle(const CycleIn& in, std::string* err) {
   if (in.rd_req) periph_reads_.push_back(PeriphRead{in.rd_addr, irq_.cycle() + 1});
   irq_.set_cur_level(cur_level);
   irq_.end_cycle(in.sync);
-  // Forward progress: after a return that popped a frame, entries wait for the instruction at
-  // mepc (with OD_FEAT_LATE: only after a DIVC frame, for a divide to retire).
-  if (late) {
-    if (progress_wait_ && cyc_divide_ && !cyc_irq_ret_) progress_wait_ = false;
-    if (cyc_irq_ret_) progress_wait_ = cyc_ret_divc_;
-  } else {
-    if (progress_wait_ && cyc_retired_ && !cyc_irq_ret_) progress_wait_ = false;
-    if (cyc_irq_ret_) progress_wait_ = true;
-  }
+  // Forward progress: after a return that popped a frame whose entry cancelled a divide
+  // (DIVC), entries wait for a divide to retire.
+  if (progress_wait_ && cyc_divide_ && !cyc_irq_ret_) progress_wait_ = false;
+  if (cyc_irq_ret_) progress_wait_ = cyc_ret_divc_;
   cyc_blocked_ = cyc_retired_ = cyc_irq_ret_ = cyc_ret_divc_ = cyc_divide_ = false;
   cyc_loop_end_ = cyc_last_mac_ = false;
   return ok;
@@ -1226,7 +1205,7 @@ Commit Model::step() {
     if (!minstret_written_) ++minstret;
     // FS Dirty at the end of the W cycle of an instruction that wrote FP state; a CSR write
     // of mstatus in the same instruction is not an FP write, so its written FS stands.
-    if (feat(OD_FEAT_FS) && fp_state_written_) mstatus |= kMstatusFsMask;
+    if (fp_state_written_) mstatus |= kMstatusFsMask;
     // Hardware loops: the end instruction of a body decrements the count when it retires and
     // branches back to the body start while the count was above one. Loop 0 is the inner loop.
     uint32_t seq_pc = next_pc;
@@ -1671,7 +1650,6 @@ void od_model_raise_irq(unsigned int cause) { g_model.raise_irq(cause); }
 
 void od_model_set_irq_level(unsigned int level) { g_model.set_irq_level(level); }
 
-void od_model_set_features(unsigned int features) { g_model.features = features & OD_FEAT_ALL; }
 
 namespace {
 std::string g_error;

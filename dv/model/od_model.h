@@ -59,24 +59,6 @@ unsigned int od_model_bus_errors(void);
 // instead (mtval = 0, loops unchanged). Any other cause clears MIE.
 void od_model_raise_irq(unsigned int cause);
 
-// Features of the specification the design builds (od_model_set_features): the model applies
-// a rule only when its bit is set, so that the design of a release without it still compares.
-//   OD_FEAT_FS     mstatus.FS and SD (programmer's model, FP state): reset Off, F instructions
-//                  and fflags/frm/fcsr illegal while Off, Dirty on every retired FP write
-//   OD_FEAT_LEVEL5 the trap unit's 5-bit running level and 7-bit sources: the frame word 2
-//                  layout with DIVC, entry through the handler table (SRC_VEC.HWV), the
-//                  concatenated vector, LBCTL.LOCK in the frame, mip.MEIP from the controller
-//   OD_FEAT_LATE   late arrival (a request during an entry re-vectors it), the entry taken
-//                  before a CSR, system or loop-unit instruction in W, the forward-progress
-//                  wait only after a return to a frame whose entry cancelled a divide
-//   OD_FEAT_BERR   the bus interface unit's failed-write pulse reaches the bus-error source
-// The default (before any call) is every feature; a call takes effect at once.
-#define OD_FEAT_FS 0x1u
-#define OD_FEAT_LEVEL5 0x2u
-#define OD_FEAT_LATE 0x4u
-#define OD_FEAT_BERR 0x8u
-#define OD_FEAT_ALL 0xfu
-void od_model_set_features(unsigned int features);
 
 // Effective priority of the next interrupt entry (od_model_raise_irq).
 void od_model_set_irq_level(unsigned int level);
@@ -263,8 +245,6 @@ class Model {
   Commit step();
   void raise_irq(uint32_t cause);
   void set_irq_level(uint32_t level) { irq_level_ = level & 0xfu; }
-  uint32_t features = OD_FEAT_ALL;  // od_model_set_features
-  bool feat(uint32_t mask) const { return (features & mask) != 0; }
   // Interrupt controller and trap-unit entry decision for one cycle (od_model_cycle).
   struct CycleIn {
     uint64_t sync = 0;

@@ -44,7 +44,6 @@ import "DPI-C" function void od_model_write_mem(
 import "DPI-C" function int unsigned od_model_bus_errors();
 import "DPI-C" function void od_model_raise_irq(input int unsigned cause);
 import "DPI-C" function void od_model_set_irq_level(input int unsigned level);
-import "DPI-C" function void od_model_set_features(input int unsigned features);
 import "DPI-C" function int od_model_cycle(
   input int unsigned sync_lo,
   input int unsigned sync_hi,

@@ -342,9 +342,6 @@ Known failures kept in make test (listed in the test lists, not counted):
   reorder (the sensor-hub run passes; `fe_axi_code` has reordered fetch responses).
 
 Weaknesses:
-- The reference model applies the trap unit's rules (FS, the 5-bit level and handler table,
-  late arrival, the bus-error source) under a feature mask that the environment sets to all
-  of them (`DesignFeatures`); the code paths of the earlier rules are still in the model.
 - `od_trap` meets 2.5 ns alone only after the flow buffers its shadow-stack select (1,291
   loads; +5 ps after repair); `od_axi_slave` alone misses by 0.54 ns under plain ABC mapping
   without buffering (a 144-load enable), and meets with 899 ps to spare when laid out.
