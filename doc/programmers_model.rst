@@ -341,8 +341,10 @@ values of ``od_hpm_event_e``, other values count nothing) and an inhibit bit K i
 ``mcountinhibit`` (``0x320``; bits 0 and 2 inhibit ``mcycle`` and ``minstret``). Unimplemented
 counters and selects read 0 and ignore writes. ``hpmcounterK(h)`` are the user read-only views,
 readable in U mode when ``mcounteren`` bit K is set. A counter adds 1 in every cycle in which
-its event occurs, one cycle after that cycle (the events are registered); a CSR write to a
-counter takes effect at W, and the counter continues from the written value. Counter values are not predicted by the reference model (like ``mcycle``).
+its event occurs, one cycle after that cycle (the events are registered); no event of a
+cycle in which the core is halted by the debugger counts (debug-unit chapter, "Instruction
+injection"); a CSR write to a counter takes effect at W, and the counter continues from the
+written value. Counter values are not predicted by the reference model (like ``mcycle``).
 
 "D stalls" below means: E1 accepts (no E1 stall), D presents at least one instruction, and
 the older D instruction does not issue. Each cycle counts in at most one of events 1 to 5 and

@@ -111,7 +111,8 @@ CSRs: base core
      - 0
      - RW
      - 64-bit count of retired instructions (0, 1 or 2 per cycle; a trapped instruction does
-       not retire; a predicated-off one does)
+       not retire; a predicated-off one does; an instruction injected by the debugger never
+       counts)
    * - ``cycle(h)`` ``0xC00`` / ``0xC80``
      - 
      - RO
@@ -425,8 +426,10 @@ access; PPROT[1] = 1 (non-secure) or PPROT[0] = 0 (unprivileged) returns PSLVERR
 nothing. Memory accesses (``DBG_ACMD`` space 3) reach the ITCM, the X and Y DTCMs and, through
 the bus interface unit, every AXI address; the core-local peripheral region answers PSLVERR.
 Every other ``DBG_ACMD`` space but GPR executes one instruction injected into the halted core
-(the debug-unit chapter, "Instruction injection"). Status: register map version 2; the
-debug-unit chapter's status says what of it is built.
+(the debug-unit chapter, "Instruction injection"): it counts in no counter, and one that
+raises an exception takes no trap, changes no state, fails with PSLVERR and leaves its
+exception code in ``DBG_STATUS``. Status: register map version 3; the debug-unit chapter's
+status says what of it is built.
 
 .. list-table::
    :header-rows: 1
@@ -439,9 +442,9 @@ debug-unit chapter's status says what of it is built.
      - Fields
    * - ``0x000``
      - ``DBG_ID``
-     - ``0x4F44_0002``
+     - ``0x4F44_0003``
      - RO
-     - identification and version (register map version 2)
+     - identification and version (register map version 3)
    * - ``0x004``
      - ``DBG_CTRL``
      - 0
@@ -455,7 +458,10 @@ debug-unit chapter's status says what of it is built.
      - 0
      - RO / W1C
      - [0] HALTED; [3:1] CAUSE: 0 none, 1 request, 2 step, 3 breakpoint, 4 watchpoint, 5
-       EBREAK, 6 reset; [5:4] INDEX (breakpoint or watchpoint number); [8] BUSY; [9] ERR W1C
+       EBREAK, 6 reset; [5:4] INDEX (breakpoint or watchpoint number); [8] BUSY; [9] ERR W1C;
+       [10] INJ_EXC: an injected instruction raised an exception; [20:16] INJ_CODE: its
+       exception code (the ``mcause`` code it would have had); a write with [9] = 1 clears
+       ERR, INJ_EXC and INJ_CODE
    * - ``0x00C``
      - ``DBG_DPC``
      - 0

@@ -857,12 +857,16 @@ bound: a divide or an access outside the TCMs in flight completes first.
    * - injected instruction with a one-cycle result (FPR, CSR, accumulator, pointer, program
        buffer)
      - 5
-     - request to acknowledge; 6 when it traps; plus its E1 stall cycles
+     - request to acknowledge, also when it raises an exception (no trap, no flush) and for
+       a taken branch or jump; 6 when it flushes at W as it retires (``FENCE.I``, a CSR
+       write that refetches); plus its E1 stall cycles
 
 Measured with a probe of ``od_dbg_ctrl`` on ``debug_features`` and ``debug_run`` (the
 injected accesses, the watchpoint and request halts) and on a testbench variant that holds
 ``fetch_enable_i`` low (the idle halt, the program load over APB and ``HALT_ON_RESET``); the
-variant and the probe are not part of ``make test``.
+variant and the probe are not part of ``make test``. The injection row's figures for an
+instruction that raises an exception (5: it no longer traps) and for a taken jump are
+not yet measured.
 
 Performance targets
 ===================

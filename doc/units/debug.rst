@@ -12,8 +12,10 @@ fetch), single step, breakpoints, watchpoints with a mask, the EBREAK halt, GPR 
 access, every other register space by instruction injection (``DBG_PROGBUF`` and
 ``DBG_ACMD`` spaces 1, 2, 4 to 10 and 12), memory access to the three TCMs and, through the
 BIU, to AXI, with abandoned AXI accesses that hold no later access, and loop-buffer
-inspection. Tested at the top level by ``debug_run`` and ``debug_features`` (see
-"Verification"); the halt out of reset ran on a testbench variant outside ``make test``.
+inspection. Register map version 3: an injected instruction counts in no counter, takes no
+trap when it raises an exception and reports its exception code in ``DBG_STATUS`` (see
+"Instruction injection"). Tested at the top level by ``debug_run`` and ``debug_features``
+(see "Verification"); the halt out of reset ran on a testbench variant outside ``make test``.
 
 Function
 ========
@@ -79,7 +81,7 @@ unmapped. Reset values are 0 except ``DBG_ID``.
    * - ``0x000``
      - ``DBG_ID``
      - RO
-     - ``0x4F44_0002`` (register map version 2: this page)
+     - ``0x4F44_0003`` (register map version 3: this page)
    * - ``0x004``
      - ``DBG_CTRL``
      - W1 / RW
@@ -97,7 +99,14 @@ unmapped. Reset values are 0 except ``DBG_ID``.
      - [0] HALTED; [3:1] CAUSE: 0 none (running), 1 request, 2 step, 3 breakpoint, 4
        watchpoint, 5 EBREAK, 6 reset (HALT_ON_RESET); [5:4] INDEX (breakpoint or watchpoint
        number, else 0); [8] BUSY, reads 0 (an access holds PREADY until it is done); [9] ERR,
-       sticky, set by every PSLVERR, write 1 to clear
+       sticky, set by every PSLVERR, write 1 to clear; [10] INJ_EXC, sticky: an injected
+       instruction raised an exception (its ``DBG_ACMD`` access ended with PSLVERR); [20:16]
+       INJ_CODE: the exception code of the last injected instruction that raised one (the
+       ``mcause`` code it would have had in a program), 0 while INJ_EXC is 0. A write with
+       [9] = 1 clears ERR, INJ_EXC and INJ_CODE together; a write with [9] = 0 changes
+       nothing. INJ_EXC and INJ_CODE reset with ``dbg_rst_ni`` only, like ERR; a later
+       access that succeeds, or fails for another reason, leaves them unchanged; a later
+       injected exception sets INJ_EXC again and replaces INJ_CODE. Other bits read 0
    * - ``0x00C``
      - ``DBG_DPC``
      - RW
@@ -180,10 +189,12 @@ not configured, a write strobe other than ``4'hF`` (the strobe of a read is igno
 to a read-only register, a protection fault (below), the ``DBG_CTRL``, ``DBG_ACMD`` and
 ``LB_INDEX`` cases above, a command the core side rejects (register, memory, ``DBG_DPC``,
 resume or step while the core is not halted; a register the core refuses; an injected
-instruction that does not retire (it trapped); a memory fault or a memory timeout), and any
-access while the core or the debug domain of the crossing is in reset. A failed write changes
-nothing but ``DBG_STATUS.ERR`` and, for a command the core side rejects, ``DBG_ACMD`` (the last
-command started); an injected instruction that trapped has also taken the trap (below).
+instruction that raised an exception, which also sets ``DBG_STATUS.INJ_EXC`` and
+``INJ_CODE``; a memory fault or a memory timeout), and any access while the core or the debug
+domain of the crossing is in reset. A failed write changes nothing but ``DBG_STATUS`` (ERR,
+and INJ_EXC and INJ_CODE for an injected exception) and, for a command the core side rejects,
+``DBG_ACMD`` (the last command started); an injected instruction that raised an exception
+took no trap and changed no state (below).
 
 Protection: every register except ``DBG_ID``, ``DBG_STATUS`` and ``DBG_COUNT`` (that is the
 run-control registers ``DBG_CTRL`` and ``DBG_DPC``, the access registers ``DBG_ACMD``,
@@ -216,15 +227,51 @@ named by its rs1 field; the value it writes to an integer destination register (
 destination, rd) goes to ``DBG_ADATA`` and not to the register file (a read with WRITE = 0
 returns it; an instruction with no integer destination leaves ``DBG_ADATA`` unchanged), and
 the flags of that register in the branch file (Z, N and V, which the instruction writes in a
-program) are not written either. Every other effect is that of the instruction in a program:
-FP register, CSR, accumulator, pointer, static and accumulator flag and memory writes, the second destination of PLXY, ``minstret`` and the event counters.
-The injected instruction is not reported on the retirement port (``rvfi_o``), takes no
+program) are not written either. The other architectural effects of an instruction that
+retires are those of the instruction in a program: FP register, CSR, accumulator, pointer,
+static and accumulator flag and memory writes, the second destination of PLXY, ``fflags``
+accrual and ``mstatus.FS``. It executes in the halted program's state: with its privilege
+(``mstatus.MPRV`` and ``MPP`` for loads and stores), its PMP regions, its ``mstatus.FS`` (an
+FP instruction with FS = Off raises the illegal-instruction exception) and its ``frm``. The
+injected instruction is not reported on the retirement port (``rvfi_o``), takes no
 hardware-loop step (its pc is never a loop end for the loop unit), is not checked against
-breakpoints, watchpoints or the EBREAK halt, and leaves the halted pc unchanged. The access
-completes when the instruction has left W and the pipeline is idle again; it fails (PSLVERR)
-when the instruction did not retire, that is when it took an exception: the trap was taken as
-in a program (``mepc``, ``mcause``, ``mtval``, ``mstatus`` and the privilege changed; the core
-stays halted at its halted pc, the front end's redirect to the handler is discarded).
+breakpoints, watchpoints or the EBREAK halt, is never interrupted (interrupts are not taken
+while halted), updates no branch predictor (BTB, bimodal table, return stack), and leaves the
+halted pc unchanged. The access completes when the instruction has left W and the pipeline is
+idle again (timing below).
+
+Counters. ``minstret`` and ``minstreth`` never count an injected instruction. The event
+counters (``mhpmcounter3`` and up, whatever their ``mhpmeventK`` select) count no event of a
+cycle in which the core is halted (``halted_i`` high: from the first halted cycle to the
+resume or step pulse; the cycles of an injected instruction are halted cycles), so no event
+of an injected instruction counts, and minstret and every event counter keep their values
+from the halt to the resume except where an injected CSR instruction writes one (the write
+takes effect as in a program; the counter continues from the written value after the
+resume). ``mcycle`` and ``mcycleh`` count every ``clk_i`` cycle, halted cycles and the cycles
+of an injected instruction included (unless ``mcountinhibit.CY`` is set), as the registers
+chapter defines them. The cycles before the halt (the drain of a halt request, breakpoint,
+step or watchpoint) and from the resume's or step's redirect cycle on are not halted cycles:
+their events count as in a program; in them D issues nothing, so ``HPM_FETCH_EMPTY`` counts
+each of them in which E1 does not stall.
+
+Exceptions. An injected instruction that raises an exception (any exception of the
+programmer's model's trap-cause table its execution can raise: the illegal instruction,
+including an absent or read-only CSR, a CSR or ``WFI`` above the privilege, an FP instruction
+with FS = Off and an injected MRET (below); the breakpoint of EBREAK and C.EBREAK; ECALL, code
+8 in U mode and 11 in M mode; misaligned and access faults of loads and stores, PMP faults
+and bus errors of loads outside the TCMs included) takes no trap: ``mepc``, ``mcause``, ``mtval``, ``mstatus`` (MIE, MPIE, MPP, MPRV, FS), the
+privilege, the trap unit's state (running interrupt level, the shadow stack and ``SHSTAT``,
+the saved trap state of a handler and its nested-exception count, the forward-progress wait,
+the next pc an interrupt entry saves) and the interrupt controller stay unchanged, and the
+front end is not redirected to a handler. The instruction is precise and writes nothing: no
+integer or FP register, ``DBG_ADATA``, CSR, ``fflags``, accumulator, pointer, flag, loop or
+memory state (a load outside the TCMs that fails has made its bus read, as in a program).
+The core stays halted at its halted pc; the APB access ends with PSLVERR; ``DBG_STATUS.ERR``
+and ``INJ_EXC`` are set and ``INJ_CODE`` is the exception code, which ``mcause`` would have
+held in a program, until the debugger writes ``DBG_STATUS`` with bit 9 set. A store to AXI
+whose write response is an error has retired (the store bus error is imprecise): its access
+completes without PSLVERR and the bus error reaches the interrupt controller (source 64) as
+in a program.
 
 .. list-table::
    :header-rows: 1
@@ -237,9 +284,9 @@ stays halted at its halted pc, the front end's redirect to the handler is discar
      - ``FMV.X.W x1, fk``
      - ``FMV.W.X fk, x1``
    * - 2 CSR a
-     - ``CSRRS x1, a, x0`` (an absent CSR traps: PSLVERR)
-     - ``CSRRW x0, a, x1`` (a read-only or absent CSR traps: PSLVERR); flags through the
-       branch-file CSRs (``DSPFLAGS``, ``DSPSTAT``)
+     - ``CSRRS x1, a, x0`` (an absent CSR: the illegal-instruction exception, PSLVERR)
+     - ``CSRRW x0, a, x1`` (a read-only or absent CSR: the illegal-instruction exception,
+       PSLVERR); flags through the branch-file CSRs (``DSPFLAGS``, ``DSPSTAT``)
    * - 4 accumulator k [31:0]
      - ``ACC.EXT x1, ak`` with shift 0, no rounding, no saturation
      - ``ACC.WLO ak, x1``: the whole accumulator becomes sext40(data); write space 5 after it
@@ -256,9 +303,20 @@ stays halted at its halted pc, the front end's redirect to the handler is discar
      - ``DBG_PROGBUF`` with rs1 = ``DBG_ADATA``
 
 ``x1`` in the table is only a field value: the register file's x1 is neither read nor
-written. A branch, jump or MRET in ``DBG_PROGBUF`` redirects the front end, which the resume
-redirects again; WFI, ``FENCE.I`` and stores behave as in a program (a store goes through the
-store buffer, which drains before the access completes).
+written; an absent or read-only CSR raises the illegal-instruction exception (INJ_CODE 2).
+
+Control transfers and system instructions in ``DBG_PROGBUF``: a branch, JAL or JALR executes
+(the link value of JAL and JALR is the result in ``DBG_ADATA``; no predictor is updated); a
+taken one redirects the front end to its target, from which nothing issues, and the resume or
+step redirects the front end to the halted pc again, so the program continues at ``DBG_DPC``
+whatever the jump's target (the debugger moves the program only through ``DBG_DPC``). An
+injected MRET is refused by the core: it raises the illegal-instruction exception (INJ_CODE
+2) and so changes neither ``mstatus``, the privilege, ``mepc`` nor the shadow stack or the
+interrupt controller. WFI retires at once in M mode (a halted core is a wake-up condition)
+and raises the illegal-instruction exception in U mode; ECALL and EBREAK raise their
+exceptions (no trap, above); ``FENCE.I`` behaves as in a program (it clears the BTB and the
+loop buffer; the front end refetches, and the resume redirects it); a store goes through the
+store buffer, which drains before the access completes.
 
 Timing
 ======
@@ -321,9 +379,13 @@ for a halt, raises ``halt_req_o``):
    * - injected instruction (spaces 1, 2, 4 to 10, 12), requested in cycle t
      - acknowledge after the instruction has left W and the pipeline is idle: in t + 5 for an
        instruction with a one-cycle result (CSR, pointer and accumulator accesses, ``PGET``,
-       ``FMV``), t + 6 when it traps, plus its E1 stall cycles (divide, FP divide and square
-       root) and, for a store, the store-buffer drain; a load outside the TCMs its bus
-       latency
+       ``FMV``), also when it raises an exception (no trap, no flush: the instruction is in
+       W in t + 4, the pipeline idle in t + 5) and for a taken branch or jump (its E1
+       redirect is over by then); t + 6 when it flushes at W as it retires (``FENCE.I``, a
+       CSR write that refetches: PMP CSRs, loop and loop-buffer CSRs, an ``mstatus`` write
+       that changes FS or the load privilege); plus its E1 stall cycles (divide, FP divide
+       and square root) and, for a store, the store-buffer drain; an access outside the
+       TCMs its bus latency
 
 Unit synthesis of the core-side blocks, indicative only (Yosys ``synth -flatten``, ABC on the
 ASAP7 RVT slow-corner libraries, OpenSTA at 2500 ps with 750 ps input and output delays on
@@ -363,7 +425,11 @@ a TCM slave-port arbiter, and the align unit.
        mode, the program buffer, and the resume pc for ``DBG_DPC`` writes); request only while
        halted, held with stable fields until ``reg_ack_i`` (same cycle allowed); ``reg_err_i``
        with the acknowledge refuses the access (no such register, or the injected instruction
-       did not retire); ``reg_instr_o`` is ``DBG_PROGBUF`` for space 12
+       did not retire); ``reg_instr_o`` is ``DBG_PROGBUF`` for space 12. ``reg_rdata_i``
+       with ``reg_err_i``: bit 31 set when the injected instruction raised an exception,
+       with its exception code in [4:0] (bits [30:5] 0); 0 for a refused register. The
+       debug domain sets ``DBG_STATUS.INJ_EXC`` and ``INJ_CODE`` from a failed ``DBG_ACMD``
+       response of a space other than 3 with bit 31 set
    * - ``mem_req_o``, ``mem_rsp_i`` (type parameters, default ``od_tcm_req_t`` /
        ``od_tcm_rsp_t``)
      - TCM-port protocol, 32-bit accesses on the 64-bit port (byte enables ``0x0F`` or
@@ -404,19 +470,40 @@ are the outputs of ``od_top``'s two reset synchronizers, and ``core_halted_o`` i
        posted AXI writes are empty and no redirect is in flight, whether or not an
        instruction is in D: the halted pc is the pc of the instruction in D or, with D empty,
        the pc the front end fetches next (the last redirect's target, or the predicted next pc
-       of the last instruction issued; the boot address before any). A cut instruction
-       (``cut`` of ``od_fetch_instr_t``, align-unit page) always ends in a redirect: E1 to its
-       own pc for a BTB mark, the hardware-loop set-up exception for a loop end; the front end
-       meanwhile continues at the mark's target, which D does not present, so from its issue
-       to that redirect the instructions D presents are on a wrong path and do not update the
-       tracked pc, and the pipeline is not idle: the halted pc is that redirect's target. So a core whose fetch is
-       disabled (``fetch_enable_i`` low out of reset) or that waits for an instruction fetch
-       halts too. The interrupt request is masked from the halt request to the resume
+       of the last instruction issued; the boot address before any). The interrupt request
+       is masked from the halt request to the resume. So a core whose fetch is disabled
+       (``fetch_enable_i`` low out of reset) or that waits for an instruction fetch halts too.
+       Cut instructions (``cut`` of ``od_fetch_instr_t``, align-unit page) always end in a
+       redirect: a ``CUT_PRED`` instruction (a 32-bit instruction under a stale BTB mark) is
+       not executed: in its first E1 cycle E1 redirects the front end to its own pc with
+       ``no_pred`` (the BTB entry is dropped, the instruction is fetched again without
+       prediction); a ``CUT_LOOP`` instruction raises the hardware-loop set-up exception at
+       W, which traps as in a program. From the cut instruction's issue to that redirect
+       (``cut_wait_q`` of ``od_dbg_ctrl``) the front end continues at the mark's target: the
+       instructions D presents are on a wrong path, they do not update the tracked pc, one
+       that issues in the redirect's cycle is killed by it, a breakpoint or EBREAK halt on one
+       of them is cancelled by the redirect, and the pipeline is not idle, so the core does not
+       halt before the redirect. A halt requested in that window halts at the redirect's
+       target, with every instruction older than the cut one retired: for ``CUT_PRED`` the cut
+       instruction's own pc (not executed; D presents it again, without prediction); for
+       ``CUT_LOOP`` the trap handler's first instruction (``mepc`` the cut instruction's pc,
+       ``mcause`` 25), cause request
    * - HALT_ON_RESET
      - the core halts out of reset before any instruction issues, cause reset, halted pc the
        boot address
-     - ``od_dbg_ctrl`` blocks issue in cycles 0 to 2 after reset (no instruction reaches D
-       before cycle 3) and halts in cycle 4 if ``halt_on_reset_i`` was high in cycle 2
+     - cycle 0 is the first ``clk_i`` cycle after the release of the core's synchronized
+       reset. ``od_dbg_ctrl`` blocks issue in cycles 0 to 2 whatever HALT_ON_RESET (no
+       instruction issues before cycle 3) and samples ``halt_on_reset_i`` in cycle 2 (the
+       ``od_sync`` output, reset to 0, is valid from cycle 2). High: D stays blocked, cycle 3
+       is the drain (nothing is in flight) and ``halted_i`` is high from cycle 4, cause reset
+       (6), index 0, halted pc (``DBG_DPC``) ``boot_addr_i``, whatever ``fetch_enable_i`` and
+       whatever the front end has fetched meanwhile; no instruction has retired (``minstret``
+       0) and the trap unit takes no interrupt entry before the first instruction retires
+       after the resume. Low: the core runs from cycle 3. The halt counts in ``DBG_COUNT``
+       (halt entries) when the debug domain is out of reset: the crossing's reset follows the
+       core reset and is released in cycle 2, and halt entries count from cycle 3. The bit
+       is held in the debug domain (reset by ``dbg_rst_ni`` only), so every core reset while
+       it is set halts the core; while ``dbg_rst_ni`` is asserted it is 0 and the core runs
    * - resume
      - fetch restarts at the halted pc (as written through ``DBG_DPC``), also when
        ``fetch_enable_i`` is low
@@ -427,7 +514,13 @@ are the outputs of ``od_top``'s two reset synchronizers, and ``core_halted_o`` i
    * - step
      - exactly one instruction executes and retires (or traps: then the halted pc is the
        handler), interrupts masked during the step, then halt with cause step
-     - after the redirect, slot 0 alone may issue, once; then the drain above
+     - after the redirect, slot 0 alone may issue; the first issue that is neither a
+       ``CUT_PRED`` instruction nor on the wrong path behind one is the step's instruction,
+       then the drain above. A ``CUT_PRED`` instruction at the resume pc (a stale BTB mark
+       inside it) issues, E1 refetches it without prediction and it issues again: that second
+       issue is the step, so the step still executes exactly one instruction (3 cycles of
+       refetch longer). A ``CUT_LOOP`` instruction is the step's instruction: it traps, and
+       the core halts at the handler's first instruction, cause step
    * - step across a loop end
      - the stepped last instruction commits with its back edge or exit; the halted pc is
        ``LPSTARTk`` or the fall-through
@@ -435,7 +528,9 @@ are the outputs of ``od_top``'s two reset synchronizers, and ``core_halted_o`` i
    * - breakpoint
      - halt before the instruction at ``BP_ADDR[k]`` executes, every time it is reached (also
        inside loops); the first instruction after a resume or step is not checked, so
-       stepping off a breakpoint executes it
+       stepping off a breakpoint executes it (also when that instruction is cut by a stale BTB
+       mark: the check is skipped until the first issue that is neither a ``CUT_PRED``
+       instruction nor on the wrong path behind one)
      - compared with the pcs of both D instructions (not in the cycle after a redirect, when
        D holds squashed instructions); a match in slot 1 lets slot 0 issue alone first; the
        lowest matching breakpoint number is the index. A redirect during the drain (an older
@@ -616,7 +711,9 @@ testbench holds ``fetch_enable_i`` low only while it loads a program over AXI;
 ``od_dbg_sequence.halt_load_run`` is the debugger's side; both ran, with a program loaded
 over APB and compared with the model, on a testbench variant outside ``make test``), PPROT
 other than secure privileged, ``DBG_DPC`` writes, a step into a trap, a breakpoint in slot
-1.
+1, the rules of register map version 3 (``minstret``, the event counters and the trap state
+unchanged by injected instructions, ``INJ_EXC`` and ``INJ_CODE``, the injected MRET and
+jumps) and a halt, step or breakpoint at a cut instruction.
 
 Unit runs in this release: ``make test`` runs both testbenches on both configurations
 (``dv/unit/units.list``). Verilator ``-Wall`` and slang are clean on both
