@@ -387,14 +387,21 @@ for a halt, raises ``halt_req_o``):
        and square root) and, for a store, the store-buffer drain; an access outside the
        TCMs its bus latency
 
-Unit synthesis of the core-side blocks, indicative only (Yosys ``synth -flatten``, ABC on the
-ASAP7 RVT slow-corner libraries, OpenSTA at 2500 ps with 750 ps input and output delays on
-every port, no placement or wires), npu-control: ``od_dbg_ctrl`` 1659 cells, 166.6 um2, worst
-path from ``idle_regs_i`` to ``reg_rdata_o``, slack 117 ps (the acknowledge of an injected
-instruction is formed from flops only; the late redirect reaches only its state registers,
-and the late issue count only selects between the two slots' next pcs); ``od_debug_watch``
-411 cells, 40.3 um2, slack 801 ps (its inputs are E2 registers). Not yet measured: the D-stage
-path through the injection multiplexer of ``od_stage_d``.
+Unit synthesis, indicative only (Yosys ``synth -flatten``, ABC on the ASAP7 RVT slow-corner
+libraries, OpenSTA at 2500 ps with 750 ps input and output delays on every core-domain port,
+no placement or wires), npu-control, register map version 3: ``od_dbg_ctrl`` 1855 cells,
+185.0 um2, worst path from ``reg_space_i`` to ``inj_instr_o``, slack 331 ps (the acknowledge of
+an injected instruction is formed from flops only; the exception report of W reaches only
+flops; the late redirect reaches only its state registers, and the late issue count only
+selects between the two slots' next pcs and the step's end); with the same script the
+version 2 block had 1678 cells, 166.4 um2 and 124 ps from ``idle_regs_i`` to ``reg_rdata_o``.
+``od_debug`` 5599 cells, 792.0 um2: core-domain flop to flop slack 462 ps; APB side at
+100 MHz with 3000 ps port delays, slack 2845 ps (``apb_req_i`` to ``apb_resp_o``, the read
+multiplexer). ``od_debug_watch`` 411 cells, 40.3 um2, slack 801 ps (its inputs are E2
+registers; not rerun). Not yet measured: the D-stage path through the injection multiplexer
+of ``od_stage_d``; ``od_commit`` alone gives no usable figure under plain ABC mapping (its
+unbuffered shadow-stack selects and trap fan-out; about -28 ns before and -38 ns after this
+change), so the gating of its trap by the injection was not timed.
 
 Core-side interface
 ===================
@@ -640,7 +647,9 @@ cycles and back-to-back transfers, a secure privileged PPROT and, in one transfe
 during the random phases, a random PPROT; a behavioural core model in the core clock domain with the protocol
 above (instructions of random length at random pcs, halts after a random drain, steps of one
 instruction, register file and memory with random acknowledge, grant and data delays,
-refused CSRs, memory faults, breakpoint, watchpoint and EBREAK halts when a pc or data
+injected instructions that raise an exception (absent and read-only CSRs, and program-buffer
+ECALL, EBREAK, C.EBREAK, MRET and words of a reserved opcode carrying any code: answered with
+bit 31 and the code), memory faults, breakpoint, watchpoint and EBREAK halts when a pc or data
 address matches); a loop-buffer model behind the debug read port; random sequences of halt,
 resume, step, register (every space, the program buffer among them, with ``DBG_PROGBUF``
 writes; the core model answers a program-buffer access with a function of ``reg_instr_o``
@@ -651,12 +660,13 @@ writes, invalid spaces and numbers, non-secure and unprivileged accesses); memor
 a window where the core model never grants or answers only after the timeout (PSLVERR
 checked, with the transfer's time between the timeout and the timeout plus 4 crossing
 windows, and the late response ignored); a scoreboard that predicts the PSLVERR and read data of
-every transfer from a model of this page, checks ``DBG_STATUS`` and ``DBG_COUNT`` against
+every transfer from a model of this page (``DBG_STATUS.INJ_EXC`` and ``INJ_CODE`` included,
+with their clearing by a write of ERR), checks ``DBG_STATUS`` and ``DBG_COUNT`` against
 the core model's status log (and never older than a completed resume or step), the exact
 number of resume and step pulses per accepted command, and the core-side settings after each
 accepted write; resets of either domain at random times under traffic. Each run alternates
 phases at 400/100 MHz and 400/70 MHz, ends with exact ``DBG_STATUS`` and ``DBG_COUNT`` checks
-on a halted core, requires a halt of every cause, and prints ``debug: N checks, M
+on a halted core, requires a halt of every cause and an injected exception, and prints ``debug: N checks, M
 mismatches`` (about 80,000 checks per run), and fails unless PPROT refusals of both kinds
 and timeouts of both kinds occurred.
 

@@ -6,8 +6,8 @@
 // squashed; a younger one with an exception traps after the older retires. flush_o (trap,
 // mret, FENCE.I or a PMP CSR write, after which fetch is checked again) squashes E2, E1, D
 // and the front end in the same cycle and redirects fetch to flush_pc_o. Combinational from
-// the W registers; the CSR file updates at the end of the cycle (DSPSTAT and DSPFLAGS are held
-// by the branch file). FP flags of the W instruction go to fflags; frm_o is the rounding mode.
+// the W registers; the CSR file updates at the end of the cycle (DSPSTAT, DSPFLAGS: branch
+// file). FP flags of the W instruction go to fflags; frm_o is the rounding mode.
 // Interrupts (od_trap): an entry is taken after this cycle's retiring instructions, or before
 // a CSR, system or loop-unit instruction in W (which then does not retire and is replayed),
 // when W holds no exception, MRET or held access; it flushes like a trap, as does a
@@ -15,7 +15,9 @@
 // frame spilled traps with EXC_SHADOW_OVERFLOW (mtval 1). entry_o reports an entry.
 // WFI retires when an external interrupt is pending and enabled (irq_pending_i or the
 // request, mie.MEIE) or a debug halt is requested; until then it holds W (w_hold_o; its first
-// waiting cycle flushes and refetches after it) and sleeping_o, a flop, stalls E1.
+// waiting cycle flushes after it) and sleeping_o, a flop, stalls E1. dbg_exec_i (an injected
+// W instruction): no counter, trap-unit or flush effect; MRET is illegal; an exception takes
+// no trap and is reported on dbg_exc_o with its cause.
 module od_commit
   import od_pkg::*;
   import od_core_pkg::*;
@@ -85,6 +87,9 @@ module od_commit
   output logic [IRQ_ID_W-1:0]   irq_done_id_o,
   output logic                  irq_done_repend_o,
   input  logic                  dbg_wake_i,     // a debug halt is requested: WFI retires
+  input  logic                  dbg_exec_i,     // the W instruction is injected by the debugger
+  output logic                  dbg_exc_o,      // ... and raises an exception (no trap)
+  output od_exc_cause_e         dbg_exc_cause_o,
   // E2 and E1 facts for the trap unit
   input  logic                  e2_mret_i,      // an MRET is in E2
   input  logic                  div_kill_i,     // E1 holds a DIV/REM, FDIV.S or FSQRT.S
@@ -154,10 +159,12 @@ module od_commit
           w_tval[0] = w_i[0].insn;
         end
         SYS_MRET: begin
-          // An interrupt return with every frame spilled traps to the refill handler.
-          w_exc[0] = (priv != PRIV_M) || refill;
-          w_cause[0] = (priv != PRIV_M) ? EXC_ILLEGAL : EXC_SHADOW_OVERFLOW;
-          w_tval[0] = (priv != PRIV_M) ? w_i[0].insn : 32'd1;
+          // An interrupt return with every frame spilled traps to the refill handler. The
+          // debugger's MRET is refused as an illegal instruction: a halted program's mstatus,
+          // privilege and shadow stack are not the debugger's to return from.
+          w_exc[0] = (priv != PRIV_M) || refill || dbg_exec_i;
+          w_cause[0] = ((priv != PRIV_M) || dbg_exec_i) ? EXC_ILLEGAL : EXC_SHADOW_OVERFLOW;
+          w_tval[0] = ((priv != PRIV_M) || dbg_exec_i) ? w_i[0].insn : 32'd1;
         end
         default: ;
       endcase
@@ -194,6 +201,14 @@ module od_commit
   assign trap = take_older || take_younger;
   assign trap_pipe = take_older ? wo : wy;
 
+  // An exception of an injected instruction is reported to the debugger and takes no trap:
+  // exc_take is the trap the CSR file, the trap unit and the flush see.
+  logic exc_take;
+
+  assign exc_take = trap && !dbg_exec_i;
+  assign dbg_exc_o = trap && dbg_exec_i;
+  assign dbg_exc_cause_o = w_cause[trap_pipe];
+
   logic [NUM_SLOTS-1:0] retire_pre;  // without an entry before the pipe-0 instruction
   logic [NUM_SLOTS-1:0] retire_bef;  // with it: only an older pipe-1 instruction retires
   logic                 sys_in_w;     // an entry comes before the pipe-0 instruction
@@ -226,6 +241,7 @@ module od_commit
   logic                  mret_w;
   logic                  ls_priv_change;  // an mstatus write changes the load privilege
   logic                  boundary_ok;
+  logic [NUM_SLOTS-1:0]  retire_run;  // retirement of the program's instructions
   logic                  retire_any;
   logic                  irq_take;
   logic                  irq_ovf;
@@ -264,12 +280,15 @@ module od_commit
   // An MRET in W, from the W registers only (the retirement depends on the request).
   assign mret_w = w_valid_i[0] && !w_i[0].exc && (w_i[0].unit == UNIT_SYS) &&
                   (w_i[0].sys_op == SYS_MRET);
-  assign refill_trap = trap && trapped[0] && (w_i[0].unit == UNIT_SYS) &&
+  assign refill_trap = exc_take && trapped[0] && (w_i[0].unit == UNIT_SYS) &&
                        (w_i[0].sys_op == SYS_MRET) && (priv == PRIV_M);
   // An MRET is a return (od_trap tail-chains it); a held or replaying access completes
   // before any entry. A WFI that retires lets the entry follow it (mepc = the pc after it).
   assign boundary_ok = !trap && (stop == '0) && !mret_w;
-  assign retire_any = retire[0] || retire[1];
+  // The trap unit and the counters see only the program's instructions: an injected one
+  // neither retires for them (no arch pc, progress or instret update) nor flushes.
+  assign retire_run = dbg_exec_i ? '0 : retire;
+  assign retire_any = retire_run[0] || retire_run[1];
   // The retirement the entry decision assumes: without the instruction it comes before.
   assign dec_retire = sys_in_w ? retire_bef[1] : (retire_pre[0] || retire_pre[1]);
   assign dec_next_pc = sys_in_w ? w_i[1].next_pc :
@@ -280,7 +299,7 @@ module od_commit
   assign div_w = (w_i[1].unit == UNIT_DIV) ||
                  ((w_i[1].unit == UNIT_FPU) && (w_i[1].insn[6:0] == 7'b101_0011) &&
                   (w_i[1].insn[31:25] inside {7'b000_1100, 7'b010_1100}));
-  assign div_retire = retire[1] && div_w;
+  assign div_retire = retire_run[1] && div_w;
   assign div_dec = (sys_in_w ? retire_bef[1] : retire_pre[1]) && div_w;
 
   od_trap #(
@@ -306,20 +325,20 @@ module od_commit
     .mcause_i           (mcause),
     .boundary_ok_i      (boundary_ok),
     .retire_any_i       (retire_any),
-    .retire_n_i         (2'(retire[0]) + 2'(retire[1])),
+    .retire_n_i         (2'(retire_run[0]) + 2'(retire_run[1])),
     .dec_retire_i       (dec_retire),
     .w_next_pc_i        (dec_next_pc),
     .retire_pc_i        (retire[wy] ? w_i[wy].next_pc : w_i[wo].next_pc),
     .sys_in_w_i         (sys_in_w),
     .sys_pc_i           (w_i[0].pc),
     .mret_i             (mret),
-    .e2_mret_i          (e2_mret_i),
+    .e2_mret_i          (e2_mret_i && !dbg_exec_i),
     .refill_trap_i      (refill_trap),
-    .exc_take_i         (trap),
+    .exc_take_i         (exc_take),
     .div_kill_i         (div_kill_i),
     .div_retire_i       (div_retire),
     .div_dec_i          (div_dec),
-    .flush_i            (flush_o || lp_flush_i),
+    .flush_i            ((flush_o || lp_flush_i) && !dbg_exec_i),
     .flush_pc_i         (lp_flush_i ? lp_flush_pc_i : flush_pc_o),
     .irq_take_o         (irq_take),
     .irq_ovf_o          (irq_ovf),
@@ -351,7 +370,7 @@ module od_commit
   );
 
   // The CSR file sees an exception, an interrupt entry or an overflow as one trap.
-  assign csr_trap = trap || irq_take || irq_ovf;
+  assign csr_trap = exc_take || irq_take || irq_ovf;
   assign csr_irq = !trap && (irq_take || tail || revector);
   assign csr_cause = trap ? 7'(w_cause[trap_pipe]) :
                      ((irq_take || tail || revector) ? irq_cause : 7'(EXC_SHADOW_OVERFLOW));
@@ -360,7 +379,7 @@ module od_commit
 
   // The first waiting cycle of a WFI flushes the younger instructions and refetches after
   // it; the next one then waits in D (E1 stalls on sleeping_o) until the WFI retires.
-  assign flush_o = trap || mret || fence_i || pmp_we_o || ls_priv_change || fs_change ||
+  assign flush_o = exc_take || mret || fence_i || pmp_we_o || ls_priv_change || fs_change ||
                    irq_take || irq_ovf || revector || replay || (wfi_sleep && !wfi_hold_q) ||
                    w_hold_first_i || (w_serial_done_i && retire[0]);
   assign flush_pc_o = (csr_trap || tail || revector) ? trap_pc :
@@ -429,7 +448,7 @@ module od_commit
     .shstat_we_o   (shstat_we),
     .shwsel_we_o   (shwsel_we),
     .shwdata_we_o  (shwdata_we),
-    .instret_inc_i (2'(retire[0]) + 2'(retire[1])),
+    .instret_inc_i (2'(retire_run[0]) + 2'(retire_run[1])),
     .hpm_event_i   (hpm_event_i),
     .fflags_acc_valid_i (fflags_acc_valid_i),
     .fflags_acc_i  (fflags_acc_i),
@@ -473,6 +492,11 @@ module od_commit
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(pop || tail) || mret));
   a_trap_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!trap || $onehot(trapped)));
+  // An injected instruction never returns from a trap, and its exception traps nothing.
+  a_dbg_no_mret :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(dbg_exec_i && mret)));
+  a_dbg_no_trap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(dbg_exec_i && csr_trap)));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

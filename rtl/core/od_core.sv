@@ -241,6 +241,11 @@ module od_core
   logic                 dbg_inj_rs1_en;
   logic [31:0]          dbg_inj_rs1;
   logic                 dbg_exec;       // an injected instruction is in the pipeline
+  logic                 dbg_exc;        // ... raises an exception at W (it takes no trap)
+  od_exc_cause_e        dbg_exc_cause;
+  logic                 dbg_count_stop; // the core was halted in the cycle of hpm_event
+  logic [HPM_NUM_EVENTS-1:0] hpm_event_run;
+  od_bp_update_t        e1_bp_update;
   logic                 dbg_rf_mask;
   logic                 dbg_watch_en;
   logic [Cfg.dbg_watchpoints-1:0] dbg_e2_wp_hit;
@@ -251,6 +256,12 @@ module od_core
   // The align unit does not advance for an injected instruction; its W integer writes go to
   // the debugger instead of the register file and write no flag of the branch file.
   assign issue_count_o = dbg_exec ? 2'd0 : d_issue_count;
+  // An injected instruction trains no predictor, and no event of a halted cycle is counted.
+  always_comb begin
+    bp_update_o = e1_bp_update;
+    bp_update_o.valid = e1_bp_update.valid && !dbg_exec;
+  end
+  assign hpm_event_run = dbg_count_stop ? '0 : hpm_event;
   for (genvar k = 0; k < W_RF_PORTS; k++) begin : gen_dbg_rf
     assign d_rf_we[k] = rf_we[k] && !(dbg_rf_mask && (k < NUM_SLOTS));
   end
@@ -338,7 +349,7 @@ module od_core
     .mispredict_o       (mispredict),
     .refetch_o          (refetch),
     .next_pc_o          (next_pc),
-    .bp_update_o        (bp_update_o),
+    .bp_update_o        (e1_bp_update),
     // forwarded operands, execute enables
     .e1_rs1_o           (e1_rs1),
     .e1_rs2_o           (e1_rs2),
@@ -545,11 +556,13 @@ module od_core
     .irq_done_repend_o  (irq_done_repend_o),
     .div_kill_i         (e1_div),
     // event counters
-    .hpm_event_i        (hpm_event),
+    .hpm_event_i        (hpm_event_run),
     // debug
     .e2_wp_hit_i        (dbg_e2_wp_hit),
     .wp_hit_o           (dbg_wp_hit),
     .dbg_exec_i         (dbg_exec),
+    .dbg_exc_o          (dbg_exc),
+    .dbg_exc_cause_o    (dbg_exc_cause),
     // retirement
     .rvfi_o             (rvfi_o)
   );
@@ -767,11 +780,14 @@ module od_core
     .inj_rs1_en_o    (dbg_inj_rs1_en),
     .inj_rs1_o       (dbg_inj_rs1),
     .exec_o          (dbg_exec),
+    .count_stop_o    (dbg_count_stop),
     // pipeline
     .idle_i          (dbg_idle),
     .idle_regs_i     (dbg_idle_regs),
     .redirect_i      (redirect_o),
     .retire_i        (retire),
+    .exc_i           (dbg_exc),
+    .exc_cause_i     (dbg_exc_cause),
     .wp_hit_i        (dbg_wp_hit),
     .watch_en_o      (dbg_watch_en),
     .rf_we_i         (rf_we_w),

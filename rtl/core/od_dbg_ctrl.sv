@@ -6,17 +6,18 @@
 // breakpoint or (with ebreak_halt_i) an EBREAK on the D instruction in slot 0 (in slot 1: slot 0
 // first issues alone) or a watched access retiring in W (wp_hit_i) blocks issue; once E1, E2,
 // W, the store buffer and the posted AXI writes are empty and no redirect is in flight, the
-// core is halted (halted_pc_o: the D instruction's pc, or with D empty the pc fetched next,
-// tracked from the redirects and the predicted next pc of each issued instruction). A redirect
-// while draining for a breakpoint or EBREAK cancels that halt (a wrong-path instruction).
-// Reset: issue is blocked for 3 cycles, then halt_on_reset_i (synchronized by the debug unit)
-// halts the core with cause reset. Interrupts are masked (irq_mask_o) from the halt request or
-// hit until the resume, and during a step. Resume and step (pulses while halted) redirect the
-// front end to the halted pc in the next cycle and set fetch_en_o; a step lets one instruction
-// issue from slot 0, then halts with cause step. Register port: GPRs (dedicated register-file
-// ports) and SPACE_PC acknowledge in the request cycle; every other space injects one
-// instruction (inj_*_o) and acknowledges once the pipeline is idle again, with the integer
-// register-file writes of W captured (rf_mask_o) as its read data.
+// core is halted (halted_pc_o: the D pc, or with D empty the tracked pc fetched next). A
+// redirect while draining for a breakpoint or EBREAK cancels that halt (a wrong path). Reset:
+// issue is blocked for 3 cycles, then halt_on_reset_i halts the core with cause reset.
+// Interrupts are masked (irq_mask_o) from the halt request or hit until the resume, and
+// during a step. Resume and step (pulses while halted) redirect the front end to the halted
+// pc in the next cycle and set fetch_en_o; a step lets one instruction issue from slot 0 (a
+// CUT_PRED instruction and the wrong path behind it do not count), then halts with cause
+// step. Register port: GPRs and SPACE_PC acknowledge in the request cycle; every other space
+// injects one instruction (inj_*_o) and acknowledges once the pipeline is idle again, with
+// the W integer write captured (rf_mask_o) as its read data, or its exception (exc_i; no trap
+// is taken) as {1, code} with reg_err_o. count_stop_o (a flop): the core was halted in the
+// cycle whose events the event counters see now, which then count nothing.
 module od_dbg_ctrl
   import od_pkg::*;
   import od_debug_pkg::*;
@@ -52,11 +53,14 @@ module od_dbg_ctrl
   output logic                 inj_rs1_en_o,   // its rs1 operand is inj_rs1_o
   output logic [31:0]          inj_rs1_o,
   output logic                 exec_o,         // an injected instruction is in the pipeline
+  output logic                 count_stop_o,   // halted in the events' cycle (registered)
   // pipeline: empty (E1, E2, W, store buffer, posted writes; no redirect), redirect, W
   input  logic                 idle_i,
   input  logic                 idle_regs_i,    // the part of idle_i formed from flops only
   input  od_redirect_t         redirect_i,
   input  logic [NUM_SLOTS-1:0] retire_i,
+  input  logic                 exc_i,          // the injected instruction raises an exception
+  input  od_exc_cause_e        exc_cause_i,
   input  logic [NumWp-1:0]     wp_hit_i,       // a watched access retires in W
   output logic                 watch_en_o,
   input  logic                 rf_we_i [NUM_SLOTS],
@@ -127,6 +131,9 @@ module od_dbg_ctrl
   logic                 retired_q;
   logic                 cap_valid_q;
   logic [31:0]          cap_q;
+  logic                 exc_q;        // the injected instruction raised an exception
+  od_exc_cause_e        exc_cause_q;
+  logic                 count_stop_q;
 
   // ------------------------------------------------------------------------------------------
   // D checks: breakpoints (lowest number reports) and EBREAK, never on squashed instructions
@@ -178,6 +185,7 @@ module od_dbg_ctrl
   logic        cut_issue;   // a cut instruction issues
   logic        cut_wait_q;  // a cut instruction issued; its redirect has not come
   logic        track_issue; // an issue that updates the tracked pc
+  logic        real_issue;  // an issue that executes an instruction
 
   // Each slot's predicted next pc is formed from D's instruction alone; the issue count, which
   // is late, only selects between them.
@@ -189,6 +197,11 @@ module od_dbg_ctrl
   assign cut_issue = !exec_o && (((issue_count_i != 2'd0) && (d_instr_i[0].cut != CUT_NONE)) ||
                                  ((issue_count_i == 2'd2) && (d_instr_i[1].cut != CUT_NONE)));
   assign track_issue = (issue_count_i != 2'd0) && !exec_o && !cut_wait_q;
+  // An issue that executes an instruction: not a CUT_PRED one (E1 refetches it from its own
+  // pc) nor one on the wrong path behind a cut one. A CUT_LOOP instruction executes: it
+  // raises the hardware-loop set-up exception. A step and the breakpoint skip after a resume
+  // end with it.
+  assign real_issue = (issue_count_i != 2'd0) && !cut_wait_q && (d_instr_i[0].cut != CUT_PRED);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -272,7 +285,7 @@ module od_dbg_ctrl
           index_d = '0;
         end else begin
           d_single_o = bp_hit[1] || ebreak[1];
-          if (issue_count_i != 2'd0) skip_d = 1'b0;
+          if (real_issue) skip_d = 1'b0;
         end
       end
       ST_DRAIN: begin
@@ -320,7 +333,7 @@ module od_dbg_ctrl
           state_d = ST_DRAIN;
           cause_d = CAUSE_WP;
           index_d = wp_idx;
-        end else if (issue_count_i != 2'd0) begin
+        end else if (real_issue) begin
           state_d = ST_DRAIN;
           cause_d = CAUSE_STEP;
           index_d = '0;
@@ -449,12 +462,15 @@ module od_dbg_ctrl
     if (!rst_ni) begin
       retired_q <= 1'b0;
       cap_valid_q <= 1'b0;
+      exc_q <= 1'b0;
     end else if (state_q == ST_HALTED) begin
       retired_q <= 1'b0;
       cap_valid_q <= 1'b0;
+      exc_q <= 1'b0;
     end else if (exec_o) begin
       if (retire_i != '0) retired_q <= 1'b1;
       if (rf_we_i[0] || rf_we_i[1]) cap_valid_q <= 1'b1;
+      if (exc_i) exc_q <= 1'b1;
     end
   end
 
@@ -462,12 +478,28 @@ module od_dbg_ctrl
     if (exec_o && (rf_we_i[0] || rf_we_i[1])) begin
       cap_q <= rf_we_i[1] ? rf_wdata_i[1] : rf_wdata_i[0];
     end
+    if (exec_o && exc_i) begin
+      exc_cause_q <= exc_cause_i;
+    end
   end
+
+  // Event counters: the events of cycle t reach them in t + 1 (od_pipe_ctrl registers them),
+  // so the halted state of t is registered beside them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_stop_q <= 1'b0;
+    end else begin
+      count_stop_q <= halted_o;
+    end
+  end
+
+  assign count_stop_o = count_stop_q;
 
   // ------------------------------------------------------------------------------------------
   // Register port
   // ------------------------------------------------------------------------------------------
   logic [31:0] inj_rdata;
+  logic [31:0] inj_fail;
 
   assign reg_gpr = (reg_space_i == SPACE_GPR) && (reg_addr_i < 12'd32);
   assign reg_pc = (reg_space_i == SPACE_PC);
@@ -475,11 +507,14 @@ module od_dbg_ctrl
   // An instruction that wrote no integer register answers the debugger's data unchanged.
   assign inj_rdata = !cap_valid_q ? reg_wdata_i :
                      ((reg_space_i == SPACE_ACC_HI) ? {24'h0, cap_q[31:24]} : cap_q);
+  // A failed injection answers {1, code} for an exception; a refusal answers 0.
+  assign inj_fail = exc_q ? {1'b1, 26'h0, exc_cause_q} : 32'h0;
 
   assign reg_ack_o = reg_req_i && (((state_q == ST_HALTED) && !reg_inj) || exec_done);
   assign reg_err_o = exec_done ? !retired_q : !(reg_gpr || reg_pc);
   assign gpr_raddr_o = reg_addr_i[4:0];
-  assign reg_rdata_o = exec_done ? inj_rdata : (reg_pc ? pc_q : gpr_rdata_i);
+  assign reg_rdata_o = exec_done ? (retired_q ? inj_rdata : inj_fail) :
+                       (reg_pc ? pc_q : (reg_gpr ? gpr_rdata_i : 32'h0));
   assign gpr_we_o = reg_req_i && (state_q == ST_HALTED) && reg_we_i && reg_gpr;
   assign gpr_waddr_o = reg_addr_i[4:0];
   assign gpr_wdata_o = reg_wdata_i;
@@ -517,6 +552,9 @@ module od_dbg_ctrl
   a_cut_redirect :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!cut_wait_q || (!idle_i && (state_q != ST_HALTED))));
+  // An injected instruction either retires or raises an exception.
+  a_exc_no_retire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!exec_done || (retired_q != exc_q)));
   // Watched accesses retire only while the core runs or drains, not while halted.
   a_wp_not_halted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(wp_any && halted_o)));

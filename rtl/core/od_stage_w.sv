@@ -122,6 +122,8 @@ module od_stage_w
   input  logic [Cfg.dbg_watchpoints-1:0] e2_wp_hit_i,
   output logic [Cfg.dbg_watchpoints-1:0] wp_hit_o,
   input  logic                 dbg_exec_i,     // the W instructions are the debugger's
+  output logic                 dbg_exc_o,      // ... and raise an exception (no trap)
+  output od_exc_cause_e        dbg_exc_cause_o,
   // retirement
   output od_rvfi_t             rvfi_o [NUM_SLOTS]
 );
@@ -378,6 +380,9 @@ module od_stage_w
     .irq_done_id_o      (irq_done_id_o),
     .irq_done_repend_o  (irq_done_repend_o),
     .dbg_wake_i         (irq_mask_i),
+    .dbg_exec_i         (dbg_exec_i),
+    .dbg_exc_o          (dbg_exc_o),
+    .dbg_exc_cause_o    (dbg_exc_cause_o),
     .e2_mret_i          (e2_mret),
     .div_kill_i         (div_kill_i),
     .dsp_i              (dsp_saved),

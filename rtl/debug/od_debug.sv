@@ -2,23 +2,22 @@
 //
 // APB (dbg_clk_i): setup, then access phase until pready. Registers held here (ID, CTRL.STEP,
 // EBREAK_HALT, HALT_ON_RESET, STATUS, COUNT, ACMD, AADDR, ADATA, PROGBUF, BP/WP copies, LB_*)
-// answer in the first
-// access cycle (2 cycles per transfer). Accesses that need the core domain (CTRL write, DPC,
-// ACMD write, BP/WP write, LB_INDEX write) send one command through od_handshake_cdc and hold
-// pready low until the response has crossed back: 5 to 8 cycles at 400/100 and 400/70 MHz with
-// a core answering within 4 clk_i cycles, plus any longer core time (up to DBG_MEM_TIMEOUT
-// for memory). pslverr: unmapped address (beyond the map, paddr[1:0] != 0, a breakpoint or
-// watchpoint not configured), write strobe other than 4'hF, write to a read-only register, a
-// non-secure or unprivileged access (PPROT[1] = 1 or PPROT[0] = 0) to any register but ID,
+// answer in the first access cycle (2 cycles per transfer). Accesses that need the core domain
+// (CTRL write, DPC, ACMD write, BP/WP write, LB_INDEX write) send one command through
+// od_handshake_cdc and hold pready low until the response has crossed back: 5 to 8 cycles at
+// 400/100 and 400/70 MHz with a core answering within 4 clk_i cycles, plus any longer core
+// time (up to DBG_MEM_TIMEOUT for memory). pslverr: unmapped address (beyond the map,
+// paddr[1:0] != 0, a breakpoint or watchpoint not configured), write strobe other than 4'hF,
+// write to a read-only register, a non-secure or unprivileged access to any register but ID,
 // STATUS and COUNT, invalid ACMD space or number, memory address not word aligned, LB_INDEX
 // beyond the loop buffer, CTRL with both HALT_REQ and RESUME_REQ, a command the core side
-// rejects (not halted, a register refused, a memory fault or timeout), or any access while
-// the crossing is in reset; every pslverr sets STATUS.ERR. Status arrives with every response
-// and as updates from the core side. Resets: rst_ni (clk_i), dbg_rst_ni (dbg_clk_i), each
-// synchronized; either resets both sides of every crossing (their AND through od_reset_sync
-// into each domain). ACMD, AADDR, ADATA, PROGBUF, CTRL.HALT_ON_RESET, STATUS.ERR and the APB
-// state reset with dbg_rst_ni only; all else with the crossing. HALT_ON_RESET reaches clk_i
-// through od_sync (halt_on_reset_o); no other path joins the two domains.
+// rejects, or any access while the crossing is in reset; every pslverr sets STATUS.ERR, an
+// injected instruction's exception also STATUS.INJ_EXC and INJ_CODE (a write of ERR = 1 clears
+// the three). Resets: rst_ni (clk_i), dbg_rst_ni (dbg_clk_i), each synchronized; either resets
+// both sides of every crossing (their AND through od_reset_sync). ACMD, AADDR, ADATA, PROGBUF,
+// CTRL.HALT_ON_RESET, STATUS.ERR/INJ_EXC/INJ_CODE and the APB state reset with dbg_rst_ni
+// only; all else with the crossing. HALT_ON_RESET reaches clk_i through od_sync
+// (halt_on_reset_o); no other path joins the two domains.
 module od_debug
   import od_pkg::*;
   import od_debug_pkg::*;
@@ -152,6 +151,10 @@ module od_debug
   logic [31:0]        progbuf_q;
   od_dbg_status_t     status_q;
   logic               err_q;
+  logic               inj_exc_q;   // an injected instruction raised an exception
+  logic [DBG_EXC_CODE_W-1:0] inj_code_q;
+  logic               inj_exc_set;
+  logic               err_clear;
   logic [24:0]        acmd_q;
   logic [31:0]        aaddr_q;
   logic [31:0]        adata_q;
@@ -254,7 +257,11 @@ module od_debug
         end
         REG_STATUS: begin
           mapped = 1'b1;
-          local_rdata = 32'({err_q, 3'b000, status_q.index, status_q.cause, status_q.halted});
+          local_rdata = '0;
+          local_rdata[STATUS_INJ_CODE_LO+:DBG_EXC_CODE_W] = inj_code_q;
+          local_rdata[STATUS_INJ_EXC] = inj_exc_q;
+          local_rdata[STATUS_ERR:0] = {err_q, 3'b000, status_q.index, status_q.cause,
+                                       status_q.halted};
         end
         REG_DPC: begin
           mapped = 1'b1;
@@ -422,6 +429,14 @@ module od_debug
     end
   end
 
+  // STATUS: a write of 1 to ERR clears ERR, INJ_EXC and INJ_CODE. An injected instruction's
+  // exception comes as a failed register response with bit REG_RSP_EXC set (a register
+  // access, not a memory access, of DBG_ACMD).
+  assign err_clear = local_done && !local_err && apb_req_i.pwrite && (off == REG_STATUS) &&
+                     apb_req_i.pwdata[STATUS_ERR];
+  assign inj_exc_set = rsp_done && xrst_dbg_n && rsp.err && (pend_off_q == REG_ACMD) &&
+                       (pend_wdata_q[19:16] != SPACE_MEM) && rsp.data0[REG_RSP_EXC];
+
   // ------------------------------------------------------------------------------------------
   // Registers of the APB side
   // ------------------------------------------------------------------------------------------
@@ -429,6 +444,8 @@ module od_debug
     if (!dbg_rst_ni) begin
       state_q <= ST_IDLE;
       err_q <= 1'b0;
+      inj_exc_q <= 1'b0;
+      inj_code_q <= '0;
       acmd_q <= '0;
       aaddr_q <= '0;
       adata_q <= '0;
@@ -438,9 +455,15 @@ module od_debug
       state_q <= state_d;
       if (done && done_err) begin
         err_q <= 1'b1;
-      end else if (local_done && !local_err && apb_req_i.pwrite && (off == REG_STATUS) &&
-                   apb_req_i.pwdata[9]) begin
+      end else if (err_clear) begin
         err_q <= 1'b0;
+      end
+      if (inj_exc_set) begin
+        inj_exc_q <= 1'b1;
+        inj_code_q <= rsp.data0[DBG_EXC_CODE_W-1:0];
+      end else if (err_clear) begin
+        inj_exc_q <= 1'b0;
+        inj_code_q <= '0;
       end
       if (start && (off == REG_ACMD)) begin
         acmd_q <= {apb_req_i.pwdata[24], 4'b0, apb_req_i.pwdata[19:0]};

@@ -24,7 +24,7 @@ package od_debug_pkg;
   localparam logic [7:0] REG_PROGBUF = 8'h70;
   localparam logic [7:0] REG_WP_MASK_BASE = 8'h80;  // WP_MASK[k] at + 4k
 
-  localparam logic [31:0] DBG_ID_VALUE = 32'h4F44_0002;
+  localparam logic [31:0] DBG_ID_VALUE = 32'h4F44_0003;
   // Core-clock cycles a memory access may take from its request to its response; a longer
   // one is abandoned and answers PSLVERR.
   localparam int unsigned DBG_MEM_TIMEOUT = 1024;
@@ -38,6 +38,15 @@ package od_debug_pkg;
   localparam int unsigned CTRL_STEP = 2;
   localparam int unsigned CTRL_EBREAK = 3;
   localparam int unsigned CTRL_HALT_ON_RESET = 4;
+
+  // DBG_STATUS fields held in the debug domain (the others come with the core's status)
+  localparam int unsigned STATUS_ERR = 9;
+  localparam int unsigned STATUS_INJ_EXC = 10;
+  localparam int unsigned STATUS_INJ_CODE_LO = 16;
+  localparam int unsigned DBG_EXC_CODE_W = 5;  // exception code of an injected instruction
+  // Core's register-port read data with an error: bit 31 set for an injected instruction's
+  // exception, its code in the low bits; 0 for a refused register.
+  localparam int unsigned REG_RSP_EXC = 31;
 
   // Register-access spaces (DBG_ACMD.SPACE, reg_space_o). SPACE_MEM is served by the memory
   // port; SPACE_PC (the resume pc, DBG_DPC) only through DBG_DPC.

@@ -324,6 +324,11 @@ module od_debug_tb #(
       $display("coverage goal missed: a PPROT refusal or a memory timeout of each kind");
       total_mismatches++;
     end
+    $display("injected instructions that raised an exception: %0d", sb.n_err_kind["inj_exc"]);
+    if (sb.n_err_kind["inj_exc"] == 0) begin
+      $display("coverage goal missed: no injected exception");
+      total_mismatches++;
+    end
     $display("core: %0d resume, %0d step pulses; halts %0d req %0d step %0d bp %0d wp %0d ebreak",
              core.resume_pulses, core.step_pulses, core.cause_hits[C_REQ], core.cause_hits[C_STEP],
              core.cause_hits[C_BP], core.cause_hits[C_WP], core.cause_hits[C_EBREAK]);

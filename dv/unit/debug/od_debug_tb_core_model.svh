@@ -7,8 +7,8 @@
 // that kind, at an EBREAK when ebreak_halt is set (pc of the EBREAK), after the one instruction
 // of a step, and on halt_req after a random drain of 0 to 5 cycles. Priority at the end of an
 // instruction: EBREAK, watchpoint, step. A resume or step pulse drops halted 1 to 3 cycles
-// later. Register port: acknowledge 1 to 4 cycles after the request; CSRs with address bits
-// [7:4] = 0xF do not exist, bits [11:10] = 2'b11 are read-only. Memory port: grant after 0 to 3
+// later. Register port: acknowledge 1 to 4 cycles after the request; an injected instruction
+// that raises an exception (reg_exc_code) fails with {1, code} as read data. Memory port: grant after 0 to 3
 // cycles, rvalid (read data) 1 to 3 cycles after the grant of a read or a write, with err for a
 // fault (outside MEM_BASE..MEM_WORDS); in the hang window (HANG_BASE) no grant, or rvalid only
 // HANG_LATE cycles after the grant, beyond the memory timeout. Halt entries wait while a reset is low and for 8
@@ -140,15 +140,20 @@ class od_debug_tb_core_model;
   function bit reg_access(bit we, int space, int num, bit [31:0] instr, bit [31:0] wdata,
                           output bit [31:0] rdata);
     bit [15:0] key;
+    int        code;
     key = 16'(space * 4096 + num);
     rdata = 0;
+    if (space == S_PROG) last_instr = instr;
+    code = reg_exc_code(we, space, num, instr);
+    if (code >= 0) begin
+      // the injected instruction raised an exception: no effect, its code to the debugger
+      rdata = {1'b1, 26'h0, 5'(code)};
+      return 1'b1;
+    end
     if (space == S_PROG) begin
-      last_instr = instr;
       rdata = prog_result(instr, wdata);
       return 1'b0;
     end
-    if (space == S_CSR && num[7:4] == 4'hF) return 1'b1;
-    if (space == S_CSR && we && num[11:10] == 2'b11) return 1'b1;
     if (space == S_PC) begin
       if (we) pc = wdata;
       rdata = pc;

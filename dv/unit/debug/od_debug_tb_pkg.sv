@@ -23,7 +23,7 @@ package od_debug_tb_pkg;
   localparam bit [15:0] A_LB_DATA1 = 16'h06C;
   localparam bit [15:0] A_PROGBUF = 16'h070;
   localparam bit [15:0] A_WPM = 16'h080;  // + 4k
-  localparam bit [31:0] ID_VALUE = 32'h4F44_0002;
+  localparam bit [31:0] ID_VALUE = 32'h4F44_0003;
 
   // DBG_ACMD spaces and halt causes
   localparam int S_GPR = 0;
@@ -74,6 +74,27 @@ package od_debug_tb_pkg;
   // instruction and the data register, so that the scoreboard knows it.
   function automatic bit [31:0] prog_result(bit [31:0] instr, bit [31:0] data);
     return mix32(instr ^ 32'h5052_4F47, data);
+  endfunction
+
+  // Exception code an injected instruction raises in the core model, -1 for none. An absent
+  // CSR (address bits [7:4] = 0xF) and a write of a read-only CSR ([11:10] = 2'b11) are
+  // illegal instructions (2); in the program buffer ECALL (M mode, 11), EBREAK and C.EBREAK
+  // (3), MRET (refused: 2), and any word with [6:0] = 7'h7F raises the code in its [11:7].
+  localparam bit [31:0] INSN_ECALL = 32'h0000_0073;
+  localparam bit [31:0] INSN_EBREAK = 32'h0010_0073;
+  localparam bit [31:0] INSN_MRET = 32'h3020_0073;
+  localparam bit [15:0] INSN_C_EBREAK = 16'h9002;
+
+  function automatic int reg_exc_code(bit we, int space, int num, bit [31:0] instr);
+    if (space == S_CSR && num[7:4] == 4'hF) return 2;
+    if (space == S_CSR && we && num[11:10] == 2'b11) return 2;
+    if (space != S_PROG) return -1;
+    if (instr[1:0] != 2'b11) return (instr[15:0] == INSN_C_EBREAK) ? 3 : -1;
+    if (instr == INSN_ECALL) return 11;
+    if (instr == INSN_EBREAK) return 3;
+    if (instr == INSN_MRET) return 2;
+    if (instr[6:0] == 7'h7F) return int'(instr[11:7]);
+    return -1;
   endfunction
 
   // Reset value of a core register (space, number) in the core model.

@@ -41,6 +41,9 @@ class od_debug_tb_scoreboard;
   bit [31:0]   wp_mask [4];
   bit          err;
   bit          err_known;
+  bit          inj_exc;       // STATUS.INJ_EXC and INJ_CODE
+  bit [4:0]    inj_code;
+  bit          inj_known;
   bit [31:0]   acmd;
   bit [31:0]   aaddr;
   bit [31:0]   adata;
@@ -121,6 +124,9 @@ class od_debug_tb_scoreboard;
   function void reset_debug();
     err = 0;
     err_known = 1;
+    inj_exc = 0;
+    inj_code = 0;
+    inj_known = 1;
     acmd = 0;
     aaddr = 0;
     adata = 0;
@@ -202,10 +208,18 @@ class od_debug_tb_scoreboard;
   endfunction
 
   // Core-side verdict of a register access on the core model: 1 = rejected.
-  function bit reg_rejected(bit we, int space, int num);
-    if (space == S_CSR && num[7:4] == 4'hF) return 1;
-    if (space == S_CSR && we && num[11:10] == 2'b11) return 1;
-    return 0;
+  // An injected instruction's exception (code >= 0) on a command that reached a halted core
+  // (run verdict 0) fails it and sets INJ_EXC and INJ_CODE; where the core's state changed
+  // during the command (verdict 2), a failure leaves them uncertain.
+  function void inj_note(int run_v, bit err_o, int code);
+    if (code < 0 || !err_o) return;
+    if (run_v == 0) begin
+      inj_exc = 1;
+      inj_code = 5'(code);
+      n_err_kind["inj_exc"]++;
+    end else if (run_v == 2) begin
+      inj_known = 0;
+    end
   endfunction
 
   // A value of STATUS or COUNT must be one the core had within the window before t.
@@ -231,6 +245,7 @@ class od_debug_tb_scoreboard;
     bit point;
     err_known = 0;
     if (!write) return;
+    if (a inside {A_ACMD, A_STATUS}) inj_known = 0;
     point = is_bp(a, k) || is_wp(a, k) || is_wpm(a, k);
     if (point || (a inside {A_CTRL, A_AADDR, A_ADATA, A_PROGBUF})) begin
       unknown[a] = 1;
@@ -455,6 +470,9 @@ class od_debug_tb_scoreboard;
         if (wdata[9]) begin
           err = 0;
           err_known = 1;
+          inj_exc = 0;
+          inj_code = 0;
+          inj_known = 1;
         end
       end
       A_DPC: begin
@@ -465,6 +483,8 @@ class od_debug_tb_scoreboard;
       A_ACMD: begin
         int space;
         int num;
+        int code;
+        int run_v;
         bit we;
         space = int'(wdata[19:16]);
         num = int'(wdata[15:0]);
@@ -472,10 +492,20 @@ class od_debug_tb_scoreboard;
         acmd = {7'b0, wdata[24], 4'b0, wdata[19:0]};
         unknown.delete(A_ACMD);
         verdict = run_verdict(hc0);
+        run_v = verdict;
+        if (space == S_PROG && verdict == 0 && unknown.exists(A_PROGBUF)) begin
+          // written by a transfer a reset overlapped: adopt the value the core side got
+          progbuf = core.last_instr;
+          unknown.delete(A_PROGBUF);
+        end
+        code = (space == S_MEM) ? -1 : reg_exc_code(we, space, num, progbuf);
+        if (space == S_PROG && unknown.exists(A_PROGBUF)) code = -1;
         if (verdict == 0) begin
           if (space == S_MEM) verdict = core.mem_in_range(aaddr) ? 0 : 1;
-          else verdict = reg_rejected(we, space, num) ? 1 : 0;
+          else verdict = (code >= 0) ? 1 : 0;
         end
+        inj_note(run_v, err_o, code);
+        if (space == S_PROG && unknown.exists(A_PROGBUF) && err_o) inj_known = 0;
         if (space == S_PROG) begin
           // the core model answers prog_result(instruction, DBG_ADATA) for either direction
           expect_err(verdict, err_o, $sformatf("ACMD %h", wdata));
@@ -485,7 +515,6 @@ class od_debug_tb_scoreboard;
           end
           n_err_kind["prog"]++;
           if (unknown.exists(A_PROGBUF)) begin
-            // written by a transfer a reset overlapped: adopt the value the core side got
             progbuf = core.last_instr;
             unknown.delete(A_PROGBUF);
           end
@@ -597,11 +626,21 @@ class od_debug_tb_scoreboard;
         A_STATUS: begin
           check(status_seen(rdata, 0, $time), $sformatf("STATUS %h not a recent core status",
                                                          rdata));
-          check(rdata[31:10] == 0 && rdata[8:6] == 0, "STATUS reserved bits");
+          check(rdata[31:21] == 0 && rdata[15:11] == 0 && rdata[8:6] == 0,
+                $sformatf("STATUS %h reserved bits", rdata));
+          check(rdata[10] || rdata[20:16] == 0, "STATUS.INJ_CODE without INJ_EXC");
           if (err_known) check(rdata[9] == err, $sformatf("STATUS.ERR %0d expected %0d",
                                                           rdata[9], err));
+          if (inj_known) begin
+            check(rdata[10] == inj_exc && rdata[20:16] == inj_code, $sformatf(
+                  "STATUS.INJ_EXC/INJ_CODE %0d/%0d expected %0d/%0d", rdata[10], rdata[20:16],
+                  inj_exc, inj_code));
+          end
           err = rdata[9];
           err_known = 1;
+          inj_exc = rdata[10];
+          inj_code = rdata[20:16];
+          inj_known = 1;
           return;
         end
         A_COUNT: begin

@@ -2,8 +2,9 @@
 //
 // Each operation is one of: halt (CTRL.HALT_REQ, then STATUS polled until HALTED), resume,
 // single step (CTRL.RESUME_REQ with STEP, then polled), register read or write through ACMD
-// in every space (numbers mostly valid, some just beyond the space or anywhere, CSRs the core
-// refuses), memory read or write (addresses mostly inside the core model's memory, some
+// in every space (numbers mostly valid, some just beyond the space or anywhere, CSRs whose
+// injected access raises an exception, program-buffer words that raise one with various
+// codes), memory read or write (addresses mostly inside the core model's memory, some
 // outside or misaligned), DPC read or write, breakpoint and watchpoint set-up and read-back
 // (addresses from the core model's pc and data sets, so that they hit), loop-buffer entry
 // reads, STATUS/COUNT reads, ERR clear, reads of any register without a write before (values
@@ -62,6 +63,20 @@ class od_debug_tb_seq;
     return {27'b0, 1'($urandom_range(1)), 1'($urandom_range(1)), step, resume, halt};
   endfunction
 
+  // A program-buffer word: random, or one the core model answers with an exception.
+  function bit [31:0] progbuf_word();
+    int pick;
+    pick = $urandom_range(9);
+    case (pick)
+      0: return INSN_ECALL;
+      1: return INSN_EBREAK;
+      2: return INSN_MRET;
+      3: return {16'($urandom()), INSN_C_EBREAK};
+      4: return {20'($urandom()), 5'($urandom()), 7'h7F};
+      default: return $urandom();
+    endcase
+  endfunction
+
   function bit [31:0] acmd_word(int space, bit we);
     int num;
     int limit;
@@ -89,7 +104,7 @@ class od_debug_tb_seq;
     if ($urandom_range(30) == 0) space = $urandom_range(11, 15);
     we = 1'($urandom_range(1));
     if (we) wr_full(A_ADATA, $urandom(), ok);
-    if (space == S_PROG && $urandom_range(1) == 0) wr(A_PROGBUF, $urandom(), ok);
+    if (space == S_PROG && $urandom_range(1) == 0) wr(A_PROGBUF, progbuf_word(), ok);
     wr(A_ACMD, acmd_word(space, we), ok);
     rd(A_ADATA, r, ok);
     if ($urandom_range(3) == 0) rd(A_ACMD, r, ok);
