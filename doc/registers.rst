@@ -426,9 +426,9 @@ access; PPROT[1] = 1 (non-secure) or PPROT[0] = 0 (unprivileged) returns PSLVERR
 nothing. Memory accesses (``DBG_ACMD`` space 3) reach the ITCM, the X and Y DTCMs and, through
 the bus interface unit, every AXI address; the core-local peripheral region answers PSLVERR.
 Every other ``DBG_ACMD`` space but GPR executes one instruction injected into the halted core
-(the debug-unit chapter, "Instruction injection"): it counts in no counter, and one that
-raises an exception takes no trap, changes no state, fails with PSLVERR and leaves its
-exception code in ``DBG_STATUS``. Status: register map version 3; the debug-unit chapter's
+(the debug-unit chapter, "Instruction injection"): it counts in neither ``minstret`` nor an
+event counter, and one that raises an exception takes no trap, changes no state, fails with
+PSLVERR and leaves its exception code in ``DBG_STATUS``. Status: register map version 3; the debug-unit chapter's
 status says what of it is built.
 
 .. list-table::

@@ -864,9 +864,10 @@ bound: a divide or an access outside the TCMs in flight completes first.
 Measured with a probe of ``od_dbg_ctrl`` on ``debug_features`` and ``debug_run`` (the
 injected accesses, the watchpoint and request halts) and on a testbench variant that holds
 ``fetch_enable_i`` low (the idle halt, the program load over APB and ``HALT_ON_RESET``); the
-variant and the probe are not part of ``make test``. The injection row's figures for an
-instruction that raises an exception (5: it no longer traps) and for a taken jump are
-not yet measured.
+variant and the probe are not part of ``make test``. With register map version 3 the same
+probe, on a variant of ``debug_features`` outside ``make test``, measured 5 cycles for
+injected instructions that raise an exception (ECALL, EBREAK, C.EBREAK, MRET, the all-zero
+word, a misaligned load, an absent CSR), for JAL and a taken BEQ, and 6 for ``FENCE.I``.
 
 Performance targets
 ===================
