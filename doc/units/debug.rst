@@ -517,7 +517,11 @@ are the outputs of ``od_top``'s two reset synchronizers, and ``core_halted_o`` i
      - the cycle after the pulse redirects the front end to the halted pc (loop state
        restored as for any redirect); ``DBG_DPC`` writes go to the halted pc (bit 0
        cleared); the first resume or step sets ``dbg_fetch_en_o``, which ``od_top`` ORs into
-       the front end's fetch enable until the core is reset
+       the front end's fetch enable until the core is reset. The redirect also sets the trap
+       unit's next pc, the ``mepc`` of an interrupt entry taken before an instruction retires
+       (W empty), to the halted pc, so an interrupt pending at the resume after a
+       ``DBG_DPC`` write returns to the written pc (before register map version 3 it saved
+       the pc after the last instruction retired before the halt)
    * - step
      - exactly one instruction executes and retires (or traps: then the halted pc is the
        handler), interrupts masked during the step, then halt with cause step
