@@ -90,6 +90,8 @@ module od_commit
   input  logic                  dbg_exec_i,     // the W instruction is injected by the debugger
   output logic                  dbg_exc_o,      // ... and raises an exception (no trap)
   output od_exc_cause_e         dbg_exc_cause_o,
+  input  logic                  dbg_resume_i,   // resume or step: fetch restarts at the pc
+  input  logic [31:0]           dbg_resume_pc_i,
   // E2 and E1 facts for the trap unit
   input  logic                  e2_mret_i,      // an MRET is in E2
   input  logic                  div_kill_i,     // E1 holds a DIV/REM, FDIV.S or FSQRT.S
@@ -340,6 +342,8 @@ module od_commit
     .div_dec_i          (div_dec),
     .flush_i            ((flush_o || lp_flush_i) && !dbg_exec_i),
     .flush_pc_i         (lp_flush_i ? lp_flush_pc_i : flush_pc_o),
+    .dbg_resume_i       (dbg_resume_i),
+    .dbg_resume_pc_i    (dbg_resume_pc_i),
     .irq_take_o         (irq_take),
     .irq_ovf_o          (irq_ovf),
     .revector_o         (revector),
@@ -448,7 +452,8 @@ module od_commit
     .shstat_we_o   (shstat_we),
     .shwsel_we_o   (shwsel_we),
     .shwdata_we_o  (shwdata_we),
-    .instret_inc_i (2'(retire_run[0]) + 2'(retire_run[1])),
+    .instret_inc_i (2'(retire[0]) + 2'(retire[1])),
+    .instret_stop_i(dbg_exec_i),
     .hpm_event_i   (hpm_event_i),
     .fflags_acc_valid_i (fflags_acc_valid_i),
     .fflags_acc_i  (fflags_acc_i),

@@ -563,6 +563,8 @@ module od_core
     .dbg_exec_i         (dbg_exec),
     .dbg_exc_o          (dbg_exc),
     .dbg_exc_cause_o    (dbg_exc_cause),
+    .dbg_resume_i       (dbg_redirect),
+    .dbg_resume_pc_i    (dbg_redirect_pc),
     // retirement
     .rvfi_o             (rvfi_o)
   );

@@ -15,7 +15,7 @@
 // instructions illegal in D, fflags/frm/fcsr accesses are illegal here; fs_change_o (a write
 // that turns FS on or off) and ls_priv_change_o (MPRV privilege) refetch the younger ones.
 // mcycle counts every cycle; minstret counts the instructions retired by both slots; both
-// stop while their mcountinhibit bit is set. The event counters, their selects and
+// stop while their mcountinhibit bit is set, minstret also for an injected instruction. The event counters, their selects and
 // mcountinhibit are held by od_hpm, instanced here.
 module od_csr
   import od_pkg::*;
@@ -79,6 +79,7 @@ module od_csr
   output logic          shwdata_we_o,
   // counters, and the events of the event counters (od_hpm)
   input  logic [1:0]    instret_inc_i,
+  input  logic          instret_stop_i, // the W instructions are the debugger's: no count
   input  logic [HPM_NUM_EVENTS-1:0] hpm_event_i,
   // F extension: flag accrual at W and the dynamic rounding mode
   input  logic          fflags_acc_valid_i,
@@ -418,7 +419,9 @@ module od_csr
     if (wr_hit(CSR_MCYCLEH)) begin
       mcycle_d[63:32] = wr_value;
     end
-    minstret_d = inhibit_instret ? minstret_q : (minstret_q + 64'(instret_inc_i));
+    // The stop is a flop, so it selects after the adder rather than gating its input.
+    minstret_d = (inhibit_instret || instret_stop_i) ? minstret_q :
+                 (minstret_q + 64'(instret_inc_i));
     if (wr_hit(CSR_MINSTRET)) begin
       minstret_d = {minstret_q[63:32], wr_value};
     end

@@ -124,6 +124,8 @@ module od_stage_w
   input  logic                 dbg_exec_i,     // the W instructions are the debugger's
   output logic                 dbg_exc_o,      // ... and raise an exception (no trap)
   output od_exc_cause_e        dbg_exc_cause_o,
+  input  logic                 dbg_resume_i,   // resume or step redirect to dbg_resume_pc_i
+  input  logic [31:0]          dbg_resume_pc_i,
   // retirement
   output od_rvfi_t             rvfi_o [NUM_SLOTS]
 );
@@ -383,6 +385,8 @@ module od_stage_w
     .dbg_exec_i         (dbg_exec_i),
     .dbg_exc_o          (dbg_exc_o),
     .dbg_exc_cause_o    (dbg_exc_cause_o),
+    .dbg_resume_i       (dbg_resume_i),
+    .dbg_resume_pc_i    (dbg_resume_pc_i),
     .e2_mret_i          (e2_mret),
     .div_kill_i         (div_kill_i),
     .dsp_i              (dsp_saved),

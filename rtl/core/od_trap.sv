@@ -6,7 +6,8 @@
 // loop-unit instruction in W, sys_in_w_i), unless W holds an exception, an MRET or a held
 // access, a handler's trap state is saved, or the wait after a return to a cancelled divide
 // runs. mepc = next pc of the youngest retiring instruction, else the pc of the instruction
-// the entry comes before, else arch_pc_q. irq_take_o pushes a frame and acknowledges; with
+// the entry comes before, else arch_pc_q (next pc of the last retirement, W flush or debug
+// resume). irq_take_o pushes a frame and acknowledges; with
 // the stack full irq_ovf_o raises EXC_SHADOW_OVERFLOW (no acknowledge). While an entry is
 // under way (its handler's first instruction has not retired) a request re-vectors it
 // (revector_o: no push, the entered source withdrawn with irq_done_repend_o). MRET of a
@@ -64,6 +65,8 @@ module od_trap
   input  logic                  div_dec_i,      // ... would retire with an entry taken
   input  logic                  flush_i,        // flush from W this cycle, to flush_pc_i
   input  logic [31:0]           flush_pc_i,
+  input  logic                  dbg_resume_i,   // the debugger's resume or step redirect
+  input  logic [31:0]           dbg_resume_pc_i,
   // decisions of this cycle
   output logic                  irq_take_o,
   output logic                  irq_ovf_o,
@@ -351,6 +354,9 @@ module od_trap
       arch_pc_q <= '0;
     end else if (flush_i) begin
       arch_pc_q <= flush_pc_i;
+    end else if (dbg_resume_i) begin
+      // the halted pc, which a DBG_DPC write may have changed (the pipeline is idle)
+      arch_pc_q <= dbg_resume_pc_i;
     end else if (retire_any_i) begin
       arch_pc_q <= retire_pc_i;
     end
