@@ -272,7 +272,8 @@ retired) a request is taken as a re-vector of that entry (section "Late arrival"
 
 ``mepc`` is the next pc of the youngest instruction retiring in that cycle, or, with none,
 the pc of the instruction in W that the entry comes before, or, with neither, the next pc of
-the last instruction retired (or the target of the last trap or return). Then, at the end
+the last instruction retired (or the target of the last trap or return, or the pc of the
+last debugger resume or step: debug-unit chapter). Then, at the end
 of the cycle: ``mcause`` = ``0x8000_0000 | (32 + source)``, ``MPIE`` = ``MIE``, ``MIE``
 unchanged (a handler runs with interrupts enabled; only a higher level preempts it), ``MPP``
 = mode, mode = M, ``mtval`` = 0; the shadow stack pushes a frame (loop registers and
