@@ -399,9 +399,12 @@ version 2 block had 1678 cells, 166.4 um2 and 124 ps from ``idle_regs_i`` to ``r
 100 MHz with 3000 ps port delays, slack 2845 ps (``apb_req_i`` to ``apb_resp_o``, the read
 multiplexer). ``od_debug_watch`` 411 cells, 40.3 um2, slack 801 ps (its inputs are E2
 registers; not rerun). Not yet measured: the D-stage path through the injection multiplexer
-of ``od_stage_d``; ``od_commit`` alone gives no usable figure under plain ABC mapping (its
-unbuffered shadow-stack selects and trap fan-out; about -28 ns before and -38 ns after this
-change), so the gating of its trap by the injection was not timed.
+of ``od_stage_d``. ``od_commit`` (with ``od_csr``, ``od_hpm``, ``od_trap``) gives no usable
+figure under plain ABC mapping (unbuffered fan-out of its shadow-stack selects: tens of ns);
+buffered by OpenROAD (``repair_design`` at a fan-out of 16, then ``repair_timing``, no
+placement) its worst path, from the W instruction port with the 750 ps input delay (a flop in
+the core) into a CSR register, has a slack of -529 ps with version 3 and -632 ps with version
+2 under the same script: the injection's gating is not on it.
 
 Core-side interface
 ===================
