@@ -306,10 +306,12 @@ in a program.
 written; an absent or read-only CSR raises the illegal-instruction exception (INJ_CODE 2).
 
 Control transfers and system instructions in ``DBG_PROGBUF``: a branch, JAL or JALR executes
-(the link value of JAL and JALR is the result in ``DBG_ADATA``; no predictor is updated); a
-taken one redirects the front end to its target, from which nothing issues, and the resume or
-step redirects the front end to the halted pc again, so the program continues at ``DBG_DPC``
-whatever the jump's target (the debugger moves the program only through ``DBG_DPC``). An
+(the link value of JAL and JALR is the result in ``DBG_ADATA``; the BTB, the bimodal table
+and the return stack are not updated); a taken one redirects the front end to its target,
+which then fetches there (through the bus interface unit for a target outside the TCMs, and
+into the loop buffer) until the resume or step redirects it to the halted pc again; nothing
+fetched there issues, so the program continues at ``DBG_DPC`` whatever the jump's target
+(the debugger moves the program only through ``DBG_DPC``). An
 injected MRET is refused by the core: it raises the illegal-instruction exception (INJ_CODE
 2) and so changes neither ``mstatus``, the privilege, ``mepc`` nor the shadow stack or the
 interrupt controller. WFI retires at once in M mode (a halted core is a wake-up condition)
