@@ -737,8 +737,9 @@ npu-control in testbench variants outside ``make test`` (a probe of ``od_dbg_ctr
 debugger steps): injected ECALL, EBREAK, C.EBREAK, MRET, the all-zero word, a misaligned load
 and an absent CSR each failed with INJ_CODE 11, 3, 3, 2, 2, 4 and 2 and left ``mepc``,
 ``mcause``, ``mtval``, ``mstatus``, ``minstret`` and ``mhpmcounter3`` (selecting
-``HPM_FETCH_EMPTY``) unchanged and ``DBG_ADATA`` unchanged while ``mcycle`` counted; JAL
-answered the halted pc + 4; a breakpoint on a ``CUT_PRED`` instruction, a step from it (the
+``HPM_FETCH_EMPTY``) unchanged and ``DBG_ADATA`` unchanged while ``mcycle`` counted (at the
+next halt ``mhpmcounter3`` had counted while the program ran and, like ``minstret``, read
+the same twice 50 debug cycles apart); JAL answered the halted pc + 4; a breakpoint on a ``CUT_PRED`` instruction, a step from it (the
 cut issue and the refetched issue seen by the probe; the step halted after the refetched
 instruction, at the model's next pc) and a resume from another such breakpoint (no second
 halt); HALT_ON_RESET on a core reset alone (halted in cycle 4, cause reset, ``DBG_DPC`` the
