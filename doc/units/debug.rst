@@ -254,24 +254,24 @@ step or watchpoint) and from the resume's or step's redirect cycle on are not ha
 their events count as in a program; in them D issues nothing, so ``HPM_FETCH_EMPTY`` counts
 each of them in which E1 does not stall.
 
-Exceptions. An injected instruction that raises an exception (any exception of the
-programmer's model's trap-cause table its execution can raise: the illegal instruction,
-including an absent or read-only CSR, a CSR or ``WFI`` above the privilege, an FP instruction
-with FS = Off and an injected MRET (below); the breakpoint of EBREAK and C.EBREAK; ECALL, code
-8 in U mode and 11 in M mode; misaligned and access faults of loads and stores, PMP faults
-and bus errors of loads outside the TCMs included) takes no trap: ``mepc``, ``mcause``, ``mtval``, ``mstatus`` (MIE, MPIE, MPP, MPRV, FS), the
-privilege, the trap unit's state (running interrupt level, the shadow stack and ``SHSTAT``,
-the saved trap state of a handler and its nested-exception count, the forward-progress wait,
-the next pc an interrupt entry saves) and the interrupt controller stay unchanged, and the
-front end is not redirected to a handler. The instruction is precise and writes nothing: no
-integer or FP register, ``DBG_ADATA``, CSR, ``fflags``, accumulator, pointer, flag, loop or
-memory state (a load outside the TCMs that fails has made its bus read, as in a program).
-The core stays halted at its halted pc; the APB access ends with PSLVERR; ``DBG_STATUS.ERR``
-and ``INJ_EXC`` are set and ``INJ_CODE`` is the exception code, which ``mcause`` would have
-held in a program, until the debugger writes ``DBG_STATUS`` with bit 9 set. A store to AXI
-whose write response is an error has retired (the store bus error is imprecise): its access
-completes without PSLVERR and the bus error reaches the interrupt controller (source 64) as
-in a program.
+Exceptions. An injected instruction that raises an exception (any exception of the programmer's
+model's trap-cause table its execution can raise: the illegal instruction, including an absent
+or read-only CSR, a CSR or ``WFI`` above the privilege, an FP instruction with FS = Off and an
+injected MRET (below); the breakpoint of EBREAK and C.EBREAK; ECALL, code 8 in U mode and 11 in
+M mode; misaligned and access faults of loads and stores, PMP faults and bus errors of loads
+outside the TCMs included) takes no trap: ``mepc``, ``mcause``, ``mtval``, ``mstatus`` (MIE,
+MPIE, MPP, MPRV, FS), the privilege, the trap unit's state (running interrupt level, the shadow
+stack and ``SHSTAT``, the saved trap state of a handler and its nested-exception count, the
+forward-progress wait, the next pc an interrupt entry saves) and the interrupt controller stay
+unchanged, and the front end is not redirected to a handler. The instruction is precise and
+writes nothing: no integer or FP register, ``DBG_ADATA``, CSR, ``fflags``, accumulator, pointer,
+flag, loop or memory state (a load outside the TCMs that fails has made its bus read, as in a
+program). The core stays halted at its halted pc; the APB access ends with PSLVERR;
+``DBG_STATUS.ERR`` and ``INJ_EXC`` are set and ``INJ_CODE`` is the exception code, which
+``mcause`` would have held in a program, until the debugger writes ``DBG_STATUS`` with bit 9
+set. A store to AXI whose write response is an error has retired (the store bus error is
+imprecise): its access completes without PSLVERR and the bus error reaches the interrupt
+controller (source 64) as in a program.
 
 .. list-table::
    :header-rows: 1
@@ -306,19 +306,18 @@ in a program.
 written; an absent or read-only CSR raises the illegal-instruction exception (INJ_CODE 2).
 
 Control transfers and system instructions in ``DBG_PROGBUF``: a branch, JAL or JALR executes
-(the link value of JAL and JALR is the result in ``DBG_ADATA``; the BTB, the bimodal table
-and the return stack are not updated); a taken one redirects the front end to its target,
-which then fetches there (through the bus interface unit for a target outside the TCMs, and
-into the loop buffer) until the resume or step redirects it to the halted pc again; nothing
-fetched there issues, so the program continues at ``DBG_DPC`` whatever the jump's target
-(the debugger moves the program only through ``DBG_DPC``). An
-injected MRET is refused by the core: it raises the illegal-instruction exception (INJ_CODE
-2) and so changes neither ``mstatus``, the privilege, ``mepc`` nor the shadow stack or the
-interrupt controller. WFI retires at once in M mode (a halted core is a wake-up condition)
-and raises the illegal-instruction exception in U mode; ECALL and EBREAK raise their
-exceptions (no trap, above); ``FENCE.I`` behaves as in a program (it clears the BTB and the
-loop buffer; the front end refetches, and the resume redirects it); a store goes through the
-store buffer, which drains before the access completes.
+(the link value of JAL and JALR is the result in ``DBG_ADATA``; the BTB, the bimodal table and
+the return stack are not updated); a taken one redirects the front end to its target, which then
+fetches there (through the bus interface unit for a target outside the TCMs, and into the loop
+buffer) until the resume or step redirects it to the halted pc again; nothing fetched there
+issues, so the program continues at ``DBG_DPC`` whatever the jump's target (the debugger moves
+the program only through ``DBG_DPC``). An injected MRET is refused by the core: it raises the
+illegal-instruction exception (INJ_CODE 2) and so changes neither ``mstatus``, the privilege,
+``mepc`` nor the shadow stack or the interrupt controller. WFI retires at once in M mode (a
+halted core is a wake-up condition) and raises the illegal-instruction exception in U mode;
+ECALL and EBREAK raise their exceptions (no trap, above); ``FENCE.I`` behaves as in a program
+(it clears the BTB and the loop buffer; the front end refetches, and the resume redirects it); a
+store goes through the store buffer, which drains before the access completes.
 
 Timing
 ======
@@ -652,32 +651,31 @@ Verification
 ============
 
 ``dv/unit/debug``, ``od_debug_tb``: an APB master in the debug clock domain with random idle
-cycles and back-to-back transfers, a secure privileged PPROT and, in one transfer in ten
-during the random phases, a random PPROT; a behavioural core model in the core clock domain with the protocol
-above (instructions of random length at random pcs, halts after a random drain, steps of one
-instruction, register file and memory with random acknowledge, grant and data delays,
+cycles and back-to-back transfers, a secure privileged PPROT and, in one transfer in ten during
+the random phases, a random PPROT; a behavioural core model in the core clock domain with the
+protocol above (instructions of random length at random pcs, halts after a random drain, steps
+of one instruction, register file and memory with random acknowledge, grant and data delays,
 injected instructions that raise an exception (absent and read-only CSRs, and program-buffer
 ECALL, EBREAK, C.EBREAK, MRET and words of a reserved opcode carrying any code: answered with
 bit 31 and the code), memory faults, breakpoint, watchpoint and EBREAK halts when a pc or data
 address matches); a loop-buffer model behind the debug read port; random sequences of halt,
-resume, step, register (every space, the program buffer among them, with ``DBG_PROGBUF``
-writes; the core model answers a program-buffer access with a function of ``reg_instr_o``
-and the data, and the scoreboard checks ``reg_instr_o`` and the ``DBG_ADATA`` it gives),
-memory, DPC, breakpoint, watchpoint (with ``WP_MASK``) and loop-buffer accesses and faulty
-accesses (unmapped, misaligned and aliased addresses, partial strobes, read-only
-writes, invalid spaces and numbers, non-secure and unprivileged accesses); memory accesses to
-a window where the core model never grants or answers only after the timeout (PSLVERR
-checked, with the transfer's time between the timeout and the timeout plus 4 crossing
-windows, and the late response ignored); a scoreboard that predicts the PSLVERR and read data of
-every transfer from a model of this page (``DBG_STATUS.INJ_EXC`` and ``INJ_CODE`` included,
-with their clearing by a write of ERR), checks ``DBG_STATUS`` and ``DBG_COUNT`` against
-the core model's status log (and never older than a completed resume or step), the exact
-number of resume and step pulses per accepted command, and the core-side settings after each
-accepted write; resets of either domain at random times under traffic. Each run alternates
-phases at 400/100 MHz and 400/70 MHz, ends with exact ``DBG_STATUS`` and ``DBG_COUNT`` checks
-on a halted core, requires a halt of every cause and an injected exception, and prints ``debug: N checks, M
-mismatches`` (about 80,000 checks per run), and fails unless PPROT refusals of both kinds
-and timeouts of both kinds occurred.
+resume, step, register (every space, the program buffer among them, with ``DBG_PROGBUF`` writes;
+the core model answers a program-buffer access with a function of ``reg_instr_o`` and the data,
+and the scoreboard checks ``reg_instr_o`` and the ``DBG_ADATA`` it gives), memory, DPC,
+breakpoint, watchpoint (with ``WP_MASK``) and loop-buffer accesses and faulty accesses
+(unmapped, misaligned and aliased addresses, partial strobes, read-only writes, invalid spaces
+and numbers, non-secure and unprivileged accesses); memory accesses to a window where the core
+model never grants or answers only after the timeout (PSLVERR checked, with the transfer's time
+between the timeout and the timeout plus 4 crossing windows, and the late response ignored); a
+scoreboard that predicts the PSLVERR and read data of every transfer from a model of this page
+(``DBG_STATUS.INJ_EXC`` and ``INJ_CODE`` included, with their clearing by a write of ERR),
+checks ``DBG_STATUS`` and ``DBG_COUNT`` against the core model's status log (and never older
+than a completed resume or step), the exact number of resume and step pulses per accepted
+command, and the core-side settings after each accepted write; resets of either domain at random
+times under traffic. Each run alternates phases at 400/100 MHz and 400/70 MHz, ends with exact
+``DBG_STATUS`` and ``DBG_COUNT`` checks on a halted core, requires a halt of every cause and an
+injected exception, and prints ``debug: N checks, M mismatches`` (about 80,000 checks per run),
+and fails unless PPROT refusals of both kinds and timeouts of both kinds occurred.
 
 ``od_debug_mem_tb``: the router between models of the three TCM slave ports (random refusals,
 at most 8 in a row as the starvation counter guarantees), an AXI-slave requester per TCM, a
@@ -701,50 +699,49 @@ Build and run (``od_debug_tb``; ``od_debug_mem_tb`` likewise)::
   build/unit/debug/Vod_debug_tb +verilator+rand+reset+2 +verilator+seed+1 +seed=1
 
 Top level (``make test``): ``dv/tests/cases/debug_run.S`` with the sequence
-``dv/env/od_dbg_sequence.svh`` on the APB agent, both configurations, every retired
-instruction compared with the reference model: a halt request while a hardware loop runs
-(cause, ``DBG_DPC`` equal to the model's next pc, GPR reads equal to the model's), a
-register access while running refused, a resume; a breakpoint on the loop's last
-instruction; GPR reads, a GPR write (the sequence tells the model with
-``od_model_set_reg``; the program checks the value), a memory read of a data word in the X
-DTCM; five single steps, across the loop end (the halted pc becomes the loop start) and
-through the body, each checked against the model's next pc; every loop-buffer entry read
-twice with equal results and the loop's line present; ``DBG_COUNT``; resume, and the program
-checks the loop's full count and completes. ``dv/tests/cases/debug_features.S`` with the
-same sequence's ``run_features``, both configurations, every retired instruction compared
-with the reference model: a halt while the program polls a flag; FP register, CSR,
-accumulator, pointer and program-buffer accesses by instruction injection (reads compared with
-the model, writes told to the model or restored; every field of a pointer register, p, m, b,
-l and mode, read against the model, written with values the program checks after the resume
-by PGET, and read back; the flags of x1 unchanged by the injections, which the program checks
-by a PGET predicated on Z(x1); an absent CSR and an ECALL failing with PSLVERR, ``DBG_DPC`` unchanged); a memory write of the flag (told to the
-model); watchpoints on an X load, on the Y word of a dual X/Y load (the last watchpoint) and
-on a store through a masked address, each halting with cause watchpoint and its index at the
-model's next pc; debugger AXI accesses (a write and read-back in the AXI memory, a read
-outside every window failing, a device read slower than the memory timeout failing after
-2.62 us, the next TCM read completing in 70 ns, and an AXI read once the late response has
-come); the EBREAK halt at the EBREAK's pc, then the EBREAK's breakpoint exception once the
-halt is turned off; also with random AXI latency, backpressure and reordering. Not yet tested
-at the top level: the halt out of reset with fetch disabled and ``HALT_ON_RESET`` (the
-testbench holds ``fetch_enable_i`` low only while it loads a program over AXI;
-``od_dbg_sequence.halt_load_run`` is the debugger's side; both ran, with a program loaded
-over APB and compared with the model, on a testbench variant outside ``make test``), PPROT
-other than secure privileged, ``DBG_DPC`` writes, a step into a trap, a breakpoint in slot
-1, the rules of register map version 3 (``minstret``, the event counters and the trap state
-unchanged by injected instructions, ``INJ_EXC`` and ``INJ_CODE``, the injected MRET and
-jumps) and a halt, step or breakpoint at a cut instruction. Of these, ran once on
-npu-control in testbench variants outside ``make test`` (a probe of ``od_dbg_ctrl`` and extra
-debugger steps): injected ECALL, EBREAK, C.EBREAK, MRET, the all-zero word, a misaligned load
-and an absent CSR each failed with INJ_CODE 11, 3, 3, 2, 2, 4 and 2 and left ``mepc``,
-``mcause``, ``mtval``, ``mstatus``, ``minstret`` and ``mhpmcounter3`` (selecting
-``HPM_FETCH_EMPTY``) unchanged and ``DBG_ADATA`` unchanged while ``mcycle`` counted (at the
-next halt ``mhpmcounter3`` had counted while the program ran and, like ``minstret``, read
-the same twice 50 debug cycles apart); JAL answered the halted pc + 4; a breakpoint on a ``CUT_PRED`` instruction, a step from it (the
-cut issue and the refetched issue seen by the probe; the step halted after the refetched
-instruction, at the model's next pc) and a resume from another such breakpoint (no second
-halt); HALT_ON_RESET on a core reset alone (halted in cycle 4, cause reset, ``DBG_DPC`` the
-boot address, ``DBG_COUNT`` 1, ``minstret`` 0; resumed, then compared with the model to the
-end). A halt request inside the window of a cut instruction did not run.
+``dv/env/od_dbg_sequence.svh`` on the APB agent, both configurations, every retired instruction
+compared with the reference model: a halt request while a hardware loop runs (cause, ``DBG_DPC``
+equal to the model's next pc, GPR reads equal to the model's), a register access while running
+refused, a resume; a breakpoint on the loop's last instruction; GPR reads, a GPR write (the
+sequence tells the model with ``od_model_set_reg``; the program checks the value), a memory read
+of a data word in the X DTCM; five single steps, across the loop end (the halted pc becomes the
+loop start) and through the body, each checked against the model's next pc; every loop-buffer
+entry read twice with equal results and the loop's line present; ``DBG_COUNT``; resume, and the
+program checks the loop's full count and completes. ``dv/tests/cases/debug_features.S`` with the
+same sequence's ``run_features``, both configurations, every retired instruction compared with
+the reference model: a halt while the program polls a flag; FP register, CSR, accumulator,
+pointer and program-buffer accesses by instruction injection (reads compared with the model,
+writes told to the model or restored; every field of a pointer register, p, m, b, l and mode,
+read against the model, written with values the program checks after the resume by PGET, and
+read back; the flags of x1 unchanged by the injections, which the program checks by a PGET
+predicated on Z(x1); an absent CSR and an ECALL failing with PSLVERR, ``DBG_DPC`` unchanged); a
+memory write of the flag (told to the model); watchpoints on an X load, on the Y word of a dual
+X/Y load (the last watchpoint) and on a store through a masked address, each halting with cause
+watchpoint and its index at the model's next pc; debugger AXI accesses (a write and read-back in
+the AXI memory, a read outside every window failing, a device read slower than the memory
+timeout failing after 2.62 us, the next TCM read completing in 70 ns, and an AXI read once the
+late response has come); the EBREAK halt at the EBREAK's pc, then the EBREAK's breakpoint
+exception once the halt is turned off; also with random AXI latency, backpressure and
+reordering. Not yet tested at the top level: the halt out of reset with fetch disabled and
+``HALT_ON_RESET`` (the testbench holds ``fetch_enable_i`` low only while it loads a program over
+AXI; ``od_dbg_sequence.halt_load_run`` is the debugger's side; both ran, with a program loaded
+over APB and compared with the model, on a testbench variant outside ``make test``), PPROT other
+than secure privileged, ``DBG_DPC`` writes, a step into a trap, a breakpoint in slot 1, the
+rules of register map version 3 (``minstret``, the event counters and the trap state unchanged
+by injected instructions, ``INJ_EXC`` and ``INJ_CODE``, the injected MRET and jumps) and a halt,
+step or breakpoint at a cut instruction. Of these, ran once on npu-control in testbench variants
+outside ``make test`` (a probe of ``od_dbg_ctrl`` and extra debugger steps): injected ECALL,
+EBREAK, C.EBREAK, MRET, the all-zero word, a misaligned load and an absent CSR each failed with
+INJ_CODE 11, 3, 3, 2, 2, 4 and 2 and left ``mepc``, ``mcause``, ``mtval``, ``mstatus``,
+``minstret`` and ``mhpmcounter3`` (selecting ``HPM_FETCH_EMPTY``) unchanged and ``DBG_ADATA``
+unchanged while ``mcycle`` counted (at the next halt ``mhpmcounter3`` had counted while the
+program ran and, like ``minstret``, read the same twice 50 debug cycles apart); JAL answered the
+halted pc + 4; a breakpoint on a ``CUT_PRED`` instruction, a step from it (the cut issue and the
+refetched issue seen by the probe; the step halted after the refetched instruction, at the
+model's next pc) and a resume from another such breakpoint (no second halt); HALT_ON_RESET on a
+core reset alone (halted in cycle 4, cause reset, ``DBG_DPC`` the boot address, ``DBG_COUNT`` 1,
+``minstret`` 0; resumed, then compared with the model to the end). A halt request inside the
+window of a cut instruction did not run.
 
 Unit runs in this release: ``make test`` runs both testbenches on both configurations
 (``dv/unit/units.list``). Verilator ``-Wall`` and slang are clean on both
