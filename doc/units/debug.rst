@@ -741,7 +741,9 @@ refetched issue seen by the probe; the step halted after the refetched instructi
 model's next pc) and a resume from another such breakpoint (no second halt); HALT_ON_RESET on a
 core reset alone (halted in cycle 4, cause reset, ``DBG_DPC`` the boot address, ``DBG_COUNT`` 1,
 ``minstret`` 0; resumed, then compared with the model to the end). A halt request inside the
-window of a cut instruction did not run.
+window of a cut instruction (forced on the core side, the cycle after the cut instruction
+issued, in the same variant): halted at the cut instruction, not executed, cause request, at the
+model's next pc; resumed, the program completed.
 
 Unit runs in this release: ``make test`` runs both testbenches on both configurations
 (``dv/unit/units.list``). Verilator ``-Wall`` and slang are clean on both
