@@ -729,21 +729,22 @@ over APB and compared with the model, on a testbench variant outside ``make test
 than secure privileged, ``DBG_DPC`` writes, a step into a trap, a breakpoint in slot 1, the
 rules of register map version 3 (``minstret``, the event counters and the trap state unchanged
 by injected instructions, ``INJ_EXC`` and ``INJ_CODE``, the injected MRET and jumps) and a halt,
-step or breakpoint at a cut instruction. Of these, ran once on npu-control in testbench variants
-outside ``make test`` (a probe of ``od_dbg_ctrl`` and extra debugger steps): injected ECALL,
-EBREAK, C.EBREAK, MRET, the all-zero word, a misaligned load and an absent CSR each failed with
-INJ_CODE 11, 3, 3, 2, 2, 4 and 2 and left ``mepc``, ``mcause``, ``mtval``, ``mstatus``,
-``minstret`` and ``mhpmcounter3`` (selecting ``HPM_FETCH_EMPTY``) unchanged and ``DBG_ADATA``
-unchanged while ``mcycle`` counted (at the next halt ``mhpmcounter3`` had counted while the
-program ran and, like ``minstret``, read the same twice 50 debug cycles apart); JAL answered the
-halted pc + 4; a breakpoint on a ``CUT_PRED`` instruction, a step from it (the cut issue and the
-refetched issue seen by the probe; the step halted after the refetched instruction, at the
-model's next pc) and a resume from another such breakpoint (no second halt); HALT_ON_RESET on a
-core reset alone (halted in cycle 4, cause reset, ``DBG_DPC`` the boot address, ``DBG_COUNT`` 1,
-``minstret`` 0; resumed, then compared with the model to the end). A halt request inside the
-window of a cut instruction (forced on the core side, the cycle after the cut instruction
-issued, in the same variant): halted at the cut instruction, not executed, cause request, at the
-model's next pc; resumed, the program completed.
+step or breakpoint at a cut instruction. Of these, ran once on npu-control (and on sensor-hub,
+but for the step and halt at a cut instruction: its 8-entry BTB kept no stale mark for them) in
+testbench variants outside ``make test`` (a probe of ``od_dbg_ctrl`` and extra debugger steps):
+injected ECALL, EBREAK, C.EBREAK, MRET, the all-zero word, a misaligned load and an absent CSR
+each failed with INJ_CODE 11, 3, 3, 2, 2, 4 and 2 and left ``mepc``, ``mcause``, ``mtval``,
+``mstatus``, ``minstret`` and ``mhpmcounter3`` (selecting ``HPM_FETCH_EMPTY``) unchanged and
+``DBG_ADATA`` unchanged while ``mcycle`` counted (at the next halt ``mhpmcounter3`` had counted
+while the program ran and, like ``minstret``, read the same twice 50 debug cycles apart); JAL
+answered the halted pc + 4; a breakpoint on a ``CUT_PRED`` instruction, a step from it (the cut
+issue and the refetched issue seen by the probe; the step halted after the refetched
+instruction, at the model's next pc) and a resume from another such breakpoint (no second halt);
+HALT_ON_RESET on a core reset alone (halted in cycle 4, cause reset, ``DBG_DPC`` the boot
+address, ``DBG_COUNT`` 1, ``minstret`` 0; resumed, then compared with the model to the end). A
+halt request inside the window of a cut instruction (forced on the core side, the cycle after
+the cut instruction issued, in the same variant): halted at the cut instruction, not executed,
+cause request, at the model's next pc; resumed, the program completed.
 
 Unit runs in this release: ``make test`` runs both testbenches on both configurations
 (``dv/unit/units.list``). Verilator ``-Wall`` and slang are clean on both
