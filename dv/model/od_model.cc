@@ -384,11 +384,13 @@ Region* Model::data_region(uint32_t addr, uint32_t size) {
 }
 
 void Model::exec_load(uint32_t addr, int size, bool is_unsigned, Commit* c, uint32_t* value) {
-  // A misaligned load wholly inside one 8-byte row of the X or the Y DTCM returns the bytes
-  // at its address; every other misaligned load traps.
-  const bool in_dtcm_row = ((addr & 7u) + (uint32_t)size <= 8u) &&
-                           (xdtcm_.contains(addr, size) || ydtcm_.contains(addr, size));
-  if ((addr & (size - 1)) != 0 && !in_dtcm_row) throw TrapException{kExcLoadMisaligned, addr};
+  // A misaligned load whose bytes all lie in the X or in the Y DTCM returns the bytes at its
+  // address, also when it runs into the next 8-byte row; one that runs past a DTCM's end, and
+  // every misaligned load elsewhere, traps (programmer's model, trap causes). PMP checks the
+  // whole access: every granule it touches, under the lowest-numbered region that matches
+  // any of its bytes (PMP page).
+  const bool in_dtcm = xdtcm_.contains(addr, size) || ydtcm_.contains(addr, size);
+  if ((addr & (size - 1)) != 0 && !in_dtcm) throw TrapException{kExcLoadMisaligned, addr};
   if (!pmp_allows_priv(addr, size, kPmpR, ls_priv())) throw TrapException{kExcLoadAccess, addr};
   // Interrupt-controller registers (od_model_irq.h): the state of the read's response cycle;
   // an unmapped offset answers with an error, a load access fault.
@@ -401,6 +403,7 @@ void Model::exec_load(uint32_t addr, int size, bool is_unsigned, Commit* c, uint
     *value = v;
     c->mem_addr = addr;
     c->mem_rmask = 0xfu;
+    c->mem_rdata = v;
     return;
   }
   Region* r = data_region(addr, size);
@@ -410,8 +413,25 @@ void Model::exec_load(uint32_t addr, int size, bool is_unsigned, Commit* c, uint
   for (int i = 0; i < size; ++i) v |= (uint32_t)p[i] << (8 * i);
   if (!is_unsigned && size < 4) v = (uint32_t)sext(v, 8 * size);
   *value = v;
-  c->mem_addr = addr & ~3u;
-  c->mem_rmask = (((1u << size) - 1u) << (addr & 3u)) & 0xfu;  // bytes of the first word
+  set_load_fields(addr, size, *r, c);
+}
+
+// mem_addr the load's word, mem_rmask its requested bytes, mem_rmask_hi those of the next
+// word (a load that runs past its word, inside its row or into the next row), mem_rdata and
+// mem_rdata_hi the two words of the region (its bounds are word-aligned, so both words of a
+// load inside it are too).
+void Model::set_load_fields(uint32_t addr, int size, const Region& r, Commit* c) const {
+  const uint32_t word = addr & ~3u;
+  const uint32_t bytes = ((1u << size) - 1u) << (addr & 3u);
+  auto read = [&r](uint32_t a) {
+    const uint8_t* p = &r.data[a - r.base];
+    return p[0] | (p[1] << 8) | (p[2] << 16) | ((uint32_t)p[3] << 24);
+  };
+  c->mem_addr = word;
+  c->mem_rmask = bytes & 0xfu;
+  c->mem_rmask_hi = (bytes >> 4) & 0xfu;
+  c->mem_rdata = read(word);
+  c->mem_rdata_hi = (c->mem_rmask_hi != 0) ? read(word + 4u) : 0u;
 }
 
 void Model::exec_store(uint32_t addr, int size, uint32_t value, Commit* c) {
@@ -1179,6 +1199,7 @@ Commit Model::step() {
     c.rd_addr = c.rd_wdata = c.rd2_addr = c.rd2_wdata = 0;
     c.frd_we = c.frd_addr = c.frd_wdata = 0;
     c.mem_addr = c.mem_rmask = c.mem_wmask = c.mem_wdata = 0;
+    c.mem_rmask_hi = c.mem_rdata = c.mem_rdata_hi = 0;
     c.trap = 1;
     c.cause = t.cause;
     take_exception(t.cause, t.tval, c.pc);
@@ -1584,6 +1605,7 @@ void Model::execute16(uint32_t insn, Commit* c, uint32_t* next_pc) {
 namespace {
 od::Model g_model;
 bool g_ready = false;
+od::Commit g_last;  // the commit of the last od_model_step
 }  // namespace
 
 extern "C" {
@@ -1608,6 +1630,7 @@ int od_model_step(unsigned int* pc, unsigned int* insn, unsigned int* rd_addr,
                   unsigned int* mem_wdata, unsigned int* trap, unsigned int* pc_next) {
   if (!g_ready) return 1;
   od::Commit c = g_model.step();
+  g_last = c;
   *pc = c.pc;
   *insn = c.insn;
   *rd_addr = c.rd_addr;
@@ -1624,6 +1647,13 @@ int od_model_step(unsigned int* pc, unsigned int* insn, unsigned int* rd_addr,
   *trap = c.trap;
   *pc_next = c.pc_next;
   return 0;
+}
+
+void od_model_last_mem(unsigned int* mem_rmask_hi, unsigned int* mem_rdata,
+                       unsigned int* mem_rdata_hi) {
+  *mem_rmask_hi = g_last.mem_rmask_hi;
+  *mem_rdata = g_last.mem_rdata;
+  *mem_rdata_hi = g_last.mem_rdata_hi;
 }
 
 void od_model_set_csr(unsigned int addr, unsigned int value) {

@@ -32,6 +32,12 @@ int od_model_step(unsigned int* pc, unsigned int* insn, unsigned int* rd_addr,
                   unsigned int* mem_addr, unsigned int* mem_rmask, unsigned int* mem_wmask,
                   unsigned int* mem_wdata, unsigned int* trap, unsigned int* pc_next);
 
+// The memory fields of the last od_model_step that the step's outputs do not carry: the
+// requested bytes of the word after mem_addr (a load that runs past its word; 0 otherwise)
+// and the load's two words as read (load-store unit page, RVFI convention).
+void od_model_last_mem(unsigned int* mem_rmask_hi, unsigned int* mem_rdata,
+                       unsigned int* mem_rdata_hi);
+
 // Overrides the value that a CSR read returns during the next instruction only.
 void od_model_set_csr(unsigned int addr, unsigned int value);
 
@@ -142,6 +148,12 @@ struct Commit {
   uint32_t frd_wdata = 0;
   uint32_t mem_addr = 0;  // word aligned
   uint32_t mem_rmask = 0;
+  // A load that runs past its word (load-store unit page, RVFI convention): the requested
+  // bytes of the word at mem_addr + 4 (bit k: byte mem_addr + 4 + k), 0 otherwise; the two
+  // words as read (meaningful in the bytes of their masks).
+  uint32_t mem_rmask_hi = 0;
+  uint32_t mem_rdata = 0;
+  uint32_t mem_rdata_hi = 0;
   uint32_t mem_wmask = 0;
   uint32_t mem_wdata = 0;  // aligned in the 32-bit word
   uint32_t trap = 0;
@@ -352,6 +364,8 @@ class Model {
   void execute16(uint32_t insn, Commit* c, uint32_t* next_pc);
   void exec_load(uint32_t addr, int size, bool is_unsigned, Commit* c, uint32_t* value);
   void exec_store(uint32_t addr, int size, uint32_t value, Commit* c);
+  // RVFI memory fields of a load of size bytes at addr from a TCM or the AXI memory.
+  void set_load_fields(uint32_t addr, int size, const Region& r, Commit* c) const;
   void exec_fp(uint32_t insn, Commit* c);
   void exec_csr(uint32_t insn, Commit* c);
   void exec_custom0(uint32_t insn, Commit* c);

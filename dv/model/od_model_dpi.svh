@@ -28,6 +28,12 @@ import "DPI-C" function int od_model_step(
   output int unsigned trap,
   output int unsigned pc_next
 );
+// The load fields of the last od_model_step: requested bytes of the next word, the two words.
+import "DPI-C" function void od_model_last_mem(
+  output int unsigned mem_rmask_hi,
+  output int unsigned mem_rdata,
+  output int unsigned mem_rdata_hi
+);
 import "DPI-C" function void od_model_set_csr(
   input int unsigned addr,
   input int unsigned value

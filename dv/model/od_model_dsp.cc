@@ -669,10 +669,15 @@ void Model::exec_custom3(uint32_t insn, Commit* c) {
       int py = 4 + ((rs1 >> 2) & 3);
       uint32_t ax = ptr_p[px];
       uint32_t ay = ptr_p[py];
-      if (ax & 3u) throw TrapException{kExcLoadMisaligned, ax};
-      if (!xdtcm_.contains(ax, 4)) throw TrapException{kExcLoadAccess, ax};
-      if (ay & 3u) throw TrapException{kExcLoadMisaligned, ay};
-      if (!ydtcm_.contains(ay, 4)) throw TrapException{kExcLoadAccess, ay};
+      // Either half at any alignment inside its own DTCM; a misaligned half not wholly inside
+      // it (past the end, or in another region) is misaligned, an aligned one outside it an
+      // access fault.
+      const bool x_in = xdtcm_.contains(ax, 4);
+      const bool y_in = ydtcm_.contains(ay, 4);
+      if ((ax & 3u) && !x_in) throw TrapException{kExcLoadMisaligned, ax};
+      if (!x_in) throw TrapException{kExcLoadAccess, ax};
+      if ((ay & 3u) && !y_in) throw TrapException{kExcLoadMisaligned, ay};
+      if (!y_in) throw TrapException{kExcLoadAccess, ay};
       uint32_t vy = 0;
       Commit scratch;
       exec_load(ay, 4, false, &scratch, &vy);
