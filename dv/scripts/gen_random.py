@@ -5,9 +5,11 @@ Writes a self-contained assembly test: a function `main` (called by the start-up
 0) that enables the FPU, initializes every register it uses, then runs a body of COUNT random
 static instructions of the chosen kind ITERS times in an outer loop (counter in x4), so that
 a stream of a few kilobytes of code executes tens of thousands of instructions, and returns.
-Loads and stores stay aligned inside a scratch buffer in .data (except the traps, the misaligned
-loads inside one 8-byte row of that buffer, which the DTCM performs, and the AXI accesses of the
-kinds that have them); branches go forward to local labels or close short
+Loads and stores stay inside a scratch buffer in .data, aligned except the traps, the AXI
+accesses of the kinds that have them and a few percent of the loads of mem, dsp and dspcore:
+misaligned loads inside the buffer's 8-byte rows and across into the next row, which the DTCM
+performs (base + offset, PLW, PLH and PLXY halves through pointers moved off their words);
+branches go forward to local labels or close short
 loops with a bounded count, so the program always terminates. No counter CSR is read, so an
 instruction-set simulator and the reference model agree exactly. The same seed always gives
 the same file.
@@ -156,10 +158,21 @@ class Gen:
         s1, s2 = self.src(), self.src()
         self.emit("%s %s, %s, %s" % (op, xreg(self.dst()), xreg(s1), xreg(s2)))
 
+    def misaligned_off(self, size):
+        """A misaligned offset for a load of size bytes (2 or 4) inside the scratch buffer
+        (8-aligned): half of them inside one 8-byte row, half across into the next row."""
+        row = 8 * self.rng.randrange(BUF_BYTES // 8 - 1)
+        if self.rng.random() < 0.5:
+            return row + self.rng.choice([o for o in range(1, 9 - size) if o % size])
+        return row + self.rng.randrange(9 - size, 8)
+
     def mem(self):
         if self.rng.random() < 0.5:
             op, size = self.rng.choice(LOADS)
             off = self.rng.randrange(0, BUF_BYTES // size) * size
+            if self.kind == "mem" and size > 1 and self.rng.random() < 0.1:
+                # Misaligned DTCM load, performed at any alignment (QEMU performs it too).
+                off = self.misaligned_off(size)
             if self.rng.random() < 0.3:
                 # Address through a register: a dependence of the load on an ALU result.
                 t = self.dst()
@@ -457,12 +470,57 @@ class Gen:
                 self.emit("csrr %s, %s" % (xreg(t), csr))
             else:
                 self.emit("csrw %s, %s" % (csr, xreg(self.src())))
-        elif r < 0.87:
+        elif r < 0.86:
             self.flag_pred()
+        elif r < 0.87:
+            self.dsp_misaligned()
         elif r < 0.95 and allow_branch:
             self.hwloop()
         else:
             self.alu()
+
+    def dsp_misaligned(self):
+        """Misaligned DTCM loads: a base + offset LW, LH or LHU of the X buffer inside a row or
+        across into the next one, or a pointer p moved 1 to 3 bytes off its word (p is a word
+        address of its buffer, so the loads land at row offsets 1 to 3 or 5 to 7: inside the
+        row or across into the next), then PLW, PLH or a PLXY with p as one half or both
+        halves moved, [p] or post-modify; p is restored afterwards, so that later pointer
+        stores stay aligned. Template instructions are not predicated."""
+        if self.rng.random() < 0.3:
+            op, size = self.rng.choice([("lw", 4), ("lh", 2), ("lhu", 2)])
+            self.emit("%s %s, %d(%s)" % (op, xreg(self.dst()), self.misaligned_off(size),
+                                         xreg(BASE)))
+            return
+        kind = self.rng.randrange(3)  # 0 PLW, 1 PLH, 2 PLXY
+        if kind == 2:
+            px = self.rng.randrange(4)
+            py = 4 + self.rng.randrange(4)
+            moved = self.rng.choice([[px], [py], [px, py]])
+        else:
+            moved = [self.rng.randrange(8)]
+        keep = self.protect
+        saved = []
+        for p in moved:
+            t = self.dst()
+            self.protect = self.protect | {t}
+            u = self.dst()
+            self.xr(0x7B, 5, 5, t, p, 0, pred=0)  # PGET t, p
+            self.emit("addi %s, %s, %d" % (xreg(u), xreg(t), self.rng.randrange(1, 4)))
+            self.xr(0x7B, 5, 0, p, u, 0, pred=0)  # PSET p, u
+            saved.append((p, t))
+        for _ in range(self.rng.randrange(1, 3)):
+            amode = self.rng.randrange(2)  # [p] or post-modify
+            if kind == 2:
+                rdx = self.dst()
+                rdy = self.dst()
+                while rdy == rdx:
+                    rdy = self.dst()
+                self.xr(0x7B, 4, 3 * amode, rdx, ((py - 4) << 2) | px, rdy, pred=0)
+            else:
+                self.xr(0x7B, kind, amode, self.dst(), moved[0], 0, pred=0)
+        for p, t in saved:
+            self.xr(0x7B, 5, 0, p, t, 0, pred=0)  # PSET p, t: restored
+        self.protect = keep
 
     def hwloop_body(self, n):
         for _ in range(n):
@@ -523,12 +581,15 @@ class Gen:
             sub = self.rng.randrange(1, size)
             off = word * 4 + sub
             if op[0] == "l":
-                # A misaligned load inside one 8-byte row of the DTCM is performed (the buffer is
-                # 8-aligned): an even word starts one; from an odd word the load runs into the
-                # next row and traps.
+                # A misaligned load inside the DTCM is performed (from an even word of the
+                # 8-aligned buffer inside its row); from an odd word it is a misaligned load of
+                # the AXI memory, which traps (cause 4).
                 if word % 2:
                     off = word * 4 + 4 - size + sub
-                self.norvc(["%s %s, %d(%s)" % (op, t, off, xreg(BASE))])
+                    self.emit("li %s, 0x%08x" % (t, AXI_BASE + off))
+                    self.norvc(["%s %s, 0(%s)" % (op, t, t)])
+                else:
+                    self.norvc(["%s %s, %d(%s)" % (op, t, off, xreg(BASE))])
             else:
                 self.norvc(["%s %s, %d(%s)" % (op, xreg(self.src()), off, xreg(BASE))])
         else:
