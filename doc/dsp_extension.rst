@@ -798,7 +798,8 @@ Slot 0. Pointer registers p0..p7, each with modifier m, base b, length l (bytes)
    * - 100
      - mode
      - PLXY rdx, rdy
-     - X word load via p[rs1-field[1:0]] (p0..p3) into rd; Y word load via
+     - X word load (any byte alignment inside the X DTCM) via p[rs1-field[1:0]] (p0..p3)
+       into rd; Y word load (any byte alignment inside the Y DTCM) via
        p[4 + rs1-field[3:2]] (p4..p7) into the GPR named by rs2-field; rs1-field[4] = 0;
        sub[0] post-modify X, sub[1] post-modify Y, sub[2] = 0. X address must be in X DTCM,
        Y address in Y DTCM, else load access fault. rd = rs2-field is illegal. Both accesses
@@ -844,11 +845,16 @@ the whole addressing state of a context (for each pointer: PGET of the five fiel
 PSET, MSET, BSET, LSET, PMODE of the saved values; PMODE last is not required, every field is
 stored as written). The debug unit reads the same fields through the pointer unit's
 architectural read port (debug-unit chapter). Alignment and access rules are those of LW, LH,
-SW, SH: a PLW or PLH whose bytes lie in one 8-byte row of a DTCM is performed at any
-alignment, every other misaligned PLW or PLH traps with cause 4 and a misaligned PSW or PSH
-with cause 6 (a trapped access moves no pointer). Both halves of PLXY stay word-aligned (a
-misaligned X or Y address: cause 4). For a dual load the two halves are checked X first; if
-either faults, neither register nor pointer is written.
+SW, SH: a PLW or PLH whose bytes all lie in one DTCM is performed at any alignment, also
+across an 8-byte row; every other misaligned PLW or PLH traps with cause 4 and a misaligned
+PSW or PSH with cause 6 (a trapped access moves no pointer). Each half of PLXY is performed
+at any byte alignment when its four bytes lie in its own DTCM (the X half in the X DTCM, the
+Y half in the Y DTCM), also when it runs into the next row, with the timing of an aligned
+PLXY; a misaligned half that is not wholly inside its own DTCM traps with cause 4. So a
+sliding-window Q15 FIR can read its samples at any halfword offset of one unshifted buffer.
+For a dual load the halves are checked in the order X misaligned, X outside the X DTCM, Y
+misaligned, Y outside the Y DTCM, Y denied by PMP, X denied by PMP (mtval the faulting
+half's address); if either faults, neither register nor pointer is written.
 
 Pointer update ``upd(p)``
 -------------------------

@@ -436,16 +436,19 @@ Exceptions (``mcause[31]`` = 0), from ``od_exc_cause_e``:
    * - 4
      - ``EXC_LOAD_MISALIGNED``
      - halfword load not 2-aligned, word load not 4-aligned (also FLW, PLW, PLH, PLXY),
-       except a LH, LHU, LW, FLW, PLW or PLH whose bytes all lie in one 8-byte row (address
-       bits [31:3]) of the X or the Y DTCM, which is performed and returns the bytes at its
-       address; so a misaligned load traps when it runs into the next row, when it is in the
-       ITCM, the peripheral region or the AXI space, and when it is a PLXY half
-     - address
+       except a LH, LHU, LW, FLW, PLW, PLH or PLXY half whose bytes all lie in one DTCM (X or
+       Y; for a PLXY half, the X half in the X DTCM, the Y half in the Y DTCM), which is
+       performed at any alignment, also across an 8-byte row, and returns the bytes at its
+       address; so a misaligned load traps when its first byte is in a DTCM and its last
+       byte past that DTCM's end, when it is in the ITCM, the peripheral region or the AXI
+       space, and when it is a PLXY half whose first byte is not in its own DTCM
+     - address (PLXY: the faulting half's, X checked first)
    * - 5
      - ``EXC_LOAD_ACCESS``
      - PLXY X address not in X DTCM or Y address not in Y DTCM, PMP, AXI read error,
        U-mode peripheral access, peripheral load other than 32-bit or at an unmapped offset
-     - address (PLXY: the faulting one, X checked first)
+     - address (PLXY: the faulting one; the DTCM range checks X first, the PMP checks Y
+       first: X misaligned, X outside X DTCM, Y misaligned, Y outside Y DTCM, Y PMP, X PMP)
    * - 6
      - ``EXC_STORE_MISALIGNED``
      - halfword store not 2-aligned, word store not 4-aligned (also FSW, PSW, PSH), in every

@@ -62,9 +62,11 @@ Instruction classes
      - 1
      - data forwarded from the W register; PLXY writes two GPRs, both *L* = 2. TCM loads
        only: a load outside the TCMs is performed at W (section "Accesses outside the TCMs").
-       A misaligned LH, LHU, LW, FLW, PLW or PLH wholly inside one 8-byte row of a DTCM takes
-       the same cycles as an aligned load (no extra cycle, no replay): the row is one read of
-       one bank; every other misaligned access traps (programmer's model, trap causes)
+       A misaligned LH, LHU, LW, FLW, PLW, PLH or PLXY half whose bytes all lie in one DTCM
+       (for a PLXY half, its own DTCM) takes the same cycles as an aligned load, also when it
+       runs into the next 8-byte row: no extra cycle, no replay of its own, *L* = 2 (the two
+       rows are read in the same cycle, on the DTCM's two read ports, from its two banks);
+       every other misaligned access traps (programmer's model, trap causes)
    * - store: SB SH SW, FSW, PSW, PSH
      - 0
      - 
@@ -427,15 +429,16 @@ Data hazards and interlocks
    * - store buffer drain
      - in order, in cycles where no load in E1 reads that DTCM (a load reads the DTCMs whose
        banks it claims, below: a base + offset or [p + rs2] load reads both); stores to X and
-       Y drain independently
+       Y drain independently. A load's read of the next row (second read port) does not
+       change this rule
    * - load partially covered by the store buffer
      - replay: the load goes on to W without its data, is flushed there with the instructions
        after it and refetched from its own pc (in D 3 cycles after its W, in E1 4 cycles
        after); by then the older stores have committed and drain. Full byte coverage from
-       the youngest matching entries forwards with no stall. A misaligned load inside a row
-       that runs past its word is looked up for each of its two words: each word fully
-       covered forwards, each word not covered at all is read from the DTCM, and a word
-       partly covered replays the load as above
+       the youngest matching entries forwards with no stall. A misaligned load that runs past
+       its word (inside its row or into the next row; each PLXY half on its own) is looked up
+       for each of its two words: each word fully covered forwards, each word not covered at
+       all is read from the DTCM, and a word partly covered replays the load as above
    * - DTCM bank given to the AXI slave (starvation slot)
      - announced one cycle ahead by a flop of the TCM: in that cycle E1 stalls 1 cycle if it
        holds a load whose claimed banks (below) include a refused one; a store-buffer drain
@@ -763,7 +766,8 @@ it addresses in that cycle.
        waits 1 cycle
    * - banks the core claims in a cycle (given to the slave only in a starvation slot)
      - a pointer load ([p], pre- and post-modify, dual X/Y load): the banks of its addresses,
-       known from flops at the start of E1; a base + offset or [p + rs2] load: every bank of
+       known from flops at the start of E1, and for an access (a PLXY half) that runs into
+       the next row both banks of its DTCM; a base + offset or [p + rs2] load: every bank of
        both DTCMs; the store-buffer entry at the head: its bank
    * - loop-buffer hit
      - no ITCM request, so no ITCM conflict

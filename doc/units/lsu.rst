@@ -2,14 +2,16 @@
 Load-store unit and address generation
 ==========================================
 
-Status: implemented in this release: base-ISA loads and stores, the store buffer with two
+Status: implemented in this release: base-ISA loads and stores, the store buffer with
 lookup ports and the X and Y DTCM ports with bank claims (``od_lsu``, ``od_store_buffer``),
 the pointer registers and address modes (``od_agu``), the pointer loads and stores and the
 dual X/Y load PLXY, and the accesses outside the TCMs performed at W (``od_serial_access``),
 all in ``rtl/core``. Checked against the reference model at the top level (``dsp_agu``,
 ``dsp_plxy``, ``dsp_pred``, ``axi_mem``, ``axi_errors``, ``irq_periph``, the ``dspcore``
 random streams, ``bench_fir``, ``lsu_bitrev_wrap``) and timed (``timing_plxy``,
-``timing_pred_off``).
+``timing_pred_off``). Specified, not yet built: misaligned loads that run into the next
+row (section "Misaligned loads"; until then they trap with cause 4, and so does a
+misaligned PLXY half).
 
 Function
 ========
@@ -30,11 +32,13 @@ Pipeline placement
    * - Stage
      - Work
    * - E1
-     - address (rs1 + imm, or pointer, pointer + m, pointer + rs2); pointer update (modulo:
+     - address (rs1 + imm, or pointer, pointer + m, pointer + rs2) and, beside it, the next
+       row's address (section "Misaligned loads"); pointer update (modulo:
        three candidate sums and compares in parallel, one select; bit-reversed: one
-       reversed-carry adder on the offset bits); misalignment and range checks, the PMP check
-       of a dual load's Y address (from flops);
-       store-buffer lookup; the DTCM read registered into the RAM, or the store-buffer
+       reversed-carry adder on the offset bits); misalignment and range checks;
+       store-buffer lookup of every word the access touches (up to four); the DTCM read
+       (and the next row's read on the DTCM's second port) registered into the RAM, or the
+       store-buffer
        allocation. The read is made in every cycle E1 advances (the stall comes from flops)
        for a live load on every DTCM port whose banks it claims, whatever its predicate, a
        kill by an older mispredict, its late address, alignment or store-buffer hit: a TCM
@@ -43,9 +47,11 @@ Pipeline placement
        forwarded bytes in E2. A load partly covered by the store buffer is marked for replay;
        an access outside the TCMs is marked for W
    * - E2
-     - TCM row returns; forwarded words merged; the bytes at the address shifted down (a
-       funnel shift of the row's two words for a misaligned load) and extended; ``err`` is a
-       precise load access fault; the PMP check of the registered address (``od_pmp`` in
+     - TCM rows return (the row at the address and, for a load into the next row, that row);
+       forwarded words merged; the bytes at the address shifted down (a funnel shift of the
+       access's two words) and extended; ``err`` is a precise load access fault; the PMP check
+       of every granule on the registered addresses, the Y half of a dual load included
+       (``od_pmp`` in
        ``od_core``): a denied load, store or access at W becomes a precise access fault in W,
        writes nothing and is not performed (a denied store's entry is dropped by the trap's
        flush)
@@ -59,10 +65,14 @@ Interfaces
 ==========
 
 ``xdtcm_req_o`` / ``xdtcm_rsp_i`` and ``ydtcm_req_o`` / ``ydtcm_rsp_i`` (``od_tcm_req_t`` /
-``od_tcm_rsp_t``, 64-bit, data one cycle after the request). ``xclaim_o`` / ``yclaim_o``: the
+``od_tcm_rsp_t``, 64-bit, data one cycle after the request) and the second read ports
+``xdtcm_next_req_o`` / ``xdtcm_next_rsp_i``, ``ydtcm_next_req_o`` / ``ydtcm_next_rsp_i``
+(the next row of a load that may run into it; ``od_tcm``'s ``core_next_req_i`` /
+``core_next_rsp_o``, read only). ``xclaim_o`` / ``yclaim_o``: the
 banks the core may request this cycle, from flops: the banks of a pointer load's addresses
 ([p], pre- and post-modify, PLXY: the pointer registers are read from flops at the start of
-E1), every bank of both DTCMs for a base + offset or indexed load, and the bank of the
+E1; both banks of its DTCM for one that runs into the next row), every bank of both DTCMs
+for a base + offset or indexed load, and the bank of the
 store-buffer entry at the head. ``xrefuse_i`` / ``yrefuse_i``: the TCMs' refusal flops (the
 slave's starvation slot). A load whose claimed banks include a refused one stalls E1 for that
 cycle (``e1_refused_o``) before it reads, so a read is always granted and PLXY reads both
@@ -92,8 +102,10 @@ State
        address, byte enables, lane-aligned data; allocated in E1, committed at W, drained in
        order from the head in cycles where the load does not use that DTCM port
    * - forwarding
-     - per requested byte, the youngest entry of the same TCM and word that writes it; full
-       coverage forwards with no TCM read; partial coverage replays the load from W
+     - four lookup ports (first and second word of the (X) access, first and second word of
+       the Y half of PLXY); per requested byte of each word, the youngest entry of the same
+       TCM and word that writes it; full coverage of a word forwards it (its TCM data is not
+       used); partial coverage of any word replays the load from W
    * - pointer file
      - p, m, b, l (32 bits), mode (2 bits) and the pointer after one modify for p0..p7,
        twice: a speculative file and an architectural file. The update of a pointer
@@ -125,11 +137,12 @@ those bits of p and m, k from the highest set bit of l, e the access size (1 for
 and above a position do not depend on the bits below it. Mode 3 written by PMODE is taken as
 linear. A pre-modify address is the modified pointer kept in the record, through that
 select. PLXY: X word through p0..p3, Y word through p4..p7,
-each post-modified or not; both reads are made in the same cycle on the two ports, each with
-its own store-buffer lookup (the X lookup on the X DTCM, the Y lookup on the Y DTCM); a
-partial overlap of either replays. Fault order of PLXY: X misaligned, X outside the X DTCM,
-Y misaligned, Y outside the Y DTCM or denied by PMP (E1), X denied by PMP (E2); mtval is the
-faulting address.
+each post-modified or not, each at any alignment inside its own DTCM (section "Misaligned
+loads"); both reads are made in the same cycle on the two DTCMs, each half with its own two
+store-buffer lookups (the X words on the X DTCM, the Y words on the Y DTCM); a partial
+overlap of any of the four words replays. Fault order of PLXY: X misaligned, X outside the X
+DTCM, Y misaligned, Y outside the Y DTCM (E1), Y denied by PMP, X denied by PMP (E2); mtval
+is the faulting address.
 
 Full store buffer: the store waits in D. PLXY X address outside X DTCM or Y address outside
 Y DTCM: load access fault, no register or pointer written. Pointers have no scoreboard row:
@@ -152,26 +165,99 @@ store to the ITCM is not buffered: it is written when it retires.
 Measured (make test): ``timing_plxy``: PLXY with post-modify of both pointers, one per cycle,
 the same as without modify; MAC2.HQ paired with PLXY, one pair per cycle.
 
-Misaligned loads. A TCM read returns a 64-bit row of one bank (``od_tcm``: banks interleaved
-on address bit 3), so a LH, LHU, LW, FLW, PLW or PLH whose bytes lie in one row of the X or
-the Y DTCM (a halfword at a row offset other than 7, a word at 0 to 4) is performed with the
-read an aligned load makes: the request, the bank claims and the refusal stall do not change
-(they never read the late address), and E2 takes the bytes at the address from the row by a
-byte shift of its two words ``{upper, lower} >> 8 * addr[1:0]``, the lower one selected by
-``addr[2]``. The store-buffer lookup of a load that runs past its word (``addr[2]`` = 0 then)
-covers both words: the first lookup the word at ``addr[31:2]``, the second (the Y lookup of a
-dual load) the upper word of the row with the bytes past the first; each word forwards when
-fully covered and is read from the DTCM when not covered, and partial coverage of either
-replays. ``od_pmp`` checks both granules of such a load on the registered E2 address. In E1
-the misaligned exception (cause 4) is raised for every other misaligned load: one that runs
-into the next row (the next row is in the other bank, or in the next row of bank 0, which one
-read of one port cannot reach), a PLXY half, and any load outside the DTCMs (ITCM, peripheral
-region, AXI: performed at W without splitting); misaligned stores raise cause 6 in every
-region. A load that leaves a DTCM crosses a row first, so it traps as misaligned. Measured
-(make test): ``misaligned`` and ``lsu_misaligned_q15`` (every size at every byte offset of
-four X DTCM rows across the bank and row boundaries and of two Y DTCM rows against byte
-loads, PLW and PLH with post- and pre-modify, store-buffer overlap of either word, a two-tap
-Q15 filter over an unshifted sample buffer); ``fp_misaligned``, ``dsp_agu``: the traps.
+Misaligned loads
+================
+
+Scope: LH, LHU, LW, FLW, PLW, PLH and each half of PLXY (the X half in the X DTCM, the Y half
+in the Y DTCM), at the address the instruction accesses (after pre-modify, indexed,
+modulo or bit-reversed forms). A row is the 64-bit word of one TCM bank at address bits
+[31:3]; rows are interleaved on address bit 3, so the row after row r is in the other bank.
+
+Rules:
+
+- A load whose bytes all lie in one DTCM (X or Y; for a PLXY half, its own DTCM) is
+  performed in hardware at any byte alignment, in one access with the timing of an aligned
+  load: no extra cycle, no replay of its own, load-use 1 (timing chapter). That includes a
+  load that runs into the next row (a word at row offsets 5 to 7, a halfword at offset 7):
+  the row at the address is read on the DTCM's core port (``core_req_i``) and the next row,
+  in the other bank, on its second read port (``core_next_req_i``) in the same cycle, and
+  E2 merges the two.
+- A load whose first byte is in a DTCM and whose last byte is past that DTCM's end (a
+  misaligned load in the DTCM's last row that runs into the next row) traps with cause 4,
+  mtval = the load address. A misaligned load whose first byte is outside the DTCMs (ITCM,
+  peripheral region, AXI), and a misaligned PLXY half whose first byte is not in its own
+  DTCM, trap with cause 4 (misalignment is reported before the access fault). A misaligned
+  store (SH, SW, FSW, PSH, PSW) traps with cause 6 in every region.
+- PLXY fault order (each fault precise: no register and no pointer written, mtval the
+  faulting half's address): X misaligned (an unaligned X address whose bytes are not all in
+  the X DTCM), X outside the X DTCM, Y misaligned (likewise in the Y DTCM), Y outside the Y
+  DTCM (these four in E1); then Y denied by PMP (either granule), X denied by PMP (either
+  granule) (both in E2). This is the order of the release before misaligned halves: the Y
+  PMP check came before the X PMP check there too.
+
+Second row address, without an adder in series with the address adder of E1. The next row
+(address bits [31:3] plus one) is formed beside the access address:
+
+- base + offset: a three-input sum rs1 + imm + 8 as one carry-save row and one 32-bit adder
+  beside the two-input adder rs1 + imm (``od_lsu``);
+- ``[p + rs2]``: likewise p + rs2 + 8 beside p + rs2 (``od_agu``);
+- ``[p]``, pre- and post-modify, both PLXY halves: the address is a select of flops (the
+  pointer or the record of its update), so the next row is an incrementer of its bits
+  [31:3] from those flops (``od_agu``).
+
+The word after the address's word (for the store-buffer lookup, the PMP check and RVFI) is
+``{addr[31:3], 1}`` when ``addr[2]`` = 0 and ``{next row, 0}`` when ``addr[2]`` = 1: a
+select, no adder.
+
+Requests and claims, from flops as before. A DTCM's second read port is requested in every
+cycle E1 advances with a live load that claims both banks of that DTCM: a base + offset or
+``[p + rs2]`` load (it claims every bank of both DTCMs already) of any size but a byte, and a
+pointer load or a PLXY half whose address, known from flops at the start of E1, runs into the
+next row (such a load claims both banks of its DTCM: its own bank and the other one). The
+request carries the next row's address (late, the RAM address only). As for the core port, the
+read has no side effect and is made whatever the load's late address, predicate, kill or
+store-buffer hit: a read outside the DTCM is refused by ``od_tcm`` and never answered, a row
+the load does not need is dropped in E2. A claimed bank refused by the TCM's refusal flop
+stalls E1 one cycle before the read (``e1_refused_o``), so both rows are always granted in the
+same cycle; the AXI slave is kept off both banks of a row-crossing pointer load except in its
+starvation slot. The store-buffer drain goes on a port whose core port the E1 load does not
+read, as before (the second port only reads).
+
+E2 merge. The core port returns row r (bytes ``addr[31:3]`` x 8 + 0..7), the second port
+row r + 1. The first word is row r's word ``addr[2]``; the second word is row r's upper word
+when ``addr[2]`` = 0 and row r + 1's lower word when ``addr[2]`` = 1. Each word is replaced by
+the store buffer's forwarded word when that lookup hit; the result is the funnel shift
+``{second, first} >> 8 * addr[1:0]``, then extended. A PLXY half is merged the same way from
+its own DTCM's two rows; a PLXY half is a word, so no extension.
+
+Store-buffer rule (the specification's full rule, no stricter one): every word a load
+touches is looked up. ``od_store_buffer`` has four lookup ports: the first and second word of
+the (X) access, and the first and second word of the Y half of a PLXY. For each word: the
+youngest matching entries cover all its requested bytes: forwarded, no TCM data used; none of
+them: read from the DTCM; some but not all: the load replays from W (timing chapter, load
+partially covered by the store buffer). A load that does not run past its word requests no
+byte of its second word, which then never hits or partly hits.
+
+PMP: ``od_pmp`` checks every granule (4 bytes) the load touches on registered E2 addresses:
+the X (or single) access at ``e2`` ``mem_addr`` and its second word (registered in E2 from the
+select above), and the Y half of a PLXY at its registered E2 address and second word. For each
+access that crosses a granule, the lowest-numbered region matching either granule must match
+and allow both. A fault is a precise load access fault in W (cause 5), mtval the load's (X)
+address or, for a Y fault, the Y address; the Y check is taken before the X check.
+
+RVFI convention (``od_retire``): for every load, ``mem_addr`` = the address with bits [1:0]
+cleared, ``mem_rmask`` = the requested bytes of that word (bit k: byte ``mem_addr`` + k) and
+``mem_rdata`` = that word as read (forwarded bytes included), as before. Two fields report the
+next word: ``mem_rmask_hi`` = the requested bytes of the word at ``mem_addr`` + 4 (bit k: byte
+``mem_addr`` + 4 + k), ``mem_rdata_hi`` = that word; both are 0 for a load that does not run
+past its word, for a store and for an instruction without a memory access. The 8-byte mask of
+the access is ``{mem_rmask_hi, mem_rmask}``. For PLXY the memory fields describe the X half
+only (the Y half is reported through ``rd2_addr`` / ``rd2_wdata``, as before).
+``mem_rdata`` and ``mem_rdata_hi`` are meaningful only in the bytes of their masks.
+
+Measured: before this release's change, ``misaligned``, ``lsu_misaligned_q15`` (in-row loads),
+``fp_misaligned`` and ``dsp_agu`` (the traps). The row-crossing behaviour above is the
+specification; the tests of it are listed in the test plan when they exist.
 
 Timing
 ======
