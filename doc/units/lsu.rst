@@ -9,9 +9,9 @@ dual X/Y load PLXY, and the accesses outside the TCMs performed at W (``od_seria
 all in ``rtl/core``. Checked against the reference model at the top level (``dsp_agu``,
 ``dsp_plxy``, ``dsp_pred``, ``axi_mem``, ``axi_errors``, ``irq_periph``, the ``dspcore``
 random streams, ``bench_fir``, ``lsu_bitrev_wrap``) and timed (``timing_plxy``,
-``timing_pred_off``). Specified, not yet built: misaligned loads that run into the next
-row (section "Misaligned loads"; until then they trap with cause 4, and so does a
-misaligned PLXY half).
+``timing_pred_off``). Misaligned DTCM loads at any alignment, also into the next row, and
+misaligned PLXY halves (section "Misaligned loads") are implemented; see that section for
+what has been run against them.
 
 Function
 ========
@@ -255,9 +255,15 @@ the access is ``{mem_rmask_hi, mem_rmask}``. For PLXY the memory fields describe
 only (the Y half is reported through ``rd2_addr`` / ``rd2_wdata``, as before).
 ``mem_rdata`` and ``mem_rdata_hi`` are meaningful only in the bytes of their masks.
 
-Measured: before this release's change, ``misaligned``, ``lsu_misaligned_q15`` (in-row loads),
-``fp_misaligned`` and ``dsp_agu`` (the traps). The row-crossing behaviour above is the
-specification; the tests of it are listed in the test plan when they exist.
+Run on this RTL (make test's programs, both configurations, against the reference model of
+this branch, which still traps every load that runs into the next row and every misaligned
+PLXY half): ``loads_stores``, ``timing_load_use``, ``timing_plxy``, ``timing_sb_partial``,
+``pmp``, ``pmp_plxy_user``, ``plxy_axi_both``, ``corner_plxy_axi_wrap``, ``bench_fir`` and
+the random streams ``mem_1``, ``dsp_1``, ``dspcore_1`` pass; ``misaligned``,
+``lsu_misaligned_q15``, ``fp_misaligned``, ``dsp_agu`` and ``dsp_plxy`` stop at their first
+load into the next row (or misaligned PLXY half), which the design performs and the model
+traps. The programs written for the rules above run with the reference model that
+implements them.
 
 Timing
 ======

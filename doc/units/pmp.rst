@@ -14,8 +14,8 @@ modes OFF, TOR, NA4 and NAPOT, permissions R, W and X, and the lock bit L. It ch
 instruction fetch line, a load, the Y word of a dual X/Y load and a store in the same cycle,
 the fetch under ``priv_i`` and the data accesses under ``ls_priv_i``.
 The checks are combinational from registers and the address inputs: no pipeline stage is
-added; the core uses them in F2 (fetch), E2 (load and store, on the registered address) and
-E1 (the Y word of a dual X/Y load, whose address comes from flops). All sizes come from
+added; the core uses them in F2 (fetch) and E2 (load, store and the Y word of a dual X/Y
+load, on registered addresses). All sizes come from
 ``Cfg``; the configuration check at elaboration rejects more than 16 regions.
 
 Interface
@@ -130,8 +130,9 @@ Matching and permission
        accesses (``mstatus.MPP`` when ``mstatus.MPRV`` = 1, else the current mode); the fetch
        checks use ``priv_i``
    * - Y word of a dual X/Y load
-     - ``ld2_addr_i``, a word (the LSU raises the misaligned exception first): R permission
-       under ``ls_priv_i``; ``ld2_fault_o``
+     - ``ld2_addr_i``, a word at any alignment: R permission under ``ls_priv_i``; when it
+       crosses a 4-byte boundary, also the next granule (``ld2_hi_waddr_i``), with the rule
+       of a crossing load below; ``ld2_fault_o``
    * - fetch line
      - the two 4-byte halves of the line are checked as separate accesses, one fault bit
        each. Regions are 4-byte granular, so each half is either wholly inside or wholly
@@ -144,14 +145,17 @@ Matching and permission
      - checked at the 4-byte granule of the first byte; a naturally aligned access and a
        halfword at offset 1 lie inside one granule, so this is the exact rule. A load that
        crosses a 4-byte boundary inside its 8-byte row (address bit 2 = 0: a halfword at
-       offset 3, a word at offset 1 to 3; the misaligned DTCM loads the LSU performs) is also
-       checked at the next granule, ``{granule[31:1], 1}`` (no adder: one more compare per
-       region beside the first, in parallel), and faults unless both granules are allowed
-       and the same region decides both: the lowest-numbered region matching any byte must
-       hold every byte, the privileged architecture's rule. A load crossing into the next
-       row and a store crossing a 4-byte boundary always fault: the LSU raises the
-       misaligned exception for every such access, which has the higher priority, so the
-       fault is never reported
+       offset 3, a word at offset 1 to 3) is also checked at the next granule; a load that
+       crosses into the next 8-byte row too. The next granule is ``ld_hi_waddr_i`` when
+       ``ld_hi_valid_i`` is set (the core sets it: the LSU registers the word after the
+       load's word in E2, formed in E1 beside the address adder, so no adder follows the E2
+       register here), else ``{granule[31:1], 1}`` inside the row (no adder), a load into
+       the next row then always faulting. One more compare per region beside the first, in
+       parallel; the load faults unless both granules are allowed and the same region
+       decides both: the lowest-numbered region matching any byte must hold every byte, the
+       privileged architecture's rule. A store crossing a 4-byte boundary always faults: the
+       LSU raises the misaligned exception for every such store, which has the higher
+       priority, so the fault is never reported
 
 Microarchitecture
 =================
@@ -240,10 +244,10 @@ Integration in the core
        adder in one cycle; a denied access (a DTCM load or store, or an access performed at W,
        which is then not performed) is a load or store access fault with ``mtval`` the
        address, after the misaligned and range checks of E1, raised from E2 into W. The Y
-       address of a dual X/Y load (``ld2_addr_i``, the AGU's Y address, from flops) is checked
-       in E1: a denied Y word is a load access fault with ``mtval`` the Y address, after the X
-       misaligned and range checks and the Y misaligned and range checks, and before the X
-       PMP check
+       half of a dual X/Y load (``ld2_addr_i`` and ``ld2_hi_waddr_i``, registered by the
+       LSU in E2) is checked in E2 too: a denied Y word is a load access fault with
+       ``mtval`` the Y address, after the X and Y misaligned and range checks of E1, and
+       before the X PMP check (``od_core`` gives the Y fault priority)
    * - fetch
      - F2: ``if_addr_i`` is the line in F2 (from the ITCM, the loop buffer or AXI); the line
        is marked faulting when a half it presents is denied: half 0 when the fetch pc lies

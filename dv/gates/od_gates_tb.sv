@@ -57,7 +57,7 @@ module od_gates_tb;
   localparam int ApbReqW = 16 + 3 + 3 + 32 + 4;
   localparam int ApbRespW = 1 + 32 + 1;
   // retirement record od_rvfi_t: valid is its top bit
-  localparam int RvfiW = 492;
+  localparam int RvfiW = 528;
   localparam int NumSlots = 2;
   localparam int IrqSources = 16;
 

@@ -17,6 +17,10 @@
 // it with the W registers). A flush at W (flush_i) drops the updates in E2 and reloads the
 // speculative file from the architectural one, including the commit of that cycle. The
 // pointer file resets to zero. Combinational E1 outputs; no handshake.
+// The row after the access's 8-byte row (e1_next_row_*_o, address bits [31:3] + 1, for a load
+// that runs into it) is formed beside the address, never after it: an incrementer of the
+// flops' select for [p], pre- and post-modify and the Y pointer, and for [p + rs2] the sum
+// p + rs2 + 8 as a carry-save row and one adder beside the adder p + rs2.
 module od_agu
   import od_pkg::*;
   import od_core_pkg::*;
@@ -39,6 +43,8 @@ module od_agu
   output logic [31:0] e1_addr_x_o,
   output logic [31:0] e1_addr_x_early_o,  // [p] or the pre-modify address: a select of flops
   output logic [31:0] e1_addr_y_o,
+  output logic [28:0] e1_next_row_x_o,    // bits [31:3] of e1_addr_x_o + 8
+  output logic [28:0] e1_next_row_y_o,    // bits [31:3] of e1_addr_y_o + 8 (from flops)
   input  logic [2:0]  e1_pget_field_i,  // PGET field: 0 p, 1 m, 2 b, 3 l, 4 mode
   output logic [31:0] e1_pget_o,
   // debugger read of a pointer field (while halted)
@@ -53,6 +59,7 @@ module od_agu
 );
 
   localparam logic [2:0] SubPget = 3'd5;
+  localparam logic [31:0] RowBytes = 32'd8;  // bytes of a TCM row
   localparam logic [2:0] SubPmode = 3'd4;
 
   // n is the pointer after one modify (modify of p, m, b, l, mode), kept with the fields so
@@ -255,6 +262,25 @@ module od_agu
 
   assign e1_addr_x_early_o = (e1_amode_i == AMODE_PTR_PRE) ? mod_x : rec_x.p;
   assign e1_addr_y_o = rec_y.p;
+
+  // The next row: a + b + 8 as one carry-save row (sum and carry vectors of a, b and the
+  // constant) and one adder, so that it takes the time of a + b beside it.
+  function automatic logic [28:0] row_after_sum(input logic [31:0] a, input logic [31:0] b);
+    logic [31:0] csa_sum;
+    logic [31:0] csa_carry;
+    // the sum's bits [2:0] only carry into the row bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [31:0] total;
+    /* verilator lint_on UNUSEDSIGNAL */
+    csa_sum = a ^ b ^ RowBytes;
+    csa_carry = ((a & b) | (a & RowBytes) | (b & RowBytes)) << 1;
+    total = csa_sum + csa_carry;
+    return total[31:3];
+  endfunction
+
+  assign e1_next_row_x_o = (e1_amode_i == AMODE_PTR_IDX) ? row_after_sum(rec_x.p, e1_rs2_i) :
+                           (e1_addr_x_early_o[31:3] + 29'd1);
+  assign e1_next_row_y_o = rec_y.p[31:3] + 29'd1;
 
   // PGET and the debugger: one field of the X record.
   logic [2:0]  field_sel;

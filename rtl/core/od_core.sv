@@ -34,10 +34,14 @@ module od_core
   // data TCMs
   output tcm_req_t        xdtcm_req_o,
   input  tcm_rsp_t        xdtcm_rsp_i,
+  output tcm_req_t        xdtcm_next_req_o,  // second read port: the next row of a load
+  input  tcm_rsp_t        xdtcm_next_rsp_i,
   output logic [Cfg.tcm_banks-1:0] xdtcm_claim_o,   // banks the core may use (from flops)
   input  logic [Cfg.tcm_banks-1:0] xdtcm_refuse_i,  // registered refusal (slave's slot)
   output tcm_req_t        ydtcm_req_o,
   input  tcm_rsp_t        ydtcm_rsp_i,
+  output tcm_req_t        ydtcm_next_req_o,
+  input  tcm_rsp_t        ydtcm_next_rsp_i,
   output logic [Cfg.tcm_banks-1:0] ydtcm_claim_o,
   input  logic [Cfg.tcm_banks-1:0] ydtcm_refuse_i,
   // hardware loops and loop buffer: loop state loaded by the front end with every redirect,
@@ -214,6 +218,15 @@ module od_core
   logic                 pmp_st_fault;
   logic                 e2_pmp_fault;
   logic                 pmp_ld2_fault;
+  logic                 e2_pmp_fault_x;
+  logic                 e2_pmp_fault_y;
+  logic [31:0]          e2_pmp_tval;
+  logic [3:0]           mem_e2_rmask_hi;
+  logic [31:0]          mem_e2_word_hi;
+  logic [29:0]          mem_e2_waddr_hi;
+  logic                 mem_e2_dual;
+  logic [31:0]          mem_e2_addr_y;
+  logic [29:0]          mem_e2_waddr_y_hi;
   logic [31:0]          mem_addr_y;
   od_priv_e             ls_priv;
 
@@ -420,9 +433,14 @@ module od_core
     .e1_valid_o       (mem_e1_valid),
     .e1_o             (mem_e1),
     .e2_o             (mem_e2),
-    // PMP
-    .pmp_ld2_fault_i  (pmp_ld2_fault),
+    .e2_rmask_hi_o    (mem_e2_rmask_hi),
+    .e2_word_hi_o     (mem_e2_word_hi),
+    // addresses for the PMP checks of E2 and the watchpoints
     .e1_addr_y_o      (mem_addr_y),
+    .e2_waddr_hi_o    (mem_e2_waddr_hi),
+    .e2_dual_o        (mem_e2_dual),
+    .e2_addr_y_o      (mem_e2_addr_y),
+    .e2_waddr_y_hi_o  (mem_e2_waddr_y_hi),
     // W
     .w_retire_i       (retire[0]),
     .w_hold_i         (w_hold),
@@ -435,10 +453,14 @@ module od_core
     // data TCMs
     .xdtcm_req_o      (xdtcm_req_o),
     .xdtcm_rsp_i      (xdtcm_rsp_i),
+    .xdtcm_next_req_o (xdtcm_next_req_o),
+    .xdtcm_next_rsp_i (xdtcm_next_rsp_i),
     .xdtcm_claim_o    (xdtcm_claim_o),
     .xdtcm_refuse_i   (xdtcm_refuse_i),
     .ydtcm_req_o      (ydtcm_req_o),
     .ydtcm_rsp_i      (ydtcm_rsp_i),
+    .ydtcm_next_req_o (ydtcm_next_req_o),
+    .ydtcm_next_rsp_i (ydtcm_next_rsp_i),
     .ydtcm_claim_o    (ydtcm_claim_o),
     .ydtcm_refuse_i   (ydtcm_refuse_i)
   );
@@ -459,6 +481,9 @@ module od_core
     .e2_i               (e2),
     .mem_e2_i           (mem_e2),
     .e2_pmp_fault_i     (e2_pmp_fault),
+    .e2_pmp_tval_i      (e2_pmp_tval),
+    .mem_e2_rmask_hi_i  (mem_e2_rmask_hi),
+    .mem_e2_word_hi_i   (mem_e2_word_hi),
     .mul_result_i       (mul_result),
     // W results of the MAC unit and the FPU
     .mac_gpr_i          (mac_gpr),
@@ -670,8 +695,11 @@ module od_core
     .csr_hit_o   (pmp_csr_hit),
     .priv_i      (priv),
     .ls_priv_i   (ls_priv),
-    .ld2_addr_i  (mem_addr_y),
-    .ld2_fault_o (pmp_ld2_fault),
+    // Y half of a dual load in E2: its registered address and the word after its word
+    .ld2_addr_i     (mem_e2_addr_y),
+    .ld2_hi_valid_i (1'b1),
+    .ld2_hi_waddr_i (mem_e2_waddr_y_hi),
+    .ld2_fault_o    (pmp_ld2_fault),
     // fetch line
     .if_addr_i   (pmp_if_addr_i),
     .if_fault_o  (pmp_if_fault_o),
@@ -679,6 +707,8 @@ module od_core
     // E1 address adder in the same cycle
     .ld_addr_i   (e2[0].mem_addr),
     .ld_size_i   (e2[0].mem_size),
+    .ld_hi_valid_i (1'b1),
+    .ld_hi_waddr_i (mem_e2_waddr_hi),
     .ld_fault_o  (pmp_ld_fault),
     .st_addr_i   (e2[0].mem_addr),
     .st_size_i   (e2[0].mem_size),
@@ -687,9 +717,15 @@ module od_core
 
   // A DTCM load or store or an access at W in E2 without an earlier exception; stores are
   // those with write bytes.
-  assign e2_pmp_fault = e2_valid[0] && !e2[0].exc &&
-                        (e2[0].load || e2[0].store || e2[0].serial) &&
-                        ((e2[0].mem_wmask != 4'h0) ? pmp_st_fault : pmp_ld_fault);
+  // The Y half of a dual load is checked before the X half (the fault order of PLXY), both on
+  // registered E2 addresses, every granule they touch.
+  assign e2_pmp_fault_x = e2_valid[0] && !e2[0].exc &&
+                          (e2[0].load || e2[0].store || e2[0].serial) &&
+                          ((e2[0].mem_wmask != 4'h0) ? pmp_st_fault : pmp_ld_fault);
+  assign e2_pmp_fault_y = e2_valid[0] && !e2[0].exc && e2[0].load && mem_e2_dual &&
+                          pmp_ld2_fault;
+  assign e2_pmp_fault = e2_pmp_fault_x || e2_pmp_fault_y;
+  assign e2_pmp_tval = e2_pmp_fault_y ? mem_e2_addr_y : e2[0].mem_addr;
 
   // ------------------------------------------------------------------------------------------
   // Debug run control: halt at an instruction boundary, resume, step, breakpoints, EBREAK,

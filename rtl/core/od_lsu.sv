@@ -1,20 +1,22 @@
 // od_lsu: load-store unit of slot 0 for the X and Y DTCMs, with the store buffer.
-//
-// E1: address (rs1 + imm, or the pointer address of od_agu), misalignment and range checks, store-buffer lookup, the DTCM read (address registered into the RAM at the end of
-// E1) or the store-buffer allocation. Requests are decided from flops: a live load reads every
-// DTCM port whose banks it claims (xclaim_o/yclaim_o: the banks of a pointer address, known at
-// the start of E1, or every bank for a base + offset or indexed address) in each cycle E1
-// advances, whatever its predicate, kill, late address or store-buffer hit (a TCM read has no
-// side effect), and a committed store drains on a port the load does not read. A claimed bank
-// is refused only in the slave's starvation slot, announced by the TCM's refusal flop one
-// cycle ahead; then E1 stalls (e1_refused_o) before it reads, so a read is always granted and
-// a dual X/Y load reads both halves in one cycle. A load whose bytes are partly in the store
-// buffer replays from W (e1_replay_o). Accesses outside the DTCMs do nothing here and are
-// performed at W by od_serial_access (e1_serial_o).
-// E2: the TCM row returns (one cycle after the read), forwarded words are merged, the bytes at
-// the address are shifted down (a load within one 64-bit DTCM row at any alignment: a funnel
-// shift of its two words) and extended (e2_rdata_o); rvalid with err is a precise load access
-// fault.
+// E1: address (rs1 + imm, or od_agu's pointer address) and, beside it, the next 8-byte row's
+// address; misalignment and range checks; store-buffer lookup of every word the access
+// touches; the DTCM reads (address registered into the RAM at the end of E1) or the
+// store-buffer allocation. Requests are decided from flops: a live load reads every DTCM
+// whose banks it claims (xclaim_o/yclaim_o: the banks of a pointer address known at the start
+// of E1, both banks of its DTCM for one that runs into the next row, every bank for a
+// base + offset or indexed address) on the core port, and the next row on the DTCM's second
+// read port when it claims both banks, in each cycle E1 advances, whatever its predicate,
+// kill, late address or store-buffer hit (a TCM read has no side effect); a committed store
+// drains on a port the load does not read. A claimed bank is refused only in the slave's
+// starvation slot, announced by the TCM's refusal flop one cycle ahead; then E1 stalls
+// (e1_refused_o) before it reads, so every read is granted in the cycle it is made. A load
+// partly covered by the store buffer replays from W (e1_replay_o). Accesses outside the
+// DTCMs are performed at W by od_serial_access (e1_serial_o).
+// E2: the rows return (one cycle after the read); each word is taken from its row or from the
+// forwarded word; the bytes at the address are a funnel shift of the two words, extended
+// (e2_rdata_o); rvalid with err is a precise load access fault. The E2 addresses of the
+// second words and of the Y half go to od_pmp.
 // W: w_commit_i marks the oldest uncommitted store committed; flush_i squashes the rest.
 module od_lsu
   import od_pkg::*;
@@ -42,6 +44,8 @@ module od_lsu
   input  logic [31:0]      e1_ptr_early_addr_i, // the same for [p], pre, post: from flops
   input  logic             e1_dual_i,       // dual X/Y load: e1_ptr_addr_i is the X address
   input  logic [31:0]      e1_addr_y_i,     // Y address of a dual load (from flops)
+  input  logic [28:0]      e1_ptr_next_row_i, // e1_ptr_addr_i[31:3] + 1 (od_agu, beside it)
+  input  logic [28:0]      e1_y_next_row_i, // e1_addr_y_i[31:3] + 1 (od_agu, from flops)
   input  logic [31:0]      e1_store_data_i, // rs2, forwarded
   output logic             e1_refused_o,    // E1 stalls: a claimed bank is refused
   output logic             e1_exc_o,
@@ -57,7 +61,14 @@ module od_lsu
   output logic [31:0]      e2_rdata_o,      // aligned and extended
   output logic [31:0]      e2_word_o,       // the 32-bit word after forwarding
   output logic             e2_err_o,
-  output logic [31:0]      e2_word_y_o,     // Y word of a dual load
+  output logic [31:0]      e2_word_y_o,     // Y word of a dual load, aligned
+  output logic [3:0]       e2_rmask_hi_o,   // bytes read of the next word (0: none)
+  output logic [31:0]      e2_word_hi_o,    // the next word after forwarding
+  // E2 addresses for the PMP check of every granule (registered)
+  output logic [29:0]      e2_waddr_hi_o,   // word after the (X) access's word
+  output logic             e2_dual_o,       // a dual load's Y half is in E2
+  output logic [31:0]      e2_addr_y_o,     // ... its address
+  output logic [29:0]      e2_waddr_y_hi_o, // ... and the word after its word
   // W: commit and flush
   input  logic             w_commit_i,
   input  logic             flush_i,
@@ -67,17 +78,19 @@ module od_lsu
   output logic             sb_full_o,
   output logic             sb_almost_full_o,
   // X and Y DTCM ports, bank claims and registered refusals
+  // (each DTCM: core port, second read port for the next row, claims, refusals)
   output tcm_req_t         xdtcm_req_o,
   input  tcm_rsp_t         xdtcm_rsp_i,
+  output tcm_req_t         xdtcm_next_req_o,
+  input  tcm_rsp_t         xdtcm_next_rsp_i,
   output logic [Banks-1:0] xclaim_o,
   input  logic [Banks-1:0] xrefuse_i,
   output tcm_req_t         ydtcm_req_o,
   input  tcm_rsp_t         ydtcm_rsp_i,
+  output tcm_req_t         ydtcm_next_req_o,
+  input  tcm_rsp_t         ydtcm_next_rsp_i,
   output logic [Banks-1:0] yclaim_o,
-  input  logic [Banks-1:0] yrefuse_i,
-  // PMP check of the Y address of a dual X/Y load (e1_addr_y_i, from flops); od_pmp checks
-  // the other loads and stores on their registered E2 address
-  input  logic             pmp_ld2_fault_i
+  input  logic [Banks-1:0] yrefuse_i
 );
 
   localparam int unsigned PeriphBytes = 64 * 1024;
@@ -86,25 +99,73 @@ module od_lsu
   localparam logic TcmX = 1'b0;
   localparam logic TcmY = 1'b1;
 
+  localparam logic [31:0] RowBytes = 32'd8;  // bytes of a TCM row
+  localparam int unsigned Lookups = 4;       // store-buffer lookup ports, one per word
+  localparam int unsigned LkFirst = 0;       // first word of the (X) access
+  localparam int unsigned LkSecond = 1;      // the word after it
+  localparam int unsigned LkYFirst = 2;      // first word of the Y half of a dual load
+  localparam int unsigned LkYSecond = 3;     // the word after it
+
+  // The bytes after a row of a DTCM of the given size lie in it unless the row is its last
+  // one (an equality with a constant on the address bits below the size, no carry chain).
+  function automatic logic last_row(input logic [31:0] a, input int unsigned bytes);
+    return ((a & (bytes - 1)) | (RowBytes - 1)) == (bytes - 1);
+  endfunction
+
+  // The next row of a + b: a + b + 8 as one carry-save row and one adder, beside a + b.
+  function automatic logic [28:0] row_after_sum(input logic [31:0] a, input logic [31:0] b);
+    logic [31:0] csa_sum;
+    logic [31:0] csa_carry;
+    // the sum's bits [2:0] only carry into the row bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [31:0] total;
+    /* verilator lint_on UNUSEDSIGNAL */
+    csa_sum = a ^ b ^ RowBytes;
+    csa_carry = ((a & b) | (a & RowBytes) | (b & RowBytes)) << 1;
+    total = csa_sum + csa_carry;
+    return total[31:3];
+  endfunction
+
+  // An access of the size at the row offset runs into the next row.
+  function automatic logic crosses_row(input logic [2:0] offset, input od_mem_size_e size);
+    unique case (size)
+      MEM_B: return 1'b0;
+      MEM_H: return offset == 3'd7;
+      default: return offset[2] && (offset[1:0] != 2'b00);
+    endcase
+  endfunction
+
   // ------------------------------------------------------------------------------------------
   // E1: address, byte enables, checks
   // ------------------------------------------------------------------------------------------
   logic [31:0] addr;
+  logic [28:0] row_next;      // addr[31:3] + 1: the next row, formed beside addr
+  logic [29:0] waddr_hi;      // the word after addr's word
   logic [3:0]  be;
-  logic [3:0]  be_hi;         // bytes of a misaligned load in the next word of its row
+  logic [3:0]  be_hi;         // bytes of a misaligned load in the next word
   logic        unaligned;     // the address is not a multiple of the size
-  logic        in_row;        // ... and the bytes lie in one 64-bit row
-  logic        misaligned;    // trapped: unaligned and not a load within one DTCM row
+  logic        row_cross;         // ... and the bytes run into the next row
+  logic        whole_x;       // every byte of the access is in the X DTCM
+  logic        whole_y;       // ... in the Y DTCM
+  logic        misaligned;    // trapped: unaligned and not a load wholly inside one DTCM
   logic        in_x;
   logic        in_y;
   logic        tcm_sel;
   logic        y_in_y;
+  logic        y_cross;
   logic        y_misaligned;
+  logic [29:0] y_waddr_hi;
+  logic [3:0]  be_y;
+  logic [3:0]  be_y_hi;
   logic        in_p;
   logic        in_p_region;
   logic        in_a;
 
   assign addr = e1_ptr_i ? e1_ptr_addr_i : (e1_base_i + e1_imm_i);
+  assign row_next = e1_ptr_i ? e1_ptr_next_row_i : row_after_sum(e1_base_i, e1_imm_i);
+  // The word after addr's word is in addr's row or is the first word of the next row: a
+  // select, no adder.
+  assign waddr_hi = addr[2] ? {row_next, 1'b0} : {addr[31:3], 1'b1};
   assign in_x = od_in_region(addr, Cfg.xdtcm_base, Cfg.xdtcm_bytes);
   assign in_y = od_in_region(addr, Cfg.ydtcm_base, Cfg.ydtcm_bytes);
   assign in_p_region = od_in_region(addr, Cfg.periph_base, PeriphBytes);
@@ -113,8 +174,17 @@ module od_lsu
   // and every address outside the TCM map (AXI); a dual load reaches the DTCMs only.
   assign in_a = !in_x && !in_y && !in_p_region && !e1_dual_i;
   assign tcm_sel = (in_y && !e1_dual_i) ? TcmY : TcmX;
+  assign row_cross = crosses_row(addr[2:0], e1_size_i);
+  assign whole_x = in_x && !(row_cross && last_row(addr, Cfg.xdtcm_bytes));
+  assign whole_y = in_y && !(row_cross && last_row(addr, Cfg.ydtcm_bytes));
+
+  // The Y half of a dual load: a word through a pointer (flops).
   assign y_in_y = od_in_region(e1_addr_y_i, Cfg.ydtcm_base, Cfg.ydtcm_bytes);
-  assign y_misaligned = (e1_addr_y_i[1:0] != 2'b00);
+  assign y_cross = crosses_row(e1_addr_y_i[2:0], MEM_W);
+  assign y_misaligned = (e1_addr_y_i[1:0] != 2'b00) &&
+                        !(y_in_y && !(y_cross && last_row(e1_addr_y_i, Cfg.ydtcm_bytes)));
+  assign y_waddr_hi = e1_addr_y_i[2] ? {e1_y_next_row_i, 1'b0} : {e1_addr_y_i[31:3], 1'b1};
+  assign {be_y_hi, be_y} = 8'b0000_1111 << e1_addr_y_i[1:0];
 
   // The byte enables of the word at addr[31:2] and, for a load that runs past it, of the next
   // word: the size's mask shifted by addr[1:0] over eight bytes.
@@ -124,19 +194,16 @@ module od_lsu
       MEM_B: begin
         mask = 8'b0000_0001;
         unaligned = 1'b0;
-        in_row = 1'b1;
         e1_lane_data_o = {4{e1_store_data_i[7:0]}};
       end
       MEM_H: begin
         mask = 8'b0000_0011;
         unaligned = addr[0];
-        in_row = (addr[2:0] != 3'd7);
         e1_lane_data_o = {2{e1_store_data_i[15:0]}};
       end
       default: begin
         mask = 8'b0000_1111;
         unaligned = (addr[1:0] != 2'b00);
-        in_row = !addr[2] || (addr[1:0] == 2'b00);
         e1_lane_data_o = e1_store_data_i;
       end
     endcase
@@ -148,11 +215,13 @@ module od_lsu
     end
   end
 
-  // A load (not a dual load) whose bytes lie in one 64-bit row of the X or the Y DTCM is
-  // performed whatever its alignment: the row is one TCM read of one bank, and E2 takes the
-  // bytes at the address from it. Every other unaligned access traps. Misalignment is
-  // reported before the access fault, as on the reference simulator.
-  assign misaligned = unaligned && !(!e1_store_i && !e1_dual_i && (in_x || in_y) && in_row);
+  // A load whose bytes all lie in one DTCM (a dual load's X half: in the X DTCM) is performed
+  // at any alignment: its row and, when it runs into it, the next row (the other bank) are
+  // read in one cycle, and E2 takes the bytes at the address from them. Every other unaligned
+  // access traps. Misalignment is reported before the access fault, as on the reference
+  // simulator; the X half of a dual load before its Y half.
+  assign misaligned = unaligned &&
+                      (e1_store_i || (e1_dual_i ? !whole_x : !(whole_x || whole_y)));
 
   always_comb begin
     e1_exc_o = 1'b0;
@@ -168,7 +237,7 @@ module od_lsu
       e1_exc_o = e1_valid_i;
       e1_cause_o = EXC_LOAD_MISALIGNED;
       e1_tval_o = e1_addr_y_i;
-    end else if (e1_dual_i && (!y_in_y || pmp_ld2_fault_i)) begin
+    end else if (e1_dual_i && !y_in_y) begin
       e1_exc_o = e1_valid_i;
       e1_cause_o = EXC_LOAD_ACCESS;
       e1_tval_o = e1_addr_y_i;
@@ -186,8 +255,11 @@ module od_lsu
   logic             ld_live;
   logic             early_x_in_x;
   logic             early_x_in_y;
+  logic             early_cross;   // the pointer address (flops) runs into the next row
   logic [Banks-1:0] ld_claim_x;
   logic [Banks-1:0] ld_claim_y;
+  logic             ld_next_x;     // the load reads the next row of the X DTCM
+  logic             ld_next_y;
   logic [Banks-1:0] dr_claim_x;
   logic [Banks-1:0] dr_claim_y;
   logic             sb_drain_valid;
@@ -200,31 +272,46 @@ module od_lsu
     /* verilator lint_on UNUSEDSIGNAL */
     logic [Banks-1:0] onehot;
     onehot = '0;
-    if (Banks > 1) begin
-      onehot[a[3+:BankBits]] = 1'b1;
-    end else begin
-      onehot = '1;
-    end
+    onehot[a[3+:BankBits]] = 1'b1;
     return onehot;
+  endfunction
+
+  // The banks of a row and of the row after it (the next bank, cyclically).
+  function automatic logic [Banks-1:0] banks_of(input logic [31:0] a, input logic both);
+    logic [Banks-1:0] onehot;
+    onehot = bank_of(a);
+    return both ? (onehot | {onehot[Banks-2:0], onehot[Banks-1]}) : onehot;
   endfunction
 
   assign ld_live = e1_live_i && !e1_store_i;
   assign early_x_in_x = od_in_region(e1_ptr_early_addr_i, Cfg.xdtcm_base, Cfg.xdtcm_bytes);
   assign early_x_in_y = od_in_region(e1_ptr_early_addr_i, Cfg.ydtcm_base, Cfg.ydtcm_bytes);
+  assign early_cross = crosses_row(e1_ptr_early_addr_i[2:0], e1_dual_i ? MEM_W : e1_size_i);
 
+  // A base + offset or indexed load (late address) claims every bank of both DTCMs and reads
+  // the next row on both unless it is a byte load; a pointer load claims its row's bank and,
+  // when its address (flops) runs into the next row, that row's bank too, and reads it.
   always_comb begin
     ld_claim_x = '0;
     ld_claim_y = '0;
+    ld_next_x = 1'b0;
+    ld_next_y = 1'b0;
     if (ld_live) begin
       if (!e1_ptr_early_i) begin
         ld_claim_x = '1;
         ld_claim_y = '1;
+        ld_next_x = (e1_size_i != MEM_B);
+        ld_next_y = (e1_size_i != MEM_B);
       end else if (e1_dual_i) begin
-        ld_claim_x = bank_of(e1_ptr_early_addr_i);
-        ld_claim_y = bank_of(e1_addr_y_i);
+        ld_claim_x = banks_of(e1_ptr_early_addr_i, early_cross);
+        ld_claim_y = banks_of(e1_addr_y_i, y_cross);
+        ld_next_x = early_cross;
+        ld_next_y = y_cross;
       end else begin
-        ld_claim_x = early_x_in_x ? bank_of(e1_ptr_early_addr_i) : '0;
-        ld_claim_y = early_x_in_y ? bank_of(e1_ptr_early_addr_i) : '0;
+        ld_claim_x = early_x_in_x ? banks_of(e1_ptr_early_addr_i, early_cross) : '0;
+        ld_claim_y = early_x_in_y ? banks_of(e1_ptr_early_addr_i, early_cross) : '0;
+        ld_next_x = early_x_in_x && early_cross;
+        ld_next_y = early_x_in_y && early_cross;
       end
     end
   end
@@ -246,12 +333,13 @@ module od_lsu
   logic [3:0]  sb_drain_be;
   logic [31:0] sb_drain_wdata;
   logic        sb_drain_ack;
-  logic        sb_hit;
-  logic        sb_partial;
-  logic [31:0] sb_fwd_data;
-  logic        sb_hit_y;
-  logic        sb_partial_y;
-  logic [31:0] sb_fwd_data_y;
+  logic        lk_tcm     [Lookups];
+  logic [29:0] lk_waddr   [Lookups];
+  logic [3:0]  lk_be      [Lookups];
+  logic        lk_hit     [Lookups];
+  logic        lk_partial [Lookups];
+  logic [31:0] lk_wdata   [Lookups];
+  logic        lk_any_partial;
   logic        sb_tcm_empty;
 
   assign load_ok = e1_valid_i && !e1_store_i && !e1_exc_o && !in_p && !in_a;
@@ -262,8 +350,25 @@ module od_lsu
   assign store_ok = e1_valid_i && e1_store_i && (in_x || in_y);
   assign sb_alloc = store_ok && !e1_stall_i && !e1_kill_i;
 
+  // One lookup per word the load touches: the (X) access's word and the next one (its bytes
+  // be_hi, none for a load that ends in its word), the Y half's word and the next one (none
+  // for a load that is not a dual load).
+  assign lk_tcm[LkFirst] = tcm_sel;
+  assign lk_waddr[LkFirst] = addr[31:2];
+  assign lk_be[LkFirst] = be;
+  assign lk_tcm[LkSecond] = tcm_sel;
+  assign lk_waddr[LkSecond] = waddr_hi;
+  assign lk_be[LkSecond] = be_hi;
+  assign lk_tcm[LkYFirst] = TcmY;
+  assign lk_waddr[LkYFirst] = e1_addr_y_i[31:2];
+  assign lk_be[LkYFirst] = e1_dual_i ? be_y : 4'b0000;
+  assign lk_tcm[LkYSecond] = TcmY;
+  assign lk_waddr[LkYSecond] = y_waddr_hi;
+  assign lk_be[LkYSecond] = e1_dual_i ? be_y_hi : 4'b0000;
+
   od_store_buffer #(
-    .Cfg(Cfg)
+    .Cfg    (Cfg),
+    .Lookups(Lookups)
   ) u_store_buffer (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -280,51 +385,53 @@ module od_lsu
     .drain_be_o       (sb_drain_be),
     .drain_wdata_o    (sb_drain_wdata),
     .drain_ack_i      (sb_drain_ack),
-    .lookup_tcm_i     (tcm_sel),
-    .lookup_waddr_i   (addr[31:2]),
-    .lookup_be_i      (be),
-    .lookup_hit_o     (sb_hit),
-    .lookup_partial_o (sb_partial),
-    .lookup_wdata_o   (sb_fwd_data),
-    .lookup2_tcm_i    (e1_dual_i ? TcmY : tcm_sel),
-    .lookup2_waddr_i  (e1_dual_i ? e1_addr_y_i[31:2] : {addr[31:3], 1'b1}),
-    .lookup2_be_i     (e1_dual_i ? 4'b1111 : be_hi),
-    .lookup2_hit_o    (sb_hit_y),
-    .lookup2_partial_o(sb_partial_y),
-    .lookup2_wdata_o  (sb_fwd_data_y),
+    .lookup_tcm_i     (lk_tcm),
+    .lookup_waddr_i   (lk_waddr),
+    .lookup_be_i      (lk_be),
+    .lookup_hit_o     (lk_hit),
+    .lookup_partial_o (lk_partial),
+    .lookup_wdata_o   (lk_wdata),
     .empty_o          (sb_tcm_empty),
     .full_o           (sb_full_o),
     .almost_full_o    (sb_almost_full_o)
   );
 
   assign sb_empty_o = sb_tcm_empty && !biu_wr_pending_i;
-  // The Y access of a dual load uses the second lookup; so does the second word of a load that
-  // runs past its word within the row (its bytes be_hi; none for another single load, which
-  // then never hits or partly hits there). Each word is forwarded when the buffer covers all
-  // of its bytes, read from the TCM when it covers none, and the load replays when it covers
-  // some of either word.
-  assign e1_replay_o = load_ok && (sb_partial || sb_partial_y);
+  // Each word is forwarded when the buffer covers all of its bytes, read from the TCM when it
+  // covers none, and the load replays when it covers some of any word.
+  always_comb begin
+    lk_any_partial = 1'b0;
+    for (int unsigned k = 0; k < Lookups; k++) begin
+      lk_any_partial = lk_any_partial || lk_partial[k];
+    end
+  end
+  assign e1_replay_o = load_ok && lk_any_partial;
 
   // ------------------------------------------------------------------------------------------
   // DTCM requests, decided from flops: a live load reads every DTCM port whose banks it
-  // claims in each cycle E1 advances, whatever its late address, region, alignment or
+  // claims in each cycle E1 advances, and the next row on the second read port of a DTCM
+  // whose two banks it claims for that, whatever its late address, region, alignment or
   // store-buffer hit (a TCM read has no side effect; an address outside that TCM is answered
-  // with an error the load ignores, and a store-buffer hit takes its bytes in E2). So the
-  // address adder and the store-buffer lookup reach only the RAM address and E2 registers,
-  // never a request, a drain or a grant. The read of E1 has priority over the drain on its
-  // port; the drain goes when the E1 load does not read that port and never requests a
-  // refused bank.
+  // with an error the load ignores, a second read outside it is refused and never answered,
+  // and a store-buffer hit takes its bytes in E2). So the address adders and the store-buffer
+  // lookup reach only the RAM addresses and E2 registers, never a request, a drain or a
+  // grant. The read of E1 has priority over the drain on its port; the drain goes when the E1
+  // load does not read that port and never requests a refused bank.
   // ------------------------------------------------------------------------------------------
   logic ld_go;
   logic read_go;
   logic read_x;
   logic read_y;
+  logic read_next_x;
+  logic read_next_y;
   logic drain_x;
   logic drain_y;
 
   assign ld_go = ld_live && !e1_stall_i;
   assign read_x = ld_go && (ld_claim_x != '0);
   assign read_y = ld_go && (ld_claim_y != '0);
+  assign read_next_x = ld_go && ld_next_x;
+  assign read_next_y = ld_go && ld_next_y;
   // the load's own TCM was read (late, E2 registers only)
   assign read_go = ld_go && (in_x || in_y);
   assign drain_x = ((dr_claim_x & ~xrefuse_i) != '0) && !read_x;
@@ -351,33 +458,55 @@ module od_lsu
     return req;
   endfunction
 
+  // A read of a whole row on the second port.
+  function automatic tcm_req_t row_read(input logic read, input logic [28:0] row);
+    tcm_req_t req;
+    req = '0;
+    req.req = read;
+    req.addr = {row, 3'b000};
+    req.be = '1;
+    return req;
+  endfunction
+
   assign xdtcm_req_o = tcm_request(read_x, drain_x, addr[31:2], sb_drain_waddr, sb_drain_be,
                                    sb_drain_wdata);
   assign ydtcm_req_o = tcm_request(read_y, drain_y, e1_dual_i ? e1_addr_y_i[31:2] : addr[31:2],
                                    sb_drain_waddr, sb_drain_be, sb_drain_wdata);
+  assign xdtcm_next_req_o = row_read(read_next_x, row_next);
+  assign ydtcm_next_req_o = row_read(read_next_y, e1_dual_i ? e1_y_next_row_i : row_next);
 
   // ------------------------------------------------------------------------------------------
   // E2 registers: what the load in E2 needs to pick and align its data
   // ------------------------------------------------------------------------------------------
   logic         e2_read_q;    // the (X) access read a DTCM
-  logic         e2_read_y_q;  // the Y access of a dual load read the Y DTCM
+  logic         e2_read_y_q;  // the Y half of a dual load read the Y DTCM
+  logic         e2_cross_q;   // ... the (X) access takes bytes of the next row
+  logic         e2_cross_y_q; // ... the Y half does
+  logic [3:0]   e2_be_hi_q;   // bytes of the (X) access in its next word
   logic         e2_tcm_q;
   logic [2:0]   e2_offset_q;
   od_mem_size_e e2_size_q;
   logic         e2_unsigned_q;
-  logic         e2_fwd_q;
-  logic [31:0]  e2_fwd_data_q;
-  logic         e2_offset_y_q;
-  logic         e2_fwd_y_q;       // the second lookup forwards: Y word, or the next word
-  logic [31:0]  e2_fwd_data_y_q;
+  logic [29:0]  e2_waddr_hi_q;
+  logic [2:0]   e2_offset_y_q;
+  logic [31:0]  e2_addr_y_q;
+  logic [29:0]  e2_waddr_y_hi_q;
+  logic         e2_fwd_q      [Lookups];
+  logic [31:0]  e2_fwd_data_q [Lookups];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       e2_read_q <= 1'b0;
       e2_read_y_q <= 1'b0;
+      e2_cross_q <= 1'b0;
+      e2_cross_y_q <= 1'b0;
+      e2_be_hi_q <= '0;
     end else begin
       e2_read_q <= read_go;
       e2_read_y_q <= ld_go && e1_dual_i;
+      e2_cross_q <= read_go && row_cross;
+      e2_cross_y_q <= ld_go && e1_dual_i && y_cross;
+      e2_be_hi_q <= read_go ? be_hi : '0;
     end
   end
 
@@ -387,38 +516,73 @@ module od_lsu
       e2_offset_q <= addr[2:0];
       e2_size_q <= e1_size_i;
       e2_unsigned_q <= e1_unsigned_i;
-      e2_fwd_q <= sb_hit;
-      e2_fwd_data_q <= sb_fwd_data;
-      e2_offset_y_q <= e1_addr_y_i[2];
-      e2_fwd_y_q <= sb_hit_y;
-      e2_fwd_data_y_q <= sb_fwd_data_y;
+      e2_waddr_hi_q <= waddr_hi;
+      for (int unsigned k = 0; k < Lookups; k++) begin
+        e2_fwd_q[k] <= lk_hit[k];
+        e2_fwd_data_q[k] <= lk_wdata[k];
+      end
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (ld_go && e1_dual_i) begin
+      e2_offset_y_q <= e1_addr_y_i[2:0];
+      e2_addr_y_q <= e1_addr_y_i;
+      e2_waddr_y_hi_q <= y_waddr_hi;
+    end
+  end
+
+  assign e2_waddr_hi_o = e2_waddr_hi_q;
+  assign e2_dual_o = e2_read_y_q;
+  assign e2_addr_y_o = e2_addr_y_q;
+  assign e2_waddr_y_hi_o = e2_waddr_y_hi_q;
 
   // ------------------------------------------------------------------------------------------
   // E2: data return, merge, alignment, extension
   // ------------------------------------------------------------------------------------------
+  // The two words of an access from the row at its address (lo) and the next row (hi): the
+  // word at offset[2] and the one after it, each replaced by the forwarded word when its
+  // lookup hit.
+  function automatic logic [63:0] two_words(
+      input logic [63:0] lo, input logic [31:0] hi, input logic upper, input logic fwd0,
+      input logic [31:0] fwd0_data, input logic fwd1, input logic [31:0] fwd1_data);
+    logic [31:0] first;
+    logic [31:0] second;
+    first = upper ? lo[63:32] : lo[31:0];
+    second = upper ? hi : lo[63:32];
+    return {fwd1 ? fwd1_data : second, fwd0 ? fwd0_data : first};
+  endfunction
+
   logic [63:0] rdata64;
+  logic [31:0] rdata_next;   // the lower word of the next row: the only one a load reaches
   logic        rvalid;
+  logic        rvalid_next;
   logic        rerr;
-  logic [31:0] word;
-  logic [31:0] word_hi;  // the next word of the row, for a load that runs past its word
+  logic [63:0] words;     // {next word, word} of the (X) access
+  logic [63:0] words_y;   // ... of the Y half
   logic [31:0] shifted;
+  logic [31:0] shifted_y;
 
   assign rdata64 = (e2_tcm_q == TcmY) ? ydtcm_rsp_i.rdata : xdtcm_rsp_i.rdata;
+  assign rdata_next = (e2_tcm_q == TcmY) ? ydtcm_next_rsp_i.rdata[31:0] :
+                                           xdtcm_next_rsp_i.rdata[31:0];
   assign rvalid = (e2_tcm_q == TcmY) ? ydtcm_rsp_i.rvalid : xdtcm_rsp_i.rvalid;
+  assign rvalid_next = (e2_tcm_q == TcmY) ? ydtcm_next_rsp_i.rvalid : xdtcm_next_rsp_i.rvalid;
   assign rerr = (e2_tcm_q == TcmY) ? ydtcm_rsp_i.err : xdtcm_rsp_i.err;
 
-  assign word = e2_fwd_q ? e2_fwd_data_q : (e2_offset_q[2] ? rdata64[63:32] : rdata64[31:0]);
-  // A load that runs past its word started in the lower word of the row (in_row in E1), so the
-  // next word is the upper one: the alignment is a funnel shift of the two, by bytes.
-  assign word_hi = e2_fwd_y_q ? e2_fwd_data_y_q : rdata64[63:32];
-  assign shifted = 32'({word_hi, word} >> {e2_offset_q[1:0], 3'b000});
-  assign e2_word_o = word;
+  assign words = two_words(rdata64, rdata_next, e2_offset_q[2], e2_fwd_q[LkFirst],
+                           e2_fwd_data_q[LkFirst], e2_fwd_q[LkSecond], e2_fwd_data_q[LkSecond]);
+  assign words_y = two_words(ydtcm_rsp_i.rdata, ydtcm_next_rsp_i.rdata[31:0], e2_offset_y_q[2],
+                             e2_fwd_q[LkYFirst], e2_fwd_data_q[LkYFirst], e2_fwd_q[LkYSecond],
+                             e2_fwd_data_q[LkYSecond]);
+  assign shifted = 32'(words >> {e2_offset_q[1:0], 3'b000});
+  assign shifted_y = 32'(words_y >> {e2_offset_y_q[1:0], 3'b000});
+  assign e2_word_o = words[31:0];
+  assign e2_word_hi_o = words[63:32];
+  assign e2_rmask_hi_o = e2_be_hi_q;
   assign e2_err_o = (e2_read_q && rvalid && rerr) ||
                     (e2_read_y_q && ydtcm_rsp_i.rvalid && ydtcm_rsp_i.err);
-  assign e2_word_y_o = e2_fwd_y_q ? e2_fwd_data_y_q :
-                       (e2_offset_y_q ? ydtcm_rsp_i.rdata[63:32] : ydtcm_rsp_i.rdata[31:0]);
+  assign e2_word_y_o = shifted_y;
 
   always_comb begin
     unique case (e2_size_q)
@@ -426,6 +590,17 @@ module od_lsu
       MEM_H: e2_rdata_o = {{16{shifted[15] && !e2_unsigned_q}}, shifted[15:0]};
       default: e2_rdata_o = shifted;
     endcase
+  end
+
+  // The next row's response carries no error (a second read outside the TCM is refused), its
+  // upper word is never needed and its grant is not read: the claims make it certain.
+  logic unused_next_rsp;
+  assign unused_next_rsp = ^{xdtcm_next_rsp_i.err, xdtcm_next_rsp_i.gnt, ydtcm_next_rsp_i.err,
+                             ydtcm_next_rsp_i.gnt, xdtcm_next_rsp_i.rdata[63:32],
+                             ydtcm_next_rsp_i.rdata[63:32]};
+
+  if (Banks < 2) begin : gen_banks_check
+    $fatal(1, "od_lsu: a load into the next row needs the DTCMs' two banks (Cfg.tcm_banks)");
   end
 
   // ------------------------------------------------------------------------------------------
@@ -471,10 +646,34 @@ module od_lsu
   // Drains never reach an address outside the DTCMs, so a write never returns an error.
   a_no_alloc_fault :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!sb_alloc || in_x || in_y));
-  // A load performed past its word starts in the lower word of its row.
-  a_unaligned_in_row :
+  // A load performed past its word lies wholly in the DTCM it reads.
+  a_unaligned_whole :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (!(load_ok && (be_hi != '0)) || (!addr[2] && !e1_dual_i && in_row)));
+    (!(load_ok && (be_hi != '0)) || (tcm_sel == TcmY ? whole_y : whole_x)));
+  // A load that runs into the next row reads it on that DTCM's second port, whose claims
+  // cover both banks; so does the Y half of a dual load.
+  a_cross_reads_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!(load_ok && row_cross && !e1_stall_i) ||
+     (tcm_sel == TcmY ? (read_next_y && read_y) : (read_next_x && read_x))));
+  a_cross_y_reads_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!(load_ok && e1_dual_i && y_cross && !e1_stall_i) || (read_next_y && read_y)));
+  // A second read is made only beside a read of the core port (so on the other bank).
+  a_next_x_beside :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!read_next_x || read_x));
+  a_next_y_beside :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!read_next_y || read_y));
+  // The next row a load takes bytes from returns in E2.
+  a_next_returns :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!e2_cross_q || rvalid_next));
+  a_next_y_returns :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!e2_cross_y_q || ydtcm_next_rsp_i.rvalid));
+  // The second word of an access is the next word.
+  a_waddr_hi :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!(load_ok && (be_hi != '0)) || (waddr_hi == addr[31:2] + 30'd1)));
   // A replaying load allocates nothing and is a load.
   a_replay_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!e1_replay_o || !e1_store_i));

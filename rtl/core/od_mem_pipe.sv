@@ -1,11 +1,12 @@
 // od_mem_pipe: memory pipe of pipe 0: the address generator (od_agu) and the load-store unit
 // (od_lsu, with the store buffer and the DTCM ports).
 //
-// E1: pointer-register address modes, the base + offset address, the DTCM request or the
-// store-buffer allocation, the PMP check of a dual load's Y address (from flops), the replay
-// decision and the choice of an access at W for addresses outside the DTCMs. E2: load data
-// (od_mem_e2_t); od_pmp checks the E2 address. W: a store commits into the store buffer
-// (w_commit_i), which drains into the DTCMs.
+// E1: pointer-register address modes, the base + offset address and the next row's address
+// beside it, the DTCM requests (core port and, for a load into the next row, the second read
+// port) or the store-buffer allocation, the replay decision and the choice of an access at W
+// for addresses outside the DTCMs. E2: load data (od_mem_e2_t, with the next word of a load
+// that runs past its word); od_pmp checks every granule on the E2 addresses. W: a store
+// commits into the store buffer (w_commit_i), which drains into the DTCMs.
 //
 // Latency: a DTCM load returns in E2 (one stall at distance 1, od_issue); the pointer update
 // of an access commits at W when it retires, also after a hold at W. Handshakes: the DTCM
@@ -39,9 +40,14 @@ module od_mem_pipe
   output logic        e1_valid_o,       // an executing load or store in E1
   output od_mem_e1_t  e1_o,
   output od_mem_e2_t  e2_o,
-  // PMP checks of the E1 address
-  input  logic        pmp_ld2_fault_i,   // PMP check of the Y address of a dual load
-  output logic [31:0] e1_addr_y_o,       // the Y address, for that check
+  output logic [3:0]  e2_rmask_hi_o,     // bytes of the next word read (RVFI)
+  output logic [31:0] e2_word_hi_o,      // the next word (RVFI)
+  // addresses for the PMP checks of E2 and the debugger's watchpoints
+  output logic [31:0] e1_addr_y_o,       // Y address of a dual load in E1
+  output logic [29:0] e2_waddr_hi_o,     // word after the (X) access's word
+  output logic        e2_dual_o,         // a dual load's Y half is in E2
+  output logic [31:0] e2_addr_y_o,
+  output logic [29:0] e2_waddr_y_hi_o,
   // W: commit of the pipe-0 instruction and of a store
   input  logic        w_retire_i,
   input  logic        w_hold_i,         // the pipe-0 instruction stays in W this cycle
@@ -54,10 +60,14 @@ module od_mem_pipe
   // data TCMs
   output tcm_req_t    xdtcm_req_o,
   input  tcm_rsp_t    xdtcm_rsp_i,
+  output tcm_req_t    xdtcm_next_req_o,  // second read port: the next row
+  input  tcm_rsp_t    xdtcm_next_rsp_i,
   output logic [Cfg.tcm_banks-1:0] xdtcm_claim_o,
   input  logic [Cfg.tcm_banks-1:0] xdtcm_refuse_i,
   output tcm_req_t    ydtcm_req_o,
   input  tcm_rsp_t    ydtcm_rsp_i,
+  output tcm_req_t    ydtcm_next_req_o,
+  input  tcm_rsp_t    ydtcm_next_rsp_i,
   output logic [Cfg.tcm_banks-1:0] ydtcm_claim_o,
   input  logic [Cfg.tcm_banks-1:0] ydtcm_refuse_i
 );
@@ -68,6 +78,8 @@ module od_mem_pipe
   logic [31:0] agu_addr_x;
   logic [31:0] agu_addr_x_early;
   logic [31:0] agu_addr_y;
+  logic [28:0] agu_next_row_x;
+  logic [28:0] agu_next_row_y;
 
   assign e1_addr_y_o = agu_addr_y;
 
@@ -100,6 +112,8 @@ module od_mem_pipe
     .e1_addr_x_o (agu_addr_x),
     .e1_addr_x_early_o (agu_addr_x_early),
     .e1_addr_y_o (agu_addr_y),
+    .e1_next_row_x_o (agu_next_row_x),
+    .e1_next_row_y_o (agu_next_row_y),
     .e1_pget_field_i (e1_dec_i.rs2[2:0]),
     .e1_pget_o   (e1_o.pget),
     .dbg_ptr_req_i   (1'b0),
@@ -133,6 +147,8 @@ module od_mem_pipe
     .e1_ptr_early_addr_i (agu_addr_x_early),
     .e1_dual_i        (e1_dec_i.mem_dual),
     .e1_addr_y_i      (agu_addr_y),
+    .e1_ptr_next_row_i (agu_next_row_x),
+    .e1_y_next_row_i  (agu_next_row_y),
     .e1_store_data_i  (e1_rs2_i),
     .e1_refused_o     (refused_o),
     .e1_exc_o         (e1_o.exc),
@@ -148,6 +164,12 @@ module od_mem_pipe
     .e2_word_o        (e2_o.word),
     .e2_err_o         (e2_o.err),
     .e2_word_y_o      (e2_o.word_y),
+    .e2_rmask_hi_o    (e2_rmask_hi_o),
+    .e2_word_hi_o     (e2_word_hi_o),
+    .e2_waddr_hi_o    (e2_waddr_hi_o),
+    .e2_dual_o        (e2_dual_o),
+    .e2_addr_y_o      (e2_addr_y_o),
+    .e2_waddr_y_hi_o  (e2_waddr_y_hi_o),
     .w_commit_i       (w_commit_i),
     .flush_i          (flush_i),
     .biu_wr_pending_i (biu_wr_pending_i),
@@ -156,13 +178,16 @@ module od_mem_pipe
     .sb_almost_full_o (sb_almost_full_o),
     .xdtcm_req_o      (xdtcm_req_o),
     .xdtcm_rsp_i      (xdtcm_rsp_i),
+    .xdtcm_next_req_o (xdtcm_next_req_o),
+    .xdtcm_next_rsp_i (xdtcm_next_rsp_i),
     .xclaim_o         (xdtcm_claim_o),
     .xrefuse_i        (xdtcm_refuse_i),
     .ydtcm_req_o      (ydtcm_req_o),
     .ydtcm_rsp_i      (ydtcm_rsp_i),
+    .ydtcm_next_req_o (ydtcm_next_req_o),
+    .ydtcm_next_rsp_i (ydtcm_next_rsp_i),
     .yclaim_o         (ydtcm_claim_o),
-    .yrefuse_i        (ydtcm_refuse_i),
-    .pmp_ld2_fault_i  (pmp_ld2_fault_i)
+    .yrefuse_i        (ydtcm_refuse_i)
   );
 
   // ------------------------------------------------------------------------------------------

@@ -4,7 +4,8 @@
 // exception) is described from its W register and the register-file writes of the cycle:
 // destination and data (rd_we_i/rd_wdata_i; the second destination of the dual X/Y load on
 // pipe 0; the FP destination frd_we_i/frd_wdata_i), memory access in the word (masks select
-// bytes; no access gives address 0), next pc (the trap handler for a trapped instruction, mepc
+// bytes; no access gives address 0; a load that runs past its word reports the next word in
+// mem_rmask_hi / mem_rdata_hi, 0 otherwise; for PLXY the X half), next pc (the trap handler for a trapped instruction, mepc
 // for mret). The older pipe (w_p1_older_i)
 // goes to rvfi_o[0]. rvfi_o is registered: it reports the instructions that left W in the
 // previous cycle. order counts retired and trapped instructions from 0; the first instruction
@@ -19,6 +20,8 @@ module od_retire
   // W stage
   input  od_ex_t      w_i          [NUM_SLOTS],
   input  logic        w_p1_older_i,
+  input  logic [3:0]  w_rmask_hi_i,               // pipe 0: bytes of the next word a load read
+  input  logic [31:0] w_rdata_hi_i,               // ... and that word
   input  logic        retire_i     [NUM_SLOTS],
   input  logic        trapped_i    [NUM_SLOTS],
   input  logic        rd_we_i      [NUM_SLOTS],
@@ -86,6 +89,10 @@ module od_retire
         rvfi_pipe[p].mem_wmask = w_i[p].mem_wmask;
         rvfi_pipe[p].mem_rdata = (w_i[p].mem_rmask != '0) ? w_i[p].mem_rdata : 32'h0;
         rvfi_pipe[p].mem_wdata = w_i[p].mem_wdata;
+        if ((p == 0) && (w_rmask_hi_i != '0)) begin
+          rvfi_pipe[p].mem_rmask_hi = w_rmask_hi_i;
+          rvfi_pipe[p].mem_rdata_hi = w_rdata_hi_i;
+        end
         if ((w_i[p].mem_rmask == '0) && (w_i[p].mem_wmask == '0)) begin
           rvfi_pipe[p].mem_addr = '0;
         end

@@ -30,6 +30,9 @@ module od_stage_w
   input  od_ex_t               e2_i [NUM_SLOTS],
   input  od_mem_e2_t           mem_e2_i,
   input  logic                 e2_pmp_fault_i,   // PMP denies the pipe-0 access in E2
+  input  logic [31:0]          e2_pmp_tval_i,    // ... the faulting address (X or Y half)
+  input  logic [3:0]           mem_e2_rmask_hi_i, // bytes of the next word a load reads
+  input  logic [31:0]          mem_e2_word_hi_i, // ... and that word
   input  logic [31:0]          mul_result_i,
   // W results of the MAC unit and the FPU (pipe 1)
   input  logic [31:0]          mac_gpr_i,
@@ -155,7 +158,7 @@ module od_stage_w
     if ((e2_i[0].load && mem_e2_i.err) || e2_pmp_fault_i) begin
       w_d[0].exc = 1'b1;
       w_d[0].cause = (e2_i[0].mem_wmask != 4'h0) ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
-      w_d[0].tval = e2_i[0].mem_addr;
+      w_d[0].tval = e2_pmp_fault_i ? e2_pmp_tval_i : e2_i[0].mem_addr;
       w_d[0].rd_we = 1'b0;
       w_d[0].frd_we = 1'b0;
       w_d[0].rd2_we = 1'b0;
@@ -168,6 +171,15 @@ module od_stage_w
       w_d[1].result = mul_result_i;
     end
   end
+
+  // The next word of a load that runs past its word, for the retirement port only (no other
+  // W consumer reads it); none after a fault.
+  logic [3:0]  w_rmask_hi_d;
+  logic [3:0]  w_rmask_hi_q;
+  logic [31:0] w_word_hi_q;
+
+  assign w_rmask_hi_d = (e2_i[0].load && !mem_e2_i.err && !e2_pmp_fault_i) ?
+                        mem_e2_rmask_hi_i : 4'h0;
 
   // An access outside the TCMs that has not completed, or a waiting WFI, stays in W (both are
   // alone in pipe 0); the flush of the first held cycle empties E2, so nothing else enters W.
@@ -189,6 +201,13 @@ module od_stage_w
       if (e2_valid_i[p] && !w_hold) begin
         w_reg_q[p] <= w_d[p];
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (e2_valid_i[0] && !w_hold) begin
+      w_rmask_hi_q <= w_rmask_hi_d;
+      w_word_hi_q <= mem_e2_word_hi_i;
     end
   end
 
@@ -468,6 +487,8 @@ module od_stage_w
     .rst_ni        (rst_ni),
     .w_i           (w_o),
     .w_p1_older_i  (w_p1_older_o),
+    .w_rmask_hi_i  (w_rmask_hi_q),
+    .w_rdata_hi_i  (w_word_hi_q),
     .retire_i      (retire_u),
     .trapped_i     (trapped_u),
     .rd_we_i       (rd_we_u),

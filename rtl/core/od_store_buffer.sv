@@ -6,15 +6,17 @@
 // its TCM in program order from the head once committed (drain_valid_o until drain_ack_i).
 // squash_i (a flush at W) drops every entry that is not committed after this cycle's commit;
 // committed entries always drain. Allocation and squash never fall in the same cycle.
-// Forwarding (lookup_* and, for the Y access of a dual load, lookup2_*; combinational, E1):
-// for each requested byte the youngest entry of the same TCM and word that writes it supplies
-// the data. lookup_hit_o: every requested byte is covered; lookup_partial_o: some but not all
-// are (the load waits until the entries drain).
+// Forwarding (Lookups ports lookup_*[k], one per word a load touches: the two words of the
+// (X) access and the two words of the Y half of a dual load; combinational, E1): for each
+// requested byte the youngest entry of the same TCM and word that writes it supplies the
+// data. lookup_hit_o: every requested byte is covered; lookup_partial_o: some but not all are
+// (the load replays); a port with no requested byte neither hits nor partly hits.
 // Status: empty_o, full_o and almost_full_o (one entry free or none), registered.
 module od_store_buffer
   import od_pkg::*;
 #(
-  parameter od_cfg_t Cfg = OD_CFG_NPU_CONTROL
+  parameter od_cfg_t Cfg = OD_CFG_NPU_CONTROL,
+  parameter int unsigned Lookups = 4
 ) (
   input  logic        clk_i,
   input  logic        rst_ni,
@@ -34,19 +36,13 @@ module od_store_buffer
   output logic [3:0]  drain_be_o,
   output logic [31:0] drain_wdata_o,
   input  logic        drain_ack_i,
-  // load forwarding, E1
-  input  logic        lookup_tcm_i,
-  input  logic [29:0] lookup_waddr_i,
-  input  logic [3:0]  lookup_be_i,
-  output logic        lookup_hit_o,
-  output logic        lookup_partial_o,
-  output logic [31:0] lookup_wdata_o,
-  input  logic        lookup2_tcm_i,
-  input  logic [29:0] lookup2_waddr_i,
-  input  logic [3:0]  lookup2_be_i,
-  output logic        lookup2_hit_o,
-  output logic        lookup2_partial_o,
-  output logic [31:0] lookup2_wdata_o,
+  // load forwarding, E1: one port per word
+  input  logic        lookup_tcm_i     [Lookups],
+  input  logic [29:0] lookup_waddr_i   [Lookups],
+  input  logic [3:0]  lookup_be_i      [Lookups],
+  output logic        lookup_hit_o     [Lookups],
+  output logic        lookup_partial_o [Lookups],
+  output logic [31:0] lookup_wdata_o   [Lookups],
   // status
   output logic        empty_o,
   output logic        full_o,
@@ -56,6 +52,7 @@ module od_store_buffer
   localparam int unsigned Entries = Cfg.sb_entries;
   localparam int unsigned IdxW = od_clog2(Entries);
   localparam int unsigned CntW = od_clog2(Entries + 1);
+  localparam int unsigned CoverY = (Lookups > 2) ? 2 : Lookups - 1;  // the Y word's port
 
   typedef logic [IdxW-1:0] idx_t;
   typedef logic [CntW-1:0] cnt_t;
@@ -177,18 +174,14 @@ module od_store_buffer
     return cov;
   endfunction
 
-  logic [3:0] covered;
-  logic [3:0] covered2;
-
-  assign lookup_wdata_o = lookup_data(lookup_tcm_i, lookup_waddr_i);
-  assign lookup2_wdata_o = lookup_data(lookup2_tcm_i, lookup2_waddr_i);
-  assign covered = lookup_cover(lookup_tcm_i, lookup_waddr_i);
-  assign covered2 = lookup_cover(lookup2_tcm_i, lookup2_waddr_i);
-
-  assign lookup_hit_o = (lookup_be_i != '0) && ((lookup_be_i & ~covered) == '0);
-  assign lookup_partial_o = ((lookup_be_i & covered) != '0) && !lookup_hit_o;
-  assign lookup2_hit_o = (lookup2_be_i != '0) && ((lookup2_be_i & ~covered2) == '0);
-  assign lookup2_partial_o = ((lookup2_be_i & covered2) != '0) && !lookup2_hit_o;
+  // The ports compare in parallel: each is a set of entry compares beside the others.
+  for (genvar k = 0; k < Lookups; k++) begin : gen_lookup
+    logic [3:0] covered;
+    assign lookup_wdata_o[k] = lookup_data(lookup_tcm_i[k], lookup_waddr_i[k]);
+    assign covered = lookup_cover(lookup_tcm_i[k], lookup_waddr_i[k]);
+    assign lookup_hit_o[k] = (lookup_be_i[k] != '0) && ((lookup_be_i[k] & ~covered) == '0);
+    assign lookup_partial_o[k] = ((lookup_be_i[k] & covered) != '0) && !lookup_hit_o[k];
+  end
 
   // ------------------------------------------------------------------------------------------
   // Status
@@ -202,6 +195,9 @@ module od_store_buffer
   // ------------------------------------------------------------------------------------------
   if ((Entries < 2) || ((Entries & (Entries - 1)) != 0)) begin : gen_cfg_check
     $fatal(1, "od_store_buffer: Cfg.sb_entries must be a power of two of at least 2");
+  end
+  if (Lookups < 1) begin : gen_lookup_check
+    $fatal(1, "od_store_buffer: at least one lookup port");
   end
 
 `ifdef OD_ASSERT_ON
@@ -231,18 +227,22 @@ module od_store_buffer
   a_ack_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!drain_ack_i || drain_valid_o));
   // Cover points of the test plan (doc/test_plan.rst, make coverage): full, load forwarding
-  // full and partial (both loads of a dual load), drain refused, squash of uncommitted entries.
+  // full and partial on the first port (the first word of a load) and the third (the Y word
+  // of a dual load), drain refused, squash of uncommitted entries.
   c_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) (full_o));
   c_fwd_full :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) ((lookup_be_i != '0) && lookup_hit_o));
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    ((lookup_be_i[0] != '0) && lookup_hit_o[0]));
   c_fwd_partial :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) ((lookup_be_i != '0) && lookup_partial_o));
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    ((lookup_be_i[0] != '0) && lookup_partial_o[0]));
   c_fwd2_full :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) ((lookup2_be_i != '0) && lookup2_hit_o));
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    ((lookup_be_i[CoverY] != '0) && lookup_hit_o[CoverY]));
   c_fwd2_partial :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    ((lookup2_be_i != '0) && lookup2_partial_o));
+    ((lookup_be_i[CoverY] != '0) && lookup_partial_o[CoverY]));
   c_drain_blocked :
   cover property (@(posedge clk_i) disable iff (!rst_ni) (drain_valid_o && !drain_ack_i));
   c_squash_uncommitted :

@@ -551,6 +551,10 @@ package od_pkg;
     logic [3:0]  mem_wmask;
     logic [31:0] mem_rdata;
     logic [31:0] mem_wdata;
+    // a load that runs past its word: bytes (bit k: byte mem_addr + 4 + k) and data of the
+    // next word, 0 otherwise (the access's 8-byte mask is {mem_rmask_hi, mem_rmask})
+    logic [3:0]  mem_rmask_hi;
+    logic [31:0] mem_rdata_hi;
     // interrupt entry before this instruction (valid with intr): mcause of the interrupt,
     // 0x8000_0000 | (IRQ_EXT_BASE + source), 0 after an exception; and its effective priority
     logic [31:0] intr_cause;

@@ -15,11 +15,11 @@
 // matching region. Checks are combinational: a 64-bit fetch line under priv_i gives one X
 // fault bit per 4-byte half; a load (R), the Y word of a dual X/Y load (R) and a store (W)
 // are checked under ls_priv_i (MPP when mstatus.MPRV is set) at the granule of their first
-// byte. A load that crosses into the next granule of its 8-byte row (a misaligned DTCM load,
-// ld_addr_i[2] = 0) is also checked there ({granule[31:1], 1}: no adder), and the
-// lowest-numbered region matching either granule must match both; any other crossing load,
-// and every crossing store, faults (the LSU traps it as misaligned first). No match: M
-// succeeds, U fails when a region is implemented.
+// byte. A load (or Y word) that crosses into the next granule is also checked there: the
+// granule ld*_hi_waddr_i when ld*_hi_valid_i is set (registered by the LSU, no adder here),
+// else {granule[31:1], 1} within the row, a crossing into the next row then faulting; the
+// lowest-numbered region matching either granule must match both. A crossing store faults
+// (the LSU traps it as misaligned first). No match: M succeeds, U fails when a region is.
 module od_pmp
   import od_pkg::*;
 #(
@@ -45,8 +45,13 @@ module od_pmp
   input  logic [31:0]         ld_addr_i,
   input  od_mem_size_e        ld_size_i,
   output logic                ld_fault_o,
-  // Y word of a dual X/Y load (word-aligned: a misaligned Y address faults before)
+  // the granule after the load's first one (the word after its word), when given
+  input  logic                ld_hi_valid_i = 1'b0,
+  input  logic [29:0]         ld_hi_waddr_i = '0,
+  // Y word of a dual X/Y load (any alignment) and the granule after its first one
   input  logic [31:0]         ld2_addr_i,
+  input  logic                ld2_hi_valid_i = 1'b0,
+  input  logic [29:0]         ld2_hi_waddr_i = '0,
   output logic                ld2_fault_o,
   // store
   input  logic [31:0]         st_addr_i,
@@ -60,11 +65,12 @@ module od_pmp
   localparam int unsigned CfgPerCsr = 4;  // pmpcfg bytes per CSR (RV32)
   localparam int unsigned GrainW = $clog2(GrainBytes);
   localparam int unsigned PmpAddrW = 32;  // pmpaddr holds address bits [33:2]
-  localparam int unsigned NumChecks = IfGrains + 4;
+  localparam int unsigned NumChecks = IfGrains + 5;
   localparam int unsigned ChkLd = IfGrains;
   localparam int unsigned ChkSt = IfGrains + 1;
   localparam int unsigned ChkLd2 = IfGrains + 2;
   localparam int unsigned ChkLdHi = IfGrains + 3;  // next granule of a crossing load
+  localparam int unsigned ChkLd2Hi = IfGrains + 4;  // next granule of a crossing Y word
   localparam logic [11:0] CfgBase = CSR_PMPCFG0;
   localparam logic [11:0] AddrBase = CSR_PMPADDR0;
   localparam logic [7:0] CfgWarlMask = 8'b1001_1111;  // bits [6:5] read 0
@@ -232,7 +238,8 @@ module od_pmp
   logic [RegN-1:0]     chk_allow  [NumChecks];  // region grants this check's access
   logic                chk_fault  [NumChecks];
 
-  logic ld_cross;  // the load crosses into the next granule
+  logic ld_cross;   // the load crosses into the next granule
+  logic ld2_cross;  // the Y word does
 
   // Crossing: a halfword at offset 3 or a word at a non-zero offset.
   function automatic logic crosses_grain(input logic [GrainW-1:0] offset, input od_mem_size_e size);
@@ -244,6 +251,7 @@ module od_pmp
   endfunction
 
   assign ld_cross = crosses_grain(ld_addr_i[GrainW-1:0], ld_size_i);
+  assign ld2_cross = crosses_grain(ld2_addr_i[GrainW-1:0], MEM_W);
 
   for (genvar k = 0; k < IfGrains; k++) begin : gen_if_chk
     assign chk_grain[k] = PmpAddrW'({if_addr_i[31:$clog2(FETCH_BYTES)], 1'(k)});
@@ -253,25 +261,29 @@ module od_pmp
   end
   assign chk_grain[ChkLd] = PmpAddrW'(ld_addr_i[31:GrainW]);
   assign chk_need[ChkLd]  = NEED_R;
-  assign chk_cross[ChkLd] = ld_cross && ld_addr_i[GrainW];
+  assign chk_cross[ChkLd] = ld_cross && ld_addr_i[GrainW] && !ld_hi_valid_i;
   assign chk_grain[ChkSt] = PmpAddrW'(st_addr_i[31:GrainW]);
   assign chk_need[ChkSt]  = NEED_W;
   assign chk_cross[ChkSt] = crosses_grain(st_addr_i[GrainW-1:0], st_size_i);
   assign chk_priv[ChkSt]  = ls_priv_i;
   assign chk_priv[ChkLd]  = ls_priv_i;
-  // The next granule of a load within its row (a crossing load with ld_addr_i[2] = 1 runs
-  // into the next row and faults through chk_cross of ChkLd).
-  assign chk_grain[ChkLdHi] = PmpAddrW'({ld_addr_i[31:GrainW+1], 1'b1});
+  // The next granule of a crossing load: given by the LSU, or the one within its row (without
+  // it, a crossing load with ld_addr_i[2] = 1 runs into the next row and faults through
+  // chk_cross of ChkLd).
+  assign chk_grain[ChkLdHi] = ld_hi_valid_i ? PmpAddrW'(ld_hi_waddr_i) :
+                                              PmpAddrW'({ld_addr_i[31:GrainW+1], 1'b1});
   assign chk_need[ChkLdHi] = NEED_R;
   assign chk_cross[ChkLdHi] = 1'b0;
   assign chk_priv[ChkLdHi] = ls_priv_i;
   assign chk_grain[ChkLd2] = PmpAddrW'(ld2_addr_i[31:GrainW]);
   assign chk_need[ChkLd2]  = NEED_R;
-  assign chk_cross[ChkLd2] = 1'b0;
+  assign chk_cross[ChkLd2] = ld2_cross && ld2_addr_i[GrainW] && !ld2_hi_valid_i;
   assign chk_priv[ChkLd2]  = ls_priv_i;
-
-  logic unused_ld2_offset;
-  assign unused_ld2_offset = ^ld2_addr_i[GrainW-1:0];
+  assign chk_grain[ChkLd2Hi] = ld2_hi_valid_i ? PmpAddrW'(ld2_hi_waddr_i) :
+                                                PmpAddrW'({ld2_addr_i[31:GrainW+1], 1'b1});
+  assign chk_need[ChkLd2Hi] = NEED_R;
+  assign chk_cross[ChkLd2Hi] = 1'b0;
+  assign chk_priv[ChkLd2Hi] = ls_priv_i;
 
   logic unused_if_offset;
   assign unused_if_offset = ^if_addr_i[$clog2(FETCH_BYTES)-1:0];
@@ -345,10 +357,14 @@ module od_pmp
   // A load into the next granule of its row: both granules are checked, and the region that
   // decides one (the lowest-numbered matching it) must decide the other, or the lowest region
   // matching either does not hold every byte.
-  assign ld_fault_o = chk_fault[ChkLd] || (ld_cross && !ld_addr_i[GrainW] &&
-                      (chk_fault[ChkLdHi] || (chk_first[ChkLd] != chk_first[ChkLdHi])));
+  // (Without the next granule given, a load into the next row faults through chk_cross.)
+  assign ld_fault_o = chk_fault[ChkLd] ||
+                      (ld_cross && (!ld_addr_i[GrainW] || ld_hi_valid_i) &&
+                       (chk_fault[ChkLdHi] || (chk_first[ChkLd] != chk_first[ChkLdHi])));
   assign st_fault_o = chk_fault[ChkSt];
-  assign ld2_fault_o = chk_fault[ChkLd2];
+  assign ld2_fault_o = chk_fault[ChkLd2] ||
+                       (ld2_cross && (!ld2_addr_i[GrainW] || ld2_hi_valid_i) &&
+                        (chk_fault[ChkLd2Hi] || (chk_first[ChkLd2] != chk_first[ChkLd2Hi])));
 
   // ------------------------------------------------------------------------------------------
   // Assertions

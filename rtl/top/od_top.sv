@@ -244,6 +244,10 @@ module od_top
   od_tcm_rsp_t xdtcm_rsp;
   od_tcm_req_t ydtcm_req;
   od_tcm_rsp_t ydtcm_rsp;
+  od_tcm_req_t xdtcm_next_req;  // the next row of a load that runs into it
+  od_tcm_rsp_t xdtcm_next_rsp;
+  od_tcm_req_t ydtcm_next_req;
+  od_tcm_rsp_t ydtcm_next_rsp;
   od_tcm_req_t periph_req;
   od_tcm_rsp_t periph_rsp;
   od_tcm_req_t biu_data_req;
@@ -315,10 +319,14 @@ module od_top
     .lb_unlock_all_o   (lb_unlock_all),
     .xdtcm_req_o   (xdtcm_req),
     .xdtcm_rsp_i   (xdtcm_rsp),
+    .xdtcm_next_req_o (xdtcm_next_req),
+    .xdtcm_next_rsp_i (xdtcm_next_rsp),
     .xdtcm_claim_o (xdtcm_claim),
     .xdtcm_refuse_i(xdtcm_refuse),
     .ydtcm_req_o   (ydtcm_req),
     .ydtcm_rsp_i   (ydtcm_rsp),
+    .ydtcm_next_req_o (ydtcm_next_req),
+    .ydtcm_next_rsp_i (ydtcm_next_rsp),
     .ydtcm_claim_o (ydtcm_claim),
     .ydtcm_refuse_i(ydtcm_refuse),
     .periph_req_o  (periph_req),
@@ -633,11 +641,10 @@ module od_top
     // the core's claim comes from its flops; it stalls E1 on the registered refusal
     .core_claim_i  (xdtcm_claim),
     .core_refuse_o (xdtcm_refuse),
-    // no second read port on a DTCM
-    .core_next_req_i ('0),
-    /* verilator lint_off PINCONNECTEMPTY */
-    .core_next_rsp_o (),
-    /* verilator lint_on PINCONNECTEMPTY */
+    // second read port: the next row of a load that runs into it, in the other bank (the
+    // core claims both banks for it)
+    .core_next_req_i (xdtcm_next_req),
+    .core_next_rsp_o (xdtcm_next_rsp),
     .slv_req_i  (tcm_slv_req[1]),
     .slv_rsp_o  (tcm_slv_rsp[1])
   );
@@ -657,11 +664,10 @@ module od_top
     // the core's claim comes from its flops; it stalls E1 on the registered refusal
     .core_claim_i  (ydtcm_claim),
     .core_refuse_o (ydtcm_refuse),
-    // no second read port on a DTCM
-    .core_next_req_i ('0),
-    /* verilator lint_off PINCONNECTEMPTY */
-    .core_next_rsp_o (),
-    /* verilator lint_on PINCONNECTEMPTY */
+    // second read port: the next row of a load that runs into it, in the other bank (the
+    // core claims both banks for it)
+    .core_next_req_i (ydtcm_next_req),
+    .core_next_rsp_o (ydtcm_next_rsp),
     .slv_req_i  (tcm_slv_req[2]),
     .slv_rsp_o  (tcm_slv_rsp[2])
   );
