@@ -97,7 +97,7 @@ class od_rvfi_txn;
     return $sformatf(
         {
           "order=%0d slot=%0d pc=%08x insn=%08x rd=x%0d:%08x rd2=x%0d:%08x f%0d(%0b):%08x ",
-          "mem=%08x r%01x w%01x:%08x trap=%0b intr=%0b"
+          "mem=%08x r%01x%01x:%08x_%08x w%01x:%08x trap=%0b intr=%0b"
         },
         rvfi.order,
         slot,
@@ -111,7 +111,10 @@ class od_rvfi_txn;
         rvfi.frd_we,
         rvfi.frd_wdata,
         rvfi.mem_addr,
+        rvfi.mem_rmask_hi,
         rvfi.mem_rmask,
+        rvfi.mem_rdata_hi,
+        rvfi.mem_rdata,
         rvfi.mem_wmask,
         rvfi.mem_wdata,
         rvfi.trap,

@@ -12,7 +12,10 @@
 // running level, W-stage rule), and the model takes it itself; a request the model allows that
 // is not entered within the specification's bound fails. The first instruction of the handler
 // must then report the cause and level the model chose. Loads of the controller's registers
-// are predicted too.
+// are predicted too. A misaligned load (one that runs past its word, or a halfword inside
+// the middle of one) is also compared in its read data: mem_rdata and mem_rdata_hi in the
+// bytes of mem_rmask and mem_rmask_hi (load-store unit page, RVFI convention); every load is
+// compared in mem_rmask_hi, the requested bytes of the next word.
 // The first mismatch fails the test; later instructions are not checked because the model
 // has diverged.
 class od_scoreboard;
@@ -88,13 +91,17 @@ class od_scoreboard;
       int unsigned pc, int unsigned insn, int unsigned rd_addr, int unsigned rd_wdata,
       int unsigned rd2_addr, int unsigned rd2_wdata, int unsigned frd_we, int unsigned frd_addr,
       int unsigned frd_wdata, int unsigned mem_addr, int unsigned mem_rmask, int unsigned mem_wmask,
-      int unsigned mem_wdata, int unsigned trap, int unsigned pc_next);
+      int unsigned mem_wdata, int unsigned trap, int unsigned pc_next, int unsigned mem_rmask_hi,
+      int unsigned mem_rdata, int unsigned mem_rdata_hi);
     string s;
     s = $sformatf("pc=%08x insn=%08x", pc, insn);
     if (rd_addr != 0) s = {s, $sformatf(" rd=x%0d:%08x", rd_addr, rd_wdata)};
     if (rd2_addr != 0) s = {s, $sformatf(" rd2=x%0d:%08x", rd2_addr, rd2_wdata)};
     if (frd_we != 0) s = {s, $sformatf(" f%0d:%08x", frd_addr, frd_wdata)};
-    if (mem_rmask != 0) s = {s, $sformatf(" load %08x mask %01x", mem_addr, mem_rmask)};
+    if (mem_rmask != 0) begin
+      s = {s, $sformatf(" load %08x mask %01x%01x data %08x_%08x", mem_addr, mem_rmask_hi,
+                        mem_rmask, mem_rdata_hi, mem_rdata)};
+    end
     if (mem_wmask != 0) begin
       s = {s, $sformatf(" store %08x mask %01x data %08x", mem_addr, mem_wmask, mem_wdata)};
     end
@@ -114,6 +121,11 @@ class od_scoreboard;
     int unsigned m_frd_wdata;
     int unsigned m_mem_addr;
     int unsigned m_mem_rmask;
+    int unsigned m_mem_rmask_hi;
+    int unsigned m_mem_rdata;
+    int unsigned m_mem_rdata_hi;
+    logic [31:0] rbytes;
+    logic [31:0] rbytes_hi;
     int unsigned m_mem_wmask;
     int unsigned m_mem_wdata;
     int unsigned m_trap;
@@ -189,6 +201,7 @@ class od_scoreboard;
       fail($sformatf("%s: reference model error", where));
       return;
     end
+    od_model_last_mem(m_mem_rmask_hi, m_mem_rdata, m_mem_rdata_hi);
 
     // Non-deterministic counter read: the design's value becomes the model's.
     if (!r.trap && m_trap == 0 && is_counter_csr(
@@ -232,13 +245,16 @@ class od_scoreboard;
            m_frd_addr,
            m_frd_wdata
            ));
-    end else if (r.mem_wmask != m_mem_wmask[3:0] || r.mem_rmask != m_mem_rmask[3:0]) begin
+    end else if (r.mem_wmask != m_mem_wmask[3:0] || r.mem_rmask != m_mem_rmask[3:0] ||
+                 r.mem_rmask_hi != m_mem_rmask_hi[3:0]) begin
       fail($sformatf(
-           "%s: memory masks r%01x w%01x at %08x, model r%01x w%01x at %08x",
+           "%s: memory masks r%01x%01x w%01x at %08x, model r%01x%01x w%01x at %08x",
            where,
+           r.mem_rmask_hi,
            r.mem_rmask,
            r.mem_wmask,
            r.mem_addr,
+           m_mem_rmask_hi,
            m_mem_rmask,
            m_mem_wmask,
            m_mem_addr
@@ -246,8 +262,25 @@ class od_scoreboard;
     end else if ((r.mem_wmask != 0 || r.mem_rmask != 0) && r.mem_addr != m_mem_addr) begin
       fail($sformatf("%s: memory address %08x, model %08x", where, r.mem_addr, m_mem_addr));
     end else begin
-      for (int b = 0; b < 4; b++) wbytes[8*b+:8] = {8{r.mem_wmask[b]}};
-      if ((r.mem_wdata & wbytes) != (m_mem_wdata & wbytes)) begin
+      for (int b = 0; b < 4; b++) begin
+        wbytes[8*b+:8] = {8{r.mem_wmask[b]}};
+        rbytes[8*b+:8] = {8{r.mem_rmask[b]}};
+        rbytes_hi[8*b+:8] = {8{r.mem_rmask_hi[b]}};
+      end
+      if ((r.mem_rmask_hi != 0 || r.mem_rmask == 4'h6) &&
+          ((r.mem_rdata & rbytes) != (m_mem_rdata & rbytes) ||
+           (r.mem_rdata_hi & rbytes_hi) != (m_mem_rdata_hi & rbytes_hi))) begin
+        fail($sformatf(
+             "%s: misaligned load data %08x %08x masks %01x %01x, model %08x %08x",
+             where,
+             r.mem_rdata,
+             r.mem_rdata_hi,
+             r.mem_rmask,
+             r.mem_rmask_hi,
+             m_mem_rdata,
+             m_mem_rdata_hi
+             ));
+      end else if ((r.mem_wdata & wbytes) != (m_mem_wdata & wbytes)) begin
         fail($sformatf(
              "%s: store data %08x mask %01x, model %08x",
              where,
@@ -261,7 +294,8 @@ class od_scoreboard;
       $display("[scoreboard]   design: %s", t.sprint());
       $display("[scoreboard]   model:  %s", model_line(
                m_pc, m_insn, m_rd_addr, m_rd_wdata, m_rd2_addr, m_rd2_wdata, m_frd_we, m_frd_addr,
-               m_frd_wdata, m_mem_addr, m_mem_rmask, m_mem_wmask, m_mem_wdata, m_trap, m_pc_next));
+               m_frd_wdata, m_mem_addr, m_mem_rmask, m_mem_wmask, m_mem_wdata, m_trap, m_pc_next,
+               m_mem_rmask_hi, m_mem_rdata, m_mem_rdata_hi));
     end else begin
       compared++;
     end
