@@ -1,10 +1,13 @@
 /* Benchmark: 64-tap Q15 FIR over 256 samples in DTCM, samples in the X DTCM and coefficients
  * in the Y DTCM. y[n] = sat16((sum_k 2 * x[n + k] * h[k] + 2^15) >> 16).
  *
- * The kernel runs in the two nested zero-overhead hardware loops. A word load needs an
- * aligned pointer, so odd outputs read a copy of the samples shifted by one (xs[i] = x[i+1]);
- * each iteration of the outer loop (loop 1, 128 iterations) computes an even output
- * (accumulator a0, pointers p0/p4) and an odd one (a1, p1/p5). The inner loop (loop 0, 4
+ * The kernel runs in the two nested zero-overhead hardware loops over one unshifted sample
+ * buffer: the X half of a dual load is performed at any alignment inside the X DTCM, so the
+ * sliding window of an odd output reads its sample pairs at odd halfword addresses (2 mod 4:
+ * half of them inside an 8-byte row, half across into the next row, read from both X banks in
+ * the same cycle with the timing of an aligned load). Each iteration of the outer loop (loop
+ * 1, 128 iterations) computes an even output (accumulator a0, pointers p0/p4, word-aligned
+ * samples) and an odd one (a1, p1/p5, samples at halfword offsets). The inner loop (loop 0, 4
  * iterations) is 16 pairs of one MAC2.HQ and one dual X/Y load PLXY with post-modify of both
  * pointers, in blocks of four pairs for each output in turn: each PLXY brings two samples and
  * two coefficients, each MAC2.HQ (two Q15 MACs) uses the registers loaded by the PLXY two
@@ -46,9 +49,7 @@
 
   .section .bss
   .balign 8
-xs_even:
-  .space 2 * (NS + NT + NPAD)
-xs_odd:
+xs:
   .space 2 * (NS + NT + NPAD)
   .balign 8
 ydummy:
@@ -137,11 +138,10 @@ coef:
 TEST_BEGIN
   .option push
   .option norvc
-  /* inputs: x[i] and xs[i] = x[i + 1], h[k]; a linear congruential sequence */
+  /* inputs: x[i], h[k]; a linear congruential sequence */
   li a0, 12345
   li a1, 1103515245
-  la s0, xs_even
-  la s1, xs_odd
+  la s0, xs
   li t0, NS + NT
 1:
   mul a0, a0, a1
@@ -149,9 +149,7 @@ TEST_BEGIN
   srli t1, a0, 20
   addi t1, t1, -2048
   sh t1, 0(s0)
-  sh t1, -2(s1)
   addi s0, s0, 2
-  addi s1, s1, 2
   addi t0, t0, -1
   bnez t0, 1b
   la s0, coef
@@ -166,10 +164,10 @@ TEST_BEGIN
   addi t0, t0, -1
   bnez t0, 2b
 
-  /* pointers modulo over 68 halfwords: p0 samples, p1 shifted samples, p4 and p5
-   * coefficients; all modifiers 4 */
-  la s0, xs_even
-  la s1, xs_odd
+  /* pointers modulo over 68 halfwords: p0 the samples from x[0], p1 the samples from x[1]
+   * (halfword offsets), p4 and p5 coefficients; all modifiers 4 */
+  la s0, xs
+  addi s1, s0, 2
   la s2, coef
   li t2, 2 * (NT + NPAD)
   li t3, 1
@@ -210,10 +208,10 @@ TEST_BEGIN
   la t1, ydummy
   pset 3, 6
   mset 3, 29
-  la s5, xs_even
+  la s5, xs
   pset 0, 21
   addi s5, s5, 4
-  la s6, xs_odd
+  la s6, xs + 2
   li a7, NS / 2
   li a6, 4
   li a4, 0
@@ -263,7 +261,7 @@ bench_window_end:
   sub s5, t3, s11
 
   /* check every output against the scalar formula */
-  la s0, xs_even
+  la s0, xs
   la s3, yout
   li s6, 0
 3:
