@@ -299,6 +299,46 @@ The PMP check on the E2 address (this page's E2 row) takes the PMP compares off 
 has not been synthesized yet. What stays in E1 after the address adder is the region decode,
 the store-buffer lookup into the E2 registers and the RAM address.
 
+``od_mem_pipe`` alone (``od_agu``, ``od_lsu``, ``od_store_buffer``) at npu-control, before and
+after the loads into the next row: Yosys ``read_slang``, ``synth -flatten``, ``dfflibmap`` and
+``abc -D 2500`` with a driving cell BUFx2 and a load of 3.9 fF on the ASAP7 RVT slow-corner
+NLDM libraries, then OpenROAD ``repair_design`` and ``report_checks`` at a 2500 ps clock,
+every input arriving at the clock edge and every output required at the next (so the E1
+inputs count as flops and the forwarding network in front of them is not included); no
+placement, no wires; indicative only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - worst slack (ps)
+     - before
+     - after
+     - path
+   * - register to register
+     - -277
+     - -369
+     - ``od_agu``: the E2 bypass select of the pointer record, the modify adder, into the
+       E2 update register (unchanged logic; the next-row incrementer and carry-save adder
+       load the record select)
+   * - DTCM core-port requests (X / Y)
+     - +540 / +508
+     - +781 / +663
+     - address adder, region decode, request
+   * - DTCM second-port requests (X / Y)
+     - none
+     - +733 / +696
+     - the next row's carry-save adder or incrementer, request
+   * - bank claims (X / Y), E1 refusal
+     - +1135 / +1152, +1043
+     - +962 / +942, +884
+     - pointer record select, row offset and crossing, claims
+   * - E1 results (exception, replay, store data)
+     - -1
+     - +224
+     - address adder, four store-buffer lookups, replay (before: the E1 PMP check of the Y
+       address, now in E2)
+
 Configuration
 =============
 

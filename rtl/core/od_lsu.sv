@@ -504,8 +504,9 @@ module od_lsu
     end else begin
       e2_read_q <= read_go;
       e2_read_y_q <= ld_go && e1_dual_i;
-      e2_cross_q <= read_go && row_cross;
-      e2_cross_y_q <= ld_go && e1_dual_i && y_cross;
+      // (a load whose next row is past its DTCM's end traps and reads no next row)
+      e2_cross_q <= read_go && row_cross && !misaligned;
+      e2_cross_y_q <= ld_go && e1_dual_i && y_cross && !y_misaligned;
       e2_be_hi_q <= read_go ? be_hi : '0;
     end
   end
