@@ -15,12 +15,9 @@
 // E2, W: the update travels with the instruction and is written into the architectural file
 // at the end of W when it retires (w_retire_i), also after an access held at W (w_hold_i keeps
 // it with the W registers). A flush at W (flush_i) drops the updates in E2 and reloads the
-// speculative file from the architectural one, including the commit of that cycle. The
-// pointer file resets to zero. Combinational E1 outputs; no handshake.
-// The row after the access's 8-byte row (e1_next_row_*_o, address bits [31:3] + 1, for a load
-// that runs into it) is formed beside the address, never after it: an incrementer of the
-// flops' select for [p], pre- and post-modify and the Y pointer, and for [p + rs2] the sum
-// p + rs2 + 8 as a carry-save row and one adder beside the adder p + rs2.
+// speculative file from the architectural one, with that cycle's commit. Reset: zero. E1
+// outputs combinational, no handshake; the next 8-byte row (e1_next_row_*_o) beside the
+// address: an incrementer of the flops' select, or p + rs2 + 8 by carry-save and one adder.
 module od_agu
   import od_pkg::*;
   import od_core_pkg::*;

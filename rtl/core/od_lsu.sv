@@ -100,11 +100,11 @@ module od_lsu
   localparam logic TcmY = 1'b1;
 
   localparam logic [31:0] RowBytes = 32'd8;  // bytes of a TCM row
-  localparam int unsigned Lookups = 4;       // store-buffer lookup ports, one per word
-  localparam int unsigned LkFirst = 0;       // first word of the (X) access
-  localparam int unsigned LkSecond = 1;      // the word after it
-  localparam int unsigned LkYFirst = 2;      // first word of the Y half of a dual load
-  localparam int unsigned LkYSecond = 3;     // the word after it
+  localparam int unsigned Lookups = 4;  // store-buffer lookup ports, one per word
+  localparam int unsigned LkFirst = 0;  // first word of the (X) access
+  localparam int unsigned LkSecond = 1;  // the word after it
+  localparam int unsigned LkYFirst = 2;  // first word of the Y half of a dual load
+  localparam int unsigned LkYSecond = 3;  // the word after it
 
   // The bytes after a row of a DTCM of the given size lie in it unless the row is its last
   // one (an equality with a constant on the address bits below the size, no carry chain).
@@ -220,8 +220,7 @@ module od_lsu
   // read in one cycle, and E2 takes the bytes at the address from them. Every other unaligned
   // access traps. Misalignment is reported before the access fault, as on the reference
   // simulator; the X half of a dual load before its Y half.
-  assign misaligned = unaligned &&
-                      (e1_store_i || (e1_dual_i ? !whole_x : !(whole_x || whole_y)));
+  assign misaligned = unaligned && (e1_store_i || (e1_dual_i ? !whole_x : !(whole_x || whole_y)));
 
   always_comb begin
     e1_exc_o = 1'b0;

@@ -4,11 +4,10 @@
 // exception) is described from its W register and the register-file writes of the cycle:
 // destination and data (rd_we_i/rd_wdata_i; the second destination of the dual X/Y load on
 // pipe 0; the FP destination frd_we_i/frd_wdata_i), memory access in the word (masks select
-// bytes; no access gives address 0; a load that runs past its word reports the next word in
-// mem_rmask_hi / mem_rdata_hi, 0 otherwise; for PLXY the X half), next pc (the trap handler for a trapped instruction, mepc
-// for mret). The older pipe (w_p1_older_i)
-// goes to rvfi_o[0]. rvfi_o is registered: it reports the instructions that left W in the
-// previous cycle. order counts retired and trapped instructions from 0; the first instruction
+// bytes; no access gives address 0; a load past its word reports the next word in
+// mem_rmask_hi / mem_rdata_hi, else 0; PLXY: the X half), next pc (the trap handler for a
+// trapped instruction, mepc for mret). The older pipe (w_p1_older_i) goes to rvfi_o[0].
+// rvfi_o is registered: it reports the instructions that left W in the previous cycle. order counts retired and trapped instructions from 0; the first instruction
 // after a trap or an interrupt entry (entry_i) has intr set, and after an interrupt entry
 // intr_cause and intr_level name the interrupt (the last one, when several entries precede it).
 module od_retire
