@@ -99,8 +99,17 @@ class od_scoreboard;
     if (rd2_addr != 0) s = {s, $sformatf(" rd2=x%0d:%08x", rd2_addr, rd2_wdata)};
     if (frd_we != 0) s = {s, $sformatf(" f%0d:%08x", frd_addr, frd_wdata)};
     if (mem_rmask != 0) begin
-      s = {s, $sformatf(" load %08x mask %01x%01x data %08x_%08x", mem_addr, mem_rmask_hi,
-                        mem_rmask, mem_rdata_hi, mem_rdata)};
+      s = {
+        s,
+        $sformatf(
+            " load %08x mask %01x%01x data %08x_%08x",
+            mem_addr,
+            mem_rmask_hi,
+            mem_rmask,
+            mem_rdata_hi,
+            mem_rdata
+        )
+      };
     end
     if (mem_wmask != 0) begin
       s = {s, $sformatf(" store %08x mask %01x data %08x", mem_addr, mem_wmask, mem_wdata)};

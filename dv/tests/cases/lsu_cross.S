@@ -233,7 +233,8 @@ pexp:
  * of window w, right before "load" (the load of lsize bytes at window offset lo, into a2 or
  * through s7 = base + WIN(w) + lo); checks a2 and then the window's 24 bytes read back with
  * LBU. */
-.macro sbcase code, r, base, w, load, lo, lsize, lsgn, st1, s1o, s1s, s1v, st2=none, s2o=0, s2s=0, s2v=0
+.macro sbcase code, r, base, w, load, lo, lsize, lsgn, st1, s1o, s1s, s1v, st2=none, s2o=0, \
+    s2s=0, s2v=0
   .pushsection .rodata
 .Lwin\@:
   wbytes \r, WIN(\w), WIN(\w) + \s1o, \s1s, \s1v, WIN(\w) + \s2o, \s2s, \s2v
@@ -447,10 +448,14 @@ TEST_BEGIN
   li t0, 16
   mset 2, 5
   mset 6, 5
-  lastrow "pset 2, 23", "plw 12, 2, 1", "pget 13, 2; sub a3, a3, s7", s3, 4, 0, LXM, LXA, 16, 0, 3700
-  lastrow "pset 6, 23", "plh 12, 6, 1", "pget 13, 6; sub a3, a3, s7", s4, 2, 1, LYM, LYA, 16, 0, 3800
-  lastrow "addi t2, s7, -16; pset 2, 7", "plh 12, 2, 2", "pget 13, 2; sub a3, a3, s7", s3, 2, 1, LXM, LXA, 0, -16, 3900
-  lastrow "addi t2, s7, -16; pset 6, 7", "plw 12, 6, 2", "pget 13, 6; sub a3, a3, s7", s4, 4, 0, LYM, LYA, 0, -16, 3950
+  lastrow "pset 2, 23", "plw 12, 2, 1", "pget 13, 2; sub a3, a3, s7", s3, 4, 0, LXM, LXA, \
+    16, 0, 3700
+  lastrow "pset 6, 23", "plh 12, 6, 1", "pget 13, 6; sub a3, a3, s7", s4, 2, 1, LYM, LYA, \
+    16, 0, 3800
+  lastrow "addi t2, s7, -16; pset 2, 7", "plh 12, 2, 2", "pget 13, 2; sub a3, a3, s7", s3, \
+    2, 1, LXM, LXA, 0, -16, 3900
+  lastrow "addi t2, s7, -16; pset 6, 7", "plw 12, 6, 2", "pget 13, 6; sub a3, a3, s7", s4, \
+    4, 0, LYM, LYA, 0, -16, 3950
   /* PLXY, X half in the last X row, Y half an aligned word of the Y buffer; then the X half
    * an aligned word of the X buffer and the Y half in the last Y row. a3 = 1 when neither
    * the Y register nor a pointer was written on a trap, and both pointers moved by 4 when
@@ -625,7 +630,8 @@ TEST_BEGIN
   sbcase 5080, 0, s0, 8, "lh a2, 0(s7)", 7, 2, 1, sb, 7, 1, 0xe7
   sbcase 5090, 0, s0, 9, "lhu a2, 0(s7)", 7, 2, 0, sb, 8, 1, 0xe8
   sbcase 5100, 0, s0, 10, "lw a2, 0(s7)", 6, 4, 0, sw, 8, 4, 0x61626364, sb, 9, 1, 0x69
-  sbcase 5110, 0, s0, 11, "flw f1, 0(s7); fmv.x.w a2, f1", 7, 4, 0, sw, 8, 4, 0x51525354, sb, 6, 1, 0x56
+  sbcase 5110, 0, s0, 11, "flw f1, 0(s7); fmv.x.w a2, f1", 7, 4, 0, sw, 8, 4, 0x51525354, \
+    sb, 6, 1, 0x56
   sbcase 5120, 0, s0, 12, "lw a2, 0(s7)", 6, 4, 0, sw, 4, 4, 0x41424344, sb, 9, 1, 0x49
   sbcase 5130, 0, s0, 13, "lh a2, 0(s7)", 7, 2, 1, sb, 7, 1, 0x37, sb, 8, 1, 0xb8
   sbcase 5140, 1, s2, 0, "lw a2, 0(s7)", 6, 4, 0, sw, 8, 4, 0x21222324
