@@ -262,8 +262,13 @@ PLXY half): ``loads_stores``, ``timing_load_use``, ``timing_plxy``, ``timing_sb_
 the random streams ``mem_1``, ``dsp_1``, ``dspcore_1`` pass; ``misaligned``,
 ``lsu_misaligned_q15``, ``fp_misaligned``, ``dsp_agu`` and ``dsp_plxy`` stop at their first
 load into the next row (or misaligned PLXY half), which the design performs and the model
-traps. The programs written for the rules above run with the reference model that
-implements them.
+traps. Against the reference model that implements the rules above (it comes with the
+programs ``lsu_cross``, ``lsu_cross_timing`` and ``lsu_cross_pmp`` and random streams with
+misaligned loads), on both configurations: those three programs, ``bench_fir`` over one
+unshifted sample buffer (npu-control), the random streams ``mem_1``, ``dsp_1`` and
+``dspcore_1`` and the passing programs above passed; ``misaligned``, ``lsu_misaligned_q15``,
+``fp_misaligned``, ``dsp_agu`` and ``dsp_plxy`` agree with that model in every instruction
+and fail on their own checks, which still expect the traps.
 
 Timing
 ======
