@@ -374,8 +374,8 @@ the older D instruction does not issue. Each cycle counts in at most one of even
      - cycles in which D presents two instructions and only the older issues
    * - 6
      - ``HPM_MISPREDICT``
-     - redirects from E1 (mispredicts, LP.SETUP, refetch of a cut instruction): one per
-       redirect; each costs the fixed penalty of the timing chapter
+     - redirects from E1 (mispredicts, LP.SETUP) and from D (refetch of a cut instruction):
+       one per redirect; each costs the fixed penalty of the timing chapter
    * - 7
      - ``HPM_TCM_REFUSED``
      - cycles E1 stalls on a registered DTCM refusal

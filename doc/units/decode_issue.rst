@@ -88,8 +88,9 @@ E1 stalls or D is squashed (the cycle after a redirect); both come from flops (p
 control page). An E1 redirect in the same cycle does not reach the issue count: it clears
 the E1 valid bits of what D issues. An instruction whose first halfword carries a cutting
 prediction (``cut`` of ``od_fetch_instr_t``, the align unit page) is not decoded: with
-``CUT_PRED`` it issues alone in pipe 0 and E1 redirects to its own pc with prediction
-suppressed; with ``CUT_LOOP`` it takes the hardware-loop set-up exception (mtval its pc).
+``CUT_PRED`` it issues alone from slot 0 and, in its issue cycle, D redirects to its own pc
+with prediction suppressed (it does not enter E1; pipeline-control page); with ``CUT_LOOP``
+it takes the hardware-loop set-up exception (mtval its pc).
 ``od_issue`` also reports why the older instruction did not issue (store buffer full, load
 result, multiply or MAC result, other rules, pairing refused, D empty) for the event
 counters.

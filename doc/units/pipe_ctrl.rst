@@ -54,9 +54,9 @@ Redirect and kill
 =================
 
 An E1 instruction resolves its next pc in its first E1 cycle (``e1_first``, a flop: E1
-took new instructions at the end of the previous cycle). A mispredict, an LP.SETUP or the
-refetch of a cut instruction redirects the front end in that cycle, whether E1 stalls or not,
-so the penalty is the fixed 3 cycles of the timing chapter. The older instruction of the pair
+took new instructions at the end of the previous cycle). A mispredict or an LP.SETUP
+redirects the front end in that cycle, whether E1 stalls or not, so the penalty is the fixed 3
+cycles of the timing chapter. The older instruction of the pair
 wins and kills the younger (its valid bit clears, its unit operations are cancelled). The
 redirect is late in its cycle: it only clears the valid bits of what D issues in the same
 cycle, and the front end registers it at its boundary. In the next cycle D is squashed by a
@@ -64,7 +64,11 @@ flop (``d_squash``) so that nothing fetched before the redirect issues.
 
 A flush from W (trap, interrupt entry, MRET, FENCE.I, a CSR or loop-unit write that
 refetches, the replay of a load, an access at W) overrides an E1 redirect in the same cycle;
-the debug unit's resume and step redirect come last.
+then come the debug unit's resume and step redirect, and last the refetch of a cut
+instruction (``CUT_PRED``) from D: in the cycle D issues it (alone, from slot 0, so E1 does not
+stall), ``od_stage_d`` raises ``d_refetch`` instead of loading it into E1, and the front end is
+redirected to its pc with ``no_pred``; it is then in D again 3 cycles later, the mispredict
+penalty (an E1 refetch would cost 4).
 
 Replay
 ======
@@ -100,7 +104,7 @@ Interfaces
 
 Inputs: the four stall conditions, the E1 resolution per pipe (mispredict, refetch, next pc,
 program-order bit), the W flush with its pc, the FENCE.I and replay marks and the retire
-vector, the debug redirect, and the D reasons. Outputs: ``e1_stall_o``, ``e1_first_o``,
+vector, the debug redirect, the refetch of D with its pc, and the D reasons. Outputs: ``e1_stall_o``, ``e1_first_o``,
 ``e1_redirect_o``, ``e1_kill_o``, ``d_squash_o``, ``redirect_o`` (``od_redirect_t`` with
 ``no_pred`` for a refetch and ``fence_i`` for FENCE.I) and ``hpm_event_o``. Combinational but
 for the two flops ``first_q`` and ``squash_q``.

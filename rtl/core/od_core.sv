@@ -116,6 +116,8 @@ module od_core
   logic                 e1_redirect;    // E1 redirect (late in the cycle)
   logic [NUM_SLOTS-1:0] e1_kill;        // younger E1 instruction squashed by an older one
   logic                 d_squash;       // D issues nothing (the cycle after a redirect)
+  logic                 d_refetch;      // D refetches a cut instruction (late in the cycle)
+  logic [31:0]          d_refetch_pc;
   logic                 div_wait;
   logic                 fdiv_wait;
   logic                 e1_div;         // E1 holds a DIV/REM, FDIV.S or FSQRT.S
@@ -277,6 +279,8 @@ module od_core
     .e1_redirect_i     (e1_redirect),
     .e1_kill_i         (e1_kill),
     .flush_i           (flush_w),
+    .d_refetch_o       (d_refetch),
+    .d_refetch_pc_o    (d_refetch_pc),
     // E1 registers, forwarded operands
     .e1_valid_o        (e1_valid),
     .e1_p1_older_o     (e1_p1_older),
@@ -579,6 +583,9 @@ module od_core
     // debug
     .dbg_redirect_i   (dbg_redirect),
     .dbg_redirect_pc_i(dbg_redirect_pc),
+    // refetch of a cut instruction from D
+    .d_refetch_i      (d_refetch),
+    .d_refetch_pc_i   (d_refetch_pc),
     // event-counter reasons of D
     .d_empty_i        (ev_empty),
     .d_load_use_i     (ev_load_use),

@@ -98,7 +98,7 @@ module od_issue
                                          FPU_MSUB, FPU_NMSUB, FPU_NMADD, FPU_CVT_W_S,
                                          FPU_CVT_WU_S, FPU_CVT_S_W, FPU_CVT_S_WU});
 
-    // A cut instruction's bits are not used: CUT_PRED refetches it (E1 redirects to its pc),
+    // A cut instruction's bits are not used: CUT_PRED refetches it (D redirects to its pc),
     // CUT_LOOP is the hardware-loop set-up exception. Both issue alone in pipe 0.
     always_comb begin
       d_exc_o[i] = 1'b0;

@@ -4,13 +4,13 @@
 // without its result, a registered DTCM refusal of a bank the E1 load claims, an access
 // outside the TCMs held at W). While E1 stalls, D issues nothing and E1 keeps its
 // instructions. No late signal of E1 (an address compare, a forwarded value, a grant) reaches
-// it. Redirect: a mispredict (or LP.SETUP, or the refetch of a cut instruction) resolved by an
-// E1 instruction in its first E1 cycle redirects the front end in that cycle, whatever E1
-// waits for; the older E1 instruction wins and kills the younger one; a flush from W (trap,
-// interrupt, MRET, FENCE.I, refetching CSR write, replay, access at W) overrides it, and the
-// debug redirect comes last. The redirect is late in its cycle; the front end registers it,
-// and d_squash_o (a flop) drops D's instructions in the next cycle, before the front end has
-// been cleared. Events: one bit per od_hpm_event_e value for the event counters, registered
+// it. Redirect: a mispredict (or LP.SETUP) resolved by an E1 instruction in its first E1 cycle
+// redirects the front end in that cycle, whatever E1 waits for; the older E1 instruction wins
+// and kills the younger one; a flush from W (trap, interrupt, MRET, FENCE.I, refetching CSR
+// write, replay, access at W) overrides it; then the debug redirect; last the refetch of a cut
+// instruction from D in its issue cycle (to its own pc with no_pred). The redirect is late in
+// its cycle; the front end registers it, and d_squash_o (a flop) drops D's instructions in the
+// next cycle, before the front end has been cleared. Events: one bit per od_hpm_event_e value for the event counters, registered
 // (an event of cycle t is on hpm_event_o in t + 1).
 module od_pipe_ctrl
   import od_pkg::*;
@@ -36,6 +36,9 @@ module od_pipe_ctrl
   // debug run control
   input  logic                      dbg_redirect_i,
   input  logic [31:0]               dbg_redirect_pc_i,
+  // D: refetch of a cut instruction in its issue cycle
+  input  logic                      d_refetch_i,
+  input  logic [31:0]               d_refetch_pc_i,
   // D: why the older D instruction did not issue (valid while E1 does not stall)
   input  logic                      d_empty_i,
   input  logic                      d_load_use_i,
@@ -105,8 +108,16 @@ module od_pipe_ctrl
     end else if (dbg_redirect_i) begin
       redirect_o.valid = 1'b1;
       redirect_o.pc = dbg_redirect_pc_i;
+    end else if (d_refetch_i) begin
+      redirect_o.valid = 1'b1;
+      redirect_o.pc = d_refetch_pc_i;
+      redirect_o.no_pred = 1'b1;
     end
   end
+
+  // The refetch of a cut instruction taken from D (no older redirect in its cycle).
+  logic d_refetch_taken;
+  assign d_refetch_taken = d_refetch_i && !w_flush_i && (mispredict == '0) && !dbg_redirect_i;
 
   // ------------------------------------------------------------------------------------------
   // Events. D reasons count only in cycles E1 accepts; each cycle in one reason at most.
@@ -133,7 +144,7 @@ module od_pipe_ctrl
                                  d_other_dep_i;
     event_d[EvIdxW'(HPM_FETCH_EMPTY)] = !e1_stall_o && (d_empty_i || squash_q);
     event_d[EvIdxW'(HPM_PAIR_REFUSED)] = d_open && d_pair_refused_i;
-    event_d[EvIdxW'(HPM_MISPREDICT)] = e1_redirect_o;
+    event_d[EvIdxW'(HPM_MISPREDICT)] = e1_redirect_o || d_refetch_taken;
     event_d[EvIdxW'(HPM_TCM_REFUSED)] = refused_i;
     event_d[EvIdxW'(HPM_DIV_BUSY)] = div_wait_i;
     event_d[EvIdxW'(HPM_FDIV_BUSY)] = fdiv_wait_i;
@@ -154,6 +165,10 @@ module od_pipe_ctrl
   a_refetch_mispredict :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ((e1_refetch_i & ~e1_mispredict_i) == '0));
+  // A cut instruction issues only from D slot 0 with E1 open, so its refetch never meets a
+  // stall.
+  a_d_refetch_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!d_refetch_i || !e1_stall_o));
   // The stall does not depend on this cycle's redirect: a stalled E1 can still redirect once.
   a_redirect_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!e1_redirect_o || first_q));

@@ -12,7 +12,8 @@
 // E1 redirect of the same cycle clears their valid bits, a W flush empties them. While E1
 // stalls, its operands are re-captured from the forwarding network (e1_rs*_fwd_i), because the
 // producers move on through E2 and W. Handshakes: none; e1_stall_i and d_squash_i come from
-// flops (od_pipe_ctrl) and force the issue count to 0.
+// flops (od_pipe_ctrl) and force the issue count to 0. A cut instruction (CUT_PRED) in its
+// issue cycle raises d_refetch_o instead of entering E1 (od_pipe_ctrl redirects to its pc).
 module od_stage_d
   import od_pkg::*;
   import od_core_pkg::*;
@@ -36,6 +37,10 @@ module od_stage_d
   input  logic                 e1_redirect_i,
   input  logic [NUM_SLOTS-1:0] e1_kill_i,
   input  logic                 flush_i,
+  // refetch of a cut instruction (CUT_PRED) in D slot 0 in the cycle it would issue: a
+  // redirect to its own pc with prediction suppressed; it does not enter E1
+  output logic                 d_refetch_o,
+  output logic [31:0]          d_refetch_pc_o,
   // E1 registers and the forwarded E1 operands (re-captured while E1 stalls)
   output logic [NUM_SLOTS-1:0] e1_valid_o,
   output logic                 e1_p1_older_o,
@@ -276,9 +281,15 @@ module od_stage_d
   // E1 registers
   // ------------------------------------------------------------------------------------------
   // An instruction killed by the older one of its pair leaves; the late E1 redirect only
-  // clears the valid bits of what D issues in its cycle.
+  // clears the valid bits of what D issues in its cycle. A cut instruction issues alone, so
+  // its D redirect clears both.
   logic e1_adv;
   assign e1_adv = !e1_stall_i;
+
+  // The cut instruction is presented alone and issues alone (od_issue), so an issue count of
+  // one with slot 0 cut is its issue cycle.
+  assign d_refetch_o    = d_instr[0].valid && (dec[0].cut == CUT_PRED) && (issue_count_o != 2'd0);
+  assign d_refetch_pc_o = d_instr[0].pc;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -287,7 +298,7 @@ module od_stage_d
     end else if (flush_i) begin
       e1_valid_o <= '0;
     end else if (e1_adv) begin
-      e1_valid_o <= e1_redirect_i ? '0 : pipe_valid;
+      e1_valid_o <= (e1_redirect_i || d_refetch_o) ? '0 : pipe_valid;
       e1_p1_older_o <= p1_older;
     end else begin
       e1_valid_o <= e1_valid_o & ~e1_kill_i;
