@@ -47,12 +47,20 @@ Interfaces
      - Protocol
    * - ``line_*_i``
      - one line per cycle from fetch; never presented when the queue is full
-   * - ``line_next_valid_i``, ``line_next_hw_i``, ``line_next_fault_i``
-     - with a line that starts at halfword 3 and is not predicted taken: halfword 0 of the
-       next line, written as a second entry of one halfword (first = last = 0, no mark; its
-       consumption marks its line in the loop buffer by address) after it in the same cycle; fetch presents it only with two
-       free entries and then fetches that line from halfword 1 (fetch page, section
-       "Alignment of a fetch target")
+   * - ``line_next_valid_i``, ``line_next_data_i``, ``line_next_fault_i``,
+       ``line_next_last_i``, ``line_next_taken_i``, ``line_next_loop_i``,
+       ``line_next_target_i``
+     - with a line that runs to its last halfword and is not predicted taken: the next
+       sequential line, written as a second entry after it in the same cycle, valid from
+       halfword 0 to ``line_next_last_i`` (default 0), with its own mark (predicted-taken
+       flag, its kind and target; the mark ends at ``line_next_last_i``, as ``line_taken_i``
+       does for the first entry). The entry holds no loop-buffer way: its consumption marks
+       its line in the loop buffer by address. Presented only with two free entries. The
+       fetch unit of this release presents halfword 0 only (last = 0, no mark) with a line
+       that starts at halfword 3, and then fetches that line from halfword 1 (fetch page,
+       section "Alignment of a fetch target")
+   * - ``lb_next_data_o``
+     - the loop buffer's line for the second lookup (F2), all four halfwords
    * - ``fq_count_o``
      - registered number of occupied entries
    * - ``instr_o[2]`` (``od_fetch_instr_t``)
@@ -73,7 +81,8 @@ State
 
 ``Cfg.fq_lines`` (4) entries, written one or two per cycle at the tail: line address, data,
 first and last valid halfword, fault flag,
-predicted-taken flag, its kind (BTB or loop end) and target. After a predicted-taken
+predicted-taken flag, its kind (BTB or loop end) and target, and the loop-buffer way of the
+line (none for a second entry). After a predicted-taken
 instruction the rest of its line is invalid. An instruction with any halfword in a faulting
 line has ``fetch_fault`` set.
 
@@ -106,9 +115,11 @@ every cycle against a model written from this page: the valid count (exactly the
 complete instructions the whole queue holds, up to two), pc, bits, fault, prediction and cut
 of each slot, the queue occupancy, the registered redirect (nothing valid in the flush
 cycle), and throughput phases of exactly two instructions per cycle. The fetch driver
-presents the next line's halfword 0 as a second entry with most lines that start at halfword
-3 and are not taken (with two free entries and a sequential next line that does not end at
-halfword 0) and then that line from halfword 1; the run fails unless it happened. Directed
+presents the next line as a second entry with most lines that start at halfword 3 and are not
+taken (with two free entries and a sequential next line): either its halfword 0 (not for a
+line that ends at halfword 0), and then that line from halfword 1, or, in the random phases,
+the whole line with its own mark (taken, cut or straddling), and then the line after it; the
+run fails unless both happened. Directed
 sequences put
 the two instructions of a bundle across three lines (a predicted-taken last instruction, then
 a 32-bit target in the last halfword of its line) and across four lines (a straddling

@@ -66,11 +66,11 @@ Interfaces
      - the ITCM's second core read port (another bank than ``itcm_req_o``'s): the next line's
        word with an F1 pc in halfword 3; not held when refused; ``rdata`` in the cycle after
        the grant
-   * - ``line_next_valid_o``, ``line_next_hw_o``, ``line_next_fault_o``
-     - with ``line_valid_o`` (a line from halfword 3, not predicted taken): halfword 0 of the
-       next line as a second fetch-queue entry
-   * - ``lb_next_lookup_o``, ``lb_next_hit_i``, ``lb_next_hw_i``
-     - the loop buffer's second lookup (the next line, F1) and its halfword 0 (F2)
+   * - ``line_next_valid_o``, ``line_next_data_o``, ``line_next_fault_o``
+     - with ``line_valid_o`` (a line from halfword 3, not predicted taken): the next line's
+       word as a second fetch-queue entry, of which halfword 0 is valid
+   * - ``lb_next_lookup_o``, ``lb_next_hit_i``, ``lb_next_data_i``
+     - the loop buffer's second lookup (the next line, F1) and its line (F2)
    * - ``line_*_o`` to the align unit
      - line pc (first valid halfword), data, fault, predicted-taken flag, last valid halfword
        offset, target, and ``line_loop_o`` when the mark is a hardware-loop end (the align

@@ -39,21 +39,20 @@ Pipeline placement
    * - F2
      - the hit and its way are registered with the line; the data comes from that way (a
        multiplexer over the flops), otherwise from the ITCM response; the second lookup's hit
-       and way are registered likewise and give halfword 0 of that line
-       (``lb_next_hw_o``). An ITCM line that follows
+       and way are registered likewise and give that line (``lb_next_data_o``). An ITCM line that follows
        the fill rule is written into the victim way at the end of F2, also when a redirect
        drops the line from the fetch queue
    * - D
      - every fetch-queue entry keeps the way of its line; when an instruction of the line
        issues, the line's executed bit is set (after a tag check, so a line replaced meanwhile
        is not marked). One issue cycle can consume halfwords of up to four lines (the align
-       unit's window), so the buffer takes up to four executed marks per cycle. A fetch-queue
-       entry holding only the next line's halfword 0 (fetch page, section "Alignment of a
-       fetch target") holds no way, since its line enters the buffer only with the line's own
-       fetch in the next cycle: its consumption marks the line by address (two such ports:
-       the window holds at most two of these entries), in the way of its set that holds it,
-       or, when the line is filled in that cycle, the filled line starts executed (and locked
-       with lock-on-fill)
+       unit's window), so the buffer takes up to four executed marks per cycle. A second
+       fetch-queue entry of a cycle (the next line, written beside the F2 line; fetch page,
+       section "Alignment of a fetch target") holds no way, since its line is not the one
+       read or filled in F2: its consumption marks the line by address (two such ports: the
+       window holds at most two of these entries, as every one is written after a first
+       entry), in the way of its set that holds it, or, when the line is filled in that
+       cycle, the filled line starts executed (and locked with lock-on-fill)
 
 Organization
 ============
@@ -117,7 +116,7 @@ Interfaces
 ==========
 
 Line address, lookup valid, the next-line lookup and F1 advance from fetch; both hits to fetch
-(same cycle); F2 data and the next line's halfword 0 to
+(same cycle); F2 data and the next line's data to
 fetch, which presents it to the fetch queue as it presents an ITCM line; ITCM-line and
 hardware-loop-active marks from fetch for the fill rule; lock control from W (lock-on-fill
 level and unlock-all pulse from the hardware-loop unit); invalidation from the AXI slave's ITCM
@@ -144,7 +143,7 @@ Verification
 
 ``dv/unit/loop_buffer`` (``make test`` runs it on both configurations, two seeds each) drives
 random lookups of more tags per set than ways (the model follows the lock and replacement
-rules above), with the next-line lookup at random (its hit and the F2 halfword checked), fills
+rules above), with the next-line lookup at random (its hit and the F2 line checked), fills
 of missed lines, executed marks (also of
 stale tags), marks by address (of held lines, of the line being filled and of absent lines), lock-on-fill changes, unlock-all pulses, FENCE.I clears, invalidations and a debug
 read every cycle, and checks the hit, the F2 data, the allocation and every debug field against

@@ -3,8 +3,8 @@
 // Fetch queue: Cfg.fq_lines entries of one 64-bit line each (line address, valid halfword
 // range, fault, the predicted-taken branch or loop back edge that ends the line and its
 // target, loop-buffer way), written at the end of F2 (line_*_i from od_fetch), visible in D
-// the next cycle; fq_count_o is the registered occupancy. line_next_*_i: with a line entered
-// at its last halfword, halfword 0 of the next line as a second one-halfword entry. The
+// the next cycle; fq_count_o is the registered occupancy. line_next_*_i: with a line that runs
+// to its last halfword unmarked, the next line (from halfword 0) as a second entry. The
 // window spans as many lines as its four halfwords need, so D sees two instructions whenever
 // the queue holds them; instr_o[0] starts at the first unconsumed halfword. instr[1:0] != 3 is
 // 16-bit; a 32-bit one may straddle two lines. A mark on the first half of a 32-bit
@@ -41,9 +41,14 @@ module od_align
   input  logic                line_loop_i,      // the mark of line_taken_i is a loop end
   input  logic [HwIdxW-1:0]   line_last_i,
   input  logic [31:0]         line_target_i,
-  input  logic                line_next_valid_i = 1'b0,  // with line_valid_i: a second entry
-  input  logic [15:0]         line_next_hw_i = '0,       // ... holding this halfword 0
+  // second entry of the cycle, with line_valid_i: the next line, halfwords 0..line_next_last_i
+  input  logic                line_next_valid_i = 1'b0,
+  input  logic [FETCH_W-1:0]  line_next_data_i = '0,
   input  logic                line_next_fault_i = 1'b0,
+  input  logic [HwIdxW-1:0]   line_next_last_i = '0,
+  input  logic                line_next_taken_i = 1'b0,  // its mark ends at line_next_last_i
+  input  logic                line_next_loop_i = 1'b0,
+  input  logic [31:0]         line_next_target_i = '0,
   output logic [FqCntW-1:0]   fq_count_o,
   // loop buffer: F1 lookup and hit, F2 data and fill marking, from and to od_fetch
   input  logic                lb_lookup_valid_i,
@@ -54,7 +59,7 @@ module od_align
   input  logic                lb_next_lookup_i = 1'b0,   // also look up the next line (F1)
   input  logic [31:LineOffW]  lb_next_line_i = '0,
   output logic                lb_next_hit_o,
-  output logic [15:0]         lb_next_hw_o,              // its halfword 0 (F2)
+  output logic [FETCH_W-1:0]  lb_next_data_o,            // its line (F2)
   input  logic                line_itcm_i,      // F2 line read from the ITCM without error
   input  logic                line_in_loop_i,   // F2 line fetched with a hardware loop active
   // loop-buffer invalidation: a write into the ITCM by the AXI slave
@@ -99,7 +104,7 @@ module od_align
     logic                fault;   // instruction access fault
     logic                lb_valid;  // the line is held in the loop buffer, in way lb_way
     logic [LbWayW-1:0]   lb_way;
-    logic                next_hw;   // the next line's halfword 0 (loop-buffer way not held)
+    logic                by_addr;   // a second entry: no loop-buffer way held, marked by address
     logic [FETCH_W-1:0]  data;
   } fq_entry_t;
 
@@ -185,22 +190,25 @@ module od_align
     wr_entry.fault    = line_fault_i;
     wr_entry.lb_valid = lb_f2_hit || lb_fill_done;
     wr_entry.lb_way   = lb_f2_hit ? lb_f2_way : lb_fill_way;
-    wr_entry.next_hw  = 1'b0;
+    wr_entry.by_addr  = 1'b0;
     wr_entry.data     = line_data_i;
     wr_first          = line_pc_i[LineOffW-1:1];
   end
 
-  // The second entry is the next line with halfword 0 valid only (first = last = 0). Its line
-  // may enter the loop buffer only with the sequential fetch of that line in the next cycle,
-  // so the entry holds no way: a consumed halfword marks its line by address (below).
+  // The second entry is the next line from halfword 0 to line_next_last_i, with its own mark.
+  // It is not a line of the loop buffer's F2 read or fill, so the entry holds no way: a
+  // consumed halfword marks its line by address (below).
   always_comb begin
     wr2_valid          = wr_valid && line_next_valid_i;
     wr2_entry          = '0;
     wr2_entry.line     = line_pc_i[31:LineOffW] + 1'b1;
-    wr2_entry.last     = '0;
+    wr2_entry.last     = line_next_last_i;
+    wr2_entry.taken    = line_next_taken_i;
+    wr2_entry.loop     = line_next_loop_i;
+    wr2_entry.target   = line_next_target_i[31:1];
     wr2_entry.fault    = line_next_fault_i;
-    wr2_entry.next_hw  = 1'b1;
-    wr2_entry.data     = FETCH_W'(line_next_hw_i);
+    wr2_entry.by_addr  = 1'b1;
+    wr2_entry.data     = line_next_data_i;
   end
 
   assign tail2 = tail_q + 1'b1;
@@ -221,7 +229,7 @@ module od_align
     .f2_hit_o       (lb_f2_hit),
     .f2_way_o       (lb_f2_way),
     .f2_data_o      (lb_data_o),
-    .f2_next_hw_o   (lb_next_hw_o),
+    .f2_next_data_o (lb_next_data_o),
     .fill_valid_i   (line_itcm_i && (line_in_loop_i || lb_lock_on_fill_i)),
     .fill_line_i    (line_pc_i[31:LineOffW]),
     .fill_data_i    (line_data_i),
@@ -254,10 +262,9 @@ module od_align
     assign lb_exec_way[k]   = ent[k].lb_way;
   end
 
-  // Executed marks by address of the next-line halfword entries. Such entries lie at least
-  // three entries apart (each is followed by its line from halfword 1 and a line from halfword
-  // 3), so the window holds at most two: the first and the last of them, chosen from flops;
-  // the issue count only qualifies the marks.
+  // Executed marks by address of the second entries. Each is written after a first entry of
+  // the same cycle, so no two are adjacent and the window holds at most two: the first and
+  // the last of them, chosen from flops; the issue count only qualifies the marks.
   always_comb begin
     logic found;
     found = 1'b0;
@@ -266,7 +273,7 @@ module od_align
       lb_any_line[p]  = '0;
     end
     for (int unsigned k = 0; k < WinEnt; k++) begin
-      if (ent_valid[k] && ent[k].next_hw) begin
+      if (ent_valid[k] && ent[k].by_addr) begin
         if (!found) begin
           lb_any_valid[0] = !flush_q && cons_by[cnt_sel].exec[k];
           lb_any_line[0]  = ent[k].line;
@@ -501,7 +508,8 @@ module od_align
 
   // Bit 0 of instruction addresses is always zero; a flush does not need the redirect target.
   logic unused_bits;
-  assign unused_bits = ^{line_pc_i[0], line_target_i[0], redirect_i.pc, redirect_i.no_pred};
+  assign unused_bits = ^{line_pc_i[0], line_target_i[0], line_next_target_i[0], redirect_i.pc,
+                         redirect_i.no_pred};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -529,11 +537,12 @@ module od_align
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (!(line_valid_i && line_next_valid_i) || flush_q ||
        (32'(cnt_q) + 2 <= Lines)));
-  // The second entry follows a line entered at its last halfword.
+  // The second entry is the sequential next line: the first runs to its last halfword
+  // unmarked.
   a_next_after_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (!(line_valid_i && line_next_valid_i) ||
-       ((line_pc_i[LineOffW-1:1] == HwIdxW'(FETCH_HALFWORDS - 1)) && !line_taken_i)));
+       ((line_last_i == HwIdxW'(FETCH_HALFWORDS - 1)) && !line_taken_i)));
   a_cnt_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (cnt_q <= FqCntW'(Lines)));
   a_cnt_ptrs :
@@ -550,13 +559,13 @@ module od_align
   a_cons_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (flush_q || ((32'(free_lines) <= WinEnt) && (32'(free_lines) <= 32'(cnt_q)))));
-  // At most two next-line halfword entries in the window (see the executed marks).
-  logic [WinEnt-1:0] ent_next_hw;
-  for (genvar k = 0; k < WinEnt; k++) begin : gen_next_hw
-    assign ent_next_hw[k] = ent_valid[k] && ent[k].next_hw;
+  // At most two second entries in the window (see the executed marks).
+  logic [WinEnt-1:0] ent_by_addr;
+  for (genvar k = 0; k < WinEnt; k++) begin : gen_by_addr
+    assign ent_by_addr[k] = ent_valid[k] && ent[k].by_addr;
   end
-  a_next_hw_two :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ($countones(ent_next_hw) <= 2));
+  a_by_addr_two :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ($countones(ent_by_addr) <= 2));
   a_upd_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ($onehot0(upd)));
   // Each window halfword has at most one source and one entry.

@@ -6,7 +6,7 @@
 // request. A fill written in the same cycle is forwarded (the line counts as a hit in its
 // victim way), and a way that the fill overwrites does not hit. F2: with advance_i the hit and
 // its way are registered; f2_data_o is that way's line. lookup_next_i: lookup_next_line_i too
-// (no fill forwarding, an overwritten way does not hit); f2_next_hw_o is its halfword 0.
+// (no fill forwarding, an overwritten way does not hit); f2_next_data_o is its line.
 // Fill (end of F2): fill_valid_i writes
 // the ITCM line into an unlocked victim way of its set: the lowest invalid way, else the
 // lowest way never executed (a line fetched on a path that was not executed), else the next
@@ -47,7 +47,7 @@ module od_loop_buffer
   output logic                f2_hit_o,
   output logic [WayW-1:0]     f2_way_o,
   output logic [FETCH_W-1:0]  f2_data_o,
-  output logic [15:0]         f2_next_hw_o,  // halfword 0 of the next line's hit
+  output logic [FETCH_W-1:0]  f2_next_data_o,  // the next line's hit
   // F2: fill with the ITCM line
   input  logic                fill_valid_i,
   input  logic [31:LineOffW]  fill_line_i,
@@ -239,7 +239,7 @@ module od_loop_buffer
   assign f2_hit_o  = f2_hit_q;
   assign f2_way_o  = f2_way_q;
   assign f2_data_o = data_q[f2_set_q][f2_way_q];
-  assign f2_next_hw_o = data_q[f2_nx_set_q][f2_nx_way_q][15:0];
+  assign f2_next_data_o = data_q[f2_nx_set_q][f2_nx_way_q];
 
   // ------------------------------------------------------------------------------------------
   // State update: fill, executed marks, locks, replacement pointers

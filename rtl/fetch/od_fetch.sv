@@ -60,10 +60,10 @@ module od_fetch
   output logic                line_loop_o,      // the mark of line_taken_o is a loop end
   output logic [HwIdxW-1:0]   line_last_o,
   output logic [31:0]         line_target_o,
-  // halfword 0 of the next line, as a second fetch-queue entry after a line entered at its
-  // last halfword
+  // the next line as a second fetch-queue entry after a line entered at its last halfword
+  // (halfword 0 valid: line_next_last_i of the align unit is left at 0)
   output logic                line_next_valid_o,
-  output logic [15:0]         line_next_hw_o,
+  output logic [FETCH_W-1:0]  line_next_data_o,
   output logic                line_next_fault_o,
   input  logic [FqCntW-1:0]   fq_count_i,
   // loop buffer in the align unit: F1 lookup and hit, F2 data, fill marking
@@ -75,7 +75,7 @@ module od_fetch
   output logic                lb_next_lookup_o,  // F1: look up the next line too
   output logic [31:LineOffW]  lb_next_line_o,
   input  logic                lb_next_hit_i,
-  input  logic [15:0]         lb_next_hw_i,      // F2: its halfword 0
+  input  logic [FETCH_W-1:0]  lb_next_data_i,    // F2: its line
   output logic                line_itcm_o,
   output logic                line_in_loop_o
 );
@@ -508,8 +508,8 @@ module od_fetch
 
   assign line_next_valid_o = next_use;
   assign line_next_fault_o = pmp_fault_i[0] || (!f2_next_lb_q && itcm_next_rsp_i.err);
-  assign line_next_hw_o    = line_next_fault_o ? '0 :
-                             (f2_next_lb_q ? lb_next_hw_i : itcm_next_rsp_i.rdata[15:0]);
+  assign line_next_data_o  = line_next_fault_o ? '0 :
+                             (f2_next_lb_q ? lb_next_data_i : itcm_next_rsp_i.rdata);
 
   // The PMP fault does not feed the prediction above: it only marks the line.
   assign f2_pmp_fault   = (f2_pmp_q[0] && !f2_first[HwIdxW-1]) ||

@@ -101,9 +101,9 @@ module od_top
   logic [HwIdxW-1:0]  line_last;
   logic [31:0]        line_target;
   logic [FqCntW-1:0]  fq_count;
-  // halfword 0 of the line after a fetch line entered at its last halfword (same F2 cycle)
+  // the line after a fetch line entered at its last halfword (same F2 cycle): halfword 0
   logic               line_next_valid;
-  logic [15:0]        line_next_hw;
+  logic [FETCH_W-1:0] line_next_data;
   logic               line_next_fault;
   // loop buffer (in the align unit) and hardware loops: front end to back end
   logic                       lb_lookup_valid;
@@ -114,7 +114,7 @@ module od_top
   logic                       lb_next_lookup;
   logic [31:3]                lb_next_line;
   logic                       lb_next_hit;
-  logic [15:0]                lb_next_hw;
+  logic [FETCH_W-1:0]         lb_next_data;
   logic                       line_itcm;
   logic                       line_in_loop;
   logic                       lb_inv_valid;
@@ -177,7 +177,7 @@ module od_top
     .line_last_o    (line_last),
     .line_target_o  (line_target),
     .line_next_valid_o (line_next_valid),
-    .line_next_hw_o    (line_next_hw),
+    .line_next_data_o  (line_next_data),
     .line_next_fault_o (line_next_fault),
     .fq_count_i     (fq_count),
     .lb_lookup_valid_o (lb_lookup_valid),
@@ -188,7 +188,7 @@ module od_top
     .lb_next_lookup_o  (lb_next_lookup),
     .lb_next_line_o    (lb_next_line),
     .lb_next_hit_i     (lb_next_hit),
-    .lb_next_hw_i      (lb_next_hw),
+    .lb_next_data_i    (lb_next_data),
     .line_itcm_o       (line_itcm),
     .line_in_loop_o    (line_in_loop)
   );
@@ -208,7 +208,7 @@ module od_top
     .line_last_i   (line_last),
     .line_target_i (line_target),
     .line_next_valid_i (line_next_valid),
-    .line_next_hw_i    (line_next_hw),
+    .line_next_data_i  (line_next_data),
     .line_next_fault_i (line_next_fault),
     .fq_count_o    (fq_count),
     .lb_lookup_valid_i (lb_lookup_valid),
@@ -219,7 +219,7 @@ module od_top
     .lb_next_lookup_i  (lb_next_lookup),
     .lb_next_line_i    (lb_next_line),
     .lb_next_hit_o     (lb_next_hit),
-    .lb_next_hw_o      (lb_next_hw),
+    .lb_next_data_o    (lb_next_data),
     .line_itcm_i       (line_itcm),
     .line_in_loop_i    (line_in_loop),
     .lb_inv_valid_i    (lb_inv_valid),

@@ -6,11 +6,13 @@
 // a wrong-path line); t+1 is the flush cycle, in which F1 fetches the redirect pc (whatever the
 // queue holds) and the F2 line is presented or not at random (the align unit drops it); the
 // target line is presented in t+2. Random grant stalls hold F1 for a cycle. Lines in script
-// are fetched before the generator's (directed sequences). Next line's halfword 0: with a
-// presented line that starts at halfword 3 and is not taken, at random (pct_next), when the
-// queue has room for two entries and F1 now fetches the sequential line from the generator,
-// that line's halfword 0 is presented as a second entry (presented_next) and the line itself
-// is fetched from halfword 1, as od_fetch does; not when that line ends at halfword 0.
+// are fetched before the generator's (directed sequences). Second entry: with a presented
+// line that starts at halfword 3 and is not taken, at random (pct_next), when the queue has
+// room for two entries and F1 now fetches the sequential line from the generator, that line
+// is presented as a second entry (presented_next): either its halfword 0 only, the line
+// itself then fetched from halfword 1, as od_fetch does (not when the line ends at halfword
+// 0), or, with pct_next_whole, the whole line with its own mark, F1 then fetching the line
+// after it.
 class od_align_fetch_driver;
   virtual od_align_if  vif;
   od_align_stream_gen  gen;
@@ -21,7 +23,9 @@ class od_align_fetch_driver;
   od_align_line        presented;   // line presented this cycle, or null
   od_align_line        presented_next;  // second entry presented this cycle, or null
   int unsigned         pct_next;    // a halfword-3 line is presented with the next halfword 0
+  int unsigned         pct_next_whole;  // ... as the whole line with its mark
   int unsigned         next_count;  // second entries presented
+  int unsigned         next_whole_count;  // ... of them whole lines
   od_align_line        script[$];   // lines to fetch before the generator's
   int unsigned         flow_errors;
 
@@ -35,7 +39,9 @@ class od_align_fetch_driver;
     presented = null;
     presented_next = null;
     pct_next = 70;
+    pct_next_whole = 0;
     next_count = 0;
+    next_whole_count = 0;
     flow_errors = 0;
   endfunction
 
@@ -49,8 +55,12 @@ class od_align_fetch_driver;
     vif.line_last = '0;
     vif.line_target = '0;
     vif.line_next_valid = 1'b0;
-    vif.line_next_hw = 16'($urandom());
+    vif.line_next_data = {$urandom(), $urandom()};
     vif.line_next_fault = 1'($urandom());
+    vif.line_next_last = 2'($urandom());
+    vif.line_next_taken = 1'($urandom());
+    vif.line_next_loop = 1'($urandom());
+    vif.line_next_target = $urandom();
   endfunction
 
   // Reset: F1 and F2 empty; fetch restarts at start_pc.
@@ -69,6 +79,7 @@ class od_align_fetch_driver;
     bit          room2;
     bit          request;
     bit          early;
+    bit          whole;
     int unsigned f2_busy;
     idle_outputs();
     presented = null;
@@ -93,6 +104,7 @@ class od_align_fetch_driver;
     room2 = (32'(vif.fq_count) + 3) <= lines;
     early = (presented != null) && (presented.first() == 2'd3) && !presented.taken && !flush &&
             !redirect && room2 && (script.size() == 0) && ($urandom_range(99) < pct_next);
+    whole = ($urandom_range(99) < pct_next_whole);
     request = enable && room && ($urandom_range(99) >= pct_stall);
     if (!flush && (f2_line != null) && f2_line.taken) begin
       request = 1'b0;
@@ -105,8 +117,22 @@ class od_align_fetch_driver;
       f2_line = script.pop_front();
     end else if (request) begin
       f2_line = gen.next_line();
-      if (early && (f2_line.first() == 2'd0) && (f2_line.last != 2'd0) &&
-          (f2_line.pc[31:3] == presented.pc[31:3] + 29'd1)) begin
+      if (early && (f2_line.first() == 2'd0) &&
+          (f2_line.pc[31:3] == presented.pc[31:3] + 29'd1) && whole) begin
+        // the whole line with its mark; F1 goes on with the line after it
+        presented_next = f2_line;
+        vif.line_next_valid = 1'b1;
+        vif.line_next_data = f2_line.data;
+        vif.line_next_fault = f2_line.fault;
+        vif.line_next_last = f2_line.last;
+        vif.line_next_taken = f2_line.taken;
+        vif.line_next_loop = f2_line.taken ? f2_line.loop : 1'($urandom());
+        vif.line_next_target = f2_line.taken ? f2_line.target : $urandom();
+        f2_line = gen.next_line();
+        next_count++;
+        next_whole_count++;
+      end else if (early && (f2_line.first() == 2'd0) && (f2_line.last != 2'd0) &&
+                   (f2_line.pc[31:3] == presented.pc[31:3] + 29'd1)) begin
         presented_next = new();
         presented_next.id = gen.next_id;
         gen.next_id++;
@@ -120,8 +146,10 @@ class od_align_fetch_driver;
         presented_next.straddles = 1'b0;
         f2_line.pc = {f2_line.pc[31:3], 3'b010};
         vif.line_next_valid = 1'b1;
-        vif.line_next_hw = f2_line.data[15:0];
+        vif.line_next_data[15:0] = f2_line.data[15:0];
         vif.line_next_fault = f2_line.fault;
+        vif.line_next_last = 2'd0;
+        vif.line_next_taken = 1'b0;
         next_count++;
       end
     end else begin

@@ -13,9 +13,13 @@ interface od_align_if;
   logic            line_loop;
   logic [1:0]      line_last;
   logic [31:0]     line_target;
-  logic            line_next_valid;  // halfword 0 of the next line as a second entry
-  logic [15:0]     line_next_hw;
+  logic            line_next_valid;  // the next line as a second entry
+  logic [63:0]     line_next_data;
   logic            line_next_fault;
+  logic [1:0]      line_next_last;
+  logic            line_next_taken;
+  logic            line_next_loop;
+  logic [31:0]     line_next_target;
   logic [7:0]      fq_count;
   // D stage
   od_fetch_instr_t instr [NUM_SLOTS];

@@ -5,12 +5,12 @@
 // 32-bit instructions from halfword 0, 1 and 3 (every instruction after the first straddles;
 // the first in D three cycles after the redirect, from halfword 3 with the next line's
 // halfword 0), 16-bit only and a 16/32-bit mix (each then exactly two instructions per
-// cycle); random traffic in epochs of changing mix (16/32-bit,
-// predicted-taken cuts and targets at any halfword, faulting lines, fetch stalls, issue
-// counts, redirects at any time, more often while the queue is full or a straddling
-// instruction is half present) with a reset under traffic half-way; executed marks of the
-// loop buffer (rounds from an empty buffer: fetched lines are offered for fills, then every
-// entry is read through the debug port and its executed bit compared with whether an
+// cycle); random traffic in epochs of changing mix (16/32-bit, predicted-taken cuts and
+// targets at any halfword, faulting lines, second entries of halfword 0 or whole with a mark,
+// fetch stalls, issue counts, redirects at any time, more often while the queue is full or a
+// straddling instruction is half present) with a reset under traffic half-way; executed marks
+// of the loop buffer (rounds from an empty buffer: fetched lines are offered for fills, then
+// every entry is read through the debug port and its executed bit compared with whether an
 // instruction of that line issued); drain.
 // Inputs change at the falling edge of clk; issue_count is chosen 1 ns later from the valid
 // outputs, and outputs are checked 2 ns after the falling edge.
@@ -47,7 +47,7 @@ module od_align_tb
   logic [63:0]       lb_data;
   logic              lb_next_lookup;
   logic              lb_next_hit;
-  logic [15:0]       lb_next_hw;
+  logic [63:0]       lb_next_data;
   logic              line_itcm;
   logic              line_in_loop;
   logic              lb_lock_on_fill;
@@ -79,8 +79,12 @@ module od_align_tb
     .line_last_i      (vif.line_last),
     .line_target_i    (vif.line_target),
     .line_next_valid_i(vif.line_next_valid),
-    .line_next_hw_i   (vif.line_next_hw),
+    .line_next_data_i (vif.line_next_data),
     .line_next_fault_i(vif.line_next_fault),
+    .line_next_last_i (vif.line_next_last),
+    .line_next_taken_i(vif.line_next_taken),
+    .line_next_loop_i (vif.line_next_loop),
+    .line_next_target_i(vif.line_next_target),
     .fq_count_o       (fq_count),
     .lb_lookup_valid_i(lb_lookup_valid),
     .lb_lookup_line_i (lb_lookup_line),
@@ -90,7 +94,7 @@ module od_align_tb
     .lb_next_lookup_i (lb_next_lookup),
     .lb_next_line_i   (lb_lookup_line + 1'b1),
     .lb_next_hit_o    (lb_next_hit),
-    .lb_next_hw_o     (lb_next_hw),
+    .lb_next_data_o   (lb_next_data),
     .line_itcm_i      (line_itcm),
     .line_in_loop_i   (line_in_loop),
     .lb_lock_on_fill_i(lb_lock_on_fill),
@@ -265,6 +269,7 @@ module od_align_tb
     flush.permille_full = 0;
     flush.permille_half = 0;
     drv.pct_next = 100;
+    drv.pct_next_whole = 0;
     force_redirect = 1'b1;
     force_pc = start_pc;
     // redirect in t, line presented in t+2 (a halfword-3 line with the next line's halfword 0),
@@ -472,6 +477,7 @@ module od_align_tb
     gen.pct_target_hw3 = pick_of(0, 10, 30, 60);
     gen.pct_cut = pick_of(0, 5, 20, 50);
     drv.pct_stall = pick_of(0, 5, 20, 50);
+    drv.pct_next_whole = pick_of(0, 30, 60, 100);
     c = $urandom_range(3);
     cons.pct_max = (c == 0) ? 100 : (c == 1) ? 60 : (c == 2) ? 30 : 5;
     cons.pct_none = (c == 0) ? 0 : (c == 1) ? 15 : (c == 2) ? 40 : 80;
@@ -569,12 +575,13 @@ module od_align_tb
              sb.reach[1], sb.reach[2], sb.reach[3], sb.reach[4]);
     $display("align: %0d instructions checked, %0d mismatches", sb.checked,
              sb.mismatches + tput_errors + drv.flow_errors + exec_errors);
-    $display("second entries (next line's halfword 0): %0d", drv.next_count);
+    $display("second entries (next line): %0d, of them %0d whole lines", drv.next_count,
+             drv.next_whole_count);
     fail = (sb.mismatches != 0) || (tput_errors != 0) || (drv.flow_errors != 0) ||
-           (exec_errors != 0) || (drv.next_count == 0) ||
-           (sb.checked < min_checked);
-    if (drv.next_count == 0) begin
-      $display("FAIL: no line was presented with the next line's halfword 0");
+           (exec_errors != 0) || (drv.next_whole_count == 0) ||
+           (drv.next_count == drv.next_whole_count) || (sb.checked < min_checked);
+    if ((drv.next_whole_count == 0) || (drv.next_count == drv.next_whole_count)) begin
+      $display("FAIL: no line was presented with the next line's halfword 0, or none whole");
     end
     if (drv.flow_errors != 0) begin
       $display("MISMATCH: %0d lines presented to a full queue", drv.flow_errors);

@@ -7,8 +7,8 @@
 // lines (and of stale tags); invalidations of pool lines (an ITCM write), sometimes of the
 // line being filled; lock-on-fill toggling and unlock-all pulses; a debug read of a random
 // entry. Checked: lookup hit and the next line's lookup (the line after the F1 line, no
-// forwarding, a way being overwritten does not hit), F2 hit, way and data and the next line's
-// halfword 0, fill allocation and way, executed marks by line address (of a held line, or of
+// forwarding, a way being overwritten does not hit), F2 hit, way and data and the next
+// line, fill allocation and way, executed marks by line address (of a held line, or of
 // the line being filled, which then starts executed and, with lock-on-fill, locked), and all
 // debug-port fields. Phases: random traffic; a reset under traffic; a debug-only phase that
 // reads every entry repeatedly and then proves, by a full debug-port dump before and after
@@ -42,7 +42,7 @@ module od_loop_buffer_tb
   logic               lookup_hit;
   logic               lookup_next;
   logic               lookup_next_hit;
-  logic [15:0]        f2_next_hw;
+  logic [FETCH_W-1:0] f2_next_data;
   logic               advance;
   logic               f2_hit;
   logic [WayW-1:0]    f2_way;
@@ -85,7 +85,7 @@ module od_loop_buffer_tb
     .f2_hit_o       (f2_hit),
     .f2_way_o       (f2_way),
     .f2_data_o      (f2_data),
-    .f2_next_hw_o   (f2_next_hw),
+    .f2_next_data_o (f2_next_data),
     .fill_valid_i   (fill_valid),
     .fill_line_i    (fill_line),
     .fill_data_i    (fill_data),
@@ -226,7 +226,7 @@ module od_loop_buffer_tb
     end
     check("lookup_next_hit", 64'(lookup_next_hit), 64'(lookup_valid && lookup_next && nw >= 0));
     if (f2_next_hit_m) begin
-      check("f2_next_hw", 64'(f2_next_hw), 64'(m.data[f2_next_set_m][f2_next_way_m][15:0]));
+      check("f2_next_data", 64'(f2_next_data), 64'(m.data[f2_next_set_m][f2_next_way_m]));
     end
     check("f2_hit", 64'(f2_hit), 64'(f2_hit_m));
     if (f2_hit_m) begin
