@@ -313,8 +313,10 @@ Control transfers
      - not yet measured (planned ``timing_branch``, make test)
    * - predicted-taken branch or jump, BTB hit (direction correct), target a 16-bit
        instruction at any halfword of its fetch line, or a 32-bit instruction in halfword 0, 1
-       or 2, or in halfword 3 of an ITCM line (its upper half comes with the target's line,
-       fetch page, section "Alignment of a fetch target") except in the cases of the next row
+       or 2, or in halfword 3 of an ITCM line (the whole next line, with its own prediction,
+       comes with the target's line, fetch page, section "Alignment of a fetch target"; also
+       when the target is itself a predicted-taken 32-bit branch or jump) except in the cases
+       of the next row
      - at most 1
      - ``timing_taken_branch`` (make test); ``timing_target_align`` (make test): a trained
        chain of predicted jumps, each to the next at halfword 0, 1, 2 or 3, 16-bit and 32-bit
@@ -323,18 +325,21 @@ Control transfers
        number of cycles (the target reads ``mcycle``)
    * - predicted-taken branch or jump, BTB hit, target a 32-bit instruction in halfword 3
        (the last) of its fetch line, when the next line's halfword 0 does not come with the
-       target's line: the next line's own lookup predicts there (a 32-bit predicted-taken
-       branch or jump at the target, which the BTB holds in the next line at halfword 0, or a
-       hardware-loop end at halfword 0 of the next line), code outside the ITCM, a target in
-       the ITCM's last line, the next line's ITCM bank refused in that cycle (the AXI slave's
-       forced slot or a read-merge-write), fewer than two free fetch-queue entries beyond the
-       line in F2, or the next line not fetched in the following cycle (fewer than three free
-       entries then, or its ITCM request refused)
+       target's line: a hardware-loop end at halfword 0 of the next line (the target is the
+       last instruction of an active loop body), code outside the ITCM (also an instruction
+       that straddles out of the ITCM's last line: its upper half is outside the ITCM), the
+       next line's ITCM bank refused in that cycle (the AXI slave's forced slot or a
+       read-merge-write), or fewer than two free fetch-queue entries beyond the line in F2
      - at most 2
-     - ``timing_target_align`` (make test): the trained chain of predicted 32-bit jumps at
-       halfword 3, at most two bubbles per jump. The target's line and the line after it are
-       fetched in consecutive cycles, so the instruction is complete one cycle later than a
-       target in halfwords 0 to 2
+     - not a timing program of make test: the target's line and the line after it are fetched
+       in consecutive cycles, so the instruction is complete one cycle later than a target in
+       halfwords 0 to 2. Why each case stays: a loop end there needs the loop step of the
+       next line, which F2 makes only for the line it holds (the line then comes from
+       halfword 0 with its step); AXI code comes one line per response through the bus
+       interface unit; a refused bank gives no word; with fewer than two free entries the
+       queue holds at least three entries ahead of the target's line, which issue first.
+       ``timing_target_align`` checks its trained chain of predicted 32-bit jumps at halfword
+       3 against this row's bound, although the chain takes the row above
    * - return (JALR predicted by the return stack), correct
      - at most 1
      - ``timing_ras`` (make test): nesting up to the stack depth, every return predicted;
@@ -356,7 +361,8 @@ Control transfers
        never lacks)
      - 4
      - not a timing program of make test. The target is in D at t + 4, its upper half being
-       in the next line, fetched one cycle after the target's line
+       in the next line, fetched one cycle after the target's line (a refused bank, a loop
+       end at halfword 0 of the next line, AXI code)
    * - trap entry (exception), MRET, FENCE.I, CSR write: redirect from W in cycle t
      - target in D at t + 3 (t + 4 in the cases of the row above)
      - not yet measured (planned ``timing_trap``, make test)
@@ -377,15 +383,20 @@ front-end boundary at the end of t, F1 addresses the target in t + 1 (and the fe
 emptied at the end of t + 1), the target is in D in t + 3 and in E1 in t + 4 (later only if
 E1 is still stalled then). A 32-bit target in the last halfword of an ITCM line is in D in
 t + 3 too: F1 reads the next line's 64-bit word from the other ITCM bank (or the loop buffer)
-in t + 1, and the next line's halfword 0 enters the fetch queue with the target's line in
-t + 2, unless the next line's own lookup in t + 2 predicts at its halfword 0 (then t + 4, rows
-above). The instructions after such a target come from the next line, which F1 fetches in
-t + 2 from its halfword 1, so the target may issue alone in its bundle; a loop whose body
-starts at such a target still fetches one line more per iteration than one starting at
-halfword 0. The figure does not depend on the fetch queue: the align unit's window reaches
-every queued line. An instruction whose first halfword carries a prediction that cuts
-it (``CUT_PRED``) costs the same 3 cycles: D redirects to its own pc with prediction
-suppressed. A predicted-taken
+in t + 1, and in t + 2, while F1 looks that line up, the whole next line enters the fetch
+queue with the target's line, with the prediction of that lookup (BTB, bimodal table,
+return stack), so the target pairs with the instruction after it as at any other offset.
+A predicted-taken branch in the next line sends F1 to its target in t + 3, as for any line in
+F2. With a hardware-loop end in the next line only its halfword 0 enters in t + 2 and the
+rest comes from halfword 1 in t + 3 (the target is still in D in t + 3); with a loop end at
+its halfword 0 the target is in D in t + 4 (rows above). F1 fetches the next line again in
+t + 2 for the loop buffer's fill, so a loop whose body starts at such a target still spends
+one fetch cycle more per iteration than one starting at halfword 0. The figure does not depend on the fetch
+queue: the align unit's window reaches every queued line. An instruction whose first
+halfword carries a prediction that cuts it (``CUT_PRED``) costs the same 3 cycles: in the
+cycle it issues (alone, from D slot 0), D redirects to its own pc with prediction suppressed
+instead of passing it to E1; its refetch at the last halfword of a line takes the path
+above, so it costs 3 cycles there too. A predicted-taken
 branch is seen in F2; F1 is redirected in the next cycle and the sequential fetch of that
 cycle is dropped, so at most one fetch cycle is lost; the fetch queue hides it when it holds
 enough instructions. A 32-bit branch that straddles two fetch lines is entered in the BTB by
