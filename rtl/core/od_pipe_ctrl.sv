@@ -10,8 +10,8 @@
 // write, replay, access at W) overrides it; then the debug redirect; last the refetch of a cut
 // instruction from D in its issue cycle (to its own pc with no_pred). The redirect is late in
 // its cycle; the front end registers it, and d_squash_o (a flop) drops D's instructions in the
-// next cycle, before the front end has been cleared. Events: one bit per od_hpm_event_e value for the event counters, registered
-// (an event of cycle t is on hpm_event_o in t + 1).
+// next cycle, before the front end has been cleared. Events: one bit per od_hpm_event_e value
+// for the event counters, registered (an event of cycle t is on hpm_event_o in t + 1).
 module od_pipe_ctrl
   import od_pkg::*;
 (
