@@ -139,10 +139,11 @@ Feature list
        ``fe_cut_pred`` (rewritten with no FENCE.I under stale BTB marks: a mark on the first
        half of a 32-bit instruction that straddles two lines is refetched with no_pred, timed
        against the mispredict penalty; marks on a 16-bit and on a 32-bit non-branch resolve
-       as mispredicts; known failure on the timing), ``fe_target_align`` and
+       as mispredicts; a known failure on sensor-hub, whose 8-entry BTB evicts the trained
+       mark before the rewrite), ``fe_target_align`` and
        ``fe_target_last`` (32-bit targets at halfword offsets 0..2 and 3: a predicted-taken
-       loop costs at most one bubble, a mispredict the fixed penalty; offset 3 a known
-       failure) (exist, both configurations; the rewrite through ``od_axi_patch_sequence``);
+       loop costs at most one bubble, a mispredict the fixed penalty)
+       (exist, both configurations; the rewrite through ``od_axi_patch_sequence``);
        ``fe_straddle`` (a taken 32-bit branch and a 32-bit hardware-loop end straddling two
        lines, timed against the same bodies without the straddle), ``fe_lpend_mid`` (LPEND0
        inside a 32-bit instruction: the loop-end mark cuts the next 32-bit instruction, which

@@ -35,7 +35,8 @@ Pipeline placement
      - line data returns; BTB hit evaluated; a predicted-taken hit loads its target into F1
        for the next cycle and drops the sequential F1 fetch of this cycle (one fetch bubble);
        a return takes the top of the return stack; the line is written into the fetch queue,
-       with the next line's halfword 0 as a second entry after a halfword-3 target
+       with the next line (whole, with its prediction, or its halfword 0) as a second entry
+       after a halfword-3 target
 
 Interfaces
 ==========
@@ -66,9 +67,13 @@ Interfaces
      - the ITCM's second core read port (another bank than ``itcm_req_o``'s): the next line's
        word with an F1 pc in halfword 3; not held when refused; ``rdata`` in the cycle after
        the grant
-   * - ``line_next_valid_o``, ``line_next_data_o``, ``line_next_fault_o``
+   * - ``line_next_valid_o``, ``line_next_data_o``, ``line_next_fault_o``,
+       ``line_next_last_o``, ``line_next_taken_o``, ``line_next_loop_o``,
+       ``line_next_target_o``
      - with ``line_valid_o`` (a line from halfword 3, not predicted taken): the next line's
-       word as a second fetch-queue entry, of which halfword 0 is valid
+       word as a second fetch-queue entry, valid from halfword 0 to ``line_next_last_o``, with
+       its predicted-taken mark and target (``line_next_loop_o`` is always 0: a line with a
+       loop end is not entered whole)
    * - ``lb_next_lookup_o``, ``lb_next_hit_i``, ``lb_next_data_i``
      - the loop buffer's second lookup (the next line, F1) and its line (F2)
    * - ``line_*_o`` to the align unit
@@ -77,7 +82,8 @@ Interfaces
        unit then reports an instruction it cuts as ``CUT_LOOP``, else ``CUT_PRED``)
    * - ``fq_count_i``
      - F1 requests only when the queue has room for the line in F2 (two entries with a
-       second entry) and this one; the next line's word only with room for two more
+       second entry; none for a line entered early, below) and this one; the next line's
+       word only with room for two more
 
 State
 =====
@@ -120,9 +126,10 @@ Alignment of a fetch target
 
 A redirect, a predicted-taken branch or a loop back edge to the last halfword of a line gives a
 line with one valid halfword. A 16-bit instruction there is complete; a 32-bit one needs the
-first halfword of the next line. For an ITCM line that halfword comes with the target's line,
-so the target reaches D in the same cycle as a target in halfwords 0 to 2 (a mispredict costs
-3 cycles, a predicted-taken branch at most 1 bubble; timing chapter, control transfers):
+first halfword of the next line. For an ITCM line the whole next line comes with the target's
+line, with its own prediction, so the target reaches D in the same cycle as a target in
+halfwords 0 to 2 and pairs with the instruction after it (a mispredict costs 3 cycles, a
+predicted-taken branch at most 1 bubble; timing chapter, control transfers):
 
 .. list-table::
    :header-rows: 1
@@ -141,39 +148,54 @@ so the target reaches D in the same cycle as a target in halfwords 0 to 2 (a mis
        buffer hit) and L holds no hardware-loop back edge. The sequential next pc is line
        L + 1 at halfword 0
    * - F2 (line L) with F1 (line L + 1)
-     - F1 fetches L + 1 from halfword 0 with its normal BTB, bimodal, loop-end and PMP lookup.
-       When that lookup predicts nothing at halfword 0 (no BTB way whose branch ends there
-       and is taken by its kind and counter, no loop end there, which also covers a 32-bit
-       last instruction of a loop that straddles into L + 1), F1 advances in this cycle and
-       line L ends at halfword 3 without a predicted-taken mark, the halfword enters the fetch
-       queue with L as a second entry of one halfword (``line_next_*_o``: its data, and a
-       fault from this cycle's PMP check of the first 4-byte granule of L + 1), and L + 1
-       moves to F2 as a line from halfword 1. Otherwise the halfword is dropped and L + 1 is
-       presented from halfword 0 with its prediction, one cycle after L (the old timing: a
-       mispredict to the target costs 4 cycles, a predicted-taken branch 2 bubbles)
+     - F1 looks up L + 1 from halfword 0 as for any line (BTB, bimodal table, loop ends, PMP;
+       its address is the pc register). When line L ends at halfword 3 without a
+       predicted-taken mark, the word enters the fetch queue as a second entry with L:
+       **whole line** when that lookup finds no loop end of an active loop in L + 1 and the
+       PMP does not deny its upper 4-byte half while allowing the lower one: the entry runs
+       from halfword 0 to the first predicted-taken branch of L + 1 (the first BTB way whose
+       branch is taken by its kind and counter), with its target (a return: the top of the
+       return stack, which this cycle pops; a call pushes its return address), else to
+       halfword 3. F1 continues in the next cycle with that target or with line L + 2 (an F2
+       prediction: the sequential F1 fetch of this cycle is not presented), and the F1 fetch
+       of L + 1 moves into F2 only as a loop-buffer fill (``f2_early_q``: not presented, no
+       prediction, no loop step). **Halfword 0 only** when L + 1 holds a loop end that is not
+       at halfword 0 (or the PMP case above), nothing is predicted at halfword 0 and F1
+       advances with L + 1: the entry holds halfword 0 and L + 1 moves to F2 as a line from
+       halfword 1, with its loop step. Otherwise the word is dropped and L + 1 is presented
+       from halfword 0 with its prediction, one cycle after L (a mispredict to the target
+       costs 4 cycles, a predicted-taken branch 2 bubbles)
    * - F2 (line L + 1)
-     - the line from halfword 1: its prediction, loop-end step and PMP fault as for any line
-       entered at halfword 1
+     - the loop-buffer fill of the line entered whole, or the line from halfword 1 (its
+       prediction, loop-end step and PMP fault as for any line entered at halfword 1)
 
-The early halfword never changes an instruction's bits or bypasses a check: its data is the
-ITCM or loop-buffer word of L + 1, a denied first granule of L + 1 makes it a faulting
-halfword (and L + 1 a faulting line), and a prediction at halfword 0 of L + 1 keeps the
-two-cycle delivery. Not covered (the old timing): AXI code, the ITCM's last line, a refused
-bank (the AXI slave's forced slot or a read-merge-write there), a queue without two free
-entries beyond the F2 line, or F1 not advancing with L + 1 in the next cycle (fewer than three
-free entries then, or its request refused; neither happens after a redirect, which empties the
-queue, unless the bank is refused), a 32-bit predicted-taken
-branch or jump at the target (the BTB holds it in L + 1 at halfword 0) and a loop end at
-halfword 0 of L + 1. A consumed early halfword marks its line executed in the loop buffer by
-address (loop-buffer page), also when that line is filled in the same cycle.
+The next line never changes an instruction's bits or bypasses a check: its data is the ITCM or
+loop-buffer word of L + 1, its fault is that word's error or the PMP check of this cycle's F1
+line (L + 1) in its first 4-byte half (a denied lower half marks the whole entry, which is
+reached only through that half), and its prediction is the one F1's lookup of L + 1 gives any
+line entered at halfword 0. Not covered (the old timing, a target in D one cycle later): AXI
+code (also an instruction that straddles out of the ITCM's last line), a refused bank (the
+AXI slave's forced slot or a read-merge-write there), a queue without two free entries beyond
+the F2 line, and a loop end at halfword 0 of L + 1 (the target is the last instruction of an
+active loop body: the loop step of L + 1 is made only in F2). A consumed entry of the next line
+marks its line executed in the loop buffer by address (loop-buffer page), also when that line
+is filled in the same cycle. F1 fetches L + 1 once more after the target's line (the fill),
+so a loop whose body starts at such a target spends one fetch cycle more per iteration than
+one starting at halfword 0.
 
 Timing (400 MHz): the second ITCM request and the loop buffer's second lookup depend on the F1
 address flops, the queue occupancy and the lookup, like the line request (the next word's
-address is the sequential line address F1 already forms). The use of the halfword is decided
-in F2 from the F1 lookup of the same cycle (the BTB tag compare and kind, the bimodal counter
-of halfword 0, the loop-end compare, the ITCM grant) and ends in the fetch queue's write
-enables and count and in the F2 offset register; no carry chain follows another and nothing
-returns to the F1 address.
+address is the sequential line address F1 already forms). The next line's entry is formed in
+the cycle F1 looks up L + 1 from the pc register: the BTB tag compare, the bimodal counter at
+each way's offset, the first-taken way select, the return-stack top and the loop-end compare
+select its last halfword, mark and target, the next F1 pc (the target or L + 2, which F1's
+incrementer already forms) and the return-stack push or pop; the return address of a call is
+the next halfword of L + 1 or halfword 0 of L + 2, so no adder follows the compare, and no
+incrementer precedes it (the address is a flop). The PMP result of L + 1 selects the next pc
+too (through the whole-line condition). No second BTB or bimodal read port is needed: the
+next line's prediction is F1's own lookup of that line, one cycle after its word was read.
+Area: the 64-bit second entry and loop-buffer word paths, one more way select and target
+multiplexer, and a flop (``f2_early_q``).
 
 AXI line prefetch
 =================
@@ -232,11 +254,17 @@ Verification
 
 There is no unit testbench of ``od_fetch``; its prediction, redirect and loop-end behaviour is
 checked by the top-level programs against the reference model (every retired instruction) and
-by the align unit's and loop buffer's testbenches on its interface. The next line's halfword 0
-with a halfword-3 target: ``timing_target_align`` (make test, both configurations) measures
-mispredicts and predicted-taken jumps at every halfword offset; the align unit's testbench
-drives second entries and the loop buffer's the second lookup and the marks by address; every
-top-level program runs with it (any control transfer to halfword 3 uses it). AXI fetch: ``axi_mem``,
+by the align unit's and loop buffer's testbenches on its interface. The next line with a
+halfword-3 target: ``timing_target_align`` (make test, both configurations) measures
+mispredicts and predicted-taken jumps at every halfword offset; ``fe_target_last`` (make
+test, both configurations) measures a mispredict to a 32-bit instruction at halfword 3 paired
+with the C.J after it in the next line (the whole next line in the target's cycle) and a
+predicted-taken loop branch to such a target; ``fe_cut_pred`` (make test, both
+configurations) measures the 3-cycle refetch of a cut 32-bit instruction at halfword 3, whose
+next line holds a predicted return; the align unit's testbench drives whole second entries
+with their marks and the loop buffer's the second lookup and the marks by address; every
+top-level program runs with it (any control transfer to halfword 3 uses it). Not measured by
+a program: the halfword-0-only case (a loop end in the next line) and the fallback cases. AXI fetch: ``axi_mem``,
 ``axi_errors``, ``axi_ooo_errors`` and ``axi_dev_mispredict`` (``make test``) run code in AXI
 memory with the memory agent's default and random latency, backpressure, out-of-order answers
 across IDs and a reset under traffic, on both configurations; the prefetch's credits and
@@ -248,20 +276,24 @@ all passing) and a timing program of AXI fetch bandwidth.
 Synthesis
 =========
 
-``od_fetch`` with ``od_fetch_axi`` synthesized on its own at npu-control (Yosys with
-``read_slang``, ABC mapping to the ASAP7 RVT slow-corner libraries, OpenSTA at 2.5 ns before
-placement, ideal clock, no wires, input delays of 200 ps (300 ps on the ITCM responses),
-1.5 ns on the late ``redirect_i`` and ``issue_count_i``, output delays of 500 ps (800 ps on the
-ITCM requests); indicative only): area 4,139 um2 (``od_fetch_axi`` alone 224 um2, +1,310 ps),
-worst path +753 ps slack, the address of the next line's ITCM read (947 ps after the clock,
-through the sequential-line incrementer); from ``redirect_i`` +869 ps; worst
-register-to-register path +1,151 ps; ``line_next_valid_o`` leaves the unit 871 ps after the
-clock (the F1 lookup of the next line and the grant); the line request leaves at 582 ps. The
-loop buffer's second lookup takes the sequential line address (947 ps) where the first takes
-the F1 address (391 ps), so the second ITCM request is decided about 0.5 ns after the first;
-in the align unit the second compare is no longer than the first (726 ps against 747 ps from
-its inputs). The prefetch request to the BIU leaves the unit 758 ps after the clock (from the
-pc and stream registers), and the BIU's grant has 1.2 ns left in the unit.
+``od_fetch`` with ``od_fetch_axi``, ``od_btb``, ``od_bht``, ``od_ras`` and
+``od_hwloop_fetch`` synthesized on its own at npu-control (Yosys with ``read_slang``,
+``synth -flatten``, ``dfflibmap`` and ABC with buffering and gate sizing to the ASAP7 RVT
+slow-corner libraries; OpenROAD's ``repair_design`` and ``repair_timing`` then split the
+high-fanout nets, with no placement and a negligible wire load; OpenSTA at 2.5 ns, ideal
+clock; input delays of 200 ps (300 ps on the ITCM responses, 1.5 ns on the late
+``redirect_i`` and ``lp_restore_i``), output delays of 500 ps (800 ps on the ITCM requests);
+indicative only). This release (the whole next line, the AXI stream's incrementers in front of
+the restart and grant selects): area 4,450 um2; worst path +272 ps, the address of the next
+line's ITCM read (through the sequential-line incrementer); worst register-to-register path
++603 ps, from the registered redirect into the pc register; from ``redirect_i`` +946 ps; the next line's entry (``line_next_target_o``) leaves
+the unit 1,589 ps after the clock. The same flow on the previous release (halfword 0 of the
+next line only): 4,354 um2, worst path +134 ps (the same ITCM address), register to register
++590 ps (the AXI stream's head incrementer behind its restart compare), from ``redirect_i``
++946 ps, ``line_next_valid_o`` at 1,566 ps. ABC's results vary by about 0.15 ns between
+small changes of the RTL. The loop buffer's second lookup takes the sequential line address
+where the first takes the F1 address, so the second ITCM request is decided later than the
+first (timed per unit only).
 
 Configuration
 =============

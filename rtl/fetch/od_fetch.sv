@@ -1,5 +1,4 @@
 // od_fetch: F1 and F2 of the front end, with branch prediction and hardware-loop back edges.
-//
 // F1: address (the registered redirect pc in the cycle after a redirect, else the pc register),
 // ITCM read request for the 64-bit line (none when the loop buffer hits, lb_hit_i in the same
 // cycle), BTB and bimodal lookup, PMP check and loop-buffer fill eligibility (registered), and
@@ -15,9 +14,10 @@
 // that marked pc is dropped; fence_i clears the BTB. ITCM: itcm_req_o is held while gnt is low
 // until a redirect or a prediction replaces it; rdata in the cycle after the grant. An F1 pc
 // in halfword 3 also reads the next line's word (itcm_next_req_o, other bank, or the loop
-// buffer): its halfword 0 is a second queue entry (line_next_*_o) unless the next F1 line
-// predicts there. Outside the ITCM, DTCMs and peripherals: bus interface unit, sequential
-// prefetch (od_fetch_axi), F2 waiting on a registered flag; biu_flush_o drops reads in flight.
+// buffer): in F2 it is a second queue entry (line_next_*_o), the whole line with the
+// prediction of F1's lookup of it in that cycle, or its halfword 0 only (a loop end in it).
+// Outside the ITCM, DTCMs and peripherals: bus interface unit, sequential prefetch
+// (od_fetch_axi), F2 waiting on a registered flag; biu_flush_o drops reads in flight.
 module od_fetch
   import od_pkg::*;
   import od_hwloop_pkg::*;
@@ -60,11 +60,15 @@ module od_fetch
   output logic                line_loop_o,      // the mark of line_taken_o is a loop end
   output logic [HwIdxW-1:0]   line_last_o,
   output logic [31:0]         line_target_o,
-  // the next line as a second fetch-queue entry after a line entered at its last halfword
-  // (halfword 0 valid: line_next_last_i of the align unit is left at 0)
+  // the next line as a second fetch-queue entry after a line entered at its last halfword:
+  // halfwords 0 to line_next_last_o, with its prediction (the whole line), or halfword 0 only
   output logic                line_next_valid_o,
   output logic [FETCH_W-1:0]  line_next_data_o,
   output logic                line_next_fault_o,
+  output logic [HwIdxW-1:0]   line_next_last_o,
+  output logic                line_next_taken_o,  // a predicted-taken branch ends at last
+  output logic                line_next_loop_o,   // ... a loop end (never: such a line waits)
+  output logic [31:0]         line_next_target_o,
   input  logic [FqCntW-1:0]   fq_count_i,
   // loop buffer in the align unit: F1 lookup and hit, F2 data, fill marking
   output logic                lb_lookup_valid_o,
@@ -210,7 +214,26 @@ module od_fetch
   logic               f2_next_q;      // F2 line has the next line's word
   logic               f2_next_lb_q;   // ... from the loop buffer
   logic               f2_entries;     // the F2 line may write two entries
-  logic               next_use;       // the next line's halfword 0 enters the queue now
+  logic               next_base;      // the F2 line may take the next line as a second entry
+  logic               next_whole;     // ... the whole next line, with its prediction
+  logic               next_hw0;       // ... its halfword 0 only (a loop end in the next line)
+  logic               next_use;       // either
+  logic               f2_early_q;     // the F2 line was entered early: fill only
+  logic               f2_present;     // the F2 line is presented to the align unit
+  logic               lp_f1_end;      // a loop end in the F1 line
+  // prediction of the next line from the F1 lookup, while F1 fetches it (next_whole)
+  logic [BtbWays-1:0] nx_way_taken;
+  logic [BtbWays-1:0] nx_way_sel;
+  logic               nx_taken;
+  logic               nx_sel_call;
+  logic               nx_sel_ret;
+  logic [HwIdxW-1:0]  nx_sel_last;
+  logic [31:1]        nx_sel_target;
+  logic [31:1]        nx_target;
+  logic [31:1]        nx_link;
+  logic [31:1]        nx_npc;
+  logic               f2_redirect_all; // F2 replaces this cycle's F1 fetch (f2_npc_all)
+  logic [31:1]        f2_npc_all;
   logic [BtbWays-1:0] btb_at0;        // way predicts taken at halfword 0 of the F1 line
   logic               lp_f1_end0;
   // fetch without prediction after a redirect with no_pred
@@ -232,12 +255,14 @@ module od_fetch
   // Room for this line counts the occupied entries and the line now in F2 (written at the end
   // of this cycle); entries freed by D this cycle are not counted, which keeps issue_count out
   // of this path. The queue is emptied at the end of a flush cycle.
-  // A line in F2 with the next line's word writes two entries.
+  // A line in F2 with the next line's word writes two entries; a line entered early (its
+  // halfwords already queued as a second entry, f2_early_q) writes none.
+  assign f2_present = f2_valid_q && !f2_early_q;
   assign f2_entries = f2_valid_q && f2_next_q;
   assign f1_space   = flush ||
-                      ((32'(fq_count_i) + 32'(f2_valid_q) + 32'(f2_entries)) < Cfg.fq_lines);
+                      ((32'(fq_count_i) + 32'(f2_present) + 32'(f2_entries)) < Cfg.fq_lines);
   assign f1_room2   = flush ||
-                      ((32'(fq_count_i) + 32'(f2_valid_q) + 32'(f2_entries) + 2) <= Cfg.fq_lines);
+                      ((32'(fq_count_i) + 32'(f2_present) + 32'(f2_entries) + 2) <= Cfg.fq_lines);
   assign f1_in_axi  = !f1_in_itcm &&
                       !od_in_region({f1_pc, 1'b0}, Cfg.xdtcm_base, Cfg.xdtcm_bytes) &&
                       !od_in_region({f1_pc, 1'b0}, Cfg.ydtcm_base, Cfg.ydtcm_bytes) &&
@@ -364,6 +389,7 @@ module od_fetch
     .f1_back_o       (lp_f1_back),
     .f1_target_o     (lp_f1_target),
     .f1_end0_o       (lp_f1_end0),
+    .f1_end_o        (lp_f1_end),
     .f2_valid_i      (f2_live),
     .f2_accept_i     (lp_accept),
     .f2_hit_o        (lp_f2_hit),
@@ -390,7 +416,7 @@ module od_fetch
     npc_sel = '0;
     if (!started_q) begin
       npc_sel[NpcBoot] = 1'b1;
-    end else if (f2_redirect) begin
+    end else if (f2_redirect_all) begin
       npc_sel[NpcPredict] = 1'b1;
     end else if (f1_advance && lp_f1_back) begin
       npc_sel[NpcLoop] = 1'b1;
@@ -403,7 +429,7 @@ module od_fetch
 
   always_comb begin
     pc_d = ({31{npc_sel[NpcBoot]}} & boot_addr_i[31:1]) |
-           ({31{npc_sel[NpcPredict]}} & f2_npc) |
+           ({31{npc_sel[NpcPredict]}} & f2_npc_all) |
            ({31{npc_sel[NpcLoop]}} & lp_f1_target) |
            ({31{npc_sel[NpcSeq]}} & f1_seq_pc) |
            ({31{npc_sel[NpcHold]}} & f1_pc);
@@ -431,7 +457,8 @@ module od_fetch
   for (genvar w = 0; w < BtbWays; w++) begin : gen_way_pred
     logic dir_taken;
     assign dir_taken       = !f2_btb_cond_q[w] || f2_bht_taken_q[f2_btb_last_q[w]];
-    assign f2_way_taken[w] = f2_live && !f2_fault && !f2_nopred_q && f2_btb_hit_q[w] &&
+    assign f2_way_taken[w] = f2_live && !f2_early_q && !f2_fault && !f2_nopred_q &&
+                             f2_btb_hit_q[w] &&
                              (f2_btb_last_q[w] >= f2_first) && dir_taken;
   end
 
@@ -494,27 +521,81 @@ module od_fetch
     end
   end
 
-  // The next line's halfword 0 enters the queue with the F2 line when F1 now fetches that
-  // line (the sequential pc after the F2 line, asserted below) and its lookup of this cycle
-  // predicts nothing at halfword 0: a taken BTB branch ending there (a straddling branch
-  // begun at the F2 line's halfword 3) or a loop end there keeps the old timing, the line
-  // being fetched from halfword 0 with its prediction. F1 then fetches from halfword 1 (the
-  // F2 register takes offset 1). The PMP check of this cycle's F1 line covers halfword 0.
+  // The next line enters the queue with the F2 line (a second entry) when the F2 line ends at
+  // its halfword 3 unmarked and holds the next line's word: F1 now fetches that line (the
+  // sequential pc after the F2 line, asserted below), whose lookup of this cycle (BTB, bimodal,
+  // return stack, loop ends, PMP; the F1 address is a flop) gives the prediction of the entry.
+  // Whole line (next_whole): no loop end of an active loop in it, and its upper 4-byte half not
+  // denied while the lower one is allowed (the entry has one fault bit). The entry ends at the
+  // first predicted-taken branch (its target from the BTB or the return stack, which this
+  // cycle pushes or pops for it: the F2 line makes no prediction), else at halfword 3, and F1
+  // continues with the target or the line after; the F1 fetch of the line goes on into F2
+  // only as a loop-buffer fill (f2_early_q), presented to nobody. Halfword 0 only (next_hw0,
+  // a loop end in the line): when F1 advances and nothing is predicted at halfword 0, F1
+  // fetches the rest from halfword 1 (the F2 register takes offset 1). Otherwise the word is
+  // dropped and the line comes from halfword 0 one cycle later.
   for (genvar w = 0; w < BtbWays; w++) begin : gen_at0
     assign btb_at0[w] = btb_hit[w] && (btb_last[w] == '0) && (!btb_cond[w] || bht_taken[0]);
+    assign nx_way_taken[w] = btb_hit[w] && (!btb_cond[w] || bht_taken[btb_last[w]]);
   end
   assign f1_pred0 = !f1_nopred && ((btb_at0 != '0) || lp_f1_end0);
-  assign next_use = f2_live && f2_next_q && !f2_redirect && f1_advance && !f1_pred0;
 
-  assign line_next_valid_o = next_use;
-  assign line_next_fault_o = pmp_fault_i[0] || (!f2_next_lb_q && itcm_next_rsp_i.err);
-  assign line_next_data_o  = line_next_fault_o ? '0 :
-                             (f2_next_lb_q ? lb_next_data_i : itcm_next_rsp_i.rdata);
+  // The first predicted-taken branch of the next line; the lower way wins a tie.
+  always_comb begin
+    logic [HwIdxW-1:0] best_last;
+    nx_way_sel = '0;
+    best_last  = '1;
+    for (int w = 0; w < BtbWays; w++) begin
+      if (nx_way_taken[w] && ((nx_way_sel == '0) || (btb_last[w] < best_last))) begin
+        nx_way_sel = BtbWays'(1) << w;
+        best_last  = btb_last[w];
+      end
+    end
+  end
+
+  always_comb begin
+    nx_sel_call   = 1'b0;
+    nx_sel_ret    = 1'b0;
+    nx_sel_last   = '0;
+    nx_sel_target = '0;
+    for (int w = 0; w < BtbWays; w++) begin
+      nx_sel_call   = nx_sel_call || (nx_way_sel[w] && btb_call[w]);
+      nx_sel_ret    = nx_sel_ret || (nx_way_sel[w] && btb_ret[w]);
+      nx_sel_last   = nx_sel_last | ({HwIdxW{nx_way_sel[w]}} & btb_last[w]);
+      nx_sel_target = nx_sel_target | ({31{nx_way_sel[w]}} & btb_target[w]);
+    end
+  end
+
+  assign nx_taken  = (nx_way_sel != '0);
+  assign nx_target = (nx_sel_ret && !ras_empty) ? ras_top : nx_sel_target;
+  // Return address of a call in the next line, without an adder behind the BTB compare: the
+  // halfword after the call's last one, or halfword 0 of the line after (F1's incrementer).
+  assign nx_link   = (nx_sel_last == HwIdxW'(FETCH_HALFWORDS - 1)) ? f1_seq_pc :
+                     {f1_pc[31:LineOffW], nx_sel_last + 1'b1};
+  assign nx_npc    = nx_taken ? nx_target : f1_seq_pc;
+
+  assign next_base  = f2_live && !f2_early_q && f2_next_q && !f2_redirect;
+  assign next_whole = next_base && !lp_f1_end && (!pmp_fault_i[1] || pmp_fault_i[0]);
+  assign next_hw0   = next_base && !next_whole && f1_advance && !f1_pred0;
+  assign next_use   = next_whole || next_hw0;
+
+  assign f2_redirect_all = f2_redirect || next_whole;
+  assign f2_npc_all      = next_whole ? nx_npc : f2_npc;
+
+  assign line_next_valid_o  = next_use;
+  assign line_next_fault_o  = pmp_fault_i[0] || (!f2_next_lb_q && itcm_next_rsp_i.err);
+  assign line_next_data_o   = line_next_fault_o ? '0 :
+                              (f2_next_lb_q ? lb_next_data_i : itcm_next_rsp_i.rdata);
+  assign line_next_last_o   = !next_whole ? '0 :
+                              (nx_taken ? nx_sel_last : HwIdxW'(FETCH_HALFWORDS - 1));
+  assign line_next_taken_o  = next_whole && nx_taken;
+  assign line_next_loop_o   = 1'b0;
+  assign line_next_target_o = {nx_target, 1'b0};
 
   // The PMP fault does not feed the prediction above: it only marks the line.
   assign f2_pmp_fault   = (f2_pmp_q[0] && !f2_first[HwIdxW-1]) ||
                           (f2_pmp_q[1] && line_last_o[HwIdxW-1]);
-  assign line_valid_o   = f2_live;
+  assign line_valid_o   = f2_live && !f2_early_q;
   assign line_pc_o      = {f2_pc_q, 1'b0};
   assign line_data_o    = (f2_fault || f2_pmp_fault) ? '0 : f2_data;
   assign line_fault_o   = f2_fault || f2_pmp_fault;
@@ -527,8 +608,8 @@ module od_fetch
   // ------------------------------------------------------------------------------------------
   // Return stack: speculative in F2, resolved from E1, restored on a redirect
   // ------------------------------------------------------------------------------------------
-  assign ras_spec_push = f2_taken && f2_sel_call;
-  assign ras_spec_pop  = f2_taken && f2_sel_ret;
+  assign ras_spec_push = (f2_taken && f2_sel_call) || (line_next_taken_o && nx_sel_call);
+  assign ras_spec_pop  = (f2_taken && f2_sel_ret) || (line_next_taken_o && nx_sel_ret);
   assign res_link      = bp_update_i.pc[31:1] + (bp_update_i.compressed ? 31'd1 : 31'd2);
 
   od_ras #(
@@ -537,7 +618,7 @@ module od_fetch
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .spec_push_i      (ras_spec_push),
-    .spec_push_addr_i (f2_link),
+    .spec_push_addr_i (next_whole ? nx_link : f2_link),
     .spec_pop_i       (ras_spec_pop),
     .top_o            (ras_top),
     .empty_o          (ras_empty),
@@ -583,7 +664,8 @@ module od_fetch
       f2_lb_q         <= f1_in_itcm && lb_hit_i;
       f2_pmp_q        <= pmp_fault_i;
       f2_fill_ok_q    <= f1_fill_ok;
-      f2_pc_q         <= next_use ? {f1_pc[31:LineOffW], HwIdxW'(1)} : f1_pc;
+      f2_pc_q         <= next_hw0 ? {f1_pc[31:LineOffW], HwIdxW'(1)} : f1_pc;
+      f2_early_q      <= next_whole;
       f2_next_q       <= f1_next_ok;
       f2_next_lb_q    <= lb_next_hit_i;
       f2_nopred_q     <= f1_nopred;
@@ -626,7 +708,7 @@ module od_fetch
   assign f1_seq_pc_of_f2 = {f2_pc_q[31:LineOffW] + 1'b1, {(LineOffW - 1) {1'b0}}};
   logic        req_refused_q;
   logic [31:0] req_addr_q;
-  assign req_refused = itcm_req_o.req && !itcm_rsp_i.gnt && !redirect_i.valid && !f2_redirect;
+  assign req_refused = itcm_req_o.req && !itcm_rsp_i.gnt && !redirect_i.valid && !f2_redirect_all;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_refused_q <= 1'b0;
@@ -691,6 +773,16 @@ module od_fetch
        || lb_hit_i));
   a_way_sel_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ($onehot0(f2_way_sel)));
+  a_nx_way_sel_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ($onehot0(nx_way_sel)));
+  // A line entered early holds no loop end (its F1 check found none) and is an ITCM line.
+  a_early_no_loop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!(f2_valid_q && f2_early_q) || (!lp_f2_hit && !f2_axi_q && !f2_oor_q)));
+  // The whole next line is entered only with the line F1 fetches in the same cycle.
+  a_whole_seq :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!next_whole || ((f1_pc == f1_seq_pc_of_f2) && !f1_nopred)));
 `endif
 
 endmodule

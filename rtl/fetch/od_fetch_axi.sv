@@ -125,6 +125,16 @@ module od_fetch_axi
   // ------------------------------------------------------------------------------------------
   // Stream state
   // ------------------------------------------------------------------------------------------
+  // The line addresses plus one are formed from the F1 address and the stream registers in
+  // parallel with the restart compare and the grant, which only select (no compare or grant
+  // in front of an incrementer).
+  logic [31:LineOffW] line_inc;
+  logic [31:LineOffW] head_inc;
+  logic [31:LineOffW] next_inc;
+  assign line_inc = f1_line_i + 1'b1;
+  assign head_inc = head_q + 1'b1;
+  assign next_inc = next_q + 1'b1;
+
   always_comb begin
     stream_d = stream_ok;
     head_d   = head_q;
@@ -135,13 +145,13 @@ module od_fetch_axi
     held_d   = flush_i ? '0 : (held_q + CntW'(gnt) - CntW'(deliver));
     if (restart) begin
       stream_d = 1'b1;
-      head_d   = f1_line_i + 1'(f1_take_o);
-      next_d   = f1_line_i + 1'(gnt);
+      head_d   = f1_take_o ? line_inc : f1_line_i;
+      next_d   = gnt ? line_inc : f1_line_i;
       ahead_d  = '0;
       held_d   = CntW'(gnt);
     end else if (stream_ok) begin
-      head_d  = head_q + 1'(f1_take_o);
-      next_d  = next_q + 1'(gnt);
+      head_d  = f1_take_o ? head_inc : head_q;
+      next_d  = gnt ? next_inc : next_q;
       ahead_d = ahead_q + CntW'(gnt) - CntW'(f1_take_o);
     end
     if (break_i) begin

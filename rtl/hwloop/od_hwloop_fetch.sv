@@ -15,7 +15,8 @@
 // The length of each loop's last instruction is recorded from the line data in F2 (kept over
 // a restore of the same loop): a recorded 32-bit last instruction that straddles two lines
 // ends the body at offset 0 of the next line (f2_back_upper_o), so its back edge is free.
-// f1_end0_o: a loop end at halfword 0 of the F1 line (fetch then keeps that halfword with it).
+// f1_end0_o: a loop end at halfword 0 of the F1 line; f1_end_o: a loop end anywhere at or after
+// the first fetched halfword (fetch enters the line early only without one).
 // Latency: F1 combinational (one compare per loop), F2 registered.
 module od_hwloop_fetch
   import od_pkg::*;
@@ -37,6 +38,7 @@ module od_hwloop_fetch
   output logic                f1_back_o,          // next F1 pc is f1_target_o
   output logic [31:1]         f1_target_o,
   output logic                f1_end0_o,          // a loop end at halfword 0 of the line
+  output logic                f1_end_o,           // a loop end of an active loop in the line
   // F2: the loop step of the line in F2
   input  logic                f2_valid_i,         // F2 holds a line
   input  logic                f2_accept_i,        // the line enters the queue with its step
@@ -116,6 +118,7 @@ module od_hwloop_fetch
   end
 
   assign f1_end0_o = (end_in[0] && (end_off[0] == '0)) || (end_in[1] && (end_off[1] == '0));
+  assign f1_end_o  = (end_in != '0);
 
   // Address order; loop 0 first when both end on the same instruction.
   assign first = !(end_in[0] && (!end_in[1] || (end_off[0] <= end_off[1])));

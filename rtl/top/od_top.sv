@@ -101,10 +101,15 @@ module od_top
   logic [HwIdxW-1:0]  line_last;
   logic [31:0]        line_target;
   logic [FqCntW-1:0]  fq_count;
-  // the line after a fetch line entered at its last halfword (same F2 cycle): halfword 0
+  // the line after a fetch line entered at its last halfword (same F2 cycle): the whole line
+  // with its prediction, or halfword 0
   logic               line_next_valid;
   logic [FETCH_W-1:0] line_next_data;
   logic               line_next_fault;
+  logic [HwIdxW-1:0]  line_next_last;
+  logic               line_next_taken;
+  logic               line_next_loop;
+  logic [31:0]        line_next_target;
   // loop buffer (in the align unit) and hardware loops: front end to back end
   logic                       lb_lookup_valid;
   logic [31:3]                lb_lookup_line;
@@ -179,6 +184,10 @@ module od_top
     .line_next_valid_o (line_next_valid),
     .line_next_data_o  (line_next_data),
     .line_next_fault_o (line_next_fault),
+    .line_next_last_o  (line_next_last),
+    .line_next_taken_o (line_next_taken),
+    .line_next_loop_o  (line_next_loop),
+    .line_next_target_o(line_next_target),
     .fq_count_i     (fq_count),
     .lb_lookup_valid_o (lb_lookup_valid),
     .lb_lookup_line_o  (lb_lookup_line),
@@ -210,6 +219,10 @@ module od_top
     .line_next_valid_i (line_next_valid),
     .line_next_data_i  (line_next_data),
     .line_next_fault_i (line_next_fault),
+    .line_next_last_i  (line_next_last),
+    .line_next_taken_i (line_next_taken),
+    .line_next_loop_i  (line_next_loop),
+    .line_next_target_i(line_next_target),
     .fq_count_o    (fq_count),
     .lb_lookup_valid_i (lb_lookup_valid),
     .lb_lookup_line_i  (lb_lookup_line),

@@ -70,9 +70,10 @@ make test                       # the regression: every unit and top-level test 
   changes instruction bits: a BTB or loop-end mark inside a 32-bit instruction is refetched
   without prediction (or is the loop set-up exception), and FENCE.I clears the BTB and the loop
   buffer. A taken branch that straddles two lines is predicted. A target in the last halfword
-  of an ITCM line takes the next line's first halfword in the same F1 cycle (from the other
-  ITCM bank or a second loop-buffer lookup), so a 32-bit target there keeps the 3-cycle
-  mispredict and the one-bubble taken branch (the timing chapter lists the fallback cases).
+  of an ITCM line takes the whole next line in the same F1 cycle (from the other ITCM bank
+  or a second loop-buffer lookup), entered with the target's line with its own prediction,
+  so a 32-bit target there keeps the 3-cycle mispredict and the one-bubble taken branch and
+  pairs with the next instruction (the timing chapter lists the fallback cases).
   Code in AXI memory is fetched by sequential prefetch with up to the configuration's
   outstanding reads in flight.
 - Align unit: four-line fetch queue, realignment of 16/32-bit instructions at any halfword into
@@ -271,11 +272,12 @@ Missed targets:
   so a request that arrives in that window can wait up to 46 cycles (the specification's bound
   for that case, timing chapter), not the requirement's 12; not measured by a program.
 - Control transfers to a 32-bit target in the last halfword of a fetch line keep the 3-cycle
-  mispredict and one-bubble taken branch only when the next line's first halfword comes in the
-  same F1 cycle; they cost 4 cycles and 2 bubbles when it does not: the target is itself a
-  predicted-taken 32-bit branch or jump, a loop end at the next line's halfword 0, AXI code,
-  the ITCM's last line, a refused ITCM bank, no queue room (timing chapter). A loop whose body
-  starts in a line's last halfword still fetches one line more per iteration (not measured).
+  mispredict and one-bubble taken branch when the next line comes with the target's line
+  (the whole line with its prediction, or its halfword 0 with a loop end in it); they cost 4
+  cycles and 2 bubbles when it does not: a loop end at the next line's halfword 0, AXI code
+  (also an instruction straddling out of the ITCM's last line), a refused ITCM bank, fewer
+  than two free queue entries (timing chapter). A loop whose body starts in a line's last
+  halfword still spends one fetch cycle more per iteration (not measured).
 - A peripheral register load or an ITCM data load costs 7 cycles and an AXI load its bus
   latency plus 4 (every access outside the DTCMs is performed at W with a flush and refetch);
   an ITCM store takes the ITCM port from fetch for a cycle (its cost to fetch is not measured
@@ -328,15 +330,11 @@ Features not yet built:
   forward-progress bound are not measured by any program.
 
 Known failures kept in make test (listed in the test lists, not counted):
-- `fe_target_last` (both configurations), check 3: blocks of a BTB-missing taken BEQ to a
-  32-bit ADDI in the last halfword of the next line, then a C.J, cost one cycle more than the
-  timing table; the target itself reaches D at the fixed penalty (`timing_target_align`
-  passes), but probably the rest of its next line arrives a cycle after the first halfword,
-  so the ADDI does not pair with the C.J.
-- `fe_cut_pred` (both configurations): the refetch of a cut instruction (a 32-bit instruction
-  in the last halfword of its line under a stale BTB mark) costs 5 cycles instead of the 3 of
-  a mispredict; the results are correct (`mut_btb_cut` measures 4 cycles on the same refetch
-  of an ITCM line and checks only that it is one redirect).
+- `fe_cut_pred` on sensor-hub, check 6: the 8-entry BTB (4 sets of 2 ways) evicts the
+  trained jump at halfword 3 of `cut_fn` before the rewrite (its set also holds three other
+  taken branches of the training loop), so no instruction is cut and the program's timing
+  premise does not hold there; the results are correct (npu-control passes: the refetch of
+  the cut instruction costs the 3 cycles of a mispredict).
 - `axi_mem` with `+axi_mem_ooo,+expect_reorder` on npu-control: with its data loads performed
   at W one at a time and its code in the ITCM, the program never has two reads outstanding to
   reorder (the sensor-hub run passes; `fe_axi_code` has reordered fetch responses).
