@@ -329,7 +329,8 @@ Control transfers
        last instruction of an active loop body), code outside the ITCM (also an instruction
        that straddles out of the ITCM's last line: its upper half is outside the ITCM), the
        next line's ITCM bank refused in that cycle (the AXI slave's forced slot or a
-       read-merge-write), or fewer than two free fetch-queue entries beyond the line in F2
+       read-merge-write), or fewer than two free fetch-queue entries in the cycle the
+       target's line is in F2 (registered occupancy)
      - at most 2
      - not a timing program of make test: the target's line and the line after it are fetched
        in consecutive cycles, so the instruction is complete one cycle later than a target in
@@ -337,7 +338,8 @@ Control transfers
        next line, which F2 makes only for the line it holds (the line then comes from
        halfword 0 with its step); AXI code comes one line per response through the bus
        interface unit; a refused bank gives no word; with fewer than two free entries the
-       queue holds at least three entries ahead of the target's line, which issue first.
+       queue holds at least three entries ahead of the target's line, which issue first
+       (after a redirect the queue is empty, so this case never follows one).
        ``timing_target_align`` checks its trained chain of predicted 32-bit jumps at halfword
        3 against this row's bound, although the chain takes the row above
    * - return (JALR predicted by the return stack), correct
