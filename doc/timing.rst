@@ -393,8 +393,8 @@ F2. With a hardware-loop end in the next line only its halfword 0 enters in t + 
 rest comes from halfword 1 in t + 3 (the target is still in D in t + 3); with a loop end at
 its halfword 0 the target is in D in t + 4 (rows above). F1 fetches the next line again in
 t + 2 for the loop buffer's fill, so a loop whose body starts at such a target still spends
-one fetch cycle more per iteration than one starting at halfword 0. The figure does not depend on the fetch
-queue: the align unit's window reaches every queued line. An instruction whose first
+one fetch cycle more per iteration than one starting at halfword 0. The figure does not depend
+on the fetch queue: the align unit's window reaches every queued line. An instruction whose first
 halfword carries a prediction that cuts it (``CUT_PRED``) costs the same 3 cycles: in the
 cycle it issues (alone, from D slot 0), D redirects to its own pc with prediction suppressed
 instead of passing it to E1; its refetch at the last halfword of a line takes the path

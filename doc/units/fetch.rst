@@ -82,8 +82,8 @@ Interfaces
        unit then reports an instruction it cuts as ``CUT_LOOP``, else ``CUT_PRED``)
    * - ``fq_count_i``
      - F1 requests only when the queue has room for the line in F2 (two entries with a
-       second entry; none for a line entered early, below) and this one; the next line's
-       word only with room for two more
+       second entry; none for a line entered early, below) and this one; the next line enters
+       only with room for both lines in the cycle of its F2 (the registered occupancy)
 
 State
 =====
@@ -139,10 +139,9 @@ predicted-taken branch at most 1 bubble; timing chapter, control transfers):
      - Work
    * - F1 (target line L, pc in halfword 3)
      - from flops only (the F1 address, the queue occupancy): when L is an ITCM line other
-       than the ITCM's last and the fetch queue has room for two entries beyond the line in
-       F2, the 64-bit word of line L + 1 is read in the same cycle from the other ITCM bank
-       (``itcm_next_req_o``, the ITCM's second core read port; the two words of adjacent
-       lines lie in different banks) or, when the loop buffer's second lookup (next set, same
+       than the ITCM's last and F1 fetches it, the 64-bit word of line L + 1 is read in the same
+       cycle from the other ITCM bank (``itcm_next_req_o``, the ITCM's second core read port;
+       the two words of adjacent lines lie in different banks) or, when the loop buffer's second lookup (next set, same
        tag) hits, taken from the loop buffer, which suppresses that ITCM read. The line
        request itself is unchanged. The word is used only when it was read (bank granted or
        buffer hit) and L holds no hardware-loop back edge. The sequential next pc is line
@@ -150,7 +149,8 @@ predicted-taken branch at most 1 bubble; timing chapter, control transfers):
    * - F2 (line L) with F1 (line L + 1)
      - F1 looks up L + 1 from halfword 0 as for any line (BTB, bimodal table, loop ends, PMP;
        its address is the pc register). When line L ends at halfword 3 without a
-       predicted-taken mark, the word enters the fetch queue as a second entry with L:
+       predicted-taken mark and the queue (its registered occupancy) has room for L and
+       L + 1, the word enters the fetch queue as a second entry with L:
        **whole line** when that lookup finds no loop end of an active loop in L + 1 and the
        PMP does not deny its upper 4-byte half while allowing the lower one: the entry runs
        from halfword 0 to the first predicted-taken branch of L + 1 (the first BTB way whose
@@ -175,8 +175,9 @@ line (L + 1) in its first 4-byte half (a denied lower half marks the whole entry
 reached only through that half), and its prediction is the one F1's lookup of L + 1 gives any
 line entered at halfword 0. Not covered (the old timing, a target in D one cycle later): AXI
 code (also an instruction that straddles out of the ITCM's last line), a refused bank (the
-AXI slave's forced slot or a read-merge-write there), a queue without two free entries beyond
-the F2 line, and a loop end at halfword 0 of L + 1 (the target is the last instruction of an
+AXI slave's forced slot or a read-merge-write there), a queue without two free entries in the
+cycle of L's F2 (never after a redirect, which empties the queue), and a loop end at halfword 0
+of L + 1 (the target is the last instruction of an
 active loop body: the loop step of L + 1 is made only in F2). A consumed entry of the next line
 marks its line executed in the loop buffer by address (loop-buffer page), also when that line
 is filled in the same cycle. F1 fetches L + 1 once more after the target's line (the fill),
@@ -264,7 +265,8 @@ configurations) measures the 3-cycle refetch of a cut 32-bit instruction at half
 next line holds a predicted return; the align unit's testbench drives whole second entries
 with their marks and the loop buffer's the second lookup and the marks by address; every
 top-level program runs with it (any control transfer to halfword 3 uses it). Not measured by
-a program: the halfword-0-only case (a loop end in the next line) and the fallback cases. AXI fetch: ``axi_mem``,
+a program: the halfword-0-only case (a loop end in the next line) and the fallback cases. AXI
+fetch: ``axi_mem``,
 ``axi_errors``, ``axi_ooo_errors`` and ``axi_dev_mispredict`` (``make test``) run code in AXI
 memory with the memory agent's default and random latency, backpressure, out-of-order answers
 across IDs and a reset under traffic, on both configurations; the prefetch's credits and
@@ -284,10 +286,14 @@ high-fanout nets, with no placement and a negligible wire load; OpenSTA at 2.5 n
 clock; input delays of 200 ps (300 ps on the ITCM responses, 1.5 ns on the late
 ``redirect_i`` and ``lp_restore_i``), output delays of 500 ps (800 ps on the ITCM requests);
 indicative only). This release (the whole next line, the AXI stream's incrementers in front of
-the restart and grant selects): area 4,450 um2; worst path +272 ps, the address of the next
+the restart and grant selects): area 4,475 um2; worst path +276 ps, the address of the next
 line's ITCM read (through the sequential-line incrementer); worst register-to-register path
-+603 ps, from the registered redirect into the pc register; from ``redirect_i`` +946 ps; the next line's entry (``line_next_target_o``) leaves
-the unit 1,589 ps after the clock. The same flow on the previous release (halfword 0 of the
++552 ps, from the registered redirect into the pc register; from ``redirect_i`` +946 ps; the
+next line's entry (``line_next_target_o``) leaves the unit 1,660 ps after the clock. The
+PMP result and the loop buffer's second hit enter this run as inputs 200 ps after the clock,
+so their paths through the PMP unit and the loop buffer into the pc register (the whole-line
+condition) and into the second request are not timed here. The same flow on the previous release
+(halfword 0 of the
 next line only): 4,354 um2, worst path +134 ps (the same ITCM address), register to register
 +590 ps (the AXI stream's head incrementer behind its restart compare), from ``redirect_i``
 +946 ps, ``line_next_valid_o`` at 1,566 ps. ABC's results vary by about 0.15 ns between

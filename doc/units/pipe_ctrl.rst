@@ -104,8 +104,8 @@ Interfaces
 
 Inputs: the four stall conditions, the E1 resolution per pipe (mispredict, refetch, next pc,
 program-order bit), the W flush with its pc, the FENCE.I and replay marks and the retire
-vector, the debug redirect, the refetch of D with its pc, and the D reasons. Outputs: ``e1_stall_o``, ``e1_first_o``,
-``e1_redirect_o``, ``e1_kill_o``, ``d_squash_o``, ``redirect_o`` (``od_redirect_t`` with
+vector, the debug redirect, the refetch of D with its pc, and the D reasons. Outputs:
+``e1_stall_o``, ``e1_first_o``, ``e1_redirect_o``, ``e1_kill_o``, ``d_squash_o``, ``redirect_o`` (``od_redirect_t`` with
 ``no_pred`` for a refetch and ``fence_i`` for FENCE.I) and ``hpm_event_o``. Combinational but
 for the two flops ``first_q`` and ``squash_q``.
 

@@ -209,7 +209,7 @@ module od_fetch
   logic               f1_next_itcm;   // the next line is in the ITCM too
   logic               f1_next_want;   // read the next line's word in this F1 cycle
   logic               f1_next_ok;     // ... it is read (ITCM grant or loop-buffer hit)
-  logic               f1_room2;       // the queue has room for the F2 line and two entries
+  logic               next_room;      // the queue has room for the F2 line and the next line
   logic               f1_pred0;       // the F1 line's lookup predicts at its halfword 0
   logic               f2_next_q;      // F2 line has the next line's word
   logic               f2_next_lb_q;   // ... from the loop buffer
@@ -261,8 +261,6 @@ module od_fetch
   assign f2_entries = f2_valid_q && f2_next_q;
   assign f1_space   = flush ||
                       ((32'(fq_count_i) + 32'(f2_present) + 32'(f2_entries)) < Cfg.fq_lines);
-  assign f1_room2   = flush ||
-                      ((32'(fq_count_i) + 32'(f2_present) + 32'(f2_entries) + 2) <= Cfg.fq_lines);
   assign f1_in_axi  = !f1_in_itcm &&
                       !od_in_region({f1_pc, 1'b0}, Cfg.xdtcm_base, Cfg.xdtcm_bytes) &&
                       !od_in_region({f1_pc, 1'b0}, Cfg.ydtcm_base, Cfg.ydtcm_bytes) &&
@@ -291,11 +289,12 @@ module od_fetch
   // Next line's halfword 0 (section "Alignment of a fetch target" of the fetch page). With
   // the F1 pc in halfword 3 of an ITCM line that is not the ITCM's last, the next line's
   // word is read in the same cycle from the other bank (itcm_next_req_o) or taken from the
-  // loop buffer's second lookup. Its use is decided in F2 (next_use, below); the request
-  // depends on flops and the loop-buffer lookup only.
+  // loop buffer's second lookup. Its use is decided in F2 (next_use, below), also whether the
+  // queue then has room for both lines; the request depends on flops and the loop-buffer
+  // lookup only.
   assign f1_last_hw   = (f1_pc[LineOffW-1:1] == HwIdxW'(FETCH_HALFWORDS - 1));
   assign f1_next_itcm = (f1_pc[$clog2(Cfg.itcm_bytes)-1:LineOffW] != '1);
-  assign f1_next_want = f1_active && f1_space && f1_room2 && !f1_block && f1_in_itcm &&
+  assign f1_next_want = f1_active && f1_space && !f1_block && f1_in_itcm &&
                         f1_last_hw && f1_next_itcm;
   assign lb_next_lookup_o = f1_last_hw && f1_next_itcm;
   assign lb_next_line_o   = f1_seq_pc[31:LineOffW];
@@ -574,7 +573,10 @@ module od_fetch
                      {f1_pc[31:LineOffW], nx_sel_last + 1'b1};
   assign nx_npc    = nx_taken ? nx_target : f1_seq_pc;
 
-  assign next_base  = f2_live && !f2_early_q && f2_next_q && !f2_redirect;
+  // Room for the F2 line and the next line, from the registered occupancy of this cycle
+  // (entries D frees in this cycle are not counted; the queue is empty after a redirect).
+  assign next_room  = ((32'(fq_count_i) + 2) <= Cfg.fq_lines);
+  assign next_base  = f2_live && !f2_early_q && f2_next_q && !f2_redirect && next_room;
   assign next_whole = next_base && !lp_f1_end && (!pmp_fault_i[1] || pmp_fault_i[0]);
   assign next_hw0   = next_base && !next_whole && f1_advance && !f1_pred0;
   assign next_use   = next_whole || next_hw0;
