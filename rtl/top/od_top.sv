@@ -101,10 +101,15 @@ module od_top
   logic [HwIdxW-1:0]  line_last;
   logic [31:0]        line_target;
   logic [FqCntW-1:0]  fq_count;
-  // halfword 0 of the line after a fetch line entered at its last halfword (same F2 cycle)
+  // the line after a fetch line entered at its last halfword (same F2 cycle): the whole line
+  // with its prediction, or halfword 0
   logic               line_next_valid;
-  logic [15:0]        line_next_hw;
+  logic [FETCH_W-1:0] line_next_data;
   logic               line_next_fault;
+  logic [HwIdxW-1:0]  line_next_last;
+  logic               line_next_taken;
+  logic               line_next_loop;
+  logic [31:0]        line_next_target;
   // loop buffer (in the align unit) and hardware loops: front end to back end
   logic                       lb_lookup_valid;
   logic [31:3]                lb_lookup_line;
@@ -114,7 +119,7 @@ module od_top
   logic                       lb_next_lookup;
   logic [31:3]                lb_next_line;
   logic                       lb_next_hit;
-  logic [15:0]                lb_next_hw;
+  logic [FETCH_W-1:0]         lb_next_data;
   logic                       line_itcm;
   logic                       line_in_loop;
   logic                       lb_inv_valid;
@@ -177,8 +182,12 @@ module od_top
     .line_last_o    (line_last),
     .line_target_o  (line_target),
     .line_next_valid_o (line_next_valid),
-    .line_next_hw_o    (line_next_hw),
+    .line_next_data_o  (line_next_data),
     .line_next_fault_o (line_next_fault),
+    .line_next_last_o  (line_next_last),
+    .line_next_taken_o (line_next_taken),
+    .line_next_loop_o  (line_next_loop),
+    .line_next_target_o(line_next_target),
     .fq_count_i     (fq_count),
     .lb_lookup_valid_o (lb_lookup_valid),
     .lb_lookup_line_o  (lb_lookup_line),
@@ -188,7 +197,7 @@ module od_top
     .lb_next_lookup_o  (lb_next_lookup),
     .lb_next_line_o    (lb_next_line),
     .lb_next_hit_i     (lb_next_hit),
-    .lb_next_hw_i      (lb_next_hw),
+    .lb_next_data_i    (lb_next_data),
     .line_itcm_o       (line_itcm),
     .line_in_loop_o    (line_in_loop)
   );
@@ -208,8 +217,12 @@ module od_top
     .line_last_i   (line_last),
     .line_target_i (line_target),
     .line_next_valid_i (line_next_valid),
-    .line_next_hw_i    (line_next_hw),
+    .line_next_data_i  (line_next_data),
     .line_next_fault_i (line_next_fault),
+    .line_next_last_i  (line_next_last),
+    .line_next_taken_i (line_next_taken),
+    .line_next_loop_i  (line_next_loop),
+    .line_next_target_i(line_next_target),
     .fq_count_o    (fq_count),
     .lb_lookup_valid_i (lb_lookup_valid),
     .lb_lookup_line_i  (lb_lookup_line),
@@ -219,7 +232,7 @@ module od_top
     .lb_next_lookup_i  (lb_next_lookup),
     .lb_next_line_i    (lb_next_line),
     .lb_next_hit_o     (lb_next_hit),
-    .lb_next_hw_o      (lb_next_hw),
+    .lb_next_data_o    (lb_next_data),
     .line_itcm_i       (line_itcm),
     .line_in_loop_i    (line_in_loop),
     .lb_inv_valid_i    (lb_inv_valid),
