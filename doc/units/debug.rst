@@ -232,7 +232,9 @@ retires are those of the instruction in a program: FP register, CSR, accumulator
 static and accumulator flag and memory writes, the second destination of PLXY, ``fflags``
 accrual and ``mstatus.FS``. It executes in the halted program's state: with its privilege
 (``mstatus.MPRV`` and ``MPP`` for loads and stores), its PMP regions, its ``mstatus.FS`` (an
-FP instruction with FS = Off raises the illegal-instruction exception) and its ``frm``. The
+FP instruction with FS = Off raises the illegal-instruction exception) and its ``frm``; its
+CSR access alone is checked at machine privilege, so that space 2 reaches every machine CSR
+while the program is halted in user mode (``od_csr``, ``csr_debug_i``). The
 injected instruction is not reported on the retirement port (``rvfi_o``), takes no
 hardware-loop step (its pc is never a loop end for the loop unit), is not checked against
 breakpoints, watchpoints or the EBREAK halt, is never interrupted (interrupts are not taken
@@ -256,7 +258,7 @@ each of them in which E1 does not stall.
 
 Exceptions. An injected instruction that raises an exception (any exception of the programmer's
 model's trap-cause table its execution can raise: the illegal instruction, including an absent
-or read-only CSR, a CSR or ``WFI`` above the privilege, an FP instruction with FS = Off and an
+or read-only CSR, a ``WFI`` above the privilege, an FP instruction with FS = Off and an
 injected MRET (below); the breakpoint of EBREAK and C.EBREAK; ECALL, code 8 in U mode and 11 in
 M mode; misaligned and access faults of loads and stores, PMP faults and bus errors of loads
 outside the TCMs included) takes no trap: ``mepc``, ``mcause``, ``mtval``, ``mstatus`` (MIE,

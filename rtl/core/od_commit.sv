@@ -414,6 +414,7 @@ module od_commit
     .pmp_we_o       (pmp_we_o),
     .csr_valid_i   (csr_valid),
     .csr_cancel_i  (kill),
+    .csr_debug_i   (dbg_exec_i),
     .csr_op_i      (w_i[0].csr_op),
     .csr_addr_i    (w_i[0].csr_addr),
     .csr_wdata_i   (w_i[0].csr_wdata),

@@ -2,9 +2,9 @@
 //
 // All accesses happen at W. The CSR instruction in W (csr_valid_i, alone in its pair) reads
 // csr_rdata_o combinationally; csr_illegal_o flags an unknown CSR, a write to a read-only CSR,
-// an access above the current privilege and a user counter read not enabled in mcounteren.
-// The write takes effect at the end of the cycle when the instruction is not illegal and not
-// cancelled by an interrupt entry taken before it (csr_cancel_i).
+// an access above the current privilege (machine privilege for an injected one, csr_debug_i)
+// and a user counter read not enabled in mcounteren. The write takes effect at the end of the
+// cycle when the instruction is not illegal and not cancelled by an interrupt entry before it.
 // Trap entry (trap_i) and mret (mret_i) update mstatus, mepc, mcause, mtval and the mode at
 // the end of the cycle; trap_pc_o (an interrupt: handler_i with handler_en_i, else mtvec
 // vectored by concatenation {BASE[31:9], cause, 00} or direct) and mepc_o are combinational
@@ -15,8 +15,8 @@
 // instructions illegal in D, fflags/frm/fcsr accesses are illegal here; fs_change_o (a write
 // that turns FS on or off) and ls_priv_change_o (MPRV privilege) refetch the younger ones.
 // mcycle counts every cycle; minstret counts the instructions retired by both slots; both
-// stop while their mcountinhibit bit is set, minstret also for an injected instruction. The event counters, their selects and
-// mcountinhibit are held by od_hpm, instanced here.
+// stop while their mcountinhibit bit is set, minstret also for an injected instruction. The
+// event counters, their selects and mcountinhibit are held by od_hpm, instanced here.
 module od_csr
   import od_pkg::*;
 #(
@@ -35,6 +35,7 @@ module od_csr
   // CSR instruction in W
   input  logic          csr_valid_i,
   input  logic          csr_cancel_i,   // an interrupt entry is taken before it: no write
+  input  logic          csr_debug_i,    // the debugger injected it: machine privilege
   input  od_csr_op_e    csr_op_i,
   input  logic [11:0]   csr_addr_i,
   input  logic [31:0]   csr_wdata_i,    // rs1 value or zero-extended immediate
@@ -183,6 +184,7 @@ module od_csr
   logic        inhibit_instret;
   logic        read_only;
   logic        priv_fail;
+  od_priv_e    csr_priv;     // the privilege the access is checked at
   logic        counter_fail;
   logic        fp_csr;
   logic [31:0] mstatus_value;
@@ -251,10 +253,11 @@ module od_csr
 
   // addr[11:10] = 11: read-only; addr[9:8]: lowest privilege allowed.
   assign read_only = (csr_addr_i[11:10] == 2'b11);
-  assign priv_fail = (priv_q == PRIV_U) && (csr_addr_i[9:8] != 2'b00);
+  assign csr_priv = csr_debug_i ? PRIV_M : priv_q;
+  assign priv_fail = (csr_priv == PRIV_U) && (csr_addr_i[9:8] != 2'b00);
   assign csr_illegal_o = csr_valid_i &&
                          (!exists || (read_only && csr_write_i) || priv_fail ||
-                          ((priv_q == PRIV_U) && counter_fail) || (hpm_hit && hpm_illegal) ||
+                          ((csr_priv == PRIV_U) && counter_fail) || (hpm_hit && hpm_illegal) ||
                           (fp_csr && (fs_q == FsOff)));
 
   // ------------------------------------------------------------------------------------------
