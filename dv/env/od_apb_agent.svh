@@ -2,7 +2,8 @@
 //
 // write and read each run one APB transfer: a set-up cycle (psel), then access cycles
 // (penable) until pready; they return pslverr. Transfers from parallel callers are
-// serialized. Idle by default: psel stays low until a transfer is called.
+// serialized. Idle by default: psel stays low until a transfer is called. pprot is the PPROT
+// of every transfer (default: a debugger's secure, privileged data access, 0b001).
 class od_apb_agent;
   typedef od_bus_pkg::od_apb_req_t req_t;
   typedef od_bus_pkg::od_apb_resp_t resp_t;
@@ -10,11 +11,13 @@ class od_apb_agent;
   virtual od_apb_if vif;
   bit busy;
   int unsigned transfers;
+  logic [2:0] pprot;
 
   function new(virtual od_apb_if vif);
     this.vif = vif;
     busy = 0;
     transfers = 0;
+    pprot = 3'b001;
   endfunction
 
   task reset();
@@ -32,8 +35,7 @@ class od_apb_agent;
     req.pwrite = write;
     req.pwdata = wdata;
     req.pstrb = write ? 4'hF : 4'h0;
-    // a debugger: secure, privileged data access (PPROT = 0b001)
-    req.pprot = 3'b001;
+    req.pprot = pprot;
     req.psel = 1'b1;
     @(vif.cb);
     vif.cb.req <= req;

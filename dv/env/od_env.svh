@@ -1,6 +1,9 @@
 // od_env: the top-level verification environment. Builds the retirement monitor, the
 // scoreboard against the reference model, the coverage collector and the four port agents,
-// connects them to the testbench's interfaces and starts their processes.
+// connects them to the testbench's interfaces and starts their processes. A test asks the
+// testbench (od_tb_top) for a reset of the core alone with core_reset_req, which the testbench
+// clears when the reset is over (the debug domain's reset stays released; fetch_enable_i low
+// after it with core_reset_fetch_off).
 class od_env;
   od_scoreboard sb;
   od_coverage cov;
@@ -9,6 +12,8 @@ class od_env;
   od_axi_master_agent axi_mst;
   od_apb_agent apb;
   od_irq_agent irq;
+  bit core_reset_req;
+  bit core_reset_fetch_off;
 
   function new(virtual od_rvfi_if rvfi_vif, virtual od_axi_mst_if axi_mst_vif,
                virtual od_axi_slv_if axi_slv_vif, virtual od_apb_if apb_vif,
@@ -20,6 +25,8 @@ class od_env;
     axi_mst = new(axi_slv_vif);
     apb = new(apb_vif);
     irq = new(irq_vif);
+    core_reset_req = 1'b0;
+    core_reset_fetch_off = 1'b0;
   endfunction
 
   task run();

@@ -577,6 +577,26 @@ module od_tb_top #(
     reset_done = 1'b1;
   endtask
 
+  // A reset of the core alone, asked for by a test (env.core_reset_req): rst_n low for
+  // ResetCycles cycles while dbg_rst_n stays high, the program reloaded meanwhile and the
+  // reference model restarted, as for a reset under traffic; fetch_enable_i low after it with
+  // env.core_reset_fetch_off.
+  task automatic core_reset_only();
+    $display("[tb] core reset at cycle %0d (the debug reset stays released)", cycles);
+    rst_n = 1'b0;
+    fetch_enable = 1'b0;
+    repeat (2) @(posedge clk);
+    load_program();
+    if (env.sb.init(elf_path, CfgSel) != 0) $fatal(1, "reference model restart failed");
+    env.sb.expected_order = 0;
+    env.sb.prev_trap = 1'b0;
+    repeat (ResetCycles) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    fetch_enable = !env.core_reset_fetch_off;
+    env.core_reset_req = 1'b0;
+  endtask
+
   // True when name is one of the colon-separated names of list.
   function automatic bit corner_named(input string list, input string name);
     int start;
@@ -762,6 +782,7 @@ module od_tb_top #(
         if (tohost_hit) $fatal(1, "+reset_at=%0d: the program ended before the reset", reset_at);
         reset_under_traffic();
       end
+      if (env.core_reset_req) core_reset_only();
       if (env.sb.failed) begin
         finish_test(1'b0, "scoreboard mismatch");
       end else if (tohost_hit) begin

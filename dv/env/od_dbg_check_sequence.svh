@@ -1,0 +1,72 @@
+// od_dbg_check_sequence: the top-level checks of the debug unit, selected by the plusarg
+// +dbg_check=NAME and run beside the program under test (od_test_base): watch (dbg_watch.S),
+// ebreak (dbg_ebreak.S), regs (dbg_regs.S), inject (dbg_inject.S), reset (dbg_reset.S), cut
+// (dbg_cut.S), pprot (dbg_pprot.S), tcm (dbg_tcm.S). Each scenario is a class derived from od_dbg_check_base;
+// its checks come from the debug-unit chapter and the program's constants, never from the
+// design. An unknown name fails the test.
+class od_dbg_check_sequence;
+  od_env env;
+  int config_sel;
+  string kind;
+
+  function new(od_env env, int config_sel);
+    this.env = env;
+    this.config_sel = config_sel;
+    if (!$value$plusargs("dbg_check=%s", kind)) kind = "";
+  endfunction
+
+  function bit enabled();
+    return kind != "";
+  endfunction
+
+  task run();
+    od_dbg_check_base s;
+    case (kind)
+      "watch": begin
+        od_dbg_check_watch w;
+        w = new(env, config_sel);
+        s = w;
+      end
+      "ebreak": begin
+        od_dbg_check_ebreak e;
+        e = new(env);
+        s = e;
+      end
+      "regs": begin
+        od_dbg_check_regs g;
+        g = new(env);
+        s = g;
+      end
+      "inject": begin
+        od_dbg_check_inject j;
+        j = new(env);
+        s = j;
+      end
+      "pprot": begin
+        od_dbg_check_pprot p;
+        p = new(env);
+        s = p;
+      end
+      "cut": begin
+        od_dbg_check_cut c;
+        c = new(env);
+        s = c;
+      end
+      "reset": begin
+        od_dbg_check_reset t;
+        t = new(env);
+        s = t;
+      end
+      "tcm": begin
+        od_dbg_check_tcm m;
+        m = new(env);
+        s = m;
+      end
+      default: begin
+        env.sb.fail($sformatf("+dbg_check=%s: no such debug check", kind));
+        return;
+      end
+    endcase
+    s.run();
+  endtask
+endclass
