@@ -76,6 +76,8 @@ class od_dbg_check_cut extends od_dbg_check_base;
         wait_model_pc({what, ": countdown"}, trigger, 8);
         repeat (r) @(posedge env.axi_mst.vif.clk_i);
         halt(what, dpc);
+        $display("[dbg_check cut] %s: halt request %0d cycles after the countdown: DBG_DPC %08x",
+                 what, r, dpc);
         if (dpc_count.exists(dpc - fn)) dpc_count[dpc-fn]++;
         else dpc_count[dpc-fn] = 1;
         if (dpc == cut_pc) at_cut++;
@@ -83,7 +85,9 @@ class od_dbg_check_cut extends od_dbg_check_base;
         else if (dpc - fn < 16) after_cut++;
         if (r % 2 == 1) begin
           step({what, ": first step"}, dpc);
+          $display("[dbg_check cut] %s: first step to %08x", what, dpc);
           step({what, ": second step"}, dpc);
+          $display("[dbg_check cut] %s: second step to %08x", what, dpc);
         end
         resume();
       end else if (r % 2 == 0) begin
@@ -93,6 +97,12 @@ class od_dbg_check_cut extends od_dbg_check_base;
         check({what, ": breakpoint DBG_DPC"}, dpc, cut_pc);
         resume();
         wait_model_pc({what, ": past the cut instruction"}, delay_a, 8);
+        if (env.sb.failed) begin
+          rd(A_STATUS, v);
+          rd(A_DPC, dpc);
+          $display("[dbg_check cut] %s: DBG_STATUS %08x DBG_DPC %08x model pc %08x", what, v, dpc,
+                   od_model_get_pc());
+        end
         rd(A_STATUS, v);
         check({what, ": DBG_STATUS after the resume from the breakpoint (running)"}, v & 32'hF,
               32'h0);

@@ -54,7 +54,8 @@ class od_dbg_check_ebreak extends od_dbg_check_base;
     resume();
     sync(2);
     reg_check("EBREAK_HALT off: traps taken (s9)", SpGpr, 25, 32'h3);
-    reg_check("EBREAK_HALT off: mepc of the last trap", SpCsr, 32'h341, eb_3);
+    // the handler has moved mepc past the EBREAK before its MRET
+    reg_check("EBREAK_HALT off: mepc of the last trap", SpCsr, 32'h341, eb_3 + 4);
     reg_check("EBREAK_HALT off: mcause", SpCsr, 32'h342, 32'd3);
     resume();
   endtask

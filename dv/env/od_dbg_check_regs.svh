@@ -6,8 +6,8 @@
 // value 3 as 0 (DSP-extension chapter), an injected instruction's integer result goes to
 // DBG_ADATA and not to its rd, an instruction without an integer destination leaves DBG_ADATA
 // unchanged. Writes are read back, told to the reference model and checked by the program
-// after the resume; the accumulator write, which the model cannot be told, is read back and
-// restored.
+// after the resume; the accumulator, mscratch and DSPFLAGS writes, which the model cannot be
+// told, are read back and restored (the program checks the restored CSRs).
 class od_dbg_check_regs extends od_dbg_check_base;
   // program-buffer encodings
   localparam logic [31:0] LwX1X9_8 = 32'h0084_A083;  // LW x1, 8(x9)
@@ -74,7 +74,8 @@ class od_dbg_check_regs extends od_dbg_check_base;
     check("program buffer C.LW: DBG_ADATA", v, word(f + 4));
     reg_check("program buffer C.LW: x10 not written", SpGpr, 10, word(g + 8));
     // FADD.S f5 = f1 + f2 = 1.5 + 2.25: no integer destination, DBG_ADATA keeps its value
-    progbuf(FaddF5F1F2, 1'b1, 32'h1234_5678, v, err);
+    wr(A_ADATA, 32'h1234_5678);
+    progbuf(FaddF5F1F2, 1'b0, 32'h0, v, err);
     check_true("program buffer FADD.S: refused", !err);
     check("program buffer FADD.S: DBG_ADATA unchanged", v, 32'h1234_5678);
     reg_check("program buffer FADD.S: f5", SpFpr, 5, 32'h4070_0000);
@@ -96,9 +97,12 @@ class od_dbg_check_regs extends od_dbg_check_base;
     reg_check("f20 written", SpFpr, 20, word(n + 8));
     od_model_set_freg(7, word(n + 4));
     od_model_set_freg(20, word(n + 8));
+    // CSRs: the reference model cannot be told of a CSR write, so mscratch and DSPFLAGS are
+    // written, read back and restored; the program checks the restored values
     reg_write("mscratch", SpCsr, 32'h340, word(n + 12));
     reg_check("mscratch written", SpCsr, 32'h340, word(n + 12));
-    od_model_set_csr(32'h340, word(n + 12));
+    reg_write("mscratch restored", SpCsr, 32'h340, word(c + 4));
+    reg_check("mscratch restored", SpCsr, 32'h340, word(c + 4));
     // a1: ACC.WLO of a negative word sign-extends into the guard bits, ACC.WHI sets them;
     // then the program's value again
     reg_write("a1[31:0]", SpAccLo, 1, 32'h8000_00C3);
@@ -113,7 +117,8 @@ class od_dbg_check_regs extends od_dbg_check_base;
     // the flags last (the accumulator writes set a1's flags)
     reg_write("DSPFLAGS", SpCsr, 32'h801, word(n + 16));
     reg_check("DSPFLAGS written", SpCsr, 32'h801, word(n + 16));
-    od_model_set_csr(32'h801, word(n + 16));
+    reg_write("DSPFLAGS restored", SpCsr, 32'h801, word(c));
+    reg_check("DSPFLAGS restored", SpCsr, 32'h801, word(c));
     // p3: mode 3 is written as 0, then every field
     reg_write("p3 mode 3", SpPtrP + 4, 3, 32'h3);
     reg_check("p3 mode after writing 3", SpPtrP + 4, 3, 32'h0);

@@ -18,12 +18,13 @@ class od_dbg_check_reset extends od_dbg_check_base;
   endfunction
 
   // The core's reset alone; returns when the crossing is out of reset again (it follows the
-  // core reset and leaves it in cycle 2: a few debug cycles are enough).
+  // core reset and leaves it in cycle 2; the debug side's reset synchronizer takes two debug
+  // cycles more: 8 debug cycles are enough).
   task core_reset(input bit fetch_off);
     env.core_reset_fetch_off = fetch_off;
     env.core_reset_req = 1'b1;
     wait (!env.core_reset_req);
-    repeat (4) @(env.apb.vif.cb);
+    repeat (8) @(env.apb.vif.cb);
   endtask
 
   // The halt out of reset: cause reset at the boot address before any instruction retires,

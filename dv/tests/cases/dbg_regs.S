@@ -5,10 +5,10 @@
  * of p0..p7 from rg_ptr (p, m, b, l, mode), then DSPFLAGS and mscratch from rg_csr, and waits
  * at meeting point 1. The debugger reads every one of them and compares it with the
  * constants, runs program-buffer instructions with their own operands (a 32-bit and a 16-bit
- * load, FADD.S, a store), then writes x20, f7, f20, every field of p3, mscratch and DSPFLAGS
- * with the values of rg_new, the accumulator a1 (read back, then restored), and reads each
- * back. After the resume the program checks the written registers, the FADD.S result in f5 and
- * the word the program buffer stored. */
+ * load, FADD.S, a store), then writes x20, f7, f20 and every field of p3 with the values of
+ * rg_new and reads each back; it writes and reads back a1, mscratch and DSPFLAGS, then restores
+ * them. After the resume the program checks the written registers, the restored CSRs, the
+ * FADD.S result in f5 and the word the program buffer stored. */
 #include "dbg_check.h"
 #include "od_dsp_asm.h"
 
@@ -113,11 +113,12 @@ TEST_BEGIN
   fmv.x.w t1, f20
   lw t0, 8(s2)
   check_eq t1, t0, 3
+  la t2, rg_csr               /* restored by the debugger after its writes */
   csrr t1, mscratch
-  lw t0, 12(s2)
+  lw t0, 4(t2)
   check_eq t1, t0, 4
   csrr t1, OD_CSR_DSPFLAGS
-  lw t0, 16(s2)
+  lw t0, 0(t2)
   check_eq t1, t0, 5
   pgetf 6, 3, 0
   lw t0, 20(s2)
