@@ -52,6 +52,7 @@ class od_dbg_check_base;
   localparam int unsigned CauseReset = 6;
   localparam int unsigned HaltPolls = 4000;  // DBG_STATUS reads before "no halt"
   localparam int unsigned SyncCycles = 400_000;  // core cycles to reach a polling loop
+  localparam int unsigned AccessBound = 2000;  // debug cycles of a DBG_ACMD access (timeout 1024)
 
   od_env env;
   string name;
@@ -59,6 +60,7 @@ class od_dbg_check_base;
   int unsigned mismatches;
   logic [31:0] ctrl_keep;  // DBG_CTRL setting bits (EBREAK_HALT, HALT_ON_RESET) of every write
   int unsigned go_addr;
+  bit verbose;  // +dbg_check_verbose: every DBG_ACMD access is printed
 
   function new(od_env env, string name);
     this.env = env;
@@ -67,6 +69,7 @@ class od_dbg_check_base;
     mismatches = 0;
     ctrl_keep = '0;
     go_addr = 0;
+    verbose = $test$plusargs("dbg_check_verbose");
   endfunction
 
   // ------------------------------------------------------------------------------------------
@@ -123,6 +126,27 @@ class od_dbg_check_base;
     end
   endtask
 
+  // An APB write that must complete within AccessBound debug cycles (a hung access fails the
+  // test instead of waiting for the watchdog).
+  task write_bounded(input logic [15:0] addr, input logic [31:0] data, output bit err);
+    bit done;
+    done = 1'b0;
+    err = 1'b1;
+    fork
+      begin
+        env.apb.write(addr, data, err);
+        done = 1'b1;
+      end
+    join_none
+    for (int unsigned n = 0; n < AccessBound && !done; n++) @(env.apb.vif.cb);
+    checks++;
+    if (!done) begin
+      fail($sformatf("write %03x = %08x: no PREADY within %0d debug cycles", addr, data,
+                     AccessBound));
+      wait (0);
+    end
+  endtask
+
   task ctrl(input logic [31:0] bits, input bit expect_err = 1'b0);
     wr(A_CTRL, bits | ctrl_keep, expect_err);
   endtask
@@ -135,8 +159,13 @@ class od_dbg_check_base;
   task acmd(input int unsigned space, input int unsigned num, input bit we,
             input logic [31:0] din, output logic [31:0] dout, output bit err);
     if (we) wr(A_ADATA, din);
-    env.apb.write(A_ACMD, (we ? AcmdWrite : 32'h0) | {12'h000, 4'(space), 16'(num)}, err);
+    if (verbose) begin
+      $display("[dbg_check %s] %0t: DBG_ACMD space %0d number %0d write %0b data %08x", name,
+               $time, space, num, we, din);
+    end
+    write_bounded(A_ACMD, (we ? AcmdWrite : 32'h0) | {12'h000, 4'(space), 16'(num)}, err);
     rd(A_ADATA, dout);
+    if (verbose) $display("[dbg_check %s] %0t: PSLVERR %0b DBG_ADATA %08x", name, $time, err, dout);
   endtask
 
   // A register read that must succeed and return want.
@@ -170,6 +199,7 @@ class od_dbg_check_base;
   // The program buffer: instr with (we) rs1 = din; dout is DBG_ADATA afterwards.
   task progbuf(input logic [31:0] instr, input bit we, input logic [31:0] din,
                output logic [31:0] dout, output bit err);
+    if (verbose) $display("[dbg_check %s] DBG_PROGBUF %08x", name, instr);
     wr(A_PROGBUF, instr);
     acmd(SpProg, 0, we, din, dout, err);
   endtask

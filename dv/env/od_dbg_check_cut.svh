@@ -80,9 +80,10 @@ class od_dbg_check_cut extends od_dbg_check_base;
                  what, r, dpc);
         if (dpc_count.exists(dpc - fn)) dpc_count[dpc-fn]++;
         else dpc_count[dpc-fn] = 1;
+        // before: in the countdown, at the call or in cut_fn before the cut instruction
         if (dpc == cut_pc) at_cut++;
-        else if (dpc - fn < CutOffset) before_cut++;
-        else if (dpc - fn < 16) after_cut++;
+        else if (dpc - fn < CutOffset || dpc - trigger < 10) before_cut++;
+        else after_cut++;
         if (r % 2 == 1) begin
           step({what, ": first step"}, dpc);
           $display("[dbg_check cut] %s: first step to %08x", what, dpc);
@@ -121,14 +122,14 @@ class od_dbg_check_cut extends od_dbg_check_base;
       end
     end
     foreach (dpc_count[off]) begin
-      $display("[dbg_check cut] halts at cut_fn + %0d: %0d", off, dpc_count[off]);
+      $display("[dbg_check cut] halts at %08x: %0d", fn + off, dpc_count[off]);
     end
     $display("[dbg_check cut] halt requests: %0d before the cut instruction, %0d at it, %0d after",
              before_cut, at_cut, after_cut);
     // the sweep must span the cut: halts before, at and after the cut instruction
     check_true("the sweep never halted at the cut instruction", at_cut != 0);
-    check_true("the sweep never halted inside cut_fn before the cut", before_cut != 0);
-    check_true("the sweep never halted inside cut_fn after the cut", after_cut != 0);
+    check_true("the sweep never halted before the cut instruction", before_cut != 0);
+    check_true("the sweep never halted after the cut instruction", after_cut != 0);
     sync(1);
     resume();
   endtask

@@ -20,12 +20,14 @@ class od_dbg_check_inject extends od_dbg_check_base;
   localparam logic [31:0] Ebreak = 32'h0010_0073;
   localparam logic [31:0] Mret = 32'h3020_0073;
   localparam logic [31:0] Illegal16 = 32'h0000_0000;  // the 16-bit all-zero encoding
+  localparam logic [31:0] Wfi = 32'h1050_0073;
   // exception codes (programmer's model, trap causes)
   localparam int unsigned ExcIllegal = 2;
   localparam int unsigned ExcBreakpoint = 3;
   localparam int unsigned ExcLoadMisaligned = 4;
   localparam int unsigned ExcLoadAccess = 5;
   localparam int unsigned ExcStoreMisaligned = 6;
+  localparam int unsigned ExcEcallU = 8;
   localparam int unsigned ExcEcallM = 11;
   localparam logic [31:0] NoWindow = 32'hB000_0000;  // AXI: SLVERR (testbench)
   localparam int unsigned NumCounters = 4;  // mhpmcounter3..6, in both configurations
@@ -50,8 +52,9 @@ class od_dbg_check_inject extends od_dbg_check_base;
     logic [31:0] d;
     bit err;
     wr(A_ADATA, din);
+    if (verbose) $display("[dbg_check %s] %s: %08x", name, what, instr);
     if (space == SpProg) wr(A_PROGBUF, instr);
-    env.apb.write(A_ACMD, (we ? AcmdWrite : 32'h0) | {12'h000, 4'(space), 16'(num)}, err);
+    write_bounded(A_ACMD, (we ? AcmdWrite : 32'h0) | {12'h000, 4'(space), 16'(num)}, err);
     check_true({what, ": no PSLVERR"}, err);
     rd(A_ADATA, v);
     check({what, ": DBG_ADATA not written"}, v, din);
@@ -130,11 +133,6 @@ class od_dbg_check_inject extends od_dbg_check_base;
     reg_check("x25 not written by the faulting load", SpGpr, 25, 32'h0BAD_F00D);
     rd(A_STATUS, v);
     check("DBG_STATUS after an access that succeeds", v, status_with(ExcLoadMisaligned));
-    fault("SW across two rows", SpProg, 0, SwX24X1, 1'b1, row + 6, ExcStoreMisaligned);
-    mem_read(row + 4, v);
-    check("the faulting store: memory +4", v, word(row + 4));
-    mem_read(row + 8, v);
-    check("the faulting store: memory +8", v, word(row + 8));
     fault("LW from an AXI address without a window", SpProg, 0, LwX1X1, 1'b1, NoWindow,
           ExcLoadAccess);
     fault("ECALL", SpProg, 0, Ecall, 1'b0, 32'hDEAD_0003, ExcEcallM);
@@ -160,6 +158,25 @@ class od_dbg_check_inject extends od_dbg_check_base;
     // minstret written: it keeps the value while halted and continues from it
     reg_write("minstret", SpCsr, 32'hB02, 32'h100);
     reg_check("minstret written", SpCsr, 32'hB02, 32'h100);
+    rd(A_STATUS, v);
+    check("DBG_STATUS after the machine-mode part", v, 32'h3);
+    resume();
+
+    // user mode: injections run with the halted program's privilege
+    sync(2);
+    rd(A_DPC, dpc);
+    fault("user mode: mstatus read", SpCsr, 32'h300, '0, 1'b0, 32'hDEAD_0011, ExcIllegal);
+    fault("user mode: ECALL", SpProg, 0, Ecall, 1'b0, 32'hDEAD_0012, ExcEcallU);
+    fault("user mode: WFI", SpProg, 0, Wfi, 1'b0, 32'hDEAD_0013, ExcIllegal);
+    progbuf(LwX1X1, 1'b1, row, v, err);
+    check_true("user mode: LW refused", !err);
+    check("user mode: LW", v, word(row));
+    // a misaligned store (last: on a design that never answers it, the rest has run)
+    fault("SW across two rows", SpProg, 0, SwX24X1, 1'b1, row + 6, ExcStoreMisaligned);
+    mem_read(row + 4, v);
+    check("the faulting store: memory +4", v, word(row + 4));
+    mem_read(row + 8, v);
+    check("the faulting store: memory +8", v, word(row + 8));
     rd(A_STATUS, v);
     check("DBG_STATUS at the end", v, 32'h3);
     resume();

@@ -61,12 +61,14 @@ class od_dbg_check_pprot extends od_dbg_check_base;
     logic [31:0] cnt;
     bit err;
     longint t;
+    logic [31:0] id;
     rd(A_STATUS, st);
     rd(A_COUNT, cnt);
+    rd(A_ID, id);
     for (int p = 0; p < 8; p++) begin
       xfer(3'(p), 1'b0, A_ID, '0, v, err, t);
       check_true($sformatf("%s: DBG_ID with PPROT %03b refused", phase, p), !err);
-      check($sformatf("%s: DBG_ID with PPROT %03b", phase, p), v, IdValue);
+      check($sformatf("%s: DBG_ID with PPROT %03b", phase, p), v, id);
       xfer(3'(p), 1'b0, A_COUNT, '0, v, err, t);
       check_true($sformatf("%s: DBG_COUNT with PPROT %03b refused", phase, p), !err);
       check($sformatf("%s: DBG_COUNT with PPROT %03b", phase, p), v, cnt);
@@ -167,6 +169,9 @@ class od_dbg_check_pprot extends od_dbg_check_base;
                  env.mon.retired > r0 + 100);
     end
     sync(2);
+    // last, so that an older register map still shows the protection checks
+    rd(A_ID, v);
+    check("DBG_ID (register map version 3)", v, IdValue);
     resume();
   endtask
 endclass

@@ -6,12 +6,15 @@
  * known values into mepc, mcause, mtval and mstatus (MIE set, MPIE and MPP clear: a trap would
  * change all three), records what each reads back in inj_csr and waits at meeting point 1. The
  * debugger then runs injections that retire and injections that raise exceptions (absent and
- * read-only CSRs, misaligned load and store, a load access fault on AXI, ECALL, EBREAK, MRET,
- * an illegal encoding) and checks PSLVERR, DBG_STATUS.INJ_EXC and INJ_CODE, that nothing was
+ * read-only CSRs, a misaligned load, a load access fault on AXI, ECALL, EBREAK, MRET, an
+ * illegal encoding) and checks PSLVERR, DBG_STATUS.INJ_EXC and INJ_CODE, that nothing was
  * written, that mepc, mcause, mtval, mstatus and DBG_DPC are unchanged and that minstret and the
  * event counters kept their values over the whole halt; last it writes minstret. After the
- * resume the program checks its trap CSRs again, the data word the faulting store did not
- * write, and that minstret continues from the written value. */
+ * resume the program checks its trap CSRs again and that minstret continues from the written
+ * value, then enters user mode and waits at meeting point 2, where injections raise the
+ * exceptions of user mode (an M-mode CSR read, ECALL with code 8, WFI) and, last, a misaligned
+ * store; after the resume its own ECALL must trap from user mode (mcause 8, MPP = U: the
+ * injections changed no privilege) and the word the faulting store did not write is checked. */
 #include "dbg_check.h"
 
 #define MINSTRET_WRITTEN 0x100
@@ -88,6 +91,39 @@ TEST_BEGIN
   csrr t0, mstatus
   lw t1, 12(s3)
   check_eq t0, t1, 4
+  /* minstret continues from the debugger's value */
+  li t0, MINSTRET_WRITTEN
+  bltu t3, t0, 1f
+  addi t0, t0, 64
+  bgeu t3, t0, 1f
+  check s9, 0x0BADF00D, 8
+  /* user mode: PMP entry 0 opens the address space, MRET to u_wait with MPP = U */
+  la t0, u_handler
+  csrw mtvec, t0
+  li t0, -1
+  csrw pmpaddr0, t0
+  li t0, 0x1f
+  csrw pmpcfg0, t0
+  li t0, 0x1800
+  csrc mstatus, t0
+  la t0, u_wait
+  csrw mepc, t0
+  mret
+  .balign 4
+u_wait:
+  dbgc_sync 2
+  ecall                       /* from user mode: cause 8, unless an injection changed it */
+  fail 9
+u_back:
+  csrr t0, mcause
+  check t0, 8, 10
+  csrr t0, mepc
+  la t1, u_wait
+  bltu t0, t1, 2f
+  li t0, 0x1800
+  csrr t1, mstatus
+  and t1, t1, t0
+  check t1, 0, 11             /* MPP = U: the trap came from user mode */
   /* the faulting store wrote nothing */
   la t0, inj_row
   lw t1, 4(t0)
@@ -96,12 +132,13 @@ TEST_BEGIN
   lw t1, 8(t0)
   li t2, 0x76543210
   check_eq t1, t2, 6
-  /* minstret continues from the debugger's value */
-  li t0, MINSTRET_WRITTEN
-  bltu t3, t0, 1f
-  addi t0, t0, 64
-  bgeu t3, t0, 1f
-  check s9, 0x0BADF00D, 8
   pass
 1:
   fail 7
+2:
+  fail 12
+
+  .balign 4
+u_handler:
+  la t0, u_back
+  jr t0
