@@ -141,8 +141,8 @@ class od_dbg_check_base;
     for (int unsigned n = 0; n < AccessBound && !done; n++) @(env.apb.vif.cb);
     checks++;
     if (!done) begin
-      fail($sformatf("write %03x = %08x: no PREADY within %0d debug cycles", addr, data,
-                     AccessBound));
+      fail($sformatf("write %03x = %08x: no PREADY within %0d debug cycles", addr, data, AccessBound
+           ));
       wait (0);
     end
   endtask
@@ -156,8 +156,8 @@ class od_dbg_check_base;
   endtask
 
   // DBG_ACMD access of space/num; with we the data comes from din. dout is DBG_ADATA after it.
-  task acmd(input int unsigned space, input int unsigned num, input bit we,
-            input logic [31:0] din, output logic [31:0] dout, output bit err);
+  task acmd(input int unsigned space, input int unsigned num, input bit we, input logic [31:0] din,
+            output logic [31:0] dout, output bit err);
     if (we) wr(A_ADATA, din);
     if (verbose) begin
       $display("[dbg_check %s] %0t: DBG_ACMD space %0d number %0d write %0b data %08x", name,
@@ -311,7 +311,9 @@ class od_dbg_check_base;
     wait_model_pc(what, at, 8);
     halt(what, dpc);
     checks++;
-    if (dpc - at >= 8) fail($sformatf("%s: halted at %08x, outside the loop at %08x", what, dpc, at));
+    if (dpc - at >= 8) begin
+      fail($sformatf("%s: halted at %08x, outside the loop at %08x", what, dpc, at));
+    end
     mem_write(go_addr, n);
   endtask
 

@@ -59,8 +59,8 @@ class od_dbg_check_inject extends od_dbg_check_base;
     rd(A_ADATA, v);
     check({what, ": DBG_ADATA not written"}, v, din);
     rd(A_STATUS, v);
-    check({what, ": DBG_STATUS (halted, cause request, ERR, INJ_EXC, INJ_CODE)"}, v,
-          status_with(code));
+    check({what, ": DBG_STATUS (halted, cause request, ERR, INJ_EXC, INJ_CODE)"}, v, status_with(
+          code));
     rd(A_DPC, d);
     check({what, ": DBG_DPC"}, d, dpc);
     if (clear) begin
@@ -123,8 +123,7 @@ class od_dbg_check_inject extends od_dbg_check_base;
     // injections that raise exceptions
     fault("absent CSR 0x5C0 read", SpCsr, 32'h5C0, '0, 1'b0, 32'hDEAD_0001, ExcIllegal);
     fault("read-only mvendorid write", SpCsr, 32'hF11, '0, 1'b1, 32'hDEAD_0002, ExcIllegal);
-    fault("LW x25 across two rows", SpProg, 0, LwX25X1, 1'b1, row + 6, ExcLoadMisaligned,
-          1'b0);
+    fault("LW x25 across two rows", SpProg, 0, LwX25X1, 1'b1, row + 6, ExcLoadMisaligned, 1'b0);
     // a DBG_STATUS write without bit 9 changes nothing; an access that succeeds leaves
     // INJ_EXC and INJ_CODE; the next exception replaces the code
     wr(A_STATUS, 32'h001F_0400);

@@ -22,8 +22,7 @@ class od_dbg_check_pprot extends od_dbg_check_base;
   // One transfer with PPROT prot, started on a debug clock edge; returns PSLVERR, the read
   // data and the transfer's time.
   task xfer(input logic [2:0] prot, input bit write, input logic [15:0] addr,
-            input logic [31:0] wdata, output logic [31:0] rdata, output bit err,
-            output longint t);
+            input logic [31:0] wdata, output logic [31:0] rdata, output bit err, output longint t);
     longint t0;
     @(env.apb.vif.cb);
     env.apb.pprot = prot;
