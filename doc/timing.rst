@@ -547,7 +547,12 @@ redirect at the loop end.
 
 The align unit's window takes the first four unconsumed halfwords of the fetch queue wherever
 they lie (up to four queue lines), so D is presented two instructions whenever the queue holds
-two complete instructions, at any alignment (align-unit page).
+two complete instructions, at any alignment (align-unit page). The bundle is registered: the
+align unit forms it at the end of the cycle before D for each issue count and D's issue count
+selects one, so a line written at the end of F2 is in D in the next cycle and no figure of
+this chapter depends on the register. The loop buffer's executed and lock marks are applied
+one cycle after the issue (loop-buffer page); they change which lines the buffer holds, so
+ITCM reads, never a cycle count.
 
 Fetch bandwidth is one 64-bit line per cycle. A body that issues two instructions per cycle
 needs ``LPSTART`` on an 8-byte boundary and whole lines of instructions; otherwise the first and

@@ -2,7 +2,7 @@
 Align unit
 ==========
 
-Status: in this release (``rtl/align/od_align.sv``, with the loop buffer
+Status: in this release (``rtl/align/od_align.sv``, with ``od_align_window`` and the loop buffer
 ``od_loop_buffer``); unit testbench ``dv/unit/align`` run by ``make test``.
 
 Function
@@ -21,20 +21,42 @@ halfwords of the queue in program order, wherever they lie: a queue line may hol
 valid halfword (a target in the last halfword of its line, or a line that ends at halfword 0
 with the upper half of a predicted-taken branch), so the window reaches as many lines as the
 four halfwords need, up to ``min(4, fq_lines)``. D is presented two instructions whenever the
-queue holds two complete instructions, at any alignment. The window is formed from flops
-only: for each of the first four entries from the head, its count of valid halfwords left
-(1 to 4) and the number of valid halfwords before it (a 3-bit sum saturated at 5, one past
-the window); window halfword w comes from the entry whose range holds w (only the first
-w + 1 entries can), and each slot's fields (pc, bits, fault, prediction, target) from the
-entries holding its halfwords. The outcome of consuming one and two instructions (entries
-freed, the new first halfword of the entry the consumption ends in, the executed marks of
-every entry with a consumed halfword) is formed beforehand; ``issue_count_i`` only
-selects.
+queue holds two complete instructions, at any alignment.
+
+The bundle D sees comes from flops (``instr_o`` is a register of this unit, module
+``od_align_window`` forms a bundle from a window). It is formed at the end of the cycle
+before, for each issue count 0, 1 and 2 in parallel, from the queue as that issue count
+leaves it together with the line or lines written in that cycle; ``issue_count_i`` only
+selects among the three candidates at the register inputs, and the registered redirect
+clears their valid bits (nothing is valid in the flush cycle). The positions come from
+flops:
+
+* every valid entry holds the stream position of its halfword 0 (a signed count; stream
+  position 0 is the first unconsumed halfword), moved back in each cycle by the halfwords
+  consumed, so stream halfword p is the entry halfword h with position + h = p, found by
+  comparing flops with constants, not by a walk along the queue; a register holds the
+  number of unconsumed halfwords;
+* the halfwords that issuing one and two instructions consumes are registered with the
+  bundle, so the candidate window for issue count c is stream halfwords L(c) to L(c) + 3 of
+  the first eight; L(0) = 0;
+* the line written in the cycle follows the queue (its first halfword at the number of
+  unconsumed halfwords) and a second entry follows it at the line's halfword 3 (it is only
+  written after a line that runs to its last halfword); only the line's first halfword,
+  from fetch's F2 pc register, places a halfword. The late write signals (line valid, the
+  second entry's valid, the last halfwords, the marks, the data) select nothing: they
+  qualify and fill the halfwords already placed;
+* the entries each issue count frees (its last halfword consumed) and marks (a halfword
+  consumed) come from the same registered positions.
+
+The cycle figures are those of a window formed in D: a line written at the end of F2 is in
+the bundle of the next cycle, and the bundle of each cycle is the one the queue holds then.
 
 Pipeline placement
 ==================
 
-End of F2 (line written) and D (bundle presented; consumption in the same cycle).
+End of F2 (line written, and the next cycle's bundle formed with it) and D (bundle presented
+from flops; consumption in the same cycle). The executed marks of the loop buffer are applied
+in the cycle after the issue (loop-buffer page).
 
 Interfaces
 ==========
@@ -64,7 +86,7 @@ Interfaces
    * - ``fq_count_o``
      - registered number of occupied entries
    * - ``instr_o[2]`` (``od_fetch_instr_t``)
-     - ``instr_o[0]`` older; ``instr_o[1].valid`` implies ``instr_o[0].valid``; fields other
+     - registered (flops); ``instr_o[0]`` older; ``instr_o[1].valid`` implies ``instr_o[0].valid``; fields other
        than valid are undefined in an invalid slot; ``pred_target`` is 0 unless
        ``pred_taken``
    * - ``issue_count_i``
@@ -133,15 +155,21 @@ with a halfword in it issued (a fault that loses a mark fails the run).
 Synthesis
 =========
 
-``od_align`` synthesized on its own at npu-control (Yosys with ``read_slang``, ABC mapping to
-the ASAP7 RVT slow-corner libraries, OpenSTA at 2.5 ns before placement, ideal clock, no wires,
-input delays of 200 ps, 1.5 ns on the late ``redirect_i`` and ``issue_count_i``, output delays
-of 500 ps; indicative only): area 3,406 um2, worst path +248 ps slack, from ``issue_count_i``
-through the executed marks by address into a loop-buffer lock bit (the line compares come
-from flops; the issue count only qualifies the mark); worst register-to-register path
-+802 ps; the window over four queue lines is formed from flops before it. The second entry's
-write enable (``line_next_valid_i``, which fetch drives about 0.9 ns after the clock) has
-+1,320 ps at an input delay of 900 ps.
+``od_align`` synthesized on its own at npu-control (Yosys with ``read_slang``, ``synth
+-flatten``, ABC mapping to the ASAP7 RVT slow-corner libraries, then OpenROAD's static timing
+at 2.5 ns before placement, after buffering nets of more than 16 pins, ideal clock, no wires;
+input delays of 200 ps, 1.5 ns on the late ``redirect_i`` and ``issue_count_i``, 900 ps on
+``line_next_valid_i``, output delays of 500 ps; indicative only). With the registered bundle:
+area 4,128 um2; ``instr_o`` is flop outputs (98 ps from the clock); ``issue_count_i`` reaches
+a flop 485 ps after it arrives (+505 ps slack), the bundle register through the one-hot select
+of the three candidates and its buffer tree, and no flop of the loop buffer; worst
+register-to-register path 1,025 ps (+1,445 ps); ``line_next_valid_i`` reaches a flop 649 ps
+after it arrives (+910 ps), since it now qualifies the second entry's halfwords in the next
+bundle. The same run on the design before the registered bundle gave: area 3,411 um2, the
+window select 1,513 ps from the queue flops to ``instr_o``, ``issue_count_i`` 709 ps to a
+flop (+248 ps; by the earlier report on this page, a loop-buffer lock bit through the marks
+by address), worst register-to-register path 1,660 ps (+799 ps), ``line_next_valid_i``
+238 ps (+1,319 ps). ``make synth`` was not run with this change.
 
 Configuration
 =============

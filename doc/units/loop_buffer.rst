@@ -44,15 +44,32 @@ Pipeline placement
        drops the line from the fetch queue
    * - D
      - every fetch-queue entry keeps the way of its line; when an instruction of the line
-       issues, the line's executed bit is set (after a tag check, so a line replaced meanwhile
-       is not marked). One issue cycle can consume halfwords of up to four lines (the align
-       unit's window), so the buffer takes up to four executed marks per cycle. A second
-       fetch-queue entry of a cycle (the next line, written beside the F2 line; fetch page,
-       section "Alignment of a fetch target") holds no way, since its line is not the one
-       read or filled in F2: its consumption marks the line by address (two such ports: the
-       window holds at most two of these entries, as every one is written after a first
-       entry), in the way of its set that holds it, or, when the line is filled in that
-       cycle, the filled line starts executed (and locked with lock-on-fill)
+       issues, the align unit registers which entries had a halfword consumed, with the
+       lock-on-fill setting of the issue cycle (off when an unlock-all comes in that cycle),
+       and the line's executed bit is set in the next cycle (the mark cycle), after a tag
+       check, so a line replaced meanwhile is not marked and no other line is. The issue
+       count (late in D) thus reaches no flop of the buffer. One issue cycle can consume
+       halfwords of up to four lines (the align unit's window), so the buffer takes up to
+       four executed marks per cycle (one port per fetch-queue entry). A second fetch-queue
+       entry of a cycle (the next line, written beside the F2 line; fetch page, section
+       "Alignment of a fetch target") holds no way, since its line is not the one read or
+       filled in F2: its consumption marks the line by address in the mark cycle (two such
+       ports: one issue holds at most two of these entries, as every one is written after a
+       first entry), in the way of its set that holds it then, or, when the line is filled in
+       that cycle, the filled line starts executed (and locked when lock-on-fill was on in
+       the issue cycle)
+
+The mark is one cycle after the issue. Until the end of the mark cycle the line's executed
+and lock bits read 0 (also on the debug port), so a fill in the issue cycle or in the mark
+cycle sees the line as never executed, and unlocked: it may take the line's way as its victim
+(where the mark in the issue cycle itself left only the issue cycle). The mark then finds
+another tag in the way and marks nothing; the line, executed while lock-on-fill was on, is
+not locked and is refetched from the ITCM (and filled again) the next time it is fetched. The
+fetch-queue entry still holds the line in the mark cycle: entries are written only when free,
+and the entry is freed at the end of the issue cycle at the earliest. No cycle count changes:
+the buffer changes ITCM activity only. A FENCE.I flush cycle that is also a mark cycle clears
+the valid and lock bits; the mark sets at most the executed bit of a way the clear
+invalidates, which a later fill rewrites.
 
 Organization
 ============
@@ -83,8 +100,9 @@ Organization
        reached); else the next executed way after the set's round-robin pointer (the pointer
        moves past every filled way); else no fill. A locked line is never replaced
    * - lock control
-     - a line is locked when it gets its executed mark (an instruction of it issues) while
-       lock-on-fill is on, so only executed lines are locked and a wrong-path line never
+     - a line is locked when it gets its executed mark (in the cycle after an instruction
+       of it issues) and lock-on-fill was on in the issue cycle, so only executed lines are
+       locked and a wrong-path line never
        takes a locked way. LB.LOCK turns lock-on-fill on (``LBCTL`` bit 0 = 1); LB.UNLOCK
        turns it off and clears every lock bit (also one set in its cycle); a CSR write of
        ``LBCTL`` sets lock-on-fill only. LB.LOCK and LB.UNLOCK

@@ -2,21 +2,21 @@
 //
 // Fetch queue: Cfg.fq_lines entries of one 64-bit line each (line address, valid halfword
 // range, fault, the predicted-taken branch or loop back edge that ends the line and its
-// target, loop-buffer way), written at the end of F2 (line_*_i from od_fetch), visible in D
-// the next cycle; fq_count_o is the registered occupancy. line_next_*_i: with a line that runs
-// to its last halfword unmarked, the next line (from halfword 0) as a second entry. The
-// window spans as many lines as its four halfwords need, so D sees two instructions whenever
-// the queue holds them; instr_o[0] starts at the first unconsumed halfword. instr[1:0] != 3 is
-// 16-bit; a 32-bit one may straddle two lines. A mark on the first half of a 32-bit
-// instruction cuts it (cut, one halfword, last of its bundle). A faulting line's halfword gives
-// fetch_fault; fields other than valid are undefined in an invalid slot; pred_target is zero
-// unless pred_taken. issue_count_i (0..2, same cycle) consumes that many instructions; a line
-// leaves when its last valid halfword is consumed. redirect_i is registered: in the next cycle
-// nothing is valid, that cycle's line is dropped and the queue emptied at its end.
-// Loop buffer (od_loop_buffer): F1 lookup (lb_hit_o, same cycle, and the next line's with
-// lb_next_lookup_i), F2 read; an ITCM line fetched in a hardware loop or with lock-on-fill is
-// filled at the end of F2; lines of issued instructions get their executed bit. Lock control
-// from W; invalidation by ITCM writes; FENCE.I empties it; a debug read port, no side effects.
+// target, loop-buffer way), written at the end of F2 (line_*_i from od_fetch); fq_count_o is
+// the registered occupancy. line_next_*_i: with a line that runs to its last halfword
+// unmarked, the next line (from halfword 0) as a second entry. instr_o comes from flops: the
+// bundle of the first unconsumed halfwords, formed at the end of the previous cycle for each
+// issue count (od_align_window) and selected by issue_count_i, so a line written at the end of
+// F2 is in D in the next cycle. instr[1:0] != 3 is 16-bit; a 32-bit one may straddle lines. A
+// mark on the first half of a 32-bit instruction cuts it (cut, one halfword, last of its
+// bundle). A faulting line's halfword gives fetch_fault; fields other than valid are undefined
+// in an invalid slot; pred_target is zero unless pred_taken. issue_count_i (0..2, same cycle)
+// consumes that many instructions; a line leaves when its last valid halfword is consumed.
+// redirect_i is registered: in the next cycle nothing is valid, its line is dropped and the
+// queue emptied at its end. Loop buffer (od_loop_buffer): F1 lookup (lb_hit_o; the next line's
+// with lb_next_lookup_i), F2 read; ITCM lines fetched in a hardware loop or with lock-on-fill
+// filled at the end of F2; executed marks of issued lines applied in the next cycle. Lock
+// control from W; invalidation by ITCM writes; FENCE.I empties it; a debug port, no side effects.
 module od_align
   import od_pkg::*;
 #(
@@ -83,20 +83,26 @@ module od_align
 
   localparam int unsigned Lines = Cfg.fq_lines;
   localparam int unsigned PtrW = od_clog2(Lines);
-  localparam int unsigned HwCntW = HwIdxW + 1;  // a count of 0..FETCH_HALFWORDS
   localparam int unsigned WinHw = 2 * NUM_SLOTS;  // halfwords that two instructions span
-  // Entries the window may reach: every valid entry holds at least one halfword, so window
-  // halfword w lies in one of the first w + 1 entries.
-  localparam int unsigned WinEnt = (Lines < WinHw) ? Lines : WinHw;
-  localparam int unsigned SrcHw = WinEnt * FETCH_HALFWORDS;  // halfwords of those entries
-  // Halfword counts before an entry saturate at CumMax, one past the window: a count of
-  // CumMax means "beyond every halfword that two instructions consume".
-  localparam int unsigned CumMax = WinHw + 1;
-  localparam int unsigned CumW = $clog2(CumMax + 1);
-  localparam int unsigned WinCntW = $clog2(WinHw + 1);  // a count of 0..WinHw
+  localparam int unsigned NumCand = NUM_SLOTS + 1;  // issue counts 0..NUM_SLOTS
+  localparam int unsigned LenW = 2;  // halfwords of one instruction (1 or 2)
+  localparam int unsigned ConsW = $clog2(WinHw + 1);  // halfwords consumed in a cycle
+  // Stream positions the next window can reach: up to WinHw halfwords consumed in this cycle,
+  // then the WinHw halfwords of the next window.
+  localparam int unsigned StrHw = 2 * WinHw;
+  // Halfword sources: the queue entries, then the two entries written in this cycle.
+  localparam int unsigned SrcWr = Lines;  // ... and the second entry at Lines + 1
+  localparam int unsigned Src = Lines + 2;
+  // A stream position is signed (a consumed halfword of the head entry lies before 0) and
+  // exact over the queue and the two written entries: consumption subtracts, so it never
+  // saturates.
+  localparam int unsigned PosW = $clog2(Src * FETCH_HALFWORDS) + 1;
+
+  typedef logic signed [PosW-1:0] pos_t;
 
   typedef struct packed {
     logic [31:LineOffW]  line;    // line address
+    logic [HwIdxW-1:0]   first;   // first valid halfword as written
     logic [HwIdxW-1:0]   last;    // last valid halfword
     logic                taken;   // the instruction ending at last is predicted taken
     logic                loop;    // ... by a hardware-loop end (else by the BTB)
@@ -108,71 +114,103 @@ module od_align
     logic [FETCH_W-1:0]  data;
   } fq_entry_t;
 
+  // Halfwords from f on, and up to l, of a line.
+  function automatic logic [FETCH_HALFWORDS-1:0] hw_from(input logic [HwIdxW-1:0] f);
+    return {FETCH_HALFWORDS{1'b1}} << f;
+  endfunction
+
+  function automatic logic [FETCH_HALFWORDS-1:0] hw_upto(input logic [HwIdxW-1:0] l);
+    return {FETCH_HALFWORDS{1'b1}} >> (HwIdxW'(FETCH_HALFWORDS - 1) - l);
+  endfunction
+
+  // Unsigned count as a stream position.
+  function automatic pos_t pos_of(input logic [PosW-2:0] v);
+    return pos_t'({1'b0, v});
+  endfunction
+
   // ------------------------------------------------------------------------------------------
   // Declarations
   // ------------------------------------------------------------------------------------------
   logic               flush_q;           // registered redirect: drop and empty this cycle
   logic               fence_q;           // ... of FENCE.I: empty the loop buffer too
+  // Queue. Entries are written at the tail and freed at the head; the stream position of an
+  // entry's halfword 0 (base) moves back by the halfwords consumed in each cycle, so the
+  // halfword at stream position p is the one with base + h == p, found from flops.
   fq_entry_t          fq_q    [Lines];
-  logic [HwIdxW-1:0]  first_q [Lines];   // first unconsumed halfword of each entry
+  logic [Lines-1:0]   ev_q;              // entry holds unconsumed halfwords
+  logic [Lines-1:0]   ev_d;
+  pos_t               base_q  [Lines];
+  pos_t               base_d  [Lines];
+  pos_t               tot_q;             // unconsumed halfwords in the queue
+  pos_t               tot_d;
   logic [PtrW-1:0]    head_q;
   logic [PtrW-1:0]    head_d;
   logic [PtrW-1:0]    tail_q;
   logic [PtrW-1:0]    tail_d;
+  logic [PtrW-1:0]    tail2;
   logic [FqCntW-1:0]  cnt_q;
   logic [FqCntW-1:0]  cnt_d;
+  // registered bundle and the halfwords that issuing 0, 1, 2 of it consumes
+  logic [NUM_SLOTS-1:0] instr_valid_q;
+  od_fetch_instr_t    instr_data_q [NUM_SLOTS];
+  logic [ConsW-1:0]   chw_q   [NUM_SLOTS];  // ... by issuing 1..NUM_SLOTS
+  logic [ConsW-1:0]   chw     [NumCand];    // ... by issuing 0..NUM_SLOTS
   // write side
   logic               wr_valid;
   fq_entry_t          wr_entry;
-  logic [HwIdxW-1:0]  wr_first;
-  logic               wr2_valid;         // second entry: halfword 0 of the next line
+  logic               wr2_valid;         // second entry: the next line
   fq_entry_t          wr2_entry;
-  logic [PtrW-1:0]    tail2;
-  // window: the queue entries from the head (relative entry k is fq_q[head_q + k])
-  fq_entry_t          ent      [WinEnt];
-  logic [HwIdxW-1:0]  ent_first[WinEnt];
-  logic [WinEnt-1:0]  ent_valid;
-  logic [HwCntW-1:0]  ent_cnt  [WinEnt];  // valid halfwords left in the entry (1..4)
-  logic [CumW-1:0]    cum      [WinEnt+1];  // halfwords before entry k, saturated at CumMax
-  logic [15:0]        src_hw   [SrcHw];
-  logic [SrcHw-1:0]   win_sel  [WinHw];  // one-hot source of each window halfword
-  logic [WinEnt-1:0]  win_ent  [WinHw];  // one-hot entry of each window halfword
-  logic [15:0]        win_hw   [WinHw];
-  logic [WinHw-1:0]   win_valid;
-  logic [WinHw-1:0]   win_fault;
-  logic [WinHw-1:0]   win_taken;         // last halfword of a predicted-taken instruction
-  logic [WinHw-1:0]   win_loop;          // ... marked by a hardware-loop end
-  logic [31:1]        win_pc     [WinHw];
-  logic [31:1]        win_target [WinHw];  // predicted target of the halfword's entry
-  // instructions
-  logic [NUM_SLOTS-1:0] slot_valid;
-  logic [NUM_SLOTS-1:0] slot_is32;
-  logic [NUM_SLOTS-1:0] slot_cut;        // a mark falls on the first half of a 32-bit one
-  logic [HwCntW-1:0]    slot_len [NUM_SLOTS];
-  // consumption
-  // Outcome of consuming a number of halfwords; issue_count_i arrives late (it carries the E1
-  // hold of this cycle), so the outcomes of one and two instructions are formed beforehand
-  // and issue_count_i only selects.
-  typedef struct packed {
-    logic [PtrW:0]     free_lines;
-    logic [WinEnt-1:0] upd;        // entry k stays and its first halfword moves to upd_first
-    logic [HwIdxW-1:0] upd_first;
-    logic [WinEnt-1:0] exec;       // a halfword of entry k is consumed
-  } cons_t;
-  cons_t              cons_one;
-  cons_t              cons_two;
-  cons_t              cons_by [3];       // outcome for an issue count of 0, 1, 2
-  logic [1:0]         cnt_sel;           // issue count as a select
-  logic [PtrW:0]      free_lines;
-  logic [WinEnt-1:0]  upd;
+  logic [Lines-1:0]   wr_here;           // entry e takes wr_entry
+  logic [Lines-1:0]   wr2_here;          // entry e takes wr2_entry
+  pos_t               wr_base;           // stream position of halfword 0 of either
+  pos_t               wr2_base;
+  pos_t               wr_cnt;            // halfwords written in this cycle
+  // stream halfwords 0..StrHw-1 of this cycle, before consumption
+  fq_entry_t          src       [Src];
+  pos_t               src_base  [Src];
+  logic [FETCH_HALFWORDS-1:0] src_early [Src];  // halfword present, from flops and the pc
+  logic [FETCH_HALFWORDS-1:0] src_late  [Src];  // ... qualified by the late write signals
+  logic [Src*FETCH_HALFWORDS-1:0] str_sel [StrHw];  // one-hot source of each position
+  logic [Src-1:0]     str_ent    [StrHw];
+  logic [StrHw-1:0]   str_valid;
+  logic [15:0]        str_hw     [StrHw];
+  logic [StrHw-1:0]   str_fault;
+  logic [StrHw-1:0]   str_taken;         // last halfword of a predicted-taken instruction
+  logic [StrHw-1:0]   str_loop;          // ... marked by a hardware-loop end
+  logic [31:1]        str_pc     [StrHw];
+  logic [31:1]        str_target [StrHw];
+  // candidates for each issue count
+  od_fetch_instr_t    cand_instr [NumCand][NUM_SLOTS];
+  logic [LenW-1:0]    cand_len   [NumCand][NUM_SLOTS];
+  logic [Lines-1:0]   freed      [NumCand];  // the entry's last halfword is consumed
+  logic [Lines-1:0]   marked     [NumCand];  // a halfword of the entry is consumed
+  logic [PtrW:0]      nfree      [NumCand];
+  logic [PtrW-1:0]    head_by    [NumCand];
+  logic [FqCntW-1:0]  cnt_by     [NumCand];
+  pos_t               tot_by     [NumCand];
+  pos_t               base_cur   [Lines];   // position now, of a written entry too
+  pos_t               base_by    [NumCand][Lines];
+  logic [ConsW-1:0]   chw_by     [NumCand][NUM_SLOTS];
+  logic [NumCand-1:0] cnt_hot;           // issue count, one-hot
+  // the candidates of the issue count
+  logic [PtrW-1:0]    sel_head;
+  logic [FqCntW-1:0]  sel_cnt;
+  pos_t               sel_tot;
+  logic [Lines-1:0]   sel_freed;
+  logic [Lines-1:0]   sel_marked;
+  pos_t               sel_base   [Lines];
+  logic [ConsW-1:0]   sel_chw    [NUM_SLOTS];
+  od_fetch_instr_t    sel_instr  [NUM_SLOTS];
   // loop buffer
   logic               lb_f2_hit;
   logic [LbWayW-1:0]  lb_f2_way;
   logic               lb_fill_done;
   logic [LbWayW-1:0]  lb_fill_way;
-  logic               lb_exec_valid [WinEnt];
-  logic [31:LineOffW] lb_exec_line  [WinEnt];
-  logic [LbWayW-1:0]  lb_exec_way   [WinEnt];
+  logic [Lines-1:0]   mark_q;            // entries with a halfword issued in the last cycle
+  logic               mark_lock_q;       // ... while lock-on-fill was on
+  logic               lb_exec_valid [Lines];
+  logic [31:LineOffW] lb_exec_line  [Lines];
+  logic [LbWayW-1:0]  lb_exec_way   [Lines];
   logic               lb_any_valid  [2];  // executed marks by address
   logic [31:LineOffW] lb_any_line   [2];
 
@@ -183,6 +221,7 @@ module od_align
   always_comb begin
     wr_valid          = line_valid_i && !flush_q;
     wr_entry.line     = line_pc_i[31:LineOffW];
+    wr_entry.first    = line_pc_i[LineOffW-1:1];
     wr_entry.last     = line_last_i;
     wr_entry.taken    = line_taken_i;
     wr_entry.loop     = line_loop_i;
@@ -192,7 +231,6 @@ module od_align
     wr_entry.lb_way   = lb_f2_hit ? lb_f2_way : lb_fill_way;
     wr_entry.by_addr  = 1'b0;
     wr_entry.data     = line_data_i;
-    wr_first          = line_pc_i[LineOffW-1:1];
   end
 
   // The second entry is the next line from halfword 0 to line_next_last_i, with its own mark.
@@ -202,6 +240,7 @@ module od_align
     wr2_valid          = wr_valid && line_next_valid_i;
     wr2_entry          = '0;
     wr2_entry.line     = line_pc_i[31:LineOffW] + 1'b1;
+    wr2_entry.first    = '0;
     wr2_entry.last     = line_next_last_i;
     wr2_entry.taken    = line_next_taken_i;
     wr2_entry.loop     = line_next_loop_i;
@@ -212,10 +251,309 @@ module od_align
   end
 
   assign tail2 = tail_q + 1'b1;
+  for (genvar e = 0; e < Lines; e++) begin : gen_wr_here
+    assign wr_here[e]  = wr_valid && (tail_q == PtrW'(e));
+    assign wr2_here[e] = wr2_valid && (tail2 == PtrW'(e));
+  end
 
+  // The written halfwords follow the queue's: the line's first halfword is at tot_q, and the
+  // second entry (written only after a line that runs to its last halfword) right after it.
+  assign wr_base  = tot_q - pos_of((PosW - 1)'(wr_entry.first));
+  assign wr2_base = wr_base + pos_of((PosW - 1)'(FETCH_HALFWORDS));
+  assign wr_cnt   = (wr_valid ? pos_of((PosW - 1)'(line_last_i)) -
+                                pos_of((PosW - 1)'(wr_entry.first)) + pos_t'(1) : pos_t'(0)) +
+                    (wr2_valid ? pos_of((PosW - 1)'(line_next_last_i)) + pos_t'(1) : pos_t'(0));
+
+  // ------------------------------------------------------------------------------------------
+  // Stream: halfword p (0 = the first unconsumed one) and its fields. Which source holds p
+  // comes from flops and the written line's first halfword only; the late write signals (line
+  // valid, last halfword, mark, data) qualify the selected halfword and never move one.
+  // ------------------------------------------------------------------------------------------
+  for (genvar j = 0; j < Src; j++) begin : gen_src
+    if (j < Lines) begin : gen_queue
+      assign src[j]       = fq_q[j];
+      assign src_base[j]  = base_q[j];
+      assign src_early[j] = {FETCH_HALFWORDS{ev_q[j]}} & hw_from(fq_q[j].first) &
+                            hw_upto(fq_q[j].last);
+      assign src_late[j]  = '1;
+    end else if (j == SrcWr) begin : gen_wr
+      assign src[j]       = wr_entry;
+      assign src_base[j]  = wr_base;
+      assign src_early[j] = hw_from(wr_entry.first);
+      assign src_late[j]  = {FETCH_HALFWORDS{wr_valid}} & hw_upto(line_last_i);
+    end else begin : gen_wr2
+      assign src[j]       = wr2_entry;
+      assign src_base[j]  = wr2_base;
+      assign src_early[j] = '1;
+      assign src_late[j]  = {FETCH_HALFWORDS{wr2_valid}} & hw_upto(line_next_last_i);
+    end
+  end
+
+  for (genvar p = 0; p < StrHw; p++) begin : gen_str
+    for (genvar j = 0; j < Src; j++) begin : gen_src_sel
+      for (genvar h = 0; h < FETCH_HALFWORDS; h++) begin : gen_hw
+        assign str_sel[p][j*FETCH_HALFWORDS+h] = src_early[j][h] && (src_base[j] == pos_t'(p - h));
+      end
+      assign str_ent[p][j] = |str_sel[p][j*FETCH_HALFWORDS+:FETCH_HALFWORDS];
+    end
+
+    always_comb begin
+      str_valid[p]  = 1'b0;
+      str_hw[p]     = '0;
+      str_taken[p]  = 1'b0;
+      str_pc[p]     = '0;
+      str_fault[p]  = 1'b0;
+      str_loop[p]   = 1'b0;
+      str_target[p] = '0;
+      for (int unsigned j = 0; j < Src; j++) begin
+        for (int unsigned h = 0; h < FETCH_HALFWORDS; h++) begin
+          logic sel;
+          sel          = str_sel[p][j*FETCH_HALFWORDS+h];
+          str_valid[p] = str_valid[p] || (sel && src_late[j][h]);
+          str_hw[p]    = str_hw[p] | ({16{sel}} & src[j].data[16*h+:16]);
+          str_taken[p] = str_taken[p] || (sel && src[j].taken && (src[j].last == HwIdxW'(h)));
+          str_pc[p]    = str_pc[p] | ({31{sel}} & {src[j].line, HwIdxW'(h)});
+        end
+        str_fault[p]  = str_fault[p] || (str_ent[p][j] && src[j].fault);
+        str_loop[p]   = str_loop[p] || (str_ent[p][j] && src[j].loop);
+        str_target[p] = str_target[p] | ({31{str_ent[p][j]}} & src[j].target);
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Candidates: the next cycle's window and bundle, and the queue update, for each issue
+  // count. Issuing c instructions consumes chw[c] halfwords (registered with the bundle), so
+  // the next window is stream halfwords chw[c] to chw[c] + WinHw - 1.
+  // ------------------------------------------------------------------------------------------
+  for (genvar c = 0; c < NumCand; c++) begin : gen_cand
+    logic [WinHw-1:0] win_valid;
+    logic [15:0]      win_hw     [WinHw];
+    logic [WinHw-1:0] win_fault;
+    logic [WinHw-1:0] win_taken;
+    logic [WinHw-1:0] win_loop;
+    logic [31:1]      win_pc     [WinHw];
+    logic [31:1]      win_target [WinHw];
+
+    // c instructions take c to 2c halfwords.
+    always_comb begin
+      for (int unsigned w = 0; w < WinHw; w++) begin
+        win_valid[w]  = str_valid[c+w];
+        win_hw[w]     = str_hw[c+w];
+        win_fault[w]  = str_fault[c+w];
+        win_taken[w]  = str_taken[c+w];
+        win_loop[w]   = str_loop[c+w];
+        win_pc[w]     = str_pc[c+w];
+        win_target[w] = str_target[c+w];
+        for (int unsigned l = c + 1; l <= 2 * c; l++) begin
+          if (chw[c] == ConsW'(l)) begin
+            win_valid[w]  = str_valid[l+w];
+            win_hw[w]     = str_hw[l+w];
+            win_fault[w]  = str_fault[l+w];
+            win_taken[w]  = str_taken[l+w];
+            win_loop[w]   = str_loop[l+w];
+            win_pc[w]     = str_pc[l+w];
+            win_target[w] = str_target[l+w];
+          end
+        end
+      end
+    end
+
+    od_align_window u_window (
+      .win_valid_i (win_valid),
+      .win_hw_i    (win_hw),
+      .win_fault_i (win_fault),
+      .win_taken_i (win_taken),
+      .win_loop_i  (win_loop),
+      .win_pc_i    (win_pc),
+      .win_target_i(win_target),
+      .instr_o     (cand_instr[c]),
+      .len_o       (cand_len[c])
+    );
+
+    // An entry is freed when its last halfword is consumed, marked when any halfword is.
+    always_comb begin
+      nfree[c] = '0;
+      for (int unsigned e = 0; e < Lines; e++) begin
+        freed[c][e]  = ev_q[e] && (base_q[e] + pos_of((PosW - 1)'(fq_q[e].last)) <
+                                   pos_of((PosW - 1)'(chw[c])));
+        marked[c][e] = ev_q[e] && (chw[c] != '0) &&
+                       (base_q[e] + pos_of((PosW - 1)'(fq_q[e].first)) <
+                        pos_of((PosW - 1)'(chw[c])));
+        nfree[c]     = nfree[c] + (PtrW + 1)'(freed[c][e]);
+      end
+    end
+  end
+
+  // Issue count, one-hot: 3 never occurs and is taken as 0. The candidates are combined by an
+  // AND-OR under it (a multiplexer in front of equal arithmetic could be moved behind it by
+  // synthesis), so issue_count_i passes a gate and an OR tree before the flops.
+  always_comb begin
+    for (int unsigned c = 0; c < NumCand; c++) begin
+      cnt_hot[c] = (issue_count_i == 2'(c));
+    end
+    cnt_hot[0] = cnt_hot[0] || (issue_count_i == 2'd3);
+  end
+
+  always_comb begin
+    sel_head   = '0;
+    sel_cnt    = '0;
+    sel_tot    = '0;
+    sel_freed  = '0;
+    sel_marked = '0;
+    for (int unsigned e = 0; e < Lines; e++) begin
+      sel_base[e] = '0;
+    end
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      sel_chw[s]   = '0;
+      sel_instr[s] = '0;
+    end
+    for (int unsigned c = 0; c < NumCand; c++) begin
+      sel_head   = sel_head | ({PtrW{cnt_hot[c]}} & head_by[c]);
+      sel_cnt    = sel_cnt | ({FqCntW{cnt_hot[c]}} & cnt_by[c]);
+      sel_tot    = sel_tot | ({PosW{cnt_hot[c]}} & tot_by[c]);
+      sel_freed  = sel_freed | ({Lines{cnt_hot[c]}} & freed[c]);
+      sel_marked = sel_marked | ({Lines{cnt_hot[c]}} & marked[c]);
+      for (int unsigned e = 0; e < Lines; e++) begin
+        sel_base[e] = sel_base[e] | ({PosW{cnt_hot[c]}} & base_by[c][e]);
+      end
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        sel_chw[s]   = sel_chw[s] | ({ConsW{cnt_hot[c]}} & chw_by[c][s]);
+        sel_instr[s] = sel_instr[s] | ({$bits(od_fetch_instr_t){cnt_hot[c]}} & cand_instr[c][s]);
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Next state: issue_count_i and the flush select last
+  // ------------------------------------------------------------------------------------------
+  // The written entries' positions and every sum are formed for each issue count; the value
+  // of a free entry's position is not used.
+  for (genvar e = 0; e < Lines; e++) begin : gen_base_cur
+    assign base_cur[e] = wr_here[e] ? wr_base : (wr2_here[e] ? wr2_base : base_q[e]);
+  end
+
+  for (genvar c = 0; c < NumCand; c++) begin : gen_next_by
+    assign head_by[c] = head_q + PtrW'(nfree[c]);
+    assign cnt_by[c]  = cnt_q - FqCntW'(nfree[c]) + FqCntW'(wr_valid) + FqCntW'(wr2_valid);
+    assign tot_by[c]  = tot_q - pos_of((PosW - 1)'(chw[c])) + wr_cnt;
+    for (genvar e = 0; e < Lines; e++) begin : gen_base_by
+      assign base_by[c][e] = base_cur[e] - pos_of((PosW - 1)'(chw[c]));
+    end
+    // halfwords that issuing 1..NUM_SLOTS of this candidate's bundle consumes
+    always_comb begin
+      logic [ConsW-1:0] sum;
+      sum = '0;
+      for (int unsigned k = 0; k < NUM_SLOTS; k++) begin
+        sum          = sum + ConsW'(cand_len[c][k]);
+        chw_by[c][k] = sum;
+      end
+    end
+  end
+
+  always_comb begin
+    tail_d = tail_q + PtrW'(wr_valid) + PtrW'(wr2_valid);
+    if (flush_q) begin
+      head_d = '0;
+      tail_d = '0;
+      cnt_d  = '0;
+      tot_d  = '0;
+      ev_d   = '0;
+    end else begin
+      head_d = sel_head;
+      cnt_d  = sel_cnt;
+      tot_d  = sel_tot;
+      ev_d   = (ev_q & ~sel_freed) | wr_here | wr2_here;
+    end
+    for (int unsigned e = 0; e < Lines; e++) begin
+      base_d[e] = sel_base[e];
+    end
+  end
+
+  assign fq_count_o = cnt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
+      cnt_q  <= '0;
+      tot_q  <= '0;
+      ev_q   <= '0;
+      for (int unsigned e = 0; e < Lines; e++) begin
+        base_q[e] <= '0;
+      end
+    end else begin
+      head_q <= head_d;
+      tail_q <= tail_d;
+      cnt_q  <= cnt_d;
+      tot_q  <= tot_d;
+      ev_q   <= ev_d;
+      for (int unsigned e = 0; e < Lines; e++) begin
+        base_q[e] <= base_d[e];
+      end
+    end
+  end
+
+  // Entries: written only at free entries (the tail), never updated in place.
+  for (genvar e = 0; e < Lines; e++) begin : gen_entry
+    always_ff @(posedge clk_i) begin
+      if (wr_here[e]) begin
+        fq_q[e] <= wr_entry;
+      end else if (wr2_here[e]) begin
+        fq_q[e] <= wr2_entry;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Bundle register: D sees flops. Nothing is valid in the cycle after a redirect (the flush
+  // cycle) or after it (the queue is empty).
+  // ------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      instr_valid_q <= '0;
+      for (int unsigned c = 0; c < NUM_SLOTS; c++) begin
+        chw_q[c] <= '0;
+      end
+    end else begin
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        instr_valid_q[s] <= sel_instr[s].valid && !flush_q && !redirect_i.valid;
+      end
+      for (int unsigned c = 0; c < NUM_SLOTS; c++) begin
+        chw_q[c] <= sel_chw[c];
+      end
+    end
+  end
+
+  assign chw[0] = '0;
+  for (genvar c = 1; c < NumCand; c++) begin : gen_chw
+    assign chw[c] = chw_q[c-1];
+  end
+
+  // The bundle's fields are loaded in every cycle (a pipeline register; valid says whether
+  // they are used).
+  always_ff @(posedge clk_i) begin
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      instr_data_q[s] <= sel_instr[s];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      instr_o[s]       = instr_data_q[s];
+      instr_o[s].valid = instr_valid_q[s];
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Loop buffer. The executed marks of a cycle's issue are registered (mark_q, with the
+  // lock-on-fill setting of that cycle) and applied in the next cycle, so issue_count_i
+  // reaches no loop-buffer flop. A marked entry still holds its line then: entries are written
+  // only when free, and a consumed entry is freed at the earliest at the end of its cycle.
+  // ------------------------------------------------------------------------------------------
   od_loop_buffer #(
     .Cfg    (Cfg),
-    .NumExec(WinEnt)
+    .NumExec(Lines)
   ) u_loop_buffer (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -242,7 +580,7 @@ module od_align
     .exec_any_line_i  (lb_any_line),
     .inv_valid_i    (lb_inv_valid_i),
     .inv_line_i     (lb_inv_line_i),
-    .lock_on_fill_i (lb_lock_on_fill_i),
+    .lock_on_fill_i (mark_lock_q),
     .unlock_all_i   (lb_unlock_all_i),
     .clear_i        (flush_q && fence_q),
     .dbg_set_i      (dbg_lb_set_i),
@@ -254,17 +592,29 @@ module od_align
     .dbg_data_o     (dbg_lb_data_o)
   );
 
-  // Executed marks: every entry of which a halfword issues.
-  for (genvar k = 0; k < WinEnt; k++) begin : gen_exec
-    assign lb_exec_valid[k] = !flush_q && ent_valid[k] && ent[k].lb_valid &&
-                              cons_by[cnt_sel].exec[k];
-    assign lb_exec_line[k]  = ent[k].line;
-    assign lb_exec_way[k]   = ent[k].lb_way;
+  // An unlock-all in the issue cycle also clears the locks of that cycle's marks.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_q      <= '0;
+      mark_lock_q <= 1'b0;
+    end else begin
+      mark_q      <= flush_q ? '0 : sel_marked;
+      mark_lock_q <= lb_lock_on_fill_i && !lb_unlock_all_i;
+    end
   end
 
-  // Executed marks by address of the second entries. Each is written after a first entry of
-  // the same cycle, so no two are adjacent and the window holds at most two: the first and
-  // the last of them, chosen from flops; the issue count only qualifies the marks.
+  // Marks by way: the loop buffer checks that the way still holds the line (its tag), so a
+  // line replaced since it was fetched, also in the cycle between issue and mark, is not
+  // marked and no other line is.
+  for (genvar e = 0; e < Lines; e++) begin : gen_exec
+    assign lb_exec_valid[e] = mark_q[e] && fq_q[e].lb_valid;
+    assign lb_exec_line[e]  = fq_q[e].line;
+    assign lb_exec_way[e]   = fq_q[e].lb_way;
+  end
+
+  // Marks by address of the second entries. Each is written after a first entry of the same
+  // cycle, so no two are consecutive in the queue and one issue (at most four consecutive
+  // entries) marks at most two: the first and the last of them, in entry order.
   always_comb begin
     logic found;
     found = 1'b0;
@@ -272,244 +622,24 @@ module od_align
       lb_any_valid[p] = 1'b0;
       lb_any_line[p]  = '0;
     end
-    for (int unsigned k = 0; k < WinEnt; k++) begin
-      if (ent_valid[k] && ent[k].by_addr) begin
+    for (int unsigned e = 0; e < Lines; e++) begin
+      if (mark_q[e] && fq_q[e].by_addr) begin
         if (!found) begin
-          lb_any_valid[0] = !flush_q && cons_by[cnt_sel].exec[k];
-          lb_any_line[0]  = ent[k].line;
+          lb_any_valid[0] = 1'b1;
+          lb_any_line[0]  = fq_q[e].line;
         end else begin
-          lb_any_valid[1] = !flush_q && cons_by[cnt_sel].exec[k];
-          lb_any_line[1]  = ent[k].line;
+          lb_any_valid[1] = 1'b1;
+          lb_any_line[1]  = fq_q[e].line;
         end
         found = 1'b1;
       end
     end
   end
 
-  // ------------------------------------------------------------------------------------------
-  // Window: the entries from the head, each with its valid halfword count and the count of
-  // valid halfwords before it (small saturating sums of flops)
-  // ------------------------------------------------------------------------------------------
-  assign cum[0] = '0;
-  for (genvar k = 0; k < WinEnt; k++) begin : gen_ent
-    logic [PtrW-1:0] idx;
-    logic [CumW:0]   sum;
-    assign idx          = head_q + PtrW'(k);
-    assign ent[k]       = fq_q[idx];
-    assign ent_first[k] = first_q[idx];
-    assign ent_valid[k] = (cnt_q > FqCntW'(k));
-    assign ent_cnt[k]   = HwCntW'(ent[k].last) - HwCntW'(ent_first[k]) + 1'b1;
-    assign sum          = (CumW + 1)'(cum[k]) + (ent_valid[k] ? (CumW + 1)'(ent_cnt[k]) : '0);
-    assign cum[k+1]     = (sum > (CumW + 1)'(CumMax)) ? CumW'(CumMax) : CumW'(sum);
-    for (genvar h = 0; h < FETCH_HALFWORDS; h++) begin : gen_src
-      assign src_hw[k*FETCH_HALFWORDS+h] = ent[k].data[16*h+:16];
-    end
-  end
-
-  // Window halfword w is halfword first + (w - cum[k]) of the entry k with
-  // cum[k] <= w < cum[k + 1]; only entries 0..w can hold it.
-  for (genvar w = 0; w < WinHw; w++) begin : gen_win
-    for (genvar k = 0; k < WinEnt; k++) begin : gen_in
-      logic [HwCntW-1:0] pos;
-      if (k <= w) begin : gen_reach
-        assign win_ent[w][k] = ent_valid[k] && (cum[k] <= CumW'(w)) && (CumW'(w) < cum[k+1]);
-        assign pos = HwCntW'(ent_first[k]) + HwCntW'(CumW'(w) - cum[k]);
-      end else begin : gen_beyond
-        assign win_ent[w][k] = 1'b0;
-        assign pos = '0;
-      end
-      for (genvar h = 0; h < FETCH_HALFWORDS; h++) begin : gen_sel
-        assign win_sel[w][k*FETCH_HALFWORDS+h] = win_ent[w][k] && (pos == HwCntW'(h));
-      end
-    end
-
-    always_comb begin
-      win_hw[w]     = '0;
-      win_fault[w]  = 1'b0;
-      win_taken[w]  = 1'b0;
-      win_loop[w]   = 1'b0;
-      win_pc[w]     = '0;
-      win_target[w] = '0;
-      for (int unsigned k = 0; k < WinEnt; k++) begin
-        for (int unsigned h = 0; h < FETCH_HALFWORDS; h++) begin
-          logic sel;
-          sel          = win_sel[w][k*FETCH_HALFWORDS+h];
-          win_hw[w]    = win_hw[w] | ({16{sel}} & src_hw[k*FETCH_HALFWORDS+h]);
-          win_pc[w]    = win_pc[w] | ({31{sel}} & {ent[k].line, HwIdxW'(h)});
-          win_taken[w] = win_taken[w] || (sel && ent[k].taken && (ent[k].last == HwIdxW'(h)));
-        end
-      end
-      for (int unsigned k = 0; k < WinEnt; k++) begin
-        win_fault[w]  = win_fault[w] || (win_ent[w][k] && ent[k].fault);
-        win_loop[w]   = win_loop[w] || (win_ent[w][k] && ent[k].loop);
-        win_target[w] = win_target[w] | ({31{win_ent[w][k]}} & ent[k].target);
-      end
-    end
-
-    assign win_valid[w] = (win_ent[w] != '0);
-  end
-
-  // ------------------------------------------------------------------------------------------
-  // Instructions: slot 0 starts at window halfword 0, slot 1 right after slot 0
-  // ------------------------------------------------------------------------------------------
-  // A prediction never changes instruction bits: a mark on the first halfword of a 32-bit
-  // instruction (a stale BTB entry, or a loop end inside the instruction) cuts it. The cut
-  // instruction is presented alone with its own pc and cut set, takes one halfword and ends
-  // the bundle; its bits are not used (the next halfword belongs to the target line).
-  always_comb begin
-    int unsigned b;  // first window halfword of the slot
-    b = 0;
-    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      slot_is32[s]  = (win_hw[b][1:0] == 2'b11);
-      slot_cut[s]   = slot_is32[s] && win_taken[b];
-      slot_len[s]   = (slot_is32[s] && !slot_cut[s]) ? HwCntW'(2) : HwCntW'(1);
-      slot_valid[s] = win_valid[b] && (!slot_is32[s] || slot_cut[s] || win_valid[b+1]);
-      if (s > 0) begin
-        slot_valid[s] = slot_valid[s] && slot_valid[s-1] && !slot_cut[s-1];
-      end
-      instr_o[s].valid       = slot_valid[s] && !flush_q;
-      instr_o[s].pc          = {win_pc[b], 1'b0};
-      instr_o[s].instr       = (slot_is32[s] && !slot_cut[s]) ? {win_hw[b+1], win_hw[b]} :
-                                                                 {16'h0, win_hw[b]};
-      instr_o[s].compressed  = !slot_is32[s];
-      instr_o[s].fetch_fault = win_fault[b] || (slot_is32[s] && !slot_cut[s] && win_fault[b+1]);
-      instr_o[s].pred_taken  = !slot_cut[s] && (win_taken[b] || (slot_is32[s] && win_taken[b+1]));
-      if (!slot_cut[s]) begin
-        instr_o[s].cut = CUT_NONE;
-      end else if (win_loop[b]) begin
-        instr_o[s].cut = CUT_LOOP;
-      end else begin
-        instr_o[s].cut = CUT_PRED;
-      end
-      // The target is that of the line holding the predicted instruction's last halfword.
-      if (!instr_o[s].pred_taken) begin
-        instr_o[s].pred_target = '0;
-      end else if (win_taken[b]) begin
-        instr_o[s].pred_target = {win_target[b], 1'b0};
-      end else begin
-        instr_o[s].pred_target = {win_target[b+1], 1'b0};
-      end
-      b = b + 32'(slot_len[s]);
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
-  // Consumption: lines freed and the new first halfword
-  // ------------------------------------------------------------------------------------------
-  // Consuming hw halfwords (1..WinHw) frees every entry that ends within them; the entry they
-  // end in, if any, keeps the rest.
-  function automatic cons_t consume(input logic [WinCntW-1:0] hw);
-    cons_t c;
-    c = '0;
-    for (int unsigned k = 0; k < WinEnt; k++) begin
-      if (ent_valid[k] && (cum[k+1] <= CumW'(hw))) begin
-        c.free_lines = c.free_lines + 1'b1;
-      end
-      if (ent_valid[k] && (cum[k] < CumW'(hw)) && (CumW'(hw) < cum[k+1])) begin
-        c.upd[k]    = 1'b1;
-        c.upd_first = ent_first[k] + HwIdxW'(CumW'(hw) - cum[k]);
-      end
-      c.exec[k] = ent_valid[k] && (cum[k] < CumW'(hw));
-    end
-    return c;
-  endfunction
-
-  assign cons_one = consume(WinCntW'(slot_len[0]));
-  assign cons_two = consume(WinCntW'(slot_len[0]) + WinCntW'(slot_len[1]));
-
-  // Issue count as a select: 3 never occurs and is taken as 0.
-  assign cnt_sel = (issue_count_i == 2'd3) ? 2'd0 : issue_count_i;
-  assign cons_by[0] = '0;
-  assign cons_by[1] = cons_one;
-  assign cons_by[2] = cons_two;
-
-  assign free_lines = cons_by[cnt_sel].free_lines;
-  assign upd        = cons_by[cnt_sel].upd;
-
-  // ------------------------------------------------------------------------------------------
-  // Pointers and occupancy; a flush overrides consumption and the write
-  // ------------------------------------------------------------------------------------------
-  // The head and the count are formed for each issue count; issue_count_i and the flush
-  // select last.
-  logic [PtrW-1:0]   head_by [3];
-  logic [FqCntW-1:0] cnt_by  [3];
-
-  for (genvar c = 0; c < 3; c++) begin : gen_ptr_by
-    assign head_by[c] = head_q + PtrW'(cons_by[c].free_lines);
-    assign cnt_by[c]  = cnt_q - FqCntW'(cons_by[c].free_lines) + FqCntW'(wr_valid) +
-                        FqCntW'(wr2_valid);
-  end
-
-  always_comb begin
-    if (flush_q) begin
-      head_d = '0;
-      tail_d = '0;
-      cnt_d  = '0;
-    end else begin
-      head_d = head_by[cnt_sel];
-      tail_d = tail_q + PtrW'(wr_valid) + PtrW'(wr2_valid);
-      cnt_d  = cnt_by[cnt_sel];
-    end
-  end
-
-  assign fq_count_o = cnt_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q <= '0;
-      tail_q <= '0;
-      cnt_q  <= '0;
-    end else begin
-      head_q <= head_d;
-      tail_q <= tail_d;
-      cnt_q  <= cnt_d;
-    end
-  end
-
-  // Entries: the write goes to the free tail entry; the first-halfword update goes to an
-  // occupied entry, so the two never meet.
-  for (genvar e = 0; e < Lines; e++) begin : gen_entry
-    always_ff @(posedge clk_i) begin
-      if (wr_valid && (tail_q == PtrW'(e))) begin
-        fq_q[e] <= wr_entry;
-      end else if (wr2_valid && (tail2 == PtrW'(e))) begin
-        fq_q[e] <= wr2_entry;
-      end
-    end
-
-    // The entry's next first halfword for each issue count; issue_count_i selects.
-    logic [HwIdxW-1:0] first_by[3];
-
-    for (genvar c = 0; c < 3; c++) begin : gen_first_by
-      logic upd_here;
-      always_comb begin
-        upd_here = 1'b0;
-        for (int unsigned k = 0; k < WinEnt; k++) begin
-          upd_here = upd_here || (cons_by[c].upd[k] && (PtrW'(head_q + PtrW'(k)) == PtrW'(e)));
-        end
-      end
-      always_comb begin
-        if (wr_valid && (tail_q == PtrW'(e))) begin
-          first_by[c] = wr_first;
-        end else if (wr2_valid && (tail2 == PtrW'(e))) begin
-          first_by[c] = '0;
-        end else if (upd_here) begin
-          first_by[c] = cons_by[c].upd_first;
-        end else begin
-          first_by[c] = first_q[e];
-        end
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      first_q[e] <= first_by[cnt_sel];
-    end
-  end
-
   // Bit 0 of instruction addresses is always zero; a flush does not need the redirect target.
   logic unused_bits;
   assign unused_bits = ^{line_pc_i[0], line_target_i[0], line_next_target_i[0], redirect_i.pc,
-                         redirect_i.no_pred};
+                         redirect_i.no_pred, instr_data_q[0].valid, instr_data_q[1].valid};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -549,6 +679,31 @@ module od_align
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ((cnt_q == '0) || (cnt_q == FqCntW'(Lines)) ||
        (PtrW'(tail_q - head_q) == PtrW'(cnt_q))));
+  a_cnt_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ($countones(ev_q) == 32'(cnt_q)));
+  // A write goes to a free entry (so a marked entry keeps its line into the next cycle).
+  a_wr_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (((wr_here | wr2_here) & ev_q) == '0));
+  // Stream positions: the head entry holds position 0, and tot_q counts the unconsumed
+  // halfwords of the valid entries.
+  pos_t tot_chk;
+  always_comb begin
+    tot_chk = '0;
+    for (int unsigned e = 0; e < Lines; e++) begin
+      if (ev_q[e]) begin
+        for (int unsigned h = 0; h < FETCH_HALFWORDS; h++) begin
+          if (src_early[e][h] && (base_q[e] + pos_of((PosW - 1)'(h)) >= pos_t'(0))) begin
+            tot_chk = tot_chk + pos_t'(1);
+          end
+        end
+      end
+    end
+  end
+  a_tot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (tot_chk == tot_q));
+  a_head_pos0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((cnt_q == '0) || str_sel[0][32'(head_q)*FETCH_HALFWORDS+:FETCH_HALFWORDS] != '0));
   // issue_count never exceeds the valid instructions.
   a_issue_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -556,33 +711,22 @@ module od_align
   a_slot_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!instr_o[1].valid || instr_o[0].valid));
   // Consumption stays inside the window and the queue.
+  logic [1:0] cnt_sel;
+  assign cnt_sel = (issue_count_i == 2'd3) ? 2'd0 : issue_count_i;
   a_cons_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (flush_q || ((32'(free_lines) <= WinEnt) && (32'(free_lines) <= 32'(cnt_q)))));
-  // At most two second entries in the window (see the executed marks).
-  logic [WinEnt-1:0] ent_by_addr;
-  for (genvar k = 0; k < WinEnt; k++) begin : gen_by_addr
-    assign ent_by_addr[k] = ent_valid[k] && ent[k].by_addr;
+      (flush_q || ((32'(nfree[cnt_sel]) <= WinHw) && (32'(nfree[cnt_sel]) <= 32'(cnt_q)))));
+  // At most two second entries among the marks (see the marks by address).
+  logic [Lines-1:0] mark_by_addr;
+  for (genvar e = 0; e < Lines; e++) begin : gen_by_addr
+    assign mark_by_addr[e] = mark_q[e] && fq_q[e].by_addr;
   end
   a_by_addr_two :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ($countones(ent_by_addr) <= 2));
-  a_upd_onehot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ($onehot0(upd)));
-  // Each window halfword has at most one source and one entry.
-  for (genvar w = 0; w < WinHw; w++) begin : gen_sel_assert
-    a_win_sel_onehot :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) ($onehot0(win_sel[w])));
-    a_win_ent_onehot :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) ($onehot0(win_ent[w])));
-  end
-  // The write and the first-halfword update never address the same entry.
-  for (genvar k = 0; k < WinEnt; k++) begin : gen_upd_assert
-    a_wr_upd_excl :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (!(wr_valid && upd[k] && (tail_q == PtrW'(head_q + PtrW'(k))))));
-    a_wr2_upd_excl :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (!(wr2_valid && upd[k] && (tail2 == PtrW'(head_q + PtrW'(k))))));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ($countones(mark_by_addr) <= 2));
+  // Each stream position has at most one source.
+  for (genvar p = 0; p < StrHw; p++) begin : gen_sel_assert
+    a_str_sel_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ($onehot0(str_sel[p])));
   end
   // A line's valid halfword range is never empty.
   a_line_range :

@@ -1,0 +1,95 @@
+// od_align_window: the bundle of up to two instructions in a window of four halfwords (align
+// unit). Combinational, no state.
+//
+// win_*_i[w]: halfword w of the window (0 oldest), the first unconsumed halfwords of the fetch
+// queue in program order: valid, bits, the fault flag of its line, the predicted-taken mark
+// that ends at it (win_loop_i: the mark is a hardware-loop end), its pc and the predicted
+// target of its line. Slot 0 starts at halfword 0, slot 1 right after slot 0; instr[1:0] != 3
+// is 16-bit, a 32-bit instruction takes the next halfword too. A mark on the first halfword of
+// a 32-bit instruction cuts it: presented alone with its own pc and cut set, one halfword
+// long, last of its bundle, no prediction. instr_o[1].valid implies instr_o[0].valid;
+// pred_target is zero unless pred_taken; other fields of an invalid slot are undefined.
+// len_o[s]: halfwords that issuing slot s consumes (1 or 2). od_align uses one instance per
+// issue count on the window of the next cycle and registers the one the issue count selects.
+module od_align_window
+  import od_pkg::*;
+#(
+  localparam int unsigned WinHw = 2 * NUM_SLOTS,
+  localparam int unsigned LenW = 2
+) (
+  // window halfwords
+  input  logic [WinHw-1:0] win_valid_i,
+  input  logic [15:0]      win_hw_i     [WinHw],
+  input  logic [WinHw-1:0] win_fault_i,
+  input  logic [WinHw-1:0] win_taken_i,
+  input  logic [WinHw-1:0] win_loop_i,
+  input  logic [31:1]      win_pc_i     [WinHw],
+  input  logic [31:1]      win_target_i [WinHw],
+  // bundle and the halfwords each slot takes
+  output od_fetch_instr_t  instr_o [NUM_SLOTS],
+  output logic [LenW-1:0]  len_o   [NUM_SLOTS]
+);
+
+  logic [NUM_SLOTS-1:0] slot_valid;
+  logic [NUM_SLOTS-1:0] slot_is32;
+  logic [NUM_SLOTS-1:0] slot_cut;  // a mark falls on the first half of a 32-bit one
+
+  // A prediction never changes instruction bits: the cut instruction's bits are not used (the
+  // next halfword belongs to the target line).
+  always_comb begin
+    int unsigned b;  // first window halfword of the slot
+    b = 0;
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      slot_is32[s]  = (win_hw_i[b][1:0] == 2'b11);
+      slot_cut[s]   = slot_is32[s] && win_taken_i[b];
+      len_o[s]      = (slot_is32[s] && !slot_cut[s]) ? LenW'(2) : LenW'(1);
+      slot_valid[s] = win_valid_i[b] && (!slot_is32[s] || slot_cut[s] || win_valid_i[b+1]);
+      if (s > 0) begin
+        slot_valid[s] = slot_valid[s] && slot_valid[s-1] && !slot_cut[s-1];
+      end
+      instr_o[s].valid       = slot_valid[s];
+      instr_o[s].pc          = {win_pc_i[b], 1'b0};
+      instr_o[s].instr       = (slot_is32[s] && !slot_cut[s]) ? {win_hw_i[b+1], win_hw_i[b]} :
+                                                                 {16'h0, win_hw_i[b]};
+      instr_o[s].compressed  = !slot_is32[s];
+      instr_o[s].fetch_fault = win_fault_i[b] ||
+                               (slot_is32[s] && !slot_cut[s] && win_fault_i[b+1]);
+      instr_o[s].pred_taken  = !slot_cut[s] &&
+                               (win_taken_i[b] || (slot_is32[s] && win_taken_i[b+1]));
+      if (!slot_cut[s]) begin
+        instr_o[s].cut = CUT_NONE;
+      end else if (win_loop_i[b]) begin
+        instr_o[s].cut = CUT_LOOP;
+      end else begin
+        instr_o[s].cut = CUT_PRED;
+      end
+      // The target is that of the line holding the predicted instruction's last halfword.
+      if (!instr_o[s].pred_taken) begin
+        instr_o[s].pred_target = '0;
+      end else if (win_taken_i[b]) begin
+        instr_o[s].pred_target = {win_target_i[b], 1'b0};
+      end else begin
+        instr_o[s].pred_target = {win_target_i[b+1], 1'b0};
+      end
+      b = b + 32'(len_o[s]);
+    end
+  end
+
+  // Window halfword 3 starts no slot: its own mark kind and pc are never read.
+  logic unused_win;
+  assign unused_win = ^{win_loop_i[WinHw-1], win_pc_i[WinHw-1]};
+
+  if (NUM_SLOTS != 2) begin : gen_cfg_check
+    $fatal(1, "od_align_window: the window is laid out for two slots");
+  end
+
+`ifdef OD_ASSERT_ON
+  // Combinational unit: immediate checks whenever an input changes. Slot order, and a cut
+  // instruction ends its bundle.
+  always_comb begin
+    a_slot_order : assert (!instr_o[1].valid || instr_o[0].valid);
+    a_cut_last : assert (!instr_o[1].valid || (instr_o[0].cut == CUT_NONE));
+  end
+`endif
+
+endmodule
