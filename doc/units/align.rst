@@ -160,16 +160,18 @@ Synthesis
 at 2.5 ns before placement, after buffering nets of more than 16 pins, ideal clock, no wires;
 input delays of 200 ps, 1.5 ns on the late ``redirect_i`` and ``issue_count_i``, 900 ps on
 ``line_next_valid_i``, output delays of 500 ps; indicative only). With the registered bundle:
-area 4,128 um2; ``instr_o`` is flop outputs (98 ps from the clock); ``issue_count_i`` reaches
-a flop 485 ps after it arrives (+505 ps slack), the bundle register through the one-hot select
-of the three candidates and its buffer tree, and no flop of the loop buffer; worst
-register-to-register path 1,025 ps (+1,445 ps); ``line_next_valid_i`` reaches a flop 649 ps
-after it arrives (+910 ps), since it now qualifies the second entry's halfwords in the next
-bundle. The same run on the design before the registered bundle gave: area 3,411 um2, the
-window select 1,513 ps from the queue flops to ``instr_o``, ``issue_count_i`` 709 ps to a
-flop (+248 ps; by the earlier report on this page, a loop-buffer lock bit through the marks
-by address), worst register-to-register path 1,660 ps (+799 ps), ``line_next_valid_i``
-238 ps (+1,319 ps). ``make synth`` was not run with this change.
+area 4,198 um2; ``instr_o`` is flop outputs (98 ps from the clock); ``issue_count_i`` reaches
+a flop 399 ps after it arrives (+576 ps slack), the bundle register through the select of the
+three candidates and its buffer tree (the candidates are kept as nets, so that synthesis does
+not move the select into their logic), and no flop of the loop buffer; worst
+register-to-register path 1,063 ps (+1,417 ps); ``line_next_valid_i`` reaches a flop 629 ps
+after it arrives (+930 ps), since it now qualifies the second entry's halfwords in the next
+bundle; the written line's pc, which places its halfwords, 971 ps (+1,309 ps). The same
+run on the design before the registered bundle gave: area 3,411 um2, the window select
+1,513 ps from the queue flops to ``instr_o``, ``issue_count_i`` 709 ps to a flop (+248 ps;
+by the earlier report on this page, a loop-buffer lock bit through the marks by address),
+worst register-to-register path 1,660 ps (+799 ps), ``line_next_valid_i`` 238 ps
+(+1,319 ps). ``make synth`` was not run with this change.
 
 Configuration
 =============

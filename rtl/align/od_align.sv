@@ -179,19 +179,21 @@ module od_align
   logic [StrHw-1:0]   str_loop;          // ... marked by a hardware-loop end
   logic [31:1]        str_pc     [StrHw];
   logic [31:1]        str_target [StrHw];
-  // candidates for each issue count
-  od_fetch_instr_t    cand_instr [NumCand][NUM_SLOTS];
+  // candidates for each issue count, kept as nets (keep) so that synthesis leaves the late
+  // issue-count select at the register inputs and does not push it into their logic
+  (* keep *) od_fetch_instr_t    cand_instr [NumCand][NUM_SLOTS];
   logic [LenW-1:0]    cand_len   [NumCand][NUM_SLOTS];
-  logic [Lines-1:0]   freed      [NumCand];  // the entry's last halfword is consumed
-  logic [Lines-1:0]   marked     [NumCand];  // a halfword of the entry is consumed
+  (* keep *) logic [Lines-1:0]   freed      [NumCand];  // the entry's last halfword is consumed
+  (* keep *) logic [Lines-1:0]   marked     [NumCand];  // a halfword of the entry is consumed
   logic [PtrW:0]      nfree      [NumCand];
-  logic [PtrW-1:0]    head_by    [NumCand];
-  logic [FqCntW-1:0]  cnt_by     [NumCand];
-  pos_t               tot_by     [NumCand];
+  (* keep *) logic [PtrW-1:0]    head_by    [NumCand];
+  (* keep *) logic [FqCntW-1:0]  cnt_by     [NumCand];
+  (* keep *) pos_t               tot_by     [NumCand];
   pos_t               base_cur   [Lines];   // position now, of a written entry too
-  pos_t               base_by    [NumCand][Lines];
-  logic [ConsW-1:0]   chw_by     [NumCand][NUM_SLOTS];
-  logic [NumCand-1:0] cnt_hot;           // issue count, one-hot
+  (* keep *) pos_t               base_by    [NumCand][Lines];
+  (* keep *) logic [ConsW-1:0]   chw_by     [NumCand][NUM_SLOTS];
+  logic [1:0]         cnt_sel;           // issue count as a select
+  logic [NumCand-1:0] cnt_hot;           // ... and one-hot
   // the candidates of the issue count
   logic [PtrW-1:0]    sel_head;
   logic [FqCntW-1:0]  sel_cnt;
@@ -385,41 +387,44 @@ module od_align
     end
   end
 
-  // Issue count, one-hot: 3 never occurs and is taken as 0. The candidates are combined by an
-  // AND-OR under it (a multiplexer in front of equal arithmetic could be moved behind it by
-  // synthesis), so issue_count_i passes a gate and an OR tree before the flops.
+  // Issue count as a select and one-hot: 3 never occurs and is taken as 0. The bundle, the
+  // freed and the marked entries are multiplexed by it; the counts and positions, formed by
+  // equal arithmetic for each issue count, are combined by an AND-OR under the one-hot count,
+  // which synthesis does not move behind the arithmetic as it may a multiplexer. So
+  // issue_count_i passes a select and its buffer tree before the flops.
+  assign cnt_sel = (issue_count_i == 2'd3) ? 2'd0 : issue_count_i;
+
   always_comb begin
     for (int unsigned c = 0; c < NumCand; c++) begin
-      cnt_hot[c] = (issue_count_i == 2'(c));
+      cnt_hot[c] = (cnt_sel == 2'(c));
     end
-    cnt_hot[0] = cnt_hot[0] || (issue_count_i == 2'd3);
+  end
+
+  assign sel_freed  = freed[cnt_sel];
+  assign sel_marked = marked[cnt_sel];
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : gen_sel_instr
+    assign sel_instr[s] = cand_instr[cnt_sel][s];
   end
 
   always_comb begin
-    sel_head   = '0;
-    sel_cnt    = '0;
-    sel_tot    = '0;
-    sel_freed  = '0;
-    sel_marked = '0;
+    sel_head = '0;
+    sel_cnt  = '0;
+    sel_tot  = '0;
     for (int unsigned e = 0; e < Lines; e++) begin
       sel_base[e] = '0;
     end
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-      sel_chw[s]   = '0;
-      sel_instr[s] = '0;
+      sel_chw[s] = '0;
     end
     for (int unsigned c = 0; c < NumCand; c++) begin
-      sel_head   = sel_head | ({PtrW{cnt_hot[c]}} & head_by[c]);
-      sel_cnt    = sel_cnt | ({FqCntW{cnt_hot[c]}} & cnt_by[c]);
-      sel_tot    = sel_tot | ({PosW{cnt_hot[c]}} & tot_by[c]);
-      sel_freed  = sel_freed | ({Lines{cnt_hot[c]}} & freed[c]);
-      sel_marked = sel_marked | ({Lines{cnt_hot[c]}} & marked[c]);
+      sel_head = sel_head | ({PtrW{cnt_hot[c]}} & head_by[c]);
+      sel_cnt  = sel_cnt | ({FqCntW{cnt_hot[c]}} & cnt_by[c]);
+      sel_tot  = sel_tot | ({PosW{cnt_hot[c]}} & tot_by[c]);
       for (int unsigned e = 0; e < Lines; e++) begin
         sel_base[e] = sel_base[e] | ({PosW{cnt_hot[c]}} & base_by[c][e]);
       end
       for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-        sel_chw[s]   = sel_chw[s] | ({ConsW{cnt_hot[c]}} & chw_by[c][s]);
-        sel_instr[s] = sel_instr[s] | ({$bits(od_fetch_instr_t){cnt_hot[c]}} & cand_instr[c][s]);
+        sel_chw[s] = sel_chw[s] | ({ConsW{cnt_hot[c]}} & chw_by[c][s]);
       end
     end
   end
@@ -711,8 +716,6 @@ module od_align
   a_slot_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!instr_o[1].valid || instr_o[0].valid));
   // Consumption stays inside the window and the queue.
-  logic [1:0] cnt_sel;
-  assign cnt_sel = (issue_count_i == 2'd3) ? 2'd0 : issue_count_i;
   a_cons_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (flush_q || ((32'(nfree[cnt_sel]) <= WinHw) && (32'(nfree[cnt_sel]) <= 32'(cnt_q)))));
