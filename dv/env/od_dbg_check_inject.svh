@@ -123,7 +123,13 @@ class od_dbg_check_inject extends od_dbg_check_base;
     // injections that raise exceptions
     fault("absent CSR 0x5C0 read", SpCsr, 32'h5C0, '0, 1'b0, 32'hDEAD_0001, ExcIllegal);
     fault("read-only mvendorid write", SpCsr, 32'hF11, '0, 1'b1, 32'hDEAD_0002, ExcIllegal);
-    fault("LW x25 across two rows", SpProg, 0, LwX25X1, 1'b1, row + 6, ExcLoadMisaligned, 1'b0);
+    // a word load across two rows of a DTCM is performed (load-store unit, misaligned loads);
+    // a misaligned word load from the ITCM (at the halted pc's word + 2) still faults
+    progbuf(LwX1X1, 1'b1, row + 6, v, err);
+    check_true("LW across two DTCM rows: refused", !err);
+    check("LW across two DTCM rows", v, (word(row + 8) << 16) | (word(row + 4) >> 16));
+    fault("LW x25 misaligned in the ITCM", SpProg, 0, LwX25X1, 1'b1, (dpc & ~32'h3) + 32'd2,
+          ExcLoadMisaligned, 1'b0);
     // a DBG_STATUS write without bit 9 changes nothing; an access that succeeds leaves
     // INJ_EXC and INJ_CODE; the next exception replaces the code
     wr(A_STATUS, 32'h001F_0400);
@@ -161,10 +167,14 @@ class od_dbg_check_inject extends od_dbg_check_base;
     check("DBG_STATUS after the machine-mode part", v, 32'h3);
     resume();
 
-    // user mode: injections run with the halted program's privilege
+    // user mode: injections run with the halted program's privilege, but a CSR access is
+    // checked at machine privilege (debug-unit chapter): mstatus reads, MPP = U after the
+    // program's MRET to user mode
     sync(2);
     rd(A_DPC, dpc);
-    fault("user mode: mstatus read", SpCsr, 32'h300, '0, 1'b0, 32'hDEAD_0011, ExcIllegal);
+    acmd(SpCsr, 32'h300, 1'b0, '0, v, err);
+    check_true("user mode: mstatus read refused", !err);
+    check("user mode: mstatus.MPP", {30'h0, v[12:11]}, 32'h0);
     fault("user mode: ECALL", SpProg, 0, Ecall, 1'b0, 32'hDEAD_0012, ExcEcallU);
     fault("user mode: WFI", SpProg, 0, Wfi, 1'b0, 32'hDEAD_0013, ExcIllegal);
     progbuf(LwX1X1, 1'b1, row, v, err);

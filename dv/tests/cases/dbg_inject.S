@@ -6,15 +6,16 @@
  * known values into mepc, mcause, mtval and mstatus (MIE set, MPIE and MPP clear: a trap would
  * change all three), records what each reads back in inj_csr and waits at meeting point 1. The
  * debugger then runs injections that retire and injections that raise exceptions (absent and
- * read-only CSRs, a misaligned load, a load access fault on AXI, ECALL, EBREAK, MRET, an
+ * read-only CSRs, a misaligned ITCM load, a load access fault on AXI, ECALL, EBREAK, MRET, an
  * illegal encoding) and checks PSLVERR, DBG_STATUS.INJ_EXC and INJ_CODE, that nothing was
  * written, that mepc, mcause, mtval, mstatus and DBG_DPC are unchanged and that minstret and the
  * event counters kept their values over the whole halt; last it writes minstret. After the
  * resume the program checks its trap CSRs again and that minstret continues from the written
- * value, then enters user mode and waits at meeting point 2, where injections raise the
- * exceptions of user mode (an M-mode CSR read, ECALL with code 8, WFI) and, last, a misaligned
- * store; after the resume its own ECALL must trap from user mode (mcause 8, MPP = U: the
- * injections changed no privilege) and the word the faulting store did not write is checked. */
+ * value, then enters user mode and waits at meeting point 2, where an M-mode CSR read
+ * succeeds (an injected CSR access is checked at machine privilege), injections raise the
+ * exceptions of user mode (ECALL with code 8, WFI) and, last, a misaligned store; after the
+ * resume its own ECALL must trap from user mode (mcause 8, MPP = U: the injections changed no
+ * privilege) and the word the faulting store did not write is checked. */
 #include "dbg_check.h"
 
 #define MINSTRET_WRITTEN 0x100
