@@ -42,13 +42,19 @@ Units
    * - ``od_simd_alu``
      - 1
      - E1
-     - custom-1 operations; one 35-bit adder split into lanes by separator bits, with a
-       subtract and a rounding carry per lane; lane conversions, absolute differences and
-       packs in ``od_simd_conv``; SEL.B, a byte multiplexer under the lane mask f4..f7
-       that the branch file forwards into E1 (``lmask_i``); ``sat_o`` for V; combinational.
-       Standalone synthesis (before SEL.B)
-       (Yosys and OpenROAD, ASAP7 slow corner, before placement, indicative): 3,248 cells,
-       operands to result 1.66 ns, operation to result 1.79 ns
+     - custom-1 operations: the decode, one 35-bit adder split into lanes by separator bits
+       (with a subtract and a rounding carry per lane, saturation, minimum and maximum,
+       halving) and the one-hot result select; SEL.B, a byte multiplexer under the lane mask
+       f4..f7 that the branch file forwards into E1 (``lmask_i``); ``sat_o`` for V;
+       combinational. It instances two submodules, combinational too, whose results it
+       selects: ``od_simd_shift`` (the lane shifts SLL, SRL, SRA, SLLS of halfwords and
+       bytes, SLLS.W, CLIP.W and CLIPU.W, and the rs1 >>> n operand and rounding increment
+       of SRAR.W, SRARC.W, SRARI.H and SRARCI.H, which the adder sums; barrel shifters and
+       equality compares, no adder of operand width) and ``od_simd_conv`` (lane conversions, absolute
+       differences and packs). Standalone synthesis of an earlier form of the unit (before
+       SEL.B, one module with the shifts; not rerun since) (Yosys and OpenROAD, ASAP7 slow
+       corner, before placement, indicative): 3,248 cells, operands to result 1.66 ns,
+       operation to result 1.79 ns
 
 Hazards
 =======

@@ -11,6 +11,9 @@
 // One 35-bit adder, cut into lanes by separator bits, serves add, subtract, absolute value,
 // minimum and maximum at every lane width and the rounding increment of SRAR.W/SRARC.W.
 // SEL.B (funct3 001 sub 7) takes byte i from rs1 where lmask_i[i] is set, else from rs2.
+// The shifts, SLLS.W, the clamps and the rounding-shift operands are formed in od_simd_shift,
+// the conversions, absolute differences and packs in od_simd_conv; this module decodes,
+// adds and selects.
 // Reserved encodings are illegal in decode and give result_o = 0, sat_o = 0 here.
 //
 // Combinational (E1, one cycle: forwarding, shift and add fit in 2.5 ns); no handshake.
@@ -47,12 +50,6 @@ module od_simd_alu
   localparam logic [2:0] LOP_MIN = 3'd5;
   localparam logic [2:0] LOP_MAX = 3'd6;
   localparam logic [2:0] LOP_PACK = 3'd7;
-
-  // sub of the shifts (funct3 010, 011): [1:0] kind, [2] amount from the immediate.
-  localparam logic [1:0] SOP_SLL = 2'd0;
-  localparam logic [1:0] SOP_SRL = 2'd1;
-  localparam logic [1:0] SOP_SRA = 2'd2;
-  localparam logic [1:0] SOP_SLLS = 2'd3;
 
   // sub of the word operations (funct3 100) and of funct3 101.
   localparam logic [2:0] WOP_ADDS = 3'd0;
@@ -298,40 +295,41 @@ module od_simd_alu
   assign lane_unsigned = (op_i.funct3 == F3_BX);
 
   // ------------------------------------------------------------------------------------------
-  // Rounding shift: q = rs1 >>> n and the increment of two's-complement or convergent rounding
-  // (adding 2^(n-1) before the shift equals adding bit n-1 after it; the sum cannot overflow)
+  // Shifts, saturating shifts, clamps and the rounding-shift operands of the adder
   // ------------------------------------------------------------------------------------------
-  logic [31:0] rnd_q;
-  logic [31:0] rnd_low_mask;   // bits below n
-  logic        rnd_half;       // bit n-1 of rs1
-  logic        rnd_sticky;     // any bit below n-1
-  logic        rnd_inc;
+  logic [31:0]           rnd_q;         // rs1 >>> n (SRAR.W, SRARC.W)
+  logic                  rnd_inc;       // its rounding increment
+  logic [31:0]           lround_q;      // each halfword lane >>> n (SRARI.H, SRARCI.H)
+  logic [NUM_HALVES-1:0] lround_inc;    // the rounding increment of each lane
+  logic [31:0]           shift_h_res;
+  logic                  shift_h_sat;
+  logic [31:0]           shift_b_res;
+  logic                  shift_b_sat;
+  logic [31:0]           sllw_res;
+  logic                  sllw_ovf;
+  logic [31:0]           clip_res;
+  logic                  clip_ovf;
 
-  assign rnd_q = $unsigned($signed(a_i) >>> imm_i);
-  assign rnd_low_mask = ~(32'hFFFF_FFFF << imm_i);
-  assign rnd_half = |(a_i & rnd_low_mask & ~(rnd_low_mask >> 1));
-  assign rnd_sticky = |(a_i & (rnd_low_mask >> 1));
-  assign rnd_inc = rnd_half & (!conv_round || rnd_sticky || rnd_q[0]);
-
-  // The same per halfword lane by rs2-field[3:0] (SRARI.H, SRARCI.H); each lane's increment is
-  // the carry-in of its lane of the adder.
-  logic [31:0]           lround_q;
-  logic [NUM_HALVES-1:0] lround_inc;
-
-  for (genvar h = 0; h < NUM_HALVES; h++) begin : gen_lround
-    logic [15:0] x;
-    logic [15:0] q;
-    logic [15:0] low_mask;
-    logic        half;
-    logic        sticky;
-    assign x = a_i[16*h+:16];
-    assign q = $unsigned($signed(x) >>> imm_i[3:0]);
-    assign low_mask = ~(16'hFFFF << imm_i[3:0]);
-    assign half = |(x & low_mask & ~(low_mask >> 1));
-    assign sticky = |(x & (low_mask >> 1));
-    assign lround_q[16*h+:16] = q;
-    assign lround_inc[h] = half & (!conv_round || sticky || q[0]);
-  end
+  od_simd_shift u_shift (
+    .sub_i         (op_i.sub),
+    .a_i           (a_i),
+    .b_i           (b_i),
+    .imm_i         (imm_i),
+    .clip_uns_i    (clip_uns),
+    .conv_round_i  (conv_round),
+    .shift_h_o     (shift_h_res),
+    .shift_h_sat_o (shift_h_sat),
+    .shift_b_o     (shift_b_res),
+    .shift_b_sat_o (shift_b_sat),
+    .sllw_o        (sllw_res),
+    .sllw_ovf_o    (sllw_ovf),
+    .clip_o        (clip_res),
+    .clip_ovf_o    (clip_ovf),
+    .rnd_q_o       (rnd_q),
+    .rnd_inc_o     (rnd_inc),
+    .lround_q_o    (lround_q),
+    .lround_inc_o  (lround_inc)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Lane-partitioned adder: x + (y or ~y) + carry, with separator bits between the bytes
@@ -477,100 +475,6 @@ module od_simd_alu
   end
 
   // ------------------------------------------------------------------------------------------
-  // Lane shifters: one amount for every lane; no bit crosses a lane boundary
-  // ------------------------------------------------------------------------------------------
-  logic [3:0]            shamt_h;
-  logic [2:0]            shamt_b;
-  logic [31:0]           shift_h_res;
-  logic [31:0]           shift_b_res;
-  logic [NUM_HALVES-1:0] shift_h_ovf;
-  logic [NUM_BYTES-1:0]  shift_b_ovf;
-
-  assign shamt_h = op_i.sub[2] ? imm_i[3:0] : b_i[3:0];
-  assign shamt_b = op_i.sub[2] ? imm_i[2:0] : b_i[2:0];
-
-  for (genvar h = 0; h < NUM_HALVES; h++) begin : gen_shift_h
-    logic [15:0] x;
-    logic [15:0] sll;
-    logic [15:0] top_mask;   // the shamt + 1 top bits, which must all equal the sign
-    logic        ovf;
-    assign x = a_i[16*h +: 16];
-    assign sll = x << shamt_h;
-    assign top_mask = ~(16'hFFFF >> ({1'b0, shamt_h} + 5'd1));
-    assign ovf = ((x & top_mask) != 16'd0) && ((x & top_mask) != top_mask);
-    assign shift_h_ovf[h] = ovf;
-    always_comb begin
-      unique case (op_i.sub[1:0])
-        SOP_SLL:  shift_h_res[16*h +: 16] = sll;
-        SOP_SRL:  shift_h_res[16*h +: 16] = x >> shamt_h;
-        SOP_SRA:  shift_h_res[16*h +: 16] = $unsigned($signed(x) >>> shamt_h);
-        SOP_SLLS: shift_h_res[16*h +: 16] = !ovf ? sll : (x[15] ? 16'h8000 : 16'h7FFF);
-        default:  shift_h_res[16*h +: 16] = sll;
-      endcase
-    end
-  end
-
-  for (genvar k = 0; k < NUM_BYTES; k++) begin : gen_shift_b
-    logic [7:0] x;
-    logic [7:0] sll;
-    logic [7:0] top_mask;
-    logic       ovf;
-    assign x = a_i[8*k +: 8];
-    assign sll = x << shamt_b;
-    assign top_mask = ~(8'hFF >> ({1'b0, shamt_b} + 4'd1));
-    assign ovf = ((x & top_mask) != 8'd0) && ((x & top_mask) != top_mask);
-    assign shift_b_ovf[k] = ovf;
-    always_comb begin
-      unique case (op_i.sub[1:0])
-        SOP_SLL:  shift_b_res[8*k +: 8] = sll;
-        SOP_SRL:  shift_b_res[8*k +: 8] = x >> shamt_b;
-        SOP_SRA:  shift_b_res[8*k +: 8] = $unsigned($signed(x) >>> shamt_b);
-        SOP_SLLS: shift_b_res[8*k +: 8] = !ovf ? sll : (x[7] ? 8'h80 : 8'h7F);
-        default:  shift_b_res[8*k +: 8] = sll;
-      endcase
-    end
-  end
-
-  logic shift_slls;
-  assign shift_slls = (op_i.sub[1:0] == SOP_SLLS);
-
-  // SLLS.W by rs2[4:0].
-  logic [31:0] sllw;
-  logic [31:0] sllw_mask;
-  logic        sllw_ovf;
-  logic [31:0] sllw_res;
-
-  assign sllw = a_i << b_i[4:0];
-  assign sllw_mask = ~(32'hFFFF_FFFF >> ({1'b0, b_i[4:0]} + 6'd1));
-  assign sllw_ovf = ((a_i & sllw_mask) != 32'd0) && ((a_i & sllw_mask) != sllw_mask);
-  assign sllw_res = !sllw_ovf ? sllw : (a_i[31] ? 32'h8000_0000 : 32'h7FFF_FFFF);
-
-  // ------------------------------------------------------------------------------------------
-  // CLIP.W to [-2^n, 2^n - 1] and CLIPU.W to [0, 2^n - 1]: rs1 fits when its bits [31:n] are
-  // all equal (CLIP) or all zero (CLIPU)
-  // ------------------------------------------------------------------------------------------
-  logic [31:0] clip_mask;   // bits n and above; also the value -2^n
-  logic [31:0] clip_hi;
-  logic        clip_ovf;
-  logic [31:0] clip_res;
-
-  assign clip_mask = 32'hFFFF_FFFF << imm_i;
-  assign clip_hi = a_i & clip_mask;
-  assign clip_ovf = clip_uns ? (clip_hi != 32'd0) :
-                               ((clip_hi != 32'd0) && (clip_hi != clip_mask));
-
-  always_comb begin
-    clip_res = a_i;
-    if (clip_ovf) begin
-      if (!a_i[31]) begin
-        clip_res = ~clip_mask;
-      end else begin
-        clip_res = clip_uns ? 32'd0 : clip_mask;
-      end
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
   // Conversions, absolute differences and packs
   // ------------------------------------------------------------------------------------------
   logic [31:0] absd_h;
@@ -621,8 +525,8 @@ module od_simd_alu
                ({32{res_sel[10]}} & narrow_res) |
                ({32{res_sel[11]}} & sel_res);
     sat_o = (res_sel[0] & arith_sat) |
-            (res_sel[2] & shift_slls & |shift_h_ovf) |
-            (res_sel[3] & shift_slls & |shift_b_ovf) |
+            (res_sel[2] & shift_h_sat) |
+            (res_sel[3] & shift_b_sat) |
             (res_sel[4] & sllw_ovf) |
             (res_sel[5] & clip_ovf) |
             (res_sel[10] & |narrow_clamp);
