@@ -6,8 +6,9 @@ under rtl/ for line and branch coverage, and for the cover points the covergroup
 environment and the cover properties at the end of the RTL modules; merges each point over
 instances and runs (covered when any count is non-zero), drops the line and branch points
 that the exclusion file names (each with its reason), prints the figures, the uncovered bins
-and cover properties and the least covered RTL files, writes an lcov info file of the RTL
-lines (--info) and exits non-zero when lines or branches are below --min percent.
+(ignore bins are not counted; one that was hit is named) and cover properties and the least
+covered RTL files, writes an lcov info file of the RTL lines (--info) and exits non-zero when
+lines or branches are below --min percent.
 
 Line points: Verilator's v_line points (a block of statements); branch points: its v_branch
 points (each arm of an if/else or case). Exclusion file: one line per exclusion,
@@ -33,6 +34,11 @@ def parse_point(text):
     return fields
 
 
+# Ignore bins of the covergroups (combinations the specification rules out), by page and name:
+# not counted as bins; one that was hit is named.
+IGNORED = {}
+
+
 def read_points(path):
     points = collections.defaultdict(int)
     with open(path, encoding="utf-8", errors="replace") as f:
@@ -45,6 +51,9 @@ def read_points(path):
             kind = page.split("/", 1)[0]
             # RTL points merge over instances (h); a covergroup bin is named by h
             name = p.get("h", "") if kind == "v_covergroup" else p.get("o", "")
+            if kind == "v_covergroup" and p.get("bin_type") in ("ignore", "illegal"):
+                IGNORED[(page, name)] = max(IGNORED.get((page, name), 0), int(count))
+                continue
             key = (kind, p.get("f", ""), int(p.get("l", "0") or 0), name,
                    p.get("n", ""), page)
             points[key] = max(points[key], int(count))
@@ -131,6 +140,10 @@ def main():
           f"{pct(bins):.1f} %")
     print(f"cover points (cover properties of rtl/): {sum(props.values())} of {len(props)}: "
           f"{pct(props):.1f} %")
+    print(f"ignore bins (combinations ruled out, not counted): {len(IGNORED)}, "
+          f"hit: {sum(1 for v in IGNORED.values() if v)}")
+    for _page, name in sorted(k for k, v in IGNORED.items() if v):
+        print(f"  ignore bin hit: {name.replace('__vlAnonCG_', '')}")
     missing = sorted(k for k, v in bins.items() if not v)
     for _page, name in missing[:80]:
         print(f"  bin not hit: {name.replace('__vlAnonCG_', '')}")
