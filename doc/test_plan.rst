@@ -161,8 +161,9 @@ Feature list
        reversal; exists), ``lsu_bitrev_wrap`` (bit-reversed updates wrapping to offset 0 over
        consecutive passes with no reload: PLW post-modify, PLH pre-modify, PSH post-modify
        and a dual X/Y load with a bit-reversed X pointer; the orders of the specification's
-       worked example; exists)
-     - 
+       worked example; exists), ``cov_brev_wrap`` (the worked example with b set by BSET:
+       PLW and PLH passes whose last update returns the pointer to b; exists)
+     - cover properties of ``od_agu``: a bit-reversed step, one returning to the base
    * - data accesses to the ITCM
      - ``mem_itcm_code`` (a constant table in the ITCM through a modulo PLW pointer over two
        passes, PLH pre-modify and FLW; a function of 16-bit and 32-bit instructions copied
@@ -180,8 +181,11 @@ Feature list
      - ``cg_align`` (exists): 32-bit at each halfword offset of its line (offset 3 straddles);
        ``cg_rvc_pair``: bundle of two 16-bit
    * - dual issue and pairing
-     - ``dual_issue_hazards`` (exists; QEMU), ``timing_dual_issue`` (exists)
-     - ``cg_pair`` class x class; ``cg_cycle`` 0/1/2 retired
+     - ``dual_issue_hazards`` (exists; QEMU), ``timing_dual_issue`` (exists); ``cov_pairs``
+       (exists: each of the 119 older and younger class pairs the pairing rules allow, dual
+       issued once; ``HPM_DUAL_RETIRE`` must count 119)
+     - ``cg_pair`` older class, younger class and the pair (the pairs the rules forbid are
+       ignore bins, each group with its rule); ``cg_cycle`` 0/1/2 retired
    * - hazards and forwarding
      - ``timing_alu_alu``, ``timing_load_use``, ``timing_mul_use``, ``timing_div`` (exist)
      - ``cg_stall`` stall lengths
@@ -191,7 +195,9 @@ Feature list
        stall; the model checks every value); ``lsu_misaligned_q15`` (exists: misaligned loads
        inside one 8-byte DTCM row at the timing of an aligned load, a load into the next row
        trapping with cause 4, PLW and PLH at odd addresses, loads behind buffered stores, a
-       two-tap Q15 filter over an unshifted buffer); ``sb_full`` (planned)
+       two-tap Q15 filter over an unshifted buffer); ``cov_sb_full`` (exists: byte and halfword
+       stores into one bank, one per cycle, fill the buffer: ``HPM_SB_FULL`` must count; the
+       bytes read back)
      - ``cg_sb`` (exists): occupancy 0..4; cover properties of ``od_store_buffer``: full,
        forwarding full and partial to either load of a dual load, drain refused, squash of
        uncommitted entries
@@ -203,8 +209,10 @@ Feature list
        ``timing_csr_fence`` (planned)
      - every CSR read and written
    * - traps and privilege
-     - ``traps``, ``user_mode`` (exist)
-     - ``cg_trap`` cause x class
+     - ``traps``, ``user_mode`` (exist); ``cov_traps`` (exists: a trap from every instruction
+       class that has one, a LUI, a JAL and a BEQ cut by a loop end included, each checked
+       by cause, mepc and count)
+     - ``cg_trap`` class (MUL and DIV, which raise no exception, are ignore bins)
    * - programs
      - ``sort``, ``crc``, ``matmul``, ``fir`` (exist; QEMU)
      - 
@@ -292,6 +300,8 @@ Feature list
      - ``lb_itcm_reads`` (no ITCM read of a fitting loop body after its first iteration, the
        same cycle count on hits and misses), ``lb_locked_while`` (a branch while-loop under
        LB.LOCK: no ITCM read of its lines after the first back branch, LBCTL) (exist);
+       ``cov_lb_inval`` (exists: AXI slave writes of a loop line's own word while the loop
+       runs, so invalidations meet refills; the loop's sums exact);
        ``od_loop_buffer`` unit testbench (exists: lookups, fills, executed marks,
        invalidations, lock-on-fill and debug reads against a model in every cycle)
      - ``cg_lb`` (exists): lookup hit, miss, fill, fill with lock; cover properties of
@@ -322,7 +332,9 @@ Feature list
        load in handlers at depths 1 and 2, an exception by a handler's first instruction),
        ``irq_div_progress`` (a divide under back-to-back entries), ``irq_div_periodic`` (24
        divides under a pin request every 20 cycles from the interrupt agent),
-       ``irq_wfi``, ``mprv``;
+       ``irq_wfi``, ``mprv``; ``cov_morph_down`` (a waiting source morphed down by one
+       every 8 cycles to its limit and back to PRIO when no longer pending, read in
+       ``IC_EFFPRIO``);
        ``irq_latency_pin`` (entry over the combined worst case, a hardware-loop body with the
        store buffer draining, MACs and a divide in flight swept over 48 request points,
        through the vector table and the handler table; return; tail-chain),
@@ -358,7 +370,11 @@ Feature list
        2 * ceil(C / 9) of the timing chapter). R and B backpressure and delayed valids on the
        slave port (``+axi_slv_ready=PCT``, ``+axi_slv_valid=PCT``): ``loads_stores`` with
        ``+load=axi +axi_readback``, ``plxy_axi_both``, ``corner_plxy_axi_wrap``.
-       ``od_axi_slave`` unit testbench (exists)
+       ``cov_axi_narrow`` (``+axi_traffic=incr +axi_traffic_narrow``, also with backpressure:
+       INCR transfers of 1, 2 and 4 bytes and WRAP bursts of 8- and 4-byte beats on one slot
+       before the core starts and after each slot write of one writer, each byte checked
+       against an image of the slot by the AXI address rules, while the program updates the
+       lower half of the Y DTCM; exists). ``od_axi_slave`` unit testbench (exists)
      - ``cg_axi`` (exists): master read and write, slave write and read, SLVERR;
        ``cg_axi_slv``: burst type, length; cover properties of ``od_axi_slave_rd`` and
        ``od_axi_slave_wr``: each beat size, every transaction slot and as many IDs as slots

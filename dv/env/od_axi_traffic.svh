@@ -13,6 +13,12 @@
 // reset count changed during the call) is not checked and counts in aborted; a writer whose
 // write was aborted writes the slot again before it reads it back. bursts_after_reset counts
 // the bursts completed after the last reset.
+// +axi_traffic_narrow (INCR traffic): narrow_pass checks narrow transfers of 1, 2 and 4 bytes
+// and WRAP bursts of 64-bit and 32-bit beats on one slot: once in prepare (before the core
+// starts), then by writer 0 after each of its slot writes. Expected data come from a byte image
+// of the slot that the pass updates by the AXI address rules (AMBA AXI protocol
+// specification, "Burst address": narrow beats on the lanes of their address, WRAP addresses
+// wrapping at the burst's aligned block); narrow_passes counts the passes done.
 class od_axi_traffic;
   localparam int unsigned NumWriters = 2;
   localparam int unsigned NumReaders = 2;
@@ -30,6 +36,8 @@ class od_axi_traffic;
   int unsigned read_bursts;
   int unsigned aborted;
   int unsigned bursts_after_reset;
+  bit          narrow;
+  int unsigned narrow_passes;
 
   function new(od_axi_master_agent agent, logic [31:0] base, int unsigned bytes, int unsigned beats,
                logic [1:0] burst, int unsigned bank);
@@ -45,6 +53,10 @@ class od_axi_traffic;
     read_bursts = 0;
     aborted = 0;
     bursts_after_reset = 0;
+    // the pass needs a slot of at least 64 bytes (its 64-byte WRAP block)
+    narrow = $test$plusargs("axi_traffic_narrow") && (burst == `OD_AXI_BURST_INCR) &&
+             (beats >= 8);
+    narrow_passes = 0;
     regions.push_back(base);
   endfunction
 
@@ -142,10 +154,149 @@ class od_axi_traffic;
     end
   endtask
 
+  // Address of beat i of a burst (start, 2^size bytes a beat, len + 1 beats): INCR from the
+  // start aligned to the beat size, WRAP inside the block of (len + 1) beats that holds it.
+  static function logic [31:0] burst_beat_addr(logic [31:0] start, logic [2:0] size,
+                                               logic [1:0] kind, int unsigned len, int unsigned i);
+    logic [31:0] nbytes;
+    logic [31:0] block;
+    logic [31:0] lo;
+    nbytes = 32'd1 << size;
+    if (kind == `OD_AXI_BURST_WRAP) begin
+      block = nbytes * (len + 1);
+      lo = start - (start % block);
+      return lo + ((start - lo + nbytes * i) % block);
+    end
+    return (i == 0) ? start : (start & ~(nbytes - 1)) + nbytes * i;
+  endfunction
+
+  // One write burst checked by its response, the slot image updated. Returns 0 on a reset.
+  task automatic narrow_write(int unsigned id, logic [31:0] slot, logic [31:0] start,
+                              logic [2:0] size, logic [1:0] kind, int unsigned len,
+                              int unsigned seed, ref logic [7:0] img[], output bit ok);
+    logic [63:0] data[$];
+    logic [7:0]  strb[$];
+    logic [1:0]  resp;
+    int unsigned resets;
+    for (int unsigned i = 0; i <= len; i++) begin
+      logic [31:0] a;
+      logic [63:0] d;
+      logic [7:0]  st;
+      a = burst_beat_addr(start, size, kind, len, i);
+      d = pattern(a, seed + i);
+      st = '0;
+      for (int unsigned b = a % 8; b < (a % 8) + (1 << size) && b < 8; b++) begin
+        int unsigned idx;
+        idx = a - slot + b - a % 8;
+        st[b] = 1'b1;
+        img[idx] = d[8*b+:8];
+      end
+      data.push_back(d);
+      strb.push_back(st);
+    end
+    resets = agent.resets;
+    agent.write_burst(id[od_pkg::AXI_SLV_ID_W-1:0], start, size, kind, data, strb, resp);
+    ok = (agent.resets == resets);
+    if (!ok) begin
+      aborted++;
+      return;
+    end
+    if (resp != `OD_AXI_RESP_OKAY) begin
+      $display("[axi-traffic] ERROR: narrow write at %08x size %0d burst %0d: response %0d", start,
+               size, kind, resp);
+      errors++;
+    end
+  endtask
+
+  // One read burst; every byte of every beat's lanes compared with the slot image.
+  task automatic narrow_read(int unsigned id, logic [31:0] slot, logic [31:0] start,
+                             logic [2:0] size, logic [1:0] kind, int unsigned len,
+                             ref logic [7:0] img[], output bit ok);
+    logic [63:0] data[$];
+    logic [1:0]  resp;
+    int unsigned resets;
+    resets = agent.resets;
+    agent.read_burst(id[od_pkg::AXI_SLV_ID_W-1:0], start, 8'(len), size, kind, data, resp);
+    ok = (agent.resets == resets);
+    if (!ok) begin
+      aborted++;
+      return;
+    end
+    if (resp != `OD_AXI_RESP_OKAY) begin
+      $display("[axi-traffic] ERROR: narrow read at %08x size %0d burst %0d: response %0d", start,
+               size, kind, resp);
+      errors++;
+    end
+    for (int unsigned i = 0; i <= len; i++) begin
+      logic [31:0] a;
+      a = burst_beat_addr(start, size, kind, len, i);
+      for (int unsigned b = a % 8; b < (a % 8) + (1 << size) && b < 8; b++) begin
+        int unsigned idx;
+        idx = a - slot + b - a % 8;
+        if (data[i][8*b+:8] !== img[idx]) begin
+          if (errors < 10) begin
+            $display("[axi-traffic] ERROR: narrow read at %08x beat %0d byte %0d: %02x, %s %02x",
+                     start, i, b, data[i][8*b+:8], "expected", img[idx]);
+          end
+          errors++;
+        end
+      end
+    end
+  endtask
+
+  // The narrow and WRAP checks on a slot of at least 64 bytes whose content is the pattern
+  // of write_slot with gen: INCR writes of 8 bytes, 4 halfwords and 2 words from starts that
+  // are not 8-byte aligned, within the first 32 bytes, read back with the same sizes; a WRAP
+  // write of four 64-bit beats from the second doubleword of a 32-byte block and of four
+  // 32-bit beats from the third word of a 16-byte block; WRAP reads of eight 64-bit beats
+  // from the fourth doubleword of the 64-byte block and of two 32-bit beats; then the whole
+  // slot read with INCR against the image.
+  task automatic narrow_pass(int unsigned id, logic [31:0] slot, int unsigned gen);
+    logic [7:0] img[];
+    bit ok;
+    img = new[slot_bytes()];
+    for (int unsigned i = 0; i < slot_bytes(); i++) begin
+      logic [63:0] d;
+      d = pattern(slot + 8 * (i / 8), gen);
+      img[i] = d[8*(i%8)+:8];
+    end
+    narrow_write(id, slot, slot + 3, 3'd0, `OD_AXI_BURST_INCR, 7, gen + 11, img, ok);
+    if (!ok) return;
+    narrow_write(id, slot, slot + 10, 3'd1, `OD_AXI_BURST_INCR, 3, gen + 23, img, ok);
+    if (!ok) return;
+    narrow_write(id, slot, slot + 20, 3'd2, `OD_AXI_BURST_INCR, 1, gen + 37, img, ok);
+    if (!ok) return;
+    narrow_read(id, slot, slot + 1, 3'd0, `OD_AXI_BURST_INCR, 15, img, ok);
+    if (!ok) return;
+    narrow_read(id, slot, slot + 6, 3'd1, `OD_AXI_BURST_INCR, 7, img, ok);
+    if (!ok) return;
+    narrow_read(id, slot, slot + 4, 3'd2, `OD_AXI_BURST_INCR, 5, img, ok);
+    if (!ok) return;
+    narrow_write(id, slot, slot + 8, 3'd3, `OD_AXI_BURST_WRAP, 3, gen + 41, img, ok);
+    if (!ok) return;
+    narrow_write(id, slot, slot + 40, 3'd2, `OD_AXI_BURST_WRAP, 3, gen + 53, img, ok);
+    if (!ok) return;
+    narrow_read(id, slot, slot + 24, 3'd3, `OD_AXI_BURST_WRAP, 7, img, ok);
+    if (!ok) return;
+    narrow_read(id, slot, slot + 44, 3'd2, `OD_AXI_BURST_WRAP, 1, img, ok);
+    if (!ok) return;
+    narrow_read(id, slot, slot, 3'd3, `OD_AXI_BURST_INCR, slot_bytes() / 8 - 1, img, ok);
+    if (!ok) return;
+    narrow_passes++;
+  endtask
+
   task automatic prepare();
     bit ok;
     foreach (regions[g]) begin
       for (int unsigned s = 0; s < slots(); s++) write_slot(0, slot_addr(g, 1'b0, s), 0, ok);
+    end
+    if (narrow) begin
+      write_slot(0, slot_addr(0, 1'b1, 0), 0, ok);
+      if (ok) narrow_pass(0, slot_addr(0, 1'b1, 0), 0);
+      if (narrow_passes == 0) begin
+        $display("[axi-traffic] ERROR: the narrow and WRAP pass did not complete");
+        errors++;
+      end
     end
   endtask
 
@@ -163,6 +314,8 @@ class od_axi_traffic;
       if (!ok) continue;
       // Every fourth burst is read back, so that writes keep their own engine busy.
       if ((gen / 1000) % 4 == 0) read_slot(w, slot_addr(g, 1'b1, s), gen);
+      // The narrow and WRAP pass on the slot just written (read back above, if at all).
+      if (narrow && w == 0) narrow_pass(w, slot_addr(g, 1'b1, s), gen);
       gen += 1000;
       s = (s + writers() < slots()) ? s + writers() : w;
     end
