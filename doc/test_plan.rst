@@ -162,7 +162,8 @@ Feature list
        consecutive passes with no reload: PLW post-modify, PLH pre-modify, PSH post-modify
        and a dual X/Y load with a bit-reversed X pointer; the orders of the specification's
        worked example; exists), ``cov_brev_wrap`` (the worked example with b set by BSET:
-       PLW and PLH passes whose last update returns the pointer to b; exists)
+       PLW and PLH passes whose last update returns the pointer to b, also with m3 = 19 and
+       17, whose bits below the element are not added; exists)
      - cover properties of ``od_agu``: a bit-reversed step, one returning to the base
    * - data accesses to the ITCM
      - ``mem_itcm_code`` (a constant table in the ITCM through a modulo PLW pointer over two
@@ -195,9 +196,10 @@ Feature list
        stall; the model checks every value); ``lsu_misaligned_q15`` (exists: misaligned loads
        inside one 8-byte DTCM row at the timing of an aligned load, a load into the next row
        trapping with cause 4, PLW and PLH at odd addresses, loads behind buffered stores, a
-       two-tap Q15 filter over an unshifted buffer); ``cov_sb_full`` (exists: byte and halfword
-       stores into one bank, one per cycle, fill the buffer: ``HPM_SB_FULL`` must count; the
-       bytes read back)
+       two-tap Q15 filter over an unshifted buffer); ``cov_sb_full`` (exists: byte, halfword
+       and word stores into one Y DTCM bank, one per cycle, under FIXED AXI slave bursts at
+       that bank, whose forced slots refuse drains, fill the buffer: ``HPM_SB_FULL`` must
+       count; the bytes read back)
      - ``cg_sb`` (exists): occupancy 0..4; cover properties of ``od_store_buffer``: full,
        forwarding full and partial to either load of a dual load, drain refused, squash of
        uncommitted entries
@@ -300,8 +302,9 @@ Feature list
      - ``lb_itcm_reads`` (no ITCM read of a fitting loop body after its first iteration, the
        same cycle count on hits and misses), ``lb_locked_while`` (a branch while-loop under
        LB.LOCK: no ITCM read of its lines after the first back branch, LBCTL) (exist);
-       ``cov_lb_inval`` (exists: AXI slave writes of a loop line's own word while the loop
-       runs, so invalidations meet refills; the loop's sums exact);
+       ``cov_lb_inval`` (exists: AXI slave writes of a line's own word, with random valid
+       delays, while a loop of 47 lines, more than the buffer holds, refills every line in
+       each iteration, so invalidations meet fills of that line; the loop's sums exact);
        ``od_loop_buffer`` unit testbench (exists: lookups, fills, executed marks,
        invalidations, lock-on-fill and debug reads against a model in every cycle)
      - ``cg_lb`` (exists): lookup hit, miss, fill, fill with lock; cover properties of
@@ -334,7 +337,8 @@ Feature list
        divides under a pin request every 20 cycles from the interrupt agent),
        ``irq_wfi``, ``mprv``; ``cov_morph_down`` (a waiting source morphed down by one
        every 8 cycles to its limit and back to PRIO when no longer pending, read in
-       ``IC_EFFPRIO``);
+       ``IC_EFFPRIO``); ``cov_irq_levels`` (an entry from thread code at each of the 16
+       levels, sources 0 to 15);
        ``irq_latency_pin`` (entry over the combined worst case, a hardware-loop body with the
        store buffer draining, MACs and a divide in flight swept over 48 request points,
        through the vector table and the handler table; return; tail-chain),

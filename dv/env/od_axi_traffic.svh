@@ -291,11 +291,15 @@ class od_axi_traffic;
       for (int unsigned s = 0; s < slots(); s++) write_slot(0, slot_addr(g, 1'b0, s), 0, ok);
     end
     if (narrow) begin
-      write_slot(0, slot_addr(0, 1'b1, 0), 0, ok);
-      if (ok) narrow_pass(0, slot_addr(0, 1'b1, 0), 0);
+      logic [31:0] first;
+      first = slot_addr(0, 1'b1, 0);
+      write_slot(0, first, 0, ok);
+      if (ok) narrow_pass(0, first, 0);
       if (narrow_passes == 0) begin
         $display("[axi-traffic] ERROR: the narrow and WRAP pass did not complete");
         errors++;
+      end else begin
+        $display("[axi-traffic] narrow and WRAP pass at %08x: %0d errors so far", first, errors);
       end
     end
   endtask

@@ -4,7 +4,10 @@
  * indices 0, 4, 2, 6, 1, 5, 3, 7, 0, and after the eighth the pointer is b3 again (the
  * carry out of bit 2 is discarded); the same with PLH (e = 1: a 16-point buffer of
  * halfwords) from b3 must read halfword indices 0, 8, 4, 12, 2, 10, 6, 14 and leave p3 at
- * halfword 1, and 16 PLH must bring it back to b3. Expected values from the example's order. */
+ * halfword 1, and 16 PLH must bring it back to b3. Only bits [k-1:e] of m are added, so the
+ * same passes with m3 = 19 (PLW, e = 2) and m3 = 17 (PLH, e = 1) must visit the same orders
+ * and return to b3 (the byte-granular sum of the pointer unit then returns to b exactly at
+ * the end of a pass). Expected values from the example's order. */
 #include "od_dsp_asm.h"
 #include "od_test.h"
 
@@ -62,5 +65,34 @@ TEST_BEGIN
   .endr
   pget 12, 3
   check_eq a2, s2, 29
+  /* m3 = 19 for words, 17 for halfwords: bits below e of m are not added */
+  li t1, 19
+  mset 3, 6
+  pset 3, 18
+  brev_load plw, 0x10011000, 31
+  brev_load plw, 0x10091008, 32
+  brev_load plw, 0x10051004, 33
+  brev_load plw, 0x100d100c, 34
+  brev_load plw, 0x10031002, 35
+  brev_load plw, 0x100b100a, 36
+  brev_load plw, 0x10071006, 37
+  brev_load plw, 0x100f100e, 38
+  pget 12, 3
+  check_eq a2, s2, 39
+  li t1, 17
+  mset 3, 6
+  brev_load plh, 0x1000, 41
+  brev_load plh, 0x1008, 42
+  brev_load plh, 0x1004, 43
+  brev_load plh, 0x100c, 44
+  brev_load plh, 0x1002, 45
+  brev_load plh, 0x100a, 46
+  brev_load plh, 0x1006, 47
+  brev_load plh, 0x100e, 48
+  .rept 8
+  plh 11, 3, 1
+  .endr
+  pget 12, 3
+  check_eq a2, s2, 49
   .option pop
   pass
