@@ -293,7 +293,9 @@ Feature list
        inside the body, a loop set up by CSR writes), ``hwloop_setup_trap`` (illegal LP.SETUP
        raises EXC_HWLOOP_SETUP), ``hwloop_trap_body`` (precise exceptions in the body),
        ``dsp_hwloop`` (LP.SETUP of both loops, the loop CSRs, LB.LOCK, LB.UNLOCK, LBCTL),
-       ``timing_hwloop`` (back edge 0, set-up 3, exit 0, a shared end 0) (exist)
+       ``timing_hwloop`` (back edge 0, set-up 3, exit 0, a shared end 0) (exist);
+       ``cov_lp_csr_end`` (a loop-CSR write as the last instruction of a body, stepped at W
+       after its write: the body runs its count; exists)
      - ``cg_loop`` (exists): back edge by slot, 16-bit end, straddling end; cover properties
        of ``od_hwloop``: a set-up error, a back edge at commit, a loop CSR written, the loops
        cleared by an interrupt entry and restored by its return, both loops active, both

@@ -235,8 +235,8 @@ equals the timing table (doc/timing.rst).
 | synthesis of npu-control, ASAP7, before placement | worst setup slack -1317 ps at a 2500 ps clock (slow corner; -1705 ps at the start of this release's work, -3864 ps before the pipeline-control redesign); worst path: the align unit's queue head, the window select, the decoder and the issue count into the loop buffer's executed and lock marks; the worst path into the E1 registers -1100 ps; 349,264 cells, 123,651 um2. Run on the release RTL before the pointer-update fix of accesses held at W (the enable of one register of od_agu) | `make synth` |
 | layout of sensor-hub, unit by unit (table below) | ITCM, AXI slave and bus interface unit laid out on the RTL at the start of this release's work (before its TCM, fetch and bus-interface changes), on the current RAM mapping: every net routed, 0 router DRC violations, setup met at both corners; hold met but for the ITCM at the fast corner (-0.7 ps); the other units not laid out (known issues) | `make pnr` |
 | gate-level test of the sensor-hub netlist (RTL at the start of this release's work; the flow's synthesis with the hierarchy kept; TCM data on fakeram7_256x32, check bits on fakeram_512x8) | `alu_reg` passes from X in Icarus, every control output known in each of its 191 cycles after reset | `make gates` |
-| line and branch coverage of rtl/ (RTL at the start of this release's work, with the cover properties) | lines 97.5 % (1189 of 1220 lines), branches 97.4 % (1485 of 1524 arms) (both configurations, 500 runs of make test's top-level programs and random streams, 0 failed, 12,026,257 instructions compared; exclusions, each with its reason, in dv/tb/coverage_exclusions.txt) | `make coverage` |
-| cover points | covergroup bins 340 of 506 (67.2 %); cover properties of the RTL 62 of 73 (84.9 %) | `make coverage` |
+| line and branch coverage of rtl/ | lines 97.1 % (1288 of 1326 lines), branches 98.1 % (1597 of 1628 arms) (both configurations, 618 runs of make test's top-level programs and random streams: 613 passed, 0 failed, 5 known failures; 14,180,793 instructions compared; exclusions, each with its reason, in dv/tb/coverage_exclusions.txt) | `make coverage` |
+| cover points | covergroup bins 355 of 355 (100.0 %; the combinations the specification rules out are ignore bins, not counted, none hit); cover properties of the RTL 72 of 73 (98.6 %) | `make coverage` |
 
 Layout of sensor-hub by `make pnr` (the stock OpenROAD flow on ASAP7, one flow configuration
 syn/pnr.mk and one SDC syn/pnr.sdc, 2500 ps core clock, port delays of 30 % of the period;
@@ -303,15 +303,15 @@ Features not yet built:
   TCM, fetch and the bus interface unit. ITCM (first attempt): hold -0.7 ps at the fast corner, from
   `gen_bank[1].rmw_wdata_q[20]` to `wd_in[20]` of a fakeram7_256x32 macro, run with a 5 ps
   hold-repair margin; syn/pnr.mk now repairs with 12 ps, not yet rerun on the ITCM.
-- `make coverage`: cover points below 90 %. Covergroup bins 340 of 506 (67.2 %): 139 of the
-  166 bins not hit are class pairs of `cg_pair.x_pair`, many of which the pairing rules forbid
-  but which carry no illegal or ignore bins; also 7 trap classes of `cg_trap`, store-buffer
-  occupancy 4 of `cg_sb`, 3 interrupt levels of `cg_irq`, WRAP bursts of `cg_axi_slv`, 5
-  class-slot and 2 amode-mode crosses. Cover properties 62 of 73 (84.9 %): not hit are AXI
-  slave beats of 8, 16 and 32 bits (six), a full store buffer, a morphing step down, a BTB
-  invalidation, a loop-buffer invalidation of the line being filled and a bit-reversed step
-  whose carry returns to the base. The figures are of the RTL at the start of this release's
-  work (with the cover properties added); the coverage of the final RTL was not measured.
+- `make coverage` (its run on this release's RTL: lines 97.1 %, branches 98.1 %, covergroup
+  bins 355 of 355, cover properties 72 of 73): the cover property `c_w_back` of `od_hwloop` (a
+  loop-register CSR write as the last instruction of a loop body, stepped at W after its write)
+  was not hit by any program of that run; `cov_lp_csr_end`, written after the run, hits it on
+  both configurations (run alone on the coverage builds), but `make coverage` has not been run
+  again with it. The figures count no ignore bin: the class pairs and the class in slot 1 that
+  the pairing rules forbid, traps of MUL and DIV, and amode 3 of PSW and PSH are ignore bins of
+  `dv/env/od_coverage.svh`, each group with its rule (none was hit). The five runs of the known
+  failures end with a fatal error and write no coverage data.
 - `make coverage` builds `od_dbg_ctrl` without line counters (dv/tb/coverage.vlt) and excludes
   its lines: with counters Verilator keeps its state-machine block whole, which closes a
   combinational loop through the issue unit that Verilator scheduled with a stale issue count
