@@ -265,8 +265,10 @@ outside the TCMs included) takes no trap: ``mepc``, ``mcause``, ``mtval``, ``mst
 MPIE, MPP, MPRV, FS), the privilege, the trap unit's state (running interrupt level, the shadow
 stack and ``SHSTAT``, the saved trap state of a handler and its nested-exception count, the
 forward-progress wait, the next pc an interrupt entry saves) and the interrupt controller stay
-unchanged, and the front end is not redirected to a handler. The instruction is precise and
-writes nothing: no integer or FP register, ``DBG_ADATA``, CSR, ``fflags``, accumulator, pointer,
+unchanged, and the front end is not redirected to a handler: the exception flushes the pipeline
+as any injected flush does (to the instruction's next pc, which the resume redirects again), which
+drops the store-buffer entry a faulting DTCM store allocated in E1 and the speculative pointer
+update of a faulting pointer access. The instruction is precise and writes nothing: no integer or FP register, ``DBG_ADATA``, CSR, ``fflags``, accumulator, pointer,
 flag, loop or memory state (a load outside the TCMs that fails has made its bus read, as in a
 program). The core stays halted at its halted pc; the APB access ends with PSLVERR;
 ``DBG_STATUS.ERR`` and ``INJ_EXC`` are set and ``INJ_CODE`` is the exception code, which
