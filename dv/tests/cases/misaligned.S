@@ -1,11 +1,13 @@
-/* Misaligned data accesses. A halfword or word load wholly inside one 8-byte row of a DTCM
- * is performed at any alignment and returns the bytes at its address (LH signed, LHU zero
- * extended). Every other misaligned access traps (the core does not split them): a load that
- * runs into the next row, and LH, LHU or LW in the ITCM, the AXI memory or the peripheral
- * region, raise cause 4; SH and SW raise cause 6 anywhere; mtval holds the address, the
- * destination register is unchanged and a trapped store writes nothing. A load the AXI
+/* Misaligned data accesses. A halfword or word load whose bytes all lie in one DTCM is
+ * performed at any alignment and returns the bytes at its address (LH signed, LHU zero
+ * extended), inside one 8-byte row and also when it runs into the next row. Every other
+ * misaligned access traps (the core does not split them): a load in the last row of the X or
+ * Y DTCM that runs past the DTCM's end, and LH, LHU or LW in the ITCM, the AXI memory or the
+ * peripheral region, raise cause 4; SH and SW raise cause 6 anywhere; mtval holds the address,
+ * the destination register is unchanged and a trapped store writes nothing. A load the AXI
  * memory answers with an error and a halfword or byte access to the peripheral region
- * (32-bit accesses only) raise an access fault (5 or 7). */
+ * (32-bit accesses only) raise an access fault (5 or 7). The handler counts the traps; the
+ * count is checked at the end. */
 #include "od_test.h"
 
   .section .data
@@ -15,6 +17,7 @@ mbuf:
   .word 0x88776655
   .word 0xccbbaa99
   .word 0x00ffeedd
+  .word 0x040302f1
 
   .section .bss
   .balign 4
@@ -73,15 +76,38 @@ TEST_BEGIN
   check a1, 0xddcc, 27
   lw a1, 9(s0)
   check a1, 0xddccbbaa, 28
-  /* loads into the next row, and misaligned stores, trap */
+  /* loads into the next row of the X DTCM (bank 0 into bank 1, bank 1 into the next row of
+   * bank 0): performed, the bytes at the address */
+  lh a1, 7(s0)
+  check a1, 0xffff9988, 1
+  lhu a1, 7(s0)
+  check a1, 0x9988, 2
+  lw a1, 5(s0)
+  check a1, 0x99887766, 3
+  lw a1, 6(s0)
+  check a1, 0xaa998877, 4
+  lw a1, 7(s0)
+  check a1, 0xbbaa9988, 5
+  lw a1, 13(s0)
+  check a1, 0xf100ffee, 17
+  lh a1, 15(s0)
+  check a1, 0xfffff100, 18
+  /* loads in the last row of the X DTCM (it ends at the stack top) and of the Y DTCM (the
+   * same size, 1 MB above) that run past the end trap; then misaligned stores trap */
   li a1, 0x5a5a5a5a
   li a2, 0x77777777
-  expect_trap "lh a1, 7(s0)", 4, 7, 1
-  expect_trap "lhu a1, 7(s0)", 4, 7, 2
-  expect_trap "lw a1, 5(s0)", 4, 5, 3
-  expect_trap "lw a1, 6(s0)", 4, 6, 4
-  expect_trap "lw a1, 7(s0)", 4, 7, 5
+  la s0, __stack_top
+  expect_trap "lh a1, -1(s0)", 4, -1, 35
+  expect_trap "lhu a1, -1(s0)", 4, -1, 36
+  expect_trap "lw a1, -3(s0)", 4, -3, 37
+  expect_trap "lw a1, -2(s0)", 4, -2, 38
+  expect_trap "lw a1, -1(s0)", 4, -1, 39
+  li t0, 0x100000
+  add s0, s0, t0
+  expect_trap "lw a1, -3(s0)", 4, -3, 40
+  expect_trap "lh a1, -1(s0)", 4, -1, 41
   check a1, 0x5a5a5a5a, 6
+  la s0, mbuf
   expect_trap "sh a2, 1(s0)", 6, 1, 7
   expect_trap "sw a2, 2(s0)", 6, 2, 8
   expect_trap "sw a2, 5(s0)", 6, 5, 9
@@ -108,6 +134,6 @@ TEST_BEGIN
   expect_trap "lb a1, 0(s0)", 5, 0, 14
   check a1, 0x5a5a5a5a, 15
   lw a3, 8(s1)
-  check a3, 16, 16
+  check a3, 18, 16
   .option pop
   pass
