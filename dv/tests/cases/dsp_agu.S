@@ -5,8 +5,12 @@
  * bit-reversed sweep of eight words (wrapping to offset 0) and of seven halfwords over buffers
  * aligned to their length, modulo and bit-reversed with length 0 (linear), back-to-back
  * pointer accesses on one pointer (no stall), pointer stores
- * read back through the store buffer, and the address faults of pointer accesses. Expected
- * values follow the specification's custom-3 table and post/pre-modify rules. */
+ * read back through the store buffer, a misaligned post-modified PLW that runs into the next
+ * 8-byte row of the X DTCM (performed: the bytes at its address, the pointer moves), and the
+ * address faults of pointer accesses: a misaligned PLW that runs past the end of the X DTCM
+ * (cause 4) and a halfword pointer store to the peripheral region (cause 7), each with
+ * mtval and the pointer unchanged. Expected values follow the specification's custom-3 table
+ * and post/pre-modify rules. */
 #include "od_test.h"
 #include "od_dsp_asm.h"
 
@@ -224,16 +228,32 @@ TEST_BEGIN
   pget 10, 1
   addi a1, t1, 12
   check_eq a0, a1, 23
-  /* faults: a misaligned pointer load that runs into the next 8-byte row (a misaligned load
-   * inside one DTCM row is performed) and a halfword pointer store to the peripheral region
-   * (32-bit accesses only there: an access fault); the pointer does not move */
+  /* a misaligned pointer load that runs into the next 8-byte row of the X DTCM is performed:
+   * bytes 6..9 of xbuf (the upper half of 0x101, the lower half of 0x102), p0 += 4, no trap */
   la t0, rec_cause
+  sw zero, 0(t0)
   addi t1, s2, 6
   pset 0, 6
   li t2, 4
   mset 0, 7
   pmode 0, 0
   plw 10, 0, 1
+  check a0, 0x01020000, 30
+  lw a0, 0(t0)
+  check a0, 0, 31
+  pget 10, 0
+  addi a1, t1, 4
+  check_eq a0, a1, 32
+  /* faults: a misaligned pointer load in the last row of the X DTCM (it ends at the stack
+   * top) that runs past its end (cause 4) and a halfword pointer store to the peripheral
+   * region (32-bit accesses only there: an access fault); the pointer does not move and the
+   * destination is not written */
+  la t1, __stack_top
+  addi t1, t1, -2
+  pset 0, 6
+  li a0, 0x5a5a5a5a
+  plw 10, 0, 1
+  check a0, 0x5a5a5a5a, 33
   lw a0, 0(t0)
   check a0, 4, 24
   lw a0, 4(t0)
