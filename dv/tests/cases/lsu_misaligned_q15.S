@@ -1,17 +1,24 @@
-/* Misaligned loads inside one DTCM row. The X and Y DTCMs are two banks interleaved on
- * 64-bit rows (address bit 3); a halfword or word load whose bytes lie in one 8-byte row is one
- * read of one bank and returns the bytes at its address, with the timing of an aligned load;
- * a load that runs into the next row (into the other bank, or into the next row of bank 0)
- * traps with cause 4 and mtval its address, writing nothing. Checked here, each against the
- * same bytes read one at a time with LBU:
+/* Misaligned DTCM loads. The X and Y DTCMs are two banks interleaved on 64-bit rows (address
+ * bit 3); a halfword or word load whose bytes all lie in one DTCM returns the bytes at its
+ * address at any byte offset, inside one row (one read of one bank) and also when it runs
+ * into the next row (into the other bank, or into the next row of bank 0), with the timing of
+ * an aligned load; one in a DTCM's last row that runs past the DTCM's end traps with cause 4
+ * and mtval its address, writing nothing. Checked here, each against the same bytes read one
+ * at a time with LBU:
  * - LH, LHU, LW and FLW at every byte offset of four rows of the X DTCM (bank 0, bank 1, then
  *   bank 0 of the next row) and LH, LW at every offset of two rows of the Y DTCM;
- * - PLW and PLH at odd halfword and odd byte addresses with post- and pre-modify, and a PLW
- *   into the next row that traps without moving its pointer;
+ * - back to back: a misaligned load and its consumer, then a load across a row;
+ * - PLW and PLH at odd halfword and odd byte addresses with post- and pre-modify, a PLW into
+ *   the next row (performed, the pointer moves), and a PLW past the end of the X DTCM that
+ *   traps without moving its pointer; LW past the end of the X DTCM, LH past the end of the
+ *   Y DTCM (cause 4, the destination unchanged);
  * - a load right behind a buffered store: its first word, its second word or both covered
  *   by the store buffer (forwarded), partly covered (the load replays);
- * - a two-tap Q15 filter over the unshifted sample buffer at the outputs whose sample pair
- *   lies in one row (odd halfword addresses 2 mod 8): one LW per output, against two LH. */
+ * - a two-tap Q15 filter over the unshifted sample buffer, one LW per output against two LH:
+ *   at the outputs whose sample pair lies in one row (halfword addresses 2 mod 8), and at
+ *   every halfword address (pairs across rows included); each sum of outputs is also checked
+ *   against the value computed from the sample bytes with the specification's Q15
+ *   arithmetic. */
 #include "od_test.h"
 #include "od_dsp_asm.h"
 
@@ -87,15 +94,12 @@ ref_bytes:
   check a2, 0x5a5a5a5a, \code + 2
 .endm
 
-/* op of size bytes at base + off (base 8-aligned): performed inside a row, a trap otherwise. */
+/* op of size bytes at base + off inside a DTCM: performed at any offset, also across rows. */
 .macro load_at op, size, sgn, base, off, code
-  .if ((\off % \size) == 0) || (((\off & 7) + \size) <= 8)
+  li a2, 0x5a5a5a5a
   \op a2, \off(\base)
   expect \base, \off, \size, \sgn
   check_eq a2, a0, \code
-  .else
-  expect_misaligned "\op a2, \off(\base)", \base, \off, \code
-  .endif
 .endm
 
 /* Pointer ptr = base + off in linear mode with modifier mod (uses t0). */
@@ -115,12 +119,10 @@ ref_bytes:
 .endm
 
 .macro flw_at base, off, code
-  .if ((\off % 4) == 0) || (((\off & 7) + 4) <= 8)
   flw f1, \off(\base)
   fmv.x.w a2, f1
   expect \base, \off, 4, 0
   check_eq a2, a0, \code
-  .endif
 .endm
 
 TEST_BEGIN
@@ -142,14 +144,17 @@ TEST_BEGIN
   load_at lh, 2, 1, s2, \off, 2000 + 10 * \off
   load_at lw, 4, 0, s2, \off, 2003 + 10 * \off
   .endr
-  /* back to back: a misaligned load, then its consumer, then a misaligned load into the
-   * other bank of the same port */
+  /* back to back: a misaligned load, then its consumer, then a misaligned load from bank 1
+   * into the next row of bank 0 of the same port */
   lw a3, 2(s0)
   addi a4, a3, 1
   lw a5, 13(s0)
+  mv a6, a5
   expect s0, 2, 4, 0
   addi a0, a0, 1
   check_eq a4, a0, 3000
+  expect s0, 13, 4, 0
+  check_eq a6, a0, 3002
   expect s0, 13, 2, 0
   lhu a5, 13(s0)
   check_eq a5, a0, 3001
@@ -166,12 +171,26 @@ TEST_BEGIN
   ptr_linear 1, s0, 1, 8
   ptr_load_at plh, 1, 2, 2, 1, s0, 9, 3014
   ptr_load_at plh, 1, 2, 2, 1, s0, 17, 3015
-  /* PLW into the next row: trap, the pointer does not move */
+  /* PLW into the next row: performed, the pointer moves by 4 */
   ptr_linear 2, s0, 6, 4
-  expect_misaligned "plw 12, 2, 1", s0, 6, 3020
+  li a2, 0x5a5a5a5a
+  ptr_load_at plw, 2, 1, 4, 0, s0, 6, 3020
   pget 13, 2
-  addi t0, s0, 6
+  addi t0, s0, 10
   check_eq a3, t0, 3023
+  /* past the end of a DTCM: cause 4, nothing written. The X DTCM ends at the stack top, the
+   * Y DTCM (the same size) 1 MB above. A PLW in the last X row, post-modify by 4: the pointer
+   * does not move. */
+  la s9, __stack_top
+  ptr_linear 3, s9, -2, 4
+  expect_misaligned "plw 12, 3, 1", s9, -2, 3025
+  pget 13, 3
+  addi t0, s9, -2
+  check_eq a3, t0, 3028
+  expect_misaligned "lw a2, -3(s9)", s9, -3, 3050
+  li t0, 0x100000
+  add s9, s9, t0
+  expect_misaligned "lh a2, -1(s9)", s9, -1, 3053
   /* PLH at an odd Y DTCM address, [p] */
   ptr_linear 4, s2, 5, 0
   ptr_load_at plh, 4, 0, 2, 1, s2, 5, 3024
@@ -263,5 +282,33 @@ TEST_BEGIN
   bgeu s8, s7, 1b
   /* the outputs' sum, from the specification's Q15 arithmetic on the bytes above */
   check s6, 0x00008ba0, 3041
+  /* the same filter at every halfword address 0 .. 28 of the buffer: the LW at addresses
+   * 6 mod 8 runs into the next row */
+  li s6, 0
+  mv s7, s0
+  addi s8, s0, 28
+1:
+  lw t4, 0(s7)
+  slli t5, t4, 16
+  srai t5, t5, 16
+  srai t4, t4, 16
+  mul t5, t5, s4
+  mul t4, t4, s5
+  add t4, t4, t5
+  srai t4, t4, 15
+  lh t5, 0(s7)
+  lh a3, 2(s7)
+  mul t5, t5, s4
+  mul a3, a3, s5
+  add a3, a3, t5
+  srai a3, a3, 15
+  beq t4, a3, 2f
+  li a0, 3042
+  j od_exit
+2:
+  add s6, s6, t4
+  addi s7, s7, 2
+  bgeu s8, s7, 1b
+  check s6, 0xffff90cf, 3043
   .option pop
   pass
