@@ -2,10 +2,14 @@
  * the register of the rs2 field, in one instruction: every pointer pair, no modify, X, Y and
  * both post-modified, modulo pointers wrapping on both sides in the same instruction, data
  * forwarded from the store buffer for X and for Y, the loaded values used by the next
- * instructions (forwarding of both destinations), and the faults: an X pointer outside the
- * X DTCM, a Y pointer outside the Y DTCM, misaligned X and Y pointers (load access fault or
- * misaligned load, X checked first); a faulting PLXY changes no register and no pointer.
- * Expected values follow the specification's custom-3 table. */
+ * instructions (forwarding of both destinations); misaligned halves inside their own DTCM
+ * (performed at any byte offset, inside a row and into the next row, with [p] and
+ * post-modify: the bytes at each address, both pointers moved); and the faults: an X pointer
+ * outside the X DTCM, a Y pointer outside the Y DTCM (load access fault), a misaligned X half
+ * past the end of the X DTCM, a misaligned Y half past the end of the Y DTCM, a misaligned X
+ * pointer in the Y DTCM (misaligned load, X checked first; mtval the faulting half's
+ * address); a faulting PLXY changes no register and no pointer. Expected values follow the
+ * specification's custom-3 table and the little-endian bytes of the buffers. */
 #include "od_test.h"
 #include "od_dsp_asm.h"
 
@@ -146,25 +150,90 @@ TEST_BEGIN
   check t0, 5, 13
   lw t0, 4(s4)
   check_eq t0, s2, 14
+  /* misaligned halves inside their own DTCM are performed (xbuf[0] = ybuf[0] = 0 from the
+   * stores above; m0 = m4 = 4). X at xbuf + 2 (inside its row), Y aligned, post-modify: */
+  sw zero, 0(s4)
   addi t1, s2, 2
-  pset 0, 6                  /* misaligned X */
+  addi t2, s3, 4
+  pset 0, 6
+  pset 4, 7
+  plxy 10, 11, 0, 0, 3
+  check a0, 0x10010000, 15
+  check a1, 0x2001, 22
+  lw t0, 0(s4)
+  check t0, 0, 23
+  pget 12, 0
+  addi t1, s2, 6
+  check_eq a2, t1, 24
+  pget 12, 4
+  addi t2, s3, 8
+  check_eq a2, t2, 25
+  /* X at xbuf + 6 and Y at ybuf + 7, both into the next row, post-modify */
+  addi t2, s3, 7
+  pset 4, 7
+  plxy 10, 11, 0, 0, 3
+  check a0, 0x10020000, 26
+  check a1, 0x00200200, 27
+  pget 12, 0
+  addi t1, s2, 10
+  check_eq a2, t1, 28
+  pget 12, 4
+  addi t2, s3, 11
+  check_eq a2, t2, 29
+  /* [p]: X at xbuf + 13 (bank 1 into the next row of bank 0), Y at ybuf + 1 (in its row) */
+  addi t1, s2, 13
+  addi t2, s3, 1
+  pset 0, 6
+  pset 4, 7
+  plxy 10, 11, 0, 0, 0
+  check a0, 0x04000010, 31
+  check a1, 0x01000000, 32
+  lw t0, 0(s4)
+  check t0, 0, 33
+  /* a misaligned half past the end of its DTCM traps with cause 4 (the X DTCM ends at the
+   * stack top, the Y DTCM, of the same size, 1 MB above) */
+  li a0, 111
+  li a1, 222
+  la t1, __stack_top
+  addi t1, t1, -2
+  pset 0, 6                  /* misaligned X past the end of the X DTCM, Y aligned */
   pset 4, 19
   plxy 10, 11, 0, 0, 3
   lw t0, 0(s4)
-  check t0, 4, 15
-  addi t1, s3, 1
+  check t0, 4, 34
+  lw t0, 4(s4)
+  check_eq t0, t1, 35
+  check a0, 111, 36
+  check a1, 222, 37
+  pget 12, 0
+  check_eq a2, t1, 38
+  pget 12, 4
+  check_eq a2, s3, 39
+  la t1, __stack_top
+  li t0, 0x100000
+  add t1, t1, t0
+  addi t1, t1, -1
   pset 0, 18
-  pset 4, 6                  /* misaligned Y */
+  pset 4, 6                  /* misaligned Y past the end of the Y DTCM, X aligned */
   plxy 10, 11, 0, 0, 3
   lw t0, 0(s4)
   check t0, 4, 16
   lw t0, 4(s4)
   check_eq t0, t1, 17
+  check a0, 111, 40
+  check a1, 222, 41
+  pget 12, 4
+  check_eq a2, t1, 42
+  pget 12, 0
+  check_eq a2, s2, 43
   addi t1, s3, 2
   pset 0, 6                  /* X in Y and misaligned: the misalignment is reported */
+  pset 4, 19
   plxy 10, 11, 0, 0, 3
   lw t0, 0(s4)
   check t0, 4, 18
+  lw t0, 4(s4)
+  check_eq t0, t1, 44
   check a0, 111, 19
   check a1, 222, 20
   pget 10, 0
