@@ -1,7 +1,11 @@
 /* Exceptions inside a hardware-loop body are precise (DSP-extension chapter, "exception inside
  * the body"): an ECALL in the body traps in every iteration and MRET resumes the loop; a
  * faulting last instruction does not commit, so the count is not decremented: the handler
- * returns past it, leaving the loop active, and software ends it with a write of 0. */
+ * returns past it, leaving the loop active, and software ends it with a write of 0. The
+ * faulting last instruction is a word load: aligned in the first iteration (performed), in
+ * the second one two bytes higher, where it runs past the end of the Y DTCM (a misaligned
+ * load past a DTCM's end traps with cause 4, mtval its address) and leaves its destination
+ * unchanged. */
 #include "od_hwloop_asm.h"
 
   .text
@@ -9,6 +13,7 @@
 handler:
   addi s8, s8, 1
   csrr s9, mcause
+  csrr s10, mtval
   csrr t0, mepc
   addi t0, t0, 4
   csrw mepc, t0
@@ -33,15 +38,23 @@ TEST_BEGIN
   check s8, 4, 3
   check s9, 11, 4
 
-  /* misaligned load as the last instruction, in the second iteration: it runs into the
-   * next 8-byte row of the DTCM, so it traps (one inside a row would be performed) */
-  la s1, word + 4
+  /* misaligned load as the last instruction, in the second iteration: it runs past the end
+   * of the Y DTCM, so it traps (a misaligned load whose bytes all lie in a DTCM would be
+   * performed). The Y DTCM ends 1 MB above the X DTCM's end, the stack top; its last word
+   * is written first. */
+  la s1, __stack_top
+  li t0, 0x100000
+  add s1, s1, t0
+  addi s1, s1, -4
+  li t0, 0x12345678
+  sw t0, 0(s1)
+  li t3, 0
   li a0, 3
   li s2, 0
   lp_setup 0, 10, 1f
   addi s2, s2, 1
   slli t1, s2, 1
-  addi t1, t1, -2            /* word + 4 in the first iteration, word + 6 in the second */
+  addi t1, t1, -2            /* the last word in the first iteration, 2 bytes up next */
   add t2, s1, t1
 1:
   lw t3, 0(t2)
@@ -51,11 +64,8 @@ TEST_BEGIN
   csrr t0, 0x806
   check t0, 2, 8
   csrw 0x806, zero
+  check t3, 0x12345678, 9
+  addi t0, s1, 2
+  check_eq s10, t0, 10
   .option pop
   pass
-
-  .data
-  .balign 8
-word:
-  .word 0x12345678
-  .word 0
