@@ -1,11 +1,11 @@
 /* Synchronous exceptions inside interrupt handlers (trap unit page, exceptions inside a
  * handler): the handler of source 2 (priority 3) and, preempting it, the handler of source
- * 6 (priority 9) each take an ECALL and a misaligned word load across an 8-byte DTCM row (so
- * it traps) that the exception handler emulates byte by byte. Around the exceptions each
- * handler checks that its mepc, mcause and
- * mstatus (MIE, MPIE, MPP) are unchanged; the common handler's exit record takes the source
- * from mcause, and the MRET of each handler must pop its frame and lower the level (a level
- * left raised hangs the program). Then an exception during an entry: the vector word of
+ * 6 (priority 9) each take an ECALL and a misaligned word load from a table in the ITCM
+ * (misaligned loads outside the DTCMs trap with cause 4) that the exception handler emulates
+ * byte by byte with LBU from mtval. Around the exceptions each handler checks that its mepc,
+ * mcause and mstatus (MIE, MPIE, MPP) are unchanged; the common handler's exit record takes
+ * the source from mcause, and the MRET of each handler must pop its frame and lower the level
+ * (a level left raised hangs the program). Then an exception during an entry: the vector word of
  * source 5 is an ECALL, so the first handler instruction traps; the exception handler skips
  * it and the next word enters the common handler, which must still see mcause = source 5.
  * The exception handler counts ECALLs and misaligned loads; the counts are checked. */
@@ -19,15 +19,15 @@
   .balign 4
 exc_count:
   .space 8
-  .section .data
+  .text
+  irq_vectors vtab, 16
+
+/* read by the misaligned load of the handlers: in the ITCM, where it traps */
   .balign 8
 mis_data:
   .word 0x44332211
   .word 0x88776655
   .word 0xccbbaa99
-
-  .text
-  irq_vectors vtab, 16
 
   .option push
   .option norvc
@@ -114,7 +114,7 @@ irq_action:
   ecall
   check_trap_state 40
   la t1, mis_data
-  lw a5, 5(t1)                /* crosses an 8-byte DTCM row: trapped and emulated */
+  lw a5, 5(t1)                /* misaligned in the ITCM: trapped and emulated */
   li t2, 0x99887766
   check_eq a5, t2, 43
   check_trap_state 44
