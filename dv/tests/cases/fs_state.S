@@ -7,7 +7,8 @@
  * FCLASS, an exact FCVT.W.S and a CSR read of fflags, and becomes Dirty (SD = 1) on an FP
  * register write (FLW, C.FLW, FMV.W.X, FADD.S, FCVT.S.W), a flag accrual without an FP
  * register write (FEQ.S on a signaling NaN, inexact FCVT.W.S) and a CSR write of fflags, frm
- * or fcsr. A trapping FLW (misaligned) changes nothing; an ECALL and its MRET leave FS; a
+ * or fcsr. A trapping FLW (misaligned, running past the end of the X DTCM: cause 4, mtval its
+ * address) changes nothing, neither FS nor its destination; an ECALL and its MRET leave FS; a
  * write of mstatus sets any of the four values. The instructions are written by their bits
  * (the mnemonic in the comment) so that the expected mtval is the instruction itself. */
 #include "od_test.h"
@@ -217,15 +218,25 @@ TEST_BEGIN
   fs_is 3, 1, 84
   fmv.x.w t0, fs1
   check t0, 0x3f800000, 86
-  /* a trapping FLW changes nothing */
+  /* a trapping FLW changes nothing: misaligned in the last row of the X DTCM (it ends at the
+   * stack top) and running past its end */
+  li t0, 0x44444444
+  fmv.w.x fa6, t0
   fs_set 2
   li s11, 4
-  flw fa6, 2(a0)            /* misaligned */
+  la a1, __stack_top
+  flw fa6, -2(a1)           /* misaligned past the end of the X DTCM */
   lw t0, 0(s0)
   check t0, 4, 88
+  lw t0, 4(s0)
+  addi t1, a1, -2
+  check_eq t0, t1, 89
   li t0, -1
   sw t0, 0(s0)
   fs_is 2, 0, 90
+  fmv.x.w t0, fa6
+  check t0, 0x44444444, 104
+  fs_is 2, 0, 106
   /* an exception and its MRET leave FS; the handler sees the interrupted FS */
   li s11, 4
   ecall
