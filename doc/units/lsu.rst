@@ -255,20 +255,16 @@ the access is ``{mem_rmask_hi, mem_rmask}``. For PLXY the memory fields describe
 only (the Y half is reported through ``rd2_addr`` / ``rd2_wdata``, as before).
 ``mem_rdata`` and ``mem_rdata_hi`` are meaningful only in the bytes of their masks.
 
-Run on this RTL (make test's programs, both configurations, against the reference model of
-this branch, which still traps every load that runs into the next row and every misaligned
-PLXY half): ``loads_stores``, ``timing_load_use``, ``timing_plxy``, ``timing_sb_partial``,
-``pmp``, ``pmp_plxy_user``, ``plxy_axi_both``, ``corner_plxy_axi_wrap``, ``bench_fir`` and
-the random streams ``mem_1``, ``dsp_1``, ``dspcore_1`` pass; ``misaligned``,
-``lsu_misaligned_q15``, ``fp_misaligned``, ``dsp_agu`` and ``dsp_plxy`` stop at their first
-load into the next row (or misaligned PLXY half), which the design performs and the model
-traps. Against the reference model that implements the rules above (it comes with the
-programs ``lsu_cross``, ``lsu_cross_timing`` and ``lsu_cross_pmp`` and random streams with
-misaligned loads), on both configurations: those three programs, ``bench_fir`` over one
-unshifted sample buffer (npu-control), the random streams ``mem_1``, ``dsp_1`` and
-``dspcore_1`` and the passing programs above passed; ``misaligned``, ``lsu_misaligned_q15``,
-``fp_misaligned``, ``dsp_agu`` and ``dsp_plxy`` agree with that model in every instruction
-and fail on their own checks, which still expect the traps.
+Measured (make test, both configurations, every retired instruction compared with the
+reference model): ``lsu_cross`` (every load size at every byte offset of four rows of each
+DTCM, both bank crossings, each DTCM's last row with the loads past its end trapping, the
+store-buffer cases, also under AXI slave bursts into both DTCMs), ``lsu_cross_pmp`` (PMP
+boundaries between the two granules of a load in user mode), ``lsu_cross_timing`` (a crossing
+load and its use take the cycles of an aligned one), ``misaligned``, ``lsu_misaligned_q15``,
+``fp_misaligned``, ``dsp_agu``, ``dsp_plxy`` (loads into the next row performed, the trap
+checks on loads past a DTCM's end and misaligned loads outside the DTCMs), the random streams
+of the ``mem``, ``dsp`` and ``dspcore`` kinds (misaligned DTCM loads in and across rows) and
+``bench_fir`` over one unshifted sample buffer.
 
 Timing
 ======
