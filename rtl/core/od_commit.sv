@@ -386,9 +386,9 @@ module od_commit
   // injected instruction's exception flushes without a trap (to its next pc, which the resume
   // redirects again): the flush drops what it left behind, a faulting store's uncommitted
   // store-buffer entry and its speculative pointer update.
-  assign flush_o = exc_take || dbg_exc_o || mret || fence_i || pmp_we_o || ls_priv_change || fs_change ||
-                   irq_take || irq_ovf || revector || replay || (wfi_sleep && !wfi_hold_q) ||
-                   w_hold_first_i || (w_serial_done_i && retire[0]);
+  assign flush_o = exc_take || dbg_exc_o || mret || fence_i || pmp_we_o || ls_priv_change ||
+                   fs_change || irq_take || irq_ovf || revector || replay ||
+                   (wfi_sleep && !wfi_hold_q) || w_hold_first_i || (w_serial_done_i && retire[0]);
   assign flush_pc_o = (csr_trap || tail || revector) ? trap_pc :
                       (mret ? mepc : (replay ? w_i[0].pc : w_i[0].next_pc));
 

@@ -1,5 +1,4 @@
 // od_issue: D-stage issue of the two decoded instructions into the two execution pipes.
-//
 // Combinational. d_instr_i[0] is the older. Pipe 0 takes LSU (with pointer accesses and the
 // dual X/Y load), BRANCH, ALU, CSR, SYS, FLAG, AGU and every instruction that traps in D; pipe
 // 1 takes ALU, MUL, DIV, MAC, SIMD, FLAG and FPU. Loop-unit instructions trap as illegal.
@@ -16,10 +15,9 @@
 // while a MAC-unit instruction writing it is in E1 (its flags come from the MAC unit at W).
 // Pointers and accumulator values need no row. An FP instruction with rm = 7 waits while a
 // CSR instruction on frm or fcsr is in E1, E2 or W (frm_busy_i), so frm is the one in program
-// order; a reserved frm makes it illegal.
-// Store-buffer space: a store issues only when an entry is free counting a store in E1.
-// FENCE and FENCE.I issue only when the store buffer is empty and E1 holds no store.
-// issue_count_o is 0 while E1 holds or a redirect flushes D in this cycle.
+// order; a reserved frm makes it illegal. A store issues only when a store-buffer entry is
+// free counting a store in E1; FENCE and FENCE.I only when the store buffer is empty and E1
+// holds no store. issue_count_o is 0 while E1 holds or a redirect flushes D in this cycle.
 module od_issue
   import od_pkg::*;
 (

@@ -7,9 +7,10 @@
 // bytes; no access gives address 0; a load past its word reports the next word in
 // mem_rmask_hi / mem_rdata_hi, else 0; PLXY: the X half), next pc (the trap handler for a
 // trapped instruction, mepc for mret). The older pipe (w_p1_older_i) goes to rvfi_o[0].
-// rvfi_o is registered: it reports the instructions that left W in the previous cycle. order counts retired and trapped instructions from 0; the first instruction
-// after a trap or an interrupt entry (entry_i) has intr set, and after an interrupt entry
-// intr_cause and intr_level name the interrupt (the last one, when several entries precede it).
+// rvfi_o is registered: it reports the instructions that left W in the previous cycle. order
+// counts retired and trapped instructions from 0; the first instruction after a trap or an
+// interrupt entry (entry_i) has intr set, and after an interrupt entry intr_cause and
+// intr_level name the interrupt (the last one, when several entries precede it).
 module od_retire
   import od_pkg::*;
   import od_core_pkg::*;

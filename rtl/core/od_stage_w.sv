@@ -11,9 +11,10 @@
 //
 // Latency: W never stalls but for an access outside the TCMs, which stays in W (hold) until
 // it completes, and a WFI, which stays in W until it wakes; the flush of the first held cycle
-// empties E2 and E1, and serial_active_o (registered) stalls E1 while either holds. Results written at W
-// reach D through the register files' write-through. Handshakes: the access at W with the
-// peripheral registers and the bus interface unit (req/gnt, rvalid) in od_serial_access.
+// empties E2 and E1, and serial_active_o (registered) stalls E1 while either holds. Results
+// written at W reach D through the register files' write-through. Handshakes: the access at
+// W with the peripheral registers and the bus interface unit (req/gnt, rvalid) in
+// od_serial_access.
 module od_stage_w
   import od_pkg::*;
   import od_core_pkg::*;

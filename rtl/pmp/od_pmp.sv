@@ -1,5 +1,4 @@
 // od_pmp: physical memory protection (RISC-V privileged architecture, PMP section).
-//
 // Cfg.pmp_regions regions (0..16) with 4-byte granularity: modes OFF, TOR, NA4 and NAPOT, the
 // R, W, X permissions and the lock bit. CSR port: sixteen entries are architectural
 // (pmpcfg0..3, pmpaddr0..15); csr_hit_o flags them, combinationally from csr_addr_i, and
@@ -17,9 +16,8 @@
 // are checked under ls_priv_i (MPP when mstatus.MPRV is set) at the granule of their first
 // byte. A load (or Y word) that crosses into the next granule is also checked there: the
 // granule ld*_hi_waddr_i when ld*_hi_valid_i is set (registered by the LSU, no adder here),
-// else {granule[31:1], 1} within the row, a crossing into the next row then faulting; the
-// lowest-numbered region matching either granule must match both. A crossing store faults
-// (the LSU traps it as misaligned first). No match: M succeeds, U fails when a region is.
+// else {granule[31:1], 1}; the lowest-numbered region matching either must match both (the
+// LSU traps a crossing store as misaligned first). No match: M succeeds, U fails if any region.
 module od_pmp
   import od_pkg::*;
 #(

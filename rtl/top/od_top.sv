@@ -11,10 +11,9 @@
 // the controller's bus-error source and the sticky bus_error_o. The debug unit (od_debug) is
 // the APB slave in dbg_clk_i; its run control, register port, breakpoints, watchpoints and
 // EBREAK halt reach the core (whose debugger resume also enables fetch, with fetch_enable_i),
-// its loop-buffer read port the align unit,
-// and its memory port (od_debug_mem) the slave ports of the three TCMs, each shared with the
-// AXI slave by round robin, and every other address through the BIU's data port.
-// core_halted_o is the core's halted state.
+// its loop-buffer read port the align unit, and its memory port (od_debug_mem) the slave ports
+// of the three TCMs, each shared with the AXI slave by round robin, and every other address
+// through the BIU's data port. core_halted_o is the core's halted state.
 //
 // Clocks and resets: clk_i (core and AXI, 400 MHz) with rst_ni; dbg_clk_i (APB, 100 MHz) with
 // dbg_rst_ni. Both resets are active low, asserted asynchronously and released through a
