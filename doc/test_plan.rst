@@ -195,9 +195,14 @@ Feature list
      - ``loads_stores``, ``misaligned`` (exist); ``timing_sb_partial`` (exists: SB, SH then
        LW or LH of the covering word replay at 6 cycles, full coverage forwards with no
        stall; the model checks every value); ``lsu_misaligned_q15`` (exists: misaligned loads
-       inside one 8-byte DTCM row at the timing of an aligned load, a load into the next row
-       trapping with cause 4, PLW and PLH at odd addresses, loads behind buffered stores, a
-       two-tap Q15 filter over an unshifted buffer); ``cov_sb_full`` (exists: byte, halfword
+       in and across 8-byte DTCM rows at the timing of an aligned load, loads past a DTCM's
+       end trapping with cause 4, PLW and PLH at odd addresses, loads behind buffered stores,
+       a two-tap Q15 filter over an unshifted buffer at every halfword); ``lsu_cross``
+       (exists: every load size and both PLXY halves at every byte offset of four rows of each
+       DTCM, both bank crossings, each DTCM's last row, store-buffer coverage of either word,
+       also under AXI slave bursts), ``lsu_cross_pmp`` (exists: PMP boundaries between the
+       granules of a crossing load in user mode), ``lsu_cross_timing`` (exists: a crossing
+       load and its use at the cycles of an aligned one); ``cov_sb_full`` (exists: byte, halfword
        and word stores into one Y DTCM bank, one per cycle, under FIXED AXI slave bursts at
        that bank, whose forced slots refuse drains, fill the buffer: ``HPM_SB_FULL`` must
        count; the bytes read back)
@@ -422,7 +427,15 @@ Feature list
        out-of-order responses of the AXI memory); unit testbenches ``od_debug_tb`` (the debug
        unit across its clock crossing with random debugger sequences and resets) and
        ``od_debug_mem_tb`` (the debugger's memory-access router against a byte-accurate
-       memory) (exist)
+       memory) (exist); from this chapter by another author than the design's,
+       ``od_dbg_check_sequence`` with ``+dbg_check=NAME`` (exist): ``dbg_watch`` (X load,
+       each PLXY half, store, masked address, access kinds), ``dbg_ebreak`` (halt enabled and
+       not), ``dbg_regs`` (every register space and the program buffer, writes checked by the
+       program), ``dbg_inject`` (counters unchanged by injections, faulting injections take no
+       trap and report their code, user-mode injections), ``dbg_reset`` (HALT_ON_RESET with
+       core resets, program load with fetch disabled), ``dbg_cut`` (halt requests and steps
+       swept around a cut instruction's redirect), ``dbg_pprot`` (refused PPROT values),
+       ``dbg_tcm`` (debugger TCM accesses under slave traffic within the bound)
      - halt cause, step over each instruction class, access space
    * - reset under traffic
      - ``axi_dev_mispredict`` with ``+reset_at=400 +axi_traffic=both`` (exists, make test):

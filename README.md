@@ -78,7 +78,11 @@ make test                       # the regression: every unit and top-level test 
   outstanding reads in flight.
 - Align unit: four-line fetch queue, realignment of 16/32-bit instructions at any halfword into
   two-instruction bundles from the first four unconsumed halfwords wherever they lie in the
-  queue, including instructions that straddle two lines.
+  queue, including instructions that straddle two lines. The bundle D sees is a register,
+  formed in the cycle before for each issue count (0, 1, 2) in parallel, so the late issue
+  count only selects at the register inputs; the loop buffer's executed and lock marks are
+  applied from registered state. A cut instruction (a stale BTB mark on the first half of a
+  32-bit instruction) is refetched from D in its issue cycle, at the 3 cycles of a mispredict.
 - Loop buffer (32 lines, 4-way; sensor-hub 8 lines, 2-way) with lock and executed bits, looked
   up beside the ITCM read: a hit suppresses the ITCM read, a miss costs no cycle; a locked line
   is never replaced. Two nested hardware loops with end-of-body detection in fetch (free back
@@ -116,26 +120,32 @@ make test                       # the regression: every unit and top-level test 
   instructions illegal while Off), MPRV, event counters mhpmcounter3 and up with their
   selects (8 in npu-control, 4 in sensor-hub).
 - Load-store unit with precise load faults, PMP checked on the registered E2 address,
-  misaligned loads within one 8-byte DTCM row performed in hardware (other misaligned accesses
-  trap), loads and stores of the ITCM (performed at W, FENCE.I after a code rewrite), and a
-  four-entry store buffer with load forwarding; TCMs of two 64-bit banks each on ASAP7 RAM macros with room for
-  SECDED check bits (24 macros at npu-control), sub-word writes as read-merge-write, core
-  priority and a starvation counter that guarantees the slave port a grant, announced to the
-  core one cycle ahead.
+  misaligned loads anywhere inside a DTCM performed in hardware in one access at the timing of
+  an aligned load, also into the next 8-byte row (read through the DTCM's second read port in
+  the same cycle) and for each half of PLXY, so a sliding-window filter needs no shifted copy
+  of its samples (misaligned stores, loads past a DTCM's end and misaligned accesses outside
+  the DTCMs trap), loads and stores of the ITCM (performed at W, FENCE.I after a code
+  rewrite), and a four-entry store buffer with load forwarding (a lookup per word a load
+  touches); TCMs of two 64-bit banks each on ASAP7 RAM macros with room for SECDED check bits
+  (24 macros at npu-control), sub-word writes as read-merge-write, core priority and a
+  starvation counter that guarantees the slave port a grant, announced to the core one cycle
+  ahead.
 - AXI4 64-bit slave into the ITCM and both DTCMs: INCR, WRAP and FIXED bursts, narrow
   transfers, strobes, four IDs outstanding, SLVERR out of range and for the bursts the protocol
   forbids.
 - AXI4 64-bit master (bus interface unit) for fetch and data outside the TCMs, with AxCACHE from
   the memory attribute, precise load faults and a bus-error event per failed store; PMP with 8
   regions (4 in sensor-hub), TOR, NA4 and NAPOT, lock bits and user-mode enforcement on fetch,
-  load, store and the Y address of a dual load.
+  load, store and the Y address of a dual load (every granule a misaligned load touches).
 - RVFI retirement interface, one channel per slot.
 - Debug unit: an APB slave in its own 100 MHz clock domain with halt from any pipeline state
   (also out of reset with fetch disabled, or by HALT_ON_RESET), resume, single step,
   breakpoints, watchpoints with an address mask on loads, stores and both words of a dual load,
   the EBREAK halt, register access to every space (GPRs directly; FP registers, CSRs,
   accumulators, pointer registers and a one-instruction program buffer by instruction
-  injection), memory access to the TCMs and through the bus interface unit with a timeout that
+  injection, which counts in neither `minstret` nor the event counters, takes no trap on an
+  exception but reports its code in `DBG_STATUS`, and checks a CSR access at machine
+  privilege), memory access to the TCMs and through the bus interface unit with a timeout that
   blocks no later access, PPROT checks and loop-buffer inspection, every crossing through the
   common cells.
 
@@ -284,19 +294,19 @@ Missed targets:
   by a program of `make test`).
 
 Features not yet built:
-- Misaligned loads that run into the next 8-byte DTCM row (LW at row offsets 5 to 7, LH at 7)
-  trap, as do misaligned stores and misaligned accesses outside the DTCMs, and both halves of
-  PLXY must be word-aligned: a sliding-window FIR over an unshifted buffer still needs a
-  shifted second copy of its samples (a row crossing needs address + 8 in E1, a second row
-  address in the DTCM request and a two-bank read).
-- A base + offset or indexed load reads both DTCMs in its E1 cycle (its address is late) and
-  holds back store-buffer drains on both ports; the AXI slave is granted the banks such a load
-  claims only in its starvation slot.
-- Debug: an injected instruction counts in `minstret` and the event counters, which the
-  reference model does not follow; one that traps has changed `mepc`, `mcause`, `mtval`,
-  `mstatus` and the privilege when its access fails; HALT_ON_RESET, a halt or step while a cut
-  instruction waits for its redirect, and PPROT other than secure privileged are checked at
-  unit level or by assertions only, not by a top-level program.
+- A base + offset or indexed load reads both DTCMs in its E1 cycle (its address is late), and
+  with any size but a byte also their next rows through the second read ports, and holds back
+  store-buffer drains on both ports; the AXI slave is granted the banks such a load claims only
+  in its starvation slot. A pointer load that runs into the next row (a PLXY half of a
+  sliding-window filter) claims both banks of its DTCM, so the slave gets fewer free cycles
+  there (not measured).
+- Debug: the resume now sets the trap unit's next pc (an interrupt pending at a resume after a
+  `DBG_DPC` write saved the old pc); no top-level program checks it, since the reference model
+  cannot be given a new pc. Watchpoints compare the first word of an access only, so a watch
+  on the second word of a load into the next word or row is missed. Clearing `DBG_STATUS.ERR`
+  also clears `INJ_EXC` and `INJ_CODE`. An injected taken jump makes the front end fetch at its
+  target until the resume, and an injected flush refetches from the halted pc's next
+  instruction (both discarded by the resume's redirect).
 - `make pnr` is not complete: of the sensor-hub units only the ITCM, the AXI slave and the bus
   interface unit have been laid out on this release (one at a time, on a shared machine, 27 to
   90 minutes a unit); the X/Y DTCM, the interrupt controller, the debug unit, fetch, align and
@@ -350,12 +360,15 @@ Weaknesses:
 - The TCM proof does not exercise the ITCM's second read port (simulation assertions check its
   arbitration); F1 claims both ITCM banks in a last-halfword cycle, so the AXI slave gets fewer
   free ITCM slots.
-- RVFI `mem_rmask` and `mem_rdata` of a misaligned load that spans two words show only the
-  first word; the random streams of `make test` contain no in-row misaligned loads (directed
-  programs only).
+- RVFI: the memory fields of PLXY describe its X half only (the Y half is reported through
+  the second destination); a load past its word reports the next word in `mem_rmask_hi` and
+  `mem_rdata_hi`, and the scoreboard compares read data of misaligned loads only.
+- The loop buffer's executed and lock marks take effect one cycle after the issue (registered
+  for timing): a fill in that cycle can choose the just-executed line as a never-executed
+  victim, so a line executed with lock-on-fill on may be replaced and read from the ITCM again;
+  no test exercises that cycle.
 - Data accesses to the ITCM take the ITCM port ahead of fetch (fetch's request is late, so the
   access could not wait for it).
-- `od_simd_alu.sv` is 645 lines, past the coding standard's split guideline of about 600.
 - The fakeram Liberty views are characterized at the typical corner only and are used at both
   corners; the check bits of the TCM words are written as zeros and never read.
 - After as many abandoned debugger AXI reads as the bus interface unit has read credits, all
