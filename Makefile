@@ -375,6 +375,9 @@ pnr_mod_fp_regfile := od_regfile
 pnr_par_regfile    := NumRead 5 NumWrite 4
 pnr_par_fp_regfile := NumRead 6 NumWrite 2 ZeroReg 0
 pnr_par_dbg_ctrl   := NumBp od_pkg::OD_CFG_SENSOR_HUB.dbg_breakpoints
+# Units with many ports for their cells: a lower utilisation gives the die the perimeter
+# their pins need (the flow places pins at a minimum distance on M4/M5).
+pnr_util_issue     := 25
 PNR_PERIPH := itcm dtcm axi_slave biu irq_ctrl debug
 PNR_FRONT  := fetch align
 PNR_UNITS ?= $(PNR_PERIPH) $(PNR_FRONT) $(PNR_CORE)
