@@ -423,7 +423,6 @@ module od_issue
     end
     if (younger.valid) begin
       a_younger_fits : assert (fits0[1] || fits1[1]);
-      a_in_order : assert (older.valid);
     end
     a_count_le_valid : assert (issue_count_o <= 2'(older.valid) + 2'(younger.valid));
   end

@@ -1,7 +1,8 @@
 /* A trap from every instruction class that has one (test plan, trap by class): an illegal
- * OP encoding (funct7 2: ALU class), a load and a store across an 8-byte DTCM row (cause 4
- * and 6), a write to the read-only mhartid (CSR), ECALL (SYS, cause 11), an FADD.S with the
- * reserved rounding mode 5 (FP), the reserved forms custom-0 funct3 010 sub 7 (MAC),
+ * OP encoding (funct7 2: ALU class), a misaligned word load from the ITCM (cause 4: a load
+ * into the next DTCM row is performed) and a store across an 8-byte DTCM row (cause 6), a
+ * write to the read-only mhartid (CSR), ECALL (SYS, cause 11), an FADD.S with the reserved
+ * rounding mode 5 (FP), the reserved forms custom-0 funct3 010 sub 7 (MAC),
  * custom-1 funct3 110 sub 7 (SIMD), custom-2 funct3 010 sub 6 (branch file) and custom-3
  * funct3 101 sub 6 (pointer unit), and an AMOADD.W (opcode AMO, not in RV32IMFC: class
  * OTHER), each an illegal instruction (cause 2) unless stated; and a LUI, a JAL and a BEQ
@@ -71,8 +72,9 @@ TEST_BEGIN
 t_alu:
   .insn r 0x33, 0, 0x02, t0, s0, s1
   expect_trap t_alu, 2, 1, 10
+  la s3, t_alu
 t_load:
-  lw t0, 5(s2)
+  lw t0, 2(s3)
   expect_trap t_load, 4, 2, 20
 t_store:
   sw s0, 1(s2)
