@@ -684,8 +684,7 @@ module od_align
   // clock rather than by the issue unit's combinational checks, so that the bundle register's
   // state before the reset's first edge is not judged.)
   a_bundle_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!instr_o[1].valid || instr_o[0].valid));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!instr_o[1].valid || instr_o[0].valid));
   a_cnt_ptrs :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ((cnt_q == '0) || (cnt_q == FqCntW'(Lines)) ||
