@@ -214,6 +214,8 @@ equals the timing table (doc/timing.rst).
 | ALU to dependent ALU / load-use / multiply-use | 0 / 1 / 1 stall cycles (both configurations) | `make test` |
 | two independent ALU instructions | 2 per cycle | `make test` |
 | mispredict penalty, also with a younger load waiting on AXI / predicted-taken branch | 3 cycles / 1 bubble, for 16- and 32-bit targets at every halfword of an ITCM line (`timing_target_align`; the fallback cases of a 32-bit target in a line's last halfword are in the known issues) | `make test` |
+| refetch of a cut instruction (a stale BTB mark on the first half of a 32-bit instruction) | 3 cycles, the mispredict penalty (`fe_cut_pred`, npu-control; on sensor-hub the program's premise does not hold, known failures) | `make test` |
+| misaligned DTCM load, also into the next 8-byte row, and misaligned PLXY halves | the cycles of an aligned load: no extra cycle, load-use 1 stall, PLXY with both halves crossing one per cycle (`lsu_cross_timing`) | `make test` |
 | device loads behind mispredicts and under interrupts | never read on the wrong path, never read twice (the AXI agent's counts per address) | `make test` |
 | load partly covered by the store buffer / peripheral or ITCM load / peripheral store | replay 6 cycles / 7 cycles back to back / no stall | `make test` |
 | return stack, nesting up to its depth / one deeper | every return predicted / one 3-cycle mispredict | `make test` |
@@ -224,20 +226,20 @@ equals the timing table (doc/timing.rst).
 | back-to-back MACs into one accumulator / ACC.EXT-use / MULHR.WQ-use | 1 per cycle / 1 stall / 1 stall | `make test` |
 | PLXY with post-modify; predicated-off instruction | no extra cycle; same timing as executed | `make test` |
 | event counters | exact load-use, mispredict, divide-busy and dual-retire counts | `make test` (`hpm_events`) |
-| Q15 FIR, 64 taps x 256 samples, inner loop | IPC 2.00, 2.00 MACs per cycle (requirement: 2 MACs, IPC >= 1.9) | `make bench` |
+| Q15 FIR, 64 taps x 256 samples, inner loop | IPC 2.00, 2.00 MACs per cycle (requirement: 2 MACs, IPC >= 1.9); the sliding window over one unshifted sample buffer (PLXY X halves at halfword offsets, into the next DTCM row) | `make bench` |
 | Q15 FIR in two nested hardware loops, ITCM reads after the first iteration | 0 (also with AXI slave traffic) | `make bench` |
 | Q15 FIR kernel, whole | 16384 MACs in 9610 cycles: IPC 1.92, 1.70 MACs per cycle | `make bench` |
-| same FIR in plain RV32IMC | 100658 cycles, IPC 1.16: 10.5 times the DSP kernel | `make bench` |
+| same FIR in plain RV32IMC | 100627 cycles, IPC 1.17: 10.5 times the DSP kernel | `make bench` |
 | AXI slave bursts into Y DTCM during the FIR | 0.95 beats per cycle, 0.0 % core slow-down (requirement: >= 0.5, <= 10 %) | `make bench` |
-| table-driven control code (decoder state machine and interpreter) | IPC 1.156 (measured pass: 45899 instructions in 39691 cycles) (requirement: 1.1) | `make bench` |
-| its cycles by cause (event counters) | pairing refused 42.8 %, load use 9.1 %, fetch empty 5.9 %, multiply use 0.1 % of the cycles; 969 mispredicts; 34.0 % of the cycles retire two instructions | `make bench` |
+| table-driven control code (decoder state machine and interpreter) | IPC 1.169 (measured pass: 45899 instructions in 39261 cycles) (requirement: 1.1) | `make bench` |
+| its cycles by cause (event counters) | pairing refused 42.4 %, load use 9.2 %, fetch empty 5.9 %, multiply use 0.1 % of the cycles; 969 mispredicts; 35.2 % of the cycles retire two instructions | `make bench` |
 | interrupt entry, synchronized request to first handler instruction in D | 6 cycles, min = max over idle, divide in flight, MAC in E2 and store-buffer drain (requests set by IPSET stores) (requirement: <= 12) | `make bench` |
 | interrupt return | 6 cycles (requirement: <= 8) | `make bench` |
 | interrupt entry from the pin (synchronizer, interrupt agent) over the combined worst case: divide in flight, MAC in E2, loop end in fetch, store buffer draining, swept over 104 request points | to the vector table word in D: 6 cycles; to the handler's own first instruction in D: 6 to 10 cycles (hardware vectoring or the table's jump) (requirement: <= 12) | `make bench` (`irq_latency_pin`) |
 | late arrival: a higher request during an entry, to its re-vectored handler's first instruction in D / tail-chain / return | 8 cycles (requirement: <= 12) / 6 to 7 cycles / 6 to 7 cycles (requirement: <= 8) | `make bench` (`irq_latency_pin`, `irq_late_arrival`) |
 | Q31 biquad cascade, 4 sections x 256 samples | 13.09 cycles per sample per section (plain RV32IMC of the same C source: 130.26, 9.9 times), results of both builds equal | `make bench` |
-| requantization of 256 int32 values to int8 with a Q31 scale | 5.29 cycles per element (plain RV32IMC: 31.73, 6.0 times), results equal | `make bench` |
-| 256-point radix-2 complex FFT in Q15, bit reversal included | 16364 cycles (plain RV32IMC: 49678, 3.0 times), results equal | `make bench` |
+| requantization of 256 int32 values to int8 with a Q31 scale | 5.29 cycles per element (plain RV32IMC: 31.30, 5.9 times), results equal | `make bench` |
+| 256-point radix-2 complex FFT in Q15, bit reversal included | 16363 cycles (plain RV32IMC: 49670, 3.0 times), results equal | `make bench` |
 | code running from AXI memory (sequential prefetch, default latency) | IPC 0.90 on a loop of mixed 16- and 32-bit instructions | `make bench` (`fe_axi_code`) |
 | AXI slave, 64-beat INCR burst, unit testbench | 1.00 read / 0.98 write beats per cycle | `make test` (dv/unit/axi_slave) |
 | unit testbenches (align, loop buffer, MAC with the Q31 forms, FPU against SoftFloat on 838,610 vectors, interrupt controller, AXI slave, bus interface unit, PMP, debug, debugger memory router, event counters) | 0 mismatches on every seed run | `make test` (dv/unit) |
