@@ -56,7 +56,6 @@ module od_agu
 );
 
   localparam logic [2:0] SubPget = 3'd5;
-  localparam logic [31:0] RowBytes = 32'd8;  // bytes of a TCM row
   localparam logic [2:0] SubPmode = 3'd4;
 
   // n is the pointer after one modify (modify of p, m, b, l, mode), kept with the fields so
@@ -260,22 +259,9 @@ module od_agu
   assign e1_addr_x_early_o = (e1_amode_i == AMODE_PTR_PRE) ? mod_x : rec_x.p;
   assign e1_addr_y_o = rec_y.p;
 
-  // The next row: a + b + 8 as one carry-save row (sum and carry vectors of a, b and the
-  // constant) and one adder, so that it takes the time of a + b beside it.
-  function automatic logic [28:0] row_after_sum(input logic [31:0] a, input logic [31:0] b);
-    logic [31:0] csa_sum;
-    logic [31:0] csa_carry;
-    // the sum's bits [2:0] only carry into the row bits
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [31:0] total;
-    /* verilator lint_on UNUSEDSIGNAL */
-    csa_sum = a ^ b ^ RowBytes;
-    csa_carry = ((a & b) | (a & RowBytes) | (b & RowBytes)) << 1;
-    total = csa_sum + csa_carry;
-    return total[31:3];
-  endfunction
-
-  assign e1_next_row_x_o = (e1_amode_i == AMODE_PTR_IDX) ? row_after_sum(rec_x.p, e1_rs2_i) :
+  // The next row: p + rs2 + 8 beside the adder p + rs2 (od_row_after_sum), or an incrementer
+  // of the flops' select.
+  assign e1_next_row_x_o = (e1_amode_i == AMODE_PTR_IDX) ? od_row_after_sum(rec_x.p, e1_rs2_i) :
                            (e1_addr_x_early_o[31:3] + 29'd1);
   assign e1_next_row_y_o = rec_y.p[31:3] + 29'd1;
 

@@ -176,4 +176,22 @@ package od_core_pkg;
     od_sh_dsp_t  dsp;
   } od_sh_frame_t;
 
+  // Bytes of a TCM row (one 64-bit word of one bank).
+  localparam logic [31:0] TCM_ROW_BYTES = 32'd8;
+
+  // The row after the one a + b lies in (address bits [31:3] of a + b + 8), formed beside the
+  // adder a + b, not after it: one carry-save row of a, b and the constant, then one adder.
+  function automatic logic [28:0] od_row_after_sum(input logic [31:0] a, input logic [31:0] b);
+    logic [31:0] csa_sum;
+    logic [31:0] csa_carry;
+    // the sum's bits [2:0] only carry into the row bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [31:0] total;
+    /* verilator lint_on UNUSEDSIGNAL */
+    csa_sum = a ^ b ^ TCM_ROW_BYTES;
+    csa_carry = ((a & b) | (a & TCM_ROW_BYTES) | (b & TCM_ROW_BYTES)) << 1;
+    total = csa_sum + csa_carry;
+    return total[31:3];
+  endfunction
+
 endpackage

@@ -99,7 +99,6 @@ module od_lsu
   localparam logic TcmX = 1'b0;
   localparam logic TcmY = 1'b1;
 
-  localparam logic [31:0] RowBytes = 32'd8;  // bytes of a TCM row
   localparam int unsigned Lookups = 4;  // store-buffer lookup ports, one per word
   localparam int unsigned LkFirst = 0;  // first word of the (X) access
   localparam int unsigned LkSecond = 1;  // the word after it
@@ -109,21 +108,7 @@ module od_lsu
   // The bytes after a row of a DTCM of the given size lie in it unless the row is its last
   // one (an equality with a constant on the address bits below the size, no carry chain).
   function automatic logic last_row(input logic [31:0] a, input int unsigned bytes);
-    return ((a & (bytes - 1)) | (RowBytes - 1)) == (bytes - 1);
-  endfunction
-
-  // The next row of a + b: a + b + 8 as one carry-save row and one adder, beside a + b.
-  function automatic logic [28:0] row_after_sum(input logic [31:0] a, input logic [31:0] b);
-    logic [31:0] csa_sum;
-    logic [31:0] csa_carry;
-    // the sum's bits [2:0] only carry into the row bits
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [31:0] total;
-    /* verilator lint_on UNUSEDSIGNAL */
-    csa_sum = a ^ b ^ RowBytes;
-    csa_carry = ((a & b) | (a & RowBytes) | (b & RowBytes)) << 1;
-    total = csa_sum + csa_carry;
-    return total[31:3];
+    return ((a & (bytes - 1)) | (od_core_pkg::TCM_ROW_BYTES - 1)) == (bytes - 1);
   endfunction
 
   // An access of the size at the row offset runs into the next row.
@@ -162,7 +147,8 @@ module od_lsu
   logic        in_a;
 
   assign addr = e1_ptr_i ? e1_ptr_addr_i : (e1_base_i + e1_imm_i);
-  assign row_next = e1_ptr_i ? e1_ptr_next_row_i : row_after_sum(e1_base_i, e1_imm_i);
+  assign row_next = e1_ptr_i ? e1_ptr_next_row_i :
+                    od_core_pkg::od_row_after_sum(e1_base_i, e1_imm_i);
   // The word after addr's word is in addr's row or is the first word of the next row: a
   // select, no adder.
   assign waddr_hi = addr[2] ? {row_next, 1'b0} : {addr[31:3], 1'b1};
