@@ -244,24 +244,26 @@ equals the timing table (doc/timing.rst).
 | AXI slave, 64-beat INCR burst, unit testbench | 1.00 read / 0.98 write beats per cycle | `make test` (dv/unit/axi_slave) |
 | unit testbenches (align, loop buffer, MAC with the Q31 forms, FPU against SoftFloat on 838,610 vectors, interrupt controller, AXI slave, bus interface unit, PMP, debug, debugger memory router, event counters) | 0 mismatches on every seed run | `make test` (dv/unit) |
 | formal proofs: FIFO, spill register, both arbiters, TCM arbitration with the registered refusal, BIU credit counters, AXI line prefetch credits and line-buffer room with the BIU behind it (both configurations) | 8 of 8 PASS | `make formal` |
-| mutation testing: 30 one-line RTL faults drawn once across the 16 units (15 control, 15 datapath), each on a copy of the RTL against its test on sensor-hub | 28 killed (3 by directed programs written for them), 1 proved equivalent by eqy, 1 waived (unreachable behind the decoder), 0 survived, 0 errors, in 1915 s; run on the release RTL before the pointer-update fix of accesses held at W (the table's two pointer-unit rows moved by three lines with it) | `make mutants` |
-| synthesis of npu-control, ASAP7, before placement | worst setup slack -1317 ps at a 2500 ps clock (slow corner; -1705 ps at the start of this release's work, -3864 ps before the pipeline-control redesign); worst path: the align unit's queue head, the window select, the decoder and the issue count into the loop buffer's executed and lock marks; the worst path into the E1 registers -1100 ps; 349,264 cells, 123,651 um2. Run on the release RTL before the pointer-update fix of accesses held at W (the enable of one register of od_agu) | `make synth` |
-| layout of sensor-hub, unit by unit (table below) | ITCM, AXI slave and bus interface unit laid out on the RTL at the start of this release's work (before its TCM, fetch and bus-interface changes), on the current RAM mapping: every net routed, 0 router DRC violations, setup met at both corners; hold met but for the ITCM at the fast corner (-0.7 ps); the other units not laid out (known issues) | `make pnr` |
-| gate-level test of the sensor-hub netlist (RTL at the start of this release's work; the flow's synthesis with the hierarchy kept; TCM data on fakeram7_256x32, check bits on fakeram_512x8) | `alu_reg` passes from X in Icarus, every control output known in each of its 191 cycles after reset | `make gates` |
-| line and branch coverage of rtl/ | lines 97.1 % (1288 of 1326 lines), branches 98.1 % (1597 of 1628 arms) (both configurations, 618 runs of make test's top-level programs and random streams: 613 passed, 0 failed, 5 known failures; 14,180,793 instructions compared; exclusions, each with its reason, in dv/tb/coverage_exclusions.txt) | `make coverage` |
-| cover points | covergroup bins 355 of 355 (100.0 %; the combinations the specification rules out are ignore bins, not counted, none hit); cover properties of the RTL 72 of 73 (98.6 %) | `make coverage` |
+| mutation testing: 30 one-line RTL faults drawn once across the 16 units (15 control, 15 datapath), each on a copy of the RTL against its test on sensor-hub | 28 killed (3 by directed programs written for them), 1 proved equivalent by eqy, 1 waived (unreachable behind the decoder), 0 survived, 0 errors, in 1915 s; run on an earlier RTL, before this release's align, fetch, load-store and debug changes (the table's rows follow the lines of their old text in the current RTL; M08, M11, M17 and M30 mutate their statements in their current form; not rerun) | `make mutants` |
+| synthesis of npu-control, ASAP7, before placement | worst setup slack -924 ps at a 2500 ps clock (slow corner; -1317 ps before this release's align and fetch changes, -3864 ps before the pipeline-control redesign); worst path: `fetch_enable_i` through the AXI fetch request, the BIU's arbitration and the grant of the access at W into the commit unit's flush and the FPU's E1 enables; D's issue count into the align unit's consumed-halfword count -854 ps; 366,809 cells, 125,535 um2 | `make synth` |
+| layout of sensor-hub, unit by unit (table below) | on this release's RTL: the ITCM, the DTCM, the FPU and the decoder: every net routed, 0 router DRC violations, setup met at both corners, hold met but for the TCMs at the fast corner (ITCM -1.1 ps, DTCM -4.7 ps); the other units not laid out on this RTL (known issues) | `make pnr` |
+| gate-level test of the sensor-hub netlist (an earlier RTL, before this release's align, fetch, load-store and debug changes; the flow's synthesis with the hierarchy kept; TCM data on fakeram7_256x32, check bits on fakeram_512x8) | `alu_reg` passes from X in Icarus, every control output known in each of its 191 cycles after reset | `make gates` |
+| line and branch coverage of rtl/ (an earlier RTL: this release's SIMD split, before its align, fetch, load-store and debug changes) | lines 97.1 % (1288 of 1326 lines), branches 98.1 % (1597 of 1628 arms) (both configurations, 618 runs of make test's top-level programs and random streams: 613 passed, 0 failed, 5 known failures; 14,180,793 instructions compared; exclusions, each with its reason, in dv/tb/coverage_exclusions.txt) | `make coverage` |
+| cover points (the same RTL) | covergroup bins 355 of 355 (100.0 %; the combinations the specification rules out are ignore bins, not counted, none hit); cover properties of the RTL 72 of 73 (98.6 %) | `make coverage` |
 
 Layout of sensor-hub by `make pnr` (the stock OpenROAD flow on ASAP7, one flow configuration
 syn/pnr.mk and one SDC syn/pnr.sdc, 2500 ps core clock, port delays of 30 % of the period;
 slack in ps after detailed routing and extraction, WC slow and BC fast corner; cells are the
-flow's standard-cell count after the final step, tap cells and repair buffers included; the
-ITCM ran with a hold-repair margin of 5 ps, the others with the 12 ps of syn/pnr.mk):
+flow's standard-cell count after the final step, tap cells and repair buffers included; hold
+repaired with the 12 ps margin of syn/pnr.mk). Only the units below have been laid out on the
+RTL of this release (the others: known issues):
 
 | unit | cells | macros | area um2 | util % | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
-| itcm (od_tcm, 8 KB) | 11,671 | 12 | 4,092.6 | 7.6 | 343.2 | 70.6 | 653.4 | -0.7 | 0 | 0 |
-| axi_slave (od_axi_slave) | 5,947 | 0 | 708.9 | 47.3 | 898.9 | 72.2 | 1340.0 | 8.1 | 0 | 0 |
-| biu (od_biu) | 3,292 | 0 | 404.8 | 48.1 | 622.9 | 76.5 | 805.4 | 9.2 | 0 | 0 |
+| itcm (od_tcm, 8 KB ITCM) | 12,167 | 12 | 4,140.8 | 7.6 | 394.5 | 81.0 | 708.0 | -1.1 | 0 | 0 |
+| dtcm (od_tcm, 4 KB, once for the X and Y DTCMs) | 8,949 | 8 | 2,621.0 | 7.7 | 429.8 | 78.1 | 718.0 | -4.7 | 0 | 0 |
+| fpu (od_fpu) | 11,522 | 0 | 1,345.0 | 40.9 | 70.5 | 73.9 | 770.8 | 9.9 | 0 | 0 |
+| decoder (od_decoder) | 1,359 | 0 | 121.2 | 41.2 | 27.3 | 1459.7 | 528.9 | 1454.6 | 0 | 0 |
 
 ## Known issues
 
@@ -270,15 +272,18 @@ reason each. A release needs all of them closed except the missed targets.
 
 Missed targets:
 - 400 MHz is not met: `make synth` (npu-control, slow corner, before placement) reports a
-  worst setup slack of -1317 ps at 2500 ps. Attempts: the pipeline-control redesign (-3864 to
+  worst setup slack of -924 ps at 2500 ps. Attempts: the pipeline-control redesign (-3864 to
   -1945 and -1698 ps), then the memory pipe's requests and drains from flops, E1 forwarding
-  from the W registers and the PMP check on the registered E2 address and the interrupt
-  controller's resolution (-1215 ps, its worst path through the ITCM's grant into the access
-  at W), then the ITCM data grant from the ITCM's registered refusal. Worst paths now: the align unit's window select
-  (1.1 ns from the queue head), the decoder and the issue count in one D cycle, into the loop
-  buffer's executed and lock marks (-1317 ps) and into the E1 registers (-1100 ps); then the
-  FP operand paths into the FPU's multiply registers. Remaining fixes: the window select or a
-  pre-decode in the cycle before D, and the executed marks applied from registered lines.
+  from the W registers, the PMP check on the registered E2 address and the interrupt
+  controller's resolution (-1215 ps), then the ITCM data grant from the ITCM's registered
+  refusal (-1317 ps, the align unit's window select, the decoder and the issue count in one D
+  cycle), then the bundle of D from a register formed the cycle before and the loop buffer's
+  marks from registered state (-924 ps). Worst paths now: the top-level input `fetch_enable_i`
+  (750 ps external delay) through the AXI fetch stream's request, the bus interface unit's
+  arbitration and the grant of an access held at W into the commit unit's flush and on to the
+  FPU's E1 register enables (-924 ps; the grant of the access at W must come from flops, or the
+  flush be registered); D's issue count into the align unit's count of consumed halfwords
+  (-854 ps); the FPU's E1 registers behind the same flush (-834 ps).
 - The interrupt entry bound: after an MRET that pops a frame whose entry cancelled a divide,
   FDIV.S or FSQRT.S, no entry is taken until such an instruction retires (forward progress),
   so a request that arrives in that window can wait up to 46 cycles (the specification's bound
@@ -309,16 +314,25 @@ Features not yet built:
   also clears `INJ_EXC` and `INJ_CODE`. An injected taken jump makes the front end fetch at its
   target until the resume, and an injected flush refetches from the halted pc's next
   instruction (both discarded by the resume's redirect).
-- `make pnr` is not complete: of the sensor-hub units only the ITCM, the AXI slave and the bus
-  interface unit have been laid out on this release (one at a time, on a shared machine, 27 to
-  90 minutes a unit); the X/Y DTCM, the interrupt controller, the debug unit, fetch, align and
-  the units of the core back end have not, so `make pnr` fails on their missing reports; the
-  laid-out units ran on the RTL at the start of this release's work, before its changes to the
-  TCM, fetch and the bus interface unit. ITCM (first attempt): hold -0.7 ps at the fast corner, from
-  `gen_bank[1].rmw_wdata_q[20]` to `wd_in[20]` of a fakeram7_256x32 macro, run with a 5 ps
-  hold-repair margin; syn/pnr.mk now repairs with 12 ps, not yet rerun on the ITCM.
-- `make coverage` (its run on this release's RTL: lines 97.1 %, branches 98.1 %, covergroup
-  bins 355 of 355, cover properties 72 of 73): the cover property `c_w_back` of `od_hwloop` (a
+- `make pnr` is not complete: of the sensor-hub units, the ITCM, the DTCM, the FPU and the
+  decoder have been laid out on this release's RTL (three or four at a time on a machine shared
+  with the regression: 40 minutes for the decoder, about 3 hours for each TCM, whose detailed
+  routing around the macros took over two hours); the interrupt controller, the integer and
+  FP register files, the issue unit, the LSU, the AGU, the align and fetch units, the debug
+  units and the rest of the core's units were running or queued when the release was cut, so
+  `make pnr` fails on their missing reports. The AXI slave and the bus interface unit were laid
+  out on an earlier RTL (both met every figure: setup +899 / +623 ps, hold +8.1 / +9.2 ps at
+  the fast corner) and have changed since. The issue unit's first run stopped at pin placement
+  (1,157 pins need a die perimeter of 111 um at 40 % utilisation); the Makefile now lays it
+  out at 25 % utilisation. Hold at the fast corner misses in both TCMs after the second
+  attempt (the first ITCM run, with a 5 ps repair margin on an earlier RTL: -0.7 ps; now, with
+  12 ps: ITCM -1.1 ps on 2 paths, DTCM -4.7 ps on 16 paths): the read-merge-write data and
+  byte-enable registers into the data inputs of the fakeram7_256x32 macros, whose clock pins
+  are reached about 18 ps after the registers' through the clock tree, with the 50 ps clock
+  uncertainty and the macro's 50 ps hold time of its typical-corner Liberty view.
+- `make coverage` was not rerun on this release's final RTL (its run on the RTL before the
+  align, fetch, load-store and debug changes: lines 97.1 %, branches 98.1 %, covergroup bins
+  355 of 355, cover properties 72 of 73): the cover property `c_w_back` of `od_hwloop` (a
   loop-register CSR write as the last instruction of a loop body, stepped at W after its write)
   was not hit by any program of that run; `cov_lp_csr_end`, written after the run, hits it on
   both configurations (run alone on the coverage builds), but `make coverage` has not been run
@@ -331,8 +345,9 @@ Features not yet built:
   combinational loop through the issue unit that Verilator scheduled with a stale issue count
   (the issue unit's `a_count_le_valid` fired in every run); the `-asap7` simulation variants
   are not part of `make coverage`.
-- `make mutants` is not in CI (about 32 minutes); its last run was on the release RTL before the
-  pointer-update fix of accesses held at W. M19 is waived: a MAC default arm for
+- `make mutants` is not in CI (about 32 minutes); its last run was on an earlier RTL, before
+  this release's align, fetch, load-store and debug changes (not rerun on this RTL); `make
+  gates` likewise last ran on that earlier RTL. M19 is waived: a MAC default arm for
   sub-operations the decoder turns into illegal instructions.
 - The Q31xQ31 multiply-accumulate truncates each partial product (up to 2 LSB below the exact
   floor).
