@@ -206,8 +206,8 @@ equals the timing table (doc/timing.rst).
 
 | what | figure | make target |
 |---|---|---|
-| regression | 698 passed, 0 failed, 5 known failures (listed below): every program of the test list on its configurations (both shipped configurations and the `-asap7` RAM-mapping variants), the random streams, the unit testbenches and the QEMU comparisons | `make test` |
-| instructions compared with the reference model | every retired instruction of every program: 14,009,355 in one run, most of them in 280 random streams of 20,000 to 50,000 retired instructions (14 seeds of 10 kinds, both configurations) | `make test` |
+| regression | 747 passed, 0 failed, 2 known failures (listed below): every program of the test list on its configurations (both shipped configurations and the `-asap7` RAM-mapping variants), the random streams, the unit testbenches and the QEMU comparisons | `make test` |
+| instructions compared with the reference model | every retired instruction of every program: 14,928,639 in one run, most of them in 280 random streams of 20,000 to 50,000 retired instructions (14 seeds of 10 kinds, both configurations) | `make test` |
 | interrupt entries | every entry, tail-chain and overflow judged by the model's interrupt controller, none outside the entry bound | `make test` |
 | QEMU commit-log comparison | base-ISA and F programs and the first seed of 7 random-stream kinds, both configurations, 0 mismatches | `make test` |
 | E1 stall from registered state | the stall's input cone, up to the flip-flops, holds no adder, compare or multiplier and no top-level input, on both configurations | `make elab` |
