@@ -247,7 +247,7 @@ equals the timing table (doc/timing.rst).
 | mutation testing: 30 one-line RTL faults drawn once across the 16 units (15 control, 15 datapath), each on a copy of the RTL against its test on sensor-hub | 28 killed (3 by directed programs written for them), 1 proved equivalent by eqy, 1 waived (unreachable behind the decoder), 0 survived, 0 errors, in 1915 s; run on an earlier RTL, before this release's align, fetch, load-store and debug changes (the table's rows follow the lines of their old text in the current RTL; M08, M11, M17 and M30 mutate their statements in their current form; not rerun) | `make mutants` |
 | synthesis of npu-control, ASAP7, before placement | worst setup slack -924 ps at a 2500 ps clock (slow corner; -1317 ps before this release's align and fetch changes, -3864 ps before the pipeline-control redesign); worst path: `fetch_enable_i` through the AXI fetch request, the BIU's arbitration and the grant of the access at W into the commit unit's flush and the FPU's E1 enables; D's issue count into the align unit's consumed-halfword count -854 ps; 366,809 cells, 125,535 um2 | `make synth` |
 | layout of sensor-hub, unit by unit (table below) | on this release's RTL: the ITCM, the DTCM, the FPU and the decoder: every net routed, 0 router DRC violations, setup met at both corners, hold met but for the TCMs at the fast corner (ITCM -1.1 ps, DTCM -4.7 ps); the other units not laid out on this RTL (known issues) | `make pnr` |
-| gate-level test of the sensor-hub netlist (an earlier RTL, before this release's align, fetch, load-store and debug changes; the flow's synthesis with the hierarchy kept; TCM data on fakeram7_256x32, check bits on fakeram_512x8) | `alu_reg` passes from X in Icarus, every control output known in each of its 191 cycles after reset | `make gates` |
+| gate-level test of the sensor-hub netlist (this release's RTL before the next-row sum of the AGU and the LSU moved into one package function; the flow's synthesis with the hierarchy kept; TCM data on fakeram7_256x32, check bits on fakeram_512x8) | `alu_reg` passes from X in Icarus, every control output known in each of its 187 cycles after reset | `make gates` |
 | line and branch coverage of rtl/ (an earlier RTL: this release's SIMD split, before its align, fetch, load-store and debug changes) | lines 97.1 % (1288 of 1326 lines), branches 98.1 % (1597 of 1628 arms) (both configurations, 618 runs of make test's top-level programs and random streams: 613 passed, 0 failed, 5 known failures; 14,180,793 instructions compared; exclusions, each with its reason, in dv/tb/coverage_exclusions.txt) | `make coverage` |
 | cover points (the same RTL) | covergroup bins 355 of 355 (100.0 %; the combinations the specification rules out are ignore bins, not counted, none hit); cover properties of the RTL 72 of 73 (98.6 %) | `make coverage` |
 
@@ -346,9 +346,8 @@ Features not yet built:
   (the issue unit's `a_count_le_valid` fired in every run); the `-asap7` simulation variants
   are not part of `make coverage`.
 - `make mutants` is not in CI (about 32 minutes); its last run was on an earlier RTL, before
-  this release's align, fetch, load-store and debug changes (not rerun on this RTL); `make
-  gates` likewise last ran on that earlier RTL. M19 is waived: a MAC default arm for
-  sub-operations the decoder turns into illegal instructions.
+  this release's align, fetch, load-store and debug changes (not rerun on this RTL). M19 is
+  waived: a MAC default arm for sub-operations the decoder turns into illegal instructions.
 - The Q31xQ31 multiply-accumulate truncates each partial product (up to 2 LSB below the exact
   floor).
 - The timing chapter's AXI fetch bandwidth figures (line reads in flight against slave
