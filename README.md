@@ -391,6 +391,15 @@ Weaknesses:
   never answered, every later debugger AXI read times out too (TCM accesses are not affected).
 - Tail-chaining in `irq_late_arrival` takes 7 cycles where the timing chapter gives 6 (within
   the 8-cycle bound); the cause is not found.
+- Front end: `timing_target_align` still bounds the chain of predicted 32-bit jumps at
+  halfword 3 by 2 bubbles, the figure of the fallback row, where the whole next line now gives
+  1 (checked only by a run outside the suite); no program times the remaining fallback cases.
+  The choice to enter the whole next line uses the next line's PMP fetch check and the loop
+  buffer's second hit of the same cycle, paths the unit timing of od_fetch took as early
+  inputs.
+- `lsu_cross` fills 7,966 bytes of the 8 KB sensor-hub ITCM, so it has no room for more cases
+  there; no probe shows a slave refusal meeting a row-crossing load's bank claims (the AXI
+  traffic rows pass, but the meeting is not counted).
 
 ## Repository
 
