@@ -246,7 +246,7 @@ equals the timing table (doc/timing.rst).
 | formal proofs: FIFO, spill register, both arbiters, TCM arbitration with the registered refusal, BIU credit counters, AXI line prefetch credits and line-buffer room with the BIU behind it (both configurations) | 8 of 8 PASS | `make formal` |
 | mutation testing: 30 one-line RTL faults drawn once across the 16 units (15 control, 15 datapath), each on a copy of the RTL against its test on sensor-hub | 28 killed (3 by directed programs written for them), 1 proved equivalent by eqy, 1 waived (unreachable behind the decoder), 0 survived, 0 errors, in 1915 s; run on an earlier RTL, before this release's align, fetch, load-store and debug changes (the table's rows follow the lines of their old text in the current RTL; M08, M11, M17 and M30 mutate their statements in their current form; not rerun) | `make mutants` |
 | synthesis of npu-control, ASAP7, before placement | worst setup slack -924 ps at a 2500 ps clock (slow corner; -1317 ps before this release's align and fetch changes, -3864 ps before the pipeline-control redesign); worst path: `fetch_enable_i` through the AXI fetch request, the BIU's arbitration and the grant of the access at W into the commit unit's flush and the FPU's E1 enables; D's issue count into the align unit's consumed-halfword count -854 ps; 366,809 cells, 125,535 um2 | `make synth` |
-| layout of sensor-hub, unit by unit (table below) | on this release's RTL: the ITCM, the DTCM, the FPU, the decoder and the issue unit: every net routed, 0 router DRC violations, setup met at both corners, hold met but for the TCMs at the fast corner (ITCM -1.1 ps, DTCM -4.7 ps); the other units not laid out on this RTL (known issues) | `make pnr` |
+| layout of sensor-hub, unit by unit (table below) | on this release's RTL: the ITCM, the DTCM, the FPU, the decoder, the issue unit and the interrupt controller: every net routed, 0 router DRC violations, setup met at both corners, hold met but for the TCMs at the fast corner (ITCM -1.1 ps, DTCM -4.7 ps); the other units not laid out on this RTL (known issues) | `make pnr` |
 | gate-level test of the sensor-hub netlist (this release's RTL before the next-row sum of the AGU and the LSU moved into one package function; the flow's synthesis with the hierarchy kept; TCM data on fakeram7_256x32, check bits on fakeram_512x8) | `alu_reg` passes from X in Icarus, every control output known in each of its 187 cycles after reset | `make gates` |
 | line and branch coverage of rtl/ (an earlier RTL: this release's SIMD split, before its align, fetch, load-store and debug changes) | lines 97.1 % (1288 of 1326 lines), branches 98.1 % (1597 of 1628 arms) (both configurations, 618 runs of make test's top-level programs and random streams: 613 passed, 0 failed, 5 known failures; 14,180,793 instructions compared; exclusions, each with its reason, in dv/tb/coverage_exclusions.txt) | `make coverage` |
 | cover points (the same RTL) | covergroup bins 355 of 355 (100.0 %; the combinations the specification rules out are ignore bins, not counted, none hit); cover properties of the RTL 72 of 73 (98.6 %) | `make coverage` |
@@ -264,6 +264,7 @@ RTL of this release (the others: known issues):
 | dtcm (od_tcm, 4 KB, once for the X and Y DTCMs) | 8,949 | 8 | 2,621.0 | 7.7 | 429.8 | 78.1 | 718.0 | -4.7 | 0 | 0 |
 | fpu (od_fpu) | 11,522 | 0 | 1,345.0 | 40.9 | 70.5 | 73.9 | 770.8 | 9.9 | 0 | 0 |
 | decoder (od_decoder) | 1,359 | 0 | 121.2 | 41.2 | 27.3 | 1459.7 | 528.9 | 1454.6 | 0 | 0 |
+| irq_ctrl (od_irq_ctrl) | 16,182 | 0 | 1,958.9 | 45.1 | 470.4 | 74.3 | 818.7 | 6.8 | 0 | 0 |
 | issue (od_issue) | 2,833 | 0 | 254.0 | 28.6 | 99.5 | 1536.5 | 561.3 | 1491.2 | 0 | 0 |
 
 ## Known issues
@@ -316,12 +317,13 @@ Features not yet built:
   target until the resume, and an injected flush refetches from the halted pc's next
   instruction (both discarded by the resume's redirect).
 - `make pnr` is not complete: of the sensor-hub units, the ITCM, the DTCM, the FPU, the
-  decoder and the issue unit have been laid out on this release's RTL (three or four at a time on a machine shared
-  with the regression: 40 minutes for the decoder, about 3 hours for each TCM, whose detailed
-  routing around the macros took over two hours); the interrupt controller, the integer and
-  FP register files, the LSU, the AGU, the align and fetch units, the debug
-  units and the rest of the core's units were running or queued when the release was cut, so
-  `make pnr` fails on their missing reports. The AXI slave and the bus interface unit were laid
+  decoder, the issue unit and the interrupt controller have been laid out on this release's
+  RTL (three or four at a time on a machine shared with the regression: 40 minutes for the
+  decoder, about 3 hours for each TCM, whose detailed routing around the macros took over two
+  hours); the integer and FP register files (whose detailed routing still had 5,500 to 6,100
+  violations to repair), the LSU, the AGU, the align and fetch units, the debug units and the
+  rest of the core's units were running or queued when the release was cut, so `make pnr`
+  fails on their missing reports. The AXI slave and the bus interface unit were laid
   out on an earlier RTL (both met every figure: setup +899 / +623 ps, hold +8.1 / +9.2 ps at
   the fast corner) and have changed since. The issue unit's first run stopped at pin placement
   (1,157 pins need a die perimeter of 111 um at 40 % utilisation); the Makefile lays it out at
