@@ -319,6 +319,33 @@ One parameter ``Cfg`` of type ``od_pkg::od_cfg_t`` sets every size. The two ship
      - refused cycles before the slave is granted a bank
      - 8
      - 8
+   * - ``hpm_counters``
+     - event counters ``mhpmcounter3`` and up
+     - 8
+     - 4
+   * - ``wq_entries``
+     - write queue of stores outside the DTCMs (AXI master port, ITCM)
+     - 4
+     - 2
+   * - ``bus_timeout``
+     - reset value of the data-read timeout (``BUSTO``), in cycles
+     - 1024
+     - 1024
+   * - ``tcm_ecc``
+     - SECDED check bits on every 32-bit TCM lane (1) or check bits written as zeros (0);
+       next release, 0 in both shipped configurations in this release
+     - 0
+     - 0
+   * - ``icache_bytes``, ``icache_ways``
+     - instruction cache on the AXI fetch path (0 bytes: none); next release, not built in
+       this release
+     - 16 KB, 2
+     - 0, 2
+   * - ``trace_buf_entries``
+     - on-chip trace buffer, 64-bit entries (0: none); next release, not built in this
+       release
+     - 512
+     - 128
 
 Parameters are checked at elaboration; an illegal value stops elaboration with a fatal
 error.

@@ -67,6 +67,12 @@ package od_pkg;
     int unsigned slv_max_ids;        // AXI slave IDs outstanding
     int unsigned slv_starve_limit;   // core-priority cycles before the slave is granted a bank
     int unsigned hpm_counters;       // event counters mhpmcounter3 and up (0 to 29)
+    int unsigned wq_entries;         // write queue of stores outside the DTCMs (AXI, ITCM)
+    int unsigned bus_timeout;        // reset value of the data-read timeout, in cycles
+    int unsigned tcm_ecc;            // 1: SECDED check bits on every 32-bit TCM lane
+    int unsigned icache_bytes;       // instruction cache on the AXI fetch path (0: none)
+    int unsigned icache_ways;        // instruction-cache ways
+    int unsigned trace_buf_entries;  // on-chip trace buffer, 64-bit entries (0: none)
   } od_cfg_t;
 
   // Memory map shared by both configurations. The TCMs sit inside the first 128 MiB above
@@ -103,7 +109,13 @@ package od_pkg;
       axi_max_writes: 4,
       slv_max_ids: 4,
       slv_starve_limit: 8,
-      hpm_counters: 8
+      hpm_counters: 8,
+      wq_entries: 4,
+      bus_timeout: 1024,
+      tcm_ecc: 0,
+      icache_bytes: 16 * 1024,
+      icache_ways: 2,
+      trace_buf_entries: 512
   };
 
   localparam od_cfg_t OD_CFG_SENSOR_HUB = '{
@@ -132,7 +144,13 @@ package od_pkg;
       axi_max_writes: 2,
       slv_max_ids: 4,
       slv_starve_limit: 8,
-      hpm_counters: 4
+      hpm_counters: 4,
+      wq_entries: 2,
+      bus_timeout: 1024,
+      tcm_ecc: 0,
+      icache_bytes: 0,
+      icache_ways: 2,
+      trace_buf_entries: 128
   };
 
   // Derived sizes. Each returns at least 1 so that a port width never collapses to zero.
