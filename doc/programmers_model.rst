@@ -109,25 +109,35 @@ written exactly once, in program order, by an instruction that will retire.
      - in E1 (loads) and from the store buffer (stores)
    * - ITCM
      - memory
-     - at W on the ITCM's core port, which the access takes from fetch for its request cycle;
-       stores are not buffered
+     - loads: request in E2 on the ITCM's core port, which the access takes from fetch for
+       that cycle; stores: through the write queue, drained to the ITCM's core port
    * - core-local peripherals (``0x8030_0000``, 64 KB)
      - device
-     - loads at W; stores at W when they commit
+     - loads: request in E2 or W once nothing older can flush them; stores at W when they
+       retire
    * - AXI: ``0x4000_0000``-``0x7FFF_FFFF``, ``0xA000_0000``-``0xFFFF_FFFF`` (outside the
        core's own regions)
      - device
-     - at W, through the bus interface unit; AxCACHE non-bufferable, non-modifiable
+     - through the bus interface unit; loads as peripheral loads, stores through the write
+       queue; AxCACHE non-bufferable, non-modifiable
    * - AXI: every other address outside the core's own regions (for example
        ``0x9000_0000``, the test memory)
      - memory
-     - at W, through the bus interface unit; AxCACHE modifiable (writes also bufferable)
+     - through the bus interface unit; loads as peripheral loads, stores through the write
+       queue; AxCACHE modifiable (writes also bufferable)
 
-The package function ``od_axi_device`` gives the attribute of an AXI address. In this release
-every load outside the TCMs is performed at W, whatever the attribute: it is issued only when
-no older instruction can still redirect or trap, the instructions after it are flushed and
-refetched, and an issued access is never abandoned or repeated (an interrupt waits for it).
-The timing chapter gives the cycles.
+The package function ``od_axi_device`` gives the attribute of an AXI address. A load outside
+the DTCMs is never speculative: its request leaves only when no older instruction can still
+flush it. An issued load from device memory is performed exactly once and retires (an
+interrupt entry or a debug halt waits for it); an issued load from memory may be abandoned by
+an interrupt entry or a halt and is then performed again after the return. Stores outside
+the DTCMs are posted: they retire at W and reach the bus or the ITCM in program order
+through the write queue; their errors are imprecise (bus-error interrupt). Ordering: a load
+from device memory is performed after every earlier store to device memory has completed
+(its B response); a load from memory after every earlier store to the same 8-byte granule
+has. A peripheral store acts before any later access. A load through the AXI master port
+that gets no response within ``BUSTO`` cycles takes a precise load access fault. The timing
+chapter gives the cycles.
 
 Program placement (the linker scripts ``sw/link/<config>.ld``): ``.text`` in the ITCM;
 ``.data``, ``.bss``, ``.rodata``, the stack and ``tohost`` in X DTCM; ``.ydata`` in Y DTCM.

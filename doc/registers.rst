@@ -236,6 +236,13 @@ CSRs: DSP extension
      - RW
      - word ``SHWSEL`` of the oldest frame (0 when DEPTH = 0 or ``SHWSEL`` > 18); a write
        changes it (ignored when DEPTH = 0); frame layout in the shadow-stack chapter
+   * - ``BUSTO`` ``0x7C4`` (M)
+     - ``Cfg.bus_timeout`` (1024)
+     - RW
+     - [15:0] CYCLES: data-read timeout of the AXI master port, in cycles from the grant of a
+       load's read; a write below 16 sets 16; [31:16] read 0, writes ignored. An AXI load
+       without an R beat after CYCLES cycles takes a precise load access fault (timing
+       chapter, accesses outside the DTCMs)
    * - ``fflags`` ``0x001``
      - 0
      - RW

@@ -61,7 +61,7 @@ Instruction classes
      - 2
      - 1
      - data forwarded from the W register; PLXY writes two GPRs, both *L* = 2. TCM loads
-       only: a load outside the TCMs is performed at W (section "Accesses outside the TCMs").
+       only: a load outside the DTCMs waits at W (section "Accesses outside the DTCMs").
        A misaligned LH, LHU, LW, FLW, PLW, PLH or PLXY half whose bytes all lie in one DTCM
        (for a PLXY half, its own DTCM) takes the same cycles as an aligned load, also when it
        runs into the next 8-byte row: no extra cycle, no replay of its own, *L* = 2 (the two
@@ -458,8 +458,8 @@ Data hazards and interlocks
        to that bank waits. An ITCM slot costs the fetch 1 cycle (details below)
    * - E1 stall
      - E1 stalls only on registered state: a divide or FDIV.S/FSQRT.S in E1 that has not
-       finished, a registered DTCM refusal, or an access outside the TCMs waiting at W. D
-       issues nothing while E1 stalls
+       finished, a registered DTCM refusal, or an external access in E2 or W that will wait
+       at W (section "Accesses outside the DTCMs"). D issues nothing while E1 stalls
    * - sub-word store drain (byte or halfword, or any store that covers a 32-bit lane only
        in part)
      - a read-merge-write: the bank is read in the drain cycle and written in the next, a
@@ -470,57 +470,102 @@ Data hazards and interlocks
      - CSR reads and writes are performed at W; writes to the CSRs listed above flush and
        refetch
 
-Accesses outside the TCMs
-=========================
+Accesses outside the DTCMs
+==========================
 
-Loads from the core-local peripheral region and the ITCM and every load or store through the
-AXI master port or to the ITCM are performed at W, never speculatively (programmer's model,
-memory attributes). The
-instruction passes E1 and E2 without accessing anything; in its W cycle t the older
-instruction of its pair retires and, unless the access completes in t, the younger
-instructions are flushed and the instruction stays in W; E1 stalls from t + 1. In the cycle
-c it completes, it retires and fetch restarts at the next instruction (so that the front end
-sees the loop state and the pointer registers after its commit), which is in D at c + 3 and
-in E1 at c + 4.
+A load or store whose address lies outside the X and Y DTCMs (the core-local peripheral
+region, the ITCM or the AXI master port) is an *external access*. E1 forms its address; the
+region and the memory attribute (programmer's model, memory attributes) are registered with
+the instruction into E2, so every decision below is taken from flops. Cycles count from the
+access's E1 cycle *t*: E2 is *t* + 1, the first W cycle *t* + 2.
+
+Issue. No external access is speculative. A load's request leaves in its E2 cycle when
+nothing older can still flush it, which E2 knows from flops: no W instruction has an
+exception, replays, is a CSR, system or loop-unit instruction, has a watchpoint hit or is a
+store outside the DTCMs; the older instruction of its own pair has no exception; the
+interrupt controller presents no request (its registered request) and no debug halt is
+requested. PMP is checked on the registered E2 address before the request leaves: a denied
+access never leaves and takes its precise access fault at W. Otherwise the request leaves
+from the W registers, in the first W cycle in which the same conditions hold (at W the
+access is the oldest instruction once the older instruction of its pair has retired).
+
+Wait. An external load waits at W until its data is in the W register: the W register loads
+the data in the cycle the port presents it (from the port's response flop), and the load
+retires in the next cycle, so its consumers take it by forwarding from the W register as
+from a DTCM load. E1 stalls from the load's E2 cycle until the cycle before it retires (a
+flop of E2, then the W flops, tell E1), so nothing younger than its pair enters E2 behind
+it; the younger instruction of its own pair waits in W with it and retires with it (or is
+discarded with it when it faults). There is no flush and no refetch.
+
+Stores. An external store retires at W in its first W cycle: a peripheral store writes its
+register in that cycle; a store through the AXI master port or to the ITCM enters the write
+queue (``Cfg.wq_entries`` entries). The queue's room is known in the store's E2 cycle from
+its count and the store in W; when it has none, E1 stalls from *t* + 1 and the store waits
+at W until an entry leaves. The queue drains in program order: an AXI store to the bus
+interface unit when it grants a write (AW and W from the next cycle), an ITCM store to the
+ITCM's core port in a cycle in which its bank is not refused (fetch loses the port in that
+cycle; a byte or halfword store is a read-merge-write whose write cycle takes the bank in the
+next cycle). A store's error response raises the imprecise bus-error interrupt (source 64,
+``IC_BERR``), one per failing store.
 
 .. list-table::
    :header-rows: 1
-   :widths: 44 56
+   :widths: 40 60
 
-   * - Access (W in cycle t)
+   * - External access (E1 in cycle *t*)
      - Cycles
    * - load from the peripheral region
-     - read in t, retires in t + 1; the next instruction is in E1 at t + 5; back-to-back
-       peripheral loads: 7 cycles each
-   * - store to the peripheral region
-     - written in t when it commits (the register acts in t + 1); no flush, no stall
-   * - load through the AXI master port
-     - request in t when the bus interface unit grants it (a read credit free and no write
-       outstanding; otherwise in the first cycle it does); retires in the cycle the unit
-       returns the read data (one cycle after the R handshake); an error response is a precise
-       load access fault at that instruction
-   * - store through the AXI master port
-     - posted in t when the bus interface unit grants it in t: retires in t, no flush and no
-       stall; otherwise the younger instructions are flushed as for a load, the store retires
-       in the cycle c it is granted and the next instruction is in E1 at c + 4
+     - request in *t* + 1, data into the W register in *t* + 2, retires in *t* + 3; the next
+       instruction and a consumer of the load are in E1 in *t* + 3 (after a DTCM load: the
+       next instruction in *t* + 1, a consumer in *t* + 2); back-to-back peripheral loads:
+       3 cycles each
    * - load from the ITCM (LB, LH, LW, their unsigned forms, FLW, PLW, PLH)
-     - request in t on the ITCM's core port, which fetch does not get in t; granted in t
-       unless the bank is refused (the AXI slave's forced slot or the write cycle of a
-       read-merge-write, announced by the TCM's flop), then in the next cycle it is not;
-       retires in the cycle after the grant: with the grant in t, the next instruction is in
-       E1 at t + 5 and back-to-back ITCM loads take 7 cycles each, as peripheral loads
-       (``lsu_itcm_timing``)
-   * - store to the ITCM (SB, SH, SW, FSW, PSW, PSH)
-     - written in t when granted in t (a byte or halfword store is a read-merge-write, its
-       write cycle t + 1 takes the bank): retires in t, no flush and no stall; fetch loses
-       the ITCM port in t (and the bank in t + 1 for a read-merge-write). Refused in t: as
-       an AXI store that is not granted in t. A fetch after a later FENCE.I reads the new
-       data (FENCE.I row)
-   * - mispredict of an older branch while such an access is younger in E1 or E2
-     - 3 cycles, as every mispredict: the access is squashed before it was issued
+     - request in *t* + 1 on the ITCM's core port, which fetch does not get in that cycle,
+       when its bank is not refused (the TCM's refusal flop) and the write queue holds no
+       ITCM store; then as a peripheral load: retires in *t* + 3, back-to-back ITCM loads 3
+       cycles each. Each cycle the request waits adds one cycle
+   * - load through the AXI master port
+     - request in *t* + 1 to the bus interface unit, granted in cycle *g* >= *t* + 1 (a read
+       credit free, the ordering rules below, the AR register free, fetch and data reads
+       alternating on a conflict); on AR from *g* + 1; with the R handshake in cycle *r*, the
+       data is in the W register in *r* + 1 and the load retires in *r* + 2, where the next
+       instruction and a consumer are in E1. With the grant in *t* + 1, AR accepted at once
+       and a slave latency of *L* cycles from the AR to the R handshake: retires in
+       *t* + 4 + *L*. An error response is a precise load access fault (``mcause`` 5,
+       ``mtval`` the address) in *r* + 2
+   * - data-read timeout
+     - an AXI load whose R beat has not come ``BUSTO`` cycles after its grant (``BUSTO``
+       reset value ``Cfg.bus_timeout``, 1024) ends with a precise load access fault
+       (``mcause`` 5, ``mtval`` the address) in *g* + ``BUSTO`` + 2; the bus interface unit
+       drops its R beat when it comes, and later accesses proceed normally
+   * - store to the peripheral region
+     - written in *t* + 2 as it retires (the register acts in *t* + 3); no stall
+   * - store through the AXI master port or to the ITCM
+     - enters the write queue as it retires in *t* + 2; no stall while the queue has room.
+       With the queue full: E1 stalls from *t* + 1 and the store retires in the cycle after
+       an entry leaves
+   * - load after a store outside the DTCMs
+     - the request waits while an older external store is in W (it retires there, so one
+       cycle); an ITCM load waits while the write queue holds an ITCM store; an AXI load is
+       not granted while an earlier AXI store to its 8-byte granule is in the write queue or
+       waits for its B response, and an AXI load from device memory not while any earlier
+       AXI store to device memory does
+   * - mispredict of an older branch while an external access is younger
+     - 3 cycles, as every mispredict: the access is squashed in D or E1, before its request
+   * - interrupt entry or debug halt with an external access in E2 or W
+     - taken before an access whose request has not left (``mepc`` or the halted pc is the
+       access's pc). An issued load from memory (the ITCM, AXI memory) is abandoned: the
+       entry or halt is taken as if it had not left, its data is dropped when it comes, and
+       it runs again after the return. An issued load from device memory (the peripheral
+       region, AXI device memory) is performed once and waited for: the entry is taken in
+       the cycle it retires, at most 1 cycle later for a peripheral load (inside the entry
+       bound) and, for an AXI device load, after its bus latency, at most ``BUSTO`` + 2
+       cycles after its grant
 
-An interrupt is never taken between the issue of such an access and its retirement: the entry
-waits for it (not included in the entry bound below).
+At most one external load is in flight; an abandoned AXI load whose data is still to come
+does not hold its read credit from the next load, whose data the bus interface unit tells
+apart by its order (one ID, responses in order). ``make bench`` measures a polling loop on a
+peripheral register and an engine command sequence through the AXI master port.
 
 Hardware loops
 ==============
@@ -701,7 +746,8 @@ Entry latency: 6 cycles, the same in every pipeline state:
        a return to a cancelled divide
 
 Not covered by the bound: an exception taken in c3 by the W instruction (``MIE`` becomes 0 and
-the interrupt waits for software), an access outside the TCMs held at W, the wait after a
+the interrupt waits for software), an issued AXI load from device memory (section "Accesses
+outside the DTCMs"), the wait after a
 return to a cancelled divide (its own bound above), and debug halt. Measured: ``irq_latency`` (make test) asserts 6 cycles for 32 entries: idle, a
 divide in flight, 30 MACs in flight and the store buffer full and draining, each with the
 interrupt point at 8 positions; ``make bench`` reports minimum and maximum: 6 and 6.
@@ -841,7 +887,9 @@ Debug halt and register access
 
 In ``clk_i`` cycles on the core side of the debug unit (the debug-unit chapter adds the APB and
 crossing time, 5 to 8 debug cycles per transfer). A halt is not bounded by the interrupt-entry
-bound: a divide or an access outside the TCMs in flight completes first.
+bound: a divide in flight completes first; an external access follows the rules of section
+"Accesses outside the DTCMs" (a halt is taken before an access that has not left, abandons
+an issued load from memory and waits for an issued load from device memory).
 
 .. list-table::
    :header-rows: 1
