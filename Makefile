@@ -45,8 +45,10 @@ RTL_F     := rtl/od_top.f
 ASAP7_F   := rtl/common/tech/od_tech_asap7.f
 RTL_INC   := +incdir+rtl/pkg
 DV_INC    := +incdir+dv/env +incdir+dv/tb +incdir+dv/model
-DV_SV     := $(wildcard dv/env/*_if.sv dv/tb/*_if.sv) dv/env/od_env_pkg.sv dv/tb/od_tb_top.sv
-DV_DEPS   := $(wildcard dv/env/*.sv dv/env/*.svh dv/tb/*.sv dv/tb/*.svh dv/model/*.svh)
+DV_SV     := $(wildcard dv/env/*_if.sv dv/tb/*_if.sv) dv/env/od_env_pkg.sv \
+             $(wildcard dv/assertions/*.sv) dv/tb/od_tb_top.sv
+DV_DEPS   := $(wildcard dv/env/*.sv dv/env/*.svh dv/tb/*.sv dv/tb/*.svh dv/model/*.svh \
+             dv/assertions/*.sv)
 MODEL_CC  := $(filter-out dv/model/od_model_main.cc,$(wildcard dv/model/*.cc))
 TB_CC     := dv/tb/od_tb_elf.cc $(MODEL_CC)
 SV_FILES   = $(shell find rtl dv -name '*.sv' -o -name '*.svh')

@@ -101,6 +101,27 @@ Environment
    * - formal
      - SymbiYosys on small control blocks (``dv/formal``); the same properties run as SVA in
        simulation
+   * - protocol checkers
+     - ``dv/assertions/od_axi_checker.sv`` on the AXI master and slave ports and
+       ``dv/assertions/od_apb_checker.sv`` on the debug port, bound in ``od_tb_top`` in every
+       top-level run: concurrent assertions written from the AMBA AXI and ACE Protocol
+       Specification and the AMBA APB Protocol Specification (sections named in each header),
+       independent of the ports' own assertions. AXI: handshake stability, valids low in reset
+       and in the first cycle after it, forbidden bursts (a master error on the master port;
+       SLVERR on every beat of such a burst on the slave port), AxCACHE encodings, R beats only
+       for an outstanding read of their ID with RLAST on the last beat of the oldest one, W
+       bursts against AWLEN, a B only for a write whose address and data were accepted, a
+       response within 4096 cycles on the slave port. APB: setup then access, PENABLE only
+       with PSEL, a stable transfer until PREADY, PSTRB zero in reads, PREADY within 4096
+       debug cycles. Not checked: X values (Verilator is two-state), write strobes against the
+       beat's lanes, same-ID reordering of equal-length responses (it needs the data). Shown
+       to fail, each on a copy of the RTL built without the RTL's own assertions: RLAST on
+       every beat of the slave's reads (``a_r_last``, ``loads_stores +load=axi``); AWLEN 1 on
+       the master's single-beat writes (``a_w_length``, ``axi_mem``, ``loads_stores``); the APB
+       agent starting a transfer without its setup phase (``a_access_entry``, ``alu_reg
+       +load=apb``). Their first run found the testbench's own agents with valids high in the
+       first cycle of reset and FIXED slave-port traffic of 64 beats (AXI allows 16): both
+       agents now drive their valids low in reset and the traffic sends 16-beat FIXED bursts
 
 Both configurations run every applicable test.
 

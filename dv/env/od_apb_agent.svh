@@ -15,6 +15,7 @@ class od_apb_agent;
 
   function new(virtual od_apb_if vif);
     this.vif = vif;
+    vif.req = '0;  // PSEL low before the first clock edge (in reset)
     busy = 0;
     transfers = 0;
     pprot = 3'b001;

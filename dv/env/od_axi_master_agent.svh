@@ -39,6 +39,7 @@ class od_axi_master_agent;
 
   function new(virtual od_axi_slv_if vif);
     this.vif = vif;
+    vif.req = '0;  // valids low before the first clock edge (in reset)
     valid_pct = 100;
     ready_pct = 100;
     req_q = '0;
@@ -139,6 +140,14 @@ class od_axi_master_agent;
   task run();
     resp_t rsp;
     req_t d;
+    // Valids low as soon as the reset falls, as the AXI specification asks of an interface in
+    // reset (the clocked process below drives them from the next edge on).
+    fork
+      forever begin
+        @(negedge vif.rst_ni);
+        vif.req = '0;
+      end
+    join_none
     forever begin
       @(vif.cb);
       rsp = vif.cb.resp;

@@ -63,6 +63,7 @@ class od_axi_slave_agent;
 
   function new(virtual od_axi_mst_if vif);
     this.vif = vif;
+    vif.resp = '0;  // valids low before the first clock edge (in reset)
     enabled = 0;
     min_latency = 1;
     max_latency = 4;
@@ -187,6 +188,14 @@ class od_axi_slave_agent;
     resp_t d;
     burst_t b;
     logic [31:0] a;
+    // Valids low as soon as the reset falls, as the AXI specification asks of an interface in
+    // reset (the clocked process below drives them from the next edge on).
+    fork
+      forever begin
+        @(negedge vif.rst_ni);
+        vif.resp = '0;
+      end
+    join_none
     forever begin
       @(vif.cb);
       cycle++;

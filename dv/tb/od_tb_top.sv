@@ -141,6 +141,46 @@ module od_tb_top #(
     assign u_rvfi_if.rvfi[s] = rvfi[s];
   end
 
+  // Protocol checkers on the three ports (dv/assertions), written from the AMBA
+  // specifications, independent of the ports' own assertions. The master port's slave (the
+  // testbench's AXI memory) may be told never to answer, so its liveness is not checked; the
+  // slave port answers within 4096 cycles; a debug transfer completes within 4096 debug
+  // cycles.
+  od_axi_checker #(
+    .req_t       (od_bus_pkg::od_axi_mst_req_t),
+    .resp_t      (od_bus_pkg::od_axi_mst_resp_t),
+    .MasterLegal (1'b1),
+    .MaxIdle     (0)
+  ) u_axi_mst_checker (
+    .clk_i  (clk),
+    .rst_ni (rst_n),
+    .req_i  (u_axi_mst_if.req),
+    .resp_i (u_axi_mst_if.resp)
+  );
+
+  od_axi_checker #(
+    .req_t       (od_bus_pkg::od_axi_slv_req_t),
+    .resp_t      (od_bus_pkg::od_axi_slv_resp_t),
+    .MasterLegal (1'b0),
+    .MaxIdle     (4096)
+  ) u_axi_slv_checker (
+    .clk_i  (clk),
+    .rst_ni (rst_n),
+    .req_i  (u_axi_slv_if.req),
+    .resp_i (u_axi_slv_if.resp)
+  );
+
+  od_apb_checker #(
+    .req_t   (od_bus_pkg::od_apb_req_t),
+    .resp_t  (od_bus_pkg::od_apb_resp_t),
+    .MaxWait (4096)
+  ) u_apb_checker (
+    .clk_i  (dbg_clk),
+    .rst_ni (dbg_rst_n),
+    .req_i  (u_apb_if.req),
+    .resp_i (u_apb_if.resp)
+  );
+
   // Cycles of design events for the scoreboard's interrupt prediction (od_core_probe_if).
   assign u_probe_if.irq_sync = 64'(u_top.u_irq_ctrl.irq_sync);
   assign u_probe_if.entry = u_top.u_core.u_stage_w.u_commit.u_trap.entry_o;
@@ -423,9 +463,15 @@ module od_tb_top #(
     if (!$value$plusargs("axi_traffic_bytes=%d", bytes)) begin
       bytes = (Cfg.ydtcm_bytes / 2 > 4096) ? 4096 : Cfg.ydtcm_bytes / 2;
     end
-    if (!$value$plusargs("axi_traffic_beats=%d", beats)) beats = 64;
     if (!$value$plusargs("axi_traffic_bank=%d", bank)) bank = 0;
     burst = (kind == "fixed" || kind == "both") ? `OD_AXI_BURST_FIXED : `OD_AXI_BURST_INCR;
+    // A FIXED burst has at most 16 beats (AMBA AXI specification, "Burst type").
+    if (!$value$plusargs("axi_traffic_beats=%d", beats)) begin
+      beats = (burst == `OD_AXI_BURST_FIXED) ? 16 : 64;
+    end
+    if ((burst == `OD_AXI_BURST_FIXED) && (beats > 16)) begin
+      $fatal(1, "+axi_traffic_beats: a FIXED burst has at most 16 beats");
+    end
     if (kind == "both") bytes = (bytes > Cfg.xdtcm_bytes / 4) ? Cfg.xdtcm_bytes / 4 : bytes;
     axi_traffic = new(env.axi_mst, base, bytes, beats, burst, bank);
     if (kind == "both") begin
