@@ -189,7 +189,8 @@ Units and interfaces
      - 16x16 partial products in E1, sum in E2; ``valid_i``, ``en_i``.
    * - divider (``od_div``)
      - E1
-     - ``start_i``, ``kill_i``, ``busy_o``, ``done_o``; 34 cycles.
+     - ``start_i``, ``kill_i``, ``retire_i``, ``done_o``; radix 4, 18 cycles; a killed
+       operation completes in the unit for its replay.
    * - branch unit (``od_branch_unit``)
      - E1
      - combinational; condition, next pc (targets formed in D, JALR's rs1 + imm in E1),

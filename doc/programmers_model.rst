@@ -534,7 +534,8 @@ Trap entry and return
        (``LPSTARTk`` after a loop end with count left); the shadow stack pushes a frame
        (previous ``mepc``, ``mcause``, ``MPIE``, ``MPP``, level, loop registers, flags,
        ``DSPSTAT``, accumulators); ``mcause`` = code with bit 31; ``MPIE`` = ``MIE``;
-       ``MIE`` keeps its value, so a higher-priority source can preempt; ``MPP`` = mode;
+       ``MIE`` keeps its value on an entry from M mode and is set on an entry from U mode,
+       so a higher-priority source can preempt; ``MPP`` = mode;
        mode = M; level = the source's effective priority; both hardware loops are made
        inactive and ``LBCTL`` reads 0; pc = the source's ``SRC_VEC.HANDLER`` when its
        ``HWV`` bit is set, else ``mtvec.BASE`` (direct) or ``{mtvec.BASE[31:9], code[6:0],
@@ -546,7 +547,8 @@ Trap entry and return
      - as an exception; before it, when the running level is not 0 and no handler trap
        state is saved (``SAVED`` = 0), ``mepc``, ``mcause``, ``MPIE`` and ``MPP`` are
        copied to ``SH_SAVE`` and ``SAVED`` = 1; with ``SAVED`` = 1 already, ``XNEST`` + 1
-       and no copy (nested exceptions as the privileged specification defines). No
+       and no copy (nested exceptions as the privileged specification defines; at
+       ``XNEST`` = 15 the exception is not counted and ``SHSTAT.XSAT`` is set). No
        interrupt is taken while ``SAVED`` = 1
    * - MRET, ``SAVED`` = 1
      - pc = ``mepc``; ``MIE`` = ``MPIE``; ``MPIE`` = 1; mode = ``MPP``; ``MPP`` = U. With

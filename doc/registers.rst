@@ -221,8 +221,10 @@ CSRs: DSP extension
        handler's ``mepc``, ``mcause``, ``MPIE`` and ``MPP`` are held in ``SH_SAVE`` because a
        synchronous exception other than the overflow and refill exceptions was taken in it
        (set when it is taken, cleared by the matching MRET; no interrupt is taken
-       meanwhile); [15:12] XNEST RO: exceptions taken while OVF or HEXC is 1 whose MRET has
-       not executed (trap unit page, exceptions inside a handler); [23:16] SPILLED RO: frames
+       meanwhile); [11] XSAT RO: an exception was taken while OVF or HEXC was 1 and XNEST was
+       15, and not counted (cleared with OVF and HEXC); [15:12] XNEST RO: exceptions taken
+       while OVF or HEXC is 1 whose MRET has not executed, at most 15 (trap unit page,
+       exceptions inside a handler); [23:16] SPILLED RO: frames
        dropped minus frames inserted (reset 0, stops at 255); write [31:30] = CMD: 1 DROP the
        oldest frame (SPILLED + 1; ignored at DEPTH = 0), 2 INSERT a zero frame below the
        oldest (SPILLED - 1; ignored at DEPTH = CAPACITY or SPILLED = 0), 0 and 3 nothing;

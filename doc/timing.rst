@@ -90,11 +90,15 @@ Instruction classes
      - 
    * - DIV DIVU REM REMU
      - 1
-     - 34
-     - 34
-     - 1 set-up + 32 iterations + 1 result; pairs only as the older instruction (a younger
-       partner waits with it in E1); the next issue is 34 cycles later; cancelled by a flush
-       or an interrupt
+     - 18
+     - 18
+     - 1 set-up + 16 radix-4 iterations + 1 result; pairs only as the older instruction (a
+       younger partner waits with it in E1); the next issue is 18 cycles later. Squashed by
+       a flush or an interrupt, the divide leaves its operation in the divider, which
+       completes it; its replay with the same operation and operands takes max(2, the
+       cycles the divider still needs + 1); any other divide that finds a squashed
+       operation in the divider takes 19 (one compare cycle, then a new start). Section
+       "Divide cancel and replay" below
    * - SIMD (custom-1)
      - 1
      - 1
@@ -188,8 +192,11 @@ Instruction classes
      - E1 in cycles t..t+27 (1 set-up + 26 iterations + 1 hand-over), result at W in t+29; a
        dependent issues 2 cycles after the divide leaves E1. Pairs in either order; the
        partner in slot 0 waits in E1 with it (in-order retirement). A younger one paired
-       with a mispredicting older instruction is cancelled in its first E1 cycle; cancelled
-       by a flush at W, and by an interrupt (replayed)
+       with a mispredicting older instruction is cancelled in its first E1 cycle. Squashed
+       by a flush at W or an interrupt, it leaves its operation in the unit, as a DIV does:
+       its replay with the same operation and operands takes max(2, the cycles the unit
+       still needs + 1), another FDIV.S or FSQRT.S that finds a squashed operation there 29
+       (section "Divide cancel and replay")
    * - FP instruction with rm = dynamic after a CSR instruction on ``frm`` or ``fcsr``
      - 1
      - 4
@@ -272,8 +279,12 @@ A predicated-off extension instruction has exactly the timing of the executed on
      - ``timing_mul_use`` (make test)
    * - two independent ALU instructions issue in one cycle
      - ``timing_dual_issue`` (make test)
-   * - DIV and REM: 34 cycles
+   * - DIV and REM: 18 cycles
      - ``timing_div`` (make test)
+   * - replay of a squashed divide (same operands: the held result), another divide after
+       a squashed one: 19 cycles
+     - not yet measured (planned ``timing_div_replay``, make test); ``irq_div_progress`` and
+       ``irq_div_periodic`` check the results (make test)
    * - CSR read latency, CSR write flush, FENCE, FENCE.I
      - not yet measured (planned ``timing_csr_fence``, make test)
    * - MAC to MAC on one accumulator: one per cycle
@@ -585,6 +596,52 @@ L = 1: 88; at sensor-hub (R = 2): L = 16: 640, L = 4: 256, L = 1: 160. After a r
 first line is requested in the restart cycle and F2 takes its data from the BIU response in
 the cycle it returns, as with one line read at a time.
 
+Divide cancel and replay
+========================
+
+The integer divider (``od_div``) and the FP divide and square-root unit
+(``od_fpu_divsqrt``) follow one rule, so that a divide makes progress under any interrupt
+rate without delaying an entry. The unit captures, in the first E1 cycle of every divide, the
+operation and both operand values (``rs1``, ``rs2``; the rounding mode of FDIV.S/FSQRT.S is
+applied in W and is not part of the unit's result): the operation's tag. A flush or an
+interrupt entry squashes the divide in the pipeline but not in its unit: the unit keeps
+iterating on the operands it captured, detached from E1, and holds {result, valid, tag} at
+the end. It also holds the result it delivered to E2 until that divide retires; when the
+divide is squashed in E2 or W instead, the result stays held. A retired divide's result is
+never used again, so a divide repeated in program order always takes its full count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - The unit in the divide's first E1 cycle t
+     - Cycles in E1 (the result goes to E2 at the end of the last)
+   * - idle, or its last result retired or still in E2 or W
+     - set-up in t: 18 (DIV), 28 (FDIV.S, FSQRT.S)
+   * - holding a valid result (of a divide squashed after its result cycle, in E1, E2 or
+       W)
+     - set-up in t as above, and the tag compared in t; same tag: the held result is
+       delivered in t + 1 and the new start abandoned: 2 cycles; another tag: 18, 28
+   * - iterating a squashed operation
+     - the tag compared in t, the unit left iterating; same tag: the divide takes the
+       unit's operation, result in the unit's own result cycle r, t + 1 at the earliest:
+       max(2, r - t + 1) cycles; another tag: set-up in t + 1 (the squashed operation
+       dropped): 19 (DIV), 29 (FDIV.S, FSQRT.S)
+
+The compare is made on the E1 operands in t and registered; every decision of t + 1 comes
+from that flop, so no forwarded value reaches the unit's register enables. An instruction
+held in E1 keeps its operands. The result depends only on the tag, so a hit takes the right
+value whatever ran in between; a handler may divide (its divide with another tag drops the
+squashed operation, which is then recomputed at the replay, so a handler that divides at
+every entry defeats the rule below).
+
+Forward progress: a squashed divide completes once its unit has iterated its full count from
+the divide's start, in E1 or detached; then each replay that hits needs two E1 cycles and its
+E2 and W cycles free of an entry. So, with handlers that do not use the same unit, a divide
+retires at the first replay that leaves it four cycles (E1, E1, E2, W) before the next entry
+once its count has elapsed. No entry waits for a divide: the entry table below has no
+forward-progress case.
+
 Interrupt entry: at most 12 cycles
 ==================================
 
@@ -594,7 +651,7 @@ controller's input (the input synchronizer is excluded; for a software set throu
 cycle of the bus interface unit's failed-write pulse) to the cycle in which the first instruction of
 the handler (the instruction at the vector) is in D. The figure holds while the source is
 enabled and outranks the running level and the threshold, ``mie.MEIE`` = 1, ``mstatus.MIE`` = 1
-(or U mode), and c3 is not in a forward-progress wait (see below).
+(or U mode).
 
 .. list-table::
    :header-rows: 1
@@ -616,7 +673,8 @@ enabled and outranks the running level and the threshold, ``mie.MEIE`` = 1, ``ms
      - request presented (compared with the running level and threshold); the trap unit
        takes it at W after the instructions retiring in c3 (before a CSR, system or
        loop-unit instruction in W): ``mepc``, ``mcause``, level, shadow-stack push,
-       acknowledge; E2, E1, D squashed (a divide killed); redirect to the handler
+       acknowledge; E2, E1, D squashed (a divide in E1 leaves its operation in its unit);
+       redirect to the handler
        (``SRC_VEC.HANDLER`` or the ``mtvec`` table)
      - trap unit
    * - c4
@@ -639,9 +697,16 @@ Entry latency: 6 cycles, the same in every pipeline state:
    * - Condition in c3
      - Added
      - Reason
-   * - divide in flight (E1 held)
+   * - divide in flight (E1 held): DIV, DIVU, REM, REMU, FDIV.S, FSQRT.S
      - 0
-     - killed and replayed after the return
+     - squashed; its unit completes the operation and holds the result for the replay
+       after the return (section "Divide cancel and replay")
+   * - return to a squashed divide: the request at any cycle after the MRET, the replayed
+       divide in E1 or waiting for the held result
+     - 0
+     - no wait: the replay holds E1 like any divide and the entry squashes it again; the
+       unit keeps the operation (not measured; planned ``irq_div_return_sweep``, make test
+       and make bench)
    * - MAC in E2
      - 0
      - squashed and replayed; a MAC in W completes
@@ -673,16 +738,6 @@ Entry latency: 6 cycles, the same in every pipeline state:
      - software time
      - no entry until its MRET (trap unit page, exceptions inside a handler); not covered
        by the bound
-   * - return to a cancelled divide (forward progress)
-     - up to 34
-     - after an MRET that pops a frame whose entry cancelled a divide, FDIV.S or FSQRT.S
-       (``DIVC``), no entry is taken until such an instruction retires, an exception is
-       taken or four instructions have retired (trap unit page, forward progress): the
-       replayed divide (34 cycles in E1) completes first. The
-       specification's bound for a request that arrives during this wait is 46 cycles (the
-       12-cycle bound plus 34); the 12-cycle bound does not apply to it. A return to a frame
-       without ``DIVC`` adds nothing (not measured; ``irq_div_progress`` checks the
-       function)
    * - another entry under way (its handler's first instruction not retired)
      - 0
      - a request that beats the entered level re-vectors that entry in c3 (late arrival:
@@ -697,20 +752,21 @@ Entry latency: 6 cycles, the same in every pipeline state:
        D in c6
    * - **worst case** (an exception-return MRET in W, AXI slave at the vector fetch)
      - **8**
-     - 4 cycles below the 12-cycle bound, in every pipeline state above but the wait after
-       a return to a cancelled divide
+     - 4 cycles below the 12-cycle bound, in every pipeline state above
 
 Not covered by the bound: an exception taken in c3 by the W instruction (``MIE`` becomes 0 and
-the interrupt waits for software), an access outside the TCMs held at W, the wait after a
-return to a cancelled divide (its own bound above), and debug halt. Measured: ``irq_latency`` (make test) asserts 6 cycles for 32 entries: idle, a
+the interrupt waits for software), an access outside the TCMs held at W, and debug halt. Measured: ``irq_latency`` (make test) asserts 6 cycles for 32 entries: idle, a
 divide in flight, 30 MACs in flight and the store buffer full and draining, each with the
 interrupt point at 8 positions; ``make bench`` reports minimum and maximum: 6 and 6.
 
 Interrupt return and tail-chaining: at most 8 cycles
 ====================================================
 
-Measured from the cycle MRET is in D (it then issues alone) to the cycle the first
-instruction of the interrupted code, or of the tail-chained handler, is in D.
+Measured from the first cycle MRET is in D to the cycle the first instruction of the
+interrupted code, or of the tail-chained handler, is in D. MRET issues alone, from D slot 0:
+when it reaches D in slot 1, behind an older instruction of its bundle (a handler whose first
+instruction is at halfword 2 of its line: the MRET pairs with it), that instruction issues
+alone in the first cycle (t-1 below) and the MRET is in slot 0 at t0.
 
 .. list-table::
    :header-rows: 1
@@ -718,8 +774,10 @@ instruction of the interrupted code, or of the tail-chained handler, is in D.
 
    * - Cycle
      - Action
+   * - t-1
+     - only when the MRET is in D slot 1: the older instruction of the bundle issues alone
    * - t0
-     - MRET in D, issues alone
+     - MRET in D slot 0, issues alone
    * - t1
      - E1
    * - t2
@@ -736,13 +794,36 @@ instruction of the interrupted code, or of the tail-chained handler, is in D.
    * - t6
      - first instruction in D
 
-Return latency: 6 cycles; the ITCM bank granted to the AXI slave at t4 adds 1: worst case 7,
-one below the bound. A source that becomes eligible after t3 is not tail-chained; it enters
+Return latency:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 32
+
+   * - Case
+     - Cycles
+     - Measured
+   * - return or tail-chain, MRET first in D in slot 0
+     - 6
+     - ``irq_latency`` (returns), make test and make bench
+   * - return or tail-chain, MRET first in D in slot 1
+     - 7
+     - ``irq_late_arrival`` (the tail-chain, a handler whose first instruction is at
+       halfword 2; the meter checks the bound), make test
+   * - ITCM bank granted to the AXI slave at t4
+     - 1 more
+     - not measured
+   * - **worst case** (MRET in slot 1, AXI slave at t4)
+     - **8**
+     - at the bound
+
+A source that becomes eligible after t3 is not tail-chained; it enters
 normally after the return. An interrupt return that finds every frame spilled traps to the
 refill handler instead (software time, not bounded by this figure). Measured:
-``irq_latency`` (make test) asserts 6 cycles for 32 returns; ``make bench`` reports minimum
-and maximum: 6 and 6. The tail-chain takes the same path (``irq_nested`` checks it for
-function, not timed).
+``irq_latency`` (make test) asserts 6 cycles for 32 returns (MRET in slot 0); ``make bench``
+reports minimum and maximum: 6 and 6. The tail-chain takes the same path; ``irq_late_arrival``
+reaches it with an MRET in slot 1 (7 cycles by make bench's meter report, which checks the
+8-cycle bound; no program asserts 7 exactly).
 
 AXI slave traffic
 =================
@@ -916,8 +997,8 @@ Performance targets
    * - interrupt entry, worst case
      - <= 12
      - 6 in every measured state (``irq_latency``, make test and make bench); 8 by the
-       table above (46, the specification's bound, for a request during the wait after a
-       return to a cancelled divide)
+       table above, in every state the requirement names (a divide in flight or replayed
+       after a return included)
    * - interrupt return, worst case
      - <= 8
      - 6 (``irq_latency``, make test and make bench)

@@ -264,7 +264,7 @@ M mode; misaligned and access faults of loads and stores, PMP faults and bus err
 outside the TCMs included) takes no trap: ``mepc``, ``mcause``, ``mtval``, ``mstatus`` (MIE,
 MPIE, MPP, MPRV, FS), the privilege, the trap unit's state (running interrupt level, the shadow
 stack and ``SHSTAT``, the saved trap state of a handler and its nested-exception count, the
-forward-progress wait, the next pc an interrupt entry saves) and the interrupt controller stay
+next pc an interrupt entry saves) and the interrupt controller stay
 unchanged, and the front end is not redirected to a handler: the exception flushes the pipeline
 as any injected flush does (to the instruction's next pc, which the resume redirects again), which
 drops the store-buffer entry a faulting DTCM store allocated in E1 and the speculative pointer

@@ -45,8 +45,11 @@ Pipeline placement
      - E1 (28 cycles), E2, W
      - radix-2 iteration: 1 set-up, 26 iterations, 1 hand-over (E1 in t..t+27), rounding in
        W at t+29; holds E1 like DIV, with the pair's slot-0 instruction waiting in E1 too;
-       cancelled at once by an older mispredict in the same pair, by a flush at W or by an
-       interrupt (replayed from the start)
+       cancelled at once by an older mispredict in the same pair (in its first E1 cycle,
+       before the set-up); squashed by a flush at W or an interrupt, it leaves its operation
+       in the unit, which completes it and holds the hand-over window with its tag for the
+       replay (timing chapter, section "Divide cancel and replay"; section "Cancel and
+       replay" below)
    * - FLW, FSW (and C.FLW, C.FSW, C.FLWSP, C.FSWSP)
      - LSU, slot 0
      - load latency 2 (FLW data forwarded from the W register to an FP consumer in E1);
@@ -126,7 +129,24 @@ E1 operation when the older instruction of its pair mispredicts, when interrupt 
 squashes E1 (the interrupt unit drives it), and keeps a pipelined operation in E1 while the
 slot-0 partner holds E1; ``stall_i`` keeps a finished FDIV.S/FSQRT.S in its hand-over state
 while the partner still holds E1 (the unit's E2 and W are empty then). The unit's E2 and W
-move with the pipeline's, which never stall.
+move with the pipeline's, which never stall. ``retire_i`` is the retirement at W of an
+FDIV.S or FSQRT.S (it drops the unit's held window, below).
+
+Cancel and replay
+=================
+
+``od_fpu_divsqrt`` follows the integer divider's rule (integer pipes page, the same section
+name): a tag (FSQRT.S or FDIV.S, ``rs1`` and ``rs2`` bit patterns; the rounding mode is
+applied in W, so it is not part of the window) captured at every start; a kill detaches the
+operation from E1 and the iteration runs on to the hand-over state; a held copy of the
+hand-over window (quotient or root bits, sticky, exponent, sign and the special result and
+flags) written on entering the hand-over state, valid until the FDIV.S or FSQRT.S
+that took it retires, or until a start with another tag. A divide in E1 that finds a valid
+held window has its set-up in its first cycle t and compares the tag; in t+1 a match hands
+the held window over (2 cycles in E1) and abandons the new iteration, a miss goes on (28).
+One that finds a squashed operation iterating compares in t without a set-up; a match takes
+the running operation (hand-over in its own cycle, t+1 at the earliest), a miss starts in
+t+1 (29). ``in_ready_o`` and ``done_o`` come from the unit's flops.
 
 Rounding mode: a static mode is taken from the instruction; ``rm`` = 7 is replaced in E1 by
 ``frm``. Issue holds an FP instruction with ``rm`` = 7 in D while a CSR instruction on

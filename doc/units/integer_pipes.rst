@@ -35,10 +35,12 @@ Units
        selected in E2; MUL, MULH, MULHSU, MULHU
    * - ``od_div``
      - 1
-     - E1 (34 cycles)
-     - ``start_i`` in t, ``busy_o`` t+1..t+33, ``done_o`` pulse in t+33 with the result;
-       ``kill_i`` aborts at once; RISC-V results for divide by zero and overflow; no early
-       out
+     - E1 (18 cycles)
+     - radix 4: ``start_i`` in t (set-up), 16 iterations of two quotient bits in
+       t+1..t+16, ``done_o`` in t+17 with the result; ``kill_i`` detaches the operation
+       from E1 and the unit completes it and holds the result with its tag (section
+       "Divide cancel and replay"); RISC-V results for divide by zero and overflow; no
+       early out
    * - ``od_simd_alu``
      - 1
      - E1
@@ -61,8 +63,46 @@ Hazards
 
 Forwarding from the E2 and W result registers into E1 operands of both pipes; load and MUL
 results are not forwardable to a consumer at distance 1 (1 stall). A divide holds E1 (and its
-younger partner) for 34 cycles; a flush or interrupt kills it and it is replayed from the
-start. A mispredict in E1 redirects the front end in the same cycle.
+younger partner) for 18 cycles; a flush or interrupt squashes it and it is replayed, taking
+the result its unit completed meanwhile when the tag matches (below).
+
+Divide cancel and replay
+========================
+
+``od_div`` keeps, besides the iteration registers, a tag (operation, ``rs1`` and ``rs2``
+values, captured at every start), a held result ``res_q`` with its valid bit, and the state of
+the divide in E1: attached (it owns the unit), comparing (its first cycle found a squashed or
+held operation). The rules and cycle counts are the timing chapter's (section "Divide
+cancel and replay"); the unit's side:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Unit
+   * - ``start_i``, unit idle or its held result retired or in E2/W
+     - set-up (operand magnitudes, 3 x divisor, result signs) and tag registered; attached
+   * - ``start_i``, valid held result
+     - set-up as above; the tag compare is registered; in t+1 a match delivers ``res_q``
+       (``done_o``) and abandons the new iteration, a miss drops the held result
+   * - ``start_i``, squashed operation iterating
+     - no set-up; the tag compare is registered and the tag rewritten with the new values;
+       in t+1 a match attaches the divide to the running operation, a miss starts it
+       (set-up from the tag registers)
+   * - ``kill_i``
+     - the divide in E1 is detached; the iteration goes on to the result cycle, which
+       writes ``res_q`` and sets its valid bit
+   * - result delivered (``done_o`` without ``kill_i``)
+     - ``res_q`` kept, marked in flight for the two cycles the divide spends in E2 and W
+   * - ``retire_i`` (the divide retires at W)
+     - the held result is dropped: a divide in program order never reuses it
+
+The tag compare (66 bits of equality after the E1 forwarding) ends in a flop; the set-up
+cycle has one carry chain after the forwarding network (the divisor's magnitude times three,
+``~b + ~2b + 2`` or ``b + 2b``, as one carry-save step and an add); an iteration has three
+35-bit subtractions in parallel (remainder minus 1, 2 and 3 times the divisor) and a 4:1
+select; the result cycle one 32-bit negation. A mispredict in E1 redirects the front end in the same cycle.
 
 Branch resolution
 =================

@@ -12,8 +12,7 @@ tail-chaining, the overflow and refill exceptions and the shadow-stack CSRs) and
 gives the 5-bit running level and vectors through the handler table. Not in this release: the
 machine software and timer interrupts (``mip.MSIP`` and ``mip.MTIP`` read 0). Late arrival,
 the entry before a CSR, FENCE or loop-unit instruction, the WFI hold, hardware vectoring
-through the handler table, the bus-error source at the top level and the ``DIVC``
-forward-progress rule are built and run under the programs of ``make test``, but have no
+through the handler table and the bus-error source at the top level are built and run under the programs of ``make test``, but have no
 directed top-level program of their own yet, and the reference model does not yet follow
 every one of them (known issues).
 
@@ -237,8 +236,7 @@ The request is taken in a W cycle when all of these hold: ``irq_valid`` from the
 ``mie.MEIE`` = 1, ``mstatus.MIE`` = 1 or the core in U mode, no exception in W and no MRET in
 W (an MRET of an interrupt handler tail-chains instead, section "Return, tail-chaining,
 refill"), no handler trap state saved (``SAVED`` = 0: no overflow, refill or handler exception
-being handled, section "Exceptions inside a handler"), no forward-progress wait (section
-"Forward progress"), no access outside the TCMs issued and held at W, and an instruction has
+being handled, section "Exceptions inside a handler"), no access outside the TCMs issued and held at W, and an instruction has
 retired since reset. While an entry is under way (its handler's first instruction has not
 retired) a request is taken as a re-vector of that entry (section "Late arrival").
 
@@ -262,9 +260,9 @@ retired) a request is taken as a re-vector of that entry (section "Late arrival"
      - squashed and replayed after the return: a MAC in E2 does not accumulate, a load's data
        is dropped, a store's uncommitted buffer entry is removed
    * - E1
-     - squashed and replayed: an iterating divide is killed (``od_div`` ``kill_i``), as is
-       an iterating FDIV.S or FSQRT.S; a load waiting on the store buffer or a bank grant
-       is dropped
+     - squashed and replayed: an iterating DIV, DIVU, REM, REMU, FDIV.S or FSQRT.S leaves
+       E1, but its unit keeps iterating and holds the result for the replay (section
+       "Forward progress"); a load waiting on the store buffer or a bank grant is dropped
    * - D and the front end
      - flushed; fetch restarts at the handler
    * - store buffer
@@ -275,8 +273,10 @@ the pc of the instruction in W that the entry comes before, or, with neither, th
 the last instruction retired (or the target of the last trap or return, or the pc of the
 last debugger resume or step: debug-unit chapter). Then, at the end
 of the cycle: ``mcause`` = ``0x8000_0000 | (32 + source)``, ``MPIE`` = ``MIE``, ``MIE``
-unchanged (a handler runs with interrupts enabled; only a higher level preempts it), ``MPP``
-= mode, mode = M, ``mtval`` = 0; the shadow stack pushes a frame (loop registers and
+unchanged on an entry from M mode and set to 1 on an entry from U mode (a handler runs with
+interrupts enabled, so only a higher level preempts it; in U mode the request is taken
+whatever ``MIE`` holds, so the U-mode value, kept in ``MPIE`` for the return, says nothing
+about the handler), ``MPP`` = mode, mode = M, ``mtval`` = 0; the shadow stack pushes a frame (loop registers and
 ``LBCTL`` included) and both hardware loops become inactive (``lp_clear``: the E1 and
 front-end copies with the entry's redirect, the architectural registers and ``LBCTL`` one
 cycle later, after the frame's DSP part is captured; every loop register and ``LBCTL`` read 0
@@ -377,6 +377,9 @@ holds:
    * - ``XNEST``
      - exceptions taken while ``SAVED`` = 1 whose MRET has not yet executed (0..15); read in
        ``SHSTAT[15:12]``
+   * - ``XSAT``
+     - an exception was taken with ``SAVED`` = 1 and ``XNEST`` = 15 (not counted); read in
+       ``SHSTAT[11]``, cleared with ``SAVED``
 
 .. list-table::
    :header-rows: 1
@@ -395,8 +398,13 @@ holds:
    * - synchronous exception, ``SAVED`` = 1
      - the privileged specification's entry only: ``mepc``, ``mcause``, ``mtval``, ``MPIE``,
        ``MPP`` are overwritten (an exception handler that may itself trap saves them first,
-       as on any RISC-V hart); ``XNEST`` + 1. Past 15 the count stays at 15 and the behaviour
-       of the returns is the specification's limit: not defined
+       as on any RISC-V hart); ``XNEST`` + 1. ``XNEST`` saturates at 15: an exception taken
+       with ``XNEST`` = 15 is taken the same way but not counted, and sets ``XSAT``. The
+       returns count down from 15 as usual, so with ``XSAT`` = 1 the MRET that finds
+       ``XNEST`` = 0 (the handler's trap state reloaded from ``SH_SAVE``, ``SAVED`` = 0) is
+       reached one return early for each uncounted exception; more than 15 exceptions
+       nested inside an exception handler of an interrupt handler is outside the
+       specification's limit, and ``XSAT`` lets software detect it
    * - synchronous exception, thread mode
      - the privileged specification's entry; no save (thread code)
    * - MRET, ``SAVED`` = 1, ``XNEST`` > 0
@@ -404,7 +412,7 @@ holds:
    * - MRET, ``SAVED`` = 1, ``XNEST`` = 0
      - the privileged specification's MRET (pc = ``mepc``, ``MIE`` = ``MPIE``, mode =
        ``MPP``), then ``mepc``, ``mcause``, ``MPIE`` and ``MPP`` reloaded from ``SH_SAVE``;
-       ``SAVED`` = ``OVF`` = ``HEXC`` = ``REFILL`` = 0. The handler continues with its own trap state
+       ``SAVED`` = ``OVF`` = ``HEXC`` = ``REFILL`` = ``XSAT`` = 0. The handler continues with its own trap state
    * - MRET, ``SAVED`` = 0, in a handler
      - interrupt return (next section)
    * - MRET, ``SAVED`` = 0, thread mode
@@ -446,8 +454,8 @@ being returned to) as ``cur_level_i``; that choice is registered in the MRET's E
        cycle; no pop: the frame stays, its flags and accumulators are restored (the new
        handler starts from the interrupted context's state) and both hardware loops are made
        inactive as at an entry (the frame keeps the interrupted loops); ``mcause`` = the new
-       cause, the level and source replaced, ``MIE`` = ``MPIE``; ``mepc``, ``MPIE``, ``MPP``
-       unchanged;
+       cause, the level and source replaced, ``MIE`` = ``MPIE``, or 1 when ``MPP`` = U (as
+       at an entry from U mode); ``mepc``, ``MPIE``, ``MPP`` unchanged;
        redirect to the new handler (``irq_handler`` or the ``mtvec`` table, as at an
        entry). The result equals an MRET followed at once by the entry
    * - refill
@@ -490,18 +498,44 @@ Forward progress
 ================
 
 A divide (DIV, DIVU, REM, REMU), FDIV.S or FSQRT.S iterating in E1 when an entry is taken is
-cancelled (killed) and replayed after the return. So that it completes under any interrupt
-rate, the entry that cancels one records it in the frame it pushes (word 2 bit 3, ``DIVC``,
-shadow-stack chapter). After an MRET that pops a frame with ``DIVC`` = 1, no entry (and no
-re-vector) is taken until a DIV, DIVU, REM, REMU, FDIV.S or FSQRT.S retires or an exception
-is taken, or four instructions have retired since the return; the entry may be taken in the
-cycle the divide retires, after it. At most three instructions precede the cancelled divide
-(the squashed E2 pair and the divide's E1 partner), so the replayed divide is among the
-first four: the wait ends with it, and a handler that changed ``mepc`` to return elsewhere
-waits for four instructions at most. A return to a frame with ``DIVC`` = 0 has no wait, so a
-return to ordinary code adds nothing to the entry latency. A
-tail-chain does not pop and is not affected. The bound for a request that arrives during the
-wait is the specification's and is in the timing chapter.
+squashed in the pipeline and replayed after the return, but its unit (``od_div``,
+``od_fpu_divsqrt``) keeps iterating on the operands it captured and holds the result with
+its tag (operation and both operand values); the replay whose tag matches takes that result
+in its unit's result cycle, one cycle after its first E1 cycle at the earliest. A divide
+with another tag drops the squashed operation (timing chapter, section "Divide cancel and
+replay", for the cycle counts). The trap unit has no forward-progress state: no entry, re-
+vector or tail-chain waits for a divide, and the frame records nothing about one. A divide
+completes under any interrupt rate that leaves it, after its full iteration count has
+elapsed since its start, one return followed by four cycles without an entry, provided the
+handlers in between do not use its unit.
+
+Request presentation and eligibility
+====================================
+
+The controller's request is its winner register, formed from the pending, enable, active
+and effective-priority state two cycles earlier (resolution stages c1 and c2) and qualified
+in the decision cycle only by ``IC_CTRL.EN``, the threshold, the running level and the
+acknowledge of the last two cycles. The winner is therefore up to two cycles stale at the
+decision:
+
+- a level source whose synchronized input falls in cycle d may still be entered at a
+  decision in d + 1 or d + 2; its handler then finds the device idle (a handler of a level
+  source reads its device's status before acting on it);
+- a store that clears the source's ``IE`` bit or its pending bit (``IPCLR``, ``IP``,
+  ``IC_SWI``), or raises ``IC_CTRL.THRESH``, acts in the cycle after its W cycle w; a
+  decision in w + 1 or w + 2 may still enter the source;
+- the entered level is the winner's effective priority at the resolution: a morphing step
+  in the two cycles before the decision is not seen, and the handler runs at the level
+  before that step (the step moves the level by ``MSTEP`` once; the next decision uses the
+  new one).
+
+Masking sequence: to be certain that a source is no longer entered, software writes the
+disable (``IE`` = 0, ``IPCLR``, or the threshold) and then loads any controller register; a
+load from the controller waits in E1 while the store is in E2 or W, so it retires at w + 3
+at the earliest, and no decision from then on presents the disabled source. An entry taken
+before that load retires comes before it (``mepc`` is at or before the load). Clearing
+``mstatus.MIE`` (M mode) or ``mie.MEIE`` with a CSR instruction acts at once: the entry is
+taken before the CSR instruction or not at all.
 
 Decision timing
 ===============
@@ -598,7 +632,7 @@ table is 512-byte aligned), ``irq_wfi``
 ``mepc`` after it), ``irq_exc_nested`` (ECALL and an emulated misaligned load in handlers at
 nesting depths 1 and 2, an exception by the first instruction of a handler; a known failure
 until the reference model follows "Exceptions inside a handler"), ``irq_div_progress`` (a
-divide and an FDIV.S under back-to-back entries, each retiring after at most two entries). Level sources
+divide and an FDIV.S under back-to-back entries: each retires and its result is compared). Level sources
 are driven only by the agent (software cannot set them).
 
 The controller's unit testbench (``dv/unit/irq``, ``od_irq_tb``, in ``make test``) checks

@@ -43,10 +43,10 @@ Nineteen 32-bit words, as the window ``SHWDATA`` shows them:
      - ``mcause``
      - before the entry
    * - 2
-     - [0] MPIE, [2:1] MPP, [3] DIVC, [8:4] level, [15:9] source
-     - ``mstatus`` fields before the entry; a write of MPP other than 3 stores U. DIVC: the
-       entry cancelled a divide, FDIV.S or FSQRT.S iterating in E1 (trap unit page, forward
-       progress). The running level of the interrupted context in its 5-bit form
+     - [0] MPIE, [2:1] MPP, [8:4] level, [15:9] source; [3] reserved (reads 0, a write is
+       ignored)
+     - ``mstatus`` fields before the entry; a write of MPP other than 3 stores U. The
+       running level of the interrupted context in its 5-bit form
        (``5'b0_0000`` thread mode, ``{1, L}`` a handler of level L) and its source (7 bits)
    * - 3, 4, 5
      - ``LPSTART0``, ``LPEND0``, ``LPCOUNT0``
