@@ -608,7 +608,8 @@ interrupt entry squashes the divide in the pipeline but not in its unit: the uni
 iterating on the operands it captured, detached from E1, and holds {result, valid, tag} at
 the end. It also holds the result it delivered to E2 until that divide retires; when the
 divide is squashed in E2 or W instead, the result stays held. A retired divide's result is
-never used again, so a divide repeated in program order always takes its full count.
+never used again and a divide that follows a delivered one in program order finds it still in
+E2 or W, so a divide repeated in program order always takes its full count.
 
 .. list-table::
    :header-rows: 1
@@ -618,19 +619,16 @@ never used again, so a divide repeated in program order always takes its full co
      - Cycles in E1 (the result goes to E2 at the end of the last)
    * - idle, or its last result retired or still in E2 or W
      - set-up in t: 18 (DIV), 28 (FDIV.S, FSQRT.S)
-   * - holding a valid result (of a divide squashed after its result cycle, in E1, E2 or
-       W)
-     - set-up in t as above, and the tag compared in t; same tag: the held result is
-       delivered in t + 1 and the new start abandoned: 2 cycles; another tag: 18, 28
-   * - iterating a squashed operation
-     - the tag compared in t, the unit left iterating; same tag: the divide takes the
-       unit's operation, result in the unit's own result cycle r, t + 1 at the earliest:
-       max(2, r - t + 1) cycles; another tag: set-up in t + 1 (the squashed operation
-       dropped): 19 (DIV), 29 (FDIV.S, FSQRT.S)
+   * - holding a squashed operation: iterating, or done (its divide squashed in E1 after
+       the result cycle, or in E2 or W)
+     - the tag compared in t, the unit left as it is; same tag: the divide takes the unit's
+       operation, its result in the unit's result cycle r (or at once when done), t + 1 at
+       the earliest: max(2, r - t + 1) cycles; another tag: set-up in t + 1 (the squashed
+       operation dropped): 19 (DIV), 29 (FDIV.S, FSQRT.S)
 
 The compare is made on the E1 operands in t and registered; every decision of t + 1 comes
 from that flop, so no forwarded value reaches the unit's register enables. An instruction
-held in E1 keeps its operands. The result depends only on the tag, so a hit takes the right
+held in E1 keeps its operands, so the set-up of t + 1 after a miss reads the same values. The result depends only on the tag, so a hit takes the right
 value whatever ran in between; a handler may divide (its divide with another tag drops the
 squashed operation, which is then recomputed at the replay, so a handler that divides at
 every entry defeats the rule below).

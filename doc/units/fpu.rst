@@ -138,15 +138,12 @@ Cancel and replay
 ``od_fpu_divsqrt`` follows the integer divider's rule (integer pipes page, the same section
 name): a tag (FSQRT.S or FDIV.S, ``rs1`` and ``rs2`` bit patterns; the rounding mode is
 applied in W, so it is not part of the window) captured at every start; a kill detaches the
-operation from E1 and the iteration runs on to the hand-over state; a held copy of the
-hand-over window (quotient or root bits, sticky, exponent, sign and the special result and
-flags) written on entering the hand-over state, valid until the FDIV.S or FSQRT.S
-that took it retires, or until a start with another tag. A divide in E1 that finds a valid
-held window has its set-up in its first cycle t and compares the tag; in t+1 a match hands
-the held window over (2 cycles in E1) and abandons the new iteration, a miss goes on (28).
-One that finds a squashed operation iterating compares in t without a set-up; a match takes
-the running operation (hand-over in its own cycle, t+1 at the earliest), a miss starts in
-t+1 (29). ``in_ready_o`` and ``done_o`` come from the unit's flops.
+operation from E1 and the iteration runs on to the hand-over state, whose registers hold the
+window until the next set-up or until the FDIV.S or FSQRT.S that took it retires. A divide in
+E1 that finds a squashed operation (iterating, or in the hand-over state with its divide not
+in E2 or W) compares the tag in its first cycle t without a set-up; in t+1 a match takes that
+operation (hand-over in its own cycle, t+1 at the earliest), a miss sets up from the E1
+operands (29). ``in_ready_o`` and ``done_o`` come from the unit's flops.
 
 Rounding mode: a static mode is taken from the instruction; ``rm`` = 7 is replaced in E1 by
 ``frm``. Issue holds an FP instruction with ``rm`` = 7 in D while a CSR instruction on

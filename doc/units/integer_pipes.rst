@@ -69,10 +69,10 @@ the result its unit completed meanwhile when the tag matches (below).
 Divide cancel and replay
 ========================
 
-``od_div`` keeps, besides the iteration registers, a tag (operation, ``rs1`` and ``rs2``
-values, captured at every start), a held result ``res_q`` with its valid bit, and the state of
-the divide in E1: attached (it owns the unit), comparing (its first cycle found a squashed or
-held operation). The rules and cycle counts are the timing chapter's (section "Divide
+``od_div`` keeps, besides the iteration registers, which hold the result from the end of the
+iterations (state ``ItDone``) until the next set-up or the divide's retirement, a tag
+(operation, ``rs1`` and ``rs2`` values, captured at every start) and the state of the divide in
+E1: attached (it owns the unit), comparing (its first cycle found a squashed operation). The rules and cycle counts are the timing chapter's (section "Divide
 cancel and replay"); the unit's side:
 
 .. list-table::
@@ -81,22 +81,16 @@ cancel and replay"); the unit's side:
 
    * - Event
      - Unit
-   * - ``start_i``, unit idle or its held result retired or in E2/W
+   * - ``start_i``, unit idle, or done with its divide in E2 or W (``take_i`` marks them)
      - set-up (operand magnitudes, 3 x divisor, result signs) and tag registered; attached
-   * - ``start_i``, valid held result
-     - set-up as above; the tag compare is registered; in t+1 a match delivers ``res_q``
-       (``done_o``) and abandons the new iteration, a miss drops the held result
-   * - ``start_i``, squashed operation iterating
+   * - ``start_i``, a squashed operation iterating or done
      - no set-up; the tag compare is registered and the tag rewritten with the new values;
-       in t+1 a match attaches the divide to the running operation, a miss starts it
-       (set-up from the tag registers)
+       in t+1 a match attaches the divide to that operation (``done_o`` in t+1 when it is
+       done), a miss sets up from the E1 operands (the values the compare saw)
    * - ``kill_i``
-     - the divide in E1 is detached; the iteration goes on to the result cycle, which
-       writes ``res_q`` and sets its valid bit
-   * - result delivered (``done_o`` without ``kill_i``)
-     - ``res_q`` kept, marked in flight for the two cycles the divide spends in E2 and W
-   * - ``retire_i`` (the divide retires at W)
-     - the held result is dropped: a divide in program order never reuses it
+     - the divide in E1 is detached; the iteration goes on to ``ItDone``
+   * - ``retire_i`` (a DIV or REM retires at W)
+     - the done state is left: a divide in program order never reuses a result
 
 The tag compare (66 bits of equality after the E1 forwarding) ends in a flop; the set-up
 cycle has one carry chain after the forwarding network (the divisor's magnitude times three,
