@@ -94,7 +94,10 @@ module od_commit
   input  logic [31:0]           dbg_resume_pc_i,
   // E2 and E1 facts for the trap unit
   input  logic                  e2_mret_i,      // an MRET is in E2
-  input  logic                  div_kill_i,     // E1 holds a DIV/REM, FDIV.S or FSQRT.S
+  // not used: a squashed divide completes in its unit, the trap unit keeps no divide state
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic                  div_kill_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   // shadow stack: DSP state
   input  od_sh_dsp_t            dsp_i,
   output logic                  dsp_restore_o,
@@ -250,9 +253,6 @@ module od_commit
   logic                  revector;
   logic                  dec_retire;
   logic [31:0]           dec_next_pc;
-  logic                  div_w;       // pipe 1 of W holds a DIV/REM, FDIV.S or FSQRT.S
-  logic                  div_retire;
-  logic                  div_dec;     // ... that retires with an entry taken
   logic                  fs_change;
   logic [6:0]            irq_cause;
   logic [31:0]           irq_epc;
@@ -296,13 +296,6 @@ module od_commit
   assign dec_next_pc = sys_in_w ? w_i[1].next_pc :
                        (retire_pre[wy] ? w_i[wy].next_pc : w_i[wo].next_pc);
   assign kill = sys_in_w && (irq_take || irq_ovf || revector);
-  // DIV/REM issue to pipe 1 (UNIT_DIV); FDIV.S and FSQRT.S are OP-FP with funct7 0001100 and
-  // 0101100.
-  assign div_w = (w_i[1].unit == UNIT_DIV) ||
-                 ((w_i[1].unit == UNIT_FPU) && (w_i[1].insn[6:0] == 7'b101_0011) &&
-                  (w_i[1].insn[31:25] inside {7'b000_1100, 7'b010_1100}));
-  assign div_retire = retire_run[1] && div_w;
-  assign div_dec = (sys_in_w ? retire_bef[1] : retire_pre[1]) && div_w;
 
   od_trap #(
     .Cfg(Cfg)
@@ -327,7 +320,6 @@ module od_commit
     .mcause_i           (mcause),
     .boundary_ok_i      (boundary_ok),
     .retire_any_i       (retire_any),
-    .retire_n_i         (2'(retire_run[0]) + 2'(retire_run[1])),
     .dec_retire_i       (dec_retire),
     .w_next_pc_i        (dec_next_pc),
     .retire_pc_i        (retire[wy] ? w_i[wy].next_pc : w_i[wo].next_pc),
@@ -337,9 +329,6 @@ module od_commit
     .e2_mret_i          (e2_mret_i && !dbg_exec_i),
     .refill_trap_i      (refill_trap),
     .exc_take_i         (exc_take),
-    .div_kill_i         (div_kill_i),
-    .div_retire_i       (div_retire),
-    .div_dec_i          (div_dec),
     .flush_i            ((flush_o || lp_flush_i) && !dbg_exec_i),
     .flush_pc_i         (lp_flush_i ? lp_flush_pc_i : flush_pc_o),
     .dbg_resume_i       (dbg_resume_i),
