@@ -36,6 +36,7 @@ constexpr uint32_t kFsDirty = 3;
 constexpr uint32_t kMstatusSd = 1u << 31;
 // SHSTAT fields of the trap state save (registers chapter).
 constexpr int kShstatHexcShift = 10;
+constexpr int kShstatXsatShift = 11;
 constexpr int kShstatXnestShift = 12;
 constexpr uint32_t kXnestMax = 15;
 
@@ -100,7 +101,6 @@ void Model::reset() {
   }
   lbctl = 0;
   shadow.clear();
-  shadow_divc.clear();
   sh_spilled = 0;
   sh_ovf = 0;
   sh_refill = 0;
@@ -108,6 +108,7 @@ void Model::reset() {
   for (int i = 0; i < 4; ++i) sh_save[i] = 0;
   sh_hexc = 0;
   sh_xnest = 0;
+  sh_xsat = 0;
   cur_level = 0;
   cur_id = 0;
   irq_level_ = 0;
@@ -154,7 +155,6 @@ int Model::init(int config) {
   periph_reads_.clear();
   cyc_blocked_ = cyc_retired_ = cyc_irq_ret_ = false;
   started_ = wait_first_ = intr_pending_ = run_active_ = false;
-  progress_wait_ = false;
   for (int i = 0; i < kCorners; ++i) corner[i] = 0;
   cyc_loop_end_ = cyc_last_mac_ = mispredict_seen_ = fill_after_mispredict_ = false;
   halted_prev_ = step_loop_end_ = false;
@@ -528,12 +528,10 @@ void Model::take_trap(uint32_t cause, uint32_t tval, bool interrupt, uint32_t ep
 
 // ---------------------------------------------------------------------------------------------
 // Shadow stack (programmer's model, shadow-stack chapter): frame words of the SHWDATA window
-//   0 mepc, 1 mcause, 2 [0] MPIE [2:1] MPP [3] DIVC [8:4] level (5-bit) [15:9] source,
+//   0 mepc, 1 mcause, 2 [0] MPIE [2:1] MPP [8:4] level (5-bit) [15:9] source ([3] reads 0),
 //   3..8 LPSTART0, LPEND0, LPCOUNT0, LPSTART1, LPEND1, LPCOUNT1, 9 DSPFLAGS ([7:0] f0..f7,
 //   [10+3k:8+3k] V, N, Z of ak) with [20] SV and [21] LBCTL.LOCK, 10..17 a0[31:0], a0[39:32],
 //   a1[31:0], ..., a3[39:32], 18 DSPXV (V of x1..x31).
-//   DIVC is timing (whether the entry found a divide iterating in E1): the model keeps it 0 in
-//   the frame words and tracks the possibility in shadow_divc.
 // ---------------------------------------------------------------------------------------------
 // The bits a frame word holds.
 uint32_t Model::frame_word_mask(int word, uint32_t v) const {
@@ -542,7 +540,7 @@ uint32_t Model::frame_word_mask(int word, uint32_t v) const {
     case 1: return v;
     case 2: {
       uint32_t mpp = (((v >> 1) & 3u) == 3u) ? 3u : 0u;
-      uint32_t keep = 0xfff9u;  // MPP rebuilt below
+      uint32_t keep = 0xfff1u;  // MPP rebuilt below; bit 3 reserved
       return (v & keep) | (mpp << 1);
     }
     case 3:
@@ -618,11 +616,14 @@ void Model::save_trap_state() {
 void Model::take_exception(uint32_t cause, uint32_t tval, uint32_t epc) {
   if (cause != kExcShadowOverflow) {
     if (trap_state_saved()) {
+      // XNEST saturates: an exception at 15 is taken but not counted, and sets XSAT.
       if (sh_xnest < kXnestMax) ++sh_xnest;
+      else sh_xsat = 1;
     } else if (cur_level != 0) {
       save_trap_state();
       sh_hexc = 1;
       sh_xnest = 0;
+      sh_xsat = 0;
     }
   }
   take_trap(cause, tval, false, epc);
@@ -636,38 +637,6 @@ uint32_t Model::irq_vector(uint32_t cause) const {
   if (irq_hwv_) return irq_handler_;
   if (!(mtvec & 1u)) return base;
   return (base & ~0x1ffu) | ((cause & 0x7fu) << 2);
-}
-
-bool Model::is_divide(uint32_t insn) {
-  uint32_t opc = insn & 0x7fu;
-  if (opc == 0x33u && (insn >> 25) == 1u && ((insn >> 12) & 7u) >= 4u) return true;
-  uint32_t f7 = insn >> 25;
-  return opc == 0x53u && (f7 == 0x0cu || f7 == 0x2cu);
-}
-
-// A divide, FDIV.S or FSQRT.S among the first instructions at at in program order, which an
-// entry at at may have found iterating in E1 (it then sits at most behind the squashed E2
-// pair and its own partner); a control transfer there leaves the path unknown and counts.
-bool Model::divide_near(uint32_t at) const {
-  uint32_t a = at;
-  for (int k = 0; k < 4; ++k) {
-    bool ok = false;
-    uint32_t lo = fetch16(a, &ok);
-    if (!ok) return false;
-    uint32_t insn = lo;
-    if ((lo & 3u) == 3u) {
-      insn |= fetch16(a + 2, &ok) << 16;
-      if (!ok) return false;
-    }
-    uint32_t opc = insn & 0x7fu;
-    if (is_divide(insn)) return true;
-    bool ctl = ((lo & 3u) == 3u) ? (opc == 0x63u || opc == 0x67u || opc == 0x6fu)
-                                 : ((lo & 3u) == 1u && ((lo >> 13) == 1u || (lo >> 13) >= 5u)) ||
-                                       ((lo & 3u) == 2u && (lo >> 13) == 4u && ((lo >> 2) & 31u) == 0);
-    if (ctl) return true;
-    a += ((lo & 3u) == 3u) ? 4u : 2u;
-  }
-  return false;
 }
 
 void Model::raise_irq(uint32_t cause) {
@@ -685,7 +654,6 @@ void Model::raise_irq(uint32_t cause) {
     return;
   }
   shadow.push_back(make_frame());
-  shadow_divc.push_back(divide_near(pc));
   // The handler runs with both hardware loops inactive: every loop register reads 0 until the
   // handler sets a loop up; the return restores the interrupted loops from the frame. With
   // LBCTL.LOCK in the frame, LBCTL reads 0 in the handler too.
@@ -695,9 +663,11 @@ void Model::raise_irq(uint32_t cause) {
     lp_count[i] = 0;
   }
   lbctl = 0;
-  uint32_t mie_bit = mstatus & kMstatusMie;
+  // MIE unchanged, so a higher level preempts the handler; an entry from U mode (taken
+  // whatever MIE holds) sets it.
+  uint32_t mie_bit = ((mstatus & kMstatusMie) || priv == kPrivU) ? kMstatusMie : 0u;
   take_trap(cause, 0, true, pc);
-  mstatus |= mie_bit;  // MIE unchanged: a higher level preempts the handler
+  mstatus |= mie_bit;
   pc = irq_vector(cause);
   cur_level = IrqCtrl::handler_level(irq_level_);
   cur_id = (cause - kIrqExtBase) & 0x7fu;
@@ -738,14 +708,13 @@ void Model::do_mret(uint32_t insn, uint32_t* next_pc) {
     sh_ovf = 0;
     sh_refill = 0;
     sh_hexc = 0;
+    sh_xsat = 0;
   } else if (irq_ret && !shadow.empty()) {
     // The running source's handler is done; the controller may present it again.
     irq_.done(cur_id);
     cyc_irq_ret_ = true;
-    cyc_ret_divc_ = shadow_divc.back() || ((shadow.back().w[2] >> 3) & 1u);
     restore_frame(shadow.back());
     shadow.pop_back();
-    shadow_divc.pop_back();
   }
 }
 
@@ -797,7 +766,8 @@ bool Model::csr_read(uint32_t addr, uint32_t* value) {
       break;
     case 0x7C0:
       v = (uint32_t)shadow.size() | (shadow_capacity << 4) | (sh_ovf << 8) | (sh_refill << 9) |
-          (sh_hexc << kShstatHexcShift) | (sh_xnest << kShstatXnestShift) | (sh_spilled << 16);
+          (sh_hexc << kShstatHexcShift) | (sh_xsat << kShstatXsatShift) |
+          (sh_xnest << kShstatXnestShift) | (sh_spilled << 16);
       break;
     case 0x7C1: v = sh_wsel; break;
     case 0x7C2: v = (!shadow.empty() && sh_wsel < (uint32_t)kFrameWords) ? shadow[0].w[sh_wsel] : 0;
@@ -880,13 +850,11 @@ bool Model::csr_write(uint32_t addr, uint32_t v) {
       uint32_t cmd = v >> 30;
       if (cmd == 1 && !shadow.empty()) {
         shadow.erase(shadow.begin());
-        shadow_divc.erase(shadow_divc.begin());
         if (sh_spilled < 255) ++sh_spilled;
       } else if (cmd == 2 && shadow.size() < shadow_capacity && sh_spilled > 0) {
         Frame fr;
         for (int k = 0; k < kFrameWords; ++k) fr.w[k] = 0;
         shadow.insert(shadow.begin(), fr);
-        shadow_divc.insert(shadow_divc.begin(), false);
         --sh_spilled;
       }
       break;
@@ -1073,9 +1041,8 @@ bool Model::cycle(const CycleIn& in, std::string* err) {
       run_allow_ = 0;
     }
     // An access outside the TCMs held at W delays the entry without bound (timing chapter,
-    // "Accesses outside the TCMs"): its cycles do not count, nor those of the forward-progress
-    // wait after a return to a cancelled divide (its own bound).
-    if (in.serial_wait || progress_wait_) ++run_allow_;
+    // "Accesses outside the TCMs"): its cycles do not count.
+    if (in.serial_wait) ++run_allow_;
     if (irq_.cycle() - run_start_ > kEntryBoundCycles + run_allow_) {
       std::snprintf(buf, sizeof(buf),
                     "cycle %llu: source %u (level %u) takeable since cycle %llu was not entered "
@@ -1095,11 +1062,7 @@ bool Model::cycle(const CycleIn& in, std::string* err) {
   if (in.rd_req) periph_reads_.push_back(PeriphRead{in.rd_addr, irq_.cycle() + 1});
   irq_.set_cur_level(cur_level);
   irq_.end_cycle(in.sync);
-  // Forward progress: after a return that popped a frame whose entry cancelled a divide
-  // (DIVC), entries wait for a divide to retire.
-  if (progress_wait_ && cyc_divide_ && !cyc_irq_ret_) progress_wait_ = false;
-  if (cyc_irq_ret_) progress_wait_ = cyc_ret_divc_;
-  cyc_blocked_ = cyc_retired_ = cyc_irq_ret_ = cyc_ret_divc_ = cyc_divide_ = false;
+  cyc_blocked_ = cyc_retired_ = cyc_irq_ret_ = false;
   cyc_loop_end_ = cyc_last_mac_ = false;
   return ok;
 }
@@ -1214,7 +1177,6 @@ Commit Model::step() {
   bool wfi = (c.insn == 0x10500073u);
   if (c.trap || (opc == 0x73u && !wfi) || opc == 0x0fu || loop_unit) cyc_blocked_ = true;
   cyc_retired_ = true;
-  if (c.trap || is_divide(c.insn)) cyc_divide_ = true;
   started_ = true;
   cyc_last_mac_ = !c.trap && opc == 0x0bu && ((c.insn >> 12) & 7u) <= 1u;
   ++step_retired_;

@@ -325,7 +325,6 @@ class Model {
   std::vector<Frame> shadow;  // index 0 is the oldest frame held
   // Per frame (same index): its entry may have cancelled a divide, FDIV.S or FSQRT.S in E1
   // (a DIVC frame; the model knows no pipeline state, so it infers this from the program).
-  std::vector<bool> shadow_divc;
   uint32_t shadow_capacity;
   uint32_t sh_spilled;        // frames moved to software (SHSTAT.SPILLED)
   uint32_t sh_ovf;            // an overflow or refill exception is being handled
@@ -334,6 +333,7 @@ class Model {
   uint32_t sh_save[4];        // SH_SAVE: mepc, mcause, MPIE, MPP of the running handler
   uint32_t sh_hexc;           // SHSTAT.HEXC: saved by a synchronous exception in a handler
   uint32_t sh_xnest;          // SHSTAT.XNEST: exceptions taken while the state is saved
+  uint32_t sh_xsat;           // SHSTAT.XSAT: an exception at XNEST = 15 was not counted
   uint32_t cur_level;         // running level, 5 bits: 0 thread mode, 16 + L level L
   uint32_t cur_id;            // source of the running handler
 
@@ -408,8 +408,6 @@ class Model {
   uint32_t frame_word_mask(int word, uint32_t v) const;
   // Address of the handler of an interrupt entry of cause (controller source cause - 32).
   uint32_t irq_vector(uint32_t cause) const;
-  bool divide_near(uint32_t at) const;
-  static bool is_divide(uint32_t insn);
   uint32_t irq_handler_ = 0;    // the request's SRC_VEC.HANDLER, for the next entry
   bool irq_hwv_ = false;        // the request's SRC_VEC.HWV
   std::deque<uint32_t> failed_stores_;  // addresses of stores answered with an error
@@ -431,11 +429,6 @@ class Model {
   bool cyc_blocked_ = false;   // an exception, CSR, system or loop-unit instruction left W
   bool cyc_retired_ = false;   // an instruction left W in this cycle
   bool cyc_irq_ret_ = false;   // an interrupt-return MRET popped a frame in this cycle
-  bool cyc_ret_divc_ = false;  // the popped frame is a DIVC frame
-  bool cyc_divide_ = false;    // a divide, FDIV.S or FSQRT.S retired, or an exception
-  // After an interrupt return that pops a frame, no entry until the instruction at mepc
-  // retires (forward progress of a replayed divide; interrupt and trap unit chapter).
-  bool progress_wait_ = false;
   bool started_ = false;       // an instruction has retired since reset
   bool wait_first_ = false;    // entered; the handler's first instruction has not retired
   bool intr_pending_ = false;  // entry taken, not yet reported by intr_taken

@@ -124,7 +124,6 @@ module od_core
   logic [31:0]          d_refetch_pc;
   logic                 div_wait;
   logic                 fdiv_wait;
-  logic                 e1_div;         // E1 holds a DIV/REM, FDIV.S or FSQRT.S
   logic                 fs_off;         // mstatus.FS = Off
   logic                 lsu_refused;
   logic                 serial_active;
@@ -583,7 +582,8 @@ module od_core
     .irq_done_o         (irq_done_o),
     .irq_done_id_o      (irq_done_id_o),
     .irq_done_repend_o  (irq_done_repend_o),
-    .div_kill_i         (e1_div),
+    // the trap unit keeps no divide state (a squashed divide completes in its unit)
+    .div_kill_i         (1'b0),
     // event counters
     .hpm_event_i        (hpm_event_run),
     // debug
@@ -760,12 +760,6 @@ module od_core
     assign rf_we_w[i] = rf_we[i];
     assign rf_wdata_w[i] = rf_wdata[i];
   end
-
-  // An interrupt entry cancels a divide of E1 (DIV/REM issue to pipe 1, as do FDIV.S and
-  // FSQRT.S); the entry records it for the forward-progress rule.
-  assign e1_div = e1_valid[1] && ((e1[1].dec.unit == UNIT_DIV) ||
-                                  ((e1[1].dec.unit == UNIT_FPU) &&
-                                   (e1[1].dec.fpu_op inside {FPU_DIV, FPU_SQRT})));
 
   logic dbg_idle_regs;
 

@@ -157,7 +157,6 @@ package od_core_pkg;
     logic [31:0]                   mcause;
     logic                          mpie;
     logic                          mpp_m;    // MPP = M (else U)
-    logic                          divc;     // the entry cancelled a divide in E1
     logic [od_pkg::IRQ_PRIO_W:0]   level;    // running level: 0 thread mode, {1, L} level L
     logic [6:0]                    id;       // source of the running handler
   } od_sh_trap_t;

@@ -55,7 +55,7 @@ module od_shadow_stack
     unique case (w)
       5'd0: v = f.trap.mepc;
       5'd1: v = f.trap.mcause;
-      5'd2: v = {16'h0, f.trap.id, f.trap.level, f.trap.divc, {2{f.trap.mpp_m}}, f.trap.mpie};
+      5'd2: v = {16'h0, f.trap.id, f.trap.level, 1'b0, {2{f.trap.mpp_m}}, f.trap.mpie};
       5'd3: v = {f.dsp.lp[0].start, 1'b0};
       5'd4: v = {f.dsp.lp[0].last, 1'b0};
       5'd5: v = f.dsp.lp[0].count;
@@ -88,7 +88,6 @@ module od_shadow_stack
       5'd2: begin
         r.trap.mpie = d[0];
         r.trap.mpp_m = (d[2:1] == 2'b11);
-        r.trap.divc = d[3];
         r.trap.level = d[8:4];
         r.trap.id = d[15:9];
       end

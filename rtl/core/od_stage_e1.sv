@@ -4,7 +4,7 @@
 // in W. A false predicate squashes every effect of an extension instruction, which still
 // retires with the same timing. Pipe 0: ALU, branch resolution (od_branch_unit: the condition
 // and a select among the targets formed in D; JALR adds rs1 + imm here). Pipe 1: ALU, MUL
-// stage 1 (od_mul), the divider (od_div, holds E1 34 cycles), FPU stage 1 (od_fpu;
+// stage 1 (od_mul), the divider (od_div, holds E1 18 cycles), FPU stage 1 (od_fpu;
 // FDIV.S/FSQRT.S hold E1), SIMD and the MAC unit (od_dsp_pipe). The memory pipe (od_mem_pipe)
 // and the hardware-loop unit feed their E1 results in; the E2 registers take every result.
 //
@@ -356,10 +356,13 @@ module od_stage_e1
   );
 
   // Divider: holds E1 from its start until its result is taken into E2. A result that
-  // completes while the LSU of the partner still holds E1 is kept in div_done_q.
+  // completes while the LSU of the partner still holds E1 is kept in div_done_q. A squashed
+  // divide stays in the divider, which completes it for the replay (od_div).
   logic        div_in_e1;
   logic        div_start;
-  logic        div_busy;
+  logic        div_attached;
+  logic        div_take;
+  logic        div_retire;
   logic        div_done;
   logic [31:0] div_result;
   logic        div_done_q;
@@ -368,24 +371,28 @@ module od_stage_e1
   logic [31:0] div_value;
 
   assign div_in_e1 = e1_ok_o[1] && (e1_dec[1].unit == UNIT_DIV);
-  assign div_start = div_in_e1 && !div_busy && !div_done_q && !flush_i && !e1_kill_i[1];
+  assign div_start = div_in_e1 && !div_attached && !div_done_q && !flush_i && !e1_kill_i[1];
+  assign div_take = div_in_e1 && e1_adv && (div_done || div_done_q) && !flush_i;
+  assign div_retire = w_retire_i[1] && (w_i[1].unit == UNIT_DIV);
   // The stall uses the divider's registered state only: in its result cycle the divide leaves
   // E1 unless it is killed, and a killed one leaves E1 anyway.
   assign div_wait_o = div_in_e1 && !div_last && !div_done_q;
   assign div_value = div_done_q ? div_result_q : div_result;
 
   od_div u_div (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .start_i  (div_start),
-    .kill_i   (flush_i || e1_kill_i[1]),
-    .op_i     (e1_dec[1].div_op),
-    .a_i      (e1_rs1_o[1]),
-    .b_i      (e1_rs2_o[1]),
-    .busy_o   (div_busy),
-    .done_o   (div_done),
-    .last_o   (div_last),
-    .result_o (div_result)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .start_i    (div_start),
+    .kill_i     (flush_i || e1_kill_i[1]),
+    .take_i     (div_take),
+    .retire_i   (div_retire),
+    .op_i       (e1_dec[1].div_op),
+    .a_i        (e1_rs1_o[1]),
+    .b_i        (e1_rs2_o[1]),
+    .attached_o (div_attached),
+    .done_o     (div_done),
+    .last_o     (div_last),
+    .result_o   (div_result)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -424,6 +431,7 @@ module od_stage_e1
   logic [2:0] fpu_rm;
   logic       fpu_out_valid;
   logic       fpu_out_int;
+  logic       fdiv_retire;
 
   assign fpu_valid = e1_ok_o[1] && (e1_dec[1].unit == UNIT_FPU);
   assign fpu_divsqrt = e1_dec[1].fpu_op inside {FPU_DIV, FPU_SQRT};
@@ -431,6 +439,10 @@ module od_stage_e1
   // while a CSR instruction on frm or fcsr is in flight) and legal (checked in D).
   assign fpu_rm = (e1_dec[1].fp_rm == 3'b111) ? frm_i : e1_dec[1].fp_rm;
   assign fdiv_wait_o = fpu_valid && !fpu_ready;
+  // FDIV.S and FSQRT.S are OP-FP with funct7 0001100 and 0101100.
+  assign fdiv_retire = w_retire_i[1] && (w_i[1].unit == UNIT_FPU) &&
+                       (w_i[1].insn[6:0] == 7'b101_0011) &&
+                       (w_i[1].insn[31:25] inside {7'b000_1100, 7'b010_1100});
   assign fpu_kill_e1 = e1_kill_i[1] || (!e1_adv && !fpu_divsqrt);
   assign fpu_stall = fpu_valid && fpu_divsqrt && fpu_ready && !e1_adv;
 
@@ -447,6 +459,7 @@ module od_stage_e1
     .kill_i       (flush_i),
     .kill_e1_i    (fpu_kill_e1),
     .stall_i      (fpu_stall),
+    .divsqrt_retire_i (fdiv_retire),
     .out_valid_o  (fpu_out_valid),
     .out_result_o (fpu_result_o),
     .out_fflags_o (fpu_fflags_o),
@@ -610,9 +623,10 @@ module od_stage_e1
 `ifdef OD_ASSERT_ON
   // The reset is the asynchronous reset of the flops and the disable of the checks.
   /* verilator lint_off SYNCASYNCNET */
-  // The divider runs only for the DIV in E1.
-  a_div_busy_in_e1 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!div_busy || div_in_e1 || flush_i));
+  // The divider is attached only to the DIV in E1.
+  a_div_attached_in_e1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!div_attached || div_in_e1 || flush_i));
   // The FPU delivers in W exactly for the FPU instruction of pipe 1 in W.
   a_fpu_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -4,10 +4,10 @@
 // Entry, cycle t: the controller's request (irq_valid_i, with mie.MEIE and mstatus.MIE or U
 // mode) is taken after the instructions that retire at W in t (or before a CSR, FENCE or
 // loop-unit instruction in W, sys_in_w_i), unless W holds an exception, an MRET or a held
-// access, a handler's trap state is saved, or the wait after a return to a cancelled divide
-// runs. mepc = next pc of the youngest retiring instruction, else the pc of the instruction
-// the entry comes before, else arch_pc_q (next pc of the last retirement, W flush or debug
-// resume). irq_take_o pushes a frame and acknowledges; with
+// access, or a handler's trap state is saved (a divide never delays it: its unit keeps a
+// squashed divide for the replay). mepc = next pc of the youngest retiring instruction, else
+// the pc of the instruction the entry comes before, else arch_pc_q (next pc of the last
+// retirement, W flush or debug resume). irq_take_o pushes a frame and acknowledges; with
 // the stack full irq_ovf_o raises EXC_SHADOW_OVERFLOW (no acknowledge). While an entry is
 // under way (its handler's first instruction has not retired) a request re-vectors it
 // (revector_o: no push, the entered source withdrawn with irq_done_repend_o). MRET of a
@@ -50,7 +50,6 @@ module od_trap
   // W stage
   input  logic                  boundary_ok_i,  // no exception, MRET or held access in W
   input  logic                  retire_any_i,   // an instruction retires (final)
-  input  logic [1:0]            retire_n_i,     // instructions retiring (final)
   input  logic                  dec_retire_i,   // ... would retire with an entry taken
   input  logic [31:0]           w_next_pc_i,    // next pc of the youngest of dec_retire_i
   input  logic [31:0]           retire_pc_i,    // next pc of the youngest retiring (final)
@@ -60,9 +59,6 @@ module od_trap
   input  logic                  e2_mret_i,      // an MRET is in E2 (from the E2 registers)
   input  logic                  refill_trap_i,  // the MRET traps for a refill (refill_o)
   input  logic                  exc_take_i,     // a synchronous exception is taken at W
-  input  logic                  div_kill_i,     // E1 holds a DIV/REM, FDIV.S or FSQRT.S
-  input  logic                  div_retire_i,   // a DIV/REM, FDIV.S or FSQRT.S retires
-  input  logic                  div_dec_i,      // ... would retire with an entry taken
   input  logic                  flush_i,        // flush from W this cycle, to flush_pc_i
   input  logic [31:0]           flush_pc_i,
   input  logic                  dbg_resume_i,   // the debugger's resume or step redirect
@@ -113,12 +109,11 @@ module od_trap
   logic [31:0]           arch_pc_q;    // next pc after the last retired instruction
   logic                  started_q;    // an instruction has retired since reset
   logic                  wait_q;       // entered; the handler's first instruction not retired
-  logic                  progress_q;   // popped a DIVC frame; no divide retired since
-  logic [1:0]            progress_n_q; // instructions retired since that pop (saturating)
   logic                  ret_sel_q;    // an MRET is in W: compare with the top frame's level
   logic                  ovf_q;        // an overflow or refill exception is being handled
   logic                  saved_q;      // the running handler's trap state is in save_*_q
   logic [3:0]            xnest_q;      // exceptions above the saved one, MRET not yet done
+  logic                  xsat_q;       // an exception at xnest_q = 15 was not counted
   logic                  refill_q;
   logic [7:0]            spilled_q;
   logic [4:0]            wsel_q;
@@ -144,7 +139,6 @@ module od_trap
   assign push_trap.mcause = mcause_i;
   assign push_trap.mpie = mpie_i;
   assign push_trap.mpp_m = (mpp_i == PRIV_M);
-  assign push_trap.divc = div_kill_i;
   assign push_trap.level = level_q;
   assign push_trap.id = id_q;
 
@@ -182,10 +176,8 @@ module od_trap
 
   assign irq_enabled = irq_valid_i && meie_i && (mstatus_mie_i || (priv_i == PRIV_U));
   // While a handler's trap state is saved, its exception handler runs to its MRET with no
-  // entry. After a pop of a frame whose entry cancelled a divide, the next entry waits for a
-  // divide to retire (it may follow it in the same cycle), so the divide makes progress.
-  assign take = irq_enabled && boundary_ok_i && started_q && !saved_q &&
-                (!progress_q || div_dec_i);
+  // entry.
+  assign take = irq_enabled && boundary_ok_i && started_q && !saved_q;
   // An entry under way whose handler has retired nothing: a request, which beats the entered
   // level, replaces it in the same frame.
   assign under_way = wait_q && !dec_retire_i;
@@ -258,6 +250,7 @@ module od_trap
     shstat_o[9] = refill_q;
     // HEXC: saved by an exception other than the overflow and refill exceptions
     shstat_o[10] = saved_q && !ovf_q;
+    shstat_o[11] = xsat_q;
     shstat_o[15:12] = xnest_q;
     shstat_o[23:16] = spilled_q;
   end
@@ -273,12 +266,11 @@ module od_trap
       id_q <= '0;
       started_q <= 1'b0;
       wait_q <= 1'b0;
-      progress_q <= 1'b0;
-      progress_n_q <= '0;
       ret_sel_q <= 1'b0;
       ovf_q <= 1'b0;
       saved_q <= 1'b0;
       xnest_q <= '0;
+      xsat_q <= 1'b0;
       refill_q <= 1'b0;
       spilled_q <= '0;
       wsel_q <= '0;
@@ -293,19 +285,6 @@ module od_trap
       end else if (retire_any_i || exc_take_i) begin
         wait_q <= 1'b0;
       end
-      // Forward progress: after the pop of a frame whose entry cancelled a divide, the
-      // replayed divide retires before the next entry. At most three instructions precede it
-      // (the squashed E2 pair and its E1 partner), so four retired instructions without a
-      // divide end the wait too (software returned elsewhere).
-      if (pop_o) begin
-        progress_q <= top_trap.divc;
-        progress_n_q <= '0;
-      end else if (div_retire_i || exc_take_i ||
-                   ((3'(progress_n_q) + 3'(retire_n_i)) >= 3'd4)) begin
-        progress_q <= 1'b0;
-      end else if (progress_q) begin
-        progress_n_q <= progress_n_q + retire_n_i;
-      end
       if (irq_take_o || revector_o || tail_o) begin
         level_q <= {1'b1, irq_level_i};
         id_q <= irq_id_i;
@@ -316,13 +295,18 @@ module od_trap
       if (save) begin
         saved_q <= 1'b1;
         xnest_q <= '0;
+        xsat_q <= 1'b0;
         ovf_q <= irq_ovf_o || refill_trap_i;
         refill_q <= refill_trap_i;
       end else if (saved_ret) begin
         saved_q <= 1'b0;
+        xsat_q <= 1'b0;
         ovf_q <= 1'b0;
         refill_q <= 1'b0;
-      end else if (saved_q && exc_take_i && (xnest_q != '1)) begin
+      end else if (saved_q && exc_take_i && (xnest_q == '1)) begin
+        // the count saturates: the exception is taken but not counted
+        xsat_q <= 1'b1;
+      end else if (saved_q && exc_take_i) begin
         // nested exceptions behave as the privileged architecture defines: no save
         xnest_q <= xnest_q + 4'd1;
       end else if (saved_q && mret_i && (xnest_q != '0)) begin

@@ -12,9 +12,10 @@
 // result in W; an iterating FDIV.S/FSQRT.S keeps iterating under stall_i, only its hand-over
 // out of E1 waits for a cycle without stall_i. kill_i squashes E1, E2 and W at the end of the
 // cycle (out_valid_o of that cycle is still shown: the core discards it); kill_e1_i squashes
-// only E1 (an iterating FDIV.S/FSQRT.S stops at once). A killed operation never produces a
-// result and is replayed from scratch. rm_i is the resolved rounding mode (0..4), held with
-// the operation. out_fflags_o: NV DZ OF UF NX of the result in W (accrued by the core);
+// only E1. A killed operation never produces a result; a killed FDIV.S/FSQRT.S goes on in
+// od_fpu_divsqrt, whose result its replay takes (divsqrt_retire_i: one retires at W). rm_i
+// is the resolved rounding mode (0..4), held with the operation. out_fflags_o: NV DZ OF UF NX
+// of the result in W (accrued by the core);
 // out_int_o: the result goes to an integer register.
 module od_fpu
   import od_pkg::*;
@@ -37,6 +38,7 @@ module od_fpu
   input  logic        kill_i,       // squash everything in flight (flush, trap)
   input  logic        kill_e1_i,    // squash the operation in E1 only (interrupt injection)
   input  logic        stall_i,      // hold every stage (W could not accept)
+  input  logic        divsqrt_retire_i,  // an FDIV.S or FSQRT.S retires at W
   // W result (in issue order)
   output logic        out_valid_o,
   output logic [31:0] out_result_o,
@@ -136,6 +138,7 @@ module od_fpu
     .b_i          (b_i),
     .kill_i       (kill_i || kill_e1_i),
     .leave_i      (e1_fire && is_divsqrt),
+    .retire_i     (divsqrt_retire_i),
     .busy_o       (ds_busy),
     .done_o       (ds_done),
     .sum_o        (ds_sum),

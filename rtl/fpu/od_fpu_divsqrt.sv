@@ -8,11 +8,13 @@
 // subtraction), and the hand-over cycle t+27 in which done_o is set and the result window is
 // valid: the 26-bit quotient or root (24 significand bits, round and guard) and the sticky bit
 // (remainder not zero), placed in the rounding window for the shared adder in E2 and the
-// normalization and rounding in W (which also denormalize subnormal quotients). The operation stays in the
-// hand-over state until leave_i (the E1 to E2 transfer). kill_i returns to idle at once from
-// any state; a start needs valid_i in idle and no kill. No early out: special operands (NaN,
-// infinity, zero, divide by zero, negative square root) take the same 28 cycles and bypass
-// the window.
+// normalization and rounding in W (which also denormalize subnormal quotients). kill_i
+// detaches the operation from E1; it iterates on to the hand-over state, whose registers hold
+// the window with the operation's tag (FSQRT.S, a_i, b_i) until the next set-up or retire_i.
+// A new operation that finds a squashed one (iterating, or handed over and not in E2 or W:
+// two cycles after leave_i) compares the tag in its first cycle: in t+1 a match takes it, a
+// miss sets up from the held operands (29 cycles). No early out: special operands take the
+// same 28 cycles and bypass the window.
 module od_fpu_divsqrt
   import od_pkg::*;
   import od_fpu_pkg::*;
@@ -24,10 +26,11 @@ module od_fpu_divsqrt
   input  logic               sqrt_i,      // FSQRT.S (else FDIV.S)
   input  logic [31:0]        a_i,
   input  logic [31:0]        b_i,
-  input  logic               kill_i,      // cancel the operation at once
+  input  logic               kill_i,      // the operation in E1 is squashed (detached)
   input  logic               leave_i,     // the operation leaves E1 at the end of this cycle
+  input  logic               retire_i,    // an FDIV.S or FSQRT.S retires at W
   // status
-  output logic               busy_o,      // an operation is in progress (after its set-up)
+  output logic               busy_o,      // the operation in E1 owns the unit
   output logic               done_o,      // hand-over cycle: the outputs below are valid
   // result window and special result
   output logic [SUM_W-1:0]   sum_o,
@@ -55,36 +58,46 @@ module od_fpu_divsqrt
   } ds_state_e;
 
   // ------------------------------------------------------------------------------------------
-  // Control
+  // Control: iteration state, the attached operation, the pending tag compare
   // ------------------------------------------------------------------------------------------
   ds_state_e         state_q;
   ds_state_e         state_d;
   logic [CountW-1:0] count_q;
   logic [CountW-1:0] count_d;
-  logic              start;
+  logic              attached_q;  // the operation in E1 owns the unit
+  logic              cmp_q;       // its first cycle registered a tag compare (resolved now)
+  logic              match_q;     // ... and the tag matched
+  logic [1:0]        fly_q;       // the handed-over operation is in E2 ([0]) or W ([1])
+  logic              accept;
+  logic              squashed;    // the unit holds a squashed operation
+  logic              start;       // set-up in this cycle
+  logic              miss;        // t+1 after a compare that did not match: set-up now
 
-  assign start = valid_i && !kill_i && (state_q == DsIdle);
+  assign accept = valid_i && !attached_q && !kill_i;
+  assign squashed = (state_q == DsIter) || ((state_q == DsDone) && (fly_q == '0));
+  assign miss = cmp_q && !match_q;
+  assign start = (accept && !squashed) || miss;
 
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      DsIdle: begin
-        if (start) begin
-          state_d = DsIter;
-        end
-      end
+      DsIdle: state_d = DsIdle;
       DsIter: begin
         if (count_q == LastIter) begin
           state_d = DsDone;
         end
       end
       default: begin  // DsDone
-        if (leave_i) begin
+        if (retire_i) begin
           state_d = DsIdle;
         end
       end
     endcase
-    if (kill_i) begin
+    // A miss sets up from the operands E1 holds; squashed in that cycle, they are not the
+    // tag's, and the unit is left idle.
+    if ((accept && !squashed) || (miss && !kill_i)) begin
+      state_d = DsIter;
+    end else if (miss) begin
       state_d = DsIdle;
     end
   end
@@ -102,14 +115,41 @@ module od_fpu_divsqrt
     if (!rst_ni) begin
       state_q <= DsIdle;
       count_q <= '0;
+      attached_q <= 1'b0;
+      cmp_q <= 1'b0;
+      fly_q <= '0;
     end else begin
       state_q <= state_d;
       count_q <= count_d;
+      cmp_q <= accept && squashed;
+      fly_q <= {fly_q[0], leave_i};
+      if (accept) begin
+        attached_q <= 1'b1;
+      end else if (leave_i || kill_i) begin
+        attached_q <= 1'b0;
+      end
     end
   end
 
-  assign busy_o = (state_q != DsIdle);
-  assign done_o = (state_q == DsDone);
+  // Tag of the unit's operation, rewritten at every accepted operation.
+  logic        tag_sqrt_q;
+  logic [31:0] tag_a_q;
+  logic [31:0] tag_b_q;
+  logic        tag_equal;
+
+  assign tag_equal = (sqrt_i == tag_sqrt_q) && (a_i == tag_a_q) && (b_i == tag_b_q);
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      tag_sqrt_q <= sqrt_i;
+      tag_a_q <= a_i;
+      tag_b_q <= b_i;
+      match_q <= tag_equal;
+    end
+  end
+
+  assign busy_o = attached_q;
+  assign done_o = attached_q && !miss && (state_q == DsDone);
 
   // ------------------------------------------------------------------------------------------
   // Set-up: unpack and normalize the operands
@@ -307,33 +347,38 @@ module od_fpu_divsqrt
                            etop_full[ExpW-1]};
 
 `ifdef OD_ASSERT_ON
-  // Reference count of the cycles since a start (0: idle).
+  // Reference count of the cycles since a set-up (0: not iterating).
   localparam int unsigned DoneCycle = NumIter + 1;
   logic [4:0] ref_cycle_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ref_cycle_q <= '0;
-    end else if (kill_i || (done_o && leave_i)) begin
-      ref_cycle_q <= '0;
-    end else if (start) begin
+    end else if ((accept && !squashed) || (miss && !kill_i)) begin
       ref_cycle_q <= 5'd1;
-    end else if ((ref_cycle_q != '0) && (32'(ref_cycle_q) < DoneCycle)) begin
+    end else if (miss || (32'(ref_cycle_q) == DoneCycle)) begin
+      ref_cycle_q <= '0;
+    end else if (ref_cycle_q != '0) begin
       ref_cycle_q <= ref_cycle_q + 5'd1;
     end
   end
 
-  // The hand-over state is reached exactly 27 cycles after the start and only then.
+  // The hand-over state is reached exactly 27 cycles after the set-up.
   a_done_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (done_o == (32'(ref_cycle_q) == DoneCycle)));
-  a_busy_window :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (busy_o == (ref_cycle_q != '0)));
-  // The operation is held in E1 while in progress: valid_i stays high until kill or leave.
+    ((ref_cycle_q == '0) || ((state_q == DsDone) == (32'(ref_cycle_q) == DoneCycle))));
+  a_iter_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((state_q == DsIter) == ((ref_cycle_q != '0) && (32'(ref_cycle_q) < DoneCycle))));
+  // The operation is held in E1 while attached: valid_i stays high until kill or leave.
   a_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!busy_o || valid_i || kill_i));
   a_leave_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!leave_i || done_o));
+  // E1 holds its operands: a miss sets up on the values the compare saw.
+  a_miss_operands :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!miss || kill_i || ((sqrt_i == tag_sqrt_q) && (a_i == tag_a_q) && (b_i == tag_b_q))));
   // The quotient and root of non-special operands have their top bit set at the hand-over.
   a_quot_normalized :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
