@@ -9,8 +9,9 @@
 // the end of the cycle; trap_pc_o (an interrupt: handler_i with handler_en_i, else mtvec
 // vectored by concatenation {BASE[31:9], cause, 00} or direct) and mepc_o are combinational
 // from the registers for the redirect of the same cycle. An interrupt entry leaves
-// mstatus.MIE unchanged; mret_load_i makes an mret then load mepc, mcause, MPIE and MPP; tail_i
-// (an mret that tail-chains) only sets mcause and MIE = MPIE; revector_i only sets mcause.
+// mstatus.MIE unchanged (set from U mode); mret_load_i makes an mret then load mepc, mcause,
+// MPIE and MPP; tail_i (an mret that tail-chains) only sets mcause and MIE = MPIE (1 with MPP
+// = U); revector_i only sets mcause.
 // mstatus.FS: reset Off, Dirty at the end of a cycle that writes FP state; fs_off_o makes F
 // instructions illegal in D, fflags/frm/fcsr accesses are illegal here; fs_change_o (a write
 // that turns FS on or off) and ls_priv_change_o (MPRV privilege) refetch the younger ones.
@@ -294,7 +295,9 @@ module od_csr
     mtval_d = mtval_q;
     if (trap_i) begin
       priv_d = PRIV_M;
-      mie_bit_d = trap_irq_i ? mie_bit_q : 1'b0;
+      // An interrupt keeps MIE, so a higher level preempts its handler; from U mode, where
+      // the request is taken whatever MIE holds, it sets MIE (MPIE keeps the U-mode value).
+      mie_bit_d = trap_irq_i && (mie_bit_q || (priv_q == PRIV_U));
       mpie_d = mie_bit_q;
       mpp_d = priv_q;
       mepc_d = trap_epc_i & ~32'h1;
@@ -305,8 +308,9 @@ module od_csr
       mcause_d = {1'b1, 24'h0, trap_cause_i};
       mtval_d = '0;
     end else if (tail_i) begin
-      // MRET followed by the entry of the next handler: mepc, MPIE, MPP and the mode stay.
-      mie_bit_d = mpie_q;
+      // MRET followed by the entry of the next handler: mepc, MPIE, MPP and the mode stay;
+      // MIE as after an entry from the mode being returned to.
+      mie_bit_d = mpie_q || (mpp_q == PRIV_U);
       mcause_d = {1'b1, 24'h0, trap_cause_i};
       mtval_d = '0;
     end else if (mret_i) begin
@@ -405,7 +409,7 @@ module od_csr
     .csr_we_i          (csr_valid_i && csr_write_i && hpm_hit),
     .csr_cancel_i      (csr_cancel_i),
     .csr_wdata_i       (wr_value),
-    .priv_i            (priv_q),
+    .priv_i            (csr_priv),
     .mcounteren_i      (mcounteren_q),
     .csr_illegal_o     (hpm_illegal),
     .event_i           (hpm_event_i),
