@@ -121,6 +121,17 @@ ASAP7); the multiplier splits its 32x32 product over E1 and E2 (a 16x16 multiply
 and a select; only JALR has an adder there, followed by an equality compare, which is not a
 carry chain. The D-stage adders for the targets run in parallel with issue.
 
+Unit synthesis of ``od_div`` alone (Yosys ``read_slang``, ``synth -flatten``, ``dfflibmap``
+and ``abc -D 2500`` on the ASAP7 RVT slow-corner libraries, then OpenROAD with a 2500 ps
+clock, ports at zero delay, ``set_max_fanout 16`` and ``repair_design -pre_placement``; no
+placement, no wires; indicative only, ``make synth`` not run): 2,032 cells, 222 um2 (34 % in
+flops). Worst register-to-register path +1221 ps of slack (an iteration: a trial
+subtraction and the digit select into the remainder); operand inputs to registers +1294 ps
+(``b_i`` through 3 x divisor, 1206 ps, to which the E1 forwarding network adds its delay, as
+for the ALU); ``result_o`` 1109 ps after the clock. As mapped by ABC before buffering the
+register-to-register slack is +771 ps and ``start_i`` misses by 21 ps on an unbuffered
+load enable of the iteration registers.
+
 Configuration
 =============
 
