@@ -44,6 +44,7 @@ module od_fpu_tb
     .kill_i      (fpu_if.kill),
     .kill_e1_i   (fpu_if.kill_e1),
     .stall_i     (fpu_if.stall),
+    .divsqrt_retire_i (fpu_if.divsqrt_retire),
     .out_valid_o (fpu_if.out_valid),
     .out_result_o(fpu_if.out_result),
     .out_fflags_o(fpu_if.out_fflags),

@@ -121,6 +121,7 @@ class od_fpu_tb_driver;
       vif.stall   = 1'b0;
       vif.kill    = 1'b0;
       vif.kill_e1 = 1'b0;
+      vif.divsqrt_retire = 1'b0;
       drive_idle_inputs();
       return;
     end
@@ -147,6 +148,9 @@ class od_fpu_tb_driver;
     vif.kill    = !in_e1_protected && !protected_tag(pipe.e2_tag) &&
                   !protected_tag(pipe.w_tag) && chance(kill_rate);
     vif.kill_e1 = !vif.stall && !vif.kill && !in_e1_protected && chance(kill_e1_rate);
+    // W delivers an FDIV.S or FSQRT.S in this cycle: it retires, as the core's W would.
+    vif.divsqrt_retire = pipe.w_tag >= 0 && src.get(pipe.w_tag).iterative() && !vif.stall &&
+                         !vif.kill;
   endfunction
 
   // Follows the cycle the monitor observed: deliveries, squashes (queued again in program

@@ -21,6 +21,7 @@ interface od_fpu_tb_if (
   logic              kill;
   logic              kill_e1;
   logic              stall;
+  logic              divsqrt_retire;  // the FDIV.S/FSQRT.S in W retires (W delivers it)
   // W result
   logic              out_valid;
   logic       [31:0] out_result;

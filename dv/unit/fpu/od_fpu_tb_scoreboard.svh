@@ -1,8 +1,8 @@
 // od_fpu_tb_scoreboard: checks every cycle of the FPU against the vectors and the
 // specification's timing (od_fpu_tb_pipe):
-// - in_ready: high for a pipelined operation in E1; for FDIV.S/FSQRT.S low in their first
-//   DivSqrtE1Cycles - 1 cycles in E1 and high in the next (stalled cycles not counted, or
-//   counted with +iterate_in_stall=1);
+// - in_ready: high for a pipelined operation in E1; for FDIV.S/FSQRT.S high from the cycle
+//   the divide unit's rule gives (DivSqrtE1Cycles - 1 cycles after a set-up in the first E1
+//   cycle; a replay takes a squashed operation with the same tag; od_fpu_tb_pipe);
 // - out_valid: high exactly in the cycles where the model has a vector in W, so every result
 //   appears at its documented cycle (t+2, or t+29 for FDIV.S/FSQRT.S entering E1 at t, plus
 //   stalls) and nothing comes out for a squashed operation or in reset;
@@ -109,6 +109,7 @@ class od_fpu_tb_scoreboard;
     if (!o.rst_n) begin
       if (pipe.w_tag >= 0 || pipe.e2_tag >= 0) events[7]++;
       pipe.clear();
+      pipe.clear_unit();
       flight_start.delete();
       w_bad          = 1'b0;
       delivered_last = 1'b0;
