@@ -625,8 +625,7 @@ module od_stage_e1
   /* verilator lint_off SYNCASYNCNET */
   // The divider is attached only to the DIV in E1.
   a_div_attached_in_e1 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (!div_attached || div_in_e1 || flush_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!div_attached || div_in_e1 || flush_i));
   // The FPU delivers in W exactly for the FPU instruction of pipe 1 in W.
   a_fpu_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -20,7 +20,11 @@ class od_fpu_tb_pipe;
   int unsigned e1_cycles;    // cycles the operation in E1 has spent there (not stalled)
   bit          iterate_in_stall;  // FDIV.S/FSQRT.S iterate on under stall (the specification)
   // the divide and square-root unit
-  typedef enum int {UnitIdle, UnitIter, UnitDone} unit_state_e;
+  typedef enum int {
+    UnitIdle,
+    UnitIter,
+    UnitDone
+  } unit_state_e;
   unit_state_e u_state;
   int unsigned u_left;       // iteration cycles left before the hand-over state
   bit          u_attached;   // the operation in E1 owns the unit
