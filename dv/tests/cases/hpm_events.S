@@ -6,8 +6,9 @@
  * two runs (the cost of n copies, the fixed cost of the wrapper cancelled) must be:
  *   load use (LW, then an ADDI of its result: one load-use stall, timing chapter): 2: n;
  *   mispredict (a distinct static taken branch, BTB miss): 6: n;
- *   divide (independent DIVs): 9: 33 n (occupancy 34 in E1: the cycle it leaves and 33 in
- *   which it holds E1, timing chapter "Instruction classes");
+ *   divide (independent DIVs): 9: (OD_SPEC_OCC_DIV - 1) n (the occupancy in E1 of the timing
+ *   chapter's table, "Instruction classes": the cycle it leaves and the others, in which it
+ *   holds E1);
  *   ALU pair (two independent ADDIs in one fetch line): 14: n;
  * and 0 for the events each sequence does not have (dual retirement is not checked in the
  * load-use sequence: an ADDI pairs with the next block's LW). */
@@ -116,7 +117,7 @@ TEST_BEGIN
   hpm_diff body_div, N
   check a0, 0, 30
   check a1, 0, 31
-  check a2, 33 * N, 32
+  check a2, (OD_SPEC_OCC_DIV - 1) * N, 32
   check a3, 0, 33
 
   hpm_diff body_alu_pair, N
