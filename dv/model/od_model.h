@@ -323,8 +323,6 @@ class Model {
     uint32_t w[kFrameWords];
   };
   std::vector<Frame> shadow;  // index 0 is the oldest frame held
-  // Per frame (same index): its entry may have cancelled a divide, FDIV.S or FSQRT.S in E1
-  // (a DIVC frame; the model knows no pipeline state, so it infers this from the program).
   uint32_t shadow_capacity;
   uint32_t sh_spilled;        // frames moved to software (SHSTAT.SPILLED)
   uint32_t sh_ovf;            // an overflow or refill exception is being handled

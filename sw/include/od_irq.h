@@ -70,13 +70,13 @@
 #define OD_SHSTAT_CAPACITY_SHIFT 4
 #define OD_SHSTAT_OVF            0x00000100 /* overflow or refill exception being handled */
 #define OD_SHSTAT_REFILL         0x00000200 /* it is a refill */
+#define OD_SHSTAT_XSAT           0x00000800 /* an exception at XNEST = 15 was not counted */
 #define OD_SHSTAT_SPILLED_SHIFT  16
 #define OD_SHSTAT_CMD_DROP       0x40000000 /* remove the oldest frame (it has been spilled) */
 #define OD_SHSTAT_CMD_INSERT     0x80000000 /* add a zero frame below the oldest */
 #define OD_SH_FRAME_WORDS        19
 #define OD_SH_FRAME_BYTES        (4 * OD_SH_FRAME_WORDS)
-/* Frame word 2: [0] MPIE, [2:1] MPP, [3] DIVC, [8:4] running level, [15:9] source */
-#define OD_SH_W2_DIVC            0x00000008 /* the entry cancelled a divide in E1 */
+/* Frame word 2: [0] MPIE, [2:1] MPP, [8:4] running level, [15:9] source ([3] reads 0) */
 #define OD_SH_W2_LEVEL_SHIFT     4          /* 5 bits: 0 thread mode, 16 + L level L */
 #define OD_SH_W2_SRC_SHIFT       9
 /* Frame word 9: DSPFLAGS layout, [20] DSPSTAT.SV, [21] LBCTL.LOCK; word 18: DSPXV */
