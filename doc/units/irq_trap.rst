@@ -178,6 +178,18 @@ placement, ``repair_design`` to a fanout of 16 and ``repair_timing`` with estima
 resolution gave -216 ps as mapped (+485 ps after OpenROAD's ``repair_design``) with 33,018
 cells and 4,534 um2.
 
+Acknowledge timing at 64 sources with port delays (the same Yosys and ABC mapping of
+``od_irq_ctrl`` at npu-control, 33,259 cells; then OpenROAD with a 2500 ps clock, 50 ps
+uncertainty, the input and output delays of the unit layout constraints, 750 ps on every
+port, a BUFx2 driver and a 3.0 load, ``set_max_fanout 16`` and ``repair_design
+-pre_placement``, 3,392 buffers inserted; no placement, no wires; indicative only): every
+path meets timing. ``irq_ack_i`` and ``irq_ack_id_i`` reach the active, pending and morphing
+state of all 65 sources in 475 ps (slack +1185 ps), ``irq_done_i`` in 287 ps (+1398 ps),
+``cur_level_i`` reaches ``irq_valid_o`` in 118 ps (+832 ps), and the worst register-to-
+register path has +1596 ps. So the acknowledge stays unregistered: it may arrive up to about
+1.93 ns after the clock edge. Whether the core's ``irq_ack_o``, formed from the W decision,
+arrives by then is not known: ``make synth`` was not run on this RTL.
+
 Latency: a source whose synchronized input rises in cycle c0 (for the bus-error source: whose
 ``bus_err_i`` pulse is in c0) is pending in c1, requested in c3, and shown on
 ``irq_pending_o`` in c4. A software set (``IPSET`` or ``IC_SWI`` store) acts in the cycle after the store's W
