@@ -332,7 +332,8 @@ Feature list
        ``mut_fcvt_rs2`` (FCVT.W[U].S not held by a result in flight to f0 or f1),
        random ``fp`` streams (exist; all but ``fp_misaligned`` and ``timing_fpu`` also against
        QEMU); ``od_fpu`` unit test (exists); ``irq_fpdiv`` (FDIV/FSQRT cancelled by an
-       interrupt entry and replayed from scratch after MRET; exists)
+       interrupt entry and replayed after MRET, the replay taking the unit's held result
+       when its tag matches; exists)
      - planned ``cg_fpu``: op x rounding mode x flags x subnormal/NaN/infinity
    * - interrupt controller and trap unit
      - ``irq_periph``, ``irq_vectored``, ``irq_nested``, ``irq_shadow``, ``irq_overflow``,
