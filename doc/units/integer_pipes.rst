@@ -35,10 +35,12 @@ Units
        selected in E2; MUL, MULH, MULHSU, MULHU
    * - ``od_div``
      - 1
-     - E1 (34 cycles)
-     - ``start_i`` in t, ``busy_o`` t+1..t+33, ``done_o`` pulse in t+33 with the result;
-       ``kill_i`` aborts at once; RISC-V results for divide by zero and overflow; no early
-       out
+     - E1 (18 cycles)
+     - radix 4: ``start_i`` in t (set-up), 16 iterations of two quotient bits in
+       t+1..t+16, ``done_o`` in t+17 with the result; ``kill_i`` detaches the operation
+       from E1 and the unit completes it and holds the result with its tag (section
+       "Divide cancel and replay"); RISC-V results for divide by zero and overflow; no
+       early out
    * - ``od_simd_alu``
      - 1
      - E1
@@ -61,8 +63,40 @@ Hazards
 
 Forwarding from the E2 and W result registers into E1 operands of both pipes; load and MUL
 results are not forwardable to a consumer at distance 1 (1 stall). A divide holds E1 (and its
-younger partner) for 34 cycles; a flush or interrupt kills it and it is replayed from the
-start. A mispredict in E1 redirects the front end in the same cycle.
+younger partner) for 18 cycles; a flush or interrupt squashes it and it is replayed, taking
+the result its unit completed meanwhile when the tag matches (below).
+
+Divide cancel and replay
+========================
+
+``od_div`` keeps, besides the iteration registers, which hold the result from the end of the
+iterations (state ``ItDone``) until the next set-up or the divide's retirement, a tag
+(operation, ``rs1`` and ``rs2`` values, captured at every start) and the state of the divide in
+E1: attached (it owns the unit), comparing (its first cycle found a squashed operation). The rules and cycle counts are the timing chapter's (section "Divide
+cancel and replay"); the unit's side:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Unit
+   * - ``start_i``, unit idle, or done with its divide in E2 or W (``take_i`` marks them)
+     - set-up (operand magnitudes, 3 x divisor, result signs) and tag registered; attached
+   * - ``start_i``, a squashed operation iterating or done
+     - no set-up; the tag compare is registered and the tag rewritten with the new values;
+       in t+1 a match attaches the divide to that operation (``done_o`` in t+1 when it is
+       done), a miss sets up from the E1 operands (the values the compare saw)
+   * - ``kill_i``
+     - the divide in E1 is detached; the iteration goes on to ``ItDone``
+   * - ``retire_i`` (a DIV or REM retires at W)
+     - the done state is left: a divide in program order never reuses a result
+
+The tag compare (66 bits of equality after the E1 forwarding) ends in a flop; the set-up
+cycle has one carry chain after the forwarding network (the divisor's magnitude times three,
+``~b + ~2b + 2`` or ``b + 2b``, as one carry-save step and an add); an iteration has three
+35-bit subtractions in parallel (remainder minus 1, 2 and 3 times the divisor) and a 4:1
+select; the result cycle one 32-bit negation. A mispredict in E1 redirects the front end in the same cycle.
 
 Branch resolution
 =================
@@ -86,6 +120,17 @@ ASAP7); the multiplier splits its 32x32 product over E1 and E2 (a 16x16 multiply
 1.5 ns). Branch resolution after the forwarding muxes is one compare chain (the condition)
 and a select; only JALR has an adder there, followed by an equality compare, which is not a
 carry chain. The D-stage adders for the targets run in parallel with issue.
+
+Unit synthesis of ``od_div`` alone (Yosys ``read_slang``, ``synth -flatten``, ``dfflibmap``
+and ``abc -D 2500`` on the ASAP7 RVT slow-corner libraries, then OpenROAD with a 2500 ps
+clock, ports at zero delay, ``set_max_fanout 16`` and ``repair_design -pre_placement``; no
+placement, no wires; indicative only, ``make synth`` not run): 2,032 cells, 222 um2 (34 % in
+flops). Worst register-to-register path +1221 ps of slack (an iteration: a trial
+subtraction and the digit select into the remainder); operand inputs to registers +1294 ps
+(``b_i`` through 3 x divisor, 1206 ps, to which the E1 forwarding network adds its delay, as
+for the ALU); ``result_o`` 1109 ps after the clock. As mapped by ABC before buffering the
+register-to-register slack is +771 ps and ``start_i`` misses by 21 ps on an unbuffered
+load enable of the iteration registers.
 
 Configuration
 =============
