@@ -386,7 +386,22 @@ Feature list
        INCR transfers of 1, 2 and 4 bytes and WRAP bursts of 8- and 4-byte beats on one slot
        before the core starts and after each slot write of one writer, each byte checked
        against an image of the slot by the AXI address rules, while the program updates the
-       lower half of the Y DTCM; exists). ``od_axi_slave`` unit testbench (exists)
+       lower half of the Y DTCM; exists). ``od_axi_slave`` unit testbench (exists; both
+       configurations; the slave, ``od_debug_mem`` and the TCMs on the synchronized reset, the
+       master on the raw one): random traffic with bank conflicts and debugger reads, every
+       burst the protocol forbids directed (INCR across 4 KB, WRAP of 3 and 12 beats, WRAP
+       from an unaligned address, FIXED of 17 and 256 beats, AxSIZE of 16 and 128 bytes, the
+       reserved type; read and write) and at random, each answered SLVERR with nothing
+       written; the worst-case beat wait (a read and a write burst and debugger reads on one
+       bank the core reads every cycle), every beat's wait checked against the timing
+       chapter's bound; the reset-release sweep (first VALID after each of edges 1 to 6 of
+       the raw reset, a write and a read in each order). Faults applied once to a copy of
+       the RTL, npu-control, seed 1: the ready gate reset to 1 (ready in reset) is caught by
+       ``a_no_handshake_in_reset`` at the first edge and, with assertions off, by the sweep
+       (the write accepted in the slave's reset never answers: timeout); each refusal term
+       of ``od_axi_burst_check`` removed in turn (FIXED over 16 beats, unaligned WRAP,
+       AxSIZE wider than the bus served) is caught by the R and B response and data checks
+       of the random traffic
      - ``cg_axi`` (exists): master read and write, slave write and read, SLVERR;
        ``cg_axi_slv``: burst type, length; cover properties of ``od_axi_slave_rd`` and
        ``od_axi_slave_wr``: each beat size, every transaction slot and as many IDs as slots

@@ -769,6 +769,20 @@ it addresses in that cycle.
        forced slot (the forced slot follows it)
    * - slave grant on an unclaimed bank
      - in the request cycle, unless it is a read-merge-write's write cycle
+   * - worst-case wait of a slave beat, from its TCM request to its grant (grant cycle
+       included), on a bank the core claims every cycle
+     - 3 x (``slv_starve_limit`` + 2) = 30 cycles in both configurations: the beat waits for
+       at most one access of the other engine (the read and write engines share each TCM
+       slave port by round robin, ``od_tcm_port_arb``) and at most one debugger access (the
+       debugger shares the port by round robin in ``od_debug_mem``; it runs one command at a
+       time, each a round trip through the debug clock domain), then its own; each of the
+       three is granted within ``slv_starve_limit`` + 2 cycles (the grant guarantee above).
+       A debugger that issued a second access inside that window would add
+       ``slv_starve_limit`` + 2 cycles. Measured: ``od_axi_slave_tb`` (``make test``,
+       unit runs) checks every beat's wait against this bound and reports the worst case
+       with a read and a write burst and debugger reads on one bank that the core reads
+       every cycle: 27 cycles (3 x (``slv_starve_limit`` + 1): no core read-merge-write in
+       that phase)
    * - slave beat with a lane written in part (narrow or strobed beat)
      - 2 bank cycles: the next beat to the same bank waits 1 cycle
    * - cycles refused to the core by the slave, per bank

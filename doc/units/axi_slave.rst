@@ -24,18 +24,27 @@ Protocol
    * - Item
      - Rule
    * - bursts
-     - INCR, WRAP and FIXED, 1 to 256 beats (WRAP: 2, 4, 8, 16); any AxSIZE up to 8 bytes,
-       with WSTRB; narrow reads return the whole 64-bit lane; an AxSIZE above 8 bytes is
-       taken as 8 bytes
+     - INCR, WRAP and FIXED; INCR 1 to 256 beats, WRAP 2, 4, 8 or 16 beats from an address
+       aligned to the transfer size, FIXED 1 to 16 beats; AxSIZE up to 8 bytes, with WSTRB;
+       narrow reads return the whole 64-bit lane
    * - refused bursts
-     - a burst the AMBA AXI protocol specification forbids (section "Burst address") is
-       answered with an error and not processed: an INCR burst whose last transfer lies in
-       another 4 KB page than its first, a WRAP burst of a length other than 2, 4, 8 or 16
-       beats, and the reserved burst type (AxBURST = ``0b11``). A refused read returns AxLEN +
-       1 beats, each SLVERR with data 0 and RLAST on the last; a refused write consumes all
-       its AxLEN + 1 W beats, writes nothing and answers SLVERR on B. The check is made once
-       per burst, when its address leaves the address register (``od_axi_burst_check``); it
-       adds no cycle
+     - every burst the AMBA AXI protocol specification forbids (sections "Burst length",
+       "Burst size" and "Burst type") is answered with an error and not processed: an INCR
+       burst whose last transfer lies in another 4 KB page than its first; a WRAP burst of a
+       length other than 2, 4, 8 or 16 beats, or whose start address is not aligned to the
+       transfer size; a FIXED burst of more than 16 beats; an AxSIZE wider than the 64-bit
+       bus (16 to 128 bytes); the reserved burst type (AxBURST = ``0b11``). A refused read
+       returns AxLEN + 1 beats, each SLVERR with data 0 and RLAST on the last; a refused write
+       consumes all its AxLEN + 1 W beats, writes nothing and answers SLVERR on B. The check
+       is made once per burst, when its address leaves the address register
+       (``od_axi_burst_check``); it adds no cycle
+   * - reset
+     - AR, AW and W ready are low while ``rst_ni`` (the synchronized reset) is low and in
+       the first cycle after it: a flop reset to 0 gates them and the valids into the
+       engines. ``od_top``'s slave leaves reset two core-clock edges after ``rst_ni`` of the
+       top level rises and raises its readies one edge later, so a master on the SoC's reset
+       that raises VALID after the first edge is held until then; no handshake completes in
+       reset (assertion ``a_no_handshake_in_reset``)
    * - outstanding
      - up to ``Cfg.slv_max_ids`` (4) read and 4 write transactions accepted; AR/AW ready low
        beyond that
@@ -53,6 +62,9 @@ Protocol
    * - throughput
      - one read beat and one write beat per cycle when their banks are free; a beat that
        targets a bank the core holds waits for a free cycle or for the starvation grant
+   * - beat latency
+     - a beat's TCM request is granted within 3 x (``slv_starve_limit`` + 2) = 30 cycles
+       (timing chapter, "AXI slave traffic")
    * - coherence
      - a write into the ITCM invalidates the matching loop-buffer line
 
@@ -80,6 +92,13 @@ arbiter and the grant into a 144-load enable net that the mapping leaves unbuffe
 (1.5 ns in one NOR2); with ABC buffering and sizing (``buffer``, ``upsize``, ``dnsize``) the
 same logic is 0.91 ns (slack +1.59 ns). The flow's resizer buffers such nets; ``make synth``
 of the whole design times the path with the TCM's grant in it.
+
+Verification
+============
+
+Unit testbench ``dv/unit/axi_slave`` (test plan, "AXI slave"): random traffic against a
+byte-accurate memory model, the forbidden bursts, throughput and the worst-case beat wait,
+and the reset-release sweep, on both configurations.
 
 Configuration
 =============

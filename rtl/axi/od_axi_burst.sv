@@ -5,7 +5,8 @@
 // FIXED repeats the address, INCR steps from the aligned address by the transfer size, WRAP
 // steps likewise inside the wrap boundary of (AxLEN + 1) x transfer size bytes. The slave
 // refuses the bursts the protocol forbids (od_axi_burst_check), so the address of a refused
-// burst is never used: the reserved type steps as INCR, and only address bits [11:0] change. AxSIZE above the data-bus width is treated as the full width. lanes_o marks
+// burst is never used: the reserved type steps as INCR, only address bits [11:0] change, and
+// an AxSIZE above the data-bus width (refused) is taken as the full width. lanes_o marks
 // the byte lanes of the data bus that this beat transfers, from the beat address up to the
 // end of its aligned transfer (an unaligned first beat transfers fewer bytes).
 module od_axi_burst

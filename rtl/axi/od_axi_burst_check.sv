@@ -1,13 +1,14 @@
 // od_axi_burst_check: whether the slave serves an AXI4 burst or answers it with an error.
 //
 // Combinational, no state. From the first beat's address bits [11:0], AxLEN, AxSIZE and
-// AxBURST it flags the bursts that the AMBA AXI protocol specification (section "Burst
-// address") forbids and that the slave refuses: an INCR burst whose last transfer lies beyond
-// the 4 KB page of its first (the sum of the aligned start and AxLEN x transfer size carries
-// out of bit 11), a WRAP burst whose length is not 2, 4, 8 or 16 beats, and the reserved burst
-// type. A FIXED burst never crosses a page; a legal WRAP burst stays inside its wrap boundary,
-// which lies inside one page. AxSIZE above the data-bus width is taken as the full width, as
-// od_axi_burst does. The adder is 13 bits wide and fed from the address register.
+// AxBURST it flags every burst that the AMBA AXI protocol specification forbids (sections
+// "Burst length", "Burst size" and "Burst type"): an INCR burst whose last transfer lies
+// beyond the 4 KB page of its first (the sum of the aligned start and AxLEN x transfer size
+// carries out of bit 11); a WRAP burst whose length is not 2, 4, 8 or 16 beats, or whose
+// start address is not aligned to the transfer size; a FIXED burst of more than 16 beats; a
+// transfer size wider than the data bus; the reserved burst type. A FIXED burst never
+// crosses a page; a legal WRAP burst stays inside its wrap boundary, which lies inside one
+// page. The adder is 13 bits wide and fed from the address register.
 module od_axi_burst_check
   import od_pkg::*;
 #(
@@ -25,6 +26,7 @@ module od_axi_burst_check
 
   localparam int unsigned PageW = 12;
   localparam logic [2:0] MaxSize = 3'(LaneW);
+  localparam logic [1:0] BurstFixed = 2'b00;
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [1:0] BurstWrap = 2'b10;
   localparam logic [1:0] BurstReserved = 2'b11;
@@ -34,18 +36,28 @@ module od_axi_burst_check
   logic [  PageW:0] last_beat;  // aligned address of the last transfer, with the page carry
   logic             crosses_page;
   logic             wrap_len_ok;
+  logic             wrap_aligned;
+  logic             fixed_len_ok;
+  logic             size_ok;
 
   if ((StrbW < 2) || ((StrbW & (StrbW - 1)) != 0) || (StrbW > 128)) begin : gen_strb_check
     $fatal(1, "od_axi_burst_check: StrbW must be a power of two from 2 to 128");
   end
 
-  assign size_eff = (size_i > MaxSize) ? MaxSize : size_i;
+  // A wider size is refused; size_eff only keeps the shifts below inside the page.
+  assign size_ok = (size_i <= MaxSize);
+  assign size_eff = size_ok ? size_i : MaxSize;
   assign size_mask = ~({PageW{1'b1}} << size_eff);
   assign last_beat = {1'b0, addr_i & ~size_mask} + ((PageW + 1)'(len_i) << size_eff);
   assign crosses_page = last_beat[PageW];
   assign wrap_len_ok = (len_i == 8'd1) || (len_i == 8'd3) || (len_i == 8'd7) || (len_i == 8'd15);
 
-  assign refuse_o = ((burst_i == BurstIncr) && crosses_page) ||
-                    ((burst_i == BurstWrap) && !wrap_len_ok) || (burst_i == BurstReserved);
+  assign wrap_aligned = ((addr_i & size_mask) == '0);
+  assign fixed_len_ok = (len_i[7:4] == 4'd0);
+
+  assign refuse_o = !size_ok || (burst_i == BurstReserved) ||
+                    ((burst_i == BurstIncr) && crosses_page) ||
+                    ((burst_i == BurstWrap) && !(wrap_len_ok && wrap_aligned)) ||
+                    ((burst_i == BurstFixed) && !fixed_len_ok);
 
 endmodule

@@ -4,15 +4,15 @@
 // processing its bursts in acceptance order (so responses are in order per ID) with up to
 // Cfg.slv_max_ids transactions outstanding per direction. INCR, WRAP and FIXED bursts, narrow
 // transfers and write strobes; a beat outside the three TCMs returns SLVERR (DECERR is not
-// used), and so does every beat of a burst the protocol forbids (4 KB crossing, WRAP length
-// not 2, 4, 8 or 16, reserved burst type), with nothing written; AxLOCK, AxCACHE, AxPROT, AxQOS, AxREGION and user are ignored. Each engine issues at
-// most one request per cycle to one TCM slave port; where both want the same port a
-// round-robin arbiter per port picks one, and a request the TCM refused keeps the port in the
-// next cycle (the TCM requires a refused request to be held). The TCM's gnt is combinational.
+// used), and so does every beat of a burst the protocol forbids (od_axi_burst_check), with
+// nothing written; AxLOCK, AxCACHE, AxPROT, AxQOS, AxREGION and user are ignored. AR, AW and W
+// ready are low in reset and in the first cycle after it (a flop reset to 0), so a master on
+// an earlier reset completes no handshake the slave's reset would lose. Each engine issues
+// at most one request per cycle to one TCM slave port; a round-robin arbiter per port picks
+// one, and a request the TCM refused keeps the port (the TCM's gnt is combinational).
 // Throughput: one read beat and one write beat per cycle when their banks are free. Latency:
 // AR handshake to first R beat four cycles; last W beat to B valid two cycles. All AXI
-// outputs come from registers. The slave reaches only the TCMs and never waits on the
-// core's AXI master port.
+// outputs come from registers. The slave reaches only the TCMs.
 module od_axi_slave
   import od_pkg::*;
 #(
@@ -90,6 +90,29 @@ module od_axi_slave
   logic              aw_ready;
   logic              w_ready;
 
+  // ------------------------------------------------------------------------------------------
+  // Ready gate: reset to 0, set on the first edge after the reset is released. The slave's
+  // reset is the synchronized one, released two edges after the SoC's; a master on the SoC's
+  // reset may raise VALID after its first edge. The gated valids keep the engines' spill
+  // registers (ready in reset) from taking a word whose handshake the master did not see.
+  // ------------------------------------------------------------------------------------------
+  logic ready_en_q;
+  logic ar_valid;
+  logic aw_valid;
+  logic w_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_en_q <= 1'b0;
+    end else begin
+      ready_en_q <= 1'b1;
+    end
+  end
+
+  assign ar_valid = axi_req_i.ar_valid && ready_en_q;
+  assign aw_valid = axi_req_i.aw_valid && ready_en_q;
+  assign w_valid = axi_req_i.w_valid && ready_en_q;
+
   assign tcm_rsp[0] = itcm_rsp_i;
   assign tcm_rsp[1] = xdtcm_rsp_i;
   assign tcm_rsp[2] = ydtcm_rsp_i;
@@ -102,7 +125,7 @@ module od_axi_slave
   ) u_rd (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .ar_valid_i (axi_req_i.ar_valid),
+    .ar_valid_i (ar_valid),
     .ar_ready_o (ar_ready),
     .ar_id_i    (axi_req_i.ar.id),
     .ar_addr_i  (axi_req_i.ar.addr),
@@ -128,14 +151,14 @@ module od_axi_slave
   ) u_wr (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .aw_valid_i (axi_req_i.aw_valid),
+    .aw_valid_i (aw_valid),
     .aw_ready_o (aw_ready),
     .aw_id_i    (axi_req_i.aw.id),
     .aw_addr_i  (axi_req_i.aw.addr),
     .aw_len_i   (axi_req_i.aw.len),
     .aw_size_i  (axi_req_i.aw.size),
     .aw_burst_i (axi_req_i.aw.burst),
-    .w_valid_i  (axi_req_i.w_valid),
+    .w_valid_i  (w_valid),
     .w_ready_o  (w_ready),
     .w_data_i   (axi_req_i.w.data),
     .w_strb_i   (axi_req_i.w.strb),
@@ -151,9 +174,9 @@ module od_axi_slave
 
   always_comb begin
     axi_resp_o = '0;
-    axi_resp_o.aw_ready = aw_ready;
-    axi_resp_o.ar_ready = ar_ready;
-    axi_resp_o.w_ready = w_ready;
+    axi_resp_o.aw_ready = aw_ready && ready_en_q;
+    axi_resp_o.ar_ready = ar_ready && ready_en_q;
+    axi_resp_o.w_ready = w_ready && ready_en_q;
     axi_resp_o.b_valid = b_valid;
     axi_resp_o.b.id = b_id;
     axi_resp_o.b.resp = b_resp;
@@ -261,6 +284,19 @@ module od_axi_slave
   // AXI outputs are never unknown.
   a_ready_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (ready_known));
+  // No AR, AW or W handshake completes in reset (not disabled by the reset: it judges the
+  // edges while the reset is asserted; the testbenches apply the reset with a falling edge
+  // before the first rising edge), nor in the first cycle after it.
+  logic handshake;
+
+  assign handshake = (axi_req_i.ar_valid && axi_resp_o.ar_ready) ||
+                     (axi_req_i.aw_valid && axi_resp_o.aw_ready) ||
+                     (axi_req_i.w_valid && axi_resp_o.w_ready);
+
+  a_no_handshake_in_reset :
+  assert property (@(posedge clk_i) (rst_ni || !handshake));
+  a_no_handshake_after_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ready_en_q || !handshake));
 `endif
 
 endmodule

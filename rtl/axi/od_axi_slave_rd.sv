@@ -5,11 +5,11 @@
 // Bursts are processed in acceptance order. The burst registers issue one TCM read per cycle
 // to the TCM that holds the burst's 4 KB page; a refused request is held (the TCM's gnt is
 // combinational). A beat outside the three TCMs issues no TCM request and returns SLVERR with
-// data 0; so does every beat of a burst that od_axi_burst_check refuses (a 4 KB crossing,
-// a WRAP length other than 2, 4, 8 or 16, the reserved burst type). Read data returns one cycle after the grant and is pushed into the R FIFO; a beat is
-// issued only while the FIFO has room for it and for the beat in flight, so R backpressure
-// never loses data and never stalls a TCM response. Latency: AR handshake to the first R beat
-// four cycles when the bank is free; then one beat per cycle.
+// data 0; so does every beat of a burst that od_axi_burst_check refuses (every burst the
+// protocol forbids). Read data returns one cycle after the grant and is pushed into the R
+// FIFO; a beat is issued only while the FIFO has room for it and for the beat in flight, so
+// R backpressure never loses data and never stalls a TCM response. Latency: AR handshake to
+// the first R beat four cycles when the bank is free; then one beat per cycle.
 // Handshakes: AXI4 valid/ready on AR and R; the R outputs come from the FIFO registers.
 module od_axi_slave_rd
   import od_pkg::*;

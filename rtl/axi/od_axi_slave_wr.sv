@@ -6,8 +6,8 @@
 // order: each cycle the burst registers pair the next W beat with its address and issue one
 // TCM write to the TCM that holds the burst's 4 KB page, with the write strobes limited to
 // the beat's byte lanes; a refused request is held (the TCM's gnt is combinational). A beat
-// outside the three TCMs, and every beat of a burst od_axi_burst_check refuses (4 KB
-// crossing, WRAP length not 2, 4, 8 or 16, reserved type), is consumed without a TCM request.
+// outside the three TCMs, and every beat of a burst od_axi_burst_check refuses (every burst
+// the protocol forbids), is consumed without a TCM request.
 // B is pushed into the B FIFO in the cycle the last beat is granted, so every beat is written
 // before B is offered; it is SLVERR for such a burst. Latency: AW and first W beat
 // handshake to the first TCM write two cycles, then one beat per cycle; last beat granted to

@@ -6,7 +6,8 @@
 // IDs in flight per direction and up to MaxInFlight transactions, so the slave's limit is
 // exercised) into a window of each TCM, the last page of each TCM and addresses outside them,
 // with now and then a burst the protocol forbids (4 KB crossing, WRAP length not 2, 4, 8,
-// 16, reserved type), and takes directed transactions from the package queue. A transaction whose bytes overlap
+// 16, unaligned WRAP, FIXED over 16 beats, AxSIZE wider than the bus, reserved type), and
+// takes directed transactions from the package queue. A transaction whose bytes overlap
 // an unfinished write (or, for a write, an unfinished read) waits, so the expected data never
 // depends on the order of concurrent reads and writes. AR, AW and W are offered with
 // probability valid_pct_i per cycle and held until ready (W may lead AW); R and B ready are
@@ -118,7 +119,7 @@ module od_axi_slave_tb_master
     t.addr = page_base + off;
     // Now and then a burst the protocol forbids: across a 4 KB boundary, a WRAP of another
     // length, or the reserved type.
-    if ($urandom_range(99) < 6) make_forbidden(t, $urandom_range(2));
+    if ($urandom_range(99) < 6) make_forbidden(t, $urandom_range(5));
     // ID: at most MaxIds distinct IDs in flight in this direction.
     if (is_write) ids_used = distinct_ids(wr_all, ids);
     else ids_used = distinct_ids(rd_all, ids);
@@ -131,7 +132,8 @@ module od_axi_slave_tb_master
 
   // Turns t into a burst the slave must refuse: kind 0 an INCR burst that ends in the next
   // page, 1 a WRAP burst of 3, 5, 6 or 7 beats (any length but 2, 4, 8, 16), 2 the reserved
-  // burst type.
+  // burst type, 3 a WRAP burst whose start is not aligned to its transfer size, 4 a FIXED
+  // burst of 17 to 256 beats, 5 a transfer size of 16 to 128 bytes.
   function automatic void make_forbidden(od_axi_slave_tb_txn t, int unsigned kind);
     int unsigned nbytes;
     case (kind)
@@ -147,9 +149,25 @@ module od_axi_slave_tb_master
         t.len = lens[$urandom_range(3)];
         t.addr = t.addr & ~((1 << t.size) - 1);
       end
-      default: begin
+      2: begin
         t.burst = 3;
         t.len = $urandom_range(7);
+      end
+      3: begin
+        t.burst = 2;
+        t.size = $urandom_range(3, 1);
+        t.len = (1 << $urandom_range(1, 4)) - 1;
+        t.addr = (t.addr & ~((1 << t.size) - 1)) + $urandom_range((1 << t.size) - 1, 1);
+      end
+      4: begin
+        t.burst = 0;
+        t.len = ($urandom_range(99) < 80) ? $urandom_range(31, 16) : $urandom_range(255, 16);
+      end
+      default: begin
+        t.size = $urandom_range(7, 4);
+        t.burst = $urandom_range(2);
+        t.len = (t.burst == 2) ? 3 : $urandom_range(7);
+        t.addr = t.addr & ~32'hff;
       end
     endcase
   endfunction
@@ -161,6 +179,7 @@ module od_axi_slave_tb_master
     t.wstrb.delete();
     for (int unsigned n = 0; n < t.beats(); n++) begin
       od_axi_slave_tb_model::beat_lanes(t, n, lo, hi);
+      if (hi > 7) hi = 7;  // a refused size wider than the bus
       strb = '0;
       for (int unsigned i = lo; i <= hi; i++) begin
         strb[i] = ($urandom_range(99) < 85);

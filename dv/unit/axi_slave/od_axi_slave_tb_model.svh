@@ -51,13 +51,20 @@ class od_axi_slave_tb_model;
   endfunction
 
   // A burst the protocol forbids, which the slave refuses (every beat SLVERR, nothing
-  // written): the reserved burst type, a WRAP burst whose length is not 2, 4, 8 or 16, and an
-  // INCR burst whose last transfer starts in another 4 KB page than its first.
+  // written): a transfer size wider than the data bus (section "Burst size"), the reserved
+  // burst type, a WRAP burst whose length is not 2, 4, 8 or 16 or whose start address is not
+  // aligned to the transfer size, a FIXED burst of more than 16 beats (sections "Burst
+  // length" and "Burst type"), and an INCR burst whose last transfer starts in another 4 KB
+  // page than its first.
   static function bit refused(od_axi_slave_tb_txn t);
+    if ((1 << t.size) > DataBusBytes) return 1'b1;
     if (t.burst == 3) return 1'b1;
-    if (t.burst == 2) return !((t.len == 1) || (t.len == 3) || (t.len == 7) || (t.len == 15));
-    if (t.burst == 1) return (beat_addr(t, t.len) / 4096) != (t.addr / 4096);
-    return 1'b0;
+    if (t.burst == 2) begin
+      if (t.addr % (1 << t.size) != 0) return 1'b1;
+      return !((t.len == 1) || (t.len == 3) || (t.len == 7) || (t.len == 15));
+    end
+    if (t.burst == 0) return (t.len > 15);
+    return (beat_addr(t, t.len) / 4096) != (t.addr / 4096);
   endfunction
 
   // Lower_Byte_Lane and Upper_Byte_Lane of beat n.
