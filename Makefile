@@ -14,7 +14,7 @@
 #                          rtl/; fails below 90 % of lines or branches (not part of CI)
 #   make mutants           the one-line RTL faults of dv/mutants/mutants.tsv against their tests
 #   make format            rewrite rtl/ and dv/ SystemVerilog in the project's format
-#   make synth             npu-control synthesized for ASAP7 and timed at the slow corner
+#   make synth CONFIG=npu-control|sensor-hub   synthesized for ASAP7, timed at the slow corner
 #   make formal            SymbiYosys proofs of the FIFO, spill register, arbiters and TCM
 #   make clean
 BUILD_DIR ?= build
@@ -290,17 +290,20 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 # ---------------------------------------------------------------------------------------------
-# make synth: npu-control through the stock OpenROAD flow's synthesis (Yosys, slang front end,
-# TCMs on the ASAP7 RAM macros), then static timing at the slow corner (syn/timing.tcl) and the
-# per-unit area and cell count (syn/summary.sh). Not part of CI.
+# make synth: one configuration (CONFIG, default npu-control) through the stock OpenROAD
+# flow's synthesis (Yosys, slang front end, TCMs on the ASAP7 RAM macros), then static timing
+# at the slow corner (syn/timing.tcl) and the per-unit area and cell count (syn/summary.sh).
+# Not part of CI.
 # ---------------------------------------------------------------------------------------------
 FLOW_HOME   ?= /opt/orfs/flow
+SYN_TOP      = $(or $(top_$(CONFIG)),$(error CONFIG must be one of: $(CONFIGS)))
+SYN_NICK     = od_$(subst -,_,$(CONFIG))
 SYN_DIR      = $(abspath $(BUILD_DIR))/syn
-SYN_RESULTS  = $(SYN_DIR)/results/asap7/od_npu_control/base
-SYN_REPORTS  = $(SYN_DIR)/reports/asap7/od_npu_control/base
+SYN_RESULTS  = $(SYN_DIR)/results/asap7/$(SYN_NICK)/base
+SYN_REPORTS  = $(SYN_DIR)/reports/asap7/$(SYN_NICK)/base
 SYN_FLOW     = env -u MAKEFLAGS -u MAKELEVEL TMPDIR=/tmp $(MAKE) --no-print-directory \
   -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/flow.mk WORK_HOME=$(SYN_DIR) \
-  OD_ROOT=$(CURDIR) OD_TOP=od_top OD_NICKNAME=od_npu_control \
+  OD_ROOT=$(CURDIR) OD_TOP=$(SYN_TOP) OD_NICKNAME=$(SYN_NICK) \
   OD_VERILOG_FILES="$(addprefix $(CURDIR)/,$(shell sh syn/flist.sh $(RTL_F)))"
 
 .PHONY: synth
@@ -308,9 +311,9 @@ synth:
 	@mkdir -p $(SYN_DIR)
 	$(SYN_FLOW) synth
 	OD_LIBS="$$($(SYN_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
-	  OD_ODB=$(SYN_RESULTS)/1_synth.odb OD_SDC=$(CURDIR)/syn/od_top.sdc \
-	  openroad -no_splash -exit syn/timing.tcl > $(SYN_DIR)/timing.rpt
-	sh syn/summary.sh $(SYN_REPORTS)/synth_stat.txt $(SYN_DIR)/timing.rpt
+	  OD_ODB=$(SYN_RESULTS)/1_synth.odb OD_SDC=$(CURDIR)/syn/od_top.sdc OD_ROOT=$(CURDIR) \
+	  openroad -no_splash -exit syn/timing.tcl > $(SYN_DIR)/timing_$(SYN_NICK).rpt
+	sh syn/summary.sh $(SYN_REPORTS)/synth_stat.txt $(SYN_DIR)/timing_$(SYN_NICK).rpt
 
 # ---------------------------------------------------------------------------------------------
 # make formal: SymbiYosys proofs of the small control blocks (dv/formal/*.sby); every proof

@@ -9,20 +9,12 @@ set io_share 0.3
 create_clock -name core_clk -period $core_period [get_ports clk_i]
 create_clock -name dbg_clk -period $dbg_period [get_ports dbg_clk_i]
 
-# The two clocks have no phase relation; every crossing goes through the common-cell
-# synchronizers (od_sync, od_pulse_cdc, od_handshake_cdc). The data of a crossing must settle
-# within one period of the destination clock, before the synchronized handshake lets the
-# destination sample it: a maximum delay of one destination period on the data path alone,
-# clock latency left out (-ignore_clock_latency, OpenSTA's form of a datapath-only maximum
-# delay; an asynchronous clock group would cut these paths instead of bounding them). The
-# destination samples the data only after the handshake has passed the synchronizer, so a hold
-# check between the clocks has no meaning.
-set_max_delay $dbg_period -ignore_clock_latency -from [get_clocks core_clk] \
-  -to [get_clocks dbg_clk]
-set_max_delay $core_period -ignore_clock_latency -from [get_clocks dbg_clk] \
-  -to [get_clocks core_clk]
-set_false_path -hold -from [get_clocks core_clk] -to [get_clocks dbg_clk]
-set_false_path -hold -from [get_clocks dbg_clk] -to [get_clocks core_clk]
+# Clock tree and jitter margin, and the drive and load of a port (the values of the layout's
+# syn/pnr.sdc): the SoC drives the inputs and loads the outputs with ordinary cells.
+set clk_uncertainty 50
+set port_driver BUFx2_ASAP7_75t_R
+set port_load 3.0
+set_clock_uncertainty $clk_uncertainty [all_clocks]
 
 set dbg_ports [get_ports {apb_req_i* apb_resp_o*}]
 set async_inputs [get_ports {rst_ni dbg_rst_ni irq_i*}]
@@ -41,3 +33,19 @@ set_output_delay [expr {$dbg_period * $io_share}] -clock dbg_clk \
 # given for the flow's port checks, and the paths to the first synchronizer flop are false.
 set_input_delay [expr {$core_period * $io_share}] -clock core_clk $async_inputs
 set_false_path -from $async_inputs
+set_driving_cell -lib_cell $port_driver -pin Y [all_inputs -no_clocks]
+set_load $port_load [all_outputs]
+
+# Clock-domain crossings of the debug unit, one constraint each with its reason
+# (syn/od_cdc.tcl). od_top_sensor_hub holds od_top as u_top.
+source $::env(OD_ROOT)/syn/od_cdc.tcl
+set od_debug [od_debug_path {u_debug/ u_top/u_debug/}]
+od_debug_crossings $od_debug $core_period $dbg_period
+
+# Reset synchronizer inputs. The crossing reset of the debug unit (the AND of the two
+# synchronized resets) is asserted asynchronously into od_debug's two od_reset_sync cells and
+# released by them in each clock: the paths from the top level's reset synchronizers into
+# them are false (like the raw resets into those, above).
+set od_top_path [string range $od_debug 0 end-[string length u_debug/]]
+set_false_path -from [od_cells ${od_top_path}u_rst_sync_*/chain_q*] \
+  -to [od_cells ${od_debug}u_xrst_sync_*/chain_q*]

@@ -60,18 +60,17 @@ if {[llength $async_inputs] > 0} {
   set_false_path -from $async_inputs
 }
 
-# Clock-domain crossings (od_debug): the two clocks have no phase relation, and every crossing
-# goes through the common-cell synchronizers (od_sync, od_pulse_cdc, od_handshake_cdc). The
-# data of a crossing must settle within one period of the destination clock, before the
-# synchronized handshake lets the destination sample it: a maximum delay of one destination
-# period on the data path alone, clock latency left out (-ignore_clock_latency, OpenSTA's
-# form of a datapath-only maximum delay). The destination samples the data only after the
-# handshake has passed the synchronizer, so a hold check between the clocks has no meaning.
+# Clock-domain crossings (od_debug): one constraint per crossing with its reason
+# (syn/od_cdc.tcl). The crossing reset of the debug unit (the AND of rst_ni and dbg_rst_ni) is
+# asserted asynchronously into its two od_reset_sync cells and released by them in each
+# clock: the paths from the two reset ports into them are false. Every other use of the two
+# resets is timed as recovery and removal (above).
+# The whole sensor-hub top (make gates) is synthesized with this file too: od_debug is then
+# found inside it.
 if {$has_dbg} {
-  set_max_delay $dbg_period -ignore_clock_latency -from [get_clocks core_clk] \
-    -to [get_clocks dbg_clk]
-  set_max_delay $core_period -ignore_clock_latency -from [get_clocks dbg_clk] \
-    -to [get_clocks core_clk]
-  set_false_path -hold -from [get_clocks core_clk] -to [get_clocks dbg_clk]
-  set_false_path -hold -from [get_clocks dbg_clk] -to [get_clocks core_clk]
+  source $::env(OD_ROOT)/syn/od_cdc.tcl
+  set od_debug [od_debug_path {"" u_top/u_debug/ u_debug/}]
+  od_debug_crossings $od_debug $core_period $dbg_period
+  set_false_path -from [get_ports {rst_ni dbg_rst_ni}] \
+    -to [od_cells ${od_debug}u_xrst_sync_*/chain_q*]
 }

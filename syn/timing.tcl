@@ -4,7 +4,7 @@
 # buffers them first; no cell is resized for timing. Paths to data pins only: recovery and
 # removal checks of the asynchronous resets are left to the placed design. Reads the
 # environment set by the Makefile: OD_LIBS (Liberty files), OD_ODB (netlist database of the
-# flow's synthesis step), OD_SDC.
+# flow's synthesis step), OD_SDC, and OD_ROOT (the repository: the SDC sources syn/od_cdc.tcl).
 foreach lib $::env(OD_LIBS) {
   read_liberty $lib
 }

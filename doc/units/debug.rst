@@ -632,8 +632,14 @@ Clock-domain crossing and resets
 ================================
 
 The two handshake crossings carry one word at a time; their data registers are stable while
-the other side samples them, so the data paths need one destination period
-(``set_max_delay``) in the SDC and no synchronizer. ``rst_ni`` and ``dbg_rst_ni`` are the
+the other side samples them, so the data paths need one destination period and no
+synchronizer. The SDC (``syn/od_cdc.tcl``, sourced by ``syn/od_top.sdc`` and ``syn/pnr.sdc``)
+constrains each crossing on its own: each data word, request toggle and acknowledge toggle of
+the two handshakes and the ``HALT_ON_RESET`` level to one destination period
+(``set_max_delay -ignore_clock_latency`` from its source flops to its destination, no hold
+check), and the paths into the two crossing-reset synchronizers as false; any other path
+between the clocks is timed as a path of one clock, so a crossing outside the common cells
+shows as a violation. ``rst_ni`` and ``dbg_rst_ni`` are the
 synchronized resets of the two domains. Either one resets both sides of both crossings and all
 core-side state (their AND, asserted at once and released through ``od_reset_sync`` in each
 domain): ``halt_req_o``, the breakpoints, watchpoints and EBREAK setting drop, a halted core

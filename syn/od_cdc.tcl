@@ -1,0 +1,68 @@
+# Clock-domain crossings of the debug unit (od_debug), sourced by syn/od_top.sdc and
+# syn/pnr.sdc. The core and debug clocks have no phase relation; each crossing goes through a
+# common cell (rtl/common) and gets its own constraint here. Any other path between the two
+# clocks stays timed as a path of one clock (edges 2500 ps apart), so a crossing that
+# bypasses the common cells shows as a violation instead of being covered by a blanket
+# exception. Maximum delays are on the data path alone (-ignore_clock_latency, OpenSTA's
+# datapath-only form); a destination samples a crossing only after a synchronizer, so no
+# hold check applies on these paths.
+
+# Cells by hierarchical path, instances separated by /. A module below the flow's keep size
+# is flattened into its parent, its cells then named with . between the instance names, so
+# each separator from the right may also be a dot. A path that matches no cell is an error: a
+# constraint that constrains nothing would leave its crossing timed as one clock.
+proc od_cells {path} {
+  set parts [split $path /]
+  set n [llength $parts]
+  for {set k 0} {$k < $n} {incr k} {
+    set pattern [join [lrange $parts 0 [expr {$n - 1 - $k}]] /]
+    if {$k > 0} {
+      append pattern . [join [lrange $parts [expr {$n - $k}] end] .]
+    }
+    set cells [get_cells -quiet $pattern]
+    if {[llength $cells] > 0} {
+      return $cells
+    }
+  }
+  error "syn/od_cdc.tcl: no cell matches $path"
+}
+
+# The path of od_debug's instance with its trailing / among the candidates (for example "" when
+# od_debug is the design itself, u_debug/ in od_top, u_top/u_debug/ in od_top_sensor_hub).
+proc od_debug_path {candidates} {
+  foreach dbg $candidates {
+    if {![catch {od_cells ${dbg}u_cmd_cdc/src_data_q*}]} {
+      return $dbg
+    }
+  }
+  error "syn/od_cdc.tcl: od_debug found at none of: $candidates"
+}
+
+proc od_crossing {from to period} {
+  set_max_delay $period -ignore_clock_latency -from $from -to $to
+  set_false_path -hold -from $from -to $to
+}
+
+# dbg: path of od_debug's instance with its trailing / ("" when od_debug is the design).
+proc od_debug_crossings {dbg core_period dbg_period} {
+  # Debug commands, APB to core (od_handshake_cdc u_cmd_cdc): the command word is held from
+  # the source handshake until the acknowledge returns, so it only has to settle within one
+  # core period before the synchronized request lets the core sample it; the request toggle
+  # into its synchronizer within one core period, the acknowledge toggle back within one
+  # debug period.
+  od_crossing [od_cells ${dbg}u_cmd_cdc/src_data_q*] [get_clocks core_clk] $core_period
+  od_crossing [od_cells ${dbg}u_cmd_cdc/src_req_q*] \
+    [od_cells ${dbg}u_cmd_cdc/u_sync_req/meta_q*] $core_period
+  od_crossing [od_cells ${dbg}u_cmd_cdc/dst_ack_q*] \
+    [od_cells ${dbg}u_cmd_cdc/u_sync_ack/meta_q*] $dbg_period
+  # Debug responses and status, core to APB (od_handshake_cdc u_rsp_cdc): the same protocol
+  # the other way, the word within one debug period.
+  od_crossing [od_cells ${dbg}u_rsp_cdc/src_data_q*] [get_clocks dbg_clk] $dbg_period
+  od_crossing [od_cells ${dbg}u_rsp_cdc/src_req_q*] \
+    [od_cells ${dbg}u_rsp_cdc/u_sync_req/meta_q*] $dbg_period
+  od_crossing [od_cells ${dbg}u_rsp_cdc/dst_ack_q*] \
+    [od_cells ${dbg}u_rsp_cdc/u_sync_ack/meta_q*] $core_period
+  # HALT_ON_RESET, a level written by the APB side and synchronized into the core clock
+  # (od_sync u_hor_sync): into the first synchronizer flop within one core period.
+  od_crossing [od_cells ${dbg}ctrl_hor_q*] [od_cells ${dbg}u_hor_sync/meta_q*] $core_period
+}
