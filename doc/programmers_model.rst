@@ -255,8 +255,8 @@ instructions. "Status" gives the build step that adds the CSR.
    * - ``0x304``
      - ``mie``
      - M
-     - [3] MSIE, [7] MTIE, [11] MEIE, [16] BEIE
-     - base core (bits 3, 7, 11, 16 storage); effect with the interrupt controller
+     - [3] MSIE, [7] MTIE, [11] MEIE; other bits read 0
+     - base core (bits 3, 7, 11 storage; MEIE the only one with an effect)
    * - ``0x305``
      - ``mtvec``
      - M
@@ -295,7 +295,7 @@ instructions. "Status" gives the build step that adds the CSR.
    * - ``0x344``
      - ``mip``
      - M
-     - [3] MSIP, [7] MTIP, [11] MEIP, [16] BEIP
+     - [11] MEIP (read only); other bits read 0
      - with the interrupt controller
    * - ``0x3A0`` ``0x3A1``
      - ``pmpcfg0`` ``pmpcfg1``
@@ -503,15 +503,15 @@ Interrupts (``mcause[31]`` = 1):
      - 7 (MTIE / MTIP)
      - not used: the complex has no machine timer and ``mip.MTIP`` reads 0; a SoC timer is
        wired to an external source
-   * - 16
-     - ``IRQ_BUS_ERROR``
-     - 16 (BEIE / BEIP)
-     - not used: the imprecise AXI store error from the BIU is interrupt-controller source 64
-       (cause 96, ``IC_BERR`` registers)
    * - 32 + *i*
      - external source *i*, 0 <= *i* < ``Cfg.irq_sources``
      - 11 (MEIE / MEIP, summary)
      - ``irq_i[i]`` through the interrupt controller
+   * - 96
+     - interrupt-controller source 64 (``OD_IRQ_SRC_BUS_ERROR``)
+     - 11 (MEIE / MEIP, summary)
+     - the imprecise AXI store error from the BIU (``IC_BERR`` registers); mie bit 16 does
+       not exist (reads 0)
 
 Code 11 is not used as an entry cause; ``mip.MEIP`` reads 1 when an external source is
 eligible. The base of the external causes (32) is not yet a named constant in the package.

@@ -65,7 +65,10 @@ CSRs: base core
    * - ``mie`` ``0x304``
      - 0
      - RW
-     - [3] MSIE, [7] MTIE, [11] MEIE (all external sources), [16] BEIE (bus error)
+     - [11] MEIE (all external sources and the bus error: interrupt-controller sources 0 to
+       64); [3] MSIE and [7] MTIE writable, without effect (no software or timer interrupt
+       of the base architecture, ``mip.MSIP`` and ``mip.MTIP`` read 0); every other bit,
+       31:16 included, reserved: reads 0, writes ignored
    * - ``mtvec`` ``0x305``
      - 0
      - WARL

@@ -40,7 +40,7 @@ Protocol
      - committed stores drain from the store buffer as single-beat writes, AWID 1, with WSTRB;
        up to ``Cfg.axi_max_writes`` outstanding; a B response with SLVERR or DECERR gives
        one bus-error event (below), which the interrupt controller takes as its internal
-       source (imprecise; interrupt code 16)
+       source 64 (imprecise; mcause 96)
    * - bus-error event
      - ``bus_err_o``: a one-cycle pulse in the cycle after each B handshake with SLVERR or
        DECERR (one pulse per failing write, never merged: at most one B arrives per cycle),

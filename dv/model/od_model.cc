@@ -39,8 +39,8 @@ constexpr int kShstatHexcShift = 10;
 constexpr int kShstatXnestShift = 12;
 constexpr uint32_t kXnestMax = 15;
 
-// Writable bits of mie: MSIE, MTIE, MEIE and the platform interrupts 16..31.
-constexpr uint32_t kMieMask = 0xffff0888u;
+// Writable bits of mie: MSIE, MTIE, MEIE; the others read zero.
+constexpr uint32_t kMieMask = 0x00000888u;
 // Writable bits of mcounteren: CY and IR (no time CSR).
 constexpr uint32_t kMcounterenMask = 0x5u;
 

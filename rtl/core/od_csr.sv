@@ -126,8 +126,8 @@ module od_csr
   localparam int unsigned MstatusSd = 31;
   localparam logic [1:0] FsOff = 2'd0;
   localparam logic [1:0] FsDirty = 2'd3;
-  // mie bits that exist: software, timer, external and the platform interrupts 16..31
-  localparam logic [31:0] MieMask = 32'hFFFF_0888;
+  // mie bits that exist: MSIE, MTIE, MEIE; bits 31:16 and the others read zero
+  localparam logic [31:0] MieMask = 32'h0000_0888;
   localparam int unsigned MieMeie = 11;
   // mcounteren bits: CY and IR (there is no time CSR)
   localparam logic [31:0] McounterenMask = 32'h0000_0005 |

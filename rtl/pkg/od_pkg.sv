@@ -679,7 +679,6 @@ package od_pkg;
   localparam logic [4:0] IRQ_M_SOFT = 5'd3;
   localparam logic [4:0] IRQ_M_TIMER = 5'd7;
   localparam logic [4:0] IRQ_M_EXT = 5'd11;
-  localparam logic [4:0] IRQ_BUS_ERROR = 5'd16;  // imprecise store bus error
   localparam logic [6:0] IRQ_EXT_BASE = 7'd32;  // cause of interrupt-controller source 0
   localparam int unsigned IRQ_ID_W = 7;  // source numbers: external 0..63, bus error 64
 

@@ -120,7 +120,6 @@
 #define OD_IRQ_M_SOFT               3u
 #define OD_IRQ_M_TIMER              7u
 #define OD_IRQ_M_EXT                11u
-#define OD_IRQ_BUS_ERROR            16u
 
 /* mcountinhibit bits: mcycle, minstret, and counter K at bit K */
 #define OD_MCOUNTINHIBIT_CY  0x00000001u
