@@ -20,8 +20,9 @@ module od_tb_top #(
   // then read every loaded word back through AXI and check SLVERR, +axi_traffic=incr|fixed:
   // self-checking DMA bursts into a free TCM region while the program runs
   // (+axi_traffic_base=HEX, +axi_traffic_bytes=N, +axi_traffic_beats=N,
-  // +axi_traffic_bank=B), +expect_wrap_conflict: fail unless a slave request met the core at
-  // the program's modulo wrap (symbol wrap_ybuf_last), +axi_traffic=both: FIXED bursts into a
+  // +axi_traffic_bank=B; beats 64 INCR, 16 FIXED), +expect_wrap_conflict: fail unless a slave
+  // request met the core at the program's modulo wrap (symbol wrap_ybuf_last) and was granted
+  // there in that cycle, +axi_traffic=both: FIXED bursts into a
   // free region of each DTCM (+axi_traffic_xbase=HEX for the X one). The AXI slave agent
   // answers the master port with the memory window AxiMemBase (AxiMemBytes), loaded from the
   // ELF file, and the device window AxiDevBase (AxiDevBytes); every other address answers
@@ -423,9 +424,16 @@ module od_tb_top #(
     if (!$value$plusargs("axi_traffic_bytes=%d", bytes)) begin
       bytes = (Cfg.ydtcm_bytes / 2 > 4096) ? 4096 : Cfg.ydtcm_bytes / 2;
     end
-    if (!$value$plusargs("axi_traffic_beats=%d", beats)) beats = 64;
     if (!$value$plusargs("axi_traffic_bank=%d", bank)) bank = 0;
     burst = (kind == "fixed" || kind == "both") ? `OD_AXI_BURST_FIXED : `OD_AXI_BURST_INCR;
+    // A FIXED burst has at most 16 beats (AMBA AXI protocol specification, "Burst length");
+    // the slave refuses a longer one.
+    if (!$value$plusargs("axi_traffic_beats=%d", beats)) begin
+      beats = (burst == `OD_AXI_BURST_FIXED) ? 16 : 64;
+    end
+    if (burst == `OD_AXI_BURST_FIXED && beats > 16) begin
+      $fatal(1, "+axi_traffic_beats=%0d: a FIXED burst has at most 16 beats", beats);
+    end
     if (kind == "both") bytes = (bytes > Cfg.xdtcm_bytes / 4) ? Cfg.xdtcm_bytes / 4 : bytes;
     axi_traffic = new(env.axi_mst, base, bytes, beats, burst, bank);
     if (kind == "both") begin
@@ -481,15 +489,26 @@ module od_tb_top #(
           if (rvfi[s].pc_rdata == win_end_pc && win_open) win_done = 1'b1;
         end
       end
-      // Inside the program's window when it has one.
-      if (wrap_addr != 32'h0 && (win_start_pc == 32'h0 || (win_open && !win_done)) &&
-          u_top.u_ydtcm.core_req_i.req === 1'b1 &&
-          u_top.u_ydtcm.core_req_i.addr[31:2] == wrap_addr[31:2]) begin
-        wrap_cycles++;
-        if (u_top.u_ydtcm.slv_req_i.req === 1'b1 &&
-            u_top.u_ydtcm.slv_req_i.addr[3] == wrap_addr[3]) begin
-          wrap_conflicts++;
-          if (u_top.u_ydtcm.slv_rsp_o.gnt === 1'b1) wrap_slave_grants++;
+      // Inside the program's window when it has one: the core's Y request at the wrap
+      // address with a slave request for that bank (a conflict); and the slave granted that
+      // bank while the dual load of the wrap address is in E1 (the core's request then
+      // refused, the slave's forced slot).
+      if (wrap_addr != 32'h0 && (win_start_pc == 32'h0 || (win_open && !win_done))) begin
+        if (u_top.u_ydtcm.core_req_i.req === 1'b1 &&
+            u_top.u_ydtcm.core_req_i.addr[31:2] == wrap_addr[31:2]) begin
+          wrap_cycles++;
+          if (u_top.u_ydtcm.slv_req_i.req === 1'b1 &&
+              u_top.u_ydtcm.slv_req_i.addr[3] == wrap_addr[3]) begin
+            wrap_conflicts++;
+          end
+        end
+        if (u_top.u_core.u_mem_pipe.u_lsu.e1_valid_i === 1'b1 &&
+            u_top.u_core.u_mem_pipe.u_lsu.e1_dual_i === 1'b1 &&
+            u_top.u_core.u_mem_pipe.u_lsu.e1_addr_y_i[31:2] == wrap_addr[31:2] &&
+            u_top.u_ydtcm.slv_req_i.req === 1'b1 &&
+            u_top.u_ydtcm.slv_req_i.addr[3] == wrap_addr[3] &&
+            u_top.u_ydtcm.slv_rsp_o.gnt === 1'b1) begin
+          wrap_slave_grants++;
         end
       end
     end
@@ -650,6 +669,12 @@ module od_tb_top #(
       if (pass && expect_wrap && wrap_conflicts == 0) begin
         pass = 1'b0;
         reason = "no slave request met the core at the modulo wrap";
+      end
+      // The corner case asks for the slave's beat granted in the wrap cycle itself (its
+      // starvation slot on the bank the dual load holds), not only for a request there.
+      if (pass && expect_wrap && wrap_slave_grants == 0) begin
+        pass = 1'b0;
+        reason = "no slave grant on the bank of the modulo wrap in the wrap cycle";
       end
     end
     $display("itcm_reads=%0d window_reads=%0d", itcm_reads, itcm_win_reads);
