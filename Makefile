@@ -56,7 +56,10 @@ RTL_DEPS   = $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
 # Verilator simulation models, one per configuration
 # ---------------------------------------------------------------------------------------------
 VERILATOR       ?= verilator
-VERILATOR_FLAGS := --binary --timing --assert -DOD_ASSERT_ON -j 0 \
+# Verilator's job count (its C++ build and verilation threads): the count make was given with
+# -jN, else the machine's processor count (also for a plain -j).
+VERILATOR_JOBS  ?= $(or $(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS))),$(shell nproc))
+VERILATOR_FLAGS := --binary --timing --assert -DOD_ASSERT_ON -j $(VERILATOR_JOBS) \
                    --x-initial unique --x-assign unique --timescale 1ps/1ps \
                    lint/verilator.vlt -CFLAGS "-O1 -std=c++17" --top-module od_tb_top
 SIM_ARGS        := +verilator+rand+reset+2
@@ -78,10 +81,11 @@ $(foreach c,$(SIM_VARIANTS),$(eval $(call SIM_RULE,$(c))))
 RV_CC     ?= riscv64-unknown-elf-gcc
 RV_ARCH   := -march=rv32imfc_zicsr -mabi=ilp32f
 RV_CFLAGS := $(RV_ARCH) -O2 -g -static -nostdlib -nostartfiles -ffreestanding \
-             -fno-builtin -Isw/include -Idv/tests/cases -I$(BUILD_DIR)/sw/gen
+             -fno-builtin -Isw/include -Idv/tests/cases -I$(BUILD_DIR)/sw/gen -Lsw/link
 # The timing chapter's cycle figures, for the timing programs' expected counts.
 TIMING_SPEC := $(BUILD_DIR)/sw/gen/od_timing_spec.h
-SW_DEPS   := sw/crt0.S $(wildcard sw/include/*.h dv/tests/cases/*.h) $(TIMING_SPEC)
+SW_DEPS   := sw/crt0.S sw/link/od_sections.ld $(wildcard sw/include/*.h dv/tests/cases/*.h) \
+             $(TIMING_SPEC)
 $(TIMING_SPEC): doc/timing.rst dv/scripts/timing_spec.py
 	@mkdir -p $(@D)
 	$(PYTHON) dv/scripts/timing_spec.py doc/timing.rst -o $@
@@ -135,7 +139,7 @@ UNIT_TBS    := axi_slave:od_axi_slave_tb biu:od_biu_tb irq:od_irq_tb mac:od_mac_
                pmp:od_pmp_tb fpu:od_fpu_tb debug:od_debug_tb debug:od_debug_mem_tb \
                loop_buffer:od_loop_buffer_tb align:od_align_tb hpm:od_hpm_tb
 UNIT_LIST   := dv/unit/units.list
-UNIT_VFLAGS := --binary --timing --assert -DOD_ASSERT_ON -j 0 --x-initial unique \
+UNIT_VFLAGS := --binary --timing --assert -DOD_ASSERT_ON -j $(VERILATOR_JOBS) --x-initial unique \
                --x-assign unique --timescale 1ps/1ps lint/verilator.vlt -CFLAGS "-O1 -std=c++17"
 
 unit_bin = $(BUILD_DIR)/unit/$(1)/$(3)/V$(2)
@@ -251,9 +255,9 @@ MUT_PROGS  = $(shell awk -F'\t' '!/^\#/ && $$6 ~ /^prog:/ {sub(/^prog:/, "", $$6
 mutants: $(MUT_PROGS) $(FPU_VECTORS)
 	nice -n 15 $(PYTHON) dv/scripts/mutants.py --table $(MUT_TABLE) \
 	  --build-dir $(abspath $(BUILD_DIR)) $(if $(MUT_ONLY),--only $(MUT_ONLY)) \
-	  --sim-cmd '$(VERILATOR) $(subst -j 0,-j $(MUT_JOBS),$(VERILATOR_FLAGS)) -GCfgSel={cfg} \
+	  --sim-cmd '$(VERILATOR) $(subst -j $(VERILATOR_JOBS),-j $(MUT_JOBS),$(VERILATOR_FLAGS)) -GCfgSel={cfg} \
 	  $(RTL_INC) $(DV_INC) -f $(RTL_F) $(DV_SV) $(abspath $(TB_CC)) --Mdir {mdir} -o Vod_tb_top' \
-	  --unit-cmd '$(VERILATOR) $(subst -j 0,-j $(MUT_JOBS),$(UNIT_VFLAGS)) -GCfgSel={cfg} \
+	  --unit-cmd '$(VERILATOR) $(subst -j $(VERILATOR_JOBS),-j $(MUT_JOBS),$(UNIT_VFLAGS)) -GCfgSel={cfg} \
 	  $(RTL_INC) +incdir+dv/unit/{unit} +incdir+dv/model -f dv/unit/{unit}/{top}.f \
 	  --top-module {top} --Mdir {mdir} -o V{top}'
 

@@ -2,7 +2,9 @@
 """Compare a commit trace with QEMU's execution of the same ELF program.
 
 Runs qemu-system-riscv32 (virt machine, no firmware, one instruction per translation block,
-with the CPU state logged before every instruction), turns the log into a commit trace
+with the CPU state logged before every instruction; -icount shift=0, so that QEMU's counters
+advance by one per instruction and a program that times itself ends as on the core), turns
+the log into a commit trace
 ("PC INSN" then "xN=VALUE" / "fN=VALUE" for each register written, inferred from the state
 difference), from the ELF entry point (the boot ROM of the virt machine is skipped) up to and
 including the first store to the symbol tohost, and compares it line by line with TRACE (the
@@ -10,11 +12,16 @@ reference model's --trace output or the RTL testbench's trace in the same format
 
 A register write in TRACE is checked against QEMU's register value after the instruction; a
 register that QEMU changed must appear in TRACE. A "trap" token in TRACE is accepted (QEMU
-shows a trap as the control flow to the handler). An unparsed log line, a missing or empty
+shows a trap as the control flow to the handler). The value a counter read (a CSR instruction
+with rd != x0 that reads cycle, time, instret, hpmcounterN, mcycle, minstret, mhpmcounterN or
+their high halves) writes is not compared: the counters differ from the core by nature; a
+value computed from it later is compared and differs. With -icount QEMU logs the state a
+second time every 65,536 instructions: a dump equal to the one before it (same pc and
+registers) is skipped. An unparsed log line, a missing or empty
 log, no store to tohost, an unparsed trace line or an empty comparison is a failure.
 
-Exit status 0 with "N instructions compared, 0 mismatches", otherwise 1 with the first
-mismatch and its context.
+Exit status 0 with "N instructions compared, 0 mismatches" (after a line with the number of
+counter reads masked), otherwise 1 with the first mismatch and its context.
 
 Usage: qemu_cmp.py PROG.elf TRACE [--timeout S] [--max-log-mb N] [--log FILE]
                    [--write-trace FILE]
@@ -33,8 +40,26 @@ import time
 QEMU_CMD = [
     "qemu-system-riscv32", "-machine", "virt", "-bios", "none", "-nographic",
     "-cpu", "rv32,f=true,c=true", "-accel", "tcg,one-insn-per-tb=on",
-    "-d", "cpu,fpu,nochain",
+    "-d", "cpu,fpu,nochain", "-icount", "shift=0",
 ]
+
+# Counter CSRs whose reads are masked: cycle, time, instret, hpmcounter3..31 and their high
+# halves (0xC00..0xC1F, 0xC80..0xC9F); mcycle, minstret, mhpmcounter3..31 and their high
+# halves (0xB00..0xB1F, 0xB80..0xB9F).
+COUNTER_CSRS = frozenset(list(range(0xC00, 0xC20)) + list(range(0xC80, 0xCA0)) +
+                         list(range(0xB00, 0xB20)) + list(range(0xB80, 0xBA0)))
+OPCODE_SYSTEM = 0x73
+
+
+def counter_read_rd(insn):
+    """The destination register of a counter CSR read (CSRRW/S/C and their immediate forms
+    with rd != x0), else None."""
+    if insn & 0x7F != OPCODE_SYSTEM or (insn >> 12) & 7 in (0, 4):
+        return None
+    rd = (insn >> 7) & 31
+    if rd == 0 or (insn >> 20) not in COUNTER_CSRS:
+        return None
+    return rd
 
 
 class Failure(Exception):
@@ -175,7 +200,12 @@ def qemu_trace(elf, log_path):
     started = False
     prev = None
     seen_store = False
+    last = None
     for pc, x, f in parse_log(log_path):
+        # -icount repeats the state dump every 65,536 instructions: the same pc and registers.
+        if last is not None and last == (pc, x, f):
+            continue
+        last = (pc, x, f)
         if not started:
             if pc != elf.entry:
                 continue
@@ -248,11 +278,14 @@ def compare_one(ref, got):
         return "pc differs"
     if ginsn != insn:
         return "instruction differs"
+    masked = counter_read_rd(insn)
     for r, v in gxw.items():
+        if r == masked:
+            continue
         if r == 0 or x_after[r] != v:
             return "x%d: trace %08x, QEMU %08x" % (r, v, x_after[r])
     for r in xw:
-        if r not in gxw:
+        if r != masked and r not in gxw:
             return "x%d written by QEMU (%08x) but not in the trace" % (r, xw[r])
     for r, v in gfw.items():
         q = f_after[r]
@@ -341,6 +374,8 @@ def main():
                 print("  trace %s" % got[k][4])
             print("%d instructions compared, 1 mismatches" % n)
             return 1
+        masked = sum(1 for rec in ref[:n] if counter_read_rd(rec[1]) is not None)
+        print("%d counter reads masked" % masked)
         print("%d instructions compared, 0 mismatches" % n)
         return 0
     except (Failure, OSError) as e:

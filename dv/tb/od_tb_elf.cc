@@ -9,6 +9,9 @@
 //   int          od_tb_elf_word(uint32_t addr, uint32_t* data)    1 if any byte is loaded
 //   unsigned int od_tb_elf_symbol(const char* name)               0 if absent
 //   unsigned int od_tb_elf_entry()                                entry point
+//   unsigned int od_tb_elf_unplaced(base0, bytes0, ... base3, bytes3)
+//                the first loaded address outside the four regions (a region of 0 bytes
+//                is none), and 1 in *count with the number of such bytes; 0 and 0 if none
 #include <cstdint>
 #include <cstdio>
 #include <cstring>
@@ -43,6 +46,26 @@ constexpr uint32_t kShtSymtab = 2;
 constexpr uint32_t kEmRiscv = 243;
 
 }  // namespace
+
+extern "C" unsigned int od_tb_elf_unplaced(uint32_t base0, uint32_t bytes0, uint32_t base1,
+                                           uint32_t bytes1, uint32_t base2, uint32_t bytes2,
+                                           uint32_t base3, uint32_t bytes3, uint32_t* count) {
+  const uint32_t base[4] = {base0, base1, base2, base3};
+  const uint32_t bytes[4] = {bytes0, bytes1, bytes2, bytes3};
+  uint32_t first = 0;
+  *count = 0;
+  for (const auto& kv : g_image.bytes) {
+    bool placed = false;
+    for (int r = 0; r < 4; ++r) {
+      if (kv.first - base[r] < bytes[r]) placed = true;
+    }
+    if (!placed) {
+      if (*count == 0) first = kv.first;
+      ++*count;
+    }
+  }
+  return first;
+}
 
 extern "C" int od_tb_elf_load(const char* path) {
   g_image = ElfImage();

@@ -6,8 +6,9 @@
 // covers; the rest keeps the simulator's random initial value), then starts the test. The
 // test ends at the first retired store to the program's tohost word ((code << 1) | 1: code 0
 // passes), at the first scoreboard mismatch, or when the cycle watchdog (+watchdog=N, in
-// core cycles after reset) fires. It prints "cycles=N retired=N compared=N" and PASS or
-// FAIL, and a failure ends with $fatal so that the simulator exits non-zero.
+// core cycles after reset) fires. It prints "cycles=N retired=N compared=N", the IPC and
+// PASS or FAIL; a failure, or an ELF with bytes outside the TCMs and the AXI memory, ends
+// with $fatal so that the simulator exits non-zero.
 module od_tb_top #(
   parameter int CfgSel = 0
 );
@@ -711,6 +712,10 @@ module od_tb_top #(
       $display("%s", line);
     end
     $display("cycles=%0d retired=%0d compared=%0d", cycles, env.mon.retired, env.sb.compared);
+    // cycles: core cycles from fetch enable to the end of the test; retired: retired
+    // instructions (both slots); compared: of them, those checked against the reference model.
+    $display("IPC=%.3f (retired / cycles)", (cycles == 0) ? 0.0 :
+             real'(env.mon.retired) / real'(cycles));
     if (pass && !env.sb.failed) begin
       $display("PASS");
       $finish;
@@ -744,6 +749,19 @@ module od_tb_top #(
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = WatchdogDefault;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (od_tb_elf_load(elf_path) != 0) $fatal(1, "cannot load %s", elf_path);
+    // Every loaded byte must land in a TCM or in the AXI memory agent's window: a program
+    // linked for another configuration, or past the end of a TCM, stops here.
+    begin
+      int unsigned unplaced;
+      int unsigned first;
+      first = od_tb_elf_unplaced(Cfg.itcm_base, Cfg.itcm_bytes, Cfg.xdtcm_base,
+                                 Cfg.xdtcm_bytes, Cfg.ydtcm_base, Cfg.ydtcm_bytes, AxiMemBase,
+                                 AxiMemBytes, unplaced);
+      if (unplaced != 0) begin
+        $fatal(1, "%s: %0d loaded bytes outside the TCMs and the AXI memory, the first at %08x",
+               elf_path, unplaced, first);
+      end
+    end
     tohost_addr = od_tb_elf_symbol("tohost");
     lb_win_lo = od_tb_elf_symbol("lb_window_start");
     lb_win_hi = od_tb_elf_symbol("lb_window_end");
