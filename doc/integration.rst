@@ -7,97 +7,184 @@ Top level
 
 ``od_top`` (``rtl/top/od_top.sv``) takes ``Cfg`` and the six bus structs as parameters;
 ``od_top_sensor_hub`` fixes ``Cfg = OD_CFG_SENSOR_HUB`` with the same ports, for tools that
-cannot override a struct parameter.
+cannot override a struct parameter. Every port is connected and used in this release.
+
+Ports
+-----
+
+Timing class: *sync* is synchronous to the clock of its domain (input and output delays in
+``syn/od_top.sdc``); *quasi-static* must be stable for the whole time stated; *async* is
+synchronized inside. Reset value: the value while the domain's synchronized reset is
+asserted (every output comes from a register or from reset-state logic, and none is unknown
+in reset).
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 8 24 42
+   :widths: 22 7 18 13 40
 
    * - Port
      - Dir
      - Type
+     - Class; reset value
      - Function
    * - ``clk_i``
      - in
      - logic
+     - clock
      - core and AXI clock, 400 MHz
    * - ``rst_ni``
      - in
      - logic
-     - core-domain reset, active low, asynchronous assertion
+     - async
+     - core-domain reset, active low: asserted asynchronously, released through
+       ``od_reset_sync`` (two ``clk_i`` edges)
    * - ``dbg_clk_i``
      - in
      - logic
+     - clock
      - debug (APB) clock, 100 MHz
    * - ``dbg_rst_ni``
      - in
      - logic
-     - debug-domain reset, active low
+     - async
+     - debug-domain reset, active low, released through ``od_reset_sync`` in ``dbg_clk_i``
    * - ``boot_addr_i``
      - in
      - [31:0]
-     - first fetch address; must be stable while ``fetch_enable_i`` is low
+     - quasi-static
+     - first fetch address; stable from before ``fetch_enable_i`` rises until the first
+       fetch has been requested (and across every later core reset), bit 0 ignored
    * - ``fetch_enable_i``
      - in
      - logic
-     - fetch starts one cycle after it is first seen high (level; keep high); low, fetch
-       stays off until the debugger resumes the halted core (debug port, below)
+     - sync, ``clk_i``
+     - registered at the boundary, one cycle at boot: the first fetch, at ``boot_addr_i``,
+       follows the register's first high output; keep it high (fetch stops while it is
+       low, unless a debugger resume started it)
    * - ``axi_mst_req_o`` / ``axi_mst_resp_i``
      - out / in
      - ``od_axi_mst_req_t`` / ``_resp_t``
-     - AXI4 master, 64-bit data, 2-bit ID: fetch outside the ITCM, loads and stores
-       outside the TCMs and the peripheral region, and the debugger's memory accesses
-       outside the TCMs (bus interface unit); AxPROT from the access's privilege and fetch,
-       AxCACHE ``0b0000`` in the device regions (``0x4000_0000`` to ``0x7FFF_FFFF``,
-       ``0xA000_0000`` to ``0xFFFF_FFFF``), else ``0b0010`` (reads) or ``0b0011`` (writes)
+     - sync, ``clk_i``; every VALID and READY 0
+     - AXI4 master, 64-bit data, 2-bit ID (below)
    * - ``axi_slv_req_i`` / ``axi_slv_resp_o``
      - in / out
      - ``od_axi_slv_req_t`` / ``_resp_t``
-     - AXI4 slave into the TCMs, 64-bit data, 4-bit ID; a burst the protocol forbids (4 KB
-       crossing, WRAP length other than 2, 4, 8 or 16, reserved burst type) answers SLVERR
-       on every beat and writes nothing
+     - sync, ``clk_i``; every VALID and READY 0
+     - AXI4 slave into the TCMs, 64-bit data, 4-bit ID (below)
    * - ``apb_req_i`` / ``apb_resp_o``
      - in / out
      - ``od_apb_req_t`` / ``_resp_t``
-     - APB debug slave, ``dbg_clk_i`` domain, 16-bit address, 32-bit data
+     - sync, ``dbg_clk_i``; PREADY 0
+     - APB debug slave, 16-bit address, 32-bit data
    * - ``irq_i``
      - in
      - [``Cfg.irq_sources``-1:0]
-     - interrupt sources, asynchronous to ``clk_i``
+     - async
+     - interrupt sources, one ``od_sync`` each (interrupt wiring, below)
    * - ``core_halted_o``
      - out
      - logic
+     - sync, ``clk_i``; 0
      - halted by the debug unit
    * - ``core_sleeping_o``
      - out
      - logic
+     - sync, ``clk_i``; 0
      - waiting in WFI
    * - ``bus_error_o``
      - out
      - logic
+     - sync, ``clk_i``; 0
      - imprecise store bus error seen: set in the second cycle after a B response with
        SLVERR or DECERR, held until reset. A sticky copy of the bus interface unit's
-       one-cycle bus-error event, which is the interrupt controller's internal source
+       one-cycle bus-error event, which is interrupt-controller source 64
    * - ``rvfi_o``
      - out
      - ``od_rvfi_t`` [2]
+     - sync, ``clk_i``; valid 0
      - retirement, program order, ``rvfi_o[0]`` older; registered (reports the instructions
-       that left W in the previous cycle). For verification; leave unconnected in an SoC.
+       that left W in the previous cycle). For verification; leave unconnected in an SoC
 
-Ports not yet connected
------------------------
+AXI master port
+---------------
 
-In this release the units behind these ports are not built; the ports are driven to idle
-values and their inputs are ignored.
+Instruction fetch outside the ITCM, loads and stores outside the TCMs and the core-local
+peripheral region, and the debugger's memory accesses outside the TCMs (bus interface unit,
+its unit page). Single-beat transfers; up to ``Cfg.axi_max_reads`` reads and
+``Cfg.axi_max_writes`` writes outstanding (4 and 4 at npu-control, 2 and 2 at sensor-hub).
+AxPROT = {instruction, non-secure 0, privileged}: AxPROT[2] is 1 for a fetch, AxPROT[0] is 1
+for an access in M mode (the debugger's accesses are privileged data accesses); AxPROT[1] is
+0 on every access (the core has no secure state; an SoC that needs secure accesses sets it in
+its interconnect). AxCACHE ``0b0000`` in the device regions (``0x4000_0000`` to
+``0x7FFF_FFFF``, ``0xA000_0000`` to ``0xFFFF_FFFF``), else ``0b0010`` (reads) or ``0b0011``
+(writes). AxLOCK 0: the core issues no exclusive accesses (no A extension). A load answered
+SLVERR or DECERR is a precise load access fault; a store answered so raises the imprecise
+bus-error interrupt (source 64) and ``bus_error_o``.
+
+AXI slave port
+--------------
+
+Into the ITCM, X DTCM and Y DTCM (AXI slave unit page): INCR, WRAP and FIXED bursts, narrow
+transfers and strobes, up to ``Cfg.slv_max_ids`` read and as many write transactions
+accepted (4 in both shipped configurations), responses in acceptance order per direction.
+The slave never waits on the master port.
+
+- Reset rule: AR, AW and W READY are 0 while the slave's reset is asserted and in the first
+  cycle after it. The slave runs on ``rst_ni`` synchronized (released two ``clk_i`` edges
+  after ``rst_ni`` rises) and raises READY one edge later, so a master on the SoC's reset
+  that raises VALID from the first edge after ``rst_ni`` rises (the earliest the AMBA AXI
+  protocol specification, "Reset", allows) keeps it until the third edge; no handshake
+  completes in reset. When ``rst_ni`` is asserted while the master is not in reset, every
+  transaction in flight is lost: the master must be reset with the slave, or stop issuing
+  and drain first.
+- Refused bursts: every burst the protocol forbids answers SLVERR on every beat (read, data
+  0) or on B (write, after all its W beats) and writes nothing: INCR across a 4 KB boundary,
+  WRAP of a length other than 2, 4, 8 or 16 or from an address not aligned to the transfer
+  size, FIXED of more than 16 beats, AxSIZE wider than 8 bytes, the reserved burst type.
+- Out of range: a burst whose first address is in none of the three TCMs answers SLVERR on
+  every beat (DECERR is not used).
+- Exclusive accesses: not supported. AxLOCK is ignored: an exclusive read is served as a
+  normal read and answers OKAY (never EXOKAY), which tells the master that the slave has no
+  exclusive monitor (AMBA AXI protocol specification, "Exclusive accesses"); an exclusive
+  write is performed as a normal write and answers OKAY. Software must not rely on exclusive
+  accesses into the TCMs.
+- AxPROT, AxCACHE, AxQOS, AxREGION and the user signals are ignored: every access has the
+  same rights (the PMP checks the core's accesses only).
+- Latency: AR handshake to the first R beat 4 cycles, last W beat to B valid 2 cycles, when
+  the bank is free; a beat's TCM request is granted within 30 cycles in the worst case
+  (timing chapter, "AXI slave traffic").
+
+Memory map
+----------
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 30 22 24 24
 
-   * - Port
-     - Value in this release
-   * - ``irq_i``
-     - not sampled
+   * - Region
+     - Address (npu-control; sensor-hub)
+     - From the AXI slave port
+     - From the core (and the debugger)
+   * - ITCM
+     - ``0x8000_0000``, 64 KB; 8 KB
+     - read and write
+     - fetch, loads and stores (performed at W)
+   * - X DTCM
+     - ``0x8010_0000``, 64 KB; 4 KB
+     - read and write
+     - loads and stores
+   * - Y DTCM
+     - ``0x8020_0000``, 64 KB; 4 KB
+     - read and write
+     - loads and stores
+   * - core-local peripheral region (interrupt controller)
+     - ``0x8030_0000``, 64 KB
+     - SLVERR
+     - loads and stores (the debugger: PSLVERR)
+   * - the rest of each TCM's address window and everything else
+     - any other address
+     - SLVERR
+     - the AXI master port (fetch, loads, stores, the debugger's accesses)
 
 Debug port
 ----------
@@ -149,10 +236,15 @@ Resets
 ======
 
 Both resets are active low, asserted asynchronously and deasserted synchronously through
-``od_reset_sync`` in their own domain. Every control register resets; datapath registers and
-RAM contents do not. The two domains may be reset independently; the debug unit answers APB
-accesses with PSLVERR while the core domain is in reset. After ``rst_ni`` rises, the core waits
-for ``fetch_enable_i``.
+``od_reset_sync`` in their own domain: the core domain leaves reset on the second ``clk_i``
+edge after ``rst_ni`` rises, the debug domain on the second ``dbg_clk_i`` edge after
+``dbg_rst_ni`` rises. Every control register resets; datapath registers and RAM contents do
+not (the TCMs keep their contents through a reset). The outputs' values in reset are in the
+port table. The two domains may be reset independently; the debug unit answers APB accesses
+with PSLVERR while the core domain is in reset. After ``rst_ni`` rises, the core waits for
+``fetch_enable_i``; the AXI slave port takes its first handshake on the third ``clk_i`` edge
+(AXI slave port, reset rule). A reset of the core domain loses every AXI transaction in
+flight on both ports: reset the SoC's masters and slaves on those ports with it.
 
 Clock-domain crossings
 ======================
@@ -185,20 +277,26 @@ Clock-domain crossings
      - ``od_reset_sync``
      - asynchronous assertion, synchronous deassertion
 
-The multi-bit data of a handshake crossing has no synchronizer; constrain it to one
-destination period (``set_max_delay``) in the SDC. Interrupt latency figures start at the
-synchronized request (after ``od_sync``).
+The multi-bit data of a handshake crossing has no synchronizer. The SDC constrains each
+crossing on its own (``syn/od_cdc.tcl``, sourced by both SDC files): each data word, request
+toggle and acknowledge toggle, and the ``HALT_ON_RESET`` level, to one destination period on
+the data path (``set_max_delay -ignore_clock_latency``, no hold check), the inputs of the
+reset synchronizers as false paths; any other path between the clocks is timed as a path of
+one clock and shows as a violation. An integrator's SDC must keep these constraints (or the
+equivalent of the SoC's tools). Interrupt latency figures start at the synchronized request
+(after ``od_sync``).
 
 Boot sequence
 =============
 
 #. Hold ``rst_ni`` and ``dbg_rst_ni`` low; drive ``boot_addr_i`` (normally ``0x8000_0000``,
    the ITCM base) and ``fetch_enable_i`` = 0.
-#. Release the resets. The core stays idle; the AXI slave port is usable.
+#. Release the resets. The core stays idle; the AXI slave port takes handshakes from the
+   third ``clk_i`` edge after ``rst_ni`` rises.
 #. Load the program through the AXI slave port: ``.text`` into the ITCM, data into X DTCM
    and ``.ydata`` into Y DTCM (INCR bursts, 64-bit beats). Wait for every B response.
-#. Drive ``fetch_enable_i`` = 1. The first fetch, at ``boot_addr_i``, is requested one cycle
-   later in M mode with ``mstatus.MIE`` = 0 and ``mtvec`` = 0.
+#. Drive ``fetch_enable_i`` = 1 (registered at the boundary, one cycle at boot). The first
+   fetch, at ``boot_addr_i``, follows in M mode with ``mstatus.MIE`` = 0 and ``mtvec`` = 0.
 #. The start-up code (``sw/crt0.S``) sets ``mtvec``, ``sp``, ``gp``, clears ``.bss`` and calls
    ``main``.
 
@@ -226,7 +324,8 @@ Interrupt wiring
    * - timer
      - no machine timer inside the complex: connect the SoC timer to an external source
    * - bus error
-     - internal (code 16), also visible on ``bus_error_o``
+     - interrupt-controller source 64 (``OD_IRQ_SRC_BUS_ERROR``, mcause ``0x8000_0060``),
+       always present whatever ``Cfg.irq_sources``; also visible on ``bus_error_o``
    * - entry cause
      - ``mcause`` = ``0x8000_0000`` + 32 + i for source i
 
@@ -369,8 +468,9 @@ bank it requests) and reads ``core_refuse_o`` (a flop per bank: a refused cycle,
 slave's forced slot or the write cycle of a sub-word read-merge-write, in which a core
 request to that bank is refused). A core that honours ``core_refuse_o`` never sees
 ``gnt`` = 0 and sets ``CoreHonoursRefuse`` = 1 so that an assertion checks it. In this
-release ``od_top`` drives each claim with the bank the core's request addresses and sets
-``CoreHonoursRefuse`` = 0: the core holds a refused request on ``gnt``.
+release ``od_top`` sets ``CoreHonoursRefuse`` = 1 for the X and Y DTCMs (the load-store unit
+reads ``core_refuse_o``) and 0 for the ITCM (fetch and the ITCM data access hold a refused
+request on ``gnt``).
 ``Cfg.slv_starve_limit`` must be at least 3 (elaboration check: with less, the refused
 cycles of the X and Y DTCMs can refuse a dual X/Y load in every cycle). Each 64-bit TCM word
 carries 14 check bits, written as zeros and reserved for SECDED; the RAM contents are not
@@ -394,8 +494,11 @@ the mapping the TCMs have no backdoor: load programs through the AXI slave port.
 Synthesis and layout
 ====================
 
-``make synth`` synthesizes npu-control with the stock OpenROAD flow on ASAP7 (``syn/flow.mk``,
-``syn/od_top.sdc``) and times it at the slow corner before placement.
+``make synth`` (``CONFIG=npu-control``, the default, or ``CONFIG=sensor-hub``: ``od_top`` or
+``od_top_sensor_hub``) synthesizes one configuration with the stock OpenROAD flow on ASAP7
+(``syn/flow.mk``, ``syn/od_top.sdc``) and times it at the slow corner before placement, with
+the layout's clock uncertainty (50 ps), port driving cell (``BUFx2_ASAP7_75t_R``) and port
+load (3 fF).
 
 ``make pnr`` lays out the sensor-hub configuration. Its synthesis gives about 203,000 cells,
 past what one layout routes in 24 GB of memory, so the flow takes it unit by unit, each unit
@@ -412,7 +515,7 @@ Makefile) and one SDC (``syn/pnr.sdc``). Sizes from a hierarchical synthesis of
      - Cells
      - Layout
    * - ``od_tcm`` (ITCM 8 KB; X and Y DTCM 4 KB)
-     - 940 each, 16 macros
+     - 940 each; 12 macros (ITCM), 8 (each DTCM)
      - ITCM and X DTCM; the Y DTCM differs from the X DTCM only in its base address
    * - ``od_axi_slave``, ``od_biu``, ``od_irq_ctrl``, ``od_debug``
      - 5,200; 2,200; 9,400; 4,300
@@ -437,18 +540,18 @@ The SDC gives every port of a unit a delay of 30% of its clock's period: the sha
 unit-to-unit path that the other unit and the top-level wiring take, the same share that
 ``od_top.sdc`` gives the SoC side. Ports are driven by a ``BUFx2`` cell and loaded with 3 fF;
 the clocks carry 50 ps of uncertainty. The resets of a unit come from ``od_reset_sync`` and are
-timed (recovery and removal); the interrupt sources go to ``od_sync`` first and their paths
-are false. The clock-domain crossings of the debug unit are bounded by a datapath-only maximum
-delay of one destination period (``set_max_delay -ignore_clock_latency``, OpenSTA's form of
-``-datapath_only``) instead of being cut by an asynchronous clock group, and their hold checks
-are false: the destination samples the data only after the handshake has passed its
-synchronizer. ``od_top.sdc`` constrains the crossings the same way.
+timed (recovery and removal), except the paths into the debug unit's crossing-reset
+synchronizers, which are false; the interrupt sources go to ``od_sync`` first and their paths
+are false. The clock-domain crossings of the debug unit have one constraint each
+(``syn/od_cdc.tcl``, as in ``od_top.sdc``).
 
-The TCM macros (``fakeram_512x8``, one per byte lane of each 64-bit bank) are placed on a fixed
-grid (``syn/pnr_macros.tcl``) with the platform's halo of 10 um on each side and on the pitch
-of the platform's M5 power straps, so that every macro's power pins meet a strap; the flow's
-automatic macro placer found no tiling for the sixteen narrow macros. Units with macros use a
-7% core utilisation, the others 40%.
+Each TCM bank is a set of macros, per 32-bit lane: at sensor-hub two ``fakeram7_256x32``
+(data) and one ``fakeram_512x8`` (check bits) in each 4 KB bank of the 8 KB ITCM (12 macros),
+one of each in each 2 KB bank of a 4 KB DTCM (8 macros); at npu-control two
+``fakeram7_2048x39`` in each 32 KB bank (8 per TCM, 24 in all). The macros are
+placed on a fixed grid (``syn/pnr_macros.tcl``) with the platform's halo and on the pitch of
+the platform's M5 power straps, so that every macro's power pins meet a strap. Units with
+macros use a 7% core utilisation, the others 40% (the issue unit 25%, for its pins).
 
 Every unit is routed and then timed after extraction at the slow (WC) and fast (BC) corners.
 ``syn/pnr_report.py`` prints, per unit, cells, area, utilisation, worst setup and hold slack
@@ -467,11 +570,12 @@ tohost pass, and every control output of ``od_top_sensor_hub`` (AXI valid and re
 ready and error, status outputs, retirement valid) must be 0 or 1 in each cycle after reset.
 Memory the program does not cover reads as zero.
 
-Results of ``make pnr`` (sensor-hub, ASAP7, routed and extracted; slack in ps):
+Results of ``make pnr``: the README's table of the units laid out on this release's RTL
+(sensor-hub, ASAP7, routed and extracted; slack in ps; WC slow, BC fast corner):
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 9 8 10 9 9 9 9 9 6 8
+   :widths: 22 8 7 9 7 8 8 8 8 6 9
 
    * - Unit
      - Cells
@@ -484,47 +588,72 @@ Results of ``make pnr`` (sensor-hub, ASAP7, routed and extracted; slack in ps):
      - Hold BC
      - DRC
      - Unrouted
-   * - ``od_axi_slave``
-     - 5,095
+   * - itcm (``od_tcm``, 8 KB ITCM)
+     - 12,167
+     - 12
+     - 4,140.8
+     - 7.6
+     - 394.5
+     - 81.0
+     - 708.0
+     - -1.1
      - 0
-     - 641.9
-     - 44.7
-     - 915.3
-     - 49.1
-     - 1322.6
-     - -1.3
      - 0
-     - 0
-   * - ``od_tcm`` (ITCM)
-     - 10,102
-     - 16
-     - 3198.1
+   * - dtcm (``od_tcm``, 4 KB, once for the X and Y DTCMs)
+     - 8,949
+     - 8
+     - 2,621.0
      - 7.7
-     - 481.9
-     - 68.1
-     - 742.3
-     - 4.1
+     - 429.8
+     - 78.1
+     - 718.0
+     - -4.7
      - 0
      - 0
-   * - ``od_biu``
-     - 3,292
+   * - fpu (``od_fpu``)
+     - 11,522
      - 0
-     - 400.8
-     - 48.8
-     - 604.1
-     - 66.3
-     - 793.8
-     - 5.7
+     - 1,345.0
+     - 40.9
+     - 70.5
+     - 73.9
+     - 770.8
+     - 9.9
+     - 0
+     - 0
+   * - decoder (``od_decoder``)
+     - 1,359
+     - 0
+     - 121.2
+     - 41.2
+     - 27.3
+     - 1459.7
+     - 528.9
+     - 1454.6
+     - 0
+     - 0
+   * - irq_ctrl (``od_irq_ctrl``)
+     - 16,182
+     - 0
+     - 1,958.9
+     - 45.1
+     - 470.4
+     - 74.3
+     - 818.7
+     - 6.8
+     - 0
+     - 0
+   * - issue (``od_issue``)
+     - 2,833
+     - 0
+     - 254.0
+     - 28.6
+     - 99.5
+     - 1536.5
+     - 561.3
+     - 1491.2
      - 0
      - 0
 
-Run so far: ``od_axi_slave`` routed with a hold repair margin of 0 ps and misses hold at the
-fast corner by 1.3 ps; its second run, with the 5 ps margin of ``syn/pnr.mk``, has not been
-run. The ITCM and ``od_biu`` meet setup and hold at both corners with no DRC violation and no
-unrouted net (the ITCM's cell count includes the tap cells and the repair buffers of a core
-sized for the macros' halos). ``od_debug``,
-``od_irq_ctrl``, the X DTCM, ``od_fetch``, ``od_align`` and the units of the core have not been
-laid out; the figures of the core's units, when run, are of the current core. ``make gates``
-passed: the hierarchical netlist of 203,183 cells ran ``alu_reg`` to its pass in 191 cycles
-after reset with every control output known in each; with both resets held high instead, the
-same bench fails at the first cycle on unknown control outputs.
+The other units have not been laid out on this release's RTL (README, known issues); the
+hold misses of the two TCMs at the fast corner are listed there.
