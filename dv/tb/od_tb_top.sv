@@ -714,8 +714,8 @@ module od_tb_top #(
     $display("cycles=%0d retired=%0d compared=%0d", cycles, env.mon.retired, env.sb.compared);
     // cycles: core cycles from fetch enable to the end of the test; retired: retired
     // instructions (both slots); compared: of them, those checked against the reference model.
-    $display("IPC=%.3f (retired / cycles)", (cycles == 0) ? 0.0 :
-             real'(env.mon.retired) / real'(cycles));
+    $display("IPC=%.3f (retired / cycles)",
+             (cycles == 0) ? 0.0 : real'(env.mon.retired) / real'(cycles));
     if (pass && !env.sb.failed) begin
       $display("PASS");
       $finish;
@@ -754,9 +754,17 @@ module od_tb_top #(
     begin
       int unsigned unplaced;
       int unsigned first;
-      first = od_tb_elf_unplaced(Cfg.itcm_base, Cfg.itcm_bytes, Cfg.xdtcm_base,
-                                 Cfg.xdtcm_bytes, Cfg.ydtcm_base, Cfg.ydtcm_bytes, AxiMemBase,
-                                 AxiMemBytes, unplaced);
+      first = od_tb_elf_unplaced(
+          Cfg.itcm_base,
+          Cfg.itcm_bytes,
+          Cfg.xdtcm_base,
+          Cfg.xdtcm_bytes,
+          Cfg.ydtcm_base,
+          Cfg.ydtcm_bytes,
+          AxiMemBase,
+          AxiMemBytes,
+          unplaced
+      );
       if (unplaced != 0) begin
         $fatal(1, "%s: %0d loaded bytes outside the TCMs and the AXI memory, the first at %08x",
                elf_path, unplaced, first);

@@ -141,7 +141,7 @@ module od_axi_slave_tb #(
   );
 
   od_axi_slave_tb_dbg #(
-    .Banks (Cfg.tcm_banks)
+    .Banks(Cfg.tcm_banks)
   ) u_dbg (
     .clk_i   (clk),
     .rst_ni  (rst_sync_n),
@@ -378,8 +378,9 @@ module od_axi_slave_tb #(
         eng_wait[e] <= 0;
       end else if (eng_req[e]) begin
         if (eng_wait[e] == BeatWaitBound) begin
-          tb_error($sformatf("%s beat waits more than %0d cycles for its grant", EngineName[e],
-                             BeatWaitBound));
+          tb_error($sformatf(
+                   "%s beat waits more than %0d cycles for its grant", EngineName[e], BeatWaitBound
+                   ));
         end
         if (eng_gnt[e]) begin
           if (eng_wait[e] + 1 > eng_wait_max[e]) eng_wait_max[e] = eng_wait[e] + 1;
@@ -591,8 +592,12 @@ module od_axi_slave_tb #(
       for (int unsigned kind = 0; kind < NumKinds; kind++) begin
         for (int unsigned w = 0; w < 2; w++) begin
           od_axi_slave_tb_txn t;
-          t = incr_burst(w == 1, ((kind % 2 == 1) ? Cfg.xdtcm_base : Cfg.ydtcm_base) + 32'h800, 4,
-                         (kind % 8) + 8);
+          t = incr_burst(
+              w == 1,
+              ((kind % 2 == 1) ? Cfg.xdtcm_base : Cfg.ydtcm_base) + 32'h800,
+              4,
+              (kind % 8) + 8
+          );
           case (kind)
             0: t.addr = t.addr + 32'h800 - 32'h10;  // 4 beats of 8 bytes, 2 in the next page
             1: begin  // WRAP of 3 beats
