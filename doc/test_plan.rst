@@ -505,7 +505,12 @@ happened.
      - ``corner_plxy_axi_wrap`` (exists, make test, both configurations, with
        ``+axi_traffic=fixed +axi_traffic_bank=0 +expect_wrap_conflict``)
      - both loads and the burst data exact; the testbench requires a slave request for the
-       bank in a wrap cycle
+       bank in a wrap cycle (the core's Y request at the wrap address) and a slave grant of
+       that bank while the dual load of the wrap address is in E1 (the slave's forced slot
+       taking the bank from the wrap load, which is refused and waits a cycle); it prints
+       both counts (``modulo_wrap``) and fails if either is 0. With the grant counted only in
+       cycles where the core's request itself is presented, the check failed (no grant: a
+       refused core request is not presented), which is how the condition was chosen
    * - MAC in E2 feeding a predicated instruction in the paired slot, with an interrupt
        between them
      - ``corner_mac_pred_irq`` (exists, both configurations, ``+expect_corner=mac_pred_irq``)
