@@ -6,7 +6,9 @@
 #                          processes, netlist check and no latches
 #   make test              every program of dv/tests/cases/tests.list on its configurations with
 #                          the scoreboard, the QEMU comparisons and random streams
-#   make sim PROG=x.elf CONFIG=npu-control|sensor-hub   one program (default: alu_reg)
+#   make sim PROG=x.elf CONFIG=npu-control|sensor-hub SIM_PLUSARGS='+watchdog=N ...'
+#                          one program (default: alu_reg); prints cycles, retired, compared,
+#                          IPC and PASS or FAIL; exits non-zero on a failure or load error
 #   make bench             benchmarks on npu-control: FIR MACs per cycle, IPC, RV32IMC ratio,
 #                          FIR under AXI slave traffic, control-code IPC, interrupt latency
 #   make coverage          coverage builds of both configurations (line, branch, cover points),
