@@ -6,7 +6,9 @@
 #                          processes, netlist check and no latches
 #   make test              every program of dv/tests/cases/tests.list on its configurations with
 #                          the scoreboard, the QEMU comparisons and random streams
-#   make sim PROG=x.elf CONFIG=npu-control|sensor-hub   one program (default: alu_reg)
+#   make sim PROG=x.elf CONFIG=npu-control|sensor-hub SIM_PLUSARGS='+watchdog=N ...'
+#                          one program (default: alu_reg); prints cycles, retired, compared,
+#                          IPC and PASS or FAIL; exits non-zero on a failure or load error
 #   make bench             benchmarks on npu-control: FIR MACs per cycle, IPC, RV32IMC ratio,
 #                          FIR under AXI slave traffic, control-code IPC, interrupt latency
 #   make coverage          coverage builds of both configurations (line, branch, cover points),
@@ -14,7 +16,7 @@
 #                          rtl/; fails below 90 % of lines or branches (not part of CI)
 #   make mutants           the one-line RTL faults of dv/mutants/mutants.tsv against their tests
 #   make format            rewrite rtl/ and dv/ SystemVerilog in the project's format
-#   make synth             npu-control synthesized for ASAP7 and timed at the slow corner
+#   make synth CONFIG=npu-control|sensor-hub   synthesized for ASAP7, timed at the slow corner
 #   make formal            SymbiYosys proofs of the FIFO, spill register, arbiters and TCM
 #   make clean
 BUILD_DIR ?= build
@@ -58,7 +60,10 @@ RTL_DEPS   = $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
 # Verilator simulation models, one per configuration
 # ---------------------------------------------------------------------------------------------
 VERILATOR       ?= verilator
-VERILATOR_FLAGS := --binary --timing --assert -DOD_ASSERT_ON -j 0 \
+# Verilator's job count (its C++ build and verilation threads): the count make was given with
+# -jN, else the machine's processor count (also for a plain -j).
+VERILATOR_JOBS  ?= $(or $(patsubst -j%,%,$(filter -j%,$(MAKEFLAGS))),$(shell nproc))
+VERILATOR_FLAGS := --binary --timing --assert -DOD_ASSERT_ON -j $(VERILATOR_JOBS) \
                    --x-initial unique --x-assign unique --timescale 1ps/1ps \
                    lint/verilator.vlt -CFLAGS "-O1 -std=c++17" --top-module od_tb_top
 SIM_ARGS        := +verilator+rand+reset+2
@@ -80,10 +85,11 @@ $(foreach c,$(SIM_VARIANTS),$(eval $(call SIM_RULE,$(c))))
 RV_CC     ?= riscv64-unknown-elf-gcc
 RV_ARCH   := -march=rv32imfc_zicsr -mabi=ilp32f
 RV_CFLAGS := $(RV_ARCH) -O2 -g -static -nostdlib -nostartfiles -ffreestanding \
-             -fno-builtin -Isw/include -Idv/tests/cases -I$(BUILD_DIR)/sw/gen
+             -fno-builtin -Isw/include -Idv/tests/cases -I$(BUILD_DIR)/sw/gen -Lsw/link
 # The timing chapter's cycle figures, for the timing programs' expected counts.
 TIMING_SPEC := $(BUILD_DIR)/sw/gen/od_timing_spec.h
-SW_DEPS   := sw/crt0.S $(wildcard sw/include/*.h dv/tests/cases/*.h) $(TIMING_SPEC)
+SW_DEPS   := sw/crt0.S sw/link/od_sections.ld $(wildcard sw/include/*.h dv/tests/cases/*.h) \
+             $(TIMING_SPEC)
 $(TIMING_SPEC): doc/timing.rst dv/scripts/timing_spec.py
 	@mkdir -p $(@D)
 	$(PYTHON) dv/scripts/timing_spec.py doc/timing.rst -o $@
@@ -137,7 +143,7 @@ UNIT_TBS    := axi_slave:od_axi_slave_tb biu:od_biu_tb irq:od_irq_tb mac:od_mac_
                pmp:od_pmp_tb fpu:od_fpu_tb debug:od_debug_tb debug:od_debug_mem_tb \
                loop_buffer:od_loop_buffer_tb align:od_align_tb hpm:od_hpm_tb
 UNIT_LIST   := dv/unit/units.list
-UNIT_VFLAGS := --binary --timing --assert -DOD_ASSERT_ON -j 0 --x-initial unique \
+UNIT_VFLAGS := --binary --timing --assert -DOD_ASSERT_ON -j $(VERILATOR_JOBS) --x-initial unique \
                --x-assign unique --timescale 1ps/1ps lint/verilator.vlt -CFLAGS "-O1 -std=c++17"
 
 unit_bin = $(BUILD_DIR)/unit/$(1)/$(3)/V$(2)
@@ -253,9 +259,9 @@ MUT_PROGS  = $(shell awk -F'\t' '!/^\#/ && $$6 ~ /^prog:/ {sub(/^prog:/, "", $$6
 mutants: $(MUT_PROGS) $(FPU_VECTORS)
 	nice -n 15 $(PYTHON) dv/scripts/mutants.py --table $(MUT_TABLE) \
 	  --build-dir $(abspath $(BUILD_DIR)) $(if $(MUT_ONLY),--only $(MUT_ONLY)) \
-	  --sim-cmd '$(VERILATOR) $(subst -j 0,-j $(MUT_JOBS),$(VERILATOR_FLAGS)) -GCfgSel={cfg} \
+	  --sim-cmd '$(VERILATOR) $(subst -j $(VERILATOR_JOBS),-j $(MUT_JOBS),$(VERILATOR_FLAGS)) -GCfgSel={cfg} \
 	  $(RTL_INC) $(DV_INC) -f $(RTL_F) $(DV_SV) $(abspath $(TB_CC)) --Mdir {mdir} -o Vod_tb_top' \
-	  --unit-cmd '$(VERILATOR) $(subst -j 0,-j $(MUT_JOBS),$(UNIT_VFLAGS)) -GCfgSel={cfg} \
+	  --unit-cmd '$(VERILATOR) $(subst -j $(VERILATOR_JOBS),-j $(MUT_JOBS),$(UNIT_VFLAGS)) -GCfgSel={cfg} \
 	  $(RTL_INC) +incdir+dv/unit/{unit} +incdir+dv/model -f dv/unit/{unit}/{top}.f \
 	  --top-module {top} --Mdir {mdir} -o V{top}'
 
@@ -292,17 +298,20 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 # ---------------------------------------------------------------------------------------------
-# make synth: npu-control through the stock OpenROAD flow's synthesis (Yosys, slang front end,
-# TCMs on the ASAP7 RAM macros), then static timing at the slow corner (syn/timing.tcl) and the
-# per-unit area and cell count (syn/summary.sh). Not part of CI.
+# make synth: one configuration (CONFIG, default npu-control) through the stock OpenROAD
+# flow's synthesis (Yosys, slang front end, TCMs on the ASAP7 RAM macros), then static timing
+# at the slow corner (syn/timing.tcl) and the per-unit area and cell count (syn/summary.sh).
+# Not part of CI.
 # ---------------------------------------------------------------------------------------------
 FLOW_HOME   ?= /opt/orfs/flow
+SYN_TOP      = $(or $(top_$(CONFIG)),$(error CONFIG must be one of: $(CONFIGS)))
+SYN_NICK     = od_$(subst -,_,$(CONFIG))
 SYN_DIR      = $(abspath $(BUILD_DIR))/syn
-SYN_RESULTS  = $(SYN_DIR)/results/asap7/od_npu_control/base
-SYN_REPORTS  = $(SYN_DIR)/reports/asap7/od_npu_control/base
+SYN_RESULTS  = $(SYN_DIR)/results/asap7/$(SYN_NICK)/base
+SYN_REPORTS  = $(SYN_DIR)/reports/asap7/$(SYN_NICK)/base
 SYN_FLOW     = env -u MAKEFLAGS -u MAKELEVEL TMPDIR=/tmp $(MAKE) --no-print-directory \
   -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/flow.mk WORK_HOME=$(SYN_DIR) \
-  OD_ROOT=$(CURDIR) OD_TOP=od_top OD_NICKNAME=od_npu_control \
+  OD_ROOT=$(CURDIR) OD_TOP=$(SYN_TOP) OD_NICKNAME=$(SYN_NICK) \
   OD_VERILOG_FILES="$(addprefix $(CURDIR)/,$(shell sh syn/flist.sh $(RTL_F)))"
 
 .PHONY: synth
@@ -310,9 +319,9 @@ synth:
 	@mkdir -p $(SYN_DIR)
 	$(SYN_FLOW) synth
 	OD_LIBS="$$($(SYN_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
-	  OD_ODB=$(SYN_RESULTS)/1_synth.odb OD_SDC=$(CURDIR)/syn/od_top.sdc \
-	  openroad -no_splash -exit syn/timing.tcl > $(SYN_DIR)/timing.rpt
-	sh syn/summary.sh $(SYN_REPORTS)/synth_stat.txt $(SYN_DIR)/timing.rpt
+	  OD_ODB=$(SYN_RESULTS)/1_synth.odb OD_SDC=$(CURDIR)/syn/od_top.sdc OD_ROOT=$(CURDIR) \
+	  openroad -no_splash -exit syn/timing.tcl > $(SYN_DIR)/timing_$(SYN_NICK).rpt
+	sh syn/summary.sh $(SYN_REPORTS)/synth_stat.txt $(SYN_DIR)/timing_$(SYN_NICK).rpt
 
 # ---------------------------------------------------------------------------------------------
 # make formal: SymbiYosys proofs of the small control blocks (dv/formal/*.sby); every proof
