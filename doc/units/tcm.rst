@@ -3,7 +3,9 @@ Tightly coupled memories
 =========================
 
 Status: in this release (``rtl/tcm/od_tcm.sv``, ``od_ram_1p`` in ``rtl/common``); the slave
-ports belong to the AXI slave (``od_axi_slave``).
+ports belong to the AXI slave (``od_axi_slave``). SECDED ECC (section "ECC") is built and
+tested in the TCM unit under ``Cfg.tcm_ecc`` = 1 for the next release; both shipped
+configurations set ``tcm_ecc`` = 0 and the core does not yet react to its error indications.
 
 Function
 ========
@@ -73,6 +75,10 @@ Interfaces
    * - ``CoreHonoursRefuse``
      - parameter, 1 by default: an assertion checks that the core never requests a bank in a
        refused cycle. 0 for a core that holds a refused request on ``gnt`` instead
+   * - ``ecc_ctrl_i`` / ``ecc_o``
+     - ECC control and outputs (``od_tcm_ecc_pkg``; section "ECC"). The control input
+       defaults to 0; with ``Cfg.tcm_ecc`` = 0 it is ignored and ``ecc_o`` is 0. ``od_top``
+       leaves the control at its default and the outputs unused in this release
 
 In this release the X and Y DTCMs take the claim from the load-store unit's flops and set
 ``CoreHonoursRefuse`` to 1: the core never requests a refused bank and never needs the
@@ -91,9 +97,10 @@ Words, lanes and check bits
 ===========================
 
 A bank word is 64 data bits in two 32-bit lanes, each with 7 check bits beside it (the width
-of a SECDED code over 32 bits). In this release every write of a lane writes its check bits
-as zeros; they are reserved for SECDED and never read. A lane is always written whole: the
-platform's macros have no write mask.
+of a SECDED code over 32 bits). With ``Cfg.tcm_ecc`` = 0 (both shipped configurations) every
+write of a lane writes its check bits as zeros and they are never read; with 1 they hold the
+lane's SECDED check bits (section "ECC"). A lane is always written whole: the platform's
+macros have no write mask.
 
 - A write whose byte enables cover each lane fully or not at all (a 32-bit or 64-bit store,
   a full AXI beat) writes the covered lanes in its grant cycle.
@@ -175,16 +182,240 @@ project's models (``rtl/common/tech``) give read data only in the cycle after a 
 behavioural model follows the same read-data contract (X in every other cycle). The
 top-level tests listed with the configurations ``npu-control-asap7`` and
 ``sensor-hub-asap7`` run on the macro models, loading the program through the AXI slave.
-The RAM contents are not initialized by hardware: the testbench loads the behavioural arrays
-while reset holds the core, which an initialization sequence after reset would overwrite.
-SECDED will need the check bits of every word written before its first read.
+With ``Cfg.tcm_ecc`` = 0 the RAM contents are not initialized by hardware: the testbench
+loads the behavioural arrays while reset holds the core. With ECC, the initialization engine
+(section "ECC") writes every word after reset when enabled. The wrapper stores and returns
+the check bits on both mappings: beside the data in ``fakeram7_2048x39`` (bits 32 to 38 of
+each macro word) at npu-control, and in bits 0 to 6 of the ``fakeram_512x8`` check macros at
+sensor-hub (bit 7 written as zero); with ``tcm_ecc`` = 0 the check bits written are zeros.
+
+ECC
+===
+
+Built for the next release and tested in the TCM unit (``dv/unit/tcm``), selected by
+``Cfg.tcm_ecc`` = 1. Both shipped configurations set 0: the TCM is then the TCM described
+above, bit for bit and cycle for cycle (the ECC logic is not elaborated, the check bits are
+written as zeros). The core's reactions to an error (a replay on a correctable error in a
+load or fetch, a precise fault on an uncorrectable one) belong to the load-store and fetch
+units and are not built; see "What is integrated".
+
+Code
+----
+
+A (39,32) Hsiao SECDED code (odd-weight-column code) on every 32-bit lane: 32 data bits
+d[31:0] and 7 check bits c[6:0]. Column j of the parity-check matrix H for data bit j is the
+7-bit value below (bit i set: check bit i covers d[j]); the column of check bit i is the unit
+vector with bit i set. Check bit i is the XOR of the data bits whose column has bit i set.
+The data columns are the 35 weight-3 columns of 7 bits in increasing order without
+``0x07``, ``0x19`` and ``0x62``, so each check bit covers 13 or 14 data bits (rows 0 and 1:
+13, rows 2 to 6: 14). The table is a constant of ``rtl/tcm/od_tcm_ecc_pkg.sv``, written by
+hand; the testbench's model retypes it from this page.
+
+.. list-table:: Columns of H for the data bits (hexadecimal)
+   :header-rows: 1
+
+   * - d[j], j =
+     - +0
+     - +1
+     - +2
+     - +3
+     - +4
+     - +5
+     - +6
+     - +7
+   * - 0
+     - 0b
+     - 0d
+     - 0e
+     - 13
+     - 15
+     - 16
+     - 1a
+     - 1c
+   * - 8
+     - 23
+     - 25
+     - 26
+     - 29
+     - 2a
+     - 2c
+     - 31
+     - 32
+   * - 16
+     - 34
+     - 38
+     - 43
+     - 45
+     - 46
+     - 49
+     - 4a
+     - 4c
+   * - 24
+     - 51
+     - 52
+     - 54
+     - 58
+     - 61
+     - 64
+     - 68
+     - 70
+
+Decoding: the syndrome is the stored check bits XOR the check bits recomputed from the
+stored data. 0: no error. Equal to a column: a single-bit error at that bit, corrected (a
+check-bit column leaves the data as stored). Any other nonzero value (even weight: two bits;
+an unused odd-weight value: three or more) is uncorrectable. The all-zero lane is a code
+word. ``od_secded_enc`` (four XOR levels) and ``od_secded_dec`` (syndrome, then 32 column
+compares and the correction) are combinational.
+
+Encoders and decoders
+---------------------
+
+- One encoder per lane per bank on the RAM's write data, after the write multiplexer: every
+  write path passes through it (core write, slave write, the merged word of a
+  read-merge-write, the write-back of a corrected word, the initialization engine).
+- One decoder per lane per bank on the RAM's read data. A bank performs one access per
+  cycle, so the decoder of a bank serves whichever read the bank performed in the previous
+  cycle: the core port, the second read port, the slave port, the read of a merge or a
+  scrub read; a per-bank register records the source and word of each read.
+- Core port and second read port: ``rdata`` is the stored data, uncorrected, at the
+  unchanged latency (the decoder is beside the read data, not in its path). The error
+  indication is registered: ``ecc_o.core`` and ``ecc_o.next`` are valid in the cycle after
+  ``rvalid``, two cycles after the grant, for that cycle only.
+- Slave port: corrected inline, ``rdata`` is the corrected word at the unchanged latency. An
+  uncorrectable error in either lane answers ``err`` = 1 with ``rdata`` = 0 (the AXI slave
+  turns ``err`` into SLVERR). ``ecc_o.slv`` indicates the error a cycle later.
+- Read-merge-write: the merge takes the corrected read data. It writes the touched lanes
+  and every other lane in which a single error was corrected. A lane with an uncorrectable
+  error is not written (the write to it is refused, its old code word stays, never
+  re-encoded) and is reported in the indication of the port that made the write
+  (``ecc_o.core`` or ``ecc_o.slv``) with its ``refused`` bit.
+
+Error indication (``od_tcm_ecc_err_t``, one per port): ``valid``, per lane ``corr``
+(corrected), ``uncorr`` (uncorrectable), ``refused`` (merge only) and the 7-bit syndrome,
+and the byte address of the 64-bit word. No cycle count of the ports changes.
+
+Write-back and scrubbing
+------------------------
+
+- Write-back: a corrected error found by a core, second-port, slave or scrub read loads the
+  bank's write-back register (the corrected word and the lanes to write) when it is empty.
+  The write-back is performed in the first cycle the bank is free: no core claim
+  (``core_claim_i``), no slave request to the bank, no merge write, no initialization. A port
+  write to the word before that drops the lanes it writes, so a write-back never
+  overwrites newer data. A correction found while the register is full is counted but not
+  written back; the scrubber finds it again.
+- Background scrubber (``od_tcm_scrub``): reads every word of the TCM in turn (word index i
+  is bank i mod banks, so successive reads alternate banks). With
+  ``ecc_ctrl_i.scrub_interval`` = N (0: off) it requests the next read N + 1 cycles after the
+  previous one was issued and holds the request until a free cycle of that bank (free as for
+  the write-back, and no write-back pending there): reads at least N + 1 cycles apart, N + 1
+  cycles per word on an idle TCM. A corrected word goes to the write-back register; an
+  uncorrectable one is counted.
+  Progress: ``ecc_o.stat.scrub_addr`` (the byte address read next) and ``scrub_passes``
+  (completed passes, wrapping at 16 bits).
+- Neither takes a cycle a port claims, so the grants, refusals (``core_refuse_o``), response
+  timing and the slave's starvation count are those of ``tcm_ecc`` = 0 (the unit test
+  compares them with an ECC-off TCM in every cycle under traffic). A core that claims a bank
+  in every cycle leaves no cycle for them there.
+
+Initialization
+--------------
+
+``od_tcm_init`` refuses both ports in the first cycle after reset and samples
+``ecc_ctrl_i.init_en`` (a configuration input, static). With it set, the engine writes word
+0 to the last of every bank at once, one word per cycle, with data 0 and its check bits (0),
+while both ports are refused (``core_refuse_o`` all ones; the slave holds its request); it is
+busy for bank words + 1 cycles from reset (4,097 at npu-control, 513 for the sensor-hub ITCM,
+257 for its DTCMs) and then sets ``ecc_o.stat.init_done``. With ``init_en`` 0 the ports are
+refused for the first cycle only and ``init_done`` stays 0: every word must then be written
+(by the slave, for example) before it is read, or its read reports a spurious error. After the
+engine no read, speculative or not, reports an error on a word not written since.
+
+Reporting
+---------
+
+``ecc_o.stat`` (``od_tcm_ecc_stat_t``): the counts of corrected and of uncorrectable lanes
+(16 bits each, saturating; every lane of every read is counted, also repeated reads of one
+word), and the first failing lane since reset or the last ``ecc_ctrl_i.clear`` (a one-cycle
+pulse that also clears the counts): ``first_valid``, ``first_uncorr``, the byte address of
+the lane and its syndrome (among errors of one cycle, the lowest bank and lane). All are
+registered from the per-bank decoder results, one cycle after the read data.
+
+Injection
+---------
+
+A one-cycle pulse of ``ecc_ctrl_i.inj_arm`` arms injection with the masks ``inj_data`` (64
+data bits) and ``inj_check`` (7 check bits per lane, lane l at bits 7l to 7l + 6); from the
+next cycle the first cycle with a port write (core, slave or a merge, on any bank) writes the
+code word with the masked bits inverted, in the lanes it writes, and disarms it
+(``ecc_o.stat.inj_pending``). Write-backs and initialization writes are never changed.
+
+What is integrated
+------------------
+
+Built and tested in the unit: all of the above, on both configurations' sizes
+(``dv/unit/tcm``, test plan). Not built or not integrated in this release: ``od_top`` leaves
+``ecc_ctrl_i`` at 0 and ``ecc_o`` unused, and both configurations keep ``tcm_ecc`` = 0; the
+core's replay on a corrected load or fetch and its precise load and instruction access
+faults on an uncorrectable one, with their mcause values; the interrupt-controller sources,
+status registers and event counter; the software-visible registers for the interval,
+injection, initialization enable and status; the debugger's PSLVERR (the debugger shares the
+slave ports, whose ``err`` it already turns into an error); the AXI slave's assertion that a
+TCM never answers ``err`` (true only without ECC); the ITCM fetch path; the reference model.
+The unit has not been laid out with ECC and no top-level program runs with it.
+
+Timing with ECC
+---------------
+
+Standalone synthesis of ``od_tcm`` with ``tcm_ecc`` = 1 (the X DTCM of npu-control, 8
+``fakeram7_2048x39`` macros, OD_TECH_ASAP7) through a wrapper that sets the field: Yosys
+``read_slang``, ``synth -flatten``, ``dfflibmap`` and ``abc -D 2500`` on the ASAP7 RVT
+slow-corner Liberty files, then OpenROAD with a 2500 ps clock, 750 ps input and output
+delays on every data port (30 % of the period, as ``syn/pnr.sdc``), ``set_max_fanout 12`` and
+``repair_design``; no placement or wires, the macros' typical-corner Liberty (indicative,
+not a ``make`` target):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Path (npu-control X DTCM, ``tcm_ecc`` = 1)
+     - arrival (ps)
+     - slack (ps)
+   * - decode and correct of a merge: macro read data (218 ps access), syndrome, correction,
+       merge, encoder, macro write data
+     - 1,084
+     - +1,366
+   * - decode to the macro chip enable (a refused lane of a merge)
+     - 998
+     - +1,452
+   * - slave read: macro read data, syndrome, correction, bank select, ``slv_rsp_o``
+       (``rdata``, ``err``), 750 ps output delay
+     - 1,035
+     - +715
+   * - core read data: macro to ``core_rsp_o.rdata`` (no decoder in the path)
+     - 359
+     - +1,391
+   * - worst path of the unit: the core request (750 ps input delay) to ``core_rsp_o.gnt``
+     - 1,147
+     - +603
+
+6,673 cells after Yosys, the 8 macros included (27,547 um2, of it 26,800 the macros), and
+748 buffers added by ``repair_design``; no path fails. The decoder
+and the correction are not in the core's read-data path. Without ``repair_design``'s buffering
+the same netlist misses by 871 ps on unbuffered high-fanout selects (the initialization
+busy flop and the bank selects of the write multiplexer); a layout would buffer them.
 
 State
 =====
 
 RAM contents (no reset); per bank a starvation counter, the forced-slot, merge and refused
 flops (reset 0) and the merge's address, data and byte enables (no reset, loaded with the
-grant); the read-response registers.
+grant); the read-response registers. With ECC, per bank: the read's source (reset) and word, the
+write-back lanes (reset), word and data, the registered decoder results (source and lanes
+reset, syndromes and word loaded with a read); per TCM: the initialization engine's state,
+word and busy flop, the scrubber's timer, request, index and pass count, the injection flag
+(reset) and masks, the two counters and the first record (reset: valid).
 
 Hazards
 =======
@@ -205,4 +436,5 @@ address arriving 1.5 ns into the cycle, 0.57 ns of slack remain at the macro ena
 Configuration
 =============
 
-``tcm_banks``, ``slv_starve_limit`` (at least 3), the base and size of each TCM.
+``tcm_banks``, ``slv_starve_limit`` (at least 3), the base and size of each TCM, ``tcm_ecc``
+(0 or 1, elaboration check).

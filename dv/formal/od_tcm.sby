@@ -9,12 +9,13 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DOD_ASSERT_ON od_pkg.sv od_ram_1p.sv od_tcm.sv od_tcm_fv.sv --top od_tcm_fv
+read_slang -DOD_ASSERT_ON od_pkg.sv od_ram_1p.sv od_tcm_ecc_pkg.sv od_tcm.sv od_tcm_fv.sv --top od_tcm_fv
 prep -top od_tcm_fv
 memory_map
 
 [files]
 rtl/pkg/od_pkg.sv
 rtl/common/od_ram_1p.sv
+rtl/tcm/od_tcm_ecc_pkg.sv
 rtl/tcm/od_tcm.sv
 dv/formal/od_tcm_fv.sv

@@ -611,6 +611,11 @@ module od_top
   assign lb_inv_valid = tcm_slv_req[0].req && tcm_slv_req[0].we;
   assign lb_inv_line  = tcm_slv_req[0].addr[31:3];
 
+  // ECC of the three TCMs: control at its default (off), outputs unused (Cfg.tcm_ecc = 0)
+  /* verilator lint_off UNUSEDSIGNAL */
+  od_tcm_ecc_pkg::od_tcm_ecc_out_t tcm_ecc[3];
+  /* verilator lint_on UNUSEDSIGNAL */
+
   od_tcm #(
     .Cfg   (Cfg),
     .Base  (Cfg.itcm_base),
@@ -635,7 +640,8 @@ module od_top
     .core_next_req_i (itcm_next_req),
     .core_next_rsp_o (itcm_next_rsp),
     .slv_req_i  (tcm_slv_req[0]),
-    .slv_rsp_o  (tcm_slv_rsp[0])
+    .slv_rsp_o  (tcm_slv_rsp[0]),
+    .ecc_o      (tcm_ecc[0])
   );
 
   od_tcm #(
@@ -658,7 +664,8 @@ module od_top
     .core_next_req_i (xdtcm_next_req),
     .core_next_rsp_o (xdtcm_next_rsp),
     .slv_req_i  (tcm_slv_req[1]),
-    .slv_rsp_o  (tcm_slv_rsp[1])
+    .slv_rsp_o  (tcm_slv_rsp[1]),
+    .ecc_o      (tcm_ecc[1])
   );
 
   od_tcm #(
@@ -681,7 +688,8 @@ module od_top
     .core_next_req_i (ydtcm_next_req),
     .core_next_rsp_o (ydtcm_next_rsp),
     .slv_req_i  (tcm_slv_req[2]),
-    .slv_rsp_o  (tcm_slv_rsp[2])
+    .slv_rsp_o  (tcm_slv_rsp[2]),
+    .ecc_o      (tcm_ecc[2])
   );
 
   // ------------------------------------------------------------------------------------------

@@ -94,7 +94,8 @@ module od_axi_slave_tb #(
     .core_refuse_o (),
     .core_next_rsp_o (),
     .slv_req_i  (slv_req[0]),
-    .slv_rsp_o  (slv_rsp[0])
+    .slv_rsp_o  (slv_rsp[0]),
+    .ecc_o      ()
   );
 
   od_tcm #(
@@ -113,7 +114,8 @@ module od_axi_slave_tb #(
     .core_refuse_o (),
     .core_next_rsp_o (),
     .slv_req_i  (slv_req[1]),
-    .slv_rsp_o  (slv_rsp[1])
+    .slv_rsp_o  (slv_rsp[1]),
+    .ecc_o      ()
   );
 
   od_tcm #(
@@ -132,7 +134,8 @@ module od_axi_slave_tb #(
     .core_refuse_o (),
     .core_next_rsp_o (),
     .slv_req_i  (slv_req[2]),
-    .slv_rsp_o  (slv_rsp[2])
+    .slv_rsp_o  (slv_rsp[2]),
+    .ecc_o      ()
   );
 
   od_axi_slave_tb_master u_master (
