@@ -359,10 +359,12 @@ Built and tested in the unit: all of the above, on both configurations' sizes
 core's replay on a corrected load or fetch and its precise load and instruction access
 faults on an uncorrectable one, with their mcause values; the interrupt-controller sources,
 status registers and event counter; the software-visible registers for the interval,
-injection, initialization enable and status; the debugger's PSLVERR (the debugger shares the
-slave ports, whose ``err`` it already turns into an error); the AXI slave's assertion that a
-TCM never answers ``err`` (true only without ECC); the ITCM fetch path; the reference model.
-The unit has not been laid out with ECC and no top-level program runs with it.
+injection, initialization enable and status; the core's wait for ``init_done``. The AXI
+slave and the debugger's memory port, which share the slave ports, already answer a TCM's
+``err`` with SLVERR and an error status, but the AXI slave asserts that a TCM never answers
+``err`` (true only without ECC), and neither path has run with ECC. The reference model has
+no check bits. The unit has not been laid out with ECC and no top-level program runs with
+it.
 
 Timing with ECC
 ---------------

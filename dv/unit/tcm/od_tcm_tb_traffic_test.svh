@@ -1,7 +1,8 @@
 // Scrubbing under traffic (included in od_tcm_tb): single-bit errors planted at random words
 // (data or check bit, either lane), the scrubber running at a random interval, and random
-// core, second-port and slave traffic (reads, whole-lane and sub-word writes; the core
-// honours core_refuse_o and claims extra banks at random; the slave holds a refused
+// core, second-port and slave traffic (reads anywhere; whole-lane and sub-word writes to the
+// lower half only, so that the upper half's errors are left to the scrubber; the core honours
+// core_refuse_o and claims extra banks at random; the slave holds a refused
 // request). Every cycle the grants, refusals and response flags equal the reference TCM's
 // (ECC off), the slave data equals the reference's (corrected inline) and the core data
 // differs in one bit at most. The scrubber must progress under traffic; after the traffic
@@ -15,10 +16,12 @@ task automatic traffic_test(int unsigned cycles);
   bit [15:0] start_passes;
   int unsigned bound;
   int unsigned dirty = 0;
+  int unsigned planted_high = 0;
 
   for (int unsigned n = 0; n < planted; n++) begin
-    flip_bit($urandom_range(Words / planted - 1) + n * (Words / planted), $urandom_range(1),
-             $urandom_range(38));
+    int unsigned i = $urandom_range(Words / planted - 1) + n * (Words / planted);
+    flip_bit(i, $urandom_range(1), $urandom_range(38));
+    if (i >= Words / 2) planted_high++;
   end
   clear_status();
   set_scrub(interval);
@@ -32,10 +35,11 @@ task automatic traffic_test(int unsigned cycles);
       slv_pend = ($urandom_range(99) < 45);
       slv_req = '0;
       if (slv_pend) begin
+        bit we = 1'($urandom_range(1));
         slv_req = '{
             req: 1'b1,
-            we: 1'($urandom_range(1)),
-            addr: addr_of($urandom_range(Words - 1)),
+            we: we,
+            addr: addr_of(traffic_word(we)),
             wdata: {$urandom, $urandom},
             be: rand_be()
         };
@@ -46,9 +50,9 @@ task automatic traffic_test(int unsigned cycles);
     next_req = '0;
     claim = '0;
     if ($urandom_range(99) < 50) begin
-      int unsigned i = $urandom_range(Words - 1);
+      bit we = ($urandom_range(99) < 40);
+      int unsigned i = traffic_word(we);
       if ((d_refuse & bank_of(i)) == '0) begin
-        bit we = ($urandom_range(99) < 40);
         core_req = '{req: 1'b1, we: we, addr: addr_of(i), wdata: {$urandom, $urandom},
                      be: rand_be()};
         claim = bank_of(i);
@@ -94,11 +98,18 @@ task automatic traffic_test(int unsigned cycles);
     if (!word_clean(i)) dirty++;
   end
   check(dirty == 0, $sformatf("%0d words differ from the reference after scrubbing", dirty));
+  check(planted_high > 0, "errors planted where traffic never writes");
   check(d_ecc.stat.corrected > 0 && d_ecc.stat.uncorrectable == 0, "scrub corrections counted");
   $display("tcm: %0d lanes corrected during traffic and scrubbing", d_ecc.stat.corrected);
 endtask
 
 bit d_slv_gnt_q = 1'b0;
+
+// Traffic writes only the lower half of the TCM, so that the errors planted in the upper half
+// are removed by the scrubber (or the write-back of a read), never by a new write.
+function automatic int unsigned traffic_word(bit we);
+  return we ? $urandom_range(Words / 2 - 1) : $urandom_range(Words - 1);
+endfunction
 
 function automatic bit [7:0] rand_be();
   case ($urandom_range(
