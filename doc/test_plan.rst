@@ -505,6 +505,84 @@ happened.
      - ``debug_run`` (exists, both configurations, ``+expect_corner=step_loop_end``)
      - a debug step whose one instruction is a loop end
 
+TCM ECC (unit test)
+===================
+
+SECDED ECC of the TCMs (TCM page, section "ECC") is built for the next release with
+``Cfg.tcm_ecc`` = 1 and tested in its unit only: ``od_tcm_tb`` (``dv/unit/tcm``, in
+``make test`` through ``dv/unit/units.list``, seeds 1 and 2 on both configurations' X DTCM
+size). The bench sets ``tcm_ecc`` = 1 on the shipped configuration; a second ``od_tcm`` with
+``tcm_ecc`` = 0 takes the same port traffic and serves as the reference for grants, refusals,
+response timing and data; expected check bits and syndromes come from
+``od_tcm_tb_secded``, a model of the code written from the table of the TCM page.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test (task of ``od_tcm_tb``)
+     - Checks
+   * - ``init_test``
+     - random RAM contents before the engine (more than half the words not code words);
+       both ports refused while it runs, done after bank words + 1 cycles; then every word
+       read on the core port, the second port and the slave port: data 0, no indication, no
+       count
+   * - ``single_test``
+     - on the core, second, slave, core-merge, slave-merge and scrub reads, every bit (32
+       data, 7 check) of both lanes planted by the RAM backdoor: indication (lane, syndrome
+       equal to the model's, address), slave data corrected, merge data, the word written
+       back (equal to the reference with the model's check bits), corrected count 1, first
+       failing lane and syndrome
+   * - ``double_test``
+     - on the same six reads, the 38 adjacent pairs and 38 random pairs of each lane:
+       uncorrectable indication and syndrome, nothing written back, SLVERR without data on
+       the slave, the touched lane of a merge refused and the other lane of a merge written,
+       uncorrectable count 1, first record
+   * - ``inject_test``
+     - injection through ``ecc_ctrl_i`` of every data and check bit into a core or slave
+       write of the whole word or a core or slave merge (in turn), and 16 double injections:
+       the stored code word is the model's with those bits inverted, applied once, the next
+       write unchanged, the read reports it and the single error is written back
+   * - ``traffic_test``
+     - single errors planted in one word of every 8 (at most 256), random core, second-port
+       and slave traffic (30,000 cycles; reads anywhere, writes to the lower half only, so
+       the upper half's errors are removed only by the scrubber and by the write-back of
+       reads) with the scrubber at a random interval of 1 to 4:
+       every grant, refusal, ``rvalid`` and ``err`` equal to the reference TCM's in every
+       cycle, slave data equal to the reference's, core data within one bit; the scrubber
+       progresses under traffic; after two more passes every word equals the reference's
+       with valid check bits
+
+Faults applied once to a copy of the RTL (``/tmp/ecc_mut``, never a switch in the product),
+each run against ``od_tcm_tb`` seed 1 on both configurations:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Fault
+     - Caught by
+   * - one check bit left out of the encoder (``od_secded_enc``: check bit 6 always 0)
+     - killed (sensor-hub: 5,539 mismatches in 553,970 checks): first by ``single_test`` on the
+       core port, lane 0 (indication, syndrome, word in the RAM); also by ``double_test``,
+       ``inject_test`` (stored code word) and ``traffic_test`` (slave and core data)
+   * - two syndrome bits swapped (``od_secded_dec``: bits 0 and 1)
+     - killed (3,029 mismatches): first by ``single_test``, core port, lane 0, bit 1
+       (syndrome, word in the RAM, first record); also by ``double_test``, ``inject_test`` and
+       ``traffic_test`` (core and slave data, words left wrong after scrubbing)
+   * - write-back disabled (``od_tcm``: the bank's write-back never issued)
+     - killed (2,310 mismatches): first by ``single_test``, core port, lane 0, bit 0 (word
+       corrected in the RAM); also by ``inject_test`` and ``traffic_test`` (the scrubber
+       stalls behind the pending write-back: no progress, 75 words wrong after the passes)
+
+Each fault was also run on npu-control (killed). Without ECC the design is unchanged for
+these tests: the top-level programs ``fir`` (also ``+load=axi``), ``lsu_cross`` (also under
+``+axi_traffic=both`` on either bank), ``lsu_cross_timing``, ``plxy_axi_both``,
+``corner_plxy_axi_wrap``, ``cov_axi_narrow``, ``loads_stores`` (``+load=axi
++axi_readback``) and ``bench_fir`` gave the cycle counts of the design before ECC on
+npu-control, and ``fir``, ``lsu_cross``, ``plxy_axi_both`` and ``loads_stores`` on
+sensor-hub (one run each, not part of a make target).
+
 Targets
 =======
 
