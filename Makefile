@@ -45,7 +45,8 @@ RTL_F     := rtl/od_top.f
 ASAP7_F   := rtl/common/tech/od_tech_asap7.f
 RTL_INC   := +incdir+rtl/pkg
 DV_INC    := +incdir+dv/env +incdir+dv/tb +incdir+dv/model
-DV_SV     := $(wildcard dv/env/*_if.sv dv/tb/*_if.sv) dv/env/od_env_pkg.sv dv/tb/od_tb_top.sv
+DV_SV     := $(wildcard dv/env/*_if.sv dv/tb/*_if.sv) dv/env/od_env_pkg.sv dv/tb/od_tb_top.sv \
+             dv/tb/od_rvfi_log.sv
 DV_DEPS   := $(wildcard dv/env/*.sv dv/env/*.svh dv/tb/*.sv dv/tb/*.svh dv/model/*.svh)
 MODEL_CC  := $(filter-out dv/model/od_model_main.cc,$(wildcard dv/model/*.cc))
 TB_CC     := dv/tb/od_tb_elf.cc $(MODEL_CC)
@@ -133,7 +134,8 @@ RANDOM_ELFS = $(foreach c,$(CONFIGS),$(foreach s,$(RANDOM_STREAMS),\
 # ---------------------------------------------------------------------------------------------
 UNIT_TBS    := axi_slave:od_axi_slave_tb biu:od_biu_tb irq:od_irq_tb mac:od_mac_tb \
                pmp:od_pmp_tb fpu:od_fpu_tb debug:od_debug_tb debug:od_debug_mem_tb \
-               loop_buffer:od_loop_buffer_tb align:od_align_tb hpm:od_hpm_tb
+               loop_buffer:od_loop_buffer_tb align:od_align_tb hpm:od_hpm_tb \
+               trace:od_trace_tb
 UNIT_LIST   := dv/unit/units.list
 UNIT_VFLAGS := --binary --timing --assert -DOD_ASSERT_ON -j 0 --x-initial unique \
                --x-assign unique --timescale 1ps/1ps lint/verilator.vlt -CFLAGS "-O1 -std=c++17"
@@ -183,6 +185,23 @@ test: $(foreach c,$(SIM_VARIANTS),$(call sim_bin,$(c))) $(TEST_ELFS) $(RANDOM_EL
 	$(PYTHON) dv/scripts/run_tests.py --build-dir $(BUILD_DIR) --list $(TESTS_LIST) \
 	  --units $(UNIT_LIST) --random "$(RANDOM_STREAMS)" --qemu-kinds "$(RANDOM_KINDS_QEMU)" \
 	  --min-compared $(MIN_COMPARED)
+
+# ---------------------------------------------------------------------------------------------
+# Instruction trace unit: top-level programs' retirement logs replayed into od_trace by its unit
+# testbench, the trace decoded by dv/trace (the riscv-etrace crate from crates.io, built with
+# cargo into the build folder) and compared with the log (dv/scripts/trace_test.py).
+# ---------------------------------------------------------------------------------------------
+TRACE_DEC   := $(BUILD_DIR)/trace/cargo/release/od_trace_decode
+TRACE_PROGS := bench_control bench_fir irq_latency irq_nested irq_hwloop hwloop_basic \
+               hwloop_random hwloop_mispredict debug_run random_mixed_1
+$(TRACE_DEC): dv/trace/Cargo.toml dv/trace/Cargo.lock dv/trace/src/main.rs
+	CARGO_TARGET_DIR=$(abspath $(BUILD_DIR)/trace/cargo) cargo build --release --locked \
+	  --manifest-path dv/trace/Cargo.toml
+.PHONY: trace-test
+trace-test: $(call sim_bin,npu-control) $(call unit_bin,trace,od_trace_tb,npu-control) \
+    $(TRACE_DEC) $(foreach p,$(TRACE_PROGS),$(BUILD_DIR)/sw/npu-control/$(p).elf)
+	$(PYTHON) dv/scripts/trace_test.py --build-dir $(BUILD_DIR) --config npu-control \
+	  --decoder $(TRACE_DEC) --progs $(subst $(space),$(comma),$(strip $(TRACE_PROGS)))
 
 BENCH_PROGS := bench_fir bench_fir_rv32 bench_control irq_latency irq_latency_pin irq_late_arrival \
                bench_biquad bench_biquad_rv32 bench_requant bench_requant_rv32 bench_fft \

@@ -112,9 +112,12 @@ module od_trace_encoder
     return (i[1:0] == 2'b10) && (i[15:13] == 3'b100) && (i[11:7] != 5'd0) && (i[6:2] == 5'd0);
   endfunction
 
-  // LP.SETUP that executes (pred = 0): custom-3, funct3 110
+  // LP.SETUP that executes (pred = 0) with a body of more than one instruction (n != 2):
+  // custom-3, funct3 110. A one-instruction body would be a branch to itself, which a
+  // decoder takes for the end of the trace; such a loop is not modelled.
   function automatic logic is_lpsetup(input logic [31:0] i);
-    return (i[6:0] == OPC_CUSTOM3) && (i[14:12] == 3'b110) && (i[31:28] == 4'd0);
+    return (i[6:0] == OPC_CUSTOM3) && (i[14:12] == 3'b110) && (i[31:28] == 4'd0) &&
+           (i[27:20] != 8'd2);
   endfunction
 
   // loop model (mirrored by the decoder)

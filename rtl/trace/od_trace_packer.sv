@@ -30,7 +30,7 @@ module od_trace_packer
   output logic [3:0]     out_bytes_o
 );
 
-  localparam int unsigned PayW = 80;  // payload bits, 10 bytes (the trap packet: 79)
+  localparam int unsigned PayW = 112;  // payload bits, 14 bytes (trap packet with time: 111)
   localparam int unsigned PktW = 8 * TR_PKT_BYTES;
   localparam int unsigned AccBytes = 24;
   localparam int unsigned AccW = 8 * AccBytes;
@@ -60,7 +60,6 @@ module od_trace_packer
   logic            pay_sign;
   logic [PayW-1:0] pay_fill;
   logic [3:0]      pay_bytes;
-  logic            ext;
   logic [PktW-1:0] pkt_d;
   logic [4:0]      pkt_bytes_d;
   logic [31:0]     delta;
@@ -116,19 +115,35 @@ module od_trace_packer
           pay[3:2] = 2'b00;
           pay[4] = desc_i.sbranch;
           pay[6:5] = desc_i.priv;
-          pay[37:7] = desc_i.addr[31:1];
-          pay_len = 7'd38;
+          if (desc_i.ts_en) begin
+            pay[38:7] = desc_i.tstamp;
+            pay[69:39] = desc_i.addr[31:1];
+            pay_len = 7'd70;
+          end else begin
+            pay[37:7] = desc_i.addr[31:1];
+            pay_len = 7'd38;
+          end
         end
         PK_TRAP: begin
           pay[1:0] = 2'b11;
           pay[3:2] = 2'b01;
           pay[4] = desc_i.sbranch;
           pay[6:5] = desc_i.priv;
-          pay[13:7] = desc_i.ecause;
-          pay[14] = desc_i.irq;
-          pay[15] = desc_i.thaddr;
-          pay[46:16] = desc_i.addr[31:1];
-          pay_len = desc_i.irq ? 7'd47 : 7'd79;  // tval (0) follows for an exception
+          // time field when enabled; tval (0) follows the address for an exception
+          if (desc_i.ts_en) begin
+            pay[38:7] = desc_i.tstamp;
+            pay[45:39] = desc_i.ecause;
+            pay[46] = desc_i.irq;
+            pay[47] = desc_i.thaddr;
+            pay[78:48] = desc_i.addr[31:1];
+            pay_len = desc_i.irq ? 7'd79 : 7'd111;
+          end else begin
+            pay[13:7] = desc_i.ecause;
+            pay[14] = desc_i.irq;
+            pay[15] = desc_i.thaddr;
+            pay[46:16] = desc_i.addr[31:1];
+            pay_len = desc_i.irq ? 7'd47 : 7'd79;
+          end
         end
         PK_BMAP_FULL: begin
           pay[1:0] = 2'b01;
@@ -189,19 +204,12 @@ module od_trace_packer
     end
   end
 
-  // encapsulation: header, optional timestamp, payload bytes
+  // encapsulation: header (no source ID, no timestamp: extend 0), payload bytes
   always_comb begin : encap
-    ext = (phase_cur == PH_MAIN) && desc_i.ts_en && (desc_i.kind inside {PK_START, PK_TRAP});
     pkt_d = '0;
-    pkt_d[7:0] = {ext, 2'b00, 1'b0, pay_bytes};
-    if (ext) begin
-      pkt_d[39:8] = desc_i.tstamp;
-      pkt_d[40 +: PayW] = pay_fill;
-      pkt_bytes_d = 5'd5 + 5'(pay_bytes);
-    end else begin
-      pkt_d[8 +: PayW] = pay_fill;
-      pkt_bytes_d = 5'd1 + 5'(pay_bytes);
-    end
+    pkt_d[7:0] = {3'b000, 1'b0, pay_bytes};
+    pkt_d[8 +: PayW] = pay_fill;
+    pkt_bytes_d = 5'd1 + 5'(pay_bytes);
     // bytes past the packet's length are zero
     for (int k = 0; k < TR_PKT_BYTES; k++) begin
       if (k >= int'(pkt_bytes_d)) pkt_d[8*k +: 8] = 8'h00;
@@ -271,6 +279,10 @@ module od_trace_packer
     if (pop) begin
       base = acc_q >> 64;
       n = (acc_n_q >= 5'd8) ? (acc_n_q - 5'd8) : 5'd0;
+    end
+    // bytes at and above the fill level are not data (the accumulator has no reset)
+    for (int k = 0; k < AccBytes; k++) begin
+      if (k >= int'(n)) base[8*k+:8] = 8'h00;
     end
     acc_d = base;
     acc_n_d = n;

@@ -1,0 +1,102 @@
+#!/usr/bin/env python3
+"""Trace unit test: top-level programs' retirement logs through od_trace and the decoder.
+
+For each program of --progs on --config: the top-level simulation runs the program with
++rvfi_log (the testbench-only monitor od_rvfi_log) and must pass; the unit testbench
+od_trace_tb replays the log into od_trace in each run variant; the decoder (dv/trace, on the
+riscv-etrace crate) rebuilds the instruction sequence from the trace and the ELF and compares
+it with the log, and its count of overflow markers must equal the unit's TRACE_LOST count.
+Variants: "port" (trace port always ready), "bp" (trace port ready 5 % of
+the cycles: at least one overflow marker required), "full" (stop-when-full buffer drained one
+word per 40 cycles: at least one overflow required), "sync" (port, a start packet every 16
+packets, timestamps on). Prints one line per run and, for the "port" variant, the trace bits
+per retired instruction; exits non-zero if any run fails.
+"""
+import argparse
+import os
+import re
+import subprocess
+import sys
+
+VARIANTS = {
+    "port": (["+sink=port"], "any"),
+    "bp": (["+sink=port", "+ready_pct=5"], "some"),
+    "full": (["+sink=buf", "+bufmode=1", "+drain=40"], "some"),
+    "sync": (["+sink=port", "+sync=16", "+ts"], "any"),
+}
+TIMEOUT_S = 900
+
+
+def run(cmd, log):
+    with open(log, "w", encoding="utf-8") as out:
+        try:
+            return subprocess.run(cmd, stdout=out, stderr=subprocess.STDOUT, timeout=TIMEOUT_S,
+                                  check=False).returncode
+        except subprocess.TimeoutExpired:
+            out.write(f"\ntimeout after {TIMEOUT_S} s\n")
+            return -1
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__)
+    ap.add_argument("--build-dir", default="build")
+    ap.add_argument("--config", default="npu-control")
+    ap.add_argument("--progs", required=True, help="comma-separated program names")
+    ap.add_argument("--variants", default=",".join(VARIANTS))
+    ap.add_argument("--decoder", required=True)
+    ap.add_argument("--unit-tb", help="unit testbench binary (default: the build folder's)")
+    ap.add_argument("--reuse-logs", action="store_true",
+                    help="take the retirement logs of an earlier run instead of simulating")
+    args = ap.parse_args()
+    bdir = args.build_dir
+    wdir = os.path.join(bdir, "trace", args.config)
+    os.makedirs(wdir, exist_ok=True)
+    sim = os.path.join(bdir, "sim", args.config, "Vod_tb_top")
+    utb = args.unit_tb or os.path.join(bdir, "unit", "trace", args.config, "Vod_trace_tb")
+    failed = 0
+    for prog in args.progs.split(","):
+        elf = os.path.join(bdir, "sw", args.config, prog + ".elf")
+        rlog = os.path.join(wdir, prog + ".rvfi")
+        if args.reuse_logs and os.path.exists(rlog):
+            rc = 0
+        else:
+            rc = run([sim, "+verilator+rand+reset+2", "+elf=" + elf, "+rvfi_log=" + rlog],
+                     os.path.join(wdir, prog + ".sim.log"))
+        if rc != 0:
+            print(f"FAIL {args.config} {prog}: top-level simulation (rc {rc})")
+            failed += 1
+            continue
+        for var in args.variants.split(","):
+            plus, lost_rule = VARIANTS[var]
+            tfile = os.path.join(wdir, f"{prog}.{var}.trace")
+            ulog = os.path.join(wdir, f"{prog}.{var}.unit.log")
+            rc = run([utb, "+verilator+rand+reset+2", "+verilator+seed+1", "+log=" + rlog,
+                      "+out=" + tfile] + plus, ulog)
+            text = open(ulog, encoding="utf-8").read()
+            m = re.search(r"od_trace_tb: lost=(\d+) words=(\d+)", text)
+            if rc != 0 or not m:
+                print(f"FAIL {args.config} {prog} {var}: unit testbench (see {ulog})")
+                failed += 1
+                continue
+            lost = int(m.group(1))
+            dlog = os.path.join(wdir, f"{prog}.{var}.decode.log")
+            dec = [args.decoder, "--trace", tfile, "--elf", elf, "--log", rlog,
+                   "--expect-lost", str(lost)] + (["--ts"] if "+ts" in plus else [])
+            rc = run(dec, dlog)
+            dtext = open(dlog, encoding="utf-8").read().strip().splitlines()
+            last = dtext[-1] if dtext else "(no output)"
+            ok = rc == 0 and "PASS" in last
+            if ok and lost_rule == "none" and lost != 0:
+                ok = False
+                last += f" [overflow not allowed in this variant: {lost}]"
+            if ok and lost_rule == "some" and lost == 0:
+                ok = False
+                last += " [no overflow: the variant did not test one]"
+            print(f"{'PASS' if ok else 'FAIL'} {args.config} {prog} {var}: {last}")
+            failed += 0 if ok else 1
+    print(f"trace test: {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
