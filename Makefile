@@ -7,6 +7,8 @@
 #   make test              every program of dv/tests/cases/tests.list on its configurations with
 #                          the scoreboard, the QEMU comparisons and random streams
 #   make sim PROG=x.elf CONFIG=npu-control|sensor-hub   one program (default: alu_reg)
+#   make trace-test        instruction trace unit: top-level programs' retirement logs through
+#                          od_trace, decoded with riscv-etrace and compared (npu-control)
 #   make bench             benchmarks on npu-control: FIR MACs per cycle, IPC, RV32IMC ratio,
 #                          FIR under AXI slave traffic, control-code IPC, interrupt latency
 #   make coverage          coverage builds of both configurations (line, branch, cover points),
@@ -44,6 +46,8 @@ RTL_F     := rtl/od_top.f
 # simulation models of the ASAP7 RAM macros, for the OD_TECH_ASAP7 mapping (not for synthesis)
 ASAP7_F   := rtl/common/tech/od_tech_asap7.f
 RTL_INC   := +incdir+rtl/pkg
+# the instruction trace unit with what it needs (not yet instantiated in od_top)
+TRACE_F   := rtl/pkg/od_pkg.sv rtl/common/od_ram_1p.sv -f rtl/trace/od_trace.f
 DV_INC    := +incdir+dv/env +incdir+dv/tb +incdir+dv/model
 DV_SV     := $(wildcard dv/env/*_if.sv dv/tb/*_if.sv) dv/env/od_env_pkg.sv dv/tb/od_tb_top.sv \
              dv/tb/od_rvfi_log.sv
@@ -192,8 +196,10 @@ test: $(foreach c,$(SIM_VARIANTS),$(call sim_bin,$(c))) $(TEST_ELFS) $(RANDOM_EL
 # cargo into the build folder) and compared with the log (dv/scripts/trace_test.py).
 # ---------------------------------------------------------------------------------------------
 TRACE_DEC   := $(BUILD_DIR)/trace/cargo/release/od_trace_decode
-TRACE_PROGS := bench_control bench_fir irq_latency irq_nested irq_hwloop hwloop_basic \
-               hwloop_random hwloop_mispredict debug_run random_mixed_1
+TRACE_PROGS := bench_control bench_fir irq_latency irq_nested irq_hwloop irq_random irq_overflow \
+               hwloop_basic hwloop_random hwloop_mispredict debug_run random_mixed_1
+# programs whose trace exceeds the 4 KB buffer: the stop-when-full overflow run
+TRACE_FULL  := bench_control irq_hwloop irq_random hwloop_basic
 $(TRACE_DEC): dv/trace/Cargo.toml dv/trace/Cargo.lock dv/trace/src/main.rs
 	CARGO_TARGET_DIR=$(abspath $(BUILD_DIR)/trace/cargo) cargo build --release --locked \
 	  --manifest-path dv/trace/Cargo.toml
@@ -201,7 +207,8 @@ $(TRACE_DEC): dv/trace/Cargo.toml dv/trace/Cargo.lock dv/trace/src/main.rs
 trace-test: $(call sim_bin,npu-control) $(call unit_bin,trace,od_trace_tb,npu-control) \
     $(TRACE_DEC) $(foreach p,$(TRACE_PROGS),$(BUILD_DIR)/sw/npu-control/$(p).elf)
 	$(PYTHON) dv/scripts/trace_test.py --build-dir $(BUILD_DIR) --config npu-control \
-	  --decoder $(TRACE_DEC) --progs $(subst $(space),$(comma),$(strip $(TRACE_PROGS)))
+	  --decoder $(TRACE_DEC) --progs $(subst $(space),$(comma),$(strip $(TRACE_PROGS))) \
+	  --full-progs $(subst $(space),$(comma),$(strip $(TRACE_FULL)))
 
 BENCH_PROGS := bench_fir bench_fir_rv32 bench_control irq_latency irq_latency_pin irq_late_arrival \
                bench_biquad bench_biquad_rv32 bench_requant bench_requant_rv32 bench_fft \
@@ -290,6 +297,12 @@ lint: $(BUILD_DIR)/verible.flags
 	    $(RTL_INC) -f $(ASAP7_F) -f $(RTL_F) --top-module $$top; \
 	  slang -q -DOD_ASSERT_ON -DOD_TECH_ASAP7 -Irtl/pkg -f $(ASAP7_F) -f $(RTL_F) --top $$top; \
 	done
+	@echo "verilator --lint-only -Wall, slang: od_trace (npu-control, not yet in od_top)"
+	@$(VERILATOR) --lint-only -Wall -DOD_ASSERT_ON lint/verilator.vlt $(RTL_INC) $(TRACE_F) \
+	  --top-module od_trace
+	@slang -q -DOD_ASSERT_ON -Irtl/pkg $(TRACE_F) --top od_trace
+	@$(VERILATOR) --lint-only -Wall -DOD_ASSERT_ON -DOD_TECH_ASAP7 lint/verilator.vlt $(RTL_INC) \
+	  -f $(ASAP7_F) $(TRACE_F) --top-module od_trace
 	@bad=0; for f in $(SV_FILES); do \
 	  verible-verilog-format --flagfile=$(BUILD_DIR)/verible.flags --verify $$f > /dev/null 2>&1 \
 	    || { echo "not in the project format: $$f"; bad=1; }; \

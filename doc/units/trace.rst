@@ -2,10 +2,10 @@
 Instruction trace encoder
 =========================
 
-Status: next release. Unit built and unit-tested (``rtl/trace``, testbench ``dv/unit/trace``,
-decoded by ``dv/trace``, a program on the ``riscv-etrace`` crate). Not yet connected in
-``od_top`` or ``od_top_sensor_hub``, and its register port is not yet in the debug unit's APB
-map (see "Integration").
+Status: next release. Unit built and unit-tested on npu-control (``rtl/trace``, testbench
+``dv/unit/trace``, decoded by ``dv/trace``, a program on the ``riscv-etrace`` crate from
+crates.io; ``make trace-test``). Not yet connected in ``od_top`` or ``od_top_sensor_hub``, and
+its register port is not yet in the debug unit's APB map (see "Integration").
 
 Function
 ========
@@ -28,17 +28,19 @@ drops it, emits an overflow marker and resynchronizes.
   emits a start packet, as that algorithm does.
 * Encapsulation: the Unformatted Trace & Diagnostic Data Packet Encapsulation for RISC-V
   specification, chapter "Packet Encapsulation": a header byte (length of the payload in
-  bytes [4:0], flow [6:5] = 0, extend [7]), no source ID (width 0), an optional 4-byte
-  timestamp when extend = 1, then the payload with the trailing bytes that are only sign
-  extension dropped (sign-based compression: a decoder extends the last byte's bit 7).
-  The type field has width 0: the stream carries instruction trace only.
+  bytes [4:0], flow [6:5] = 0, extend [7] = 0), no source ID and no encapsulation timestamp
+  (widths 0), then the payload with the trailing bytes that are only sign extension dropped
+  (sign-based compression: a decoder extends the last byte's bit 7). The type field has
+  width 0: the stream carries instruction trace only. A byte 0x00 is a null (idle) packet;
+  the last word before the unit is disabled is padded with them.
 
 Encoder parameters, as a decoder needs them (Efficient Trace for RISC-V, chapter
 "Parameters and Discovery"): ``iaddress_width_p`` 32, ``iaddress_lsb_p`` 1, ``ecause_width_p``
-6, ``privilege_width_p`` 2, ``nocontext_p`` and ``notime_p`` 1 (the optional timestamp is in
-the encapsulation header), ``return_stack_size_p`` and ``call_counter_size_p`` 0, ``sijump_p``
-0; addresses in format 1 and 2 packets differential (``full_address`` 0 in the support
-packet), the addresses of format 3 packets full.
+7 (interrupt causes go up to 32 + 64), ``privilege_width_p`` 2, ``nocontext_p`` 1,
+``notime_p`` 1, or 0 with ``time_width_p`` 32 when ``TRACE_CTRL.TS`` is set (the time field of
+format 3 packets carries the unit's cycle counter), ``return_stack_size_p`` and
+``call_counter_size_p`` 0, ``sijump_p`` 0; addresses in format 1 and 2 packets differential
+(``full_address`` 0 in the support packet), the addresses of format 3 packets full.
 
 Structure
 =========
@@ -54,13 +56,16 @@ Structure
    * - ``od_trace_regs``
      - control and status registers on the register port; qualification (enable, start and
        stop inputs, privilege and address filter)
-   * - ``od_trace_step``
-     - per retired instruction: its class for the trace (conditional branch, hardware-loop
-       step, uninferable discontinuity, trap, interrupt entry), the loop model
    * - ``od_trace_encoder``
-     - two retirements per cycle: branch map, packet decisions, packet descriptors (at
-       most two per cycle) into the descriptor FIFO; drop and overflow marker when it is
-       full; resynchronization
+     - two retirements per cycle: the input register of ``rvfi_i`` (with pc + length and the
+       LP.SETUP loop end added before it), then the class of each instruction in program
+       order (conditional branch, hardware-loop step of the loop model, uninferable
+       discontinuity, trap, interrupt entry, qualification, begin, lost state, sync period)
+   * - ``od_trace_pkt_stage``
+     - holds the youngest instruction until its successor is known; decides the packet of
+       up to two instructions a cycle with the branch map; packet descriptors (at most two a
+       cycle) into an 8-entry descriptor FIFO with two write ports; drops a cycle's
+       descriptors when they do not fit
    * - ``od_trace_packer``
      - one descriptor per cycle: payload bits, differential address, sign-based
        compression, encapsulation; bytes packed into 64-bit words for the sink
@@ -68,10 +73,12 @@ Structure
      - the trace buffer: ``Cfg.trace_buf_entries`` 64-bit entries in ``od_ram_1p``,
        circular or stop-when-full, read through the register port while the core runs
 
-Latency: a retired instruction's packet leaves the packer 4 cycles after ``rvfi_o`` shows it
-at the earliest (retirement register, encoder register, descriptor FIFO, packer register);
-an instruction whose packet depends on the next retirement (block end) waits for it. The
-path from ``rvfi_o`` is registered at the unit's input, so the core sees only flop loads.
+Latency: a descriptor is written 2 cycles after the retirement that follows its instruction
+is on ``rvfi_i`` (input register, class register, decision at the FIFO's write); the packer
+forms the packet in the cycle it takes the descriptor and appends it to its byte
+accumulator one cycle later; a full word is offered from the accumulator register. The path
+from ``rvfi_o`` is registered at the unit's input, so the core sees only flop loads, and no
+signal of the unit goes back into the core.
 
 Packets
 =======
@@ -103,8 +110,9 @@ Each retired instruction is one step. Its class is taken from ``insn`` (16 or 32
        An interrupt entry is a trap step with no retirement between the interrupted
        instruction and this one; a tail-chain is the same after the MRET
    * - privilege change, first traced instruction, sync period expired
-     - format 3 subformat 0 (start) at this instruction, with its privilege; the optional
-       timestamp (``TRACE_CTRL.TS``) is the cycle counter's low 32 bits at encoding
+     - format 3 subformat 0 (start) at this instruction, with its privilege; with
+       ``TRACE_CTRL.TS`` the time field holds the unit's cycle counter when the instruction
+       was classified (start and trap packets)
 
 Block end (Efficient Trace for RISC-V, "Reference Compressed Branch Trace Encoder
 Algorithm"): when an instruction has emitted no packet and the next step is a trap (trapped
@@ -135,21 +143,28 @@ address. The decoder learns the loop set-up from the ELF and from the trace itse
 * A retired instruction whose pc is the ``end`` of an active model loop (loop 0 checked
   first) is a hardware-loop step: its branch-map bit is 0 when it continues at ``start``
   (back edge), 1 when it falls through; a fall-through makes the model loop inactive.
-* Interrupt entry pushes the model of both loops (with the interrupted pc) onto a model
-  stack of ``Cfg.shadow_depth`` entries, the oldest dropped when full, and clears both; an
-  MRET whose target is the pc saved on top of the model stack pops it. This follows the
-  shadow stack (both loops inactive in a handler, restored by the MRET).
+* Interrupt entry (the first handler instruction with ``intr`` and ``intr_cause[31]``) and
+  every begin of tracing (the start packet after a support packet) clear the model of both
+  loops: the decoder knows no loop it has not seen set up. The shadow stack restores the
+  interrupted loops at the MRET; the model does not (no model stack in this release), so the
+  rest of an interrupted loop is traced as in the next point.
 * A retired instruction that is not a branch, jump, MRET or trapped instruction and whose
   next pc is not the one the model gives (a loop set up by a CSR write, a predicated
-  LP.SETUP, the exit of loop 0 into loop 1's back edge at a shared last instruction, a model
-  entry dropped from a full model stack) is reported with its address and followed by a
-  support packet (``qual_status`` ``ended_rep``); the next instruction starts with a start
-  packet. The trace stays exact; such a loop costs an address and two format 3 packets per
-  iteration, and is outside the loop rule.
+  LP.SETUP, a loop continued after an interrupt return, the exit of loop 0 into loop 1's
+  back edge at a shared last instruction, a loop of one instruction) is reported with its
+  address and followed by a support packet (``qual_status`` ``ended_rep``); the next
+  instruction starts with a support and a start packet. The trace stays exact; such a loop
+  costs an address and three format 3 packets per iteration, is outside the loop rule, and a
+  one-instruction loop overflows the descriptor FIFO (the packets of one iteration a cycle
+  do not fit).
+* A loop body of one instruction (LP.SETUP n = 2) is not modelled: its loop-end step would
+  be a branch to itself, which a decoder takes for the end of the trace.
 
-So a loop set up by LP.SETUP costs one bit per iteration; a FIR inner loop of b
-instructions costs about 1/b bit per instruction plus one format 1 packet (6 bytes) per 31
-iterations.
+So a loop set up by LP.SETUP costs one bit per iteration: a full format 1 packet (1 header
+and 5 payload bytes) per 31 iterations, about 1.55 bits per iteration, whatever the body. A
+loop costs nothing per iteration only if the decoder knows its count; the count is a
+register value (``rs1_rdata`` of the LP.SETUP) that no standard payload carries, so this
+release does not do it (see "Measured figures").
 
 Overflow
 ========
@@ -157,12 +172,14 @@ Overflow
 The encoder writes at most two packet descriptors per cycle into a descriptor FIFO of 8
 entries; the FIFO's free count is registered, so the decision to drop uses only flops. When a
 cycle's descriptors do not fit, they are dropped, the branch map is cleared, and the encoder
-enters the lost state. It leaves it at the first retired instruction of a cycle with room for
-two descriptors: that instruction carries a support packet with ``qual_status`` =
-``trace_lost`` (the overflow marker) followed by a start packet. ``TRACE_STATUS.OVERFLOW`` is
+enters the lost state, in which it drops every instruction. It leaves it at the first
+qualified instruction classified while the FIFO has at least four free entries: that
+instruction carries a support packet with ``qual_status`` = ``trace_lost`` (the overflow
+marker) followed by a start packet, and the loop model is cleared. ``TRACE_STATUS.OVERFLOW`` is
 set (sticky) and ``TRACE_LOST`` counts the overflow events. A decoder resumes at the start
 packet; the instructions between the last packet before the drop and the start packet are
-not in the trace.
+not in the trace. An overflow after which no instruction retires (the end of a program) leaves
+no marker; ``TRACE_LOST`` then exceeds the markers by one.
 
 Trace port and buffer
 =====================
@@ -178,12 +195,15 @@ into 64-bit words. ``TRACE_CTRL.SINK`` selects the sink:
   domain takes it through an asynchronous FIFO.
 * Trace buffer (``SINK`` = 1): words written into ``Cfg.trace_buf_entries`` 64-bit entries
   (512 in npu-control, 4 KB; 128 in sensor-hub, 1 KB) behind ``od_ram_1p``. Circular
-  (``BUFMODE`` = 0): the write pointer wraps and ``TRACE_STATUS.WRAPPED`` is set; stop-when-
-  full (``BUFMODE`` = 1): the buffer refuses words when full, which the encoder sees as
-  backpressure (overflow marker when it resumes after the debugger frees it by rewriting
-  ``TBUF_RPTR``... see the register below). A read through ``TBUF_DATA_LO`` and
-  ``TBUF_DATA_HI`` takes the RAM's port in one cycle, in which the buffer refuses a write;
-  the packer's word FIFO absorbs it. The core is never halted to read the buffer.
+  (``BUFMODE`` = 0): the write pointer wraps and ``TRACE_STATUS.WRAPPED`` is set (the oldest
+  words are overwritten; a debugger reads from the write pointer on and resynchronizes at
+  the first start packet, so a sync period should be set); stop-when-full (``BUFMODE`` = 1):
+  the buffer refuses words while ``Cfg.trace_buf_entries`` words are unread, which the
+  packer sees as backpressure and the encoder turns into an overflow; a debugger frees
+  entries by reading them (``TBUF_DATA_HI`` advances the read pointer) or by setting
+  ``TBUF_RPTR``. A read through ``TBUF_DATA_LO`` or ``TBUF_DATA_HI`` takes the RAM's only
+  port in that cycle, in which the buffer refuses a write; the packer's accumulator holds the
+  word. The core is never halted to read the buffer.
 
 Registers
 =========
@@ -192,8 +212,8 @@ Register port of the unit (``od_trace_regs``): ``reg_req_i``, ``reg_we_i``,
 ``reg_addr_i[7:0]`` (byte offset), ``reg_wdata_i[31:0]``; ``reg_rvalid_o`` with
 ``reg_rdata_o[31:0]`` and ``reg_err_o`` in the next cycle (one access per cycle, no wait
 state). Same clock as the core; the debug unit maps it into its APB space through its
-crossing (integration). Reset values are 0. Offsets not listed and unaligned offsets answer
-``reg_err_o``.
+crossing (integration). Reset values are 0. Offsets not listed, unaligned offsets and writes
+of the read-only registers answer ``reg_err_o``.
 
 .. list-table::
    :header-rows: 1
@@ -207,7 +227,8 @@ crossing (integration). Reset values are 0. Offsets not listed and unaligned off
      - ``TRACE_CTRL``
      - RW
      - [0] EN; [1] SINK (0 port, 1 buffer); [2] BUFMODE (0 circular, 1 stop-when-full);
-       [3] TS (timestamp in start and trap packets); [4] START_BP (``start_i`` starts
+       [3] TS (time field in format 3 start and trap packets: the decoder's ``notime_p``
+       must be 0); [4] START_BP (``start_i`` starts
        tracing; else EN starts it); [5] STOP_BP (``stop_i`` stops tracing); [6] FILT_ADDR
        (trace only pc in [``TRACE_ADDR_LO``, ``TRACE_ADDR_HI``)); [8] PRIV_U, [9] PRIV_M
        (privileges traced; both 0 trace all)
@@ -269,21 +290,82 @@ port on new top-level ports. The unit has no path into the core.
 Verification
 ============
 
-``make trace-test`` (``dv/unit/trace``, both configurations): the unit testbench replays
-retirement logs captured from top-level programs (``+rvfi_log`` of the testbench-only
-monitor ``dv/tb/od_rvfi_log.sv``) into ``od_trace``, collects the trace from the port (with
-random backpressure in one run) or reads the buffer through the register port, and
-``dv/trace`` (``riscv-etrace``, from crates.io) decodes it with the program's ELF; the
-decoded instruction sequence is compared with the log instruction by instruction, and
-after an overflow marker the decoded segment must continue the log at the resynchronized
-instruction. See the test plan's trace section.
+``make trace-test`` (npu-control): ``dv/scripts/trace_test.py`` runs each program of
+``TRACE_PROGS`` at the top level with ``+rvfi_log`` (the testbench-only monitor
+``dv/tb/od_rvfi_log.sv``, bound into ``od_tb_top``, writes every retirement with its cycle);
+the unit testbench ``od_trace_tb`` replays the log into ``od_trace`` cycle for cycle, and
+``dv/trace`` decodes the trace with the program's ELF and compares the rebuilt instruction
+sequence with the log instruction by instruction. Run variants: ``port`` (port always
+ready), ``bp`` (port ready half of the cycles and not at all for an eighth of the program's
+cycles, four times: an overflow marker required), ``full`` (stop-when-full buffer read one
+word per 400 cycles through the register port, for the programs whose trace exceeds the
+buffer: an overflow marker required), ``sync`` (a start packet every 16 packets, time field
+on). After an overflow marker each decoded segment must continue the log at a later point,
+and the markers must equal ``TRACE_LOST``. Results: test plan, "Instruction trace".
 
-Timing
-======
+The decoder is the ``riscv-etrace`` crate (0.10.0) with two additions in ``dv/trace``,
+written from this page and the two specifications, not from the RTL: the loop model above
+(the tracer's view of an instruction at a model loop end is a branch to the loop start) and,
+at an interrupt trap packet, a support and a start packet in its place: the crate keeps a
+branch-map bit across an interrupt trap packet (the specification's reference decoder clears
+the branch map at every format 3 packet), which would give the handler's first branch the
+outcome of the interrupted instruction's.
 
-``od_trace_encoder`` alone: see "Synthesis" below.
+Measured figures
+================
+
+Trace bits per retired instruction (all bytes of the encapsulated packets; ``port`` run of
+``make trace-test``, command ``make trace-test``, figures on the ``port`` lines):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 18 34
+
+   * - Program
+     - Retired
+     - Bits/instr.
+     - Goal
+   * - ``bench_control`` (control code)
+     - 193,724
+     - 0.421
+     - 0.5 or fewer: met
+   * - ``bench_fir`` (FIR, hardware loops)
+     - 157,958
+     - 0.098
+     - 0.05 or fewer: not met (one bit per iteration; see "Loop rule")
+   * - ``irq_latency`` (32 interrupts)
+     - 1,515
+     - 2.260
+     - none
+   * - ``irq_hwloop`` (320 interrupts in loops)
+     - 72,461
+     - 3.248
+     - none
+   * - ``irq_random`` (40 interrupts)
+     - 47,362
+     - 1.221
+     - none
+
+Integration
+===========
+
+Not yet done in this release: ``od_trace`` in ``od_top`` and ``od_top_sensor_hub`` with
+``rvfi_i`` = ``rvfi_o``, ``start_i`` and ``stop_i`` from the debug unit's breakpoint and
+watchpoint matches, the register port in the debug unit's APB map, and the trace port on new
+top-level ports. The unit has no path into the core, so the timing chapter's cycle counts do
+not depend on it; that was not measured at the top level in this release. The sensor-hub
+buffer (128 entries of 64 bits) has no ASAP7 mapping in ``od_ram_1p`` (its depth is not a
+multiple of 256); the behavioural model simulates it.
 
 Synthesis
 =========
 
-Not yet run.
+``od_trace_encoder`` (with ``od_trace_pkt_stage``) on its own: ``sh syn/unit_timing.sh
+od_trace_encoder build/syn_trace_enc rtl/pkg/od_pkg.sv rtl/trace/od_trace_pkg.sv
+rtl/trace/od_trace_pkt_stage.sv rtl/trace/od_trace_encoder.sv`` (Yosys ``read_slang``,
+``synth -flatten``, ``dfflibmap``, ``abc -D 2500`` on the ASAP7 RVT slow-corner libraries;
+OpenROAD ``repair_design`` with a fanout limit of 16 before placement, a 2500 ps clock, ports
+at 0 ps, no wires: indicative only): worst setup slack +824 ps (worst register-to-register
+path 1676 ps, from the pending instruction's register through the two packet decisions to
+the branch-map and lost-state registers); the asynchronous reset's recovery check is left to
+the placed design.

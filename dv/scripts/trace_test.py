@@ -6,9 +6,11 @@ For each program of --progs on --config: the top-level simulation runs the progr
 od_trace_tb replays the log into od_trace in each run variant; the decoder (dv/trace, on the
 riscv-etrace crate) rebuilds the instruction sequence from the trace and the ELF and compares
 it with the log, and its count of overflow markers must equal the unit's TRACE_LOST count.
-Variants: "port" (trace port always ready), "bp" (trace port ready 5 % of
-the cycles: at least one overflow marker required), "full" (stop-when-full buffer drained one
-word per 40 cycles: at least one overflow required), "sync" (port, a start packet every 16
+Variants: "port" (trace port always ready), "bp" (trace port ready half of the cycles and
+not at all in the first quarter of each half of the program's cycles: at least one overflow
+marker, and so a resynchronization, required), "full"
+(stop-when-full buffer drained one word per 400 cycles, for the programs of --full-progs, whose
+trace exceeds the buffer: at least one overflow required), "sync" (port, a start packet every 16
 packets, timestamps on). Prints one line per run and, for the "port" variant, the trace bits
 per retired instruction; exits non-zero if any run fails.
 """
@@ -20,8 +22,8 @@ import sys
 
 VARIANTS = {
     "port": (["+sink=port"], "any"),
-    "bp": (["+sink=port", "+ready_pct=5"], "some"),
-    "full": (["+sink=buf", "+bufmode=1", "+drain=40"], "some"),
+    "bp": (["+sink=port", "+ready_pct=50"], "some"),
+    "full": (["+sink=buf", "+bufmode=1", "+drain=400"], "some"),
     "sync": (["+sink=port", "+sync=16", "+ts"], "any"),
 }
 TIMEOUT_S = 900
@@ -43,6 +45,8 @@ def main():
     ap.add_argument("--config", default="npu-control")
     ap.add_argument("--progs", required=True, help="comma-separated program names")
     ap.add_argument("--variants", default=",".join(VARIANTS))
+    ap.add_argument("--full-progs", default="",
+                    help="programs whose trace exceeds the buffer: the only ones run in 'full'")
     ap.add_argument("--decoder", required=True)
     ap.add_argument("--unit-tb", help="unit testbench binary (default: the build folder's)")
     ap.add_argument("--reuse-logs", action="store_true",
@@ -67,9 +71,16 @@ def main():
             failed += 1
             continue
         for var in args.variants.split(","):
+            if var == "full" and prog not in args.full_progs.split(","):
+                continue
             plus, lost_rule = VARIANTS[var]
             tfile = os.path.join(wdir, f"{prog}.{var}.trace")
             ulog = os.path.join(wdir, f"{prog}.{var}.unit.log")
+            if var == "bp":
+                # port not ready for a quarter of the program's cycles, twice
+                with open(rlog, encoding="utf-8") as f:
+                    cycles = int(f.read().split("\n")[-2].split()[0], 16)
+                plus = plus + [f"+stall={max(200, cycles // 4)}"]
             rc = run([utb, "+verilator+rand+reset+2", "+verilator+seed+1", "+log=" + rlog,
                       "+out=" + tfile] + plus, ulog)
             text = open(ulog, encoding="utf-8").read()
@@ -89,9 +100,10 @@ def main():
             if ok and lost_rule == "none" and lost != 0:
                 ok = False
                 last += f" [overflow not allowed in this variant: {lost}]"
-            if ok and lost_rule == "some" and lost == 0:
+            mk = re.search(r"(\d+) overflow markers", last)
+            if ok and lost_rule == "some" and (not mk or int(mk.group(1)) == 0):
                 ok = False
-                last += " [no overflow: the variant did not test one]"
+                last += " [no overflow marker: the variant did not test a resynchronization]"
             print(f"{'PASS' if ok else 'FAIL'} {args.config} {prog} {var}: {last}")
             failed += 0 if ok else 1
     print(f"trace test: {failed} failed")

@@ -79,7 +79,7 @@ module od_trace
   end
 
   od_trace_regs #(
-    .BufAw (BufAw)
+    .BufAw(BufAw)
   ) u_regs (
     .clk_i,
     .rst_ni,
@@ -148,7 +148,7 @@ module od_trace
   assign word_ready = ctrl.sink ? buf_wr_ready : trace_ready_i;
 
   od_trace_buf #(
-    .Entries (Cfg.trace_buf_entries)
+    .Entries(Cfg.trace_buf_entries)
   ) u_buf (
     .clk_i,
     .rst_ni,
@@ -172,10 +172,18 @@ module od_trace
   // Assertions
   // ------------------------------------------------------------------------------------------
 `ifdef OD_ASSERT_ON
-  // trace port: valid and data hold until ready
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (trace_valid_o && !trace_ready_i && !ctrl.sink) |=>
-                   (trace_valid_o && $stable(trace_data_o)) || ctrl.sink);
+  // trace port: valid and data hold until ready (the sink stays selected)
+  logic        port_wait_q;
+  logic [63:0] port_data_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) port_wait_q <= 1'b0;
+    else port_wait_q <= trace_valid_o && !trace_ready_i;
+  end
+  always_ff @(posedge clk_i) port_data_q <= trace_data_o;
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !port_wait_q || ctrl.sink ||
+                   trace_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !port_wait_q || ctrl.sink ||
+                   (trace_data_o == port_data_q));
 `endif
 
 endmodule

@@ -159,7 +159,9 @@ module od_trace_packer
           end else begin
             pay[1:0] = 2'b01;
             pay[6:2] = desc_i.nbr;
-            unique case (map_len_sel(desc_i.nbr))
+            unique case (map_len_sel(
+                desc_i.nbr
+            ))
               3'd0: begin
                 pay[7] = desc_i.bmap[0];
                 pay[41:8] = af;
@@ -200,7 +202,7 @@ module od_trace_packer
     pay_fill = (pay & mask) | (pay_sign ? ~mask : '0);
     pay_bytes = 4'd1;
     for (int k = 1; k < PayW / 8; k++) begin
-      if (pay_fill[8*k +: 8] != {8{pay_fill[8*k-1]}}) pay_bytes = 4'(k + 1);
+      if (pay_fill[8*k+:8] != {8{pay_fill[8*k-1]}}) pay_bytes = 4'(k + 1);
     end
   end
 
@@ -212,7 +214,7 @@ module od_trace_packer
     pkt_bytes_d = 5'd1 + 5'(pay_bytes);
     // bytes past the packet's length are zero
     for (int k = 0; k < TR_PKT_BYTES; k++) begin
-      if (k >= int'(pkt_bytes_d)) pkt_d[8*k +: 8] = 8'h00;
+      if (k >= int'(pkt_bytes_d)) pkt_d[8*k+:8] = 8'h00;
     end
   end
 
@@ -312,7 +314,9 @@ module od_trace_packer
 `ifdef OD_ASSERT_ON
   // an offered word holds until it is taken
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (out_valid_o && !out_ready_i) |=> (out_valid_o && $stable(out_data_o)));
+                   (out_valid_o && !out_ready_i) |=> (out_valid_o && $stable(
+      out_data_o
+  )));
   // a descriptor holds until taken
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (desc_valid_i && !desc_ready_o) |=> desc_valid_i);

@@ -4,7 +4,8 @@
 //! Usage: od_trace_decode --trace FILE --elf FILE --log FILE [--expect-lost N] [--ts]
 //!
 //! The trace is the byte stream of the trace port or buffer: packets in the Unformatted Trace &
-//! Diagnostic Data Packet Encapsulation for RISC-V format (no source ID, no timestamp) carrying Efficient Trace for RISC-V payloads with the encoder parameters of
+//! Diagnostic Data Packet Encapsulation for RISC-V format (no source ID, no timestamp)
+//! carrying Efficient Trace for RISC-V payloads with the encoder parameters of
 //! the trace page (iaddress_lsb_p 1, ecause_width_p 7, differential addresses; with --ts a
 //! 32-bit time field in format 3 packets, notime_p 0). The crate
 //! decodes the packets and follows the program through the ELF. This program adds what the
@@ -16,8 +17,9 @@
 //!
 //! The log has one line per retirement: cycle slot pc insn pc_wdata trap intr intr_cause mode
 //! (hex). Expected sequence: the pc of every retirement with trap = 0, up to the first jump to
-//! itself (the end of a program; a decoder takes it for the end of the trace). After a support packet
-//! with qual_status trace_lost the decoded sequence must continue the log at a later point.
+//! itself (the end of a program; a decoder takes it for the end of the trace). After a
+//! support packet with qual_status trace_lost the decoded sequence must continue the log at a
+//! later point.
 
 use std::collections::HashMap;
 use std::process::exit;
@@ -152,7 +154,9 @@ impl Binary<Option<instruction::Kind>> for LoopBinary<'_> {
             }
         }
         // LP.SETUP with pred = 0 and a body of more than one instruction: custom-3, funct3 110
-        if (raw & 0x7f) == 0x7b && ((raw >> 12) & 7) == 6 && (raw >> 28) == 0
+        if (raw & 0x7f) == 0x7b
+            && ((raw >> 12) & 7) == 6
+            && (raw >> 28) == 0
             && ((raw >> 20) & 0xff) != 2
         {
             let k = ((raw >> 7) & 1) as usize;
@@ -193,7 +197,11 @@ fn parse_args() -> Args {
     let v: Vec<String> = std::env::args().skip(1).collect();
     let mut i = 0;
     while i < v.len() {
-        let val = || v.get(i + 1).cloned().unwrap_or_else(|| fail("missing option value"));
+        let val = || {
+            v.get(i + 1)
+                .cloned()
+                .unwrap_or_else(|| fail("missing option value"))
+        };
         match v[i].as_str() {
             "--trace" => a.trace = val(),
             "--elf" => a.elf = val(),
@@ -239,7 +247,7 @@ fn read_log(path: &str) -> Vec<u64> {
             pcs.push(hex(f[2]));
             // a jump to itself ends the program (and the decodable trace)
             let insn = hex(f[3]);
-            let jump = (insn & 0x7f) == 0x6f || (insn & 0xe003) == 0xa001;  // JAL, C.J
+            let jump = (insn & 0x7f) == 0x6f || (insn & 0xe003) == 0xa001; // JAL, C.J
             if jump && hex(f[4]) == hex(f[2]) {
                 break;
             }
@@ -267,9 +275,7 @@ fn decode(trace: &[u8], binary: LoopBinary, params: &Parameters) -> Decoded {
         payload_bytes: 0,
         lost: 0,
     };
-    let mut decoder = packet::builder()
-        .with_params(params)
-        .decoder(trace);
+    let mut decoder = packet::builder().with_params(params).decoder(trace);
     let mut tracer: Tracer<LoopBinary> = tracer::builder()
         .with_binary(binary)
         .with_params(params)
@@ -351,7 +357,8 @@ fn decode(trace: &[u8], binary: LoopBinary, params: &Parameters) -> Decoded {
                 tracer.binary_mut().restore(model);
             }
             for it in tracer.by_ref() {
-                let it = it.unwrap_or_else(|e| fail(&format!("after payload {}: {e:?}", out.packets)));
+                let it =
+                    it.unwrap_or_else(|e| fail(&format!("after payload {}: {e:?}", out.packets)));
                 if std::env::var_os("OD_TRACE_DEBUG").is_some() {
                     eprintln!("  item {:#x}", it.pc());
                 }
@@ -371,7 +378,11 @@ fn place(seg: &[u64], log: &[u64], from: usize, exact_start: bool) -> Option<usi
     if seg.is_empty() {
         return Some(from);
     }
-    let last = if exact_start { from } else { log.len().saturating_sub(seg.len()) };
+    let last = if exact_start {
+        from
+    } else {
+        log.len().saturating_sub(seg.len())
+    };
     if from + seg.len() > log.len() {
         return None;
     }
@@ -383,7 +394,8 @@ fn place(seg: &[u64], log: &[u64], from: usize, exact_start: bool) -> Option<usi
 fn main() {
     let args = parse_args();
     let elf_data = std::fs::read(&args.elf).unwrap_or_else(|e| fail(&format!("{}: {e}", args.elf)));
-    let trace = std::fs::read(&args.trace).unwrap_or_else(|e| fail(&format!("{}: {e}", args.trace)));
+    let trace =
+        std::fs::read(&args.trace).unwrap_or_else(|e| fail(&format!("{}: {e}", args.trace)));
     let log = read_log(&args.log);
 
     let parsed = elf::ElfBytes::<elf::endian::LittleEndian>::minimal_parse(&elf_data)
@@ -391,7 +403,9 @@ fn main() {
     let mut words = HashMap::new();
     for ph in parsed.segments().into_iter().flat_map(|s| s.iter()) {
         if ph.p_type == elf::abi::PT_LOAD && ph.p_flags & elf::abi::PF_X != 0 {
-            let data = parsed.segment_data(&ph).unwrap_or_else(|e| fail(&format!("ELF: {e}")));
+            let data = parsed
+                .segment_data(&ph)
+                .unwrap_or_else(|e| fail(&format!("ELF: {e}")));
             for (i, c) in data.chunks(2).enumerate() {
                 let h = c[0] as u16 | ((*c.get(1).unwrap_or(&0) as u16) << 8);
                 words.insert(ph.p_vaddr + 2 * i as u64, h);
@@ -421,10 +435,19 @@ fn main() {
     // compare: the first segment from the log's start, each later one after a gap
     let mut pos = 0usize;
     for (n, seg) in d.segments.iter().enumerate() {
+        // a resumption at the program's final jump to itself repeats that instruction only
+        if n > 0 && !seg.is_empty() && log.last().is_some_and(|l| seg.iter().all(|p| p == l)) {
+            pos = log.len();
+            continue;
+        }
         match place(seg, &log, pos, n == 0) {
             Some(p) => pos = p,
             None => {
-                let k = seg.iter().zip(&log[pos.min(log.len())..]).take_while(|(a, b)| a == b).count();
+                let k = seg
+                    .iter()
+                    .zip(&log[pos.min(log.len())..])
+                    .take_while(|(a, b)| a == b)
+                    .count();
                 fail(&format!(
                     "segment {n} ({} instructions) does not continue the log at {pos}; first \
                      difference at {}: decoded {:#x}, log {:#x}",
@@ -436,12 +459,21 @@ fn main() {
             }
         }
     }
-    if pos != log.len() {
-        fail(&format!("decoded sequence ends at instruction {pos} of {}", log.len()));
+    // an overflow with no later instruction to resume at leaves no marker: the trace ends early
+    let trailing_loss = args.expect_lost == Some(d.lost + 1) && pos != log.len();
+    if pos != log.len() && !trailing_loss {
+        fail(&format!(
+            "decoded sequence ends at instruction {pos} of {} ({} overflow markers)",
+            log.len(),
+            d.lost
+        ));
     }
     if let Some(n) = args.expect_lost {
-        if n != d.lost {
-            fail(&format!("{} overflow markers decoded, {n} overflow events counted", d.lost));
+        if n != d.lost && !trailing_loss {
+            fail(&format!(
+                "{} overflow markers decoded, {n} overflow events counted",
+                d.lost
+            ));
         }
     }
     let bits = 8 * d.payload_bytes;

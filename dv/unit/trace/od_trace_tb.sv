@@ -7,7 +7,8 @@
 // log. Sink +sink=port (default): the trace port, taken with probability +ready_pct (default
 // 100) each cycle. +sink=buf: the trace buffer, +bufmode=0 circular or 1 stop-when-full, read
 // through the register port, one word per +drain=N cycles while the log runs (0: only at the
-// end). +sync=N sets TRACE_SYNC; +ts sets TRACE_CTRL.TS. At the end the unit is disabled (the
+// end). +stall=N: the port is also not ready in the first N of every 2N replay cycles.
+// +sync=N sets TRACE_SYNC; +ts sets TRACE_CTRL.TS. At the end the unit is disabled (the
 // last instruction is reported and the partial word flushed) and the rest is collected.
 // Prints "od_trace_tb: lost=N words=M" (N: TRACE_LOST, compared by the runner with the
 // decoded overflow markers); fails on a register error, an overrun of a circular buffer that
@@ -41,7 +42,7 @@ module od_trace_tb
   logic [3:0]  trace_bytes;
 
   od_trace #(
-    .Cfg (Cfg)
+    .Cfg(Cfg)
   ) dut (
     .clk_i         (clk),
     .rst_ni        (rst_n),
@@ -73,6 +74,7 @@ module od_trace_tb
   int          bufmode;
   int          drain;
   int          sync_period;
+  int          stall;
   int          out_fd;
   int          log_fd;
   longint unsigned words;
@@ -152,8 +154,19 @@ module od_trace_tb
     have = 0;
     forever begin
       if (!have) begin
-        n = $fscanf(log_fd, "%h %h %h %h %h %h %h %h %h\n", cyc, slot, pc, insn, npc, trap, intr,
-                    cause, mode);
+        n = $fscanf(
+            log_fd,
+            "%h %h %h %h %h %h %h %h %h\n",
+            cyc,
+            slot,
+            pc,
+            insn,
+            npc,
+            trap,
+            intr,
+            cause,
+            mode
+        );
         if (n != 9) break;
         have = 1;
       end
@@ -191,8 +204,12 @@ module od_trace_tb
     end
   end
 
+  // ready with probability ready_pct, and never in the first half of every 2 * stall cycles
+  longint unsigned tb_cycle = 0;
   always @(negedge clk) begin
-    trace_ready <= ($urandom_range(99) < ready_pct);
+    tb_cycle <= tb_cycle + 1;
+    trace_ready <= ($urandom_range(99) < ready_pct) &&
+                   !((stall > 0) && ((tb_cycle % (2 * 64'(stall))) < 64'(stall)) && !replay_done);
   end
 
   // +debug: the descriptors the encoder writes
@@ -212,11 +229,19 @@ module od_trace_tb
       end
       for (int s = 0; s < 2; s++) begin
         if (dut.u_encoder.cls_q[s].valid)
-          $display("%0t   rec%0d pc=%08x q=%0d b=%0d br=%0d tk=%0d upd=%0d mis=%0d bcnt=%0d", $time,
-                   s, dut.u_encoder.cls_q[s].pc, dut.u_encoder.cls_q[s].qual,
-                   dut.u_encoder.cls_q[s].begin_tr, dut.u_encoder.cls_q[s].branch,
-                   dut.u_encoder.cls_q[s].taken, dut.u_encoder.cls_q[s].updiscon,
-                   dut.u_encoder.cls_q[s].mismatch, dut.u_encoder.u_pkt.bcnt_q);
+          $display(
+              "%0t   rec%0d pc=%08x q=%0d b=%0d br=%0d tk=%0d upd=%0d mis=%0d bcnt=%0d",
+              $time,
+              s,
+              dut.u_encoder.cls_q[s].pc,
+              dut.u_encoder.cls_q[s].qual,
+              dut.u_encoder.cls_q[s].begin_tr,
+              dut.u_encoder.cls_q[s].branch,
+              dut.u_encoder.cls_q[s].taken,
+              dut.u_encoder.cls_q[s].updiscon,
+              dut.u_encoder.cls_q[s].mismatch,
+              dut.u_encoder.u_pkt.bcnt_q
+          );
       end
     end
   end
@@ -249,6 +274,7 @@ module od_trace_tb
     if (!$value$plusargs("bufmode=%d", bufmode)) bufmode = 0;
     if (!$value$plusargs("drain=%d", drain)) drain = 0;
     if (!$value$plusargs("sync=%d", sync_period)) sync_period = 0;
+    if (!$value$plusargs("stall=%d", stall)) stall = 0;
     if (sink != "port" && sink != "buf") $fatal(1, "od_trace_tb: FAIL: +sink=port|buf");
     log_fd = $fopen(log_path, "r");
     if (log_fd == 0) $fatal(1, "od_trace_tb: FAIL: cannot open %s", log_path);
@@ -294,10 +320,15 @@ module od_trace_tb
       end
       if (idle < 200) $fatal(1, "od_trace_tb: FAIL: trace port did not drain");
     end else begin
-      repeat (200) @(negedge clk);
-      buf_unread(n, wrapped, full);
-      if (wrapped && bufmode == 0) $fatal(1, "od_trace_tb: FAIL: circular buffer overrun");
-      for (int k = 0; k < n; k++) buf_read_word();
+      // read until the buffer stays empty (words held back by a full buffer follow)
+      idle = 0;
+      while (idle < 4) begin
+        repeat (50) @(negedge clk);
+        buf_unread(n, wrapped, full);
+        if (wrapped && bufmode == 0) $fatal(1, "od_trace_tb: FAIL: circular buffer overrun");
+        for (int k = 0; k < n; k++) buf_read_word();
+        idle = (n == 0) ? idle + 1 : 0;
+      end
     end
     reg_read(TR_REG_LOST, lost);
     $fclose(out_fd);
