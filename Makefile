@@ -198,7 +198,9 @@ test: $(foreach c,$(SIM_VARIANTS),$(call sim_bin,$(c))) $(TEST_ELFS) $(RANDOM_EL
 TRACE_DEC   := $(BUILD_DIR)/trace/cargo/release/od_trace_decode
 TRACE_PROGS := bench_control bench_fir irq_latency irq_nested irq_hwloop irq_random irq_overflow \
                hwloop_basic hwloop_random hwloop_mispredict debug_run random_mixed_1
-# programs whose trace exceeds the 4 KB buffer: the stop-when-full overflow run
+# programs with enough packets to overflow under backpressure, and those whose trace exceeds the
+# 4 KB buffer: the backpressure and stop-when-full overflow runs
+TRACE_BP    := $(filter-out hwloop_random hwloop_mispredict,$(TRACE_PROGS))
 TRACE_FULL  := bench_control irq_hwloop irq_random hwloop_basic
 $(TRACE_DEC): dv/trace/Cargo.toml dv/trace/Cargo.lock dv/trace/src/main.rs
 	CARGO_TARGET_DIR=$(abspath $(BUILD_DIR)/trace/cargo) cargo build --release --locked \
@@ -208,6 +210,7 @@ trace-test: $(call sim_bin,npu-control) $(call unit_bin,trace,od_trace_tb,npu-co
     $(TRACE_DEC) $(foreach p,$(TRACE_PROGS),$(BUILD_DIR)/sw/npu-control/$(p).elf)
 	$(PYTHON) dv/scripts/trace_test.py --build-dir $(BUILD_DIR) --config npu-control \
 	  --decoder $(TRACE_DEC) --progs $(subst $(space),$(comma),$(strip $(TRACE_PROGS))) \
+	  --bp-progs $(subst $(space),$(comma),$(strip $(TRACE_BP))) \
 	  --full-progs $(subst $(space),$(comma),$(strip $(TRACE_FULL)))
 
 BENCH_PROGS := bench_fir bench_fir_rv32 bench_control irq_latency irq_latency_pin irq_late_arrival \

@@ -40,6 +40,7 @@ describes the design as specified. Each unit page carries a status line; a unit 
    units/biu
    units/pmp
    units/debug
+   units/trace
 
 Conventions
 ===========

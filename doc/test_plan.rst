@@ -505,6 +505,44 @@ happened.
      - ``debug_run`` (exists, both configurations, ``+expect_corner=step_loop_end``)
      - a debug step whose one instruction is a loop end
 
+Instruction trace
+=================
+
+``make trace-test`` (npu-control; the unit page is ``doc/units/trace.rst``). Each program's
+retirement log (``+rvfi_log``) is replayed into ``od_trace`` by ``dv/unit/trace/od_trace_tb``;
+``dv/trace`` (the ``riscv-etrace`` crate with the trace page's loop model) rebuilds the
+instruction sequence from the trace and the ELF; it must equal the log instruction by
+instruction, or, after each overflow marker, continue the log at a later point, with as many
+markers as ``TRACE_LOST`` counts. Last run (npu-control, 12 programs: ``bench_control``,
+``bench_fir``, ``irq_latency``, ``irq_nested``, ``irq_hwloop``, ``irq_random``,
+``irq_overflow``, ``hwloop_basic``, ``hwloop_random``, ``hwloop_mispredict``, ``debug_run``,
+``random_mixed_1``): every ``port`` and ``sync`` run decodes to its log (``hwloop_basic``
+with two overflows in ``port``, from its one-instruction loops, which are outside the loop
+model); every ``bp`` and ``full`` run shows overflow markers and resynchronizes (the ``bp``
+runs of ``hwloop_random`` and ``hwloop_mispredict`` were dropped from the list: their 60 and
+19 packets never fill the FIFO). Not run: sensor-hub (the unit testbench builds for it; see
+the report of this release), the random streams other than ``random_mixed_1``, the other
+debug and interrupt programs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Fault (applied once to a copy of the RTL)
+     - Change
+     - Caught by (``port`` run)
+   * - a dropped branch-map bit
+     - ``od_trace_pkt_stage``: ``if (f.branch)`` becomes ``if (f.branch && (cnt != 5'd7))``
+       (the eighth bit of every map is not recorded)
+     - ``bench_control``, ``bench_fir``, ``irq_latency`` (the tracer runs out of branch bits)
+   * - a wrong differential address
+     - ``od_trace_packer``: the last reported address is not updated by a trap packet
+     - ``irq_latency`` (``bench_control`` and ``bench_fir`` have no trap and pass)
+   * - a missing loop back-edge bit
+     - ``od_trace_encoder``: a hardware-loop step records its bit only when it falls
+       through (``branch = !taken``)
+     - ``bench_fir`` (``bench_control`` and ``irq_latency`` have no modelled loop and pass)
+
 Targets
 =======
 

@@ -365,7 +365,6 @@ od_trace_encoder build/syn_trace_enc rtl/pkg/od_pkg.sv rtl/trace/od_trace_pkg.sv
 rtl/trace/od_trace_pkt_stage.sv rtl/trace/od_trace_encoder.sv`` (Yosys ``read_slang``,
 ``synth -flatten``, ``dfflibmap``, ``abc -D 2500`` on the ASAP7 RVT slow-corner libraries;
 OpenROAD ``repair_design`` with a fanout limit of 16 before placement, a 2500 ps clock, ports
-at 0 ps, no wires: indicative only): worst setup slack +824 ps (worst register-to-register
-path 1676 ps, from the pending instruction's register through the two packet decisions to
-the branch-map and lost-state registers); the asynchronous reset's recovery check is left to
-the placed design.
+at 0 ps, no wires: indicative only): worst setup slack +824 ps (the worst register-to-register
+path arrives at 1633 ps, setup included 1676 ps); 1222 um2 of cells, 53 % of it flops. The
+asynchronous reset's recovery check is left to the placed design.

@@ -7,8 +7,9 @@ od_trace_tb replays the log into od_trace in each run variant; the decoder (dv/t
 riscv-etrace crate) rebuilds the instruction sequence from the trace and the ELF and compares
 it with the log, and its count of overflow markers must equal the unit's TRACE_LOST count.
 Variants: "port" (trace port always ready), "bp" (trace port ready half of the cycles and
-not at all in the first quarter of each half of the program's cycles: at least one overflow
-marker, and so a resynchronization, required), "full"
+not at all in the first quarter of each half of the program's cycles, for the programs of
+--bp-progs, whose trace is long enough: at least one overflow marker, and so a
+resynchronization, required), "full"
 (stop-when-full buffer drained one word per 400 cycles, for the programs of --full-progs, whose
 trace exceeds the buffer: at least one overflow required), "sync" (port, a start packet every 16
 packets, timestamps on). Prints one line per run and, for the "port" variant, the trace bits
@@ -45,6 +46,8 @@ def main():
     ap.add_argument("--config", default="npu-control")
     ap.add_argument("--progs", required=True, help="comma-separated program names")
     ap.add_argument("--variants", default=",".join(VARIANTS))
+    ap.add_argument("--bp-progs", default="",
+                    help="programs with enough packets to overflow: the only ones run in 'bp'")
     ap.add_argument("--full-progs", default="",
                     help="programs whose trace exceeds the buffer: the only ones run in 'full'")
     ap.add_argument("--decoder", required=True)
@@ -72,6 +75,8 @@ def main():
             continue
         for var in args.variants.split(","):
             if var == "full" and prog not in args.full_progs.split(","):
+                continue
+            if var == "bp" and prog not in args.bp_progs.split(","):
                 continue
             plus, lost_rule = VARIANTS[var]
             tfile = os.path.join(wdir, f"{prog}.{var}.trace")
