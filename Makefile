@@ -8,7 +8,7 @@
 #                          the scoreboard, the QEMU comparisons and random streams
 #   make sim PROG=x.elf CONFIG=npu-control|sensor-hub   one program (default: alu_reg)
 #   make trace-test        instruction trace unit: top-level programs' retirement logs through
-#                          od_trace, decoded with riscv-etrace and compared (npu-control)
+#                          od_trace, decoded with riscv-etrace and compared, both configurations
 #   make bench             benchmarks on npu-control: FIR MACs per cycle, IPC, RV32IMC ratio,
 #                          FIR under AXI slave traffic, control-code IPC, interrupt latency
 #   make coverage          coverage builds of both configurations (line, branch, cover points),
@@ -205,13 +205,21 @@ TRACE_FULL  := bench_control irq_hwloop irq_random hwloop_basic
 $(TRACE_DEC): dv/trace/Cargo.toml dv/trace/Cargo.lock dv/trace/src/main.rs
 	CARGO_TARGET_DIR=$(abspath $(BUILD_DIR)/trace/cargo) cargo build --release --locked \
 	  --manifest-path dv/trace/Cargo.toml
+# sensor-hub: the programs of both configurations
+TRACE_PROGS_SH := irq_random irq_nested irq_hwloop irq_overflow hwloop_basic hwloop_random \
+                  debug_run random_mixed_1
+trace_list = $(subst $(space),$(comma),$(strip $(1)))
 .PHONY: trace-test
-trace-test: $(call sim_bin,npu-control) $(call unit_bin,trace,od_trace_tb,npu-control) \
-    $(TRACE_DEC) $(foreach p,$(TRACE_PROGS),$(BUILD_DIR)/sw/npu-control/$(p).elf)
+trace-test: $(foreach c,$(CONFIGS),$(call sim_bin,$(c)) $(call unit_bin,trace,od_trace_tb,$(c))) \
+    $(TRACE_DEC) $(foreach p,$(TRACE_PROGS),$(BUILD_DIR)/sw/npu-control/$(p).elf) \
+    $(foreach p,$(TRACE_PROGS_SH),$(BUILD_DIR)/sw/sensor-hub/$(p).elf)
 	$(PYTHON) dv/scripts/trace_test.py --build-dir $(BUILD_DIR) --config npu-control \
-	  --decoder $(TRACE_DEC) --progs $(subst $(space),$(comma),$(strip $(TRACE_PROGS))) \
-	  --bp-progs $(subst $(space),$(comma),$(strip $(TRACE_BP))) \
-	  --full-progs $(subst $(space),$(comma),$(strip $(TRACE_FULL)))
+	  --decoder $(TRACE_DEC) --progs $(call trace_list,$(TRACE_PROGS)) \
+	  --bp-progs $(call trace_list,$(TRACE_BP)) --full-progs $(call trace_list,$(TRACE_FULL))
+	$(PYTHON) dv/scripts/trace_test.py --build-dir $(BUILD_DIR) --config sensor-hub \
+	  --decoder $(TRACE_DEC) --progs $(call trace_list,$(TRACE_PROGS_SH)) \
+	  --bp-progs $(call trace_list,$(filter $(TRACE_BP),$(TRACE_PROGS_SH))) \
+	  --full-progs $(call trace_list,$(filter $(TRACE_FULL),$(TRACE_PROGS_SH)))
 
 BENCH_PROGS := bench_fir bench_fir_rv32 bench_control irq_latency irq_latency_pin irq_late_arrival \
                bench_biquad bench_biquad_rv32 bench_requant bench_requant_rv32 bench_fft \

@@ -508,7 +508,7 @@ happened.
 Instruction trace
 =================
 
-``make trace-test`` (npu-control; the unit page is ``doc/units/trace.rst``). Each program's
+``make trace-test`` (both configurations; the unit page is ``doc/units/trace.rst``). Each program's
 retirement log (``+rvfi_log``) is replayed into ``od_trace`` by ``dv/unit/trace/od_trace_tb``;
 ``dv/trace`` (the ``riscv-etrace`` crate with the trace page's loop model) rebuilds the
 instruction sequence from the trace and the ELF; it must equal the log instruction by

@@ -290,14 +290,14 @@ port on new top-level ports. The unit has no path into the core.
 Verification
 ============
 
-``make trace-test`` (npu-control): ``dv/scripts/trace_test.py`` runs each program of
-``TRACE_PROGS`` at the top level with ``+rvfi_log`` (the testbench-only monitor
+``make trace-test`` (both configurations): ``dv/scripts/trace_test.py`` runs each program of
+``TRACE_PROGS`` (npu-control) and ``TRACE_PROGS_SH`` (sensor-hub) at the top level with ``+rvfi_log`` (the testbench-only monitor
 ``dv/tb/od_rvfi_log.sv``, bound into ``od_tb_top``, writes every retirement with its cycle);
 the unit testbench ``od_trace_tb`` replays the log into ``od_trace`` cycle for cycle, and
 ``dv/trace`` decodes the trace with the program's ELF and compares the rebuilt instruction
 sequence with the log instruction by instruction. Run variants: ``port`` (port always
-ready), ``bp`` (port ready half of the cycles and not at all for an eighth of the program's
-cycles, four times: an overflow marker required), ``full`` (stop-when-full buffer read one
+ready), ``bp`` (port ready half of the cycles and not at all in the first half of the
+program's cycles, for the programs with enough packets: an overflow marker required), ``full`` (stop-when-full buffer read one
 word per 400 cycles through the register port, for the programs whose trace exceeds the
 buffer: an overflow marker required), ``sync`` (a start packet every 16 packets, time field
 on). After an overflow marker each decoded segment must continue the log at a later point,

@@ -7,7 +7,7 @@ od_trace_tb replays the log into od_trace in each run variant; the decoder (dv/t
 riscv-etrace crate) rebuilds the instruction sequence from the trace and the ELF and compares
 it with the log, and its count of overflow markers must equal the unit's TRACE_LOST count.
 Variants: "port" (trace port always ready), "bp" (trace port ready half of the cycles and
-not at all in the first quarter of each half of the program's cycles, for the programs of
+not at all in the first half of the program's cycles, for the programs of
 --bp-progs, whose trace is long enough: at least one overflow marker, and so a
 resynchronization, required), "full"
 (stop-when-full buffer drained one word per 400 cycles, for the programs of --full-progs, whose
@@ -82,10 +82,10 @@ def main():
             tfile = os.path.join(wdir, f"{prog}.{var}.trace")
             ulog = os.path.join(wdir, f"{prog}.{var}.unit.log")
             if var == "bp":
-                # port not ready for a quarter of the program's cycles, twice
+                # port not ready for the first half of the program
                 with open(rlog, encoding="utf-8") as f:
                     cycles = int(f.read().split("\n")[-2].split()[0], 16)
-                plus = plus + [f"+stall={max(200, cycles // 4)}"]
+                plus = plus + [f"+stall={max(200, cycles // 2)}"]
             rc = run([utb, "+verilator+rand+reset+2", "+verilator+seed+1", "+log=" + rlog,
                       "+out=" + tfile] + plus, ulog)
             text = open(ulog, encoding="utf-8").read()
