@@ -202,6 +202,9 @@ TRACE_PROGS := bench_control bench_fir irq_latency irq_nested irq_hwloop irq_ran
 # 4 KB buffer: the backpressure and stop-when-full overflow runs
 TRACE_BP    := $(filter-out hwloop_random hwloop_mispredict,$(TRACE_PROGS))
 TRACE_FULL  := bench_control irq_hwloop irq_random hwloop_basic
+# the address-filter run needs a trace without overflow (hwloop_basic's one-instruction loops
+# overflow the descriptor FIFO)
+TRACE_FILT   = $(filter-out hwloop_basic,$(sort $(TRACE_PROGS) $(TRACE_PROGS_SH)))
 $(TRACE_DEC): dv/trace/Cargo.toml dv/trace/Cargo.lock dv/trace/src/main.rs
 	CARGO_TARGET_DIR=$(abspath $(BUILD_DIR)/trace/cargo) cargo build --release --locked \
 	  --manifest-path dv/trace/Cargo.toml
@@ -215,11 +218,13 @@ trace-test: $(foreach c,$(CONFIGS),$(call sim_bin,$(c)) $(call unit_bin,trace,od
     $(foreach p,$(TRACE_PROGS_SH),$(BUILD_DIR)/sw/sensor-hub/$(p).elf)
 	$(PYTHON) dv/scripts/trace_test.py --build-dir $(BUILD_DIR) --config npu-control \
 	  --decoder $(TRACE_DEC) --progs $(call trace_list,$(TRACE_PROGS)) \
-	  --bp-progs $(call trace_list,$(TRACE_BP)) --full-progs $(call trace_list,$(TRACE_FULL))
+	  --bp-progs $(call trace_list,$(TRACE_BP)) --full-progs $(call trace_list,$(TRACE_FULL)) \
+	  --filt-progs $(call trace_list,$(TRACE_FILT))
 	$(PYTHON) dv/scripts/trace_test.py --build-dir $(BUILD_DIR) --config sensor-hub \
 	  --decoder $(TRACE_DEC) --progs $(call trace_list,$(TRACE_PROGS_SH)) \
 	  --bp-progs $(call trace_list,$(filter $(TRACE_BP),$(TRACE_PROGS_SH))) \
-	  --full-progs $(call trace_list,$(filter $(TRACE_FULL),$(TRACE_PROGS_SH)))
+	  --full-progs $(call trace_list,$(filter $(TRACE_FULL),$(TRACE_PROGS_SH))) \
+	  --filt-progs $(call trace_list,$(TRACE_FILT))
 
 BENCH_PROGS := bench_fir bench_fir_rv32 bench_control irq_latency irq_latency_pin irq_late_arrival \
                bench_biquad bench_biquad_rv32 bench_requant bench_requant_rv32 bench_fft \

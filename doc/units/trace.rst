@@ -300,7 +300,11 @@ ready), ``bp`` (port ready half of the cycles and not at all in the first half o
 program's cycles, for the programs with enough packets: an overflow marker required), ``full`` (stop-when-full buffer read one
 word per 400 cycles through the register port, for the programs whose trace exceeds the
 buffer: an overflow marker required), ``sync`` (a start packet every 16 packets, time field
-on). After an overflow marker each decoded segment must continue the log at a later point,
+on), ``filt`` (the address filter on the 256 bytes from the symbol ``main``: the decoded
+instructions must be exactly the log's instructions in the range, each qualification
+interval a run of the log), ``circ`` (the circular buffer read one word per 40 cycles, which
+keeps up: no overflow and no overwritten word). Not tested: the privilege filter,
+``start_i`` and ``stop_i``, a wrapped circular buffer and register errors. After an overflow marker each decoded segment must continue the log at a later point,
 and the markers must equal ``TRACE_LOST``. Results: test plan, "Instruction trace".
 
 The decoder is the ``riscv-etrace`` crate (0.10.0) with two additions in ``dv/trace``,

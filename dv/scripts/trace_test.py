@@ -11,7 +11,10 @@ not at all in the first half of the program's cycles, for the programs of
 --bp-progs, whose trace is long enough: at least one overflow marker, and so a
 resynchronization, required), "full"
 (stop-when-full buffer drained one word per 400 cycles, for the programs of --full-progs, whose
-trace exceeds the buffer: at least one overflow required), "sync" (port, a start packet every 16
+trace exceeds the buffer: at least one overflow required), "filt" (address filter on the first
+256 bytes from the symbol main, for the programs of --filt-progs, which do not overflow: the decoded instructions must be those of the log in the
+range, in runs of the log, with no overflow), "circ" (circular buffer read one word per 40
+cycles, which keeps up: no overflow and no overwritten word allowed; --filt-progs), "sync" (port, a start packet every 16
 packets, timestamps on). Prints one line per run and, for the "port" variant, the trace bits
 per retired instruction; exits non-zero if any run fails.
 """
@@ -26,7 +29,10 @@ VARIANTS = {
     "bp": (["+sink=port", "+ready_pct=50"], "some"),
     "full": (["+sink=buf", "+bufmode=1", "+drain=400"], "some"),
     "sync": (["+sink=port", "+sync=16", "+ts"], "any"),
+    "filt": (["+sink=port"], "none"),
+    "circ": (["+sink=buf", "+bufmode=0", "+drain=40"], "none"),
 }
+FILT_BYTES = 0x100  # the address filter's range: this many bytes from the symbol main
 TIMEOUT_S = 900
 
 
@@ -48,6 +54,8 @@ def main():
     ap.add_argument("--variants", default=",".join(VARIANTS))
     ap.add_argument("--bp-progs", default="",
                     help="programs with enough packets to overflow: the only ones run in 'bp'")
+    ap.add_argument("--filt-progs", default="",
+                    help="programs that do not overflow: the only ones run in 'filt', 'circ'")
     ap.add_argument("--full-progs", default="",
                     help="programs whose trace exceeds the buffer: the only ones run in 'full'")
     ap.add_argument("--decoder", required=True)
@@ -78,9 +86,18 @@ def main():
                 continue
             if var == "bp" and prog not in args.bp_progs.split(","):
                 continue
+            if var in ("filt", "circ") and prog not in args.filt_progs.split(","):
+                continue
             plus, lost_rule = VARIANTS[var]
             tfile = os.path.join(wdir, f"{prog}.{var}.trace")
             ulog = os.path.join(wdir, f"{prog}.{var}.unit.log")
+            dec_extra = []
+            if var == "filt":
+                nm = subprocess.run(["riscv64-unknown-elf-nm", elf], capture_output=True,
+                                    text=True, check=True).stdout
+                lo = int(next(l.split()[0] for l in nm.splitlines() if l.endswith(" main")), 16)
+                plus = plus + [f"+filt_lo={lo:x}", f"+filt_hi={lo + FILT_BYTES:x}"]
+                dec_extra = ["--filter", f"{lo:x}", f"{lo + FILT_BYTES:x}"]
             if var == "bp":
                 # port not ready for the first half of the program
                 with open(rlog, encoding="utf-8") as f:
@@ -97,7 +114,7 @@ def main():
             lost = int(m.group(1))
             dlog = os.path.join(wdir, f"{prog}.{var}.decode.log")
             dec = [args.decoder, "--trace", tfile, "--elf", elf, "--log", rlog,
-                   "--expect-lost", str(lost)] + (["--ts"] if "+ts" in plus else [])
+                   "--expect-lost", str(lost)] + (["--ts"] if "+ts" in plus else []) + dec_extra
             rc = run(dec, dlog)
             dtext = open(dlog, encoding="utf-8").read().strip().splitlines()
             last = dtext[-1] if dtext else "(no output)"

@@ -183,6 +183,7 @@ struct Args {
     expect_lost: Option<u64>,
     quiet: bool,
     ts: bool,
+    filter: Option<(u64, u64)>,
 }
 
 fn parse_args() -> Args {
@@ -193,6 +194,7 @@ fn parse_args() -> Args {
         expect_lost: None,
         quiet: false,
         ts: false,
+        filter: None,
     };
     let v: Vec<String> = std::env::args().skip(1).collect();
     let mut i = 0;
@@ -210,6 +212,13 @@ fn parse_args() -> Args {
             "--quiet" => {
                 a.quiet = true;
                 i -= 1;
+            }
+            "--filter" => {
+                let p = |s: String| u64::from_str_radix(&s, 16).unwrap_or_else(|_| fail("hex"));
+                let lo = p(val());
+                let hi = p(v.get(i + 2).cloned().unwrap_or_else(|| fail("missing HI")));
+                a.filter = Some((lo, hi));
+                i += 1;
             }
             "--ts" => {
                 a.ts = true;
@@ -266,7 +275,12 @@ struct Decoded {
     lost: u64,
 }
 
-fn decode(trace: &[u8], binary: LoopBinary, params: &Parameters) -> Decoded {
+fn decode(
+    trace: &[u8],
+    binary: LoopBinary,
+    params: &Parameters,
+    split_at_support: bool,
+) -> Decoded {
     let mut out = Decoded {
         segments: vec![Vec::new()],
         traps: 0,
@@ -307,6 +321,10 @@ fn decode(trace: &[u8], binary: LoopBinary, params: &Parameters) -> Decoded {
                 sync::Synchronization::Support(sup) => {
                     if sup.qual_status == sync::QualStatus::TraceLost {
                         out.lost += 1;
+                    }
+                    // every begin of tracing opens a segment; with the address filter a
+                    // segment follows each gap in the qualification
+                    if sup.qual_status == sync::QualStatus::TraceLost || split_at_support {
                         out.segments.push(Vec::new());
                     }
                     begin_pending = true;
@@ -429,7 +447,44 @@ fn main() {
         params.time_width_p = core::num::NonZeroU8::new(32).unwrap();
     }
 
-    let d = decode(&trace, binary, &params);
+    let d = decode(&trace, binary, &params, args.filter.is_some());
+    if let Some((lo, hi)) = args.filter {
+        // filtered trace: the instructions in [lo, hi), each segment a run of them in the log
+        let inside: Vec<u64> = log
+            .iter()
+            .copied()
+            .filter(|p| (lo..hi).contains(p))
+            .collect();
+        let mut pos = 0usize;
+        let mut n = 0usize;
+        for seg in d.segments.iter().filter(|s| !s.is_empty()) {
+            if let Some(p) = seg.iter().find(|p| !(lo..hi).contains(*p)) {
+                fail(&format!("decoded {p:#x} outside the filter range"));
+            }
+            match place(seg, &inside, pos, false) {
+                Some(p) => pos = p,
+                None => fail(&format!("filtered segment at {pos} is not in the log")),
+            }
+            n += seg.len();
+        }
+        if n != inside.len() || d.lost != 0 {
+            fail(&format!(
+                "{n} instructions decoded, {} in the filter range, {} overflows",
+                inside.len(),
+                d.lost
+            ));
+        }
+        println!(
+            "od_trace_decode: PASS: {} retired, {} in the filter range, {n} decoded ({} \
+             segments, 0 overflow markers), {} packets, {} bytes",
+            log.len(),
+            inside.len(),
+            d.segments.len(),
+            d.packets,
+            d.payload_bytes
+        );
+        return;
+    }
     let decoded: usize = d.segments.iter().map(|s| s.len()).sum();
 
     // compare: the first segment from the log's start, each later one after a gap

@@ -8,6 +8,7 @@
 // 100) each cycle. +sink=buf: the trace buffer, +bufmode=0 circular or 1 stop-when-full, read
 // through the register port, one word per +drain=N cycles while the log runs (0: only at the
 // end). +stall=N: the port is also not ready in the first N of every 2N replay cycles.
+// +filt_lo=H +filt_hi=H set the address filter.
 // +sync=N sets TRACE_SYNC; +ts sets TRACE_CTRL.TS. At the end the unit is disabled (the
 // last instruction is reported and the partial word flushed) and the rest is collected.
 // Prints "od_trace_tb: lost=N words=M" (N: TRACE_LOST, compared by the runner with the
@@ -75,6 +76,9 @@ module od_trace_tb
   int          drain;
   int          sync_period;
   int          stall;
+  logic [31:0] filt_lo;
+  logic [31:0] filt_hi;
+  bit          filt = 1'b0;
   int          out_fd;
   int          log_fd;
   longint unsigned words;
@@ -285,10 +289,16 @@ module od_trace_tb
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
     reg_write(TR_REG_SYNC, sync_period);
+    if ($value$plusargs("filt_lo=%h", filt_lo) && $value$plusargs("filt_hi=%h", filt_hi)) begin
+      reg_write(TR_REG_ADDR_LO, filt_lo);
+      reg_write(TR_REG_ADDR_HI, filt_hi);
+      filt = 1'b1;
+    end
     ctrl = 32'h1;
     ctrl[1] = (sink == "buf");
     ctrl[2] = bufmode[0];
     ctrl[3] = $test$plusargs("ts");
+    ctrl[6] = filt;
     reg_write(TR_REG_CTRL, ctrl);
     fork
       begin
