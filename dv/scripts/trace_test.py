@@ -14,7 +14,9 @@ resynchronization, required), "full"
 trace exceeds the buffer: at least one overflow required), "filt" (address filter on the first
 256 bytes from the symbol main, for the programs of --filt-progs, which do not overflow: the decoded instructions must be those of the log in the
 range, in runs of the log, with no overflow), "circ" (circular buffer read one word per 40
-cycles, which keeps up: no overflow and no overwritten word allowed; --filt-progs), "sync" (port, a start packet every 16
+cycles, which keeps up: no overflow and no overwritten word allowed; --filt-progs), "window"
+(START_BP and STOP_BP with start_i at a quarter and stop_i at half of the program's cycles:
+one run of the log decoded, not all of it; --filt-progs), "sync" (port, a start packet every 16
 packets, timestamps on). Prints one line per run and, for the "port" variant, the trace bits
 per retired instruction; exits non-zero if any run fails.
 """
@@ -31,6 +33,7 @@ VARIANTS = {
     "sync": (["+sink=port", "+sync=16", "+ts"], "any"),
     "filt": (["+sink=port"], "none"),
     "circ": (["+sink=buf", "+bufmode=0", "+drain=40"], "none"),
+    "window": (["+sink=port"], "none"),
 }
 FILT_BYTES = 0x100  # the address filter's range: this many bytes from the symbol main
 TIMEOUT_S = 900
@@ -86,7 +89,7 @@ def main():
                 continue
             if var == "bp" and prog not in args.bp_progs.split(","):
                 continue
-            if var in ("filt", "circ") and prog not in args.filt_progs.split(","):
+            if var in ("filt", "circ", "window") and prog not in args.filt_progs.split(","):
                 continue
             plus, lost_rule = VARIANTS[var]
             tfile = os.path.join(wdir, f"{prog}.{var}.trace")
@@ -98,6 +101,12 @@ def main():
                 lo = int(next(l.split()[0] for l in nm.splitlines() if l.endswith(" main")), 16)
                 plus = plus + [f"+filt_lo={lo:x}", f"+filt_hi={lo + FILT_BYTES:x}"]
                 dec_extra = ["--filter", f"{lo:x}", f"{lo + FILT_BYTES:x}"]
+            if var == "window":
+                # start_i at a quarter and stop_i at half of the program's cycles
+                with open(rlog, encoding="utf-8") as f:
+                    cycles = int(f.read().split("\n")[-2].split()[0], 16)
+                plus = plus + [f"+start_at={cycles // 4}", f"+stop_at={cycles // 2}"]
+                dec_extra = ["--window"]
             if var == "bp":
                 # port not ready for the first half of the program
                 with open(rlog, encoding="utf-8") as f:

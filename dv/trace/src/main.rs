@@ -184,6 +184,7 @@ struct Args {
     quiet: bool,
     ts: bool,
     filter: Option<(u64, u64)>,
+    window: bool,
 }
 
 fn parse_args() -> Args {
@@ -195,6 +196,7 @@ fn parse_args() -> Args {
         quiet: false,
         ts: false,
         filter: None,
+        window: false,
     };
     let v: Vec<String> = std::env::args().skip(1).collect();
     let mut i = 0;
@@ -219,6 +221,10 @@ fn parse_args() -> Args {
                 let hi = p(v.get(i + 2).cloned().unwrap_or_else(|| fail("missing HI")));
                 a.filter = Some((lo, hi));
                 i += 1;
+            }
+            "--window" => {
+                a.window = true;
+                i -= 1;
             }
             "--ts" => {
                 a.ts = true;
@@ -447,7 +453,38 @@ fn main() {
         params.time_width_p = core::num::NonZeroU8::new(32).unwrap();
     }
 
-    let d = decode(&trace, binary, &params, args.filter.is_some());
+    let d = decode(
+        &trace,
+        binary,
+        &params,
+        args.filter.is_some() || args.window,
+    );
+    if args.window {
+        // traced between a start and a stop: one run of the log, not all of it
+        let segs: Vec<&Vec<u64>> = d.segments.iter().filter(|s| !s.is_empty()).collect();
+        if segs.len() != 1 || d.lost != 0 {
+            fail(&format!(
+                "{} segments, {} overflows; one run expected",
+                segs.len(),
+                d.lost
+            ));
+        }
+        if place(segs[0], &log, 0, false).is_none() || segs[0].len() >= log.len() {
+            fail(&format!(
+                "the {} traced instructions are not one run of the log",
+                segs[0].len()
+            ));
+        }
+        println!(
+            "od_trace_decode: PASS: {} retired, {} decoded between start and stop, {} packets, \
+             {} bytes",
+            log.len(),
+            segs[0].len(),
+            d.packets,
+            d.payload_bytes
+        );
+        return;
+    }
     if let Some((lo, hi)) = args.filter {
         // filtered trace: the instructions in [lo, hi), each segment a run of them in the log
         let inside: Vec<u64> = log

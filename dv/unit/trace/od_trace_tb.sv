@@ -8,7 +8,8 @@
 // 100) each cycle. +sink=buf: the trace buffer, +bufmode=0 circular or 1 stop-when-full, read
 // through the register port, one word per +drain=N cycles while the log runs (0: only at the
 // end). +stall=N: the port is also not ready in the first N of every 2N replay cycles.
-// +filt_lo=H +filt_hi=H set the address filter.
+// +filt_lo=H +filt_hi=H set the address filter. +start_at=N, +stop_at=M: START_BP, STOP_BP and
+// a start_i, stop_i pulse N, M cycles after the replay begins.
 // +sync=N sets TRACE_SYNC; +ts sets TRACE_CTRL.TS. At the end the unit is disabled (the
 // last instruction is reported and the partial word flushed) and the rest is collected.
 // Prints "od_trace_tb: lost=N words=M" (N: TRACE_LOST, compared by the runner with the
@@ -79,6 +80,8 @@ module od_trace_tb
   logic [31:0] filt_lo;
   logic [31:0] filt_hi;
   bit          filt = 1'b0;
+  int          start_at;
+  int          stop_at;
   int          out_fd;
   int          log_fd;
   longint unsigned words;
@@ -299,11 +302,26 @@ module od_trace_tb
     ctrl[2] = bufmode[0];
     ctrl[3] = $test$plusargs("ts");
     ctrl[6] = filt;
+    if (!$value$plusargs("start_at=%d", start_at)) start_at = -1;
+    if (!$value$plusargs("stop_at=%d", stop_at)) stop_at = -1;
+    ctrl[4] = (start_at >= 0);
+    ctrl[5] = (stop_at >= 0);
     reg_write(TR_REG_CTRL, ctrl);
     fork
       begin
         replay();
         replay_done = 1;
+      end
+      begin
+        // start and stop pulses (breakpoint and watchpoint matches) at replay cycles
+        for (int c = 0; !replay_done && (c <= start_at || c <= stop_at); c++) begin
+          @(negedge clk);
+          start = (c == start_at);
+          stop = (c == stop_at);
+        end
+        @(negedge clk);
+        start = 1'b0;
+        stop = 1'b0;
       end
       begin
         // buffer drain while the log runs
