@@ -291,23 +291,24 @@ Verification
 ============
 
 ``make trace-test`` (both configurations): ``dv/scripts/trace_test.py`` runs each program of
-``TRACE_PROGS`` (npu-control) and ``TRACE_PROGS_SH`` (sensor-hub) at the top level with ``+rvfi_log`` (the testbench-only monitor
-``dv/tb/od_rvfi_log.sv``, bound into ``od_tb_top``, writes every retirement with its cycle);
-the unit testbench ``od_trace_tb`` replays the log into ``od_trace`` cycle for cycle, and
-``dv/trace`` decodes the trace with the program's ELF and compares the rebuilt instruction
-sequence with the log instruction by instruction. Run variants: ``port`` (port always
-ready), ``bp`` (port ready half of the cycles and not at all in the first half of the
-program's cycles, for the programs with enough packets: an overflow marker required), ``full`` (stop-when-full buffer read one
-word per 400 cycles through the register port, for the programs whose trace exceeds the
-buffer: an overflow marker required), ``sync`` (a start packet every 16 packets, time field
-on), ``filt`` (the address filter on the 256 bytes from the symbol ``main``: the decoded
-instructions must be exactly the log's instructions in the range, each qualification
-interval a run of the log), ``circ`` (the circular buffer read one word per 40 cycles, which
-keeps up: no overflow and no overwritten word), ``window`` (``START_BP`` and ``STOP_BP`` with
-a ``start_i`` pulse at a quarter and a ``stop_i`` pulse at half of the program's cycles: one
-run of the log decoded, not all of it). Not tested: the privilege filter, a wrapped
-circular buffer and register errors. After an overflow marker each decoded segment must continue the log at a later point,
-and the markers must equal ``TRACE_LOST``. Results: test plan, "Instruction trace".
+``TRACE_PROGS`` (npu-control) and ``TRACE_PROGS_SH`` (sensor-hub) at the top level with
+``+rvfi_log`` (the testbench-only monitor ``dv/tb/od_rvfi_log.sv``, bound into ``od_tb_top``,
+writes every retirement with its cycle); the unit testbench ``od_trace_tb`` replays the log into
+``od_trace`` cycle for cycle, and ``dv/trace`` decodes the trace with the program's ELF and
+compares the rebuilt instruction sequence with the log instruction by instruction. Run variants:
+``port`` (port always ready), ``bp`` (port ready half of the cycles and not at all in the first
+half of the program's cycles, for the programs with enough packets: an overflow marker
+required), ``full`` (stop-when-full buffer read one word per 400 cycles through the register
+port, for the programs whose trace exceeds the buffer: an overflow marker required), ``sync`` (a
+start packet every 16 packets, time field on), ``filt`` (the address filter on the 256 bytes
+from the symbol ``main``: the decoded instructions must be exactly the log's instructions in the
+range, each qualification interval a run of the log), ``circ`` (the circular buffer read one
+word per 40 cycles, which keeps up: no overflow and no overwritten word), ``window``
+(``START_BP`` and ``STOP_BP`` with a ``start_i`` pulse at a quarter and a ``stop_i`` pulse at
+half of the program's cycles: one run of the log decoded, not all of it). Not tested: the
+privilege filter, a wrapped circular buffer and register errors. After an overflow marker each
+decoded segment must continue the log at a later point, and the markers must equal
+``TRACE_LOST``. Results: test plan, "Instruction trace".
 
 The decoder is the ``riscv-etrace`` crate (0.10.0) with two additions in ``dv/trace``,
 written from this page and the two specifications, not from the RTL: the loop model above

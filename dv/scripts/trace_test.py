@@ -6,19 +6,19 @@ For each program of --progs on --config: the top-level simulation runs the progr
 od_trace_tb replays the log into od_trace in each run variant; the decoder (dv/trace, on the
 riscv-etrace crate) rebuilds the instruction sequence from the trace and the ELF and compares
 it with the log, and its count of overflow markers must equal the unit's TRACE_LOST count.
-Variants: "port" (trace port always ready), "bp" (trace port ready half of the cycles and
-not at all in the first half of the program's cycles, for the programs of
---bp-progs, whose trace is long enough: at least one overflow marker, and so a
-resynchronization, required), "full"
+Variants: "port" (trace port always ready), "bp" (trace port ready half of the cycles and not at
+all in the first half of the program's cycles, for the programs of --bp-progs, whose trace is
+long enough: at least one overflow marker, and so a resynchronization, required), "full"
 (stop-when-full buffer drained one word per 400 cycles, for the programs of --full-progs, whose
 trace exceeds the buffer: at least one overflow required), "filt" (address filter on the first
-256 bytes from the symbol main, for the programs of --filt-progs, which do not overflow: the decoded instructions must be those of the log in the
-range, in runs of the log, with no overflow), "circ" (circular buffer read one word per 40
-cycles, which keeps up: no overflow and no overwritten word allowed; --filt-progs), "window"
-(START_BP and STOP_BP with start_i at a quarter and stop_i at half of the program's cycles:
-one run of the log decoded, not all of it; --filt-progs), "sync" (port, a start packet every 16
-packets, timestamps on). Prints one line per run and, for the "port" variant, the trace bits
-per retired instruction; exits non-zero if any run fails.
+256 bytes from the symbol main, for the programs of --filt-progs, which do not overflow: the
+decoded instructions must be those of the log in the range, in runs of the log, with no
+overflow), "circ" (circular buffer read one word per 40 cycles, which keeps up: no overflow and
+no overwritten word allowed; --filt-progs), "window" (START_BP and STOP_BP with start_i at a
+quarter and stop_i at half of the program's cycles: one run of the log decoded, not all of it;
+--filt-progs), "sync" (port, a start packet every 16 packets, timestamps on). Prints one line
+per run and, for the "port" variant, the trace bits per retired instruction; exits non-zero if
+any run fails.
 """
 import argparse
 import os
