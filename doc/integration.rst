@@ -342,8 +342,8 @@ One parameter ``Cfg`` of type ``od_pkg::od_cfg_t`` sets every size. The two ship
      - 16 KB, 2
      - 0, 2
    * - ``trace_buf_entries``
-     - on-chip trace buffer, 64-bit entries (0: none); next release, not built in this
-       release
+     - on-chip trace buffer of ``od_trace``, 64-bit entries (a power of two, at least 2);
+       the unit is built (``rtl/trace``) but not yet instantiated in the top levels
      - 512
      - 128
 
