@@ -301,14 +301,14 @@ half of the program's cycles, for the programs with enough packets: an overflow 
 required), ``full`` (stop-when-full buffer read one word per 400 cycles through the register
 port, for the programs whose trace exceeds the buffer: an overflow marker required), ``sync`` (a
 start packet every 16 packets, time field on), ``filt`` (the address filter on the 256 bytes
-from the symbol ``main``: the decoded instructions must be exactly the log's instructions in the
-range, each qualification interval a run of the log), ``circ`` (the circular buffer read one
-word per 40 cycles, which keeps up: no overflow and no overwritten word), ``window``
-(``START_BP`` and ``STOP_BP`` with a ``start_i`` pulse at a quarter and a ``stop_i`` pulse at
-half of the program's cycles: one run of the log decoded, not all of it). Not tested: the
-privilege filter, a wrapped circular buffer and register errors. After an overflow marker each
-decoded segment must continue the log at a later point, and the markers must equal
-``TRACE_LOST``. Results: test plan, "Instruction trace".
+from the symbol ``main``: each qualification interval decodes to a run of the log's instructions
+in the range, and all of them are decoded unless an overflow dropped some), ``circ`` (the
+circular buffer read one word per 8 cycles, which keeps up: no overflow and no overwritten
+word), ``window`` (``START_BP`` and ``STOP_BP`` with a ``start_i`` pulse at a quarter and a
+``stop_i`` pulse at half of the program's cycles: the decoded instructions are runs of the log
+in order, not all of it). Not tested: the privilege filter, a wrapped circular buffer and
+register errors. After an overflow marker each decoded segment must continue the log at a later
+point, and the markers must equal ``TRACE_LOST``. Results: test plan, "Instruction trace".
 
 The decoder is the ``riscv-etrace`` crate (0.10.0) with two additions in ``dv/trace``,
 written from this page and the two specifications, not from the RTL: the loop model above

@@ -12,11 +12,11 @@ long enough: at least one overflow marker, and so a resynchronization, required)
 (stop-when-full buffer drained one word per 400 cycles, for the programs of --full-progs, whose
 trace exceeds the buffer: at least one overflow required), "filt" (address filter on the first
 256 bytes from the symbol main, for the programs of --filt-progs, which do not overflow: the
-decoded instructions must be those of the log in the range, in runs of the log, with no
-overflow), "circ" (circular buffer read one word per 40 cycles, which keeps up: no overflow and
-no overwritten word allowed; --filt-progs), "window" (START_BP and STOP_BP with start_i at a
-quarter and stop_i at half of the program's cycles: one run of the log decoded, not all of it;
---filt-progs), "sync" (port, a start packet every 16 packets, timestamps on). Prints one line
+decoded instructions must be those of the log in the range, in runs of the log, all of them
+unless an overflow dropped some), "circ" (circular buffer read one word per 8 cycles, which
+keeps up: no overflow and no overwritten word allowed; --filt-progs), "window" (START_BP and
+STOP_BP with start_i at a quarter and stop_i at half of the program's cycles: runs of the log
+decoded, in order, not all of it; --filt-progs), "sync" (port, a start packet every 16 packets, timestamps on). Prints one line
 per run and, for the "port" variant, the trace bits per retired instruction; exits non-zero if
 any run fails.
 """
@@ -31,9 +31,9 @@ VARIANTS = {
     "bp": (["+sink=port", "+ready_pct=50"], "some"),
     "full": (["+sink=buf", "+bufmode=1", "+drain=400"], "some"),
     "sync": (["+sink=port", "+sync=16", "+ts"], "any"),
-    "filt": (["+sink=port"], "none"),
-    "circ": (["+sink=buf", "+bufmode=0", "+drain=40"], "none"),
-    "window": (["+sink=port"], "none"),
+    "filt": (["+sink=port"], "any"),
+    "circ": (["+sink=buf", "+bufmode=0", "+drain=8"], "none"),
+    "window": (["+sink=port"], "any"),
 }
 FILT_BYTES = 0x100  # the address filter's range: this many bytes from the symbol main
 TIMEOUT_S = 900

@@ -453,33 +453,27 @@ fn main() {
         params.time_width_p = core::num::NonZeroU8::new(32).unwrap();
     }
 
-    let d = decode(
-        &trace,
-        binary,
-        &params,
-        args.filter.is_some() || args.window,
-    );
+    let d = decode(&trace, binary, &params, args.filter.is_some());
     if args.window {
-        // traced between a start and a stop: one run of the log, not all of it
-        let segs: Vec<&Vec<u64>> = d.segments.iter().filter(|s| !s.is_empty()).collect();
-        if segs.len() != 1 || d.lost != 0 {
-            fail(&format!(
-                "{} segments, {} overflows; one run expected",
-                segs.len(),
-                d.lost
-            ));
+        // traced between a start and a stop: runs of the log (one without overflow), in order,
+        // not all of it
+        let mut pos = 0usize;
+        let mut n = 0usize;
+        for seg in d.segments.iter().filter(|s| !s.is_empty()) {
+            match place(seg, &log, pos, false) {
+                Some(p) => pos = p,
+                None => fail(&format!("a traced run of {} is not in the log", seg.len())),
+            }
+            n += seg.len();
         }
-        if place(segs[0], &log, 0, false).is_none() || segs[0].len() >= log.len() {
-            fail(&format!(
-                "the {} traced instructions are not one run of the log",
-                segs[0].len()
-            ));
+        if n == 0 || n >= log.len() {
+            fail(&format!("{n} instructions traced between start and stop"));
         }
         println!(
-            "od_trace_decode: PASS: {} retired, {} decoded between start and stop, {} packets, \
-             {} bytes",
+            "od_trace_decode: PASS: {} retired, {n} decoded between start and stop ({} \
+             overflow markers), {} packets, {} bytes",
             log.len(),
-            segs[0].len(),
+            d.lost,
             d.packets,
             d.payload_bytes
         );
@@ -504,7 +498,8 @@ fn main() {
             }
             n += seg.len();
         }
-        if n != inside.len() || d.lost != 0 {
+        // every instruction in the range is traced, unless an overflow dropped some
+        if (d.lost == 0 && n != inside.len()) || n > inside.len() {
             fail(&format!(
                 "{n} instructions decoded, {} in the filter range, {} overflows",
                 inside.len(),

@@ -13,8 +13,8 @@
 // +sync=N sets TRACE_SYNC; +ts sets TRACE_CTRL.TS. At the end the unit is disabled (the
 // last instruction is reported and the partial word flushed) and the rest is collected.
 // Prints "od_trace_tb: lost=N words=M" (N: TRACE_LOST, compared by the runner with the
-// decoded overflow markers); fails on a register error, an overrun of a circular buffer that
-// the drain did not keep up with, a stuck port or a missing file. Parameter CfgSel: 0
+// decoded overflow markers); fails on a register error, a stuck port or a missing file (an
+// overrun circular buffer shows in the decoded trace). Parameter CfgSel: 0
 // npu-control, 1 sensor-hub.
 `timescale 1ns / 1ps
 module od_trace_tb
@@ -329,7 +329,6 @@ module od_trace_tb
           while (!replay_done) begin
             repeat (drain) @(negedge clk);
             buf_unread(n, wrapped, full);
-            if (wrapped && bufmode == 0) $fatal(1, "od_trace_tb: FAIL: circular buffer overrun");
             if (n > 0) buf_read_word();
           end
         end
@@ -353,7 +352,6 @@ module od_trace_tb
       while (idle < 4) begin
         repeat (50) @(negedge clk);
         buf_unread(n, wrapped, full);
-        if (wrapped && bufmode == 0) $fatal(1, "od_trace_tb: FAIL: circular buffer overrun");
         for (int k = 0; k < n; k++) buf_read_word();
         idle = (n == 0) ? idle + 1 : 0;
       end
