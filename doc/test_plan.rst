@@ -508,40 +508,47 @@ happened.
 Instruction trace
 =================
 
-``make trace-test`` (both configurations; the unit page is ``doc/units/trace.rst``). Each program's
-retirement log (``+rvfi_log``) is replayed into ``od_trace`` by ``dv/unit/trace/od_trace_tb``;
-``dv/trace`` (the ``riscv-etrace`` crate with the trace page's loop model) rebuilds the
-instruction sequence from the trace and the ELF; it must equal the log instruction by
-instruction, or, after each overflow marker, continue the log at a later point, with as many
-markers as ``TRACE_LOST`` counts. Last run (npu-control, 12 programs: ``bench_control``,
+``make trace-test`` (both configurations; the unit page is ``doc/units/trace.rst``). Each
+program's retirement log (``+rvfi_log``) is replayed into ``od_trace`` by
+``dv/unit/trace/od_trace_tb``; ``dv/trace`` (the ``riscv-etrace`` crate with the trace page's
+loop model) rebuilds the instruction sequence from the trace and the ELF; it must equal the log
+instruction by instruction, or, after each overflow marker, continue the log at a later point,
+with as many markers as ``TRACE_LOST`` counts. Run variants (trace page, "Verification"):
+``port``, ``bp`` (backpressure), ``full`` (stop-when-full buffer), ``sync`` (sync period and
+time field), ``filt`` (address filter), ``circ`` (circular buffer), ``window`` (start and stop
+inputs). Last run: 118 runs, all passing (71 on npu-control over 12 programs: ``bench_control``,
 ``bench_fir``, ``irq_latency``, ``irq_nested``, ``irq_hwloop``, ``irq_random``,
 ``irq_overflow``, ``hwloop_basic``, ``hwloop_random``, ``hwloop_mispredict``, ``debug_run``,
-``random_mixed_1``): every ``port`` and ``sync`` run decodes to its log (``hwloop_basic``
-with two overflows in ``port``, from its one-instruction loops, which are outside the loop
-model); every ``bp`` and ``full`` run shows overflow markers and resynchronizes (the ``bp``
-runs of ``hwloop_random`` and ``hwloop_mispredict`` were dropped from the list: their 60 and
-19 packets never fill the FIFO). Not run: sensor-hub (the unit testbench builds for it; see
-the report of this release), the random streams other than ``random_mixed_1``, the other
-debug and interrupt programs.
+``random_mixed_1``; 47 on sensor-hub over the 8 of them that run there), 4 minutes with the
+simulators built. Every ``port`` run decodes to its whole log except ``hwloop_basic`` (two
+overflows from its one-instruction loops, outside the loop model); every ``bp`` and ``full`` run
+shows overflow markers and resynchronizes. The ``bp`` runs of ``hwloop_random`` and
+``hwloop_mispredict`` are not in the list (60 and 19 packets never fill the FIFO), nor the
+``filt``, ``circ`` and ``window`` runs of ``hwloop_basic``. Not run: the other random streams,
+interrupt, loop and debug programs of ``tests.list``; the privilege filter; a wrapped circular
+buffer; register errors. ``make trace-test`` is not part of ``make test``.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 40 30
 
-   * - Fault (applied once to a copy of the RTL)
+   * - Fault (applied once to a copy of the RTL, unit testbench rebuilt from the copy)
      - Change
-     - Caught by (``port`` run)
+     - Caught by (``port`` run on the programs' logs; others not run)
    * - a dropped branch-map bit
      - ``od_trace_pkt_stage``: ``if (f.branch)`` becomes ``if (f.branch && (cnt != 5'd7))``
        (the eighth bit of every map is not recorded)
-     - ``bench_control``, ``bench_fir``, ``irq_latency`` (the tracer runs out of branch bits)
+     - ``bench_control``, ``bench_fir``, ``irq_latency``, ``irq_hwloop`` (the tracer runs out
+       of branch bits)
    * - a wrong differential address
      - ``od_trace_packer``: the last reported address is not updated by a trap packet
-     - ``irq_latency`` (``bench_control`` and ``bench_fir`` have no trap and pass)
+     - ``irq_latency``, ``irq_hwloop`` (``bench_control`` and ``bench_fir`` have no trap and
+       pass)
    * - a missing loop back-edge bit
      - ``od_trace_encoder``: a hardware-loop step records its bit only when it falls
        through (``branch = !taken``)
-     - ``bench_fir`` (``bench_control`` and ``irq_latency`` have no modelled loop and pass)
+     - ``bench_fir``, ``irq_hwloop`` (``bench_control`` and ``irq_latency`` have no modelled
+       loop and pass)
 
 Targets
 =======
