@@ -2,10 +2,12 @@
 Instruction trace encoder
 =========================
 
-Status: next release. Unit built and unit-tested on npu-control (``rtl/trace``, testbench
-``dv/unit/trace``, decoded by ``dv/trace``, a program on the ``riscv-etrace`` crate from
-crates.io; ``make trace-test``). Not yet connected in ``od_top`` or ``od_top_sensor_hub``, and
-its register port is not yet in the debug unit's APB map (see "Integration").
+Status: next release. Unit built and unit-tested on both configurations (``rtl/trace``,
+testbench ``dv/unit/trace``, decoded by ``dv/trace``, a program on the ``riscv-etrace`` crate
+from crates.io; ``make trace-test``). Not yet connected in ``od_top`` or
+``od_top_sensor_hub``, and its register port is not yet in the debug unit's APB map (see
+"Integration"). Known limits: "Loop rule" (loops outside the model), "Measured figures" (the
+FIR goal is not met), exception causes (below).
 
 Function
 ========
@@ -278,6 +280,26 @@ privilege filter and the address filter, taken at the instruction; the first qua
 instruction carries a support packet (``qual_status`` ``no_change``) and a start packet, and
 the last qualified instruction before an unqualified one is reported with its address and a
 support packet (``qual_status`` ``ended_rep``).
+
+Limitations of this release
+===========================
+
+* Loops outside the model (continued after an interrupt return, set up by a CSR write or a
+  predicated LP.SETUP, one-instruction bodies, loop 0's exit into loop 1's back edge at a
+  shared last instruction) cost an address and three format 3 packets per iteration. Because
+  every begin of tracing clears the model, an overflow inside a running loop makes the rest
+  of that loop cost this much, which can cause further overflows (``debug_run`` under
+  backpressure: 394 markers, against none with the port always ready).
+* A FIR-like loop costs one branch-map bit per iteration (0.098 bits per instruction on
+  ``bench_fir`` against the goal of 0.05). Meeting the goal needs the decoder to know the loop
+  count (for example the branch-count payload of the specification's optional branch
+  prediction, format 0, with a predictor model on both sides); not built.
+* Exception causes and ``mtval`` are not on the retirement interface: trap packets of
+  exceptions carry ``ecause`` 0 and ``tval`` 0 until the core adds ``trap_cause``.
+* After a wrap of the circular buffer the oldest word starts inside a packet; the
+  encapsulation has no synchronization pattern, so a debugger must find a packet boundary
+  itself (a sync period bounds the instructions it loses).
+* The sensor-hub buffer depth (128) has no ASAP7 mapping in ``od_ram_1p``.
 
 Integration
 ===========
