@@ -332,6 +332,10 @@ in order, not all of it). Not tested: the privilege filter, a wrapped circular b
 register errors. After an overflow marker each decoded segment must continue the log at a later
 point, and the markers must equal ``TRACE_LOST``. Results: test plan, "Instruction trace".
 
+``make lint`` lints ``od_trace`` (npu-control, behavioural and ASAP7 RAM mapping); Yosys
+(``read_slang``, ``proc``, ``check``) found no problem and no latch in ``od_trace`` (run by hand;
+``make elab`` reads only the top levels).
+
 The decoder is the ``riscv-etrace`` crate (0.10.0) with two additions in ``dv/trace``,
 written from this page and the two specifications, not from the RTL: the loop model above
 (the tracer's view of an instruction at a model loop end is a branch to the loop start) and,
