@@ -199,9 +199,10 @@ TRACE_DEC   := $(BUILD_DIR)/trace/cargo/release/od_trace_decode
 TRACE_PROGS := bench_control bench_fir irq_latency irq_nested irq_hwloop irq_random irq_overflow \
                hwloop_basic hwloop_random hwloop_mispredict debug_run random_mixed_1
 # programs with enough packets to overflow under backpressure, and those whose trace exceeds the
-# 4 KB buffer: the backpressure and stop-when-full overflow runs
+# buffer (4 KB at npu-control, 1 KB at sensor-hub): the backpressure and stop-when-full runs
 TRACE_BP    := $(filter-out hwloop_random hwloop_mispredict,$(TRACE_PROGS))
-TRACE_FULL  := bench_control irq_hwloop irq_random hwloop_basic
+TRACE_FULL  := bench_control irq_hwloop
+TRACE_FULL_SH := irq_random irq_hwloop
 # the address-filter run needs a trace without overflow (hwloop_basic's one-instruction loops
 # overflow the descriptor FIFO)
 TRACE_FILT   = $(filter-out hwloop_basic,$(sort $(TRACE_PROGS) $(TRACE_PROGS_SH)))
@@ -223,7 +224,7 @@ trace-test: $(foreach c,$(CONFIGS),$(call sim_bin,$(c)) $(call unit_bin,trace,od
 	$(PYTHON) dv/scripts/trace_test.py --build-dir $(BUILD_DIR) --config sensor-hub \
 	  --decoder $(TRACE_DEC) --progs $(call trace_list,$(TRACE_PROGS_SH)) \
 	  --bp-progs $(call trace_list,$(filter $(TRACE_BP),$(TRACE_PROGS_SH))) \
-	  --full-progs $(call trace_list,$(filter $(TRACE_FULL),$(TRACE_PROGS_SH))) \
+	  --full-progs $(call trace_list,$(TRACE_FULL_SH)) \
 	  --filt-progs $(call trace_list,$(TRACE_FILT))
 
 BENCH_PROGS := bench_fir bench_fir_rv32 bench_control irq_latency irq_latency_pin irq_late_arrival \

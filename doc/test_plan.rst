@@ -516,17 +516,20 @@ instruction by instruction, or, after each overflow marker, continue the log at 
 with as many markers as ``TRACE_LOST`` counts. Run variants (trace page, "Verification"):
 ``port``, ``bp`` (backpressure), ``full`` (stop-when-full buffer), ``sync`` (sync period and
 time field), ``filt`` (address filter), ``circ`` (circular buffer), ``window`` (start and stop
-inputs). Last run: 118 runs, all passing (71 on npu-control over 12 programs: ``bench_control``,
+inputs). Last run: 115 runs, all passing (69 on npu-control over 12 programs: ``bench_control``,
 ``bench_fir``, ``irq_latency``, ``irq_nested``, ``irq_hwloop``, ``irq_random``,
 ``irq_overflow``, ``hwloop_basic``, ``hwloop_random``, ``hwloop_mispredict``, ``debug_run``,
-``random_mixed_1``; 47 on sensor-hub over the 8 of them that run there), 4 minutes with the
-simulators built. Every ``port`` run decodes to its whole log except ``hwloop_basic`` (two
-overflows from its one-instruction loops, outside the loop model); every ``bp`` and ``full`` run
-shows overflow markers and resynchronizes. The ``bp`` runs of ``hwloop_random`` and
-``hwloop_mispredict`` are not in the list (60 and 19 packets never fill the FIFO), nor the
-``filt``, ``circ`` and ``window`` runs of ``hwloop_basic``. Not run: the other random streams,
-interrupt, loop and debug programs of ``tests.list``; the privilege filter; a wrapped circular
-buffer; register errors. ``make trace-test`` is not part of ``make test``.
+``random_mixed_1``; 46 on sensor-hub over the 8 of them that run there), 2 minutes with the
+simulators built and the top-level logs of an earlier ``make trace-test`` (``--reuse-logs``; the
+logs do not depend on the trace RTL). The ``full`` runs: ``bench_control`` and ``irq_hwloop`` on
+npu-control (4 KB buffer), ``irq_random`` and ``irq_hwloop`` on sensor-hub (1 KB). Every
+``port`` run decodes to its whole log except ``hwloop_basic`` (two overflows from its
+one-instruction loops, outside the loop model); every ``bp`` and ``full`` run shows overflow
+markers and resynchronizes. The ``bp`` runs of ``hwloop_random`` and ``hwloop_mispredict`` are
+not in the list (60 and 19 packets never fill the FIFO), nor the ``filt``, ``circ`` and
+``window`` runs of ``hwloop_basic``. Not run: the other random streams, interrupt, loop and
+debug programs of ``tests.list``; the privilege filter; a wrapped circular buffer; register
+errors. ``make trace-test`` is not part of ``make test``.
 
 .. list-table::
    :header-rows: 1

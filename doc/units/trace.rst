@@ -146,21 +146,26 @@ address. The decoder learns the loop set-up from the ELF and from the trace itse
   first) is a hardware-loop step: its branch-map bit is 0 when it continues at ``start``
   (back edge), 1 when it falls through; a fall-through makes the model loop inactive.
 * Interrupt entry (the first handler instruction with ``intr`` and ``intr_cause[31]``) and
-  every begin of tracing (the start packet after a support packet) clear the model of both
+  every begin of tracing (a start packet after a support packet) clear the model of both
   loops: the decoder knows no loop it has not seen set up. The shadow stack restores the
-  interrupted loops at the MRET; the model does not (no model stack in this release), so the
-  rest of an interrupted loop is traced as in the next point.
+  interrupted loops at the MRET; the model does not (no model stack in this release): the
+  first back edge after the return is learned as in the next point.
 * A retired instruction that is not a branch, jump, MRET or trapped instruction and whose
   next pc is not the one the model gives (a loop set up by a CSR write, a predicated
   LP.SETUP, a loop continued after an interrupt return, the exit of loop 0 into loop 1's
   back edge at a shared last instruction, a loop of one instruction) is reported with its
   address and followed by a support packet (``qual_status`` ``ended_rep``); the next
-  instruction starts with a support and a start packet. The trace stays exact; such a loop
-  costs an address and three format 3 packets per iteration, is outside the loop rule, and a
-  one-instruction loop overflows the descriptor FIFO (the packets of one iteration a cycle
-  do not fit).
-* A loop body of one instruction (LP.SETUP n = 2) is not modelled: its loop-end step would
-  be a branch to itself, which a decoder takes for the end of the trace.
+  instruction starts with a start packet and no support packet before it. A decoder that
+  sees a start packet right after a support packet with ``ended_rep`` or ``ended_ntr`` learns
+  the discontinuity: after clearing the model it sets loop 0 active with ``start`` = the
+  start packet's address and ``end`` = the last instruction it traced (unless they are
+  equal); the encoder does the same. So such a loop costs an address and two format 3
+  packets once, then one bit per iteration; a learned loop that was no loop costs one
+  not-taken bit when its end instruction runs again, which deactivates it.
+* A loop body of one instruction (LP.SETUP n = 2) is neither modelled nor learned: its
+  loop-end step would be a branch to itself, which a decoder takes for the end of the trace.
+  Each of its iterations costs an address and two format 3 packets, which overflows the
+  descriptor FIFO when iterations retire back to back.
 
 So a loop set up by LP.SETUP costs one bit per iteration: a full format 1 packet (1 header
 and 5 payload bytes) per 31 iterations, about 1.55 bits per iteration, whatever the body. A
@@ -285,11 +290,11 @@ Limitations of this release
 ===========================
 
 * Loops outside the model (continued after an interrupt return, set up by a CSR write or a
-  predicated LP.SETUP, one-instruction bodies, loop 0's exit into loop 1's back edge at a
-  shared last instruction) cost an address and three format 3 packets per iteration. Because
-  every begin of tracing clears the model, an overflow inside a running loop makes the rest
-  of that loop cost this much, which can cause further overflows (``debug_run`` under
-  backpressure: 394 markers, against none with the port always ready).
+  predicated LP.SETUP, loop 0's exit into loop 1's back edge at a shared last instruction)
+  cost an address and two format 3 packets before they are learned; one-instruction bodies
+  cost that on every iteration and overflow the FIFO. Nested loops continued after an
+  interrupt are learned one at a time into loop 0, so the outer one is relearned after each
+  inner exit.
 * A FIR-like loop costs one branch-map bit per iteration (0.098 bits per instruction on
   ``bench_fir`` against the goal of 0.05). Meeting the goal needs the decoder to know the loop
   count (for example the branch-count payload of the specification's optional branch
@@ -347,8 +352,9 @@ outcome of the interrupted instruction's.
 Measured figures
 ================
 
-Trace bits per retired instruction (all bytes of the encapsulated packets; ``port`` run of
-``make trace-test``, command ``make trace-test``, figures on the ``port`` lines):
+Trace bits per retired instruction on npu-control (all bytes of the encapsulated packets,
+headers included; measured by ``make trace-test``, the figure at the end of each ``port``
+line):
 
 .. list-table::
    :header-rows: 1
@@ -372,11 +378,11 @@ Trace bits per retired instruction (all bytes of the encapsulated packets; ``por
      - none
    * - ``irq_hwloop`` (320 interrupts in loops)
      - 72,461
-     - 3.248
+     - 1.855
      - none
    * - ``irq_random`` (40 interrupts)
      - 47,362
-     - 1.221
+     - 0.431
      - none
 
 Integration
@@ -398,6 +404,7 @@ od_trace_encoder build/syn_trace_enc rtl/pkg/od_pkg.sv rtl/trace/od_trace_pkg.sv
 rtl/trace/od_trace_pkt_stage.sv rtl/trace/od_trace_encoder.sv`` (Yosys ``read_slang``,
 ``synth -flatten``, ``dfflibmap``, ``abc -D 2500`` on the ASAP7 RVT slow-corner libraries;
 OpenROAD ``repair_design`` with a fanout limit of 16 before placement, a 2500 ps clock, ports
-at 0 ps, no wires: indicative only): worst setup slack +824 ps (the worst register-to-register
-path arrives at 1633 ps, setup included 1676 ps); 1222 um2 of cells, 53 % of it flops. The
-asynchronous reset's recovery check is left to the placed design.
+at 0 ps, no wires: indicative only): worst setup slack +418 ps (the worst register-to-register
+path arrives at 2039 ps at a control register of the packet stage, 36 cells deep); 1286 um2 of
+cells, 51 % of it flops. The asynchronous reset's recovery check is left to the placed
+design.

@@ -132,6 +132,8 @@ module od_trace_encoder
   // classification state: previous instruction qualified (traced), its mismatch, lost state
   logic           prev_qual_q;
   logic           prev_mis_q;
+  logic [31:0]    prev_pc_q;      // pc of the previous instruction (datapath)
+  logic [31:0]    prev_pc_d;
   logic           lost1_q;        // stage 2's view of the lost state, set after stage 3's event
   logic           sync_req_q;     // sync period expired, start packet at the next candidate
   logic           prev_qual_d;
@@ -174,6 +176,7 @@ module od_trace_encoder
     lp_wr = '0;
     prev_qual_d = prev_qual_q;
     prev_mis_d = prev_mis_q;
+    prev_pc_d = prev_pc_q;
     lost1_d = lost1_q;
     sync_ack = 1'b0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -196,6 +199,17 @@ module od_trace_encoder
         if (resume) lost1_d = 1'b0;
         // the decoder knows no loop at a begin or in an interrupt handler
         if (cls_d[s].begin_tr || cls_d[s].irq) lp_act_d = '0;
+        // after a mismatch the decoder learns the discontinuity as loop 0: end at the
+        // mismatched instruction, start at this one (the trace page's loop rule); never a
+        // loop of one instruction, which would be a branch to itself
+        cls_d[s].learn = cls_d[s].begin_tr && prev_mis_d && prev_qual_d && !resume &&
+                         (in_q[s].pc != prev_pc_d);
+        if (cls_d[s].learn) begin
+          lp_act_d[0] = 1'b1;
+          lp_wr[0] = 1'b1;
+          lp_start_d[0] = in_q[s].pc;
+          lp_end_d[0] = prev_pc_d;
+        end
         // hardware-loop step of the model: loop 0 first, non-control instructions only
         ctrl_flow = is_cbr(in_q[s].insn) || is_jal(in_q[s].insn) || is_updiscon(in_q[s].insn);
         step = 1'b0;
@@ -235,6 +249,7 @@ module od_trace_encoder
         cls_d[s].mismatch = cls_d[s].mismatch && cls_d[s].qual;
         prev_qual_d = cls_d[s].qual;
         prev_mis_d = cls_d[s].mismatch;
+        prev_pc_d = in_q[s].pc;
       end
     end
   end
@@ -251,6 +266,10 @@ module od_trace_encoder
       prev_mis_q <= prev_mis_d;
       lost1_q <= lost1_d || lost_ev;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_q[0].valid) prev_pc_q <= prev_pc_d;
   end
 
   for (genvar k = 0; k < NUM_HWLOOPS; k++) begin : gen_lp_reg

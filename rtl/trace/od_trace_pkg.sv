@@ -34,6 +34,7 @@ package od_trace_pkg;
     logic        qual;       // inside the qualification (enable, start/stop, filters)
     logic        begin_tr;   // first traced instruction: support and start packets
     logic        lost_rsm;   // begin_tr after an overflow: the support packet says trace lost
+    logic        learn;      // begin_tr after a mismatch: no support before the start packet
     logic        drop;       // retired while the encoder is in the lost state
     logic        resync;     // sync period expired: start packet at this instruction
     logic [31:0] pc;

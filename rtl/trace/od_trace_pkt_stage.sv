@@ -113,7 +113,7 @@ module od_trace_pkt_stage
     if (f.begin_tr) begin
       emit = 1'b1;
       d.kind = PK_START;
-      d.pre_sup = 1'b1;
+      d.pre_sup = !f.learn;
       d.pre_qs = f.lost_rsm ? QS_TRACE_LOST : QS_NO_CHANGE;
       start_pkt = 1'b1;
     end else if (f.intr) begin

@@ -302,6 +302,8 @@ fn decode(
         .build()
         .unwrap_or_else(|e| fail(&format!("tracer set-up: {e:?}")));
     let mut begin_pending = true;
+    // the last support packet ended the trace (no support with no_change or trace_lost since)
+    let mut after_end = false;
     while decoder.bytes_left() > 0 {
         let before = decoder.bytes_left();
         let pkt: encap::Packet<packet::decoder::Decoder<unit::Reference>> = decoder
@@ -334,12 +336,28 @@ fn decode(
                         out.segments.push(Vec::new());
                     }
                     begin_pending = true;
+                    after_end = matches!(
+                        sup.qual_status,
+                        sync::QualStatus::EndedRep | sync::QualStatus::EndedNtr
+                    );
                     feed.push(pl.clone());
                 }
-                sync::Synchronization::Start(_) => {
+                sync::Synchronization::Start(st) => {
                     if begin_pending {
+                        // a start right after the end of tracing resynchronizes after an
+                        // instruction whose successor the model did not give: learned as
+                        // loop 0 from the start address back to that instruction
+                        let end = tracer.binary().last_pc;
                         tracer.binary_mut().clear();
+                        if let (true, Some(end)) = (after_end && end != Some(st.address), end) {
+                            tracer.binary_mut().loops[0] = Loop {
+                                active: true,
+                                start: st.address,
+                                end,
+                            };
+                        }
                         begin_pending = false;
+                        after_end = false;
                     } else {
                         keep_model = true;
                     }
