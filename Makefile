@@ -9,6 +9,8 @@
 #   make sim PROG=x.elf CONFIG=npu-control|sensor-hub SIM_PLUSARGS='+watchdog=N ...'
 #                          one program (default: alu_reg); prints cycles, retired, compared,
 #                          IPC and PASS or FAIL; exits non-zero on a failure or load error
+#   make trace-test        instruction trace unit: top-level programs' retirement logs through
+#                          od_trace, decoded with riscv-etrace and compared, both configurations
 #   make bench             benchmarks on npu-control: FIR MACs per cycle, IPC, RV32IMC ratio,
 #                          FIR under AXI slave traffic, control-code IPC, interrupt latency
 #   make coverage          coverage builds of both configurations (line, branch, cover points),
@@ -46,9 +48,11 @@ RTL_F     := rtl/od_top.f
 # simulation models of the ASAP7 RAM macros, for the OD_TECH_ASAP7 mapping (not for synthesis)
 ASAP7_F   := rtl/common/tech/od_tech_asap7.f
 RTL_INC   := +incdir+rtl/pkg
+# the instruction trace unit with what it needs (not yet instantiated in od_top)
+TRACE_F   := rtl/pkg/od_pkg.sv rtl/common/od_ram_1p.sv -f rtl/trace/od_trace.f
 DV_INC    := +incdir+dv/env +incdir+dv/tb +incdir+dv/model
 DV_SV     := $(wildcard dv/env/*_if.sv dv/tb/*_if.sv) dv/env/od_env_pkg.sv \
-             $(wildcard dv/assertions/*.sv) dv/tb/od_tb_top.sv
+             $(wildcard dv/assertions/*.sv) dv/tb/od_tb_top.sv dv/tb/od_rvfi_log.sv
 DV_DEPS   := $(wildcard dv/env/*.sv dv/env/*.svh dv/tb/*.sv dv/tb/*.svh dv/model/*.svh \
              dv/assertions/*.sv)
 MODEL_CC  := $(filter-out dv/model/od_model_main.cc,$(wildcard dv/model/*.cc))
@@ -141,7 +145,8 @@ RANDOM_ELFS = $(foreach c,$(CONFIGS),$(foreach s,$(RANDOM_STREAMS),\
 # ---------------------------------------------------------------------------------------------
 UNIT_TBS    := axi_slave:od_axi_slave_tb biu:od_biu_tb irq:od_irq_tb mac:od_mac_tb \
                pmp:od_pmp_tb fpu:od_fpu_tb debug:od_debug_tb debug:od_debug_mem_tb \
-               loop_buffer:od_loop_buffer_tb align:od_align_tb hpm:od_hpm_tb tcm:od_tcm_tb
+               loop_buffer:od_loop_buffer_tb align:od_align_tb hpm:od_hpm_tb tcm:od_tcm_tb \
+               trace:od_trace_tb
 UNIT_LIST   := dv/unit/units.list
 UNIT_VFLAGS := --binary --timing --assert -DOD_ASSERT_ON -j $(VERILATOR_JOBS) --x-initial unique \
                --x-assign unique --timescale 1ps/1ps lint/verilator.vlt -CFLAGS "-O1 -std=c++17"
@@ -191,6 +196,43 @@ test: $(foreach c,$(SIM_VARIANTS),$(call sim_bin,$(c))) $(TEST_ELFS) $(RANDOM_EL
 	$(PYTHON) dv/scripts/run_tests.py --build-dir $(BUILD_DIR) --list $(TESTS_LIST) \
 	  --units $(UNIT_LIST) --random "$(RANDOM_STREAMS)" --qemu-kinds "$(RANDOM_KINDS_QEMU)" \
 	  --min-compared $(MIN_COMPARED)
+
+# ---------------------------------------------------------------------------------------------
+# Instruction trace unit: top-level programs' retirement logs replayed into od_trace by its unit
+# testbench, the trace decoded by dv/trace (the riscv-etrace crate from crates.io, built with
+# cargo into the build folder) and compared with the log (dv/scripts/trace_test.py).
+# ---------------------------------------------------------------------------------------------
+TRACE_DEC   := $(BUILD_DIR)/trace/cargo/release/od_trace_decode
+TRACE_PROGS := bench_control bench_fir irq_latency irq_nested irq_hwloop irq_random irq_overflow \
+               hwloop_basic hwloop_random hwloop_mispredict debug_run random_mixed_1
+# programs with enough packets to overflow under backpressure, and those whose trace exceeds the
+# buffer (4 KB at npu-control, 1 KB at sensor-hub): the backpressure and stop-when-full runs
+TRACE_BP    := $(filter-out hwloop_random hwloop_mispredict,$(TRACE_PROGS))
+TRACE_FULL  := bench_control irq_hwloop
+TRACE_FULL_SH := irq_random irq_hwloop
+# the address-filter run needs a trace without overflow (hwloop_basic's one-instruction loops
+# overflow the descriptor FIFO)
+TRACE_FILT   = $(filter-out hwloop_basic,$(sort $(TRACE_PROGS) $(TRACE_PROGS_SH)))
+$(TRACE_DEC): dv/trace/Cargo.toml dv/trace/Cargo.lock dv/trace/src/main.rs
+	CARGO_TARGET_DIR=$(abspath $(BUILD_DIR)/trace/cargo) cargo build --release --locked \
+	  --manifest-path dv/trace/Cargo.toml
+# sensor-hub: the programs of both configurations
+TRACE_PROGS_SH := irq_random irq_nested irq_hwloop irq_overflow hwloop_basic hwloop_random \
+                  debug_run random_mixed_1
+trace_list = $(subst $(space),$(comma),$(strip $(1)))
+.PHONY: trace-test
+trace-test: $(foreach c,$(CONFIGS),$(call sim_bin,$(c)) $(call unit_bin,trace,od_trace_tb,$(c))) \
+    $(TRACE_DEC) $(foreach p,$(TRACE_PROGS),$(BUILD_DIR)/sw/npu-control/$(p).elf) \
+    $(foreach p,$(TRACE_PROGS_SH),$(BUILD_DIR)/sw/sensor-hub/$(p).elf)
+	$(PYTHON) dv/scripts/trace_test.py --build-dir $(BUILD_DIR) --config npu-control \
+	  --decoder $(TRACE_DEC) --progs $(call trace_list,$(TRACE_PROGS)) \
+	  --bp-progs $(call trace_list,$(TRACE_BP)) --full-progs $(call trace_list,$(TRACE_FULL)) \
+	  --filt-progs $(call trace_list,$(TRACE_FILT))
+	$(PYTHON) dv/scripts/trace_test.py --build-dir $(BUILD_DIR) --config sensor-hub \
+	  --decoder $(TRACE_DEC) --progs $(call trace_list,$(TRACE_PROGS_SH)) \
+	  --bp-progs $(call trace_list,$(filter $(TRACE_BP),$(TRACE_PROGS_SH))) \
+	  --full-progs $(call trace_list,$(TRACE_FULL_SH)) \
+	  --filt-progs $(call trace_list,$(TRACE_FILT))
 
 BENCH_PROGS := bench_fir bench_fir_rv32 bench_control irq_latency irq_latency_pin irq_late_arrival \
                bench_biquad bench_biquad_rv32 bench_requant bench_requant_rv32 bench_fft \
@@ -279,6 +321,12 @@ lint: $(BUILD_DIR)/verible.flags
 	    $(RTL_INC) -f $(ASAP7_F) -f $(RTL_F) --top-module $$top; \
 	  slang -q -DOD_ASSERT_ON -DOD_TECH_ASAP7 -Irtl/pkg -f $(ASAP7_F) -f $(RTL_F) --top $$top; \
 	done
+	@echo "verilator --lint-only -Wall, slang: od_trace (npu-control, not yet in od_top)"
+	@$(VERILATOR) --lint-only -Wall -DOD_ASSERT_ON lint/verilator.vlt $(RTL_INC) $(TRACE_F) \
+	  --top-module od_trace
+	@slang -q -DOD_ASSERT_ON -Irtl/pkg $(TRACE_F) --top od_trace
+	@$(VERILATOR) --lint-only -Wall -DOD_ASSERT_ON -DOD_TECH_ASAP7 lint/verilator.vlt $(RTL_INC) \
+	  -f $(ASAP7_F) $(TRACE_F) --top-module od_trace
 	@bad=0; for f in $(SV_FILES); do \
 	  verible-verilog-format --flagfile=$(BUILD_DIR)/verible.flags --verify $$f > /dev/null 2>&1 \
 	    || { echo "not in the project format: $$f"; bad=1; }; \

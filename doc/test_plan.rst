@@ -548,7 +548,7 @@ happened.
      - a debug step whose one instruction is a loop end
 
 TCM ECC (unit test)
-===================
+============
 
 SECDED ECC of the TCMs (TCM page, section "ECC") is built for the next release with
 ``Cfg.tcm_ecc`` = 1 and tested in its unit only: ``od_tcm_tb`` (``dv/unit/tcm``, in
@@ -624,6 +624,54 @@ these tests: the top-level programs ``fir`` (also ``+load=axi``), ``lsu_cross`` 
 +axi_readback``) and ``bench_fir`` gave the cycle counts of the design before ECC on
 npu-control, and ``fir``, ``lsu_cross``, ``plxy_axi_both`` and ``loads_stores`` on
 sensor-hub (one run each, not part of a make target).
+=======
+Instruction trace
+=================
+
+``make trace-test`` (both configurations; the unit page is ``doc/units/trace.rst``). Each
+program's retirement log (``+rvfi_log``) is replayed into ``od_trace`` by
+``dv/unit/trace/od_trace_tb``; ``dv/trace`` (the ``riscv-etrace`` crate with the trace page's
+loop model) rebuilds the instruction sequence from the trace and the ELF; it must equal the log
+instruction by instruction, or, after each overflow marker, continue the log at a later point,
+with as many markers as ``TRACE_LOST`` counts. Run variants (trace page, "Verification"):
+``port``, ``bp`` (backpressure), ``full`` (stop-when-full buffer), ``sync`` (sync period and
+time field), ``filt`` (address filter), ``circ`` (circular buffer), ``window`` (start and stop
+inputs). Last run: 115 runs, all passing (69 on npu-control over 12 programs: ``bench_control``,
+``bench_fir``, ``irq_latency``, ``irq_nested``, ``irq_hwloop``, ``irq_random``,
+``irq_overflow``, ``hwloop_basic``, ``hwloop_random``, ``hwloop_mispredict``, ``debug_run``,
+``random_mixed_1``; 46 on sensor-hub over the 8 of them that run there), 2 minutes with the
+simulators built and the top-level logs of an earlier ``make trace-test`` (``--reuse-logs``; the
+logs do not depend on the trace RTL). The ``full`` runs: ``bench_control`` and ``irq_hwloop`` on
+npu-control (4 KB buffer), ``irq_random`` and ``irq_hwloop`` on sensor-hub (1 KB). Every
+``port`` run decodes to its whole log except ``hwloop_basic`` (two overflows from its
+one-instruction loops, outside the loop model); every ``bp`` and ``full`` run shows overflow
+markers and resynchronizes. The ``bp`` runs of ``hwloop_random`` and ``hwloop_mispredict`` are
+not in the list (60 and 19 packets never fill the FIFO), nor the ``filt``, ``circ`` and
+``window`` runs of ``hwloop_basic``. Not run: the other random streams, interrupt, loop and
+debug programs of ``tests.list``; the privilege filter; a wrapped circular buffer; register
+errors. ``make trace-test`` is not part of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Fault (applied once to a copy of the RTL, unit testbench rebuilt from the copy)
+     - Change
+     - Caught by (``port`` run on the programs' logs; others not run)
+   * - a dropped branch-map bit
+     - ``od_trace_pkt_stage``: ``if (f.branch)`` becomes ``if (f.branch && (cnt != 5'd7))``
+       (the eighth bit of every map is not recorded)
+     - ``bench_control``, ``bench_fir``, ``irq_latency``, ``irq_hwloop`` (the tracer runs out
+       of branch bits)
+   * - a wrong differential address
+     - ``od_trace_packer``: the last reported address is not updated by a trap packet
+     - ``irq_latency``, ``irq_hwloop`` (``bench_control`` and ``bench_fir`` have no trap and
+       pass)
+   * - a missing loop back-edge bit
+     - ``od_trace_encoder``: a hardware-loop step records its bit only when it falls
+       through (``branch = !taken``)
+     - ``bench_fir``, ``irq_hwloop`` (``bench_control`` and ``irq_latency`` have no modelled
+       loop and pass)
 
 Targets
 =======
