@@ -162,7 +162,7 @@ Units and interfaces
        ``od_mem_e2_t``, store commit at W, DTCM ports.
    * - W stage (``od_stage_w``)
      - E2, W
-     - the E2-to-W step, the W registers, ``od_serial_access``, ``od_commit``, the flush from
+     - the E2-to-W step, the W registers, ``od_ext_access``, ``od_commit``, the flush from
        W, the register-file write ports and ``od_retire``.
    * - decoder (``od_decoder``, ``od_rvc_expander``)
      - D

@@ -494,8 +494,14 @@ the data in the cycle the port presents it (from the port's response flop), and 
 retires in the next cycle, so its consumers take it by forwarding from the W register as
 from a DTCM load. E1 stalls from the load's E2 cycle until the cycle before it retires (a
 flop of E2, then the W flops, tell E1), so nothing younger than its pair enters E2 behind
-it; the younger instruction of its own pair waits in W with it and retires with it (or is
-discarded with it when it faults). There is no flush and no refetch.
+it, and D issues nothing meanwhile: a consumer that waited in D for the load (the load-use
+interlock) enters E1 in the cycle the load retires and is in E1 one cycle later. The younger
+instruction of its own pair waits in W with it and retires with it (or is discarded with it
+when it faults). There is no flush and no refetch, with one exception: a younger instruction
+of the pair that belongs to the MAC unit or the FPU cannot wait in W (those units' W stages
+advance every cycle), so it does not retire with the access and fetch restarts at it in the
+cycle the access retires (after the access's commit); it is in D 3 cycles later, as after a
+mispredict.
 
 Stores. An external store retires at W in its first W cycle: a peripheral store writes its
 register in that cycle; a store through the AXI master port or to the ITCM enters the write
@@ -516,9 +522,9 @@ next cycle). A store's error response raises the imprecise bus-error interrupt (
      - Cycles
    * - load from the peripheral region
      - request in *t* + 1, data into the W register in *t* + 2, retires in *t* + 3; the next
-       instruction and a consumer of the load are in E1 in *t* + 3 (after a DTCM load: the
-       next instruction in *t* + 1, a consumer in *t* + 2); back-to-back peripheral loads:
-       3 cycles each
+       instruction leaves E1 in *t* + 3, a consumer of the load is in E1 in *t* + 4 (after a
+       DTCM load: the next instruction in *t* + 1, a consumer in *t* + 2); back-to-back
+       peripheral loads: 3 cycles each; a load followed by its consumer: 5 cycles
    * - load from the ITCM (LB, LH, LW, their unsigned forms, FLW, PLW, PLH)
      - request in *t* + 1 on the ITCM's core port, which fetch does not get in that cycle,
        when its bank is not refused (the TCM's refusal flop) and the write queue holds no
@@ -529,7 +535,8 @@ next cycle). A store's error response raises the imprecise bus-error interrupt (
        credit free, the ordering rules below, the AR register free, fetch and data reads
        alternating on a conflict); on AR from *g* + 1; with the R handshake in cycle *r*, the
        data is in the W register in *r* + 1 and the load retires in *r* + 2, where the next
-       instruction and a consumer are in E1. With the grant in *t* + 1, AR accepted at once
+       instruction leaves E1; a consumer is in E1 in *r* + 3. With the grant in *t* + 1, AR
+       accepted at once
        and a slave latency of *L* cycles from the AR to the R handshake: retires in
        *t* + 4 + *L*. An error response is a precise load access fault (``mcause`` 5,
        ``mtval`` the address) in *r* + 2
@@ -546,10 +553,14 @@ next cycle). A store's error response raises the imprecise bus-error interrupt (
        an entry leaves
    * - load after a store outside the DTCMs
      - the request waits while an older external store is in W (it retires there, so one
-       cycle); an ITCM load waits while the write queue holds an ITCM store; an AXI load is
-       not granted while an earlier AXI store to its 8-byte granule is in the write queue or
-       waits for its B response, and an AXI load from device memory not while any earlier
-       AXI store to device memory does
+       cycle); a peripheral load's request leaves at the earliest two cycles after a
+       peripheral store's W cycle (the store is performed in the cycle after its W cycle,
+       and the interrupt controller's effective priorities follow a pending change one cycle
+       later still); an ITCM load waits while the write queue holds an ITCM store; an AXI
+       load waits while the write queue holds an AXI store (the queue drains in order, one
+       store per write grant), and the bus interface unit then does not grant it while an
+       earlier AXI store to its 8-byte granule waits for its B response, nor an AXI load from
+       device memory while any earlier AXI store to device memory does
    * - mispredict of an older branch while an external access is younger
      - 3 cycles, as every mispredict: the access is squashed in D or E1, before its request
    * - interrupt entry or debug halt with an external access in E2 or W

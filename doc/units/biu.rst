@@ -33,11 +33,19 @@ Protocol
        its response dropped (the next fetch R beats, which return in grant order); a fetch
        read granted in the flush cycle itself belongs to the new path and is delivered
    * - load
-     - single-beat read of the addressed bytes, ARID 1; the load holds E1 until the data
-       returns, then proceeds to E2; an outstanding load is never abandoned (interrupt
-       injection waits for it); SLVERR or DECERR is a precise load access fault
+     - single-beat read of the addressed bytes, ARID 1; the request comes from the core's E2
+       or W registers (``od_ext_access``) and the grant is formed from the request and the
+       unit's flops only; the response is presented one cycle after the R handshake and the
+       core loads it into its W register. SLVERR or DECERR is a precise load access fault.
+       Data-read timeout: a data read without its R beat ``busto_i`` cycles (the ``BUSTO``
+       CSR) after its grant ends with a response with ``err`` in the next cycle;
+       ``data_abandon_i`` (a flop of the core: an interrupt entry or a halt abandoned a load
+       from memory) ends the outstanding data read the same way (the core ignores that
+       response). An ended read gives back its read credit; its R beat, when it comes, is
+       dropped (``ddisc_q`` counts the data beats to drop: one ID, responses in order, so
+       the next load's beat is told apart by its order)
    * - store
-     - committed stores drain from the store buffer as single-beat writes, AWID 1, with WSTRB;
+     - stores drain from the core's write queue as single-beat writes, AWID 1, with WSTRB;
        up to ``Cfg.axi_max_writes`` outstanding; a B response with SLVERR or DECERR gives
        one bus-error event (below), which the interrupt controller takes as its internal
        source (imprecise; interrupt code 16)
@@ -49,8 +57,13 @@ Protocol
        no flag: the interrupt controller holds the write-1-to-clear status with the first
        failing address
    * - ordering
-     - an AXI load issues only after every older store has drained and received its B
-       response; FENCE waits for all B responses
+     - a data read from device memory is not granted while a write to device memory waits
+       for its B, a data read from memory not while a write to its 8-byte granule does (a
+       ring of the outstanding writes' granules and attributes, in AW order); a write is not
+       granted while a live data read waits for its R beat (the core's stores never overtake
+       its loads). Fetch and data reads share AR: the data read wins unless fetch lost the
+       last conflict (``fetch_prio_q``), so the data grant does not depend on fetch's request.
+       FENCE waits for all B responses and for the core's write queue
    * - attributes
      - AxPROT[0] = 1 for an access made in machine mode (the request's ``priv_m``), 0 in
        user mode; AxPROT[1] = 0 (secure); AxPROT[2] = 1 for a fetch, 0 for a load or store.
@@ -61,7 +74,8 @@ Protocol
        (modifiable) for loads and fetch and ``0b0011`` (modifiable, bufferable) for stores.
        AxLEN = 0; AxBURST = INCR; AxSIZE from the access
 
-Interrupt latency does not cover an outstanding AXI load (timing chapter).
+Interrupt latency does not cover an issued AXI load from device memory (timing chapter); an
+issued load from memory is abandoned by an entry.
 
 Integration in this release
 ===========================
@@ -136,6 +150,14 @@ register-to-register path 2.05 ns (slack +0.41 ns) with ABC's plain delay-driven
 from a flop with 148 loads through the grant logic into a spill register; 1.09 ns (slack
 +1.40 ns) with ABC buffering and sizing. Grants come from the requests and the credit
 registers only, never from an AXI input.
+
+With the data-read timeout, the abandon input, the ordering ring and the data grant
+independent of fetch's request (same flow as the load-store unit page's ``od_ext_access``
+figure: Yosys ``read_slang``, ``synth -flatten``, ``abc -D 2500``, ASAP7 RVT slow corner,
+OpenROAD ``report_checks`` at 2500 ps, ideal clock, zero port delays): 430 um2, worst setup
+slack +292.3 ps with ABC's mapping alone (a flop through an unbuffered high-fanout gate into
+a spill register), +1895.4 ps after ``repair_design -pre_placement`` with a maximum fanout
+of 16.
 
 Configuration
 =============

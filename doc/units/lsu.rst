@@ -5,8 +5,8 @@ Load-store unit and address generation
 Status: implemented in this release: base-ISA loads and stores, the store buffer with
 lookup ports and the X and Y DTCM ports with bank claims (``od_lsu``, ``od_store_buffer``),
 the pointer registers and address modes (``od_agu``), the pointer loads and stores and the
-dual X/Y load PLXY, and the accesses outside the TCMs performed at W (``od_serial_access``),
-all in ``rtl/core``. Checked against the reference model at the top level (``dsp_agu``,
+dual X/Y load PLXY, and the accesses outside the DTCMs with the write queue
+(``od_ext_access``), all in ``rtl/core``. Checked against the reference model at the top level (``dsp_agu``,
 ``dsp_plxy``, ``dsp_pred``, ``axi_mem``, ``axi_errors``, ``irq_periph``, the ``dspcore``
 random streams, ``bench_fir``, ``lsu_bitrev_wrap``) and timed (``timing_plxy``,
 ``timing_pred_off``). Misaligned DTCM loads at any alignment, also into the next row, and
@@ -57,9 +57,10 @@ Pipeline placement
        flush)
    * - W
      - oldest uncommitted store marked committed; pointer registers committed; a replay
-       flushes and refetches the load; an access outside the TCMs is performed
-       (``od_serial_access``); a flush drops uncommitted entries; committed entries always
-       drain
+       flushes and refetches the load; an external load waits for its response (loaded
+       into the W register), an external store retires (a peripheral store is written, an
+       AXI or ITCM store enters the write queue); a flush drops uncommitted entries;
+       committed entries always drain
 
 Interfaces
 ==========
@@ -85,8 +86,10 @@ not read. The E1 address, its region decode and the store-buffer lookup therefor
 the RAM address and the E2 registers, never a request, a drain decision or the TCM's
 read-merge-write registers. A store allocates its entry on the region decode alone, whatever
 its misalignment or PMP check: a faulting store never retires, and its trap's flush drops the
-uncommitted entry. The peripheral port and the data side of the bus interface unit are driven
-by ``od_serial_access`` at W.
+uncommitted entry. The peripheral port, the ITCM's core port (data side) and the data side
+of the bus interface unit are driven by ``od_ext_access`` from the E2 or W registers and its
+write queue; E1 decodes the region and the memory attribute (``e1_periph_o``, ``e1_itcm_o``,
+``e1_device_o``) into the E2 registers only.
 
 State
 =====
@@ -114,14 +117,15 @@ State
        E1 reads through a bypass of it, so the next pointer instruction uses it with no stall
        and a [p], pre- or post-modify address is a select of flops. The architectural file is
        written at W when the instruction retires; a flush at W reloads the speculative file
-       from it (including that cycle's commit). An access performed at W keeps its update
-       in the W register while it is held (the flush of its first held cycle drops only the
-       younger updates) and commits it once, in the cycle it completes and retires; the
-       flush of that cycle gives the refetched instructions the new pointer. A faulting
+       from it (including that cycle's commit). An external access updates the speculative file
+       like a DTCM access and commits its update when it retires (there is no flush). A faulting
        access commits nothing. Both reset to zero
-   * - access at W
-     - ``od_serial_access``: a flop for "held" and one for "issued, waiting for data"; the
-       request leaves from the W registers
+   * - external accesses
+     - ``od_ext_access``: a pending flop (a load's request has left), a done flop (its
+       response is in the W register), a flop for the abandon notice to the bus interface
+       unit, one for a peripheral store of the last cycle; the write queue (``od_fifo``,
+       ``Cfg.wq_entries`` entries of word-aligned address, 8 byte enables, 64-bit data, ITCM
+       flag and privilege) and its count of ITCM stores
 
 Hazards
 =======
@@ -150,17 +154,22 @@ only pipe-0 instructions read or write them. Load data of either PLXY destinatio
 forwarded from W: a consumer at distance 1 stalls once; in the FIR inner loop each MAC2.HQ
 reads the registers of the PLXY two pairs earlier and pairs with the PLXY that reloads them.
 
-Accesses outside the TCMs (peripheral region: 32-bit only; AXI: any size) follow the memory
-attributes of the programmer's model and the timing chapter's "Accesses outside the TCMs":
-performed at W, never speculative, never repeated. An AXI read error or a peripheral error is
-a precise load access fault at the load (mtval its address); an AXI write error is the
-imprecise bus error.
+Accesses outside the DTCMs (peripheral region: 32-bit only; ITCM and AXI: any size,
+aligned; not PLXY) follow the memory attributes of the programmer's model and the timing
+chapter's "Accesses outside the DTCMs": a load's request leaves from E2 or W once nothing
+older can flush it, never speculatively; an issued device load is never repeated; the load
+waits at W until its response is in the W register and retires in the next cycle. An AXI
+read error, a data-read timeout or a peripheral error is a precise load access fault at the
+load (mtval its address); an AXI write error is the imprecise bus error. Stores retire at W:
+a peripheral store is written in that cycle, an AXI or ITCM store enters the write queue,
+which drains in order (AXI stores on a write grant of the bus interface unit, ITCM stores on
+the ITCM's core port when its bank is not refused; fetch does not get the port in that
+cycle). ``od_top`` routes the core's ITCM requests (named from the E2 flops, no address
+decode) to the ITCM's core port. A store outside the DTCMs that is queued or awaits its B
+keeps the store buffer's empty status low, so FENCE, FENCE.I and the debugger's idle wait
+for it.
 
-Data accesses to the ITCM (any size, aligned; not PLXY) are performed at W like those through
-the AXI master port: ``od_serial_access`` drives them on its data port, and ``od_top`` steers a
-request whose address is in the ITCM to the ITCM's core port, which fetch does not get in
-that cycle (programmer's model, memory map; timing chapter, accesses outside the TCMs). A
-store to the ITCM is not buffered: it is written when it retires.
+Timing of ``od_ext_access`` on its own: see section "Timing" below.
 
 Measured (make test): ``timing_plxy``: PLXY with post-modify of both pointers, one per cycle,
 the same as without modify; MAC2.HQ paired with PLXY, one pair per cycle.
@@ -268,6 +277,16 @@ of the ``mem``, ``dsp`` and ``dspcore`` kinds (misaligned DTCM loads in and acro
 
 Timing
 ======
+
+``od_ext_access`` synthesized on its own (npu-control: 4-entry write queue; Yosys
+``read_slang``, ``synth -flatten``, ``dfflibmap`` and ``abc -D 2500`` on the ASAP7 RVT
+slow-corner libraries; OpenROAD ``report_checks`` with a 2500 ps ideal clock and zero port
+delays; no placement or wires; indicative only): 244 um2; worst setup slack -49.8 ps with
+ABC's mapping alone, on a path from a write-queue pointer flop whose fanout (the read
+multiplexer of the queue's entries) is not buffered; +2021.0 ps after OpenROAD's
+``repair_design -pre_placement`` with a maximum fanout of 16. Every port decision of the unit
+comes from its flops and the E2 and W registers; its grants only load flops.
+
 
 Unit synthesis of ``od_core`` at npu-control (the stock flow's synthesis as ``make synth``,
 hierarchical; OpenSTA at the slow corner with the unit SDC of ``make pnr``: 30 % of the period

@@ -2,8 +2,8 @@
 Pipeline control
 ================
 
-Status: in this release (``rtl/core/od_pipe_ctrl.sv``, with the W-stage accesses of
-``rtl/core/od_serial_access.sv``).
+Status: in this release (``rtl/core/od_pipe_ctrl.sv``, with the external accesses of
+``rtl/core/od_ext_access.sv``).
 
 Function
 ========
@@ -16,16 +16,16 @@ handled by replay from W. The same rule holds for the memory requests of E1: the
 requests and the store-buffer drain decision are formed from the bank claims (flops), so the
 E1 address adders, the region decode and the store-buffer lookup reach only the RAM address
 and the E2 registers (load-store unit page). Operand forwarding from W, integer and FP,
-takes the W registers, not the W view in which an access completing at W delivers its data
-and error: E1 is empty while such an access is held (its first held cycle flushed E1, and E1
-stalls until it completes), so its read data never reaches an operand or an address adder.
-The W view's Z and N flags of such a load still reach the branch file's forwarding (they are
-its commit data too).
+takes the W registers: an external load's data is loaded into its W register in the cycle
+its port presents it (from the port's response flop) and the load retires in the next
+cycle, so its consumers take it from the W register as from a DTCM load, and no grant,
+response or bus data reaches the hold, the retirement, the flush or an enable in its own
+cycle.
 
 Stall
 =====
 
-E1 stalls (keeps its instructions; D issues nothing) on the OR of four conditions, each
+E1 stalls (keeps its instructions; D issues nothing) on the OR of these conditions, each
 formed from flops:
 
 .. list-table::
@@ -43,12 +43,22 @@ formed from flops:
      - the TCMs' refusal flops (the slave's starvation slot on a bank, decided one cycle
        ahead) and the banks the E1 load claims (from the pointer registers, known at the start
        of E1, or every bank for a base + offset or indexed address)
-   * - access at W
-     - ``od_serial_access``'s flop: an access outside the TCMs waits at W
+   * - external access in E2
+     - the E2 registers (region and attribute registered from E1): a load outside the DTCMs
+       (it always waits at W), or a store for the write queue when the queue's count and the
+       store in W leave no room (equality compares of the count)
+   * - external access at W
+     - ``od_ext_access``: a load whose response is not yet in the W register (its pending
+       and done flops), a store for the full write queue (the queue's count)
+   * - WFI
+     - the WFI's waiting flop in ``od_commit``
 
-The E2 and W stages never stall; the only instruction that stays in W is an access outside
-the TCMs, and the flush of its first held cycle empties E2 and E1, so nothing reaches W
-behind it.
+E2 never stalls. W keeps its instructions while an external access or a WFI waits there;
+E2 is empty then (E1 stalled from the access's E2 cycle; a WFI's first waiting cycle
+flushes), so nothing reaches W behind it. The older pipe-1 instruction of the pair retires
+in the first W cycle; a younger one waits and retires with the access, except one of the MAC
+unit or the FPU, whose W stages do not hold: it is marked stale in the first W cycle (a flop
+from then), does not retire, and fetch restarts at it in the cycle the access retires.
 
 Redirect and kill
 =================
@@ -63,7 +73,8 @@ cycle, and the front end registers it at its boundary. In the next cycle D is sq
 flop (``d_squash``) so that nothing fetched before the redirect issues.
 
 A flush from W (trap, interrupt entry, MRET, FENCE.I, a CSR or loop-unit write that
-refetches, the replay of a load, an access at W) overrides an E1 redirect in the same cycle;
+refetches, the replay of a load, a debug halt taking an external load out of W, the refetch
+of a stale pipe-1 instruction) overrides an E1 redirect in the same cycle;
 then come the debug unit's resume and step redirect, and last the refetch of a cut
 instruction (``CUT_PRED``) from D: in the cycle D issues it (alone, from slot 0, so E1 does not
 stall), ``od_stage_d`` raises ``d_refetch`` instead of loading it into E1, and the front end is
@@ -78,18 +89,24 @@ to W without data and is flushed there with the instructions after it; fetch res
 own pc. By then every older store has committed, and the committed entries drain. A replayed
 load never retires twice (it does not retire when it replays).
 
-Accesses at W
-=============
+External accesses
+=================
 
-Loads from the core-local peripheral region and every load or store through the AXI master
-port are performed by ``od_serial_access`` from the W registers, when no older instruction
-can redirect or trap. An AXI store that the bus interface unit grants in its first W cycle
-retires at once. Otherwise the instruction stays in W: in its first held cycle the younger
-instructions are flushed (fetch restarts after it), E1 stalls from the next cycle, and when
-the access completes (a store granted, load data returned) the instruction retires or takes
-its precise access fault, and fetch restarts after it again (so that the loop state and the
-pointer registers that the front end and E1 see include its commit). An interrupt is not
-taken while an access is held; an issued access is never dropped or repeated.
+A load or store outside the DTCMs (peripheral region, ITCM, AXI master port) is issued by
+``od_ext_access`` (timing chapter, "Accesses outside the DTCMs"). ``od_pipe_ctrl`` forms the
+issue condition from flops: ``e2_issue_ok`` lets an E2 load's request leave when no W
+instruction has an exception, replays, is a CSR, system or loop-unit instruction, has a
+watchpoint hit or is an external store, the older E2 instruction of the pair has no
+exception, no interrupt request is presented that an entry would take (the controller's
+request, ``mstatus.MIE`` and ``mie.MEIE``, not masked by the debug unit) and no debug halt
+request waits; ``w_issue_ok`` (the last two terms) lets a W load's request leave. PMP's
+check of the registered E2 address gates the E2 request. A grant only sets the port's
+pending flop. An interrupt entry is taken before a W load that has not left, or that has
+left and reads memory (the ITCM, AXI memory): the load is abandoned (``od_commit`` treats it
+as a CSR instruction before which an entry is taken: it does not retire and ``mepc`` is its
+pc), and the bus interface unit drops its late data. A debug halt request takes the same
+load out of W by a flush to its own pc, after which the halt completes. An issued device
+load is waited for. There is no flush for an external access otherwise.
 
 Events
 ======

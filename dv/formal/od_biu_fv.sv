@@ -18,6 +18,8 @@ module od_biu_fv
   input od_biu_req_t                  ifetch_req_i,
   input logic                         ifetch_flush_i,
   input od_biu_req_t                  data_req_i,
+  input logic                         data_abandon_i,
+  input logic [15:0]                  busto_i,
   input od_bus_pkg::od_axi_mst_resp_t axi_resp_npu_i,
   input od_bus_pkg::od_axi_mst_resp_t axi_resp_sh_i
 );
@@ -80,6 +82,8 @@ module od_biu_fv
       .ifetch_flush_i (ifetch_flush_i),
       .data_req_i     (data_req_i),
       .data_rsp_o     (data_rsp),
+      .data_abandon_i (data_abandon_i),
+      .busto_i        (busto_i),
       .bus_err_o      (bus_err),
       .bus_err_addr_o (bus_err_addr),
       .wr_pending_o   (wr_pending),

@@ -1,20 +1,26 @@
 // od_biu: bus interface unit, the AXI4 64-bit master of instruction fetch and data accesses.
 //
-// Requests (od_biu_req_t): gnt is combinational in the request cycle, from req and registers
-// only (never from an AXI input); an accepted request is on AR, or AW and W, from the next
-// cycle, out of spill registers. Single beats, INCR: fetch size 3 at addr[31:3], ARID 0; data
-// ARID/AWID 1, size and low address bits from be (byte, half, word, double; else size 3).
-// AxPROT = {fetch, secure, priv_m}; AxCACHE 0000 in a device region (od_axi_device), else
-// 0010 for reads and 0011 for writes. Credits: Cfg.axi_max_reads reads (fetch and data) and
-// Cfg.axi_max_writes writes, each held from the grant to the R or B handshake. Fetch and data
-// reads alternate on a conflict. r_ready and b_ready are always high: an R handshake in cycle
-// c gives rvalid, rdata and err (SLVERR or DECERR) in c+1 on the side of its ID, in request
-// order per side. A data read waits until no write is outstanding, a write until no data read
-// is. Flush: a fetch read granted before the ifetch_flush_i cycle gives no rvalid from the
-// flush cycle on (its AXI read completes, its data is dropped); one granted in it is kept.
-// Writes are posted; wr_pending_o is high from a write's grant to its B. A B handshake with
-// SLVERR or DECERR in cycle c gives a one-cycle bus_err_o pulse in c+1 with bus_err_addr_o the
-// failing write's address (the AXI address of the access) in that cycle; one pulse per error.
+// Requests (od_biu_req_t): gnt is combinational in the request cycle; the data side's grant
+// is formed from its request and registers only (never from fetch's request or an AXI input),
+// fetch's from its request, registers and the data grant. An accepted request is on AR, or AW
+// and W, from the next cycle, out of spill registers. Single beats, INCR: fetch size 3 at
+// addr[31:3], ARID 0; data ARID/AWID 1, size and low address bits from be. AxPROT = {fetch,
+// secure, priv_m}; AxCACHE 0000 in a device region (od_axi_device), else 0010 for reads and
+// 0011 for writes. Credits: Cfg.axi_max_reads reads and Cfg.axi_max_writes writes, each held
+// from the grant to the R or B handshake (a data read's until it ends). Fetch and data reads
+// alternate on a conflict (fetch_prio_q: fetch lost the last one). Ordering: a data read from
+// device memory is not granted while a write to device memory awaits its B, one from memory
+// not while a write to its 8-byte granule does; a write waits for the live data reads. r_ready and b_ready are always high: an R
+// handshake in cycle c gives rvalid, rdata and err (SLVERR or DECERR) in c+1 on the side of its
+// ID, in request order per side. Data-read timeout: a data read without its R beat busto_i
+// cycles after its grant ends with rvalid and err in the next cycle; data_abandon_i ends the
+// outstanding data read the same way in the next cycle (the requester ignores it). An ended
+// read's R beat, when it comes, is dropped (ddisc_q, the data beats to drop: one ID, in
+// order), and it holds no credit. Flush: a fetch read granted before the ifetch_flush_i cycle
+// gives no rvalid from the flush cycle on; one granted in it is kept. Writes are posted;
+// wr_pending_o is high from a write's grant to its B. A B handshake with SLVERR or DECERR in
+// cycle c gives a one-cycle bus_err_o pulse in c+1 with bus_err_addr_o the failing write's
+// address in that cycle; one pulse per error.
 module od_biu
   import od_pkg::*;
 #(
@@ -36,6 +42,8 @@ module od_biu
   // data side: reads with in-order responses, posted writes
   input  req_t        data_req_i,
   output rsp_t        data_rsp_o,
+  input  logic        data_abandon_i,     // end the outstanding data read (its data dropped)
+  input  logic [15:0] busto_i,            // data-read timeout in cycles from the grant
   // imprecise store error: one pulse per failing write, with its address in that cycle
   output logic        bus_err_o,
   output logic [31:0] bus_err_addr_o,
@@ -58,6 +66,8 @@ module od_biu
   localparam logic [IdW-1:0] IdData = IdW'(1);
   localparam logic [RdCntW-1:0] RdLimit = RdCntW'(MaxReads);
   localparam logic [WrCntW-1:0] WrLimit = WrCntW'(MaxWrites);
+  localparam int unsigned DiscW = 3;
+  localparam logic [DiscW-1:0] DiscMax = '1;
   localparam logic [2:0] SizeDouble = 3'd3;
   localparam logic [1:0] BurstIncr = 2'b01;
   // AxCACHE by the region's memory attribute (od_axi_device): a device access is
@@ -149,8 +159,7 @@ module od_biu
   logic [RdCntW-1:0] discard_d;
   logic [WrCntW-1:0] wr_out_q;        // writes granted, B not yet received
   logic [WrCntW-1:0] wr_out_d;
-  logic              data_prio_q;     // the data read wins the next conflict
-  logic              data_prio_d;
+  logic              fetch_prio_q;    // fetch lost the last conflict: it wins the next one
   logic              rd_credit;
   logic              wr_credit;
   logic              fetch_want;
@@ -163,51 +172,59 @@ module od_biu
   logic              r_hs;
   logic              r_fetch;
   logic              r_data;
+  logic              r_live;          // a data beat of a read that has not ended
   logic              r_err;
   logic              b_hs;
   logic              b_err;
+  logic [DiscW-1:0]  ddisc_q;         // data beats to drop: of ended (timed-out) reads
+  logic [DiscW-1:0]  ddisc_d;
+  logic [15:0]       tmo_q;           // cycles since the outstanding data read's grant
+  logic              tmo_fire;        // the outstanding data read times out this cycle
+  logic              aband;           // ... or is abandoned
+  logic              data_end;        // ... ends without its beat
+  logic              order_ok;        // the ordering rules let the data read out
+  logic              data_device;     // the data access is to device memory
 
   assign rd_credit = (rd_out_q != RdLimit);
   assign wr_credit = (wr_out_q != WrLimit);
+  assign data_device = od_axi_device(data_req_i.addr[31:29]);
 
   // A fetch granted in a flush cycle belongs to the new path (the discard count below takes
-  // the reads granted before it). A data read waits until every write has its B response, a
-  // write until every data read has its R beat, so the slave sees the data accesses in
-  // request order.
+  // the reads granted before it). The data side's wants are formed from its request and flops.
   assign fetch_want = ifetch_req_i.req && rd_credit && ar_in_ready;
   assign data_rd_want = data_req_i.req && !data_req_i.we && rd_credit && ar_in_ready &&
-                        (wr_out_q == '0);
+                        order_ok &&
+                        ((DiscW + 1)'(ddisc_q) + (DiscW + 1)'(data_rd_out_q) < (DiscW + 1)'(DiscMax));
+  // A write waits until every live data read has its R beat (the requester's stores never
+  // overtake its loads; an ended read does not hold it).
   assign data_wr_want = data_req_i.req && data_req_i.we && wr_credit && aw_in_ready &&
                         w_in_ready && (data_rd_out_q == '0);
 
-  // Fetch and data reads share AR; on a conflict the winner gives the priority to the other.
-  assign fetch_gnt = fetch_want && (!data_rd_want || !data_prio_q);
-  assign data_rd_gnt = data_rd_want && (!fetch_want || data_prio_q);
+  // Fetch and data reads share AR: the data read wins unless fetch lost the last conflict.
+  assign data_rd_gnt = data_rd_want && !fetch_prio_q;
+  assign fetch_gnt = fetch_want && !data_rd_gnt;
   assign data_wr_gnt = data_wr_want;
   assign rd_gnt = fetch_gnt || data_rd_gnt;
-
-  always_comb begin
-    data_prio_d = data_prio_q;
-    if (fetch_want && data_rd_want) begin
-      data_prio_d = !data_prio_q;
-    end
-  end
 
   // Responses: r_ready and b_ready are always high, so every valid is a handshake.
   assign r_hs = axi_resp_i.r_valid;
   assign r_fetch = r_hs && (axi_resp_i.r.id == IdFetch);
   assign r_data = r_hs && (axi_resp_i.r.id == IdData);
+  assign r_live = r_data && (ddisc_q == '0);
   assign r_err = axi_resp_i.r.resp[1];
   assign b_hs = axi_resp_i.b_valid;
   assign b_err = b_hs && axi_resp_i.b.resp[1];
 
+  // The outstanding data read ends without its beat at the timeout or when abandoned; its
+  // beat, older than any later data read's, is then the next one to drop.
+  assign tmo_fire = (data_rd_out_q != '0) && (tmo_q == busto_i) && !r_live;
+  assign aband = data_abandon_i && (data_rd_out_q != '0) && !r_live;
+  assign data_end = tmo_fire || aband;
+
   always_comb begin
-    rd_out_d = rd_out_q;
-    if (rd_gnt && !r_hs) begin
-      rd_out_d = rd_out_q + 1'b1;
-    end else if (r_hs && !rd_gnt) begin
-      rd_out_d = rd_out_q - 1'b1;
-    end
+    rd_out_d = RdCntW'((RdCntW + 1)'(rd_out_q) + (RdCntW + 1)'(rd_gnt) -
+                       (RdCntW + 1)'(r_fetch) - (RdCntW + 1)'(r_live) -
+                       (RdCntW + 1)'(data_end));
   end
 
   always_comb begin
@@ -220,11 +237,16 @@ module od_biu
   end
 
   always_comb begin
-    data_rd_out_d = data_rd_out_q;
-    if (data_rd_gnt && !r_data) begin
-      data_rd_out_d = data_rd_out_q + 1'b1;
-    end else if (r_data && !data_rd_gnt) begin
-      data_rd_out_d = data_rd_out_q - 1'b1;
+    data_rd_out_d = RdCntW'((RdCntW + 1)'(data_rd_out_q) + (RdCntW + 1)'(data_rd_gnt) -
+                            (RdCntW + 1)'(r_live) - (RdCntW + 1)'(data_end));
+  end
+
+  always_comb begin
+    ddisc_d = ddisc_q;
+    if (data_end && !(r_data && !r_live)) begin
+      ddisc_d = ddisc_q + 1'b1;
+    end else if (!data_end && r_data && !r_live) begin
+      ddisc_d = ddisc_q - 1'b1;
     end
   end
 
@@ -256,15 +278,69 @@ module od_biu
       fetch_out_q   <= '0;
       data_rd_out_q <= '0;
       discard_q     <= '0;
+      ddisc_q       <= '0;
       wr_out_q      <= '0;
-      data_prio_q   <= 1'b0;
+      fetch_prio_q  <= 1'b0;
+      tmo_q         <= '0;
     end else begin
       rd_out_q      <= rd_out_d;
       fetch_out_q   <= fetch_out_d;
       data_rd_out_q <= data_rd_out_d;
       discard_q     <= discard_d;
+      ddisc_q       <= ddisc_d;
       wr_out_q      <= wr_out_d;
-      data_prio_q   <= data_prio_d;
+      fetch_prio_q  <= fetch_want && data_rd_gnt;
+      if (data_rd_gnt) begin
+        tmo_q <= 16'd1;
+      end else if ((data_rd_out_q != '0) && (tmo_q != '1)) begin
+        tmo_q <= tmo_q + 1'b1;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Ordering of data reads behind the writes that await their B (in AW order, one ID): the
+  // 8-byte granule and the attribute of each, in a ring beside the error-address FIFO.
+  // ------------------------------------------------------------------------------------------
+  localparam int unsigned WrPtrW = (MaxWrites > 1) ? $clog2(MaxWrites) : 1;
+  localparam logic [WrPtrW-1:0] WrLastPtr = WrPtrW'(MaxWrites - 1);
+
+  logic [MaxWrites-1:0] ow_valid_q;
+  logic [MaxWrites-1:0] ow_device_q;
+  logic [28:0]          ow_gran_q [MaxWrites];
+  logic [WrPtrW-1:0]    ow_wptr_q;
+  logic [WrPtrW-1:0]    ow_rptr_q;
+  logic [MaxWrites-1:0] ow_block;
+
+  for (genvar i = 0; i < MaxWrites; i++) begin : gen_ow_block
+    assign ow_block[i] = ow_valid_q[i] &&
+                         (data_device ? ow_device_q[i] :
+                                        (ow_gran_q[i] == data_req_i.addr[31:3]));
+  end
+
+  assign order_ok = (ow_block == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ow_valid_q <= '0;
+      ow_wptr_q <= '0;
+      ow_rptr_q <= '0;
+    end else begin
+      if (data_wr_gnt) begin
+        ow_valid_q[ow_wptr_q] <= 1'b1;
+        ow_wptr_q <= (ow_wptr_q == WrLastPtr) ? '0 : ow_wptr_q + 1'b1;
+      end
+      if (b_hs) begin
+        ow_valid_q[ow_rptr_q] <= 1'b0;
+        ow_rptr_q <= (ow_rptr_q == WrLastPtr) ? '0 : ow_rptr_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (data_wr_gnt) begin
+      ow_device_q[ow_wptr_q] <= data_device;
+      ow_gran_q[ow_wptr_q] <= data_req_i.addr[31:3];
     end
   end
 
@@ -364,6 +440,7 @@ module od_biu
   logic               fetch_rvalid_q;
   logic               fetch_rvalid_d;
   logic               data_rvalid_q;
+  logic               data_end_q;   // the data response ends a read without its beat
   logic [FETCH_W-1:0] rdata_q;
   logic               rerr_q;
 
@@ -373,9 +450,11 @@ module od_biu
     if (!rst_ni) begin
       fetch_rvalid_q <= 1'b0;
       data_rvalid_q  <= 1'b0;
+      data_end_q     <= 1'b0;
     end else begin
       fetch_rvalid_q <= fetch_rvalid_d;
-      data_rvalid_q  <= r_data;
+      data_rvalid_q  <= r_live || data_end;
+      data_end_q     <= data_end;
     end
   end
 
@@ -401,7 +480,7 @@ module od_biu
     data_rsp_o.gnt    = data_rd_gnt || data_wr_gnt;
     data_rsp_o.rvalid = data_rvalid_q;
     data_rsp_o.rdata  = rdata_q;
-    data_rsp_o.err    = rerr_q;
+    data_rsp_o.err    = rerr_q || data_end_q;
   end
 
   // ------------------------------------------------------------------------------------------
@@ -492,7 +571,10 @@ module od_biu
   // underflow checks are a_r_fetch_expected, a_r_data_expected and a_b_expected below). These
   // properties are proved by SymbiYosys (dv/formal/od_biu_fv.sv) and checked in simulation.
   a_rd_credit_no_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ((rd_out_q != '0) || !r_hs));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((rd_out_q != '0) || !(r_fetch || r_live || data_end)));
+  a_ddisc_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!data_end || (ddisc_q != DiscMax)));
   a_rd_credit_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ((RdCntW + 1)'(rd_out_d) <= (RdCntW + 1)'(RdLimit)));
@@ -517,10 +599,18 @@ module od_biu
   // Grants: one AR source per cycle, ordering rules.
   a_rd_gnt_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(fetch_gnt && data_rd_gnt)));
-  a_rd_after_writes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!data_rd_gnt || (wr_out_q == '0)));
+  a_rd_ordered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!data_rd_gnt || order_ok));
   a_wr_after_reads :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!data_wr_gnt || (data_rd_out_q == '0)));
+  // The ordering ring follows the outstanding writes (checked in simulation; the proof's
+  // engine does not find the ring's pointer invariant within its budget).
+`ifndef FORMAL
+  a_ow_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (32'($countones(
+      ow_valid_q
+  )) == 32'(wr_out_q)));
+`endif
   // Requester obligations: aligned fetch reads, data requests with at least one byte.
   a_fetch_req_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -534,7 +624,8 @@ module od_biu
   a_r_fetch_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!r_fetch || (fetch_out_q != '0)));
   a_r_data_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!r_data || (data_rd_out_q != '0)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!r_data || (data_rd_out_q != '0) || (ddisc_q != '0)));
   a_r_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!r_hs || axi_resp_i.r.last));
   a_b_expected :

@@ -9,8 +9,8 @@
 // the W registers; the CSR file updates at the end of the cycle (DSPSTAT, DSPFLAGS: branch
 // file). FP flags of the W instruction go to fflags; frm_o is the rounding mode.
 // Interrupts (od_trap): an entry is taken after this cycle's retiring instructions, or before
-// a CSR, system or loop-unit instruction in W (which then does not retire and is replayed),
-// when W holds no exception, MRET or held access; it flushes like a trap, as does a
+// a CSR, system or loop-unit instruction or an abandonable external load in W (which then
+// does not retire and runs again), when W holds no exception, MRET or waiting device load; it flushes like a trap, as does a
 // re-vector. An MRET of a handler pops the shadow stack or tail-chains; one that finds every
 // frame spilled traps with EXC_SHADOW_OVERFLOW (mtval 1). entry_o reports an entry.
 // WFI retires when an external interrupt is pending and enabled (irq_pending_i or the
@@ -38,12 +38,17 @@ module od_commit
   input  od_ex_t               w_i [NUM_SLOTS],
   input  logic [NUM_SLOTS-1:0] w_valid_i,
   input  logic                 w_p1_older_i,
-  // the pipe-0 W instruction waits for its access outside the TCMs (od_serial_access): it
-  // neither retires nor traps; in its first held cycle and when it completes, fetch restarts
-  // after it
-  input  logic                 w_hold_i,
-  input  logic                 w_hold_first_i,
-  input  logic                 w_serial_done_i,
+  // external access of the pipe-0 W instruction (od_ext_access, from flops): it waits (it
+  // neither retires nor traps); it is a load an entry or a halt may be taken before; the
+  // younger pipe-1 instruction of its pair is stale (of the MAC unit or the FPU): it does not
+  // retire and is refetched after the access retires
+  input  logic                 ext_wait_i,
+  input  logic                 ext_abandonable_i,
+  input  logic                 ext_stale_i,
+  input  logic                 dbg_halt_pend_i,  // a debug halt request waits (flops)
+  output logic                 ext_abandon_o,    // the load leaves W without retiring
+  output logic                 irq_en_o,         // mstatus.MIE and mie.MEIE (flops)
+  output logic [15:0]          busto_o,          // BUSTO: data-read timeout in cycles
   // retirement
   output logic [NUM_SLOTS-1:0] retire_o,
   output logic [NUM_SLOTS-1:0] trapped_o,
@@ -193,8 +198,8 @@ module od_commit
                (w_i[0].sys_op == SYS_WFI);
   assign wfi_sleep = wfi && !(((irq_pending_i || irq_valid_i) && meie) || dbg_wake_i);
   assign replay = w_valid_i[0] && w_i[0].replay && !w_exc[0];
-  assign stop[0] = w_valid_i[0] && !w_exc[0] && (w_i[0].replay || w_hold_i || wfi_sleep);
-  assign stop[1] = 1'b0;
+  assign stop[0] = w_valid_i[0] && !w_exc[0] && (w_i[0].replay || ext_wait_i || wfi_sleep);
+  assign stop[1] = ext_stale_i;
 
   assign wo = w_p1_older_i;
   assign wy = !w_p1_older_i;
@@ -227,11 +232,19 @@ module od_commit
 
   // A CSR, system (not MRET or WFI) or loop-unit instruction in W does not delay an entry:
   // the entry is taken before it, and it is replayed after the return.
-  assign sys_in_w = w_valid_i[0] && !w_exc[0] && !stop[0] &&
-                  (w_i[0].unit inside {UNIT_CSR, UNIT_SYS, UNIT_LOOP}) &&
-                  !((w_i[0].unit == UNIT_SYS) && (w_i[0].sys_op inside {SYS_WFI, SYS_MRET}));
+  // An external load that waits at W and has not left (or is a load from memory) does not
+  // delay an entry either: the entry is taken before it and it runs again after the return. A
+  // debug halt request takes the same load out of W (a flush to its pc; the halt follows).
+  logic dbg_ext_flush;
+
+  assign sys_in_w = (w_valid_i[0] && !w_exc[0] && !stop[0] &&
+                     (w_i[0].unit inside {UNIT_CSR, UNIT_SYS, UNIT_LOOP}) &&
+                     !((w_i[0].unit == UNIT_SYS) && (w_i[0].sys_op inside {SYS_WFI, SYS_MRET})))
+                    || ext_abandonable_i;
+  assign dbg_ext_flush = ext_abandonable_i && dbg_halt_pend_i && !dbg_exec_i && !kill;
   assign retire_bef = {retire_pre[1] && w_p1_older_i, 1'b0};
-  assign retire = kill ? retire_bef : retire_pre;
+  assign retire = (kill || dbg_ext_flush) ? retire_bef : retire_pre;
+  assign ext_abandon_o = ext_abandonable_i && (kill || dbg_ext_flush);
 
   assign mret = retire[0] && (w_i[0].unit == UNIT_SYS) && (w_i[0].sys_op == SYS_MRET);
   assign fence_i = retire[0] && (w_i[0].unit == UNIT_SYS) && (w_i[0].sys_op == SYS_FENCE_I);
@@ -286,7 +299,7 @@ module od_commit
                        (w_i[0].sys_op == SYS_MRET) && (priv == PRIV_M);
   // An MRET is a return (od_trap tail-chains it); a held or replaying access completes
   // before any entry. A WFI that retires lets the entry follow it (mepc = the pc after it).
-  assign boundary_ok = !trap && (stop == '0) && !mret_w;
+  assign boundary_ok = !trap && ((stop == '0) || ext_abandonable_i) && !mret_w;
   // The trap unit and the counters see only the program's instructions: an injected one
   // neither retires for them (no arch pc, progress or instret update) nor flushes.
   assign retire_run = dbg_exec_i ? '0 : retire;
@@ -388,9 +401,10 @@ module od_commit
   // store-buffer entry and its speculative pointer update.
   assign flush_o = exc_take || dbg_exc_o || mret || fence_i || pmp_we_o || ls_priv_change ||
                    fs_change || irq_take || irq_ovf || revector || replay ||
-                   (wfi_sleep && !wfi_hold_q) || w_hold_first_i || (w_serial_done_i && retire[0]);
+                   (wfi_sleep && !wfi_hold_q) || dbg_ext_flush || (ext_stale_i && retire[0]);
   assign flush_pc_o = (csr_trap || tail || revector) ? trap_pc :
-                      (mret ? mepc : (replay ? w_i[0].pc : w_i[0].next_pc));
+                      (mret ? mepc : ((replay || dbg_ext_flush) ? w_i[0].pc :
+                                      (ext_stale_i ? w_i[1].pc : w_i[0].next_pc)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -449,6 +463,7 @@ module od_commit
     .mpie_o        (mpie),
     .mpp_o         (mpp),
     .meie_o        (meie),
+    .busto_o       (busto_o),
     .mcause_o      (mcause),
     .shstat_i      (shstat),
     .shwsel_i      (shwsel),
@@ -474,6 +489,7 @@ module od_commit
     .dsp_wdata_o   (dsp_wdata_o)
   );
 
+  assign irq_en_o = mstatus_mie && meie;
   assign retire_o = retire;
   assign trapped_o = trapped;
   assign trap_o = trap;

@@ -8,7 +8,7 @@
 rtl/core/od_core_pkg.sv
 rtl/core/od_store_buffer.sv
 rtl/core/od_lsu.sv
-rtl/core/od_serial_access.sv
+rtl/core/od_ext_access.sv
 rtl/core/od_pipe_ctrl.sv
 rtl/core/od_agu.sv
 rtl/core/od_flag_pipe.sv

@@ -14,7 +14,7 @@
 // stall at distance 1; MAC to MAC on one accumulator: none; CSR read and FPU results: two. A
 // mispredict in E1 redirects the front end in the same cycle, a flush from W likewise; the
 // front end registers the redirect. Handshakes: the DTCM claims and the E1 stall come from
-// flops; accesses outside the TCMs wait at W for the bus. WFI waits for an interrupt in
+// flops; accesses outside the DTCMs issue from E2 or W and wait at W from flops. WFI waits for an interrupt in
 // od_commit, which drives sleeping_o.
 module od_core
   import od_pkg::*;
@@ -52,12 +52,16 @@ module od_core
   // core-local peripheral registers (interrupt controller)
   output tcm_req_t        periph_req_o,
   input  tcm_rsp_t        periph_rsp_i,
-  // bus interface unit, data side (AXI loads and posted stores)
-  output tcm_req_t        biu_req_o,
-  output logic            biu_priv_m_o,      // the data access is made in machine mode
+  // ITCM core port, data side (loads in E2 or W, stores drained from the write queue)
+  output tcm_req_t        itcm_req_o,
+  input  tcm_rsp_t        itcm_rsp_i,
+  // bus interface unit, data side (AXI loads, stores drained from the write queue)
+  output od_biu_req_t     biu_req_o,
   output logic            fetch_priv_m_o,    // fetch runs in machine mode
   input  tcm_rsp_t        biu_rsp_i,
   input  logic            biu_wr_pending_i,
+  output logic            biu_abandon_o,     // the outstanding data read is abandoned
+  output logic [15:0]     busto_o,           // BUSTO: data-read timeout in cycles
   // PMP check of the fetch line in F2: fault bit k for the 4 bytes at line + 4k
   input  logic [31:0]     pmp_if_addr_i,
   output logic [1:0]      pmp_if_fault_o,
@@ -127,8 +131,23 @@ module od_core
   logic                 e1_div;         // E1 holds a DIV/REM, FDIV.S or FSQRT.S
   logic                 fs_off;         // mstatus.FS = Off
   logic                 lsu_refused;
+  logic                 sleeping_wait;  // a WFI waits at W
+  logic                 w_hold;         // W keeps its instructions
+  logic                 e2_issue_ok;    // an external load may leave from E2 (flops)
+  logic                 w_issue_ok;     // ... from W
+  logic                 ext_e2_wait;
+  logic                 ext_w_wait;
+  logic                 ext_entry_wait; // ... and an interrupt entry waits for it
+  // read only by the testbench's probe (entries wait for it, outside the entry bound)
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                 serial_active;
-  logic                 w_hold;         // the pipe-0 instruction stays in W
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                 wq_empty;
+  logic                 wr_pending;     // a store outside the DTCMs is queued or awaits B
+  logic [Cfg.dbg_watchpoints-1:0] w_wp_pend;
+  logic                 irq_en;
+  logic                 irq_req;
+  logic                 dbg_halt_pend;
   logic [NUM_SLOTS-1:0] mispredict;
   logic [NUM_SLOTS-1:0] refetch;
   logic [31:0]          next_pc [NUM_SLOTS];
@@ -232,9 +251,8 @@ module od_core
   logic [31:0]          mem_addr_y;
   od_priv_e             ls_priv;
 
-  // AxPROT[0] of the bus interface unit: loads and stores under MPRV take the load and store
-  // privilege, fetch the current mode.
-  assign biu_priv_m_o = (ls_priv == PRIV_M);
+  // AxPROT[0] of the bus interface unit: fetch the current mode (loads and stores take the
+  // load and store privilege under MPRV, od_ext_access).
   assign fetch_priv_m_o = (priv == PRIV_M);
   logic                 pmp_csr_hit;
   logic [31:0]          pmp_csr_rdata;
@@ -461,7 +479,7 @@ module od_core
     .w_hold_i         (w_hold),
     .w_commit_i       (w_commit),
     // store buffer
-    .biu_wr_pending_i (biu_wr_pending_i),
+    .biu_wr_pending_i (wr_pending),
     .sb_empty_o       (sb_empty),
     .sb_full_o        (sb_full),
     .sb_almost_full_o (sb_almost_full),
@@ -521,8 +539,17 @@ module od_core
     .flush_pc_o         (flush_w_pc),
     .fence_i_o          (w_fence_i),
     .replay_o           (w_replay),
-    .serial_active_o    (serial_active),
+    .sleeping_wait_o    (sleeping_wait),
     .w_hold_o           (w_hold),
+    .e2_issue_ok_i      (e2_issue_ok),
+    .w_issue_ok_i       (w_issue_ok),
+    .ext_e2_wait_o      (ext_e2_wait),
+    .ext_w_wait_o       (ext_w_wait),
+    .ext_entry_wait_o   (ext_entry_wait),
+    .wq_empty_o         (wq_empty),
+    .w_wp_pend_o        (w_wp_pend),
+    .irq_en_o           (irq_en),
+    .dbg_halt_pend_i    (dbg_halt_pend),
     // register-file writes
     .rf_we_o            (rf_we),
     .rf_waddr_o         (rf_waddr),
@@ -530,11 +557,15 @@ module od_core
     .frf_we_o           (frf_we),
     .frf_waddr_o        (frf_waddr),
     .frf_wdata_o        (frf_wdata),
-    // accesses outside the TCMs
+    // external accesses
     .periph_req_o       (periph_req_o),
     .periph_rsp_i       (periph_rsp_i),
+    .itcm_req_o         (itcm_req_o),
+    .itcm_rsp_i         (itcm_rsp_i),
     .biu_req_o          (biu_req_o),
     .biu_rsp_i          (biu_rsp_i),
+    .biu_abandon_o      (biu_abandon_o),
+    .busto_o            (busto_o),
     // hardware-loop unit
     .lp_csr_hit_i       (lp_csr_hit),
     .lp_csr_rdata_i     (lp_csr_rdata),
@@ -598,6 +629,21 @@ module od_core
     .rvfi_o             (rvfi_o)
   );
 
+  // An AXI or ITCM store in E2 or W that has not yet entered the write queue (from flops).
+  logic ext_store_pend;
+
+  assign ext_store_pend = (e2_valid[0] && e2[0].serial && !e2[0].exc && !e2[0].periph &&
+                           (e2[0].mem_wmask != 4'h0)) ||
+                          (w_valid[0] && w_reg[0].serial && !w_reg[0].exc && !w_reg[0].periph &&
+                           (w_reg[0].mem_wmask != 4'h0));
+  // A store outside the DTCMs is pending while it is in E2 or W, queued or awaits its B
+  // response (FENCE, FENCE.I, the store buffer's empty status and the debugger's idle wait for
+  // it). An interrupt request
+  // keeps an external load from leaving only when an entry can be taken (from flops).
+  assign wr_pending = biu_wr_pending_i || !wq_empty || ext_store_pend;
+  assign serial_active = ext_entry_wait || sleeping_wait;
+  assign irq_req = irq_valid_i && irq_en && !dbg_irq_mask;
+
   // ------------------------------------------------------------------------------------------
   // Stall, kill, flush and redirect: W has priority over E1 (it is older)
   // ------------------------------------------------------------------------------------------
@@ -608,7 +654,19 @@ module od_core
     .div_wait_i       (div_wait),
     .fdiv_wait_i      (fdiv_wait),
     .refused_i        (lsu_refused),
-    .serial_wait_i    (serial_active),
+    .ext_e2_wait_i    (ext_e2_wait),
+    .ext_w_wait_i     (ext_w_wait),
+    .sleeping_i       (sleeping_wait),
+    .e2_valid_i       (e2_valid),
+    .e2_p1_older_i    (e2_p1_older),
+    .e2_i             (e2),
+    .w_valid_i        (w_valid),
+    .w_i              (w_reg),
+    .w_wp_pend_i      (w_wp_pend != '0),
+    .irq_req_i        (irq_req),
+    .dbg_halt_pend_i  (dbg_halt_pend),
+    .e2_issue_ok_o    (e2_issue_ok),
+    .w_issue_ok_o     (w_issue_ok),
     // E1 resolution
     .e1_mispredict_i  (mispredict),
     .e1_refetch_i     (refetch),
@@ -770,7 +828,7 @@ module od_core
   logic dbg_idle_regs;
 
   assign dbg_idle_regs = (e1_valid == '0) && (e2_valid == '0) && (w_valid == '0) && sb_empty &&
-                         !biu_wr_pending_i && !serial_active;
+                         !wr_pending;
   assign dbg_idle = dbg_idle_regs && !flush_w && !e1_redirect;
 
   od_debug_watch #(
@@ -806,6 +864,7 @@ module od_core
     .halt_on_reset_i (dbg_halt_on_reset_i),
     .ebreak_halt_i   (dbg_ebreak_halt_i),
     .halted_o        (dbg_halted_o),
+    .halt_pend_o     (dbg_halt_pend),
     .halted_pc_o     (dbg_halted_pc_o),
     .halt_cause_o    (dbg_halt_cause_o),
     .halt_index_o    (dbg_halt_index_o),

@@ -94,8 +94,10 @@ package od_core_pkg;
     logic [3:0]            be;
     logic [31:0]           lane_data;     // store data in its byte lanes
     logic                  replay;        // load partly covered by the store buffer
-    logic                  serial;        // access outside the TCMs, performed at W
+    logic                  serial;        // access outside the DTCMs (external access)
     logic                  periph;        // ... in the core-local peripheral region
+    logic                  itcm;          // ... in the ITCM
+    logic                  device;        // ... with the device attribute
     logic [31:0]           pget;          // pointer-register read (PGET)
   } od_mem_e1_t;
 
@@ -144,8 +146,10 @@ package od_core_pkg;
     logic [31:0]          mem_wdata;
     logic [31:0]          mem_rdata;
     logic                 replay;       // load partly covered by the store buffer: replay at W
-    logic                 serial;       // access outside the TCMs, performed at W
+    logic                 serial;       // access outside the DTCMs (external access)
     logic                 periph;       // ... in the core-local peripheral region
+    logic                 itcm;         // ... in the ITCM (else the AXI master port)
+    logic                 device;       // ... with the device attribute
     od_pkg::od_mem_size_e mem_size;
     logic                 mem_unsigned;
   } od_ex_t;

@@ -70,6 +70,8 @@ module od_csr
   output logic          mpie_o,
   output od_priv_e      mpp_o,
   output logic          meie_o,
+  // BUSTO: the bus interface unit's data-read timeout, in cycles
+  output logic [15:0]   busto_o,
   output logic [31:0]   mcause_o,
   // shadow-stack CSRs of the trap unit
   input  logic [31:0]   shstat_i,
@@ -151,6 +153,7 @@ module od_csr
   logic [1:0]  fs_q;
   logic [1:0]  fs_d;
   logic [31:0] mie_q;
+  logic [15:0] busto_q;
   logic [31:0] mie_d;
   logic [31:0] mtvec_q;
   logic [31:0] mtvec_d;
@@ -244,6 +247,7 @@ module od_csr
       CSR_SHSTAT:     csr_rdata_o = shstat_i;
       CSR_SHWSEL:     csr_rdata_o = shwsel_i;
       CSR_SHWDATA:    csr_rdata_o = shwdata_i;
+      CSR_BUSTO:      csr_rdata_o = {16'h0, busto_q};
       default: begin
         exists      = hwloop_hit_i || pmp_hit_i || hpm_hit;
         csr_rdata_o = hpm_hit ? hpm_rdata : (pmp_hit_i ? pmp_rdata_i : hwloop_rdata_i);
@@ -501,6 +505,24 @@ module od_csr
   assign mpie_o = mpie_q;
   assign mpp_o = mpp_q;
   assign meie_o = mie_q[MieMeie];
+
+  // BUSTO [15:0]: a write below the minimum timeout sets the minimum.
+  localparam logic [15:0] BustoMin = 16'd16;
+  localparam logic [15:0] BustoReset = 16'(Cfg.bus_timeout);
+
+  if ((Cfg.bus_timeout < 16) || (Cfg.bus_timeout > 65535)) begin : gen_busto_check
+    $fatal(1, "od_csr: Cfg.bus_timeout must lie in 16 to 65535");
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busto_q <= BustoReset;
+    end else if (wr_hit(CSR_BUSTO)) begin
+      busto_q <= (wr_value[15:0] < BustoMin) ? BustoMin : wr_value[15:0];
+    end
+  end
+
+  assign busto_o = busto_q;
   assign mcause_o = mcause_q;
 
   // ------------------------------------------------------------------------------------------

@@ -34,6 +34,7 @@ module od_dbg_ctrl
   input  logic                 halt_on_reset_i,
   input  logic                 ebreak_halt_i,
   output logic                 halted_o,
+  output logic                 halt_pend_o,    // a halt request waits for the pipeline (flops)
   output logic [31:0]          halted_pc_o,
   output od_dbg_cause_e        halt_cause_o,
   output logic [DBG_IDX_W-1:0] halt_index_o,
@@ -387,6 +388,10 @@ module od_dbg_ctrl
   assign halt_cause_o = cause_q;
   assign halt_index_o = index_q;
   assign irq_mask_o = (state_q != ST_RUN) || halt_req_i;
+  // A halt request (not a step, breakpoint or watchpoint) is pending: an external load that has
+  // not left is taken out of W so that the halt does not wait for it.
+  assign halt_pend_o = ((state_q == ST_RUN) && halt_req_i) ||
+                       ((state_q == ST_DRAIN) && (cause_q == CAUSE_REQ));
   assign redirect_pc_o = pc_q;
   assign fetch_en_o = fetch_en_q || (state_q == ST_REDIR);
   assign watch_en_o = !exec_o;

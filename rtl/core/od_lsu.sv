@@ -12,7 +12,7 @@
 // starvation slot, announced by the TCM's refusal flop one cycle ahead; then E1 stalls
 // (e1_refused_o) before it reads, so every read is granted in the cycle it is made. A load
 // partly covered by the store buffer replays from W (e1_replay_o). Accesses outside the
-// DTCMs are performed at W by od_serial_access (e1_serial_o).
+// DTCMs are issued by od_ext_access (e1_serial_o, with the region and attribute for E2).
 // E2: the rows return (one cycle after the read); each word is taken from its row or from the
 // forwarded word; the bytes at the address are a funnel shift of the two words, extended
 // (e2_rdata_o); rvalid with err is a precise load access fault. The E2 addresses of the
@@ -55,8 +55,10 @@ module od_lsu
   output logic [3:0]       e1_be_o,         // bytes of the word accessed
   output logic [31:0]      e1_lane_data_o,  // store data in its byte lanes, other bytes zero
   output logic             e1_replay_o,     // load partly covered by the store buffer
-  output logic             e1_serial_o,     // access outside the DTCMs, performed at W
+  output logic             e1_serial_o,     // access outside the DTCMs (external access)
   output logic             e1_periph_o,     // ... in the core-local peripheral region
+  output logic             e1_itcm_o,       // ... in the ITCM (else the AXI master port)
+  output logic             e1_device_o,     // ... with the device attribute
   // E2: load result
   output logic [31:0]      e2_rdata_o,      // aligned and extended
   output logic [31:0]      e2_word_o,       // the 32-bit word after forwarding
@@ -233,6 +235,10 @@ module od_lsu
   assign e1_be_o = be;
   assign e1_serial_o = e1_valid_i && !e1_exc_o && (in_p || in_a);
   assign e1_periph_o = in_p;
+  // The region and the memory attribute go into E2 with the instruction, so that every
+  // decision on an external access is taken from E2 and W flops.
+  assign e1_itcm_o = in_a && od_in_region(addr, Cfg.itcm_base, Cfg.itcm_bytes);
+  assign e1_device_o = in_p || (in_a && !e1_itcm_o && od_axi_device(addr[31:29]));
 
   // ------------------------------------------------------------------------------------------
   // Bank claims, from flops: the live load of E1 and the drain at the head of the buffer.

@@ -160,6 +160,8 @@ module od_mem_pipe
     .e1_replay_o      (e1_o.replay),
     .e1_serial_o      (e1_o.serial),
     .e1_periph_o      (e1_o.periph),
+    .e1_itcm_o        (e1_o.itcm),
+    .e1_device_o      (e1_o.device),
     .e2_rdata_o       (e2_o.rdata),
     .e2_word_o        (e2_o.word),
     .e2_err_o         (e2_o.err),

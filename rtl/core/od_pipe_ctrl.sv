@@ -1,19 +1,25 @@
 // od_pipe_ctrl: the stall, kill and flush control of the back end, and its event counts.
 //
 // E1 stall: an OR of conditions formed from flops only (a divide or FDIV.S/FSQRT.S in E1
-// without its result, a registered DTCM refusal of a bank the E1 load claims, an access
-// outside the TCMs held at W). While E1 stalls, D issues nothing and E1 keeps its
-// instructions. No late signal of E1 (an address compare, a forwarded value, a grant) reaches
-// it. Redirect: a mispredict (or LP.SETUP) resolved by an E1 instruction in its first E1 cycle
+// without its result, a registered DTCM refusal of a bank the E1 load claims, an external
+// access in E2 that will wait at W, an external access or a WFI waiting at W). While E1
+// stalls, D issues nothing and E1 keeps its instructions. No late signal of E1 (an address
+// compare, a forwarded value, a grant) reaches it. External accesses: e2_issue_ok_o lets the
+// request of an E2 load leave when nothing older can flush it (from the W and E2 registers:
+// no W exception, replay, CSR, system or loop-unit instruction, watchpoint hit or external
+// store; no exception of the older E2 instruction; no enabled interrupt request; no debug
+// halt request), w_issue_ok_o the request of a W load (no interrupt or halt request).
+// Redirect: a mispredict (or LP.SETUP) resolved by an E1 instruction in its first E1 cycle
 // redirects the front end in that cycle, whatever E1 waits for; the older E1 instruction wins
 // and kills the younger one; a flush from W (trap, interrupt, MRET, FENCE.I, refetching CSR
-// write, replay, access at W) overrides it; then the debug redirect; last the refetch of a cut
+// write, replay) overrides it; then the debug redirect; last the refetch of a cut
 // instruction from D in its issue cycle (to its own pc with no_pred). The redirect is late in
 // its cycle; the front end registers it, and d_squash_o (a flop) drops D's instructions in the
 // next cycle, before the front end has been cleared. Events: one bit per od_hpm_event_e value
 // for the event counters, registered (an event of cycle t is on hpm_event_o in t + 1).
 module od_pipe_ctrl
   import od_pkg::*;
+  import od_core_pkg::*;
 (
   input  logic                      clk_i,
   input  logic                      rst_ni,
@@ -21,7 +27,23 @@ module od_pipe_ctrl
   input  logic                      div_wait_i,     // DIV in E1 without its result
   input  logic                      fdiv_wait_i,    // FDIV.S or FSQRT.S in E1 without its result
   input  logic                      refused_i,      // the E1 load claims a refused DTCM bank
-  input  logic                      serial_wait_i,  // an access outside the TCMs waits at W
+  input  logic                      ext_e2_wait_i,  // an external access in E2 will wait
+  input  logic                      ext_w_wait_i,   // an external access waits at W
+  input  logic                      sleeping_i,     // a WFI waits at W
+  // external accesses: the E2 and W registers, pending events (all flops)
+  // (only a few fields of the E2 and W registers are read here)
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic [NUM_SLOTS-1:0]      e2_valid_i,
+  input  logic                      e2_p1_older_i,
+  input  od_ex_t                    e2_i [NUM_SLOTS],
+  input  logic [NUM_SLOTS-1:0]      w_valid_i,
+  input  od_ex_t                    w_i [NUM_SLOTS],
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                      w_wp_pend_i,    // a watchpoint hit of the W access
+  input  logic                      irq_req_i,      // an enabled interrupt request
+  input  logic                      dbg_halt_pend_i,
+  output logic                      e2_issue_ok_o,
+  output logic                      w_issue_ok_o,
   // E1 resolution (late in the cycle)
   input  logic [NUM_SLOTS-1:0]      e1_mispredict_i,  // next pc differs from the prediction
   input  logic [NUM_SLOTS-1:0]      e1_refetch_i,     // ... because the instruction is cut
@@ -67,7 +89,25 @@ module od_pipe_ctrl
   // ------------------------------------------------------------------------------------------
   // Stall: a flat OR of registered conditions
   // ------------------------------------------------------------------------------------------
-  assign e1_stall_o = div_wait_i || fdiv_wait_i || refused_i || serial_wait_i;
+  logic serial_wait;
+
+  assign serial_wait = ext_e2_wait_i || ext_w_wait_i || sleeping_i;
+  assign e1_stall_o = div_wait_i || fdiv_wait_i || refused_i || serial_wait;
+
+  // ------------------------------------------------------------------------------------------
+  // Issue of an external load: nothing older can flush it (flops only)
+  // ------------------------------------------------------------------------------------------
+  logic w_can_flush;
+  logic e2_older_exc;
+
+  assign w_can_flush = (w_valid_i[0] &&
+                        (w_i[0].exc || w_i[0].replay || w_wp_pend_i ||
+                         (w_i[0].unit inside {UNIT_CSR, UNIT_SYS, UNIT_LOOP}) ||
+                         (w_i[0].serial && (w_i[0].mem_wmask != 4'h0)))) ||
+                       (w_valid_i[1] && w_i[1].exc);
+  assign e2_older_exc = e2_valid_i[1] && e2_p1_older_i && e2_i[1].exc;
+  assign w_issue_ok_o = !irq_req_i && !dbg_halt_pend_i;
+  assign e2_issue_ok_o = w_issue_ok_o && !w_can_flush && !e2_older_exc;
 
   // E1 takes new instructions at the end of every cycle it does not stall.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -149,7 +189,7 @@ module od_pipe_ctrl
     event_d[EvIdxW'(HPM_DIV_BUSY)] = div_wait_i;
     event_d[EvIdxW'(HPM_FDIV_BUSY)] = fdiv_wait_i;
     event_d[EvIdxW'(HPM_REPLAY)] = w_replay_i;
-    event_d[EvIdxW'(HPM_SERIAL_WAIT)] = serial_wait_i;
+    event_d[EvIdxW'(HPM_SERIAL_WAIT)] = serial_wait;
     event_d[EvIdxW'(HPM_FLUSH_W)] = w_flush_i && !w_replay_i;
     event_d[EvIdxW'(HPM_DUAL_RETIRE)] = (w_retire_i == '1);
   end

@@ -572,6 +572,8 @@ module od_stage_e1
       e2_d[p].replay = (p == 0) && mem && mem_i.replay;
       e2_d[p].serial = ser;
       e2_d[p].periph = mem_i.periph;
+      e2_d[p].itcm = mem_i.itcm;
+      e2_d[p].device = mem_i.device;
       e2_d[p].mem_size = d.mem_size;
       e2_d[p].mem_unsigned = d.mem_unsigned;
       if (ser) begin

@@ -1,20 +1,18 @@
 // od_stage_w: the E2-to-W step and the W stage of the back end.
 //
 // E2 -> W: load data, its flags and its precise fault (pipe 0), the MUL result (pipe 1). W:
-// the W registers, loads and stores outside the TCMs (od_serial_access), the W view (a
-// completing access at W takes its data here), the results and flags of the MAC unit and the
-// FPU, od_commit (precise exceptions, retirement, CSRs, interrupt entry and return), the
+// the W registers, loads and stores outside the DTCMs (od_ext_access: a load's response is
+// loaded into its W register), the results and flags of the MAC unit and the FPU, od_commit (precise exceptions, retirement, CSRs, interrupt entry and return), the
 // loop-unit commits at W, the flush from W, the register-file write ports and the retirement
 // port (od_retire). Debug: the watchpoint hits of pipe 0 step from E2 into W with the W
 // registers; a retiring hit refetches after the W pair (as a loop CSR write does) and is
 // reported on wp_hit_o; an instruction the debugger injected is not reported on rvfi_o.
 //
-// Latency: W never stalls but for an access outside the TCMs, which stays in W (hold) until
-// it completes, and a WFI, which stays in W until it wakes; the flush of the first held cycle
-// empties E2 and E1, and serial_active_o (registered) stalls E1 while either holds. Results
-// written at W reach D through the register files' write-through. Handshakes: the access at
-// W with the peripheral registers and the bus interface unit (req/gnt, rvalid) in
-// od_serial_access.
+// Latency: W holds (from flops) while an external load waits for its response or a store for
+// room in the write queue, and while a WFI waits; E2 is empty then. The younger pipe-1
+// instruction waits with the access (a MAC-unit or FPU one is refetched after it). Results
+// written at W reach D through the register files' write-through. Handshakes: the ports of
+// the external accesses (req/gnt, rvalid) in od_ext_access.
 module od_stage_w
   import od_pkg::*;
   import od_core_pkg::*;
@@ -56,8 +54,18 @@ module od_stage_w
   output logic [31:0]          flush_pc_o,
   output logic                 fence_i_o,
   output logic                 replay_o,
-  output logic                 serial_active_o,  // an access or a WFI held at W (registered)
-  output logic                 w_hold_o,         // the pipe-0 instruction stays in W (late)
+  output logic                 sleeping_wait_o,  // a WFI waits at W (registered)
+  output logic                 w_hold_o,         // W keeps its instructions this cycle
+  // external accesses: E2 issue condition and E1 stall terms (from flops)
+  input  logic                 e2_issue_ok_i,
+  input  logic                 w_issue_ok_i,
+  output logic                 ext_e2_wait_o,
+  output logic                 ext_w_wait_o,
+  output logic                 ext_entry_wait_o, // ... and an interrupt entry waits for it
+  output logic                 wq_empty_o,
+  output logic [Cfg.dbg_watchpoints-1:0] w_wp_pend_o,  // watchpoint hits of the W access
+  output logic                 irq_en_o,         // mstatus.MIE and mie.MEIE (flops)
+  input  logic                 dbg_halt_pend_i,  // a debug halt request waits (flops)
   // register-file writes
   output logic                 rf_we_o    [W_RF_PORTS],
   output logic [4:0]           rf_waddr_o [W_RF_PORTS],
@@ -65,11 +73,15 @@ module od_stage_w
   output logic                 frf_we_o    [NUM_SLOTS],
   output logic [4:0]           frf_waddr_o [NUM_SLOTS],
   output logic [31:0]          frf_wdata_o [NUM_SLOTS],
-  // accesses outside the TCMs
+  // external accesses: peripheral registers, ITCM core port, bus interface unit
   output tcm_req_t             periph_req_o,
   input  tcm_rsp_t             periph_rsp_i,
-  output tcm_req_t             biu_req_o,
+  output tcm_req_t             itcm_req_o,
+  input  tcm_rsp_t             itcm_rsp_i,
+  output od_biu_req_t          biu_req_o,
   input  tcm_rsp_t             biu_rsp_i,
+  output logic                 biu_abandon_o,
+  output logic [15:0]          busto_o,          // BUSTO: data-read timeout in cycles
   // hardware-loop unit: CSRs, commits at W, back edge of the W instruction
   input  logic                 lp_csr_hit_i,
   input  logic [31:0]          lp_csr_rdata_i,
@@ -139,13 +151,18 @@ module od_stage_w
   // ------------------------------------------------------------------------------------------
   od_ex_t w_d     [NUM_SLOTS];
   od_ex_t w_reg_q [NUM_SLOTS];  // W pipeline registers
-  logic   ser_hold;
+  logic [NUM_SLOTS-1:0] retire;
+  logic   ext_wait;             // an external access waits at W (flops)
   logic   wfi_hold;             // a WFI waits in W
   logic   w_hold;
-  logic   ser_active;
   logic   sleeping;
+  logic   ext_abandon;          // od_commit: the W load leaves W without retiring
+  logic   ext_rsp;              // the W load's response: into the W register
+  logic   ext_err;
+  logic [31:0] ext_rdata;
+  logic [31:0] ext_word;
 
-  assign w_hold = ser_hold || wfi_hold;
+  assign w_hold = ext_wait || wfi_hold;
   assign w_hold_o = w_hold;
 
   always_comb begin
@@ -158,7 +175,7 @@ module od_stage_w
       w_d[0].fwr.v = 1'b0;
     end
     // A TCM error of a load, or PMP denying the registered E2 address (not the E1 adder's) of
-    // a load, store or access at W: a precise access fault that writes nothing and is not
+    // a load, store or external access: a precise access fault that writes nothing and is not
     // performed.
     if ((e2_i[0].load && mem_e2_i.err) || e2_pmp_fault_i) begin
       w_d[0].exc = 1'b1;
@@ -186,25 +203,42 @@ module od_stage_w
   assign w_rmask_hi_d = (e2_i[0].load && !mem_e2_i.err && !e2_pmp_fault_i) ?
                         mem_e2_rmask_hi_i : 4'h0;
 
-  // An access outside the TCMs that has not completed, or a waiting WFI, stays in W (both are
-  // alone in pipe 0); the flush of the first held cycle empties E2, so nothing else enters W.
+  // A waiting external access or WFI keeps W: an instruction of the pair that retires leaves
+  // (the older pipe-1 instruction in the first cycle), the pipe-0 instruction leaves when it is
+  // abandoned, a younger pipe-1 instruction when a flush refetches it. E2 is empty while W
+  // holds (E1 stalls from the access's E2 cycle; a WFI's first waiting cycle flushes E2).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_valid_o <= '0;
       w_p1_older_o <= 1'b0;
     end else if (w_hold) begin
-      w_valid_o <= 2'b01;
-      w_p1_older_o <= 1'b0;
+      w_valid_o[0] <= w_valid_o[0] && !retire[0] && !ext_abandon;
+      w_valid_o[1] <= w_valid_o[1] && !retire[1] && !flush_o;
     end else begin
       w_valid_o <= flush_o ? '0 : e2_valid_i;
       w_p1_older_o <= e2_p1_older_i;
     end
   end
 
+  // The W registers load from E2 when W advances; the W load's response loads its result,
+  // word and fault in the cycle the port presents it (from the port's response flop).
   for (genvar p = 0; p < NUM_SLOTS; p++) begin : gen_w_regs
     always_ff @(posedge clk_i) begin
       if (e2_valid_i[p] && !w_hold) begin
         w_reg_q[p] <= w_d[p];
+      end else if ((p == 0) && ext_rsp) begin
+        w_reg_q[p].result <= ext_rdata;
+        w_reg_q[p].mem_rdata <= ext_word;
+        w_reg_q[p].fwr.v <= 1'b0;
+        if (ext_err) begin
+          w_reg_q[p].exc <= 1'b1;
+          w_reg_q[p].cause <= EXC_LOAD_ACCESS;
+          w_reg_q[p].tval <= w_reg_q[p].mem_addr;
+          w_reg_q[p].rd_we <= 1'b0;
+          w_reg_q[p].frd_we <= 1'b0;
+          w_reg_q[p].fwr <= '0;
+          w_reg_q[p].mem_rmask <= 4'h0;
+        end
       end
     end
   end
@@ -216,73 +250,103 @@ module od_stage_w
     end
   end
 
-  // ------------------------------------------------------------------------------------------
-  // Loads and stores outside the TCMs (od_serial_access)
-  // ------------------------------------------------------------------------------------------
-  logic        ser_valid;
-  logic        ser_first;
-  logic        ser_complete;
-  logic        ser_rdone;
-  logic [31:0] ser_rdata;
-  logic [31:0] ser_word;
-  logic        ser_err;
+  // The W registers were loaded from E2 at the end of the last cycle (the first W cycle).
+  logic w_new_q;
 
-  assign ser_valid = w_valid_o[0] && w_reg_q[0].serial && !w_reg_q[0].exc;
-
-  od_serial_access #(
-    .req_t (tcm_req_t),
-    .rsp_t (tcm_rsp_t)
-  ) u_serial_access (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .w_valid_i    (ser_valid),
-    .w_store_i    (w_reg_q[0].mem_wmask != 4'h0),
-    .w_periph_i   (w_reg_q[0].periph),
-    .w_addr_i     (w_reg_q[0].mem_addr),
-    .w_size_i     (w_reg_q[0].mem_size),
-    .w_unsigned_i (w_reg_q[0].mem_unsigned),
-    .w_be_i       (w_reg_q[0].mem_wmask | w_reg_q[0].mem_rmask),
-    .w_wdata_i    (w_reg_q[0].mem_wdata),
-    .hold_o       (ser_hold),
-    .first_o      (ser_first),
-    .active_o     (ser_active),
-    .complete_o   (ser_complete),
-    .rdone_o      (ser_rdone),
-    .rdata_o      (ser_rdata),
-    .word_o       (ser_word),
-    .err_o        (ser_err),
-    .periph_req_o (periph_req_o),
-    .periph_rsp_i (periph_rsp_i),
-    .biu_req_o    (biu_req_o),
-    .biu_rsp_i    (biu_rsp_i)
-  );
-
-  // The W view: a completing load takes its data, flags and precise fault here.
-  always_comb begin
-    w_o[0] = w_reg_q[0];
-    w_o[1] = w_reg_q[1];
-    // The load's completion does not depend on a grant, so the bus interface unit's grant
-    // never reaches the W results and the forwarding network.
-    if (ser_rdone) begin
-      w_o[0].result = ser_rdata;
-      w_o[0].mem_rdata = ser_word;
-      w_o[0].fwr.v = 1'b0;
-      if (ser_err) begin
-        w_o[0].exc = 1'b1;
-        w_o[0].cause = EXC_LOAD_ACCESS;
-        w_o[0].tval = w_reg_q[0].mem_addr;
-        w_o[0].rd_we = 1'b0;
-        w_o[0].frd_we = 1'b0;
-        w_o[0].fwr = '0;
-        w_o[0].mem_rmask = 4'h0;
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_new_q <= 1'b0;
+    end else begin
+      w_new_q <= !w_hold && !flush_o && (e2_valid_i != '0);
     end
   end
 
-  // W results offered to forwarding: the MAC unit's, never the FPU's.
-  // An access outside the TCMs completes while E1 stalls and holds nothing (its first held
-  // cycle flushed E1), and its consumers read the register file in D: its data is not
-  // forwarded, so the peripheral and bus read data do not reach the forwarding network.
+  // ------------------------------------------------------------------------------------------
+  // External accesses (od_ext_access)
+  // ------------------------------------------------------------------------------------------
+  logic e2_ext;
+  logic w_ext;
+  logic w_abandonable;
+
+  assign e2_ext = e2_valid_i[0] && e2_i[0].serial && !e2_i[0].exc;
+  assign w_ext = w_valid_o[0] && w_reg_q[0].serial && !w_reg_q[0].exc;
+
+  od_ext_access #(
+    .Cfg       (Cfg),
+    .req_t     (tcm_req_t),
+    .rsp_t     (tcm_rsp_t),
+    .biu_req_t (od_biu_req_t)
+  ) u_ext_access (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .e2_valid_i      (e2_ext),
+    .e2_store_i      (e2_i[0].mem_wmask != 4'h0),
+    .e2_periph_i     (e2_i[0].periph),
+    .e2_itcm_i       (e2_i[0].itcm),
+    .e2_addr_i       (e2_i[0].mem_addr[31:2]),
+    .e2_be_i         (e2_i[0].mem_rmask | e2_i[0].mem_wmask),
+    .e2_pmp_fault_i  (e2_pmp_fault_i),
+    .e2_issue_ok_i   (e2_issue_ok_i),
+    .w_valid_i       (w_ext),
+    .w_store_i       (w_reg_q[0].mem_wmask != 4'h0),
+    .w_periph_i      (w_reg_q[0].periph),
+    .w_itcm_i        (w_reg_q[0].itcm),
+    .w_device_i      (w_reg_q[0].device),
+    .w_addr_i        (w_reg_q[0].mem_addr),
+    .w_size_i        (w_reg_q[0].mem_size),
+    .w_unsigned_i    (w_reg_q[0].mem_unsigned),
+    .w_be_i          (w_reg_q[0].mem_wmask | w_reg_q[0].mem_rmask),
+    .w_wdata_i       (w_reg_q[0].mem_wdata),
+    .w_issue_ok_i    (w_issue_ok_i),
+    .priv_m_i        (ls_priv_o == PRIV_M),
+    .abandon_i       (ext_abandon),
+    .e2_wait_o       (ext_e2_wait_o),
+    .w_wait_o        (ext_wait),
+    .w_abandonable_o (w_abandonable),
+    .rsp_o           (ext_rsp),
+    .rdata_o         (ext_rdata),
+    .word_o          (ext_word),
+    .err_o           (ext_err),
+    .wq_empty_o      (wq_empty_o),
+    .periph_req_o    (periph_req_o),
+    .periph_rsp_i    (periph_rsp_i),
+    .itcm_req_o      (itcm_req_o),
+    .itcm_rsp_i      (itcm_rsp_i),
+    .biu_req_o       (biu_req_o),
+    .biu_rsp_i       (biu_rsp_i),
+    .biu_abandon_o   (biu_abandon_o)
+  );
+
+  assign ext_w_wait_o = ext_wait;
+  assign ext_entry_wait_o = ext_wait && !w_abandonable;
+
+  // A younger pipe-1 instruction of the MAC unit or the FPU cannot wait in W with the access
+  // (their W stages advance every cycle): from the access's first W cycle it is stale (it
+  // does not retire), and in the cycle the access retires fetch restarts at it, after the
+  // access's commit (its pointer update and loop-count step). From flops.
+  logic ext_stale_q;
+  logic ext_stale;
+
+  assign ext_stale = ext_stale_q ||
+                     (w_new_q && ext_wait && w_valid_o[1] && !w_p1_older_o &&
+                      (w_reg_q[1].unit inside {UNIT_MAC, UNIT_FPU}));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ext_stale_q <= 1'b0;
+    end else begin
+      ext_stale_q <= ext_stale && w_hold && !flush_o;
+    end
+  end
+
+  // The W view is the W registers: an external load's data is in them before it retires.
+  always_comb begin
+    w_o[0] = w_reg_q[0];
+    w_o[1] = w_reg_q[1];
+  end
+
+  // W results offered to forwarding: the MAC unit's, never the FPU's; an external load's
+  // data from the W register, as a DTCM load's.
   assign w_reg_o = w_reg_q;
   assign w_result_fwd_o[0] = w_reg_q[0].result;
   assign w_result_fwd_o[1] = (w_o[1].unit == UNIT_MAC) ? mac_gpr_i : w_o[1].result;
@@ -316,7 +380,6 @@ module od_stage_w
   logic [31:0]          trap_pc;
   logic [31:0]          mepc;
   logic                 trap;
-  logic [NUM_SLOTS-1:0] retire;
   logic [NUM_SLOTS-1:0] trapped;
   logic                 mret;
   logic                 fpu_accrue;     // the FP instruction of pipe 1 retires: accrue fflags
@@ -334,7 +397,7 @@ module od_stage_w
   assign e2_mret = e2_valid_i[0] && !e2_i[0].exc && (e2_i[0].unit == UNIT_SYS) &&
                    (e2_i[0].sys_op == SYS_MRET);
   assign sleeping_o = sleeping;
-  assign serial_active_o = ser_active || sleeping;
+  assign sleeping_wait_o = sleeping;
 
   always_comb begin
     dsp_saved.lp = lp_arch_i;
@@ -361,9 +424,13 @@ module od_stage_w
     .w_i                (w_o),
     .w_valid_i          (w_valid_o),
     .w_p1_older_i       (w_p1_older_o),
-    .w_hold_i           (ser_hold),
-    .w_hold_first_i     (ser_first),
-    .w_serial_done_i    (ser_valid && ser_complete && ser_active),
+    .ext_wait_i         (ext_wait),
+    .ext_abandonable_i  (w_abandonable),
+    .ext_stale_i        (ext_stale),
+    .dbg_halt_pend_i    (dbg_halt_pend_i),
+    .ext_abandon_o      (ext_abandon),
+    .irq_en_o           (irq_en_o),
+    .busto_o            (busto_o),
     .retire_o           (retire),
     .trapped_o          (trapped),
     .trap_o             (trap),
@@ -442,7 +509,7 @@ module od_stage_w
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wp_hit_q <= '0;
-    end else if (!ser_hold) begin
+    end else if (!w_hold) begin
       wp_hit_q <= e2_valid_i[0] ? e2_wp_hit_i : '0;
     end
   end
@@ -450,6 +517,7 @@ module od_stage_w
   logic wp_flush;
 
   assign wp_hit_o = retire[0] ? wp_hit_q : '0;
+  assign w_wp_pend_o = w_valid_o[0] ? wp_hit_q : '0;
   assign wp_flush = (wp_hit_o != '0);
   assign lp_flush = lp_lock_o || lp_unlock_o || lp_csr_we_o;
   // LB.LOCK and LB.UNLOCK pair: when a younger pipe-1 instruction retires with them, the
@@ -528,6 +596,15 @@ module od_stage_w
   a_replay_no_retire :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!(retire[0] && (w_o[0].replay || w_hold))));
+  // W holds only with E2 empty, but in a flush cycle.
+  a_hold_e2_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!(w_hold && (e2_valid_i != '0)) || flush_o));
+  // A queued store retires exactly when it enters the write queue; a peripheral store retires
+  // in its first W cycle.
+  a_ext_store_retire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!(w_ext && (w_reg_q[0].mem_wmask != 4'h0)) || (retire[0] == !ext_wait)));
   // A lone instruction in W sits in the pipe its order bit names.
   a_w_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(w_valid_o == 2'b10) || w_p1_older_o));

@@ -625,6 +625,7 @@ package od_pkg;
     CSR_SHSTAT    = 12'h7C0,  // shadow-stack depth and overflow
     CSR_SHWSEL    = 12'h7C1,  // shadow-stack window: word select
     CSR_SHWDATA   = 12'h7C2,  // shadow-stack window: word of the oldest frame
+    CSR_BUSTO     = 12'h7C4,  // data-read timeout of the AXI master port, in cycles
     CSR_MCYCLE    = 12'hB00,
     CSR_MINSTRET  = 12'hB02,
     CSR_MCYCLEH   = 12'hB80,

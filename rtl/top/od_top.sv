@@ -140,10 +140,22 @@ module od_top
   logic                       unused_dbg_lb;
   assign unused_dbg_lb = dbg_lb_req;
 
-  // fetch runs while fetch_enable_i is high, or once a debugger resume has started it
+  // fetch runs while fetch_enable_i is high, or once a debugger resume has started it; the pin
+  // is registered at the boundary (fetch starts one cycle later at boot), so it reaches no
+  // fetch path in its own cycle
   logic            dbg_fetch_en;
   logic            fetch_enable;
-  assign fetch_enable = fetch_enable_i || dbg_fetch_en;
+  logic            fetch_enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      fetch_enable_q <= 1'b0;
+    end else begin
+      fetch_enable_q <= fetch_enable_i;
+    end
+  end
+
+  assign fetch_enable = fetch_enable_q || dbg_fetch_en;
 
   logic [31:0]     pmp_if_addr;
   logic [1:0]      pmp_if_fault;
@@ -262,10 +274,13 @@ module od_top
   od_tcm_rsp_t ydtcm_next_rsp;
   od_tcm_req_t periph_req;
   od_tcm_rsp_t periph_rsp;
-  od_tcm_req_t biu_data_req;
-  logic        core_biu_priv_m;
+  od_tcm_req_t core_itcm_req;   // the core's data accesses to the ITCM
+  od_tcm_rsp_t core_itcm_rsp;
+  od_biu_req_t biu_data_req_p;  // the core's data requests to the bus interface unit
+  od_tcm_rsp_t biu_data_rsp_ext;  // ... and the unit's responses
   logic        core_fetch_priv_m;
-  od_tcm_rsp_t biu_data_rsp;
+  logic        biu_abandon;
+  logic [15:0] busto;
   logic        biu_wr_pending;
   logic                  irq_valid;
   logic [IRQ_ID_W-1:0]   irq_id;
@@ -343,11 +358,14 @@ module od_top
     .ydtcm_refuse_i(ydtcm_refuse),
     .periph_req_o  (periph_req),
     .periph_rsp_i  (periph_rsp),
-    .biu_req_o        (biu_data_req),
-    .biu_priv_m_o     (core_biu_priv_m),
+    .itcm_req_o       (core_itcm_req),
+    .itcm_rsp_i       (core_itcm_rsp),
+    .biu_req_o        (biu_data_req_p),
     .fetch_priv_m_o   (core_fetch_priv_m),
-    .biu_rsp_i        (biu_data_rsp),
+    .biu_rsp_i        (biu_data_rsp_ext),
     .biu_wr_pending_i (biu_wr_pending),
+    .biu_abandon_o    (biu_abandon),
+    .busto_o          (busto),
     .pmp_if_addr_i    (pmp_if_addr),
     .pmp_if_fault_o   (pmp_if_fault),
     .irq_valid_i       (irq_valid),
@@ -433,40 +451,34 @@ module od_top
   logic        biu_bus_err;
   logic        bus_error_q;
   od_biu_req_t biu_fetch_req_p;
-  od_biu_req_t biu_data_req_p;
   od_biu_req_t biu_port_req;
   od_tcm_rsp_t biu_port_rsp;
 
-  // The privilege of each access sets AxPROT[0]: the core gives the mode of fetch and of its
-  // data accesses.
+  // The privilege of each access sets AxPROT[0]: the core gives the mode of fetch (its data
+  // requests carry their own).
   function automatic od_biu_req_t biu_req(input od_tcm_req_t r, input logic priv_m);
     return '{req: r.req, we: r.we, addr: r.addr, wdata: r.wdata, be: r.be, priv_m: priv_m};
   endfunction
 
-  // The core's data accesses to the ITCM (loads and stores performed at W by the core's
-  // od_serial_access on its data port) take the ITCM's core port in their request cycle; fetch
-  // is refused that cycle (its grant low) and holds its request. The steering decodes the
-  // address of the W registers, so neither fetch's grant nor the access's grant waits for a
-  // late signal; the response of the cycle after a granted data read is the data port's. A
-  // later fetch sees a stored word from the cycle after the store's write; FENCE.I clears what
-  // the front end holds (programmer's model, memory map).
+  // The core's data accesses to the ITCM (a load's request from the core's E2 or W registers,
+  // a store drained from its write queue) take the ITCM's core port in their request cycle;
+  // fetch is refused that cycle (its grant low) and holds its request. The core names the
+  // ITCM from its E2 flops, so no address is decoded here; the data access's grant is the
+  // bank's registered refusal (the ITCM's flop), never fetch's late request or the slave's
+  // arbitration (asserted below against the ITCM's own grant). The response of the cycle after
+  // a granted data read is the data port's. A later fetch sees a stored word from the cycle
+  // after the store's write; FENCE.I clears what the front end holds (programmer's model,
+  // memory map).
   logic        data_itcm;
   logic        itcm_data_gnt;  // the data access's grant, from flops
   logic [Cfg.tcm_banks-1:0] itcm_refuse;
   logic        data_itcm_rd_q;  // this cycle's ITCM response answers a data read
   od_tcm_req_t itcm_core_req;
   od_tcm_rsp_t itcm_core_rsp;
-  od_tcm_req_t biu_data_req_ext;  // the core's data requests to the bus interface unit
-  od_tcm_rsp_t biu_data_rsp_ext;
 
-  assign data_itcm = biu_data_req.req &&
-                     od_in_region(biu_data_req.addr, Cfg.itcm_base, Cfg.itcm_bytes);
-  // The data access claims its bank, so the ITCM grants it unless the bank is refused in this
-  // cycle, which the ITCM announces from a flop: the grant to the access at W is formed from
-  // flops only (the W registers' address and the refusal), never from fetch's late request
-  // or the slave's arbitration (asserted below against the ITCM's own grant).
-  assign itcm_data_gnt = !itcm_refuse[(biu_data_req.addr >> 3) & (Cfg.tcm_banks - 1)];
-  assign itcm_core_req = data_itcm ? biu_data_req : itcm_req;
+  assign data_itcm = core_itcm_req.req;
+  assign itcm_data_gnt = !itcm_refuse[(core_itcm_req.addr >> 3) & (Cfg.tcm_banks - 1)];
+  assign itcm_core_req = data_itcm ? core_itcm_req : itcm_req;
 
   always_comb begin
     itcm_rsp = itcm_core_rsp;
@@ -479,29 +491,22 @@ module od_top
   end
 
   always_comb begin
-    biu_data_req_ext = biu_data_req;
-    biu_data_req_ext.req = biu_data_req.req && !data_itcm;
-    biu_data_rsp = biu_data_rsp_ext;
-    if (data_itcm) begin
-      biu_data_rsp.gnt = itcm_data_gnt;
-    end
-    if (data_itcm_rd_q) begin
-      biu_data_rsp.rvalid = itcm_core_rsp.rvalid;
-      biu_data_rsp.rdata = itcm_core_rsp.rdata;
-      biu_data_rsp.err = itcm_core_rsp.err;
-    end
+    core_itcm_rsp = '0;
+    core_itcm_rsp.gnt = data_itcm && itcm_data_gnt;
+    core_itcm_rsp.rvalid = data_itcm_rd_q && itcm_core_rsp.rvalid;
+    core_itcm_rsp.rdata = itcm_core_rsp.rdata;
+    core_itcm_rsp.err = itcm_core_rsp.err;
   end
 
   always_ff @(posedge clk_i or negedge rst_core_n) begin
     if (!rst_core_n) begin
       data_itcm_rd_q <= 1'b0;
     end else begin
-      data_itcm_rd_q <= data_itcm && itcm_data_gnt && !biu_data_req.we;
+      data_itcm_rd_q <= data_itcm && itcm_data_gnt && !core_itcm_req.we;
     end
   end
 
   assign biu_fetch_req_p = biu_req(biu_fetch_req, core_fetch_priv_m);
-  assign biu_data_req_p = biu_req(biu_data_req_ext, core_biu_priv_m);
 
   od_biu #(
     .Cfg        (Cfg),
@@ -517,6 +522,8 @@ module od_top
     .ifetch_flush_i    (biu_fetch_flush),
     .data_req_i        (biu_port_req),
     .data_rsp_o        (biu_port_rsp),
+    .data_abandon_i    (biu_abandon),
+    .busto_i           (busto),
     .bus_err_o         (biu_bus_err),
     .bus_err_addr_o    (bus_err_addr),
     .wr_pending_o      (biu_wr_pending),

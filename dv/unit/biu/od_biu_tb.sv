@@ -95,6 +95,8 @@ module od_biu_tb #(
     .ifetch_flush_i    (fetch_flush),
     .data_req_i        (data_req),
     .data_rsp_o        (data_rsp),
+    .data_abandon_i    (1'b0),
+    .busto_i           (16'hFFFF),
     .bus_err_o         (bus_err),
     .bus_err_addr_o    (bus_err_addr),
     .wr_pending_o      (wr_pending),
@@ -385,7 +387,11 @@ module od_biu_tb #(
       if (data_rsp.gnt) begin
         check(data_req.req, "data gnt without req");
         if (!data_req.we) begin
-          check(wr_open == 0, "data read granted while a write is outstanding");
+          foreach (wr_q[i]) begin
+            check(is_device(data_req.addr) ? !is_device(wr_q[i].addr
+                  ) : (wr_q[i].addr[31:3] != data_req.addr[31:3]),
+                  "data read granted behind a write it is ordered after");
+          end
           drd_q.push_back('{addr: data_req.addr, be: data_req.be,
                           data: ref_mem.read_line(data_req.addr),
                           err: (line_resp(data_req.addr) != RESP_OKAY), r_done: 0});
