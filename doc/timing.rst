@@ -487,7 +487,11 @@ interrupt controller presents no request (its registered request) and no debug h
 requested. PMP is checked on the registered E2 address before the request leaves: a denied
 access never leaves and takes its precise access fault at W. Otherwise the request leaves
 from the W registers, in the first W cycle in which the same conditions hold (at W the
-access is the oldest instruction once the older instruction of its pair has retired).
+access is the oldest instruction once the older instruction of its pair has retired). An
+interrupt request holds a W load back in its first W cycle only, in which the entry is taken
+before it; should the trap unit not take an entry then (the forward-progress rule after a
+return to a cancelled divide), the load's request leaves in the next cycle instead of
+waiting for the entry.
 
 Wait. An external load waits at W until its data is in the W register: the W register loads
 the data in the cycle the port presents it (from the port's response flop), and the load

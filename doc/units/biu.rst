@@ -122,12 +122,14 @@ Integration in this release
      - the PMP check applies to AXI accesses as to TCM accesses (E1 for data, F2 for fetch)
 
 Verification in this release: ``od_biu`` unit testbench (``dv/unit/biu/``); a SymbiYosys
-proof (``dv/formal/od_biu.sby``, run by ``make formal``) of the assertions written in the
+proof (``dv/formal/od_biu.sby``, run by ``make formal``; with the timeout and abandon inputs free,
+the proof took 19 minutes of wall-clock time on a loaded machine) of the assertions written in the
 unit, on both shipped configurations' limits, with the slave assumed to answer only what it
 accepted: the read, fetch, data-read and write credit counters never above
 ``Cfg.axi_max_reads`` / ``Cfg.axi_max_writes`` and never below zero, a grant only with a
-free credit, the read and write ordering rules, the write-address FIFO in step with the
-write count and AXI valid/payload stability (the same assertions run in every simulation);
+free credit, the read and write ordering rules (the data read's ordering ring of
+outstanding writes in step with the write count), the data beats to drop never above their
+limit, the write-address FIFO in step with the write count and AXI valid/payload stability (the same assertions run in every simulation);
 and top-level
 programs against the reference model, whose memory map holds the testbench's AXI memory
 (64 KB at ``0x9000_0000``, linker section ``.axidata``; every other AXI address answers

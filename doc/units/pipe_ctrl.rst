@@ -99,7 +99,10 @@ instruction has an exception, replays, is a CSR, system or loop-unit instruction
 watchpoint hit or is an external store, the older E2 instruction of the pair has no
 exception, no interrupt request is presented that an entry would take (the controller's
 request, ``mstatus.MIE`` and ``mie.MEIE``, not masked by the debug unit) and no debug halt
-request waits; ``w_issue_ok`` (the last two terms) lets a W load's request leave. PMP's
+request waits; ``w_issue_ok`` (no debug halt request) lets a W load's request leave, which
+an interrupt request holds back in the load's first W cycle only (``od_ext_access``: the
+entry is taken before the load in that cycle unless the trap unit's forward-progress rule
+defers it, and the load must not wait for a deferred entry). PMP's
 check of the registered E2 address gates the E2 request. A grant only sets the port's
 pending flop. An interrupt entry is taken before a W load that has not left, or that has
 left and reads memory (the ITCM, AXI memory): the load is abandoned (``od_commit`` treats it

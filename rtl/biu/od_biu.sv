@@ -603,14 +603,11 @@ module od_biu
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!data_rd_gnt || order_ok));
   a_wr_after_reads :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!data_wr_gnt || (data_rd_out_q == '0)));
-  // The ordering ring follows the outstanding writes (checked in simulation; the proof's
-  // engine does not find the ring's pointer invariant within its budget).
-`ifndef FORMAL
+  // The ordering ring follows the outstanding writes.
   a_ow_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (32'($countones(
       ow_valid_q
   )) == 32'(wr_out_q)));
-`endif
   // Requester obligations: aligned fetch reads, data requests with at least one byte.
   a_fetch_req_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -543,6 +543,7 @@ module od_core
     .w_hold_o           (w_hold),
     .e2_issue_ok_i      (e2_issue_ok),
     .w_issue_ok_i       (w_issue_ok),
+    .irq_req_i          (irq_req),
     .ext_e2_wait_o      (ext_e2_wait),
     .ext_w_wait_o       (ext_w_wait),
     .ext_entry_wait_o   (ext_entry_wait),

@@ -496,9 +496,26 @@ module od_csr
   assign priv_o = priv_q;
   assign ls_priv_o = mprv_q ? mpp_q : priv_q;
   // Loads and stores behind the mstatus write were checked under the old privilege in E1.
-  assign ls_priv_change_o = wr_hit(CSR_MSTATUS) && ((mprv_d ? mpp_d : priv_d) != ls_priv_o);
+  // The refetching flushes compare the written mstatus value with the current flops, not the
+  // next-state multiplexers (a write of mstatus never coincides with a trap or an MRET: it
+  // retires, and the privilege stays): no trap logic reaches the flush.
+  od_priv_e ls_priv_wr;
+  od_priv_e mpp_wr;
+
+  always_comb begin
+    mpp_wr = mpp_q;
+    if (wr_value[MstatusMppHi:MstatusMppLo] == PRIV_M) begin
+      mpp_wr = PRIV_M;
+    end else if (wr_value[MstatusMppHi:MstatusMppLo] == PRIV_U) begin
+      mpp_wr = PRIV_U;
+    end
+  end
+
+  assign ls_priv_wr = wr_value[MstatusMprv] ? mpp_wr : priv_q;
+  assign ls_priv_change_o = wr_hit(CSR_MSTATUS) && (ls_priv_wr != ls_priv_o);
   // F instructions behind the mstatus write were checked in D under the old FS.
-  assign fs_change_o = wr_hit(CSR_MSTATUS) && ((fs_d == FsOff) != (fs_q == FsOff));
+  assign fs_change_o = wr_hit(CSR_MSTATUS) &&
+                       ((wr_value[MstatusFsHi:MstatusFsLo] == FsOff) != (fs_q == FsOff));
   assign fs_off_o = (fs_q == FsOff);
   assign frm_o = frm_q;
   assign mstatus_mie_o = mie_bit_q;

@@ -45,7 +45,8 @@ module od_ext_access
   input  logic         w_unsigned_i,
   input  logic [3:0]   w_be_i,
   input  logic [31:0]  w_wdata_i,
-  input  logic         w_issue_ok_i,    // no interrupt or halt request (flops)
+  input  logic         w_issue_ok_i,    // no halt request (flops)
+  input  logic         w_irq_req_i,     // an enabled interrupt request (flops)
   input  logic         priv_m_i,        // loads and stores in machine mode (AxPROT[0])
   input  logic         abandon_i,       // the W load leaves W without retiring (late)
   // pipeline
@@ -154,6 +155,7 @@ module od_ext_access
   logic        ld_ok;       // the ordering rules let the load's request out
   logic        wq_axi;      // the queue holds an AXI store
   logic        pstore_q;    // a peripheral store was requested in the last cycle
+  logic        w_tried_q;   // the W load waited unissued in the last cycle
 
   assign w_load = w_valid_i && !w_store_i && !done_q;
   // W holds an unissued load only with E2 empty (E1 stalls from its E2 cycle): one source.
@@ -168,7 +170,10 @@ module od_ext_access
   // the store is performed in the cycle after its request, and the interrupt controller's
   // effective priorities follow a pending-bit change one cycle later still.
   assign ld_ok = ld_periph ? !pstore_q : (ld_itcm ? (wq_itcm_q == '0) : !wq_axi);
-  assign ld_req = ld_ok && (from_w ? w_issue_ok_i :
+  // At W an interrupt request holds the load back in its first waiting cycle only: the entry
+  // is taken before it then, unless the trap unit cannot take one yet (its forward-progress
+  // rule after a cancelled divide), and the load must not wait for that entry.
+  assign ld_req = ld_ok && (from_w ? (w_issue_ok_i && !(w_irq_req_i && !w_tried_q)) :
                             (e2_valid_i && !e2_store_i && !e2_pmp_fault_i && e2_issue_ok_i));
 
   always_comb begin
@@ -211,7 +216,9 @@ module od_ext_access
       done_q <= 1'b0;
       abandon_q <= 1'b0;
       pstore_q <= 1'b0;
+      w_tried_q <= 1'b0;
     end else begin
+      w_tried_q <= from_w && !abandon_i;
       pstore_q <= w_valid_i && w_store_i && w_periph_i;
       done_q <= rsp_o;
       abandon_q <= abandon_i && pend_q && !w_periph_i && !w_itcm_i && !rsp_valid;

@@ -8,7 +8,8 @@
 // request of an E2 load leave when nothing older can flush it (from the W and E2 registers:
 // no W exception, replay, CSR, system or loop-unit instruction, watchpoint hit or external
 // store; no exception of the older E2 instruction; no enabled interrupt request; no debug
-// halt request), w_issue_ok_o the request of a W load (no interrupt or halt request).
+// halt request), w_issue_ok_o the request of a W load (no halt request; od_ext_access holds
+// a W load back for an interrupt request in its first waiting cycle).
 // Redirect: a mispredict (or LP.SETUP) resolved by an E1 instruction in its first E1 cycle
 // redirects the front end in that cycle, whatever E1 waits for; the older E1 instruction wins
 // and kills the younger one; a flush from W (trap, interrupt, MRET, FENCE.I, refetching CSR
@@ -106,8 +107,8 @@ module od_pipe_ctrl
                          (w_i[0].serial && (w_i[0].mem_wmask != 4'h0)))) ||
                        (w_valid_i[1] && w_i[1].exc);
   assign e2_older_exc = e2_valid_i[1] && e2_p1_older_i && e2_i[1].exc;
-  assign w_issue_ok_o = !irq_req_i && !dbg_halt_pend_i;
-  assign e2_issue_ok_o = w_issue_ok_o && !w_can_flush && !e2_older_exc;
+  assign w_issue_ok_o = !dbg_halt_pend_i;
+  assign e2_issue_ok_o = !irq_req_i && !dbg_halt_pend_i && !w_can_flush && !e2_older_exc;
 
   // E1 takes new instructions at the end of every cycle it does not stall.
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -59,6 +59,7 @@ module od_stage_w
   // external accesses: E2 issue condition and E1 stall terms (from flops)
   input  logic                 e2_issue_ok_i,
   input  logic                 w_issue_ok_i,
+  input  logic                 irq_req_i,        // an enabled interrupt request (flops)
   output logic                 ext_e2_wait_o,
   output logic                 ext_w_wait_o,
   output logic                 ext_entry_wait_o, // ... and an interrupt entry waits for it
@@ -298,6 +299,7 @@ module od_stage_w
     .w_be_i          (w_reg_q[0].mem_wmask | w_reg_q[0].mem_rmask),
     .w_wdata_i       (w_reg_q[0].mem_wdata),
     .w_issue_ok_i    (w_issue_ok_i),
+    .w_irq_req_i     (irq_req_i),
     .priv_m_i        (ls_priv_o == PRIV_M),
     .abandon_i       (ext_abandon),
     .e2_wait_o       (ext_e2_wait_o),
