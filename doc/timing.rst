@@ -348,9 +348,27 @@ Control transfers
      - at most 1
      - ``timing_ras`` (make test): nesting up to the stack depth, every return predicted;
        one level deeper, one 3-cycle mispredict per chain
+   * - return after a return stack that a wrong path moved: a mispredicted return (or any
+       redirect) whose wrong path popped and pushed entries, then a call and its return on the
+       correct path
+     - at most 1 (the return is predicted)
+     - not yet measured (planned ``fe_ras_repair``, make test): every redirect restores the
+       speculative stack, entries and pointers, from the resolved copy (fetch page, "State")
    * - BTB set aliasing: three taken branches in one 2-way set
      - 3 per eviction
      - ``timing_btb_alias`` (make test)
+   * - stale BTB entry on an instruction that is not a branch or jump (the entry's last
+       halfword is the last halfword of a 16-bit or 32-bit non-branch, for example after code
+       was rewritten without FENCE.I)
+     - 3 on the first pass, 0 on every later pass
+     - not yet measured (planned ``fe_btb_stale``, make test): the predicted-taken mark in F2
+       is a mispredict in E1 (3 cycles), and the entry is dropped in the cycle after that F2,
+       so the next fetch of the line is not predicted (fetch page, "State")
+   * - the first line after FENCE.I (a BTB entry of that line, trained before the FENCE.I)
+     - no prediction from the old entry: the target is in D at t + 3 as for any redirect
+     - not yet measured (planned ``fe_fence_btb``, make test): the BTB hit is masked in the
+       flush cycle of FENCE.I, whose F1 looks up the line after the FENCE.I, and the table is
+       empty from the next cycle
    * - mispredict: direction, target, BTB miss on a taken branch or jump, wrong return address
      - 3, fixed
      - ``timing_mispredict`` (BTB miss on a taken branch; make test); ``timing_target_align``
@@ -568,7 +586,12 @@ align unit forms it at the end of the cycle before D for each issue count and D'
 selects one, so a line written at the end of F2 is in D in the next cycle and no figure of
 this chapter depends on the register. The loop buffer's executed and lock marks are applied
 one cycle after the issue (loop-buffer page); they change which lines the buffer holds, so
-ITCM reads, never a cycle count.
+ITCM reads, never a cycle count. A line is never replaced while a fetch-queue entry holds it
+or while it is in its mark cycle, so with lock-on-fill on every line of a loop body that the
+buffer's sets can hold (no set holds more of the body's lines than it has ways) is locked by
+its first execution: the body reads the ITCM only in its first iteration, whatever other
+code fills the buffer meanwhile and under any AXI slave traffic (a bank the slave takes delays
+an ITCM read, never a buffer hit).
 
 Fetch bandwidth is one 64-bit line per cycle. A body that issues two instructions per cycle
 needs ``LPSTART`` on an 8-byte boundary and whole lines of instructions; otherwise the first and

@@ -76,8 +76,10 @@ Interfaces
        sequential line, written as a second entry after it in the same cycle, valid from
        halfword 0 to ``line_next_last_i`` (default 0), with its own mark (predicted-taken
        flag, its kind and target; the mark ends at ``line_next_last_i``, as ``line_taken_i``
-       does for the first entry). The entry holds no loop-buffer way: its consumption marks
-       its line in the loop buffer by address. Presented only with two free entries. The
+       does for the first entry). The entry holds the loop-buffer way of the second lookup's
+       hit when its word came from the buffer, else no way until its line is filled while
+       it is queued (the fill's way is then written into it); without a way its consumption
+       marks its line in the loop buffer by address. Presented only with two free entries. The
        fetch unit of this release presents halfword 0 only (last = 0, no mark) with a line
        that starts at halfword 3, and then fetches that line from halfword 1 (fetch page,
        section "Alignment of a fetch target")
@@ -104,7 +106,10 @@ State
 ``Cfg.fq_lines`` (4) entries, written one or two per cycle at the tail: line address, data,
 first and last valid halfword, fault flag,
 predicted-taken flag, its kind (BTB or loop end) and target, and the loop-buffer way of the
-line (none for a second entry). After a predicted-taken
+line (for a second entry: the second lookup's way, or the way of a later fill of its line, or
+none). Every valid entry and every entry in its mark cycle holds its way in the loop buffer:
+the buffer never chooses that way as a fill's victim (loop-buffer page, "Replacement"), so a
+queued line is still in its way when its executed mark is applied. After a predicted-taken
 instruction the rest of its line is invalid. An instruction with any halfword in a faulting
 line has ``fetch_fault`` set.
 

@@ -56,7 +56,9 @@ Interfaces
        ``no_pred`` (the back end's answer to an instruction cut by a BTB mark): the first line
        at pc is fetched with no BTB, return-stack or loop-end prediction, and the BTB entry of
        that line whose branch ends at pc is dropped. ``fence_i`` (FENCE.I): every BTB valid
-       bit is cleared, and the align unit empties the loop buffer, locked lines included
+       bit is cleared at the end of the flush cycle and no BTB way hits in it, so the F1
+       lookup of the redirect pc (the line after the FENCE.I) uses no entry from before the
+       FENCE.I; the align unit empties the loop buffer, locked lines included
    * - ``bp_update_i`` (``od_bp_update_t``)
      - branch resolution in E1; updates visible to a lookup in the next cycle
    * - ``fetch_enable_i``, ``boot_addr_i``
@@ -102,13 +104,28 @@ State
        its last halfword: a 32-bit branch that straddles two lines is held by the second line
        at offset 0 and predicted when that line is fetched after the first. An entry whose
        mark cut an instruction is dropped by the ``no_pred`` redirect; FENCE.I clears all.
+       A stale entry on an instruction that is not a branch: when F2 predicts taken with a
+       way whose last halfword h ends no branch or jump under either reading of the line's
+       bits (halfword h as a 16-bit instruction: not C.J, C.JAL, C.BEQZ, C.BNEZ, C.JR or
+       C.JALR; halfwords h - 1 and h as a 32-bit instruction: not BRANCH, JAL or JALR; for
+       h = 0 halfword h - 1 is halfword 3 of the line presented before it, when that line is
+       the previous sequential line, else the entry is kept), the entry is dropped in the
+       next cycle (registered; a second invalidation port beside the ``no_pred`` one). The
+       instruction still carries the prediction (it is a mispredict in E1: 3 cycles once);
+       the next fetch of the line is not predicted. The line's bits reach only that
+       register, never the F1 address or request
    * - bimodal table
      - ``Cfg.bht_entries`` 2-bit counters indexed by pc[log2(entries):1] of the branch's last
        halfword; reset to weakly not taken; updated by conditional branches only
    * - return stack
-     - ``Cfg.ras_depth`` entries; push on JAL/JALR with rd in {x1, x5}; pop on JALR with rs1
-       in {x1, x5} and rd = x0; speculative pointers restored to the resolved ones on every
-       redirect; overflow overwrites the oldest entry
+     - ``Cfg.ras_depth`` entries in two copies: the speculative stack (pushed and popped by
+       F2 predictions, read for return targets) and the resolved stack (pushed by every
+       resolved call in E1 with its return address, the call's pc plus its length, popped by
+       every resolved return); push on JAL/JALR with rd in {x1, x5}; pop on JALR with rs1 in
+       {x1, x5} and rd = x0. Every redirect (the registered redirect cycle) copies the
+       resolved stack, entries and pointers, into the speculative one, including that
+       cycle's resolution, so a wrong-path pop and push never leave a wrong entry under a
+       resolved one; overflow overwrites the oldest entry
 
 Hazards
 =======
@@ -216,7 +233,14 @@ AXI line prefetch
    * - requests
      - the next line while ``held`` < ``Cfg.axi_max_reads`` (4 at npu-control, 2 at
        sensor-hub); in a device region (``od_axi_device``) only the line F1 fetches in that
-       cycle, never a line ahead of it. The BIU's read credits, shared with data reads, bound
+       cycle, never a line ahead of it. A line ahead of F1 is read only when the PMP allows
+       its fetch under the current privilege: the stream's next line (the flop ``next``) is
+       checked by a second fetch check of the PMP unit in the cycle of its request, and a
+       line with a denied half is not requested ahead; F1 then reaches it with its own check
+       as for any line (a denied line gives a faulting line and no bus read). Not in this
+       release's RTL: the PMP unit has one fetch check, used by F1, so a line ahead is read
+       without its PMP check (known issue; the PMP unit and the top level need the second
+       check). The BIU's read credits, shared with data reads, bound
        the reads outstanding as well. Nothing from F2 reaches the request
    * - F1
      - an AXI line that is the stream's head is taken when it was granted earlier

@@ -47,29 +47,41 @@ Pipeline placement
        issues, the align unit registers which entries had a halfword consumed, with the
        lock-on-fill setting of the issue cycle (off when an unlock-all comes in that cycle),
        and the line's executed bit is set in the next cycle (the mark cycle), after a tag
-       check, so a line replaced meanwhile is not marked and no other line is. The issue
-       count (late in D) thus reaches no flop of the buffer. One issue cycle can consume
-       halfwords of up to four lines (the align unit's window), so the buffer takes up to
-       four executed marks per cycle (one port per fetch-queue entry). A second fetch-queue
-       entry of a cycle (the next line, written beside the F2 line; fetch page, section
-       "Alignment of a fetch target") holds no way, since its line is not the one read or
-       filled in F2: its consumption marks the line by address in the mark cycle (two such
-       ports: one issue holds at most two of these entries, as every one is written after a
-       first entry), in the way of its set that holds it then, or, when the line is filled in
-       that cycle, the filled line starts executed (and locked when lock-on-fill was on in
-       the issue cycle)
+       check, so a line replaced meanwhile (by an invalidation or FENCE.I; never by a fill,
+       below) is not marked and no other line is. The issue count (late in D) thus reaches no
+       flop of the buffer. One issue cycle can consume halfwords of up to four lines (the
+       align unit's window), so the buffer takes up to four executed marks per cycle (one
+       port per fetch-queue entry). A second fetch-queue entry of a cycle (the next line,
+       written beside the F2 line; fetch page, section "Alignment of a fetch target") holds
+       the way of the second lookup's hit when its word came from the buffer; when its word
+       came from the ITCM it holds no way until its line is filled while it is queued (the
+       fill of that line, usually in the next cycle, writes the fill's way into every queued
+       second entry of that line). An entry without a way is marked by address in the mark
+       cycle (two such ports: one issue holds at most two of these entries, as every one is
+       written after a first entry), in the way of its set that holds it then, or, when the
+       line is filled in that cycle, the filled line starts executed (and locked when
+       lock-on-fill was on in the issue cycle)
 
 The mark is one cycle after the issue. Until the end of the mark cycle the line's executed
-and lock bits read 0 (also on the debug port), so a fill in the issue cycle or in the mark
-cycle sees the line as never executed, and unlocked: it may take the line's way as its victim
-(where the mark in the issue cycle itself left only the issue cycle). The mark then finds
-another tag in the way and marks nothing; the line, executed while lock-on-fill was on, is
-not locked and is refetched from the ITCM (and filled again) the next time it is fetched. The
-fetch-queue entry still holds the line in the mark cycle: entries are written only when free,
-and the entry is freed at the end of the issue cycle at the earliest. No cycle count changes:
-the buffer changes ITCM activity only. A FENCE.I flush cycle that is also a mark cycle clears
-the valid and lock bits; the mark sets at most the executed bit of a way the clear
-invalidates, which a later fill rewrites.
+and lock bits read 0 (also on the debug port). The line cannot be replaced meanwhile: a way
+held by a valid fetch-queue entry, by an entry in its mark cycle (the entry still holds the
+line then: entries are written only when free, and the entry is freed at the end of the issue
+cycle at the earliest) or by the line in F2 (the hit of either lookup) is held, and a fill
+never takes a held way as its victim (replacement, below). So from its fill (whose way the
+entry written in the same cycle holds) or its hit until its executed mark, a line stays in its
+way; with lock-on-fill on it is locked by that mark, and a locked line is never replaced. No
+cycle count changes: the buffer changes ITCM activity only. A FENCE.I flush cycle that is also
+a mark cycle clears the valid and lock bits; the mark sets at most the executed bit of a way
+the clear invalidates, which a later fill rewrites.
+
+Lock guarantee: with lock-on-fill on, every line of a loop body that is executed is locked by
+its first execution, unless its set has no way left that is neither locked nor held (the body
+has more lines in the set than the set has ways; the line is then not filled and is read from
+the ITCM in every iteration). A body whose lines fit reads the ITCM only in its first
+iteration, whatever other code fills the buffer meanwhile (wrong-path lines, interrupt
+handlers) and under any AXI slave traffic into the ITCM's banks (a refused bank delays an ITCM
+read, never a buffer hit); a slave write into one of its lines invalidates that line, which is
+then read and locked again.
 
 Organization
 ============
@@ -95,10 +107,17 @@ Organization
        starts unlocked and not executed, unless it is marked by address in its fill cycle
        (above)
    * - replacement
-     - only unlocked ways, in the set of the line: the lowest invalid way; else the lowest way
-       that was never executed (a line fetched on a path that was not executed, or not yet
-       reached); else the next executed way after the set's round-robin pointer (the pointer
-       moves past every filled way); else no fill. A locked line is never replaced
+     - only unlocked ways that are not held, in the set of the line: the lowest invalid way;
+       else the lowest valid way that was never executed (a line fetched on a path that was
+       not executed); else the next executed way after the set's round-robin pointer (the
+       pointer moves past every filled way); else no fill. A way is held while a valid
+       fetch-queue entry or an entry in its mark cycle holds it (the way of the entry's line,
+       written with the entry: the F2 hit's way, the fill's way, the second lookup's way or
+       the way of a later fill of a second entry's line), and while the F2 line holds it (the
+       registered hit of the F1 lookup or of the second lookup). The held ways come from flops
+       (the queue entries' set and way, the mark register, the F2 hit registers), compared with
+       the fill's set only. A locked line is never replaced; an unexecuted line that is still
+       to be executed (queued) is never replaced either
    * - lock control
      - a line is locked when it gets its executed mark (in the cycle after an instruction
        of it issues) and lock-on-fill was on in the issue cycle, so only executed lines are
@@ -134,7 +153,8 @@ Interfaces
 ==========
 
 Line address, lookup valid, the next-line lookup and F1 advance from fetch; both hits to fetch
-(same cycle); F2 data and the next line's data to
+(same cycle); the registered hits and ways of both lookups, and the held ways (set and way of
+each queue entry that holds one) from the align unit's queue; F2 data and the next line's data to
 fetch, which presents it to the fetch queue as it presents an ITCM line; ITCM-line and
 hardware-loop-active marks from fetch for the fill rule; lock control from W (lock-on-fill
 level and unlock-all pulse from the hardware-loop unit); invalidation from the AXI slave's ITCM
@@ -147,9 +167,9 @@ The F1 lookup and an F2 fill of the same set in one cycle: a way being overwritt
 hit, and the line being filled hits in its victim way, so a line is never held twice (an
 assertion checks it) and a one-line loop body reads the ITCM once. A fill and a slave
 invalidation of the same line in one cycle: the invalidation wins and the fill is dropped.
-Lines filled on a wrong path keep executed = 0, are never locked and are replaced first.
-Assertions check the lock guarantee: a locked line is an executed one, and no fill replaces a
-locked line.
+Lines filled on a wrong path keep executed = 0, are never locked and are replaced first once
+no queue entry holds them. Assertions check the lock guarantee: a locked line is an executed
+one, no fill replaces a locked line, and no fill replaces a held way.
 The forwarding compare takes two registered line addresses (the F2 line address and the F1
 address, a select of the pc and redirect registers). Assertions check the protocol: a lookup
 of the line being filled hits in the fill's way, a way being overwritten hits only as the
@@ -163,7 +183,7 @@ Verification
 random lookups of more tags per set than ways (the model follows the lock and replacement
 rules above), with the next-line lookup at random (its hit and the F2 line checked), fills
 of missed lines, executed marks (also of
-stale tags), marks by address (of held lines, of the line being filled and of absent lines), lock-on-fill changes, unlock-all pulses, FENCE.I clears, invalidations and a debug
+stale tags), held ways at random (the model never takes a held way as a victim), marks by address (of held lines, of the line being filled and of absent lines), lock-on-fill changes, unlock-all pulses, FENCE.I clears, invalidations and a debug
 read every cycle, and checks the hit, the F2 data, the allocation and every debug field against
 a model written from this page; a reset under traffic; and a phase of debug reads only,
 bracketed by full debug-port dumps, that shows the debug port changes no state (the replacement
