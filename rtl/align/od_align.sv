@@ -110,7 +110,7 @@ module od_align
     logic                fault;   // instruction access fault
     logic                lb_valid;  // the line is held in the loop buffer, in way lb_way
     logic [LbWayW-1:0]   lb_way;
-    logic                by_addr;   // a second entry: no loop-buffer way held, marked by address
+    logic                by_addr;   // a second entry: marked by address while it holds no way
     logic [FETCH_W-1:0]  data;
   } fq_entry_t;
 
@@ -206,6 +206,12 @@ module od_align
   // loop buffer
   logic               lb_f2_hit;
   logic [LbWayW-1:0]  lb_f2_way;
+  logic               lb_f2_next_hit;    // the second lookup's registered hit
+  logic [LbWayW-1:0]  lb_f2_next_way;
+  logic [Lines-1:0]   lb_learn;          // a queued second entry's line is filled now
+  logic               lb_held_valid [Lines];  // entry holds its line's way (never a victim)
+  logic [31:LineOffW] lb_held_line  [Lines];
+  logic [LbWayW-1:0]  lb_held_way   [Lines];
   logic               lb_fill_done;
   logic [LbWayW-1:0]  lb_fill_way;
   logic [Lines-1:0]   mark_q;            // entries with a halfword issued in the last cycle
@@ -236,8 +242,9 @@ module od_align
   end
 
   // The second entry is the next line from halfword 0 to line_next_last_i, with its own mark.
-  // It is not a line of the loop buffer's F2 read or fill, so the entry holds no way: a
-  // consumed halfword marks its line by address (below).
+  // It holds the way of the loop buffer's second hit when its word came from the buffer; an
+  // ITCM word gives no way until the line is filled (below), and without a way a consumed
+  // halfword marks its line by address.
   always_comb begin
     wr2_valid          = wr_valid && line_next_valid_i;
     wr2_entry          = '0;
@@ -248,6 +255,8 @@ module od_align
     wr2_entry.loop     = line_next_loop_i;
     wr2_entry.target   = line_next_target_i[31:1];
     wr2_entry.fault    = line_next_fault_i;
+    wr2_entry.lb_valid = lb_f2_next_hit;
+    wr2_entry.lb_way   = lb_f2_next_way;
     wr2_entry.by_addr  = 1'b1;
     wr2_entry.data     = line_next_data_i;
   end
@@ -499,13 +508,20 @@ module od_align
     end
   end
 
-  // Entries: written only at free entries (the tail), never updated in place.
+  // Entries: written only at free entries (the tail). In place, only a queued second entry
+  // without a way takes the way of its line's fill (usually the fill of the next cycle, which
+  // moves that line to F2 for the buffer), so that from then on it holds that way.
   for (genvar e = 0; e < Lines; e++) begin : gen_entry
+    assign lb_learn[e] = ev_q[e] && fq_q[e].by_addr && !fq_q[e].lb_valid && lb_fill_done &&
+                         (fq_q[e].line == line_pc_i[31:LineOffW]);
     always_ff @(posedge clk_i) begin
       if (wr_here[e]) begin
         fq_q[e] <= wr_entry;
       end else if (wr2_here[e]) begin
         fq_q[e] <= wr2_entry;
+      end else if (lb_learn[e]) begin
+        fq_q[e].lb_valid <= 1'b1;
+        fq_q[e].lb_way   <= lb_fill_way;
       end
     end
   end
@@ -558,7 +574,8 @@ module od_align
   // ------------------------------------------------------------------------------------------
   od_loop_buffer #(
     .Cfg    (Cfg),
-    .NumExec(Lines)
+    .NumExec(Lines),
+    .NumHeld(Lines)
   ) u_loop_buffer (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -572,12 +589,17 @@ module od_align
     .f2_hit_o       (lb_f2_hit),
     .f2_way_o       (lb_f2_way),
     .f2_data_o      (lb_data_o),
+    .f2_next_hit_o  (lb_f2_next_hit),
+    .f2_next_way_o  (lb_f2_next_way),
     .f2_next_data_o (lb_next_data_o),
     .fill_valid_i   (line_itcm_i && (line_in_loop_i || lb_lock_on_fill_i)),
     .fill_line_i    (line_pc_i[31:LineOffW]),
     .fill_data_i    (line_data_i),
     .fill_done_o    (lb_fill_done),
     .fill_way_o     (lb_fill_way),
+    .held_valid_i   (lb_held_valid),
+    .held_line_i    (lb_held_line),
+    .held_way_i     (lb_held_way),
     .exec_valid_i   (lb_exec_valid),
     .exec_line_i    (lb_exec_line),
     .exec_way_i     (lb_exec_way),
@@ -611,10 +633,15 @@ module od_align
   // Marks by way: the loop buffer checks that the way still holds the line (its tag), so a
   // line replaced since it was fetched, also in the cycle between issue and mark, is not
   // marked and no other line is.
+  // Held ways: a valid entry, and an entry in its mark cycle, keep their line's way from
+  // being a fill's victim until the mark has locked it (with lock-on-fill on).
   for (genvar e = 0; e < Lines; e++) begin : gen_exec
     assign lb_exec_valid[e] = mark_q[e] && fq_q[e].lb_valid;
     assign lb_exec_line[e]  = fq_q[e].line;
     assign lb_exec_way[e]   = fq_q[e].lb_way;
+    assign lb_held_valid[e] = (ev_q[e] || mark_q[e]) && fq_q[e].lb_valid;
+    assign lb_held_line[e]  = fq_q[e].line;
+    assign lb_held_way[e]   = fq_q[e].lb_way;
   end
 
   // Marks by address of the second entries. Each is written after a first entry of the same
@@ -628,7 +655,7 @@ module od_align
       lb_any_line[p]  = '0;
     end
     for (int unsigned e = 0; e < Lines; e++) begin
-      if (mark_q[e] && fq_q[e].by_addr) begin
+      if (mark_q[e] && fq_q[e].by_addr && !fq_q[e].lb_valid) begin
         if (!found) begin
           lb_any_valid[0] = 1'b1;
           lb_any_line[0]  = fq_q[e].line;

@@ -7,11 +7,10 @@
 // victim way), and a way that the fill overwrites does not hit. F2: with advance_i the hit and
 // its way are registered; f2_data_o is that way's line. lookup_next_i: lookup_next_line_i too
 // (no fill forwarding, an overwritten way does not hit); f2_next_data_o is its line.
-// Fill (end of F2): fill_valid_i writes
-// the ITCM line into an unlocked victim way of its set: the lowest invalid way, else the
-// lowest way never executed (a line fetched on a path that was not executed), else the next
-// executed way after the set's round-robin pointer; a set with none does not allocate
-// (fill_done_o = 0). Executed: exec_valid_i marks the line at (set of exec_line_i, exec_way_i)
+// Fill (end of F2): fill_valid_i writes the ITCM line into a victim way of its set that is
+// neither locked nor held (held_*_i: the ways of queued lines; the F2 hits): the lowest
+// invalid way, else the lowest way never executed, else the next executed way after the set's
+// round-robin pointer; a set with none does not allocate (fill_done_o = 0). Executed: exec_valid_i marks the line at (set of exec_line_i, exec_way_i)
 // when its tag still matches, exec_any_valid_i the line exec_any_line_i in any way or as it is
 // filled now (the lines of issued instructions); a mark locks while lock_on_fill_i is on.
 // unlock_all_i clears every lock bit, also one set in its cycle. Invalidation: inv_valid_i
@@ -26,6 +25,8 @@ module od_loop_buffer
   parameter int unsigned NumExec = NUM_SLOTS,
   // executed-mark ports by line address (lines whose way the fetch queue does not hold)
   parameter int unsigned ExecAny = 2,
+  // held-way ports: the fetch-queue entries that hold a way
+  parameter int unsigned NumHeld = NUM_SLOTS,
   localparam int unsigned Ways = Cfg.lb_ways,
   localparam int unsigned Sets = Cfg.lb_lines / Cfg.lb_ways,
   localparam int unsigned WayW = od_clog2(Ways),
@@ -47,13 +48,19 @@ module od_loop_buffer
   output logic                f2_hit_o,
   output logic [WayW-1:0]     f2_way_o,
   output logic [FETCH_W-1:0]  f2_data_o,
-  output logic [FETCH_W-1:0]  f2_next_data_o,  // the next line's hit
+  output logic                f2_next_hit_o,   // the next line's registered hit
+  output logic [WayW-1:0]     f2_next_way_o,
+  output logic [FETCH_W-1:0]  f2_next_data_o,  // ... and its line
   // F2: fill with the ITCM line
   input  logic                fill_valid_i,
   input  logic [31:LineOffW]  fill_line_i,
   input  logic [FETCH_W-1:0]  fill_data_i,
   output logic                fill_done_o,
   output logic [WayW-1:0]     fill_way_o,
+  // ways held by queued lines (fetch-queue entries, also in their mark cycle): never victims
+  input  logic                held_valid_i [NumHeld] = '{default: 1'b0},
+  input  logic [31:LineOffW]  held_line_i  [NumHeld] = '{default: '0},
+  input  logic [WayW-1:0]     held_way_i   [NumHeld] = '{default: '0},
   // D: lines of issued instructions
   input  logic                exec_valid_i [NumExec],
   input  logic [31:LineOffW]  exec_line_i  [NumExec],
@@ -107,12 +114,14 @@ module od_loop_buffer
   logic [SetW-1:0]     nx_set;
   logic [TagW-1:0]     nx_tag;
   logic [Ways-1:0]     nx_match;
+  logic                f2_nx_hit_q;
   logic [SetW-1:0]     f2_nx_set_q;
   logic [WayW-1:0]     f2_nx_way_q;
   // fill
   logic [SetW-1:0]     fl_set;
   logic [TagW-1:0]     fl_tag;
   logic [Ways-1:0]     fl_invalid;
+  logic [Ways-1:0]     fl_held;     // held by a queued line or by the F2 line
   logic [Ways-1:0]     fl_old;      // unlocked and executed
   logic [Ways-1:0]     fl_unused;   // never executed (never locked)
   logic [Ways-1:0]     fl_old_rot;  // fl_old rotated so that the pointer's way is bit 0
@@ -149,10 +158,29 @@ module od_loop_buffer
   assign fl_set = set_of(fill_line_i);
   assign fl_tag = tag_of(fill_line_i);
 
+  // Held ways: a line between its fill (or hit) and its executed mark is still queued, or in
+  // F2, so it is never replaced before the mark can lock it. Every input is a flop (the queue
+  // entries' line and way, the F2 hit registers); only the set is compared.
+  always_comb begin
+    fl_held = '0;
+    for (int unsigned k = 0; k < NumHeld; k++) begin
+      if (held_valid_i[k] && (set_of(held_line_i[k]) == fl_set)) begin
+        fl_held[held_way_i[k]] = 1'b1;
+      end
+    end
+    if (f2_hit_q && (f2_set_q == fl_set)) begin
+      fl_held[f2_way_q] = 1'b1;
+    end
+    if (f2_nx_hit_q && (f2_nx_set_q == fl_set)) begin
+      fl_held[f2_nx_way_q] = 1'b1;
+    end
+  end
+
   for (genvar w = 0; w < Ways; w++) begin : gen_fl_cand
     assign fl_invalid[w] = !valid_q[fl_set][w];
-    assign fl_old[w]     = valid_q[fl_set][w] && !lock_q[fl_set][w] && exec_q[fl_set][w];
-    assign fl_unused[w]  = valid_q[fl_set][w] && !exec_q[fl_set][w];
+    assign fl_old[w]     = valid_q[fl_set][w] && !lock_q[fl_set][w] && exec_q[fl_set][w] &&
+                           !fl_held[w];
+    assign fl_unused[w]  = valid_q[fl_set][w] && !exec_q[fl_set][w] && !fl_held[w];
     assign fl_old_rot[w] = fl_old[WayW'(32'(w) + 32'(rr_q[fl_set]))];
   end
 
@@ -221,9 +249,11 @@ module od_loop_buffer
   // ------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      f2_hit_q <= 1'b0;
+      f2_hit_q    <= 1'b0;
+      f2_nx_hit_q <= 1'b0;
     end else if (advance_i) begin
-      f2_hit_q <= lookup_hit_o;
+      f2_hit_q    <= lookup_hit_o;
+      f2_nx_hit_q <= lookup_next_hit_o;
     end
   end
 
@@ -239,6 +269,8 @@ module od_loop_buffer
   assign f2_hit_o  = f2_hit_q;
   assign f2_way_o  = f2_way_q;
   assign f2_data_o = data_q[f2_set_q][f2_way_q];
+  assign f2_next_hit_o  = f2_nx_hit_q;
+  assign f2_next_way_o  = f2_nx_way_q;
   assign f2_next_data_o = data_q[f2_nx_set_q][f2_nx_way_q];
 
   // ------------------------------------------------------------------------------------------
@@ -389,6 +421,10 @@ module od_loop_buffer
   a_fill_unlocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (!fill_done_o || !valid_q[fl_set][fl_way] || !lock_q[fl_set][fl_way]));
+  // ... nor a held one (a queued line, or the line in F2).
+  a_fill_not_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!fill_done_o || !valid_q[fl_set][fl_way] || !fl_held[fl_way]));
   // A line is held in at most one way of its set.
   a_hit_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ($onehot0(lk_hit_way)));
@@ -416,6 +452,9 @@ module od_loop_buffer
     (fill_done_o && (fl_invalid == '0) && (fl_unused == '0)));
   c_fill_refused :
   cover property (@(posedge clk_i) disable iff (!rst_ni) (fill_valid_i && !fl_any));
+  c_fill_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    (fill_done_o && (fl_invalid == '0) && (fl_held != '0)));
   c_lock :
   cover property (@(posedge clk_i) disable iff (!rst_ni) (lock_on_fill_i && exec_valid_i[0]));
   c_invalidate :

@@ -1,7 +1,8 @@
 // od_loop_buffer_model: transaction-level reference model of the loop buffer, written from
 // the loop-buffer unit page of the specification: lookup with fill forwarding, victim choice
-// among unlocked ways (lowest invalid way, else the lowest never-executed way, else the next
-// executed way after the set's round-robin pointer, else no allocation), the lock taken with
+// among unlocked ways that are not held by a queued line or the F2 line (lowest invalid way,
+// else the lowest never-executed way, else the next executed way after the set's round-robin
+// pointer, else no allocation), the lock taken with
 // the executed mark while lock-on-fill is on, unlock-all,
 // the FENCE.I clear, executed marks with a tag check, and a debug read with no side effects.
 class od_loop_buffer_model #(
@@ -33,18 +34,19 @@ class od_loop_buffer_model #(
     end
   endfunction
 
-  // Victim way of a fill into set s; -1 when the set does not allocate.
-  function int victim(int unsigned s);
+  // Victim way of a fill into set s, never a held way (held[w]: way w of set s holds a queued
+  // line or the F2 line) unless it is invalid; -1 when the set does not allocate.
+  function int victim(int unsigned s, bit held[Ways]);
     for (int w = 0; w < Ways; w++) begin
       if (!valid[s][w]) return w;
     end
     for (int w = 0; w < Ways; w++) begin
-      if (!exec[s][w] && !lock[s][w]) return w;
+      if (!exec[s][w] && !lock[s][w] && !held[w]) return w;
     end
     for (int i = 0; i < Ways; i++) begin
       int w;
       w = (rr[s] + i) % Ways;
-      if (!lock[s][w] && exec[s][w]) return w;
+      if (!lock[s][w] && exec[s][w] && !held[w]) return w;
     end
     return -1;
   endfunction

@@ -43,6 +43,8 @@ module od_loop_buffer_tb
   logic               lookup_next;
   logic               lookup_next_hit;
   logic [FETCH_W-1:0] f2_next_data;
+  logic               f2_next_hit;
+  logic [WayW-1:0]    f2_next_way;
   logic               advance;
   logic               f2_hit;
   logic [WayW-1:0]    f2_way;
@@ -52,6 +54,9 @@ module od_loop_buffer_tb
   logic [FETCH_W-1:0] fill_data;
   logic               fill_done;
   logic [WayW-1:0]    fill_way;
+  logic               held_valid [2];
+  logic [31:LineOffW] held_line  [2];
+  logic [WayW-1:0]    held_way   [2];
   logic               exec_valid [NUM_SLOTS];
   logic [31:LineOffW] exec_line  [NUM_SLOTS];
   logic [WayW-1:0]    exec_way   [NUM_SLOTS];
@@ -85,12 +90,17 @@ module od_loop_buffer_tb
     .f2_hit_o       (f2_hit),
     .f2_way_o       (f2_way),
     .f2_data_o      (f2_data),
+    .f2_next_hit_o  (f2_next_hit),
+    .f2_next_way_o  (f2_next_way),
     .f2_next_data_o (f2_next_data),
     .fill_valid_i   (fill_valid),
     .fill_line_i    (fill_line),
     .fill_data_i    (fill_data),
     .fill_done_o    (fill_done),
     .fill_way_o     (fill_way),
+    .held_valid_i   (held_valid),
+    .held_line_i    (held_line),
+    .held_way_i     (held_way),
     .exec_valid_i   (exec_valid),
     .exec_line_i    (exec_line),
     .exec_way_i     (exec_way),
@@ -118,6 +128,7 @@ module od_loop_buffer_tb
   model_t          m;
   longint unsigned checks;
   longint unsigned mismatches;
+  longint unsigned held_moved;  // fills whose victim a held way changed
   // F2 state as the model sees it
   bit              f2_valid_m;
   bit              f2_hit_m;
@@ -127,6 +138,13 @@ module od_loop_buffer_tb
   bit              f2_next_hit_m;
   int unsigned     f2_next_set_m;
   int unsigned     f2_next_way_m;
+  // the DUT's registered F2 hits, loaded only when F1 advances (they hold the F2 ways)
+  bit              f2_hit_reg_m;
+  int unsigned     f2_set_reg_m;
+  int unsigned     f2_way_reg_m;
+  bit              f2_nx_reg_m;
+  int unsigned     f2_nx_set_reg_m;
+  int unsigned     f2_nx_way_reg_m;
 
   function automatic bit [31:LineOffW] make_line(int unsigned s, int unsigned t);
     // Tag values spread over the upper bits so that they differ in more than one bit.
@@ -161,6 +179,7 @@ module od_loop_buffer_tb
     bit [31:LineOffW] nl;
     int unsigned fs;
     bit [TagW-1:0] ft;
+    bit          held [Ways];
     bit          ev [2];
     int unsigned es [2];
     bit [TagW-1:0] et [2];
@@ -175,6 +194,17 @@ module od_loop_buffer_tb
     fill_valid = !debug_only && f2_valid_m && !f2_hit_m && ($urandom_range(0, 9) < 8);
     fill_line  = f2_line_m;
     fill_data  = {$urandom(), $urandom()};
+    // held ways (queued lines): resident lines in their way mostly, else any set and way
+    for (int k = 0; k < 2; k++) begin
+      int unsigned s;
+      int unsigned w;
+      s = ($urandom_range(0, 1) == 0) ? set_of(fill_line) : $urandom_range(0, Sets - 1);
+      w = $urandom_range(0, Ways - 1);
+      held_valid[k] = ($urandom_range(0, 2) != 0);
+      held_line[k]  = ($urandom_range(0, 4) != 0) ? {m.tag[s][w], SetW'(s)} :
+                                                    make_line(s, $urandom_range(0, PoolTags - 1));
+      held_way[k]   = WayW'(w);
+    end
     // executed marks: resident lines mostly, stale tags sometimes
     for (int k = 0; k < 2; k++) begin
       int unsigned s;
@@ -213,7 +243,18 @@ module od_loop_buffer_tb
     // model of this cycle
     fs = set_of(fill_line);
     ft = tag_of(fill_line);
-    fw = fill_valid ? m.victim(fs) : -1;
+    foreach (held[w]) held[w] = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      if (held_valid[k] && (set_of(held_line[k]) == fs)) held[held_way[k]] = 1'b1;
+    end
+    if (f2_hit_reg_m && (f2_set_reg_m == fs)) held[f2_way_reg_m] = 1'b1;
+    if (f2_nx_reg_m && (f2_nx_set_reg_m == fs)) held[f2_nx_way_reg_m] = 1'b1;
+    fw = fill_valid ? m.victim(fs, held) : -1;
+    begin
+      bit none [Ways];
+      foreach (none[w]) none[w] = 1'b0;
+      if (fill_valid && (fw != m.victim(fs, none))) held_moved++;
+    end
     if ((inv_valid && inv_line == fill_line) || clear) fw = -1;
     hw = clear ? -1 : m.lookup(set_of(lookup_line), tag_of(lookup_line), fs, ft, fw);
     check("lookup_hit", 64'(lookup_hit), 64'(lookup_valid && hw >= 0));
@@ -225,6 +266,8 @@ module od_loop_buffer_tb
       if ((nw >= 0) && (fw == nw) && (fs == set_of(nl))) nw = -1;
     end
     check("lookup_next_hit", 64'(lookup_next_hit), 64'(lookup_valid && lookup_next && nw >= 0));
+    check("f2_next_hit", 64'(f2_next_hit), 64'(f2_nx_reg_m));
+    if (f2_nx_reg_m) check("f2_next_way", 64'(f2_next_way), 64'(f2_nx_way_reg_m));
     if (f2_next_hit_m) begin
       check("f2_next_data", 64'(f2_next_data), 64'(m.data[f2_next_set_m][f2_next_way_m]));
     end
@@ -261,6 +304,12 @@ module od_loop_buffer_tb
       f2_next_hit_m = lookup_valid && lookup_next && nw >= 0;
       f2_next_set_m = set_of(nl);
       f2_next_way_m = (nw >= 0) ? nw : 0;
+      f2_hit_reg_m    = f2_hit_m;
+      f2_set_reg_m    = f2_set_m;
+      f2_way_reg_m    = f2_way_m;
+      f2_nx_reg_m     = f2_next_hit_m;
+      f2_nx_set_reg_m = f2_next_set_m;
+      f2_nx_way_reg_m = f2_next_way_m;
     end else begin
       f2_valid_m = 1'b0;
       f2_next_hit_m = 1'b0;
@@ -335,6 +384,8 @@ module od_loop_buffer_tb
     f2_valid_m = 1'b0;
     f2_hit_m = 1'b0;
     f2_next_hit_m = 1'b0;
+    f2_hit_reg_m = 1'b0;
+    f2_nx_reg_m = 1'b0;
     lookup_next = 1'b0;
     lookup_valid = 1'b0;
     advance = 1'b0;
@@ -345,6 +396,8 @@ module od_loop_buffer_tb
     inv_valid = 1'b0;
     for (int k = 0; k < 2; k++) exec_valid[k] = 1'b0;
     for (int k = 0; k < 2; k++) any_valid[k] = 1'b0;
+    for (int k = 0; k < 2; k++) held_valid[k] = 1'b0;
+    held_moved = 0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -365,6 +418,8 @@ module od_loop_buffer_tb
     f2_valid_m = 1'b0;
     f2_hit_m = 1'b0;
     f2_next_hit_m = 1'b0;
+    f2_hit_reg_m = 1'b0;
+    f2_nx_reg_m = 1'b0;
     lookup_next = 1'b0;
     @(negedge clk);
     rst_n = 1'b1;
@@ -379,6 +434,12 @@ module od_loop_buffer_tb
       $display("MISMATCH: loop-buffer state changed by debug reads");
     end
     repeat (cycles / 4) cycle(1'b0);
+    $display("loop_buffer: %0d fills with a victim moved by a held way", held_moved);
+    checks++;
+    if (held_moved == 0) begin
+      mismatches++;
+      $display("MISMATCH: no fill met a held way");
+    end
     $display("loop_buffer: %0d checks, %0d mismatches", checks, mismatches);
     if (mismatches != 0) $fatal(1, "FAIL: %0d mismatches", mismatches);
     if (checks < MinChecks) $fatal(1, "FAIL: only %0d checks", checks);
