@@ -625,9 +625,8 @@ module od_fetch
     .top_o            (ras_top),
     .empty_o          (ras_empty),
     .res_push_i       (bp_update_i.valid && bp_update_i.is_call),
+    .res_push_addr_i  (res_link),
     .res_pop_i        (bp_update_i.valid && bp_update_i.is_ret),
-    .res_write_i      (bp_update_i.valid && bp_update_i.is_call && bp_update_i.mispredict),
-    .res_write_addr_i (res_link),
     .restore_i        (flush)
   );
 

@@ -1,15 +1,14 @@
-// od_ras: return-address stack of the fetch unit, Cfg.ras_depth entries in flops.
+// od_ras: return-address stack of the fetch unit, Cfg.ras_depth entries in flops, kept twice.
 //
-// Two pointer sets share one circular array. The speculative side is moved by predictions in
-// F2 (spec_push_i on a predicted call, spec_pop_i on a predicted return); top_o and empty_o
-// show its top, combinationally. The resolved side is moved by branch resolution in E1
-// (res_push_i on any resolved call, res_pop_i on any resolved return). On a redirect
-// (restore_i, the registered redirect: the cycle after the resolution that redirects) the
-// speculative pointers are restored to the resolved ones, including that cycle's resolution,
-// so wrong-path pushes and pops are undone. A call that resolves with a mispredict
-// (res_write_i) writes its return address at the resolved push position: a call that the BTB
-// missed then still leaves the stack correct.
-// The pointer wraps: a push onto a full stack overwrites the oldest entry; a pop of an empty
+// The speculative stack (entries, pointer and count) is moved by predictions in F2
+// (spec_push_i on a predicted call, spec_pop_i on a predicted return); top_o and empty_o show
+// its top, combinationally. The resolved stack is moved by branch resolution in E1
+// (res_push_i with res_push_addr_i, the return address, on every resolved call; res_pop_i on
+// every resolved return). On a redirect (restore_i, the registered redirect: the cycle after
+// the resolution that redirects) the resolved stack, entries and pointers, including that
+// cycle's resolution, is copied into the speculative one, so wrong-path pushes and pops are
+// undone and never leave a wrong-path address under a resolved entry.
+// The pointers wrap: a push onto a full stack overwrites the oldest entry; a pop of an empty
 // stack leaves it empty. Updates are visible in the following cycle.
 module od_ras
   import od_pkg::*;
@@ -26,9 +25,8 @@ module od_ras
   output logic        empty_o,
   // resolved side (E1) and restore (redirect)
   input  logic        res_push_i,
+  input  logic [31:1] res_push_addr_i,
   input  logic        res_pop_i,
-  input  logic        res_write_i,
-  input  logic [31:1] res_write_addr_i,
   input  logic        restore_i
 );
 
@@ -36,7 +34,8 @@ module od_ras
   localparam int unsigned PtrW = od_clog2(Depth);
   localparam int unsigned CntW = od_clog2(Depth + 1);
 
-  logic [31:1]     stack_q [Depth];
+  logic [31:1]     spec_q  [Depth];  // speculative stack
+  logic [31:1]     res_q   [Depth];  // resolved stack
   logic [PtrW-1:0] spec_ptr_q;   // next free position of the speculative stack
   logic [PtrW-1:0] spec_ptr_d;
   logic [CntW-1:0] spec_cnt_q;   // valid entries of the speculative stack, saturating at Depth
@@ -46,7 +45,7 @@ module od_ras
   logic [CntW-1:0] res_cnt_q;
   logic [CntW-1:0] res_cnt_d;
 
-  assign top_o   = stack_q[spec_ptr_q - 1'b1];
+  assign top_o   = spec_q[spec_ptr_q - 1'b1];
   assign empty_o = (spec_cnt_q == '0);
 
   // ------------------------------------------------------------------------------------------
@@ -101,15 +100,25 @@ module od_ras
   end
 
   // ------------------------------------------------------------------------------------------
-  // Entries: the resolved write comes with a redirect, which drops the predictions of that
-  // cycle and the next, so it takes priority over a speculative push.
+  // Entries. The resolved stack takes every resolved call's return address. A restore copies
+  // it into the speculative stack, with the resolved push of the same cycle; it overrides that
+  // cycle's prediction, which belongs to the dropped path.
   // ------------------------------------------------------------------------------------------
   for (genvar e = 0; e < Depth; e++) begin : gen_entry
+    logic res_wr;
+    assign res_wr = res_push_i && (res_ptr_q == PtrW'(e));
+
     always_ff @(posedge clk_i) begin
-      if (res_write_i && (res_ptr_q == PtrW'(e))) begin
-        stack_q[e] <= res_write_addr_i;
-      end else if (spec_push_i && !restore_i && (spec_ptr_q == PtrW'(e))) begin
-        stack_q[e] <= spec_push_addr_i;
+      if (res_wr) begin
+        res_q[e] <= res_push_addr_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (restore_i) begin
+        spec_q[e] <= res_wr ? res_push_addr_i : res_q[e];
+      end else if (spec_push_i && (spec_ptr_q == PtrW'(e))) begin
+        spec_q[e] <= spec_push_addr_i;
       end
     end
   end
@@ -127,9 +136,23 @@ module od_ras
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(spec_push_i && spec_pop_i)));
   a_res_excl :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(res_push_i && res_pop_i)));
-  // A resolved write belongs to a resolved call.
-  a_res_write_push :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!res_write_i || res_push_i));
+  // A restore leaves the speculative stack equal to the resolved one, entries included.
+  logic restore_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restore_q <= 1'b0;
+    end else begin
+      restore_q <= restore_i;
+    end
+  end
+  a_restore_ptr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!restore_q || ((spec_ptr_q == res_ptr_q) && (spec_cnt_q == res_cnt_q))));
+  for (genvar e = 0; e < Depth; e++) begin : gen_assert_copy
+    a_restore_entry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (!restore_q || (spec_q[e] == res_q[e])));
+  end
   a_spec_cnt_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (spec_cnt_q <= CntW'(Depth)));
   a_res_cnt_range :
