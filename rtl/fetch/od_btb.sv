@@ -13,9 +13,10 @@
 // conditional branch leaves the table alone (the bimodal table predicts its direction). A
 // 32-bit instruction that straddles two lines is allocated by the line of its last halfword
 // (offset 0 of the next line). An update is visible to a lookup in the following cycle.
-// Maintenance (registered redirect of the front end): inv_valid_i drops the entry of the
-// line of inv_pc_i whose last halfword is at inv_pc_i (the mark that cut an instruction);
-// clear_i (FENCE.I) clears every valid bit; both win over an update in the same cycle.
+// Maintenance: inv_valid_i (the registered redirect's no_pred) and drop_valid_i (a registered
+// F2 finding: no branch ends at the mark) each drop the entry of the line of their pc whose
+// last halfword is at that pc; clear_i (FENCE.I's flush cycle) clears every valid bit at the
+// end of the cycle and masks every hit in it; all win over an update in the same cycle.
 module od_btb
   import od_pkg::*;
 #(
@@ -39,6 +40,8 @@ module od_btb
   // maintenance: drop the entry that marked inv_pc_i, clear the table
   input  logic                    inv_valid_i,
   input  logic [31:1]             inv_pc_i,
+  input  logic                    drop_valid_i,  // drop the entry whose branch ends at drop_pc_i
+  input  logic [31:1]             drop_pc_i,
   input  logic                    clear_i
 );
 
@@ -75,7 +78,8 @@ module od_btb
   for (genvar w = 0; w < Ways; w++) begin : gen_lookup
     btb_kind_e kind;
     assign kind        = kind_q[lookup_set][w];
-    assign hit_o[w]    = valid_q[lookup_set][w] &&
+    // In the clear's cycle no entry from before it predicts (clear_i is a flop).
+    assign hit_o[w]    = valid_q[lookup_set][w] && !clear_i &&
                          (tag_q[lookup_set][w] == lookup_line_i[31:TagLsb]);
     assign cond_o[w]   = (kind == KIND_COND);
     assign call_o[w]   = (kind == KIND_CALL);
@@ -144,14 +148,20 @@ module od_btb
     end
   end
 
-  // Maintenance: the way of the invalidated line whose branch ends at the cut halfword.
+  // Maintenance: the way of the invalidated line whose branch ends at the cut halfword, and
+  // the way of the dropped entry.
   logic [SetW-1:0] inv_set;
   logic [Ways-1:0] inv_way;
+  logic [SetW-1:0] drop_set;
+  logic [Ways-1:0] drop_way;
 
-  assign inv_set = inv_pc_i[TagLsb-1:LineOffW];
+  assign inv_set  = inv_pc_i[TagLsb-1:LineOffW];
+  assign drop_set = drop_pc_i[TagLsb-1:LineOffW];
   for (genvar w = 0; w < Ways; w++) begin : gen_inv_match
-    assign inv_way[w] = inv_valid_i && (tag_q[inv_set][w] == inv_pc_i[31:TagLsb]) &&
-                        (last_q[inv_set][w] == inv_pc_i[LineOffW-1:1]);
+    assign inv_way[w]  = inv_valid_i && (tag_q[inv_set][w] == inv_pc_i[31:TagLsb]) &&
+                         (last_q[inv_set][w] == inv_pc_i[LineOffW-1:1]);
+    assign drop_way[w] = drop_valid_i && (tag_q[drop_set][w] == drop_pc_i[31:TagLsb]) &&
+                         (last_q[drop_set][w] == drop_pc_i[LineOffW-1:1]);
   end
 
   for (genvar s = 0; s < Sets; s++) begin : gen_set
@@ -163,6 +173,9 @@ module od_btb
       end
       if (inv_set == SetW'(s)) begin
         valid_d = valid_d & ~inv_way;
+      end
+      if (drop_set == SetW'(s)) begin
+        valid_d = valid_d & ~drop_way;
       end
       if (clear_i) begin
         valid_d = '0;
@@ -238,6 +251,8 @@ module od_btb
   cover property (@(posedge clk_i) disable iff (!rst_ni) (upd_alloc && upd_straddle));
   c_invalidate :
   cover property (@(posedge clk_i) disable iff (!rst_ni) (inv_valid_i));
+  c_drop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (drop_way != '0));
   c_clear :
   cover property (@(posedge clk_i) disable iff (!rst_ni) (clear_i));
 `endif

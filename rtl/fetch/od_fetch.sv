@@ -9,15 +9,15 @@
 // taken BTB hit in F2 loads its target (a return: the return stack's) into F1 for the next
 // cycle and drops the sequential F1 fetch of its cycle: one fetch bubble. Redirect: redirect_i
 // (late in cycle t) and lp_restore_i are registered; in t+1 F1 addresses the redirect pc, F2 is
-// dropped, the return stack and loop state are restored; the target line is presented in t+2,
-// in D in t+3. no_pred: the first line at pc is fetched with no prediction and the BTB entry
-// that marked pc is dropped; fence_i clears the BTB. ITCM: itcm_req_o is held while gnt is low
-// until a redirect or a prediction replaces it; rdata in the cycle after the grant. An F1 pc
-// in halfword 3 also reads the next line's word (itcm_next_req_o, other bank, or the loop
-// buffer): in F2 it is a second queue entry (line_next_*_o), the whole line with the
-// prediction of F1's lookup of it in that cycle, or its halfword 0 only (a loop end in it).
-// Outside the ITCM, DTCMs and peripherals: bus interface unit, sequential prefetch
-// (od_fetch_axi), F2 waiting on a registered flag; biu_flush_o drops reads in flight.
+// dropped, the return stack (from its resolved copy) and loop state are restored; the target
+// line is in D in t+3. no_pred: the first line at pc is fetched unpredicted and the BTB entry
+// that marked pc dropped; fence_i clears the BTB (no hit in its cycle); a BTB mark no branch
+// can end (F2 bits) drops its entry a cycle later. itcm_req_o is held while gnt is low until a
+// redirect or a prediction replaces it. An F1 pc in halfword 3 also reads the next line's word
+// (itcm_next_req_o, other bank, or the loop buffer): in F2 a second queue entry (line_next_*_o),
+// whole with F1's prediction of it, or its halfword 0 only (a loop end in it). Outside the
+// TCMs and peripherals: bus interface unit, sequential prefetch (od_fetch_axi), F2 waiting on
+// a registered flag; biu_flush_o drops reads in flight.
 module od_fetch
   import od_pkg::*;
   import od_hwloop_pkg::*;
@@ -107,6 +107,33 @@ module od_fetch
   localparam int unsigned BtbWays = 2;
   localparam int unsigned PeriphBytes = 64 * 1024;
 
+  // Halfwords of a line at which no branch or jump can end: halfword h is neither a 16-bit
+  // C.J, C.JAL, C.BEQZ, C.BNEZ, C.JR or C.JALR, nor the upper half of a 32-bit BRANCH, JAL or
+  // JALR starting at h - 1 (halfword 3 of the line before for h = 0, when prev_ok). Only the
+  // opcode fields are read (C.JR and C.JALR differ in bit 12, both jumps).
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [FETCH_HALFWORDS-1:0] no_branch_end(
+      input logic [FETCH_W-1:0] line,
+      input logic [15:0]        prev_hw,
+      input logic               prev_ok);
+    logic [FETCH_HALFWORDS-1:0] r;
+    for (int unsigned h = 0; h < FETCH_HALFWORDS; h++) begin
+      logic [15:0] hw;
+      logic [15:0] lo;
+      logic        c_br;
+      logic        br32;
+      hw   = line[16*h+:16];
+      lo   = (h == 0) ? prev_hw : line[16*(h-1)+:16];
+      c_br = ((hw[1:0] == 2'b01) && (hw[15:13] inside {3'b001, 3'b101, 3'b110, 3'b111})) ||
+             ((hw[1:0] == 2'b10) && (hw[15:13] == 3'b100) && (hw[6:2] == '0) &&
+              (hw[11:7] != '0));
+      br32 = (lo[1:0] == 2'b11) && (lo[6:2] inside {5'b11000, 5'b11011, 5'b11001});
+      r[h] = !c_br && !br32 && ((h != 0) || prev_ok);
+    end
+    return r;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ------------------------------------------------------------------------------------------
   // Declarations
   // ------------------------------------------------------------------------------------------
@@ -183,6 +210,17 @@ module od_fetch
   logic [31:1]        f2_sel_target;
   logic [31:1]        f2_target;
   logic [31:1]        f2_link;
+  // stale BTB entries: no branch or jump can end at a halfword (either reading of the bits)
+  logic [FETCH_HALFWORDS-1:0] f2_no_br;      // ... of the F2 line
+  logic [FETCH_HALFWORDS-1:0] nx_no_br;      // ... of the next line's word
+  logic [15:0]        prev_hw3_q;     // halfword 3 of the line F2 held last
+  logic [31:LineOffW] prev_seq_q;     // ... and the line after it
+  logic               prev_loaded_q;
+  logic               prev_seq;       // the F2 line follows it
+  logic               drop_d;
+  logic               drop_q;         // drop the BTB entry whose branch ends at drop_pc_q
+  logic [31:1]        drop_pc_d;
+  logic [31:1]        drop_pc_q;
   // return stack
   logic               ras_spec_push;
   logic               ras_spec_pop;
@@ -363,6 +401,8 @@ module od_fetch
     .update_i      (bp_update_i),
     .inv_valid_i   (flush && rd_q.no_pred),
     .inv_pc_i      (rd_q.pc[31:1]),
+    .drop_valid_i  (drop_q),
+    .drop_pc_i     (drop_pc_q),
     .clear_i       (flush && rd_q.fence_i)
   );
 
@@ -594,6 +634,28 @@ module od_fetch
   assign line_next_loop_o   = 1'b0;
   assign line_next_target_o = {nx_target, 1'b0};
 
+  // A BTB mark that no branch or jump can end (a stale entry, for example after code was
+  // rewritten without FENCE.I): the prediction stays (the back end's mispredict corrects it,
+  // at the cost of one), and the entry is dropped in the next cycle, so that the line is not
+  // predicted again. The line's bits reach only the drop register, never the F1 address or
+  // the request. Halfword 0 takes halfword 3 of the line before it for the 32-bit reading: the
+  // previous F2 line when it is the line before, the F2 line for the next line's word.
+  assign prev_seq = prev_loaded_q && (prev_seq_q == f2_pc_q[31:LineOffW]);
+  assign f2_no_br = no_branch_end(f2_data, prev_hw3_q, prev_seq);
+  assign nx_no_br = no_branch_end(f2_next_lb_q ? lb_next_data_i : itcm_next_rsp_i.rdata,
+                                     f2_data[FETCH_W-16+:16], 1'b1);
+
+  always_comb begin
+    drop_d    = 1'b0;
+    drop_pc_d = {f2_pc_q[31:LineOffW], f2_sel_last};
+    if (f2_btb_taken && f2_no_br[f2_sel_last]) begin
+      drop_d = 1'b1;
+    end else if (line_next_taken_o && !line_next_fault_o && nx_no_br[nx_sel_last]) begin
+      drop_d    = 1'b1;
+      drop_pc_d = {f1_pc[31:LineOffW], nx_sel_last};
+    end
+  end
+
   // The PMP fault does not feed the prediction above: it only marks the line.
   assign f2_pmp_fault   = (f2_pmp_q[0] && !f2_first[HwIdxW-1]) ||
                           (f2_pmp_q[1] && line_last_o[HwIdxW-1]);
@@ -635,15 +697,31 @@ module od_fetch
   // ------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      started_q  <= 1'b0;
-      f2_valid_q <= 1'b0;
-      nopred_q   <= 1'b0;
-      rd_q       <= '0;
+      started_q     <= 1'b0;
+      f2_valid_q    <= 1'b0;
+      nopred_q      <= 1'b0;
+      rd_q          <= '0;
+      drop_q        <= 1'b0;
+      prev_loaded_q <= 1'b0;
     end else begin
-      rd_q       <= redirect_i;
-      started_q  <= started_d;
-      f2_valid_q <= f2_valid_d;
-      nopred_q   <= nopred_d;
+      rd_q          <= redirect_i;
+      started_q     <= started_d;
+      f2_valid_q    <= f2_valid_d;
+      nopred_q      <= nopred_d;
+      drop_q        <= drop_d;
+      prev_loaded_q <= prev_loaded_q || f2_valid_q;
+    end
+  end
+
+  // The last halfword of the line F2 holds, for the next line's 32-bit reading at halfword 0
+  // (an F2 line that waits for its AXI data is loaded again when the data is there).
+  always_ff @(posedge clk_i) begin
+    if (f2_valid_q) begin
+      prev_hw3_q <= f2_data[FETCH_W-16+:16];
+      prev_seq_q <= f2_pc_q[31:LineOffW] + 1'b1;
+    end
+    if (drop_d) begin
+      drop_pc_q <= drop_pc_d;
     end
   end
 
