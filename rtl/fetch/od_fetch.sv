@@ -113,9 +113,7 @@ module od_fetch
   // opcode fields are read (C.JR and C.JALR differ in bit 12, both jumps).
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [FETCH_HALFWORDS-1:0] no_branch_end(
-      input logic [FETCH_W-1:0] line,
-      input logic [15:0]        prev_hw,
-      input logic               prev_ok);
+      input logic [FETCH_W-1:0] line, input logic [15:0] prev_hw, input logic prev_ok);
     logic [FETCH_HALFWORDS-1:0] r;
     for (int unsigned h = 0; h < FETCH_HALFWORDS; h++) begin
       logic [15:0] hw;
