@@ -589,7 +589,8 @@ one cycle after the issue (loop-buffer page); they change which lines the buffer
 ITCM reads, never a cycle count. A line is never replaced while a fetch-queue entry holds it
 or while it is in its mark cycle, so with lock-on-fill on every line of a loop body that the
 buffer's sets can hold (no set holds more of the body's lines than it has ways) is locked by
-its first execution: the body reads the ITCM only in its first iteration, whatever other
+its first execution: the body reads the ITCM only in its first iteration (a one-line body in
+its first two: the fill of a line is written in the cycle after its F2), whatever other
 code fills the buffer meanwhile and under any AXI slave traffic (a bank the slave takes delays
 an ITCM read, never a buffer hit).
 

@@ -29,19 +29,27 @@ Pipeline placement
    * - F1
      - the fetch line address is compared with every way of its set (all ways in parallel,
        flops); a hit gates off the ITCM request of the same cycle and F1 advances as on a
-       grant. A fill written in the same cycle is forwarded: the line being filled hits in its
-       victim way, and a way being overwritten does not hit. With the fetch pc in halfword 3
+       grant. The fill being written in this cycle (chosen in the cycle before, held in
+       registers) is forwarded: its line hits in its way, and that way does not hit as the
+       line it replaces; only flops are compared, so no fill decision of the same cycle
+       reaches the hit or the ITCM request. With the fetch pc in halfword 3
        (``lb_next_lookup_i``) the next line (``lb_next_line_i``, fetch's sequential line
-       address) is looked up too, in its own set, without forwarding and with no hit in a way
-       being overwritten; a hit
-       replaces the ITCM's second read of that line (fetch page, section "Alignment of a
-       fetch target")
+       address) is looked up too, in its own set, with the same forwarding; a hit replaces
+       the ITCM's second read of that line (fetch page, section "Alignment of a fetch
+       target")
    * - F2
      - the hit and its way are registered with the line; the data comes from that way (a
        multiplexer over the flops), otherwise from the ITCM response; the second lookup's hit
-       and way are registered likewise and give that line (``lb_next_data_o``). An ITCM line that follows
-       the fill rule is written into the victim way at the end of F2, also when a redirect
-       drops the line from the fetch queue
+       and way are registered likewise and give that line (``lb_next_data_o``). For an ITCM
+       line that follows the fill rule the victim way is chosen in F2 (the fetch-queue entry
+       written with the line holds it) and the line is registered, also when a redirect drops
+       the line from the fetch queue
+   * - F2 + 1
+     - the line is written into its way (the write in progress). While it is written, its
+       way is not a victim of the next fill, a fill of the same line (a line fetched twice in
+       a row) takes that way and starts no second write, a mark of the line (by address, or
+       by the way a queue entry holds) goes into the write, and a slave write into the line
+       leaves it invalid
    * - D
      - every fetch-queue entry keeps the way of its line; when an instruction of the line
        issues, the align unit registers which entries had a halfword consumed, with the
@@ -147,7 +155,8 @@ Organization
      - set and way in; valid, lock, executed, tag and data out, combinationally; no change to
        replacement, executed or lock state
    * - storage
-     - flops (npu-control: 32 x (64 data + 26 tag + 3) bits), no RAM
+     - flops (npu-control: 32 x (64 data + 26 tag + 3) bits, and the write in progress:
+       64 data bits, its line address, set, way and marks), no RAM
 
 Interfaces
 ==========
@@ -163,18 +172,23 @@ write port; debug read port to the debug unit. All ports are on ``od_align``.
 Hazards
 =======
 
-The F1 lookup and an F2 fill of the same set in one cycle: a way being overwritten does not
-hit, and the line being filled hits in its victim way, so a line is never held twice (an
-assertion checks it) and a one-line loop body reads the ITCM once. A fill and a slave
-invalidation of the same line in one cycle: the invalidation wins and the fill is dropped.
+The F1 lookup and the write in progress of the same set in one cycle: the way being written
+does not hit as its old line, and the line being written hits in it, so a line is never held
+twice (an assertion checks it). The F1 lookup of the cycle in which a fill is chosen does not
+see that fill: a line fetched again in the cycle after its own F2 (a one-line loop body) reads
+the ITCM twice, in its first two iterations, and hits from the third; a body of two or more
+lines reads it in its first iteration only. A fill and a slave invalidation of the same line in
+the cycle the fill is chosen: the invalidation wins and the fill is dropped; in the write's
+cycle the line is written invalid. A way whose line is marked in the cycle a fill is chosen
+(by way, or by address) is held too, so no mark locks a line that the write then replaces.
 Lines filled on a wrong path keep executed = 0, are never locked and are replaced first once
 no queue entry holds them. Assertions check the lock guarantee: a locked line is an executed
 one, no fill replaces a locked line, and no fill replaces a held way.
-The forwarding compare takes two registered line addresses (the F2 line address and the F1
+The forwarding compare takes two registered line addresses (the line being written and the F1
 address, a select of the pc and redirect registers). Assertions check the protocol: a lookup
-of the line being filled hits in the fill's way, a way being overwritten hits only as the
-filled line, the way read in F2 still holds the line that hit in F1, and fetch offers only
-ITCM lines that missed the buffer and have no PMP-denied half.
+of the line being written hits in its way, a way being written hits only as the written line,
+the write never replaces a locked line, the way read in F2 still holds the line that hit in F1,
+and fetch offers only ITCM lines that missed the buffer and have no PMP-denied half.
 
 Verification
 ============

@@ -3,20 +3,19 @@
 // Cfg.lb_lines lines in Cfg.lb_ways ways, in flops; each line has a tag (line address above
 // the set index), data, and valid, lock and executed bits. F1: lookup_line_i is compared with
 // every way of its set in parallel; lookup_hit_o (combinational) lets fetch suppress the ITCM
-// request. A fill written in the same cycle is forwarded (the line counts as a hit in its
-// victim way), and a way that the fill overwrites does not hit. F2: with advance_i the hit and
-// its way are registered; f2_data_o is that way's line. lookup_next_i: lookup_next_line_i too
-// (no fill forwarding, an overwritten way does not hit); f2_next_data_o is its line.
-// Fill (end of F2): fill_valid_i writes the ITCM line into a victim way of its set that is
-// neither locked nor held (held_*_i: the ways of queued lines; the F2 hits): the lowest
-// invalid way, else the lowest way never executed, else the next executed way after the set's
-// round-robin pointer; a set with none does not allocate (fill_done_o = 0). Executed: exec_valid_i marks the line at (set of exec_line_i, exec_way_i)
-// when its tag still matches, exec_any_valid_i the line exec_any_line_i in any way or as it is
-// filled now (the lines of issued instructions); a mark locks while lock_on_fill_i is on.
-// unlock_all_i clears every lock bit, also one set in its cycle. Invalidation: inv_valid_i
-// (an AXI-slave write into the ITCM) clears the valid bit of the line inv_line_i, locked or
-// not, and drops a fill of that line in the same cycle. clear_i (FENCE.I) clears every valid
-// and lock bit, drops a fill and gives no hit. Debug port: dbg_*_o, one entry, no state.
+// request. The fill being written (registered) is forwarded: its line hits in its way, which
+// does not hit otherwise. F2: with advance_i the hits and ways of lookup_line_i and (with
+// lookup_next_i) lookup_next_line_i are registered; f2_data_o, f2_next_data_o are their lines.
+// Fill: F2 chooses (fill_done_o, fill_way_o) a victim of the ITCM line's set that is neither
+// locked nor held (held_*_i: ways of queued lines; the F2 hits; the write in progress; a line
+// marked now): the lowest invalid way, else the lowest never executed, else the next executed
+// one after the set's round-robin pointer; else none. Written in the next cycle. exec_valid_i
+// marks the line at (set of exec_line_i, exec_way_i) if its tag matches, exec_any_valid_i the
+// line exec_any_line_i in its way or as it is filled; a mark locks while lock_on_fill_i is on.
+// unlock_all_i clears every lock bit, also one set in its cycle. inv_valid_i (an AXI-slave
+// ITCM write) invalidates the line inv_line_i, locked or not, and drops its fill of the same
+// cycle. clear_i (FENCE.I) clears every valid and lock bit, drops a fill and gives no hit.
+// Debug port: dbg_*_o, one entry, no side effects.
 module od_loop_buffer
   import od_pkg::*;
 #(
@@ -127,7 +126,21 @@ module od_loop_buffer
   logic [Ways-1:0]     fl_old_rot;  // fl_old rotated so that the pointer's way is bit 0
   logic                fl_any;
   logic [WayW-1:0]     fl_way;
-  logic                fill_marked;  // the filled line is marked by address in this cycle
+  logic                fill_marked;  // the chosen line is marked by address in this cycle
+  logic [Ways-1:0]     fl_marking;   // ways whose line is marked in this cycle
+  logic                fl_same;      // the F2 line is the one being written
+  logic                fl_new;       // a new write is chosen
+  // the write in progress (the fill chosen in the previous cycle)
+  logic                wr_q;
+  logic [31:LineOffW]  wr_line_q;
+  logic [SetW-1:0]     wr_set_q;
+  logic [WayW-1:0]     wr_way_q;
+  logic [FETCH_W-1:0]  wr_data_q;
+  logic                wr_exec_q;    // marked by address when it was chosen
+  logic                wr_lock_q;    // ... while lock-on-fill was on
+  logic                wr_marked;    // marked by address in the write cycle
+  logic                wr_dropped;   // invalidated by an ITCM write in the write cycle
+  logic [TagW-1:0]     wr_tag;
 
   // Set index and tag of a line address: each function reads only its own field.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -174,10 +187,37 @@ module od_loop_buffer
     if (f2_nx_hit_q && (f2_nx_set_q == fl_set)) begin
       fl_held[f2_nx_way_q] = 1'b1;
     end
+    // The write in progress, and a line that a mark by address locks at the end of this cycle
+    // (the write of the next cycle must not replace it).
+    if (wr_q && (wr_set_q == fl_set)) begin
+      fl_held[wr_way_q] = 1'b1;
+    end
+    fl_held = fl_held | fl_marking;
+  end
+
+  always_comb begin
+    fl_marking = '0;
+    for (int unsigned k = 0; k < NumExec; k++) begin
+      if (exec_valid_i[k] && (set_of(exec_line_i[k]) == fl_set)) begin
+        fl_marking[exec_way_i[k]] = 1'b1;
+      end
+    end
+    for (int unsigned k = 0; k < ExecAny; k++) begin
+      for (int unsigned w = 0; w < Ways; w++) begin
+        if (exec_any_valid_i[k] && (set_of(
+                exec_any_line_i[k]
+            ) == fl_set) && (tag_q[fl_set][w] == tag_of(
+                exec_any_line_i[k]
+            ))) begin
+          fl_marking[w] = 1'b1;
+        end
+      end
+    end
   end
 
   for (genvar w = 0; w < Ways; w++) begin : gen_fl_cand
-    assign fl_invalid[w] = !valid_q[fl_set][w];
+    assign fl_invalid[w] = !valid_q[fl_set][w] && !(wr_q && (wr_set_q == fl_set) &&
+                                                   (wr_way_q == WayW'(w)));
     assign fl_old[w]     = valid_q[fl_set][w] && !lock_q[fl_set][w] && exec_q[fl_set][w] &&
                            !fl_held[w];
     assign fl_unused[w]  = valid_q[fl_set][w] && !exec_q[fl_set][w] && !fl_held[w];
@@ -204,20 +244,59 @@ module od_loop_buffer
       fill_marked = fill_marked || (exec_any_valid_i[k] && (exec_any_line_i[k] == fill_line_i));
     end
   end
-  assign fill_done_o = fill_valid_i && fl_any && !clear_i &&
+  // The F2 line that is being written already (a line fetched twice in a row) takes the way
+  // of that write and starts no new one.
+  assign fl_same     = wr_q && (wr_line_q == fill_line_i);
+  assign fill_done_o = fill_valid_i && (fl_same || fl_any) && !clear_i &&
                        !(inv_valid_i && (inv_line_i == fill_line_i));
-  assign fill_way_o  = fl_way;
+  assign fill_way_o  = fl_same ? wr_way_q : fl_way;
+  assign fl_new      = fill_done_o && !fl_same;
+
+  // The write of the chosen fill, in the next cycle: the F1 lookups compare only flops with it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_q <= 1'b0;
+    end else begin
+      wr_q <= fl_new;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fl_new) begin
+      wr_line_q <= fill_line_i;
+      wr_set_q  <= fl_set;
+      wr_way_q  <= fl_way;
+      wr_data_q <= fill_data_i;
+      wr_exec_q <= fill_marked;
+      wr_lock_q <= fill_marked && lock_on_fill_i;
+    end
+  end
+
+  assign wr_tag = tag_of(wr_line_q);
+  // A mark of the line being written, by address or by the way a queue entry learned for it
+  // in the cycle its write was chosen, goes into the write.
+  always_comb begin
+    wr_marked = 1'b0;
+    for (int unsigned k = 0; k < ExecAny; k++) begin
+      wr_marked = wr_marked || (exec_any_valid_i[k] && (exec_any_line_i[k] == wr_line_q));
+    end
+    for (int unsigned k = 0; k < NumExec; k++) begin
+      wr_marked = wr_marked || (exec_valid_i[k] && (exec_line_i[k] == wr_line_q) &&
+                                (exec_way_i[k] == wr_way_q));
+    end
+  end
+  assign wr_dropped = inv_valid_i && (inv_line_i == wr_line_q);
 
   // ------------------------------------------------------------------------------------------
   // F1 lookup
   // ------------------------------------------------------------------------------------------
   assign lk_set = set_of(lookup_line_i);
   assign lk_tag = tag_of(lookup_line_i);
-  assign lk_fwd = fill_done_o && (fill_line_i == lookup_line_i);
+  assign lk_fwd = wr_q && (wr_line_q == lookup_line_i);
 
   for (genvar w = 0; w < Ways; w++) begin : gen_lookup
     logic overwritten;
-    assign overwritten = fill_done_o && (fl_set == lk_set) && (fl_way == WayW'(w));
+    assign overwritten = wr_q && (wr_set_q == lk_set) && (wr_way_q == WayW'(w));
     assign lk_match[w] = valid_q[lk_set][w] && (tag_q[lk_set][w] == lk_tag) && !overwritten;
   end
 
@@ -225,7 +304,7 @@ module od_loop_buffer
     lk_hit_way = lk_match;
     if (lk_fwd) begin
       lk_hit_way = '0;
-      lk_hit_way[fl_way] = 1'b1;
+      lk_hit_way[wr_way_q] = 1'b1;
     end
   end
 
@@ -238,8 +317,11 @@ module od_loop_buffer
 
   for (genvar w = 0; w < Ways; w++) begin : gen_lookup_next
     logic overwritten;
-    assign overwritten = fill_done_o && (fl_set == nx_set) && (fl_way == WayW'(w));
-    assign nx_match[w] = valid_q[nx_set][w] && (tag_q[nx_set][w] == nx_tag) && !overwritten;
+    logic fwd;
+    assign overwritten = wr_q && (wr_set_q == nx_set) && (wr_way_q == WayW'(w));
+    assign fwd         = wr_q && (wr_line_q == lookup_next_line_i) && (wr_way_q == WayW'(w));
+    assign nx_match[w] = (valid_q[nx_set][w] && (tag_q[nx_set][w] == nx_tag) && !overwritten) ||
+                         fwd;
   end
 
   assign lookup_next_hit_o = lookup_valid_i && lookup_next_i && !clear_i && (nx_match != '0);
@@ -317,12 +399,14 @@ module od_loop_buffer
         end
       end
     end
-    if (fill_done_o) begin
-      valid_d[fl_set][fl_way] = 1'b1;
-      // a line filled in the cycle it is marked by address starts executed
-      lock_d[fl_set][fl_way]  = fill_marked && lock_on_fill_i;
-      exec_d[fl_set][fl_way]  = fill_marked;
-      rr_d[fl_set]            = fl_way + 1'b1;
+    // The write: a line marked by address when it was chosen or now starts executed. An ITCM
+    // write to the line in this cycle leaves it invalid (its data is still written, for a
+    // lookup that this cycle's forwarding answered).
+    if (wr_q) begin
+      valid_d[wr_set_q][wr_way_q] = !wr_dropped;
+      lock_d[wr_set_q][wr_way_q]  = wr_lock_q || (wr_marked && lock_on_fill_i);
+      exec_d[wr_set_q][wr_way_q]  = wr_exec_q || wr_marked;
+      rr_d[wr_set_q]              = wr_way_q + 1'b1;
     end
     if (unlock_all_i || clear_i) begin
       for (int unsigned s = 0; s < Sets; s++) begin
@@ -357,9 +441,9 @@ module od_loop_buffer
   for (genvar s = 0; s < Sets; s++) begin : gen_set
     for (genvar w = 0; w < Ways; w++) begin : gen_way
       always_ff @(posedge clk_i) begin
-        if (fill_done_o && (fl_set == SetW'(s)) && (fl_way == WayW'(w))) begin
-          tag_q[s][w]  <= fl_tag;
-          data_q[s][w] <= fill_data_i;
+        if (wr_q && (wr_set_q == SetW'(s)) && (wr_way_q == WayW'(w))) begin
+          tag_q[s][w]  <= wr_tag;
+          data_q[s][w] <= wr_data_q;
         end
       end
     end
@@ -383,20 +467,24 @@ module od_loop_buffer
   end
 
 `ifdef OD_ASSERT_ON
-  // Fill forwarding: a lookup of the line being filled hits in the fill's way.
+  // Fill forwarding: a lookup of the line being written hits in the write's way.
   a_fwd_hit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!(lookup_valid_i && lk_fwd && !clear_i) || (lookup_hit_o && (lk_way == fl_way))));
-  // Overwritten lines: a way that a fill overwrites in this cycle hits only as the filled line.
+      (!(lookup_valid_i && lk_fwd && !clear_i) || (lookup_hit_o && (lk_way == wr_way_q))));
+  // Overwritten lines: a way being written in this cycle hits only as the written line.
   a_no_hit_overwritten :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!(lookup_hit_o && fill_done_o && (lk_set == fl_set) && (lk_way == fl_way)) || lk_fwd));
+      (!(lookup_hit_o && wr_q && (lk_set == wr_set_q) && (lk_way == wr_way_q)) || lk_fwd));
+  // The write never replaces a locked line (nothing locks the chosen way in between).
+  a_write_unlocked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!wr_q || !valid_q[wr_set_q][wr_way_q] || !lock_q[wr_set_q][wr_way_q]));
   // The F2 read (the cycle after the lookup): the way that hit in F1 still holds that line (no
   // fill overwrote it between the lookup and the read).
   logic [TagW-1:0] f2_tag_q;
   logic [TagW-1:0] f2_lk_tag;
   logic            f2_new_q;
-  assign f2_lk_tag = lk_fwd ? fl_tag : lk_tag;
+  assign f2_lk_tag = lk_fwd ? wr_tag : lk_tag;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f2_new_q <= 1'b0;
@@ -420,11 +508,11 @@ module od_loop_buffer
   end
   a_fill_unlocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!fill_done_o || !valid_q[fl_set][fl_way] || !lock_q[fl_set][fl_way]));
+      (!fl_new || !valid_q[fl_set][fl_way] || !lock_q[fl_set][fl_way]));
   // ... nor a held one (a queued line, or the line in F2).
   a_fill_not_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!fill_done_o || !valid_q[fl_set][fl_way] || !fl_held[fl_way]));
+      (!fl_new || !valid_q[fl_set][fl_way] || !fl_held[fl_way]));
   // A line is held in at most one way of its set.
   a_hit_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ($onehot0(lk_hit_way)));
@@ -436,8 +524,8 @@ module od_loop_buffer
   for (genvar w = 0; w < Ways; w++) begin : gen_assert_nodup
     a_fill_no_dup :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        (!fill_valid_i || !valid_q[fl_set][w] || (tag_q[fl_set][w] != fl_tag) ||
-         (fl_way == WayW'(w)) || !fill_done_o));
+        (!fl_new || !valid_q[fl_set][w] || (tag_q[fl_set][w] != fl_tag) ||
+         (fl_way == WayW'(w))));
   end
   // Cover points of the test plan (doc/test_plan.rst, make coverage): fill into an invalid
   // way, of a never-executed line, of an executed line, a fill refused (every way locked), a lock,

@@ -180,6 +180,9 @@ module od_loop_buffer_tb
     int unsigned fs;
     bit [TagW-1:0] ft;
     bit          held [Ways];
+    bit          fl_same;
+    bit          fill_marked;
+    bit          wr_marked;
     bit          ev [2];
     int unsigned es [2];
     bit [TagW-1:0] et [2];
@@ -249,22 +252,30 @@ module od_loop_buffer_tb
     end
     if (f2_hit_reg_m && (f2_set_reg_m == fs)) held[f2_way_reg_m] = 1'b1;
     if (f2_nx_reg_m && (f2_nx_set_reg_m == fs)) held[f2_nx_way_reg_m] = 1'b1;
-    fw = fill_valid ? m.victim(fs, held) : -1;
+    // the write in progress, and lines marked by address now (locked at the end of the cycle)
+    if (m.pend_v && (m.pend_s == fs)) held[m.pend_w] = 1'b1;
+    for (int k = 0; k < 2; k++) begin
+      if (exec_valid[k] && (set_of(exec_line[k]) == fs)) held[exec_way[k]] = 1'b1;
+      for (int w = 0; w < Ways; w++) begin
+        if (any_valid[k] && (set_of(any_line[k]) == fs) && (m.tag[fs][w] == tag_of(any_line[k])))
+          held[w] = 1'b1;
+      end
+    end
+    // the F2 line that is being written takes that write's way
+    fl_same = m.pend_v && (m.pend_s == fs) && (m.pend_t == ft);
+    fw = !fill_valid ? -1 : (fl_same ? m.pend_w : m.victim(fs, held));
     begin
-      bit none [Ways];
+      bit none[Ways];
       foreach (none[w]) none[w] = 1'b0;
-      if (fill_valid && (fw != m.victim(fs, none))) held_moved++;
+      if (fill_valid && !fl_same && (fw != m.victim(fs, none))) held_moved++;
     end
     if ((inv_valid && inv_line == fill_line) || clear) fw = -1;
-    hw = clear ? -1 : m.lookup(set_of(lookup_line), tag_of(lookup_line), fs, ft, fw);
+    hw = clear ? -1 : m.lookup(set_of(lookup_line), tag_of(lookup_line));
     check("lookup_hit", 64'(lookup_hit), 64'(lookup_valid && hw >= 0));
     // next line: the next set with the same tag, never from the last set; no forwarding
     nl = lookup_line + 1'b1;
     nw = -1;
-    if (!clear) begin
-      nw = m.find(set_of(nl), tag_of(nl));
-      if ((nw >= 0) && (fw == nw) && (fs == set_of(nl))) nw = -1;
-    end
+    if (!clear) nw = m.lookup(set_of(nl), tag_of(nl));
     check("lookup_next_hit", 64'(lookup_next_hit), 64'(lookup_valid && lookup_next && nw >= 0));
     check("f2_next_hit", 64'(f2_next_hit), 64'(f2_nx_reg_m));
     if (f2_nx_reg_m) check("f2_next_way", 64'(f2_next_way), 64'(f2_nx_way_reg_m));
@@ -325,33 +336,57 @@ module od_loop_buffer_tb
         end
       end
     end
-    m.update(ev, es, et, ew, fw, fs, ft, fill_data, lock_on_fill, unlock_all, inv_valid, set_of(
-             inv_line), tag_of(inv_line));
-    // a line filled in the cycle it is marked by address starts executed
-    if ((fw >= 0) && ((any_valid[0] && (any_line[0] == fill_line)) ||
-                      (any_valid[1] && (any_line[1] == fill_line)))) begin
-      m.exec[fs][fw] = 1'b1;
-      m.lock[fs][fw] = lock_on_fill && !unlock_all;
+    // marks of the line being written (by address, or by the way of the write) and of the line
+    // chosen now (by address) go into their writes
+    fill_marked = 1'b0;
+    wr_marked   = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      fill_marked |= any_valid[k] && (any_line[k] == fill_line);
+      wr_marked |= m.pend_v && any_valid[k] && (set_of(
+          any_line[k]
+      ) == m.pend_s) && (tag_of(
+          any_line[k]
+      ) == m.pend_t);
+      wr_marked |= m.pend_v && ev[k] && (es[k] == m.pend_s) && (et[k] == m.pend_t) &&
+                   (ew[k] == m.pend_w);
     end
+    m.update(ev, es, et, ew, fl_same ? -1 : fw, fs, ft, fill_data, fill_marked, wr_marked,
+             lock_on_fill, unlock_all, inv_valid, set_of(inv_line), tag_of(inv_line));
     if (clear) m.clear();
+  endtask
+
+  // Inputs of a cycle with no lookup, fill, mark or state change.
+  task automatic idle_inputs();
+    lookup_valid = 1'b0;
+    lookup_next  = 1'b0;
+    advance      = 1'b0;
+    fill_valid   = 1'b0;
+    unlock_all   = 1'b0;
+    clear        = 1'b0;
+    inv_valid    = 1'b0;
+    for (int k = 0; k < 2; k++) exec_valid[k] = 1'b0;
+    for (int k = 0; k < 2; k++) any_valid[k] = 1'b0;
   endtask
 
   // Every entry through the debug port, as a string (one dump compares the whole state).
   task automatic dump(output string s);
+    bit ev0 [2];
+    int unsigned z [2];
+    bit [TagW-1:0] zt [2];
     s = "";
+    // one idle cycle first: the write in progress lands
+    @(negedge clk);
+    idle_inputs();
+    for (int k = 0; k < 2; k++) begin
+      ev0[k] = 1'b0;
+      z[k]   = 0;
+      zt[k]  = '0;
+    end
+    m.update(ev0, z, zt, z, -1, 0, '0, '0, 1'b0, 1'b0, lock_on_fill, 1'b0, 1'b0, 0, '0);
     for (int st = 0; st < Sets; st++) begin
       for (int w = 0; w < Ways; w++) begin
         @(negedge clk);
-        lookup_valid = 1'b0;
-        lookup_next  = 1'b0;
-        advance      = 1'b0;
-        fill_valid   = 1'b0;
-        unlock_all   = 1'b0;
-        clear        = 1'b0;
-        inv_valid    = 1'b0;
-        for (int k = 0; k < 2; k++) exec_valid[k] = 1'b0;
-        for (int k = 0; k < 2; k++) any_valid[k] = 1'b0;
-        for (int k = 0; k < 2; k++) any_valid[k] = 1'b0;
+        idle_inputs();
         dbg_set = SetW'(st);
         dbg_way = WayW'(w);
         #1;
