@@ -178,6 +178,20 @@ by the earlier report on this page, a loop-buffer lock bit through the marks by 
 worst register-to-register path 1,660 ps (+799 ps), ``line_next_valid_i`` 238 ps
 (+1,319 ps). ``make synth`` was not run with this change.
 
+``od_align`` with its loop buffer synthesized on its own at npu-control, by hand (not a make target): Yosys 0.69 with
+``read_slang``, ``synth -top UNIT -flatten``, ``dfflibmap`` and ``abc -D 2500`` on the ASAP7
+RVT slow-corner libraries, then OpenROAD (OpenSTA) with a 2500 ps ideal clock, input delays of
+200 ps (1.5 ns on ``redirect_i``, ``lp_restore_i`` and ``issue_count_i``, 300 ps on the ITCM
+responses), output delays of 500 ps (800 ps on the ITCM requests), ``repair_design
+-pre_placement`` with at most 16 pins per net, no placement and no wires; indicative only.
+Before and after are the same flow on the RTL before and after this release's loop-buffer
+changes (held ways, the registered fill write, the second entries' ways) (the earlier runs above used another flow, so their figures are not comparable
+with these): area 4,940 um2 before, 5,062 um2 after; worst path ``issue_count_i`` to a flop,
+slack +657 ps before, +694 ps after; worst register-to-register path +1,417 ps before,
++1,260 ps after (the queue entries' held ways and line compares now feed the loop buffer's
+victim choice, which ends in F2 flops and in the queue write). ``make synth`` was not run with
+these changes.
+
 Configuration
 =============
 

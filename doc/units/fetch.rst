@@ -297,7 +297,11 @@ across IDs and a reset under traffic, on both configurations; the prefetch's cre
 line-buffer room are proved (above). Not in the suite: a hardware loop and a branch loop in AXI
 memory (run once with a program outside the suite on both configurations, latencies 0 to 30,
 ready 20 % to 90 %, out-of-order answers and a reset under traffic: every instruction compared,
-all passing) and a timing program of AXI fetch bandwidth.
+all passing) and a timing program of AXI fetch bandwidth. Not yet measured by a program (the
+planned programs of the timing chapter): the return stack's repair from its resolved copy
+(``od_ras`` asserts in every simulation that a restore leaves the speculative stack equal to the
+resolved one, entries and pointers), the drop of a stale BTB entry on a non-branch (cover point
+``c_drop`` of ``od_btb``) and FENCE.I's masked BTB hit.
 
 Synthesis
 =========
@@ -324,6 +328,24 @@ next line only): 4,354 um2, worst path +134 ps (the same ITCM address), register
 small changes of the RTL. The loop buffer's second lookup takes the sequential line address
 where the first takes the F1 address, so the second ITCM request is decided later than the
 first (timed per unit only).
+
+``od_fetch`` with ``od_fetch_axi``, ``od_btb``, ``od_bht``, ``od_ras`` and ``od_hwloop_fetch``
+synthesized on its own at npu-control, by hand (not a make target): Yosys 0.69 with
+``read_slang``, ``synth -top UNIT -flatten``, ``dfflibmap`` and ``abc -D 2500`` on the ASAP7
+RVT slow-corner libraries, then OpenROAD (OpenSTA) with a 2500 ps ideal clock, input delays of
+200 ps (1.5 ns on ``redirect_i``, ``lp_restore_i`` and ``issue_count_i``, 300 ps on the ITCM
+responses), output delays of 500 ps (800 ps on the ITCM requests), ``repair_design
+-pre_placement`` with at most 16 pins per net, no placement and no wires; indicative only.
+Before and after are the same flow on the RTL before and after this release's
+return-stack copy and BTB drop and FENCE.I mask (a different flow from the runs above, whose figures are not comparable with
+these): area 4,781 um2 before, 5,197 um2 after (the resolved return-stack copy, the drop
+register and the halfword decode); worst path the next line's ITCM read address
+(``itcm_next_req_o``), slack +808 ps before, +727 ps after; worst register-to-register path
++1,002 ps before, +1,146 ps after; ``itcm_req_o`` 640 ps and 642 ps after the clock; from
+``redirect_i`` +869 ps in both. Not changed by this release: the next line's entry still forms
+F1's next pc from the same cycle's BTB compare, way select and return-stack top, and the AXI
+stream's restart still gates F2's read data through the bus interface unit's ``rvalid`` (known
+issues). ``make synth`` was not run with these changes.
 
 Configuration
 =============

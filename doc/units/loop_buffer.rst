@@ -218,6 +218,38 @@ testbench counts ITCM core-port reads
 and prints ``itcm_reads=N window_reads=M``; a program that defines ``lb_window_start`` and
 ``lb_window_end`` fails unless M = 0.
 
+Synthesis
+=========
+
+``od_loop_buffer`` synthesized on its own at npu-control, by hand (not a make target): Yosys 0.69 with
+``read_slang``, ``synth -top UNIT -flatten``, ``dfflibmap`` and ``abc -D 2500`` on the ASAP7
+RVT slow-corner libraries, then OpenROAD (OpenSTA) with a 2500 ps ideal clock, input delays of
+200 ps (1.5 ns on ``redirect_i``, ``lp_restore_i`` and ``issue_count_i``, 300 ps on the ITCM
+responses), output delays of 500 ps (800 ps on the ITCM requests), ``repair_design
+-pre_placement`` with at most 16 pins per net, no placement and no wires; indicative only.
+Before and after are the same flow on the RTL before and after this release's loop-buffer
+changes (held ways, the registered fill write, the second entries' ways):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - before
+     - after
+   * - area
+     - 3,274 um2
+     - 3,526 um2
+   * - worst path (slack)
+     - +1,007 ps, ``fill_line_i`` to ``lookup_next_hit_o`` (the fill decision's forwarding)
+     - +1,104 ps, ``fill_line_i`` to ``fill_way_o`` (the victim choice, which now ends in F2)
+   * - ``lookup_hit_o`` (the F1 hit, into the ITCM request), arrival after the clock
+     - 942 ps, from ``fill_line_i`` through the victim choice and the forwarding
+     - 683 ps, from flops; no path from a fill input
+   * - worst register-to-register path (slack)
+     - +1,613 ps
+     - +1,649 ps
+
 Configuration
 =============
 
