@@ -314,11 +314,15 @@ Feature list
        delays, while a loop of 47 lines, more than the buffer holds, refills every line in
        each iteration, so invalidations meet fills of that line; the loop's sums exact);
        ``od_loop_buffer`` unit testbench (exists: lookups, fills, executed marks,
-       invalidations, lock-on-fill and debug reads against a model in every cycle)
+       invalidations, lock-on-fill, held ways, the fill written in the cycle after F2 and
+       debug reads against a model in every cycle; it fails unless a held way moved some
+       victim; run against a copy of the RTL whose held ways were ignored, it reported
+       fill-way, lookup and debug-tag mismatches)
      - ``cg_lb`` (exists): lookup hit, miss, fill, fill with lock; cover properties of
        ``od_loop_buffer``: a fill into an invalid way, replacing a never-executed line,
        replacing an executed line, a fill refused (every way locked), a lock, invalidation
-       by the AXI slave, also of the line being filled, unlock, clear
+       by the AXI slave, also of the line being filled, unlock, clear, a victim choice with a
+       held way
    * - FPU
      - ``fp_arith`` (every arithmetic, sign-injection, min/max, compare, classify and move
        instruction), ``fp_round`` (five static modes and the dynamic mode; conversions at the

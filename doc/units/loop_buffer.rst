@@ -86,7 +86,7 @@ Lock guarantee: with lock-on-fill on, every line of a loop body that is executed
 its first execution, unless its set has no way left that is neither locked nor held (the body
 has more lines in the set than the set has ways; the line is then not filled and is read from
 the ITCM in every iteration). A body whose lines fit reads the ITCM only in its first
-iteration, whatever other code fills the buffer meanwhile (wrong-path lines, interrupt
+iteration (a one-line body in its first two, section "Hazards"), whatever other code fills the buffer meanwhile (wrong-path lines, interrupt
 handlers) and under any AXI slave traffic into the ITCM's banks (a refused bank delays an ITCM
 read, never a buffer hit); a slave write into one of its lines invalidates that line, which is
 then read and locked again.
