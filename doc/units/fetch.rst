@@ -301,7 +301,10 @@ all passing) and a timing program of AXI fetch bandwidth. Not yet measured by a 
 planned programs of the timing chapter): the return stack's repair from its resolved copy
 (``od_ras`` asserts in every simulation that a restore leaves the speculative stack equal to the
 resolved one, entries and pointers), the drop of a stale BTB entry on a non-branch (cover point
-``c_drop`` of ``od_btb``) and FENCE.I's masked BTB hit.
+``c_drop`` of ``od_btb``; run once with a program outside the suite on sensor-hub: a trained
+C.J at halfword 1 rewritten by a store into C.LI without FENCE.I is dropped once, on its first
+pass after the store, and the results are those of the new code; in the suite's programs only
+``dbg_cut`` drops entries) and FENCE.I's masked BTB hit.
 
 Synthesis
 =========
