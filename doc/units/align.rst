@@ -76,8 +76,10 @@ Interfaces
        sequential line, written as a second entry after it in the same cycle, valid from
        halfword 0 to ``line_next_last_i`` (default 0), with its own mark (predicted-taken
        flag, its kind and target; the mark ends at ``line_next_last_i``, as ``line_taken_i``
-       does for the first entry). The entry holds no loop-buffer way: its consumption marks
-       its line in the loop buffer by address. Presented only with two free entries. The
+       does for the first entry). The entry holds the loop-buffer way of the second lookup's
+       hit when its word came from the buffer, else no way until its line is filled while
+       it is queued (the fill's way is then written into it); without a way its consumption
+       marks its line in the loop buffer by address. Presented only with two free entries. The
        fetch unit of this release presents halfword 0 only (last = 0, no mark) with a line
        that starts at halfword 3, and then fetches that line from halfword 1 (fetch page,
        section "Alignment of a fetch target")
@@ -104,7 +106,10 @@ State
 ``Cfg.fq_lines`` (4) entries, written one or two per cycle at the tail: line address, data,
 first and last valid halfword, fault flag,
 predicted-taken flag, its kind (BTB or loop end) and target, and the loop-buffer way of the
-line (none for a second entry). After a predicted-taken
+line (for a second entry: the second lookup's way, or the way of a later fill of its line, or
+none). Every valid entry and every entry in its mark cycle holds its way in the loop buffer:
+the buffer never chooses that way as a fill's victim (loop-buffer page, "Replacement"), so a
+queued line is still in its way when its executed mark is applied. After a predicted-taken
 instruction the rest of its line is invalid. An instruction with any halfword in a faulting
 line has ``fetch_fault`` set.
 
@@ -172,6 +177,20 @@ run on the design before the registered bundle gave: area 3,411 um2, the window 
 by the earlier report on this page, a loop-buffer lock bit through the marks by address),
 worst register-to-register path 1,660 ps (+799 ps), ``line_next_valid_i`` 238 ps
 (+1,319 ps). ``make synth`` was not run with this change.
+
+``od_align`` with its loop buffer synthesized on its own at npu-control, by hand (not a make target): Yosys 0.69 with
+``read_slang``, ``synth -top UNIT -flatten``, ``dfflibmap`` and ``abc -D 2500`` on the ASAP7
+RVT slow-corner libraries, then OpenROAD (OpenSTA) with a 2500 ps ideal clock, input delays of
+200 ps (1.5 ns on ``redirect_i``, ``lp_restore_i`` and ``issue_count_i``, 300 ps on the ITCM
+responses), output delays of 500 ps (800 ps on the ITCM requests), ``repair_design
+-pre_placement`` with at most 16 pins per net, no placement and no wires; indicative only.
+Before and after are the same flow on the RTL before and after this release's loop-buffer
+changes (held ways, the registered fill write, the second entries' ways) (the earlier runs above used another flow, so their figures are not comparable
+with these): area 4,940 um2 before, 5,062 um2 after; worst path ``issue_count_i`` to a flop,
+slack +657 ps before, +694 ps after; worst register-to-register path +1,417 ps before,
++1,260 ps after (the queue entries' held ways and line compares now feed the loop buffer's
+victim choice, which ends in F2 flops and in the queue write). ``make synth`` was not run with
+these changes.
 
 Configuration
 =============

@@ -43,6 +43,8 @@ module od_loop_buffer_tb
   logic               lookup_next;
   logic               lookup_next_hit;
   logic [FETCH_W-1:0] f2_next_data;
+  logic               f2_next_hit;
+  logic [WayW-1:0]    f2_next_way;
   logic               advance;
   logic               f2_hit;
   logic [WayW-1:0]    f2_way;
@@ -52,6 +54,9 @@ module od_loop_buffer_tb
   logic [FETCH_W-1:0] fill_data;
   logic               fill_done;
   logic [WayW-1:0]    fill_way;
+  logic               held_valid [2];
+  logic [31:LineOffW] held_line  [2];
+  logic [WayW-1:0]    held_way   [2];
   logic               exec_valid [NUM_SLOTS];
   logic [31:LineOffW] exec_line  [NUM_SLOTS];
   logic [WayW-1:0]    exec_way   [NUM_SLOTS];
@@ -85,12 +90,17 @@ module od_loop_buffer_tb
     .f2_hit_o       (f2_hit),
     .f2_way_o       (f2_way),
     .f2_data_o      (f2_data),
+    .f2_next_hit_o  (f2_next_hit),
+    .f2_next_way_o  (f2_next_way),
     .f2_next_data_o (f2_next_data),
     .fill_valid_i   (fill_valid),
     .fill_line_i    (fill_line),
     .fill_data_i    (fill_data),
     .fill_done_o    (fill_done),
     .fill_way_o     (fill_way),
+    .held_valid_i   (held_valid),
+    .held_line_i    (held_line),
+    .held_way_i     (held_way),
     .exec_valid_i   (exec_valid),
     .exec_line_i    (exec_line),
     .exec_way_i     (exec_way),
@@ -118,6 +128,7 @@ module od_loop_buffer_tb
   model_t          m;
   longint unsigned checks;
   longint unsigned mismatches;
+  longint unsigned held_moved;  // fills whose victim a held way changed
   // F2 state as the model sees it
   bit              f2_valid_m;
   bit              f2_hit_m;
@@ -127,6 +138,13 @@ module od_loop_buffer_tb
   bit              f2_next_hit_m;
   int unsigned     f2_next_set_m;
   int unsigned     f2_next_way_m;
+  // the DUT's registered F2 hits, loaded only when F1 advances (they hold the F2 ways)
+  bit              f2_hit_reg_m;
+  int unsigned     f2_set_reg_m;
+  int unsigned     f2_way_reg_m;
+  bit              f2_nx_reg_m;
+  int unsigned     f2_nx_set_reg_m;
+  int unsigned     f2_nx_way_reg_m;
 
   function automatic bit [31:LineOffW] make_line(int unsigned s, int unsigned t);
     // Tag values spread over the upper bits so that they differ in more than one bit.
@@ -161,6 +179,10 @@ module od_loop_buffer_tb
     bit [31:LineOffW] nl;
     int unsigned fs;
     bit [TagW-1:0] ft;
+    bit          held [Ways];
+    bit          fl_same;
+    bit          fill_marked;
+    bit          wr_marked;
     bit          ev [2];
     int unsigned es [2];
     bit [TagW-1:0] et [2];
@@ -175,6 +197,17 @@ module od_loop_buffer_tb
     fill_valid = !debug_only && f2_valid_m && !f2_hit_m && ($urandom_range(0, 9) < 8);
     fill_line  = f2_line_m;
     fill_data  = {$urandom(), $urandom()};
+    // held ways (queued lines): resident lines in their way mostly, else any set and way
+    for (int k = 0; k < 2; k++) begin
+      int unsigned s;
+      int unsigned w;
+      s = ($urandom_range(0, 1) == 0) ? set_of(fill_line) : $urandom_range(0, Sets - 1);
+      w = $urandom_range(0, Ways - 1);
+      held_valid[k] = ($urandom_range(0, 2) != 0);
+      held_line[k]  = ($urandom_range(0, 4) != 0) ? {m.tag[s][w], SetW'(s)} :
+                                                    make_line(s, $urandom_range(0, PoolTags - 1));
+      held_way[k]   = WayW'(w);
+    end
     // executed marks: resident lines mostly, stale tags sometimes
     for (int k = 0; k < 2; k++) begin
       int unsigned s;
@@ -213,18 +246,39 @@ module od_loop_buffer_tb
     // model of this cycle
     fs = set_of(fill_line);
     ft = tag_of(fill_line);
-    fw = fill_valid ? m.victim(fs) : -1;
+    foreach (held[w]) held[w] = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      if (held_valid[k] && (set_of(held_line[k]) == fs)) held[held_way[k]] = 1'b1;
+    end
+    if (f2_hit_reg_m && (f2_set_reg_m == fs)) held[f2_way_reg_m] = 1'b1;
+    if (f2_nx_reg_m && (f2_nx_set_reg_m == fs)) held[f2_nx_way_reg_m] = 1'b1;
+    // the write in progress, and lines marked by address now (locked at the end of the cycle)
+    if (m.pend_v && (m.pend_s == fs)) held[m.pend_w] = 1'b1;
+    for (int k = 0; k < 2; k++) begin
+      if (exec_valid[k] && (set_of(exec_line[k]) == fs)) held[exec_way[k]] = 1'b1;
+      for (int w = 0; w < Ways; w++) begin
+        if (any_valid[k] && (set_of(any_line[k]) == fs) && (m.tag[fs][w] == tag_of(any_line[k])))
+          held[w] = 1'b1;
+      end
+    end
+    // the F2 line that is being written takes that write's way
+    fl_same = m.pend_v && (m.pend_s == fs) && (m.pend_t == ft);
+    fw = !fill_valid ? -1 : (fl_same ? m.pend_w : m.victim(fs, held));
+    begin
+      bit none[Ways];
+      foreach (none[w]) none[w] = 1'b0;
+      if (fill_valid && !fl_same && (fw != m.victim(fs, none))) held_moved++;
+    end
     if ((inv_valid && inv_line == fill_line) || clear) fw = -1;
-    hw = clear ? -1 : m.lookup(set_of(lookup_line), tag_of(lookup_line), fs, ft, fw);
+    hw = clear ? -1 : m.lookup(set_of(lookup_line), tag_of(lookup_line));
     check("lookup_hit", 64'(lookup_hit), 64'(lookup_valid && hw >= 0));
     // next line: the next set with the same tag, never from the last set; no forwarding
     nl = lookup_line + 1'b1;
     nw = -1;
-    if (!clear) begin
-      nw = m.find(set_of(nl), tag_of(nl));
-      if ((nw >= 0) && (fw == nw) && (fs == set_of(nl))) nw = -1;
-    end
+    if (!clear) nw = m.lookup(set_of(nl), tag_of(nl));
     check("lookup_next_hit", 64'(lookup_next_hit), 64'(lookup_valid && lookup_next && nw >= 0));
+    check("f2_next_hit", 64'(f2_next_hit), 64'(f2_nx_reg_m));
+    if (f2_nx_reg_m) check("f2_next_way", 64'(f2_next_way), 64'(f2_nx_way_reg_m));
     if (f2_next_hit_m) begin
       check("f2_next_data", 64'(f2_next_data), 64'(m.data[f2_next_set_m][f2_next_way_m]));
     end
@@ -261,6 +315,12 @@ module od_loop_buffer_tb
       f2_next_hit_m = lookup_valid && lookup_next && nw >= 0;
       f2_next_set_m = set_of(nl);
       f2_next_way_m = (nw >= 0) ? nw : 0;
+      f2_hit_reg_m    = f2_hit_m;
+      f2_set_reg_m    = f2_set_m;
+      f2_way_reg_m    = f2_way_m;
+      f2_nx_reg_m     = f2_next_hit_m;
+      f2_nx_set_reg_m = f2_next_set_m;
+      f2_nx_way_reg_m = f2_next_way_m;
     end else begin
       f2_valid_m = 1'b0;
       f2_next_hit_m = 1'b0;
@@ -276,33 +336,57 @@ module od_loop_buffer_tb
         end
       end
     end
-    m.update(ev, es, et, ew, fw, fs, ft, fill_data, lock_on_fill, unlock_all, inv_valid, set_of(
-             inv_line), tag_of(inv_line));
-    // a line filled in the cycle it is marked by address starts executed
-    if ((fw >= 0) && ((any_valid[0] && (any_line[0] == fill_line)) ||
-                      (any_valid[1] && (any_line[1] == fill_line)))) begin
-      m.exec[fs][fw] = 1'b1;
-      m.lock[fs][fw] = lock_on_fill && !unlock_all;
+    // marks of the line being written (by address, or by the way of the write) and of the line
+    // chosen now (by address) go into their writes
+    fill_marked = 1'b0;
+    wr_marked   = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      fill_marked |= any_valid[k] && (any_line[k] == fill_line);
+      wr_marked |= m.pend_v && any_valid[k] && (set_of(
+          any_line[k]
+      ) == m.pend_s) && (tag_of(
+          any_line[k]
+      ) == m.pend_t);
+      wr_marked |= m.pend_v && ev[k] && (es[k] == m.pend_s) && (et[k] == m.pend_t) &&
+                   (ew[k] == m.pend_w);
     end
+    m.update(ev, es, et, ew, fl_same ? -1 : fw, fs, ft, fill_data, fill_marked, wr_marked,
+             lock_on_fill, unlock_all, inv_valid, set_of(inv_line), tag_of(inv_line));
     if (clear) m.clear();
+  endtask
+
+  // Inputs of a cycle with no lookup, fill, mark or state change.
+  task automatic idle_inputs();
+    lookup_valid = 1'b0;
+    lookup_next  = 1'b0;
+    advance      = 1'b0;
+    fill_valid   = 1'b0;
+    unlock_all   = 1'b0;
+    clear        = 1'b0;
+    inv_valid    = 1'b0;
+    for (int k = 0; k < 2; k++) exec_valid[k] = 1'b0;
+    for (int k = 0; k < 2; k++) any_valid[k] = 1'b0;
   endtask
 
   // Every entry through the debug port, as a string (one dump compares the whole state).
   task automatic dump(output string s);
+    bit ev0 [2];
+    int unsigned z [2];
+    bit [TagW-1:0] zt [2];
     s = "";
+    // one idle cycle first: the write in progress lands
+    @(negedge clk);
+    idle_inputs();
+    for (int k = 0; k < 2; k++) begin
+      ev0[k] = 1'b0;
+      z[k]   = 0;
+      zt[k]  = '0;
+    end
+    m.update(ev0, z, zt, z, -1, 0, '0, '0, 1'b0, 1'b0, lock_on_fill, 1'b0, 1'b0, 0, '0);
     for (int st = 0; st < Sets; st++) begin
       for (int w = 0; w < Ways; w++) begin
         @(negedge clk);
-        lookup_valid = 1'b0;
-        lookup_next  = 1'b0;
-        advance      = 1'b0;
-        fill_valid   = 1'b0;
-        unlock_all   = 1'b0;
-        clear        = 1'b0;
-        inv_valid    = 1'b0;
-        for (int k = 0; k < 2; k++) exec_valid[k] = 1'b0;
-        for (int k = 0; k < 2; k++) any_valid[k] = 1'b0;
-        for (int k = 0; k < 2; k++) any_valid[k] = 1'b0;
+        idle_inputs();
         dbg_set = SetW'(st);
         dbg_way = WayW'(w);
         #1;
@@ -335,6 +419,8 @@ module od_loop_buffer_tb
     f2_valid_m = 1'b0;
     f2_hit_m = 1'b0;
     f2_next_hit_m = 1'b0;
+    f2_hit_reg_m = 1'b0;
+    f2_nx_reg_m = 1'b0;
     lookup_next = 1'b0;
     lookup_valid = 1'b0;
     advance = 1'b0;
@@ -345,6 +431,8 @@ module od_loop_buffer_tb
     inv_valid = 1'b0;
     for (int k = 0; k < 2; k++) exec_valid[k] = 1'b0;
     for (int k = 0; k < 2; k++) any_valid[k] = 1'b0;
+    for (int k = 0; k < 2; k++) held_valid[k] = 1'b0;
+    held_moved = 0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -365,6 +453,8 @@ module od_loop_buffer_tb
     f2_valid_m = 1'b0;
     f2_hit_m = 1'b0;
     f2_next_hit_m = 1'b0;
+    f2_hit_reg_m = 1'b0;
+    f2_nx_reg_m = 1'b0;
     lookup_next = 1'b0;
     @(negedge clk);
     rst_n = 1'b1;
@@ -379,6 +469,12 @@ module od_loop_buffer_tb
       $display("MISMATCH: loop-buffer state changed by debug reads");
     end
     repeat (cycles / 4) cycle(1'b0);
+    $display("loop_buffer: %0d fills with a victim moved by a held way", held_moved);
+    checks++;
+    if (held_moved == 0) begin
+      mismatches++;
+      $display("MISMATCH: no fill met a held way");
+    end
     $display("loop_buffer: %0d checks, %0d mismatches", checks, mismatches);
     if (mismatches != 0) $fatal(1, "FAIL: %0d mismatches", mismatches);
     if (checks < MinChecks) $fatal(1, "FAIL: only %0d checks", checks);
