@@ -374,6 +374,26 @@ module od_tb_top #(
     end
   end
 
+  // ITCM reads of the lines of a locked loop, per iteration, on both core read ports, when the
+  // program defines the table lb_lines (od_lb_line_monitor).
+  od_lb_line_monitor lb_line_mon;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && lb_line_mon != null) begin
+      if (u_top.u_itcm.core_req_i.req === 1'b1 && u_top.u_itcm.core_req_i.we === 1'b0 &&
+          u_top.u_itcm.core_rsp_o.gnt === 1'b1) begin
+        lb_line_mon.read(u_top.u_itcm.core_req_i.addr);
+      end
+      if (u_top.u_itcm.core_next_req_i.req === 1'b1 &&
+          u_top.u_itcm.core_next_rsp_o.gnt === 1'b1) begin
+        lb_line_mon.read(u_top.u_itcm.core_next_req_i.addr);
+      end
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (rvfi[s].valid === 1'b1) lb_line_mon.retire(rvfi[s]);
+      end
+    end
+  end
+
   // ------------------------------------------------------------------------------------------
   // Program load through the AXI slave port, read-back, and DMA traffic during the run
   // ------------------------------------------------------------------------------------------
@@ -652,6 +672,7 @@ module od_tb_top #(
         reason = "no slave request met the core at the modulo wrap";
       end
     end
+    if (lb_line_mon != null) lb_line_mon.check(pass, reason);
     $display("itcm_reads=%0d window_reads=%0d", itcm_reads, itcm_win_reads);
     if (pass && lb_win_hi != 32'h0 && (!lb_win_armed || itcm_win_reads != 0)) begin
       pass = 1'b0;
@@ -723,6 +744,8 @@ module od_tb_top #(
     lb_win_lo = od_tb_elf_symbol("lb_window_start");
     lb_win_hi = od_tb_elf_symbol("lb_window_end");
     if (tohost_addr == 32'h0) $fatal(1, "%s has no tohost symbol", elf_path);
+    lb_line_mon = new();
+    if (!lb_line_mon.load()) lb_line_mon = null;
     win_start_pc = od_tb_elf_symbol("bench_window_start");
     win_end_pc = od_tb_elf_symbol("bench_window_end");
     wrap_addr = od_tb_elf_symbol("wrap_ybuf_last");
