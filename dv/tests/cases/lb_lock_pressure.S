@@ -17,7 +17,7 @@
  * simulation and cover some 36,000 cycles, so that they fall inside the loop also when the
  * AXI traffic's set-up delays the program's start. */
 #include "od_irq_test.h"
-#include "od_hwloop_asm.h"
+#include "lb_thrash.h"
 
 #define ITERS 8000
 #define X_T1 6
@@ -67,20 +67,10 @@ handler:
   add s9, s9, t2
   mret
 
-/* a hardware loop over 40 lines (more than the buffer holds: every set takes more lines than
- * it has ways), three iterations; t2 = 240 */
-  .balign 8
-thrash:
-  li t1, 3
-  li t2, 0
-  nop
-  lp_setup 0, X_T1, 3f
-  .rept 79
-  addi t2, t2, 1
-  .endr
-3:
-  addi t2, t2, 1
-  ret
+  .option pop
+  lb_thrash_fn
+  .option push
+  .option norvc
 
 /* the while-loop: a0 iterations; s3 += t4 in each; one line each */
   .balign 64
