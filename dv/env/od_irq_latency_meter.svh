@@ -15,8 +15,10 @@
 //   return: MRET in D to the next instruction in D.
 // Bounds of the requirement: entry and late arrival 12, tail-chain and return 8; a figure
 // above its bound fails the test, as does a kind the program names in irq_lat_expect (bits
-// 0 entry, 1 late arrival, 2 tail-chain, 3 return) and never shows. At the program's store
-// to tohost the meter prints one summary line per kind, which make bench reads.
+// 0 entry, 1 late arrival, 2 tail-chain, 3 return) and never shows. A program that defines
+// irq_lat_count (a word) also fails unless exactly that many entries were measured (entry
+// figures to the table word). At the program's store to tohost the meter prints one summary
+// line per kind, which make bench reads.
 class od_irq_latency_meter;
   localparam int unsigned EntryBound = 12;
   localparam int unsigned ReturnBound = 8;
@@ -31,6 +33,8 @@ class od_irq_latency_meter;
   int unsigned go_addr;
   int unsigned tohost_addr;
   int unsigned expect_mask;
+  bit          count_given;
+  int unsigned expect_count;
   longint cyc;
   // pin events: armed until the source's entry; c0 once seen
   bit armed[NumIds];
@@ -80,6 +84,8 @@ class od_irq_latency_meter;
     end else begin
       expect_mask = 0;
     end
+    count_given = od_model_elf_symbol("irq_lat_count", expect_count) != 0;
+    if (count_given) expect_count = od_model_read_mem(expect_count);
   endfunction
 
   function bit enabled();
@@ -173,6 +179,10 @@ class od_irq_latency_meter;
         sb.fail($sformatf(
                 "interrupt timing: the program expects %s figures, none occurred", names[b+1]));
       end
+    end
+    if (count_given && n[0] != expect_count) begin
+      sb.fail($sformatf("interrupt timing: %0d entries measured, the program expects %0d", n[0],
+                        expect_count));
     end
   endfunction
 
