@@ -1,6 +1,7 @@
 // od_irq_tb: unit testbench of the interrupt controller (od_irq_ctrl), self-checking against
 // the transaction-level model od_irq_model in every cycle: irq_valid_o, irq_id_o,
-// irq_level_o and the register responses must match exactly.
+// irq_level_o, the register responses and every source's effective priority (the cycle of
+// every morph step, od_irq_morph_check) must match exactly.
 //
 // Phases: reset from random state; directed latency measurement (level and edge sources,
 // synchronizer output to irq_valid_o and pin to irq_valid_o); directed morph step times
@@ -77,6 +78,7 @@ module od_irq_tb
   // Stimulus of the next cycle, set by the phases before each call of run_cycle
   // ------------------------------------------------------------------------------------------
   od_irq_model model;
+  od_irq_morph_check morph_chk;
   bit          raw         [MaxSrc];
   bit          next_rst_n;
   od_tcm_req_t next_req;
@@ -147,7 +149,17 @@ module od_irq_tb
     #1;
     if (!rst_n) begin
       model.reset();
+      morph_chk.reset();
     end else begin
+      // the effective priority of every source, the cycle of every morph step
+      for (int unsigned i = 0; i <= BerrSrc; i++) begin
+        int unsigned d;
+        if (!model.exists(i)) continue;
+        d = (i == BerrSrc) ? 32'(u_dut.eff_prio[NumSrc]) : 32'(u_dut.eff_prio[i]);
+        if (!morph_chk.sample(cycle, i, d, model.eff[i], model.prio[i])) begin
+          fail(morph_chk.first_msg);
+        end
+      end
       exp_valid = model.expect_valid(next_level);
       exp_id = model.expect_id();
       exp_level = model.expect_level();
@@ -835,6 +847,7 @@ module od_irq_tb
     if (!$value$plusargs("CYCLES=%d", n_cycles)) n_cycles = 200000;
     void'($urandom(seed));
     model = new(NumSrc);
+    morph_chk = new();
     for (int i = 0; i < MaxSrc; i++) raw[i] = 0;
     next_req = '0;
     next_level = 0;
@@ -906,6 +919,12 @@ module od_irq_tb
     $display("od_irq_tb: %0d cycles with irq_pending_o, %0d of them with IC_CTRL.EN = 0",
              pending_cycles, seen_pending_not_en);
     $display("od_irq_tb: %0d bus-error pulses, %0d bus-error entries", berr_pulses, berr_acks);
+    $display("od_irq_tb: %0d effective-priority checks, %0d morph steps checked at their cycle",
+             morph_chk.checks, morph_chk.steps);
+    if (morph_chk.steps == 0) begin
+      $display("FAIL: no morph step checked");
+      errors++;
+    end
     $display("od_irq_tb: %0d dones withdrawing an entry", repends);
     if (repends == 0) begin
       $display("FAIL: no done withdrew an entry");
