@@ -1,9 +1,10 @@
 // od_dbg_check_sequence: the top-level checks of the debug unit, selected by the plusarg
 // +dbg_check=NAME and run beside the program under test (od_test_base): watch (dbg_watch.S),
 // ebreak (dbg_ebreak.S), regs (dbg_regs.S), inject (dbg_inject.S), reset (dbg_reset.S), cut
-// (dbg_cut.S), pprot (dbg_pprot.S), tcm (dbg_tcm.S). Each scenario is a class derived from
-// od_dbg_check_base; its checks come from the debug-unit chapter and the program's constants,
-// never from the design. An unknown name fails the test.
+// (dbg_cut.S), pprot (dbg_pprot.S), tcm (dbg_tcm.S), hpm_user (dbg_hpm_user.S), step_loops
+// (dbg_step_loops.S). Each scenario is a class derived from od_dbg_check_base; its checks
+// come from the debug-unit chapter and the program's constants, never from the design. An
+// unknown name fails the test.
 class od_dbg_check_sequence;
   od_env env;
   int config_sel;
@@ -56,6 +57,16 @@ class od_dbg_check_sequence;
         od_dbg_check_reset t;
         t = new(env);
         s = t;
+      end
+      "hpm_user": begin
+        od_dbg_check_hpm_user h;
+        h = new(env, config_sel);
+        s = h;
+      end
+      "step_loops": begin
+        od_dbg_check_step_loops l;
+        l = new(env);
+        s = l;
       end
       "tcm": begin
         od_dbg_check_tcm m;
