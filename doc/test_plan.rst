@@ -465,6 +465,108 @@ Feature list
        per element and per FFT and fails if the two builds' result checksums differ (no
        requirement figure)
 
+Front end and interrupt control: exact figures and faults caught
+================================================================
+
+Programs of ``make test`` (``tests.list``, block "Front end and interrupt control") written
+from the timing chapter and the fetch, loop-buffer, trap-unit and debug pages. Each was run
+once against a copy of the RTL with its feature's fault applied (never a switch in the
+product), or, where this release's RTL lacks the rule, against this release's RTL, whose
+behaviour is then the fault; the last column says which and what the run showed. Fault runs
+were made on sensor-hub unless named otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 46 34
+
+   * - Feature
+     - Programs and what they check
+     - Fault and result
+   * - predicted-taken cost at every target alignment
+     - ``fe_target_exact`` (``fe_tight.h``: a trained loop of a 32-bit target at halfword 0,
+       1, 2, five paired ADDIs and a C.BNEZ: exactly ``4 + OD_SPEC_TAKEN`` cycles per
+       iteration), ``fe_target_hw3`` (the same at halfword 3: exactly 4, the issue time, as
+       the whole next line comes with the target's line and is not fetched again); both also
+       under FIXED AXI slave bursts into the ITCM's free half aimed at bank 0 and bank 1,
+       like the mispredict equalities of ``fe_target_align`` and ``fe_target_last``
+     - this release's RTL (a second fetch of the next line for the loop buffer):
+       ``fe_target_hw3`` fails, 5 cycles per iteration; ``fe_target_exact`` passes. No fault
+       of the one-bubble path was built for ``fe_target_exact``
+   * - loop end at the next line's halfword 0
+     - ``fe_lpend_hw0``: a predicted-taken BEQ to the last instruction of an active loop
+       body, a 32-bit ADDI at halfword 0 to 3 (at 3 the loop end is at the next line's
+       halfword 0): the same cycles at every halfword, 3 per iteration at halfword 0
+     - this release's RTL (the two-line fallback for that case): fails at halfword 3
+   * - full fetch queue
+     - ``fe_queue_full``: a DIV stalls issue while fetch fills the queue with P = 2 to 6 lines
+       before a trained JAL to a 32-bit target at halfword 0 or 3, two tails: the same
+       iteration cost at both halfwords
+     - this release's RTL (the fallback with fewer than two free entries): fails at P = 4
+       with the 32-bit tail
+   * - loop-buffer lock under pressure
+     - ``lb_lock_pressure`` (the table ``lb_lines`` and ``od_lb_line_monitor``): a locked
+       two-line while-loop in one buffer set, whose first line waits for a DIV while fetch
+       fills both lines into a set of executed unlocked lines, interrupts every 601 cycles
+       whose handlers run a 40-line hardware loop, and AXI slave traffic into the ITCM: no
+       ITCM read of either line on either core read port after the first iteration, 8,000
+       iterations counted
+     - lock-on-fill removed (no line locked): 120 ITCM reads of the loop's lines after the
+       first iteration, fails; ``lb_locked_while`` passes under the same fault. The victim
+       race of a filled but not yet marked line did not show on this release's RTL
+   * - self-modifying code through the AXI slave
+     - ``fe_smc_axi_lb``: the locked hardware-loop line of ``fe_smc.h`` rewritten through the
+       slave port and run with no FENCE.I (the slave write invalidates the line); then
+       FENCE.I and the BTB and fetch-queue sites
+     - slave-write invalidation of the loop buffer removed: see the fault-B row below
+   * - return-stack repair
+     - ``fe_ras_repair``: a wrong-path early return and call while a branch waits for a
+       DIV; event counter 3 (``OD_HPM_MISPREDICT``) counts exactly 1 mispredict in the call
+       (0 in the trained call before it); every taken branch in its own sensor-hub BTB way
+     - this release's RTL (pointers restored only): 2 mispredicts, fails; without the
+       wrong-path call (a copy of the program) 1, so the push is the cause
+   * - loop buffer and cycle counts
+     - ``lb_itcm_refill``: one hardware loop timed with its first iteration from the ITCM,
+       entirely from the buffer, and after a 40-line loop refilled the buffer: equal counts
+     - no fault run
+   * - entry after a return to a cancelled divide
+     - ``irq_div_window``: requests through the pins and the synchronizer at K = 0 to 60
+       cycles after the store before an MRET that returns to a cancelled DIV, FDIV.S or
+       FSQRT.S in a hardware loop with four stores and MACs; the meter fails any entry above
+       12 cycles and, with ``irq_lat_count``, unless it measured exactly 366 entries
+     - this release's RTL (the forward-progress wait): fails, 38 cycles to the table word;
+       with the meter's bounds raised to 100 in a copy of the testbench the sweep ran to its
+       end: 366 entries, 6 to 38 cycles
+   * - forward progress of a cancelled divide
+     - ``irq_div_period10``: 24 integer and 12 FP divides and square roots under a request
+       10 cycles after every return: every result right, at least 36 entries
+     - passes on this release's RTL; no fault run (the divide tag compare is in the divide
+       design of the interrupt-timing change)
+   * - exceptions in an exception handler in an interrupt handler
+     - ``irq_exc_in_exc``: ECALLs nested 15 deep, then 17 deep, inside the handler of an
+       interrupt: XNEST and HEXC at every depth on entry and after every nested MRET,
+       ``mepc``, ``mcause`` and MPIE/MPP of every level and of the interrupt handler, the
+       frame popped at its MRET; XNEST stays at 15
+     - XNEST frozen: fails (the reference model's SHSTAT read differs in XNEST);
+       ``irq_exc_nested`` and ``irq_overflow`` pass under the same fault
+   * - tail-chain state
+     - ``irq_tail_state``: tail-chains into an equal and a lower level, and after a spill and
+       refill of the thread's frame, whose chained handler reads DSPFLAGS, DSPSTAT and every
+       accumulator: the interrupted code's values
+     - the flag and accumulator restore of a tail-chain removed: see the fault-B row below
+   * - morph-step timing
+     - ``dv/unit/irq`` (``od_irq_morph_check``): every source's effective priority compared
+       with the model in every cycle, so the cycle of every morph step
+     - morph period of one cycle (``period_done`` always 1), built without the RTL's
+       assertions: see the fault-M row below
+   * - debugger access in user mode; single steps across loops
+     - ``dbg_hpm_user`` (``od_dbg_check_hpm_user``): injected writes and reads of
+       ``mcountinhibit`` and every ``mhpmeventK``, ``mhpmcounterK`` and ``mhpmcounterKh``
+       while halted in user mode, then checked by the program; ``dbg_step_loops``
+       (``od_dbg_check_step_loops``): single steps through two nested hardware loops, each
+       at the reference model's next pc
+     - ``dbg_hpm_user``: this release's RTL refuses the injected event-counter accesses in
+       user mode; ``dbg_step_loops``: no fault run
+
 Mandatory corner cases
 ======================
 

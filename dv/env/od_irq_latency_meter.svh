@@ -181,8 +181,9 @@ class od_irq_latency_meter;
       end
     end
     if (count_given && n[0] != expect_count) begin
-      sb.fail($sformatf("interrupt timing: %0d entries measured, the program expects %0d", n[0],
-                        expect_count));
+      sb.fail($sformatf(
+              "interrupt timing: %0d entries measured, the program expects %0d", n[0], expect_count
+              ));
     end
   endfunction
 

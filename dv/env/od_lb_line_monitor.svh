@@ -35,10 +35,13 @@ class od_lb_line_monitor;
     logic [31:0] tab;
     int unsigned n;
     int unsigned w;
+    bit          found;
     tab = od_tb_elf_symbol("lb_lines");
     if (tab == 32'h0) return 0;
-    if (od_tb_elf_word(tab, n) == 0 || od_tb_elf_word(tab + 4, min_iters) == 0 ||
-        od_tb_elf_word(tab + 8, start_pc) == 0) begin
+    found = od_tb_elf_word(tab, n) != 0;
+    found &= od_tb_elf_word(tab + 4, min_iters) != 0;
+    found &= od_tb_elf_word(tab + 8, start_pc) != 0;
+    if (!found) begin
       $fatal(1, "lb_lines at %08x: table not in the ELF image", tab);
     end
     if (n == 0 || n > MaxLines) $fatal(1, "lb_lines: %0d lines (1 to %0d)", n, MaxLines);
@@ -75,8 +78,8 @@ class od_lb_line_monitor;
     foreach (reads_in_iter[i]) begin
       if (i < MaxReport) s = {s, $sformatf(" %0d:%0d", i, reads_in_iter[i])};
     end
-    $display("lb_lines iterations=%0d late_reads=%0d reads per iteration:%s", iter + 1,
-             late_reads, s);
+    $display("lb_lines iterations=%0d late_reads=%0d reads per iteration:%s", iter + 1, late_reads,
+             s);
     if (pass && late_reads != 0) begin
       pass = 1'b0;
       reason = $sformatf("locked loop: %0d ITCM reads of its lines after the first iteration",

@@ -31,8 +31,8 @@ class od_irq_morph_check;
   endfunction
 
   // Source i in cycle t: dut_eff from the controller, model_eff and prio from the model.
-  function bit sample(longint t, int unsigned i, int unsigned dut_eff, int unsigned model_eff,
-                      int unsigned prio);
+  function bit sample (longint t, int unsigned i, int unsigned dut_eff, int unsigned model_eff,
+                       int unsigned prio);
     checks++;
     if (seen[i] && (model_eff != prev[i]) && (model_eff != prio)) steps++;
     prev[i] = model_eff;
@@ -40,8 +40,8 @@ class od_irq_morph_check;
     if (dut_eff != model_eff) begin
       mismatches++;
       if (first_msg == "") begin
-        first_msg = $sformatf("cycle %0d source %0d: effective priority %0d, expected %0d", t,
-                              i, dut_eff, model_eff);
+        first_msg = $sformatf("cycle %0d source %0d: effective priority %0d, expected %0d", t, i,
+                              dut_eff, model_eff);
       end
       return 0;
     end
