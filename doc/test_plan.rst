@@ -553,6 +553,12 @@ were made on sensor-hub unless named otherwise.
        refill of the thread's frame, whose chained handler reads DSPFLAGS, DSPSTAT and every
        accumulator: the interrupted code's values
      - the flag and accumulator restore of a tail-chain removed: see the fault-B row below
+   * - the masking sequence
+     - ``irq_mask_race``: a pin request d = 0 to 24 cycles after a store, then IE = 0 (or
+       ``IC_CTRL.THRESH`` = 15) and a load of ``IC_STATUS``: no entry with ``mepc`` after
+       that load
+     - this release's RTL (the presented winner two cycles stale): an entry with ``mepc``
+       after the load, fails at d = 2
    * - morph-step timing
      - ``dv/unit/irq`` (``od_irq_morph_check``): every source's effective priority compared
        with the model in every cycle, so the cycle of every morph step
