@@ -16,12 +16,14 @@ class od_irq_morph_check;
   int unsigned checks;
   int unsigned mismatches;
   string       first_msg;
+  string       msg;  // the last mismatch
 
   function new();
     steps = 0;
     checks = 0;
     mismatches = 0;
     first_msg = "";
+    msg = "";
     for (int unsigned i = 0; i < NumIds; i++) seen[i] = 0;
   endfunction
 
@@ -39,10 +41,9 @@ class od_irq_morph_check;
     seen[i] = 1;
     if (dut_eff != model_eff) begin
       mismatches++;
-      if (first_msg == "") begin
-        first_msg = $sformatf("cycle %0d source %0d: effective priority %0d, expected %0d", t, i,
-                              dut_eff, model_eff);
-      end
+      msg = $sformatf("cycle %0d source %0d: effective priority %0d, expected %0d", t, i, dut_eff,
+                      model_eff);
+      if (first_msg == "") first_msg = msg;
       return 0;
     end
     return 1;

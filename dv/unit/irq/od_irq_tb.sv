@@ -157,7 +157,7 @@ module od_irq_tb
         if (!model.exists(i)) continue;
         d = (i == BerrSrc) ? 32'(u_dut.eff_prio[NumSrc]) : 32'(u_dut.eff_prio[i]);
         if (!morph_chk.sample(cycle, i, d, model.eff[i], model.prio[i])) begin
-          fail(morph_chk.first_msg);
+          fail(morph_chk.msg);
         end
       end
       exp_valid = model.expect_valid(next_level);
