@@ -517,7 +517,9 @@ were made on sensor-hub unless named otherwise.
      - ``fe_smc_axi_lb``: the locked hardware-loop line of ``fe_smc.h`` rewritten through the
        slave port and run with no FENCE.I (the slave write invalidates the line); then
        FENCE.I and the BTB and fetch-queue sites
-     - slave-write invalidation of the loop buffer removed: see the fault-B row below
+     - slave-write invalidation of the loop buffer removed: fails (the stale locked line's
+       old ADDI runs; the scoreboard's instruction differs); ``fe_smc_axi`` passes under the
+       same fault
    * - return-stack repair
      - ``fe_ras_repair``: a wrong-path early return and call while a branch waits for a
        DIV; event counter 3 (``OD_HPM_MISPREDICT``) counts exactly 1 mispredict in the call
@@ -552,7 +554,9 @@ were made on sensor-hub unless named otherwise.
      - ``irq_tail_state``: tail-chains into an equal and a lower level, and after a spill and
        refill of the thread's frame, whose chained handler reads DSPFLAGS, DSPSTAT and every
        accumulator: the interrupted code's values
-     - the flag and accumulator restore of a tail-chain removed: see the fault-B row below
+     - the flag and accumulator restore of a tail-chain removed: fails (the chained handler
+       reads the first handler's DSPFLAGS, 0x155, where the model has the thread's 0x7d5);
+       ``irq_overflow``, ``irq_nested`` and ``irq_shadow`` pass under the same fault
    * - the masking sequence
      - ``irq_mask_race``: a pin request d = 0 to 24 cycles after a store, then IE = 0 (or
        ``IC_CTRL.THRESH`` = 15) and a load of ``IC_STATUS``: no entry with ``mepc`` after
@@ -563,7 +567,8 @@ were made on sensor-hub unless named otherwise.
      - ``dv/unit/irq`` (``od_irq_morph_check``): every source's effective priority compared
        with the model in every cycle, so the cycle of every morph step
      - morph period of one cycle (``period_done`` always 1), built without the RTL's
-       assertions: see the fault-M row below
+       assertions: fails, first at cycle 138 (source 1 at 5, the model at 3) in the directed
+       morph phase; the directed morph-time checks alone were not run against it
    * - debugger access in user mode; single steps across loops
      - ``dbg_hpm_user`` (``od_dbg_check_hpm_user``): injected writes and reads of
        ``mcountinhibit`` and every ``mhpmeventK``, ``mhpmcounterK`` and ``mhpmcounterKh``
@@ -571,7 +576,8 @@ were made on sensor-hub unless named otherwise.
        (``od_dbg_check_step_loops``): single steps through two nested hardware loops, each
        at the reference model's next pc
      - ``dbg_hpm_user``: this release's RTL refuses the injected event-counter accesses in
-       user mode; ``dbg_step_loops``: no fault run
+       user mode (fails at the ``mcountinhibit`` write); ``dbg_step_loops``: passes, no fault
+       run
 
 Mandatory corner cases
 ======================
