@@ -82,9 +82,9 @@ RV_CFLAGS := $(RV_ARCH) -O2 -g -static -nostdlib -nostartfiles -ffreestanding \
 # The timing chapter's cycle figures, for the timing programs' expected counts.
 TIMING_SPEC := $(BUILD_DIR)/sw/gen/od_timing_spec.h
 SW_DEPS   := sw/crt0.S $(wildcard sw/include/*.h dv/tests/cases/*.h) $(TIMING_SPEC)
-$(TIMING_SPEC): doc/timing.rst dv/scripts/timing_spec.py
+$(TIMING_SPEC): doc/timing.rst doc/registers.rst dv/scripts/timing_spec.py
 	@mkdir -p $(@D)
-	$(PYTHON) dv/scripts/timing_spec.py doc/timing.rst -o $@
+	$(PYTHON) dv/scripts/timing_spec.py doc/timing.rst --registers doc/registers.rst -o $@
 TESTS_LIST := dv/tests/cases/tests.list
 
 define PROG_RULE

@@ -11,7 +11,17 @@
 // handshake. Every accepted AR and AW is counted per start address (rd_count, wr_count) for
 // the end-of-test check of device accesses; reordered counts responses given ahead of an
 // older burst. Idle (never ready) while enabled is 0. Plusargs: +axi_mem_ooo,
-// +axi_dev_latency=N.
+// +axi_dev_latency=N (N cycles from the AR handshake to the cycle before the R handshake).
+// Windows for the external-access tests: a read in a silent window (silent_base[k],
+// silent_bytes) is accepted and never answered, and as AXI4 orders responses per ID it holds
+// back every later read of its ID; a read in the late window (late_base, late_bytes) is
+// answered OKAY late_latency cycles after its AR; writes to both answer SLVERR. Fixed
+// latencies, counted as the timing chapter counts a slave latency (from the AR handshake to
+// the R handshake, from the last W handshake to the B handshake): rd_fixed and b_fixed (0:
+// the random or device latency above), from +axi_fixed_latency=L and +axi_b_latency=L or at
+// run time from the program's words axi_slave_ctl (simulation registers, read from the
+// reference model's memory every cycle: [0] rd_fixed, [1] b_fixed, [2] a new value holds
+// AW ready low for its bits [15:0] cycles).
 class od_axi_slave_agent;
   typedef od_bus_pkg::od_axi_mst_req_t req_t;
   typedef od_bus_pkg::od_axi_mst_resp_t resp_t;
@@ -46,6 +56,13 @@ class od_axi_slave_agent;
   logic [31:0] io_bytes;
   int unsigned io_latency;
   bit ooo;
+  logic [31:0] silent_base[2];
+  logic [31:0] silent_bytes;
+  logic [31:0] late_base;
+  logic [31:0] late_bytes;
+  int unsigned late_latency;
+  int unsigned rd_fixed;
+  int unsigned b_fixed;
   // state
   logic [7:0] mem[logic [31:0]];
   burst_t aw_q[$];
@@ -60,6 +77,9 @@ class od_axi_slave_agent;
   int unsigned reordered;
   int r_sel;
   int b_sel;
+  int unsigned ctl_addr;
+  int unsigned aw_hold;
+  int unsigned hold_seen;
 
   function new(virtual od_axi_mst_if vif);
     this.vif = vif;
@@ -77,8 +97,20 @@ class od_axi_slave_agent;
     io_base = '0;
     io_bytes = '0;
     io_latency = 0;
+    silent_base = '{'0, '0};
+    silent_bytes = '0;
+    late_base = '0;
+    late_bytes = '0;
+    late_latency = 1;
+    rd_fixed = 0;
+    b_fixed = 0;
+    ctl_addr = 0;
+    aw_hold = 0;
+    hold_seen = 0;
     ooo = $test$plusargs("axi_mem_ooo");
     void'($value$plusargs("axi_dev_latency=%d", io_latency));
+    void'($value$plusargs("axi_fixed_latency=%d", rd_fixed));
+    void'($value$plusargs("axi_b_latency=%d", b_fixed));
     r_sel = -1;
     b_sel = -1;
     reordered = 0;
@@ -122,6 +154,19 @@ class od_axi_slave_agent;
     return io_bytes != 0 && addr >= io_base && addr - io_base < io_bytes;
   endfunction
 
+  function bit in_silent_window(logic [31:0] addr);
+    foreach (silent_base[k]) begin
+      if (silent_bytes != 0 && addr >= silent_base[k] && addr - silent_base[k] < silent_bytes) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function bit in_late_window(logic [31:0] addr);
+    return late_bytes != 0 && addr >= late_base && addr - late_base < late_bytes;
+  endfunction
+
   function bit in_err_window(logic [31:0] addr);
     if (mem_bytes != 0 && (addr < mem_base || addr - mem_base >= mem_bytes) &&
         !(dev_bytes != 0 && addr >= dev_base && addr - dev_base < dev_bytes) &&
@@ -142,9 +187,26 @@ class od_axi_slave_agent;
     return ($urandom_range(99) < pct);
   endfunction
 
-  function longint unsigned due_cycle(logic [31:0] addr);
+  // Cycle from which a burst accepted (AR) or completed (last W) at this edge may be
+  // answered; a fixed latency L puts its handshake L cycles after that handshake.
+  function longint unsigned due_cycle(logic [31:0] addr, bit write);
+    if (!write && in_silent_window(addr)) return '1;
+    if (!write && in_late_window(addr)) return cycle + longint'(late_latency) - 1;
+    if (write && b_fixed != 0) return cycle + longint'(b_fixed) - 1;
+    if (!write && rd_fixed != 0) return cycle + longint'(rd_fixed) - 1;
     if (io_latency != 0 && in_io_window(addr)) return cycle + longint'(io_latency);
     return cycle + longint'($urandom_range(max_latency, min_latency));
+  endfunction
+
+  // The program's simulation registers axi_slave_ctl, as the reference model holds them.
+  function void read_ctl();
+    int unsigned hold;
+    if (ctl_addr == 0) return;
+    rd_fixed = od_model_read_mem(ctl_addr);
+    b_fixed = od_model_read_mem(ctl_addr + 4);
+    hold = od_model_read_mem(ctl_addr + 8);
+    if (hold != hold_seen) aw_hold = hold & 32'hffff;
+    hold_seen = hold;
   endfunction
 
   // Accesses counted since the last clear, and their sum over the device window.
@@ -187,10 +249,12 @@ class od_axi_slave_agent;
     resp_t d;
     burst_t b;
     logic [31:0] a;
+    if (od_model_elf_symbol("axi_slave_ctl", ctl_addr) == 0) ctl_addr = 0;
     forever begin
       @(vif.cb);
       cycle++;
       req = vif.cb.req;
+      read_ctl();
       if (vif.cb.rst_ni !== 1'b1 || !enabled) begin
         aw_q.delete();
         b_q.delete();
@@ -221,7 +285,7 @@ class od_axi_slave_agent;
         aw_q[0].beat++;
         if (req.w.last) begin
           b = aw_q.pop_front();
-          b.due = due_cycle(b.addr);
+          b.due = due_cycle(b.addr, 1'b1);
           b_q.push_back(b);
         end
       end
@@ -233,8 +297,8 @@ class od_axi_slave_agent;
       if (req.ar_valid && resp_q.ar_ready) begin
         b = '{addr: req.ar.addr, len: req.ar.len, size: req.ar.size, burst: req.ar.burst,
               id: req.ar.id, beat: 0, due: 0, err: 0};
-        b.err = in_err_window(req.ar.addr) || chance(err_pct);
-        b.due = due_cycle(req.ar.addr);
+        b.err = in_late_window(req.ar.addr) ? 1'b0 : in_err_window(req.ar.addr) || chance(err_pct);
+        b.due = due_cycle(req.ar.addr, 1'b0);
         ar_q.push_back(b);
         if (rd_count.exists(req.ar.addr)) rd_count[req.ar.addr]++;
         else rd_count[req.ar.addr] = 1;
@@ -250,7 +314,8 @@ class od_axi_slave_agent;
 
       // Outputs of the next cycle.
       d = '0;
-      d.aw_ready = chance(ready_pct);
+      d.aw_ready = (aw_hold == 0) && chance(ready_pct);
+      if (aw_hold != 0) aw_hold--;
       d.ar_ready = chance(ready_pct);
       d.w_ready = (aw_q.size() != 0) && chance(ready_pct);
       // A response once chosen stays (its valid holds) until its handshake; a read burst

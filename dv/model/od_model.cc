@@ -102,6 +102,7 @@ void Model::reset() {
   shadow.clear();
   shadow_divc.clear();
   sh_spilled = 0;
+  busto = kBustoReset;
   sh_ovf = 0;
   sh_refill = 0;
   sh_wsel = 0;
@@ -404,6 +405,20 @@ void Model::exec_load(uint32_t addr, int size, bool is_unsigned, Commit* c, uint
     c->mem_addr = addr;
     c->mem_rmask = 0xfu;
     c->mem_rdata = v;
+    return;
+  }
+  // A silent AXI address never answers: the data-read timeout ends the load with a load
+  // access fault. A late one answers after kAxiLateLatency cycles, past BUSTO unless BUSTO is
+  // at least that; its data read 0 (the agent's writes there fail).
+  if (addr - kAxiSilentDevBase < kAxiSilentBytes || addr - kAxiSilentMemBase < kAxiSilentBytes) {
+    throw TrapException{kExcLoadAccess, addr};
+  }
+  if (addr - kAxiLateBase < kAxiLateBytes) {
+    if (busto < kAxiLateLatency) throw TrapException{kExcLoadAccess, addr};
+    *value = 0;
+    c->mem_addr = addr & ~3u;
+    c->mem_rmask = (((1u << size) - 1u) << (addr & 3u)) & 0xfu;
+    c->mem_rdata = 0;
     return;
   }
   Region* r = data_region(addr, size);
@@ -800,6 +815,7 @@ bool Model::csr_read(uint32_t addr, uint32_t* value) {
           (sh_hexc << kShstatHexcShift) | (sh_xnest << kShstatXnestShift) | (sh_spilled << 16);
       break;
     case 0x7C1: v = sh_wsel; break;
+    case 0x7C4: v = busto; break;
     case 0x7C2: v = (!shadow.empty() && sh_wsel < (uint32_t)kFrameWords) ? shadow[0].w[sh_wsel] : 0;
       break;
     case 0xF11: v = 0; break;
@@ -892,6 +908,7 @@ bool Model::csr_write(uint32_t addr, uint32_t v) {
       break;
     }
     case 0x7C1: sh_wsel = v & 0x1fu; break;
+    case 0x7C4: busto = ((v & 0xffffu) < kBustoMin) ? kBustoMin : (v & 0xffffu); break;
     case 0x7C2:
       if (!shadow.empty() && sh_wsel < (uint32_t)kFrameWords) {
         shadow[0].w[sh_wsel] = frame_word_mask((int)sh_wsel, v);
@@ -1675,6 +1692,7 @@ void od_model_write_mem(unsigned int addr, unsigned int value) {
 }
 
 unsigned int od_model_bus_errors(void) { return g_model.bus_errors; }
+unsigned int od_model_bus_errors_unreported(void) { return g_model.bus_errors_unreported(); }
 
 void od_model_raise_irq(unsigned int cause) { g_model.raise_irq(cause); }
 

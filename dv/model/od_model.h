@@ -55,6 +55,9 @@ void od_model_write_mem(unsigned int addr, unsigned int value);
 // Stores so far that the AXI memory answers with an error (imprecise bus errors).
 unsigned int od_model_bus_errors(void);
 
+// Of those, the stores whose bus-error pulse from the bus interface unit has not come.
+unsigned int od_model_bus_errors_unreported(void);
+
 // Takes interrupt cause before the next instruction: mepc = next pc,
 // mcause = 0x8000_0000 | cause, MPIE = MIE, MPP = mode, mode = M,
 // pc = mtvec base (direct) or base + 4 * cause (vectored). A source of the interrupt
@@ -211,6 +214,22 @@ constexpr uint32_t kTestDevBytes = 8u;
 // model): to the model it is memory that loads and stores reach, zero at reset.
 constexpr uint32_t kAxiDevBase = 0xA0000000u;
 constexpr uint32_t kAxiDevBytes = 0x1000u;
+// Silent windows of the testbench's AXI memory agent: a read there is never answered, so a
+// load takes the data-read timeout's load access fault (registers chapter, BUSTO); a write is
+// answered SLVERR (an imprecise bus error, as outside every window). One window has the device
+// attribute, one the memory attribute.
+constexpr uint32_t kAxiSilentDevBase = 0xA0002000u;
+constexpr uint32_t kAxiSilentMemBase = 0x98000000u;
+constexpr uint32_t kAxiSilentBytes = 0x1000u;
+// Late window of the agent (device attribute): reads answered kAxiLateLatency cycles after
+// their AR with the data of the device window's first 4 KB, writes answered SLVERR. A load
+// there takes the timeout's load access fault when BUSTO is below that latency.
+constexpr uint32_t kAxiLateBase = 0xA0003000u;
+constexpr uint32_t kAxiLateBytes = 0x1000u;
+constexpr uint32_t kAxiLateLatency = 2000u;
+// BUSTO (registers chapter): reset value Cfg.bus_timeout, a write below kBustoMin sets it.
+constexpr uint32_t kBustoReset = 1024u;
+constexpr uint32_t kBustoMin = 16u;
 // pmpcfg byte fields and address modes.
 constexpr uint8_t kPmpR = 1, kPmpW = 2, kPmpX = 4, kPmpL = 0x80;
 constexpr uint32_t kPmpOff = 0, kPmpTor = 1, kPmpNa4 = 2, kPmpNapot = 3;
@@ -277,6 +296,8 @@ class Model {
   bool intr_taken(uint32_t* cause, uint32_t* level);
   void set_csr_override(uint32_t addr, uint32_t value) { csr_override_[addr] = value; }
   uint32_t read_mem32(uint32_t addr) const;
+  // Failing stores whose bus-error pulse has not come yet.
+  unsigned int bus_errors_unreported() const { return (unsigned int)failed_stores_.size(); }
   void write_mem32(uint32_t addr, uint32_t value);
   uint32_t csr_peek(uint32_t addr);
   // Dynamic flags (kDynZ, kDynN, kDynV) of flag register freg (kFlagRegAcc + k: ak).
@@ -328,6 +349,7 @@ class Model {
   std::vector<bool> shadow_divc;
   uint32_t shadow_capacity;
   uint32_t sh_spilled;        // frames moved to software (SHSTAT.SPILLED)
+  uint32_t busto;             // BUSTO.CYCLES: data-read timeout of the AXI master port
   uint32_t sh_ovf;            // an overflow or refill exception is being handled
   uint32_t sh_refill;         // it is a refill
   uint32_t sh_wsel;           // SHWSEL

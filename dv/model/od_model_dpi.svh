@@ -48,6 +48,7 @@ import "DPI-C" function void od_model_write_mem(
   input int unsigned value
 );
 import "DPI-C" function int unsigned od_model_bus_errors();
+import "DPI-C" function int unsigned od_model_bus_errors_unreported();
 import "DPI-C" function void od_model_raise_irq(input int unsigned cause);
 import "DPI-C" function void od_model_set_irq_level(input int unsigned level);
 import "DPI-C" function int od_model_cycle(

@@ -33,7 +33,8 @@ module od_tb_top #(
   // the start with the reference model restarted; no AXI response may be lost or duplicated.
   // +expect_reorder (with +axi_mem_ooo): fail unless the AXI memory agent answered at least
   // once out of order. At the end of a passing test bus_error_o must be high exactly when
-  // the reference model saw a store answered with an error.
+  // the reference model saw a store answered with an error; +expect_berr_each: and every
+  // store the model saw fail must have had its bus-error pulse with its address.
   // CfgSel selects the configuration: 0 npu-control, 1 sensor-hub.
   import od_pkg::*;
   import od_env_pkg::*;
@@ -55,6 +56,15 @@ module od_tb_top #(
   // Device window of the AXI memory agent (device attribute, programmer's model).
   localparam logic [31:0] AxiDevBase = 32'hA000_0000;
   localparam int unsigned AxiDevBytes = 4096;
+  // Silent windows (reads never answered; device and memory attribute) and the late window
+  // (reads answered after AxiLateLatency cycles) of the AXI memory agent, for the data-read
+  // timeout (the reference model's kAxiSilent* and kAxiLate* constants).
+  localparam logic [31:0] AxiSilentDevBase = 32'hA000_2000;
+  localparam logic [31:0] AxiSilentMemBase = 32'h9800_0000;
+  localparam int unsigned AxiSilentBytes = 4096;
+  localparam logic [31:0] AxiLateBase = 32'hA000_3000;
+  localparam int unsigned AxiLateBytes = 4096;
+  localparam int unsigned AxiLateLatency = 2000;
 
   if (CfgSel != 0 && CfgSel != 1) begin : gen_check_cfg_sel
     $fatal(1, "od_tb_top: CfgSel must be 0 (npu-control) or 1 (sensor-hub)");
@@ -299,6 +309,11 @@ module od_tb_top #(
     env.axi_mem.dev_bytes = TestDevBytes;
     env.axi_mem.io_base = AxiDevBase;
     env.axi_mem.io_bytes = AxiDevBytes;
+    env.axi_mem.silent_base = '{AxiSilentDevBase, AxiSilentMemBase};
+    env.axi_mem.silent_bytes = AxiSilentBytes;
+    env.axi_mem.late_base = AxiLateBase;
+    env.axi_mem.late_bytes = AxiLateBytes;
+    env.axi_mem.late_latency = AxiLateLatency;
     for (int unsigned a = 0; a < AxiMemBytes; a += 8) begin
       if (elf_dword(AxiMemBase + a, data)) begin
         for (int unsigned l = 0; l < 8; l++) begin
@@ -666,6 +681,14 @@ module od_tb_top #(
       pass = 1'b0;
       reason = $sformatf("bus_error_o %0b, reference model saw %0d store errors", bus_error,
                          od_model_bus_errors());
+    end
+    if ($test$plusargs("expect_berr_each")) begin
+      $display("bus_error_pulses_missing=%0d", od_model_bus_errors_unreported());
+      if (pass && od_model_bus_errors_unreported() != 0) begin
+        pass = 1'b0;
+        reason = $sformatf("+expect_berr_each: %0d failing stores without a bus-error pulse",
+                           od_model_bus_errors_unreported());
+      end
     end
     // Corner cases of the requirements seen by the reference model; +expect_corner=A:B:...
     // fails the test unless each named one happened.

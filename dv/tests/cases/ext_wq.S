@@ -1,0 +1,106 @@
+/* Posted stores through the write queue (timing chapter, "Accesses outside the DTCMs", row
+ * "store through the AXI master port or to the ITCM"; Cfg.wq_entries: 4 at npu-control, 2 at
+ * sensor-hub). A store enters the queue as it retires, with no stall while the queue has
+ * room; with the queue full, E1 stalls until an entry leaves. The AXI memory agent holds AW
+ * ready low for HOLD cycles (simulation register axi_slave_ctl word 2), so no entry leaves:
+ *   1 wq_entries device stores right after the hold starts cost the cycles of as many X DTCM
+ *     stores (one each; the store buffer has room for them), timed once each the same way;
+ *   2 wq_entries + 2 more device stores stall until the hold ends: the block takes more than
+ *     HOLD / 2 cycles (the cycle at which an entry leaves the queue depends on the bus
+ *     interface unit's write path, which the timing chapter does not state, so this block
+ *     asserts the stall, not its length);
+ * then every stored word reads back through device loads, which wait for the B responses,
+ * and the AXI memory agent's counts (+axi_counts) show one write per address, in the
+ * device-window totals too. */
+#include "od_ext.h"
+
+#define HOLD 300
+
+  ext_ctl_data
+
+  .data
+  .balign 8
+dbuf:
+  .space 32
+  .globl axi_counts
+axi_counts:
+  .word 10
+  .word EXT_DEV + 0x100, 1, 1
+  .word EXT_DEV + 0x108, 1, 1
+  .word EXT_DEV + 0x110, 1, 1
+  .word EXT_DEV + 0x118, 1, 1
+  .word EXT_DEV + 0x200, 1, 1
+  .word EXT_DEV + 0x208, 1, 1
+  .word EXT_DEV + 0x210, 1, 1
+  .word EXT_DEV + 0x218, 1, 1
+  .word EXT_DEV + 0x220, 1, 1
+  .word EXT_DEV + 0x228, 1, 1
+
+/* k stores of a2 + i at base + 8 i, timed once into dst */
+.macro stores_once dst, base, first, k
+  .balign 8
+  csrr t0, mcycle
+  .set .Li, 0
+  .rept \k
+  sw a2, \first + 8 * .Li(\base)
+  .set .Li, .Li + 1
+  .endr
+  csrr t1, mcycle
+  sub \dst, t1, t0
+.endm
+
+/* wq_entries = k: block 1 with k stores, block 2 with k + 2 */
+.macro wq_case k
+  la s3, dbuf
+  stores_once s5, s3, 0, \k
+  ext_aw_hold HOLD, \k
+  stores_once s4, s2, 0x100, \k
+  stores_once s6, s2, 0x200, \k + 2
+.endm
+
+/* reads back n device words at base + 8 i, all holding a2 */
+.macro read_back base, n, code
+  .set .Li, 0
+  .rept \n
+  lw t2, \base + 8 * .Li(s2)
+  check_eq t2, a2, \code
+  .set .Li, .Li + 1
+  .endr
+.endm
+
+TEST_BEGIN
+  .option push
+  .option norvc
+  li s2, EXT_DEV
+  li a2, 0x5eed0001
+  ext_wq_entries s1
+  li t2, 4
+  beq s1, t2, 1f
+  wq_case 2
+  j 2f
+1:
+  wq_case 4
+2:
+  check_eq s4, s5, 1
+  li t2, HOLD / 2
+  bltu t2, s6, 3f
+  fail 2
+3:
+  read_back 0x100, 2, 3
+  read_back 0x200, 4, 4
+  li t2, 4
+  bne s1, t2, 4f
+  read_back 0x110, 2, 5
+  read_back 0x220, 2, 6
+  j 5f
+4:
+  /* sensor-hub: the counts table's other words, written here once each */
+  sw a2, 0x110(s2)
+  sw a2, 0x118(s2)
+  sw a2, 0x220(s2)
+  sw a2, 0x228(s2)
+  read_back 0x110, 2, 7
+  read_back 0x220, 2, 8
+5:
+  .option pop
+  pass
