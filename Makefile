@@ -108,7 +108,7 @@ $(foreach c,$(CONFIGS),$(eval $(call PROG_RULE,$(c))))
 # extension, interrupts, AXI or peripheral accesses) on both configurations. make test fails
 # unless at least MIN_COMPARED instructions were compared with the reference model.
 RANDOM_KINDS_QEMU  := mixed hazard branch mem compressed fp trap
-RANDOM_KINDS_MODEL := full dsp dspcore
+RANDOM_KINDS_MODEL := full dsp dspcore ext
 RANDOM_SEEDS       := 1 2 3 4 5 6 7 8 9 10 11 12 13 14
 RANDOM_COUNT       := 500
 RANDOM_ITERS       := 60
@@ -186,7 +186,7 @@ test: $(foreach c,$(SIM_VARIANTS),$(call sim_bin,$(c))) $(TEST_ELFS) $(RANDOM_EL
 
 BENCH_PROGS := bench_fir bench_fir_rv32 bench_control irq_latency irq_latency_pin irq_late_arrival \
                bench_biquad bench_biquad_rv32 bench_requant bench_requant_rv32 bench_fft \
-               bench_fft_rv32 fe_axi_code
+               bench_fft_rv32 fe_axi_code bench_poll bench_engine
 .PHONY: bench
 bench: $(call sim_bin,npu-control) \
     $(foreach p,$(BENCH_PROGS),$(BUILD_DIR)/sw/npu-control/$(p).elf)

@@ -36,6 +36,7 @@ package od_env_pkg;
   `include "od_dbg_check_cut.svh"
   `include "od_dbg_check_reset.svh"
   `include "od_dbg_check_tcm.svh"
+  `include "od_dbg_check_ext.svh"
   `include "od_dbg_check_sequence.svh"
   `include "od_test_program.svh"
 endpackage

@@ -33,6 +33,14 @@ be equal. fe_axi_code leaves, at bench_report, the cycles and instructions of a 
 from the memory behind the AXI master port with its default latency, the loop's result and
 the instructions of one iteration: the fetch throughput from AXI memory. These figures have
 no requirement: they are printed only.
+bench_poll (a polling loop LW, ANDI, BEQZ on the interrupt controller's IP register, waiting
+for a pin pulse) leaves the cycles and instructions of its longer poll minus its shorter one,
+whole iterations of 3 instructions: cycles per iteration (goal: at most 3). bench_engine
+leaves the cycles and instructions of 16 engine commands through the AXI master port (four
+descriptor stores, a doorbell store, a status poll) at a slave latency of ENGINE_LATENCY
+cycles for reads and writes, and the cycles of their stores timed alone: cycles per command
+and per store (goal: one cycle per store). The goals are printed with the figures; a missed
+goal does not fail the benchmark.
 Exits non-zero if a run fails or its figures are missing, if the two builds of a C benchmark
 give different results, and if any requirement figure is
 missed: the FIR inner loop (2 MACs per cycle, IPC >= 1.9, no ITCM read after the first
@@ -53,6 +61,11 @@ RV32_INNER_MACS = TAPS
 # Requirement: interrupt entry and return bounds, in cycles.
 IRQ_ENTRY_BOUND = 12
 IRQ_RETURN_BOUND = 8
+# Goals of the external-access figures, and bench_engine's command count and slave latency.
+POLL_GOAL = 3
+ENGINE_COMMANDS = 16
+ENGINE_STORES = 5
+ENGINE_LATENCY = 4
 TESTS_LIST = os.path.join("dv", "tests", "cases", "tests.list")
 IRQ_FIGURES = (("entry_table", "entry, synchronized pin request to the vector table word in D",
                 IRQ_ENTRY_BOUND),
@@ -223,6 +236,25 @@ def dsp_rv32_bench(bdir, cfg, name, what, unit):
     return same
 
 
+def ext_bench(bdir, cfg):
+    """Prints the figures of bench_poll and bench_engine with their goals."""
+    poll, _ = run(bdir, cfg, "bench_poll")
+    if poll[1] <= 0 or poll[1] % 3:
+        sys.exit(f"bench_poll: {poll[1]} instructions between the polls is not whole iterations")
+    per_iter = 3 * poll[0] / poll[1]
+    print(f"bench_poll: polling loop on a peripheral register (LW, ANDI, BEQZ), {poll[1] // 3} "
+          f"iterations: {per_iter:.2f} cycles per iteration (goal <= {POLL_GOAL}: " +
+          ("met" if per_iter <= POLL_GOAL else "NOT met") + ")")
+    eng, _ = run(bdir, cfg, "bench_engine")
+    per_cmd = eng[0] / ENGINE_COMMANDS
+    per_store = (eng[2] - eng[3]) / (ENGINE_STORES * ENGINE_COMMANDS)
+    print(f"bench_engine: engine command through the AXI master port (4 descriptor stores, a "
+          f"doorbell store, a status poll), slave latency {ENGINE_LATENCY} cycles: "
+          f"{per_cmd:.1f} cycles and {eng[1] / ENGINE_COMMANDS:.1f} instructions per command; "
+          f"stores {per_store:.2f} cycles each (goal 1: " +
+          ("met" if per_store <= 1.0 else "NOT met") + ")")
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--build-dir", default="build")
@@ -289,6 +321,7 @@ def main():
     print(f"fe_axi_code: code from the AXI memory (default latency, {axi[3]} instructions per "
           f"iteration, mixed 16-bit and 32-bit): {axi[1]} instructions in {axi[0]} cycles: "
           f"IPC {axi[1] / axi[0]:.2f}")
+    ext_bench(args.build_dir, args.config)
     missed = [name for name, ok in (("FIR inner loop", met), ("AXI slave during the FIR", met_axi),
                                     ("control-code IPC", ctl[1] / ctl[0] >= 1.1),
                                     ("interrupt entry and return", irq_met)) if not ok]

@@ -30,7 +30,13 @@ instructions, hardware loops, ECALL, illegal, misaligned and access-fault traps,
 sections, machine CSRs and mstatus.MIE toggling, loads and stores over the AXI master port
 and reads of the interrupt controller, interrupts from the testbench's interrupt agent
 (irq_agent_cfg) on two edge sources and one level source with morphing, and templates that
-aim dependent pairs at both issue slots).
+aim dependent pairs at both issue slots), ext (accesses outside the DTCMs among integer
+instructions and branches, reference model only: loads and stores of every size to the AXI
+device window and the AXI memory, store-load pairs on one device word, on one 8-byte granule
+of memory and on two granules, peripheral register reads and writes of unused sources'
+configuration, loads of the program's ITCM words and stores to an ITCM buffer, loads and
+stores answered SLVERR (access fault, imprecise bus error), with the interrupt schedule of
+full racing them).
 
 Usage: gen_random.py --seed N --kind KIND --count N [--iters N] -o out.S
 """
@@ -50,6 +56,9 @@ LOOP = 9
 BUF_BYTES = 256
 OUTER = 4  # x4 (tp): count of the outer loop around the body
 AXI_BASE = 0x90000000  # the testbench's memory behind the AXI master port
+AXI_DEV_BASE = 0xA0000000  # the testbench's device window (device attribute)
+AXI_ERR = 0x90010000  # outside the testbench's AXI windows: answered SLVERR
+ITCM_BUF_BYTES = 64  # ITCM data buffer of the ext kind, in .text
 PERIPH_BASE = 0x80300000  # interrupt controller registers
 FRAME = 128  # stack frame of main; C.LWSP and C.SWSP address it
 
@@ -200,6 +209,8 @@ class Gen:
             return self.dsp(allow_branch and k == "dsp")
         if k == "full":
             return self.full(allow_branch)
+        if k == "ext":
+            return self.ext(allow_branch)
         r = self.rng.random()
         if k == "trap":
             if r < 0.04:
@@ -658,6 +669,67 @@ class Gen:
             self.emit("sw %s, 0(%s)" % (xreg(self.src()), t))
         self.emit("lw %s, 0(%s)" % (xreg(self.dst()), t))
 
+    def ext(self, allow_branch):
+        """ext: one external access, a store-load pair on it, or an instruction of mixed."""
+        r = self.rng.random()
+        op, size = self.rng.choice(LOADS)
+        sop, ssize = self.rng.choice(STORES)
+        t = self.dst()
+        if r < 0.15:
+            base = self.rng.choice([AXI_BASE, AXI_DEV_BASE])
+            self.emit("li %s, 0x%08x" % (xreg(t), base + 8 * self.rng.randrange(64)))
+            self.emit("%s %s, %d(%s)" % (op, xreg(self.dst()),
+                                         size * self.rng.randrange(8 // size), xreg(t)))
+        elif r < 0.27:
+            base = self.rng.choice([AXI_BASE, AXI_DEV_BASE])
+            self.emit("li %s, 0x%08x" % (xreg(t), base + 8 * self.rng.randrange(64)))
+            self.emit("%s %s, %d(%s)" % (sop, xreg(self.src()),
+                                         ssize * self.rng.randrange(8 // ssize), xreg(t)))
+        elif r < 0.4:
+            # store then load: the same word, the same 8-byte granule or the next granule
+            base = self.rng.choice([AXI_BASE, AXI_DEV_BASE])
+            self.emit("li %s, 0x%08x" % (xreg(t), base + 8 * self.rng.randrange(63)))
+            self.emit("sw %s, 0(%s)" % (xreg(self.src()), xreg(t)))
+            if self.rng.random() < 0.3:
+                self.alu()
+            lo = self.rng.choice([0, 4, 8, 12])
+            self.emit("lw %s, %d(%s)" % (xreg(self.dst()), lo, xreg(t)))
+        elif r < 0.47:
+            self.periph()
+        elif r < 0.5:
+            # SRC_CFG of sources the schedule does not use: priority, no morphing
+            src = self.rng.randrange(8, 16)
+            self.emit("li %s, 0x%08x" % (xreg(t), PERIPH_BASE + 0x1000 + 4 * src))
+            v = self.dst()
+            self.emit("li %s, %d" % (xreg(v), self.rng.randrange(16)))
+            self.emit("sw %s, 0(%s)" % (xreg(v), xreg(t)))
+            if self.rng.random() < 0.5:
+                self.emit("lw %s, 0(%s)" % (xreg(self.dst()), xreg(t)))
+        elif r < 0.58:
+            self.emit("la %s, rnd_itcm" % xreg(t))
+            off = size * self.rng.randrange(ITCM_BUF_BYTES // size)
+            if self.rng.random() < 0.5:
+                soff = ssize * self.rng.randrange(ITCM_BUF_BYTES // ssize)
+                self.emit("%s %s, %d(%s)" % (sop, xreg(self.src()), soff, xreg(t)))
+            self.emit("%s %s, %d(%s)" % (op, xreg(self.dst()), off, xreg(t)))
+        elif r < 0.61:
+            # answered SLVERR: a load takes an access fault (the handler skips it), a store
+            # retires and raises the imprecise bus error
+            self.emit("li %s, 0x%08x" % (xreg(t), AXI_ERR + 8 * self.rng.randrange(32)))
+            if self.rng.random() < 0.5:
+                self.emit(".option push")
+                self.emit(".option norvc")
+                self.emit("lw %s, 0(%s)" % (xreg(self.dst()), xreg(t)))
+                self.emit(".option pop")
+            else:
+                self.emit("sw %s, 0(%s)" % (xreg(self.src()), xreg(t)))
+        elif r < 0.7 and allow_branch:
+            self.branch()
+        elif r < 0.8:
+            self.mem()
+        else:
+            self.alu()
+
     def periph(self):
         """A read of an interrupt-controller register (the model predicts the value)."""
         t = xreg(self.dst())
@@ -797,7 +869,7 @@ class Gen:
         sensor-hub shadow stack), presentation on, mie.MEIE and mstatus.MIE set."""
         h = ["la t0, rnd_vectors", "ori t0, t0, 1", "csrw mtvec, t0",
              "li t0, -1", "csrw pmpaddr0, t0", "li t0, 0x1f", "csrw pmpcfg0, t0"]
-        if self.kind == "full":
+        if self.kind in ("full", "ext"):
             cfg = [(0, 3 | (5 << 4) | (2 << 8) | (1 << 13) | (40 << 16)), (1, 5), (2, 3)]
             h.append("li t1, 0x%08x" % (PERIPH_BASE + 0x1000))
             for src, word in cfg:
@@ -855,7 +927,7 @@ class Gen:
             head.append("li %s, 0x%08x" % (xreg(r), self.rand_int()))
         for k in range(FRAME // 4):
             head.append("sw %s, %d(sp)" % (xreg(self.rng.choice(POOL)), 4 * k))
-        if self.kind in ("trap", "full"):
+        if self.kind in ("trap", "full", "ext"):
             head += self.trap_setup()
         if self.kind in ("fp", "full"):
             head.append("fsrmi 0")
@@ -893,15 +965,18 @@ class Gen:
         out += self.lines
         tail = ["addi %s, %s, -1" % (xreg(OUTER), xreg(OUTER)),
                 "beqz %s, .Ldone" % xreg(OUTER), "j .Louter", ".Ldone:"]
-        if self.kind in ("trap", "full"):
+        if self.kind in ("trap", "full", "ext"):
             tail += ["csrci mstatus, 8", "csrw mtvec, zero"]
         tail += ["lw ra, %d(sp)" % (FRAME + 12), "lw s0, %d(sp)" % (FRAME + 8),
                  "lw s1, %d(sp)" % (FRAME + 4), "lw tp, %d(sp)" % (FRAME + 0),
                  "addi sp, sp, %d" % (FRAME + 16), "li a0, 0", "ret"]
         out += [(t if t.endswith(":") else "  " + t) for t in tail]
         out.append("  .size main, .-main")
-        if self.kind in ("trap", "full"):
+        if self.kind in ("trap", "full", "ext"):
             out += self.handlers()
+        if self.kind == "ext":
+            out += ["", "  .balign 8", "rnd_itcm:"]
+            out += ["  .word 0x%08x" % self.rand_int() for _ in range(ITCM_BUF_BYTES // 4)]
         out.append("")
         out.append("  .data")
         out.append("  .align 3")
@@ -914,7 +989,7 @@ class Gen:
                 words.append(self.rand_int())
         for i in range(0, len(words), 8):
             out.append("  .word " + ", ".join("0x%08x" % w for w in words[i:i + 8]))
-        if self.kind == "full":
+        if self.kind in ("full", "ext"):
             # Interrupt agent schedule (od_test_program): edge sources 0 and 1, level source 2.
             out.append("  .globl irq_agent_cfg")
             out.append("  .align 2")
@@ -938,7 +1013,7 @@ def main():
     ap.add_argument("--seed", type=int, required=True)
     ap.add_argument("--kind", required=True,
                     choices=["hazard", "branch", "mem", "mixed", "compressed", "fp", "dsp",
-                             "dspcore", "trap", "full"])
+                             "dspcore", "trap", "full", "ext"])
     ap.add_argument("--count", type=int, required=True)
     ap.add_argument("--iters", type=int, default=1, help="outer-loop iterations of the body")
     ap.add_argument("-o", "--output", required=True)
