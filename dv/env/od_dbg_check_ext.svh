@@ -16,17 +16,23 @@ class od_dbg_check_ext extends od_dbg_check_base;
     super.new(env, "ext");
   endfunction
 
+  function int unsigned reads_of(logic [31:0] addr);
+    return env.axi_mem.rd_count.exists(addr) ? env.axi_mem.rd_count[addr] : 0;
+  endfunction
+
   // Waits until the agent has accepted n reads of addr in all (since the last reset).
   task wait_reads(input string what, input logic [31:0] addr, input int unsigned n);
     int unsigned c;
+    bit seen;
     c = 0;
-    while ((!env.axi_mem.rd_count.exists(addr) || env.axi_mem.rd_count[addr] < n) &&
-           c < ArWaitCycles && !env.sb.failed) begin
+    seen = reads_of(addr) >= n;
+    while (!seen && c < ArWaitCycles && !env.sb.failed) begin
       @(posedge env.axi_mst.vif.clk_i);
       c++;
+      seen = reads_of(addr) >= n;
     end
     checks++;
-    if (c >= ArWaitCycles) fail($sformatf("%s: no AR of %08x", what, addr));
+    if (!seen) fail($sformatf("%s: no AR of %08x", what, addr));
   endtask
 
   // Resumes from meeting point n, halts while the load at label lbl reads addr (its n-th

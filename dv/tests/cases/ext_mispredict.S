@@ -2,11 +2,13 @@
  * the DTCMs": the access waits at W, E1 holds the younger instructions; pipeline control: the
  * W flush of a trap wins over a redirect from E1). Each case is an external load that takes an
  * exception at W followed by a branch that is taken but predicted not taken (a static branch
- * met once: BTB miss), so in the cycle the load traps the branch in E1 may resolve as a
+ * met once: BTB miss), so in a cycle of the load at W the branch in E1 may resolve as a
  * mispredict. The trap must win: the load traps with its own mcause, mtval and mepc, the
  * branch runs only after the handler's return (to mepc + 4), and the branch's fall-through (a
- * fail) never runs. Cases, each with the branch as the next bundle (distance 1) and behind an
- * independent ADDI pair partner (distance 2):
+ * fail) never runs. The branch follows the load as the next bundle, behind an independent
+ * ADDI pair partner, or behind one or two DTCM loads (slot 0 only, so each takes an issue
+ * cycle: the branch's first E1 cycle falls 2 or 3 cycles after the load's, in the load's
+ * first W cycle or after it). Cases:
  *   A misaligned device load (never leaves, traps in its first W cycle): mcause 4;
  *   B load of an unmapped peripheral offset (answered with an error): mcause 5;
  *   C device load answered SLVERR (an address outside the agent's windows): mcause 5;
@@ -29,17 +31,29 @@ axi_counts:
   .text
   ext_trap_handler
 
-/* load (op) at label lbl, optional pair partner, the mispredicting branch; then checks
- * mcause = cause, mtval = tval register, mepc = lbl, one more trap; code .. code + 3 */
-.macro race op, lbl, cause, tval, pair, code
+/* between the load and the branch: an ADDI pair partner (kind 1), or one or two DTCM loads
+ * (kind 2, 3) */
+.macro filler kind
+  .if \kind == 1
+  addi s8, s8, 1
+  .endif
+  .if \kind >= 2
+  lw t3, -4(sp)
+  .endif
+  .if \kind == 3
+  lw t3, -8(sp)
+  .endif
+.endm
+
+/* load (op) at label lbl, the filler, the mispredicting branch; then checks mcause = cause,
+ * mtval = tval register, mepc = lbl, one more trap; codes code .. code + 4 */
+.macro race op, lbl, cause, tval, kind, code
   la t2, ext_trap_rec
   lw s6, 16(t2)
   .balign 8
 \lbl:
   \op
-  .if \pair
-  addi s8, s8, 1
-  .endif
+  filler \kind
   beq zero, zero, .Ltaken\@
   fail \code
 .Ltaken\@:
@@ -56,16 +70,14 @@ axi_counts:
   check t3, 1, \code + 4
 .endm
 
-/* a load that succeeds, then the mispredicting branch */
-.macro no_trap lbl, pair, code
+/* a load that succeeds, the filler, then the mispredicting branch */
+.macro no_trap lbl, kind, code
   la t2, ext_trap_rec
   lw s6, 16(t2)
   .balign 8
 \lbl:
   lw a1, 0x40(s2)
-  .if \pair
-  addi s8, s8, 1
-  .endif
+  filler \kind
   beq zero, zero, .Ltaken\@
   fail \code
 .Ltaken\@:
@@ -88,17 +100,23 @@ TEST_BEGIN
   li s8, 0
 
   addi s5, s2, 0x4a
-  race "lw a1, 0x4a(s2)", ra1, 4, s5, 0, 10
-  race "lw a1, 0x4a(s2)", ra2, 4, s5, 1, 20
-  race "lw a1, 0(s3)", rb1, EXT_LOAD_ACCESS, s3, 0, 30
-  race "lw a1, 0(s3)", rb2, EXT_LOAD_ACCESS, s3, 1, 40
-  race "lw a1, 0(s4)", rc1, EXT_LOAD_ACCESS, s4, 0, 50
-  race "lw a1, 0(s4)", rc2, EXT_LOAD_ACCESS, s4, 1, 60
-  no_trap rd1, 0, 70
-  no_trap rd2, 1, 80
-  no_trap rd3, 0, 90
-  no_trap rd4, 1, 100
-  /* the pair partners retired once each, after the handler's return or with the load */
-  check s8, 5, 110
+  race "lw a1, 0x4a(s2)", ra0, 4, s5, 0, 10
+  race "lw a1, 0x4a(s2)", ra1, 4, s5, 1, 20
+  race "lw a1, 0x4a(s2)", ra2, 4, s5, 2, 30
+  race "lw a1, 0x4a(s2)", ra3, 4, s5, 3, 40
+  race "lw a1, 0(s3)", rb0, EXT_LOAD_ACCESS, s3, 0, 50
+  race "lw a1, 0(s3)", rb1, EXT_LOAD_ACCESS, s3, 1, 60
+  race "lw a1, 0(s3)", rb2, EXT_LOAD_ACCESS, s3, 2, 70
+  race "lw a1, 0(s3)", rb3, EXT_LOAD_ACCESS, s3, 3, 80
+  race "lw a1, 0(s4)", rc0, EXT_LOAD_ACCESS, s4, 0, 90
+  race "lw a1, 0(s4)", rc1, EXT_LOAD_ACCESS, s4, 1, 100
+  race "lw a1, 0(s4)", rc2, EXT_LOAD_ACCESS, s4, 2, 110
+  race "lw a1, 0(s4)", rc3, EXT_LOAD_ACCESS, s4, 3, 120
+  no_trap rd0, 0, 130
+  no_trap rd1, 1, 140
+  no_trap rd2, 2, 150
+  no_trap rd3, 3, 160
+  /* the ADDI partners retired once each, after the handler's return or with the load */
+  check s8, 4, 170
   .option pop
   pass
