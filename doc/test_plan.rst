@@ -465,6 +465,103 @@ Feature list
        per element and per FFT and fails if the two builds' result checksums differ (no
        requirement figure)
 
+External accesses
+=================
+
+Loads and stores outside the DTCMs (timing chapter, "Accesses outside the DTCMs"; programmer's
+model, "Memory attributes"; ``BUSTO`` in the registers chapter). Expected counts come from the
+timing chapter's rows through ``od_timing_spec.h`` (``dv/scripts/timing_spec.py`` reads the
+figures from the rows' text: ``OD_SPEC_PERIPH_*``, ``OD_SPEC_ITCM_*``, ``OD_SPEC_AXI_LOAD``,
+``OD_SPEC_AXI_ERR_FAULT``, ``OD_SPEC_BUSTO_*``, ``OD_SPEC_STORE_EXT_WAIT``), the values from
+the reference model. The AXI memory agent serves fixed latencies and AW holds that the programs
+set through their simulation registers ``axi_slave_ctl``, silent windows (``0xA000_2000``
+device, ``0x9800_0000`` memory: reads never answered) and a late window (``0xA000_3000``: reads
+answered after 2,000 cycles), and counts reads and writes per address (``+axi_counts``). The
+reference model holds ``BUSTO`` (reset 1024, a write below 16 sets 16, bits 31:16 read 0) and
+takes a load access fault for a load from a silent window, or from the late window while
+``BUSTO`` is below its latency. A read that a silent window never answers holds back every
+later AXI read of its ID (AXI4 orders them), so it is the last AXI read of its program; the
+late window's beat is dropped by the bus interface unit and later reads are served. Programs:
+``dv/tests/cases/ext_*.S``, ``dbg_ext.S``,
+``bench_poll.S``, ``bench_engine.S``; the random kind ``ext``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 44
+
+   * - Row or rule
+     - Program and check
+     - Fault applied to a copy of the RTL, and result
+   * - load from the peripheral region: back to back, with a paired instruction, to a
+       consumer; load after a peripheral store
+     - ``ext_periph_timing``: each block's cycles exactly (``OD_SPEC_PERIPH_B2B``,
+       ``OD_SPEC_PERIPH_NEXT``, ``OD_SPEC_STORE_EXT_WAIT``), a DTCM block as calibration
+     - not applied: this RTL does not implement the row (the program fails on it, see the test
+       list); to be applied to the RTL that does
+   * - load from the ITCM, with and without a refused bank
+     - ``ext_itcm_timing``: ``OD_SPEC_ITCM_B2B`` per load; a byte store to the load's bank
+       costs ``OD_SPEC_ITCM_WAIT`` cycle more than a word store, one to the other bank none
+     - not applied: this RTL does not implement the row (the program fails on it, see the test
+       list); to be applied to the RTL that does
+   * - load through the AXI master port, L = 1, 4, 16, device and memory, to a consumer
+     - ``ext_axi_timing``: (``OD_SPEC_AXI_LOAD`` + L) per load; each device read once
+     - not applied: this RTL does not implement the row (the program fails on it, see the test
+       list); to be applied to the RTL that does
+   * - load after a store outside the DTCMs (device and memory attribute, same and other
+       granule)
+     - ``ext_axi_order``: each store-load pair timed at two write-response latencies: the
+       load that must wait takes exactly their difference more, the others the same
+     - not applied: this RTL does not implement the row (the program fails on it, see the test
+       list); to be applied to the RTL that does
+   * - store through the AXI master port: no stall with room, a full write queue
+       (``Cfg.wq_entries``)
+     - ``ext_wq``: with AW held, ``wq_entries`` device stores cost as many DTCM stores;
+       ``wq_entries`` + 2 stall until the hold ends (asserted as a stall of more than half the
+       hold: the cycle an entry leaves the queue is not a figure of the timing chapter); every
+       word read back, one write per address
+     - not applied: this RTL does not implement the row (the program fails on it, see the test
+       list); to be applied to the RTL that does
+   * - data-read timeout, ``BUSTO``
+     - ``ext_busto``: the CSR's reset value, minimum and width; the fault cycle against an
+       error response's, exactly, at ``BUSTO`` = 16, 40 and 1024 (late window), then at 40 in
+       both silent windows; the late beat dropped and the next AXI load served; accesses
+       after the silent reads
+     - not applied: this RTL does not implement the row (the program fails on it, see the test
+       list); to be applied to the RTL that does
+   * - mispredict behind an external load that traps at W (the W flush must win)
+     - ``ext_mispredict``: misaligned, peripheral-error and SLVERR loads with a mispredicting
+       branch next, behind a pair partner, and one and two DTCM loads behind (its first E1
+       cycle in the load's first W cycle and after it); the reference model checks every
+       trap and instruction
+     - ``od_pipe_ctrl``: the E1 mispredict's redirect ahead of the W flush (the first two arms
+       of the redirect multiplexer swapped), on this release's RTL: caught, the branch one DTCM
+       load behind a misaligned device load redirects over the load's trap (reference model
+       mismatch); with the branch at distance 1 and as pair partner only, the program passed it
+   * - interrupt entry with an issued device or memory load
+     - ``ext_irq``: entry moves with the slave latency for a device load (mepc after it, read
+       once), not for a memory load (mepc the load, read twice)
+     - not applied: this RTL does not implement the row (the program fails on it, see the test
+       list); to be applied to the RTL that does
+   * - debug halt with an issued device, memory or silent load
+     - ``dbg_ext`` (``+dbg_check=ext``, ``od_dbg_check_ext``): halt requested while the AR is
+       outstanding; ``DBG_DPC`` after the device load, at the memory load, at the trap
+       handler after the timeout
+     - not applied: this RTL does not implement the row (the program fails on it, see the test
+       list); to be applied to the RTL that does
+   * - store errors under a full write queue
+     - ``ext_berr_wq`` (``+expect_berr_each``): every failing store's bus-error pulse with its
+       address (reference model), the handler's first record
+     - ``od_biu``: the bus-error pulse suppressed in the cycle after another one (back-to-back
+       errors merged), on this release's RTL: caught, three failing stores without their pulse
+   * - random streams
+     - kind ``ext`` (both configurations, 14 seeds): device, memory and SLVERR AXI accesses of
+       every size, store-load pairs, peripheral and ITCM accesses, interrupts
+     - not applied
+   * - ``make bench``
+     - ``bench_poll`` (cycles per iteration, goal 3), ``bench_engine`` (cycles per command and
+       per store at slave latency 4, goal one cycle per store); printed, not asserted
+     - not applied
+
 Mandatory corner cases
 ======================
 
