@@ -48,8 +48,7 @@ dx_mem_word:
 TEST_BEGIN
   .option push
   .option norvc
-  la t0, ext_trap
-  csrw mtvec, t0
+  ext_trap_on
   li s2, EXT_DEV
   la s3, dx_mem_word
   li s4, EXT_SILENT_DEV

@@ -7,7 +7,8 @@
  *   1 LW of a device word (device window), L = 1, 4 and 16: (OD_SPEC_AXI_LOAD + L) each;
  *   2 LW of a word of the AXI memory (memory attribute), L = 1 and 4: the same;
  *   3 LW of a device word and a consumer ADD, L = 4: the ADD in E1 as the next instruction,
- *     the next LW (slot 0 only) a cycle later: (OD_SPEC_AXI_LOAD + L + 1) each.
+ *     paired with the next LW (the older instruction may take either slot):
+ *     (OD_SPEC_AXI_LOAD + L) each.
  * The values are checked by the program and the reference model; the AXI memory agent's
  * counts (+axi_counts) must show each device read once per executed load: 3 * N per block,
  * and one more of the word read before the blocks. */
@@ -87,7 +88,7 @@ TEST_BEGIN
   time_block s0, body_dev_use, N
   add t2, a2, a2
   check_eq a3, t2, 10
-  check s0, (OD_SPEC_AXI_LOAD + 4 + 1) * N, 11
+  check s0, (OD_SPEC_AXI_LOAD + 4) * N, 11
   ext_rd_latency 0
   .option pop
   pass

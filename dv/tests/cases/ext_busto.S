@@ -69,8 +69,7 @@ dvar:
 TEST_BEGIN
   .option push
   .option norvc
-  la t0, ext_trap
-  csrw mtvec, t0
+  ext_trap_on
   li s2, EXT_ERR
   li s3, EXT_LATE
   li s4, EXT_DEV

@@ -90,8 +90,7 @@ axi_counts:
 TEST_BEGIN
   .option push
   .option norvc
-  la t0, ext_trap
-  csrw mtvec, t0
+  ext_trap_on
   li s2, EXT_DEV
   li s3, OD_IRQ_BASE + 0x0020
   li s4, EXT_ERR

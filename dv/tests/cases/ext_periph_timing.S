@@ -6,10 +6,11 @@
  *   1 LW: back to back, OD_SPEC_PERIPH_B2B cycles each;
  *   2 LW paired with an independent ADDI (slot 1): the ADDI waits and retires with the load,
  *     OD_SPEC_PERIPH_B2B cycles each;
- *   3 LW and a consumer ADD: the ADD is in E1 in t + OD_SPEC_PERIPH_NEXT; the next LW cannot
- *     pair behind it (loads issue in slot 0 only), so it is in E1 one cycle later;
- *   4 the same block with the load from the X DTCM: the consumer in t + OD_SPEC_L_LOAD, the
- *     next LW one cycle later (the calibration of block 3's pairing, the rule unchanged);
+ *   3 LW and a consumer ADD: the ADD is in E1 in t + OD_SPEC_PERIPH_NEXT, paired with the
+ *     next block's LW (the older instruction may take either slot; the LW writes a register
+ *     the ADD reads, which a pair allows), so OD_SPEC_PERIPH_NEXT cycles per block;
+ *   4 the same block with the load from the X DTCM: the consumer and the next LW in
+ *     t + OD_SPEC_L_LOAD (the calibration of block 3's pairing, a rule this RTL has too);
  *   5 SW of SRC_CFG(5), then LW of SRC_CFG(3): the load's request waits while the store is in
  *     W (OD_SPEC_STORE_EXT_WAIT cycle), so the next SW is in E1 in
  *     t + OD_SPEC_PERIPH_NEXT + OD_SPEC_STORE_EXT_WAIT, t the load's E1 cycle.
@@ -74,10 +75,10 @@ TEST_BEGIN
   time_block s0, body_periph_use, N
   add t2, a2, a2
   check_eq a3, t2, 6
-  check s0, (OD_SPEC_PERIPH_NEXT + 1) * N, 7
+  check s0, OD_SPEC_PERIPH_NEXT * N, 7
 
   time_block s0, body_dtcm_use, N
-  check s0, (OD_SPEC_L_LOAD + 1) * N, 8
+  check s0, OD_SPEC_L_LOAD * N, 8
 
   time_block s0, body_store_load, N
   check_eq a1, a2, 9

@@ -14,7 +14,8 @@
  * reference model, which has them once the store retires. ext_rd_latency, ext_b_latency and
  * ext_aw_hold write them (t5, t6).
  * ext_trap_data and ext_trap_handler: an exception handler that records mcycle at entry (its
- * first instruction), mcause, mtval and mepc, counts the entries, and returns to mepc + 4.
+ * first instruction), mcause, mtval and mepc, counts the entries, and returns to mepc + 4;
+ * ext_trap_on makes it the direct-mode trap vector (t0).
  * ext_wq_entries rd: Cfg.wq_entries of the configuration the program runs on (4 at
  * npu-control, 2 at sensor-hub), told apart by the interrupt controller's source count.
  */
@@ -95,6 +96,11 @@ ext_trap:
   addi t0, t0, 4
   csrw mepc, t0
   mret
+.endm
+
+.macro ext_trap_on
+  la t0, ext_trap
+  csrw mtvec, t0
 .endm
 
 .macro ext_wq_entries rd
