@@ -5,10 +5,11 @@
 // program's meeting points the debugger resumes, waits until the AXI memory agent has
 // accepted the AR of the load at the program's label (its read count of the address
 // rises), requests a halt while the read is outstanding (the program's slave latency is
-// longer than the request takes) and resumes after its checks. Expected DBG_DPC: the
-// instruction after the device load (dx_dev + 4), the memory load itself (dx_mem), and for
-// the device load from the silent window the trap handler (ext_trap: the timeout's load
-// access fault comes first); each also the reference model's next pc (wait_halt).
+// longer than the request takes) and resumes after its checks. Expected DBG_DPC: after the
+// device load and the one instruction in E1 behind it, which drain (dx_dev + 8), the memory
+// load itself (dx_mem: abandoned, nothing younger retires), and for the device load from the
+// silent window the trap handler (ext_trap: the timeout's load access fault comes first);
+// each also the reference model's next pc (wait_halt).
 class od_dbg_check_ext extends od_dbg_check_base;
   localparam int unsigned ArWaitCycles = 20000;
 
@@ -53,7 +54,7 @@ class od_dbg_check_ext extends od_dbg_check_base;
   virtual task body();
     int unsigned dev;
     dev = 32'hA000_0040;
-    halt_case(1, "dx_dev", dev, 2, sym("dx_dev") + 4);
+    halt_case(1, "dx_dev", dev, 2, sym("dx_dev") + 8);
     halt_case(2, "dx_mem", sym("dx_mem_word"), 1, sym("dx_mem"));
     halt_case(3, "dx_silent", 32'hA000_2000, 1, sym("ext_trap"));
   endtask

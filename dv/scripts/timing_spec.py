@@ -6,7 +6,8 @@ values come from the specification's tables: each name below is read from the ta
 whose first column starts with the given text, in the given column (2 latency L, 3 occupancy,
 1 penalty of the branch table; "at most N" gives N). The rows of the external accesses give
 their figures inside a sentence: the form is then a pattern searched in the cell, whose group
-is the number (or a number word: "one cycle"). A row that is missing or a cell without the
+is the number (or a number word: "one cycle"), a pair of a pattern and the figure its
+sentence states without a number, or a list of such forms for the wordings of a row. A row that is missing or a cell without the
 figure fails. With --registers, the BUSTO row of the registers chapter gives its reset value
 and its minimum too.
 
@@ -35,8 +36,9 @@ FIGURES = [
     # Accesses outside the DTCMs (E1 in cycle t): retirement, next instruction and consumer.
     ("OD_SPEC_PERIPH_RETIRE", "load from the peripheral region", 1,
      r"retires in \*t\* \+ (\d+);"),
-    ("OD_SPEC_PERIPH_NEXT", "load from the peripheral region", 1,
-     r"the next instruction and a consumer of the load are in E1 in \*t\* \+ (\d+) "),
+    ("OD_SPEC_PERIPH_USE", "load from the peripheral region", 1,
+     [r"a consumer of the load is in E1 in \*t\* \+ (\d+) ",
+      r"the next instruction and a consumer of the load are in E1 in \*t\* \+ (\d+) "]),
     ("OD_SPEC_PERIPH_B2B", "load from the peripheral region", 1,
      r"back-to-back peripheral loads: (\d+) cycles each"),
     ("OD_SPEC_ITCM_B2B", "load from the ITCM", 1, r"back-to-back ITCM loads (\d+) cycles each"),
@@ -44,6 +46,11 @@ FIGURES = [
      r"Each cycle the request waits adds (one) cycle"),
     ("OD_SPEC_AXI_LOAD", "load through the AXI master port", 1,
      r"retires in \*t\* \+ (\d+) \+ \*L\*"),
+    ("OD_SPEC_AXI_RETIRE_R", "load through the AXI master port", 1,
+     r"the load retires in \*r\* \+ (\d+)"),
+    ("OD_SPEC_AXI_USE_R", "load through the AXI master port", 1,
+     [r"a consumer is in E1 in \*r\* \+ (\d+)\.",
+      (r"retires in \*r\* \+ 2, where the next instruction and a consumer are in E1", 2)]),
     ("OD_SPEC_AXI_ERR_FAULT", "load through the AXI master port", 1,
      r"load access fault \(``mcause`` 5, ``mtval`` the address\) in \*r\* \+ (\d+)"),
     ("OD_SPEC_BUSTO_FAULT", "data-read timeout", 1, r"in \*g\* \+ ``BUSTO`` \+ (\d+);"),
@@ -51,6 +58,9 @@ FIGURES = [
      r"\(``BUSTO`` reset value ``Cfg.bus_timeout``, (\d+)\)"),
     ("OD_SPEC_STORE_EXT_WAIT", "load after a store outside the DTCMs", 1,
      r"it retires there, so (one) cycle"),
+    ("OD_SPEC_PSTORE_PLOAD", "load after a store outside the DTCMs", 1,
+     [r"peripheral load's request leaves at the earliest (two) cycles after a peripheral "
+      r"store's W cycle", (r"it retires there, so one cycle\);", 1)]),
     ("OD_SPEC_EXT_MISPREDICT", "mispredict of an older branch while an external access", 1,
      r"^(\d+) cycles, as every mispredict"),
     ("OD_SPEC_IRQ_PERIPH_LATE", "interrupt entry or debug halt with an external access", 1,
@@ -85,15 +95,30 @@ def table_rows(text):
     return rows
 
 
+def search(form, cell):
+    """The figure of cell by form: a pattern whose group is the figure, a (pattern, figure)
+    pair (the figure when the pattern is found), or a list of these, tried in order."""
+    if isinstance(form, list):
+        for alt in form:
+            v = search(alt, cell)
+            if v is not None:
+                return v
+        return None
+    if isinstance(form, tuple):
+        return form[1] if re.search(form[0], cell) else None
+    m = re.search(form, cell)
+    return m.group(1) if m else None
+
+
 def figures(rows, table, out):
     """Appends the defines of table, read from rows, to out."""
     for name, first, col, form in table:
         cands = [r for r in rows if r[0].startswith(first) and len(r) > col]
-        values = [re.search(form, r[col]) for r in cands]
-        values = [v.group(1) for v in values if v]
+        values = [search(form, r[col]) for r in cands]
+        values = [v for v in values if v is not None]
         if not values:
             sys.exit(f"timing_spec.py: no figure for {name} (row '{first}', column {col})")
-        value = WORDS.get(values[0], values[0])
+        value = WORDS.get(values[0], values[0]) if isinstance(values[0], str) else values[0]
         out.append(f"#define {name} {int(value)}")
 
 

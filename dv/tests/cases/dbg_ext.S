@@ -4,9 +4,11 @@
  * cycles (simulation register axi_slave_ctl word 0), longer than the debugger's halt request
  * takes; after each meeting point the program issues one load at a label, and the debugger
  * requests a halt once the agent has accepted the load's AR:
- *   1 device load (dx_dev): performed once and waited for: the halt comes after it retires,
- *     DBG_DPC is the next instruction, the word is read once by it (+axi_counts: twice with
- *     the read before the meeting point);
+ *   1 device load (dx_dev): performed once and waited for; the halt request stops issue and
+ *     lets E1, E2 and W drain (debug unit, halt request), so the load and the instruction
+ *     that entered E1 behind it retire: DBG_DPC is the instruction after that one
+ *     (dx_dev + 8), the word is read once by the load (+axi_counts: twice with the read
+ *     before the meeting point);
  *   2 memory load (dx_mem): abandoned: DBG_DPC is the load, which runs again after the
  *     resume: the word is read twice;
  *   3 device load from a silent window (dx_silent) at BUSTO = SILENT_TO: the halt waits for
@@ -64,7 +66,8 @@ TEST_BEGIN
   .globl dx_dev
 dx_dev:
   lw a1, 0x40(s2)
-  addi s5, s5, 1
+  lw t3, -4(sp)             /* slot 0 only, alone: in E1 behind the load, drains */
+  lw t4, -8(sp)             /* in D when the halt request comes: not issued */
   check a1, 0x5a5a5a5a, 2
 
   dbgc_sync 2

@@ -6,9 +6,9 @@
  * simulation register (axi_slave_ctl word 0), ready at once. Blocks (N copies, time_block):
  *   1 LW of a device word (device window), L = 1, 4 and 16: (OD_SPEC_AXI_LOAD + L) each;
  *   2 LW of a word of the AXI memory (memory attribute), L = 1 and 4: the same;
- *   3 LW of a device word and a consumer ADD, L = 4: the ADD in E1 as the next instruction,
- *     paired with the next LW (the older instruction may take either slot):
- *     (OD_SPEC_AXI_LOAD + L) each.
+ *   3 LW of a device word and an SW of the loaded value to the X DTCM (a consumer), L = 4:
+ *     the SW in E1 OD_SPEC_AXI_USE_R - OD_SPEC_AXI_RETIRE_R cycles after the load retires,
+ *     the next LW a cycle later (slot-0 instructions never pair).
  * The values are checked by the program and the reference model; the AXI memory agent's
  * counts (+axi_counts) must show each device read once per executed load: 3 * N per block,
  * and one more of the word read before the blocks. */
@@ -27,6 +27,9 @@ axi_counts:
   .word EXT_DEV + 8, 3 * N, 1
   .word EXT_DEV + 16, 3 * N, 1
   .word EXT_DEV + 24, 3 * N + 1, 1
+
+dvar:
+  .word 0
 
   .section .axidata, "aw"
   .balign 8
@@ -47,7 +50,7 @@ mem_word:
 .endm
 .macro body_dev_use
   lw a1, 24(s2)
-  add a3, a1, a1
+  sw a1, 0(s4)
 .endm
 
 TEST_BEGIN
@@ -55,6 +58,7 @@ TEST_BEGIN
   .option norvc
   li s2, EXT_DEV
   la s3, mem_word
+  la s4, dvar
   li a2, 0x01020304
   sw a2, 0(s2)
   sw a2, 8(s2)
@@ -86,9 +90,9 @@ TEST_BEGIN
   check s0, (OD_SPEC_AXI_LOAD + 4) * N, 9
 
   time_block s0, body_dev_use, N
-  add t2, a2, a2
-  check_eq a3, t2, 10
-  check s0, (OD_SPEC_AXI_LOAD + 4) * N, 11
+  lw t2, 0(s4)
+  check_eq t2, a2, 10
+  check s0, (OD_SPEC_AXI_LOAD + 4 + OD_SPEC_AXI_USE_R - OD_SPEC_AXI_RETIRE_R + 1) * N, 11
   ext_rd_latency 0
   .option pop
   pass
