@@ -540,8 +540,9 @@ late window's beat is dropped by the bus interface unit and later reads are serv
    * - interrupt entry with an issued device or memory load
      - ``ext_irq``: entry moves with the slave latency for a device load (mepc after it, read
        once), not for a memory load (mepc the load, read twice)
-     - not applied: this RTL does not implement the row (the program fails on it, see the test
-       list); to be applied to the RTL that does
+     - ``od_ext_access``: an issued memory load no longer abandonable (``w_abandonable_o``
+       without its memory term), on the RTL of the external-access pipeline: caught, the memory
+       load's entry waits for it (mepc after the load, check 86)
    * - debug halt with an issued device, memory or silent load
      - ``dbg_ext`` (``+dbg_check=ext``, ``od_dbg_check_ext``): halt requested while the AR is
        outstanding; ``DBG_DPC`` after the device load, at the memory load, at the trap

@@ -7,9 +7,9 @@ whose first column starts with the given text, in the given column (2 latency L,
 1 penalty of the branch table; "at most N" gives N). The rows of the external accesses give
 their figures inside a sentence: the form is then a pattern searched in the cell, whose group
 is the number (or a number word: "one cycle"), a pair of a pattern and the figure its
-sentence states without a number, or a list of such forms for the wordings of a row. A row that is missing or a cell without the
-figure fails. With --registers, the BUSTO row of the registers chapter gives its reset value
-and its minimum too.
+sentence states without a number, or a list of such forms for the wordings of a row. A row
+that is missing or a cell without the figure fails. With --registers, the BUSTO row of the
+registers chapter gives its reset value and its minimum too.
 
 Usage: timing_spec.py doc/timing.rst [--registers doc/registers.rst] -o od_timing_spec.h
 """
