@@ -7,14 +7,15 @@
  * behind the store (its request leaves before the controller presents the request: the
  * pending bit is set in the store's W cycle + 2 and resolved over 3 more cycles), with the
  * AXI memory agent's read latency L = L1 and then L = L2 (simulation register axi_slave_ctl
- * word 0). The handler reads mcycle at a fixed point; from an mcycle read before the IPSET:
+ * word 0). The handler (direct mode, so no jump of a vector table lies before it) reads
+ * mcycle as its first instruction; from an mcycle read before the IPSET:
  *   device load: entry(L2) - entry(L1) = L2 - L1, mepc the instruction after the load (it
  *     retired), each device word read exactly once (+axi_counts);
  *   memory load: entry(L2) - entry(L1) = 0, mepc the load, each memory word read twice (the
  *     abandoned read and the one after the return).
- * A device case and a memory case run first, untimed, so that the timed entries find the
- * handler's branches in the predictors. The reference model checks the entries (its entry
- * bound included) and the loaded values. */
+ * A device case and a memory case run first, untimed. The handler records mcycle, mepc and
+ * mcause and counts the entries. The reference model checks the entries (its entry bound
+ * included) and the loaded values. */
 #include "od_irq_test.h"
 #include "od_ext.h"
 
@@ -36,11 +37,8 @@ axi_counts:
   .word mem_w0, 2, 0
   .word mem_w1, 2, 0
 entry_cycle:
-  .word 0
-entry_mepc:
-  .word 0
-
-  irq_log_data 12
+  .word 0                   /* mcycle at entry, mepc, mcause, entries */
+  .word 0, 0, 0
 
   .section .axidata, "aw"
   .balign 8
@@ -52,19 +50,21 @@ mem_w2:
   .word 0x07890789, 0
 
   .text
-  .balign 64
-  irq_vectors vtab, 1
-
-irq_action:
-  csrr t1, mcycle
-  la t2, entry_cycle
-  sw t1, 0(t2)
-  csrr t1, mepc
-  sw t1, 4(t2)
-  ret
-
-irq_exception:
-  fail 90
+  .balign 4
+/* every trap and interrupt (mtvec direct mode); uses t0 and t1, which the program keeps
+ * nothing in across an interrupt */
+irq_handler:
+  csrr t0, mcycle
+  la t1, entry_cycle
+  sw t0, 0(t1)
+  csrr t0, mepc
+  sw t0, 4(t1)
+  csrr t0, mcause
+  sw t0, 8(t1)
+  lw t0, 12(t1)
+  addi t0, t0, 1
+  sw t0, 12(t1)
+  mret
 
 .macro settle
   li t2, 80
@@ -95,6 +95,8 @@ irq_exception:
   lw t3, 4(t2)
   la t4, \lbl + 4 * \after
   check_eq t3, t4, \code + 1
+  lw t3, 8(t2)
+  check t3, OD_IRQ_MCAUSE(0), \code + 2
 .endm
 
 TEST_BEGIN
@@ -109,9 +111,16 @@ TEST_BEGIN
   sw t0, 0x98(s2)
   sw t0, 0x90(s2)
   lw t0, 0x90(s2)           /* after the four B responses */
-  irq_log_reset
-  irq_edge 0, 2
-  irq_on vtab
+  /* edge source 0 at priority 2, presentation on, direct-mode mtvec, MEIE and MIE */
+  irq_wr OD_IRQ_SRC_CFG(0), 2
+  irq_wr OD_IRQ_TRIG(0), 1
+  irq_wr OD_IRQ_IE(0), 1
+  irq_wr OD_IRQ_CTRL, OD_IRQ_CTRL_EN
+  la t5, irq_handler
+  csrw mtvec, t5
+  li t5, OD_MIE_MEIE
+  csrs mie, t5
+  csrsi mstatus, OD_MSTATUS_MIE
 
   /* the first entry runs the handler's code with the branch predictors cold: not timed */
   irq_case s4, L1, ld_dev0, 0x98, s2, 0x0b0b0b0b, 1, 80
@@ -125,7 +134,9 @@ TEST_BEGIN
   irq_case s5, L2, ld_mem2, 8, s3, 0x04560456, 0, 50
   sub t2, s5, s4
   check t2, 0, 60
-  check_log_len 12, 70
+  la t2, entry_cycle
+  lw t3, 12(t2)
+  check t3, 6, 70
   ext_rd_latency 0
   .option pop
   pass
