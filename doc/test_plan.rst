@@ -496,23 +496,22 @@ late window's beat is dropped by the bus interface unit and later reads are serv
        consumer; load after a peripheral store
      - ``ext_periph_timing``: each block's cycles exactly (``OD_SPEC_PERIPH_B2B``,
        ``OD_SPEC_PERIPH_NEXT``, ``OD_SPEC_STORE_EXT_WAIT``), a DTCM block as calibration
-     - not applied: this RTL does not implement the row (the program fails on it, see the test
-       list); to be applied to the RTL that does
+     - not applied yet: no fault run of this row's RTL was made
    * - load from the ITCM, with and without a refused bank
      - ``ext_itcm_timing``: ``OD_SPEC_ITCM_B2B`` per load; a byte store to the load's bank
        costs ``OD_SPEC_ITCM_WAIT`` cycle more than a word store, one to the other bank none
-     - not applied: this RTL does not implement the row (the program fails on it, see the test
-       list); to be applied to the RTL that does
+     - not applied yet: no fault run of this row's RTL was made
    * - load through the AXI master port, L = 1, 4, 16, device and memory, to a consumer
      - ``ext_axi_timing``: (``OD_SPEC_AXI_LOAD`` + L) per load; each device read once
-     - not applied: this RTL does not implement the row (the program fails on it, see the test
-       list); to be applied to the RTL that does
+     - not applied yet: no fault run of this row's RTL was made
    * - load after a store outside the DTCMs (device and memory attribute, same and other
        granule)
      - ``ext_axi_order``: each store-load pair timed at two write-response latencies: the
        load that must wait takes exactly their difference more, the others the same
-     - not applied: this RTL does not implement the row (the program fails on it, see the test
-       list); to be applied to the RTL that does
+     - ``od_biu``: a data read from device memory no longer ordered behind the writes to device
+       memory awaiting B (the device arm of the ordering compare set to 0), on the RTL of the
+       external-access pipeline: caught, the device load after a device store takes the same
+       cycles at both write-response latencies (check 2)
    * - store through the AXI master port: no stall with room, a full write queue
        (``Cfg.wq_entries``)
      - ``ext_wq``: with AW held, ``wq_entries`` device stores cost as many DTCM stores;
@@ -534,9 +533,11 @@ late window's beat is dropped by the bus interface unit and later reads are serv
        cycle in the load's first W cycle and after it); the reference model checks every
        trap and instruction
      - ``od_pipe_ctrl``: the E1 mispredict's redirect ahead of the W flush (the first two arms
-       of the redirect multiplexer swapped), on this release's RTL: caught, the branch one DTCM
-       load behind a misaligned device load redirects over the load's trap (reference model
-       mismatch); with the branch at distance 1 and as pair partner only, the program passed it
+       of the redirect multiplexer swapped; the multiplexer is the same before and with the
+       external-access pipeline), applied before it: caught, the branch one DTCM load behind a
+       misaligned device load redirects over the load's trap (reference model mismatch); a
+       version of the program with the branch only next to the load and behind a pair partner
+       passed it
    * - interrupt entry with an issued device or memory load
      - ``ext_irq``: entry moves with the slave latency for a device load (mepc after it, read
        once), not for a memory load (mepc the load, read twice)
@@ -547,13 +548,13 @@ late window's beat is dropped by the bus interface unit and later reads are serv
      - ``dbg_ext`` (``+dbg_check=ext``, ``od_dbg_check_ext``): halt requested while the AR is
        outstanding; ``DBG_DPC`` after the device load, at the memory load, at the trap
        handler after the timeout
-     - not applied: this RTL does not implement the row (the program fails on it, see the test
-       list); to be applied to the RTL that does
+     - not applied yet: no fault run of this row's RTL was made
    * - store errors under a full write queue
      - ``ext_berr_wq`` (``+expect_berr_each``): every failing store's bus-error pulse with its
        address (reference model), the handler's first record
      - ``od_biu``: the bus-error pulse suppressed in the cycle after another one (back-to-back
-       errors merged), on this release's RTL: caught, three failing stores without their pulse
+       errors merged), applied before the external-access pipeline: caught, three failing
+       stores without their pulse
    * - random streams
      - kind ``ext`` (both configurations, 14 seeds): device, memory and SLVERR AXI accesses of
        every size, store-load pairs, peripheral and ITCM accesses, interrupts
