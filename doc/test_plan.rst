@@ -525,8 +525,9 @@ late window's beat is dropped by the bus interface unit and later reads are serv
        error response's, exactly, at ``BUSTO`` = 16, 40 and 1024 (late window), then at 40 in
        both silent windows; the late beat dropped and the next AXI load served; accesses
        after the silent reads
-     - not applied: this RTL does not implement the row (the program fails on it, see the test
-       list); to be applied to the RTL that does
+     - ``od_biu``: the timeout one cycle late (its compare against BUSTO + 1), on the RTL of
+       the external-access pipeline: caught, the fault at BUSTO = 16 one cycle after its figure
+       (check 23)
    * - mispredict behind an external load that traps at W (the W flush must win)
      - ``ext_mispredict``: misaligned, peripheral-error and SLVERR loads with a mispredicting
        branch next, behind a pair partner, and one and two DTCM loads behind (its first E1
