@@ -514,12 +514,16 @@ late window's beat is dropped by the bus interface unit and later reads are serv
        cycles at both write-response latencies (check 2)
    * - store through the AXI master port: no stall with room, a full write queue
        (``Cfg.wq_entries``)
-     - ``ext_wq``: with AW held, ``wq_entries`` device stores cost as many DTCM stores;
+     - ``ext_wq``: with AW held, ``wq_entries`` device stores one cycle each; with the write
+       credits used up, the queue's last entry taken behind a DTCM store, one cycle each;
        ``wq_entries`` + 2 stall until the hold ends (asserted as a stall of more than half the
        hold: the cycle an entry leaves the queue is not a figure of the timing chapter); every
        word read back, one write per address
-     - not applied: this RTL does not implement the row (the program fails on it, see the test
-       list); to be applied to the RTL that does
+     - ``od_ext_access``: the E2 room estimate one entry short (``wq_room`` against
+       ``wq_entries`` - 1), on the RTL of the external-access pipeline: survived the program's
+       first version (stores only back to back, the bus interface unit taking the first one
+       from the queue); caught by block 1b (write credits used up, a DTCM store before the
+       queue's last entry): the assertion ``a_hold_e2_empty`` of ``od_stage_w`` fails
    * - data-read timeout, ``BUSTO``
      - ``ext_busto``: the CSR's reset value, minimum and width; the fault cycle against an
        error response's, exactly, at ``BUSTO`` = 16, 40 and 1024 (late window), then at 40 in
