@@ -619,6 +619,109 @@ were made on sensor-hub unless named otherwise.
      - ``dbg_hpm_user``: this release's RTL refuses the injected event-counter accesses in
        user mode (fails at the ``mcountinhibit`` write); ``dbg_step_loops``: passes, no fault
        run
+External accesses
+=================
+
+Loads and stores outside the DTCMs (timing chapter, "Accesses outside the DTCMs"; programmer's
+model, "Memory attributes"; ``BUSTO`` in the registers chapter). Expected counts come from the
+timing chapter's rows through ``od_timing_spec.h`` (``dv/scripts/timing_spec.py`` reads the
+figures from the rows' text: ``OD_SPEC_PERIPH_*``, ``OD_SPEC_ITCM_*``, ``OD_SPEC_AXI_LOAD``,
+``OD_SPEC_AXI_ERR_FAULT``, ``OD_SPEC_BUSTO_*``, ``OD_SPEC_STORE_EXT_WAIT``), the values from
+the reference model. The AXI memory agent serves fixed latencies and AW holds that the programs
+set through their simulation registers ``axi_slave_ctl``, silent windows (``0xA000_2000``
+device, ``0x9800_0000`` memory: reads never answered) and a late window (``0xA000_3000``: reads
+answered after 2,000 cycles), and counts reads and writes per address (``+axi_counts``). The
+reference model holds ``BUSTO`` (reset 1024, a write below 16 sets 16, bits 31:16 read 0) and
+takes a load access fault for a load from a silent window, or from the late window while
+``BUSTO`` is below its latency. A read that a silent window never answers holds back every
+later AXI read of its ID (AXI4 orders them), so it is the last AXI read of its program; the
+late window's beat is dropped by the bus interface unit and later reads are served. Programs:
+``dv/tests/cases/ext_*.S``, ``dbg_ext.S``,
+``bench_poll.S``, ``bench_engine.S``; the random kind ``ext``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 44
+
+   * - Row or rule
+     - Program and check
+     - Fault applied to a copy of the RTL, and result
+   * - load from the peripheral region: back to back, with a paired instruction, to a
+       consumer; load after a peripheral store
+     - ``ext_periph_timing``: each block's cycles exactly (``OD_SPEC_PERIPH_B2B``,
+       ``OD_SPEC_PERIPH_NEXT``, ``OD_SPEC_STORE_EXT_WAIT``), a DTCM block as calibration
+     - not applied yet: no fault run of this row's RTL was made
+   * - load from the ITCM, with and without a refused bank
+     - ``ext_itcm_timing``: ``OD_SPEC_ITCM_B2B`` per load; a byte store to the load's bank
+       costs ``OD_SPEC_ITCM_WAIT`` cycle more than a word store, one to the other bank none
+     - not applied yet: no fault run of this row's RTL was made
+   * - load through the AXI master port, L = 1, 4, 16, device and memory, to a consumer
+     - ``ext_axi_timing``: (``OD_SPEC_AXI_LOAD`` + L) per load; each device read once
+     - not applied yet: no fault run of this row's RTL was made
+   * - load after a store outside the DTCMs (device and memory attribute, same and other
+       granule)
+     - ``ext_axi_order``: each store-load pair timed at two write-response latencies: the
+       load that must wait takes exactly their difference more, the others the same
+     - ``od_biu``: a data read from device memory no longer ordered behind the writes to device
+       memory awaiting B (the device arm of the ordering compare set to 0), on the RTL of the
+       external-access pipeline: caught, the device load after a device store takes the same
+       cycles at both write-response latencies (check 2)
+   * - store through the AXI master port: no stall with room, a full write queue
+       (``Cfg.wq_entries``)
+     - ``ext_wq``: with AW held, ``wq_entries`` device stores one cycle each; with the write
+       credits used up, the queue's last entry taken behind a DTCM store, one cycle each;
+       ``wq_entries`` + 2 stall until the hold ends (asserted as a stall of more than half the
+       hold: the cycle an entry leaves the queue is not a figure of the timing chapter); every
+       word read back, one write per address
+     - ``od_ext_access``: the E2 room estimate one entry short (``wq_room`` against
+       ``wq_entries`` - 1), on the RTL of the external-access pipeline: survived the program's
+       first version (stores only back to back, the bus interface unit taking the first one
+       from the queue); caught by block 1b (write credits used up, a DTCM store before the
+       queue's last entry): the assertion ``a_hold_e2_empty`` of ``od_stage_w`` fails
+   * - data-read timeout, ``BUSTO``
+     - ``ext_busto``: the CSR's reset value, minimum and width; the fault cycle against an
+       error response's, exactly, at ``BUSTO`` = 16, 40 and 1024 (late window), then at 40 in
+       both silent windows; the late beat dropped and the next AXI load served; accesses
+       after the silent reads
+     - ``od_biu``: the timeout one cycle late (its compare against BUSTO + 1), on the RTL of
+       the external-access pipeline: caught, the fault at BUSTO = 16 one cycle after its figure
+       (check 23)
+   * - mispredict behind an external load that traps at W (the W flush must win)
+     - ``ext_mispredict``: misaligned, peripheral-error and SLVERR loads with a mispredicting
+       branch next, behind a pair partner, and one and two DTCM loads behind (its first E1
+       cycle in the load's first W cycle and after it); the reference model checks every
+       trap and instruction
+     - ``od_pipe_ctrl``: the E1 mispredict's redirect ahead of the W flush (the first two arms
+       of the redirect multiplexer swapped; the multiplexer is the same before and with the
+       external-access pipeline), applied before it: caught, the branch one DTCM load behind a
+       misaligned device load redirects over the load's trap (reference model mismatch); a
+       version of the program with the branch only next to the load and behind a pair partner
+       passed it
+   * - interrupt entry with an issued device or memory load
+     - ``ext_irq``: entry moves with the slave latency for a device load (mepc after it, read
+       once), not for a memory load (mepc the load, read twice)
+     - ``od_ext_access``: an issued memory load no longer abandonable (``w_abandonable_o``
+       without its memory term), on the RTL of the external-access pipeline: caught, the memory
+       load's entry waits for it (mepc after the load, check 86)
+   * - debug halt with an issued device, memory or silent load
+     - ``dbg_ext`` (``+dbg_check=ext``, ``od_dbg_check_ext``): halt requested while the AR is
+       outstanding; ``DBG_DPC`` after the device load, at the memory load, at the trap
+       handler after the timeout
+     - not applied yet: no fault run of this row's RTL was made
+   * - store errors under a full write queue
+     - ``ext_berr_wq`` (``+expect_berr_each``): every failing store's bus-error pulse with its
+       address (reference model), the handler's first record
+     - ``od_biu``: the bus-error pulse suppressed in the cycle after another one (back-to-back
+       errors merged), applied before the external-access pipeline: caught, three failing
+       stores without their pulse
+   * - random streams
+     - kind ``ext`` (both configurations, 14 seeds): device, memory and SLVERR AXI accesses of
+       every size, store-load pairs, peripheral and ITCM accesses, interrupts
+     - not applied
+   * - ``make bench``
+     - ``bench_poll`` (cycles per iteration, goal 3), ``bench_engine`` (cycles per command and
+       per store at slave latency 4, goal one cycle per store); printed, not asserted
+     - not applied
 
 Mandatory corner cases
 ======================
@@ -666,7 +769,7 @@ happened.
      - a debug step whose one instruction is a loop end
 
 TCM ECC (unit test)
-============
+===================
 
 SECDED ECC of the TCMs (TCM page, section "ECC") is built for the next release with
 ``Cfg.tcm_ecc`` = 1 and tested in its unit only: ``od_tcm_tb`` (``dv/unit/tcm``, in
@@ -742,7 +845,7 @@ these tests: the top-level programs ``fir`` (also ``+load=axi``), ``lsu_cross`` 
 +axi_readback``) and ``bench_fir`` gave the cycle counts of the design before ECC on
 npu-control, and ``fir``, ``lsu_cross``, ``plxy_axi_both`` and ``loads_stores`` on
 sensor-hub (one run each, not part of a make target).
-=======
+
 Instruction trace
 =================
 
