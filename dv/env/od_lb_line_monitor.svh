@@ -1,16 +1,15 @@
 // od_lb_line_monitor: ITCM reads of a locked loop's lines, per iteration, for a program that
-// defines the table lb_lines (words: n, the minimum number of iterations, the pc of the
-// instruction whose retirement starts the count (the LB.LOCK before the loop), then n line
-// addresses, the first the loop's head). Reads and back edges before that are not counted. The loop-buffer page's guarantee: a line executed
-// while lock-on-fill is on is held from then on, so once a locked loop has run its first
-// iteration none of its lines is read from the ITCM again, whatever else fills the buffer.
-// Both ITCM core read ports count (the line port and the next-line port of a target in a
-// line's last halfword), each read of a listed line in the grant cycle. An iteration starts
-// when an instruction that does not trap retires with the loop's head as its next pc from
-// inside one of the lines (a back edge; a return from an interrupt or a call of the loop
-// does not count). At the end the monitor prints the reads of each iteration and fails the
-// test when a line was read after the first back edge or when fewer back edges than the
-// table's minimum were seen.
+// defines the table lb_lines (words: n, the minimum number of iterations, the pc of the instruction
+// whose retirement starts the count (the LB.LOCK before the loop), then n line addresses, the first
+// the loop's head). Reads and back edges before that are not counted. The loop-buffer page's
+// guarantee: a line executed while lock-on-fill is on is held from then on, so once a locked loop
+// has run its first iteration none of its lines is read from the ITCM again, whatever else fills
+// the buffer. Both ITCM core read ports count (the line port and the next-line port of a target in
+// a line's last halfword), each read of a listed line in the grant cycle. An iteration starts when
+// an instruction that does not trap retires with the loop's head as its next pc from inside one of
+// the lines (a back edge; a return from an interrupt or a call of the loop does not count). At the
+// end the monitor prints the reads of each iteration and fails the test when a line was read after
+// the first back edge or when fewer back edges than the table's minimum were seen.
 class od_lb_line_monitor;
   localparam int unsigned MaxLines = 16;
   localparam int unsigned MaxReport = 64;

@@ -1,14 +1,14 @@
 // od_fetch_axi_fv: formal harness of the AXI line prefetch of the front end and its credits.
 //
-// od_fetch_axi in front of a real od_biu, in the configuration CfgSel selects (0 npu-control:
-// four reads outstanding; 1 sensor-hub: two; one proof task each), with free data
-// requests on the BIU's data side and a free AXI slave. The proof covers the assertions written
-// in od_fetch_axi (held lines within Cfg.axi_max_reads, the lines ahead of F1 and the buffered
-// lines among the held ones, room in the line buffer for every response, no restart while F2
-// waits, F2 taking only present data) and in od_biu (credit counters, discard counter, AXI
-// stability); the slave's obligations are od_axi_slave_fv's. The front end's side is modelled as od_fetch drives it: F2 holds at most one line
-// taken from the stream, waits for its data while it is not buffered, and is dropped by the
-// registered redirect; F1 wants a line only while F2 does not wait; a line F1 takes may be
+// od_fetch_axi in front of a real od_biu, in the configuration CfgSel selects (0 npu-control: four
+// reads outstanding; 1 sensor-hub: two; one proof task each), with free data requests on the BIU's
+// data side and a free AXI slave. The proof covers the assertions written in od_fetch_axi (held
+// lines within Cfg.axi_max_reads, the lines ahead of F1 and the buffered lines among the held ones,
+// room in the line buffer for every response, no restart while F2 waits, F2 taking only present
+// data) and in od_biu (credit counters, discard counter, AXI stability); the slave's obligations
+// are od_axi_slave_fv's. The front end's side is modelled as od_fetch drives it: F2 holds at most
+// one line taken from the stream, waits for its data while it is not buffered, and is dropped by
+// the registered redirect; F1 wants a line only while F2 does not wait; a line F1 takes may be
 // dropped in its cycle (a predicted-taken branch in F2), which ends the stream. Assumed as in
 // od_biu_fv: data requests enable a byte, the slave answers only what it accepted. Reset is
 // asserted in the first cycle.

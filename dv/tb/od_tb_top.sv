@@ -13,31 +13,29 @@ module od_tb_top #(
   parameter int CfgSel = 0
 );
 
-  // Plusargs and configuration:
-  // Plusargs: +elf=PATH (required), +watchdog=N, +trace=FILE (commit trace),
-  // +load=axi: load through the AXI slave port after reset with fetch_enable_i low (default
-  // +load=backdoor; axi with the ASAP7 RAM mapping, which has no backdoor), +load=apb: the
-  // debugger halts the core out of reset with fetch disabled, loads and resumes it (od_dbg_loader), +axi_readback:
-  // then read every loaded word back through AXI and check SLVERR, +axi_traffic=incr|fixed:
-  // self-checking DMA bursts into a free TCM region while the program runs
-  // (+axi_traffic_base=HEX, +axi_traffic_bytes=N, +axi_traffic_beats=N,
-  // +axi_traffic_bank=B; beats 64 INCR, 16 FIXED), +expect_wrap_conflict: fail unless a slave
-  // request met the core at the program's modulo wrap (symbol wrap_ybuf_last) and was granted
-  // there in that cycle, +axi_traffic=both: FIXED bursts into a
-  // free region of each DTCM (+axi_traffic_xbase=HEX for the X one). The AXI slave agent
-  // answers the master port with the memory window AxiMemBase (AxiMemBytes), loaded from the
-  // ELF file, and the device window AxiDevBase (AxiDevBytes); every other address answers
-  // SLVERR. +axi_counts: at the end, the agent's count of reads and writes of each address in
-  // the program's table axi_counts (words: n, then n records address, reads, writes) must
-  // match, and so must the totals of the device window. +reset_at=N: reset asserted in the
-  // first cycle from N cycles after fetch is enabled on in which both AXI ports have a burst in
+  // Plusargs and configuration: Plusargs: +elf=PATH (required), +watchdog=N, +trace=FILE (commit
+  // trace), +load=axi: load through the AXI slave port after reset with fetch_enable_i low (default
+  // +load=backdoor; axi with the ASAP7 RAM mapping, which has no backdoor), +load=apb: the debugger
+  // halts the core out of reset with fetch disabled, loads and resumes it (od_dbg_loader),
+  // +axi_readback: then read every loaded word back through AXI and check SLVERR,
+  // +axi_traffic=incr|fixed: self-checking DMA bursts into a free TCM region while the program runs
+  // (+axi_traffic_base=HEX, +axi_traffic_bytes=N, +axi_traffic_beats=N, +axi_traffic_bank=B; beats
+  // 64 INCR, 16 FIXED), +expect_wrap_conflict: fail unless a slave request met the core at the
+  // program's modulo wrap (symbol wrap_ybuf_last) and was granted there in that cycle,
+  // +axi_traffic=both: FIXED bursts into a free region of each DTCM (+axi_traffic_xbase=HEX for the
+  // X one). The AXI slave agent answers the master port with the memory window AxiMemBase
+  // (AxiMemBytes), loaded from the ELF file, and the device window AxiDevBase (AxiDevBytes); every
+  // other address answers SLVERR. +axi_counts: at the end, the agent's count of reads and writes of
+  // each address in the program's table axi_counts (words: n, then n records address, reads,
+  // writes) must match, and so must the totals of the device window. +reset_at=N: reset asserted in
+  // the first cycle from N cycles after fetch is enabled on in which both AXI ports have a burst in
   // flight (the core's and the slave-port traffic's), then the program reloaded and run again from
   // the start with the reference model restarted; no AXI response may be lost or duplicated.
-  // +expect_reorder (with +axi_mem_ooo): fail unless the AXI memory agent answered at least
-  // once out of order. At the end of a passing test bus_error_o must be high exactly when
-  // the reference model saw a store answered with an error; +expect_berr_each: and every
-  // store the model saw fail must have had its bus-error pulse with its address.
-  // CfgSel selects the configuration: 0 npu-control, 1 sensor-hub.
+  // +expect_reorder (with +axi_mem_ooo): fail unless the AXI memory agent answered at least once
+  // out of order. At the end of a passing test bus_error_o must be high exactly when the reference
+  // model saw a store answered with an error; +expect_berr_each: and every store the model saw fail
+  // must have had its bus-error pulse with its address. CfgSel selects the configuration: 0
+  // npu-control, 1 sensor-hub.
   import od_pkg::*;
   import od_env_pkg::*;
 

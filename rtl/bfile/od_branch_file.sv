@@ -3,18 +3,17 @@
 // the sticky saturation flag SV (DSPSTAT bit 0). x0's flags read as Z = 1, N = 0, V = 0.
 //
 // Integer ports (x_*): the register-file write ports of W, each setting Z and N of its register
-// from the value written and V from x_v_i; two never write one register in a cycle (pairing
-// rule; asserted). The debugger's write (dbg_*, only while halted) sets Z, N and V = 0. Accumulator and static-flag ports, one per
-// slot, in program order: where both slots write the same flag the younger one (the slot
-// other than w_older_slot_i) wins. SV becomes set when any port writes V = 1 and stays set
-// until a DSPSTAT write clears it. CSR port: DSPFLAGS (f [7:0], {V, N, Z} of ak in
-// [10+3k:8+3k]), DSPXV (V of xk in bit k) and DSPSTAT (SV [0]) are written at the end of the
-// cycle; CSR instructions issue alone, so a CSR write never meets a slot write (asserted).
-// Shadow stack: the frame saves f, the accumulator flags (aflags_o, DSPFLAGS[19:8] layout),
-// SV and V of x31..x1; restore_i loads them at the end of the cycle with priority over every
-// other write. Reads are the registered state: a write
-// is seen from the next cycle on, so the caller forwards flags of instructions in E1, E2, W.
-// Every flag resets to 0.
+// from the value written and V from x_v_i; two never write one register in a cycle (pairing rule;
+// asserted). The debugger's write (dbg_*, only while halted) sets Z, N and V = 0. Accumulator and
+// static-flag ports, one per slot, in program order: where both slots write the same flag the
+// younger one (the slot other than w_older_slot_i) wins. SV becomes set when any port writes V = 1
+// and stays set until a DSPSTAT write clears it. CSR port: DSPFLAGS (f [7:0], {V, N, Z} of ak in
+// [10+3k:8+3k]), DSPXV (V of xk in bit k) and DSPSTAT (SV [0]) are written at the end of the cycle;
+// CSR instructions issue alone, so a CSR write never meets a slot write (asserted). Shadow stack:
+// the frame saves f, the accumulator flags (aflags_o, DSPFLAGS[19:8] layout), SV and V of x31..x1;
+// restore_i loads them at the end of the cycle with priority over every other write. Reads are the
+// registered state: a write is seen from the next cycle on, so the caller forwards flags of
+// instructions in E1, E2, W. Every flag resets to 0.
 //
 // Latency: one cycle from a write to the read outputs; no handshake.
 module od_branch_file

@@ -1,26 +1,23 @@
 // od_biu: bus interface unit, the AXI4 64-bit master of instruction fetch and data accesses.
 //
-// Requests (od_biu_req_t): gnt is combinational in the request cycle; the data side's grant
-// is formed from its request and registers only (never from fetch's request or an AXI input),
-// fetch's from its request, registers and the data grant. An accepted request is on AR, or AW
-// and W, from the next cycle, out of spill registers. Single beats, INCR: fetch size 3 at
-// addr[31:3], ARID 0; data ARID/AWID 1, size and low address bits from be. AxPROT = {fetch,
-// secure, priv_m}; AxCACHE 0000 in a device region (od_axi_device), else 0010 for reads and
-// 0011 for writes. Credits: Cfg.axi_max_reads reads and Cfg.axi_max_writes writes, each held
-// from the grant to the R or B handshake (a data read's until it ends). Fetch and data reads
-// alternate on a conflict (fetch_prio_q: fetch lost the last one). Ordering: a data read from
-// device memory is not granted while a write to device memory awaits its B, one from memory
-// not while a write to its 8-byte granule does; a write waits for the live data reads. r_ready and b_ready are always high: an R
-// handshake in cycle c gives rvalid, rdata and err (SLVERR or DECERR) in c+1 on the side of its
-// ID, in request order per side. Data-read timeout: a data read without its R beat busto_i
-// cycles after its grant ends with rvalid and err in the next cycle; data_abandon_i ends the
-// outstanding data read the same way in the next cycle (the requester ignores it). An ended
-// read's R beat, when it comes, is dropped (ddisc_q, the data beats to drop: one ID, in
-// order), and it holds no credit. Flush: a fetch read granted before the ifetch_flush_i cycle
-// gives no rvalid from the flush cycle on; one granted in it is kept. Writes are posted;
-// wr_pending_o is high from a write's grant to its B. A B handshake with SLVERR or DECERR in
-// cycle c gives a one-cycle bus_err_o pulse in c+1 with bus_err_addr_o the failing write's
-// address in that cycle; one pulse per error.
+// Requests (od_biu_req_t): gnt in the request cycle, the data side's from its request and
+// registers only, fetch's also from the data grant. An accepted request is on AR, or AW and W,
+// from the next cycle, out of spill registers. Single beats, INCR: fetch size 3, ARID 0; data
+// ARID/AWID 1, size and low address bits from be. AxPROT = {fetch, secure, priv_m}; AxCACHE
+// 0000 in a device region (od_axi_device), else 0010 for reads and 0011 for writes. Credits:
+// Cfg.axi_max_reads reads and Cfg.axi_max_writes writes, each held from the grant to the R or B
+// handshake (a data read's until it ends). Fetch and data reads alternate on a conflict
+// (fetch_prio_q: fetch lost the last one). Ordering: a data read from device memory is not granted
+// while a write to device memory awaits its B, one from memory not while a write to its 8-byte
+// granule does; a write waits for the live data reads. r_ready and b_ready are always high: an R
+// handshake in cycle c gives rvalid, rdata and err (SLVERR or DECERR) in c+1 on the side of its ID,
+// in request order per side. Data-read timeout: a data read without its R beat busto_i cycles after
+// its grant ends with rvalid and err in the next cycle; data_abandon_i ends the outstanding data
+// read the same way in the next cycle (the requester ignores it). An ended read's R beat, when it
+// comes, is dropped (ddisc_q, the data beats to drop: one ID, in order), and it holds no credit.
+// Flush: a fetch read granted before the ifetch_flush_i cycle gives no rvalid from it on. Writes
+// are posted; wr_pending_o from a write's grant to its B. A B with SLVERR or DECERR in cycle c
+// gives one bus_err_o pulse in c+1 with bus_err_addr_o the failing write's address.
 module od_biu
   import od_pkg::*;
 #(
@@ -194,7 +191,8 @@ module od_biu
   assign fetch_want = ifetch_req_i.req && rd_credit && ar_in_ready;
   assign data_rd_want = data_req_i.req && !data_req_i.we && rd_credit && ar_in_ready &&
                         order_ok &&
-                        ((DiscW + 1)'(ddisc_q) + (DiscW + 1)'(data_rd_out_q) < (DiscW + 1)'(DiscMax));
+                        ((DiscW + 1)'(ddisc_q) + (DiscW + 1)'(data_rd_out_q) <
+                         (DiscW + 1)'(DiscMax));
   // A write waits until every live data read has its R beat (the requester's stores never
   // overtake its loads; an ended read does not hold it).
   assign data_wr_want = data_req_i.req && data_req_i.we && wr_credit && aw_in_ready &&

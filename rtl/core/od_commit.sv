@@ -3,21 +3,20 @@
 // entry and return, FENCE.I, and the CSR file (od_csr) with the CSR instruction of the pair.
 //
 // Exceptions are precise: the older W instruction with an exception traps and the younger is
-// squashed; a younger one with an exception traps after the older retires. flush_o (trap,
-// mret, FENCE.I or a PMP CSR write, after which fetch is checked again) squashes E2, E1, D
-// and the front end in the same cycle and redirects fetch to flush_pc_o. Combinational from
-// the W registers; the CSR file updates at the end of the cycle (DSPSTAT, DSPFLAGS: branch
-// file). FP flags of the W instruction go to fflags; frm_o is the rounding mode.
-// Interrupts (od_trap): an entry is taken after this cycle's retiring instructions, or before
-// a CSR, system or loop-unit instruction or an abandonable external load in W (which then
-// does not retire and runs again), when W holds no exception, MRET or waiting device load; it flushes like a trap, as does a
-// re-vector. An MRET of a handler pops the shadow stack or tail-chains; one that finds every
-// frame spilled traps with EXC_SHADOW_OVERFLOW (mtval 1). entry_o reports an entry.
-// WFI retires when an external interrupt is pending and enabled (irq_pending_i or the
-// request, mie.MEIE) or a debug halt is requested; until then it holds W (w_hold_o; its first
-// waiting cycle flushes after it) and sleeping_o, a flop, stalls E1. dbg_exec_i (an injected
-// W instruction): no counter, trap-unit or flush effect; MRET is illegal; an exception takes
-// no trap and is reported on dbg_exc_o with its cause.
+// squashed; a younger one with an exception traps after the older retires. flush_o (trap, mret,
+// FENCE.I or a PMP CSR write, after which fetch is checked again) squashes E2, E1, D and the front
+// end in the same cycle and redirects fetch to flush_pc_o. Combinational from the W registers; the
+// CSR file updates at the end of the cycle (DSPSTAT, DSPFLAGS: branch file). FP flags of the W
+// instruction go to fflags; frm_o is the rounding mode. Interrupts (od_trap): an entry is taken
+// after this cycle's retiring instructions, or before a CSR, system or loop-unit instruction or an
+// abandonable external load in W (which then does not retire and runs again), when W holds no
+// exception, MRET or waiting device load; it flushes like a trap, as does a re-vector. An MRET of a
+// handler pops the shadow stack or tail-chains; one that finds every frame spilled traps with
+// EXC_SHADOW_OVERFLOW (mtval 1). entry_o reports an entry. WFI retires when an external interrupt
+// is pending and enabled (irq_pending_i or the request, mie.MEIE) or a debug halt is requested;
+// until then it holds W (w_hold_o; its first waiting cycle flushes after it) and sleeping_o, a
+// flop, stalls E1. dbg_exec_i (an injected W instruction): no counter, trap-unit or flush effect;
+// MRET is illegal; an exception takes no trap and is reported on dbg_exc_o with its cause.
 module od_commit
   import od_pkg::*;
   import od_core_pkg::*;

@@ -1,21 +1,20 @@
 // od_core: back end of the Omaha-DSP pipeline (D, E1, E2, W) and the units that span stages.
 //
-// od_stage_d: decode, register files, issue (issue_count_o to the align unit in the same
-// cycle), the E1 registers with the branch targets formed in D. od_stage_e1: forwarding, the
-// ALUs, branch resolution, MUL, DIV, FPU and DSP pipe, the E2 registers. od_mem_pipe: AGU and
-// LSU of pipe 0. od_stage_w: the E2-to-W step, the W registers, accesses outside the TCMs,
-// od_commit, the register-file writes and the retirement port (rvfi_o reports the
-// instructions that left W in the previous cycle). Here: od_pipe_ctrl (stall, kill, flush,
-// redirect_o), od_hwloop (loop state at E1 and W), od_pmp (CSRs at W, load and store checks
-// in E1, fetch-line check in F2 through pmp_if_*), od_dbg_ctrl (halt, resume, step,
-// breakpoints, EBREAK and watchpoint halts, GPR port, instruction injection) and od_debug_watch
-// (watchpoint compare in E2). Latencies: ALU, SIMD, flag results: no stall;
-// load, MUL, ACC.EXT results and the dynamic flags of loads and MAC-unit instructions: one
+// od_stage_d: decode, register files, issue (issue_count_o to the align unit in the same cycle),
+// the E1 registers with the branch targets formed in D. od_stage_e1: forwarding, the ALUs, branch
+// resolution, MUL, DIV, FPU and DSP pipe, the E2 registers. od_mem_pipe: AGU and LSU of pipe 0.
+// od_stage_w: the E2-to-W step, the W registers, accesses outside the TCMs, od_commit, the
+// register-file writes and the retirement port (rvfi_o reports the instructions that left W in the
+// previous cycle). Here: od_pipe_ctrl (stall, kill, flush, redirect_o), od_hwloop (loop state at E1
+// and W), od_pmp (CSRs at W, load and store checks in E1, fetch-line check in F2 through pmp_if_*),
+// od_dbg_ctrl (halt, resume, step, breakpoints, EBREAK and watchpoint halts, GPR port, instruction
+// injection) and od_debug_watch (watchpoint compare in E2). Latencies: ALU, SIMD, flag results: no
+// stall; load, MUL, ACC.EXT results and the dynamic flags of loads and MAC-unit instructions: one
 // stall at distance 1; MAC to MAC on one accumulator: none; CSR read and FPU results: two. A
-// mispredict in E1 redirects the front end in the same cycle, a flush from W likewise; the
-// front end registers the redirect. Handshakes: the DTCM claims and the E1 stall come from
-// flops; accesses outside the DTCMs issue from E2 or W and wait at W from flops. WFI waits for an interrupt in
-// od_commit, which drives sleeping_o.
+// mispredict in E1 redirects the front end in the same cycle, a flush from W likewise; the front
+// end registers the redirect. Handshakes: the DTCM claims and the E1 stall come from flops;
+// accesses outside the DTCMs issue from E2 or W and wait at W from flops. WFI waits for an
+// interrupt in od_commit, which drives sleeping_o.
 module od_core
   import od_pkg::*;
   import od_core_pkg::*;

@@ -1,12 +1,13 @@
 // od_stage_w: the E2-to-W step and the W stage of the back end.
 //
-// E2 -> W: load data, its flags and its precise fault (pipe 0), the MUL result (pipe 1). W:
-// the W registers, loads and stores outside the DTCMs (od_ext_access: a load's response is
-// loaded into its W register), the results and flags of the MAC unit and the FPU, od_commit (precise exceptions, retirement, CSRs, interrupt entry and return), the
-// loop-unit commits at W, the flush from W, the register-file write ports and the retirement
-// port (od_retire). Debug: the watchpoint hits of pipe 0 step from E2 into W with the W
-// registers; a retiring hit refetches after the W pair (as a loop CSR write does) and is
-// reported on wp_hit_o; an instruction the debugger injected is not reported on rvfi_o.
+// E2 -> W: load data, its flags and its precise fault (pipe 0), the MUL result (pipe 1). W: the W
+// registers, loads and stores outside the DTCMs (od_ext_access: a load's response is loaded into
+// its W register), the results and flags of the MAC unit and the FPU, od_commit (precise
+// exceptions, retirement, CSRs, interrupt entry and return), the loop-unit commits at W, the flush
+// from W, the register-file write ports and the retirement port (od_retire). Debug: the watchpoint
+// hits of pipe 0 step from E2 into W with the W registers; a retiring hit refetches after the W
+// pair (as a loop CSR write does) and is reported on wp_hit_o; an instruction the debugger injected
+// is not reported on rvfi_o.
 //
 // Latency: W holds (from flops) while an external load waits for its response or a store for
 // room in the write queue, and while a WFI waits; E2 is empty then. The younger pipe-1

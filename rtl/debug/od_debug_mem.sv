@@ -2,23 +2,22 @@
 //
 // Debugger port (dbg_req_i/dbg_rsp_o, from od_debug_core): req held until gnt; every granted
 // access, read or write, answers with one rvalid (err, rdata) one or more cycles later. TCM
-// addresses go to that TCM's slave port, shared with the AXI slave by a round-robin arbiter
-// per port (od_tcm_port_arb, requester 0 the AXI slave, 1 the debugger): a requester the TCM refused
-// keeps the port until granted, and each waits at most one grant of the other. A TCM read
-// answers in the cycle after its grant with the TCM's data; a TCM write with rvalid alone.
-// The core-local peripheral region answers err at once (gnt, then rvalid with err). Any other
-// address goes to the BIU's data port, where the core's requests have priority (the core is
-// halted, so it does not compete; its reads still outstanding are answered first, in order,
-// tracked per read in a FIFO of owners). A debugger write is offered only when no write is
-// pending and answers once every B has returned (wr_pending low), with err when a bus-error
-// event came meanwhile; that event is kept off bus_err_o. The debugger raises a new request
-// while its AXI access is still open (read without data, write without its B) only after it
-// abandoned that access (timeout): the open read then counts as stale, and as many debugger
-// read responses as there are stale reads are dropped (the BIU answers reads in order); an
-// abandoned write's B and bus-error event are dropped until wr_pending falls. So a response
-// that never comes blocks no later access.
-// Latency: TCM 1 cycle after the grant; AXI as the BIU. All outputs are combinational from
-// the inputs and registers; gnt follows the TCM's or the BIU's combinational gnt.
+// addresses go to that TCM's slave port, shared with the AXI slave by a round-robin arbiter per
+// port (od_tcm_port_arb, requester 0 the AXI slave, 1 the debugger): a requester the TCM refused
+// keeps the port until granted, and each waits at most one grant of the other. A TCM read answers
+// in the cycle after its grant with the TCM's data; a TCM write with rvalid alone. The core-local
+// peripheral region answers err at once (gnt, then rvalid with err). Any other address goes to the
+// BIU's data port, where the core's requests have priority (the core is halted, so it does not
+// compete; its reads still outstanding are answered first, in order, tracked per read in a FIFO of
+// owners). A debugger write is offered only when no write is pending and answers once every B has
+// returned (wr_pending low), with err when a bus-error event came meanwhile; that event is kept off
+// bus_err_o. The debugger raises a new request while its AXI access is still open (read without
+// data, write without its B) only after it abandoned that access (timeout): the open read then
+// counts as stale, and as many debugger read responses as there are stale reads are dropped (the
+// BIU answers reads in order); an abandoned write's B and bus-error event are dropped until
+// wr_pending falls. So a response that never comes blocks no later access. Latency: TCM 1 cycle
+// after the grant; AXI as the BIU. All outputs are combinational from the inputs and registers; gnt
+// follows the TCM's or the BIU's combinational gnt.
 module od_debug_mem
   import od_pkg::*;
 #(

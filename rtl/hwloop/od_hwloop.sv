@@ -2,11 +2,9 @@
 //
 // W (architectural): LPSTARTk, LPENDk, LPCOUNTk and LBCTL. LP.SETUP writes loop k when it
 // commits; a committed instruction decrements the loops its E1 step decremented (e1_dec_o,
-// carried to W as w_dec_i), since the E1 copy is exact in program order; only an instruction
-// that changes the loop registers at W before its own step (a CSR write of a loop register,
-// an interrupt return) is stepped again at W. CSR writes of 0x804..0x80A and 0x80C are
-// performed here, the read value is csr_rdata_o for csr_addr_i. LB.LOCK and LB.UNLOCK commit
-// here.
+// carried to W as w_dec_i); only an instruction that changes the loop registers at W before
+// its own step (a loop CSR write, an interrupt return) is stepped again at W. CSR writes of
+// 0x804..0x80A and 0x80C, reads (csr_rdata_o), LB.LOCK and LB.UNLOCK are performed here.
 // E1 (speculative, exact in program order): a copy of the loop registers that every
 // instruction leaving E1 steps. From it the E1 instructions learn whether a back edge follows
 // them (e1_back_o, e1_target_o: the core resolves it like a branch), an LP.SETUP is checked
@@ -18,9 +16,8 @@
 // loops inactive (all registers 0) in t, and the architectural registers at the end of t + 1,
 // after the shadow stack has captured them and LBCTL.LOCK with the commits of t. A return
 // (irq_restore_i, MRET at W) loads the frame's loops before the MRET's step, and LBCTL.LOCK.
-// Timing: the E1 and W copies keep registered count flags (0, 1, 2); every decision uses
-// them, and each cycle ends in one subtract per loop. Latency: an LP.SETUP's registers reach
-// the front end with its E1 redirect; the architectural ones change at the end of its W.
+// Timing: registered count flags (0, 1, 2) in both copies, one subtract per loop and cycle.
+// Latency: LP.SETUP reaches the front end with its E1 redirect, the W copy at its W's end.
 module od_hwloop
   import od_pkg::*;
   import od_hwloop_pkg::*;

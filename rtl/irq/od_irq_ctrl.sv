@@ -88,8 +88,8 @@ module od_irq_ctrl
   //   0x1000 + 4i SRC_CFG[i] RW i = 0..64: [3:0] PRIO (0..15), [7:4] MLIMIT, [11:8] MSTEP,
   //                             [12] MDIR (0 raise, 1 lower), [13] MEN, [31:16] MPERIOD
   //                             (cycles per step, 0 = no morphing); [15:14] read 0
-  //   0x2000 + 4i SRC_VEC[i] RW i = 0..64: [31:2] HANDLER (handler address [31:2]), [0] HWV hardware
-  //                             vectoring enable; [1] reads 0; reset 0
+  //   0x2000 + 4i SRC_VEC[i] RW i = 0..64: [31:2] HANDLER (handler address [31:2]), [0] HWV
+  //                             hardware vectoring enable; [1] reads 0; reset 0
   // Pending in cycle t+1: source 64: IC_BERR.FLAG; level source: its synchronized input of
   // cycle t; edge source:
   // set by a rising synchronized input in t or a software set, else cleared by an ack of the

@@ -732,8 +732,8 @@ module od_biu_tb #(
     $display("biu: coverage: %0d fetch grants in a flush cycle", cov_gnt_in_flush);
     goals_ok = (cov_rd_peak == MaxReads) && (cov_wr_peak == MaxWrites) &&
                (cov_r_out_of_order > 0) && (cov_fetch_err > 0) && (cov_data_rd_err > 0) &&
-               (cov_wr_err > 0) && (cov_discarded > 0) && (cov_err_events > 0) && (cov_resets >= 3) &&
-               (cov_gnt_in_flush > 0);
+               (cov_wr_err > 0) && (cov_discarded > 0) && (cov_err_events > 0) &&
+               (cov_resets >= 3) && (cov_gnt_in_flush > 0);
     // every attribute combination: read and write, memory and device, user and machine mode
     for (int w = 0; w < 2; w++) begin
       for (int d = 0; d < 2; d++) begin

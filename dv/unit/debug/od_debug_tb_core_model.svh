@@ -1,19 +1,19 @@
 // od_debug_tb_core_model: behavioural core on the core side of the debug unit (clk domain).
 //
-// Runs instructions of 1 to 6 cycles at random pcs (mostly from PC_SET), each with an
-// optional load or store to a random DATA_SET word and a rare EBREAK. At a boundary it halts:
-// before an instruction whose pc matches an enabled breakpoint (not the first instruction
-// after a resume or step), after an instruction whose access matches an enabled watchpoint of
-// that kind, at an EBREAK when ebreak_halt is set (pc of the EBREAK), after the one instruction
-// of a step, and on halt_req after a random drain of 0 to 5 cycles. Priority at the end of an
-// instruction: EBREAK, watchpoint, step. A resume or step pulse drops halted 1 to 3 cycles
-// later. Register port: acknowledge 1 to 4 cycles after the request; an injected instruction
-// that raises an exception (reg_exc_code) fails with {1, code} as read data. Memory port: grant after 0 to 3
-// cycles, rvalid (read data) 1 to 3 cycles after the grant of a read or a write, with err for a
-// fault (outside MEM_BASE..MEM_WORDS); in the hang window (HANG_BASE) no grant, or rvalid only
-// HANG_LATE cycles after the grant, beyond the memory timeout. Halt entries wait while a reset is low and for 8
-// cycles after both are high, so that the debug unit's counts are defined. Every status change
-// is logged with its time for the scoreboard, which also reads the pulse counts.
+// Runs instructions of 1 to 6 cycles at random pcs (mostly from PC_SET), each with an optional load
+// or store to a random DATA_SET word and a rare EBREAK. At a boundary it halts: before an
+// instruction whose pc matches an enabled breakpoint (not the first instruction after a resume or
+// step), after an instruction whose access matches an enabled watchpoint of that kind, at an EBREAK
+// when ebreak_halt is set (pc of the EBREAK), after the one instruction of a step, and on halt_req
+// after a random drain of 0 to 5 cycles. Priority at the end of an instruction: EBREAK, watchpoint,
+// step. A resume or step pulse drops halted 1 to 3 cycles later. Register port: acknowledge 1 to 4
+// cycles after the request; an injected instruction that raises an exception (reg_exc_code) fails
+// with {1, code} as read data. Memory port: grant after 0 to 3 cycles, rvalid (read data) 1 to 3
+// cycles after the grant of a read or a write, with err for a fault (outside MEM_BASE..MEM_WORDS);
+// in the hang window (HANG_BASE) no grant, or rvalid only HANG_LATE cycles after the grant, beyond
+// the memory timeout. Halt entries wait while a reset is low and for 8 cycles after both are high,
+// so that the debug unit's counts are defined. Every status change is logged with its time for the
+// scoreboard, which also reads the pulse counts.
 class od_debug_tb_core_model;
   virtual od_debug_tb_core_if vif;
   int unsigned num_bp;

@@ -1,20 +1,20 @@
 // od_pmp_tb: unit testbench of physical memory protection (od_pmp), self-checking in every
 // cycle against od_pmp_model, which is written from the RISC-V privileged architecture.
 //
-// Each cycle (inputs at the falling edge, checks 1 ns later, CSR writes at the rising edge):
-// a CSR access at a random address with a random write (od_pmp_stim), a random privilege
-// (M or U), a fetch line, a load and a store. Checked every cycle: csr_hit_o and csr_rdata_o;
-// each fetch fault bit against the model's 4-byte X access of that half of the line; the load
-// and store faults against the model's R and W accesses of the access bytes, except that a
-// store crossing a 4-byte boundary and a load crossing into the next 8-byte row must fault
-// (the unit's documented rule; a load crossing a 4-byte boundary within its row is checked
-// against the model's access of all its bytes). Epochs: a reset (under traffic: inputs keep changing while it is held), a burst
-// of CSR writes, then mixed traffic; the lock probability rises from epoch to epoch, so
-// later epochs run with many locked regions and writes to them. Plusargs: +CYCLES=n total
-// cycles (default 120000), +seed=n. Parameter CfgSel: 0 npu-control, 1 sensor-hub. Prints
-// "pmp: N checks, M mismatches" and a coverage summary; fails on a mismatch, on too few
-// checks, or when a stimulus class (locked writes, reserved writes, each mode deciding an
-// access, partial matches, U no-match faults) was never exercised.
+// Each cycle (inputs at the falling edge, checks 1 ns later, CSR writes at the rising edge): a CSR
+// access at a random address with a random write (od_pmp_stim), a random privilege (M or U), a
+// fetch line, a load and a store. Checked every cycle: csr_hit_o and csr_rdata_o; each fetch fault
+// bit against the model's 4-byte X access of that half of the line; the load and store faults
+// against the model's R and W accesses of the access bytes, except that a store crossing a 4-byte
+// boundary and a load crossing into the next 8-byte row must fault (the unit's documented rule; a
+// load crossing a 4-byte boundary within its row is checked against the model's access of all its
+// bytes). Epochs: a reset (under traffic: inputs keep changing while it is held), a burst of CSR
+// writes, then mixed traffic; the lock probability rises from epoch to epoch, so later epochs run
+// with many locked regions and writes to them. Plusargs: +CYCLES=n total cycles (default 120000),
+// +seed=n. Parameter CfgSel: 0 npu-control, 1 sensor-hub. Prints "pmp: N checks, M mismatches" and
+// a coverage summary; fails on a mismatch, on too few checks, or when a stimulus class (locked
+// writes, reserved writes, each mode deciding an access, partial matches, U no-match faults) was
+// never exercised.
 `timescale 1ns / 1ps
 module od_pmp_tb
   import od_pkg::*;
