@@ -23,6 +23,7 @@ describes the design as specified. Each unit page carries a status line; a unit 
    integration
    test_plan
    units/fetch
+   units/icache
    units/align
    units/loop_buffer
    units/hwloop

@@ -630,6 +630,44 @@ L = 1: 88; at sensor-hub (R = 2): L = 16: 640, L = 4: 256, L = 1: 160. After a r
 first line is requested in the restart cycle and F2 takes its data from the BIU response in
 the cycle it returns, as with one line read at a time.
 
+Instruction cache
+=================
+
+Specified for the instruction cache (instruction-cache page); the cache is not yet in the
+fetch path of this release, so these rows hold for AXI code once it is integrated. *L* is the
+slave's read latency (AR handshake to R beat), beats back to back; *k* is the word of the
+32-byte line that F2 waits for (0 to 3).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Cycles
+   * - fetch word in a valid cache line (hit)
+     - every row of this chapter as for the ITCM (mispredict 3, predicted-taken branch at
+       most one bubble, pairing, loop back edge, interrupt entry)
+   * - miss, fill buffer free: F2 word after the F2 cycle a hit would have
+     - L + 2 + k
+   * - further words of the missed line
+     - each from the buffer or its beat; F1 holds in the cycle the waited-for beat arrives
+       (as for an AXI line today)
+   * - line write after a refill's last beat
+     - 1 F1 cycle with no lookup
+   * - miss while the fill buffer is busy
+     - waits for that refill's last beat and line write, then L + 2 + k
+   * - uncacheable (device) fetch word
+     - L + 2 after the F2 cycle, every time (single beat, never prefetched)
+   * - FENCE.I invalidate (all valid bits)
+     - 0 beyond the FENCE.I row: cleared at the end of the cycle the core signals it
+   * - ``ICINVA``; debug data read; each preload line's lookup
+     - 1 F1 cycle with no lookup each
+   * - ``ICINVSW``, ``ICCTL.INVALL``, ``ICCTL.UNLOCKALL``
+     - 0: at the end of the write cycle
+   * - preload of n lines, nothing else missing
+     - per line 1 + (L + 2 + 3) + 1 cycles after the previous line's write: lookup, burst,
+       line write
+
 Interrupt entry: at most 12 cycles
 ==================================
 
