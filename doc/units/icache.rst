@@ -217,7 +217,7 @@ cycle for its lookup (in a cycle in which the fill buffer is free and F2 waits f
 and then a refill like a miss's, fetch misses going first: a line already in ``ICCTL.WAY`` is
 only locked; a line in the other way is invalidated there and loaded into ``ICCTL.WAY``; a
 line whose set holds a valid locked line of another address in ``ICCTL.WAY`` is skipped
-(``ICSTAT.PLSKIP``). A preload line with a bus error is left invalid and unlocked
+(``ICSTAT.PLSKIP``). A preload line with a bus error is not loaded: the way keeps its line
 (``ICSTAT.PLERR``). Preload lines of device regions are skipped. ``ICCTL.UNLOCKALL`` clears
 every lock bit in one cycle.
 

@@ -540,6 +540,26 @@ package od_pkg;
   } od_biu_req_t;
 
   // ------------------------------------------------------------------------------------------
+  // Instruction cache: burst reads of the bus interface unit's fetch port. A request is held
+  // until gnt; its beats return in order, from the BIU's flops.
+  // ------------------------------------------------------------------------------------------
+  typedef struct packed {
+    logic        req;
+    logic [31:3] addr;    // first beat's word address (line-aligned for a line)
+    logic [1:0]  len;     // beats minus one: 3 for a 32-byte line, 0 for an uncacheable word
+    logic        device;  // device region: ARCACHE 0000
+    logic        priv_m;  // access made in machine mode (AxPROT[0])
+  } od_icache_rd_req_t;
+
+  typedef struct packed {
+    logic               gnt;     // request accepted this cycle
+    logic               rvalid;  // one beat of the oldest granted burst
+    logic [FETCH_W-1:0] rdata;
+    logic               err;     // with rvalid: SLVERR or DECERR on the beat
+    logic               last;    // with rvalid: the burst's last beat (RLAST)
+  } od_icache_rd_rsp_t;
+
+  // ------------------------------------------------------------------------------------------
   // Retirement interface, in the layout of the RISC-V Formal Interface, one per slot, with the
   // extension's second destination and FP write.
   // ------------------------------------------------------------------------------------------

@@ -386,7 +386,6 @@ class od_icache_model #(
           int unsigned id = pl_ids[i];
           if (fill_any_err[id]) begin
             plerr = 1;
-            valid[s][wy] = 0;
           end else begin
             valid[s][wy] = 1;
             lock[s][wy] = 1;
