@@ -133,7 +133,8 @@ RANDOM_ELFS = $(foreach c,$(CONFIGS),$(foreach s,$(RANDOM_STREAMS),\
 # ---------------------------------------------------------------------------------------------
 UNIT_TBS    := axi_slave:od_axi_slave_tb biu:od_biu_tb irq:od_irq_tb mac:od_mac_tb \
                pmp:od_pmp_tb fpu:od_fpu_tb debug:od_debug_tb debug:od_debug_mem_tb \
-               loop_buffer:od_loop_buffer_tb align:od_align_tb hpm:od_hpm_tb
+               loop_buffer:od_loop_buffer_tb align:od_align_tb hpm:od_hpm_tb \
+               icache:od_icache_tb
 UNIT_LIST   := dv/unit/units.list
 UNIT_VFLAGS := --binary --timing --assert -DOD_ASSERT_ON -j 0 --x-initial unique \
                --x-assign unique --timescale 1ps/1ps lint/verilator.vlt -CFLAGS "-O1 -std=c++17"

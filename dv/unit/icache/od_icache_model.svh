@@ -82,6 +82,8 @@ class od_icache_model #(
   bit          plskip;
 
   int unsigned errors;
+  int unsigned n_hit;   // lookups that hit a valid line or the fill buffer's line
+  int unsigned n_miss;  // refills started for fetch misses
 
   function new();
     reset();
@@ -169,6 +171,7 @@ class od_icache_model #(
     fill.start = now;
     fill_beats[fill.id] = 0;
     fill_any_err[fill.id] = 0;
+    if (!device) n_miss++;
     if (!device) begin
       v = victim(set_of(waddr[31:5]), lock_it);
       fill.alloc = (v >= 0);
@@ -219,13 +222,17 @@ class od_icache_model #(
     expect_t e;
     bit [31:5] line = waddr[31:5];
     int w;
-    e = '{default: 0};
-    e.word = waddr[4:3];
+    e.kind = K_MISS;
+    e.data = '0;
+    e.perr = 0;
+    e.fill_id = 0;
+    e.word = 32'(waddr[4:3]);
     if (is_device(waddr)) begin
       e.kind = K_MISS;
     end else if (fill_hit(line)) begin
       e.kind = K_FILL;
       e.fill_id = fill.id;
+      n_hit++;
       return e;
     end else begin
       w = find(line);
@@ -234,6 +241,7 @@ class od_icache_model #(
         e.data = data[set_of(line)][w][waddr[4:3]];
         e.perr = perr[set_of(line)][w][waddr[4:3]];
         lru[set_of(line)] = 1 - w;
+        n_hit++;
         return e;
       end
       e.kind = K_MISS;
@@ -290,7 +298,7 @@ class od_icache_model #(
     int unsigned id = fill.id;
     int unsigned k = fill_beats[id];
     int unsigned lastk = fill.device ? 0 : 3;
-    if (fill.device) k = fill.waddr[4:3];
+    if (fill.device) k = 32'(fill.waddr[4:3]);
     fill_data[id][k] = d;
     fill_err[id][k] = err;
     fill_any_err[id] |= err;
