@@ -721,7 +721,9 @@ module od_icache
   // A request is held until its grant.
   a_req_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (fill_req_q && !biu_rsp_i.gnt) |=> (fill_req_q && $stable(fill_line_q)));
+                   (fill_req_q && !biu_rsp_i.gnt) |=> (fill_req_q && $stable(
+      fill_line_q
+  )));
   // The fetch unit holds F1 while F2 waits, and takes a presented word.
   a_f1_holds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -277,19 +277,27 @@ class od_icache_model #(
 
   // A burst request granted: it must be the fill's.
   function void request(bit [31:3] addr, int unsigned len, bit device);
+    bit [31:0] got = {addr, 3'b000};
+    bit [31:0] dev_exp = {fill.waddr, 3'b000};
+    bit [31:0] line_exp = {fill.line, 5'b00000};
     if (!fill.active) begin
-      report($sformatf("burst request at %h with no refill due", {addr, 3'b0}));
+      report($sformatf("burst request at %h with no refill due", got));
       return;
     end
     if (fill.requested) report("second burst request for one refill");
     fill.requested = 1;
     if (fill.device) begin
-      if ((addr != fill.waddr) || (len != 0) || !device)
-        report($sformatf("uncacheable read %h len %0d dev %0d, expected %h len 0 dev 1",
-                         {addr, 3'b0}, len, device, {fill.waddr, 3'b0}));
-    end else if ((addr != {fill.line, 2'b00}) || (len != 3) || device) begin
-      report($sformatf("refill %h len %0d dev %0d, expected %h len 3 dev 0", {addr, 3'b0},
-                       len, device, {fill.line, 5'b0}));
+      if ((got != dev_exp) || (len != 0) || !device)
+        report($sformatf(
+               "uncacheable read %h len %0d dev %0d, expected %h len 0 dev 1",
+               got,
+               len,
+               device,
+               dev_exp
+               ));
+    end else if ((got != line_exp) || (len != 3) || device) begin
+      report($sformatf(
+             "refill %h len %0d dev %0d, expected %h len 3 dev 0", got, len, device, line_exp));
     end
   endfunction
 
@@ -327,10 +335,9 @@ class od_icache_model #(
   endfunction
 
   function void inv_set_way(int unsigned s, int unsigned w);
+    bit same_line = fill.alloc && !fill.device && (set_of(fill.line) == s) && (fill.way == w);
     valid[s][w] = 0;
-    if (fill.active && (fill.start < now) && !fill.device && fill.alloc &&
-        (set_of(fill.line) == s) && (fill.way == w))
-      fill.kill = 1;
+    if (fill.active && (fill.start < now) && same_line) fill.kill = 1;
   endfunction
 
   function void inv_addr(bit [31:0] addr);
@@ -420,8 +427,8 @@ class od_icache_model #(
     if (e.kind == K_HIT) begin
       xd = e.data;
       xerr = 0;
-      if (pe != e.perr) report($sformatf("%h: parity error %0d, expected %0d", {waddr, 3'b0},
-                                         pe, e.perr));
+      if (pe != e.perr)
+        report($sformatf("%h: parity error %0d, expected %0d", {waddr, 3'b0}, pe, e.perr));
       if (e.perr) return;
     end else begin
       if (!fill_beats.exists(e.fill_id) || (e.word >= 4)) begin
@@ -433,7 +440,6 @@ class od_icache_model #(
       if (pe) report($sformatf("%h: parity error on a refill word", {waddr, 3'b0}));
     end
     if (err != xerr) report($sformatf("%h: err %0d, expected %0d", {waddr, 3'b0}, err, xerr));
-    if (!xerr && (d != xd))
-      report($sformatf("%h: data %h, expected %h", {waddr, 3'b0}, d, xd));
+    if (!xerr && (d != xd)) report($sformatf("%h: data %h, expected %h", {waddr, 3'b0}, d, xd));
   endfunction
 endclass

@@ -360,14 +360,27 @@ module od_icache_tb
               if ((d[31] != model.valid[s][w]) || (d[30] != model.lock[s][w]) ||
                   (d[29] != 1'(model.lru[s])) ||
                   (model.valid[s][w] && (d[TagW-1:0] != TagW'(model.tag[s][w]))))
-                fail($sformatf("debug tag set %0d way %0d: %h, model v%0d l%0d lru%0d tag %h",
-                               s, w, d, model.valid[s][w], model.lock[s][w], model.lru[s],
-                               model.tag[s][w]));
+                fail($sformatf(
+                     "debug tag set %0d way %0d: %h, model v%0d l%0d lru%0d tag %h",
+                     s,
+                     w,
+                     d,
+                     model.valid[s][w],
+                     model.lock[s][w],
+                     model.lru[s],
+                     model.tag[s][w]
+                     ));
             end else if (model.valid[s][w] && !model.perr[s][w][wd/2]) begin
               bit [63:0] x = model.data[s][w][wd/2];
               if (d != x[(wd%2)*32+:32])
-                fail($sformatf("debug data set %0d way %0d word %0d: %h, model %h", s, w, wd,
-                               d, x[(wd%2)*32+:32]));
+                fail($sformatf(
+                     "debug data set %0d way %0d word %0d: %h, model %h",
+                     s,
+                     w,
+                     wd,
+                     d,
+                     x[(wd%2)*32+:32]
+                     ));
             end
           end
         end
@@ -441,8 +454,12 @@ module od_icache_tb
           end
           checks++;
           if ((pass == 0) && (tp - t0 != longint'(32'(1 + Lat + k))))
-            fail($sformatf("miss of word %0d presented %0d cycles after its take, spec %0d", k,
-                           tp - t0, 1 + Lat + k));
+            fail($sformatf(
+                 "miss of word %0d presented %0d cycles after its take, spec %0d",
+                 k,
+                 tp - t0,
+                 1 + Lat + k
+                 ));
           if ((pass == 1) && (tp - t0 != 1))
             fail($sformatf("hit presented %0d cycles after its take, spec 1", tp - t0));
         end
