@@ -505,6 +505,49 @@ happened.
      - ``debug_run`` (exists, both configurations, ``+expect_corner=step_loop_end``)
      - a debug step whose one instruction is a loop end
 
+Instruction cache (unit testbench)
+==================================
+
+``dv/unit/icache`` (``od_icache_tb``, npu-control, seeds 1 to 3 with ``+CYCLES=50000`` in
+``dv/unit/units.list``; sensor-hub has no cache and no run). The reference model
+(``od_icache_model``) was written from the instruction-cache page before the RTL; the data
+it expects for a refilled word is the beat the BIU model returned for it. Checked in every
+cycle: each burst request against the model's refill (a request the model does not expect
+is a line the cache should have held), each F2 word's data, bus error and parity flag, a hit
+presented in the cycle after its lookup, the miss timing of word *k* (1 + (L + 2) + k cycles
+from the take), the line state through the debug read port (tag, valid, lock, LRU, data),
+and ``ICHIT``/``ICMISS`` against the model's counts. Not yet covered: tag parity errors (no
+injection into the tag flops), a reset under traffic, uncacheable reads with errors racing
+redirects beyond what random traffic gives, and the pass-through of the fetch unit (the
+cache is not integrated).
+
+Faults applied once each to a copy of ``rtl/icache/od_icache.sv`` and run with seed 1,
+``+CYCLES=50000`` (a build of the copy with the make rule of the unit testbenches):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Fault
+     - Change
+     - Result
+   * - a locked way replaced
+     - the victim choice takes the LRU way whether it is locked or not
+       (``if (!l[lru])`` becomes ``if (1'b1)``)
+     - killed: a lookup of a locked line missed (cycle 973)
+   * - a stale line after FENCE.I
+     - ``fence_i_i`` no longer clears the valid bits
+     - killed: a lookup after a store and FENCE.I hit the old line (cycle 492)
+   * - a stale line after an invalidate by address
+     - the ``ICINVA`` compare clears no way
+     - killed (cycle 8394)
+   * - a refill that an invalidate overtook made valid (invalidate racing a refill)
+     - the fill buffer's kill flag is never set
+     - killed (cycle 524)
+   * - a refill beat written to the wrong way
+     - the line write enables the data RAM of the other way
+     - killed: wrong data on the first hit (cycle 20)
+
 Targets
 =======
 

@@ -655,7 +655,8 @@ slave's read latency (AR handshake to R beat), beats back to back; *k* is the wo
    * - line write after a refill's last beat
      - 1 F1 cycle with no lookup
    * - miss while the fill buffer is busy
-     - waits for that refill's last beat and line write, then L + 2 + k
+     - the refill starts in the cycle after that refill's line write; word k is presented
+       L + 3 + k cycles after that start
    * - uncacheable (device) fetch word
      - L + 2 after the F2 cycle, every time (single beat, never prefetched)
    * - FENCE.I invalidate (all valid bits)
@@ -665,8 +666,8 @@ slave's read latency (AR handshake to R beat), beats back to back; *k* is the wo
    * - ``ICINVSW``, ``ICCTL.INVALL``, ``ICCTL.UNLOCKALL``
      - 0: at the end of the write cycle
    * - preload of n lines, nothing else missing
-     - per line 1 + (L + 2 + 3) + 1 cycles after the previous line's write: lookup, burst,
-       line write
+     - L + 9 per line: lookup, request in the next cycle, four beats from L + 2 cycles after
+       the grant, line write, one cycle to the next lookup
 
 Interrupt entry: at most 12 cycles
 ==================================

@@ -212,7 +212,8 @@ Way locking and preload
 Each line (set and way) has a lock bit. ``ICCTL.LOCKFILL`` locks every line a fetch refill
 writes into ``ICCTL.WAY``. A preload loads the lines from ``ICPLSTART`` to ``ICPLEND``
 (inclusive, line addresses) into ``ICCTL.WAY`` and locks them; writing ``ICPLEND`` starts it
-and ``ICSTAT.PLBUSY`` reads 1 until its last line is written. Each preload line takes one F1
+and ``ICSTAT.PLBUSY`` reads 1 from the cycle after the write until its last line is
+written. Each preload line takes one F1
 cycle for its lookup (in a cycle in which the fill buffer is free and F2 waits for no refill)
 and then a refill like a miss's, fetch misses going first: a line already in ``ICCTL.WAY`` is
 only locked; a line in the other way is invalidated there and loaded into ``ICCTL.WAY``; a
@@ -303,9 +304,11 @@ Debug read port
 ===============
 
 ``ICDBGSEL`` and ``ICDBGDATA`` read the tags and data without side effects: no valid, lock,
-LRU, counter or fill-buffer state changes. The data read takes one F1 cycle (the RAM port),
-in the cycle after the write in which the fill buffer is not writing; the result is in
-``ICDBGDATA`` two cycles after the write. The debug unit reaches the pair through its CSR
+LRU, counter or fill-buffer state changes. The read takes one F1 cycle (the lookup port
+and the RAM), two cycles after the write when no line write, invalidate compare or preload
+lookup uses the port (else later); ``ICDBGDATA`` holds a tag word from the third cycle
+after the write, a data word from the fourth, and ``ICSTAT.DBGBUSY`` reads 1 from the cycle
+after the write until then. The debug unit reaches the pair through its CSR
 access while the core is halted, as for the loop-buffer inspection.
 
 Event counters
@@ -334,12 +337,24 @@ forward ``0x7C5``-``0x7CF`` and FENCE.I; the three events to the performance cou
 Verification
 ============
 
-``dv/unit/icache`` (``od_icache_tb``, npu-control): a reference model written from this page
-before the RTL (the data returned for each fetch word and its error, which lines the cache
-holds and which a locked way keeps), random fetch streams with redirects over a small address
-pool, a BIU model with random grant and beat gaps and bus errors, lock-on-fill, preloads,
-invalidates racing refills, parity errors injected into the tag flops and data RAM, the
-debug read port, and the miss timing above. sensor-hub has no cache: no unit run.
+``dv/unit/icache`` (``od_icache_tb``, npu-control; test plan, section "Instruction cache (unit
+testbench)"): a reference model written from this page before the RTL (the data returned for
+each fetch word and its error, which lines the cache holds and which a locked way keeps,
+victim and LRU choice, the line write, invalidates racing refills, preload), random fetch
+streams with redirects over a pool of lines in six sets with five tags each, device words and
+a line whose beats always fail, a BIU model with 60 % grants, 30 % beat gaps and 2 % beat
+errors, stores followed by FENCE.I, ``ICCTL.INVALL``, ``ICINVA`` or ``ICINVSW``, lock-on-fill,
+unlock-all, data parity errors injected into the RAM model, a preload into a random way under
+random thrash, the debug read port, the counters, and the miss and hit timing at a fixed
+latency. sensor-hub has no cache: its build of the testbench stops with an error and
+``units.list`` names no run. Not covered: tag parity errors, a reset under traffic.
+
+The unit is not in ``od_top.f``, so ``make lint`` and ``make elab`` do not read it; it was
+linted by direct calls (``verilator --lint-only -Wall -DOD_ASSERT_ON lint/verilator.vlt`` and
+``slang -DOD_ASSERT_ON``, with and without ``OD_TECH_ASAP7``, on ``rtl/pkg/od_pkg.sv``,
+``rtl/common/od_ram_1p.sv`` and ``od_icache.f``, top ``od_icache``) and elaborated with
+Yosys (``read_slang``, ``hierarchy -check``, ``proc``, ``check -assert``, no latch), all
+clean. At sensor-hub (``Cfg.icache_bytes`` = 0) it stops elaboration by design.
 
 Synthesis
 =========
