@@ -359,4 +359,18 @@ clean. At sensor-hub (``Cfg.icache_bytes`` = 0) it stops elaboration by design.
 Synthesis
 =========
 
-Not yet run.
+``od_icache`` synthesized on its own at npu-control with the ASAP7 macro mapping
+(``OD_TECH_ASAP7``: per way eight ``fakeram7_256x32`` and eight ``fakeram_512x8``, read as
+Liberty black boxes): Yosys ``read_slang``, ``synth -top od_icache -flatten``, ``dfflibmap``
+and ``abc -D 2500`` on the ASAP7 RVT slow-corner Liberty files (SIMPLE, AO, OA, INVBUF,
+SEQ); then OpenROAD with the ASAP7 technology and cell LEFs, a 2500 ps ideal clock, input
+delays of 200 ps (400 ps on ``f1_line_i`` and ``f1_want_i``, which come from F1's pc select
+and region decode), output delays of 500 ps, ``set_max_fanout 16`` and ``repair_design
+-pre_placement`` (no placement, no wires; indicative only). 55,929 cells before buffering,
+12,182 flip-flops (10,496 of them the tags), Yosys cell area 8,286 um2. Worst path +1,006 ps
+slack: ``f1_line_i`` through the 256-way tag select, the tag compare and parity, the victim
+choice into the fill buffer's way flop (1,051 ps after the input arrives); worst
+register-to-register path 1,213 ps (+1,244 ps), the same cone from the preload line
+register; no negative slack (TNS 0). Before buffering the unbuffered index nets gave
+-96,769 ps, which is why the flow's fanout repair is part of the run. ``make synth`` does
+not include the unit (it is not in ``od_top``).
