@@ -243,6 +243,12 @@ CSRs: DSP extension
        load's read; a write below 16 sets 16; [31:16] read 0, writes ignored. An AXI load
        without an R beat after CYCLES cycles takes a precise load access fault (timing
        chapter, accesses outside the DTCMs)
+   * - ``ICCTL`` ... ``ICDBGDATA`` ``0x7C5``-``0x7CF`` (M)
+     - see fields
+     - see fields
+     - instruction-cache control, maintenance, preload, status, event counters and debug read
+       (instruction-cache page, section "Registers"); absent at ``Cfg.icache_bytes`` = 0.
+       Specified for the next release: the CSR unit of this release does not forward them
    * - ``fflags`` ``0x001``
      - 0
      - RW

@@ -84,6 +84,9 @@ class od_icache_model #(
   int unsigned errors;
   int unsigned n_hit;   // lookups that hit a valid line or the fill buffer's line
   int unsigned n_miss;  // refills started for fetch misses
+  int unsigned n_pend;  // ... of them after waiting for the fill buffer
+  int unsigned n_kill;  // refills invalidated in flight
+  int unsigned n_noalloc;  // refills of fully locked sets (or lock-on-fill way locked)
 
   function new();
     reset();
@@ -175,6 +178,7 @@ class od_icache_model #(
     if (!device) begin
       v = victim(set_of(waddr[31:5]), lock_it);
       fill.alloc = (v >= 0);
+      if (v < 0) n_noalloc++;
       fill.way = (v >= 0) ? v : 0;
       fill.lock = lock_it;
     end
@@ -189,6 +193,7 @@ class od_icache_model #(
     end else if (pend && !fill.active && (write_at < 0)) begin
       // the fill buffer is free: the line write was in the previous cycle or earlier
       pend = 0;
+      n_pend++;
       start_fill(pend_waddr, pend_device);
     end
     if (inva_pend && (inva_at == now)) begin
@@ -196,8 +201,10 @@ class od_icache_model #(
       inva_pend = 0;
       w = find(inva_addr[31:5]);
       if (w >= 0) valid[set_of(inva_addr[31:5])][w] = 0;
-      if (fill.active && (fill.start < now) && !fill.device && (fill.line == inva_addr[31:5]))
+      if (fill.active && (fill.start < now) && !fill.device && (fill.line == inva_addr[31:5])) begin
         fill.kill = 1;
+        n_kill++;
+      end
     end
   endfunction
 
@@ -327,7 +334,10 @@ class od_icache_model #(
   // Register writes and FENCE.I at the end of the cycle.
   function void fence_i();
     foreach (valid[s, w]) valid[s][w] = 0;
-    if (fill.active && (fill.start < now)) fill.kill = 1;
+    if (fill.active && (fill.start < now)) begin
+      fill.kill = 1;
+      n_kill++;
+    end
   endfunction
 
   function void unlock_all();
@@ -337,7 +347,10 @@ class od_icache_model #(
   function void inv_set_way(int unsigned s, int unsigned w);
     bit same_line = fill.alloc && !fill.device && (set_of(fill.line) == s) && (fill.way == w);
     valid[s][w] = 0;
-    if (fill.active && (fill.start < now) && same_line) fill.kill = 1;
+    if (fill.active && (fill.start < now) && same_line) begin
+      fill.kill = 1;
+      n_kill++;
+    end
   endfunction
 
   function void inv_addr(bit [31:0] addr);

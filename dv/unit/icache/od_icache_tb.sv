@@ -530,6 +530,8 @@ module od_icache_tb
 
       $display("icache: %0d hits, %0d refills, %0d parity errors seen, %0d bursts", model.n_hit,
                model.n_miss, n_perr, n_burst);
+      $display("icache: %0d refills after a wait, %0d invalidated in flight, %0d not allocated",
+               model.n_pend, model.n_kill, model.n_noalloc);
       $display("icache: %0d checks, %0d mismatches", checks, mismatches);
       if ((mismatches != 0) || (checks < 1000)) $fatal(1, "icache: FAILED");
       $finish;
