@@ -516,8 +516,9 @@ cycle: each burst request against the model's refill (a request the model does n
 is a line the cache should have held), each F2 word's data, bus error and parity flag, a hit
 presented in the cycle after its lookup, the miss timing of word *k* (1 + (L + 2) + k cycles
 from the take), the line state through the debug read port (tag, valid, lock, LRU, data),
-and ``ICHIT``/``ICMISS`` against the model's counts. Not yet covered: tag parity errors (no
-injection into the tag flops), a reset under traffic, uncacheable reads with errors racing
+and ``ICHIT``/``ICMISS`` against the model's counts; data parity errors are injected into the
+RAM model's check bits, tag parity errors by inverting a bit of a tag flop. Not yet covered:
+a reset under traffic, uncacheable reads with errors racing
 redirects beyond what random traffic gives, and the pass-through of the fetch unit (the
 cache is not integrated).
 
@@ -544,6 +545,9 @@ Faults applied once each to a copy of ``rtl/icache/od_icache.sv`` and run with s
    * - a refill that an invalidate overtook made valid (invalidate racing a refill)
      - the fill buffer's kill flag is never set
      - killed (cycle 524)
+   * - tag parity ignored
+     - ``port_tperr`` tied to 0 (a bad tag neither invalidated nor excluded from the victim)
+     - killed (cycle 15404)
    * - a refill beat written to the wrong way
      - the line write enables the data RAM of the other way
      - killed: wrong data on the first hit (cycle 20)

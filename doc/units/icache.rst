@@ -199,8 +199,10 @@ Errors
   not made valid, so a later fetch of it misses and reads it again. The fault is precise and
   taken only when an instruction of the word executes; a preload's error sets
   ``ICSTAT.PLERR`` and raises no fault.
-* Tag parity: a tag whose parity is wrong does not hit; the lookup is a miss, the way's valid
-  bit is cleared, ``ICSTAT.PERR`` is set and ``PERRCNT`` counts it.
+* Tag parity: a tag whose parity is wrong does not hit (a lookup of its line is a miss) and
+  is not a valid line for the victim choice; every lookup of its set clears the way's valid
+  bit (registered, and seen as clear by the lookups of the next cycle), sets ``ICSTAT.PERR``
+  and counts in ``PERRCNT``.
 * Data parity: a hit whose fetch word has a wrong lane parity raises ``f2_perr_o``; in the
   next cycle the line's valid bit is cleared, ``ICSTAT.PERR`` is set and ``PERRCNT`` counts
   it. The fetch unit refetches the instruction (section "Interfaces"); the refetch misses
@@ -346,8 +348,9 @@ a line whose beats always fail, a BIU model with 60 % grants, 30 % beat gaps and
 errors, stores followed by FENCE.I, ``ICCTL.INVALL``, ``ICINVA`` or ``ICINVSW``, lock-on-fill,
 unlock-all, data parity errors injected into the RAM model, a preload into a random way under
 random thrash, the debug read port, the counters, and the miss and hit timing at a fixed
-latency. sensor-hub has no cache: its build of the testbench stops with an error and
-``units.list`` names no run. Not covered: tag parity errors, a reset under traffic.
+latency. Tag parity errors are injected by inverting a bit of a tag flop from the
+testbench. sensor-hub has no cache: its build of the testbench stops with an error and
+``units.list`` names no run. Not covered: a reset under traffic.
 
 The unit is not in ``od_top.f``, so ``make lint`` and ``make elab`` do not read it; it was
 linted by direct calls (``verilator --lint-only -Wall -DOD_ASSERT_ON lint/verilator.vlt`` and

@@ -51,6 +51,7 @@ class od_icache_model #(
   bit [31:0]   tag   [Sets][Ways];
   bit [63:0]   data  [Sets][Ways][4];
   bit          perr  [Sets][Ways][4];
+  bit          tperr [Sets][Ways];  // the way's tag parity is wrong
   int unsigned lru   [Sets];  // the set's least recently used way
 
   // beats of every fill, by fill id
@@ -97,6 +98,7 @@ class od_icache_model #(
       valid[s][w] = 0;
       lock[s][w]  = 0;
       tag[s][w]   = 0;
+      tperr[s][w] = 0;
       foreach (perr[s][w][k]) perr[s][w][k] = 0;
     end
     foreach (lru[s]) lru[s] = 0;
@@ -136,7 +138,7 @@ class od_icache_model #(
   function automatic int find(bit [31:5] line);
     int unsigned s = set_of(line);
     for (int w = 0; w < Ways; w++) begin
-      if (valid[s][w] && (tag[s][w] == tag_of(line))) return w;
+      if (valid[s][w] && !tperr[s][w] && (tag[s][w] == tag_of(line))) return w;
     end
     return -1;
   endfunction
@@ -219,6 +221,7 @@ class od_icache_model #(
         perr[s][fill.way][k] = 0;
       end
       if (fill.lock) lock[s][fill.way] = 1;
+      tperr[s][fill.way] = 0;
       lru[s] = 1 - fill.way;
     end
     fill.active = 0;
@@ -234,6 +237,13 @@ class od_icache_model #(
     e.perr = 0;
     e.fill_id = 0;
     e.word = 32'(waddr[4:3]);
+    // every lookup of a set invalidates its ways whose tag parity is wrong
+    for (int w = 0; w < Ways; w++) begin
+      if (tperr[set_of(line)][w]) begin
+        valid[set_of(line)][w] = 0;
+        tperr[set_of(line)][w] = 0;
+      end
+    end
     if (is_device(waddr)) begin
       e.kind = K_MISS;
     end else if (fill_hit(line)) begin
@@ -275,6 +285,11 @@ class od_icache_model #(
   function void parity_error(bit [31:5] line);
     int w = find(line);
     if (w >= 0) valid[set_of(line)][w] = 0;
+  endfunction
+
+  // Injected corruption of the tag of set s, way w.
+  function void corrupt_tag(int unsigned s, int unsigned w);
+    if (valid[s][w]) tperr[s][w] = 1;
   endfunction
 
   // Injected corruption of a word held in set s, way w.

@@ -114,6 +114,12 @@ module od_icache_tb
     // a register write for the next step
     bit                     ext_we;
     int unsigned            n_perr;
+    int unsigned            n_tperr;
+    // a tag bit to invert half a nanosecond after this falling edge
+    bit                     inj_tag;
+    int unsigned            inj_set;
+    int unsigned            inj_way;
+    int unsigned            inj_bit;
     int unsigned            n_burst;
     bit              [11:0] ext_addr;
     bit              [31:0] ext_wdata;
@@ -204,6 +210,18 @@ module od_icache_tb
         csr_write(12'h7C5, {22'd0, 1'b1, 7'd0, model.ctl_way[0], model.lockfill});
       end else if (r < 90) begin
         fence_i = 1'b1;
+      end else if (r < 95) begin
+        // a parity error in a valid line's tag (inverted by gen_tag_inj in this cycle)
+        int unsigned s = set_pool[$urandom % PoolSets];
+        int unsigned w = $urandom % 2;
+        if (model.valid[s][w] && !model.tperr[s][w]) begin
+          inj_tag = 1'b1;
+          inj_set = s;
+          inj_way = w;
+          inj_bit = $urandom % (TagW + 1);
+          model.corrupt_tag(s, w);
+          n_tperr++;
+        end
       end else begin
         // a parity error in a valid line's word
         int unsigned s = set_pool[$urandom % PoolSets];
@@ -359,7 +377,8 @@ module od_icache_tb
             if (k == 0) begin
               if ((d[31] != model.valid[s][w]) || (d[30] != model.lock[s][w]) ||
                   (d[29] != 1'(model.lru[s])) ||
-                  (model.valid[s][w] && (d[TagW-1:0] != TagW'(model.tag[s][w]))))
+                  (model.valid[s][w] && !model.tperr[s][w] &&
+                   (d[TagW-1:0] != TagW'(model.tag[s][w]))))
                 fail($sformatf(
                      "debug tag set %0d way %0d: %h, model v%0d l%0d lru%0d tag %h",
                      s,
@@ -429,6 +448,7 @@ module od_icache_tb
       csr_wdata = '0;
       biu_rsp = '0;
       ext_we = 0;
+      inj_tag = 0;
       rst_n = 0;
       repeat (3) @(negedge clk);
       rst_n = 1;
@@ -528,13 +548,33 @@ module od_icache_tb
       checks++;
       if (d != model.n_miss) fail($sformatf("ICMISS %0d, model %0d", d, model.n_miss));
 
-      $display("icache: %0d hits, %0d refills, %0d parity errors seen, %0d bursts", model.n_hit,
-               model.n_miss, n_perr, n_burst);
+      $display("icache: %0d hits, %0d refills, %0d data parity errors seen, %0d tag errors",
+               model.n_hit, model.n_miss, n_perr, n_tperr);
       $display("icache: %0d refills after a wait, %0d invalidated in flight, %0d not allocated",
                model.n_pend, model.n_kill, model.n_noalloc);
       $display("icache: %0d checks, %0d mismatches", checks, mismatches);
       if ((mismatches != 0) || (checks < 1000)) $fatal(1, "icache: FAILED");
       $finish;
+    end
+
+    // Tag parity errors: the injection inverts one bit of a tag flop of the design, after the
+    // falling edge at which step decided it and before the lookup of that cycle is checked.
+    for (genvar s = 0; s < Sets; s++) begin : gen_tag_inj
+      always @(negedge clk) begin
+        #0.5;
+        if (inj_tag && (inj_set == s)) begin
+          if (inj_way == 0) begin
+            dut.gen_set[s].tag_q[0][inj_bit] = !dut.gen_set[s].tag_q[0][inj_bit];
+          end else begin
+            dut.gen_set[s].tag_q[1][inj_bit] = !dut.gen_set[s].tag_q[1][inj_bit];
+          end
+        end
+      end
+    end
+
+    always @(negedge clk) begin
+      #0.7;
+      inj_tag = 1'b0;
     end
 
     // Cycle watchdog.
