@@ -523,7 +523,8 @@ redirects beyond what random traffic gives, and the pass-through of the fetch un
 cache is not integrated).
 
 Faults applied once each to a copy of ``rtl/icache/od_icache.sv`` and run with seed 1,
-``+CYCLES=50000`` (a build of the copy with the make rule of the unit testbenches):
+``+CYCLES=50000`` (a build of the copy with the make rule of the unit testbenches); every
+one fails the bench by its model or timing check (cycle of the first mismatch):
 
 .. list-table::
    :header-rows: 1
@@ -535,13 +536,14 @@ Faults applied once each to a copy of ``rtl/icache/od_icache.sv`` and run with s
    * - a locked way replaced
      - the victim choice takes the LRU way whether it is locked or not
        (``if (!l[lru])`` becomes ``if (1'b1)``)
-     - killed: a lookup of a locked line missed (cycle 973)
+     - killed: a line went into the locked way instead of the unlocked one, and a later
+       lookup hit where the model missed (cycle 3166)
    * - a stale line after FENCE.I
      - ``fence_i_i`` no longer clears the valid bits
      - killed: a lookup after a store and FENCE.I hit the old line (cycle 492)
    * - a stale line after an invalidate by address
      - the ``ICINVA`` compare clears no way
-     - killed (cycle 8394)
+     - killed (cycle 9698)
    * - a refill that an invalidate overtook made valid (invalidate racing a refill)
      - the fill buffer's kill flag is never set
      - killed (cycle 524)
