@@ -723,6 +723,44 @@ E2 and W cycles free of an entry. So, with handlers that do not use the same uni
 retires at the first replay that leaves it four cycles (E1, E1, E2, W) before the next entry
 once its count has elapsed. No entry waits for a divide: the entry table below has no
 forward-progress case.
+Instruction cache
+=================
+
+Specified for the instruction cache (instruction-cache page); the cache is not yet in the
+fetch path of this release, so these rows hold for AXI code once it is integrated. *L* is the
+slave's read latency (AR handshake to R beat), beats back to back; *k* is the word of the
+32-byte line that F2 waits for (0 to 3).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Cycles
+   * - fetch word in a valid cache line (hit)
+     - every row of this chapter as for the ITCM (mispredict 3, predicted-taken branch at
+       most one bubble, pairing, loop back edge, interrupt entry)
+   * - miss, fill buffer free: F2 word after the F2 cycle a hit would have
+     - L + 2 + k
+   * - further words of the missed line
+     - each from the buffer or its beat; F1 holds in the cycle the waited-for beat arrives
+       (as for an AXI line today)
+   * - line write after a refill's last beat
+     - 1 F1 cycle with no lookup
+   * - miss while the fill buffer is busy
+     - the refill starts in the cycle after that refill's line write; word k is presented
+       L + 3 + k cycles after that start
+   * - uncacheable (device) fetch word
+     - L + 2 after the F2 cycle, every time (single beat, never prefetched)
+   * - FENCE.I invalidate (all valid bits)
+     - 0 beyond the FENCE.I row: cleared at the end of the cycle the core signals it
+   * - ``ICINVA``; debug data read; each preload line's lookup
+     - 1 F1 cycle with no lookup each
+   * - ``ICINVSW``, ``ICCTL.INVALL``, ``ICCTL.UNLOCKALL``
+     - 0: at the end of the write cycle
+   * - preload of n lines, nothing else missing
+     - L + 9 per line: lookup, request in the next cycle, four beats from L + 2 cycles after
+       the grant, line write, one cycle to the next lookup
 
 Interrupt entry: at most 12 cycles
 ==================================
