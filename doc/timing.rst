@@ -456,13 +456,18 @@ Data hazards and interlocks
        Y drain independently. A load's read of the next row (second read port) does not
        change this rule
    * - load partially covered by the store buffer
-     - replay: the load goes on to W without its data, is flushed there with the instructions
-       after it and refetched from its own pc (in D 3 cycles after its W, in E1 4 cycles
-       after); by then the older stores have committed and drain. Full byte coverage from
-       the youngest matching entries forwards with no stall. A misaligned load that runs past
-       its word (inside its row or into the next row; each PLXY half on its own) is looked up
-       for each of its two words: each word fully covered forwards, each word not covered at
-       all is read from the DTCM, and a word partly covered replays the load as above
+     - no replay and no stall of its own: the cycles of a load the buffer covers fully or not
+       at all (row "load" above: *L* = 2, a consumer at *d* = 1 stalls 1 cycle, *d* >= 2
+       stalls 0), whatever the number of entries covering it, their order, whether they
+       are committed, and the number of older entries still to drain. Each byte of each
+       word the load touches is taken from the youngest older store-buffer entry that writes
+       it, else from the DTCM read of E1 (the buffer holds every older store to that word that
+       has not drained; every drained one has been written to the DTCM before the read);
+       the per-byte choice is registered at the end of E1 and the merge is a 2:1 select per
+       byte in E2 before the alignment shift. A misaligned load that runs past its word (inside
+       its row or into the next row; each PLXY half on its own) takes this rule for each of its
+       two words. Drains cost a load only the refused cycles of the two rows below, which
+       apply to every load alike, covered or not
    * - DTCM bank given to the AXI slave (starvation slot)
      - announced one cycle ahead by a flop of the TCM: in that cycle E1 stalls 1 cycle if it
        holds a load whose claimed banks (below) include a refused one; a store-buffer drain

@@ -44,11 +44,12 @@ Pipeline placement
        kill by an older mispredict, its late address, alignment or store-buffer hit: a TCM
        read has no side effect, an address outside that TCM is answered with an error the
        load ignores, and the data is dropped with the instruction or replaced by the
-       forwarded bytes in E2. A load partly covered by the store buffer is marked for replay;
-       an access outside the TCMs is marked for W
+       forwarded bytes in E2. The lookup's per-byte choice (entry or DTCM) and the entries'
+       bytes are registered into E2; an access outside the TCMs is marked for W
    * - E2
      - TCM rows return (the row at the address and, for a load into the next row, that row);
-       forwarded words merged; the bytes at the address shifted down (a funnel shift of the
+       each byte of each word taken from the store buffer (registered in E1) or the row, a
+       2:1 select per byte; the bytes at the address shifted down (a funnel shift of the
        access's two words) and extended; ``err`` is a precise load access fault; the PMP check
        of every granule on the registered addresses, the Y half of a dual load included
        (``od_pmp`` in
@@ -56,8 +57,8 @@ Pipeline placement
        writes nothing and is not performed (a denied store's entry is dropped by the trap's
        flush)
    * - W
-     - oldest uncommitted store marked committed; pointer registers committed; a replay
-       flushes and refetches the load; an access outside the TCMs is performed
+     - oldest uncommitted store marked committed; pointer registers committed; an access
+       outside the TCMs is performed
        (``od_serial_access``); a flush drops uncommitted entries; committed entries always
        drain
 
@@ -103,9 +104,9 @@ State
        order from the head in cycles where the load does not use that DTCM port
    * - forwarding
      - four lookup ports (first and second word of the (X) access, first and second word of
-       the Y half of PLXY); per requested byte of each word, the youngest entry of the same
-       TCM and word that writes it; full coverage of a word forwards it (its TCM data is not
-       used); partial coverage of any word replays the load from W
+       the Y half of PLXY); per byte of each word, the youngest entry of the same TCM and
+       word that writes it gives the byte, else the DTCM's byte: full, partial and no
+       coverage take the same cycles, no replay (section "Store-buffer forwarding")
    * - pointer file
      - p, m, b, l (32 bits), mode (2 bits) and the pointer after one modify for p0..p7,
        twice: a speculative file and an architectural file. The update of a pointer
@@ -139,8 +140,8 @@ linear. A pre-modify address is the modified pointer kept in the record, through
 select. PLXY: X word through p0..p3, Y word through p4..p7,
 each post-modified or not, each at any alignment inside its own DTCM (section "Misaligned
 loads"); both reads are made in the same cycle on the two DTCMs, each half with its own two
-store-buffer lookups (the X words on the X DTCM, the Y words on the Y DTCM); a partial
-overlap of any of the four words replays. Fault order of PLXY: X misaligned, X outside the X
+store-buffer lookups (the X words on the X DTCM, the Y words on the Y DTCM), each merged per
+byte. Fault order of PLXY: X misaligned, X outside the X
 DTCM, Y misaligned, Y outside the Y DTCM (E1), Y denied by PMP, X denied by PMP (E2); mtval
 is the faulting address.
 
@@ -164,6 +165,33 @@ store to the ITCM is not buffered: it is written when it retires.
 
 Measured (make test): ``timing_plxy``: PLXY with post-modify of both pointers, one per cycle,
 the same as without modify; MAC2.HQ paired with PLXY, one pair per cycle.
+
+Store-buffer forwarding
+=======================
+
+A load takes each byte from the youngest older store to it: from the store buffer when an entry
+writes the byte, else from the DTCM. Timing chapter, row "load partially covered by the store
+buffer": full, partial and no coverage take the same cycles (*L* = 2), with no replay.
+
+- E1: each of the four lookup ports (the (X) access's word and the word after it, the Y half's
+  word and the word after it) compares its word address and TCM with every entry, qualified by
+  the entry's valid bit (from the registered head and count). Per byte, ``od_store_buffer``
+  gives a cover bit (some valid entry of the same TCM and word writes the byte) and the byte of
+  the youngest such entry (the entries visited from the head, the oldest, to the tail). Both
+  are registered into E2 with the load (``e2_fwd_be_q``, ``e2_fwd_data_q``), in the cycle E1
+  advances; the registers' enable is the E1 advance of a live load, a flop condition: no
+  compare result reaches an enable, a stall, a request or a drain decision.
+- E2: each word is ``cover[b] ? buffer byte b : DTCM byte b`` for b = 0..3, a 2:1 select per
+  byte behind the row select, in front of the funnel shift. The select bits are flops, so the
+  path from the DTCM read data is the one of a load with no buffered store.
+- Why the bytes agree: every store older than the load is either still an entry, seen by the
+  lookup of the cycle in which the load reads, or has drained and been written to the DTCM
+  before that read. No entry of the DTCM a load reads drains in the cycle of the read (a drain
+  goes only on a port the E1 load does not read); a 32-bit drain writes in its drain cycle, and
+  a sub-word drain writes in the next cycle, a refused cycle in which a load claiming that
+  bank stalls before it reads (and registers nothing). Entries drain in program order, so a
+  byte that no entry writes has its youngest older store in the DTCM.
+- The RVFI words ``mem_rdata`` and ``mem_rdata_hi`` are the merged words.
 
 Misaligned loads
 ================
@@ -226,17 +254,15 @@ read, as before (the second port only reads).
 E2 merge. The core port returns row r (bytes ``addr[31:3]`` x 8 + 0..7), the second port
 row r + 1. The first word is row r's word ``addr[2]``; the second word is row r's upper word
 when ``addr[2]`` = 0 and row r + 1's lower word when ``addr[2]`` = 1. Each word is replaced by
-the store buffer's forwarded word when that lookup hit; the result is the funnel shift
+the store buffer's bytes where its lookup found a writer (per byte, section "Store-buffer
+forwarding"); the result is the funnel shift
 ``{second, first} >> 8 * addr[1:0]``, then extended. A PLXY half is merged the same way from
 its own DTCM's two rows; a PLXY half is a word, so no extension.
 
-Store-buffer rule (the specification's full rule, no stricter one): every word a load
-touches is looked up. ``od_store_buffer`` has four lookup ports: the first and second word of
-the (X) access, and the first and second word of the Y half of a PLXY. For each word: the
-youngest matching entries cover all its requested bytes: forwarded, no TCM data used; none of
-them: read from the DTCM; some but not all: the load replays from W (timing chapter, load
-partially covered by the store buffer). A load that does not run past its word requests no
-byte of its second word, which then never hits or partly hits.
+Store-buffer rule: every word a load touches is looked up and merged per byte (section
+"Store-buffer forwarding"), the two words of a load that runs past its word and the four
+words of a PLXY each on its own lookup port. A load that does not run past its word requests
+no byte of its second word; its second word then takes no byte from the buffer.
 
 PMP: ``od_pmp`` checks every granule (4 bytes) the load touches on registered E2 addresses:
 the X (or single) access at ``e2`` ``mem_addr`` and its second word (registered in E2 from the
