@@ -466,8 +466,11 @@ Data hazards and interlocks
        the per-byte choice is registered at the end of E1 and the merge is a 2:1 select per
        byte in E2 before the alignment shift. A misaligned load that runs past its word (inside
        its row or into the next row; each PLXY half on its own) takes this rule for each of its
-       two words. Drains cost a load only the refused cycles of the two rows below, which
-       apply to every load alike, covered or not
+       two words. Drains and the AXI slave cost a load only the refused cycles of the rows
+       "DTCM bank given to the AXI slave" and "sub-word store drain" below, which apply to
+       every load alike, covered or not. A word is partly covered only through a byte or
+       halfword store, whose drain is a read-merge-write: a pair SB, LW of the word the SB
+       writes takes the cycles of a pair SB, LW of another word of the same bank
    * - DTCM bank given to the AXI slave (starvation slot)
      - announced one cycle ahead by a flop of the TCM: in that cycle E1 stalls 1 cycle if it
        holds a load whose claimed banks (below) include a refused one; a store-buffer drain

@@ -366,6 +366,53 @@ placement, no wires; indicative only.
      - address adder, four store-buffer lookups, replay (before: the E1 PMP check of the Y
        address, now in E2)
 
+``od_lsu`` alone (with ``od_store_buffer``) at npu-control, before and after the per-byte
+store-buffer merge: ``sh syn/unit_timing.sh od_lsu DIR rtl/pkg/od_pkg.sv
+rtl/hwloop/od_hwloop_pkg.sv rtl/core/od_core_pkg.sv rtl/core/od_store_buffer.sv
+rtl/core/od_lsu.sv`` (no make target: Yosys ``read_slang``, ``synth -flatten``, ``dfflibmap``,
+``abc -D 2500`` on the ASAP7 RVT slow-corner libraries; OpenROAD ``repair_design`` and
+``report_checks`` at a 2500 ps clock, every input at the clock edge and every output required
+at the next edge, so the DTCM read data counts as arriving at the edge, without the RAM's
+access time), then ``report_checks`` from and to the ports and registers named below; no
+placement, no wires; indicative only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - worst slack (ps)
+     - before
+     - after
+     - path
+   * - E2 data path: DTCM read data (``*dtcm_rsp_i.rdata``) to the E2 load result
+       (``e2_rdata_o``, ``e2_word_o``, ``e2_word_hi_o``, ``e2_word_y_o``)
+     - +2161
+     - +2106
+     - row select, forwarded select (before: per word; after: per byte), funnel shift,
+       extension
+   * - E2 registers to the E2 load result
+     - +2027
+     - +1964
+     - offset and select flops to the same outputs
+   * - E1 inputs to the E2 forwarding registers
+     - +1024
+     - +959
+     - address adder, entry compares, youngest-entry byte select (before: into
+       ``e2_fwd_data_q``; after: the same register)
+   * - E1 inputs to any register
+     - +1024
+     - +908
+     - before: the forwarding register; after: address adder into the store-buffer
+       allocation address (logic unchanged)
+   * - E1 inputs to the E1 outputs
+     - +1075 (``e1_replay_o``)
+     - +1130 (``e1_exc_o``)
+     - the replay output is gone; the lookup reaches E2 registers only
+   * - cell area (square micrometres)
+     - 704.5
+     - 682.9
+     - Yosys ``stat`` on the Liberty libraries
+
 Configuration
 =============
 

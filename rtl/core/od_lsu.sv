@@ -10,11 +10,12 @@
 // kill, late address or store-buffer hit (a TCM read has no side effect); a committed store
 // drains on a port the load does not read. A claimed bank is refused only in the slave's
 // starvation slot, announced by the TCM's refusal flop one cycle ahead; then E1 stalls
-// (e1_refused_o) before it reads, so every read is granted in the cycle it is made. A load
-// partly covered by the store buffer replays from W (e1_replay_o). Accesses outside the
+// (e1_refused_o) before it reads, so every read is granted in the cycle it is made. No load
+// replays: the lookup's per-byte cover is registered into E2. Accesses outside the
 // DTCMs are performed at W by od_serial_access (e1_serial_o).
-// E2: the rows return (one cycle after the read); each word is taken from its row or from the
-// forwarded word; the bytes at the address are a funnel shift of the two words, extended
+// E2: the rows return (one cycle after the read); each byte of each word is taken from the
+// store buffer where an older entry writes it, else from its row (a 2:1 select per byte on
+// flops); the bytes at the address are a funnel shift of the two words, extended
 // (e2_rdata_o); rvalid with err is a precise load access fault. The E2 addresses of the
 // second words and of the Y half go to od_pmp.
 // W: w_commit_i marks the oldest uncommitted store committed; flush_i squashes the rest.
@@ -54,7 +55,6 @@ module od_lsu
   output logic [31:0]      e1_tval_o,       // faulting address (mtval)
   output logic [3:0]       e1_be_o,         // bytes of the word accessed
   output logic [31:0]      e1_lane_data_o,  // store data in its byte lanes, other bytes zero
-  output logic             e1_replay_o,     // load partly covered by the store buffer
   output logic             e1_serial_o,     // access outside the DTCMs, performed at W
   output logic             e1_periph_o,     // ... in the core-local peripheral region
   // E2: load result
@@ -321,10 +321,8 @@ module od_lsu
   logic        lk_tcm     [Lookups];
   logic [29:0] lk_waddr   [Lookups];
   logic [3:0]  lk_be      [Lookups];
-  logic        lk_hit     [Lookups];
-  logic        lk_partial [Lookups];
+  logic [3:0]  lk_cover   [Lookups];
   logic [31:0] lk_wdata   [Lookups];
-  logic        lk_any_partial;
   logic        sb_tcm_empty;
 
   assign load_ok = e1_valid_i && !e1_store_i && !e1_exc_o && !in_p && !in_a;
@@ -373,8 +371,7 @@ module od_lsu
     .lookup_tcm_i     (lk_tcm),
     .lookup_waddr_i   (lk_waddr),
     .lookup_be_i      (lk_be),
-    .lookup_hit_o     (lk_hit),
-    .lookup_partial_o (lk_partial),
+    .lookup_cover_o   (lk_cover),
     .lookup_wdata_o   (lk_wdata),
     .empty_o          (sb_tcm_empty),
     .full_o           (sb_full_o),
@@ -382,15 +379,6 @@ module od_lsu
   );
 
   assign sb_empty_o = sb_tcm_empty && !biu_wr_pending_i;
-  // Each word is forwarded when the buffer covers all of its bytes, read from the TCM when it
-  // covers none, and the load replays when it covers some of any word.
-  always_comb begin
-    lk_any_partial = 1'b0;
-    for (int unsigned k = 0; k < Lookups; k++) begin
-      lk_any_partial = lk_any_partial || lk_partial[k];
-    end
-  end
-  assign e1_replay_o = load_ok && lk_any_partial;
 
   // ------------------------------------------------------------------------------------------
   // DTCM requests, decided from flops: a live load reads every DTCM port whose banks it
@@ -476,7 +464,7 @@ module od_lsu
   logic [2:0]   e2_offset_y_q;
   logic [31:0]  e2_addr_y_q;
   logic [29:0]  e2_waddr_y_hi_q;
-  logic         e2_fwd_q      [Lookups];
+  logic [3:0]   e2_fwd_be_q   [Lookups];  // per byte: taken from the store buffer
   logic [31:0]  e2_fwd_data_q [Lookups];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -503,8 +491,16 @@ module od_lsu
       e2_size_q <= e1_size_i;
       e2_unsigned_q <= e1_unsigned_i;
       e2_waddr_hi_q <= waddr_hi;
+    end
+  end
+
+  // The store-buffer bytes and their per-byte select, loaded whenever a live load leaves E1
+  // (an enable from flops; the late lookup reaches the data inputs only). A load that reads
+  // no DTCM does not use them.
+  always_ff @(posedge clk_i) begin
+    if (ld_go) begin
       for (int unsigned k = 0; k < Lookups; k++) begin
-        e2_fwd_q[k] <= lk_hit[k];
+        e2_fwd_be_q[k] <= lk_cover[k];
         e2_fwd_data_q[k] <= lk_wdata[k];
       end
     end
@@ -526,17 +522,27 @@ module od_lsu
   // ------------------------------------------------------------------------------------------
   // E2: data return, merge, alignment, extension
   // ------------------------------------------------------------------------------------------
+  // A word with the bytes the store buffer covers replaced by its bytes: the youngest older
+  // store of each byte is in the buffer where an entry writes it, else in the DTCM.
+  function automatic logic [31:0] merge_bytes(input logic [31:0] tcm, input logic [3:0] fwd_be,
+                                              input logic [31:0] fwd_data);
+    logic [31:0] word;
+    for (int unsigned b = 0; b < 4; b++) begin
+      word[8*b+:8] = fwd_be[b] ? fwd_data[8*b+:8] : tcm[8*b+:8];
+    end
+    return word;
+  endfunction
+
   // The two words of an access from the row at its address (lo) and the next row (hi): the
-  // word at offset[2] and the one after it, each replaced by the forwarded word when its
-  // lookup hit.
+  // word at offset[2] and the one after it, each merged per byte with its lookup's bytes.
   function automatic logic [63:0] two_words(
-      input logic [63:0] lo, input logic [31:0] hi, input logic upper, input logic fwd0,
-      input logic [31:0] fwd0_data, input logic fwd1, input logic [31:0] fwd1_data);
+      input logic [63:0] lo, input logic [31:0] hi, input logic upper, input logic [3:0] fwd0,
+      input logic [31:0] fwd0_data, input logic [3:0] fwd1, input logic [31:0] fwd1_data);
     logic [31:0] first;
     logic [31:0] second;
     first = upper ? lo[63:32] : lo[31:0];
     second = upper ? hi : lo[63:32];
-    return {fwd1 ? fwd1_data : second, fwd0 ? fwd0_data : first};
+    return {merge_bytes(second, fwd1, fwd1_data), merge_bytes(first, fwd0, fwd0_data)};
   endfunction
 
   logic [63:0] rdata64;
@@ -556,11 +562,12 @@ module od_lsu
   assign rvalid_next = (e2_tcm_q == TcmY) ? ydtcm_next_rsp_i.rvalid : xdtcm_next_rsp_i.rvalid;
   assign rerr = (e2_tcm_q == TcmY) ? ydtcm_rsp_i.err : xdtcm_rsp_i.err;
 
-  assign words = two_words(rdata64, rdata_next, e2_offset_q[2], e2_fwd_q[LkFirst],
-                           e2_fwd_data_q[LkFirst], e2_fwd_q[LkSecond], e2_fwd_data_q[LkSecond]);
+  assign words = two_words(rdata64, rdata_next, e2_offset_q[2], e2_fwd_be_q[LkFirst],
+                           e2_fwd_data_q[LkFirst], e2_fwd_be_q[LkSecond],
+                           e2_fwd_data_q[LkSecond]);
   assign words_y = two_words(ydtcm_rsp_i.rdata, ydtcm_next_rsp_i.rdata[31:0], e2_offset_y_q[2],
-                             e2_fwd_q[LkYFirst], e2_fwd_data_q[LkYFirst], e2_fwd_q[LkYSecond],
-                             e2_fwd_data_q[LkYSecond]);
+                             e2_fwd_be_q[LkYFirst], e2_fwd_data_q[LkYFirst],
+                             e2_fwd_be_q[LkYSecond], e2_fwd_data_q[LkYSecond]);
   assign shifted = 32'(words >> {e2_offset_q[1:0], 3'b000});
   assign shifted_y = 32'(words_y >> {e2_offset_y_q[1:0], 3'b000});
   assign e2_word_o = words[31:0];
@@ -660,9 +667,6 @@ module od_lsu
   a_waddr_hi :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!(load_ok && (be_hi != '0)) || (waddr_hi == addr[31:2] + 30'd1)));
-  // A replaying load allocates nothing and is a load.
-  a_replay_load :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!e1_replay_o || !e1_store_i));
 
   function automatic logic in_x_req(input logic [31:0] a);
     return od_in_region(a, Cfg.xdtcm_base, Cfg.xdtcm_bytes);

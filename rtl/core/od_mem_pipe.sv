@@ -3,10 +3,11 @@
 //
 // E1: pointer-register address modes, the base + offset address and the next row's address
 // beside it, the DTCM requests (core port and, for a load into the next row, the second read
-// port) or the store-buffer allocation, the replay decision and the choice of an access at W
-// for addresses outside the DTCMs. E2: load data (od_mem_e2_t, with the next word of a load
-// that runs past its word); od_pmp checks every granule on the E2 addresses. W: a store
-// commits into the store buffer (w_commit_i), which drains into the DTCMs.
+// port) or the store-buffer allocation and the choice of an access at W for addresses
+// outside the DTCMs. E2: load data (od_mem_e2_t, with the next word of a load that runs past
+// its word; store-buffer bytes merged per byte, no load replays); od_pmp checks every granule
+// on the E2 addresses. W: a store commits into the store buffer (w_commit_i), which drains
+// into the DTCMs.
 //
 // Latency: a DTCM load returns in E2 (one stall at distance 1, od_issue); the pointer update
 // of an access commits at W when it retires, also after a hold at W. Handshakes: the DTCM
@@ -157,7 +158,6 @@ module od_mem_pipe
     .e1_tval_o        (e1_o.tval),
     .e1_be_o          (e1_o.be),
     .e1_lane_data_o   (e1_o.lane_data),
-    .e1_replay_o      (e1_o.replay),
     .e1_serial_o      (e1_o.serial),
     .e1_periph_o      (e1_o.periph),
     .e2_rdata_o       (e2_o.rdata),
@@ -189,6 +189,10 @@ module od_mem_pipe
     .yclaim_o         (ydtcm_claim_o),
     .yrefuse_i        (ydtcm_refuse_i)
   );
+
+  // A load partly covered by the store buffer merges its bytes in E2 (od_lsu) and is never
+  // replayed from W.
+  assign e1_o.replay = 1'b0;
 
   // ------------------------------------------------------------------------------------------
   // Assertions

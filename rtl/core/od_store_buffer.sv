@@ -7,10 +7,10 @@
 // squash_i (a flush at W) drops every entry that is not committed after this cycle's commit;
 // committed entries always drain. Allocation and squash never fall in the same cycle.
 // Forwarding (Lookups ports lookup_*[k], one per word a load touches: the two words of the
-// (X) access and the two words of the Y half of a dual load; combinational, E1): for each
-// requested byte the youngest entry of the same TCM and word that writes it supplies the
-// data. lookup_hit_o: every requested byte is covered; lookup_partial_o: some but not all are
-// (the load replays); a port with no requested byte neither hits nor partly hits.
+// (X) access and the two words of the Y half of a dual load; combinational, E1, registered by
+// the LSU into E2): lookup_cover_o gives the requested bytes that a valid entry of the same
+// TCM and word writes, lookup_wdata_o each such byte from the youngest of those entries. The
+// LSU takes every other byte from the DTCM, so full and partial coverage are alike.
 // Status: empty_o, full_o and almost_full_o (one entry free or none), registered.
 module od_store_buffer
   import od_pkg::*;
@@ -40,9 +40,8 @@ module od_store_buffer
   input  logic        lookup_tcm_i     [Lookups],
   input  logic [29:0] lookup_waddr_i   [Lookups],
   input  logic [3:0]  lookup_be_i      [Lookups],
-  output logic        lookup_hit_o     [Lookups],
-  output logic        lookup_partial_o [Lookups],
-  output logic [31:0] lookup_wdata_o   [Lookups],
+  output logic [3:0]  lookup_cover_o   [Lookups],  // requested bytes an entry writes
+  output logic [31:0] lookup_wdata_o   [Lookups],  // ... those bytes, youngest entry's
   // status
   output logic        empty_o,
   output logic        full_o,
@@ -152,9 +151,9 @@ module od_store_buffer
     return data;
   endfunction
 
-  // Byte coverage, which decides hit and partial (and through them the E1 hold): age plays no
-  // part, so each entry is compared in place, qualified by its valid bit (formed from the
-  // registered head and count, off the path of the late lookup address).
+  // Byte coverage, the per-byte select of the E2 merge: age plays no part, so each entry is
+  // compared in place, qualified by its valid bit (formed from the registered head and count,
+  // off the path of the late lookup address).
   logic [Entries-1:0] ent_valid;
 
   for (genvar e = 0; e < Entries; e++) begin : gen_ent_valid
@@ -176,11 +175,8 @@ module od_store_buffer
 
   // The ports compare in parallel: each is a set of entry compares beside the others.
   for (genvar k = 0; k < Lookups; k++) begin : gen_lookup
-    logic [3:0] covered;
     assign lookup_wdata_o[k] = lookup_data(lookup_tcm_i[k], lookup_waddr_i[k]);
-    assign covered = lookup_cover(lookup_tcm_i[k], lookup_waddr_i[k]);
-    assign lookup_hit_o[k] = (lookup_be_i[k] != '0) && ((lookup_be_i[k] & ~covered) == '0);
-    assign lookup_partial_o[k] = ((lookup_be_i[k] & covered) != '0) && !lookup_hit_o[k];
+    assign lookup_cover_o[k] = lookup_be_i[k] & lookup_cover(lookup_tcm_i[k], lookup_waddr_i[k]);
   end
 
   // ------------------------------------------------------------------------------------------
@@ -226,6 +222,12 @@ module od_store_buffer
   )));
   a_ack_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!drain_ack_i || drain_valid_o));
+  // Only requested bytes are reported covered.
+  for (genvar k = 0; k < Lookups; k++) begin : gen_cover_check
+    a_cover_requested :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((lookup_cover_o[k] & ~lookup_be_i[k]) == '0));
+  end
   // Cover points of the test plan (doc/test_plan.rst, make coverage): full, load forwarding
   // full and partial on the first port (the first word of a load) and the third (the Y word
   // of a dual load), drain refused, squash of uncommitted entries.
@@ -233,16 +235,16 @@ module od_store_buffer
   cover property (@(posedge clk_i) disable iff (!rst_ni) (full_o));
   c_fwd_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    ((lookup_be_i[0] != '0) && lookup_hit_o[0]));
+    ((lookup_be_i[0] != '0) && (lookup_cover_o[0] == lookup_be_i[0])));
   c_fwd_partial :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    ((lookup_be_i[0] != '0) && lookup_partial_o[0]));
+    ((lookup_cover_o[0] != '0) && (lookup_cover_o[0] != lookup_be_i[0])));
   c_fwd2_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    ((lookup_be_i[CoverY] != '0) && lookup_hit_o[CoverY]));
+    ((lookup_be_i[CoverY] != '0) && (lookup_cover_o[CoverY] == lookup_be_i[CoverY])));
   c_fwd2_partial :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    ((lookup_be_i[CoverY] != '0) && lookup_partial_o[CoverY]));
+    ((lookup_cover_o[CoverY] != '0) && (lookup_cover_o[CoverY] != lookup_be_i[CoverY])));
   c_drain_blocked :
   cover property (@(posedge clk_i) disable iff (!rst_ni) (drain_valid_o && !drain_ack_i));
   c_squash_uncommitted :
