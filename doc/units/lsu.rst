@@ -193,6 +193,21 @@ buffer": full, partial and no coverage take the same cycles (*L* = 2), with no r
   byte that no entry writes has its youngest older store in the DTCM.
 - The RVFI words ``mem_rdata`` and ``mem_rdata_hi`` are the merged words.
 
+Run (both configurations, every retired instruction compared with the reference model):
+``lsu_cross`` (row-crossing loads with their first, second or both words covered wholly or in
+part, PLW, PLH and PLXY halves among them; also under AXI slave traffic), ``lsu_cross_pmp``,
+``lsu_cross_timing``, ``lsu_misaligned_q15``, ``lsu_bitrev_wrap``, ``lsu_itcm_data``,
+``lsu_itcm_timing``, ``cov_sb_full``, ``loads_stores``, ``misaligned``, ``fp_misaligned``,
+``dsp_agu``, ``dsp_plxy``, ``fir``, ``bench_fir`` (npu-control) and the ``mem``, ``full`` and
+``dspcore`` random streams, seeds 1 to 3: all pass. ``timing_sb_partial`` passes its data
+checks and fails its cycle checks, which count the replay this page no longer has (a pair SB,
+LW of the covered word takes 3 cycles in its loop, as a pair SB, LW of another word of the
+bank: read from the retirement log, ``+rvfi_log``, of that program and of a copy with the SB
+moved to the other word). A fault applied once to a copy of the RTL, a word-wide select (a word
+takes all of the buffer's bytes when any byte is covered), is caught by ``lsu_cross``,
+``lsu_misaligned_q15``, ``timing_sb_partial`` and ``random_mem_1`` (a load value differs from
+the model's), not by ``dsp_plxy``.
+
 Misaligned loads
 ================
 
