@@ -44,11 +44,12 @@ Pipeline placement
        kill by an older mispredict, its late address, alignment or store-buffer hit: a TCM
        read has no side effect, an address outside that TCM is answered with an error the
        load ignores, and the data is dropped with the instruction or replaced by the
-       forwarded bytes in E2. A load partly covered by the store buffer is marked for replay;
-       an access outside the TCMs is marked for W
+       forwarded bytes in E2. The lookup's per-byte choice (entry or DTCM) and the entries'
+       bytes are registered into E2; an access outside the TCMs is marked for W
    * - E2
      - TCM rows return (the row at the address and, for a load into the next row, that row);
-       forwarded words merged; the bytes at the address shifted down (a funnel shift of the
+       each byte of each word taken from the store buffer (registered in E1) or the row, a
+       2:1 select per byte; the bytes at the address shifted down (a funnel shift of the
        access's two words) and extended; ``err`` is a precise load access fault; the PMP check
        of every granule on the registered addresses, the Y half of a dual load included
        (``od_pmp`` in
@@ -56,11 +57,10 @@ Pipeline placement
        writes nothing and is not performed (a denied store's entry is dropped by the trap's
        flush)
    * - W
-     - oldest uncommitted store marked committed; pointer registers committed; a replay
-       flushes and refetches the load; an external load waits for its response (loaded
-       into the W register), an external store retires (a peripheral store is written, an
-       AXI or ITCM store enters the write queue); a flush drops uncommitted entries;
-       committed entries always drain
+     - oldest uncommitted store marked committed; pointer registers committed; an external
+       load waits for its response (loaded into the W register), an external store retires
+       (a peripheral store is written, an AXI or ITCM store enters the write queue); a flush
+       drops uncommitted entries; committed entries always drain
 
 Interfaces
 ==========
@@ -106,9 +106,9 @@ State
        order from the head in cycles where the load does not use that DTCM port
    * - forwarding
      - four lookup ports (first and second word of the (X) access, first and second word of
-       the Y half of PLXY); per requested byte of each word, the youngest entry of the same
-       TCM and word that writes it; full coverage of a word forwards it (its TCM data is not
-       used); partial coverage of any word replays the load from W
+       the Y half of PLXY); per byte of each word, the youngest entry of the same TCM and
+       word that writes it gives the byte, else the DTCM's byte: full, partial and no
+       coverage take the same cycles, no replay (section "Store-buffer forwarding")
    * - pointer file
      - p, m, b, l (32 bits), mode (2 bits) and the pointer after one modify for p0..p7,
        twice: a speculative file and an architectural file. The update of a pointer
@@ -143,8 +143,8 @@ linear. A pre-modify address is the modified pointer kept in the record, through
 select. PLXY: X word through p0..p3, Y word through p4..p7,
 each post-modified or not, each at any alignment inside its own DTCM (section "Misaligned
 loads"); both reads are made in the same cycle on the two DTCMs, each half with its own two
-store-buffer lookups (the X words on the X DTCM, the Y words on the Y DTCM); a partial
-overlap of any of the four words replays. Fault order of PLXY: X misaligned, X outside the X
+store-buffer lookups (the X words on the X DTCM, the Y words on the Y DTCM), each merged per
+byte. Fault order of PLXY: X misaligned, X outside the X
 DTCM, Y misaligned, Y outside the Y DTCM (E1), Y denied by PMP, X denied by PMP (E2); mtval
 is the faulting address.
 
@@ -173,6 +173,48 @@ Timing of ``od_ext_access`` on its own: see section "Timing" below.
 
 Measured (make test): ``timing_plxy``: PLXY with post-modify of both pointers, one per cycle,
 the same as without modify; MAC2.HQ paired with PLXY, one pair per cycle.
+
+Store-buffer forwarding
+=======================
+
+A load takes each byte from the youngest older store to it: from the store buffer when an entry
+writes the byte, else from the DTCM. Timing chapter, row "load partially covered by the store
+buffer": full, partial and no coverage take the same cycles (*L* = 2), with no replay.
+
+- E1: each of the four lookup ports (the (X) access's word and the word after it, the Y half's
+  word and the word after it) compares its word address and TCM with every entry, qualified by
+  the entry's valid bit (from the registered head and count). Per byte, ``od_store_buffer``
+  gives a cover bit (some valid entry of the same TCM and word writes the byte) and the byte of
+  the youngest such entry (the entries visited from the head, the oldest, to the tail). Both
+  are registered into E2 with the load (``e2_fwd_be_q``, ``e2_fwd_data_q``), in the cycle E1
+  advances; the registers' enable is the E1 advance of a live load, a flop condition: no
+  compare result reaches an enable, a stall, a request or a drain decision.
+- E2: each word is ``cover[b] ? buffer byte b : DTCM byte b`` for b = 0..3, a 2:1 select per
+  byte behind the row select, in front of the funnel shift. The select bits are flops, so the
+  path from the DTCM read data is the one of a load with no buffered store.
+- Why the bytes agree: every store older than the load is either still an entry, seen by the
+  lookup of the cycle in which the load reads, or has drained and been written to the DTCM
+  before that read. No entry of the DTCM a load reads drains in the cycle of the read (a drain
+  goes only on a port the E1 load does not read); a 32-bit drain writes in its drain cycle, and
+  a sub-word drain writes in the next cycle, a refused cycle in which a load claiming that
+  bank stalls before it reads (and registers nothing). Entries drain in program order, so a
+  byte that no entry writes has its youngest older store in the DTCM.
+- The RVFI words ``mem_rdata`` and ``mem_rdata_hi`` are the merged words.
+
+Run (both configurations, every retired instruction compared with the reference model):
+``lsu_cross`` (row-crossing loads with their first, second or both words covered wholly or in
+part, PLW, PLH and PLXY halves among them; also under AXI slave traffic), ``lsu_cross_pmp``,
+``lsu_cross_timing``, ``lsu_misaligned_q15``, ``lsu_bitrev_wrap``, ``lsu_itcm_data``,
+``lsu_itcm_timing``, ``cov_sb_full``, ``loads_stores``, ``misaligned``, ``fp_misaligned``,
+``dsp_agu``, ``dsp_plxy``, ``fir``, ``bench_fir`` (npu-control) and the ``mem``, ``full`` and
+``dspcore`` random streams, seeds 1 to 3: all pass. ``timing_sb_partial`` passes its data
+checks and fails its cycle checks, which count the replay this page no longer has (a pair SB,
+LW of the covered word takes 3 cycles in its loop, as a pair SB, LW of another word of the
+bank: read from the retirement log, ``+rvfi_log``, of that program and of a copy with the SB
+moved to the other word). A fault applied once to a copy of the RTL, a word-wide select (a word
+takes all of the buffer's bytes when any byte is covered), is caught by ``lsu_cross``,
+``lsu_misaligned_q15``, ``timing_sb_partial`` and ``random_mem_1`` (a load value differs from
+the model's), not by ``dsp_plxy``.
 
 Misaligned loads
 ================
@@ -235,17 +277,15 @@ read, as before (the second port only reads).
 E2 merge. The core port returns row r (bytes ``addr[31:3]`` x 8 + 0..7), the second port
 row r + 1. The first word is row r's word ``addr[2]``; the second word is row r's upper word
 when ``addr[2]`` = 0 and row r + 1's lower word when ``addr[2]`` = 1. Each word is replaced by
-the store buffer's forwarded word when that lookup hit; the result is the funnel shift
+the store buffer's bytes where its lookup found a writer (per byte, section "Store-buffer
+forwarding"); the result is the funnel shift
 ``{second, first} >> 8 * addr[1:0]``, then extended. A PLXY half is merged the same way from
 its own DTCM's two rows; a PLXY half is a word, so no extension.
 
-Store-buffer rule (the specification's full rule, no stricter one): every word a load
-touches is looked up. ``od_store_buffer`` has four lookup ports: the first and second word of
-the (X) access, and the first and second word of the Y half of a PLXY. For each word: the
-youngest matching entries cover all its requested bytes: forwarded, no TCM data used; none of
-them: read from the DTCM; some but not all: the load replays from W (timing chapter, load
-partially covered by the store buffer). A load that does not run past its word requests no
-byte of its second word, which then never hits or partly hits.
+Store-buffer rule: every word a load touches is looked up and merged per byte (section
+"Store-buffer forwarding"), the two words of a load that runs past its word and the four
+words of a PLXY each on its own lookup port. A load that does not run past its word requests
+no byte of its second word; its second word then takes no byte from the buffer.
 
 PMP: ``od_pmp`` checks every granule (4 bytes) the load touches on registered E2 addresses:
 the X (or single) access at ``e2`` ``mem_addr`` and its second word (registered in E2 from the
@@ -358,6 +398,53 @@ placement, no wires; indicative only.
      - +224
      - address adder, four store-buffer lookups, replay (before: the E1 PMP check of the Y
        address, now in E2)
+
+``od_lsu`` alone (with ``od_store_buffer``) at npu-control, before and after the per-byte
+store-buffer merge: ``sh syn/unit_timing.sh od_lsu DIR rtl/pkg/od_pkg.sv
+rtl/hwloop/od_hwloop_pkg.sv rtl/core/od_core_pkg.sv rtl/core/od_store_buffer.sv
+rtl/core/od_lsu.sv`` (no make target: Yosys ``read_slang``, ``synth -flatten``, ``dfflibmap``,
+``abc -D 2500`` on the ASAP7 RVT slow-corner libraries; OpenROAD ``repair_design`` and
+``report_checks`` at a 2500 ps clock, every input at the clock edge and every output required
+at the next edge, so the DTCM read data counts as arriving at the edge, without the RAM's
+access time), then ``report_checks`` from and to the ports and registers named below; no
+placement, no wires; indicative only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - worst slack (ps)
+     - before
+     - after
+     - path
+   * - E2 data path: DTCM read data (``*dtcm_rsp_i.rdata``) to the E2 load result
+       (``e2_rdata_o``, ``e2_word_o``, ``e2_word_hi_o``, ``e2_word_y_o``)
+     - +2161
+     - +2106
+     - row select, forwarded select (before: per word; after: per byte), funnel shift,
+       extension
+   * - E2 registers to the E2 load result
+     - +2027
+     - +1964
+     - offset and select flops to the same outputs
+   * - E1 inputs to the E2 forwarding registers
+     - +1024
+     - +959
+     - address adder, entry compares, youngest-entry byte select (before: into
+       ``e2_fwd_data_q``; after: the same register)
+   * - E1 inputs to any register
+     - +1024
+     - +908
+     - before: the forwarding register; after: address adder into the store-buffer
+       allocation address (logic unchanged)
+   * - E1 inputs to the E1 outputs
+     - +1075 (``e1_replay_o``)
+     - +1130 (``e1_exc_o``)
+     - the replay output is gone; the lookup reaches E2 registers only
+   * - cell area (square micrometres)
+     - 704.5
+     - 682.9
+     - Yosys ``stat`` on the Liberty libraries
 
 Configuration
 =============
