@@ -403,14 +403,17 @@ the older D instruction does not issue. Each cycle counts in at most one of even
      - cycles E1 stalls on FDIV.S or FSQRT.S
    * - 11
      - ``HPM_REPLAY``
-     - loads replayed from W: one per replay
+     - loads replayed from W: one per replay (no load replays in this release: the event
+       never counts)
    * - 12
      - ``HPM_SERIAL_WAIT``
-     - cycles E1 stalls while a load or store outside the TCMs completes at W
+     - cycles E1 stalls for a load or store outside the DTCMs (in E2 or waiting at W) or a
+       WFI waiting at W
    * - 13
      - ``HPM_FLUSH_W``
      - flushes from W (traps, interrupt entries, MRET, FENCE.I, refetching CSR and loop-unit
-       instructions, accesses outside the TCMs): one per flush; replays count as event 11
+       instructions, the refetch of a MAC or FPU instruction paired behind an external
+       access): one per flush; replays count as event 11
    * - 14
      - ``HPM_DUAL_RETIRE``
      - cycles in which two instructions retire

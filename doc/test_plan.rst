@@ -194,7 +194,7 @@ Feature list
        exists), ``lsu_itcm_data`` (loads of every size and FLW from an ITCM table, stores and
        FSW read back, a load right after a store to the same word, an instruction rewritten
        by the core and run after FENCE.I; exists), ``lsu_itcm_timing`` (back-to-back ITCM
-       loads at 7 cycles each, a word store read back; exists), ``fe_smc_store``
+       loads at 3 cycles each, a word store read back; exists), ``fe_smc_store``
      - 
    * - C extension, realignment, straddling
      - ``compressed`` (exists; QEMU); ``od_align`` unit testbench (exists: throughput with
@@ -214,8 +214,8 @@ Feature list
      - ``cg_stall`` stall lengths
    * - loads, stores, store buffer
      - ``loads_stores``, ``misaligned`` (exist); ``timing_sb_partial`` (exists: SB, SH then
-       LW or LH of the covering word replay at 6 cycles, full coverage forwards with no
-       stall; the model checks every value); ``lsu_misaligned_q15`` (exists: misaligned loads
+       LW or LH of the covering word take the cycles of the same pair on another word of the
+       row, full coverage forwards with no stall; the model checks every value); ``lsu_misaligned_q15`` (exists: misaligned loads
        in and across 8-byte DTCM rows at the timing of an aligned load, loads past a DTCM's
        end trapping with cause 4, PLW and PLH at odd addresses, loads behind buffered stores,
        a two-tap Q15 filter over an unshifted buffer at every halfword); ``lsu_cross``
@@ -619,6 +619,7 @@ were made on sensor-hub unless named otherwise.
      - ``dbg_hpm_user``: this release's RTL refuses the injected event-counter accesses in
        user mode (fails at the ``mcountinhibit`` write); ``dbg_step_loops``: passes, no fault
        run
+
 External accesses
 =================
 
@@ -871,6 +872,7 @@ not in the list (60 and 19 packets never fill the FIFO), nor the ``filt``, ``cir
 ``window`` runs of ``hwloop_basic``. Not run: the other random streams, interrupt, loop and
 debug programs of ``tests.list``; the privilege filter; a wrapped circular buffer; register
 errors. ``make trace-test`` is not part of ``make test``.
+
 Instruction cache (unit testbench)
 ==================================
 

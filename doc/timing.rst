@@ -731,6 +731,7 @@ E2 and W cycles free of an entry. So, with handlers that do not use the same uni
 retires at the first replay that leaves it four cycles (E1, E1, E2, W) before the next entry
 once its count has elapsed. No entry waits for a divide: the entry table below has no
 forward-progress case.
+
 Instruction cache
 =================
 

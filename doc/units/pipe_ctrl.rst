@@ -84,10 +84,10 @@ penalty (an E1 refetch would cost 4).
 Replay
 ======
 
-A load that finds its bytes only partly in the store buffer does not wait in E1: it goes on
-to W without data and is flushed there with the instructions after it; fetch restarts at its
-own pc. By then every older store has committed, and the committed entries drain. A replayed
-load never retires twice (it does not retire when it replays).
+No load replays in this release: a load partly covered by the store buffer takes its bytes
+per byte in E2 (load-store unit page, "Store-buffer forwarding"). The replay path of od_commit
+(the ``replay`` field of the W registers, its flush to the load's own pc, the ``HPM_REPLAY``
+event) is kept, but its only source, the memory pipe's replay mark, is 0.
 
 External accesses
 =================

@@ -1,7 +1,7 @@
-/* Timing: back-to-back loads from the ITCM cost 7 cycles each (timing chapter, "Accesses
- * outside the TCMs": an ITCM load is performed at W, granted in its W cycle t and retired in
- * t + 1, the younger instructions are flushed and fetch restarts when it completes, so the
- * next instruction is in E1 at t + 5). Block: one LW of an ITCM word; N blocks cost 7 * N
+/* Timing: back-to-back loads from the ITCM cost 3 cycles each (timing chapter, "Accesses
+ * outside the DTCMs": an ITCM load requests in E2, its data enters the W register in its first
+ * W cycle and it retires in the next; E1 stalls from the load's E2 cycle until then, so the
+ * next load is in E1 3 cycles after it). Block: one LW of an ITCM word; N blocks cost 3 * N
  * cycles. A word store to the ITCM is then read back. */
 #include "od_timing.h"
 
@@ -25,7 +25,7 @@ TEST_BEGIN
   li a1, 0
   time_block s0, body_itcm_load, N
   check_eq a1, a2, 1
-  check s0, 7 * N, 2
+  check s0, 3 * N, 2
   sw a3, 4(s2)
   lw a1, 4(s2)
   check_eq a1, a3, 3

@@ -1,10 +1,10 @@
 /* Timing: back-to-back loads from the core-local peripheral region (the interrupt
- * controller's registers) cost 7 cycles each (timing chapter, "Accesses outside the TCMs":
- * a peripheral load is performed at W, read in its W cycle t and retired in t + 1, the
- * younger instructions are flushed and fetch restarts when the access completes, so the
- * next instruction is in E1 at t + 5). Block: one LW of SRC_CFG(3) of the controller; N
- * blocks cost 7 * N cycles. The loaded value (the configuration written before) is checked
- * by the program, since the reference model takes the design's value of peripheral loads. */
+ * controller's registers) cost 3 cycles each (timing chapter, "Accesses outside the DTCMs": a
+ * peripheral load requests in E2, its data enters the W register in its first W cycle and it
+ * retires in the next; E1 stalls from the load's E2 cycle until then). Block: one LW of
+ * SRC_CFG(3) of the controller; N blocks cost 3 * N cycles. The loaded value (the
+ * configuration written before) is checked by the program, since the reference model takes
+ * the design's value of peripheral loads. */
 #include "od_timing.h"
 #include "od_irq.h"
 
@@ -26,6 +26,6 @@ TEST_BEGIN
   li a1, 0
   time_block s0, body_periph_load, N
   check_eq a1, a2, 2
-  check s0, 7 * N, 3
+  check s0, 3 * N, 3
   .option pop
   pass

@@ -1,13 +1,13 @@
-/* Timing and data: a load partially covered by the store buffer is replayed (timing chapter,
- * "Data hazards and interlocks": the load goes on to W without its data, is flushed there
- * with the instructions after it and refetched from its own pc, in E1 4 cycles after its W;
- * full byte coverage from the youngest matching entries forwards with no stall).
- * A load in E1 in cycle t is at W in t + 2 and in E1 again in t + 6: a replay costs 6 cycles
- * over the same pair with full coverage.
+/* Timing and data: a load partially covered by the store buffer takes its bytes from the
+ * youngest older entries and the rest from the DTCM in E2, with the cycles of any DTCM load
+ * (timing chapter, "Data hazards and interlocks", row "load partially covered by the store
+ * buffer": no replay and no stall of its own; a pair SB, LW of the covered word takes the
+ * cycles of a pair SB, LW of another word of the same bank, both paying the sub-word drain's
+ * refused cycle of the row "sub-word store drain").
  *   calibration: SW of a word, then LW of that word (full coverage): 2 cycles per block;
- *   SB to one byte of a word, then LW of the word: 2 + 6 cycles per block;
- *   SH to the upper half of a word, then LW of the word: 2 + 6;
- *   SB to byte 1, then LH of bytes 0..1: 2 + 6;
+ *   SB to one byte of a word, then LW of the word: as SB to the other word of its row, then LW;
+ *   SH to the upper half of a word, then LW of the word: as SH to the other word, then LW;
+ *   SB to byte 1, then LH of bytes 0..1: as SB to the other word, then LH;
  *   SW of a word, then LH of its upper half (full coverage): 2.
  * The reference model checks every loaded value; the program checks the last ones. */
 #include "od_timing.h"
@@ -40,6 +40,21 @@ buf:
   lh a3, 0(s2)
 .endm
 
+.macro body_sb_other_lw
+  sb a4, 5(s2)
+  lw a3, 0(s2)
+.endm
+
+.macro body_sh_other_lw
+  sh a5, 6(s2)
+  lw a3, 0(s2)
+.endm
+
+.macro body_sb_other_lh
+  sb a4, 5(s2)
+  lh a3, 0(s2)
+.endm
+
 .macro body_sw_lh
   sw a2, 0(s2)
   lh a3, 2(s2)
@@ -64,11 +79,11 @@ TEST_BEGIN
   time_block s5, body_sw_lh, N
   check a3, 0x00000bad, 6
   check s5, 2 * N, 7
-  sub a0, s1, s0
-  check a0, 6 * N, 8
-  sub a0, s3, s0
-  check a0, 6 * N, 9
-  sub a0, s4, s0
-  check a0, 6 * N, 10
+  time_block s6, body_sb_other_lw, N
+  check_eq s1, s6, 8
+  time_block s7, body_sh_other_lw, N
+  check_eq s3, s7, 9
+  time_block s8, body_sb_other_lh, N
+  check_eq s4, s8, 10
   .option pop
   pass
