@@ -24,7 +24,10 @@ compares CMPL.cond.B/H with SEL.B are implemented; lint and elaboration are clea
 configurations, and the directed programs ``dsp_regflags``, ``timing_flags`` and ``dsp_sel``
 and the predicated programs pass their own checks on both configurations. The comparison of
 every instruction with the reference model needs a model that follows the sections "Branch
-file", custom-2 and custom-3 of this chapter (CMPL and SEL.B included).
+file", custom-2 and custom-3 of this chapter (CMPL and SEL.B included). Of section "Extended
+custom-0 operations", the exact-rule forms (xop 1), the rounded Q31 x Q31 forms (xop 2) and
+MULH.WQ are built in the MAC unit; the complex, dual-lane, exchanged, ETSI, ACC.NORM and
+ACC.EXTV forms are specified only and decode as illegal instructions.
 
 Instruction format XR
 =====================
@@ -117,9 +120,11 @@ Flag register of an instruction (the same for every predicate value; only 9..14 
 
    * - Instruction
      - Flag register
-   * - custom-0 forms with an accumulator destination (funct3 000, 001, 010, 100..111)
-     - accumulator a[rd[1:0]] (the destination)
-   * - custom-0 funct3 011 (ACC.EXT, ACC.EXT.P, MULHR.WQ, MULHRC.WQ)
+   * - custom-0 forms with an accumulator destination (funct3 000, 001, 010 sub 0..6,
+       100..111, every xop)
+     - accumulator a[rd[1:0]] (the destination; for a pair form the first of the pair)
+   * - custom-0 funct3 011 (ACC.EXT, ACC.EXT.P, MULHR.WQ, MULHRC.WQ, MULH.WQ, CMULR.HQ,
+       CMULRJ.HQ) and funct3 010 sub 7 (ACC.NORM, ACC.EXTV)
      - GPR x[rd] (the destination)
    * - custom-1
      - GPR x[rd] (the destination)
@@ -175,15 +180,16 @@ producer and its predicate; section 3.4, xDSPcore, gives the same organisation.
        defined below; V = 0 for every other write
    * - Z(ak), N(ak), V(ak)
      - written by every executed custom-0 instruction with accumulator destination ak:
-       Z = (40-bit value = 0), N = bit 39, V = 1 when a saturating form clamped; V = 0 for
-       the wrapping forms, ACC.CLR, ACC.WLO, ACC.WHI, ACC.SRA, ACC.SLL, ACC.ADD and ACC.RND
+       Z = (40-bit value = 0), N = bit 39, V = 1 when a saturating form clamped or an
+       exact-rule wrapping form (xop 1..5) overflowed the guard bits; V = 0 for the xop 0
+       wrapping forms, ACC.CLR, ACC.WLO, ACC.WHI, ACC.SRA, ACC.SLL, ACC.ADD and ACC.RND
    * - ``DSPSTAT.SV``
      - sticky OR of every V written (integer registers and accumulators); cleared only by a
        CSR write
 
 V = 1 of an integer register comes only from: the custom-1 forms that saturate or clamp
 (those the custom-1 table says set V), ACC.EXT and ACC.EXT.P with sat = 1 that clamped, and
-MULHR.WQ / MULHRC.WQ that saturated. Every base-ISA write, every load (PLW, PLH, both
+MULHR.WQ / MULHRC.WQ / MULH.WQ that saturated. Every base-ISA write, every load (PLW, PLH, both
 destinations of PLXY), PGET, the wrapping custom-1 forms and a debugger write set V(xk) = 0.
 Z(xk) and N(xk) therefore always equal the zero test and the sign of xk's value. Two
 instructions of one issue pair never write the same register, so a register's flags have one
@@ -239,8 +245,9 @@ the accumulator's guard bits; only the saturating forms clamp it.
 custom-0: MAC unit
 ==================
 
-``rd[1:0]`` names the destination accumulator (``rd[4:2]`` = 0), except for ACC.EXT where
-``rd`` is a GPR. Products are exact: ``p0 = sext(rs1.h0) * sext(rs2.h0)``, ``p1 =
+``rd[1:0]`` names the destination accumulator (``rd[4:2]`` = 0 in this table; other values are
+the xop field of section "Extended custom-0 operations"), except for funct3 011 and funct3
+010 sub 7, where ``rd`` is a GPR. Products are exact: ``p0 = sext(rs1.h0) * sext(rs2.h0)``, ``p1 =
 sext(rs1.h1) * sext(rs2.h1)``. The new accumulator value is formed in 40 bits, wrapping
 (V = 0 for the non-saturating forms); the saturating forms then clamp that 40-bit value to
 [-2^31, 2^31 - 1], sign-extended into the guard bits, and set V when they clamp.
@@ -321,8 +328,9 @@ sext(rs1.h1) * sext(rs2.h1)``. The new accumulator value is formed in 40 bits, w
        rs1-field[4:2] = 0
    * - 010
      - 7
-     - reserved
-     - illegal
+     - ACC.NORM, ACC.EXTV
+     - GPR rd = sign-bit count of a[rs2-field[1:0]], or its extraction by a GPR shift
+       amount (section "Extended custom-0 operations"; specified, illegal until built)
    * - 011
      - 0, 1
      - ACC.EXT
@@ -337,9 +345,14 @@ sext(rs1.h1) * sext(rs2.h1)``. The new accumulator value is formed in 40 bits, w
      - GPR rd = Q31 multiply-high of rs1 and rs2, rounded, saturated (section "Q31 fractional
        mode"); sub 3 two's-complement, sub 4 convergent rounding
    * - 011
-     - 5..7
-     - reserved
-     - illegal
+     - 5
+     - MULH.WQ
+     - GPR rd = ``sat_32(floor(rs1 * rs2 / 2^31))`` (section "Extended custom-0 operations")
+   * - 011
+     - 6, 7
+     - CMULR.HQ, CMULRJ.HQ
+     - GPR rd = complex product, rounded and saturated to packed Q15 (section "Extended
+       custom-0 operations"; specified, illegal until built)
    * - 100
      - 0..7
      - MACWL.Q, MACWH.Q, MSUWL.Q, MSUWH.Q, MACRWL.Q, MACRWH.Q, MACCWL.Q, MACCWH.Q
@@ -501,6 +514,341 @@ Worked example, Q31 x Q15: rs1 = ``0x4000_0000`` (0.5), rs2.h0 = ``0x0001``: x =
 ``rnd(2^30, 15)`` = 2^15 for every mode. rs1 = ``0x0000_4000``, rs2.h0 = ``0x0001``: x =
 2^14, exactly one half: truncate adds 0, two's complement adds 1, convergent adds 0 (q = 0 is
 even). rs1 = ``0x0000_C000``: x = 3 * 2^14: truncate 1, two's complement 2, convergent 2.
+
+Extended custom-0 operations (xop field)
+========================================
+
+``xop`` = ``rd[4:2]`` of the custom-0 forms with an accumulator destination (funct3 000, 001,
+100..111) selects a table of this section; ``rd[1:0]`` still names the accumulator. xop = 0
+is the table above, whose results stay bit for bit as they were, so that existing binaries and
+their expected values are unchanged. funct3 010 and 011 have no xop (``rd[4:2]`` = 0, or a GPR
+``rd``); their new forms use the reserved sub values (below). Every xop, funct3, sub
+combination not listed is reserved (illegal instruction, cause 2). Assembly: ``.insn r
+CUSTOM_0, funct3, funct7, rd, rs1, rs2`` with the register number ``rd`` = 4 * xop + k for
+accumulator ak (``x4`` is a0 with xop 1). Predication, the flag register (``a[rd[1:0]]``) and
+the illegal-field rules are those of every custom-0 instruction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 46 30
+
+   * - xop
+     - funct3
+     - Group
+     - Status in this release
+   * - 0
+     - all
+     - the custom-0 table above
+     - built
+   * - 1
+     - 000, 001, 100..111
+     - exact-rule forms: every accumulate form of the xop 0 table with the exact rules below;
+       Q31 x Q31 from the full product (floor)
+     - built
+   * - 2
+     - 110, 111
+     - Q31 x Q31 rounded (sub 4..6)
+     - built
+   * - 3
+     - 000, 001
+     - complex Q15 multiply-accumulate into an accumulator pair
+     - specified; illegal until built
+   * - 4
+     - 000, 001, 100, 101
+     - dual-lane MAC into an accumulator pair; exchanged and difference dual MACs
+     - specified; illegal until built
+   * - 5
+     - 001
+     - ETSI-compatible Q15 multiply-accumulate (per-product and per-add saturation)
+     - specified; illegal until built
+   * - 6, 7
+     - 
+     - reserved
+     - illegal
+
+Exact rules (every form of xop 1..5)
+------------------------------------
+
+Let A be the accumulator as a signed 40-bit integer (0 for the MUL forms) and T the value the
+operation adds (for the MSU forms, -T). The exact sum ``E = A + T`` is formed without loss:
+\|T\| <= 2^32 for every form, so E has at most 41 significant bits.
+
+- Wrapping forms: acc = E wrapped to 40 bits. **V = 1 when E lies outside [-2^39, 2^39 - 1]**
+  (the guard bits overflowed and the stored value is wrong), V = 0 otherwise. This is the
+  per-accumulator overflow flag: the V(ak) of the branch file (section "Branch file"), read by
+  ``PRED_V`` / ``PRED_NV`` on the accumulator, by FGET (sub 5) into a static flag, in
+  ``DSPFLAGS`` bit [10 + 3k] and accumulated into ``DSPSTAT.SV``. It is saved and restored by
+  the shadow-stack frame in word 9 with Z and N of the accumulator, so the frame needs no new
+  field. It is not sticky: the next write of ak replaces it; ``DSPSTAT.SV`` is the sticky
+  record. The xop 0 wrapping forms keep V = 0.
+- Saturating forms: acc = ``sext40(sat_32(E))`` on the exact E, V = 1 when the clamp changed
+  the value. xop 0 clamps the 40-bit wrapped sum instead; the two differ only when that sum
+  wrapped. Example: a1 = ``0x7F_FFFF_FFFF`` (2^39 - 1, written by ACC.WHI and ACC.WLO),
+  rs1 = rs2 = ``0x0000_8000``, so T = 2 * (-2^15)^2 = 2^31: MAC2S.HQ.X gives
+  ``0x00_7FFF_FFFF``, V = 1 (E is positive); the xop 0 MAC2S.HQ gives ``0xFF_8000_0000``
+  (the wrapped sum is negative), V = 1; MAC2.HQ.X gives ``0x80_7FFF_FFFF`` with V = 1,
+  MAC2.HQ the same value with V = 0.
+
+Exact-rule forms (xop 1)
+------------------------
+
+Mnemonic: that of xop 0 with the suffix ``.X`` (``MAC2.HQ.X``, ``MAC2S.HQ.X``, ``DOT4.B.X``,
+``MACWLS.Q.X``, ``MACWW.Q.X``). The term T is that of xop 0 (products of MAC2.H and the dot
+products, SAD, Q31 x Q15 with ``rnd(x, 15, mode)`` on its exact product), except for the
+Q31 x Q31 forms, funct3 110/111 sub 4..6 (MACWW.Q.X, MSUWW.Q.X, MULWW.Q.X and their
+saturating forms MACWWS.Q.X, MSUWWS.Q.X, MULWWS.Q.X):
+
+  ``T = floor(rs1 * rs2 / 2^31)``
+
+on the exact 64-bit product P = rs1 * rs2 (both signed): the Q63 product ``2 * P`` shifted
+right by 32, the operator of Arm SQDMULH and of the ETSI ``L_mult`` of 32-bit operands before
+its saturation. The xop 0 forms (MACWW.Q) floor each partial product on its own and stay 0 to
+2 below this T. sub 7 of funct3 110 and 111 is reserved in xop 1.
+
+Q31 x Q31 rounded (xop 2, funct3 110 wrapping, 111 saturating)
+--------------------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 66
+
+   * - sub
+     - Mnemonic
+     - Operation (exact rules)
+   * - 4
+     - MACWWR.Q.X, MACWWRS.Q.X
+     - acc += ``rnd(P, 31, two's complement)`` = ``floor((P + 2^30) / 2^31)``
+   * - 5
+     - MSUWWR.Q.X, MSUWWRS.Q.X
+     - acc -= ``rnd(P, 31, two's complement)``
+   * - 6
+     - MULWWR.Q.X, MULWWRS.Q.X
+     - acc = ``rnd(P, 31, two's complement)`` (with funct3 111 the SQRDMULH result in an
+       accumulator)
+   * - 0..3, 7
+     - reserved
+     - illegal
+
+There is no convergent accumulate form: its tie correction depends on bit 31 of the product,
+known only from the carry chain that also adds the accumulator, and a second chain does not
+fit E2. MULHRC.WQ gives the convergent product into a GPR.
+
+Corner values (floor T, rounded R; acc before = 0; wrapping unless noted):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 26 24 24
+
+   * - rs1, rs2
+     - P
+     - T (MACWW.Q.X)
+     - R (MACWWR.Q.X)
+   * - ``0x7FFF_FFFF``, ``0x7FFF_FFFF``
+     - 2^62 - 2^32 + 1
+     - ``0x7FFF_FFFE`` (xop 0: ``0x7FFF_FFFD``)
+     - ``0x7FFF_FFFE``
+   * - ``0x8000_0000``, ``0x8000_0000``
+     - 2^62
+     - 2^31: acc = ``0x00_8000_0000``, V = 0; MACWWS.Q.X: ``0x00_7FFF_FFFF``, V = 1
+     - same
+   * - ``0x8000_0000``, ``0x7FFF_FFFF``
+     - -2^62 + 2^31
+     - ``0xFF_8000_0001``
+     - ``0xFF_8000_0001``
+   * - ``0xFFFF_FFFF``, ``0x0000_0001``
+     - -1
+     - ``0xFF_FFFF_FFFF`` (floor of -2^-31)
+     - 0
+   * - ``0x4000_0000``, ``0x0000_0001``
+     - 2^30 (tie)
+     - 0
+     - 1 (half up)
+   * - ``0xC000_0000``, ``0x0000_0001``
+     - -2^30 (tie)
+     - ``0xFF_FFFF_FFFF``
+     - 0 (half up)
+   * - ``0x4000_0000``, ``0x0000_0003``
+     - 3 * 2^30
+     - 1
+     - 2
+
+Multiply-high into a GPR, floor (funct3 011, sub 5)
+---------------------------------------------------
+
+MULH.WQ: GPR rd = ``sat_32(floor(rs1 * rs2 / 2^31))`` on the exact product (Arm SQDMULH).
+Only rs1 = rs2 = ``0x8000_0000`` saturates (``0x7FFF_FFFF``, V = 1). ``0x7FFF_FFFF`` squared
+gives ``0x7FFF_FFFE``. It sits beside MULHR.WQ (two's-complement rounding, SQRDMULH) and
+MULHRC.WQ (convergent). Flag register: GPR x[rd]; *L* = 2 as MULHR.WQ.
+
+Complex Q15 multiply-accumulate (xop 3)
+---------------------------------------
+
+A complex operand is a packed register: real part in h0, imaginary part in h1. The
+destination is an accumulator pair: k = ``rd[1:0]`` with ``rd[0]`` = 0, real part in a[k],
+imaginary part in a[k+1]; the four accumulators form two complex accumulators, (a0, a1) and
+(a2, a3). The four products are exact and fractional (doubled, Q31):
+
+``rr = 2 sext(rs1.h0) sext(rs2.h0)``, ``ii = 2 sext(rs1.h1) sext(rs2.h1)``,
+``ri = 2 sext(rs1.h0) sext(rs2.h1)``, ``ir = 2 sext(rs1.h1) sext(rs2.h0)``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 28 64
+
+   * - sub
+     - Mnemonic (funct3 000 wrapping, 001 saturating)
+     - Operation, exact rules on each accumulator on its own
+   * - 0
+     - CMAC.HQ, CMACS.HQ
+     - a[k] += rr - ii; a[k+1] += ri + ir (acc += rs1 * rs2)
+   * - 1
+     - CMSU.HQ, CMSUS.HQ
+     - a[k] -= rr - ii; a[k+1] -= ri + ir
+   * - 2
+     - CMUL.HQ, CMULS.HQ
+     - a[k] = rr - ii; a[k+1] = ri + ir
+   * - 3
+     - CMACJ.HQ, CMACJS.HQ
+     - a[k] += rr + ii; a[k+1] += ir - ri (acc += rs1 * conj(rs2))
+   * - 4
+     - CMSUJ.HQ, CMSUJS.HQ
+     - a[k] -= rr + ii; a[k+1] -= ir - ri
+   * - 5
+     - CMULJ.HQ, CMULJS.HQ
+     - a[k] = rr + ii; a[k+1] = ir - ri
+   * - 6, 7
+     - reserved
+     - illegal; ``rd[0]`` = 1 is illegal too
+
+Each term is at most 2^32 in magnitude (both products -1 x -1). Z, N and V are written for
+both accumulators, each from its own value; the flag register of a dynamic predicate is a[k]
+(the real part). One complex MAC issues per cycle (four 17 x 17 arrays in E1, two carry-save
+sums and adders in E2); the next custom-0 instruction reading either accumulator of the pair
+has *L* = 1 (forwarded from W), the flags of both *L* = 2.
+
+What the pairs mean for the rest of the core:
+
+- Shadow-stack frame: no change. The pair is two of the four accumulators, already saved with
+  their flags in words 9..17.
+- Flags: the branch file takes a second accumulator-flag write per cycle (Z, N, V of a[k+1]
+  beside those of a[k]) from the MAC unit's W register; ``DSPFLAGS`` keeps its layout.
+- Scoreboard (``od_issue``): the accumulator-flag row of a pair form is busy for both a[k] and
+  a[k+1]. The decoded instruction carries ``acc_pair`` (set for xop 3 and the xop 4 pair forms);
+  ``busy_aflags[j]`` is set by an E1 writer with ``acc_we`` and either ``acc_dst == j`` or
+  ``acc_pair && acc_dst[1] == j[1]``, and the pairing check of a flag reader against an older
+  writer in the same issue pair compares the same way. The accumulator values need no row
+  (every reader is a custom-0 instruction of slot 1 reading in E2, forwarded from W).
+- MAC unit: port B reads a[k+1] (it serves ACC.ADD and ACC.EXT.P already); the W register
+  holds two results; the file writes two accumulators; forwarding from W compares an E2 read
+  against both W destinations.
+
+Complex multiply into a packed GPR (funct3 011, sub 6 and 7), with the undoubled Q30 parts
+``re = sext(rs1.h0) sext(rs2.h0) - sext(rs1.h1) sext(rs2.h1)`` and ``im = sext(rs1.h0)
+sext(rs2.h1) + sext(rs1.h1) sext(rs2.h0)``: CMULR.HQ rd = ``{sat_16(rnd(im, 15, two's
+complement)), sat_16(rnd(re, 15, two's complement))}``, each part of rs1 * rs2 rounded half
+up to Q15 and saturated (lane 0 real, lane 1 imaginary); CMULRJ.HQ the same for rs1 *
+conj(rs2) (``re`` with + for the second product, ``im`` = ``sext(rs1.h1) sext(rs2.h0) -
+sext(rs1.h0) sext(rs2.h1)``). V when either lane clamped: rs1 = rs2 = ``0x8000_8000``
+((-1 - i) squared = 2i) gives ``0x7FFF_0000``, V = 1. GPR *L* = 2; one issue cycle; the two
+lanes are the two E2 adders of the complex MAC.
+
+Dual-lane and exchanged MACs (xop 4)
+------------------------------------
+
+funct3 000 integer wrapping, 001 integer saturating, 100 fractional (Q15, products doubled)
+wrapping, 101 fractional saturating. ``p0 = sext(rs1.h0) sext(rs2.h0)``, ``p1 = sext(rs1.h1)
+sext(rs2.h1)``, ``x0 = sext(rs1.h0) sext(rs2.h1)``, ``x1 = sext(rs1.h1) sext(rs2.h0)``, each
+doubled in the fractional forms. Exact rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - sub
+     - Mnemonic (integer / Q15)
+     - Operation
+   * - 0
+     - DMAC.H / DMAC.HQ
+     - a[k] += p0; a[k+1] += p1 (pair, ``rd[0]`` = 0): stereo or two-output FIR
+   * - 1
+     - DMSU.H / DMSU.HQ
+     - a[k] -= p0; a[k+1] -= p1 (pair)
+   * - 2
+     - DMUL.H / DMUL.HQ
+     - a[k] = p0; a[k+1] = p1 (pair)
+   * - 3
+     - MACX2.H / MACX2.HQ
+     - acc += x0 + x1 (exchanged, the SMLADX kind)
+   * - 4
+     - MSD2.H / MSD2.HQ
+     - acc += p0 - p1 (difference, the SMLSD kind)
+   * - 5
+     - MSDX2.H / MSDX2.HQ
+     - acc += x0 - x1 (exchanged difference, the SMLSDX kind)
+   * - 6, 7
+     - reserved
+     - illegal
+
+Saturating names insert S as in xop 0 (DMACS.HQ, MSD2S.HQ). The pair forms have the pair
+rules of xop 3 (two flag writes, scoreboard pair, flag register a[k]).
+
+ETSI-compatible Q15 mode (xop 5, funct3 001)
+--------------------------------------------
+
+``L_mult(a, b) = sat_32(2 a b)`` (only -1 x -1 clamps, to ``0x7FFF_FFFF``) and ``L_add``,
+``L_sub`` saturating on the exact sum, as in the ETSI basic operators.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 76
+
+   * - sub
+     - Mnemonic
+     - Operation
+   * - 0
+     - LMAC.L
+     - acc = ``sext40(sat_32(A + L_mult(rs1.h0, rs2.h0)))``: ETSI ``L_mac``
+   * - 1
+     - LMAC.H
+     - the same on rs1.h1, rs2.h1
+   * - 2
+     - LMSU.L
+     - acc = ``sext40(sat_32(A - L_mult(rs1.h0, rs2.h0)))``: ETSI ``L_msu``
+   * - 3
+     - LMSU.H
+     - the same on rs1.h1, rs2.h1
+   * - 4
+     - LMULT.L
+     - acc = ``sext40(L_mult(rs1.h0, rs2.h0))``
+   * - 5..7
+     - reserved
+     - illegal
+
+V = 1 when the product or the add clamped (ETSI's ``Overflow``). With A inside the 32-bit
+range, as ETSI code keeps it, the result is bit-exact with the basic operators. One product
+per instruction: the product clamp is a compare of the operands with ``0x8000`` beside the
+array in E1, and the one add fits the E2 sum. Two products with a saturation between them
+(``L_mac`` twice) would need two saturating adds in series in E2, which do not fit a cycle:
+MAC2S.HQ(.X) saturates once on the sum of both doubled products, so it differs from two
+``L_mac`` when the first sum or a product clamps, and an ETSI loop runs one product per cycle.
+
+Accumulator normalization and variable extraction (funct3 010, sub 7)
+---------------------------------------------------------------------
+
+GPR destination ``rd``; source accumulator ``k = rs2-field[1:0]``; flag register x[rd];
+GPR *L* = 2 as ACC.EXT.
+
+- rs1-field = 0: ACC.NORM rd, ak: rd = the number of bits below bit 39 equal to bit 39 before
+  the first that differs (redundant sign bits, 0..39; 39 for 0 and for -1); rs2-field[4:2] = 0.
+  A normalizing shift of the accumulator into 32 bits is ``8 - rd``.
+- rs1-field != 0: ACC.EXTV rd, ak, rs1: as ACC.EXT with fmt 0 (32-bit result), rnd =
+  rs2-field[4:3], sat = rs2-field[2], and the shift ``s = sext(rs1[5:0])`` from the GPR
+  (rs1[31:6] ignored): s >= 0 shifts right with rounding as ACC.EXT; s < 0 shifts left by -s
+  exactly (no rounding) before the clamp or the wrap to 32 bits. Block floating point: ACC.NORM
+  then ACC.EXTV by ``8 - n`` or any exponent chosen over a block.
+
+Status: the forms of xop 3, 4, 5, CMULR.HQ, CMULRJ.HQ, ACC.NORM and ACC.EXTV are
+specified and not built in this release; their encodings are illegal (cause 2) until they are.
 
 custom-1: packed SIMD and saturating ALU
 ========================================
@@ -1092,9 +1440,15 @@ Latency *L* as defined in the timing chapter (a consumer at distance *d* stalls 
      - 1
      - *L* = 1 to the next custom-0 instruction reading that accumulator (forwarded in E2);
        flags *L* = 2
-   * - ACC.EXT, ACC.EXT.P, MULHR.WQ, MULHRC.WQ
+   * - ACC.EXT, ACC.EXT.P, MULHR.WQ, MULHRC.WQ, MULH.WQ (CMULR.HQ, CMULRJ.HQ, ACC.NORM,
+       ACC.EXTV when built)
      - 1
      - GPR *L* = 2; flags *L* = 2
+   * - exact-rule forms (xop 1), rounded Q31 x Q31 (xop 2); complex, dual-lane and ETSI
+       forms (xop 3..5, when built)
+     - 1
+     - as custom-0 arithmetic: *L* = 1 to the next custom-0 instruction on the accumulator
+       (either accumulator of a pair); flags *L* = 2 (both of a pair); one issue cycle each
    * - Q31 forms, DOT2, DOT4.BUU, SADA.BU, ACC.RND into an accumulator
      - 1
      - as custom-0 arithmetic: *L* = 1 to the next custom-0 instruction on that accumulator;

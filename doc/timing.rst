@@ -136,6 +136,34 @@ Instruction classes
      - 1
      - 1
      - as MAC; one issue cycle each (Q31 x Q31 on four arrays in E1)
+   * - exact-rule forms (xop 1) and rounded Q31 x Q31 (xop 2) to MAC on the same accumulator
+     - 1
+     - 1
+     - 1
+     - as MAC: Q31 x Q31 on four arrays in E1, one wider carry-save sum and adder in E2
+   * - MULH.WQ to GPR consumer
+     - 1
+     - 2
+     - 1
+     - like MULHR.WQ
+   * - complex MAC (xop 3) and dual-lane MAC (xop 4 sub 0..2) to MAC on either accumulator of
+       the pair (specified, not built)
+     - 1
+     - 1
+     - 1
+     - both accumulators forwarded in E2 from the W register; one complex MAC per cycle;
+       flags of both accumulators *L* = 2
+   * - exchanged and difference dual MACs (xop 4 sub 3..5), ETSI LMAC, LMSU, LMULT (xop 5) to
+       MAC on the same accumulator (specified, not built)
+     - 1
+     - 1
+     - 1
+     - as MAC
+   * - CMULR.HQ, CMULRJ.HQ, ACC.NORM, ACC.EXTV to GPR consumer (specified, not built)
+     - 1
+     - 2
+     - 1
+     - like ACC.EXT
    * - SIMD second set (CLS, UNPK, NARS, NARSU, SRARI.H, SRARCI.H, ASX, SAX, HADD, HSUB,
        ABSD, ADDUS.B, SUBUS.B, MINU.B, MAXU.B, ABSDU.B, PACKHH/HL/LH)
      - 1
@@ -292,6 +320,9 @@ A predicated-off extension instruction has exactly the timing of the executed on
    * - MULHR.WQ to a predicate on V of its destination at *d* = 1: 1 stall; SUBUS.B to a
        predicate on Z of its destination: 0 stall
      - ``timing_q31`` (make test)
+   * - exact-rule Q31 x Q31 (MACWW.Q.X, MACWWR.Q.X) to MAC on the same accumulator: one per
+       cycle; MULH.WQ to dependent at *d* = 1: 1 stall
+     - not yet measured (a timing program of the new forms, make test)
    * - FPU: FADD, FMADD, FSGNJX to dependent at *d* = 1: 2 stalls; FCVT.W.S to integer
        consumer: 2 stalls; FMV.W.X to dependent FADD: 4 cycles (one slot); FLW to FP
        consumer: 1 stall; independent FADD: one per cycle; FDIV.S, FSQRT.S: 28 cycles, with

@@ -18,8 +18,16 @@ or a Q31 x Q31 product) per cycle summed into one of four 40-bit accumulators wi
 bits; Q15/Q31 fractional mode with the left shift; saturation to 32 bits; extraction with
 truncation, two's-complement or convergent rounding and saturation to 32 or 16 bits, also of
 two accumulators into a packed 2x16 result; rounding in the accumulator; the exactly rounded,
-saturating Q31 multiply-high into a GPR. Operations are defined in the DSP extension chapter
-(custom-0).
+saturating Q31 multiply-high into a GPR, and its floor form MULH.WQ. The exact-rule forms
+(``xop`` = ``rd[4:2]`` = 1: saturation on the exact 41-bit sum, V on a guard-bit overflow of
+the wrapping forms, Q31 x Q31 as the floor of the full 64-bit product) and the rounded Q31 x
+Q31 forms (xop 2). Operations are defined in the DSP extension chapter (custom-0 and section
+"Extended custom-0 operations").
+
+Specified and not built in this release (their encodings decode as illegal): the complex
+Q15 MAC and CMULR (xop 3, funct3 011 sub 6, 7), the dual-lane, exchanged and difference MACs
+(xop 4), the ETSI forms (xop 5), ACC.NORM and ACC.EXTV (funct3 010 sub 7). Their datapath is
+given under "Planned datapath" below.
 
 Pipeline placement
 ==================
@@ -36,14 +44,21 @@ Pipeline placement
        products are aligned into four 40-bit rows and a rounding carry-in, registered into E2
        when ``e1_en_i``
    * - E2
-     - sum and accumulate (one carry-save sum of the base, the four rows and the ACC.ADD
-       source, one 40-bit adder), shift, round and extract (``od_mac_acc``, two ``od_mac_ext``
+     - sum and accumulate: one carry-save sum and one adder over bits [71:16] of a 72-bit
+       frame in which the accumulator (or its complement for MSU) sits at bit 31 (the Q31
+       point of the product). The xop 0 rows and the ACC.ADD source enter at bit 31 too; the
+       raw partial products of MULHR, MULH and the exact Q31 x Q31 forms enter at their own
+       weights (M1 at 32, M2 and M3 at 16, M0[31:16] at 16; M0[15:0] is alone and carries
+       nothing) with the rounding constant 2^30 for the rounded forms. The result is bits
+       [71:31]: the exact 41-bit sum, whose 40 low bits are the wrapped value; shift, round and extract (``od_mac_acc``, two ``od_mac_ext``
        for the two halves of ACC.EXT.P), the 48-bit MULHR sum, with the accumulators read from
        the file or forwarded from the W register when W holds a write to the same
        accumulator; saturation; registered into W when ``e2_en_i`` and not ``e2_kill_i``
    * - W
      - accumulator file written at the end of the cycle unless ``w_kill_i``; ACC.EXT GPR
-       result and flags Z, N, V presented
+       result and flags Z, N, V presented. V of an exact-rule wrapping form is the overflow
+       of the 41-bit sum out of 40 bits, of an exact-rule saturating form the clamp of the
+       41-bit sum to 32 bits; xop 0 keeps V = 0 for wrapping forms and clamps the wrapped sum
 
 With no stall an operation in E1 at t commits at the end of t + 2.
 
@@ -108,6 +123,28 @@ um2. Worst register-to-register path (E2, accumulator read through ACC.EXT round
 register) 1.84 ns, slack +0.64 ns; worst path from the E1 operands into the E2 registers (a
 17x17 array and the row multiplexer) 1.66 ns, slack +0.81 ns, which leaves about 0.8 ns for
 the core's forwarding multiplexers in front of it. Not yet timed inside ``make synth``.
+
+Planned datapath (specified forms not built)
+============================================
+
+- Complex MAC (xop 3): the four arrays give rr = M0 (h0 x h0), ii = M1 (h1 x h1), ir = M2 and
+  ri = M3 with both halves sign-extended (the cross arrays extend by the sign instead of
+  zero). E1 rows: real part 2 M0 and the complement of 2 M1 (plus carry-in 1), imaginary part
+  2 M2 and 2 M3 (complemented for the conjugate form). E2: a second carry-save sum and 40-bit
+  adder for a[k+1] on read port B (which serves ACC.ADD and ACC.EXT.P); each sum with its own
+  exact-rule V and clamp. W: a second result register, two accumulator writes and a second
+  flag triple (``w_z2_o``, ``w_n2_o``, ``w_v2_o``, destination ``w_dst_q`` + 1) for the branch
+  file; forwarding from W compares each E2 read with both W destinations. CMULR uses the two
+  adders with 2^14 as the rounding constant and a 16-bit clamp per lane.
+- Dual-lane MAC (xop 4 sub 0..2): the two adders of the complex MAC, one row each; exchanged and
+  difference forms: M2/M3 (sign-extended) or a complemented M1 row into the one sum.
+- ETSI (xop 5): the product clamp is a compare of both halves with ``0x8000`` in E1 beside
+  the array, which replaces the row by 2^31 - 1; the E2 sum and clamp are those of the exact
+  rule.
+- ACC.NORM: a 40-bit leading-sign count of port A in E2 (no carry chain); ACC.EXTV: the GPR
+  shift amount registered into E2 with the operands, a left shifter beside od_mac_ext.
+- Core: the decoded bit ``acc_pair`` and the scoreboard rule of the DSP extension chapter
+  (``od_issue``), the second accumulator-flag write of the branch file.
 
 Configuration
 =============
