@@ -25,9 +25,10 @@ configurations, and the directed programs ``dsp_regflags``, ``timing_flags`` and
 and the predicated programs pass their own checks on both configurations. The comparison of
 every instruction with the reference model needs a model that follows the sections "Branch
 file", custom-2 and custom-3 of this chapter (CMPL and SEL.B included). Of section "Extended
-custom-0 operations", the exact-rule forms (xop 1), the rounded Q31 x Q31 forms (xop 2) and
-MULH.WQ are built in the MAC unit; the complex, dual-lane, exchanged, ETSI, ACC.NORM and
-ACC.EXTV forms are specified only and decode as illegal instructions.
+custom-0 operations", the exact-rule forms (xop 3) and the rounded Q31 x Q31 forms (xop 2) are
+built; MULH.WQ is built in the MAC unit and still decodes as illegal; the complex, dual-lane,
+exchanged, ETSI, ACC.NORM and ACC.EXTV forms are specified only and decode as illegal
+instructions.
 
 Instruction format XR
 =====================
@@ -347,7 +348,8 @@ sext(rs1.h1) * sext(rs2.h1)``. The new accumulator value is formed in 40 bits, w
    * - 011
      - 5
      - MULH.WQ
-     - GPR rd = ``sat_32(floor(rs1 * rs2 / 2^31))`` (section "Extended custom-0 operations")
+     - GPR rd = ``sat_32(floor(rs1 * rs2 / 2^31))`` (section "Extended custom-0 operations";
+       illegal until enabled, see the status there)
    * - 011
      - 6, 7
      - CMULR.HQ, CMULRJ.HQ
@@ -525,7 +527,7 @@ their expected values are unchanged. funct3 010 and 011 have no xop (``rd[4:2]``
 ``rd``); their new forms use the reserved sub values (below). Every xop, funct3, sub
 combination not listed is reserved (illegal instruction, cause 2). Assembly: ``.insn r
 CUSTOM_0, funct3, funct7, rd, rs1, rs2`` with the register number ``rd`` = 4 * xop + k for
-accumulator ak (``x4`` is a0 with xop 1). Predication, the flag register (``a[rd[1:0]]``) and
+accumulator ak (``x12`` is a0 with xop 3). Predication, the flag register (``a[rd[1:0]]``) and
 the illegal-field rules are those of every custom-0 instruction.
 
 .. list-table::
@@ -541,18 +543,18 @@ the illegal-field rules are those of every custom-0 instruction.
      - the custom-0 table above
      - built
    * - 1
-     - 000, 001, 100..111
-     - exact-rule forms: every accumulate form of the xop 0 table with the exact rules below;
-       Q31 x Q31 from the full product (floor)
-     - built
+     - 000, 001
+     - complex Q15 multiply-accumulate into an accumulator pair
+     - specified; illegal until built
    * - 2
      - 110, 111
      - Q31 x Q31 rounded (sub 4..6)
      - built
    * - 3
-     - 000, 001
-     - complex Q15 multiply-accumulate into an accumulator pair
-     - specified; illegal until built
+     - 000, 001, 100..111
+     - exact-rule forms: every accumulate form of the xop 0 table with the exact rules below;
+       Q31 x Q31 from the full product (floor)
+     - built
    * - 4
      - 000, 001, 100, 101
      - dual-lane MAC into an accumulator pair; exchanged and difference dual MACs
@@ -589,7 +591,7 @@ operation adds (for the MSU forms, -T). The exact sum ``E = A + T`` is formed wi
   (the wrapped sum is negative), V = 1; MAC2.HQ.X gives ``0x80_7FFF_FFFF`` with V = 1,
   MAC2.HQ the same value with V = 0.
 
-Exact-rule forms (xop 1)
+Exact-rule forms (xop 3)
 ------------------------
 
 Mnemonic: that of xop 0 with the suffix ``.X`` (``MAC2.HQ.X``, ``MAC2S.HQ.X``, ``DOT4.B.X``,
@@ -603,7 +605,7 @@ saturating forms MACWWS.Q.X, MSUWWS.Q.X, MULWWS.Q.X):
 on the exact 64-bit product P = rs1 * rs2 (both signed): the Q63 product ``2 * P`` shifted
 right by 32, the operator of Arm SQDMULH and of the ETSI ``L_mult`` of 32-bit operands before
 its saturation. The xop 0 forms (MACWW.Q) floor each partial product on its own and stay 0 to
-2 below this T. sub 7 of funct3 110 and 111 is reserved in xop 1.
+2 below this T. sub 7 of funct3 110 and 111 is reserved in xop 3.
 
 Q31 x Q31 rounded (xop 2, funct3 110 wrapping, 111 saturating)
 --------------------------------------------------------------
@@ -680,7 +682,7 @@ Only rs1 = rs2 = ``0x8000_0000`` saturates (``0x7FFF_FFFF``, V = 1). ``0x7FFF_FF
 gives ``0x7FFF_FFFE``. It sits beside MULHR.WQ (two's-complement rounding, SQRDMULH) and
 MULHRC.WQ (convergent). Flag register: GPR x[rd]; *L* = 2 as MULHR.WQ.
 
-Complex Q15 multiply-accumulate (xop 3)
+Complex Q15 multiply-accumulate (xop 1)
 ---------------------------------------
 
 A complex operand is a packed register: real part in h0, imaginary part in h1. The
@@ -733,7 +735,7 @@ What the pairs mean for the rest of the core:
 - Flags: the branch file takes a second accumulator-flag write per cycle (Z, N, V of a[k+1]
   beside those of a[k]) from the MAC unit's W register; ``DSPFLAGS`` keeps its layout.
 - Scoreboard (``od_issue``): the accumulator-flag row of a pair form is busy for both a[k] and
-  a[k+1]. The decoded instruction carries ``acc_pair`` (set for xop 3 and the xop 4 pair forms);
+  a[k+1]. The decoded instruction carries ``acc_pair`` (set for xop 1 and the xop 4 pair forms);
   ``busy_aflags[j]`` is set by an E1 writer with ``acc_we`` and either ``acc_dst == j`` or
   ``acc_pair && acc_dst[1] == j[1]``, and the pairing check of a flag reader against an older
   writer in the same issue pair compares the same way. The accumulator values need no row
@@ -790,7 +792,7 @@ doubled in the fractional forms. Exact rules.
      - illegal
 
 Saturating names insert S as in xop 0 (DMACS.HQ, MSD2S.HQ). The pair forms have the pair
-rules of xop 3 (two flag writes, scoreboard pair, flag register a[k]).
+rules of xop 1 (two flag writes, scoreboard pair, flag register a[k]).
 
 ETSI-compatible Q15 mode (xop 5, funct3 001)
 --------------------------------------------
@@ -847,8 +849,13 @@ GPR *L* = 2 as ACC.EXT.
   exactly (no rounding) before the clamp or the wrap to 32 bits. Block floating point: ACC.NORM
   then ACC.EXTV by ``8 - n`` or any exponent chosen over a block.
 
-Status: the forms of xop 3, 4, 5, CMULR.HQ, CMULRJ.HQ, ACC.NORM and ACC.EXTV are
-specified and not built in this release; their encodings are illegal (cause 2) until they are.
+Status: the forms of xop 1, 4, 5, MULH.WQ, CMULR.HQ, CMULRJ.HQ, ACC.NORM and ACC.EXTV are
+specified and decode as illegal instructions (cause 2) in this release. The MAC unit executes
+MULH.WQ, but its encoding (funct3 011 sub 5), like funct3 011 sub 6, 7 and funct3 010 sub 7, is
+checked as reserved by the program ``dsp_ext_illegal`` of the previous release; it is enabled
+in the decoder together with the change of that check. The xop values were chosen so that the
+reserved encodings that program checks (rd = 4 on MACWL.Q, rd = 8 on MACCWHS.Q, rd = 16 on
+MACWW.Q) stay reserved.
 
 custom-1: packed SIMD and saturating ALU
 ========================================
@@ -1444,8 +1451,8 @@ Latency *L* as defined in the timing chapter (a consumer at distance *d* stalls 
        ACC.EXTV when built)
      - 1
      - GPR *L* = 2; flags *L* = 2
-   * - exact-rule forms (xop 1), rounded Q31 x Q31 (xop 2); complex, dual-lane and ETSI
-       forms (xop 3..5, when built)
+   * - exact-rule forms (xop 3), rounded Q31 x Q31 (xop 2); complex, dual-lane and ETSI
+       forms (xop 1, 4, 5, when built)
      - 1
      - as custom-0 arithmetic: *L* = 1 to the next custom-0 instruction on the accumulator
        (either accumulator of a pair); flags *L* = 2 (both of a pair); one issue cycle each

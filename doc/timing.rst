@@ -136,17 +136,17 @@ Instruction classes
      - 1
      - 1
      - as MAC; one issue cycle each (Q31 x Q31 on four arrays in E1)
-   * - exact-rule forms (xop 1) and rounded Q31 x Q31 (xop 2) to MAC on the same accumulator
+   * - exact-rule forms (xop 3) and rounded Q31 x Q31 (xop 2) to MAC on the same accumulator
      - 1
      - 1
      - 1
      - as MAC: Q31 x Q31 on four arrays in E1, one wider carry-save sum and adder in E2
-   * - MULH.WQ to GPR consumer
+   * - MULH.WQ to GPR consumer (when its encoding is enabled)
      - 1
      - 2
      - 1
      - like MULHR.WQ
-   * - complex MAC (xop 3) and dual-lane MAC (xop 4 sub 0..2) to MAC on either accumulator of
+   * - complex MAC (xop 1) and dual-lane MAC (xop 4 sub 0..2) to MAC on either accumulator of
        the pair (specified, not built)
      - 1
      - 1
@@ -321,7 +321,7 @@ A predicated-off extension instruction has exactly the timing of the executed on
        predicate on Z of its destination: 0 stall
      - ``timing_q31`` (make test)
    * - exact-rule Q31 x Q31 (MACWW.Q.X, MACWWR.Q.X) to MAC on the same accumulator: one per
-       cycle; MULH.WQ to dependent at *d* = 1: 1 stall
+       cycle
      - not yet measured (a timing program of the new forms, make test)
    * - FPU: FADD, FMADD, FSGNJX to dependent at *d* = 1: 2 stalls; FCVT.W.S to integer
        consumer: 2 stalls; FMV.W.X to dependent FADD: 4 cycles (one slot); FLW to FP

@@ -25,7 +25,7 @@ Q31 forms (xop 2). Operations are defined in the DSP extension chapter (custom-0
 "Extended custom-0 operations").
 
 Specified and not built in this release (their encodings decode as illegal): the complex
-Q15 MAC and CMULR (xop 3, funct3 011 sub 6, 7), the dual-lane, exchanged and difference MACs
+Q15 MAC and CMULR (xop 1, funct3 011 sub 6, 7), the dual-lane, exchanged and difference MACs
 (xop 4), the ETSI forms (xop 5), ACC.NORM and ACC.EXTV (funct3 010 sub 7). Their datapath is
 given under "Planned datapath" below.
 
@@ -111,23 +111,52 @@ Timing
 E1 holds one 17x17 multiplier array (about 1.5 ns) after a two-level operand multiplexer;
 its outputs are aligned by wiring and one row multiplexer. Q31 x Q15 splits the Q31 operand
 into its halves on the two lane arrays; the rounding carry uses only the low 16 bits of one
-product, so E1 has no adder after the arrays. E2 holds the carry-save sum and one 40-bit adder
-with the saturation mux; ACC.EXT, ACC.EXT.P and ACC.RND one 40-bit rounding increment; MULHR
-one 48-bit adder (the low 16 product bits carry nothing). No stage has two carry chains in
-series.
+product, so E1 has no adder after the arrays. The exact Q31 x Q31 forms, MULHR and MULH use
+the four raw partial products (no shift in E1). E2 holds one carry-save sum of seven terms and
+one adder over frame bits [71:16] (56 bits; the accumulator at bit 31, the rows at bit 31 or
+at their own weights by a mux whose select is an E2 flop), then the 41-bit overflow and clamp
+checks and the saturation mux; ACC.EXT, ACC.EXT.P and ACC.RND one 40-bit rounding increment.
+MULHR no longer has an adder of its own. No stage has two carry chains in series.
 
-Standalone synthesis of ``od_mac`` (Yosys with ``abc -D 2500`` on the ASAP7 RVT slow-corner
-libraries, then OpenROAD with ``repair_design`` before placement and a 2.5 ns clock, ideal
-clocks, no wires, inputs arriving at the clock edge; indicative only): 13,049 cells, 1,295
-um2. Worst register-to-register path (E2, accumulator read through ACC.EXT rounding into the W
-register) 1.84 ns, slack +0.64 ns; worst path from the E1 operands into the E2 registers (a
-17x17 array and the row multiplexer) 1.66 ns, slack +0.81 ns, which leaves about 0.8 ns for
-the core's forwarding multiplexers in front of it. Not yet timed inside ``make synth``.
+Standalone synthesis of ``od_mac``, before and after the exact-rule forms, both run the same
+way (not a make target): Yosys 0.69 ``read_slang`` of ``od_pkg`` and the four MAC files,
+``synth -top od_mac -flatten``, ``dfflibmap`` and ``abc -D 2500`` on the ASAP7 RVT slow-corner
+libraries (AO, INVBUF, OA, SIMPLE, SEQ ``_RVT_SS``); OpenROAD ``link_design``, a 2,500 ps clock,
+inputs and outputs at the clock edge, ``set_max_fanout 16`` and ``repair_design`` with no
+floorplan (which resized cells but inserted no buffers), ideal clocks, no wires;
+``report_checks -path_delay max``. Indicative only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 31 31
+
+   * - RTL
+     - Cells, area
+     - Worst register to register
+     - Worst input to register
+   * - before (base table only)
+     - 13,103 cells, 1,295 um2
+     - -150 ps: E2 control flop through the ACC.EXT rounding into ``w_res_q``
+     - -487 ps: ``e1_en_i`` as the enable of the E2 registers (unbuffered fanout)
+   * - after (exact-rule forms, one 56-bit sum)
+     - 13,374 cells, 1,294 um2
+     - -336 ps: E2 control flop (``wide`` select) through the 56-bit sum, the 41-bit clamp
+       check and the saturation mux into ``w_res_q[32]``
+     - -967 ps: ``e1_en_i`` as above
+
+In this run the first two gates after the E2 control flop (unbuffered fanout, 420 ps) and the
+clamp select (290 ps) take about 0.7 ns of the worst path; the carry chain about 1.5 ns. The
+wider sum costs 186 ps on the worst E2 path against the previous worst (ACC.EXT). The earlier
+figure of this page (+0.64 ns, ``repair_design`` before placement, 13,049 cells) came from a
+run whose settings are not recorded and that this run does not reproduce: the same RTL gives
+-150 ps here. A run with a floorplan, global placement and wire parasitics gave -1.73 ns
+before and -2.00 ns after, dominated by wires at 40 % utilisation; neither figure shows
+whether E2 closes at 2.5 ns in ``make synth``, which has not been run on this RTL.
 
 Planned datapath (specified forms not built)
 ============================================
 
-- Complex MAC (xop 3): the four arrays give rr = M0 (h0 x h0), ii = M1 (h1 x h1), ir = M2 and
+- Complex MAC (xop 1): the four arrays give rr = M0 (h0 x h0), ii = M1 (h1 x h1), ir = M2 and
   ri = M3 with both halves sign-extended (the cross arrays extend by the sign instead of
   zero). E1 rows: real part 2 M0 and the complement of 2 M1 (plus carry-in 1), imaginary part
   2 M2 and 2 M3 (complemented for the conjugate form). E2: a second carry-save sum and 40-bit

@@ -87,7 +87,7 @@ module od_decoder
     dflt.sys_op = SYS_ECALL;
     dflt.fpu_op = FPU_ADD;
     dflt.fp_rm = funct3;
-    dflt.dsp_op = {funct3, sub};
+    dflt.dsp_op = '{xop: 3'd0, funct3: funct3, sub: sub};
     dflt.pred = PRED_ALWAYS;
   end
 

@@ -45,6 +45,12 @@ module od_decoder_dsp
   localparam logic [2:0] MAC_F3_DOT = 3'b110;  // dot products, SAD, Q31 x Q31
   localparam logic [2:0] MAC_F3_DOT_SAT = 3'b111;
   localparam logic [2:0] DOT_SUB_MULWW = 3'd6;
+  localparam logic [2:0] DOT_SUB_MACWW = 3'd4;
+  // xop (rd[4:2]) of the accumulator-destination forms: 0 the base table, 2 the rounded
+  // Q31 x Q31 forms, 3 the exact-rule forms; 1, 4 and 5 are specified and not built (illegal).
+  localparam logic [2:0] XOP_BASE = 3'd0;
+  localparam logic [2:0] XOP_WWR = 3'd2;
+  localparam logic [2:0] XOP_EXACT = 3'd3;
   localparam logic [2:0] SIMD_F3_H = 3'b000;
   localparam logic [2:0] SIMD_F3_B = 3'b001;
   localparam logic [2:0] SIMD_F3_SH_H = 3'b010;
@@ -111,9 +117,24 @@ module od_decoder_dsp
   assign imm_rs2 = {27'b0, f_rs2};
 
   // ------------------------------------------------------------------------------------------
-  // custom-0: MAC unit (accumulator destination rd[1:0], rd[4:2] = 0, except ACC.EXT)
+  // custom-0: MAC unit (accumulator destination rd[1:0]; rd[4:2] is the xop field of the
+  // multiply-accumulate families, 0 for the accumulator operations; ACC.EXT: GPR rd)
   // ------------------------------------------------------------------------------------------
   od_decoded_t dec_mac;
+  logic [2:0]  xop;
+  logic        xop_ok;  // the xop is defined for this funct3 and sub
+
+  assign xop = f_rd[4:2];
+
+  always_comb begin
+    unique case (xop)
+      XOP_BASE: xop_ok = 1'b1;
+      XOP_EXACT: xop_ok = (funct3 != MAC_F3_ACC) && (funct3 != MAC_F3_EXT);
+      XOP_WWR: xop_ok = ((funct3 == MAC_F3_DOT) || (funct3 == MAC_F3_DOT_SAT)) &&
+                        (sub >= DOT_SUB_MACWW) && (sub <= DOT_SUB_MULWW);
+      default: xop_ok = 1'b0;
+    endcase
+  end
 
   always_comb begin
     dec_mac = dflt;
@@ -125,7 +146,8 @@ module od_decoder_dsp
     dec_mac.acc_we = 1'b1;
     dec_mac.acc_dst = f_rd[1:0];
     dec_mac.acc_src = f_rd[1:0];
-    dec_mac.illegal = (f_rd[4:2] != '0);
+    dec_mac.dsp_op.xop = xop;
+    dec_mac.illegal = !xop_ok;
     unique case (funct3)
       MAC_F3_MAC, MAC_F3_MAC_SAT: begin
         dec_mac.rs1_used = 1'b1;
@@ -166,6 +188,7 @@ module od_decoder_dsp
         dec_mac.rd_class = RC_INT;
         dec_mac.acc_we = 1'b0;
         dec_mac.freg_acc = 1'b0;
+        dec_mac.dsp_op.xop = XOP_BASE;
         if (sub <= EXT_SUB_PAIR) begin
           dec_mac.acc_rd = 1'b1;
           dec_mac.acc_src = f_rs2[1:0];
@@ -174,6 +197,8 @@ module od_decoder_dsp
         end else begin
           dec_mac.rs1_used = 1'b1;
           dec_mac.rs2_used = 1'b1;
+          // sub 5 (MULH.WQ) executes in the MAC unit but is not yet decoded (DSP extension
+          // chapter, status of the extended custom-0 operations).
           dec_mac.illegal = (sub > EXT_SUB_MULHRC);
         end
       end

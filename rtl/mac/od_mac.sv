@@ -1,6 +1,6 @@
 // od_mac: MAC unit of the DSP extension (custom-0): two 16x16 products, four 8x8, Q31 x Q15
 // and Q31 x Q31 products, four 40-bit accumulators with 8 guard bits, saturation, rounding,
-// extraction and the Q31 multiply-high into a GPR.
+// extraction, the Q31 multiply-high into a GPR (rounded or floored); the exact-rule forms.
 //
 // Pipeline, for an op entering with e1_valid_i in cycle t (E1):
 // - E1 (t): decode and products as four rows and a carry-in (od_mac_mult), registered into
@@ -95,6 +95,12 @@ module od_mac
   localparam logic [2:0] XOP_PAIR = 3'd2;
   localparam logic [2:0] XOP_MULHR = 3'd3;
   localparam logic [2:0] XOP_MULHRC = 3'd4;
+  localparam logic [2:0] XOP_MULH = 3'd5;
+
+  // xop (rd[4:2]) of the multiply-accumulate families: 0 the base table; every other value
+  // that decodes is an exact-rule form (3), 2 the rounded Q31 x Q31 forms.
+  localparam logic [2:0] XO_BASE = 3'd0;
+  localparam logic [2:0] XO_WWR = 3'd2;
 
   // Multiplier modes and b-operand forms (od_mac_mult).
   localparam logic [2:0] MODE_H = 3'd0;
@@ -133,6 +139,9 @@ module od_mac
     logic       sub;        // MSU forms
     logic       zero_base;  // MUL forms
     logic       sat;        // saturating accumulate
+    logic       exact;      // exact rules (xop 2, 3): 41-bit clamp, wrap flagged in V
+    logic       wide;       // raw Q31 x Q31 partial products (exact forms, MULHR, MULH)
+    logic       rnd_half;   // wide: rounding constant 2^30
     logic [1:0] dst;        // accumulator written
     logic [1:0] idx_a;      // read port A: destination, or the source of ACC.EXT
     logic [1:0] idx_b;      // read port B: source of ACC.ADD, second one of ACC.EXT.P
@@ -163,6 +172,10 @@ module od_mac
 
   assign e1_sub = e1_op_i.sub;
 
+  logic e1_exact;
+
+  assign e1_exact = (e1_op_i.xop != XO_BASE);
+
   // Accumulator operations and GPR results (funct3 010, 011).
   always_comb begin
     e1_ctrl = '0;
@@ -179,6 +192,7 @@ module od_mac
       F3_MAC, F3_MACS: begin
         e1_ctrl.cls = CLS_MAC;
         e1_ctrl.sat = e1_op_i.funct3[0];
+        e1_ctrl.exact = e1_exact;
         e1_mult.mode = MODE_H;
         e1_ctrl.sub = (e1_sub == MOP_MSU) || (e1_sub == MOP_MSUQ);
         e1_ctrl.zero_base = (e1_sub == MOP_MUL) || (e1_sub == MOP_MULQ);
@@ -191,6 +205,7 @@ module od_mac
       F3_WH, F3_WHS: begin  // sub[0] half of rs2; sub[2:1] MAC, MSU, MAC two's, MAC conv.
         e1_ctrl.cls = CLS_MAC;
         e1_ctrl.sat = e1_op_i.funct3[0];
+        e1_ctrl.exact = e1_exact;
         e1_ctrl.sub = (e1_sub[2:1] == 2'b01);
         e1_mult.mode = MODE_WH;
         e1_mult.bsel = BSEL_ONE_HALF;
@@ -200,6 +215,7 @@ module od_mac
       F3_DOT, F3_DOTS: begin
         e1_ctrl.cls = CLS_MAC;
         e1_ctrl.sat = e1_op_i.funct3[0];
+        e1_ctrl.exact = e1_exact;
         e1_ctrl.sub = (e1_sub == DOP_MSUWW);
         e1_ctrl.zero_base = (e1_sub == DOP_MULWW);
         e1_mult.mode = MODE_H;
@@ -212,7 +228,13 @@ module od_mac
           DOP_HBL: e1_mult.bsel = BSEL_BYTES_LO;
           DOP_HBH: e1_mult.bsel = BSEL_BYTES_HI;
           DOP_SAD: e1_mult.mode = MODE_SAD;
-          DOP_MACWW, DOP_MSUWW, DOP_MULWW: e1_mult.mode = MODE_WW;
+          DOP_MACWW, DOP_MSUWW, DOP_MULWW: begin
+            // xop 0: each partial product floored on its own (MODE_WW); xop 2, 3: the raw
+            // partial products, summed exactly in E2 (floor, or rounded for xop 2).
+            e1_mult.mode = e1_exact ? MODE_MULH : MODE_WW;
+            e1_ctrl.wide = e1_exact;
+            e1_ctrl.rnd_half = (e1_op_i.xop == XO_WWR);
+          end
           default: begin
             e1_ctrl.cls = CLS_NONE;
             e1_mult.mode = MODE_NONE;
@@ -243,8 +265,11 @@ module od_mac
         unique case (e1_sub)
           XOP_W32, XOP_W16: e1_ctrl.cls = CLS_EXT;
           XOP_PAIR: e1_ctrl.cls = CLS_EXTP;
-          XOP_MULHR, XOP_MULHRC: begin
+          XOP_MULHR, XOP_MULHRC, XOP_MULH: begin
             e1_ctrl.cls = CLS_MULH;
+            e1_ctrl.zero_base = 1'b1;
+            e1_ctrl.wide = 1'b1;
+            e1_ctrl.rnd_half = (e1_sub != XOP_MULH);
             e1_ctrl.mulh_conv = (e1_sub == XOP_MULHRC);
             e1_mult.mode = MODE_MULH;
           end
@@ -400,6 +425,9 @@ module od_mac
     .sub_i       (e2_ctrl_q.sub),
     .zero_base_i (e2_ctrl_q.zero_base),
     .sat_i       (e2_ctrl_q.sat),
+    .exact_i     (e2_ctrl_q.exact),
+    .wide_i      (e2_ctrl_q.wide),
+    .rnd_half_i  (e2_ctrl_q.rnd_half),
     .shamt_i     (e2_ctrl_q.shamt),
     .rnd_i       (e2_ctrl_q.rnd),
     .ext_sat_i   (e2_ctrl_q.ext_sat),

@@ -3,18 +3,25 @@
 // One operation class is selected (one-hot). acc_a_i is the accumulator read on port A (the
 // destination, or the source of ACC.EXT) and acc_b_i the one on port B (the source of ACC.ADD,
 // the second accumulator of ACC.EXT.P), both already forwarded from the W register.
-// - Accumulate: one 40-bit sum (wrapping) of the base (acc_a_i, or 0 for the MUL forms), the
-//   four E1 rows, the E1 carry-in and, for ACC.ADD, acc_b_i. A subtraction uses acc - p =
-//   ~(~acc + p), so the rows never need negating. With sat_i the result is clamped to the
-//   32-bit signed range and sign-extended into the guard bits ("Scalable DSP Core Architecture
-//   Addressing Compiler Requirements", section 2.2: guard bits that differ from the sign bit).
+// - Accumulate: one carry-save sum and one adder over bits [71:16] of a 72-bit frame with the
+//   Q31 point at bit 31: the base (acc_a_i, or 0 for the MUL forms) at bit 31; the E1 rows,
+//   the E1 carry-in and, for ACC.ADD, acc_b_i at bit 31, or (wide_i: exact Q31 x Q31, MULHR,
+//   MULH) the raw partial products M1, M2, M3, M0 at their weights 32, 16, 16, 0 with the
+//   rounding constant 2^30 (rnd_half_i). Bits [71:31] are the exact 41-bit result, its low 40
+//   bits the wrapped one. A subtraction uses acc - p = ~(~acc + p), so the rows never need
+//   negating. With sat_i the result is clamped to the 32-bit signed range and sign-extended
+//   into the guard bits ("Scalable DSP Core Architecture Addressing Compiler Requirements",
+//   section 2.2: guard bits that differ from the sign bit); exact_i clamps the exact 41-bit
+//   result and flags a wrapping result that overflowed the guard bits, otherwise the 40-bit
+//   wrapped result is clamped and a wrap is not flagged (the base table's rule).
 // - ACC.SRA, ACC.RND, ACC.EXT, ACC.EXT.P: od_mac_ext on port A (and port B for the pair):
 //   shift, rounding (section 2.3 of the same document), clamp or wrap to 32 or 16 bits.
-// - MULHR: the rows are the four partial products; their own 48-bit sum with the rounding
-//   constant gives the exactly rounded Q31 product, clamped at +2^31.
-// result_o holds an accumulator value, or a GPR value sign-extended to 40 bits. sat_o is set
-// when the result was clamped. Each class has one carry chain (the 40-bit sum, the 40-bit
-// rounding increment or the 48-bit product sum), followed only by multiplexers.
+// - MULHR, MULH: the same sum with a zero base gives the Q31 product, rounded or floored,
+//   clamped at +2^31.
+// result_o holds an accumulator value, or a GPR value sign-extended to 40 bits. sat_o (the V
+// flag) is set when the result was clamped or an exact-rule wrapping sum overflowed. Each class
+// has one carry chain (the 56-bit sum or the 40-bit rounding increment), followed only by
+// multiplexers.
 // Combinational (E2: forwarding mux, carry-save sum and adder, clamp, within 2.5 ns).
 module od_mac_acc
   import od_pkg::*;
@@ -35,12 +42,15 @@ module od_mac_acc
   input  logic             sub_i,          // acc - rows
   input  logic             zero_base_i,    // 0 + rows
   input  logic             sat_i,          // saturating accumulate
+  input  logic             exact_i,        // exact rules: 41-bit clamp, wrap flagged in V
+  input  logic             wide_i,         // rows are raw Q31 x Q31 partial products
+  input  logic             rnd_half_i,     // wide_i: add 2^30 (rounding to nearest, half up)
   // shift, rounding and extract controls
   input  logic [4:0]       shamt_i,        // ACC.EXT/EXT.P shift, ACC.SRA/SLL/RND amount
   input  logic [1:0]       rnd_i,          // 00 truncate, 01 two's complement, 10 convergent
   input  logic             ext_sat_i,      // ACC.EXT, EXT.P: clamp instead of wrap
   input  logic             ext_half_i,     // ACC.EXT: 16-bit result
-  input  logic             mulh_conv_i,    // MULHRC.WQ: convergent rounding
+  input  logic             mulh_conv_i,    // MULHRC.WQ: convergent rounding (rnd_half_i set)
   // operands
   input  logic [ACC_W-1:0] row_i [4],      // E1 rows
   input  logic             cin_i,          // E1 carry-in
@@ -52,23 +62,36 @@ module od_mac_acc
   output logic             sat_o
 );
 
-  localparam int unsigned SUM_W = ACC_W;  // the accumulate wraps in 40 bits
-  localparam int unsigned MULH_W = 48;  // product bits [63:16]; bits [15:0] are row 3's
+  localparam int unsigned FRAME_LO = 16;  // frame bits [15:0] hold M0[15:0] alone: no carry
+  localparam int unsigned SUM_W = 72 - FRAME_LO;  // the adder: frame bits [71:16]
+  localparam int unsigned Q31_POS = 31 - FRAME_LO;  // the Q31 point in the adder
+  localparam int unsigned EXACT_W = ACC_W + 1;  // exact result: frame bits [71:31]
 
   if (ACC_W != 40) begin : gen_acc_w_check
     $fatal(1, "od_mac_acc: the guard-bit logic assumes a 40-bit accumulator");
   end
 
   // ------------------------------------------------------------------------------------------
-  // Accumulate
+  // Accumulate: terms of the adder (frame bits [71:16]); the selects come from E2 flops
   // ------------------------------------------------------------------------------------------
-  logic [SUM_W-1:0] base;
-  logic [SUM_W-1:0] term_b;
-  logic [SUM_W-1:0] sum;
-  logic [SUM_W-1:0] acc_res;     // 40-bit result
-  logic             acc_ovf32;   // outside [-2^31, 2^31 - 1]
-  logic [ACC_W-1:0] mac_res;
-  logic             mac_sat;
+  logic [ACC_W-1:0]   base;
+  logic [SUM_W-1:0]   term [7];
+  logic [SUM_W-1:0]   sum;
+  logic [EXACT_W-1:0] sum_q31;     // frame bits [71:31]
+  logic [EXACT_W-1:0] acc_exact;   // exact 41-bit result, signed
+  logic [ACC_W-1:0]   acc_res;     // 40-bit wrapped result
+  logic               acc_ovf40;   // the exact result does not fit 40 bits
+  logic               ovf32_exact; // the exact result lies outside [-2^31, 2^31 - 1]
+  logic               ovf32_wrap;  // the wrapped result lies outside that range
+  logic               acc_ovf32;
+  logic               clamp_neg;   // rail of the clamp
+  logic [ACC_W-1:0]   mac_res;
+  logic               mac_sat;
+  logic               mac_v;
+
+  function automatic logic [SUM_W-1:0] at_q31(input logic [ACC_W-1:0] v);
+    return {{(SUM_W - ACC_W - Q31_POS) {v[ACC_W-1]}}, v, {Q31_POS{1'b0}}};
+  endfunction
 
   always_comb begin
     base = zero_base_i ? '0 : acc_a_i;
@@ -77,20 +100,42 @@ module od_mac_acc
     end
   end
 
-  assign term_b = sel_add_i ? acc_b_i : '0;
-  assign sum = base + row_i[0] + row_i[1] + row_i[2] + row_i[3] + term_b +
-               {{(SUM_W - 1) {1'b0}}, cin_i};
-  assign acc_res = sub_i ? ~sum : sum;
+  always_comb begin
+    term[0] = at_q31(base);
+    term[5] = sel_add_i ? at_q31(acc_b_i) : '0;
+    if (wide_i) begin
+      term[1] = {row_i[0], {FRAME_LO{1'b0}}};  // M1 x 2^32
+      term[2] = SUM_W'($signed(row_i[1]));  // M2 x 2^16
+      term[3] = SUM_W'($signed(row_i[2]));  // M3 x 2^16
+      term[4] = SUM_W'(row_i[3][ACC_W-1:FRAME_LO]);  // M0[31:16] x 2^16, unsigned
+      term[6] = rnd_half_i ? (SUM_W'(1) << (Q31_POS - 1)) : '0;
+    end else begin
+      term[1] = at_q31(row_i[0]);
+      term[2] = at_q31(row_i[1]);
+      term[3] = at_q31(row_i[2]);
+      term[4] = at_q31(row_i[3]);
+      term[6] = SUM_W'(cin_i) << Q31_POS;
+    end
+  end
 
-  // Fits in 32 bits when bits [39:31] are all equal.
-  assign acc_ovf32 = !((&acc_res[SUM_W-1:31]) || !(|acc_res[SUM_W-1:31]));
+  assign sum = term[0] + term[1] + term[2] + term[3] + term[4] + term[5] + term[6];
+  assign sum_q31 = sum[SUM_W-1:Q31_POS];
+  assign acc_exact = sub_i ? ~sum_q31 : sum_q31;
+  assign acc_res = acc_exact[ACC_W-1:0];
+
+  // A signed value fits n bits when its bits [top:n-1] are all equal.
+  assign acc_ovf40 = (acc_exact[EXACT_W-1] != acc_exact[ACC_W-1]);
+  assign ovf32_exact = !((&acc_exact[EXACT_W-1:31]) || !(|acc_exact[EXACT_W-1:31]));
+  assign ovf32_wrap = !((&acc_res[ACC_W-1:31]) || !(|acc_res[ACC_W-1:31]));
+  assign acc_ovf32 = exact_i ? ovf32_exact : ovf32_wrap;
+  assign clamp_neg = exact_i ? acc_exact[EXACT_W-1] : acc_res[ACC_W-1];
   assign mac_sat = sat_i && acc_ovf32;
+  assign mac_v = mac_sat || (exact_i && !sat_i && acc_ovf40);
 
   always_comb begin
     mac_res = acc_res;
     if (mac_sat) begin
-      mac_res = acc_res[ACC_W-1] ? {{(ACC_W - 31) {1'b1}}, 31'd0} :
-                                   {{(ACC_W - 31) {1'b0}}, {31{1'b1}}};
+      mac_res = clamp_neg ? {{(ACC_W - 31) {1'b1}}, 31'd0} : {{(ACC_W - 31) {1'b0}}, {31{1'b1}}};
     end
   end
 
@@ -137,23 +182,19 @@ module od_mac_acc
   assign unused_ext_q_b = ^ext_q_b;
 
   // ------------------------------------------------------------------------------------------
-  // MULHR: P = M1 * 2^32 + (M2 + M3) * 2^16 + M0; r = floor((P + 2^30) / 2^31). P[15:0] is
-  // M0[15:0] alone, so the sum covers bits [63:16]. Convergent rounding clears bit 0 of r when
-  // the discarded bits of P were exactly one half, (P + 2^30)[30:0] = 0.
+  // MULHR, MULH: the sum above with a zero base is P + 2^30 (or P) for the product
+  // P = M1 * 2^32 + (M2 + M3) * 2^16 + M0; r = frame bits [62:31]. Convergent rounding clears
+  // bit 0 of r when the discarded bits were exactly one half, (P + 2^30)[30:0] = 0.
   // ------------------------------------------------------------------------------------------
-  logic [MULH_W-1:0] mulh_sum;
-  logic              mulh_half;
-  logic              mulh_ovf;
-  logic [31:0]       mulh_res;
+  logic        mulh_half;
+  logic        mulh_ovf;
+  logic [31:0] mulh_res;
 
-  assign mulh_sum = {row_i[0][31:0], 16'd0} + MULH_W'($signed(row_i[1])) +
-                    MULH_W'($signed(row_i[2])) + MULH_W'(row_i[3][ACC_W-1:16]) +
-                    MULH_W'(1 << 14);
-  assign mulh_half = (mulh_sum[14:0] == '0) && (row_i[3][15:0] == '0);
-  assign mulh_ovf = (mulh_sum[MULH_W-1] != mulh_sum[MULH_W-2]);
+  assign mulh_half = (sum[Q31_POS-1:0] == '0) && (row_i[3][FRAME_LO-1:0] == '0);
+  assign mulh_ovf = (sum_q31[32] != sum_q31[31]);
 
   always_comb begin
-    mulh_res = mulh_sum[MULH_W-2:15];
+    mulh_res = sum_q31[31:0];
     if (mulh_conv_i && mulh_half) begin
       mulh_res[0] = 1'b0;
     end
@@ -176,7 +217,7 @@ module od_mac_acc
                ({ACC_W{sel_rnd_i}} & rnd_res) |
                ({ACC_W{sel_extp_i}} & ACC_W'($signed({ext_res_b[15:0], ext_res_a[15:0]}))) |
                ({ACC_W{sel_mulh_i}} & ACC_W'($signed(mulh_res)));
-    sat_o = (sel_mac_i & mac_sat) | (sel_ext_i & ext_sat_a) |
+    sat_o = (sel_mac_i & mac_v) | (sel_ext_i & ext_sat_a) |
             (sel_extp_i & (ext_sat_a | ext_sat_b)) | (sel_mulh_i & mulh_ovf);
   end
 
@@ -195,8 +236,8 @@ module od_mac_acc
   logic        opnd_known;
   assign sel_vec = {sel_mac_i, sel_clr_i, sel_wlo_i, sel_whi_i, sel_sra_i, sel_sll_i, sel_add_i,
                     sel_ext_i, sel_rnd_i, sel_extp_i, sel_mulh_i};
-  assign ctrl_known = !$isunknown({sel_vec, sub_i, zero_base_i, sat_i, shamt_i, rnd_i,
-                                   mulh_conv_i});
+  assign ctrl_known = !$isunknown({sel_vec, sub_i, zero_base_i, sat_i, exact_i, wide_i,
+                                   rnd_half_i, shamt_i, rnd_i, mulh_conv_i});
   assign opnd_known = !$isunknown({ext_sat_i, ext_half_i, row_i[0], row_i[1], row_i[2],
                                    row_i[3], cin_i, wdata_i, acc_a_i, acc_b_i});
   always_comb begin

@@ -356,8 +356,10 @@ package od_pkg;
 
   // DSP-extension operation: the custom opcode's funct3 and the 3-bit sub-operation field
   // (instr[27:25]). The unit (MAC, SIMD, FLAG, AGU, LOOP, LSU) tells which table applies; the
-  // tables are in the programmer's model of the specification.
+  // tables are in the programmer's model of the specification. xop is rd[4:2] of the custom-0
+  // multiply-accumulate families (the extended custom-0 tables), 0 for every other instruction.
   typedef struct packed {
+    logic [2:0] xop;
     logic [2:0] funct3;
     logic [2:0] sub;
   } od_dsp_op_t;

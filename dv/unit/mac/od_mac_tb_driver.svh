@@ -106,6 +106,7 @@ class od_mac_tb_driver;
     vif.e1_valid     = 1'b1;
     vif.e1_op.funct3 = t.funct3();
     vif.e1_op.sub    = t.sub();
+    vif.e1_op.xop    = t.is_gpr() ? 3'd0 : t.rd[4:2];  // xop field: 0 in every generated form
     vif.e1_acc_dst   = t.is_gpr() ? t.rd[1:0] : t.acc;
     vif.e1_acc_src   = t.acc_src_idx();
     vif.e1_rs1_field = t.rs1;
