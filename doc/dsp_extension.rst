@@ -25,10 +25,10 @@ configurations, and the directed programs ``dsp_regflags``, ``timing_flags`` and
 and the predicated programs pass their own checks on both configurations. The comparison of
 every instruction with the reference model needs a model that follows the sections "Branch
 file", custom-2 and custom-3 of this chapter (CMPL and SEL.B included). Of section "Extended
-custom-0 operations", the exact-rule forms (xop 3) and the rounded Q31 x Q31 forms (xop 2) are
-built; MULH.WQ is built in the MAC unit and still decodes as illegal; the complex, dual-lane,
-exchanged, ETSI, ACC.NORM and ACC.EXTV forms are specified only and decode as illegal
-instructions.
+custom-0 operations", the exact-rule forms (xop 3), the rounded Q31 x Q31 forms (xop 2) and
+the ETSI forms (xop 5) are built; MULH.WQ is built in the MAC unit and still decodes as
+illegal; the complex, dual-lane, exchanged, difference, ACC.NORM and ACC.EXTV forms are
+specified only and decode as illegal instructions.
 
 Instruction format XR
 =====================
@@ -562,7 +562,7 @@ the illegal-field rules are those of every custom-0 instruction.
    * - 5
      - 001
      - ETSI-compatible Q15 multiply-accumulate (per-product and per-add saturation)
-     - specified; illegal until built
+     - built
    * - 6, 7
      - 
      - reserved
@@ -849,7 +849,7 @@ GPR *L* = 2 as ACC.EXT.
   exactly (no rounding) before the clamp or the wrap to 32 bits. Block floating point: ACC.NORM
   then ACC.EXTV by ``8 - n`` or any exponent chosen over a block.
 
-Status: the forms of xop 1, 4, 5, MULH.WQ, CMULR.HQ, CMULRJ.HQ, ACC.NORM and ACC.EXTV are
+Status: the forms of xop 1, 4, MULH.WQ, CMULR.HQ, CMULRJ.HQ, ACC.NORM and ACC.EXTV are
 specified and decode as illegal instructions (cause 2) in this release. The MAC unit executes
 MULH.WQ, but its encoding (funct3 011 sub 5), like funct3 011 sub 6, 7 and funct3 010 sub 7, is
 checked as reserved by the program ``dsp_ext_illegal`` of the previous release; it is enabled

@@ -153,8 +153,13 @@ Instruction classes
      - 1
      - both accumulators forwarded in E2 from the W register; one complex MAC per cycle;
        flags of both accumulators *L* = 2
-   * - exchanged and difference dual MACs (xop 4 sub 3..5), ETSI LMAC, LMSU, LMULT (xop 5) to
-       MAC on the same accumulator (specified, not built)
+   * - ETSI LMAC, LMSU, LMULT (xop 5) to MAC on the same accumulator
+     - 1
+     - 1
+     - 1
+     - as MAC: the product clamp in E1 beside the array, one add and clamp in E2
+   * - exchanged and difference dual MACs (xop 4 sub 3..5) to MAC on the same accumulator
+       (specified, not built)
      - 1
      - 1
      - 1

@@ -21,12 +21,13 @@ two accumulators into a packed 2x16 result; rounding in the accumulator; the exa
 saturating Q31 multiply-high into a GPR, and its floor form MULH.WQ. The exact-rule forms
 (``xop`` = ``rd[4:2]`` = 1: saturation on the exact 41-bit sum, V on a guard-bit overflow of
 the wrapping forms, Q31 x Q31 as the floor of the full 64-bit product) and the rounded Q31 x
-Q31 forms (xop 2). Operations are defined in the DSP extension chapter (custom-0 and section
+Q31 forms (xop 2); the ETSI Q15 forms LMAC, LMSU, LMULT (xop 5: ``L_mult`` clamped in E1,
+one saturating add on the exact sum). Operations are defined in the DSP extension chapter (custom-0 and section
 "Extended custom-0 operations").
 
 Specified and not built in this release (their encodings decode as illegal): the complex
 Q15 MAC and CMULR (xop 1, funct3 011 sub 6, 7), the dual-lane, exchanged and difference MACs
-(xop 4), the ETSI forms (xop 5), ACC.NORM and ACC.EXTV (funct3 010 sub 7). Their datapath is
+(xop 4), ACC.NORM and ACC.EXTV (funct3 010 sub 7). Their datapath is
 given under "Planned datapath" below.
 
 Pipeline placement
@@ -39,7 +40,9 @@ Pipeline placement
    * - Stage
      - Work
    * - E1
-     - decode and products (``od_mac_mult``): four 17x17 arrays (two for the lanes, two cross
+     - decode and products (``od_mac_mult``; for the ETSI forms one lane's doubled product,
+       replaced by 2^31 - 1 when both halves are ``0x8000``, a compare beside the array, with
+       the clamp carried to E2 as V): four 17x17 arrays (two for the lanes, two cross
        arrays for Q31 x Q31 and MULHR), four 9x9 byte arrays, four byte subtractors; the
        products are aligned into four 40-bit rows and a rounding carry-in, registered into E2
        when ``e1_en_i``
@@ -167,9 +170,6 @@ Planned datapath (specified forms not built)
   adders with 2^14 as the rounding constant and a 16-bit clamp per lane.
 - Dual-lane MAC (xop 4 sub 0..2): the two adders of the complex MAC, one row each; exchanged and
   difference forms: M2/M3 (sign-extended) or a complemented M1 row into the one sum.
-- ETSI (xop 5): the product clamp is a compare of both halves with ``0x8000`` in E1 beside
-  the array, which replaces the row by 2^31 - 1; the E2 sum and clamp are those of the exact
-  rule.
 - ACC.NORM: a 40-bit leading-sign count of port A in E2 (no carry chain); ACC.EXTV: the GPR
   shift amount registered into E2 with the operands, a left shifter beside od_mac_ext.
 - Core: the decoded bit ``acc_pair`` and the scoreboard rule of the DSP extension chapter

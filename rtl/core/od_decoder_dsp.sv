@@ -47,10 +47,13 @@ module od_decoder_dsp
   localparam logic [2:0] DOT_SUB_MULWW = 3'd6;
   localparam logic [2:0] DOT_SUB_MACWW = 3'd4;
   // xop (rd[4:2]) of the accumulator-destination forms: 0 the base table, 2 the rounded
-  // Q31 x Q31 forms, 3 the exact-rule forms; 1, 4 and 5 are specified and not built (illegal).
+  // Q31 x Q31 forms, 3 the exact-rule forms, 5 the ETSI forms; 1 and 4 are specified and not
+  // built (illegal).
   localparam logic [2:0] XOP_BASE = 3'd0;
   localparam logic [2:0] XOP_WWR = 3'd2;
   localparam logic [2:0] XOP_EXACT = 3'd3;
+  localparam logic [2:0] XOP_ETSI = 3'd5;  // funct3 001 sub 0..4
+  localparam logic [2:0] ETSI_SUB_LMULT = 3'd4;
   localparam logic [2:0] SIMD_F3_H = 3'b000;
   localparam logic [2:0] SIMD_F3_B = 3'b001;
   localparam logic [2:0] SIMD_F3_SH_H = 3'b010;
@@ -132,6 +135,7 @@ module od_decoder_dsp
       XOP_EXACT: xop_ok = (funct3 != MAC_F3_ACC) && (funct3 != MAC_F3_EXT);
       XOP_WWR: xop_ok = ((funct3 == MAC_F3_DOT) || (funct3 == MAC_F3_DOT_SAT)) &&
                         (sub >= DOT_SUB_MACWW) && (sub <= DOT_SUB_MULWW);
+      XOP_ETSI: xop_ok = (funct3 == MAC_F3_MAC_SAT) && (sub <= ETSI_SUB_LMULT);
       default: xop_ok = 1'b0;
     endcase
   end
@@ -152,7 +156,8 @@ module od_decoder_dsp
       MAC_F3_MAC, MAC_F3_MAC_SAT: begin
         dec_mac.rs1_used = 1'b1;
         dec_mac.rs2_used = 1'b1;
-        dec_mac.acc_rd = (sub != MAC_SUB_MUL2_H) && (sub != MAC_SUB_MUL2_HQ);
+        dec_mac.acc_rd = (xop == XOP_ETSI) ? (sub != ETSI_SUB_LMULT) :
+                         (sub != MAC_SUB_MUL2_H) && (sub != MAC_SUB_MUL2_HQ);
       end
       MAC_F3_ACC: begin
         unique case (sub)

@@ -101,6 +101,10 @@ module od_mac
   // that decodes is an exact-rule form (3), 2 the rounded Q31 x Q31 forms.
   localparam logic [2:0] XO_BASE = 3'd0;
   localparam logic [2:0] XO_WWR = 3'd2;
+  localparam logic [2:0] XO_ETSI = 3'd5;  // funct3 001 only: LMAC.L/H, LMSU.L/H, LMULT.L
+  localparam logic [2:0] EOP_LMSU_L = 3'd2;
+  localparam logic [2:0] EOP_LMSU_H = 3'd3;
+  localparam logic [2:0] EOP_LMULT = 3'd4;
 
   // Multiplier modes and b-operand forms (od_mac_mult).
   localparam logic [2:0] MODE_H = 3'd0;
@@ -109,6 +113,7 @@ module od_mac
   localparam logic [2:0] MODE_WH = 3'd3;
   localparam logic [2:0] MODE_WW = 3'd4;
   localparam logic [2:0] MODE_MULH = 3'd5;
+  localparam logic [2:0] MODE_ETSI = 3'd6;
   localparam logic [2:0] MODE_NONE = 3'd7;  // rows zero (accumulator operations)
   localparam logic [1:0] BSEL_HALVES = 2'd0;
   localparam logic [1:0] BSEL_BYTES_LO = 2'd1;
@@ -161,6 +166,7 @@ module od_mac
     logic       a_unsigned;
     logic       b_unsigned;
     logic [1:0] rnd;
+    logic       lane;
   } mult_ctrl_t;
 
   // ------------------------------------------------------------------------------------------
@@ -200,6 +206,13 @@ module od_mac
         if ((e1_sub == MOP_DOT) || (e1_sub == MOP_DOTSU)) begin
           e1_mult.mode = MODE_DOT;
           e1_mult.a_unsigned = (e1_sub == MOP_DOTSU);
+        end
+        if (e1_op_i.xop == XO_ETSI) begin  // one lane per instruction, L_mult then L_add
+          e1_mult.mode = MODE_ETSI;
+          e1_mult.frac = 1'b0;
+          e1_mult.lane = e1_sub[0];
+          e1_ctrl.sub = (e1_sub == EOP_LMSU_L) || (e1_sub == EOP_LMSU_H);
+          e1_ctrl.zero_base = (e1_sub == EOP_LMULT);
         end
       end
       F3_WH, F3_WHS: begin  // sub[0] half of rs2; sub[2:1] MAC, MSU, MAC two's, MAC conv.
@@ -285,6 +298,7 @@ module od_mac
   // ------------------------------------------------------------------------------------------
   logic [ACC_W-1:0] e1_row [NUM_ROWS];
   logic             e1_cin;
+  logic             e1_psat;
 
   od_mac_mult #(
     .RowW(ACC_W)
@@ -296,10 +310,12 @@ module od_mac
     .a_unsigned_i (e1_mult.a_unsigned),
     .b_unsigned_i (e1_mult.b_unsigned),
     .rnd_i        (e1_mult.rnd),
+    .lane_i       (e1_mult.lane),
     .a_i          (e1_a_i),
     .b_i          (e1_b_i),
     .row_o        (e1_row),
-    .cin_o        (e1_cin)
+    .cin_o        (e1_cin),
+    .psat_o       (e1_psat)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -311,6 +327,7 @@ module od_mac
   e2_ctrl_t          e2_ctrl_q;
   logic [ACC_W-1:0]  e2_row_q [NUM_ROWS];
   logic              e2_cin_q;
+  logic              e2_psat_q;
   logic [31:0]       e2_wdata_q;
 
   // An op leaves E2 when e2_en_i is set or when it is killed; E1 fills E2 when e1_en_i is set.
@@ -340,6 +357,7 @@ module od_mac
       e2_ctrl_q <= e1_ctrl;
       e2_row_q <= e1_row;
       e2_cin_q <= e1_cin;
+      e2_psat_q <= e1_psat;
       e2_wdata_q <= e1_a_i;
     end
   end
@@ -435,6 +453,7 @@ module od_mac
     .mulh_conv_i (e2_ctrl_q.mulh_conv),
     .row_i       (e2_row_q),
     .cin_i       (e2_cin_q),
+    .psat_i      (e2_psat_q),
     .wdata_i     (e2_wdata_q),
     .acc_a_i     (e2_acc_a),
     .acc_b_i     (e2_acc_b),

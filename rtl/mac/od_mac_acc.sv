@@ -54,6 +54,7 @@ module od_mac_acc
   // operands
   input  logic [ACC_W-1:0] row_i [4],      // E1 rows
   input  logic             cin_i,          // E1 carry-in
+  input  logic             psat_i,         // E1 product clamp (ETSI L_mult): V
   input  logic [31:0]      wdata_i,        // rs1 value of ACC.WLO/WHI
   input  logic [ACC_W-1:0] acc_a_i,
   input  logic [ACC_W-1:0] acc_b_i,
@@ -217,7 +218,7 @@ module od_mac_acc
                ({ACC_W{sel_rnd_i}} & rnd_res) |
                ({ACC_W{sel_extp_i}} & ACC_W'($signed({ext_res_b[15:0], ext_res_a[15:0]}))) |
                ({ACC_W{sel_mulh_i}} & ACC_W'($signed(mulh_res)));
-    sat_o = (sel_mac_i & mac_v) | (sel_ext_i & ext_sat_a) |
+    sat_o = (sel_mac_i & (mac_v | psat_i)) | (sel_ext_i & ext_sat_a) |
             (sel_extp_i & (ext_sat_a | ext_sat_b)) | (sel_mulh_i & mulh_ovf);
   end
 
@@ -239,7 +240,7 @@ module od_mac_acc
   assign ctrl_known = !$isunknown({sel_vec, sub_i, zero_base_i, sat_i, exact_i, wide_i,
                                    rnd_half_i, shamt_i, rnd_i, mulh_conv_i});
   assign opnd_known = !$isunknown({ext_sat_i, ext_half_i, row_i[0], row_i[1], row_i[2],
-                                   row_i[3], cin_i, wdata_i, acc_a_i, acc_b_i});
+                                   row_i[3], cin_i, psat_i, wdata_i, acc_a_i, acc_b_i});
   always_comb begin
     if ($onehot(sel_vec) && ctrl_known && opnd_known) begin
       assert (!$isunknown({result_o, sat_o}))

@@ -11,7 +11,9 @@
 // - MODE_SAD: the four absolute byte differences |a.bi - b.bi| (unsigned bytes).
 // - MODE_WH: Q31 x Q15: 2*M1, M0 >>> 15 and the rounding carry of M0[15:0] (rnd_i).
 // - MODE_WW: Q31 x Q31: 2*M1, M2 >>> 15, M3 >>> 15, M0 >> 31.
-// - MODE_MULH: M1, M2, M3, M0 unshifted; E2 aligns them in its own sum. Other modes: zero.
+// - MODE_MULH: M1, M2, M3, M0 unshifted; E2 aligns them in its own sum.
+// - MODE_ETSI: one lane, 2*M0 or 2*M1, replaced by 2^31 - 1 when both halves are 0x8000
+//   (ETSI L_mult; psat_o). Other modes: zero.
 // Products are exact; (-1) x (-1) fractional gives +2^31, held by the guard bits.
 // Each path is one multiplier array or one byte subtractor: no carry chain follows another.
 // Combinational (E1: operand forwarding plus a 17x17 multiply, within 2.5 ns); no handshake.
@@ -29,12 +31,14 @@ module od_mac_mult
   input  logic            a_unsigned_i,  // MODE_DOT: bytes of a unsigned
   input  logic            b_unsigned_i,  // MODE_DOT: bytes of b unsigned
   input  logic [1:0]      rnd_i,         // MODE_WH: 00 truncate, 01 two's compl., 10 convergent
+  input  logic            lane_i,        // MODE_ETSI: lane h1 instead of h0
   // operands rs1 and rs2
   input  logic [31:0]     a_i,
   input  logic [31:0]     b_i,
   // rows and carry-in of the E2 sum, two's complement
   output logic [RowW-1:0] row_o [4],
-  output logic            cin_o
+  output logic            cin_o,
+  output logic            psat_o         // MODE_ETSI: the product was clamped
 );
 
   localparam int unsigned NUM_ROWS = 4;
@@ -49,6 +53,7 @@ module od_mac_mult
   localparam logic [2:0] MODE_WH = 3'd3;
   localparam logic [2:0] MODE_WW = 3'd4;
   localparam logic [2:0] MODE_MULH = 3'd5;
+  localparam logic [2:0] MODE_ETSI = 3'd6;
   localparam logic [1:0] BSEL_HALVES = 2'd0;
   localparam logic [1:0] BSEL_BYTES_LO = 2'd1;
   localparam logic [1:0] BSEL_BYTES_HI = 2'd2;
@@ -152,6 +157,18 @@ module od_mac_mult
   end
 
   // ------------------------------------------------------------------------------------------
+  // ETSI L_mult: the clamp is decided from the operands beside the array, not from its output
+  // ------------------------------------------------------------------------------------------
+  logic        etsi_clamp;
+  logic [15:0] etsi_a;
+  logic [15:0] etsi_b;
+
+  assign etsi_a = lane_i ? a_i[31:16] : a_i[15:0];
+  assign etsi_b = lane_i ? b_i[31:16] : b_i[15:0];
+  assign etsi_clamp = (etsi_a == 16'h8000) && (etsi_b == 16'h8000);
+  assign psat_o = (mode_i == MODE_ETSI) && etsi_clamp;
+
+  // ------------------------------------------------------------------------------------------
   // Rows
   // ------------------------------------------------------------------------------------------
   always_comb begin
@@ -187,6 +204,13 @@ module od_mac_mult
         row_o[2] = RowW'(m3);
         row_o[3] = RowW'(m0);
       end
+      MODE_ETSI: begin
+        if (etsi_clamp) begin
+          row_o[0] = RowW'(32'h7FFF_FFFF);
+        end else begin
+          row_o[0] = lane_i ? RowW'($signed({m1, 1'b0})) : RowW'($signed({m0, 1'b0}));
+        end
+      end
       default: ;
     endcase
   end
@@ -195,9 +219,9 @@ module od_mac_mult
   // Combinational unit: immediate checks whenever an input changes.
   always_comb begin
     if (!$isunknown(
-            {mode_i, frac_i, bsel_i, half_i, a_unsigned_i, b_unsigned_i, rnd_i, a_i, b_i}
+            {mode_i, frac_i, bsel_i, half_i, a_unsigned_i, b_unsigned_i, rnd_i, lane_i, a_i, b_i}
         )) begin
-      assert (!$isunknown({row_o[0], row_o[1], row_o[2], row_o[3], cin_o}))
+      assert (!$isunknown({row_o[0], row_o[1], row_o[2], row_o[3], cin_o, psat_o}))
       else $error("od_mac_mult: unknown row with known inputs");
     end
   end
