@@ -146,10 +146,16 @@ floorplan (which resized cells but inserted no buffers), ideal clocks, no wires;
      - -336 ps: E2 control flop (``wide`` select) through the 56-bit sum, the 41-bit clamp
        check and the saturation mux into ``w_res_q[32]``
      - -967 ps: ``e1_en_i`` as above
+   * - after, with the ETSI forms (the RTL of this page)
+     - 13,361 cells, 1,293 um2
+     - -463 ps: the same E2 path into ``w_res_q[18]``
+     - -1,227 ps: ``e1_en_i`` as above (a NAND2xp33 driving the E2 enables, 1.7 ns)
 
 In this run the first two gates after the E2 control flop (unbuffered fanout, 420 ps) and the
 clamp select (290 ps) take about 0.7 ns of the worst path; the carry chain about 1.5 ns. The
-wider sum costs 186 ps on the worst E2 path against the previous worst (ACC.EXT). The earlier
+wider sum costs 186 ps on the worst E2 path against the previous worst (ACC.EXT), 313 ps in
+the run with the ETSI forms (which add no gate to that path: the difference is the mapping of
+one abc run against another). The earlier
 figure of this page (+0.64 ns, ``repair_design`` before placement, 13,049 cells) came from a
 run whose settings are not recorded and that this run does not reproduce: the same RTL gives
 -150 ps here. A run with a floorplan, global placement and wire parasitics gave -1.73 ns
