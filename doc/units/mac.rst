@@ -18,8 +18,17 @@ or a Q31 x Q31 product) per cycle summed into one of four 40-bit accumulators wi
 bits; Q15/Q31 fractional mode with the left shift; saturation to 32 bits; extraction with
 truncation, two's-complement or convergent rounding and saturation to 32 or 16 bits, also of
 two accumulators into a packed 2x16 result; rounding in the accumulator; the exactly rounded,
-saturating Q31 multiply-high into a GPR. Operations are defined in the DSP extension chapter
-(custom-0).
+saturating Q31 multiply-high into a GPR, and its floor form MULH.WQ. The exact-rule forms
+(``xop`` = ``rd[4:2]`` = 1: saturation on the exact 41-bit sum, V on a guard-bit overflow of
+the wrapping forms, Q31 x Q31 as the floor of the full 64-bit product) and the rounded Q31 x
+Q31 forms (xop 2); the ETSI Q15 forms LMAC, LMSU, LMULT (xop 5: ``L_mult`` clamped in E1,
+one saturating add on the exact sum). Operations are defined in the DSP extension chapter (custom-0 and section
+"Extended custom-0 operations").
+
+Specified and not built in this release (their encodings decode as illegal): the complex
+Q15 MAC and CMULR (xop 1, funct3 011 sub 6, 7), the dual-lane, exchanged and difference MACs
+(xop 4), ACC.NORM and ACC.EXTV (funct3 010 sub 7). Their datapath is
+given under "Planned datapath" below.
 
 Pipeline placement
 ==================
@@ -31,19 +40,28 @@ Pipeline placement
    * - Stage
      - Work
    * - E1
-     - decode and products (``od_mac_mult``): four 17x17 arrays (two for the lanes, two cross
+     - decode and products (``od_mac_mult``; for the ETSI forms one lane's doubled product,
+       replaced by 2^31 - 1 when both halves are ``0x8000``, a compare beside the array, with
+       the clamp carried to E2 as V): four 17x17 arrays (two for the lanes, two cross
        arrays for Q31 x Q31 and MULHR), four 9x9 byte arrays, four byte subtractors; the
        products are aligned into four 40-bit rows and a rounding carry-in, registered into E2
        when ``e1_en_i``
    * - E2
-     - sum and accumulate (one carry-save sum of the base, the four rows and the ACC.ADD
-       source, one 40-bit adder), shift, round and extract (``od_mac_acc``, two ``od_mac_ext``
+     - sum and accumulate: one carry-save sum and one adder over bits [71:16] of a 72-bit
+       frame in which the accumulator (or its complement for MSU) sits at bit 31 (the Q31
+       point of the product). The xop 0 rows and the ACC.ADD source enter at bit 31 too; the
+       raw partial products of MULHR, MULH and the exact Q31 x Q31 forms enter at their own
+       weights (M1 at 32, M2 and M3 at 16, M0[31:16] at 16; M0[15:0] is alone and carries
+       nothing) with the rounding constant 2^30 for the rounded forms. The result is bits
+       [71:31]: the exact 41-bit sum, whose 40 low bits are the wrapped value; shift, round and extract (``od_mac_acc``, two ``od_mac_ext``
        for the two halves of ACC.EXT.P), the 48-bit MULHR sum, with the accumulators read from
        the file or forwarded from the W register when W holds a write to the same
        accumulator; saturation; registered into W when ``e2_en_i`` and not ``e2_kill_i``
    * - W
      - accumulator file written at the end of the cycle unless ``w_kill_i``; ACC.EXT GPR
-       result and flags Z, N, V presented
+       result and flags Z, N, V presented. V of an exact-rule wrapping form is the overflow
+       of the 41-bit sum out of 40 bits, of an exact-rule saturating form the clamp of the
+       41-bit sum to 32 bits; xop 0 keeps V = 0 for wrapping forms and clamps the wrapped sum
 
 With no stall an operation in E1 at t commits at the end of t + 2.
 
@@ -96,18 +114,72 @@ Timing
 E1 holds one 17x17 multiplier array (about 1.5 ns) after a two-level operand multiplexer;
 its outputs are aligned by wiring and one row multiplexer. Q31 x Q15 splits the Q31 operand
 into its halves on the two lane arrays; the rounding carry uses only the low 16 bits of one
-product, so E1 has no adder after the arrays. E2 holds the carry-save sum and one 40-bit adder
-with the saturation mux; ACC.EXT, ACC.EXT.P and ACC.RND one 40-bit rounding increment; MULHR
-one 48-bit adder (the low 16 product bits carry nothing). No stage has two carry chains in
-series.
+product, so E1 has no adder after the arrays. The exact Q31 x Q31 forms, MULHR and MULH use
+the four raw partial products (no shift in E1). E2 holds one carry-save sum of seven terms and
+one adder over frame bits [71:16] (56 bits; the accumulator at bit 31, the rows at bit 31 or
+at their own weights by a mux whose select is an E2 flop), then the 41-bit overflow and clamp
+checks and the saturation mux; ACC.EXT, ACC.EXT.P and ACC.RND one 40-bit rounding increment.
+MULHR no longer has an adder of its own. No stage has two carry chains in series.
 
-Standalone synthesis of ``od_mac`` (Yosys with ``abc -D 2500`` on the ASAP7 RVT slow-corner
-libraries, then OpenROAD with ``repair_design`` before placement and a 2.5 ns clock, ideal
-clocks, no wires, inputs arriving at the clock edge; indicative only): 13,049 cells, 1,295
-um2. Worst register-to-register path (E2, accumulator read through ACC.EXT rounding into the W
-register) 1.84 ns, slack +0.64 ns; worst path from the E1 operands into the E2 registers (a
-17x17 array and the row multiplexer) 1.66 ns, slack +0.81 ns, which leaves about 0.8 ns for
-the core's forwarding multiplexers in front of it. Not yet timed inside ``make synth``.
+Standalone synthesis of ``od_mac``, before and after the exact-rule forms, both run the same
+way (not a make target): Yosys 0.69 ``read_slang`` of ``od_pkg`` and the four MAC files,
+``synth -top od_mac -flatten``, ``dfflibmap`` and ``abc -D 2500`` on the ASAP7 RVT slow-corner
+libraries (AO, INVBUF, OA, SIMPLE, SEQ ``_RVT_SS``); OpenROAD ``link_design``, a 2,500 ps clock,
+inputs and outputs at the clock edge, ``set_max_fanout 16`` and ``repair_design`` with no
+floorplan (which resized cells but inserted no buffers), ideal clocks, no wires;
+``report_checks -path_delay max``. Indicative only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 31 31
+
+   * - RTL
+     - Cells, area
+     - Worst register to register
+     - Worst input to register
+   * - before (base table only)
+     - 13,103 cells, 1,295 um2
+     - -150 ps: E2 control flop through the ACC.EXT rounding into ``w_res_q``
+     - -487 ps: ``e1_en_i`` as the enable of the E2 registers (unbuffered fanout)
+   * - after (exact-rule forms, one 56-bit sum)
+     - 13,374 cells, 1,294 um2
+     - -336 ps: E2 control flop (``wide`` select) through the 56-bit sum, the 41-bit clamp
+       check and the saturation mux into ``w_res_q[32]``
+     - -967 ps: ``e1_en_i`` as above
+   * - after, with the ETSI forms (the RTL of this page)
+     - 13,361 cells, 1,293 um2
+     - -463 ps: the same E2 path into ``w_res_q[18]``
+     - -1,227 ps: ``e1_en_i`` as above (a NAND2xp33 driving the E2 enables, 1.7 ns)
+
+In this run the first two gates after the E2 control flop (unbuffered fanout, 420 ps) and the
+clamp select (290 ps) take about 0.7 ns of the worst path; the carry chain about 1.5 ns. The
+wider sum costs 186 ps on the worst E2 path against the previous worst (ACC.EXT), 313 ps in
+the run with the ETSI forms (which add no gate to that path: the difference is the mapping of
+one abc run against another). The earlier
+figure of this page (+0.64 ns, ``repair_design`` before placement, 13,049 cells) came from a
+run whose settings are not recorded and that this run does not reproduce: the same RTL gives
+-150 ps here. A run with a floorplan, global placement and wire parasitics gave -1.73 ns
+before and -2.00 ns after, dominated by wires at 40 % utilisation; neither figure shows
+whether E2 closes at 2.5 ns in ``make synth``, which has not been run on this RTL.
+
+Planned datapath (specified forms not built)
+============================================
+
+- Complex MAC (xop 1): the four arrays give rr = M0 (h0 x h0), ii = M1 (h1 x h1), ir = M2 and
+  ri = M3 with both halves sign-extended (the cross arrays extend by the sign instead of
+  zero). E1 rows: real part 2 M0 and the complement of 2 M1 (plus carry-in 1), imaginary part
+  2 M2 and 2 M3 (complemented for the conjugate form). E2: a second carry-save sum and 40-bit
+  adder for a[k+1] on read port B (which serves ACC.ADD and ACC.EXT.P); each sum with its own
+  exact-rule V and clamp. W: a second result register, two accumulator writes and a second
+  flag triple (``w_z2_o``, ``w_n2_o``, ``w_v2_o``, destination ``w_dst_q`` + 1) for the branch
+  file; forwarding from W compares each E2 read with both W destinations. CMULR uses the two
+  adders with 2^14 as the rounding constant and a 16-bit clamp per lane.
+- Dual-lane MAC (xop 4 sub 0..2): the two adders of the complex MAC, one row each; exchanged and
+  difference forms: M2/M3 (sign-extended) or a complemented M1 row into the one sum.
+- ACC.NORM: a 40-bit leading-sign count of port A in E2 (no carry chain); ACC.EXTV: the GPR
+  shift amount registered into E2 with the operands, a left shifter beside od_mac_ext.
+- Core: the decoded bit ``acc_pair`` and the scoreboard rule of the DSP extension chapter
+  (``od_issue``), the second accumulator-flag write of the branch file.
 
 Configuration
 =============
