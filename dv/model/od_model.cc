@@ -1580,6 +1580,8 @@ int od_model_init(const char* elf_path, int config) {
   return 0;
 }
 
+void od_model_set_dsp_planned_forms(int on) { g_model.dsp_planned_forms = on != 0; }
+
 int od_model_load_elf(const char* elf_path) {
   if (!g_ready) return 1;
   return g_model.load_elf(elf_path);

@@ -20,6 +20,8 @@ extern "C" {
 // Loads the ELF file into the model memory of configuration config (0 npu-control,
 // 1 sensor-hub) and resets the hart: pc = 0x8000_0000, machine mode. Returns 0 on success.
 int od_model_init(const char* elf_path, int config);
+// Executes the custom-0 forms specified as not built in this release (Model::dsp_planned_forms).
+void od_model_set_dsp_planned_forms(int on);
 
 // Loads an ELF file into the memory of the current configuration without a reset. 0 on success.
 int od_model_load_elf(const char* elf_path);
@@ -309,6 +311,11 @@ class Model {
   uint32_t acc_flags[4];  // Z, N, V of each accumulator (kDynZ, kDynN, kDynV)
   uint32_t dspstat;       // SV [0]
   int64_t acc[4];    // 40-bit values, sign-extended
+  // The custom-0 forms the DSP extension chapter specifies as not built in this release
+  // (xop 3..5, CMULR.HQ, CMULRJ.HQ, ACC.NORM, ACC.EXTV): false, the chapter's status, makes
+  // them illegal instructions (cause 2); true executes them as specified (od_iss
+  // --dsp-planned-forms, to check their programs against the specified operations).
+  bool dsp_planned_forms = false;
   uint32_t ptr_p[8];
   uint32_t ptr_m[8];
   uint32_t ptr_b[8];
@@ -367,6 +374,19 @@ class Model {
   void exec_fp(uint32_t insn, Commit* c);
   void exec_csr(uint32_t insn, Commit* c);
   void exec_custom0(uint32_t insn, Commit* c);
+  // The term T of a custom-0 accumulate form and how it meets the accumulator A.
+  enum MacOp { kMacAdd = 0, kMacSub = 1, kMacSet = 2 };
+  struct MacTerm {
+    int64_t t = 0;
+    MacOp op = kMacAdd;
+    int64_t apply(int64_t acc_v) const {
+      return op == kMacAdd ? acc_v + t : op == kMacSub ? acc_v - t : t;
+    }
+  };
+  MacTerm mac_term(uint32_t insn, bool exact_q31) const;
+  static int64_t exact_rule(int64_t e, bool saturating, bool* v);
+  void exec_custom0_xop(uint32_t insn, Commit* c);
+  void exec_acc_norm_extv(uint32_t insn, Commit* c);
   void exec_custom1(uint32_t insn, Commit* c);
   void exec_custom2(uint32_t insn, Commit* c);
   void exec_custom3(uint32_t insn, Commit* c);

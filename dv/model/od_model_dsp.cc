@@ -142,40 +142,16 @@ void Model::exec_custom0(uint32_t insn, Commit* c) {
   if (pred == 15) illegal(insn);
   uint32_t a = x[rs1];
   uint32_t b = x[rs2];
-  // flag register: the destination, accumulator or (funct3 011) GPR
-  const uint32_t freg = (funct3 == 3) ? rd : kFlagRegAcc + (rd & 3u);
-  if (funct3 == 0 || funct3 == 1) {
-    if (field(rd, 4, 2) != 0) illegal(insn);
-    if (!pred_true(pred, freg)) return;
-    int64_t sum = 0;
-    uint32_t kind = sub;
-    if (kind <= 5) {
-      int64_t p0 = (int64_t)lane_h(a, 0) * lane_h(b, 0);
-      int64_t p1 = (int64_t)lane_h(a, 1) * lane_h(b, 1);
-      if (kind >= 3) {
-        p0 <<= 1;
-        p1 <<= 1;
-      }
-      sum = p0 + p1;
-    } else {
-      for (int i = 0; i < 4; ++i) {
-        int64_t x8 = (kind == 6) ? (int64_t)lane_b(a, i) : (int64_t)lane_bu(a, i);
-        sum += x8 * lane_b(b, i);
-      }
-    }
-    int64_t& acc_r = acc[rd & 3];
-    int64_t r = 0;
-    switch (kind % 3) {
-      case 0: r = acc_r + sum; break;
-      case 1: r = acc_r - sum; break;
-      case 2: r = sum; break;
-    }
-    if (kind >= 6) r = acc_r + sum;  // DOT4.B and DOT4.BSU accumulate
-    r = wrap40(r);
-    bool sat = false;
-    if (funct3 == 1) r = clamp(r, INT32_MIN, INT32_MAX, &sat);
-    acc_r = r;
-    set_acc_flags(rd, r, sat);
+  // flag register: the destination, accumulator or (funct3 011, funct3 010 sub 7) GPR
+  const bool gpr_dst = funct3 == 3 || (funct3 == 2 && sub == 7);
+  const uint32_t freg = gpr_dst ? rd : kFlagRegAcc + (rd & 3u);
+  // xop = rd[4:2] of the accumulate forms (section "Extended custom-0 operations")
+  if (funct3 != 2 && funct3 != 3 && field(rd, 4, 2) != 0) {
+    exec_custom0_xop(insn, c);
+    return;
+  }
+  if (funct3 == 2 && sub == 7) {
+    exec_acc_norm_extv(insn, c);
     return;
   }
   if (funct3 == 2) {
@@ -231,57 +207,233 @@ void Model::exec_custom0(uint32_t insn, Commit* c) {
     set_x_v(rd, sat);
     return;
   }
-  if (funct3 == 3) {  // MULHR.WQ, MULHRC.WQ
-    if (sub >= 5) illegal(insn);
+  if (funct3 == 3) {  // MULHR.WQ, MULHRC.WQ, MULH.WQ; CMULR.HQ, CMULRJ.HQ
+    if (sub >= 6 && !dsp_planned_forms) illegal(insn);
     if (!pred_true(pred, freg)) return;
-    int64_t p = (int64_t)(int32_t)a * (int64_t)(int32_t)b;
     bool sat = false;
-    int64_t v = clamp(shift_round(p, 31, sub == 3 ? 1u : 2u), INT32_MIN, INT32_MAX, &sat);
-    write_x(rd, (uint32_t)v, c);
+    uint32_t r = 0;
+    if (sub <= 5) {
+      int64_t p = (int64_t)(int32_t)a * (int64_t)(int32_t)b;
+      uint32_t mode = (sub == 3) ? 1u : (sub == 4) ? 2u : 0u;  // sub 5: floor
+      r = (uint32_t)clamp(shift_round(p, 31, mode), INT32_MIN, INT32_MAX, &sat);
+    } else {
+      // undoubled Q30 parts of rs1 * rs2 (sub 6) or rs1 * conj(rs2) (sub 7), each rounded
+      // half up to Q15 and clamped to 16 bits: lane 0 real, lane 1 imaginary
+      const int64_t a0 = lane_h(a, 0), a1 = lane_h(a, 1), b0 = lane_h(b, 0), b1 = lane_h(b, 1);
+      const int64_t re = (sub == 6) ? a0 * b0 - a1 * b1 : a0 * b0 + a1 * b1;
+      const int64_t im = (sub == 6) ? a0 * b1 + a1 * b0 : a1 * b0 - a0 * b1;
+      const int64_t lo = clamp(shift_round(re, 15, 1), INT16_MIN, INT16_MAX, &sat);
+      const int64_t hi = clamp(shift_round(im, 15, 1), INT16_MIN, INT16_MAX, &sat);
+      r = ((uint32_t)hi << 16) | ((uint32_t)lo & 0xffffu);
+    }
+    write_x(rd, r, c);
     set_x_v(rd, sat);
     return;
   }
-  // funct3 100..111: Q31 x Q15, dot products, SAD, Q31 x Q31; odd funct3 saturates.
-  if (field(rd, 4, 2) != 0) illegal(insn);
-  if (funct3 >= 6 && sub == 7) illegal(insn);
+  // funct3 000, 001, 100..111 with xop 0: the term of the xop 0 table, wrapped to 40 bits;
+  // the saturating forms (odd funct3) clamp the wrapped value.
+  const MacTerm t = mac_term(insn, false);
   if (!pred_true(pred, freg)) return;
   int64_t& acc_r = acc[rd & 3];
-  int64_t r = 0;
-  if (funct3 <= 5) {
-    int64_t cq = lane_h(b, sub & 1u);
-    int64_t xq = (int64_t)(int32_t)a * cq;
-    uint32_t mode = 0;
-    if (sub >= 4) mode = (sub >= 6) ? 2u : 1u;
-    int64_t q = shift_round(xq, 15, mode);
-    r = (field(sub, 2, 1) == 1) ? acc_r - q : acc_r + q;
-  } else if (sub <= 3) {
-    int64_t sum = 0;
-    for (int i = 0; i < 4; ++i) {
-      int64_t ua = lane_bu(a, i);
-      int64_t ub = lane_bu(b, i);
-      if (sub == 0) sum += ua * ub;
-      if (sub == 3) sum += (ua > ub) ? ua - ub : ub - ua;
-    }
-    if (sub == 1 || sub == 2) {
-      int base = (sub == 1) ? 0 : 2;
-      sum = (int64_t)lane_h(a, 0) * lane_b(b, base) + (int64_t)lane_h(a, 1) * lane_b(b, base + 1);
-    }
-    r = acc_r + sum;
-  } else {
-    int64_t a0 = a & 0xffffu;
-    int64_t a1 = lane_h(a, 1);
-    int64_t b0 = b & 0xffffu;
-    int64_t b1 = lane_h(b, 1);
-    int64_t q = 2 * (a1 * b1) + ((a1 * b0) >> 15) + ((a0 * b1) >> 15) + ((a0 * b0) >> 31);
-    if (sub == 4) r = acc_r + q;
-    if (sub == 5) r = acc_r - q;
-    if (sub == 6) r = q;
-  }
-  r = wrap40(r);
+  int64_t r = wrap40(t.apply(acc_r));
   bool sat = false;
   if (funct3 & 1u) r = clamp(r, INT32_MIN, INT32_MAX, &sat);
   acc_r = r;
   set_acc_flags(rd, r, sat);
+}
+
+// The term T of a custom-0 accumulate form of funct3 000, 001, 100..111 (sub-table of the
+// xop 0 custom-0 table), and how it meets the accumulator. exact_q31 selects the Q31 x Q31
+// term of the exact-rule forms, floor(rs1 * rs2 / 2^31) of the full product, in place of the
+// xop 0 sum of separately floored partial products.
+Model::MacTerm Model::mac_term(uint32_t insn, bool exact_q31) const {
+  const uint32_t sub = field(insn, 27, 25);
+  const uint32_t funct3 = field(insn, 14, 12);
+  const uint32_t a = x[field(insn, 19, 15)];
+  const uint32_t b = x[field(insn, 24, 20)];
+  MacTerm t;
+  if (funct3 <= 1) {
+    if (sub <= 5) {
+      int64_t p0 = (int64_t)lane_h(a, 0) * lane_h(b, 0);
+      int64_t p1 = (int64_t)lane_h(a, 1) * lane_h(b, 1);
+      if (sub >= 3) {
+        p0 <<= 1;
+        p1 <<= 1;
+      }
+      t.t = p0 + p1;
+      t.op = (MacOp)(sub % 3);
+    } else {  // DOT4.B, DOT4.BSU accumulate
+      for (int i = 0; i < 4; ++i) {
+        int64_t x8 = (sub == 6) ? (int64_t)lane_b(a, i) : (int64_t)lane_bu(a, i);
+        t.t += x8 * lane_b(b, i);
+      }
+    }
+    return t;
+  }
+  if (funct3 <= 5) {  // Q31 x Q15: rnd(x, 15, mode) of the exact 48-bit product
+    int64_t xq = (int64_t)(int32_t)a * lane_h(b, sub & 1u);
+    uint32_t mode = 0;
+    if (sub >= 4) mode = (sub >= 6) ? 2u : 1u;
+    t.t = shift_round(xq, 15, mode);
+    if (field(sub, 2, 1) == 1) t.op = kMacSub;
+    return t;
+  }
+  if (sub == 7) illegal(insn);
+  if (sub <= 3) {  // DOT4.BUU, DOT2.HBL, DOT2.HBH, SADA.BU accumulate
+    for (int i = 0; i < 4; ++i) {
+      int64_t ua = lane_bu(a, i);
+      int64_t ub = lane_bu(b, i);
+      if (sub == 0) t.t += ua * ub;
+      if (sub == 3) t.t += (ua > ub) ? ua - ub : ub - ua;
+    }
+    if (sub == 1 || sub == 2) {
+      int base = (sub == 1) ? 0 : 2;
+      t.t = (int64_t)lane_h(a, 0) * lane_b(b, base) + (int64_t)lane_h(a, 1) * lane_b(b, base + 1);
+    }
+    return t;
+  }
+  if (exact_q31) {
+    t.t = ((int64_t)(int32_t)a * (int64_t)(int32_t)b) >> 31;  // floor (arithmetic shift)
+  } else {  // each partial product floored on its own: 0 to 2 below the floor above
+    int64_t a0 = a & 0xffffu;
+    int64_t a1 = lane_h(a, 1);
+    int64_t b0 = b & 0xffffu;
+    int64_t b1 = lane_h(b, 1);
+    t.t = 2 * (a1 * b1) + ((a1 * b0) >> 15) + ((a0 * b1) >> 15) + ((a0 * b0) >> 31);
+  }
+  t.op = (MacOp)(sub - 4);
+  return t;
+}
+
+// Exact rule of the xop 1..5 forms on the exact sum e (at most 41 significant bits): the
+// wrapping forms keep e wrapped to 40 bits and set V when e lies outside the 40-bit range
+// (the guard bits overflowed); the saturating forms clamp e itself to 32 bits, V on a clamp.
+int64_t Model::exact_rule(int64_t e, bool saturating, bool* v) {
+  if (saturating) return clamp(e, INT32_MIN, INT32_MAX, v);
+  if (e < -((int64_t)1 << 39) || e > ((int64_t)1 << 39) - 1) *v = true;
+  return wrap40(e);
+}
+
+// custom-0 accumulate forms with xop = rd[4:2] != 0: exact-rule forms (xop 1), Q31 x Q31
+// rounded (xop 2), complex Q15 MAC (xop 3), dual-lane, exchanged and difference MACs
+// (xop 4), ETSI L_mac, L_msu, L_mult (xop 5). Combinations not listed are reserved.
+void Model::exec_custom0_xop(uint32_t insn, Commit* c) {
+  (void)c;
+  const uint32_t pred = field(insn, 31, 28);
+  const uint32_t sub = field(insn, 27, 25);
+  const uint32_t funct3 = field(insn, 14, 12);
+  const uint32_t rd = field(insn, 11, 7);
+  const uint32_t xop = field(rd, 4, 2);
+  const uint32_t k = rd & 3u;
+  const uint32_t a = x[field(insn, 19, 15)];
+  const uint32_t b = x[field(insn, 24, 20)];
+  const bool saturating = (funct3 & 1u) != 0;
+  const int64_t a0 = lane_h(a, 0), a1 = lane_h(a, 1), b0 = lane_h(b, 0), b1 = lane_h(b, 1);
+  MacTerm t;      // the term of a[k] (xop 1, 2, 4 sub 3..5)
+  MacTerm t_im;   // the term of a[k + 1] of a pair form
+  bool pair = false;
+  bool etsi_pclamp = false;
+  switch (xop) {
+    case 1:
+      t = mac_term(insn, true);
+      break;
+    case 2: {
+      if (funct3 < 6 || sub < 4 || sub > 6) illegal(insn);
+      const int64_t p = (int64_t)(int32_t)a * (int64_t)(int32_t)b;
+      t.t = shift_round(p, 31, 1);  // floor((P + 2^30) / 2^31)
+      t.op = (MacOp)(sub - 4);
+      break;
+    }
+    case 3: {
+      if (funct3 > 1 || sub > 5 || (rd & 1u) != 0 || !dsp_planned_forms) illegal(insn);
+      const int64_t rr = 2 * a0 * b0, ii = 2 * a1 * b1, ri = 2 * a0 * b1, ir = 2 * a1 * b0;
+      const bool conj = sub >= 3;
+      t.t = conj ? rr + ii : rr - ii;
+      t_im.t = conj ? ir - ri : ri + ir;
+      t.op = t_im.op = (MacOp)(sub % 3);
+      pair = true;
+      break;
+    }
+    case 4: {
+      if (funct3 == 2 || funct3 == 3 || funct3 > 5 || sub > 5 || !dsp_planned_forms) {
+        illegal(insn);
+      }
+      const int64_t m = (funct3 >= 4) ? 2 : 1;  // fractional forms double the products
+      const int64_t p0 = m * a0 * b0, p1 = m * a1 * b1, x0 = m * a0 * b1, x1 = m * a1 * b0;
+      if (sub <= 2) {
+        if ((rd & 1u) != 0) illegal(insn);
+        t.t = p0;
+        t_im.t = p1;
+        t.op = t_im.op = (MacOp)sub;
+        pair = true;
+      } else {
+        t.t = (sub == 3) ? x0 + x1 : (sub == 4) ? p0 - p1 : x0 - x1;
+      }
+      break;
+    }
+    case 5: {
+      if (funct3 != 1 || sub > 4 || !dsp_planned_forms) illegal(insn);
+      // L_mult = sat_32(2 a b): only (-1) x (-1) clamps
+      const bool hi = sub == 1 || sub == 3;
+      int64_t lm = 2 * (hi ? a1 * b1 : a0 * b0);
+      lm = clamp(lm, INT32_MIN, INT32_MAX, &etsi_pclamp);
+      t.t = lm;
+      t.op = (sub == 4) ? kMacSet : (sub >= 2) ? kMacSub : kMacAdd;
+      break;
+    }
+    default:
+      illegal(insn);
+  }
+  if (!pred_true(pred, kFlagRegAcc + k)) return;
+  bool v = etsi_pclamp;
+  const int64_t r = exact_rule(t.apply(acc[k]), saturating, &v);
+  if (pair) {
+    bool v_im = false;
+    const int64_t r_im = exact_rule(t_im.apply(acc[k + 1]), saturating, &v_im);
+    acc[k + 1] = r_im;
+    set_acc_flags(k + 1, r_im, v_im);
+  }
+  acc[k] = r;
+  set_acc_flags(k, r, v);
+}
+
+// funct3 010 sub 7: ACC.NORM (rs1-field 0) and ACC.EXTV of accumulator a[rs2-field[1:0]]
+// into GPR rd.
+void Model::exec_acc_norm_extv(uint32_t insn, Commit* c) {
+  const uint32_t pred = field(insn, 31, 28);
+  const uint32_t rs2 = field(insn, 24, 20);
+  const uint32_t rs1 = field(insn, 19, 15);
+  const uint32_t rd = field(insn, 11, 7);
+  const uint32_t rnd = field(rs2, 4, 3);
+  const uint32_t sat_en = field(rs2, 2, 2);
+  if (!dsp_planned_forms) illegal(insn);
+  if (rs1 == 0 && field(rs2, 4, 2) != 0) illegal(insn);
+  if (rs1 != 0 && rnd == 3) illegal(insn);
+  if (!pred_true(pred, rd)) return;
+  const int64_t v40 = acc[rs2 & 3u];
+  bool sat = false;
+  uint32_t r = 0;
+  if (rs1 == 0) {  // redundant sign bits below bit 39 (0..39)
+    const uint64_t u = (uint64_t)v40;
+    const uint64_t top = (u >> 39) & 1u;
+    for (int i = 38; i >= 0 && ((u >> i) & 1u) == top; --i) ++r;
+  } else {
+    const int32_t s = (int32_t)(x[rs1] << 26) >> 26;  // sext(rs1[5:0])
+    __int128 w = (s >= 0) ? (__int128)shift_round(v40, (uint32_t)s, rnd)
+                          : (__int128)v40 * ((__int128)1 << -s);  // exact left shift
+    if (sat_en) {
+      if (w < INT32_MIN) {
+        w = INT32_MIN;
+        sat = true;
+      } else if (w > INT32_MAX) {
+        w = INT32_MAX;
+        sat = true;
+      }
+    }
+    r = (uint32_t)(uint64_t)w;  // the wrap to 32 bits
+  }
+  write_x(rd, r, c);
+  set_x_v(rd, sat);
 }
 
 // ---------------------------------------------------------------------------------------------

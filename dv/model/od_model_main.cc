@@ -1,6 +1,6 @@
 // od_iss: command-line driver of the reference model.
 //
-//   od_iss PROG.elf [--config N] [--max-insns N] [--trace FILE]
+//   od_iss PROG.elf [--config N] [--max-insns N] [--trace FILE] [--dsp-planned-forms]
 //
 // Runs the program from 0x8000_0000 until it stores to the ELF symbol tohost (riscv-tests
 // convention) or the instruction limit is reached, and writes one commit line per retired or
@@ -18,7 +18,8 @@
 namespace {
 
 void usage() {
-  std::fprintf(stderr, "usage: od_iss PROG.elf [--config N] [--max-insns N] [--trace FILE]\n");
+  std::fprintf(stderr, "usage: od_iss PROG.elf [--config N] [--max-insns N] [--trace FILE]"
+                       " [--dsp-planned-forms]\n");
 }
 
 }  // namespace
@@ -27,6 +28,7 @@ int main(int argc, char** argv) {
   const char* elf = nullptr;
   const char* trace_path = nullptr;
   int config = 0;
+  bool planned = false;
   unsigned long long max_insns = 10000000ull;
   for (int i = 1; i < argc; ++i) {
     std::string a = argv[i];
@@ -36,6 +38,8 @@ int main(int argc, char** argv) {
       max_insns = std::strtoull(argv[++i], nullptr, 0);
     } else if (a == "--trace" && i + 1 < argc) {
       trace_path = argv[++i];
+    } else if (a == "--dsp-planned-forms") {
+      planned = true;  // the custom-0 forms specified as not built in this release
     } else if (a[0] != '-' && elf == nullptr) {
       elf = argv[i];
     } else {
@@ -47,6 +51,7 @@ int main(int argc, char** argv) {
     usage();
     return 2;
   }
+  od_model_set_dsp_planned_forms(planned ? 1 : 0);
   if (od_model_init(elf, config) != 0) {
     std::fprintf(stderr, "od_iss: cannot load %s for configuration %d\n", elf, config);
     return 2;

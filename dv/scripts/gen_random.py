@@ -30,9 +30,13 @@ instructions, hardware loops, ECALL, illegal, misaligned and access-fault traps,
 sections, machine CSRs and mstatus.MIE toggling, loads and stores over the AXI master port
 and reads of the interrupt controller, interrupts from the testbench's interrupt agent
 (irq_agent_cfg) on two edge sources and one level source with morphing, and templates that
-aim dependent pairs at both issue slots).
+aim dependent pairs at both issue slots). dspx and dspxcore are dsp and dspcore with the
+extended custom-0 forms built in this release mixed in (--mac-ext built); --mac-ext all adds
+to any DSP kind the forms the DSP extension chapter specifies as not built (complex, dual-lane,
+ETSI, CMULR, ACC.NORM, ACC.EXTV), for a design and a model that execute them. Without the
+option the dsp, dspcore and full streams are those of earlier releases, seed for seed.
 
-Usage: gen_random.py --seed N --kind KIND --count N [--iters N] -o out.S
+Usage: gen_random.py --seed N --kind KIND --count N [--iters N] [--mac-ext LEVEL] -o out.S
 """
 
 import argparse
@@ -84,10 +88,15 @@ def freg(r):
 
 
 class Gen:
-    def __init__(self, seed, kind, count, iters=1):
+    def __init__(self, seed, kind, count, iters=1, mac_ext="none"):
         self.rng = random.Random(seed)
         self.seed = seed
+        self.kind_text = kind
+        if kind in ("dspx", "dspxcore"):  # dsp, dspcore with the built extended forms
+            kind = kind.replace("x", "", 1)
+            mac_ext = "built" if mac_ext == "none" else mac_ext
         self.kind = kind
+        self.mac_ext = mac_ext
         self.count = count
         self.iters = iters
         self.lines = []
@@ -352,6 +361,11 @@ class Gen:
 
     def dsp_simple(self):
         """One extension instruction without control flow or pointer accesses."""
+        # The extended forms draw from the generator only when enabled, so that a stream
+        # without them is the same as before they existed.
+        if self.mac_ext != "none" and self.rng.random() < 0.3:
+            self.dsp_mac_ext()
+            return
         r = self.rng.random()
         if r < 0.25:  # MAC, MSU, MUL, DOT4, plain and saturating
             self.xr(0x0B, self.rng.randrange(2), self.rng.randrange(8), self.rng.randrange(4),
@@ -405,6 +419,43 @@ class Gen:
             sub = self.rng.randrange(6)
             src = self.rng.randrange(4) if sub >= 3 else self.rng.choice([0] + POOL)
             self.xr(0x5B, 3, sub, self.rng.randrange(8), src, 0)
+
+    def dsp_mac_ext(self):
+        """One extended custom-0 form (DSP extension chapter, section "Extended custom-0
+        operations"): rd = 4 * xop + k for accumulator ak, or a GPR rd. built: the
+        exact-rule forms (xop 1), Q31 x Q31 rounded (xop 2), MULH.WQ; all: also the complex
+        MAC (xop 3), dual-lane MAC (xop 4), ETSI forms (xop 5), CMULR.HQ, CMULRJ.HQ, ACC.NORM
+        and ACC.EXTV."""
+        forms = ["xop1", "xop1", "xop2", "mulh"]
+        if self.mac_ext == "all":
+            forms += ["xop3", "xop3", "xop4", "xop5", "cmulr", "norm", "extv"]
+        form = self.rng.choice(forms)
+        k = self.rng.randrange(4)
+        if form == "xop1":  # every accumulate form of funct3 000, 001, 100..111
+            f3 = self.rng.choice([0, 1, 4, 5, 6, 7])
+            sub = self.rng.randrange(7 if f3 >= 6 else 8)
+            self.xr(0x0B, f3, sub, 4 + k, self.src(), self.src())
+        elif form == "xop2":  # MACWWR, MSUWWR, MULWWR and the saturating forms
+            self.xr(0x0B, self.rng.choice([6, 7]), self.rng.randrange(4, 7), 8 + k, self.src(),
+                    self.src())
+        elif form == "mulh":
+            self.xr(0x0B, 3, 5, self.dst(), self.src(), self.src())
+        elif form == "xop3":  # complex MAC into the pair (a0, a1) or (a2, a3)
+            self.xr(0x0B, self.rng.randrange(2), self.rng.randrange(6), 12 + (k & 2),
+                    self.src(), self.src())
+        elif form == "xop4":  # dual-lane (pair), exchanged and difference forms
+            sub = self.rng.randrange(6)
+            self.xr(0x0B, self.rng.choice([0, 1, 4, 5]), sub, 16 + ((k & 2) if sub <= 2 else k),
+                    self.src(), self.src())
+        elif form == "xop5":  # LMAC.L/H, LMSU.L/H, LMULT.L
+            self.xr(0x0B, 1, self.rng.randrange(5), 20 + k, self.src(), self.src())
+        elif form == "cmulr":
+            self.xr(0x0B, 3, self.rng.randrange(6, 8), self.dst(), self.src(), self.src())
+        elif form == "norm":
+            self.xr(0x0B, 2, 7, self.dst(), 0, k)
+        else:  # ACC.EXTV: rnd 0..2, sat, k; the shift from a nonzero GPR
+            field = (self.rng.randrange(3) << 3) | (self.rng.randrange(2) << 2) | k
+            self.xr(0x0B, 2, 7, self.dst(), self.src(), field)
 
     def flag_pred(self):
         """A register's flags tested by a later predicated extension instruction (dynamic
@@ -832,8 +883,9 @@ class Gen:
     # -- program -------------------------------------------------------------------------
     def program(self):
         out = []
-        out.append("# Generated by gen_random.py: seed %s, kind %s, count %d, iters %d." % (
-            self.seed_text, self.kind, self.count, self.iters))
+        out.append("# Generated by gen_random.py: seed %s, kind %s, count %d, iters %d%s." % (
+            self.seed_text, self.kind_text, self.count, self.iters,
+            "" if self.mac_ext == "none" else ", mac-ext %s" % self.mac_ext))
         out.append("# Self-contained: main initializes its registers and returns 0.")
         out.append("  .text")
         out.append("  .globl main")
@@ -938,14 +990,17 @@ def main():
     ap.add_argument("--seed", type=int, required=True)
     ap.add_argument("--kind", required=True,
                     choices=["hazard", "branch", "mem", "mixed", "compressed", "fp", "dsp",
-                             "dspcore", "trap", "full"])
+                             "dspcore", "dspx", "dspxcore", "trap", "full"])
     ap.add_argument("--count", type=int, required=True)
     ap.add_argument("--iters", type=int, default=1, help="outer-loop iterations of the body")
+    ap.add_argument("--mac-ext", choices=["none", "built", "all"], default="none",
+                    help="extended custom-0 forms in the DSP kinds: none (default), those "
+                    "built in this release, or all the specified ones")
     ap.add_argument("-o", "--output", required=True)
     args = ap.parse_args()
     if args.count < 1:
         ap.error("--count must be at least 1")
-    g = Gen(args.seed, args.kind, args.count, args.iters)
+    g = Gen(args.seed, args.kind, args.count, args.iters, args.mac_ext)
     g.seed_text = str(args.seed)
     text = g.program()
     with open(args.output, "w") as f:
