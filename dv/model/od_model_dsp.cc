@@ -14,6 +14,13 @@ namespace {
 
 constexpr int64_t kAcc40Mask = (int64_t)0xffffffffffll;
 
+// xop values of the extended custom-0 groups (section "Extended custom-0 operations")
+constexpr uint32_t kXopExact = 1;    // exact-rule forms
+constexpr uint32_t kXopRound = 2;    // Q31 x Q31 rounded
+constexpr uint32_t kXopComplex = 3;  // complex Q15 MAC into an accumulator pair
+constexpr uint32_t kXopDual = 4;     // dual-lane, exchanged and difference MACs
+constexpr uint32_t kXopEtsi = 5;     // ETSI-compatible Q15 forms
+
 inline uint32_t field(uint32_t v, int hi, int lo) {
   return (v >> lo) & ((1u << (hi - lo + 1)) - 1u);
 }
@@ -334,17 +341,17 @@ void Model::exec_custom0_xop(uint32_t insn, Commit* c) {
   bool pair = false;
   bool etsi_pclamp = false;
   switch (xop) {
-    case 1:
+    case kXopExact:
       t = mac_term(insn, true);
       break;
-    case 2: {
+    case kXopRound: {
       if (funct3 < 6 || sub < 4 || sub > 6) illegal(insn);
       const int64_t p = (int64_t)(int32_t)a * (int64_t)(int32_t)b;
       t.t = shift_round(p, 31, 1);  // floor((P + 2^30) / 2^31)
       t.op = (MacOp)(sub - 4);
       break;
     }
-    case 3: {
+    case kXopComplex: {
       if (funct3 > 1 || sub > 5 || (rd & 1u) != 0 || !dsp_planned_forms) illegal(insn);
       const int64_t rr = 2 * a0 * b0, ii = 2 * a1 * b1, ri = 2 * a0 * b1, ir = 2 * a1 * b0;
       const bool conj = sub >= 3;
@@ -354,7 +361,7 @@ void Model::exec_custom0_xop(uint32_t insn, Commit* c) {
       pair = true;
       break;
     }
-    case 4: {
+    case kXopDual: {
       if (funct3 == 2 || funct3 == 3 || funct3 > 5 || sub > 5 || !dsp_planned_forms) {
         illegal(insn);
       }
@@ -371,7 +378,7 @@ void Model::exec_custom0_xop(uint32_t insn, Commit* c) {
       }
       break;
     }
-    case 5: {
+    case kXopEtsi: {
       if (funct3 != 1 || sub > 4 || !dsp_planned_forms) illegal(insn);
       // L_mult = sat_32(2 a b): only (-1) x (-1) clamps
       const bool hi = sub == 1 || sub == 3;

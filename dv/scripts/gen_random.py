@@ -67,6 +67,10 @@ LOADS = [("lw", 4), ("lh", 2), ("lhu", 2), ("lb", 1), ("lbu", 1)]
 STORES = [("sw", 4), ("sh", 2), ("sb", 1)]
 RMS = ["rne", "rtz", "rdn", "rup", "rmm", "dyn"]
 
+# xop = rd[4:2] of the extended custom-0 groups (DSP extension chapter, "Extended custom-0
+# operations"): exact-rule, Q31 x Q31 rounded, complex, dual-lane, ETSI.
+XOP_EXACT, XOP_RND, XOP_CPLX, XOP_DUAL, XOP_ETSI = 1, 2, 3, 4, 5
+
 SPECIAL_INT = [0, 1, 0xFFFFFFFF, 0x80000000, 0x7FFFFFFF, 2, 0xFFFFFFFE, 0x8000, 0xFFFF, 0x7FFF]
 SPECIAL_FP = [
     0x00000000, 0x80000000, 0x3F800000, 0xBF800000, 0x7F800000, 0xFF800000, 0x7FC00000,
@@ -434,21 +438,22 @@ class Gen:
         if form == "xop1":  # every accumulate form of funct3 000, 001, 100..111
             f3 = self.rng.choice([0, 1, 4, 5, 6, 7])
             sub = self.rng.randrange(7 if f3 >= 6 else 8)
-            self.xr(0x0B, f3, sub, 4 + k, self.src(), self.src())
+            self.xr(0x0B, f3, sub, 4 * XOP_EXACT + k, self.src(), self.src())
         elif form == "xop2":  # MACWWR, MSUWWR, MULWWR and the saturating forms
-            self.xr(0x0B, self.rng.choice([6, 7]), self.rng.randrange(4, 7), 8 + k, self.src(),
+            self.xr(0x0B, self.rng.choice([6, 7]), self.rng.randrange(4, 7), 4 * XOP_RND + k,
+                    self.src(),
                     self.src())
         elif form == "mulh":
             self.xr(0x0B, 3, 5, self.dst(), self.src(), self.src())
         elif form == "xop3":  # complex MAC into the pair (a0, a1) or (a2, a3)
-            self.xr(0x0B, self.rng.randrange(2), self.rng.randrange(6), 12 + (k & 2),
+            self.xr(0x0B, self.rng.randrange(2), self.rng.randrange(6), 4 * XOP_CPLX + (k & 2),
                     self.src(), self.src())
         elif form == "xop4":  # dual-lane (pair), exchanged and difference forms
             sub = self.rng.randrange(6)
-            self.xr(0x0B, self.rng.choice([0, 1, 4, 5]), sub, 16 + ((k & 2) if sub <= 2 else k),
-                    self.src(), self.src())
+            self.xr(0x0B, self.rng.choice([0, 1, 4, 5]), sub,
+                    4 * XOP_DUAL + ((k & 2) if sub <= 2 else k), self.src(), self.src())
         elif form == "xop5":  # LMAC.L/H, LMSU.L/H, LMULT.L
-            self.xr(0x0B, 1, self.rng.randrange(5), 20 + k, self.src(), self.src())
+            self.xr(0x0B, 1, self.rng.randrange(5), 4 * XOP_ETSI + k, self.src(), self.src())
         elif form == "cmulr":
             self.xr(0x0B, 3, self.rng.randrange(6, 8), self.dst(), self.src(), self.src())
         elif form == "norm":

@@ -16,7 +16,7 @@
 
 /* complex form f3 (0 wrapping, 1 saturating), sub of xop 3 into the pair k, k + 1 */
 .macro cmac f3, sub, k, a, b, p=0
-  od_macx \f3, \sub, 3, \k, \a, \b, \p
+  od_macx \f3, \sub, XOP_CPLX, \k, \a, \b, \p
 .endm
 
 xtest_begin
@@ -199,9 +199,9 @@ xtest_begin
   check_znv 0, 0, 0, 97
 
   /* ---- reserved: rd[0] = 1, sub 6 and 7, xop 3 with funct3 100 (also predicated off) */
-  illegal_xr 0x0B, 0, 0, 13, 18, 19, 0, 140  /* CMAC.HQ into a1 */
-  illegal_xr 0x0B, 1, 2, 15, 18, 19, 1, 141  /* CMULS.HQ into a3, predicate false */
-  illegal_xr 0x0B, 0, 6, 12, 18, 19, 0, 142
-  illegal_xr 0x0B, 1, 7, 14, 18, 19, 0, 143
-  illegal_xr 0x0B, 4, 0, 12, 18, 19, 0, 144
+  illegal_xr 0x0B, 0, 0, (4 * XOP_CPLX + 1), 18, 19, 0, 140  /* CMAC.HQ into a1 */
+  illegal_xr 0x0B, 1, 2, (4 * XOP_CPLX + 3), 18, 19, 1, 141  /* CMULS.HQ into a3, predicate false */
+  illegal_xr 0x0B, 0, 6, (4 * XOP_CPLX), 18, 19, 0, 142
+  illegal_xr 0x0B, 1, 7, (4 * XOP_CPLX + 2), 18, 19, 0, 143
+  illegal_xr 0x0B, 4, 0, (4 * XOP_CPLX), 18, 19, 0, 144
 xtest_end

@@ -19,35 +19,35 @@ xtest_begin
    * p1 = 3 x -5 = -15, x0 = h0 x h1' = 2 x -5 = -10, x1 = h1 x h0' = 3 x 4 = 12 */
   li s2, 0x00030002
   li s3, 0xfffb0004
-  od_macx 0, 2, 4, 0, 18, 19       /* DMUL.H: a0 = 8, a1 = -15 */
+  od_macx 0, 2, XOP_DUAL, 0, 18, 19       /* DMUL.H: a0 = 8, a1 = -15 */
   xcheck_acc 0, 0x00, 0x00000008, 1
   xcheck_acc 1, 0xff, 0xfffffff1, 3
   check_znv 0, 1, 0, 5, 1, 1
-  od_macx 0, 0, 4, 0, 18, 19       /* DMAC.H: a0 = 16, a1 = -30 */
-  od_macx 0, 0, 4, 0, 18, 19       /* back to back: a0 = 24, a1 = -45 */
+  od_macx 0, 0, XOP_DUAL, 0, 18, 19       /* DMAC.H: a0 = 16, a1 = -30 */
+  od_macx 0, 0, XOP_DUAL, 0, 18, 19       /* back to back: a0 = 24, a1 = -45 */
   mac2_h 1, 18, 18                 /* reads a1 at once: + 2 x 2 + 3 x 3 = -32 */
   xcheck_acc 0, 0x00, 0x00000018, 6
   xcheck_acc 1, 0xff, 0xffffffe0, 8
-  od_macx 0, 1, 4, 0, 18, 19       /* DMSU.H: a0 = 16, a1 = -17 */
+  od_macx 0, 1, XOP_DUAL, 0, 18, 19       /* DMSU.H: a0 = 16, a1 = -17 */
   xcheck_acc 0, 0x00, 0x00000010, 10
   xcheck_acc 1, 0xff, 0xffffffef, 12
   acc_clr 2
-  od_macx 0, 3, 4, 2, 18, 19       /* MACX2.H: + x0 + x1 = 2 */
+  od_macx 0, 3, XOP_DUAL, 2, 18, 19       /* MACX2.H: + x0 + x1 = 2 */
   xcheck_acc 2, 0x00, 0x00000002, 14
-  od_macx 0, 4, 4, 2, 18, 19       /* MSD2.H: + p0 - p1 = 23: 25 */
+  od_macx 0, 4, XOP_DUAL, 2, 18, 19       /* MSD2.H: + p0 - p1 = 23: 25 */
   xcheck_acc 2, 0x00, 0x00000019, 16
-  od_macx 0, 5, 4, 2, 18, 19       /* MSDX2.H: + x0 - x1 = -22: 3 */
+  od_macx 0, 5, XOP_DUAL, 2, 18, 19       /* MSDX2.H: + x0 - x1 = -22: 3 */
   xcheck_acc 2, 0x00, 0x00000003, 18
   /* fractional forms double each product: DMUL.HQ a2 = 16, a3 = -30; MACX2.HQ on 0: 4;
    * MSD2.HQ + 46: 50; MSDX2.HQ - 44: 6 */
-  od_macx 4, 2, 4, 2, 18, 19
+  od_macx 4, 2, XOP_DUAL, 2, 18, 19
   xcheck_acc 2, 0x00, 0x00000010, 20
   xcheck_acc 3, 0xff, 0xffffffe2, 22
   acc_clr 0
-  od_macx 4, 3, 4, 0, 18, 19
+  od_macx 4, 3, XOP_DUAL, 0, 18, 19
   xcheck_acc 0, 0x00, 0x00000004, 24
-  od_macx 4, 4, 4, 0, 18, 19
-  od_macx 4, 5, 4, 0, 18, 19
+  od_macx 4, 4, XOP_DUAL, 0, 18, 19
+  od_macx 4, 5, XOP_DUAL, 0, 18, 19
   xcheck_acc 0, 0x00, 0x00000006, 26
   /* corners: s4 = 0x8000_8000 (-1, -1), s5 = 0x7FFF_8000 */
   li s4, 0x80008000
@@ -55,7 +55,7 @@ xtest_begin
   /* DMACS.HQ from (0, 0) of s4 squared: both products 2^31 clamp to 2^31 - 1, V on both */
   acc_clr 0
   acc_clr 1
-  od_macx 5, 0, 4, 0, 20, 20
+  od_macx 5, 0, XOP_DUAL, 0, 20, 20
   check_znv 0, 0, 1, 28, 0, 1
   check_znv 0, 0, 1, 29, 1, 1
   xcheck_acc 1, 0x00, 0x7fffffff, 30
@@ -63,7 +63,7 @@ xtest_begin
    * (V = 0) */
   xset_acc 0, 0xffffffff, 0x7f
   acc_clr 1
-  od_macx 4, 0, 4, 0, 20, 20
+  od_macx 4, 0, XOP_DUAL, 0, 20, 20
   check_znv 0, 1, 1, 32, 0, 1
   check_znv 0, 0, 0, 33, 1, 1
   xcheck_acc 0, 0x80, 0x7fffffff, 34
@@ -71,24 +71,24 @@ xtest_begin
   /* s5 x s4: p0 = 2 (-2^15)(-2^15) = 2^31, p1 = 2 (2^15 - 1)(-2^15) = -2^31 + 2^16:
    * MSD2.HQ on 0 adds p0 - p1 = 2^32 - 2^16 = 0x00_FFFF_0000, V = 0; MSD2S.HQ clamps, V */
   acc_clr 2
-  od_macx 4, 4, 4, 2, 21, 20
+  od_macx 4, 4, XOP_DUAL, 2, 21, 20
   xcheck_acc 2, 0x00, 0xffff0000, 38
   check_znv 0, 0, 0, 40, 2, 1
   acc_clr 2
-  od_macx 5, 4, 4, 2, 21, 20
+  od_macx 5, 4, XOP_DUAL, 2, 21, 20
   xcheck_acc 2, 0x00, 0x7fffffff, 41
   check_znv 0, 0, 1, 43, 2, 1
   /* MACX2S.H (integer) of s4 squared: x0 + x1 = 2^30 + 2^30 = 2^31 clamps */
   acc_clr 3
-  od_macx 1, 3, 4, 3, 20, 20
+  od_macx 1, 3, XOP_DUAL, 3, 20, 20
   xcheck_acc 3, 0x00, 0x7fffffff, 44
   check_znv 0, 0, 1, 46, 3, 1
   /* false predicate (FCLR f0, predicate 1): DMAC.H and MSD2.H off */
   od_flop 5, 0, 0, 0
   acc_clr 0
   acc_clr 1
-  od_macx 0, 0, 4, 0, 18, 19, 1
-  od_macx 0, 4, 4, 1, 18, 19, 1
+  od_macx 0, 0, XOP_DUAL, 0, 18, 19, 1
+  od_macx 0, 4, XOP_DUAL, 1, 18, 19, 1
   xcheck_acc 0, 0x00, 0x00000000, 47
   xcheck_acc 1, 0x00, 0x00000000, 49
   check_znv 1, 0, 0, 51, 1, 1
@@ -96,37 +96,37 @@ xtest_begin
   /* ---- xop 5 (funct3 001): L_mult(a, b) = sat_32(2 a b), then one saturating add */
   li s6, 0x40004000                /* 0.5, 0.5 */
   li s7, 0x20002000                /* 0.25, 0.25 */
-  od_macx 1, 4, 5, 0, 22, 23       /* LMULT.L: 2 x 0x4000 x 0x2000 = 0x1000_0000 */
+  od_macx 1, 4, XOP_ETSI, 0, 22, 23       /* LMULT.L: 2 x 0x4000 x 0x2000 = 0x1000_0000 */
   xcheck_acc 0, 0x00, 0x10000000, 52
   check_znv 0, 0, 0, 54, 0, 1
-  od_macx 1, 4, 5, 0, 20, 20       /* LMULT.L of (-1) x (-1) clamps: 0x7FFF_FFFF, V */
+  od_macx 1, 4, XOP_ETSI, 0, 20, 20       /* LMULT.L of (-1) x (-1) clamps: 0x7FFF_FFFF, V */
   xcheck_acc 0, 0x00, 0x7fffffff, 55
   check_znv 0, 0, 1, 57, 0, 1
   acc_clr 1
-  od_macx 1, 1, 5, 1, 22, 22       /* LMAC.H: 0 + 2 x 0x4000 x 0x4000 = 0x2000_0000 */
-  od_macx 1, 0, 5, 1, 22, 23       /* LMAC.L: + 0x1000_0000 = 0x3000_0000 */
+  od_macx 1, 1, XOP_ETSI, 1, 22, 22       /* LMAC.H: 0 + 2 x 0x4000 x 0x4000 = 0x2000_0000 */
+  od_macx 1, 0, XOP_ETSI, 1, 22, 23       /* LMAC.L: + 0x1000_0000 = 0x3000_0000 */
   xcheck_acc 1, 0x00, 0x30000000, 58
-  od_macx 1, 3, 5, 1, 22, 23       /* LMSU.H: - 0x1000_0000 = 0x2000_0000 */
-  od_macx 1, 2, 5, 1, 22, 22       /* LMSU.L: - 0x2000_0000 = 0 (Z) */
+  od_macx 1, 3, XOP_ETSI, 1, 22, 23       /* LMSU.H: - 0x1000_0000 = 0x2000_0000 */
+  od_macx 1, 2, XOP_ETSI, 1, 22, 22       /* LMSU.L: - 0x2000_0000 = 0 (Z) */
   check_znv 1, 0, 0, 60, 1, 1
   /* the add clamp: a1 = 0x7FFF_0000, LMAC.L of (-1) x (-1): the product clamps to
    * 0x7FFF_FFFF, the sum clamps to 0x7FFF_FFFF, V */
   li t0, 0x7fff0000
   acc_wlo 1, 5
-  od_macx 1, 0, 5, 1, 20, 20
+  od_macx 1, 0, XOP_ETSI, 1, 20, 20
   xcheck_acc 1, 0x00, 0x7fffffff, 61
   check_znv 0, 0, 1, 63, 1, 1
   /* LMSU.L below: a1 = -2^31, - 2 x 0x4000 x 0x4000 = -2^31 - 2^29 clamps to -2^31, V */
   li t0, 0x80000000
   acc_wlo 1, 5
-  od_macx 1, 2, 5, 1, 22, 22
+  od_macx 1, 2, XOP_ETSI, 1, 22, 22
   xcheck_acc 1, 0xff, 0x80000000, 64
   check_znv 0, 1, 1, 66, 1, 1
   /* A outside the 32-bit range (2^32): LMAC.L of 0 gives sat_32(2^32) = 0x7FFF_FFFF, V */
   acc_clr 1
   li t0, 1
   acc_whi 1, 5
-  od_macx 1, 0, 5, 1, 0, 0
+  od_macx 1, 0, XOP_ETSI, 1, 0, 0
   xcheck_acc 1, 0x00, 0x7fffffff, 67
   /* two L_mac against one MAC2S.HQ on rs1 = s4 (-1, -1), rs2 = s5 (-1, 1 - 2^-15):
    * MAC2S.HQ adds 2^31 + (-2^31 + 2^16) = 2^16 once: 0x0001_0000; LMAC.L adds L_mult(-1,
@@ -136,13 +136,13 @@ xtest_begin
   od_mac 1, 3, 2, 20, 21
   xcheck_acc 2, 0x00, 0x00010000, 69
   acc_clr 3
-  od_macx 1, 0, 5, 3, 20, 21
+  od_macx 1, 0, XOP_ETSI, 3, 20, 21
   check_znv 0, 0, 1, 71, 3, 1
-  od_macx 1, 1, 5, 3, 20, 21
+  od_macx 1, 1, XOP_ETSI, 3, 20, 21
   xcheck_acc 3, 0x00, 0x0000ffff, 72
   check_znv 0, 0, 0, 74, 3, 1
   /* a false predicate (f0 clear): LMAC.L off */
-  od_macx 1, 0, 5, 3, 22, 22, 1
+  od_macx 1, 0, XOP_ETSI, 3, 22, 22, 1
   xcheck_acc 3, 0x00, 0x0000ffff, 75
 
   /* ---- ACC.NORM: redundant sign bits below bit 39 */
@@ -232,11 +232,11 @@ xtest_begin
   check_znv 0, 0, 0, 103
 
   /* ---- reserved encodings (also predicated off) */
-  illegal_xr 0x0B, 0, 6, 16, 18, 19, 0, 140  /* xop 4 sub 6 */
-  illegal_xr 0x0B, 4, 0, 17, 18, 19, 0, 141  /* DMAC.HQ into a1 (rd[0] = 1) */
-  illegal_xr 0x0B, 6, 0, 16, 18, 19, 1, 142  /* xop 4 with funct3 110, predicate false */
-  illegal_xr 0x0B, 1, 5, 20, 18, 19, 0, 143  /* xop 5 sub 5 */
-  illegal_xr 0x0B, 0, 0, 20, 18, 19, 0, 144  /* xop 5 with funct3 000 */
+  illegal_xr 0x0B, 0, 6, (4 * XOP_DUAL), 18, 19, 0, 140  /* xop 4 sub 6 */
+  illegal_xr 0x0B, 4, 0, (4 * XOP_DUAL + 1), 18, 19, 0, 141  /* DMAC.HQ into a1 (rd[0] = 1) */
+  illegal_xr 0x0B, 6, 0, (4 * XOP_DUAL), 18, 19, 1, 142  /* xop 4 with funct3 110, pred. off */
+  illegal_xr 0x0B, 1, 5, (4 * XOP_ETSI), 18, 19, 0, 143  /* xop 5 sub 5 */
+  illegal_xr 0x0B, 0, 0, (4 * XOP_ETSI), 18, 19, 0, 144  /* xop 5 with funct3 000 */
   illegal_xr 0x0B, 2, 7, 10, 0, 4, 0, 145    /* ACC.NORM with rs2-field[4:2] != 0 */
   illegal_xr 0x0B, 2, 7, 10, 6, 0x18, 1, 146 /* ACC.EXTV rounding 11, predicate false */
 xtest_end

@@ -33,89 +33,89 @@ xtest_begin
   li s7, 0xc0000000
   li s8, 0x00000003
   /* P = (2^31 - 1)^2 = 2^62 - 2^32 + 1; P / 2^31 = 2^31 - 2 + 2^-31: T = 0x7FFF_FFFE */
-  q31x 6, 6, 1, 0, 18, 18, 0x00, 0x7ffffffe, 1
+  q31x 6, 6, XOP_EXACT, 0, 18, 18, 0x00, 0x7ffffffe, 1
   check_znv 0, 0, 0, 3, 0, 1
   /* R: 2^31 - 2 + 2^-31 + 1/2 floors to 2^31 - 2 */
-  q31x 6, 6, 2, 1, 18, 18, 0x00, 0x7ffffffe, 4
+  q31x 6, 6, XOP_RND, 1, 18, 18, 0x00, 0x7ffffffe, 4
   /* the xop 0 MULWW.Q beside them floors each partial product: 2^31 - 3 */
   q31x 6, 6, 0, 2, 18, 18, 0x00, 0x7ffffffd, 6
   /* P = (-2^31)^2 = 2^62: T = R = 2^31 = 0x00_8000_0000, in the guard bits, V = 0 */
-  q31x 6, 6, 1, 0, 19, 19, 0x00, 0x80000000, 8
+  q31x 6, 6, XOP_EXACT, 0, 19, 19, 0x00, 0x80000000, 8
   check_znv 0, 0, 0, 10, 0, 1
-  q31x 6, 6, 2, 1, 19, 19, 0x00, 0x80000000, 11
+  q31x 6, 6, XOP_RND, 1, 19, 19, 0x00, 0x80000000, 11
   /* MULWWS.Q.X, MULWWRS.Q.X (f3 111): 2^31 clamps to 2^31 - 1, V = 1 */
-  q31x 7, 6, 1, 2, 19, 19, 0x00, 0x7fffffff, 13
+  q31x 7, 6, XOP_EXACT, 2, 19, 19, 0x00, 0x7fffffff, 13
   check_znv 0, 0, 1, 15, 2, 1
-  q31x 7, 6, 2, 3, 19, 19, 0x00, 0x7fffffff, 16
+  q31x 7, 6, XOP_RND, 3, 19, 19, 0x00, 0x7fffffff, 16
   check_znv 0, 0, 1, 18, 3, 1
   /* P = -2^31 (2^31 - 1) = -2^62 + 2^31: P / 2^31 = -2^31 + 1 exactly: T = R =
    * 0xFF_8000_0001, N = 1 */
-  q31x 6, 6, 1, 0, 19, 18, 0xff, 0x80000001, 20
+  q31x 6, 6, XOP_EXACT, 0, 19, 18, 0xff, 0x80000001, 20
   check_znv 0, 1, 0, 22, 0, 1
-  q31x 6, 6, 2, 0, 19, 18, 0xff, 0x80000001, 23
+  q31x 6, 6, XOP_RND, 0, 19, 18, 0xff, 0x80000001, 23
   /* P = -1: T = floor(-2^-31) = -1 = 0xFF_FFFF_FFFF; R = floor((2^30 - 1) / 2^31) = 0, Z */
-  q31x 6, 6, 1, 0, 20, 21, 0xff, 0xffffffff, 25
-  q31x 6, 6, 2, 1, 20, 21, 0x00, 0x00000000, 27
+  q31x 6, 6, XOP_EXACT, 0, 20, 21, 0xff, 0xffffffff, 25
+  q31x 6, 6, XOP_RND, 1, 20, 21, 0x00, 0x00000000, 27
   check_znv 1, 0, 0, 29, 1, 1
   /* tie P = 2^30: T = floor(1/2) = 0; R = floor(1) = 1 (half up) */
-  q31x 6, 6, 1, 0, 22, 21, 0x00, 0x00000000, 30
-  q31x 6, 6, 2, 0, 22, 21, 0x00, 0x00000001, 32
+  q31x 6, 6, XOP_EXACT, 0, 22, 21, 0x00, 0x00000000, 30
+  q31x 6, 6, XOP_RND, 0, 22, 21, 0x00, 0x00000001, 32
   /* tie P = -2^30: T = floor(-1/2) = -1; R = floor(0) = 0 (half up) */
-  q31x 6, 6, 1, 0, 23, 21, 0xff, 0xffffffff, 34
-  q31x 6, 6, 2, 0, 23, 21, 0x00, 0x00000000, 36
+  q31x 6, 6, XOP_EXACT, 0, 23, 21, 0xff, 0xffffffff, 34
+  q31x 6, 6, XOP_RND, 0, 23, 21, 0x00, 0x00000000, 36
   /* P = 3 * 2^30: T = floor(3/2) = 1; R = floor(2) = 2 */
-  q31x 6, 6, 1, 0, 22, 24, 0x00, 0x00000001, 38
-  q31x 6, 6, 2, 0, 22, 24, 0x00, 0x00000002, 40
+  q31x 6, 6, XOP_EXACT, 0, 22, 24, 0x00, 0x00000001, 38
+  q31x 6, 6, XOP_RND, 0, 22, 24, 0x00, 0x00000002, 40
   /* P = (2^31 - 1) x -(2^31 - 1) = -(2^62 - 2^32 + 1): P / 2^31 = -2^31 + 2 - 2^-31:
    * T = -2^31 + 1 = 0xFF_8000_0001; R = floor(-2^31 + 2 + 1/2 - 2^-31) = 0xFF_8000_0002 */
   li s9, 0x80000001
-  q31x 6, 6, 1, 0, 18, 25, 0xff, 0x80000001, 42
-  q31x 6, 6, 2, 0, 18, 25, 0xff, 0x80000002, 44
+  q31x 6, 6, XOP_EXACT, 0, 18, 25, 0xff, 0x80000001, 42
+  q31x 6, 6, XOP_RND, 0, 18, 25, 0xff, 0x80000002, 44
   /* 0x1234_5678 x 0x9ABC_DEF0 (305419896 x -1698898192): P = -518877309115228032 =
    * 0xF8CC_93D6_242D_2080; P >> 31 = -241621076 = 0xFF_F199_27AC (bit 30 of P is 0, so R is
    * the same) */
   li s10, 0x12345678
   li s11, 0x9abcdef0
-  q31x 6, 6, 1, 0, 26, 27, 0xff, 0xf19927ac, 46
-  q31x 6, 6, 2, 0, 26, 27, 0xff, 0xf19927ac, 48
+  q31x 6, 6, XOP_EXACT, 0, 26, 27, 0xff, 0xf19927ac, 46
+  q31x 6, 6, XOP_RND, 0, 26, 27, 0xff, 0xf19927ac, 48
   /* MSU forms on 0 (f3 110 sub 5): -T of (2^31 - 1)^2 = -(2^31 - 2) = 0xFF_8000_0002;
    * -R of 3 * 2^30 = -2 */
-  q31x 6, 5, 1, 0, 18, 18, 0xff, 0x80000002, 50
-  q31x 6, 5, 2, 0, 22, 24, 0xff, 0xfffffffe, 52
+  q31x 6, 5, XOP_EXACT, 0, 18, 18, 0xff, 0x80000002, 50
+  q31x 6, 5, XOP_RND, 0, 22, 24, 0xff, 0xfffffffe, 52
 
   /* ---- back-to-back accumulation on a0, each forwarded from W into the next E2:
    * 3 x (2^31 - 2) = 3 * 2^31 - 6 = 0x01_7FFF_FFFA (xop 0 would give 3 * (2^31 - 3)) */
   acc_clr 0
-  od_macx 6, 4, 1, 0, 18, 18
-  od_macx 6, 4, 1, 0, 18, 18
-  od_macx 6, 4, 1, 0, 18, 18
+  od_macx 6, 4, XOP_EXACT, 0, 18, 18
+  od_macx 6, 4, XOP_EXACT, 0, 18, 18
+  od_macx 6, 4, XOP_EXACT, 0, 18, 18
   xcheck_acc 0, 0x01, 0x7ffffffa, 54
   /* then MSUWW.Q.X: 0x01_7FFF_FFFA - (2^31 - 2) = 2^32 - 4 = 0x00_FFFF_FFFC, and MACWWR.Q.X
    * of the tie 2^30: + 1 = 0x00_FFFF_FFFD */
-  od_macx 6, 5, 1, 0, 18, 18
-  od_macx 6, 4, 2, 0, 22, 21
+  od_macx 6, 5, XOP_EXACT, 0, 18, 18
+  od_macx 6, 4, XOP_RND, 0, 22, 21
   xcheck_acc 0, 0x00, 0xfffffffd, 56
   /* MSUWWR.Q.X of -2^30 (tie): R = 0, the accumulator is unchanged */
-  od_macx 6, 5, 2, 0, 23, 21
+  od_macx 6, 5, XOP_RND, 0, 23, 21
   xcheck_acc 0, 0x00, 0xfffffffd, 58
 
   /* ---- the exact 41-bit sum across the guard bits */
   /* wrapping, no overflow: 0x00_7FFF_FFFF + 2^31 (0x8000_0000 squared) = 0x00_FFFF_FFFF,
    * V = 0 */
   xset_acc 1, 0x7fffffff, 0x00
-  od_macx 6, 4, 1, 1, 19, 19
+  od_macx 6, 4, XOP_EXACT, 1, 19, 19
   xcheck_acc 1, 0x00, 0xffffffff, 60
   check_znv 0, 0, 0, 62, 1, 1
   /* saturating on the same start: E = 2^32 - 1 clamps to 2^31 - 1, V = 1 */
   xset_acc 1, 0x7fffffff, 0x00
-  od_macx 7, 4, 1, 1, 19, 19
+  od_macx 7, 4, XOP_EXACT, 1, 19, 19
   xcheck_acc 1, 0x00, 0x7fffffff, 63
   check_znv 0, 0, 1, 65, 1, 1
   /* wrapping overflow: a1 = 2^39 - 1 = 0x7F_FFFF_FFFF, + 2^31: E = 2^39 + 2^31 - 1 lies
    * above 2^39 - 1; stored E - 2^40 = 0x80_7FFF_FFFF, N = 1, V = 1 */
   csrw OD_CSR_DSPSTAT, zero
   xset_acc 1, 0xffffffff, 0x7f
-  od_macx 6, 4, 1, 1, 19, 19
+  od_macx 6, 4, XOP_EXACT, 1, 19, 19
   check_znv 0, 1, 1, 66, 1, 1
   xcheck_acc 1, 0x80, 0x7fffffff, 67
   /* V of a1 in DSPFLAGS bit 10 + 3 = 13, and DSPSTAT.SV */
@@ -140,7 +140,7 @@ xtest_begin
   /* wrapping overflow below: a2 = -2^39 = 0x80_0000_0000, MSUWW.Q.X of 2^31: E = -2^39 - 2^31;
    * stored E + 2^40 = 2^39 - 2^31 = 0x7F_8000_0000, N = 0, V = 1 */
   xset_acc 2, 0x00000000, 0x80
-  od_macx 6, 5, 1, 2, 19, 19
+  od_macx 6, 5, XOP_EXACT, 2, 19, 19
   check_znv 0, 0, 1, 78, 2, 1
   xcheck_acc 2, 0x7f, 0x80000000, 79
   /* saturating on the exact sum below: a2 = -2^39, MACWWS.Q.X of 0x8000_0000 x 0x7FFF_FFFF
@@ -148,7 +148,7 @@ xtest_begin
    * MACWWS.Q clamps the wrapped sum 2^39 - 2^31 + 1, positive: 0x00_7FFF_FFFF, the other
    * rail */
   xset_acc 2, 0x00000000, 0x80
-  od_macx 7, 4, 1, 2, 19, 18
+  od_macx 7, 4, XOP_EXACT, 2, 19, 18
   check_znv 0, 1, 1, 81, 2, 1
   xcheck_acc 2, 0xff, 0x80000000, 82
   xset_acc 2, 0x00000000, 0x80
@@ -159,7 +159,7 @@ xtest_begin
    * 0xFF_8000_0000, V = 1; MAC2.HQ.X 0x80_7FFF_FFFF, V = 1; MAC2.HQ the same, V = 0 */
   li a4, 0x00008000
   xset_acc 3, 0xffffffff, 0x7f
-  od_macx 1, 3, 1, 3, 14, 14
+  od_macx 1, 3, XOP_EXACT, 3, 14, 14
   check_znv 0, 0, 1, 86, 3, 1
   xcheck_acc 3, 0x00, 0x7fffffff, 87
   xset_acc 3, 0xffffffff, 0x7f
@@ -167,7 +167,7 @@ xtest_begin
   check_znv 0, 1, 1, 89, 3, 1
   xcheck_acc 3, 0xff, 0x80000000, 90
   xset_acc 3, 0xffffffff, 0x7f
-  od_macx 0, 3, 1, 3, 14, 14
+  od_macx 0, 3, XOP_EXACT, 3, 14, 14
   check_znv 0, 1, 1, 92, 3, 1
   xcheck_acc 3, 0x80, 0x7fffffff, 93
   xset_acc 3, 0xffffffff, 0x7f
@@ -179,17 +179,17 @@ xtest_begin
   /* MUL2.H.X (f3 000 sub 2): 0x8000_8000 squared = 2^30 + 2^30 = 2^31, V = 0; MUL2S.H.X
    * clamps it to 2^31 - 1, V = 1 */
   li a5, 0x80008000
-  od_macx 0, 2, 1, 0, 15, 15
+  od_macx 0, 2, XOP_EXACT, 0, 15, 15
   xcheck_acc 0, 0x00, 0x80000000, 98
   check_znv 0, 0, 0, 100, 0, 1
-  od_macx 1, 2, 1, 0, 15, 15
+  od_macx 1, 2, XOP_EXACT, 0, 15, 15
   xcheck_acc 0, 0x00, 0x7fffffff, 101
   check_znv 0, 0, 1, 103, 0, 1
   /* DOT4.B.X (f3 000 sub 6): 0x8080_8080 squared = 4 x (-128)^2 = 2^16; from 2^39 - 1:
    * E = 2^39 + 2^16 - 1, stored E - 2^40 = 0x80_0000_FFFF, V = 1 */
   li a6, 0x80808080
   xset_acc 0, 0xffffffff, 0x7f
-  od_macx 0, 6, 1, 0, 16, 16
+  od_macx 0, 6, XOP_EXACT, 0, 16, 16
   check_znv 0, 1, 1, 104, 0, 1
   xcheck_acc 0, 0x80, 0x0000ffff, 105
   /* MACWLS.Q.X (f3 101 sub 0): 0x8000_0000 x (rs2.h0 = 0x8000) = 2^46, / 2^15 = 2^31; from
@@ -197,7 +197,7 @@ xtest_begin
    * to -2^31) */
   li a7, 0x00008000
   xset_acc 0, 0xffffffff, 0x7f
-  od_macx 5, 0, 1, 0, 19, 17
+  od_macx 5, 0, XOP_EXACT, 0, 19, 17
   check_znv 0, 0, 1, 107, 0, 1
   xcheck_acc 0, 0x00, 0x7fffffff, 108
   xset_acc 0, 0xffffffff, 0x7f
@@ -206,7 +206,7 @@ xtest_begin
   /* MACWL.Q.X (f3 100 sub 0) inside the range: 0x4000_0000 x 1 = 2^30, / 2^15 = 2^15,
    * V = 0 */
   acc_clr 0
-  od_macx 4, 0, 1, 0, 22, 21
+  od_macx 4, 0, XOP_EXACT, 0, 22, 21
   xcheck_acc 0, 0x00, 0x00008000, 112
   check_znv 0, 0, 0, 114, 0, 1
 
@@ -241,9 +241,9 @@ xtest_begin
   /* ---- each form under a false predicate (FCLR f0, predicate 1): no write, flags kept */
   od_flop 5, 0, 0, 0
   acc_clr 0                  /* Z = 1, N = 0, V = 0 */
-  od_macx 6, 6, 1, 0, 18, 18, 1   /* MULWW.Q.X off */
-  od_macx 7, 6, 2, 0, 19, 19, 1   /* MULWWRS.Q.X off */
-  od_macx 1, 3, 1, 0, 14, 14, 1   /* MAC2S.HQ.X off */
+  od_macx 6, 6, XOP_EXACT, 0, 18, 18, 1   /* MULWW.Q.X off */
+  od_macx 7, 6, XOP_RND, 0, 19, 19, 1   /* MULWWRS.Q.X off */
+  od_macx 1, 3, XOP_EXACT, 0, 14, 14, 1   /* MAC2S.HQ.X off */
   check_znv 1, 0, 0, 127, 0, 1
   xcheck_acc 0, 0x00, 0x00000000, 128
   li a0, 0x5555
@@ -252,16 +252,16 @@ xtest_begin
   check_znv 0, 0, 0, 131
   /* and under a true one (f1 = 1, predicate 2) */
   od_flop 4, 1, 0, 0         /* FSET f1 */
-  od_macx 6, 6, 1, 0, 18, 18, 2
+  od_macx 6, 6, XOP_EXACT, 0, 18, 18, 2
   xcheck_acc 0, 0x00, 0x7ffffffe, 132
 
   /* ---- reserved combinations: illegal (cause 2), also under a false predicate */
-  illegal_xr 0x0B, 6, 0, 8, 11, 12, 0, 140   /* xop 2 with f3 110 sub 0 */
-  illegal_xr 0x0B, 7, 7, 8, 11, 12, 0, 141   /* xop 2 with f3 111 sub 7 */
-  illegal_xr 0x0B, 0, 4, 8, 11, 12, 0, 142   /* xop 2 with f3 000 */
-  illegal_xr 0x0B, 6, 7, 4, 11, 12, 0, 143   /* xop 1 with f3 110 sub 7 */
-  illegal_xr 0x0B, 7, 7, 4, 11, 12, 1, 144   /* xop 1 with f3 111 sub 7, predicate false */
+  illegal_xr 0x0B, 6, 0, (4 * XOP_RND), 11, 12, 0, 140   /* xop 2 with f3 110 sub 0 */
+  illegal_xr 0x0B, 7, 7, (4 * XOP_RND), 11, 12, 0, 141   /* xop 2 with f3 111 sub 7 */
+  illegal_xr 0x0B, 0, 4, (4 * XOP_RND), 11, 12, 0, 142   /* xop 2 with f3 000 */
+  illegal_xr 0x0B, 6, 7, (4 * XOP_EXACT), 11, 12, 0, 143   /* xop 1 with f3 110 sub 7 */
+  illegal_xr 0x0B, 7, 7, (4 * XOP_EXACT), 11, 12, 1, 144  /* xop 1, f3 111 sub 7, pred. off */
   illegal_xr 0x0B, 0, 0, 24, 11, 12, 0, 145  /* xop 6 */
   illegal_xr 0x0B, 6, 4, 28, 11, 12, 1, 146  /* xop 7, predicate false */
-  illegal_xr 0x0B, 6, 4, 4, 11, 12, 15, 147  /* MACWW.Q.X with predicate 15 */
+  illegal_xr 0x0B, 6, 4, (4 * XOP_EXACT), 11, 12, 15, 147  /* MACWW.Q.X with predicate 15 */
 xtest_end

@@ -8,6 +8,13 @@
 #ifndef OD_DSP_X_ASM_H
 #define OD_DSP_X_ASM_H
 
+/* xop values of the groups (the section's table) */
+#define XOP_EXACT 1 /* exact-rule forms */
+#define XOP_RND 2   /* Q31 x Q31 rounded */
+#define XOP_CPLX 3  /* complex Q15 MAC into an accumulator pair */
+#define XOP_DUAL 4  /* dual-lane, exchanged and difference MACs */
+#define XOP_ETSI 5  /* ETSI-compatible Q15 forms */
+
 /* custom-0 accumulate form f3, sub with xop into accumulator acc (0..3) */
 .macro od_macx f3, sub, xop, acc, a, b, p=0
   od_xr 0x0B, \f3, \sub, ((\xop) * 4 + (\acc)), \a, \b, \p
