@@ -673,6 +673,79 @@ errors. ``make trace-test`` is not part of ``make test``.
      - ``bench_fir``, ``irq_hwloop`` (``bench_control`` and ``irq_latency`` have no modelled
        loop and pass)
 
+MAC datapath, next-release forms
+================================
+
+The extended custom-0 operations of the DSP extension chapter (section "Extended custom-0
+operations"): the exact-rule forms (xop 1), Q31 x Q31 rounded (xop 2) and MULH.WQ, built;
+the complex MAC and CMULR (xop 3), the dual-lane, exchanged and difference MACs (xop 4), the
+ETSI forms (xop 5), ACC.NORM and ACC.EXTV, specified as not built, whose encodings are
+illegal in this release. The reference model (``dv/model/od_model_dsp.cc``) implements every
+form from the chapter; the forms not built are illegal instructions there as in the chapter
+unless ``od_iss --dsp-planned-forms`` asks the model to execute them. Expected values come
+from the model through the scoreboard and, in each program's checks, from values worked out
+by hand from the chapter's definitions (the arithmetic is in the programs' comments).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Program
+     - Checks
+   * - ``dsp_q31x``
+     - MULWW.Q.X and MULWWR.Q.X at every row of the chapter's corner table (``0x7FFF_FFFF``
+       and ``0x8000_0000`` squared, ``0x8000_0000 x 0x7FFF_FFFF``, -1 x 2^-31, both ties,
+       3 x 2^30) and two more pairs, the saturating forms of 2^31, the MSU forms; three
+       MACWW.Q.X back to back on one accumulator; the exact 41-bit sum across the guard bits
+       without V, with V (above and below the 40-bit range), clamped by the saturating form
+       on the exact sum beside the xop 0 form that clamps the wrapped sum to the other rail
+       (also the chapter's MAC2S.HQ.X example); V read by FGET, PRED_V, PRED_NV, DSPFLAGS
+       and DSPSTAT.SV and replaced by the next write; the exact rule on MUL2.H, MAC2.HQ,
+       DOT4.B and the Q31 x Q15 forms; MULH.WQ at its corners, with a dependent at d = 1 and
+       into x0; each form under a false and a true predicate; the reserved xop combinations
+       (illegal, also predicated off)
+   * - ``timing_q31x``
+     - the timing chapter's rows of the exact-rule forms (six xop 1 and xop 2 forms on one
+       accumulator, each paired with an ALU instruction: one per cycle) and of MULH.WQ (one
+       stall to a dependent at d = 1, one to a predicate on V of its destination), counts
+       asserted exactly
+   * - ``dsp_cmac``
+     - every complex sub-form, plain and saturating, on operands whose results tell each
+       cross product's sign apart (x y, x conj(y), y conj(x)); the (-1 - i) corners; V of the
+       real and the imaginary accumulator apart; back to back on one pair interleaved with
+       the other pair; MAC2.H, ACC.ADD and ACC.EXT.P reading either accumulator of the pair
+       at once; the flag register a[k] of a dynamic predicate; CMULR.HQ and CMULRJ.HQ with
+       both rounding ties of each lane and both clamps; the reserved encodings (``rd[0]`` =
+       1, sub 6, 7, funct3 100)
+   * - ``dsp_dualx``
+     - the dual-lane pair forms (integer and Q15, plain and saturating, V on each
+       accumulator apart, read at once by a MAC2.H), MACX2, MSD2 and MSDX2 on four products
+       that differ; LMULT, LMAC, LMSU with the product clamp, the add clamp, an accumulator
+       outside the 32-bit range, and the case where two L_mac differ from one MAC2S.HQ;
+       ACC.NORM of 0, -1, 1, +-2^30, +-2^39 and a block-floating-point ACC.EXTV by
+       ``8 - n``; ACC.EXTV right with each rounding, left (wrapping and saturating), the bits
+       above rs1[5:0] ignored, s = -32; each under a false predicate; the reserved encodings
+   * - ``random_dspx_N``, ``random_dspxcore_N``
+     - ``gen_random.py`` kinds ``dspx`` and ``dspxcore`` (dsp and dspcore with the built
+       extended forms, ``--mac-ext built``); ``--mac-ext all`` adds the forms not built. The
+       dsp, dspcore and full streams without the option are unchanged seed for seed (checked
+       by comparing the generated files of seeds 1 and 7). Not in ``make test``'s
+       ``RANDOM_KINDS_MODEL`` yet.
+
+``dsp_cmac`` and ``dsp_dualx`` are known failures in this release: their forms decode as
+illegal instructions in the design and in the model, so the scoreboard agrees and their first
+check fails. Each passes on the model alone with ``od_iss --dsp-planned-forms`` (both
+configurations' ELFs), which is how their expected values were cross-checked against the
+model.
+
+Existing programs whose expectations the chapter changes: ``dsp_ext_illegal`` checks 7
+(funct3 011 sub 5, now MULH.WQ) and 10 (MACWL.Q with ``rd`` = 4, now MACWL.Q.X into a0)
+expect illegal instructions. The xop 0 results, ``dsp_q31``'s ``0x7FFF_FFFD`` for
+``0x7FFF_FFFF`` squared among them, stay as they were (the chapter keeps xop 0 bit for bit).
+Every program of ``tests.list`` and the dsp, dspcore and full random streams of seeds 1 to 14
+give the same commit trace on the model before and after the extended forms except
+``dsp_ext_illegal``.
+
 Targets
 =======
 
