@@ -746,6 +746,22 @@ Every program of ``tests.list`` and the dsp, dspcore and full random streams of 
 give the same commit trace on the model before and after the extended forms except
 ``dsp_ext_illegal``.
 
+Store-buffer forwarding per byte
+================================
+
+``timing_sb_merge`` (both configurations) measures the timing chapter's row "load partially
+covered by the store buffer": in each DTCM, ten cases of stores and one partly covered load
+(SB of byte 0 and of byte 3, SH of the upper half under LW; SB under LH; two SB entries; SH
+then SB on the same byte, the younger winning; SB under a misaligned LHU; SB of the second
+word under an LW that runs into it inside its row, and into the next row; SB, LW and a
+dependent ADD at d = 1), each block timed against the same stores with the load moved to an
+uncovered word of the same bank: the two counts must be equal (0 cycles difference over N
+copies), the row's figure. The absolute count is not asserted (the sub-word drains' refused
+cycles and a full store buffer set it for both). Each case's last loaded value is checked
+against the value worked out from the buffer's bytes; the scoreboard compares every load.
+``timing_sb_partial`` (the replay rule before the per-byte merge: 6 cycles more per copy)
+encodes the replaced rule and fails with the merge.
+
 Targets
 =======
 
