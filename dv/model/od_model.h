@@ -311,10 +311,10 @@ class Model {
   uint32_t acc_flags[4];  // Z, N, V of each accumulator (kDynZ, kDynN, kDynV)
   uint32_t dspstat;       // SV [0]
   int64_t acc[4];    // 40-bit values, sign-extended
-  // The custom-0 forms the DSP extension chapter specifies as not built in this release
-  // (xop 3..5, CMULR.HQ, CMULRJ.HQ, ACC.NORM, ACC.EXTV): false, the chapter's status, makes
-  // them illegal instructions (cause 2); true executes them as specified (od_iss
-  // --dsp-planned-forms, to check their programs against the specified operations).
+  // The custom-0 forms the DSP extension chapter specifies as decoding as illegal in this
+  // release (xop 1, 4, 5, MULH.WQ, CMULR.HQ, CMULRJ.HQ, ACC.NORM, ACC.EXTV): false, the
+  // chapter's status, makes them illegal instructions (cause 2); true executes them as
+  // specified (od_iss --dsp-planned-forms, to check their programs against the operations).
   bool dsp_planned_forms = false;
   uint32_t ptr_p[8];
   uint32_t ptr_m[8];

@@ -15,9 +15,9 @@ namespace {
 constexpr int64_t kAcc40Mask = (int64_t)0xffffffffffll;
 
 // xop values of the extended custom-0 groups (section "Extended custom-0 operations")
-constexpr uint32_t kXopExact = 1;    // exact-rule forms
+constexpr uint32_t kXopComplex = 1;  // complex Q15 MAC into an accumulator pair
 constexpr uint32_t kXopRound = 2;    // Q31 x Q31 rounded
-constexpr uint32_t kXopComplex = 3;  // complex Q15 MAC into an accumulator pair
+constexpr uint32_t kXopExact = 3;    // exact-rule forms
 constexpr uint32_t kXopDual = 4;     // dual-lane, exchanged and difference MACs
 constexpr uint32_t kXopEtsi = 5;     // ETSI-compatible Q15 forms
 
@@ -215,7 +215,7 @@ void Model::exec_custom0(uint32_t insn, Commit* c) {
     return;
   }
   if (funct3 == 3) {  // MULHR.WQ, MULHRC.WQ, MULH.WQ; CMULR.HQ, CMULRJ.HQ
-    if (sub >= 6 && !dsp_planned_forms) illegal(insn);
+    if (sub >= 5 && !dsp_planned_forms) illegal(insn);  // MULH.WQ and CMULR not enabled
     if (!pred_true(pred, freg)) return;
     bool sat = false;
     uint32_t r = 0;
@@ -321,8 +321,8 @@ int64_t Model::exact_rule(int64_t e, bool saturating, bool* v) {
   return wrap40(e);
 }
 
-// custom-0 accumulate forms with xop = rd[4:2] != 0: exact-rule forms (xop 1), Q31 x Q31
-// rounded (xop 2), complex Q15 MAC (xop 3), dual-lane, exchanged and difference MACs
+// custom-0 accumulate forms with xop = rd[4:2] != 0: complex Q15 MAC (xop 1), Q31 x Q31
+// rounded (xop 2), exact-rule forms (xop 3), dual-lane, exchanged and difference MACs
 // (xop 4), ETSI L_mac, L_msu, L_mult (xop 5). Combinations not listed are reserved.
 void Model::exec_custom0_xop(uint32_t insn, Commit* c) {
   (void)c;
@@ -336,7 +336,7 @@ void Model::exec_custom0_xop(uint32_t insn, Commit* c) {
   const uint32_t b = x[field(insn, 24, 20)];
   const bool saturating = (funct3 & 1u) != 0;
   const int64_t a0 = lane_h(a, 0), a1 = lane_h(a, 1), b0 = lane_h(b, 0), b1 = lane_h(b, 1);
-  MacTerm t;      // the term of a[k] (xop 1, 2, 4 sub 3..5)
+  MacTerm t;      // the term of a[k] (of a[k] and a[k + 1] for the pair forms)
   MacTerm t_im;   // the term of a[k + 1] of a pair form
   bool pair = false;
   bool etsi_pclamp = false;

@@ -32,8 +32,9 @@ and reads of the interrupt controller, interrupts from the testbench's interrupt
 (irq_agent_cfg) on two edge sources and one level source with morphing, and templates that
 aim dependent pairs at both issue slots). dspx and dspxcore are dsp and dspcore with the
 extended custom-0 forms built in this release mixed in (--mac-ext built); --mac-ext all adds
-to any DSP kind the forms the DSP extension chapter specifies as not built (complex, dual-lane,
-ETSI, CMULR, ACC.NORM, ACC.EXTV), for a design and a model that execute them. Without the
+to any DSP kind the forms the DSP extension chapter specifies as decoding as illegal in this
+release (MULH.WQ, complex, dual-lane, ETSI, CMULR, ACC.NORM, ACC.EXTV), for a design and a
+model that execute them. Without the
 option the dsp, dspcore and full streams are those of earlier releases, seed for seed.
 
 Usage: gen_random.py --seed N --kind KIND --count N [--iters N] [--mac-ext LEVEL] -o out.S
@@ -68,8 +69,8 @@ STORES = [("sw", 4), ("sh", 2), ("sb", 1)]
 RMS = ["rne", "rtz", "rdn", "rup", "rmm", "dyn"]
 
 # xop = rd[4:2] of the extended custom-0 groups (DSP extension chapter, "Extended custom-0
-# operations"): exact-rule, Q31 x Q31 rounded, complex, dual-lane, ETSI.
-XOP_EXACT, XOP_RND, XOP_CPLX, XOP_DUAL, XOP_ETSI = 1, 2, 3, 4, 5
+# operations"): complex, Q31 x Q31 rounded, exact-rule, dual-lane, ETSI.
+XOP_CPLX, XOP_RND, XOP_EXACT, XOP_DUAL, XOP_ETSI = 1, 2, 3, 4, 5
 
 SPECIAL_INT = [0, 1, 0xFFFFFFFF, 0x80000000, 0x7FFFFFFF, 2, 0xFFFFFFFE, 0x8000, 0xFFFF, 0x7FFF]
 SPECIAL_FP = [
@@ -427,32 +428,32 @@ class Gen:
     def dsp_mac_ext(self):
         """One extended custom-0 form (DSP extension chapter, section "Extended custom-0
         operations"): rd = 4 * xop + k for accumulator ak, or a GPR rd. built: the
-        exact-rule forms (xop 1), Q31 x Q31 rounded (xop 2), MULH.WQ; all: also the complex
-        MAC (xop 3), dual-lane MAC (xop 4), ETSI forms (xop 5), CMULR.HQ, CMULRJ.HQ, ACC.NORM
+        exact-rule forms (xop 3) and Q31 x Q31 rounded (xop 2); all: also MULH.WQ, the complex
+        MAC (xop 1), dual-lane MAC (xop 4), ETSI forms (xop 5), CMULR.HQ, CMULRJ.HQ, ACC.NORM
         and ACC.EXTV."""
-        forms = ["xop1", "xop1", "xop2", "mulh"]
+        forms = ["exact", "exact", "rnd"]
         if self.mac_ext == "all":
-            forms += ["xop3", "xop3", "xop4", "xop5", "cmulr", "norm", "extv"]
+            forms += ["mulh", "cplx", "cplx", "dual", "etsi", "cmulr", "norm", "extv"]
         form = self.rng.choice(forms)
         k = self.rng.randrange(4)
-        if form == "xop1":  # every accumulate form of funct3 000, 001, 100..111
+        if form == "exact":  # every accumulate form of funct3 000, 001, 100..111
             f3 = self.rng.choice([0, 1, 4, 5, 6, 7])
             sub = self.rng.randrange(7 if f3 >= 6 else 8)
             self.xr(0x0B, f3, sub, 4 * XOP_EXACT + k, self.src(), self.src())
-        elif form == "xop2":  # MACWWR, MSUWWR, MULWWR and the saturating forms
+        elif form == "rnd":  # MACWWR, MSUWWR, MULWWR and the saturating forms
             self.xr(0x0B, self.rng.choice([6, 7]), self.rng.randrange(4, 7), 4 * XOP_RND + k,
                     self.src(),
                     self.src())
         elif form == "mulh":
             self.xr(0x0B, 3, 5, self.dst(), self.src(), self.src())
-        elif form == "xop3":  # complex MAC into the pair (a0, a1) or (a2, a3)
+        elif form == "cplx":  # complex MAC into the pair (a0, a1) or (a2, a3)
             self.xr(0x0B, self.rng.randrange(2), self.rng.randrange(6), 4 * XOP_CPLX + (k & 2),
                     self.src(), self.src())
-        elif form == "xop4":  # dual-lane (pair), exchanged and difference forms
+        elif form == "dual":  # dual-lane (pair), exchanged and difference forms
             sub = self.rng.randrange(6)
             self.xr(0x0B, self.rng.choice([0, 1, 4, 5]), sub,
                     4 * XOP_DUAL + ((k & 2) if sub <= 2 else k), self.src(), self.src())
-        elif form == "xop5":  # LMAC.L/H, LMSU.L/H, LMULT.L
+        elif form == "etsi":  # LMAC.L/H, LMSU.L/H, LMULT.L
             self.xr(0x0B, 1, self.rng.randrange(5), 4 * XOP_ETSI + k, self.src(), self.src())
         elif form == "cmulr":
             self.xr(0x0B, 3, self.rng.randrange(6, 8), self.dst(), self.src(), self.src())

@@ -1,4 +1,4 @@
-/* MAC unit (custom-0), complex Q15 multiply-accumulate into an accumulator pair (xop 3) and
+/* MAC unit (custom-0), complex Q15 multiply-accumulate into an accumulator pair (xop 1) and
  * the complex multiply into a packed GPR (CMULR.HQ, CMULRJ.HQ), from the DSP extension
  * chapter, section "Extended custom-0 operations": every sub-form with and without
  * saturation, the conjugate forms on an operand pair whose results tell the signs of each
@@ -14,7 +14,7 @@
 #include "od_dsp_asm.h"
 #include "od_dsp_x_asm.h"
 
-/* complex form f3 (0 wrapping, 1 saturating), sub of xop 3 into the pair k, k + 1 */
+/* complex form f3 (0 wrapping, 1 saturating), sub of xop 1 into the pair k, k + 1 */
 .macro cmac f3, sub, k, a, b, p=0
   od_macx \f3, \sub, XOP_CPLX, \k, \a, \b, \p
 .endm
@@ -198,7 +198,7 @@ xtest_begin
   check a0, 0x5555, 96
   check_znv 0, 0, 0, 97
 
-  /* ---- reserved: rd[0] = 1, sub 6 and 7, xop 3 with funct3 100 (also predicated off) */
+  /* ---- reserved: rd[0] = 1, sub 6 and 7, xop 1 with funct3 100 (also predicated off) */
   illegal_xr 0x0B, 0, 0, (4 * XOP_CPLX + 1), 18, 19, 0, 140  /* CMAC.HQ into a1 */
   illegal_xr 0x0B, 1, 2, (4 * XOP_CPLX + 3), 18, 19, 1, 141  /* CMULS.HQ into a3, predicate false */
   illegal_xr 0x0B, 0, 6, (4 * XOP_CPLX), 18, 19, 0, 142

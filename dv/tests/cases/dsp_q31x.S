@@ -1,4 +1,4 @@
-/* MAC unit (custom-0), exact-rule forms (xop 1), Q31 x Q31 rounded (xop 2) and MULH.WQ
+/* MAC unit (custom-0), exact-rule forms (xop 3) and Q31 x Q31 rounded (xop 2)
  * (DSP extension chapter, section "Extended custom-0 operations"): the Q31 x Q31 floor and
  * rounded products at the corner table's values (0x8000_0000 squared, 0x7FFF_FFFF squared,
  * both ties, -1 x 2^-31, an asymmetric pair) and two other pairs, back-to-back accumulation on
@@ -6,9 +6,9 @@
  * without V for the wrapping forms and clamped on the exact sum by the saturating forms (with
  * the xop 0 forms beside them, which clamp the wrapped sum), V read by FGET, by a V and a !V
  * predicate, in DSPFLAGS and DSPSTAT.SV, the exact rule on MAC2, MUL2, DOT4 and Q31 x Q15,
- * MULH.WQ with a dependent at d = 1, each form under a false predicate, and the reserved
- * xop combinations. Every expected value is worked out in the comments from the chapter's
- * definitions; the scoreboard compares every retired instruction with the reference model. */
+ * each form under a false predicate, and the reserved xop combinations. Every expected
+ * value is worked out in the comments from the chapter's definitions; the scoreboard compares
+ * every retired instruction with the reference model. */
 #include "od_test.h"
 #include "od_dsp_asm.h"
 #include "od_dsp_x_asm.h"
@@ -23,7 +23,7 @@
 
 xtest_begin
 
-  /* ---- Q31 x Q31 floor T = floor(P / 2^31) (MULWW.Q.X: f3 110 sub 6 xop 1) and rounded
+  /* ---- Q31 x Q31 floor T = floor(P / 2^31) (MULWW.Q.X: f3 110 sub 6 xop 3) and rounded
    * R = floor((P + 2^30) / 2^31) (MULWWR.Q.X: f3 110 sub 6 xop 2), P = rs1 * rs2 exact */
   li s2, 0x7fffffff
   li s3, 0x80000000
@@ -155,7 +155,7 @@ xtest_begin
   od_mac 7, 4, 2, 19, 18
   xcheck_acc 2, 0x00, 0x7fffffff, 84
   /* the specification's example: a3 = 0x7F_FFFF_FFFF, rs1 = rs2 = 0x0000_8000, T = 2 x
-   * (-2^15)^2 = 2^31: MAC2S.HQ.X (f3 001 sub 3 xop 1) 0x00_7FFF_FFFF, V = 1; MAC2S.HQ
+   * (-2^15)^2 = 2^31: MAC2S.HQ.X (f3 001 sub 3 xop 3) 0x00_7FFF_FFFF, V = 1; MAC2S.HQ
    * 0xFF_8000_0000, V = 1; MAC2.HQ.X 0x80_7FFF_FFFF, V = 1; MAC2.HQ the same, V = 0 */
   li a4, 0x00008000
   xset_acc 3, 0xffffffff, 0x7f
@@ -175,7 +175,7 @@ xtest_begin
   check_znv 0, 1, 0, 95, 3, 1
   xcheck_acc 3, 0x80, 0x7fffffff, 96
 
-  /* ---- the exact rule on the other xop 1 forms */
+  /* ---- the exact rule on the other xop 3 forms */
   /* MUL2.H.X (f3 000 sub 2): 0x8000_8000 squared = 2^30 + 2^30 = 2^31, V = 0; MUL2S.H.X
    * clamps it to 2^31 - 1, V = 1 */
   li a5, 0x80008000
@@ -210,34 +210,6 @@ xtest_begin
   xcheck_acc 0, 0x00, 0x00008000, 112
   check_znv 0, 0, 0, 114, 0, 1
 
-  /* ---- MULH.WQ: GPR rd = sat_32(floor(P / 2^31)) */
-  mulh_wq 10, 18, 18         /* (2^31 - 1)^2: 0x7FFF_FFFE */
-  check a0, 0x7ffffffe, 115
-  check_znv 0, 0, 0, 116
-  mulh_wq 10, 19, 19         /* 2^62 / 2^31 = 2^31 saturates: 0x7FFF_FFFF, V = 1 */
-  check a0, 0x7fffffff, 117
-  check_znv 0, 0, 1, 118
-  mulh_wq 10, 20, 21         /* floor(-2^-31) = -1 */
-  check a0, 0xffffffff, 119
-  check_znv 0, 1, 0, 120
-  mulh_wq 10, 23, 21         /* tie -2^30: floor(-1/2) = -1 */
-  check a0, 0xffffffff, 121
-  mulh_wq 10, 22, 24         /* 3 * 2^30: 1 */
-  check a0, 1, 122
-  mulh_wq 10, 19, 18         /* -2^31 + 1 */
-  check a0, 0x80000001, 123
-  mulh_wq 10, 26, 27         /* 0xF199_27AC (above) */
-  check a0, 0xf19927ac, 124
-  /* dependent at d = 1 (L = 2): a1 = (2^31 - 2) + 1 */
-  mulh_wq 10, 18, 18
-  addi a1, a0, 1
-  check a1, 0x7fffffff, 125
-  /* into x0: no write, and no V (DSPSTAT.SV cleared stays 0) */
-  csrw OD_CSR_DSPSTAT, zero
-  mulh_wq 0, 19, 19
-  csrr t1, OD_CSR_DSPSTAT
-  check t1, 0, 126
-
   /* ---- each form under a false predicate (FCLR f0, predicate 1): no write, flags kept */
   od_flop 5, 0, 0, 0
   acc_clr 0                  /* Z = 1, N = 0, V = 0 */
@@ -246,10 +218,6 @@ xtest_begin
   od_macx 1, 3, XOP_EXACT, 0, 14, 14, 1   /* MAC2S.HQ.X off */
   check_znv 1, 0, 0, 127, 0, 1
   xcheck_acc 0, 0x00, 0x00000000, 128
-  li a0, 0x5555
-  mulh_wq 10, 19, 19, 1      /* MULH.WQ off: a0 and its V kept */
-  check a0, 0x5555, 130
-  check_znv 0, 0, 0, 131
   /* and under a true one (f1 = 1, predicate 2) */
   od_flop 4, 1, 0, 0         /* FSET f1 */
   od_macx 6, 6, XOP_EXACT, 0, 18, 18, 2
@@ -259,8 +227,8 @@ xtest_begin
   illegal_xr 0x0B, 6, 0, (4 * XOP_RND), 11, 12, 0, 140   /* xop 2 with f3 110 sub 0 */
   illegal_xr 0x0B, 7, 7, (4 * XOP_RND), 11, 12, 0, 141   /* xop 2 with f3 111 sub 7 */
   illegal_xr 0x0B, 0, 4, (4 * XOP_RND), 11, 12, 0, 142   /* xop 2 with f3 000 */
-  illegal_xr 0x0B, 6, 7, (4 * XOP_EXACT), 11, 12, 0, 143   /* xop 1 with f3 110 sub 7 */
-  illegal_xr 0x0B, 7, 7, (4 * XOP_EXACT), 11, 12, 1, 144  /* xop 1, f3 111 sub 7, pred. off */
+  illegal_xr 0x0B, 6, 7, (4 * XOP_EXACT), 11, 12, 0, 143   /* xop 3 with f3 110 sub 7 */
+  illegal_xr 0x0B, 7, 7, (4 * XOP_EXACT), 11, 12, 1, 144  /* xop 3, f3 111 sub 7, pred. off */
   illegal_xr 0x0B, 0, 0, 24, 11, 12, 0, 145  /* xop 6 */
   illegal_xr 0x0B, 6, 4, 28, 11, 12, 1, 146  /* xop 7, predicate false */
   illegal_xr 0x0B, 6, 4, (4 * XOP_EXACT), 11, 12, 15, 147  /* MACWW.Q.X with predicate 15 */

@@ -9,9 +9,9 @@
 #define OD_DSP_X_ASM_H
 
 /* xop values of the groups (the section's table) */
-#define XOP_EXACT 1 /* exact-rule forms */
+#define XOP_CPLX 1  /* complex Q15 MAC into an accumulator pair */
 #define XOP_RND 2   /* Q31 x Q31 rounded */
-#define XOP_CPLX 3  /* complex Q15 MAC into an accumulator pair */
+#define XOP_EXACT 3 /* exact-rule forms */
 #define XOP_DUAL 4  /* dual-lane, exchanged and difference MACs */
 #define XOP_ETSI 5  /* ETSI-compatible Q15 forms */
 
