@@ -677,14 +677,16 @@ MAC datapath, next-release forms
 ================================
 
 The extended custom-0 operations of the DSP extension chapter (section "Extended custom-0
-operations"): the exact-rule forms (xop 1), Q31 x Q31 rounded (xop 2) and MULH.WQ, built;
-the complex MAC and CMULR (xop 3), the dual-lane, exchanged and difference MACs (xop 4), the
-ETSI forms (xop 5), ACC.NORM and ACC.EXTV, specified as not built, whose encodings are
-illegal in this release. The reference model (``dv/model/od_model_dsp.cc``) implements every
-form from the chapter; the forms not built are illegal instructions there as in the chapter
-unless ``od_iss --dsp-planned-forms`` asks the model to execute them. Expected values come
-from the model through the scoreboard and, in each program's checks, from values worked out
-by hand from the chapter's definitions (the arithmetic is in the programs' comments).
+operations"): the exact-rule forms (xop 3) and Q31 x Q31 rounded (xop 2), built; MULH.WQ
+(built in the MAC unit, its encoding not enabled), the complex MAC and CMULR (xop 1), the
+dual-lane, exchanged and difference MACs (xop 4), the ETSI forms (xop 5), ACC.NORM and
+ACC.EXTV, whose encodings are illegal in this release. The reference model
+(``dv/model/od_model_dsp.cc``) implements every form from the chapter; those illegal in this
+release are illegal instructions there as in the chapter unless ``od_iss --dsp-planned-forms``
+asks the model to execute them. Expected values come from the model through the scoreboard
+and, in each program's checks, from values worked out by hand from the chapter's definitions
+(the arithmetic is in the programs' comments). The programs name the groups by
+``XOP_EXACT``, ``XOP_RND``, ``XOP_CPLX``, ``XOP_DUAL``, ``XOP_ETSI`` (``od_dsp_x_asm.h``).
 
 .. list-table::
    :header-rows: 1
@@ -701,14 +703,18 @@ by hand from the chapter's definitions (the arithmetic is in the programs' comme
        on the exact sum beside the xop 0 form that clamps the wrapped sum to the other rail
        (also the chapter's MAC2S.HQ.X example); V read by FGET, PRED_V, PRED_NV, DSPFLAGS
        and DSPSTAT.SV and replaced by the next write; the exact rule on MUL2.H, MAC2.HQ,
-       DOT4.B and the Q31 x Q15 forms; MULH.WQ at its corners, with a dependent at d = 1 and
-       into x0; each form under a false and a true predicate; the reserved xop combinations
-       (illegal, also predicated off)
+       DOT4.B and the Q31 x Q15 forms; each form under a false and a true predicate; the
+       reserved xop combinations (illegal, also predicated off)
    * - ``timing_q31x``
-     - the timing chapter's rows of the exact-rule forms (six xop 1 and xop 2 forms on one
-       accumulator, each paired with an ALU instruction: one per cycle) and of MULH.WQ (one
-       stall to a dependent at d = 1, one to a predicate on V of its destination), counts
-       asserted exactly
+     - the timing chapter's row of the exact-rule forms: six xop 3 and xop 2 forms on one
+       accumulator, each paired with an ALU instruction, one per cycle (count asserted
+       exactly)
+   * - ``dsp_mulh_wq``
+     - MULH.WQ at the corner operands, its one saturating case with V, a dependent at d = 1,
+       a write into x0, a false and a true predicate
+   * - ``timing_mulh_wq``
+     - the row "MULH.WQ to GPR consumer" (one stall to a dependent at d = 1) and its flags to
+       a predicate on V of its destination (one stall)
    * - ``dsp_cmac``
      - every complex sub-form, plain and saturating, on operands whose results tell each
        cross product's sign apart (x y, x conj(y), y conj(x)); the (-1 - i) corners; V of the
@@ -725,26 +731,50 @@ by hand from the chapter's definitions (the arithmetic is in the programs' comme
        ACC.NORM of 0, -1, 1, +-2^30, +-2^39 and a block-floating-point ACC.EXTV by
        ``8 - n``; ACC.EXTV right with each rounding, left (wrapping and saturating), the bits
        above rs1[5:0] ignored, s = -32; each under a false predicate; the reserved encodings
-   * - ``random_dspx_N``, ``random_dspxcore_N``
-     - ``gen_random.py`` kinds ``dspx`` and ``dspxcore`` (dsp and dspcore with the built
-       extended forms, ``--mac-ext built``); ``--mac-ext all`` adds the forms not built. The
-       dsp, dspcore and full streams without the option are unchanged seed for seed (checked
-       by comparing the generated files of seeds 1 and 7). Not in ``make test``'s
-       ``RANDOM_KINDS_MODEL`` yet.
+   * - random ``dspx``, ``dspxcore``
+     - ``gen_random.py`` kinds: dsp and dspcore with the built extended forms (``--mac-ext
+       built``); ``--mac-ext all`` adds the forms illegal in this release. The dsp, dspcore
+       and full streams without the option are unchanged (the generated files of seeds 1
+       and 7 compared). Not in ``make test``'s ``RANDOM_KINDS_MODEL``.
 
-``dsp_cmac`` and ``dsp_dualx`` are known failures in this release: their forms decode as
-illegal instructions in the design and in the model, so the scoreboard agrees and their first
-check fails. Each passes on the model alone with ``od_iss --dsp-planned-forms`` (both
-configurations' ELFs), which is how their expected values were cross-checked against the
-model.
+``dsp_mulh_wq``, ``timing_mulh_wq``, ``dsp_cmac`` and ``dsp_dualx`` are known failures in
+this release: their forms decode as illegal instructions in the design and in the model, so
+the scoreboard agrees and their first check of such a form fails. ``dsp_q31x``,
+``dsp_mulh_wq``, ``dsp_cmac`` and ``dsp_dualx`` pass on the model alone with ``od_iss
+--dsp-planned-forms`` (the ELFs of both configurations), which cross-checks the hand-worked
+values against the model.
 
-Existing programs whose expectations the chapter changes: ``dsp_ext_illegal`` checks 7
-(funct3 011 sub 5, now MULH.WQ) and 10 (MACWL.Q with ``rd`` = 4, now MACWL.Q.X into a0)
-expect illegal instructions. The xop 0 results, ``dsp_q31``'s ``0x7FFF_FFFD`` for
-``0x7FFF_FFFF`` squared among them, stay as they were (the chapter keeps xop 0 bit for bit).
-Every program of ``tests.list`` and the dsp, dspcore and full random streams of seeds 1 to 14
-give the same commit trace on the model before and after the extended forms except
-``dsp_ext_illegal``.
+No existing program's expectation changes: the chapter keeps the xop 0 results bit for bit
+(``dsp_q31``'s ``0x7FFF_FFFD`` for ``0x7FFF_FFFF`` squared among them) and keeps the reserved
+encodings ``dsp_ext_illegal`` checks reserved. Every npu-control program built from
+``tests.list`` and the dsp, dspcore and full random streams of seeds 1 to 14 give the same
+commit trace on ``od_iss`` before and after the model change, except the new programs.
+
+Run on a scratch merge of this branch with the MAC unit's exact-rule RTL (npu-control, one
+run each, ``+verilator+rand+reset+2``): ``dsp_q31x`` and ``timing_q31x`` pass; ``dsp_mulh_wq``,
+``timing_mulh_wq``, ``dsp_cmac`` and ``dsp_dualx`` fail as listed (illegal in this release);
+``dsp_q31``, ``dsp_ext_illegal``, ``dsp_mac``, ``dsp_ext_sweep``, ``timing_q31``,
+``timing_mac_b2b``, ``dsp_corner``, ``dsp_pred``, ``corner_mac_pred_irq`` and the random
+streams ``dspx`` and ``dspxcore`` seeds 1 to 3 pass. Without that RTL (this branch alone)
+``dsp_q31x`` and ``timing_q31x`` fail at their first xop 3 instruction (the design traps, the
+model does not).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Fault (applied once to a copy of the merged RTL, never a switch in the product)
+     - Caught by
+   * - one dropped partial product of the exact Q31 x Q31 sum: ``od_mac_acc``, the wide rows'
+       ``term[4]`` (M0[31:16] x 2^16) replaced by 0
+     - killed: ``dsp_q31x`` (scoreboard at its first check, MULWW.Q.X of ``0x7FFF_FFFF``
+       squared read as ``0x7FFF_FFFC``, model ``0x7FFF_FFFE``), ``dsp_ext_sweep`` (MULHR.WQ,
+       which shares the rows) and random ``dspx`` seed 1; ``dsp_q31``, ``dsp_mac``,
+       ``timing_q31x`` and ``dspxcore`` seed 1 pass with it (npu-control)
+   * - a swapped conjugate sign
+     - not applied: the complex forms have no RTL in this release (they decode as illegal);
+       ``dsp_cmac`` tells the sign of each cross product of the conjugate forms apart (x
+       conj(y) against y conj(x)) for when they are built
 
 Store-buffer forwarding per byte
 ================================
