@@ -790,7 +790,12 @@ copies), the row's figure. The absolute count is not asserted (the sub-word drai
 cycles and a full store buffer set it for both). Each case's last loaded value is checked
 against the value worked out from the buffer's bytes; the scoreboard compares every load.
 ``timing_sb_partial`` (the replay rule before the per-byte merge: 6 cycles more per copy)
-encodes the replaced rule and fails with the merge.
+encodes the replaced rule and fails with the merge. Run on a scratch merge of this branch
+with the per-byte merge RTL (npu-control, one run): ``timing_sb_merge`` passes, and
+``timing_sb_partial`` fails at its check 8; ``loads_stores``, ``misaligned``,
+``lsu_cross_timing`` and ``cov_sb_full`` pass. On the replaying RTL ``timing_sb_merge``
+fails at its check 1 (both configurations). Not run: sensor-hub on the merge; no fault was
+applied to the merge RTL.
 
 Targets
 =======
