@@ -39,7 +39,7 @@ int main(int argc, char** argv) {
     } else if (a == "--trace" && i + 1 < argc) {
       trace_path = argv[++i];
     } else if (a == "--dsp-planned-forms") {
-      planned = true;  // the custom-0 forms specified as not built in this release
+      planned = true;  // the custom-0 forms the chapter makes illegal in this release
     } else if (a[0] != '-' && elf == nullptr) {
       elf = argv[i];
     } else {
