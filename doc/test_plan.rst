@@ -771,6 +771,11 @@ model does not).
        squared read as ``0x7FFF_FFFC``, model ``0x7FFF_FFFE``), ``dsp_ext_sweep`` (MULHR.WQ,
        which shares the rows) and random ``dspx`` seed 1; ``dsp_q31``, ``dsp_mac``,
        ``timing_q31x`` and ``dspxcore`` seed 1 pass with it (npu-control)
+   * - the guard-bit overflow flag never set: ``od_mac_acc``, ``mac_v`` = ``mac_sat`` (the
+       exact-rule wrapping forms' V left out)
+     - killed: ``dsp_q31x`` (scoreboard at the DSPFLAGS read after MACWW.Q.X of 2^31 onto
+       2^39 - 1); ``dsp_q31``, ``dsp_ext_sweep``, ``timing_q31x`` and the random ``dspx``
+       and ``dspxcore`` seed 1 pass with it (npu-control)
    * - a swapped conjugate sign
      - not applied: the complex forms have no RTL in this release (they decode as illegal);
        ``dsp_cmac`` tells the sign of each cross product of the conjugate forms apart (x
