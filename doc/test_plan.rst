@@ -755,10 +755,11 @@ run each, ``+verilator+rand+reset+2``): ``dsp_q31x`` and ``timing_q31x`` pass; `
 ``timing_mulh_wq``, ``dsp_cmac`` and ``dsp_dualx`` fail as listed (illegal in this release);
 ``dsp_q31``, ``dsp_ext_illegal``, ``dsp_mac``, ``dsp_ext_sweep``, ``timing_q31``,
 ``timing_mac_b2b``, ``dsp_corner``, ``dsp_pred``, ``corner_mac_pred_irq`` and the random
-streams ``dspx`` and ``dspxcore`` seeds 1 to 3 pass. On sensor-hub the first ten of these
-programs give the same results and ``dspx``, ``dspxcore`` seeds 1 and 2 pass. Without that RTL (this branch alone)
-``dsp_q31x`` and ``timing_q31x`` fail at their first xop 3 instruction (the design traps, the
-model does not).
+streams ``dspx`` and ``dspxcore`` seeds 1 to 3 pass. On sensor-hub the six new programs,
+``dsp_q31``, ``dsp_ext_illegal``, ``dsp_mac`` and ``timing_q31`` give the same results and
+``dspx``, ``dspxcore`` seeds 1 and 2 pass. Without that RTL (this branch alone) ``dsp_q31x``
+and ``timing_q31x`` fail at their first xop 3 instruction (the design traps, the model does
+not).
 
 .. list-table::
    :header-rows: 1
