@@ -312,7 +312,7 @@ class Model {
   uint32_t dspstat;       // SV [0]
   int64_t acc[4];    // 40-bit values, sign-extended
   // The custom-0 forms the DSP extension chapter specifies as decoding as illegal in this
-  // release (xop 1, 4, 5, MULH.WQ, CMULR.HQ, CMULRJ.HQ, ACC.NORM, ACC.EXTV): false, the
+  // release (xop 1, 4, MULH.WQ, CMULR.HQ, CMULRJ.HQ, ACC.NORM, ACC.EXTV): false, the
   // chapter's status, makes them illegal instructions (cause 2); true executes them as
   // specified (od_iss --dsp-planned-forms, to check their programs against the operations).
   bool dsp_planned_forms = false;

@@ -379,7 +379,7 @@ void Model::exec_custom0_xop(uint32_t insn, Commit* c) {
       break;
     }
     case kXopEtsi: {
-      if (funct3 != 1 || sub > 4 || !dsp_planned_forms) illegal(insn);
+      if (funct3 != 1 || sub > 4) illegal(insn);
       // L_mult = sat_32(2 a b): only (-1) x (-1) clamps
       const bool hi = sub == 1 || sub == 3;
       int64_t lm = 2 * (hi ? a1 * b1 : a0 * b0);

@@ -33,7 +33,7 @@ and reads of the interrupt controller, interrupts from the testbench's interrupt
 aim dependent pairs at both issue slots). dspx and dspxcore are dsp and dspcore with the
 extended custom-0 forms built in this release mixed in (--mac-ext built); --mac-ext all adds
 to any DSP kind the forms the DSP extension chapter specifies as decoding as illegal in this
-release (MULH.WQ, complex, dual-lane, ETSI, CMULR, ACC.NORM, ACC.EXTV), for a design and a
+release (MULH.WQ, complex, dual-lane, CMULR, ACC.NORM, ACC.EXTV), for a design and a
 model that execute them. Without the
 option the dsp, dspcore and full streams are those of earlier releases, seed for seed.
 
@@ -428,12 +428,12 @@ class Gen:
     def dsp_mac_ext(self):
         """One extended custom-0 form (DSP extension chapter, section "Extended custom-0
         operations"): rd = 4 * xop + k for accumulator ak, or a GPR rd. built: the
-        exact-rule forms (xop 3) and Q31 x Q31 rounded (xop 2); all: also MULH.WQ, the complex
-        MAC (xop 1), dual-lane MAC (xop 4), ETSI forms (xop 5), CMULR.HQ, CMULRJ.HQ, ACC.NORM
-        and ACC.EXTV."""
-        forms = ["exact", "exact", "rnd"]
+        exact-rule forms (xop 3), Q31 x Q31 rounded (xop 2) and the ETSI forms (xop 5); all:
+        also MULH.WQ, the complex MAC (xop 1), dual-lane MAC (xop 4), CMULR.HQ, CMULRJ.HQ,
+        ACC.NORM and ACC.EXTV."""
+        forms = ["exact", "exact", "rnd", "etsi"]
         if self.mac_ext == "all":
-            forms += ["mulh", "cplx", "cplx", "dual", "etsi", "cmulr", "norm", "extv"]
+            forms += ["mulh", "cplx", "cplx", "dual", "cmulr", "norm", "extv"]
         form = self.rng.choice(forms)
         k = self.rng.randrange(4)
         if form == "exact":  # every accumulate form of funct3 000, 001, 100..111
