@@ -677,10 +677,10 @@ MAC datapath, next-release forms
 ================================
 
 The extended custom-0 operations of the DSP extension chapter (section "Extended custom-0
-operations"): the exact-rule forms (xop 3) and Q31 x Q31 rounded (xop 2), built; MULH.WQ
-(built in the MAC unit, its encoding not enabled), the complex MAC and CMULR (xop 1), the
-dual-lane, exchanged and difference MACs (xop 4), the ETSI forms (xop 5), ACC.NORM and
-ACC.EXTV, whose encodings are illegal in this release. The reference model
+operations"): the exact-rule forms (xop 3), Q31 x Q31 rounded (xop 2) and the ETSI forms
+(xop 5), built; MULH.WQ (built in the MAC unit, its encoding not enabled), the complex MAC and
+CMULR (xop 1), the dual-lane, exchanged and difference MACs (xop 4), ACC.NORM and ACC.EXTV,
+whose encodings are illegal in this release. The reference model
 (``dv/model/od_model_dsp.cc``) implements every form from the chapter; those illegal in this
 release are illegal instructions there as in the chapter unless ``od_iss --dsp-planned-forms``
 asks the model to execute them. Expected values come from the model through the scoreboard
@@ -723,12 +723,14 @@ and, in each program's checks, from values worked out by hand from the chapter's
        at once; the flag register a[k] of a dynamic predicate; CMULR.HQ and CMULRJ.HQ with
        both rounding ties of each lane and both clamps; the reserved encodings (``rd[0]`` =
        1, sub 6, 7, funct3 100)
+   * - ``dsp_etsi``
+     - LMULT, LMAC, LMSU with the product clamp, the add clamp above and below, an
+       accumulator outside the 32-bit range, V of each (not sticky), the case where two L_mac
+       differ from one MAC2S.HQ, a false predicate, the reserved xop 5 encodings
    * - ``dsp_dualx``
      - the dual-lane pair forms (integer and Q15, plain and saturating, V on each
        accumulator apart, read at once by a MAC2.H), MACX2, MSD2 and MSDX2 on four products
-       that differ; LMULT, LMAC, LMSU with the product clamp, the add clamp, an accumulator
-       outside the 32-bit range, and the case where two L_mac differ from one MAC2S.HQ;
-       ACC.NORM of 0, -1, 1, +-2^30, +-2^39 and a block-floating-point ACC.EXTV by
+       that differ; ACC.NORM of 0, -1, 1, +-2^30, +-2^39 and a block-floating-point ACC.EXTV by
        ``8 - n``; ACC.EXTV right with each rounding, left (wrapping and saturating), the bits
        above rs1[5:0] ignored, s = -32; each under a false predicate; the reserved encodings
    * - random ``dspx``, ``dspxcore``
@@ -740,7 +742,7 @@ and, in each program's checks, from values worked out by hand from the chapter's
 ``dsp_mulh_wq``, ``timing_mulh_wq``, ``dsp_cmac`` and ``dsp_dualx`` are known failures in
 this release: their forms decode as illegal instructions in the design and in the model, so
 the scoreboard agrees and their first check of such a form fails. ``dsp_q31x``,
-``dsp_mulh_wq``, ``dsp_cmac`` and ``dsp_dualx`` pass on the model alone with ``od_iss
+``dsp_etsi``, ``dsp_mulh_wq``, ``dsp_cmac`` and ``dsp_dualx`` pass on the model alone with ``od_iss
 --dsp-planned-forms`` (the ELFs of both configurations), which cross-checks the hand-worked
 values against the model.
 
