@@ -752,12 +752,14 @@ encodings ``dsp_ext_illegal`` checks reserved. Every npu-control program built f
 ``tests.list`` and the dsp, dspcore and full random streams of seeds 1 to 14 give the same
 commit trace on ``od_iss`` before and after the model change, except the new programs.
 
-Run on a scratch merge of this branch with the MAC unit's exact-rule RTL (npu-control, one
-run each, ``+verilator+rand+reset+2``): ``dsp_q31x`` and ``timing_q31x`` pass; ``dsp_mulh_wq``,
+Run on a scratch merge of this branch with the MAC unit's RTL of the exact-rule, rounded and
+ETSI forms (npu-control, one run each, ``+verilator+rand+reset+2``): ``dsp_q31x``,
+``timing_q31x`` and ``dsp_etsi`` pass; ``dsp_mulh_wq``,
 ``timing_mulh_wq``, ``dsp_cmac`` and ``dsp_dualx`` fail as listed (illegal in this release);
 ``dsp_q31``, ``dsp_ext_illegal``, ``dsp_mac``, ``dsp_ext_sweep``, ``timing_q31``,
-``timing_mac_b2b``, ``dsp_corner``, ``dsp_pred``, ``corner_mac_pred_irq`` and the random
-streams ``dspx`` and ``dspxcore`` seeds 1 to 3 pass. On sensor-hub the six new programs,
+``timing_mac_b2b``, ``dsp_corner``, ``dsp_pred`` and the random streams ``dspx`` and
+``dspxcore`` seeds 1 to 3 pass (``corner_mac_pred_irq`` passed on the merge before the ETSI
+RTL, where the faults below were applied). On sensor-hub the six programs above the ETSI one,
 ``dsp_q31``, ``dsp_ext_illegal``, ``dsp_mac`` and ``timing_q31`` give the same results and
 ``dspx``, ``dspxcore`` seeds 1 and 2 pass. Without that RTL (this branch alone) ``dsp_q31x``
 and ``timing_q31x`` fail at their first xop 3 instruction (the design traps, the model does
