@@ -759,9 +759,11 @@ ETSI forms (npu-control, one run each, ``+verilator+rand+reset+2``): ``dsp_q31x`
 ``dsp_q31``, ``dsp_ext_illegal``, ``dsp_mac``, ``dsp_ext_sweep``, ``timing_q31``,
 ``timing_mac_b2b``, ``dsp_corner``, ``dsp_pred`` and the random streams ``dspx`` and
 ``dspxcore`` seeds 1 to 3 pass (``corner_mac_pred_irq`` passed on the merge before the ETSI
-RTL, where the faults below were applied). On sensor-hub the six programs above the ETSI one,
-``dsp_q31``, ``dsp_ext_illegal``, ``dsp_mac`` and ``timing_q31`` give the same results and
-``dspx``, ``dspxcore`` seeds 1 and 2 pass. Without that RTL (this branch alone) ``dsp_q31x``
+RTL, where the faults below were applied). On sensor-hub ``dsp_etsi``, ``dsp_q31x``,
+``timing_q31x``, ``dsp_q31`` and ``dsp_ext_illegal`` pass and ``dsp_dualx`` fails as listed;
+on the merge before the ETSI RTL ``dsp_mulh_wq``, ``timing_mulh_wq``, ``dsp_cmac``, ``dsp_mac``
+and ``timing_q31`` gave the npu-control results and ``dspx``, ``dspxcore`` seeds 1 and 2
+passed. Without that RTL (this branch alone) ``dsp_q31x``
 and ``timing_q31x`` fail at their first xop 3 instruction (the design traps, the model does
 not).
 
