@@ -120,7 +120,7 @@ $(foreach c,$(CONFIGS),$(eval $(call PROG_RULE,$(c))))
 # extension, interrupts, AXI or peripheral accesses) on both configurations. make test fails
 # unless at least MIN_COMPARED instructions were compared with the reference model.
 RANDOM_KINDS_QEMU  := mixed hazard branch mem compressed fp trap
-RANDOM_KINDS_MODEL := full dsp dspcore ext
+RANDOM_KINDS_MODEL := full dsp dspcore ext dspx dspxcore
 RANDOM_SEEDS       := 1 2 3 4 5 6 7 8 9 10 11 12 13 14
 RANDOM_COUNT       := 500
 RANDOM_ITERS       := 60

@@ -939,6 +939,143 @@ one fails the bench by its model or timing check (cycle of the first mismatch):
      - the line write enables the data RAM of the other way
      - killed: wrong data on the first hit (cycle 20)
 
+MAC datapath, next-release forms
+================================
+
+The extended custom-0 operations of the DSP extension chapter (section "Extended custom-0
+operations"): the exact-rule forms (xop 3), Q31 x Q31 rounded (xop 2) and the ETSI forms
+(xop 5), built; MULH.WQ (built in the MAC unit, its encoding not enabled), the complex MAC and
+CMULR (xop 1), the dual-lane, exchanged and difference MACs (xop 4), ACC.NORM and ACC.EXTV,
+whose encodings are illegal in this release. The reference model
+(``dv/model/od_model_dsp.cc``) implements every form from the chapter; those illegal in this
+release are illegal instructions there as in the chapter unless ``od_iss --dsp-planned-forms``
+asks the model to execute them. Expected values come from the model through the scoreboard
+and, in each program's checks, from values worked out by hand from the chapter's definitions
+(the arithmetic is in the programs' comments). The programs name the groups by
+``XOP_EXACT``, ``XOP_RND``, ``XOP_CPLX``, ``XOP_DUAL``, ``XOP_ETSI`` (``od_dsp_x_asm.h``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Program
+     - Checks
+   * - ``dsp_q31x``
+     - MULWW.Q.X and MULWWR.Q.X at every row of the chapter's corner table (``0x7FFF_FFFF``
+       and ``0x8000_0000`` squared, ``0x8000_0000 x 0x7FFF_FFFF``, -1 x 2^-31, both ties,
+       3 x 2^30) and two more pairs, the saturating forms of 2^31, the MSU forms; three
+       MACWW.Q.X back to back on one accumulator; the exact 41-bit sum across the guard bits
+       without V, with V (above and below the 40-bit range), clamped by the saturating form
+       on the exact sum beside the xop 0 form that clamps the wrapped sum to the other rail
+       (also the chapter's MAC2S.HQ.X example); V read by FGET, PRED_V, PRED_NV, DSPFLAGS
+       and DSPSTAT.SV and replaced by the next write; the exact rule on MUL2.H, MAC2.HQ,
+       DOT4.B and the Q31 x Q15 forms; each form under a false and a true predicate; the
+       reserved xop combinations (illegal, also predicated off)
+   * - ``timing_q31x``
+     - the timing chapter's row of the exact-rule forms: six xop 3 and xop 2 forms on one
+       accumulator, each paired with an ALU instruction, one per cycle (count asserted
+       exactly)
+   * - ``dsp_mulh_wq``
+     - MULH.WQ at the corner operands, its one saturating case with V, a dependent at d = 1,
+       a write into x0, a false and a true predicate
+   * - ``timing_mulh_wq``
+     - the row "MULH.WQ to GPR consumer" (one stall to a dependent at d = 1) and its flags to
+       a predicate on V of its destination (one stall)
+   * - ``dsp_cmac``
+     - every complex sub-form, plain and saturating, on operands whose results tell each
+       cross product's sign apart (x y, x conj(y), y conj(x)); the (-1 - i) corners; V of the
+       real and the imaginary accumulator apart; back to back on one pair interleaved with
+       the other pair; MAC2.H, ACC.ADD and ACC.EXT.P reading either accumulator of the pair
+       at once; the flag register a[k] of a dynamic predicate; CMULR.HQ and CMULRJ.HQ with
+       both rounding ties of each lane and both clamps; the reserved encodings (``rd[0]`` =
+       1, sub 6, 7, funct3 100)
+   * - ``dsp_etsi``
+     - LMULT, LMAC, LMSU with the product clamp, the add clamp above and below, an
+       accumulator outside the 32-bit range, V of each (not sticky), the case where two L_mac
+       differ from one MAC2S.HQ, a false predicate, the reserved xop 5 encodings
+   * - ``dsp_dualx``
+     - the dual-lane pair forms (integer and Q15, plain and saturating, V on each
+       accumulator apart, read at once by a MAC2.H), MACX2, MSD2 and MSDX2 on four products
+       that differ; ACC.NORM of 0, -1, 1, +-2^30, +-2^39 and a block-floating-point ACC.EXTV by
+       ``8 - n``; ACC.EXTV right with each rounding, left (wrapping and saturating), the bits
+       above rs1[5:0] ignored, s = -32; each under a false predicate; the reserved encodings
+   * - random ``dspx``, ``dspxcore``
+     - ``gen_random.py`` kinds: dsp and dspcore with the built extended forms (``--mac-ext
+       built``); ``--mac-ext all`` adds the forms illegal in this release. The dsp, dspcore
+       and full streams without the option are unchanged (the generated files of seeds 1
+       and 7 compared). Not in ``make test``'s ``RANDOM_KINDS_MODEL``.
+
+``dsp_mulh_wq``, ``timing_mulh_wq``, ``dsp_cmac`` and ``dsp_dualx`` are known failures in
+this release: their forms decode as illegal instructions in the design and in the model, so
+the scoreboard agrees and their first check of such a form fails. ``dsp_q31x``,
+``dsp_etsi``, ``dsp_mulh_wq``, ``dsp_cmac`` and ``dsp_dualx`` pass on the model alone with ``od_iss
+--dsp-planned-forms`` (the ELFs of both configurations), which cross-checks the hand-worked
+values against the model.
+
+No existing program's expectation changes: the chapter keeps the xop 0 results bit for bit
+(``dsp_q31``'s ``0x7FFF_FFFD`` for ``0x7FFF_FFFF`` squared among them) and keeps the reserved
+encodings ``dsp_ext_illegal`` checks reserved. Every npu-control program built from
+``tests.list`` and the dsp, dspcore and full random streams of seeds 1 to 14 give the same
+commit trace on ``od_iss`` before and after the model change, except the new programs.
+
+Run on a scratch merge of this branch with the MAC unit's RTL of the exact-rule, rounded and
+ETSI forms (npu-control, one run each, ``+verilator+rand+reset+2``): ``dsp_q31x``,
+``timing_q31x`` and ``dsp_etsi`` pass; ``dsp_mulh_wq``,
+``timing_mulh_wq``, ``dsp_cmac`` and ``dsp_dualx`` fail as listed (illegal in this release);
+``dsp_q31``, ``dsp_ext_illegal``, ``dsp_mac``, ``dsp_ext_sweep``, ``timing_q31``,
+``timing_mac_b2b``, ``dsp_corner``, ``dsp_pred`` and the random streams ``dspx`` and
+``dspxcore`` seeds 1 to 3 pass (``corner_mac_pred_irq`` passed on the merge before the ETSI
+RTL, where the faults below were applied). On sensor-hub ``dsp_etsi``, ``dsp_q31x``,
+``timing_q31x``, ``dsp_q31`` and ``dsp_ext_illegal`` pass and ``dsp_dualx`` fails as listed;
+on the merge before the ETSI RTL ``dsp_mulh_wq``, ``timing_mulh_wq``, ``dsp_cmac``, ``dsp_mac``
+and ``timing_q31`` gave the npu-control results and ``dspx``, ``dspxcore`` seeds 1 and 2
+passed. Without that RTL (this branch alone) ``dsp_q31x``
+and ``timing_q31x`` fail at their first xop 3 instruction (the design traps, the model does
+not).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Fault (applied once to a copy of the merged RTL, never a switch in the product)
+     - Caught by
+   * - one dropped partial product of the exact Q31 x Q31 sum: ``od_mac_acc``, the wide rows'
+       ``term[4]`` (M0[31:16] x 2^16) replaced by 0
+     - killed: ``dsp_q31x`` (scoreboard at its first check, MULWW.Q.X of ``0x7FFF_FFFF``
+       squared read as ``0x7FFF_FFFC``, model ``0x7FFF_FFFE``), ``dsp_ext_sweep`` (MULHR.WQ,
+       which shares the rows) and random ``dspx`` seed 1; ``dsp_q31``, ``dsp_mac``,
+       ``timing_q31x`` and ``dspxcore`` seed 1 pass with it (npu-control)
+   * - the guard-bit overflow flag never set: ``od_mac_acc``, ``mac_v`` = ``mac_sat`` (the
+       exact-rule wrapping forms' V left out)
+     - killed: ``dsp_q31x`` (scoreboard at the DSPFLAGS read after MACWW.Q.X of 2^31 onto
+       2^39 - 1); ``dsp_q31``, ``dsp_ext_sweep``, ``timing_q31x`` and the random ``dspx``
+       and ``dspxcore`` seed 1 pass with it (npu-control)
+   * - a swapped conjugate sign
+     - not applied: the complex forms have no RTL in this release (they decode as illegal);
+       ``dsp_cmac`` tells the sign of each cross product of the conjugate forms apart (x
+       conj(y) against y conj(x)) for when they are built
+
+Store-buffer forwarding per byte
+================================
+
+``timing_sb_merge`` (both configurations) measures the timing chapter's row "load partially
+covered by the store buffer": in each DTCM, ten cases of stores and one partly covered load
+(SB of byte 0 and of byte 3, SH of the upper half under LW; SB under LH; two SB entries; SH
+then SB on the same byte, the younger winning; SB under a misaligned LHU; SB of the second
+word under an LW that runs into it inside its row, and into the next row; SB, LW and a
+dependent ADD at d = 1), each block timed against the same stores with the load moved to an
+uncovered word of the same bank: the two counts must be equal (0 cycles difference over N
+copies), the row's figure. The absolute count is not asserted (the sub-word drains' refused
+cycles and a full store buffer set it for both). Each case's last loaded value is checked
+against the value worked out from the buffer's bytes; the scoreboard compares every load.
+``timing_sb_partial`` (the replay rule before the per-byte merge: 6 cycles more per copy)
+encodes the replaced rule and fails with the merge. Run on a scratch merge of this branch
+with the per-byte merge RTL (npu-control, one run): ``timing_sb_merge`` passes, and
+``timing_sb_partial`` fails at its check 8; ``loads_stores``, ``misaligned``,
+``lsu_cross_timing`` and ``cov_sb_full`` pass. On the replaying RTL ``timing_sb_merge``
+fails at its check 1 (both configurations). Not run: sensor-hub on the merge; no fault was
+applied to the merge RTL.
+
 Targets
 =======
 
