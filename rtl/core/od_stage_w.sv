@@ -207,15 +207,20 @@ module od_stage_w
 
   // A waiting external access or WFI keeps W: an instruction of the pair that retires leaves
   // (the older pipe-1 instruction in the first cycle), the pipe-0 instruction leaves when it is
-  // abandoned, a younger pipe-1 instruction when a flush refetches it. E2 is empty while W
-  // holds (E1 stalls from the access's E2 cycle; a WFI's first waiting cycle flushes E2).
+  // abandoned, a younger pipe-1 instruction when a flush refetches it or, stale (below), after
+  // its first W cycle: its unit's W stage has moved on, and its pc stays in the W register for
+  // the refetch. E2 is empty while W holds (E1 stalls from the access's E2 cycle; a WFI's
+  // first waiting cycle flushes E2).
+  logic ext_stale_q;
+  logic ext_stale;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_valid_o <= '0;
       w_p1_older_o <= 1'b0;
     end else if (w_hold) begin
       w_valid_o[0] <= w_valid_o[0] && !retire[0] && !ext_abandon;
-      w_valid_o[1] <= w_valid_o[1] && !retire[1] && !flush_o;
+      w_valid_o[1] <= w_valid_o[1] && !retire[1] && !flush_o && !ext_stale;
     end else begin
       w_valid_o <= flush_o ? '0 : e2_valid_i;
       w_p1_older_o <= e2_p1_older_i;
@@ -327,8 +332,6 @@ module od_stage_w
   // (their W stages advance every cycle): from the access's first W cycle it is stale (it
   // does not retire), and in the cycle the access retires fetch restarts at it, after the
   // access's commit (its pointer update and loop-count step). From flops.
-  logic ext_stale_q;
-  logic ext_stale;
 
   assign ext_stale = ext_stale_q ||
                      (w_new_q && ext_wait && w_valid_o[1] && !w_p1_older_o &&
