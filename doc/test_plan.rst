@@ -84,14 +84,15 @@ Environment
      - plain classes (transaction, driver, monitor, agent), no external methodology library
    * - random streams
      - ``dv/scripts/gen_random.py``: a body of 500 static instructions run 60 times in an
-       outer loop (20,000 to 50,000 retired instructions per stream), 14 fixed seeds of ten
-       kinds on both configurations: mixed, hazard, branch, mem, compressed, fp, trap (ECALL,
+       outer loop (20,000 to 50,000 retired instructions per stream), 14 fixed seeds of
+       thirteen kinds on both configurations: mixed, hazard, branch, mem, compressed, fp, trap (ECALL,
        illegal instructions, CSRs), full (integer, FP and DSP instructions, hardware loops,
        ECALL, illegal, misaligned and access-fault traps, user-mode sections, CSRs and
        ``mstatus.MIE`` toggling, AXI and controller accesses, interrupts from the agent on two
-       edge and one level source with morphing, and pair templates aimed at both slots), dsp
-       and dspcore. QEMU compares the first seed of each kind it executes (all but full, dsp,
-       dspcore) on both configurations. ``make test`` prints the number of instructions
+       edge and one level source with morphing, and pair templates aimed at both slots), dsp,
+       dspcore, ext (accesses outside the DTCMs), dspx and dspxcore (dsp and dspcore with the
+       exact-rule and ETSI MAC forms). QEMU compares the first seed of each kind it executes
+       (all but full, dsp, dspcore, ext, dspx, dspxcore) on both configurations. ``make test`` prints the number of instructions
        compared with the model and fails below 10,000,000
    * - program checks
      - each program checks its own results and ends by writing to ``tohost``; timing programs
@@ -442,9 +443,10 @@ Feature list
        bus), ``axi_dev_irq`` (an interrupt during a delayed device read, ``+axi_dev_latency``,
        does not repeat it), ``timing_mispredict_axi`` (3 cycles with a wrong-path AXI load);
        peripheral loads and stores ``timing_periph_load``, ``timing_periph_store``. Known
-       failure: ``axi_mem`` on npu-control with ``+axi_mem_ooo +expect_reorder`` (its data
-       loads are performed at W one at a time and its code is in the ITCM, so no two reads
-       are outstanding to reorder; the same run passes on sensor-hub). ``od_biu`` unit
+       failures: ``axi_mem`` with ``+axi_mem_ooo +expect_reorder`` on both configurations (at
+       most one external load is in flight and its code is in the ITCM, so no two reads are
+       outstanding to reorder; the sensor-hub run passed before external loads were limited
+       to one in flight). ``od_biu`` unit
        testbench (exists: random fetch and data requests against a random AXI slave with
        out-of-order R beats and errors, checked against a byte-accurate model)
      - outstanding 1..max, latency, SLVERR and DECERR per traffic type
