@@ -69,7 +69,11 @@ Environment
        the synchronizer's output and the D cycles from the decode probe and times entry (to
        the table word and to the handler's own first instruction), late arrival, tail-chain
        and return against the requirement's bounds (12, 12, 8, 8); ``make bench`` prints the
-       figures
+       figures. An entry that retires next after an MRET is a tail-chain only if its table
+       word is the first instruction in D after the MRET's W cycle; otherwise the MRET
+       returned (timed to the first instruction in D) and the entry squashed that instruction
+       before it retired, as it does a replayed divide still waiting in E1
+       (``irq_div_period10``)
    * - initial state
      - the specification leaves the registers and the TCM content undefined after reset; at
        reset release the testbench gives the model the design's integer and FP registers and

@@ -12,7 +12,9 @@
 //   late arrival: the same for a source of kind 1 whose entry re-vectors an entry under way
 //     (an earlier pin event not yet entered); without a re-vector it counts as an entry;
 //   tail-chain: MRET in D to the first instruction of the chained handler in D;
-//   return: MRET in D to the next instruction in D.
+//   return: MRET in D to the next instruction in D. An entry retired next after an MRET is a
+//     tail-chain only if its table word is the first instruction in D after the MRET left W;
+//     else it follows a return whose instruction it squashed (a replayed divide held in E1).
 // Bounds of the requirement: entry and late arrival 12, tail-chain and return 8; a figure
 // above its bound fails the test, as does a kind the program names in irq_lat_expect (bits
 // 0 entry, 1 late arrival, 2 tail-chain, 3 return) and never shows. A program that defines
@@ -41,9 +43,13 @@ class od_irq_latency_meter;
   int unsigned kind[NumIds];
   bit c0_seen[NumIds];
   longint c0[NumIds];
-  // the last retired instruction was an MRET (that did not trap), in D at mret_d
+  // the last retired instruction was an MRET (that did not trap), in D at mret_d; since it
+  // left W, the first instruction presented in D (if next_seen) is next_pc, from next_d
   bit after_mret;
   longint mret_d;
+  bit next_seen;
+  int unsigned next_pc;
+  longint next_d;
   // the next retired instruction is the handler's own first instruction of source pend_src
   bit pend_handler;
   int unsigned pend_src;
@@ -67,6 +73,7 @@ class od_irq_latency_meter;
     this.sb = sb;
     cyc = 0;
     after_mret = 0;
+    next_seen = 0;
     pend_handler = 0;
     for (int i = 0; i < NumIds; i++) begin
       armed[i] = 0;
@@ -132,7 +139,10 @@ class od_irq_latency_meter;
       pend_handler = 0;
     end else if (r.intr && r.intr_cause[31]) begin
       src = 32'(r.intr_cause[6:0]) - 32'd32;
-      if (after_mret) record(3, d - mret_d, src);
+      if (after_mret) begin
+        if (!next_seen || (next_pc == r.pc_rdata)) record(3, d - mret_d, src);
+        else record(4, next_d - mret_d, 0);
+      end
       if (src < NumIds && armed[src] && c0_seen[src] && kind[src] != 2) begin
         k = (kind[src] == 1 && revectors(src)) ? 1 : 0;
         if (k == 0) record(0, d - c0[src], src);
@@ -149,6 +159,7 @@ class od_irq_latency_meter;
       record(4, d - mret_d, 0);
     end
     after_mret = !r.trap && (r.insn == InsnMret);
+    next_seen = 0;
     if (after_mret) mret_d = d;
     if (!r.trap && (r.mem_wmask != 0) && ((r.mem_addr & ~32'h3) == go_addr)) begin
       src = 32'(r.mem_wdata[6:0]);
@@ -194,6 +205,18 @@ class od_irq_latency_meter;
     if (valid[1] === 1'b1) now[pc1] = 1;
     foreach (now[pc]) begin
       if (!in_d.exists(pc)) dstart[pc] = cyc;
+    end
+    // slot 0 is the older instruction of a bundle
+    if (after_mret && !next_seen) begin
+      if (valid[0] === 1'b1 && !in_d.exists(pc0)) begin
+        next_seen = 1;
+        next_pc = pc0;
+        next_d = cyc;
+      end else if (valid[1] === 1'b1 && !in_d.exists(pc1)) begin
+        next_seen = 1;
+        next_pc = pc1;
+        next_d = cyc;
+      end
     end
     in_d = now;
   endfunction
