@@ -215,6 +215,14 @@ class od_dbg_check_base;
     od_model_write_mem(addr, data);
   endtask
 
+  // Debugger CSR write (space 2) that must succeed; it is told to the reference model, which
+  // applies the CSR's write rules.
+  task csr_write(input string what, input int unsigned num, input logic [31:0] v);
+    reg_write(what, SpCsr, num, v);
+    checks++;
+    if (od_model_write_csr(num, v) == 0) fail($sformatf("%s: the model has no writable CSR", what));
+  endtask
+
   task mem_read(input logic [31:0] addr, output logic [31:0] data);
     bit err;
     wr(A_AADDR, addr);

@@ -6,8 +6,9 @@
 // the configuration (3..10 in npu-control, 3..6 in sensor-hub) mhpmeventK, mhpmcounterK and
 // mhpmcounterKh, each with its own value, and reads every one back: no access may end with
 // PSLVERR and each must read what was written (the event select is WARL over the defined
-// events, all of which are written here). The program checks the same values after the
-// resume, back in machine mode.
+// events, all of which are written here). Each write is told to the reference model (which
+// predicts mcountinhibit and the event selects). The program checks the same values after
+// the resume, back in machine mode.
 class od_dbg_check_hpm_user extends od_dbg_check_base;
   int unsigned ncounters;
 
@@ -36,12 +37,12 @@ class od_dbg_check_hpm_user extends od_dbg_check_base;
     // every event counter inhibited; mcycle and minstret keep counting
     inhibit = '0;
     for (int unsigned k = 3; k < 3 + ncounters; k++) inhibit |= 32'(1) << k;
-    reg_write("mcountinhibit", SpCsr, 32'h320, inhibit);
+    csr_write("mcountinhibit", 32'h320, inhibit);
     reg_check("mcountinhibit", SpCsr, 32'h320, inhibit);
     for (int unsigned k = 3; k < 3 + ncounters; k++) begin
-      reg_write($sformatf("mhpmevent%0d", k), SpCsr, 32'h320 + k, event_of(k));
-      reg_write($sformatf("mhpmcounter%0d", k), SpCsr, 32'hB00 + k, count_of(k));
-      reg_write($sformatf("mhpmcounter%0dh", k), SpCsr, 32'hB80 + k, counth_of(k));
+      csr_write($sformatf("mhpmevent%0d", k), 32'h320 + k, event_of(k));
+      csr_write($sformatf("mhpmcounter%0d", k), 32'hB00 + k, count_of(k));
+      csr_write($sformatf("mhpmcounter%0dh", k), 32'hB80 + k, counth_of(k));
     end
     for (int unsigned k = 3; k < 3 + ncounters; k++) begin
       reg_check($sformatf("mhpmevent%0d", k), SpCsr, 32'h320 + k, event_of(k));

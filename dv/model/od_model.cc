@@ -1113,6 +1113,12 @@ uint32_t Model::csr_peek(uint32_t addr) {
   return v;
 }
 
+bool Model::csr_poke(uint32_t addr, uint32_t value) {
+  uint32_t v = 0;
+  if (bits(addr, 11, 10) == 3 || !csr_read(addr, &v)) return false;
+  return csr_write(addr, value);
+}
+
 void Model::exec_csr(uint32_t insn, Commit* c) {
   uint32_t funct3 = bits(insn, 14, 12);
   uint32_t rd = bits(insn, 11, 7);
@@ -1713,6 +1719,10 @@ unsigned int od_model_get_pc(void) { return g_model.pc; }
 unsigned int od_model_get_freg(unsigned int r) { return (r < 32) ? g_model.f[r] : 0; }
 
 unsigned int od_model_get_csr(unsigned int addr) { return g_model.csr_peek(addr & 0xfffu); }
+
+int od_model_write_csr(unsigned int addr, unsigned int value) {
+  return g_model.csr_poke(addr & 0xfffu, value) ? 1 : 0;
+}
 
 unsigned int od_model_get_acc_lo(unsigned int a) {
   return (a < 4) ? (uint32_t)(uint64_t)g_model.acc[a] : 0;

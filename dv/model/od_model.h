@@ -116,6 +116,9 @@ unsigned int od_model_get_pc(void);
 unsigned int od_model_get_freg(unsigned int r);
 // CSR value as an instruction in machine mode would read it (0 for an unknown address).
 unsigned int od_model_get_csr(unsigned int addr);
+// A debugger's CSR write (machine privilege, the CSR's write rules, nothing retires); 0 for an
+// address that does not exist or is read-only.
+int od_model_write_csr(unsigned int addr, unsigned int value);
 // Accumulator a (0..3): low 32 bits, and bits [39:32] zero-extended.
 unsigned int od_model_get_acc_lo(unsigned int a);
 unsigned int od_model_get_acc_hi(unsigned int a);
@@ -302,6 +305,7 @@ class Model {
   unsigned int bus_errors_unreported() const { return (unsigned int)failed_stores_.size(); }
   void write_mem32(uint32_t addr, uint32_t value);
   uint32_t csr_peek(uint32_t addr);
+  bool csr_poke(uint32_t addr, uint32_t value);
   // Dynamic flags (kDynZ, kDynN, kDynV) of flag register freg (kFlagRegAcc + k: ak).
   uint32_t reg_flags(uint32_t freg) const;
   bool symbol(const std::string& name, uint32_t* value) const;

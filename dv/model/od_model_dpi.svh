@@ -79,6 +79,10 @@ import "DPI-C" function int unsigned od_model_get_reg(input int unsigned r);
 import "DPI-C" function int unsigned od_model_get_pc();
 import "DPI-C" function int unsigned od_model_get_freg(input int unsigned r);
 import "DPI-C" function int unsigned od_model_get_csr(input int unsigned addr);
+import "DPI-C" function int od_model_write_csr(
+  input int unsigned addr,
+  input int unsigned value
+);
 import "DPI-C" function int unsigned od_model_get_acc_lo(input int unsigned a);
 import "DPI-C" function int unsigned od_model_get_acc_hi(input int unsigned a);
 import "DPI-C" function int unsigned od_model_get_ptr(

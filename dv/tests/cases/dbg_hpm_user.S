@@ -1,7 +1,8 @@
 /* Injected accesses to every event counter while halted in user mode (debug-unit chapter,
  * "Instruction injection": an injected CSR access is checked at machine privilege), with
  * od_dbg_check_sequence (+dbg_check=hpm_user, od_dbg_check_hpm_user). The program opens the
- * address space to user mode (PMP entry 0), enters user mode and waits at meeting point 1,
+ * address space to user mode (PMP entry 0), sets mtvec to its handler (which must read back
+ * as written, direct mode: code 4), enters user mode and waits at meeting point 1,
  * where the debugger writes mcountinhibit (every event counter inhibited), mhpmeventK,
  * mhpmcounterK and mhpmcounterKh of every counter of the configuration, and reads them back.
  * After the resume the program's ECALL traps from user mode (mcause 8, code 1) and the
@@ -26,12 +27,17 @@
   check t0, 0x100 | \k, 50 + \k
 .endm
 
-TEST_BEGIN
+/* 32-bit code from main on: a .balign under norvc leaves no alignment for the linker to
+ * redo, so a compressed alignment fill before it, deleted by the linker's relaxation, would
+ * move u_handler off its word boundary (mtvec.BASE drops bits 1:0). */
   .option push
   .option norvc
+TEST_BEGIN
   csrw OD_CSR_MCOUNTINHIBIT, zero
   la t0, u_handler
   csrw mtvec, t0
+  csrr t1, mtvec
+  check_eq t1, t0, 4
   li t0, -1
   csrw pmpaddr0, t0
   li t0, 0x1f
