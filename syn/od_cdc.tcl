@@ -31,11 +31,20 @@ proc od_cells {path} {
 # od_debug is the design itself, u_debug/ in od_top, u_top/u_debug/ in od_top_sensor_hub).
 proc od_debug_path {candidates} {
   foreach dbg $candidates {
-    if {![catch {od_cells ${dbg}u_cmd_cdc/src_data_q*}]} {
+    if {![catch {od_cells ${dbg}u_cmd_cdc/src_req_q*}]} {
       return $dbg
     }
   }
   error "syn/od_cdc.tcl: od_debug found at none of: $candidates"
+}
+
+# The source data register of an od_handshake_cdc instance: src_data_q, or, where synthesis
+# names the register after the output it drives (dst_data_o = src_data_q), dst_data_o.
+proc od_cdc_data {cdc} {
+  if {![catch {od_cells ${cdc}/src_data_q*} cells]} {
+    return $cells
+  }
+  return [od_cells ${cdc}/dst_data_o*]
 }
 
 proc od_crossing {from to period} {
@@ -50,14 +59,14 @@ proc od_debug_crossings {dbg core_period dbg_period} {
   # core period before the synchronized request lets the core sample it; the request toggle
   # into its synchronizer within one core period, the acknowledge toggle back within one
   # debug period.
-  od_crossing [od_cells ${dbg}u_cmd_cdc/src_data_q*] [get_clocks core_clk] $core_period
+  od_crossing [od_cdc_data ${dbg}u_cmd_cdc] [get_clocks core_clk] $core_period
   od_crossing [od_cells ${dbg}u_cmd_cdc/src_req_q*] \
     [od_cells ${dbg}u_cmd_cdc/u_sync_req/meta_q*] $core_period
   od_crossing [od_cells ${dbg}u_cmd_cdc/dst_ack_q*] \
     [od_cells ${dbg}u_cmd_cdc/u_sync_ack/meta_q*] $dbg_period
   # Debug responses and status, core to APB (od_handshake_cdc u_rsp_cdc): the same protocol
   # the other way, the word within one debug period.
-  od_crossing [od_cells ${dbg}u_rsp_cdc/src_data_q*] [get_clocks dbg_clk] $dbg_period
+  od_crossing [od_cdc_data ${dbg}u_rsp_cdc] [get_clocks dbg_clk] $dbg_period
   od_crossing [od_cells ${dbg}u_rsp_cdc/src_req_q*] \
     [od_cells ${dbg}u_rsp_cdc/u_sync_req/meta_q*] $dbg_period
   od_crossing [od_cells ${dbg}u_rsp_cdc/dst_ack_q*] \
