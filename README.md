@@ -57,11 +57,22 @@ make test                       # the regression: every unit and top-level test 
   load/store, branch, ALU, CSR, system, address generation, loop set-up; slot 1: ALU, multiply,
   divide, MAC, SIMD, FPU), full forwarding, one-cycle load-use and multiply-use interlocks.
 - Pipeline control from registered state (doc/units/pipe_ctrl.rst): the E1 stall is an OR of
-  flops (divide and FDIV/FSQRT busy, the DTCMs' registered refusal, an access held at W),
-  checked structurally by `make elab`; a mispredict redirects in its first E1 cycle whatever E1
-  waits for; a load partly covered by the store buffer replays from W; loads outside the TCMs
-  and AXI stores are performed at W, never speculative and never repeated (memory attributes:
-  doc/programmers_model.rst).
+  flops (divide and FDIV/FSQRT busy, the DTCMs' registered refusal, an external access in E2
+  or waiting at W, a waiting WFI), its input cone checked structurally by `make elab`; a
+  mispredict redirects in its first E1 cycle whatever E1 waits for.
+- External accesses (loads and stores outside the X and Y DTCMs: the peripheral region, the
+  ITCM, the AXI master port; timing chapter, "Accesses outside the DTCMs"): a load's request
+  leaves from E2, or from W, only once nothing older can flush it (decided from flops), its
+  response is loaded into the W register and it retires in the next cycle: no flush and no
+  refetch; peripheral and ITCM loads back to back 3 cycles each; stores are posted (a
+  peripheral store at W, AXI and ITCM stores through a write queue of `Cfg.wq_entries`
+  entries), ordered against later loads by memory attribute; a device load is never
+  speculative and never repeated; interrupt entry and debug halt are taken before an
+  access that has not left, abandon an issued load from memory and wait only for an issued
+  device load; an AXI load without a response ends in a precise load access fault after
+  `BUSTO` cycles (CSR 0x7C4, reset 1024).
+- A load partly covered by the store buffer takes its bytes per byte in E2, with the cycles of
+  any DTCM load (no replay).
 - The back end in stage units (od_stage_d, od_stage_e1, od_mem_pipe, od_stage_w under od_core),
   branch targets and the prediction compares formed in D.
 - Fetch of 64-bit ITCM lines with a 2-way set-associative BTB, a bimodal table of 2-bit
@@ -69,7 +80,9 @@ make test                       # the regression: every unit and top-level test 
   boundary; branches resolve in E1 with a fixed 3-cycle mispredict penalty. A prediction never
   changes instruction bits: a BTB or loop-end mark inside a 32-bit instruction is refetched
   without prediction (or is the loop set-up exception), and FENCE.I clears the BTB and the loop
-  buffer. A taken branch that straddles two lines is predicted. A target in the last halfword
+  buffer and masks the BTB hit in its flush cycle; a predicted-taken mark on an instruction
+  that is not a branch drops its BTB entry; every redirect restores the return stack from a
+  resolved copy, so a wrong path never overwrites a resolved return address. A taken branch that straddles two lines is predicted. A target in the last halfword
   of an ITCM line takes the whole next line in the same F1 cycle (from the other ITCM bank
   or a second loop-buffer lookup), entered with the target's line with its own prediction,
   so a 32-bit target there keeps the 3-cycle mispredict and the one-bubble taken branch and
@@ -85,7 +98,8 @@ make test                       # the regression: every unit and top-level test 
   32-bit instruction) is refetched from D in its issue cycle, at the 3 cycles of a mispredict.
 - Loop buffer (32 lines, 4-way; sensor-hub 8 lines, 2-way) with lock and executed bits, looked
   up beside the ITCM read: a hit suppresses the ITCM read, a miss costs no cycle; a locked line
-  is never replaced. Two nested hardware loops with end-of-body detection in fetch (free back
+  is never replaced, and a line held by the fetch queue, the F2 hit or its mark cycle is never a
+  fill's victim, so lock-on-fill keeps a while-loop's lines from its first iteration on. Two nested hardware loops with end-of-body detection in fetch (free back
   edge, also for a last instruction that straddles two lines) and the count decremented at
   commit.
 - The DSP extension (doc/dsp_extension.rst): a two-stage MAC unit with 2x16 SIMD
@@ -105,7 +119,10 @@ make test                       # the regression: every unit and top-level test 
   readable with PGET; a dual X/Y load issued as one instruction.
 - FPU: IEEE 754 single precision per the F extension, a pipelined fused multiply-add path
   (carry-save multiply in E1, one adder with a leading-zero anticipator in E2, normalize and
-  round in W), iterative divide and square root that a flush cancels.
+  round in W), iterative divide and square root. A divide (DIV, DIVU, REM, REMU: radix 4, 18
+  cycles; FDIV.S, FSQRT.S: 28) squashed by a flush or an interrupt completes in its unit, and
+  its replay with the same operands takes the held result, so no interrupt entry waits for a
+  divide (timing chapter, "Divide cancel and replay").
 - Interrupt controller: 64 level or edge sources (16 in sensor-hub), 16 usable priority
   levels, priority morphing, vectored entry, preemption and tail-chaining, a software-interrupt
   register, a per-source handler table (hardware vectoring to the handler itself), the store
@@ -116,7 +133,8 @@ make test                       # the regression: every unit and top-level test 
 - Trap unit: machine and user modes, precise exceptions, exceptions inside interrupt handlers
   (the handler's trap state saved in hardware, nested exceptions counted), an entry taken
   before a CSR, FENCE or loop-unit instruction in W, WFI held at W until an interrupt with
-  `core_sleeping_o`, forward progress of a divide cancelled by an interrupt, mstatus.FS (F
+  `core_sleeping_o`, MIE set on an entry from user mode, XNEST saturating with SHSTAT.XSAT,
+  mstatus.FS (F
   instructions illegal while Off), MPRV, event counters mhpmcounter3 and up with their
   selects (8 in npu-control, 4 in sensor-hub).
 - Load-store unit with precise load faults, PMP checked on the registered E2 address,
@@ -124,20 +142,24 @@ make test                       # the regression: every unit and top-level test 
   an aligned load, also into the next 8-byte row (read through the DTCM's second read port in
   the same cycle) and for each half of PLXY, so a sliding-window filter needs no shifted copy
   of its samples (misaligned stores, loads past a DTCM's end and misaligned accesses outside
-  the DTCMs trap), loads and stores of the ITCM (performed at W, FENCE.I after a code
+  the DTCMs trap), loads and stores of the ITCM (external accesses, FENCE.I after a code
   rewrite), and a four-entry store buffer with load forwarding (a lookup per word a load
   touches); TCMs of two 64-bit banks each on ASAP7 RAM macros with room for SECDED check bits
   (24 macros at npu-control), sub-word writes as read-merge-write, core priority and a
   starvation counter that guarantees the slave port a grant, announced to the core one cycle
   ahead.
 - AXI4 64-bit slave into the ITCM and both DTCMs: INCR, WRAP and FIXED bursts, narrow
-  transfers, strobes, four IDs outstanding, SLVERR out of range and for the bursts the protocol
-  forbids.
+  transfers, strobes, four IDs outstanding, SLVERR out of range and for every burst the
+  protocol forbids (4 KB crossing, WRAP length or alignment, reserved type, FIXED over 16
+  beats, AxSIZE wider than the bus); its readies stay low until one cycle after its reset is
+  released, so no handshake completes in reset.
 - AXI4 64-bit master (bus interface unit) for fetch and data outside the TCMs, with AxCACHE from
   the memory attribute, precise load faults and a bus-error event per failed store; PMP with 8
   regions (4 in sensor-hub), TOR, NA4 and NAPOT, lock bits and user-mode enforcement on fetch,
   load, store and the Y address of a dual load (every granule a misaligned load touches).
 - RVFI retirement interface, one channel per slot.
+- AXI and APB protocol checkers (dv/assertions), written from the AMBA specifications, on the
+  three ports of every top-level run.
 - Debug unit: an APB slave in its own 100 MHz clock domain with halt from any pipeline state
   (also out of reset with fetch disabled, or by HALT_ON_RESET), resume, single step,
   breakpoints, watchpoints with an address mask on loads, stores and both words of a dual load,
@@ -148,6 +170,13 @@ make test                       # the regression: every unit and top-level test 
   privilege), memory access to the TCMs and through the bus interface unit with a timeout that
   blocks no later access, PPROT checks and loop-buffer inspection, every crossing through the
   common cells.
+
+Built for the next release as units with their own testbenches, not yet in `od_top`: SECDED
+ECC of the TCMs (rtl/tcm, `Cfg.tcm_ecc`), an instruction trace encoder in the Efficient Trace
+for RISC-V formats with an on-chip buffer (rtl/trace), a 16 KB 2-way instruction cache with way
+locking (rtl/icache). In the MAC unit, the exact-rule forms (saturation on the exact 41-bit
+sum, V on a guard-bit overflow, Q31 x Q31 floor and rounded from the full product) and the
+ETSI Q15 forms (DSP extension chapter, extended custom-0 operations).
 
 See the known-issues list for what is not yet built.
 
@@ -161,6 +190,7 @@ See the known-issues list for what is not yet built.
 | interrupt sources / shadow stack / PMP | 64 / 4 / 8 | 16 / 2 / 4 |
 | breakpoints / watchpoints | 4 / 2 | 2 / 1 |
 | AXI outstanding per direction | 4 | 2 |
+| write queue (AXI and ITCM stores) / data-read timeout reset value | 4 / 1024 cycles | 2 / 1024 cycles |
 
 One configuration struct `od_cfg_t` (rtl/pkg/od_pkg.sv) holds every size; the two shipped
 configurations are the constants `OD_CFG_NPU_CONTROL` and `OD_CFG_SENSOR_HUB`.
@@ -175,14 +205,33 @@ make pnr                                  # layout of sensor-hub unit by unit (n
 make gates                                # gate-level test of the sensor-hub netlist (not in CI)
 make bench                                # acceptance figures
 make synth                                # npu-control synthesized for ASAP7, slow-corner timing
+make synth CONFIG=sensor-hub              # the same for sensor-hub
+make trace-test                           # instruction trace unit against the riscv-etrace decoder
 make formal                               # SymbiYosys proofs
 make coverage                             # line, branch and cover-point coverage (not in CI)
 ```
 
-Programs link with `sw/crt0.S` and `sw/link/<config>.ld` and end by writing `tohost`
-(1 passes; any other odd value fails with code value >> 1); a program named `nocrt_*` brings
-its own start-up code. The testbench prints cycles, retired instructions and the number of
-instructions compared with the reference model. Registers and TCM content are undefined after
+A program of one's own (C or assembly) is compiled and run like this:
+
+```
+riscv64-unknown-elf-gcc -march=rv32imfc_zicsr -mabi=ilp32f -O2 -g -static -nostdlib \
+  -nostartfiles -ffreestanding -fno-builtin -Isw/include -Lsw/link \
+  -T sw/link/npu-control.ld sw/crt0.S my_prog.c -o my_prog.elf -lgcc
+make sim PROG=my_prog.elf CONFIG=npu-control SIM_PLUSARGS='+watchdog=2000000'
+```
+
+`main` returns 0 for a pass; `crt0.S` reports it through `tohost`. Use `sw/link/sensor-hub.ld`
+for sensor-hub; `-Lsw/link` finds the shared section file; `-Wl,--defsym=__stack_size=N`
+changes the stack (a multiple of 16; the linker script checks that data, bss and stack fit the
+X DTCM); `.ydata` goes to the Y DTCM and `.itcmconst` to the ITCM. Programs end by writing
+`tohost` (1 passes; any other odd value fails with code value >> 1); a program named
+`nocrt_*` brings its own start-up code. `make sim` prints cycles, retired instructions (both
+slots), the instructions compared with the reference model, IPC, and PASS or FAIL, and exits
+non-zero on a failure or when the ELF has bytes outside the memories. Plusargs:
+`+watchdog=N` (cycles), `+trace=FILE` (commit trace for dv/scripts/qemu_cmp.py),
+`+load=backdoor|axi|apb`, `+axi_readback`, `+axi_traffic=incr|fixed|both` with
+`+axi_traffic_base`, `_bytes`, `_beats` (16 at most for FIXED) and `_bank`,
+`+axi_slv_ready=PCT`, `+axi_slv_valid=PCT`, `+reset_at=N`. Registers and TCM content are undefined after
 reset: the testbench gives the model the design's initial registers and every TCM word the ELF
 file does not cover, so any ELF with any start-up code runs with `make sim PROG=`.
 
@@ -206,8 +255,8 @@ equals the timing table (doc/timing.rst).
 
 | what | figure | make target |
 |---|---|---|
-| regression | 747 passed, 0 failed, 2 known failures (listed below): every program of the test list on its configurations (both shipped configurations and the `-asap7` RAM-mapping variants), the random streams, the unit testbenches and the QEMU comparisons | `make test` |
-| instructions compared with the reference model | every retired instruction of every program: 14,928,639 in one run, most of them in 280 random streams of 20,000 to 50,000 retired instructions (14 seeds of 10 kinds, both configurations) | `make test` |
+| regression | 909 passed, 0 failed, 19 known failures (listed below): every program of the test list on its configurations (both shipped configurations and the `-asap7` RAM-mapping variants), the random streams, the unit testbenches and the QEMU comparisons, with the AXI and APB protocol checkers on; `.ci/run` (lint, elab, formal, test) on a clean clone with an empty HOME: exit 0 in 18 minutes on 8 cores | `make test`, `.ci/run` |
+| instructions compared with the reference model | every retired instruction of every program: 18,749,447 in one run, most of them in 364 random streams of 20,000 to 50,000 retired instructions (14 seeds of 13 kinds, both configurations) | `make test` |
 | interrupt entries | every entry, tail-chain and overflow judged by the model's interrupt controller, none outside the entry bound | `make test` |
 | QEMU commit-log comparison | base-ISA and F programs and the first seed of 7 random-stream kinds, both configurations, 0 mismatches | `make test` |
 | E1 stall from registered state | the stall's input cone, up to the flip-flops, holds no adder, compare or multiplier and no top-level input, on both configurations | `make elab` |
@@ -217,9 +266,16 @@ equals the timing table (doc/timing.rst).
 | refetch of a cut instruction (a stale BTB mark on the first half of a 32-bit instruction) | 3 cycles, the mispredict penalty (`fe_cut_pred`, npu-control; on sensor-hub the program's premise does not hold, known failures) | `make test` |
 | misaligned DTCM load, also into the next 8-byte row, and misaligned PLXY halves | the cycles of an aligned load: no extra cycle, load-use 1 stall, PLXY with both halves crossing one per cycle (`lsu_cross_timing`) | `make test` |
 | device loads behind mispredicts and under interrupts | never read on the wrong path, never read twice (the AXI agent's counts per address) | `make test` |
-| load partly covered by the store buffer / peripheral or ITCM load / peripheral store | replay 6 cycles / 7 cycles back to back / no stall | `make test` |
+| load partly covered by the store buffer | the cycles of the same stores with the load on an uncovered word of the row (no replay), at ten byte overlaps in both DTCMs (`timing_sb_merge`, `timing_sb_partial`) | `make test` |
+| peripheral or ITCM load (external access) | 3 cycles back to back; a load and its consumer 5 (`ext_periph_timing`, `ext_itcm_timing`, `timing_periph_load`, `lsu_itcm_timing`) | `make test` |
+| AXI load, slave latency *L* from AR to R | *L* + 4 cycles at *L* = 1, 4, 16, device and memory (`ext_axi_timing`) | `make test` |
+| posted stores: peripheral, AXI and ITCM | no stall while the write queue has room; a full queue stalls E1 (`ext_wq`); every failing store raises its own bus-error interrupt under a full queue (`ext_berr_wq`) | `make test` |
+| data-read timeout (`BUSTO` = 16, 40, 1024) | a precise load access fault in the timing chapter's cycle on a silent and on a late slave (`ext_busto`) | `make test` |
+| interrupt entry and debug halt with an issued load | a device load performed exactly once and waited for, a memory load abandoned and performed again (the AXI agent's counts per address; `ext_irq`, `dbg_ext`) | `make test` |
+| polling loop `lw; andi; bnez` on a peripheral register | 6.00 cycles per iteration (goal 3 or fewer: not met, known issues) | `make bench` (`bench_poll`) |
+| engine command through the AXI master port (4 descriptor stores, a doorbell store, a status poll; slave latency 4) | 28.6 cycles per command; stores 1.00 cycle each (goal 1: met) | `make bench` (`bench_engine`) |
 | return stack, nesting up to its depth / one deeper | every return predicted / one 3-cycle mispredict | `make test` |
-| DIV/REM | 34 cycles in E1 | `make test` |
+| DIV/REM | 18 cycles in E1 (radix 4) | `make test` |
 | FADD, FMUL, FMA to dependent / FDIV, FSQRT | latency 3 / 28 cycles in E1, result at 30 | `make test` |
 | hardware loop back edge / set-up and exit | 0 / 3 cycles | `make test` |
 | loop-buffer miss | 0 cycles (same loop time hit or miss) | `make test` |
@@ -236,16 +292,19 @@ equals the timing table (doc/timing.rst).
 | interrupt entry, synchronized request to first handler instruction in D | 6 cycles, min = max over idle, divide in flight, MAC in E2 and store-buffer drain (requests set by IPSET stores) (requirement: <= 12) | `make bench` |
 | interrupt return | 6 cycles (requirement: <= 8) | `make bench` |
 | interrupt entry from the pin (synchronizer, interrupt agent) over the combined worst case: divide in flight, MAC in E2, loop end in fetch, store buffer draining, swept over 104 request points | to the vector table word in D: 6 cycles; to the handler's own first instruction in D: 6 to 10 cycles (hardware vectoring or the table's jump) (requirement: <= 12) | `make bench` (`irq_latency_pin`) |
-| late arrival: a higher request during an entry, to its re-vectored handler's first instruction in D / tail-chain / return | 8 cycles (requirement: <= 12) / 6 to 7 cycles / 6 to 7 cycles (requirement: <= 8) | `make bench` (`irq_latency_pin`, `irq_late_arrival`) |
+| late arrival: a higher request during an entry, to its re-vectored handler's first instruction in D / tail-chain / return | 8 cycles (requirement: <= 12) / 6 to 7 cycles (7 with the MRET in D's slot 1, a timing-chapter row) / 6 to 7 cycles (requirement: <= 8) | `make bench` (`irq_latency_pin`, `irq_late_arrival`) |
+| interrupt requests at every cycle 0 to 60 after a return to a squashed DIV, FDIV.S or FSQRT.S, with a MAC in E2, a loop end and a store-buffer drain | every entry within 12 cycles (the meter requires its count of entries) | `make test` (`irq_div_window`) |
 | Q31 biquad cascade, 4 sections x 256 samples | 13.09 cycles per sample per section (plain RV32IMC of the same C source: 130.26, 9.9 times), results of both builds equal | `make bench` |
 | requantization of 256 int32 values to int8 with a Q31 scale | 5.29 cycles per element (plain RV32IMC: 31.30, 5.9 times), results equal | `make bench` |
 | 256-point radix-2 complex FFT in Q15, bit reversal included | 16363 cycles (plain RV32IMC: 49670, 3.0 times), results equal | `make bench` |
-| code running from AXI memory (sequential prefetch, default latency) | IPC 0.90 on a loop of mixed 16- and 32-bit instructions | `make bench` (`fe_axi_code`) |
+| code running from AXI memory (sequential prefetch, default latency) | IPC 1.16 on a loop of mixed 16- and 32-bit instructions | `make bench` (`fe_axi_code`) |
+| AXI and APB protocol checkers on the three ports | no violation in any top-level run of `make test`; each shown to fail on a planted fault (test plan) | `make test` |
 | AXI slave, 64-beat INCR burst, unit testbench | 1.00 read / 0.98 write beats per cycle | `make test` (dv/unit/axi_slave) |
-| unit testbenches (align, loop buffer, MAC with the Q31 forms, FPU against SoftFloat on 838,610 vectors, interrupt controller, AXI slave, bus interface unit, PMP, debug, debugger memory router, event counters) | 0 mismatches on every seed run | `make test` (dv/unit) |
+| unit testbenches (align, loop buffer, MAC with the Q31 forms, FPU against SoftFloat on 838,610 vectors, interrupt controller with a per-cycle model of every morph step, AXI slave with the reset-release sweep and every forbidden burst, bus interface unit, PMP, debug, debugger memory router, event counters; next release: the TCM with ECC against an ECC-off TCM and a model of the code, the instruction trace unit, the instruction cache against a model written from its page) | 0 mismatches on every seed run | `make test` (dv/unit) |
+| instruction trace unit (next release, not in `od_top`): every top-level program's retirement log through `od_trace`, decoded by the `riscv-etrace` crate with the trace page's loop model | 115 runs on both configurations decode to their logs (overflow runs resynchronize); 0.421 trace bits per instruction on control code (goal 0.5), 0.098 on the FIR (goal 0.05: not met) | `make trace-test` (not in CI) |
 | formal proofs: FIFO, spill register, both arbiters, TCM arbitration with the registered refusal, BIU credit counters, AXI line prefetch credits and line-buffer room with the BIU behind it (both configurations) | 8 of 8 PASS | `make formal` |
 | mutation testing: 30 one-line RTL faults drawn once across the 16 units (15 control, 15 datapath), each on a copy of the RTL against its test on sensor-hub | 28 killed (3 by directed programs written for them), 1 proved equivalent by eqy, 1 waived (unreachable behind the decoder), 0 survived, 0 errors, in 1915 s; run on an earlier RTL, before this release's align, fetch, load-store and debug changes (the table's rows follow the lines of their old text in the current RTL; M08, M11, M17 and M30 mutate their statements in their current form; not rerun) | `make mutants` |
-| synthesis of npu-control, ASAP7, before placement | worst setup slack -924 ps at a 2500 ps clock (slow corner; -1317 ps before this release's align and fetch changes, -3864 ps before the pipeline-control redesign); worst path: `fetch_enable_i` through the AXI fetch request, the BIU's arbitration and the grant of the access at W into the commit unit's flush and the FPU's E1 enables; D's issue count into the align unit's consumed-halfword count -854 ps; 366,809 cells, 125,535 um2 | `make synth` |
+| synthesis of npu-control, ASAP7, before placement | worst setup slack -891.4 ps at a 2500 ps clock (slow corner, 50 ps clock uncertainty, input drive and output load), total -1,762 ns; worst path: D's E1 registers through the AGU's next-pointer recurrence into the E2 registers; the access-at-W class of the previous release (-924 ps) is gone (known issues); hold +20.3 ps; 376,795 cells, 126,895 um2; run on this release's RTL before its last three changes (known issues) | `make synth` |
 | layout of sensor-hub, unit by unit (table below) | on this release's RTL: the ITCM, the DTCM, the FPU, the decoder, the issue unit and the interrupt controller: every net routed, 0 router DRC violations, setup met at both corners, hold met but for the TCMs at the fast corner (ITCM -1.1 ps, DTCM -4.7 ps); the other units not laid out on this RTL (known issues) | `make pnr` |
 | gate-level test of the sensor-hub netlist (this release's RTL before the next-row sum of the AGU and the LSU moved into one package function; the flow's synthesis with the hierarchy kept; TCM data on fakeram7_256x32, check bits on fakeram_512x8) | `alu_reg` passes from X in Icarus, every control output known in each of its 187 cycles after reset | `make gates` |
 | line and branch coverage of rtl/ (an earlier RTL: this release's SIMD split, before its align, fetch, load-store and debug changes) | lines 97.1 % (1288 of 1326 lines), branches 98.1 % (1597 of 1628 arms) (both configurations, 618 runs of make test's top-level programs and random streams: 613 passed, 0 failed, 5 known failures; 14,180,793 instructions compared; exclusions, each with its reason, in dv/tb/coverage_exclusions.txt) | `make coverage` |
@@ -270,139 +329,140 @@ RTL of this release (the others: known issues):
 ## Known issues
 
 Features not yet built, missed targets, failing test cases and known weaknesses; a line and a
-reason each. A release needs all of them closed except the missed targets.
+reason each. A release needs all of them closed except the missed targets. This list is not
+empty, so this is not release 1.0.
 
 Missed targets:
-- 400 MHz is not met: `make synth` (npu-control, slow corner, before placement) reports a
-  worst setup slack of -924 ps at 2500 ps. Attempts: the pipeline-control redesign (-3864 to
-  -1945 and -1698 ps), then the memory pipe's requests and drains from flops, E1 forwarding
-  from the W registers, the PMP check on the registered E2 address and the interrupt
-  controller's resolution (-1215 ps), then the ITCM data grant from the ITCM's registered
-  refusal (-1317 ps, the align unit's window select, the decoder and the issue count in one D
-  cycle), then the bundle of D from a register formed the cycle before and the loop buffer's
-  marks from registered state (-924 ps). Worst paths now: the top-level input `fetch_enable_i`
-  (750 ps external delay) through the AXI fetch stream's request, the bus interface unit's
-  arbitration and the grant of an access held at W into the commit unit's flush and on to the
-  FPU's E1 register enables (-924 ps; the grant of the access at W must come from flops, or the
-  flush be registered); D's issue count into the align unit's count of consumed halfwords
-  (-854 ps); the FPU's E1 registers behind the same flush (-834 ps).
-- The interrupt entry bound: after an MRET that pops a frame whose entry cancelled a divide,
-  FDIV.S or FSQRT.S, no entry is taken until such an instruction retires (forward progress),
-  so a request that arrives in that window can wait up to 46 cycles (the specification's bound
-  for that case, timing chapter), not the requirement's 12; not measured by a program.
-- Control transfers to a 32-bit target in the last halfword of a fetch line keep the 3-cycle
-  mispredict and one-bubble taken branch when the next line comes with the target's line
-  (the whole line with its prediction, or its halfword 0 with a loop end in it); they cost 4
-  cycles and 2 bubbles when it does not: a loop end at the next line's halfword 0, AXI code
-  (also an instruction straddling out of the ITCM's last line), a refused ITCM bank, fewer
-  than two free queue entries (timing chapter). A loop whose body starts in a line's last
-  halfword still spends one fetch cycle more per iteration (not measured).
-- A peripheral register load or an ITCM data load costs 7 cycles and an AXI load its bus
-  latency plus 4 (every access outside the DTCMs is performed at W with a flush and refetch);
-  an ITCM store takes the ITCM port from fetch for a cycle (its cost to fetch is not measured
-  by a program of `make test`).
+- 400 MHz is not met: `make synth` (npu-control, slow corner, before placement) reports
+  a worst setup slack of -891.4 ps at 2500 ps (total -1,762 ns; 376,795 cells, 126,895 um2),
+  with the SDC's 50 ps clock uncertainty, input drive and output load (new in this release's
+  `make synth`; -924 ps before, without them), run on this release's RTL before the
+  store-buffer merge, the MAC unit's exact forms and the W stage's stale-partner change.
+  Worst path: D's E1 registers through the AGU's next-pointer recurrence into the E2
+  registers (-891 ps), then the LSU's store-buffer forwarding registers (-783 ps). The class
+  of the access at W is gone: the worst path through od_ext_access or od_biu is -655 ps and
+  ends at the align unit's bundle valid (the E1 stall and the AXI fetch response into D's
+  issue count and the align window), the worst through od_commit -371 ps (what-if queries on
+  the same netlist with `report_checks -through`). Earlier attempts: the pipeline-control redesign (-3864 to -1698 ps), the
+  memory pipe's requests from flops (-1215 ps), the ITCM data grant from the ITCM's refusal
+  flop (-1317 ps), the bundle of D from a register (-924 ps: the access at W and its
+  combinational bus grant into the flush). This release removes that class: external
+  accesses are issued from E2 or W and wait at W from flops, with no flush. The MAC unit
+  synthesized alone without buffering misses 2.5 ns in its E2 sum (-150 ps before this
+  release's exact forms, -463 ps with them; not timed in `make synth`).
+- Polling loop `lw; andi; bnez` on a peripheral register: 6.00 cycles per iteration
+  (`make bench`, `bench_poll`; goal 3 or fewer). The timing chapter's own rows put the floor
+  at about 5: the load's consumer is in E1 4 cycles after the load (a DTCM load's consumer:
+  2), ANDI and BNEZ do not pair, and the loop branch costs its taken-branch bubble.
+- A peripheral or ITCM load's consumer is in E1 two cycles later than a DTCM load's, not one
+  (timing chapter, accesses outside the DTCMs): E1 stalls in the load's E2 cycle and in its
+  wait at W, and D issues nothing while E1 stalls.
+- An AXI load costs its bus latency plus 4 cycles (AR one cycle after the grant, the R beat
+  registered, the data into the W register, retirement the cycle after), not plus 1.
+- Trace cost of the FIR: 0.098 bits per retired instruction (goal 0.05; `make trace-test`):
+  one branch-map bit per hardware-loop iteration; the control code's 0.421 meets its goal of
+  0.5.
 
 Features not yet built:
-- A base + offset or indexed load reads both DTCMs in its E1 cycle (its address is late), and
-  with any size but a byte also their next rows through the second read ports, and holds back
-  store-buffer drains on both ports; the AXI slave is granted the banks such a load claims only
-  in its starvation slot. A pointer load that runs into the next row (a PLXY half of a
-  sliding-window filter) claims both banks of its DTCM, so the slave gets fewer free cycles
-  there (not measured).
-- Debug: the resume now sets the trap unit's next pc (an interrupt pending at a resume after a
-  `DBG_DPC` write saved the old pc); no top-level program checks it, since the reference model
-  cannot be given a new pc. Watchpoints compare the first word of an access only, so a watch
-  on the second word of a load into the next word or row is missed. Clearing `DBG_STATUS.ERR`
-  also clears `INJ_EXC` and `INJ_CODE`. An injected taken jump makes the front end fetch at its
-  target until the resume, and an injected flush refetches from the halted pc's next
-  instruction (both discarded by the resume's redirect).
+- Loads from normal AXI memory are not issued speculatively or overlapped: at most one
+  external load is in flight, so a sequence of AXI loads pays each latency in turn, and
+  `axi_mem`'s reordering runs cannot see two data reads outstanding (known failures below).
+  An AXI load waits for every AXI store in the write queue, not only those to its 8-byte
+  granule (the bus interface unit compares granules only for the stores awaiting B).
+- The datapath registers and the iterative units still load on the flush and kill terms in
+  their cycle (not on a registered kill); the debugger's injected instruction does not enter
+  the D bundle flops a cycle earlier; `make synth` does not print the worst path ending at the
+  stall, the W hold, the flush and the redirect; `make elab`'s structural check covers the E1
+  stall net only (extended to the W hold it fails on the WFI wake term, which passes the
+  interrupt controller's level compare).
+- Front end: the remaining fallback cases of a 32-bit target in a line's last halfword (a
+  loop end at the next line's halfword 0, AXI code, a refused ITCM bank, fewer than two free
+  queue entries: 4 cycles and 2 bubbles; known failures `fe_target_hw3`, `fe_lpend_hw0`,
+  `fe_queue_full`); F1's next pc still passes the same-cycle BTB compare, way select and
+  return-stack top, and ITCM data reaches it through the loop-end cancel; an AXI fetch
+  restart still gates F2's read data through the bus interface unit's `rvalid` (the one-line
+  fix waits on the BIU testbench's flush-cycle check); AXI sequential prefetch reads ahead of
+  F1 without a PMP check (it needs a second PMP fetch check).
+- Interrupts: the controller's acknowledge is not registered (timed at 64 sources alone with
+  1,185 ps of slack; the core's side not timed); the winner presented to the trap unit can be
+  up to two cycles stale, which the specification states with a masking sequence
+  (`irq_mask_race` checks the sequence) rather than the RTL qualifying it.
+- Debug: after as many abandoned debugger AXI reads as the bus interface unit has read
+  credits, all never answered, every later debugger AXI read times out too; an abandoned core
+  load answered with one error response could meet a stale debugger read ahead of it in
+  `od_debug_mem`'s response-owner order (not exercised by a test). The resume sets the trap
+  unit's next pc but no top-level program checks it. Watchpoints compare the first word of an
+  access only. Clearing `DBG_STATUS.ERR` also clears `INJ_EXC` and `INJ_CODE`.
+- AXI slave bandwidth depends on the core's addressing mode: a base + offset or indexed load
+  claims every bank of both DTCMs, so under such code the slave gets its starvation slot only
+  (not measured by `make bench`).
+- Next release, built as units and not integrated in `od_top`: SECDED ECC of the TCMs
+  (`Cfg.tcm_ecc`, 0 in both shipped configurations; the core's replay and faults, the
+  interrupt sources, registers and reference model are not built; `dv/unit/tcm`); the
+  instruction trace encoder (`rtl/trace`; not instantiated, its registers not in the debug
+  map, exception trap packets carry cause 0 because RVFI has no cause, one-instruction loops
+  overflow its descriptor FIFO, the sensor-hub buffer has no ASAP7 RAM mapping;
+  `make trace-test` is not part of `make test` or CI); the instruction cache (`rtl/icache`,
+  unit testbench only: the BIU has no burst reads, the CSRs 0x7C5-0x7CF are not forwarded, one
+  fill buffer and no next-line prefetch). Not built: BF16 dot products, complex
+  multiply-accumulate and its packed multiply, the dual-lane, exchanged and difference MACs,
+  ACC.NORM and ACC.EXTV (specified; `dsp_cmac` and `dsp_dualx` are known failures); MULH.WQ is
+  built in the MAC unit but decodes as illegal (`dsp_mulh_wq`, `timing_mulh_wq` known
+  failures); the old custom-0 forms keep their rules (wrapped-sum saturation, floored partial
+  products of MACWW.Q) beside the exact-rule forms.
+- Release checks: registers are still described by hand in the RTL, sw/include and
+  doc/registers.rst (no SystemRDL source); `make coverage` and `make mutants` are not in CI and
+  were not run on this release's RTL (their last runs were on an earlier RTL); `make pnr` is
+  incomplete (below).
 - `make pnr` is not complete: of the sensor-hub units, the ITCM, the DTCM, the FPU, the
-  decoder, the issue unit and the interrupt controller have been laid out on this release's
-  RTL (three or four at a time on a machine shared with the regression: 40 minutes for the
-  decoder, about 3 hours for each TCM, whose detailed routing around the macros took over two
-  hours); the integer and FP register files (whose detailed routing still had 5,500 to 6,100
-  violations to repair), the LSU, the AGU, the align and fetch units, the debug units and the
-  rest of the core's units were running or queued when the release was cut, so `make pnr`
-  fails on their missing reports. The AXI slave and the bus interface unit were laid
-  out on an earlier RTL (both met every figure: setup +899 / +623 ps, hold +8.1 / +9.2 ps at
-  the fast corner) and have changed since. The issue unit's first run stopped at pin placement
-  (1,157 pins need a die perimeter of 111 um at 40 % utilisation); the Makefile lays it out at
-  25 %, which routes. Hold at the fast corner misses in both TCMs after the second
-  attempt (the first ITCM run, with a 5 ps repair margin on an earlier RTL: -0.7 ps; now, with
-  12 ps: ITCM -1.1 ps on 2 paths, DTCM -4.7 ps on 16 paths): the read-merge-write data and
-  byte-enable registers into the data inputs of the fakeram7_256x32 macros, whose clock pins
-  are reached about 18 ps after the registers' through the clock tree, with the 50 ps clock
-  uncertainty and the macro's 50 ps hold time of its typical-corner Liberty view.
-- `make coverage` was not rerun on this release's final RTL (its run on the RTL before the
-  align, fetch, load-store and debug changes: lines 97.1 %, branches 98.1 %, covergroup bins
-  355 of 355, cover properties 72 of 73): the cover property `c_w_back` of `od_hwloop` (a
-  loop-register CSR write as the last instruction of a loop body, stepped at W after its write)
-  was not hit by any program of that run; `cov_lp_csr_end`, written after the run, hits it on
-  both configurations (run alone on the coverage builds), but `make coverage` has not been run
-  again with it. The figures count no ignore bin: the class pairs and the class in slot 1 that
-  the pairing rules forbid, traps of MUL and DIV, and amode 3 of PSW and PSH are ignore bins of
-  `dv/env/od_coverage.svh`, each group with its rule (none was hit). The five runs of the known
-  failures end with a fatal error and write no coverage data.
-- `make coverage` builds `od_dbg_ctrl` without line counters (dv/tb/coverage.vlt) and excludes
-  its lines: with counters Verilator keeps its state-machine block whole, which closes a
-  combinational loop through the issue unit that Verilator scheduled with a stale issue count
-  (the issue unit's `a_count_le_valid` fired in every run); the `-asap7` simulation variants
-  are not part of `make coverage`.
-- `make mutants` is not in CI (about 32 minutes); its last run was on an earlier RTL, before
-  this release's align, fetch, load-store and debug changes (not rerun on this RTL). M19 is
-  waived: a MAC default arm for sub-operations the decoder turns into illegal instructions.
-- The Q31xQ31 multiply-accumulate truncates each partial product (up to 2 LSB below the exact
-  floor).
-- The timing chapter's AXI fetch bandwidth figures (line reads in flight against slave
-  latency) were measured with a program outside the suite, so no make target measures them
-  (`make bench` prints only the IPC of `fe_axi_code`); the WFI wake-up time and the 46-cycle
-  forward-progress bound are not measured by any program.
+  decoder, the issue unit and the interrupt controller were laid out on an earlier RTL (setup
+  met at both corners, hold met but for the TCMs at the fast corner: ITCM -1.1 ps, DTCM
+  -4.7 ps after two attempts: read-merge-write registers into the fakeram7_256x32 data
+  inputs); the other units were not laid out, so `make pnr` fails on their missing reports.
+  Nothing was laid out on this release's RTL.
 
 Known failures kept in make test (listed in the test lists, not counted):
-- `fe_cut_pred` on sensor-hub, check 6: the 8-entry BTB (4 sets of 2 ways) evicts the
-  trained jump at halfword 3 of `cut_fn` before the rewrite (its set also holds three other
-  taken branches of the training loop), so no instruction is cut and the program's timing
-  premise does not hold there; the results are correct (npu-control passes: the refetch of
-  the cut instruction costs the 3 cycles of a mispredict).
-- `axi_mem` with `+axi_mem_ooo,+expect_reorder` on npu-control: with its data loads performed
-  at W one at a time and its code in the ITCM, the program never has two reads outstanding to
-  reorder (the sensor-hub run passes; `fe_axi_code` has reordered fetch responses).
+- `fe_cut_pred` on sensor-hub, check 6: the 8-entry BTB evicts the trained jump before the
+  rewrite, so no instruction is cut and the program's timing premise does not hold there.
+- `axi_mem` with `+axi_mem_ooo,+expect_reorder` on both configurations: at most one external
+  load is in flight and its code is in the ITCM, so no two reads are outstanding to reorder
+  (the sensor-hub run passed before this release).
+- `fe_target_hw3`, `fe_lpend_hw0`, `fe_queue_full` (both configurations): the front end's
+  fallback cases above.
+- `dsp_mulh_wq`, `timing_mulh_wq`, `dsp_cmac`, `dsp_dualx` (both configurations): DSP forms
+  specified for the next release and not yet decoded (above).
 
 Weaknesses:
-- `od_trap` meets 2.5 ns alone only after the flow buffers its shadow-stack select (1,291
-  loads; +5 ps after repair); `od_axi_slave` alone misses by 0.54 ns under plain ABC mapping
-  without buffering (a 144-load enable), and meets with 899 ps to spare when laid out.
-- The predicate enable of E1 includes a 32-bit zero test of the forwarded value for the
-  per-register Z flag, and a load completing at W sends its Z and N flags into predicate
-  forwarding; the second loop-buffer lookup of the next-line fetch runs about 0.5 ns after the
-  first (timed per unit only).
-- The TCM proof does not exercise the ITCM's second read port (simulation assertions check its
-  arbitration); F1 claims both ITCM banks in a last-halfword cycle, so the AXI slave gets fewer
-  free ITCM slots.
-- RVFI: the memory fields of PLXY describe its X half only (the Y half is reported through
-  the second destination); a load past its word reports the next word in `mem_rmask_hi` and
-  `mem_rdata_hi`, and the scoreboard compares read data of misaligned loads only.
-- The loop buffer's executed and lock marks take effect one cycle after the issue (registered
-  for timing): a fill in that cycle can choose the just-executed line as a never-executed
-  victim, so a line executed with lock-on-fill on may be replaced and read from the ITCM again;
-  no test exercises that cycle.
-- Data accesses to the ITCM take the ITCM port ahead of fetch (fetch's request is late, so the
-  access could not wait for it).
+- A younger MAC or FPU instruction paired behind an external access (its W stage cannot
+  wait) is refetched when the access retires (the timing chapter states it).
+- A silent AXI slave holds back every later AXI read of the core (one ID, responses in
+  order): each later read ends on its own timeout.
+- A handler that divides on the same unit drops a squashed divide, which is recomputed at its
+  replay: forward progress needs handlers that leave that unit alone; a replay takes 2 to 18
+  cycles after a tag hit, 19 (FP: 29) after a miss.
+- Back-to-back sub-word store drains to alternating banks can stall a load once per drain
+  (seen in a probe program; the timing chapter's sub-word drain row says 1 cycle).
+- `ext_wq` asserts that a full write queue stalls, not for how long (the timing chapter gives
+  no cycle for an entry leaving the queue); the refused-bank case of `ext_itcm_timing` assumes
+  an ITCM store leaves the queue in its drain cycle.
+- The slave's worst-case beat wait of 30 cycles (timing chapter) assumes at most one debugger
+  access per window; the real spacing through the debug clock domain is not measured.
+  `corner_plxy_axi_wrap`'s grant check was not shown to fail on an RTL fault.
+- The protocol checkers do not check X values (Verilator is two-state), write strobes
+  against a beat's lanes, or same-ID reordering of equal-length responses.
+- `od_trap` meets 2.5 ns alone only after buffering its shadow-stack select; `od_axi_slave`
+  alone misses by 0.54 ns under plain ABC mapping without buffering.
+- The predicate enable of E1 includes a 32-bit zero test of the forwarded value.
+- The TCM proof does not exercise the ITCM's second read port; F1 claims both ITCM banks in a
+  last-halfword cycle, so the AXI slave gets fewer free ITCM slots.
+- RVFI: the memory fields of PLXY describe its X half only.
+- A one-line loop body reads the ITCM in its first two iterations (a fill is written in the
+  cycle after its F2); a stale BTB entry whose mark is at halfword 0 is dropped only when the
+  previous fetched line was the sequential one.
 - The fakeram Liberty views are characterized at the typical corner only and are used at both
-  corners; the check bits of the TCM words are written as zeros and never read.
-- After as many abandoned debugger AXI reads as the bus interface unit has read credits, all
-  never answered, every later debugger AXI read times out too (TCM accesses are not affected).
-- Tail-chaining in `irq_late_arrival` takes 7 cycles where the timing chapter gives 6 (within
-  the 8-cycle bound); the cause is not found.
-- Front end: `timing_target_align` still bounds the chain of predicted 32-bit jumps at
-  halfword 3 by 2 bubbles, the figure of the fallback row, where the whole next line now gives
-  1 (checked only by a run outside the suite); no program times the remaining fallback cases.
-  The choice to enter the whole next line uses the next line's PMP fetch check and the loop
-  buffer's second hit of the same cycle, paths the unit timing of od_fetch took as early
-  inputs.
-- `lsu_cross` fills 7,966 bytes of the 8 KB sensor-hub ITCM, so it has no room for more cases
-  there; no probe shows a slave refusal meeting a row-crossing load's bank claims (the AXI
-  traffic rows pass, but the meeting is not counted).
+  corners.
+- The replay path of the commit unit is kept but never used (no load replays).
+- `lsu_cross` fills 7,966 bytes of the 8 KB sensor-hub ITCM.
 
 ## Repository
 
