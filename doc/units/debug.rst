@@ -414,7 +414,7 @@ the core) into a CSR register, has a slack of -529 ps with version 3 and -632 ps
 Core-side interface
 ===================
 
-All in ``clk_i``, on ``od_debug``; the lead connects them to the core, the load-store unit or
+All in ``clk_i``, on ``od_debug``; od_top connects them to the core, the load-store unit or
 a TCM slave-port arbiter, and the align unit.
 
 .. list-table::
