@@ -207,7 +207,10 @@ module od_ext_access
     end
   end
 
-  assign rsp_o = pend_q && w_valid_i && !w_store_i && rsp_valid && !abandon_i;
+  // rsp_o, the W register's load enable, comes from flops only; the abandon of the same cycle
+  // (late: the interrupt decision) only keeps done_q and pend_q from taking the response, and
+  // the W register of an abandoned load is not read again.
+  assign rsp_o = pend_q && w_valid_i && !w_store_i && rsp_valid;
   assign err_o = rsp_err;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -220,7 +223,7 @@ module od_ext_access
     end else begin
       w_tried_q <= from_w && !abandon_i;
       pstore_q <= w_valid_i && w_store_i && w_periph_i;
-      done_q <= rsp_o;
+      done_q <= rsp_o && !abandon_i;
       abandon_q <= abandon_i && pend_q && !w_periph_i && !w_itcm_i && !rsp_valid;
       if (rsp_o || abandon_i) begin
         pend_q <= 1'b0;
