@@ -98,10 +98,6 @@ module od_commit
   input  logic [31:0]           dbg_resume_pc_i,
   // E2 and E1 facts for the trap unit
   input  logic                  e2_mret_i,      // an MRET is in E2
-  // not used: a squashed divide completes in its unit, the trap unit keeps no divide state
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic                  div_kill_i,
-  /* verilator lint_on UNUSEDSIGNAL */
   // shadow stack: DSP state
   input  od_sh_dsp_t            dsp_i,
   output logic                  dsp_restore_o,

@@ -613,8 +613,6 @@ module od_core
     .irq_done_o         (irq_done_o),
     .irq_done_id_o      (irq_done_id_o),
     .irq_done_repend_o  (irq_done_repend_o),
-    // the trap unit keeps no divide state (a squashed divide completes in its unit)
-    .div_kill_i         (1'b0),
     // event counters
     .hpm_event_i        (hpm_event_run),
     // debug

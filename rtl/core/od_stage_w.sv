@@ -132,8 +132,6 @@ module od_stage_w
   output logic                 irq_done_o,
   output logic [IRQ_ID_W-1:0]  irq_done_id_o,
   output logic                 irq_done_repend_o,
-  // E1 holds a DIV/REM, FDIV.S or FSQRT.S (an entry cancels it)
-  input  logic                 div_kill_i,
   // event counters
   input  logic [HPM_NUM_EVENTS-1:0] hpm_event_i,
   // debug: watchpoint hits of the E2 access of pipe 0, the retiring hits, injection
@@ -481,7 +479,6 @@ module od_stage_w
     .dbg_resume_i       (dbg_resume_i),
     .dbg_resume_pc_i    (dbg_resume_pc_i),
     .e2_mret_i          (e2_mret),
-    .div_kill_i         (div_kill_i),
     .dsp_i              (dsp_saved),
     .dsp_restore_o      (dsp_restore_o),
     .dsp_restore_data_o (dsp_restore_data_o),
