@@ -1,27 +1,21 @@
 // od_mac_acc: E2 datapath of the MAC unit: accumulate, saturate, shift, round and extract.
 //
-// One operation class is selected (one-hot). acc_a_i is the accumulator read on port A (the
-// destination, or the source of ACC.EXT) and acc_b_i the one on port B (the source of ACC.ADD,
-// the second accumulator of ACC.EXT.P), both already forwarded from the W register.
-// - Accumulate: one carry-save sum and one adder over bits [71:16] of a 72-bit frame with the
-//   Q31 point at bit 31: the base (acc_a_i, or 0 for the MUL forms) at bit 31; the E1 rows,
-//   the E1 carry-in and, for ACC.ADD, acc_b_i at bit 31, or (wide_i: exact Q31 x Q31, MULHR,
-//   MULH) the raw partial products M1, M2, M3, M0 at their weights 32, 16, 16, 0 with the
-//   rounding constant 2^30 (rnd_half_i). Bits [71:31] are the exact 41-bit result, its low 40
-//   bits the wrapped one. A subtraction uses acc - p = ~(~acc + p), so the rows never need
-//   negating. With sat_i the result is clamped to the 32-bit signed range and sign-extended
-//   into the guard bits ("Scalable DSP Core Architecture Addressing Compiler Requirements",
-//   section 2.2: guard bits that differ from the sign bit); exact_i clamps the exact 41-bit
-//   result and flags a wrapping result that overflowed the guard bits, otherwise the 40-bit
-//   wrapped result is clamped and a wrap is not flagged (the base table's rule).
-// - ACC.SRA, ACC.RND, ACC.EXT, ACC.EXT.P: od_mac_ext on port A (and port B for the pair):
-//   shift, rounding (section 2.3 of the same document), clamp or wrap to 32 or 16 bits.
-// - MULHR, MULH: the same sum with a zero base gives the Q31 product, rounded or floored,
-//   clamped at +2^31.
-// result_o holds an accumulator value, or a GPR value sign-extended to 40 bits. sat_o (the V
-// flag) is set when the result was clamped or an exact-rule wrapping sum overflowed. Each class
-// has one carry chain (the 56-bit sum or the 40-bit rounding increment), followed only by
-// multiplexers.
+// One operation class is selected (one-hot); acc_a_i is the accumulator of port A (destination,
+// or the source of ACC.EXT), acc_b_i that of port B (ACC.ADD, ACC.EXT.P), both forwarded.
+// - Accumulate: one carry-save sum and one adder over bits [71:16] of a 72-bit frame, Q31 point
+//   at bit 31: the base (acc_a_i, or 0 for the MUL forms), the E1 rows and carry-in, acc_b_i
+//   for ACC.ADD, or (wide_i: exact Q31 x Q31, MULHR, MULH) the raw partial products M1, M2, M3,
+//   M0 at weights 32, 16, 16, 0 with the rounding constant 2^30 (rnd_half_i). Bits [71:31] are
+//   the exact 41-bit result, its low 40 bits the wrapped one; acc - p = ~(~acc + p). sat_i
+//   clamps to the 32-bit signed range, sign-extended into the guard bits ("Scalable DSP Core
+//   Architecture Addressing Compiler Requirements", section 2.2); exact_i clamps the exact
+//   41-bit result and flags a guard-bit overflow of a wrapping sum, else the 40-bit wrapped
+//   result is clamped and no wrap is flagged (the base table's rule).
+// - ACC.SRA, ACC.RND, ACC.EXT, ACC.EXT.P: od_mac_ext on port A (and B for the pair): shift,
+//   rounding (same document, section 2.3), clamp or wrap to 32 or 16 bits. MULHR, MULH: the
+//   same sum with a zero base, rounded or floored, clamped at +2^31.
+// result_o: an accumulator value or a GPR value sign-extended to 40 bits; sat_o (V): clamped,
+// or an exact-rule wrapping sum overflowed. One carry chain per class, then multiplexers.
 // Combinational (E2: forwarding mux, carry-save sum and adder, clamp, within 2.5 ns).
 module od_mac_acc
   import od_pkg::*;
