@@ -15,4 +15,34 @@ module od_secded_enc
     assign check_o[i] = ^(data_i & Row);
   end
 
+  // The table is a Hsiao code: every data column has odd weight of at least 3 and no two are
+  // equal, so every single-bit error has its own odd syndrome and a double one an even,
+  // non-zero one. Checked at elaboration.
+  function automatic logic hsiao_ok();
+    logic ok;
+    ok = 1'b1;
+    for (int unsigned j = 0; j < ECC_DATA_W; j++) begin
+      ok &= ($countones(SECDED_COL[j]) >= 3) && (($countones(SECDED_COL[j]) & 1) == 1);
+      for (int unsigned k = j + 1; k < ECC_DATA_W; k++) begin
+        ok &= (SECDED_COL[j] != SECDED_COL[k]);
+      end
+    end
+    return ok;
+  endfunction
+
+  if (!hsiao_ok()) begin : gen_table_check
+    $fatal(1, "od_secded_enc: SECDED_COL is not a Hsiao code");
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+`ifdef OD_ASSERT_ON
+  // Every column has odd weight, so the check bits' parity equals the data word's parity: an
+  // encoder row that drops or adds a data bit breaks it whenever that bit is set.
+  always_comb begin
+    a_check_parity : assert ((^check_o) == (^data_i));
+  end
+`endif
+
 endmodule
