@@ -75,4 +75,20 @@ module od_axi_burst
     end
   end
 
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+`ifdef OD_ASSERT_ON
+  // A beat transfers at least one lane; the next beat of a burst stays in the 4 KB page (only
+  // bits [11:0] change), and a WRAP burst's next beat stays in its wrap block.
+  always_comb begin
+    a_lanes : assert (lanes_o != '0);
+    a_page : assert (next_addr_o[31:PageW] == addr_i[31:PageW]);
+    a_wrap_block :
+    assert ((burst_i != BurstWrap) ||
+                           ((next_addr_o[PageW-1:0] & ~wrap_mask) ==
+                            (addr_i[PageW-1:0] & ~wrap_mask)));
+  end
+`endif
+
 endmodule

@@ -60,4 +60,22 @@ module od_axi_burst_check
                     ((burst_i == BurstWrap) && !(wrap_len_ok && wrap_aligned)) ||
                     ((burst_i == BurstFixed) && !fixed_len_ok);
 
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+`ifdef OD_ASSERT_ON
+  // The page check against the burst's byte count in 32 bits (start aligned to the size plus
+  // (len + 1) transfers must not pass the 4 KB page), and a refused size never served.
+  logic [PageW-1:0] start_aligned;
+  int unsigned      page_end;
+
+  assign start_aligned = addr_i & ~size_mask;
+  assign page_end = 32'(start_aligned) + ((32'(len_i) + 32'd1) << size_eff);
+
+  always_comb begin
+    a_page_rule : assert (!size_ok || (crosses_page == (page_end > 32'd4096)));
+    a_size_refused : assert (size_ok || refuse_o);
+  end
+`endif
+
 endmodule
