@@ -463,6 +463,18 @@ Weaknesses:
   corners.
 - The replay path of the commit unit is kept but never used (no load replays).
 - `lsu_cross` fills 7,966 bytes of the 8 KB sensor-hub ITCM.
+- An ITCM load's request in E2 is gated by the PMP check of the registered E2 address, so a
+  compare result reaches the ITCM macro's request and the port's address select in its cycle
+  (met in `make synth`: no failing path through od_ext_access but into the align unit); the
+  divider and the FP divide and square-root unit start on the E1 kill of their cycle.
+- Modules past about 600 lines of logic: od_tcm (806 with ECC), od_core (753), od_fetch (658),
+  od_top (637), od_icache (616), od_align (608); the ECC logic of od_tcm should move into a
+  module of its own. od_decoder_dsp has no assertion section.
+- Written twice: the squashed-divide tag and replay logic of od_div and od_fpu_divsqrt (one
+  protocol, two units), and the per-slot classification of od_trace_encoder.
+- Tests never run against a fault on a copy of the RTL: `fe_target_exact`, `lb_itcm_refill`,
+  `dbg_step_loops`, `irq_div_period10`, `timing_sb_merge`, `timing_q31x`; the new assertion
+  sections of od_axi_burst, od_axi_burst_check and od_secded_enc were not shown to fire.
 
 ## Repository
 
