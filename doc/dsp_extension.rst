@@ -209,7 +209,8 @@ CSR access and saving:
 - ``DSPFLAGS`` (``0x801``): [7:0] f0..f7 (bit i = fi); for k = 0..3: [8 + 3k] Z(ak),
   [9 + 3k] N(ak), [10 + 3k] V(ak); [31:20] read 0, writes ignored.
 - ``DSPXV`` (``0x802``): [k] V(xk) for k = 1..31; [0] reads 0, writes ignored. A write
-  changes only V; Z(xk) and N(xk) follow xk's value.
+  changes only V; Z(xk) and N(xk) follow xk's value. A CSR instruction on ``DSPXV`` that also
+  writes rd writes rd last, so V(rd) = 0.
 - A shadow-stack frame (shadow-stack chapter) saves the static flags, the accumulator flags
   and ``DSPSTAT.SV`` (word 9, ``DSPFLAGS`` layout with SV in bit 20) and V of x1..x31 (word
   18, ``DSPXV`` layout); MRET restores them. Z(xk) and N(xk) are state of the registers: a
@@ -1352,9 +1353,9 @@ Defined behaviour (normative)
        it whatever its position in the fetch line.
    * - straddling last instruction
      - a 32-bit last instruction that starts in the last halfword of a fetch line (address
-       bits [2:1] = 3) executes correctly, but the front end cannot take the back edge from
-       that line: each back edge costs a mispredict (3 cycles). Place such bodies with
-       ``.balign`` to keep the back edge free.
+       bits [2:1] = 3) executes correctly; once the loop unit has recorded its length, each
+       back edge costs 0 cycles, like any other (timing chapter, "Hardware loops", row "32-bit last
+       instruction straddling two fetch lines").
    * - control transfer as the last instruction
      - a branch, JAL, JALR, ECALL, EBREAK, MRET, WFI, FENCE.I or LP.SETUP at ``LPENDk`` of an
        active loop executes; a taken branch or jump wins over the back edge, and the count

@@ -133,7 +133,7 @@ The slave never waits on the master port.
   cycle after it. The slave runs on ``rst_ni`` synchronized (released two ``clk_i`` edges
   after ``rst_ni`` rises) and raises READY one edge later, so a master on the SoC's reset
   that raises VALID from the first edge after ``rst_ni`` rises (the earliest the AMBA AXI
-  protocol specification, "Reset", allows) keeps it until the third edge; no handshake
+  protocol specification, "Reset", allows) keeps it until the fourth edge; no handshake
   completes in reset. When ``rst_ni`` is asserted while the master is not in reset, every
   transaction in flight is lost: the master must be reset with the slave, or stop issuing
   and drain first.
@@ -242,7 +242,7 @@ edge after ``rst_ni`` rises, the debug domain on the second ``dbg_clk_i`` edge a
 not (the TCMs keep their contents through a reset). The outputs' values in reset are in the
 port table. The two domains may be reset independently; the debug unit answers APB accesses
 with PSLVERR while the core domain is in reset. After ``rst_ni`` rises, the core waits for
-``fetch_enable_i``; the AXI slave port takes its first handshake on the third ``clk_i`` edge
+``fetch_enable_i``; the AXI slave port takes its first handshake on the fourth ``clk_i`` edge
 (AXI slave port, reset rule). A reset of the core domain loses every AXI transaction in
 flight on both ports: reset the SoC's masters and slaves on those ports with it.
 
@@ -292,7 +292,7 @@ Boot sequence
 #. Hold ``rst_ni`` and ``dbg_rst_ni`` low; drive ``boot_addr_i`` (normally ``0x8000_0000``,
    the ITCM base) and ``fetch_enable_i`` = 0.
 #. Release the resets. The core stays idle; the AXI slave port takes handshakes from the
-   third ``clk_i`` edge after ``rst_ni`` rises.
+   fourth ``clk_i`` edge after ``rst_ni`` rises.
 #. Load the program through the AXI slave port: ``.text`` into the ITCM, data into X DTCM
    and ``.ydata`` into Y DTCM (INCR bursts, 64-bit beats). Wait for every B response.
 #. Drive ``fetch_enable_i`` = 1 (registered at the boundary, one cycle at boot). The first

@@ -275,7 +275,7 @@ instructions. "Status" gives the build step that adds the CSR.
    * - ``0x306``
      - ``mcounteren``
      - M
-     - [0] CY, [2] IR
+     - [0] CY, [2] IR, [K] HPMK for K = 3 .. 2 + ``Cfg.hpm_counters``
      - base core
    * - ``0x310``
      - ``mstatush``

@@ -77,7 +77,8 @@ CSRs: base core
    * - ``mcounteren`` ``0x306``
      - 0
      - RW
-     - [0] CY (U may read ``cycle(h)``), [2] IR (U may read ``instret(h)``)
+     - [0] CY (U may read ``cycle(h)``), [2] IR (U may read ``instret(h)``), [K] HPMK for
+       K = 3 .. 2 + ``Cfg.hpm_counters`` (U may read ``hpmcounterK(h)``)
    * - ``mstatush`` ``0x310``
      - 0
      - RO value

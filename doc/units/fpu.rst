@@ -155,9 +155,8 @@ Flags: the FP instruction retiring in W ORs ``out_fflags_o`` into ``fflags`` at 
 the cycle, in program order; a CSR instruction never shares W with it (it issues alone), so
 a CSR read of ``fflags`` sees every older FP instruction's flags.
 
-``mstatus.FS`` is not implemented: the FPU is always enabled, FS reads as 0 and writes to it
-are ignored, in the RTL and in the reference model alike. The start-up code still sets FS,
-so the same programs run on instruction-set simulators that implement it.
+``mstatus.FS`` enables the FPU as the registers chapter states (reset 0: F instructions are
+illegal while FS is Off); the start-up code sets it.
 
 State
 =====

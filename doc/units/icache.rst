@@ -120,7 +120,8 @@ and the BIU flush are not used.
        invalidated the line)
    * - ``f2_consume_i``
      - F2 takes its word this cycle (fetch's ``f2_live`` for an AXI line); the F2 slot is
-       free for the lookup of the same cycle
+       free for the lookup of the same cycle. It is 1 in every cycle with ``f2_present_o`` =
+       1 and ``flush_i`` = 0 (F1 takes a line only with room for it)
    * - ``fence_i_i``
      - FENCE.I: every valid bit is cleared at the end of the cycle
    * - ``csr_we_i``, ``csr_addr_i[11:0]``, ``csr_wdata_i``, ``csr_rdata_o``
@@ -235,7 +236,8 @@ Maintenance
 * A lookup in the cycle of an invalidate sees the state before it. A refill in flight whose
   line is invalidated (all, by its address, or by its set and way) is written but stays
   invalid, and lookups no longer hit the fill buffer; an F2 word waiting for its beat still
-  receives it.
+  receives it. A refill that starts in the cycle of an invalidate may become valid or stay
+  invalid.
 
 Registers
 =========

@@ -577,10 +577,12 @@ Register access
 ===============
 
 The load-store unit routes aligned 32-bit loads and stores to ``Cfg.periph_base`` (64 KB)
-to the controller's register port: a load requests in E1 and takes the data in E2 (the error
-response of an unmapped offset is a load access fault); a store bypasses the store buffer and
-writes from W when it commits (the register acts in the next cycle); a load waits in E1 while
-an older peripheral store is in E2 or W, so it reads the written value. A byte or halfword
+to the controller's register port: a load's request leaves from E2 or W (timing chapter,
+"Accesses outside the DTCMs") and the load returns the registers' values of the cycle after
+its request (the error response of an unmapped offset is a load access fault); a store
+bypasses the store buffer and writes from W when it commits (the register acts in the next
+cycle); a load's request leaves at the earliest two cycles after an older peripheral store's
+request, so it reads the written value. A byte or halfword
 access to the region is a load or store access fault; a misaligned word access a misaligned
 fault.
 

@@ -125,11 +125,13 @@ is sent as format 1 with no address (``branches`` = 0). An instruction emits at 
 payload of its own; a support packet may precede it (overflow marker) or follow it (end of
 qualification, loop resynchronization).
 
-Exception causes are not on the retirement interface (``intr_cause`` is 0 after an
-exception): the trap packet of an exception carries ``ecause`` 0 and ``tval`` 0 until the core
-adds the field ``trap_cause[5:0]`` (the mcause of the exception, valid with ``trap``) to
-``od_rvfi_t``. The decoder rebuilds the instruction flow without it. Shadow-stack overflow and
-refill traps are exceptions and are traced as such.
+Exception causes are not on the retirement interface: ``intr_cause`` is 0 after an exception
+other than the shadow-stack overflow, and the trap packet of such an exception carries
+``ecause`` 0 and ``tval`` 0 until the core adds the field ``trap_cause[5:0]`` (the mcause of
+the exception, valid with ``trap``) to ``od_rvfi_t``. The decoder rebuilds the instruction
+flow without it. The first handler instruction after a shadow-stack overflow exception has
+``intr`` = 1 with the cause of the interrupt it replaced (trap-unit page, retirement port), so
+the encoder traces that entry as that interrupt; a refill is traced as an exception.
 
 Loop rule
 =========
@@ -242,7 +244,8 @@ of the read-only registers answer ``reg_err_o``.
    * - 0x04
      - ``TRACE_STATUS``
      - RO/W1C
-     - [0] ACTIVE (qualified); [1] OVERFLOW (sticky, write 1 clears); [2] WRAPPED (sticky,
+     - [0] ACTIVE: the qualification of the last classified instruction (it keeps its value
+       after EN is cleared until another instruction is classified); [1] OVERFLOW (sticky, write 1 clears); [2] WRAPPED (sticky,
        write 1 clears); [3] FULL (stop-when-full buffer full)
    * - 0x08
      - ``TRACE_SYNC``
@@ -280,7 +283,8 @@ of the read-only registers answer ``reg_err_o``.
        (wrapping) and, in stop-when-full mode, frees that entry
 
 ``start_i`` and ``stop_i`` are one-cycle pulses (a breakpoint or watchpoint match of the debug
-unit; integration). The qualification of an instruction is EN, the start/stop state, the
+unit; integration); a pulse in cycle t acts on the instructions presented on ``rvfi_i`` from
+cycle t on (they are classified in the next cycle). The qualification of an instruction is EN, the start/stop state, the
 privilege filter and the address filter, taken at the instruction; the first qualified
 instruction carries a support packet (``qual_status`` ``no_change``) and a start packet, and
 the last qualified instruction before an unqualified one is reported with its address and a
