@@ -230,7 +230,13 @@ Clocks
 
 The two clocks are asynchronous. Clock gating cells, where used, are ``od_clk_gate``.
 Synthesis constraints are in ``syn/od_top.sdc``; every port has an input or output delay, and
-the crossings below are the only paths between the domains.
+the crossings below are the only paths between the domains. Setup: the SoC side of a port
+takes 30% of its clock's period (maximum input and output delay). Hold: the hold budget is
+25 ps at the fast corner: an output of the core complex changes no earlier than 25 ps after
+its clock edge (minimum output delay of the 50 ps clock uncertainty less 25 ps, so the
+uncertainty is counted once, on the receiving side), and an input is timed for hold with the
+SoC's signal changing 25 ps after the edge (minimum input delay 25 ps). The SoC's side of each
+port must meet the same budget.
 
 Resets
 ======
@@ -536,9 +542,14 @@ Makefile) and one SDC (``syn/pnr.sdc``). Sizes from a hierarchical synthesis of
      - 13,800
      - not laid out
 
-The SDC gives every port of a unit a delay of 30% of its clock's period: the share of a
-unit-to-unit path that the other unit and the top-level wiring take, the same share that
-``od_top.sdc`` gives the SoC side. Ports are driven by a ``BUFx2`` cell and loaded with 3 fF;
+The SDC gives every port of a unit a maximum delay of 30% of its clock's period: the share of
+a unit-to-unit path that the other unit and the top-level wiring take, the same share that
+``od_top.sdc`` gives the SoC side. For hold, every port has the 25 ps hold budget of
+``od_top.sdc`` (minimum input delay 25 ps; minimum output delay 25 ps, the clock uncertainty
+less the budget): each unit's outputs change no earlier than 25 ps after the edge and each
+unit's inputs are timed with that arrival, so the two halves of a path between two units
+laid out separately, such as the core's E1 address into the TCM macros, compose into its hold
+check, with the top-level wiring adding delay only. Ports are driven by a ``BUFx2`` cell and loaded with 3 fF;
 the clocks carry 50 ps of uncertainty. The resets of a unit come from ``od_reset_sync`` and are
 timed (recovery and removal), except the paths into the debug unit's crossing-reset
 synchronizers, which are false; the interrupt sources go to ``od_sync`` first and their paths

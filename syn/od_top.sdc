@@ -5,6 +5,12 @@ set core_period 2500
 set dbg_period 10000
 # Share of the period that the SoC side of a port consumes, before and after the core.
 set io_share 0.3
+# Hold budget at the SoC boundary (integration chapter, "Timing constraints"): an output of the
+# core complex changes no earlier than hold_budget after the clock edge at the fast corner
+# (minimum output delay clk_uncertainty - hold_budget, the uncertainty counted on the receiving
+# side), and an input is timed for hold with the SoC's output changing hold_budget after the
+# edge (minimum input delay).
+set hold_budget 25
 
 create_clock -name core_clk -period $core_period [get_ports clk_i]
 create_clock -name dbg_clk -period $dbg_period [get_ports dbg_clk_i]
@@ -21,17 +27,21 @@ set async_inputs [get_ports {rst_ni dbg_rst_ni irq_i*}]
 set core_inputs [delete_from_list [all_inputs -no_clocks] [concat $dbg_ports $async_inputs]]
 set core_outputs [delete_from_list [all_outputs] $dbg_ports]
 
-set_input_delay [expr {$core_period * $io_share}] -clock core_clk $core_inputs
-set_output_delay [expr {$core_period * $io_share}] -clock core_clk $core_outputs
-set_input_delay [expr {$dbg_period * $io_share}] -clock dbg_clk \
-  [get_ports {apb_req_i*}]
-set_output_delay [expr {$dbg_period * $io_share}] -clock dbg_clk \
+set_input_delay -max [expr {$core_period * $io_share}] -clock core_clk $core_inputs
+set_output_delay -max [expr {$core_period * $io_share}] -clock core_clk $core_outputs
+set_input_delay -min $hold_budget -clock core_clk $core_inputs
+set_output_delay -min [expr {$clk_uncertainty - $hold_budget}] -clock core_clk $core_outputs
+set_input_delay -max [expr {$dbg_period * $io_share}] -clock dbg_clk [get_ports {apb_req_i*}]
+set_output_delay -max [expr {$dbg_period * $io_share}] -clock dbg_clk [get_ports {apb_resp_o*}]
+set_input_delay -min $hold_budget -clock dbg_clk [get_ports {apb_req_i*}]
+set_output_delay -min [expr {$clk_uncertainty - $hold_budget}] -clock dbg_clk \
   [get_ports {apb_resp_o*}]
 
 # Asynchronous inputs: the resets are asserted asynchronously and released through
 # od_reset_sync; the interrupt sources are sampled through od_sync. Their input delays are
 # given for the flow's port checks, and the paths to the first synchronizer flop are false.
-set_input_delay [expr {$core_period * $io_share}] -clock core_clk $async_inputs
+set_input_delay -max [expr {$core_period * $io_share}] -clock core_clk $async_inputs
+set_input_delay -min $hold_budget -clock core_clk $async_inputs
 set_false_path -from $async_inputs
 set_driving_cell -lib_cell $port_driver -pin Y [all_inputs -no_clocks]
 set_load $port_load [all_outputs]

@@ -11,6 +11,15 @@ set dbg_period 10000
 # are registered on at least one side, so the other side keeps the rest.
 set io_share 0.3
 
+# Hold budget of a port between units: a unit's output changes no earlier than hold_budget
+# after the clock edge at the fast corner, and its neighbour's input is timed for hold with that
+# arrival. The two checks compose into the hold check of the whole path (with the clock
+# uncertainty counted once, on the receiving side), so a path between two units laid out
+# separately is timed for hold by the pair: outputs get a minimum output delay of
+# clk_uncertainty - hold_budget (the hold check then asks for an arrival of at least
+# hold_budget), inputs a minimum input delay of hold_budget.
+set hold_budget 25
+
 # Clock tree and jitter margin, and the drive and load of a port: a unit's inputs are driven
 # and its outputs loaded by ordinary cells of the neighbouring unit.
 set clk_uncertainty 50
@@ -44,11 +53,15 @@ if {[llength $dbg_outputs] > 0} {
 
 # The resets rst_ni and dbg_rst_ni of a unit come from the od_reset_sync flops of od_top and are
 # released synchronously: they are timed like data (recovery and removal).
-set_input_delay [expr {$core_period * $io_share}] -clock core_clk $core_inputs
-set_output_delay [expr {$core_period * $io_share}] -clock core_clk $core_outputs
+set_input_delay -max [expr {$core_period * $io_share}] -clock core_clk $core_inputs
+set_output_delay -max [expr {$core_period * $io_share}] -clock core_clk $core_outputs
+set_input_delay -min $hold_budget -clock core_clk $core_inputs
+set_output_delay -min [expr {$clk_uncertainty - $hold_budget}] -clock core_clk $core_outputs
 if {$has_dbg} {
-  set_input_delay [expr {$dbg_period * $io_share}] -clock dbg_clk $dbg_inputs
-  set_output_delay [expr {$dbg_period * $io_share}] -clock dbg_clk $dbg_outputs
+  set_input_delay -max [expr {$dbg_period * $io_share}] -clock dbg_clk $dbg_inputs
+  set_output_delay -max [expr {$dbg_period * $io_share}] -clock dbg_clk $dbg_outputs
+  set_input_delay -min $hold_budget -clock dbg_clk $dbg_inputs
+  set_output_delay -min [expr {$clk_uncertainty - $hold_budget}] -clock dbg_clk $dbg_outputs
 }
 set_driving_cell -lib_cell $port_driver -pin Y [all_inputs -no_clocks]
 set_load $port_load [all_outputs]
@@ -56,7 +69,8 @@ set_load $port_load [all_outputs]
 # The interrupt sources have no phase relation to clk_i; their path to the first synchronizer
 # flop is false. The input delay is given for the flow's port checks.
 if {[llength $async_inputs] > 0} {
-  set_input_delay [expr {$core_period * $io_share}] -clock core_clk $async_inputs
+  set_input_delay -max [expr {$core_period * $io_share}] -clock core_clk $async_inputs
+  set_input_delay -min $hold_budget -clock core_clk $async_inputs
   set_false_path -from $async_inputs
 }
 
