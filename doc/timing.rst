@@ -555,16 +555,19 @@ access's E1 cycle *t*: E2 is *t* + 1, the first W cycle *t* + 2.
 Issue. No external access is speculative. A load's request leaves in its E2 cycle when
 nothing older can still flush it, which E2 knows from flops: no W instruction has an
 exception, replays, is a CSR, system or loop-unit instruction, has a watchpoint hit or is a
-store outside the DTCMs; the older instruction of its own pair has no exception; the
-interrupt controller presents no request (its registered request) and no debug halt is
-requested. PMP is checked on the registered E2 address before the request leaves: a denied
-access never leaves and takes its precise access fault at W. Otherwise the request leaves
-from the W registers, in the first W cycle in which the same conditions hold (at W the
-access is the oldest instruction once the older instruction of its pair has retired). An
-interrupt request holds a W load back in its first W cycle only, in which the entry is taken
-before it; should the trap unit not take an entry then (the forward-progress rule after a
-return to a cancelled divide), the load's request leaves in the next cycle instead of
-waiting for the entry.
+store outside the DTCMs; the older instruction of its own pair has no exception; no
+interrupt entry can be taken (the controller presents a request, ``mie.MEIE`` = 1,
+``mstatus.MIE`` = 1 or the core in U mode, the debug unit does not mask interrupts, and no
+handler's trap state is saved: the trap unit's entry condition without its W boundary, all
+from flops) and no debug halt is requested. PMP is checked on the registered E2 address
+before the request leaves: a denied access never leaves and takes its precise access fault
+at W. Otherwise the request leaves from the W registers, in the first W cycle in which the
+same conditions hold (at W the access is the oldest instruction once the older instruction
+of its pair has retired). In every W cycle in which an interrupt entry can be taken, the
+entry is taken before the load, which has not left (the entry does not wait for it); in
+every W cycle with a debug halt request, the halt's flush (or an entry of that cycle) takes
+the load out of W. So a request never leaves in the cycle of an entry or halt taken before
+its load.
 
 Wait. An external load waits at W until its data is in the W register: the W register loads
 the data in the cycle the port presents it (from the port's response flop), and the load
@@ -642,13 +645,15 @@ next cycle). A store's error response raises the imprecise bus-error interrupt (
      - 3 cycles, as every mispredict: the access is squashed in D or E1, before its request
    * - interrupt entry or debug halt with an external access in E2 or W
      - taken before an access whose request has not left (``mepc`` or the halted pc is the
-       access's pc). An issued load from memory (the ITCM, AXI memory) is abandoned: the
-       entry or halt is taken as if it had not left, its data is dropped when it comes, and
-       it runs again after the return. An issued load from device memory (the peripheral
-       region, AXI device memory) is performed once and waited for: the entry is taken in
-       the cycle it retires, at most 1 cycle later for a peripheral load (inside the entry
-       bound) and, for an AXI device load, after its bus latency, at most ``BUSTO`` + 2
-       cycles after its grant
+       access's pc), in the first cycle in which the entry or halt can be taken: the request
+       is held back in that cycle, so it is never granted in it, and the access is performed
+       once after the return. An issued load from memory (the ITCM, AXI memory) is
+       abandoned: the entry or halt is taken as if it had not left, its data is dropped when
+       it comes (never given to a later load), and it runs again after the return. An
+       issued load from device memory (the peripheral region, AXI device memory) is
+       performed once and waited for: the entry is taken in the cycle it retires, at most 1
+       cycle later for a peripheral load (inside the entry bound) and, for an AXI device
+       load, after its bus latency, at most ``BUSTO`` + 2 cycles after its grant
 
 At most one external load is in flight; an abandoned AXI load whose data is still to come
 does not hold its read credit from the next load, whose data the bus interface unit tells

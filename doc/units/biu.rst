@@ -95,25 +95,31 @@ Integration in this release
        line is requested in the same cycle. An error response marks the line faulting
        (instruction access fault, ``mtval`` the pc). Lines read over AXI never fill the loop
        buffer.
-   * - load (``od_lsu``)
-     - requested from E1 once no AXI store is in E2, W or waiting for its grant and no
-       earlier read is outstanding; E1 holds until the response, which is captured in a
-       register (E1 advances in the cycle after ``rvalid``); E2 aligns the captured beat. An
-       error is a precise load access fault (``mtval`` the address). A load squashed while its
-       read is outstanding (an older exception, a mispredict, an interrupt entry) is not
-       waited for: its read completes on AXI, the response is dropped and the load is executed
-       again later, so reads of AXI addresses may be repeated
-   * - store (``od_lsu``)
-     - bypasses the store buffer: one AXI store at a time between E1 and its grant (a second
-       one waits in E1); posted to the unit when it commits at W and held in a register until
-       granted. The bus-error event ``bus_err_o`` is connected to a signal of ``od_top``
+   * - load (``od_ext_access``)
+     - requested from the core's E2 registers, or from its W registers, once nothing older
+       can flush the load, no interrupt entry can be taken and no debug halt is requested
+       (all from flops), after the write queue's AXI stores; at most one data read is
+       outstanding. The response, one cycle after the R handshake, is loaded into the W
+       register and the load retires in the next cycle. An error is a precise load access
+       fault (``mtval`` the address). A load's request never leaves in the cycle an
+       interrupt entry or a halt is taken before the load, so every granted read belongs to
+       the load in W: a read from device memory, once granted, is waited for and performed
+       once (an entry or halt waits for it); a read from memory may be abandoned by an entry
+       or a halt after its grant (``data_abandon_i`` one cycle later), its beat is dropped
+       when it comes and never given to a later load, and the load runs again after the
+       return, which reads that memory address again
+   * - store (``od_ext_access``)
+     - bypasses the store buffer: retires at W into the core's write queue
+       (``Cfg.wq_entries`` entries), which drains to the unit in program order, one store per
+       write grant. The bus-error event ``bus_err_o`` is connected to a signal of ``od_top``
        that waits for the interrupt controller's input; ``od_top`` keeps the top-level
        ``bus_error_o`` as a sticky copy (set by the first event, cleared by reset only)
    * - ordering
-     - an AXI load waits until every older AXI store is granted; the unit holds a data read
-       until no write is outstanding. FENCE and FENCE.I issue only when no AXI store is in
-       flight and every B response has returned (``wr_pending_o`` low), so a program that
-       writes code into AXI memory runs it after FENCE.I
+     - an AXI load's request waits while the write queue holds an AXI store; the unit then
+       applies the protocol's read ordering against the writes awaiting B. FENCE and FENCE.I
+       issue only when the write queue is empty and every B response has returned
+       (``wr_pending_o`` low), so a program that writes code into AXI memory runs it after
+       FENCE.I
    * - privilege
      - the requests are ``od_biu_req_t`` (``od_tcm_req_t`` and ``priv_m``). ``od_top`` takes
        ``priv_m`` from the core: for fetch the current mode, for data the load and store

@@ -248,9 +248,15 @@ The request is taken in a W cycle when all of these hold: ``irq_valid`` from the
 ``mie.MEIE`` = 1, ``mstatus.MIE`` = 1 or the core in U mode, no exception in W and no MRET in
 W (an MRET of an interrupt handler tail-chains instead, section "Return, tail-chaining,
 refill"), no handler trap state saved (``SAVED`` = 0: no overflow, refill or handler exception
-being handled, section "Exceptions inside a handler"), no access outside the TCMs issued and held at W, and an instruction has
+being handled, section "Exceptions inside a handler"), no load from device memory issued
+and waited for at W and no store waiting at W for the write queue, and an instruction has
 retired since reset. While an entry is under way (its handler's first instruction has not
-retired) a request is taken as a re-vector of that entry (section "Late arrival").
+retired) a request is taken as a re-vector of that entry (section "Late arrival"). The
+conditions other than those on W (``od_trap``'s ``entry_ok``, from flops) also hold back
+the request of every external load in E2 and W (timing chapter, "Accesses outside the
+DTCMs"): with such a load in W that has not left, W is a boundary, so every cycle with
+``entry_ok`` takes the entry before the load, and no load's request is granted in the cycle
+of an entry taken before it.
 
 .. list-table::
    :header-rows: 1
@@ -265,7 +271,11 @@ retired) a request is taken as a re-vector of that entry (section "Late arrival"
        left). A CSR instruction, FENCE, FENCE.I or a loop-unit instruction (LP.SETUP,
        LB.LOCK, LB.UNLOCK) in W does not delay the entry: the interrupt is taken before it,
        it does not retire (no CSR is written, no loop set up) and it is replayed after the
-       return (``mepc`` = its pc). A WFI in W retires with the entry (section "Sleep"). An
+       return (``mepc`` = its pc). Nor does an external load in W whose request has not
+       left, or that reads memory (the ITCM, AXI memory): the interrupt is taken before it,
+       it does not retire (an issued load's data is dropped when it comes) and it runs
+       again after the return (``mepc`` = its pc). A WFI in W retires with the entry
+       (section "Sleep"). An
        instruction in W that takes an exception (ECALL, EBREAK, an illegal CSR access) is
        taken first, with ``MIE`` = 0 in its handler
    * - E2

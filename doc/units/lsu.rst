@@ -157,7 +157,10 @@ reads the registers of the PLXY two pairs earlier and pairs with the PLXY that r
 Accesses outside the DTCMs (peripheral region: 32-bit only; ITCM and AXI: any size,
 aligned; not PLXY) follow the memory attributes of the programmer's model and the timing
 chapter's "Accesses outside the DTCMs": a load's request leaves from E2 or W once nothing
-older can flush it, never speculatively; an issued device load is never repeated; the load
+older can flush it, never speculatively, and never in a cycle in which an interrupt entry or
+a debug halt can be taken before it (``od_ext_access`` holds it back on the trap unit's entry
+condition and the halt request, both from flops), so a grant and an abandon never share a
+cycle; an issued device load is never repeated; the load
 waits at W until its response is in the W register and retires in the next cycle. An AXI
 read error, a data-read timeout or a peripheral error is a precise load access fault at the
 load (mtval its address); an AXI write error is the imprecise bus error. Stores retire at W:
@@ -325,7 +328,10 @@ delays; no placement or wires; indicative only): 244 um2; worst setup slack -49.
 ABC's mapping alone, on a path from a write-queue pointer flop whose fanout (the read
 multiplexer of the queue's entries) is not buffered; +2021.0 ps after OpenROAD's
 ``repair_design -pre_placement`` with a maximum fanout of 16. Every port decision of the unit
-comes from its flops and the E2 and W registers; its grants only load flops.
+comes from its flops and the E2 and W registers; its grants only load flops. The RTL with
+the W load's request held on the trap unit's entry condition (``syn/unit_timing.sh
+od_ext_access`` with ``od_pkg`` and ``od_fifo``, the flow above with ``repair_design``): 244
+um2, worst setup slack +2006.9 ps, on a path from a write-queue count flop.
 
 
 Unit synthesis of ``od_core`` at npu-control (the stock flow's synthesis as ``make synth``,

@@ -97,14 +97,18 @@ A load or store outside the DTCMs (peripheral region, ITCM, AXI master port) is 
 issue condition from flops: ``e2_issue_ok`` lets an E2 load's request leave when no W
 instruction has an exception, replays, is a CSR, system or loop-unit instruction, has a
 watchpoint hit or is an external store, the older E2 instruction of the pair has no
-exception, no interrupt request is presented that an entry would take (the controller's
-request, ``mstatus.MIE`` and ``mie.MEIE``, not masked by the debug unit) and no debug halt
+exception, no interrupt entry can be taken (``irq_req``: the trap unit's entry condition
+without its W boundary, from flops: the controller's request, ``mie.MEIE``, ``mstatus.MIE`` or
+U mode, not masked by the debug unit, no handler's trap state saved) and no debug halt
 request waits; ``w_issue_ok`` (no debug halt request) lets a W load's request leave, which
-an interrupt request holds back in the load's first W cycle only (``od_ext_access``: the
-entry is taken before the load in that cycle unless the trap unit's forward-progress rule
-defers it, and the load must not wait for a deferred entry). PMP's
-check of the registered E2 address gates the E2 request. A grant only sets the port's
-pending flop. An interrupt entry is taken before a W load that has not left, or that has
+``od_ext_access`` also holds back in every cycle with ``irq_req``. Neither hold waits for
+an entry or a halt: with a W load that has not left, W is a boundary at which the trap unit
+takes the entry in every cycle with ``irq_req`` (asserted in ``od_commit``), and a halt
+request takes the load out of W in its first cycle; an E2 load that is held moves on to W
+(E2 never stalls). So a load's request is never granted in the cycle an entry or a halt is
+taken before it (asserted in ``od_ext_access``), and an E2 load whose request may leave is
+never flushed in that cycle (asserted in ``od_stage_w``). PMP's check of the registered E2
+address gates the E2 request. A grant only sets the port's pending flop. An interrupt entry is taken before a W load that has not left, or that has
 left and reads memory (the ITCM, AXI memory): the load is abandoned (``od_commit`` treats it
 as a CSR instruction before which an entry is taken: it does not retire and ``mepc`` is its
 pc), and the bus interface unit drops its late data. A debug halt request takes the same

@@ -10,13 +10,14 @@
 // instruction go to fflags; frm_o is the rounding mode. Interrupts (od_trap): an entry is taken
 // after this cycle's retiring instructions, or before a CSR, system or loop-unit instruction or an
 // abandonable external load in W (which then does not retire and runs again), when W holds no
-// exception, MRET or waiting device load; it flushes like a trap, as does a re-vector. An MRET of a
-// handler pops the shadow stack or tail-chains; one that finds every frame spilled traps with
-// EXC_SHADOW_OVERFLOW (mtval 1). entry_o reports an entry. WFI retires when an external interrupt
-// is pending and enabled (irq_pending_i or the request, mie.MEIE) or a debug halt is requested;
-// until then it holds W (w_hold_o; its first waiting cycle flushes after it) and sleeping_o, a
-// flop, stalls E1. dbg_exec_i (an injected W instruction): no counter, trap-unit or flush effect;
-// MRET is illegal; an exception takes no trap and is reported on dbg_exc_o with its cause.
+// exception, MRET or waiting device load (irq_req_o, flops: such a boundary takes the request); it
+// flushes like a trap, as does a re-vector. An MRET of a handler pops the shadow stack or
+// tail-chains; one that finds every frame spilled traps with EXC_SHADOW_OVERFLOW (mtval 1). WFI
+// retires when an external interrupt is pending and enabled (irq_pending_i or the request,
+// mie.MEIE) or a debug halt is requested; until then it holds W (w_hold_o; its first waiting cycle
+// flushes after it) and sleeping_o, a flop, stalls E1. dbg_exec_i (an injected W instruction): no
+// counter, trap-unit or flush effect; MRET is illegal; an exception takes no trap and is reported
+// on dbg_exc_o with its cause.
 module od_commit
   import od_pkg::*;
   import od_core_pkg::*;
@@ -46,7 +47,7 @@ module od_commit
   input  logic                 ext_stale_i,
   input  logic                 dbg_halt_pend_i,  // a debug halt request waits (flops)
   output logic                 ext_abandon_o,    // the load leaves W without retiring
-  output logic                 irq_en_o,         // mstatus.MIE and mie.MEIE (flops)
+  output logic                 irq_req_o,        // a boundary of W takes an entry (flops)
   output logic [15:0]          busto_o,          // BUSTO: data-read timeout in cycles
   // retirement
   output logic [NUM_SLOTS-1:0] retire_o,
@@ -257,6 +258,7 @@ module od_commit
   logic [NUM_SLOTS-1:0]  retire_run;  // retirement of the program's instructions
   logic                  retire_any;
   logic                  irq_take;
+  logic                  irq_req;
   logic                  irq_ovf;
   logic                  revector;
   logic                  dec_retire;
@@ -341,6 +343,7 @@ module od_commit
     .flush_pc_i         (lp_flush_i ? lp_flush_pc_i : flush_pc_o),
     .dbg_resume_i       (dbg_resume_i),
     .dbg_resume_pc_i    (dbg_resume_pc_i),
+    .entry_ok_o         (irq_req),
     .irq_take_o         (irq_take),
     .irq_ovf_o          (irq_ovf),
     .revector_o         (revector),
@@ -473,7 +476,7 @@ module od_commit
     .dsp_wdata_o   (dsp_wdata_o)
   );
 
-  assign irq_en_o = mstatus_mie && meie;
+  assign irq_req_o = irq_req;
   assign retire_o = retire;
   assign trapped_o = trapped;
   assign trap_o = trap;
@@ -506,6 +509,15 @@ module od_commit
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(dbg_exec_i && mret)));
   a_dbg_no_trap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(dbg_exec_i && csr_trap)));
+  // An abandonable external load never waits for an entry: in every cycle irq_req_o holds its
+  // request back, the entry is taken before it (boundary_ok is 1 with such a load in W).
+  a_entry_before_ext :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!(irq_req && ext_abandonable_i) || (kill && ext_abandon_o)));
+  // Nor does it wait for a halt: a halt request takes it out of W in every cycle it is held.
+  a_halt_before_ext :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!(dbg_halt_pend_i && ext_abandonable_i && !dbg_exec_i) || ext_abandon_o));
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -143,8 +143,7 @@ module od_core
   logic                 wq_empty;
   logic                 wr_pending;     // a store outside the DTCMs is queued or awaits B
   logic [Cfg.dbg_watchpoints-1:0] w_wp_pend;
-  logic                 irq_en;
-  logic                 irq_req;
+  logic                 irq_req;        // a boundary of W takes an interrupt entry (flops)
   logic                 dbg_halt_pend;
   logic [NUM_SLOTS-1:0] mispredict;
   logic [NUM_SLOTS-1:0] refetch;
@@ -541,13 +540,12 @@ module od_core
     .w_hold_o           (w_hold),
     .e2_issue_ok_i      (e2_issue_ok),
     .w_issue_ok_i       (w_issue_ok),
-    .irq_req_i          (irq_req),
     .ext_e2_wait_o      (ext_e2_wait),
     .ext_w_wait_o       (ext_w_wait),
     .ext_entry_wait_o   (ext_entry_wait),
     .wq_empty_o         (wq_empty),
     .w_wp_pend_o        (w_wp_pend),
-    .irq_en_o           (irq_en),
+    .irq_req_o          (irq_req),
     .dbg_halt_pend_i    (dbg_halt_pend),
     // register-file writes
     .rf_we_o            (rf_we),
@@ -636,11 +634,10 @@ module od_core
                            (w_reg[0].mem_wmask != 4'h0));
   // A store outside the DTCMs is pending while it is in E2 or W, queued or awaits its B
   // response (FENCE, FENCE.I, the store buffer's empty status and the debugger's idle wait for
-  // it). An interrupt request
-  // keeps an external load from leaving only when an entry can be taken (from flops).
+  // it). irq_req (od_trap, from flops): an interrupt request that a boundary of W takes; it
+  // keeps an external load's request from leaving in E2 and at W.
   assign wr_pending = biu_wr_pending_i || !wq_empty || ext_store_pend;
   assign serial_active = ext_entry_wait || sleeping_wait;
-  assign irq_req = irq_valid_i && irq_en && !dbg_irq_mask;
 
   // ------------------------------------------------------------------------------------------
   // Stall, kill, flush and redirect: W has priority over E1 (it is older)

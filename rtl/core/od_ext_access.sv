@@ -2,19 +2,20 @@
 //
 // Loads: the request leaves from the E2 registers when e2_issue_ok_i (nothing older can flush
 // it, from flops) and PMP allows the registered address, else from the W registers in the
-// first W cycle with w_issue_ok_i. A grant sets pend_q only. The response, registered by its
-// port (peripheral and ITCM: the cycle after the grant; AXI: one cycle after the R beat), is
-// presented on rsp_o in that cycle and loaded into the W register; done_q follows, and the load
-// retires from the W register in the next cycle. w_wait_o (flops) holds W until then. A load
-// the W stage abandons (abandon_i: interrupt entry or halt before it; memory loads only once
-// issued) clears pend_q; its late AXI data is dropped by the bus interface unit (biu_abandon_o,
-// a flop, one cycle later), an ITCM response is ignored. Stores: a peripheral store is written
-// from the W registers as it retires; an AXI or ITCM store enters the write queue
-// (Cfg.wq_entries) as it retires and waits at W while the queue is full. The queue drains in
-// order: an AXI store to the bus interface unit on a write grant, an ITCM store to the ITCM's
-// core port when its bank is not refused. Ordering: an ITCM load waits while the queue holds an
-// ITCM store, an AXI load while it holds an AXI store (the bus interface unit orders it behind
-// the writes awaiting B). e2_wait_o, w_wait_o: the E1 stall terms, from flops.
+// first W cycle with w_issue_ok_i and no w_irq_req_i. A grant sets pend_q only. The response,
+// registered by its port (peripheral and ITCM: the cycle after the grant; AXI: one cycle after
+// the R beat), is presented on rsp_o and loaded into the W register; done_q follows, and the
+// load retires from the W register in the next cycle. w_wait_o (flops) holds W until then. A
+// load the W stage abandons (abandon_i: an entry or halt taken before it, never in a cycle its
+// request may leave; memory loads only once issued) clears pend_q; its late AXI data is dropped
+// by the bus interface unit (biu_abandon_o, a flop, one cycle later), an ITCM one is ignored.
+// Stores: a peripheral store is written from the W registers as it retires; an AXI or ITCM
+// store enters the write queue (Cfg.wq_entries) as it retires and waits at W while the queue
+// is full. The queue drains in order: an AXI store to the bus interface unit on a write grant,
+// an ITCM store to the ITCM's core port when its bank is not refused. Ordering: an ITCM load
+// waits while the queue holds an ITCM store, an AXI load while it holds an AXI store (the bus
+// interface unit orders it behind the writes awaiting B). e2_wait_o, w_wait_o: the E1 stall
+// terms, from flops.
 module od_ext_access
   import od_pkg::*;
 #(
@@ -46,7 +47,7 @@ module od_ext_access
   input  logic [3:0]   w_be_i,
   input  logic [31:0]  w_wdata_i,
   input  logic         w_issue_ok_i,    // no halt request (flops)
-  input  logic         w_irq_req_i,     // an enabled interrupt request (flops)
+  input  logic         w_irq_req_i,     // a boundary of W takes an interrupt entry (flops)
   input  logic         priv_m_i,        // loads and stores in machine mode (AxPROT[0])
   input  logic         abandon_i,       // the W load leaves W without retiring (late)
   // pipeline
@@ -155,7 +156,6 @@ module od_ext_access
   logic        ld_ok;       // the ordering rules let the load's request out
   logic        wq_axi;      // the queue holds an AXI store
   logic        pstore_q;    // a peripheral store was requested in the last cycle
-  logic        w_tried_q;   // the W load waited unissued in the last cycle
 
   assign w_load = w_valid_i && !w_store_i && !done_q;
   // W holds an unissued load only with E2 empty (E1 stalls from its E2 cycle): one source.
@@ -170,10 +170,13 @@ module od_ext_access
   // the store is performed in the cycle after its request, and the interrupt controller's
   // effective priorities follow a pending-bit change one cycle later still.
   assign ld_ok = ld_periph ? !pstore_q : (ld_itcm ? (wq_itcm_q == '0) : !wq_axi);
-  // At W an interrupt request holds the load back in its first waiting cycle only: the entry
-  // is taken before it then, unless the trap unit cannot take one yet (its forward-progress
-  // rule after a cancelled divide), and the load must not wait for that entry.
-  assign ld_req = ld_ok && (from_w ? (w_issue_ok_i && !(w_irq_req_i && !w_tried_q)) :
+  // At W the load is held back in every cycle in which an entry or a halt can be taken before
+  // it (both decided from flops), so a grant and an abandon never share a cycle. The hold never
+  // waits for an entry: w_irq_req_i is the trap unit's own condition, and with this load in W
+  // (abandonable, no exception) every cycle with w_irq_req_i takes the entry and abandons the
+  // load (asserted in od_commit); every cycle without w_issue_ok_i (a halt request) takes the
+  // load out of W by the halt's flush or an entry (asserted in od_commit).
+  assign ld_req = ld_ok && (from_w ? (w_issue_ok_i && !w_irq_req_i) :
                             (e2_valid_i && !e2_store_i && !e2_pmp_fault_i && e2_issue_ok_i));
 
   always_comb begin
@@ -219,9 +222,7 @@ module od_ext_access
       done_q <= 1'b0;
       abandon_q <= 1'b0;
       pstore_q <= 1'b0;
-      w_tried_q <= 1'b0;
     end else begin
-      w_tried_q <= from_w && !abandon_i;
       pstore_q <= w_valid_i && w_store_i && w_periph_i;
       done_q <= rsp_o && !abandon_i;
       abandon_q <= abandon_i && pend_q && !w_periph_i && !w_itcm_i && !rsp_valid;
@@ -319,6 +320,13 @@ module od_ext_access
   // W holds an unissued load only with no E2 access to issue.
   a_one_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(from_w && e2_valid_i)));
+  // A load is never granted in a cycle in which it is abandoned: the port would keep a read
+  // that no load owns (a device read performed twice, a memory beat given to a later load).
+  a_no_gnt_abandon :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(ld_req && ld_gnt && abandon_i)));
+  // Only a load in W that has not left, or a load from memory, is abandoned.
+  a_abandon_allowed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!abandon_i || w_abandonable_o));
   // The write-queue ITCM count never exceeds the queue's usage.
   a_wq_itcm_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (wq_itcm_q <= wq_usage));

@@ -7,9 +7,9 @@
 // compare, a forwarded value, a grant) reaches it. External accesses: e2_issue_ok_o lets the
 // request of an E2 load leave when nothing older can flush it (from the W and E2 registers:
 // no W exception, replay, CSR, system or loop-unit instruction, watchpoint hit or external
-// store; no exception of the older E2 instruction; no enabled interrupt request; no debug
-// halt request), w_issue_ok_o the request of a W load (no halt request; od_ext_access holds
-// a W load back for an interrupt request in its first waiting cycle).
+// store; no exception of the older E2 instruction; no interrupt request that W would take; no
+// debug halt request), w_issue_ok_o the request of a W load (no halt request; od_ext_access
+// also holds a W load back in every cycle in which W takes an interrupt entry before it).
 // Redirect: a mispredict (or LP.SETUP) resolved by an E1 instruction in its first E1 cycle
 // redirects the front end in that cycle, whatever E1 waits for; the older E1 instruction wins
 // and kills the younger one; a flush from W (trap, interrupt, MRET, FENCE.I, refetching CSR
@@ -41,7 +41,7 @@ module od_pipe_ctrl
   input  od_ex_t                    w_i [NUM_SLOTS],
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                      w_wp_pend_i,    // a watchpoint hit of the W access
-  input  logic                      irq_req_i,      // an enabled interrupt request
+  input  logic                      irq_req_i,      // a boundary of W takes an entry (flops)
   input  logic                      dbg_halt_pend_i,
   output logic                      e2_issue_ok_o,
   output logic                      w_issue_ok_o,

@@ -60,13 +60,12 @@ module od_stage_w
   // external accesses: E2 issue condition and E1 stall terms (from flops)
   input  logic                 e2_issue_ok_i,
   input  logic                 w_issue_ok_i,
-  input  logic                 irq_req_i,        // an enabled interrupt request (flops)
   output logic                 ext_e2_wait_o,
   output logic                 ext_w_wait_o,
   output logic                 ext_entry_wait_o, // ... and an interrupt entry waits for it
   output logic                 wq_empty_o,
   output logic [Cfg.dbg_watchpoints-1:0] w_wp_pend_o,  // watchpoint hits of the W access
-  output logic                 irq_en_o,         // mstatus.MIE and mie.MEIE (flops)
+  output logic                 irq_req_o,        // a boundary of W takes an entry (flops)
   input  logic                 dbg_halt_pend_i,  // a debug halt request waits (flops)
   // register-file writes
   output logic                 rf_we_o    [W_RF_PORTS],
@@ -303,7 +302,7 @@ module od_stage_w
     .w_be_i          (w_reg_q[0].mem_wmask | w_reg_q[0].mem_rmask),
     .w_wdata_i       (w_reg_q[0].mem_wdata),
     .w_issue_ok_i    (w_issue_ok_i),
-    .w_irq_req_i     (irq_req_i),
+    .w_irq_req_i     (irq_req_o),
     .priv_m_i        (ls_priv_o == PRIV_M),
     .abandon_i       (ext_abandon),
     .e2_wait_o       (ext_e2_wait_o),
@@ -433,7 +432,7 @@ module od_stage_w
     .ext_stale_i        (ext_stale),
     .dbg_halt_pend_i    (dbg_halt_pend_i),
     .ext_abandon_o      (ext_abandon),
-    .irq_en_o           (irq_en_o),
+    .irq_req_o          (irq_req_o),
     .busto_o            (busto_o),
     .retire_o           (retire),
     .trapped_o          (trapped),
@@ -608,6 +607,13 @@ module od_stage_w
   a_ext_store_retire :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!(w_ext && (w_reg_q[0].mem_wmask != 4'h0)) || (retire[0] == !ext_wait)));
+  // An E2 external load whose request may leave is never flushed in that cycle: its read
+  // would be performed for an instruction that does not reach W (e2_issue_ok_i excludes every
+  // flush from W, an interrupt entry included).
+  a_e2_ext_no_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!(e2_ext && (e2_i[0].mem_wmask == 4'h0) && e2_issue_ok_i && !e2_pmp_fault_i) ||
+     !flush_o));
   // A lone instruction in W sits in the pipe its order bit names.
   a_w_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!(w_valid_o == 2'b10) || w_p1_older_o));

@@ -2,12 +2,12 @@
 // arrival, running level and source, shadow stack (od_shadow_stack), tail-chaining, the
 // overflow and refill exceptions with their saved trap state, and SHSTAT, SHWSEL, SHWDATA.
 // Entry, cycle t: the controller's request (irq_valid_i, with mie.MEIE and mstatus.MIE or U
-// mode) is taken after the instructions that retire at W in t (or before a CSR, FENCE or
-// loop-unit instruction in W, sys_in_w_i), unless W holds an exception, an MRET or a held
-// access, or a handler's trap state is saved (a divide never delays it: its unit keeps a
-// squashed divide for the replay). mepc = next pc of the youngest retiring instruction, else
-// the pc of the instruction the entry comes before, else arch_pc_q (next pc of the last
-// retirement, W flush or debug resume). irq_take_o pushes a frame and acknowledges; with
+// mode; no handler's trap state saved: entry_ok_o, from flops) is taken after the instructions
+// that retire at W in t (or before a CSR, FENCE or loop-unit instruction or an abandonable
+// external load in W, sys_in_w_i), unless W holds an exception, an MRET or a held access (a
+// divide never delays it). mepc = next pc of the youngest retiring instruction, else the pc of
+// the instruction the entry comes before, else arch_pc_q (next pc of the last retirement, W
+// flush or debug resume). irq_take_o pushes a frame and acknowledges; with
 // the stack full irq_ovf_o raises EXC_SHADOW_OVERFLOW (no acknowledge). While an entry is
 // under way (its handler's first instruction has not retired) a request re-vectors it
 // (revector_o: no push, the entered source withdrawn with irq_done_repend_o). MRET of a
@@ -64,6 +64,7 @@ module od_trap
   input  logic                  dbg_resume_i,   // the debugger's resume or step redirect
   input  logic [31:0]           dbg_resume_pc_i,
   // decisions of this cycle
+  output logic                  entry_ok_o,     // a boundary of W takes an entry (flops)
   output logic                  irq_take_o,
   output logic                  irq_ovf_o,
   output logic                  revector_o,     // re-vector of the entry under way
@@ -176,8 +177,10 @@ module od_trap
 
   assign irq_enabled = irq_valid_i && meie_i && (mstatus_mie_i || (priv_i == PRIV_U));
   // While a handler's trap state is saved, its exception handler runs to its MRET with no
-  // entry.
-  assign take = irq_enabled && boundary_ok_i && started_q && !saved_q;
+  // entry. entry_ok_o holds an external load's request back (od_ext_access): with such a load
+  // in W that has not left, boundary_ok_i is 1, so every cycle with entry_ok_o takes an entry.
+  assign entry_ok_o = irq_enabled && started_q && !saved_q;
+  assign take = entry_ok_o && boundary_ok_i;
   // An entry under way whose handler has retired nothing: a request, which beats the entered
   // level, replaces it in the same frame.
   assign under_way = wait_q && !dec_retire_i;
