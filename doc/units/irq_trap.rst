@@ -466,7 +466,8 @@ being returned to) as ``cur_level_i``; that choice is registered in the MRET's E
    * - return
      - no request beats the returned-to level, or ``mstatus.MPIE`` = 0 with ``MPP`` = M:
        MRET (pc = ``mepc``, ``MIE`` = ``MPIE``, mode = ``MPP``), then the newest frame is
-       popped: ``mepc``, ``mcause``, ``MPIE``, ``MPP``, running level and source, loop
+       popped: ``mepc``, ``mcause`` (its bits 31 and 6:0; other bits of a frame word that
+       ``SHWDATA`` wrote are dropped), ``MPIE``, ``MPP``, running level and source, loop
        registers, flags and accumulators restored (the loop registers into the architectural,
        E1 and front-end copies, with the MRET's redirect); the controller is told the handler
        is done (``irq_done``)

@@ -132,6 +132,8 @@ module od_csr
   // mie bits that exist: MSIE, MTIE, MEIE; bits 31:16 and the others read zero
   localparam logic [31:0] MieMask = 32'h0000_0888;
   localparam int unsigned MieMeie = 11;
+  // mcause bits that exist: [31] interrupt, [6:0] code; bits 30:7 read zero
+  localparam logic [31:0] McauseMask = 32'h8000_007F;
   // mcounteren bits: CY and IR (there is no time CSR)
   localparam logic [31:0] McounterenMask = 32'h0000_0005 |
                                           (((32'h1 << Cfg.hpm_counters) - 32'h1) << 3);
@@ -328,7 +330,7 @@ module od_csr
       end
       if (mret_load_i) begin
         mepc_d = mret_mepc_i & ~32'h1;
-        mcause_d = mret_mcause_i;
+        mcause_d = mret_mcause_i & McauseMask;  // a frame word SHWDATA may have written
         mpie_d = mret_mpie_i;
         mpp_d = mret_mpp_i;
       end
@@ -348,7 +350,7 @@ module od_csr
         mepc_d = {wr_value[31:1], 1'b0};
       end
       if (wr_hit(CSR_MCAUSE)) begin
-        mcause_d = wr_value;
+        mcause_d = wr_value & McauseMask;
       end
       if (wr_hit(CSR_MTVAL)) begin
         mtval_d = wr_value;
