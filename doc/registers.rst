@@ -183,7 +183,9 @@ CSRs: DSP extension
      - RW
      - [0] SV: sticky OR of every V written (set by hardware, cleared by a write of 0); [2:1]
        RND: default rounding for software (00 truncate, 01 two's-complement, 10 convergent, 11
-       reads back as written); no instruction of this release reads RND
+       reads back as written); no instruction of this release reads RND, and only a
+       ``DSPSTAT`` write changes it (a shadow-stack frame holds SV, not RND: an entry and
+       its MRET leave RND as it is)
    * - ``DSPFLAGS`` ``0x801``
      - 0
      - RW

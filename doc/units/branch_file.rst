@@ -56,8 +56,8 @@ Pipeline placement
        ports (both slots, the second destination of PLXY) and the debugger's port set Z, N of
        their register from the value written and V from the instruction; the accumulator and
        static flags are written for the retiring instructions in program order;
-       ``DSPSTAT.SV`` accumulates every V; ``DSPFLAGS``, ``DSPXV`` and ``DSPSTAT`` CSR read and
-       write (through ``od_csr``)
+       ``DSPSTAT.SV`` accumulates every V; ``DSPFLAGS``, ``DSPXV`` and ``DSPSTAT`` (SV and RND)
+       CSR read and write (through ``od_csr``)
 
 Interfaces
 ==========
@@ -84,7 +84,9 @@ State
 =====
 
 f0..f7; Z, N, V of x1..x31 (x0 reads Z = 1, N = 0, V = 0); Z, N, V of a0..a3; ``DSPSTAT.SV``;
-every bit resets to 0. 113 flip-flops.
+``DSPSTAT.RND`` (2 bits, stored and read back, written only by a ``DSPSTAT`` write; no
+instruction reads it and the shadow-stack frame does not hold it); every bit resets to 0. 116
+flip-flops.
 
 Hazards
 =======

@@ -1,6 +1,7 @@
 // od_branch_file: architectural branch file of the DSP extension: static flags f0..f7, the
 // dynamic flags Z, N, V of each integer register x1..x31 and of each accumulator a0..a3, and
-// the sticky saturation flag SV (DSPSTAT bit 0). x0's flags read as Z = 1, N = 0, V = 0.
+// the sticky saturation flag SV (DSPSTAT bit 0) with DSPSTAT.RND [2:1], the default rounding
+// for software (stored and read back; no instruction reads it). x0's flags: Z = 1, N = V = 0.
 //
 // Integer ports (x_*): the register-file write ports of W, each setting Z and N of its register
 // from the value written and V from x_v_i; two never write one register in a cycle (pairing rule;
@@ -8,13 +9,12 @@
 // static-flag ports, one per slot, in program order: where both slots write the same flag the
 // younger one (the slot other than w_older_slot_i) wins. SV becomes set when any port writes V = 1
 // and stays set until a DSPSTAT write clears it. CSR port: DSPFLAGS (f [7:0], {V, N, Z} of ak in
-// [10+3k:8+3k]), DSPXV (V of xk in bit k) and DSPSTAT (SV [0]) are written at the end of the cycle;
-// CSR instructions issue alone, so a CSR write never meets a slot write (asserted). Shadow stack:
-// the frame saves f, the accumulator flags (aflags_o, DSPFLAGS[19:8] layout), SV and V of x31..x1;
-// restore_i loads them at the end of the cycle with priority over every other write. Reads are the
-// registered state: a write is seen from the next cycle on, so the caller forwards flags of
-// instructions in E1, E2, W. Every flag resets to 0.
-//
+// [10+3k:8+3k]), DSPXV (V of xk in bit k) and DSPSTAT (SV [0], RND [2:1]) are written at the end
+// of the cycle; CSR instructions issue alone, so a CSR write never meets a slot write (asserted).
+// Shadow stack: the frame saves f, the accumulator flags (aflags_o, DSPFLAGS[19:8] layout), SV
+// and V of x31..x1; restore_i loads them at the end of the cycle with priority over every other
+// write (RND is not in the frame). Reads are the registered state: a write is seen from the next
+// cycle on, so the caller forwards flags of instructions in E1, E2, W. Every flag resets to 0.
 // Latency: one cycle from a write to the read outputs; no handshake.
 module od_branch_file
   import od_pkg::*;
@@ -77,6 +77,8 @@ module od_branch_file
   // DSPFLAGS layout: static flags, then {V, N, Z} per accumulator.
   localparam int unsigned DSPFLAGS_ACC = NUM_SFLAGS;
   localparam int unsigned DSPSTAT_SV = 0;
+  localparam int unsigned DSPSTAT_RND = 1;  // RND [2:1]
+  localparam int unsigned RND_W = 2;
 
   if (NUM_SFLAGS != 8) begin : gen_sflags_check
     $fatal(1, "od_branch_file: DSPFLAGS holds exactly eight static flags");
@@ -107,6 +109,7 @@ module od_branch_file
   logic [NUM_ACC-1:0]    av_q;
   logic                  sv_d;
   logic                  sv_q;
+  logic [RND_W-1:0]      rnd_q;          // DSPSTAT.RND
 
   // Slot indices in program order.
   logic old_slot;
@@ -242,6 +245,15 @@ module od_branch_file
     end
   end
 
+  // DSPSTAT.RND: written by a DSPSTAT write only; every value, 11 included, reads back.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rnd_q <= '0;
+    end else if (csr_stat_we_i) begin
+      rnd_q <= csr_wdata_i[DSPSTAT_RND+:RND_W];
+    end
+  end
+
   // Accumulator flags in the DSPFLAGS and frame layout.
   logic [BF_AFLAGS_W-1:0] aflags;
 
@@ -260,7 +272,7 @@ module od_branch_file
   assign sv_o = sv_q;
   assign csr_flags_rdata_o = 32'({aflags, sflags_q});
   assign csr_xv_rdata_o = {xv_q, 1'b0};
-  assign csr_stat_rdata_o = {31'd0, sv_q};
+  assign csr_stat_rdata_o = 32'({rnd_q, sv_q});
 
   // The unused DSPFLAGS and DSPSTAT bits read as zero and ignore writes.
   logic unused_csr_wdata;
