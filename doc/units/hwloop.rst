@@ -74,9 +74,14 @@ Pipeline placement
        return) refetches or flushes the younger instructions and reloads the E1 copy. The
        one instruction whose E1 step saw other registers than its commit does is the one that
        makes that change: a CSR write of a loop register and an interrupt return commit alone
-       and are stepped at W after their change, as the reference model orders them. CSR reads
-       and writes of 0x804..0x80A and 0x80C; LB.LOCK and LB.UNLOCK. A CSR write of a loop register or ``LBCTL``, LB.LOCK and LB.UNLOCK refetch
-       the next instruction. Interrupt entry and return: see "Shadow stack" below
+       and are stepped at W after their change, as the reference model orders them. An
+       instruction the debugger injects (``w_inject_i``) takes no loop step (none in E1, no
+       decrement and no step at W): its CSR write of a loop register or ``LBCTL`` commits as
+       it retires, unstepped. CSR reads and writes of 0x804..0x80A and 0x80C; LB.LOCK and
+       LB.UNLOCK. A CSR write of a loop register or ``LBCTL``, LB.LOCK and LB.UNLOCK refetch
+       the next instruction (injected: the flush reloads the E1 and front-end copies with
+       the written state, and the resume restarts fetch at the halted pc). Interrupt entry
+       and return: see "Shadow stack" below
 
 State and restore
 =================
@@ -180,7 +185,8 @@ Defined cases
      - at W, architectural: ``LPCOUNTk`` reads the iterations left including the current one
        (``hwloop_csr``)
    * - CSR write of a loop register
-     - at W, applied before the instruction's own step, then refetch (``hwloop_csr``)
+     - at W, applied before the instruction's own step, then refetch (``hwloop_csr``); a
+       write injected by the debugger is applied with no step
    * - interrupt inside the body, on the last instruction while the loop buffer refills after
        a mispredict
      - loop registers pushed, both loops inactive in the handler, restored by the MRET;

@@ -724,7 +724,8 @@ module od_core
     .e1_kill_i          (e1_kill),
     // W
     .w_older_i          (w_p1_older),
-    .w_retire_i         (dbg_exec ? '0 : retire),
+    .w_retire_i         (retire),
+    .w_inject_i         (dbg_exec),
     .w_pc_i             (lp_w_pc),
     .w_dec_i            (lp_w_dec),
     .w_setup_i          (lp_w_setup),

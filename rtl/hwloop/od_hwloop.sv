@@ -1,10 +1,10 @@
 // od_hwloop: hardware-loop unit of the back end: two nested loops and the loop-buffer lock.
-//
 // W (architectural): LPSTARTk, LPENDk, LPCOUNTk and LBCTL. LP.SETUP writes loop k when it
 // commits; a committed instruction decrements the loops its E1 step decremented (e1_dec_o,
 // carried to W as w_dec_i); only an instruction that changes the loop registers at W before
-// its own step (a loop CSR write, an interrupt return) is stepped again at W. CSR writes of
-// 0x804..0x80A and 0x80C, reads (csr_rdata_o), LB.LOCK and LB.UNLOCK are performed here.
+// its own step (a loop CSR write, an interrupt return) is stepped again at W, unless injected
+// by the debugger (w_inject_i: its write commits with no step). CSR writes of 0x804..0x80A and
+// 0x80C, reads (csr_rdata_o), LB.LOCK and LB.UNLOCK are performed here.
 // E1 (speculative, exact in program order): a copy of the loop registers that every
 // instruction leaving E1 steps. From it the E1 instructions learn whether a back edge follows
 // them (e1_back_o, e1_target_o: the core resolves it like a branch), an LP.SETUP is checked
@@ -16,8 +16,8 @@
 // loops inactive (all registers 0) in t, and the architectural registers at the end of t + 1,
 // after the shadow stack has captured them and LBCTL.LOCK with the commits of t. A return
 // (irq_restore_i, MRET at W) loads the frame's loops before the MRET's step, and LBCTL.LOCK.
-// Timing: registered count flags (0, 1, 2) in both copies, one subtract per loop and cycle.
-// Latency: LP.SETUP reaches the front end with its E1 redirect, the W copy at its W's end.
+// Timing: registered count flags (0, 1, 2) in both copies, one subtract per loop and cycle;
+// LP.SETUP reaches the front end with its E1 redirect, the W copy at its W's end.
 module od_hwloop
   import od_pkg::*;
   import od_hwloop_pkg::*;
@@ -42,6 +42,7 @@ module od_hwloop
   // commits need no order: their decrements were decided in E1)
   input  logic                 w_older_i,
   input  logic [NUM_SLOTS-1:0] w_retire_i,
+  input  logic                 w_inject_i,         // the W instruction is the debugger's
   input  logic [31:0]          w_pc_i [NUM_SLOTS],
   input  logic [NUM_HWLOOPS-1:0] w_dec_i [NUM_SLOTS],   // e1_dec_o of the W instructions
   input  logic                 w_setup_i,          // pipe 0: LP.SETUP with its predicate true
@@ -224,11 +225,16 @@ module od_hwloop
 
   // The decrements of the committed instructions as decided in E1. An older pipe-1
   // instruction commits before an LP.SETUP in pipe 0, which writes its loop last; the loop it
-  // writes took no step of its own.
+  // writes took no step of its own. An injected instruction takes no loop step: it was not
+  // stepped in E1 (e1_valid_i is 0 for it) and is not stepped here.
+  logic [NUM_SLOTS-1:0] w_step;
+
+  assign w_step = w_inject_i ? '0 : w_retire_i;
+
   always_comb begin
     w_dec_run = w_run;
     for (int unsigned i = 0; i < NUM_HWLOOPS; i++) begin
-      w_dec_run[i].ndec = 2'(w_retire_i[0] && w_dec_i[0][i]) + 2'(w_retire_i[1] && w_dec_i[1][i]);
+      w_dec_run[i].ndec = 2'(w_step[0] && w_dec_i[0][i]) + 2'(w_step[1] && w_dec_i[1][i]);
     end
   end
 
@@ -274,9 +280,13 @@ module od_hwloop
 
   assign w_p0_step = od_lp_run_step(w_p0_set, w_pc_i[0][31:1]);
 
+  // A committed CSR write or return is applied and then stepped; an injected CSR write (alone
+  // in the pipeline) is applied without the step.
   always_comb begin
-    if (w_rewrite && w_retire_i[0]) begin
+    if (w_rewrite && w_step[0]) begin
       w_commit_run = w_p0_step.run;
+    end else if (w_rewrite && w_retire_i[0]) begin
+      w_commit_run = w_p0_set;
     end else begin
       w_commit_run = w_dec_run;
     end
@@ -291,7 +301,7 @@ module od_hwloop
   assign arch_f_d   = clear_q ? od_lp_set_flags('0) : od_lp_run_flags(w_commit_run);
   // The refetch after pipe 0 follows its next pc, which holds the E1 back edge; only the step
   // made here after a CSR write can give another one.
-  assign w_back_o   = w_rewrite && w_retire_i[0] && w_p0_step.back;
+  assign w_back_o   = w_rewrite && w_step[0] && w_p0_step.back;
   assign w_target_o = {w_p0_step.target, 1'b0};
 
   // The handler of an entry runs with LBCTL.LOCK clear from t + 1, after the frame captured it.
@@ -366,6 +376,12 @@ module od_hwloop
       (!(w_rewrite && w_retire_i[0]) || !w_retire_i[1]));
   a_w_setup_retires :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!w_setup_i || w_retire_i[0]));
+  // A loop CSR write takes effect exactly when its instruction retires, injected or not.
+  a_w_csr_retires :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!csr_we_i || w_retire_i[0]));
+  // An injected instruction is alone in the pipeline (in either pipe): nothing retires with it.
+  a_w_inject_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!w_inject_i || (w_retire_i != '1)));
   a_e1_setup_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!e1_setup_i || e1_valid_i[0]));
   // Entry, tail-chain and return come with the flush from W; the cycle after an entry or a
