@@ -44,6 +44,11 @@ constexpr uint32_t kXnestMax = 15;
 constexpr uint32_t kMieMask = 0x00000888u;
 // Writable bits of mcounteren: CY and IR (no time CSR).
 constexpr uint32_t kMcounterenMask = 0x5u;
+// Bits of mcause: [31] interrupt, [6:0] code; the others read 0 and ignore writes.
+constexpr uint32_t kMcauseMask = 0x8000007Fu;
+// Bits of DSPSTAT: [0] SV, [2:1] RND (every value reads back as written).
+constexpr uint32_t kDspstatMask = 0x7u;
+constexpr uint32_t kDspstatSv = 0x1u;
 
 constexpr uint32_t kPrivU = 0;
 constexpr uint32_t kPrivM = 3;
@@ -582,7 +587,7 @@ Model::Frame Model::make_frame() const {
     fr.w[4 + 3 * i] = lp_end[i];
     fr.w[5 + 3 * i] = lp_count[i];
   }
-  fr.w[9] = dspflags() | ((dspstat & 1u) << 20) | ((lbctl & 1u) << 21);
+  fr.w[9] = dspflags() | ((dspstat & kDspstatSv) << 20) | ((lbctl & 1u) << 21);
   fr.w[18] = xv;
   for (int i = 0; i < 4; ++i) {
     uint64_t a = (uint64_t)acc[i];
@@ -595,7 +600,7 @@ Model::Frame Model::make_frame() const {
 
 void Model::restore_frame(const Frame& fr) {
   mepc = fr.w[0] & ~1u;
-  mcause = fr.w[1];
+  mcause = fr.w[1] & kMcauseMask;
   mstatus &= ~(kMstatusMpie | kMstatusMppMask);
   mstatus |= ((fr.w[2] & 1u) ? kMstatusMpie : 0u) | (((fr.w[2] >> 1) & 3u) << kMstatusMppShift);
   cur_level = (fr.w[2] >> 4) & 0x1fu;
@@ -606,7 +611,8 @@ void Model::restore_frame(const Frame& fr) {
     lp_count[i] = fr.w[5 + 3 * i];
   }
   set_dspflags(fr.w[9]);
-  dspstat = (fr.w[9] >> 20) & 1u;
+  // the frame holds SV only; RND keeps the handler's value
+  dspstat = (dspstat & ~kDspstatSv) | ((fr.w[9] >> 20) & kDspstatSv);
   xv = fr.w[18] & ~1u;
   lbctl = (lbctl & ~1u) | ((fr.w[9] >> 21) & 1u);
   for (int i = 0; i < 4; ++i) {
@@ -816,7 +822,7 @@ bool Model::csr_write(uint32_t addr, uint32_t v) {
       frm = (v >> 5) & 0x7;
       fp_state_written_ = true;
       break;
-    case 0x800: dspstat = v & 1u; break;
+    case 0x800: dspstat = v & kDspstatMask; break;
     case 0x801: set_dspflags(v); break;
     case 0x802: xv = v & ~1u; break;
     case 0x804: lp_start[0] = v & ~1u; break;
@@ -858,7 +864,7 @@ bool Model::csr_write(uint32_t addr, uint32_t v) {
     case 0x310: break;
     case 0x340: mscratch = v; break;
     case 0x341: mepc = v & ~1u; break;
-    case 0x342: mcause = v; break;
+    case 0x342: mcause = v & kMcauseMask; break;
     case 0x343: mtval = v; break;
     case 0x344: break;  // mip: pending bits follow the interrupt lines
     case 0x7C0: {

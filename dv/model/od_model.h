@@ -334,7 +334,7 @@ class Model {
   uint32_t sflags;        // f0..f7
   uint32_t xv;            // V of xk in bit k (bit 0 is 0); Z and N of xk follow x[k]
   uint32_t acc_flags[4];  // Z, N, V of each accumulator (kDynZ, kDynN, kDynV)
-  uint32_t dspstat;       // SV [0]
+  uint32_t dspstat;       // SV [0], RND [2:1]
   int64_t acc[4];    // 40-bit values, sign-extended
   // The custom-0 forms the DSP extension chapter specifies as decoding as illegal in this
   // release (xop 1, 4, MULH.WQ, CMULR.HQ, CMULRJ.HQ, ACC.NORM, ACC.EXTV): false, the
