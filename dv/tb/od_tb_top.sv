@@ -65,6 +65,8 @@ module od_tb_top #(
   localparam logic [31:0] AxiLateBase = 32'hA000_3000;
   localparam int unsigned AxiLateBytes = 4096;
   localparam int unsigned AxiLateLatency = 2000;
+  // Records of the program's table axi_counts at most (a larger count is a corrupt table).
+  localparam int unsigned AxiCountsMax = 256;
 
   if (CfgSel != 0 && CfgSel != 1) begin : gen_check_cfg_sel
     $fatal(1, "od_tb_top: CfgSel must be 0 (npu-control) or 1 (sensor-hub)");
@@ -602,7 +604,7 @@ module od_tb_top #(
     int unsigned sum_w;
     table_addr = od_tb_elf_symbol("axi_counts");
     n = (table_addr == 32'h0) ? 0 : od_model_read_mem(table_addr);
-    if (n == 0 || n > 64) begin
+    if (n == 0 || n > AxiCountsMax) begin
       if (pass) reason = $sformatf("+axi_counts: no table axi_counts (%0d records)", n);
       pass = 1'b0;
       return;
