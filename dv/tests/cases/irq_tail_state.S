@@ -2,7 +2,7 @@
  * page, return and tail-chaining: no pop, the frame's flags and accumulators restored; shadow-
  * stack page: words 9 to 18 of the frame). The thread code writes the four 40-bit accumulators,
  * DSPFLAGS (f0..f7 and the accumulators' Z, N, V), DSPSTAT.SV and DSPXV, and takes a snapshot of
- * them as it reads them (snap: DSPFLAGS, DSPSTAT, then each accumulator's bits 31:0 and 39:8
+ * them as it reads them (snap: DSPFLAGS, DSPSTAT.SV, then each accumulator's bits 31:0 and 39:8
  * through ACC.EXT; not DSPXV, whose V bit of a register follows every write of that register, so
  * the handlers' own register writes change it). Every handler overwrites all of them before it
  * returns. Phase 1: source 1 (level 6) sets source 2 (level 6, equal) and returns: its MRET tail-
@@ -48,6 +48,7 @@ snap:
   csrr t2, OD_CSR_DSPFLAGS
   sw t2, 0(t1)
   csrr t2, OD_CSR_DSPSTAT
+  andi t2, t2, 1            /* SV: the frame holds no RND */
   sw t2, 4(t1)
   .set .Lacc, 0
   .rept 4
