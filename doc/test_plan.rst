@@ -1082,6 +1082,65 @@ with the per-byte merge RTL (npu-control, one run): ``timing_sb_merge`` passes, 
 fails at its check 1 (both configurations). Not run: sensor-hub on the merge; no fault was
 applied to the merge RTL.
 
+Load grant against an entry, injected loop-register writes, CSR write masks
+===========================================================================
+
+Top-level programs written from the programmer's model ("Memory attributes"), the timing
+chapter ("Accesses outside the DTCMs"), the debug-unit chapter ("Instruction injection") and
+the registers chapter, each run on both configurations. The reference model follows the
+registers chapter for these CSRs: ``mcause`` keeps bits [31] and [6:0] of a write (and of a
+restored frame), ``DSPSTAT`` stores RND [2:1] beside SV, and a return restores SV only (the
+frame holds no RND); ``irq_tail_state``'s snapshot takes ``DSPSTAT.SV`` for that reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Program
+     - What it checks
+     - Fault it caught on the RTL before the mend
+   * - ``ext_irq_race`` (``+axi_counts``)
+     - an interrupt entry (edge source 3, priority 5, vectored) swept across the grant of an
+       external load that waits for an older store's B: the store's B delay 1 to 20 cycles
+       (``axi_slave_ctl`` word 1), 0 to 3 NOPs between the IPSET store and the load. Device
+       window (``0xA000_0000``, the testbench's AXI device window): every device word read
+       exactly once, the load's value and its consumer's, one entry per case, the handler's
+       first instruction (a device load) given its own word. AXI memory (reads answered 30
+       cycles after AR, store and load in one 8-byte granule): the same data checks, the
+       handler's load given its own word, not the abandoned load's
+     - ``od_ext_access``'s grant in the cycle the entry abandons the W load: device loads
+       at ``0xA000_0000``, ``0xA000_00A0``, ``0xA000_0140``, ``0xA000_01E0`` (B delay 1 at
+       each NOP count) read twice (``+axi_counts``); memory case at B delay 1, no NOP: the
+       handler's ``lw x5, 0x3F0(x21)`` retires ``0x3C00_0000``, the abandoned load's word,
+       for its own ``0x2E46_8926`` (scoreboard)
+   * - ``dbg_lp_inject`` (``+dbg_check=lp_inject``, ``od_dbg_check_lp_inject``)
+     - halt inside a running loop (count 400,000, nine-instruction body); ``LPSTART0``,
+       ``LPEND0`` and ``LPCOUNT0`` read at the halt (the labels, the model's count); each of
+       the six loop registers written with DBG_ACMD space 2 and WRITE and read back;
+       ``LPCOUNT0`` = 3, and after the resume the loop ends after exactly three more loop
+       ends (the program's iteration count, which the debugger set to 0); ``LBCTL``,
+       ``mscratch``, ``mtvec``, ``pmpaddr0`` and ``BUSTO`` written and read back
+     - the loop unit's CSR write gated by the injected instruction's retirement: the first
+       write, ``LPSTART1`` = ``0x8000_0040``, completes without PSLVERR and reads back
+       ``0x0000_0000`` ("LPSTART1 read back")
+   * - ``csr_wmask``
+     - a table of machine CSRs each written with all ones, read back and restored: ``mcause``
+       ``0x8000_007F``; ``mstatus``, ``misa``, ``mie``, ``mtvec``, ``mcounteren``,
+       ``mstatush``, ``mepc``, ``mip``, ``mcountinhibit``, ``mhpmevent3``, an unimplemented
+       ``mhpmevent31`` and ``mhpmcounter31``, ``SHSTAT``, ``SHWSEL``, ``BUSTO`` against the
+       chapter's bits; then an ECALL's ``mcause`` 11
+     - ``od_csr`` storing every bit of an ``mcause`` write: reads ``0xFFFF_FFFF`` (check 1;
+       scoreboard against the model's ``0x8000_007F``); the other rows pass on that RTL
+   * - ``dspstat_rnd``
+     - ``DSPSTAT`` written with 7 reads 7; every RND value with SV 0 and 1; RND set and
+       cleared by CSRRSI and CSRRCI; RND kept when a saturating ADDS.H sets SV
+     - the branch file holding SV only: 7 reads back 1 (check 1; scoreboard against the
+       model's 7)
+
+All four fail on the RTL before the mend as the table says (npu-control and sensor-hub, one
+run each, ``+verilator+rand+reset+2``); with the model's ``DSPSTAT`` rule, ``irq_tail_state``
+fails there too (scoreboard at the thread's first ``DSPSTAT`` read: 1, model 5).
+
 Targets
 =======
 
