@@ -548,8 +548,9 @@ were made on sensor-hub unless named otherwise.
      - ``fe_queue_full``: a DIV stalls issue while fetch fills the queue with P = 2 to 6 lines
        before a trained JAL to a 32-bit target at halfword 0 or 3, two tails: the same
        iteration cost at both halfwords
-     - this release's RTL (the fallback with fewer than two free entries): fails at P = 4
-       with the 32-bit tail
+     - this release's RTL (the fallback with fewer than two free entries): fails at its
+       first case, P = 2 with the 32-bit tail (check 12: 100 cycles for 4 iterations at
+       halfword 3, 96 at halfword 0); the later cases are not reached
    * - loop-buffer lock under pressure
      - ``lb_lock_pressure`` (the table ``lb_lines`` and ``od_lb_line_monitor``): a locked
        two-line while-loop in one buffer set, whose first line waits for a DIV while fetch

@@ -421,7 +421,8 @@ Features not yet built:
   inputs); the other units were not laid out, so `make pnr` fails on their missing reports.
   Nothing was laid out on this release's RTL.
 
-Known failures kept in make test (listed in the test lists, not counted):
+Known failures kept in make test (listed in the test lists, each with its expected failure;
+a run counts as a known failure only if it fails with that failure and nothing else):
 - `fe_cut_pred` on sensor-hub, check 6: the 8-entry BTB evicts the trained jump before the
   rewrite, so no instruction is cut and the program's timing premise does not hold there.
 - `axi_mem` with `+axi_mem_ooo,+expect_reorder` on both configurations: at most one external
