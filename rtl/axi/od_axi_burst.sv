@@ -15,6 +15,9 @@ module od_axi_burst
   parameter int unsigned StrbW = AXI_STRB_W,
   localparam int unsigned LaneW = (StrbW > 1) ? $clog2(StrbW) : 1
 ) (
+  // clock and reset, used only by the assertions (no state)
+  input  logic             clk_i,
+  input  logic             rst_ni,
   // current beat
   input  logic [31:0]      addr_i,
   input  logic [ 7:0]      len_i,
@@ -81,14 +84,15 @@ module od_axi_burst
 `ifdef OD_ASSERT_ON
   // A beat transfers at least one lane; the next beat of a burst stays in the 4 KB page (only
   // bits [11:0] change), and a WRAP burst's next beat stays in its wrap block.
-  always_comb begin
-    a_lanes : assert (lanes_o != '0);
-    a_page : assert (next_addr_o[31:PageW] == addr_i[31:PageW]);
-    a_wrap_block :
-    assert ((burst_i != BurstWrap) ||
-                           ((next_addr_o[PageW-1:0] & ~wrap_mask) ==
-                            (addr_i[PageW-1:0] & ~wrap_mask)));
-  end
+  a_lanes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (lanes_o != '0));
+  a_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (next_addr_o[31:PageW] == addr_i[31:PageW]));
+  a_wrap_block :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((burst_i != BurstWrap) ||
+     ((next_addr_o[PageW-1:0] & ~wrap_mask) == (addr_i[PageW-1:0] & ~wrap_mask))));
 `endif
 
 endmodule

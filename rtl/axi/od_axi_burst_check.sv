@@ -15,6 +15,9 @@ module od_axi_burst_check
   parameter int unsigned StrbW = AXI_STRB_W,
   localparam int unsigned LaneW = (StrbW > 1) ? $clog2(StrbW) : 1
 ) (
+  // clock and reset, used only by the assertions (no state)
+  input  logic        clk_i,
+  input  logic        rst_ni,
   // first beat of the burst
   input  logic [11:0] addr_i,
   input  logic [ 7:0] len_i,
@@ -72,10 +75,11 @@ module od_axi_burst_check
   assign start_aligned = addr_i & ~size_mask;
   assign page_end = 32'(start_aligned) + ((32'(len_i) + 32'd1) << size_eff);
 
-  always_comb begin
-    a_page_rule : assert (!size_ok || (crosses_page == (page_end > 32'd4096)));
-    a_size_refused : assert (size_ok || refuse_o);
-  end
+  a_page_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!size_ok || (crosses_page == (page_end > 32'd4096))));
+  a_size_refused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (size_ok || refuse_o));
 `endif
 
 endmodule

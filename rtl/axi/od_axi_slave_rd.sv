@@ -175,6 +175,8 @@ module od_axi_slave_rd
   od_axi_burst #(
     .StrbW(AXI_STRB_W)
   ) u_burst (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
     .addr_i      (burst_q.addr),
     .len_i       (burst_q.len),
     .size_i      (burst_q.size),
@@ -216,6 +218,8 @@ module od_axi_slave_rd
   od_axi_burst_check #(
     .StrbW(AXI_STRB_W)
   ) u_burst_check (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
     .addr_i   (ar_out.addr[11:0]),
     .len_i    (ar_out.len),
     .size_i   (ar_out.size),

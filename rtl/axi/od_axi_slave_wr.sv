@@ -199,6 +199,8 @@ module od_axi_slave_wr
   od_axi_burst #(
     .StrbW(AXI_STRB_W)
   ) u_burst (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
     .addr_i      (burst_q.addr),
     .len_i       (burst_q.len),
     .size_i      (burst_q.size),
@@ -241,6 +243,8 @@ module od_axi_slave_wr
   od_axi_burst_check #(
     .StrbW(AXI_STRB_W)
   ) u_burst_check (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
     .addr_i   (aw_out.addr[11:0]),
     .len_i    (aw_out.len),
     .size_i   (aw_out.size),
