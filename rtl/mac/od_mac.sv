@@ -303,6 +303,8 @@ module od_mac
   od_mac_mult #(
     .RowW(ACC_W)
   ) u_mult (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
     .mode_i       (e1_mult.mode),
     .frac_i       (e1_mult.frac),
     .bsel_i       (e1_mult.bsel),
@@ -429,6 +431,8 @@ module od_mac
   logic             e2_sat;
 
   od_mac_acc u_acc (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
     .sel_mac_i   (e2_ctrl_q.cls[0]),
     .sel_clr_i   (e2_ctrl_q.cls[1]),
     .sel_wlo_i   (e2_ctrl_q.cls[2]),

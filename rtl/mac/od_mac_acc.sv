@@ -20,6 +20,9 @@
 module od_mac_acc
   import od_pkg::*;
 (
+  // clock and reset, used only by the assertions (no state)
+  input  logic             clk_i,
+  input  logic             rst_ni,
   // operation class, one-hot while the operation is valid
   input  logic             sel_mac_i,      // multiply-accumulate, dot product, SAD families
   input  logic             sel_clr_i,      // ACC.CLR
@@ -149,6 +152,8 @@ module od_mac_acc
   assign shl = acc_a_i << shamt_i;
 
   od_mac_ext u_ext_a (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
     .acc_i    (acc_a_i),
     .shamt_i  (shamt_i),
     .rnd_i    (rnd_i),
@@ -160,6 +165,8 @@ module od_mac_acc
   );
 
   od_mac_ext u_ext_b (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
     .acc_i    (acc_b_i),
     .shamt_i  (shamt_i),
     .rnd_i    (rnd_i),
@@ -223,24 +230,25 @@ module od_mac_acc
   assign unused_ext_b = ^ext_res_b[31:16];
 
 `ifdef OD_ASSERT_ON
-  // Combinational unit: immediate checks whenever an input changes. The one-hot property of
-  // the select is checked by the instantiating stage together with its valid bit; here a
-  // defined operation with known operands must give a known result.
+  // The one-hot property of the select is checked by the instantiating stage together with its
+  // valid bit; here a defined operation with known operands must give a known result.
   logic [10:0] sel_vec;
   logic        ctrl_known;
   logic        opnd_known;
+  logic        out_known;
+  logic        defined;     // one operation class with known controls and operands
   assign sel_vec = {sel_mac_i, sel_clr_i, sel_wlo_i, sel_whi_i, sel_sra_i, sel_sll_i, sel_add_i,
                     sel_ext_i, sel_rnd_i, sel_extp_i, sel_mulh_i};
   assign ctrl_known = !$isunknown({sel_vec, sub_i, zero_base_i, sat_i, exact_i, wide_i,
                                    rnd_half_i, shamt_i, rnd_i, mulh_conv_i});
   assign opnd_known = !$isunknown({ext_sat_i, ext_half_i, row_i[0], row_i[1], row_i[2],
                                    row_i[3], cin_i, psat_i, wdata_i, acc_a_i, acc_b_i});
-  always_comb begin
-    if ($onehot(sel_vec) && ctrl_known && opnd_known) begin
-      assert (!$isunknown({result_o, sat_o}))
-      else $error("od_mac_acc: unknown result with known inputs");
-    end
-  end
+  assign out_known = !$isunknown({result_o, sat_o});
+  assign defined = $onehot(sel_vec) && ctrl_known && opnd_known;
+
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!defined || out_known))
+  else $error("od_mac_acc: unknown result with known inputs");
 `endif
 
 endmodule

@@ -12,6 +12,9 @@
 module od_mac_ext
   import od_pkg::*;
 (
+  // clock and reset, used only by the assertions (no state)
+  input  logic             clk_i,
+  input  logic             rst_ni,
   input  logic [ACC_W-1:0] acc_i,
   input  logic [4:0]       shamt_i,
   input  logic [1:0]       rnd_i,     // 00 truncate, 01 two's complement, 10 convergent
@@ -70,13 +73,16 @@ module od_mac_ext
   end
 
 `ifdef OD_ASSERT_ON
-  // Combinational unit: immediate checks whenever an input changes.
-  always_comb begin
-    if (!$isunknown({acc_i, shamt_i, rnd_i, sat_i, half_i})) begin
-      assert (!$isunknown({q_o, result_o, sat_o}))
-      else $error("od_mac_ext: unknown result with known inputs");
-    end
-  end
+  // Known inputs give a known result.
+  logic in_known;   // every input is known
+  logic out_known;  // every output is known
+
+  assign in_known = !$isunknown({acc_i, shamt_i, rnd_i, sat_i, half_i});
+  assign out_known = !$isunknown({q_o, result_o, sat_o});
+
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!in_known || out_known))
+  else $error("od_mac_ext: unknown result with known inputs");
 `endif
 
 endmodule

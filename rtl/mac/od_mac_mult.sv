@@ -22,6 +22,9 @@ module od_mac_mult
 #(
   parameter int unsigned RowW = 40  // row width, that of the accumulator
 ) (
+  // clock and reset, used only by the assertions (no state)
+  input  logic            clk_i,
+  input  logic            rst_ni,
   // mode and operand forms
   input  logic [2:0]      mode_i,        // od_mac MODE_* code
   input  logic            frac_i,        // MODE_H: fractional left shift by one
@@ -216,15 +219,17 @@ module od_mac_mult
   end
 
 `ifdef OD_ASSERT_ON
-  // Combinational unit: immediate checks whenever an input changes.
-  always_comb begin
-    if (!$isunknown(
-            {mode_i, frac_i, bsel_i, half_i, a_unsigned_i, b_unsigned_i, rnd_i, lane_i, a_i, b_i}
-        )) begin
-      assert (!$isunknown({row_o[0], row_o[1], row_o[2], row_o[3], cin_o, psat_o}))
-      else $error("od_mac_mult: unknown row with known inputs");
-    end
-  end
+  // Known inputs give known rows.
+  logic in_known;   // every input is known
+  logic out_known;  // every output is known
+
+  assign in_known = !$isunknown({mode_i, frac_i, bsel_i, half_i, a_unsigned_i, b_unsigned_i, rnd_i,
+                                 lane_i, a_i, b_i});
+  assign out_known = !$isunknown({row_o[0], row_o[1], row_o[2], row_o[3], cin_o, psat_o});
+
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!in_known || out_known))
+  else $error("od_mac_mult: unknown row with known inputs");
 `endif
 
 endmodule
