@@ -10,6 +10,9 @@
 module od_secded_dec
   import od_tcm_ecc_pkg::*;
 (
+  // clock and reset, used only by the assertions (no state)
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
   // stored code word
   input  logic [ ECC_DATA_W-1:0] data_i,
   input  logic [ECC_CHECK_W-1:0] check_i,
@@ -25,6 +28,8 @@ module od_secded_dec
   logic                   is_check;
 
   od_secded_enc u_enc (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
     .data_i (data_i),
     .check_o(recomputed)
   );
@@ -50,10 +55,11 @@ module od_secded_dec
 `ifdef OD_ASSERT_ON
   // At most one data bit is corrected, never together with a check-bit syndrome, and a
   // correction implies a syndrome of odd weight.
-  always_comb begin
-    a_one_flip : assert (((flip & (flip - 1'b1)) == '0) && !(is_check && (flip != '0)));
-    a_flip_odd : assert ((flip == '0) || ^syndrome_o);
-  end
+  a_one_flip :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (((flip & (flip - 1'b1)) == '0) && !(is_check && (flip != '0))));
+  a_flip_odd :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((flip == '0) || ^syndrome_o));
 `endif
 
 endmodule

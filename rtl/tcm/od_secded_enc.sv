@@ -5,6 +5,9 @@
 module od_secded_enc
   import od_tcm_ecc_pkg::*;
 (
+  // clock and reset, used only by the assertions (no state)
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
   // data word and its check bits
   input  logic [ ECC_DATA_W-1:0] data_i,
   output logic [ECC_CHECK_W-1:0] check_o
@@ -40,9 +43,8 @@ module od_secded_enc
 `ifdef OD_ASSERT_ON
   // Every column has odd weight, so the check bits' parity equals the data word's parity: an
   // encoder row that drops or adds a data bit breaks it whenever that bit is set.
-  always_comb begin
-    a_check_parity : assert ((^check_o) == (^data_i));
-  end
+  a_check_parity :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((^check_o) == (^data_i)));
 `endif
 
 endmodule

@@ -378,6 +378,8 @@ module od_tcm
         logic [CheckW-1:0] syndrome;
 
         od_secded_enc u_enc (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
           .data_i (ram_wdata[l*ECC_DATA_W+:ECC_DATA_W]),
           .check_o(check)
         );
@@ -387,6 +389,8 @@ module od_tcm
         // Decoder per lane on the RAM's read data: a bank does one access per cycle, so its
         // decoder serves the read port, the merge or the scrubber that read it.
         od_secded_dec u_dec (
+          .clk_i     (clk_i),
+          .rst_ni    (rst_ni),
           .data_i    (bank_rdata[b][l*ECC_DATA_W+:ECC_DATA_W]),
           .check_i   (ram_rcheck[l*CheckW+:CheckW]),
           .data_o    (dec_data[b][l*ECC_DATA_W+:ECC_DATA_W]),
