@@ -17,6 +17,9 @@
 module od_flag_alu
   import od_pkg::*;
 (
+  // clock and reset, used only by the assertions (no state)
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
   // operation: funct3 and sub of the custom-2 encoding
   input  od_dsp_op_t            op_i,
   // register operands rs1 and rs2 (after forwarding)
@@ -189,13 +192,17 @@ module od_flag_alu
   end
 
 `ifdef OD_ASSERT_ON
-  // Combinational unit: immediate checks whenever an input changes.
-  always_comb begin
-    if (!$isunknown({op_i, a_i, b_i, rs1_field_i, rs2_field_i, sflags_i, z_i, n_i, v_i})) begin
-      assert (!$isunknown({flag_o, lmask_o}))
-      else $error("od_flag_alu: unknown flag with known inputs");
-    end
-  end
+  // Known inputs give a known flag.
+  logic in_known;   // every input is known
+  logic out_known;  // every output is known
+
+  assign in_known = !$isunknown({op_i, a_i, b_i, rs1_field_i, rs2_field_i, sflags_i, z_i, n_i,
+                                 v_i});
+  assign out_known = !$isunknown({flag_o, lmask_o});
+
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!in_known || out_known))
+  else $error("od_flag_alu: unknown flag with known inputs");
 `endif
 
 endmodule

@@ -11,6 +11,9 @@
 module od_pred_eval
   import od_pkg::*;
 (
+  // clock and reset, used only by the assertions (no state)
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
   // predicate field of the instruction
   input  od_pred_e              pred_i,
   // branch-file flags seen by the instruction: static flags, flags of the flag register
@@ -49,13 +52,16 @@ module od_pred_eval
   end
 
 `ifdef OD_ASSERT_ON
-  // Combinational unit: the checks are immediate and run whenever an input changes.
-  always_comb begin
-    if (!$isunknown(pred_i) && !$isunknown(sflags_i) && !$isunknown({z_i, n_i, v_i})) begin
-      assert (!$isunknown(enable_o))
-      else $error("od_pred_eval: unknown enable with known inputs");
-    end
-  end
+  // Known inputs give a known enable.
+  logic in_known;   // every input is known
+  logic out_known;  // every output is known
+
+  assign in_known = !$isunknown({pred_i, sflags_i, z_i, n_i, v_i});
+  assign out_known = !$isunknown(enable_o);
+
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!in_known || out_known))
+  else $error("od_pred_eval: unknown enable with known inputs");
 `endif
 
 endmodule

@@ -261,6 +261,8 @@ module od_flag_pipe
     end
 
     od_pred_eval u_pred_eval (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .pred_i   (e1_pred_i[p]),
       .sflags_i (fwd_sflags),
       .z_i      (fwd_z[p]),
@@ -270,6 +272,8 @@ module od_flag_pipe
     );
 
     od_flag_alu u_flag_alu (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
       .op_i        (e1_op_i[p]),
       .a_i         (e1_a_i[p]),
       .b_i         (e1_b_i[p]),
