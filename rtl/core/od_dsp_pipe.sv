@@ -47,6 +47,8 @@ module od_dsp_pipe
   // SIMD ALU
   // ------------------------------------------------------------------------------------------
   od_simd_alu u_simd_alu (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
     .op_i     (e1_op_i),
     .a_i      (e1_a_i),
     .b_i      (e1_b_i),

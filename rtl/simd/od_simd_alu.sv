@@ -20,6 +20,9 @@
 module od_simd_alu
   import od_pkg::*;
 (
+  // clock and reset, used only by the assertions (no state)
+  input  logic        clk_i,
+  input  logic        rst_ni,
   // operation: funct3 and sub of the custom-1 encoding
   input  od_dsp_op_t  op_i,
   // register operands rs1 (a) and rs2 (b), after forwarding
@@ -311,6 +314,8 @@ module od_simd_alu
   logic                  clip_ovf;
 
   od_simd_shift u_shift (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
     .sub_i         (op_i.sub),
     .a_i           (a_i),
     .b_i           (b_i),
@@ -486,6 +491,8 @@ module od_simd_alu
   logic [31:0] pack_res;
 
   od_simd_conv u_conv (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
     .a_i            (a_i),
     .b_i            (b_i),
     .imm_i          (imm_i[1:0]),
@@ -533,17 +540,21 @@ module od_simd_alu
   end
 
 `ifdef OD_ASSERT_ON
-  // Combinational unit: immediate checks whenever an input changes.
-  always_comb begin
-    if (!$isunknown(op_i)) begin
-      assert ($onehot0(res_sel))
-      else $error("od_simd_alu: result select is not one-hot");
-    end
-    if (!$isunknown({op_i, a_i, b_i, imm_i, lmask_i})) begin
-      assert (!$isunknown({result_o, sat_o}))
-      else $error("od_simd_alu: unknown result with known inputs");
-    end
-  end
+  // A known operation selects at most one result; known inputs give a known result.
+  logic op_known;   // the operation is known
+  logic in_known;   // every input is known
+  logic out_known;  // every output is known
+
+  assign op_known = !$isunknown(op_i);
+  assign in_known = !$isunknown({op_i, a_i, b_i, imm_i, lmask_i});
+  assign out_known = !$isunknown({result_o, sat_o});
+
+  a_res_sel_onehot0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!op_known || $onehot0(res_sel)))
+  else $error("od_simd_alu: result select is not one-hot");
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!in_known || out_known))
+  else $error("od_simd_alu: unknown result with known inputs");
 `endif
 
 endmodule

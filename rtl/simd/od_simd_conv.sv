@@ -7,6 +7,9 @@
 // Each path has at most one carry chain (the lane subtractors of the absolute differences).
 // Combinational; no handshake.
 module od_simd_conv (
+  // clock and reset, used only by the assertions (no state)
+  input  logic        clk_i,
+  input  logic        rst_ni,
   // operands rs1 (a) and rs2 (b), and the variant field (rs2-field[1:0])
   input  logic [31:0] a_i,
   input  logic [31:0] b_i,
@@ -187,13 +190,17 @@ module od_simd_conv (
   assign pack_o = pack_res;
 
 `ifdef OD_ASSERT_ON
-  // Combinational unit: immediate checks whenever an input changes.
-  always_comb begin
-    if (!$isunknown({a_i, b_i, imm_i, pack_sel_i, narrow_bytes_i, narrow_uns_i})) begin
-      assert (!$isunknown({absd_h_o, absd_b_o, cls_o, unpk_o, narrow_o, narrow_clamp_o, pack_o}))
-      else $error("od_simd_conv: unknown result with known inputs");
-    end
-  end
+  // Known inputs give known results.
+  logic in_known;   // every input is known
+  logic out_known;  // every output is known
+
+  assign in_known = !$isunknown({a_i, b_i, imm_i, pack_sel_i, narrow_bytes_i, narrow_uns_i});
+  assign out_known = !$isunknown({absd_h_o, absd_b_o, cls_o, unpk_o, narrow_o, narrow_clamp_o,
+                                  pack_o});
+
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!in_known || out_known))
+  else $error("od_simd_conv: unknown result with known inputs");
 `endif
 
 endmodule

@@ -12,6 +12,9 @@
 // operands leave room for the ALU's adder behind them in E1.
 // Combinational; no handshake.
 module od_simd_shift (
+  // clock and reset, used only by the assertions (no state)
+  input  logic        clk_i,
+  input  logic        rst_ni,
   // sub field of the custom-1 encoding: [1:0] shift kind, [2] amount from the immediate
   input  logic [2:0]  sub_i,
   // register operands rs1 (a) and rs2 (b), after forwarding
@@ -196,8 +199,10 @@ module od_simd_shift (
   assign lround_inc_o = lround_inc;
 
 `ifdef OD_ASSERT_ON
-  // Combinational unit: immediate checks whenever an input changes.
+  // Known inputs give known results.
   logic [198:0] results;  // every output
+  logic         in_known;   // every input is known
+  logic         out_known;  // every output is known
   assign results = {
     shift_h_o,
     shift_h_sat_o,
@@ -212,13 +217,12 @@ module od_simd_shift (
     lround_q_o,
     lround_inc_o
   };
+  assign in_known = !$isunknown({sub_i, a_i, b_i, imm_i, clip_uns_i, conv_round_i});
+  assign out_known = !$isunknown(results);
 
-  always_comb begin
-    if (!$isunknown({sub_i, a_i, b_i, imm_i, clip_uns_i, conv_round_i})) begin
-      assert (!$isunknown(results))
-      else $error("od_simd_shift: unknown result with known inputs");
-    end
-  end
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!in_known || out_known))
+  else $error("od_simd_shift: unknown result with known inputs");
 `endif
 
 endmodule
