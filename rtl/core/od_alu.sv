@@ -9,6 +9,9 @@
 module od_alu
   import od_pkg::*;
 (
+  // clock and reset, used only by the assertions (no state)
+  input  logic        clk_i,
+  input  logic        rst_ni,
   // operation and operands
   input  od_alu_op_e  op_i,
   input  logic [31:0] a_i,
@@ -45,11 +48,15 @@ module od_alu
   end
 
 `ifdef OD_ASSERT_ON
-  always_comb begin
-    if (!$isunknown({op_i, a_i, b_i})) begin
-      a_known : assert (!$isunknown(result_o));
-    end
-  end
+  // Known inputs give a known result.
+  logic in_known;   // every input is known
+  logic out_known;  // every output is known
+
+  assign in_known = !$isunknown({op_i, a_i, b_i});
+  assign out_known = !$isunknown(result_o);
+
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!in_known || out_known));
 `endif
 
 endmodule

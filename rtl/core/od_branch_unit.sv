@@ -13,6 +13,9 @@
 module od_branch_unit
   import od_pkg::*;
 (
+  // clock and reset, used only by the assertions (no state)
+  input  logic        clk_i,
+  input  logic        rst_ni,
   // operation and operands
   input  od_br_op_e   op_i,
   input  logic [31:0] rs1_i,
@@ -76,24 +79,16 @@ module od_branch_unit
   end
 
 `ifdef OD_ASSERT_ON
-  always_comb begin
-    if (!$isunknown(
-            {
-              op_i,
-              rs1_i,
-              rs2_i,
-              imm_i,
-              seq_pc_i,
-              taken_pc_i,
-              pred_pc_i,
-              seq_ok_i,
-              taken_ok_i,
-              taken_is_seq_i
-            }
-        )) begin
-      a_known : assert (!$isunknown({taken_o, next_pc_o, next_is_seq_o, pred_ok_o}));
-    end
-  end
+  // Known inputs give known outputs.
+  logic in_known;   // every input is known
+  logic out_known;  // every output is known
+
+  assign in_known = !$isunknown({op_i, rs1_i, rs2_i, imm_i, seq_pc_i, taken_pc_i, pred_pc_i,
+                                 seq_ok_i, taken_ok_i, taken_is_seq_i});
+  assign out_known = !$isunknown({taken_o, next_pc_o, next_is_seq_o, pred_ok_o});
+
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!in_known || out_known));
 `endif
 
 endmodule

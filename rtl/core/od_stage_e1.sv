@@ -179,6 +179,8 @@ module od_stage_e1
     assign alu_b[p] = e1_dec[p].use_imm ? e1_dec[p].imm : e1_rs2_o[p];
 
     od_alu u_alu (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .op_i     (e1_dec[p].alu_op),
       .a_i      (alu_a[p]),
       .b_i      (alu_b[p]),
@@ -276,6 +278,8 @@ module od_stage_e1
   logic                 lp_setup_redirect;
 
   od_branch_unit u_branch_unit (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
     .op_i           (e1_dec[0].br_op),
     .rs1_i          (e1_rs1_o[0]),
     .rs2_i          (e1_rs2_o[0]),
