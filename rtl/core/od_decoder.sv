@@ -19,6 +19,9 @@
 module od_decoder
   import od_pkg::*;
 (
+  // clock and reset, used only by the assertions (no state)
+  input  logic            clk_i,
+  input  logic            rst_ni,
   // instruction from the align unit
   input  od_fetch_instr_t instr_i,
   input  logic            fp_off_i,  // mstatus.FS = Off: F instructions are illegal
@@ -33,6 +36,8 @@ module od_decoder
   logic        rvc_illegal;
 
   od_rvc_expander u_rvc_expander (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
     .instr_i  (instr_i.instr[15:0]),
     .instr_o  (rvc_instr),
     .illegal_o(rvc_illegal)
@@ -211,33 +216,47 @@ module od_decoder
 
 `ifdef OD_ASSERT_ON
   logic no_effect;  // no unit, no architectural write
+  logic traps;      // the decoded instruction traps in D
+  logic in_known;   // the instruction is known
+  logic out_known;  // the decoded instruction is known
 
   assign no_effect = (dec_o.unit == UNIT_NONE) && !dec_o.rd_we && !dec_o.acc_we &&
                      !dec_o.flag_we && !dec_o.mem_store;
+  assign traps = dec_o.illegal || dec_o.fetch_fault || (dec_o.cut != CUT_NONE);
+  assign in_known = !$isunknown(instr_i);
+  assign out_known = !$isunknown(dec_o);
 
-  always_comb begin
-    if (instr_i.valid) begin
-      // Outputs are known for a known instruction.
-      if (!$isunknown(instr_i)) begin
-        a_known : assert (!$isunknown(dec_o));
-      end
-      // Every valid instruction can issue somewhere; issue-alone ones only in slot 0.
-      a_has_slot : assert (dec_o.slot0_ok || dec_o.slot1_ok);
-      a_alone_slot0 : assert (!dec_o.issue_alone || (dec_o.slot0_ok && !dec_o.slot1_ok));
-      // x0 is never a destination; a second destination only on the dual load.
-      a_no_x0_write : assert (!(dec_o.rd_we && (dec_o.rd_class == RC_INT) && (dec_o.rd == '0)));
-      a_rd2_dual : assert (!dec_o.rd2_we || dec_o.mem_dual);
-      // The base ISA is never predicated; a trapping instruction has no effects.
-      a_base_pred : assert (is_ext || (dec_o.pred == PRED_ALWAYS));
-      a_trap_no_effect :
-      assert (!(dec_o.illegal || dec_o.fetch_fault || (dec_o.cut != CUT_NONE)) || no_effect);
-      a_legal_has_unit :
-      assert (dec_o.illegal || dec_o.fetch_fault || (dec_o.cut != CUT_NONE) ||
-                                 (dec_o.unit != UNIT_NONE));
-    end else begin
-      a_invalid_idle : assert (!dec_o.slot0_ok && !dec_o.slot1_ok && !dec_o.illegal);
-    end
-  end
+  // Outputs are known for a known valid instruction.
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!(instr_i.valid && in_known) || out_known));
+  // Every valid instruction can issue somewhere; issue-alone ones only in slot 0.
+  a_has_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!instr_i.valid || dec_o.slot0_ok || dec_o.slot1_ok));
+  a_alone_slot0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!(instr_i.valid && dec_o.issue_alone) || (dec_o.slot0_ok && !dec_o.slot1_ok)));
+  // x0 is never a destination; a second destination only on the dual load.
+  a_no_x0_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!(instr_i.valid && dec_o.rd_we && (dec_o.rd_class == RC_INT) && (dec_o.rd == '0))));
+  a_rd2_dual :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!(instr_i.valid && dec_o.rd2_we) || dec_o.mem_dual));
+  // The base ISA is never predicated; a trapping instruction has no effects, a legal one a unit.
+  a_base_pred :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!instr_i.valid || is_ext || (dec_o.pred == PRED_ALWAYS)));
+  a_trap_no_effect :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(instr_i.valid && traps) || no_effect));
+  a_legal_has_unit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!instr_i.valid || traps || (dec_o.unit != UNIT_NONE)));
+  // An invalid slot issues nowhere and does not trap.
+  a_invalid_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (instr_i.valid || (!dec_o.slot0_ok && !dec_o.slot1_ok && !dec_o.illegal)));
 `endif
 
 endmodule

@@ -21,6 +21,9 @@
 module od_issue
   import od_pkg::*;
 (
+  // clock and reset, used only by the assertions (no state)
+  input  logic              clk_i,
+  input  logic              rst_ni,
   // D stage
   input  od_decoded_t       d_instr_i [NUM_SLOTS],
   // pipeline control
@@ -416,16 +419,14 @@ module od_issue
   // Assertions
   // ------------------------------------------------------------------------------------------
 `ifdef OD_ASSERT_ON
-  // Every D instruction fits at least one pipe.
-  always_comb begin
-    if (older.valid) begin
-      a_older_fits : assert (fits0[0] || fits1[0]);
-    end
-    if (younger.valid) begin
-      a_younger_fits : assert (fits0[1] || fits1[1]);
-    end
-    a_count_le_valid : assert (issue_count_o <= 2'(older.valid) + 2'(younger.valid));
-  end
+  // Every D instruction fits at least one pipe, and no more instructions issue than are valid.
+  a_older_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!older.valid || fits0[0] || fits1[0]));
+  a_younger_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!younger.valid || fits0[1] || fits1[1]));
+  a_count_le_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (issue_count_o <= 2'(older.valid) + 2'(younger.valid)));
 `endif
 
 endmodule

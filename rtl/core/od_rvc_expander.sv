@@ -15,6 +15,9 @@
 module od_rvc_expander
   import od_pkg::*;
 (
+  // clock and reset, used only by the assertions (no state)
+  input  logic        clk_i,
+  input  logic        rst_ni,
   // 16-bit instruction
   input  logic [15:0] instr_i,
   // 32-bit equivalent, and reserved or unsupported encoding
@@ -249,14 +252,16 @@ module od_rvc_expander
 
 `ifdef OD_ASSERT_ON
   // A legal expansion is a 32-bit encoding; outputs are known for a known input.
-  always_comb begin
-    if (!illegal_o) begin
-      a_expanded_is_32bit : assert (instr_o[1:0] == 2'b11);
-    end
-    if (!$isunknown(instr_i)) begin
-      a_known : assert (!$isunknown({instr_o, illegal_o}));
-    end
-  end
+  logic in_known;   // the input is known
+  logic out_known;  // every output is known
+
+  assign in_known = !$isunknown(instr_i);
+  assign out_known = !$isunknown({instr_o, illegal_o});
+
+  a_expanded_is_32bit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (illegal_o || (instr_o[1:0] == 2'b11)));
+  a_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!in_known || out_known));
 `endif
 
 endmodule

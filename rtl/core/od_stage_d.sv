@@ -112,6 +112,8 @@ module od_stage_d
 
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : gen_decode
     od_decoder u_decoder (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
       .instr_i  (d_instr[i]),
       .fp_off_i (fs_off_i),
       .dec_o    (dec_raw[i])
@@ -246,6 +248,8 @@ module od_stage_d
   assign frm_busy = (e1_valid_o[0] && e1_frm_csr) || e2_frm_csr || (w0_valid_i && w_frm_csr);
 
   od_issue u_issue (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
     .d_instr_i        (dec),
     .e1_hold_i        (e1_stall_i),
     .flush_i          (d_squash_i),
