@@ -1176,4 +1176,15 @@ CI targets
        survived, 0 errors; 31 minutes on the loaded machine, unmodified-copy runs included.
 
 A test that has passed keeps passing; a failing new test stays in the list as
-``known-fail`` with its reason.
+``known-fail`` with its expected failure and its reason. The expected failure is a quoted
+field of the row, ``"failure code N"`` for a program's failing check N or the testbench's
+message otherwise; ``dv/scripts/run_tests.py`` counts a run of the row as a known failure
+only if every failure report of its log carries that text (the simulator's stop after the
+failed test aside), and as FAIL on any other failure: another check, a mismatch with the
+reference model, an RTL assertion, a protocol checker, the watchdog, a crash or a time-out.
+Shown on a copy of the RTL outside the repository, with the one-line fault
+``ALU_SUB: result_o = diff[31:0] ^ 32'd1;`` in ``od_alu`` (bit 0 of every SUB result
+inverted) and a list of the ``fe_cut_pred`` sensor-hub row alone: FAIL, "not the expected
+failure: [scoreboard] MISMATCH: order 991 pc 800001a8 insn 414a8a33: rd x20=00000008, model
+x20=00000009" (the runner before this rule reported that run as KNOWN-FAIL); on the
+unmodified RTL the same row gives KNOWN-FAIL, check 6.
