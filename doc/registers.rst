@@ -422,11 +422,19 @@ an ``IC_BERR`` write acting in t without an error in t); a level source's synchr
 of cycle t; an edge source is set
 by a rising synchronized input or a software set (``IP``, ``IPSET``, ``IC_SWI``) in t, else
 cleared by its acknowledge or a software clear (``IP``, ``IPCLR``, ``IC_SWI``), else held (a
-rising edge wins over a clear). Morphing: while the source is
-pending, enabled and not active the counter runs, and every MPERIOD cycles the effective
-priority moves by MSTEP towards MLIMIT (raise: at most MLIMIT, never down; lower: at least
-MLIMIT, never up); it restarts with PRIO on an acknowledge, a write of
-``SRC_CFG[i]``, or any cycle the source is not waiting. A ``SRC_VEC[i]`` entry travels with
+rising edge wins over a clear).
+
+Morphing: while the source is pending, enabled and not active the counter runs, and every
+MPERIOD cycles the effective priority moves by MSTEP towards MLIMIT (raise: at most MLIMIT,
+never down; lower: at least MLIMIT, never up). From the cycle of its acknowledge until its
+entry ends, the counter and the effective priority hold. They restart with PRIO in the cycle
+its handler is done (a done that does not withdraw the entry), on a write of ``SRC_CFG[i]``
+(which takes precedence), and in any cycle the source is neither waiting (pending and
+enabled) nor active. An entry withdrawn by a re-vector (a done with repend) is not a service:
+the source keeps its counter and effective priority and morphs on from them when it waits
+again.
+
+A ``SRC_VEC[i]`` entry travels with
 source i through the resolution: the handler presented with a request is the entry of the
 cycle the winner was sampled in, so change an entry only while its source is disabled or not
 pending.

@@ -96,11 +96,14 @@ Rules
        source, with cause 32 + source, its own priority and vector. The machine software
        interrupt of the privileged architecture (cause 3, ``mip.MSIP``) is not used
    * - effective priority
-     - ``SRC_CFG.PRIO`` (0 to 15); with morphing (``MEN``, ``MPERIOD`` != 0) it moves by
-       ``MSTEP`` towards ``MLIMIT`` every ``MPERIOD`` cycles while the source is pending,
-       enabled and not active (raise: ``MDIR`` = 0, at most ``MLIMIT``, never down; lower:
-       ``MDIR`` = 1, at least ``MLIMIT``, never up), and returns to ``PRIO`` on an
-       acknowledge, a write of ``SRC_CFG`` or any cycle it is not waiting
+     - ``SRC_CFG.PRIO`` (0 to 15), moved by morphing (``MEN``, ``MPERIOD`` != 0) by the
+       rule of the registers chapter, section "Interrupt controller (memory-mapped)": every
+       ``MPERIOD`` cycles by ``MSTEP`` towards ``MLIMIT`` while the source waits (pending,
+       enabled, not active); held from the cycle of its acknowledge until its entry ends;
+       back to ``PRIO`` in the cycle its handler is done (``irq_done_i`` without
+       ``irq_done_repend_i``), on a write of ``SRC_CFG`` (first) and in any cycle the source
+       is neither waiting nor active. A withdrawn entry is not a service: the source keeps
+       its counter and effective priority
    * - eligible
      - pending, enabled (``IE``) and not active, at any effective priority
    * - winner
@@ -117,7 +120,9 @@ Rules
    * - active
      - set by the acknowledge (entry, tail-chain or re-vector), cleared by the done of its
        handler or the withdrawal of its entry (``irq_done_repend_i``: an edge source is then
-       pending again); an active source is not presented again, even when pending
+       pending again from the cycle after the withdrawal: it has no cycle in which it is
+       neither pending nor active); an active source is not presented again, even when
+       pending
    * - bus-error source
      - pending while ``IC_BERR.FLAG`` = 1, like a level source on the flag: the acknowledge
        does not clear it, its handler clears it by writing 1 to ``IC_BERR``, and if it does
@@ -171,24 +176,30 @@ fanouts 71 to 73 on its critical path).
 
 Unit synthesis of ``od_irq_ctrl`` at npu-control (Yosys with ABC at 2.5 ns on the ASAP7 RVT
 slow-corner libraries, then OpenSTA, a 2.5 ns clock, ports with zero delay, no placement,
-no wires and no sizing; indicative only, ``make synth`` not run): 33,259 cells, 4,608 um2
-(52 % in flops); as mapped by ABC the worst register-to-register path has +726 ps of slack
-(a register-map decode of fanout 64), and +530 ps after an OpenROAD floorplan, global
-placement, ``repair_design`` to a fanout of 16 and ``repair_timing`` with estimated wires. The balanced compare-and-select trees of the earlier
+no wires and no sizing; indicative only, ``make synth`` not run): 34,623 cells, 4,748 um2;
+as mapped by ABC the worst register-to-register path has +838 ps of slack. A run through an
+OpenROAD floorplan, global placement, ``repair_design`` to a fanout of 16 and
+``repair_timing`` with estimated wires was not made on this RTL. The balanced compare-and-select trees of the earlier
 resolution gave -216 ps as mapped (+485 ps after OpenROAD's ``repair_design``) with 33,018
 cells and 4,534 um2.
 
 Acknowledge timing at 64 sources with port delays (the same Yosys and ABC mapping of
-``od_irq_ctrl`` at npu-control, 33,259 cells; then OpenROAD with a 2500 ps clock, 50 ps
+``od_irq_ctrl`` at npu-control, 34,623 cells; then OpenROAD with a 2500 ps clock, 50 ps
 uncertainty, the input and output delays of the unit layout constraints, 750 ps on every
 port, a BUFx2 driver and a 3.0 load, ``set_max_fanout 16`` and ``repair_design
--pre_placement``, 3,392 buffers inserted; no placement, no wires; indicative only): every
+-pre_placement``, 3,804 buffers inserted; no placement, no wires; indicative only): every
 path meets timing. ``irq_ack_i`` and ``irq_ack_id_i`` reach the active, pending and morphing
-state of all 65 sources in 475 ps (slack +1185 ps), ``irq_done_i`` in 287 ps (+1398 ps),
-``cur_level_i`` reaches ``irq_valid_o`` in 118 ps (+832 ps), and the worst register-to-
-register path has +1596 ps. So the acknowledge stays unregistered: it may arrive up to about
-1.93 ns after the clock edge. Whether the core's ``irq_ack_o``, formed from the W decision,
-arrives by then is not known: ``make synth`` was not run on this RTL.
+state of all 65 sources in 472 ps (slack +1186 ps); ``irq_done_i`` and ``irq_done_id_i``, which
+restart the morphing of the returning source, in 462 ps (+1196 ps), ``irq_done_repend_i`` in
+388 ps (+1271 ps); ``cur_level_i`` reaches ``irq_valid_o`` in 129 ps (+821 ps), and the worst
+register-to-register path has +1654 ps. So the acknowledge and the done stay unregistered:
+they may arrive up to about 1.93 ns after the clock edge. Whether the core's ``irq_ack_o``
+and ``irq_done_o``, formed from the W decision, arrive by then is not known: ``make synth``
+was not run on this RTL.
+
+``sh syn/unit_timing.sh od_irq_ctrl`` (ports at 0 ps; indicative only), worst setup slack:
++1,705 ps at npu-control (34,623 cells) and +1,707 ps at sensor-hub's 16 sources (9,482
+cells, with ``-G Cfg=od_pkg::OD_CFG_SENSOR_HUB`` among the files given to ``read_slang``).
 
 Latency: a source whose synchronized input rises in cycle c0 (for the bus-error source: whose
 ``bus_err_i`` pulse is in c0) is pending in c1, requested in c3, and shown on
@@ -239,7 +250,8 @@ Controller ports
      - 1, 7, 1
      - the handler of an active source returned; with ``irq_done_repend_i``, its entry was
        withdrawn by a re-vector: an edge source's pending bit is set again (the bus-error
-       source and level sources follow their flag and input)
+       source and level sources follow their flag and input). Morphing: rule "effective
+       priority" above
 
 Trap unit: interrupt entry
 ==========================
@@ -343,8 +355,9 @@ way, in the manner of the late-arrival handling of the Arm NVIC:
    * - controller
      - the new source is acknowledged (``irq_ack``); the source of the entry under way is
        withdrawn in the same cycle (``irq_done`` with ``irq_done_repend``): it is no longer
-       active and, if it is an edge source, pending again, so it is entered (or
-       tail-chained) after the new handler returns
+       active and, if it is an edge source, pending again, with its morphing state kept
+       (controller rule "effective priority"), so it is entered (or tail-chained) after the
+       new handler returns, or preempts it once morphing has raised it above that level
    * - pipeline
      - D, E1, E2 and the front end are flushed (they hold only handler instructions, none
        retired); fetch is redirected to the new source's handler (table above)

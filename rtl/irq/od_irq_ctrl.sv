@@ -12,7 +12,7 @@
 // the same condition of t without EN. Cause = 32 + id.
 // Trap unit: irq_ack_i with irq_ack_id_i = irq_id_o only in a cycle with irq_valid_o (entry,
 // preemption, tail-chain; at an MRET cur_level_i is the level returned to); an ack makes the
-// source active (not presented, counter held) and clears an edge source's pending bit;
+// source active (not presented, morphing held) and clears an edge source's pending bit;
 // irq_done_i names an active source whose handler returned (done and ack may share a cycle);
 // with irq_done_repend_i its entry was withdrawn (re-vector): an edge source is pending again.
 // Register port: gnt = req; a request of cycle t is performed in t+1: a read returns rvalid
@@ -94,9 +94,11 @@ module od_irq_ctrl
   // cycle t; edge source:
   // set by a rising synchronized input in t or a software set, else cleared by an ack of the
   // source or a software clear in t, else held (a rising edge wins over a clear). Morphing
-  // (od_irq_morph): the counter runs while the source is pending, enabled and not active,
-  // and restarts with the programmed priority on an ack, a write of SRC_CFG[i], or any cycle
-  // it is not pending, not enabled or active. A write acts at the end of the cycle after its
+  // (od_irq_morph): the counter runs while the source is pending, enabled and not active;
+  // counter and effective priority hold from the cycle of the source's ack until its entry
+  // ends; they restart with the programmed priority at a done that does not withdraw the
+  // entry, a write of SRC_CFG[i] (first), or any cycle the source is neither waiting nor
+  // active; a withdrawn entry keeps them. A write acts at the end of the cycle after its
   // request (the response cycle); a read returns the state of the response cycle, so a read
   // right after a write sees it.
   // ------------------------------------------------------------------------------------------
@@ -199,6 +201,8 @@ module od_irq_ctrl
   logic [NumAll-1:0]     cfg_we;
   logic [NumAll-1:0]     eligible;
   logic [NumAll-1:0]     count_en;
+  logic [NumAll-1:0]     morph_hold;
+  logic [NumAll-1:0]     morph_restart;
   src_cfg_t              cfg_q      [NumAll];
   logic [IRQ_PRIO_W-1:0] eff_prio   [NumAll];
   // bus-error source
@@ -496,6 +500,12 @@ module od_irq_ctrl
 
     assign count_en[i] = all_pend[i] && all_ie[i] && !active_q[i];
     assign eligible[i] = count_en[i];
+    // Morphing holds from the acknowledge until the entry ends; only a done that returns from
+    // the handler restarts it: an entry withdrawn by a re-vector was no service, and an edge
+    // source withdrawn in cycle c is active in c and pending in c + 1, so it never passes a
+    // cycle neither waiting nor active on its way back.
+    assign morph_hold[i] = ack_hit[i] || active_q[i];
+    assign morph_restart[i] = done_hit[i] && !irq_done_repend_i;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -533,7 +543,8 @@ module od_irq_ctrl
       .cfg_we_i  (cfg_we[i]),
       .cfg_prio_i(reg_wdata[IRQ_PRIO_W-1:0]),
       .count_i   (count_en[i]),
-      .restart_i (ack_hit[i]),
+      .hold_i    (morph_hold[i]),
+      .restart_i (morph_restart[i]),
       .eff_o     (eff_prio[i])
     );
   end
@@ -786,6 +797,20 @@ module od_irq_ctrl
   a_handler_with_winner :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (win_valid || ((irq_handler_o == '0) && !irq_handler_en_o)));
+  // An edge source whose entry is withdrawn is pending in the next cycle (so its morphing
+  // goes on from the held state rather than restarting).
+  logic [NumSrc-1:0] withdrawn_edge_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      withdrawn_edge_q <= '0;
+    end else begin
+      withdrawn_edge_q <= done_hit[NumSrc-1:0] & trig_q & {NumSrc{irq_done_repend_i}};
+    end
+  end
+
+  a_withdrawn_edge_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((withdrawn_edge_q & ~pend_q) == '0));
   a_eligible_resolved :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (win_valid == any_eligible_q2));
   // Cover points of the test plan (doc/test_plan.rst, make coverage): a winner held back by the
