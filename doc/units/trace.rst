@@ -34,7 +34,8 @@ drops it, emits an overflow marker and resynchronizes.
   (widths 0), then the payload with the trailing bytes that are only sign extension dropped
   (sign-based compression: a decoder extends the last byte's bit 7). The type field has
   width 0: the stream carries instruction trace only. A byte 0x00 is a null (idle) packet;
-  the last word before the unit is disabled is padded with them.
+  the word drained at the end of qualification is padded with them (section "Trace port and
+  buffer").
 
 Encoder parameters, as a decoder needs them (Efficient Trace for RISC-V, chapter
 "Parameters and Discovery"): ``iaddress_width_p`` 32, ``iaddress_lsb_p`` 1, ``ecause_width_p``
@@ -196,7 +197,7 @@ into 64-bit words. ``TRACE_CTRL.SINK`` selects the sink:
 
 * Trace port (``SINK`` = 0): ``trace_valid_o``, ``trace_ready_i``, ``trace_data_o[63:0]``,
   ``trace_bytes_o[3:0]`` (valid bytes in the word, 1 to 8, from byte 0; a word is partial
-  only when the unit is disabled or drains at the end of qualification). A word is
+  only at the drain below). A word is
   transferred in a cycle with both valid and ready; valid, once high, stays high with its
   data until ready. Same clock as the core (``clk_i``); an SoC trace funnel in another
   domain takes it through an asynchronous FIFO.
@@ -211,6 +212,17 @@ into 64-bit words. ``TRACE_CTRL.SINK`` selects the sink:
   ``TBUF_RPTR``. A read through ``TBUF_DATA_LO`` or ``TBUF_DATA_HI`` takes the RAM's only
   port in that cycle, in which the buffer refuses a write; the packer's accumulator holds the
   word. The core is never halted to read the buffer.
+
+Drain at the end of qualification, for both sinks: when no qualified instruction waits for
+its packet decision and no packet descriptor is left, the packer offers the bytes that do not
+fill a word as a partial word: on the trace port with ``trace_bytes_o`` below 8 (the bytes
+above are 0), into the trace buffer as one entry padded with null bytes. So the drain follows
+the packet of the last qualified instruction before an unqualified one (or before EN is
+cleared) and its support packet (section "Registers"). The partial word stays offered until
+the sink takes it; a qualification that begins again before the drain continues the same
+word. A qualified instruction's packet is decided when its successor retires or EN is cleared: with
+no retirement after the end of qualification, the packet and the drain wait for the next
+retirement or the disable.
 
 Registers
 =========
@@ -284,7 +296,8 @@ unit; integration). The qualification of an instruction is EN, the start/stop st
 privilege filter and the address filter, taken at the instruction; the first qualified
 instruction carries a support packet (``qual_status`` ``no_change``) and a start packet, and
 the last qualified instruction before an unqualified one is reported with its address and a
-support packet (``qual_status`` ``ended_rep``).
+support packet (``qual_status`` ``ended_rep``, or ``ended_ntr`` when that packet is sent
+anyway: a format 3 packet, or the address after an uninferable discontinuity).
 
 Limitations of this release
 ===========================

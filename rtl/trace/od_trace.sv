@@ -50,6 +50,7 @@ module od_trace
   logic           active;
   logic           lost;
   logic [31:0]    cycle_q;
+  logic           qual_open;
   logic           desc_valid;
   logic           desc_ready;
   od_trace_desc_t desc;
@@ -123,18 +124,23 @@ module od_trace
     .tstamp_i      (cycle_q),
     .lost_o        (lost),
     .active_o      (active),
+    .qual_open_o   (qual_open),
     .desc_valid_o  (desc_valid),
     .desc_ready_i  (desc_ready),
     .desc_o        (desc)
   );
 
+  // End of qualification (and disable): no qualified instruction waits for its packet
+  // decision and no descriptor is left, so the last qualified instruction's address and its
+  // ended support packet are in the packer, which drains its partial word after them to
+  // either sink.
   od_trace_packer u_packer (
     .clk_i,
     .rst_ni,
     .desc_valid_i (desc_valid),
     .desc_ready_o (desc_ready),
     .desc_i       (desc),
-    .flush_i      (!ctrl.en && !desc_valid),
+    .flush_i      (!qual_open && !desc_valid),
     .out_valid_o  (word_valid),
     .out_ready_i  (word_ready),
     .out_data_o   (word_data),

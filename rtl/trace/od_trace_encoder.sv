@@ -30,6 +30,7 @@ module od_trace_encoder
   // status
   output logic                  lost_o,       // one cycle per overflow event
   output logic                  active_o,     // last classified instruction qualified
+  output logic                  qual_open_o,  // a qualified instruction's packet to come
   // descriptors to the packer
   output logic                  desc_valid_o,
   input  logic                  desc_ready_i,
@@ -312,6 +313,7 @@ module od_trace_encoder
     .sync_period_i,
     .sync_ack_i    (sync_ack),
     .sync_req_o    (sync_req_q),
+    .qual_open_o,
     .lost_o        (lost_ev),
     .desc_free_o   (desc_free_q),
     .desc_valid_o,

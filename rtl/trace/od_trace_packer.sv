@@ -9,9 +9,9 @@
 // timestamp follow the Unformatted Trace & Diagnostic Data Packet Encapsulation for RISC-V
 // specification, "Packet Encapsulation". Stage B appends the packet bytes to a 24-byte
 // accumulator and offers its low 8 bytes as a word (least significant byte first); a partial
-// word is offered only with flush_i and no packet in flight. Latency: 2 cycles from descriptor
-// to accumulator. Handshakes: desc_valid_i/desc_ready_o, out_valid_o/out_ready_i (valid and
-// data hold until ready).
+// word is offered only with flush_i and no packet in flight, and stays offered until taken.
+// Latency: 2 cycles from descriptor to accumulator. Handshakes: desc_valid_i/desc_ready_o,
+// out_valid_o/out_ready_i (valid and data hold until ready).
 module od_trace_packer
   import od_trace_pkg::*;
 (
@@ -21,7 +21,7 @@ module od_trace_packer
   input  logic           desc_valid_i,
   output logic           desc_ready_o,
   input  od_trace_desc_t desc_i,
-  // offer a partial word (trace disabled, nothing pending)
+  // offer a partial word (end of qualification: no packet to come)
   input  logic           flush_i,
   // 64-bit words to the sink
   output logic           out_valid_o,
@@ -54,6 +54,7 @@ module od_trace_packer
   logic         a_fire;
   logic         b_take;
   logic         partial;       // a partial word on offer (flush)
+  logic         partial_q;     // ... and not taken in the last cycle: held on offer
 
   logic [PayW-1:0] pay;
   logic [6:0]      pay_len;
@@ -264,8 +265,10 @@ module od_trace_packer
   logic            pop;
 
   // a packet is taken while the accumulator has room for the longest one; a partial word
-  // on offer is never extended
-  assign partial = flush_i && (acc_n_q != 5'd0) && (acc_n_q < 5'd8) && !pkt_valid_q;
+  // on offer is never extended, and it stays on offer until taken even when flush_i falls
+  // (a new descriptor): stage A and the accumulator wait while it is offered
+  assign partial = (flush_i || partial_q) && (acc_n_q != 5'd0) && (acc_n_q < 5'd8) &&
+                   !pkt_valid_q;
   assign b_take = pkt_valid_q && (acc_n_q <= 5'(AccBytes - TR_PKT_BYTES)) &&
                   !(out_valid_o && (acc_n_q < 5'd8));
   assign out_valid_o = (acc_n_q >= 5'd8) || partial;
@@ -297,8 +300,10 @@ module od_trace_packer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_n_q <= '0;
+      partial_q <= 1'b0;
     end else begin
       acc_n_q <= acc_n_d;
+      partial_q <= partial && !out_ready_i;
     end
   end
 

@@ -8,9 +8,11 @@
 // descriptor. The descriptors go into a FIFO of TR_DESC_DEPTH entries with two write ports;
 // when a cycle's descriptors exceed the free entries (registered: desc_free_o), all of them
 // are dropped, lost_o pulses and the stage drops instructions until one marked lost_rsm.
-// flush_i decides the pending instruction as the last qualified one (trace disabled). Latency:
-// decided in the cycle the successor arrives, written at the clock edge; the FIFO's output is
-// registered. Handshake: desc_valid_o/desc_ready_i.
+// flush_i decides the pending instruction as the last qualified one (trace disabled).
+// qual_open_o: the pending instruction is qualified, so its packet (and, at the end of
+// qualification, its support packet) is still to come. Latency: decided in the cycle the
+// successor arrives, written at the clock edge; the FIFO's output is registered. Handshake:
+// desc_valid_o/desc_ready_i.
 module od_trace_pkt_stage
   import od_pkg::*;
   import od_trace_pkg::*;
@@ -25,6 +27,8 @@ module od_trace_pkt_stage
   input  logic [15:0]    sync_period_i,
   input  logic           sync_ack_i,
   output logic           sync_req_o,
+  // a qualified instruction waits for its successor (its packet not yet decided)
+  output logic           qual_open_o,
   // overflow: descriptors dropped this cycle
   output logic           lost_o,
   output logic [3:0]     desc_free_o,
@@ -298,6 +302,11 @@ module od_trace_pkt_stage
 
   assign sync_req_o = sync_req_q;
   assign lost_o = drop_cycle;
+  // The descriptor of the pending instruction is written into the FIFO at the clock edge at
+  // which the pending register takes its successor, so qual_open_o falls in the cycle in
+  // which that descriptor is in the FIFO (unless the cycle's descriptors were dropped): the
+  // packer's drain condition (neither) never comes before the last packet.
+  assign qual_open_o = pend_valid_q && pend_q.qual;
 
   // ------------------------------------------------------------------------------------------
   // Descriptor FIFO: two writes, one read a cycle
