@@ -386,16 +386,16 @@ line):
      - 0.098
      - 0.05 or fewer: not met (one bit per iteration; see "Loop rule")
    * - ``irq_latency`` (32 interrupts)
-     - 1,515
-     - 2.260
+     - 1,527
+     - 2.242
      - none
    * - ``irq_hwloop`` (320 interrupts in loops)
      - 72,461
      - 1.855
      - none
-   * - ``irq_random`` (40 interrupts)
-     - 47,362
-     - 0.431
+   * - ``irq_random`` (46 interrupts)
+     - 47,638
+     - 0.445
      - none
 
 Integration
