@@ -371,6 +371,8 @@ module od_align
     end
 
     od_align_window u_window (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
       .win_valid_i (win_valid),
       .win_hw_i    (win_hw),
       .win_fault_i (win_fault),

@@ -1,5 +1,5 @@
 // od_align_window: the bundle of up to two instructions in a window of four halfwords (align
-// unit). Combinational, no state.
+// unit). Combinational, no state; the clock and reset serve the assertions only.
 //
 // win_*_i[w]: halfword w of the window (0 oldest), the first unconsumed halfwords of the fetch
 // queue in program order: valid, bits, the fault flag of its line, the predicted-taken mark
@@ -17,6 +17,9 @@ module od_align_window
   localparam int unsigned WinHw = 2 * NUM_SLOTS,
   localparam int unsigned LenW = 2
 ) (
+  // clock and reset of the assertions only
+  input  logic             clk_i,
+  input  logic             rst_ni,
   // window halfwords
   input  logic [WinHw-1:0] win_valid_i,
   input  logic [15:0]      win_hw_i     [WinHw],
@@ -79,17 +82,25 @@ module od_align_window
   logic unused_win;
   assign unused_win = ^{win_loop_i[WinHw-1], win_pc_i[WinHw-1]};
 
+  // ------------------------------------------------------------------------------------------
+  // Parameter checks and assertions
+  // ------------------------------------------------------------------------------------------
   if (NUM_SLOTS != 2) begin : gen_cfg_check
     $fatal(1, "od_align_window: the window is laid out for two slots");
   end
 
 `ifdef OD_ASSERT_ON
-  // Combinational unit: immediate checks whenever an input changes. Slot order, and a cut
-  // instruction ends its bundle.
-  always_comb begin
-    a_slot_order : assert (!instr_o[1].valid || instr_o[0].valid);
-    a_cut_last : assert (!instr_o[1].valid || (instr_o[0].cut == CUT_NONE));
-  end
+  // Sampled at the clock, on the settled window of the cycle (the window's inputs settle
+  // within a time step in an order the simulator chooses): slot order, and a cut instruction
+  // ends its bundle.
+  a_slot_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!instr_o[1].valid || instr_o[0].valid));
+  a_cut_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!instr_o[1].valid || (instr_o[0].cut == CUT_NONE)));
+`else
+  logic unused_clk;
+  assign unused_clk = clk_i ^ rst_ni;
 `endif
 
 endmodule
