@@ -1355,6 +1355,13 @@ Defined behaviour (normative)
        bits [2:1] = 3) executes correctly, but the front end cannot take the back edge from
        that line: each back edge costs a mispredict (3 cycles). Place such bodies with
        ``.balign`` to keep the back edge free.
+   * - ``LPENDk`` inside an instruction
+     - ``LPENDk`` is the second halfword of a 32-bit instruction (n points one halfword into
+       the body's last instruction, in one fetch line or across two). That instruction,
+       reached while loop k is active, raises ``EXC_HWLOOP_SETUP`` (cause 25) at its own pc,
+       in every iteration including the last: ``mepc`` and ``mtval`` are its pc, it has no
+       effect and takes no loop step, and no later instruction retires. The loop registers
+       are unchanged; the handler ends the loop (``LPCOUNTk`` = 0) or moves ``LPENDk``.
    * - control transfer as the last instruction
      - a branch, JAL, JALR, ECALL, EBREAK, MRET, WFI, FENCE.I or LP.SETUP at ``LPENDk`` of an
        active loop executes; a taken branch or jump wins over the back edge, and the count

@@ -488,9 +488,11 @@ Exceptions (``mcause[31]`` = 0), from ``od_exc_cause_e``:
      - 0 overflow, 1 refill
    * - 25
      - ``EXC_HWLOOP_SETUP``
-     - illegal LP.SETUP; forbidden instruction at an active loop end; straddling loop-end
-       instruction (DSP extension chapter, hardware loops)
-     - 0
+     - illegal LP.SETUP; forbidden instruction at an active loop end; a 32-bit instruction
+       of an active loop whose second halfword is ``LPENDk`` (``LPENDk`` inside the
+       instruction, DSP extension chapter, hardware loops; a 32-bit last instruction that
+       merely crosses two fetch lines executes)
+     - 0; the instruction's pc when ``LPENDk`` is inside it
 
 Within one instruction the priority is: instruction access fault, illegal instruction
 (including ``EXC_HWLOOP_SETUP`` of a forbidden loop-end instruction), breakpoint / ECALL,

@@ -172,9 +172,13 @@ Feature list
        (exist, both configurations; the rewrite through ``od_axi_patch_sequence``);
        ``fe_straddle`` (a taken 32-bit branch and a 32-bit hardware-loop end straddling two
        lines, timed against the same bodies without the straddle), ``fe_lpend_mid`` (LPEND0
-       inside a 32-bit instruction: the loop-end mark cuts the next 32-bit instruction, which
-       raises EXC_HWLOOP_SETUP with mtval its pc, or falls inside the instruction, which then
-       runs with no back edge), ``fe_lb_while_irq`` (a
+       on the second halfword of a 32-bit instruction, whose upper half reads as a 32-bit
+       start, so that the loop-end mark falls on the next 32-bit instruction, or does not, so
+       that the mark falls on that halfword: the instruction raises EXC_HWLOOP_SETUP at its
+       own pc, mepc and mtval its pc, with nothing after it retired; the program still
+       expects the earlier rules, the next instruction cut in the first case and the
+       instruction run with no back edge in the second, and fails on this RTL until it and
+       the reference model follow the DSP-extension chapter), ``fe_lb_while_irq`` (a
        while-loop under LB.LOCK with interrupts inside it whose handlers run other loops: no
        ITCM read of its lines after its first iteration),
        ``fe_axi_code`` (a loop linked into the AXI memory and into the ITCM, results equal,

@@ -69,6 +69,10 @@ Interfaces
      - Protocol
    * - ``line_*_i``
      - one line per cycle from fetch; never presented when the queue is full
+   * - ``line_lpend_i``, ``line_next_lpend_i``
+     - per halfword of the line (of the second entry): the halfword is ``LPENDk`` of a loop
+       that is active when fetch reaches it (fetch page); not a prediction, and independent
+       of the line's mark. Default 0 (no loop unit)
    * - ``line_next_valid_i``, ``line_next_data_i``, ``line_next_fault_i``,
        ``line_next_last_i``, ``line_next_taken_i``, ``line_next_loop_i``,
        ``line_next_target_i``
@@ -105,7 +109,8 @@ State
 
 ``Cfg.fq_lines`` (4) entries, written one or two per cycle at the tail: line address, data,
 first and last valid halfword, fault flag,
-predicted-taken flag, its kind (BTB or loop end) and target, and the loop-buffer way of the
+predicted-taken flag, its kind (BTB or loop end) and target, the halfwords that are
+``LPENDk`` of an active loop, and the loop-buffer way of the
 line (for a second entry: the second lookup's way, or the way of a later fill of its line, or
 none). Every valid entry and every entry in its mark cycle holds its way in the loop buffer:
 the buffer never chooses that way as a fill's victim (loop-buffer page, "Replacement"), so a
@@ -116,23 +121,37 @@ line has ``fetch_fault`` set.
 Cut instructions
 ================
 
-A prediction never changes instruction bits. When the mark that ends a line (a BTB branch or
-a loop end) falls on the first halfword of a 32-bit instruction, the instruction would take
-its upper half from the target line. The align unit presents it instead with its own pc and
-``cut`` set: ``CUT_PRED`` for a BTB mark (a stale entry), ``CUT_LOOP`` for a loop end inside
-the instruction. Its ``instr`` and ``compressed`` fields are not to be used and
-``pred_taken`` is 0. It is valid as soon as its first halfword is in the queue, it is the last
-instruction of its bundle (``instr_o[1]`` is invalid after a cut ``instr_o[0]``), and issuing
-it consumes that one halfword. The back end turns ``CUT_PRED`` into a redirect to its pc with
-``no_pred`` (fetch page) and ``CUT_LOOP`` into the hardware-loop set-up exception.
+A prediction never changes instruction bits. A 32-bit instruction is presented with its own
+pc and ``cut`` set, as the last instruction of its bundle (``instr_o[1]`` is invalid after a
+cut ``instr_o[0]``), with ``pred_taken`` 0 and ``instr`` and ``compressed`` not to be used, in
+two cases:
+
+* the mark that ends a line (a BTB branch or a loop end) falls on its first halfword, so that
+  it would take its upper half from the target line: ``CUT_PRED`` for a BTB mark (a stale
+  entry), ``CUT_LOOP`` for a loop end (fetch read the halfword at ``LPENDk`` as the start
+  of a 32-bit last instruction and put the mark one halfword after it; the instruction
+  before, whose second halfword is ``LPENDk``, is cut first by the next case, so this one
+  is reached only when that one is not executed). It is valid as soon as its first
+  halfword is in the queue, and issuing it consumes that one halfword;
+* its second halfword is ``LPENDk`` of an active loop (``line_lpend_i``), in one line or in
+  the next: ``CUT_LOOP``. It is valid when both halfwords are in the queue, and issuing it
+  consumes both (the next instruction presented is the one after it, or the mark's target).
+  A fault on either halfword wins: the instruction is presented uncut with ``fetch_fault``.
+  The flag does not depend on the mark: it is there whether or not fetch predicted a back
+  edge at ``LPENDk`` (also in the iteration that exits, and in a line fetched with
+  ``no_pred``), and whatever the halfword at ``LPENDk`` reads as.
+
+The back end turns ``CUT_PRED`` into a redirect to its pc with ``no_pred`` (fetch page) and
+``CUT_LOOP`` into the hardware-loop set-up exception at the instruction's pc (``mepc`` and
+``mtval`` its pc; decode and issue page): nothing after it retires.
 
 Hardware-loop duties (with the hardware-loop unit)
 ==================================================
 
 The instruction at ``LPENDk`` of an active loop closes the line (the remaining halfwords are
 invalid, as after a predicted-taken branch) and the next instruction comes from the
-``LPSTARTk`` line. A loop-end mark on the first half of a 32-bit instruction gives a
-``CUT_LOOP`` instruction (above).
+``LPSTARTk`` line. A 32-bit instruction whose second halfword is ``LPENDk``, and one whose
+first halfword carries a loop-end mark, give a ``CUT_LOOP`` instruction (above).
 
 Verification
 ============
@@ -155,7 +174,10 @@ unless both occur, and prints how many cycles ended in each queue line. Executed
 start from a buffer emptied by a FENCE.I redirect, offer fetched lines for fills (as many as
 the buffer holds without a replacement), drain, and read every entry through the debug port:
 each held line must be an offered one and its executed bit must say whether an instruction
-with a halfword in it issued (a fault that loses a mark fails the run).
+with a halfword in it issued (a fault that loses a mark fails the run). The testbench does
+not drive ``line_lpend_i`` or ``line_next_lpend_i`` (they stay 0), so it does not check the
+cut of an instruction whose second halfword is ``LPENDk``; the top-level program
+``fe_lpend_mid`` exercises it (test plan).
 
 Synthesis
 =========
@@ -191,6 +213,14 @@ slack +657 ps before, +694 ps after; worst register-to-register path +1,417 ps b
 +1,260 ps after (the queue entries' held ways and line compares now feed the loop buffer's
 victim choice, which ends in F2 flops and in the queue write). ``make synth`` was not run with
 these changes.
+
+``od_align`` with its loop buffer at npu-control by ``syn/unit_timing.sh`` (the flow above,
+but every input and output delay 0 ps), before and after the ``LPENDk`` halfword flags (the
+queue entries' flags and the cut of an instruction whose second halfword is ``LPENDk``, in the
+candidate windows ahead of the issue-count select): worst setup slack +1,260 ps before,
++1,343 ps after, register to register both times; ``issue_count_i`` reaches a flop 282 ps
+after it arrives before, 285 ps after; area 4,307 um2 before, 4,300 um2 after. ``make
+synth`` was not run with this change.
 
 Configuration
 =============

@@ -71,17 +71,24 @@ Interfaces
        the grant
    * - ``line_next_valid_o``, ``line_next_data_o``, ``line_next_fault_o``,
        ``line_next_last_o``, ``line_next_taken_o``, ``line_next_loop_o``,
-       ``line_next_target_o``
+       ``line_next_target_o``, ``line_next_lpend_o``
      - with ``line_valid_o`` (a line from halfword 3, not predicted taken): the next line's
        word as a second fetch-queue entry, valid from halfword 0 to ``line_next_last_o``, with
        its predicted-taken mark and target (``line_next_loop_o`` is always 0: a line with a
-       loop end is not entered whole)
+       loop end is not entered whole) and its ``LPENDk`` halfwords as for ``line_lpend_o``
+       (from F1's compare of that line, which F1 fetches in the same cycle)
    * - ``lb_next_lookup_o``, ``lb_next_hit_i``, ``lb_next_data_i``
      - the loop buffer's second lookup (the next line, F1) and its line (F2)
    * - ``line_*_o`` to the align unit
      - line pc (first valid halfword), data, fault, predicted-taken flag, last valid halfword
        offset, target, and ``line_loop_o`` when the mark is a hardware-loop end (the align
-       unit then reports an instruction it cuts as ``CUT_LOOP``, else ``CUT_PRED``)
+       unit then reports an instruction it cuts as ``CUT_LOOP``, else ``CUT_PRED``);
+       ``line_lpend_o``: one bit per halfword, set where the halfword is ``LPENDk`` of a loop
+       active in the speculative loop state (at or after the first fetched halfword), whether
+       or not a back edge is predicted there, also in a line fetched with ``no_pred``; the
+       align unit cuts a 32-bit instruction whose second halfword it is (``CUT_LOOP``). From
+       F1's compare of flops (the loop end address with the line address), registered into F2
+       with the line; no line data in its cone
    * - ``fq_count_i``
      - F1 requests only when the queue has room for the line in F2 (two entries with a
        second entry; none for a line entered early, below) and this one; the next line enters

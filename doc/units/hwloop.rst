@@ -42,7 +42,10 @@ Pipeline placement
        ``LPENDk`` of an active loop at or after the first fetched halfword, the loop-end step
        is applied to the loop ends of the line in address order, on the counts as they will be
        after the line now in F2; a back edge makes ``LPSTARTk`` the next F1 address, in place
-       of the sequential line, so the back edge costs no fetch cycle
+       of the sequential line, so the back edge costs no fetch cycle. The same compare marks
+       the halfwords of the line that are ``LPENDk`` of an active loop (``LPENDk`` itself,
+       at or after the first fetched halfword, whether or not a back edge follows, also in a
+       ``no_pred`` line), registered into F2 and given to the align unit with the line
    * - F2
      - the line is closed after the last instruction (its length read from the line data) and
        marked taken to ``LPSTARTk``, like a predicted-taken branch; the align unit then starts
@@ -161,6 +164,15 @@ Defined cases
      - executes as the reference model defines (no trap): the front end fetches the second
        line sequentially and E1 resolves the back edge (a 3-cycle redirect plus one fetch cycle
        per iteration); place such bodies with ``.balign`` (``hwloop_basic``)
+   * - ``LPENDk`` on the second halfword of a 32-bit instruction (``LPENDk`` inside the
+       instruction rather than at its first halfword)
+     - the instruction raises ``EXC_HWLOOP_SETUP`` (cause 25) at its own pc (``mepc`` and
+       ``mtval`` its pc), precisely: it does not execute or step the loop and nothing after
+       it retires. The align unit cuts it from the ``LPENDk`` halfword flag of fetch
+       (``CUT_LOOP``, align-unit page), in every iteration including the one that exits,
+       whatever the halfword at ``LPENDk`` reads as, in one fetch line or across two, from
+       the ITCM, the loop buffer or AXI code (``fe_lpend_mid`` exercises it and still expects
+       the earlier rules: test plan)
    * - nested loops sharing an end
      - one step exits loop 0 and takes loop 1's back edge (``hwloop_basic``,
        ``hwloop_random``)

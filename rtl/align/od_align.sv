@@ -8,15 +8,16 @@
 // bundle of the first unconsumed halfwords, formed at the end of the previous cycle for each
 // issue count (od_align_window) and selected by issue_count_i, so a line written at the end of
 // F2 is in D in the next cycle. instr[1:0] != 3 is 16-bit; a 32-bit one may straddle lines. A
-// mark on the first half of a 32-bit instruction cuts it (cut, one halfword, last of its
-// bundle). A faulting line's halfword gives fetch_fault; fields other than valid are undefined
-// in an invalid slot; pred_target is zero unless pred_taken. issue_count_i (0..2, same cycle)
-// consumes that many instructions; a line leaves when its last valid halfword is consumed.
-// redirect_i is registered: in the next cycle nothing is valid, its line is dropped and the
-// queue emptied at its end. Loop buffer (od_loop_buffer): F1 lookup (lb_hit_o; the next line's
-// with lb_next_lookup_i), F2 read; ITCM lines fetched in a hardware loop or with lock-on-fill
-// filled at the end of F2; executed marks of issued lines applied in the next cycle. Lock
-// control from W; invalidation by ITCM writes; FENCE.I empties it; a debug port, no side effects.
+// mark on its first half, or LPENDk of an active loop (line_lpend_i) on its second half, cuts a
+// 32-bit instruction (cut, last of its bundle). A faulting line's halfword gives fetch_fault;
+// fields other than valid are undefined in an invalid slot; pred_target is zero unless
+// pred_taken. issue_count_i (0..2, same cycle) consumes that many instructions; a line leaves
+// when its last valid halfword is consumed. redirect_i is registered: in the next cycle nothing
+// is valid, its line is dropped and the queue emptied at its end. Loop buffer (od_loop_buffer):
+// F1 lookup (lb_hit_o; the next line's with lb_next_lookup_i), F2 read; ITCM lines fetched in a
+// hardware loop or with lock-on-fill filled at the end of F2; executed marks of issued lines
+// applied in the next cycle. Lock control from W; invalidation by ITCM writes; FENCE.I empties
+// it; a debug port, no side effects.
 module od_align
   import od_pkg::*;
 #(
@@ -41,6 +42,8 @@ module od_align
   input  logic                line_loop_i,      // the mark of line_taken_i is a loop end
   input  logic [HwIdxW-1:0]   line_last_i,
   input  logic [31:0]         line_target_i,
+  // halfwords of the line that are LPENDk of an active loop (0 when no loop unit drives it)
+  input  logic [FETCH_HALFWORDS-1:0] line_lpend_i = '0,
   // second entry of the cycle, with line_valid_i: the next line, halfwords 0..line_next_last_i
   input  logic                line_next_valid_i = 1'b0,
   input  logic [FETCH_W-1:0]  line_next_data_i = '0,
@@ -49,6 +52,7 @@ module od_align
   input  logic                line_next_taken_i = 1'b0,  // its mark ends at line_next_last_i
   input  logic                line_next_loop_i = 1'b0,
   input  logic [31:0]         line_next_target_i = '0,
+  input  logic [FETCH_HALFWORDS-1:0] line_next_lpend_i = '0,
   output logic [FqCntW-1:0]   fq_count_o,
   // loop buffer: F1 lookup and hit, F2 data and fill marking, from and to od_fetch
   input  logic                lb_lookup_valid_i,
@@ -107,6 +111,7 @@ module od_align
     logic                taken;   // the instruction ending at last is predicted taken
     logic                loop;    // ... by a hardware-loop end (else by the BTB)
     logic [31:1]         target;  // its predicted target
+    logic [FETCH_HALFWORDS-1:0] lpend;  // halfwords that are LPENDk of an active loop
     logic                fault;   // instruction access fault
     logic                lb_valid;  // the line is held in the loop buffer, in way lb_way
     logic [LbWayW-1:0]   lb_way;
@@ -177,6 +182,7 @@ module od_align
   logic [StrHw-1:0]   str_fault;
   logic [StrHw-1:0]   str_taken;         // last halfword of a predicted-taken instruction
   logic [StrHw-1:0]   str_loop;          // ... marked by a hardware-loop end
+  logic [StrHw-1:0]   str_lpend;         // LPENDk of an active loop
   logic [31:1]        str_pc     [StrHw];
   logic [31:1]        str_target [StrHw];
   // candidates for each issue count, kept as nets (keep) so that synthesis leaves the late
@@ -234,6 +240,7 @@ module od_align
     wr_entry.taken    = line_taken_i;
     wr_entry.loop     = line_loop_i;
     wr_entry.target   = line_target_i[31:1];
+    wr_entry.lpend    = line_lpend_i;
     wr_entry.fault    = line_fault_i;
     wr_entry.lb_valid = lb_f2_hit || lb_fill_done;
     wr_entry.lb_way   = lb_f2_hit ? lb_f2_way : lb_fill_way;
@@ -254,6 +261,7 @@ module od_align
     wr2_entry.taken    = line_next_taken_i;
     wr2_entry.loop     = line_next_loop_i;
     wr2_entry.target   = line_next_target_i[31:1];
+    wr2_entry.lpend    = line_next_lpend_i;
     wr2_entry.fault    = line_next_fault_i;
     wr2_entry.lb_valid = lb_f2_next_hit;
     wr2_entry.lb_way   = lb_f2_next_way;
@@ -315,6 +323,7 @@ module od_align
       str_pc[p]     = '0;
       str_fault[p]  = 1'b0;
       str_loop[p]   = 1'b0;
+      str_lpend[p]  = 1'b0;
       str_target[p] = '0;
       for (int unsigned j = 0; j < Src; j++) begin
         for (int unsigned h = 0; h < FETCH_HALFWORDS; h++) begin
@@ -323,6 +332,7 @@ module od_align
           str_valid[p] = str_valid[p] || (sel && src_late[j][h]);
           str_hw[p]    = str_hw[p] | ({16{sel}} & src[j].data[16*h+:16]);
           str_taken[p] = str_taken[p] || (sel && src[j].taken && (src[j].last == HwIdxW'(h)));
+          str_lpend[p] = str_lpend[p] || (sel && src[j].lpend[h]);
           str_pc[p]    = str_pc[p] | ({31{sel}} & {src[j].line, HwIdxW'(h)});
         end
         str_fault[p]  = str_fault[p] || (str_ent[p][j] && src[j].fault);
@@ -343,6 +353,7 @@ module od_align
     logic [WinHw-1:0] win_fault;
     logic [WinHw-1:0] win_taken;
     logic [WinHw-1:0] win_loop;
+    logic [WinHw-1:0] win_lpend;
     logic [31:1]      win_pc     [WinHw];
     logic [31:1]      win_target [WinHw];
 
@@ -354,6 +365,7 @@ module od_align
         win_fault[w]  = str_fault[c+w];
         win_taken[w]  = str_taken[c+w];
         win_loop[w]   = str_loop[c+w];
+        win_lpend[w]  = str_lpend[c+w];
         win_pc[w]     = str_pc[c+w];
         win_target[w] = str_target[c+w];
         for (int unsigned l = c + 1; l <= 2 * c; l++) begin
@@ -363,6 +375,7 @@ module od_align
             win_fault[w]  = str_fault[l+w];
             win_taken[w]  = str_taken[l+w];
             win_loop[w]   = str_loop[l+w];
+            win_lpend[w]  = str_lpend[l+w];
             win_pc[w]     = str_pc[l+w];
             win_target[w] = str_target[l+w];
           end
@@ -378,6 +391,7 @@ module od_align
       .win_fault_i (win_fault),
       .win_taken_i (win_taken),
       .win_loop_i  (win_loop),
+      .win_lpend_i (win_lpend),
       .win_pc_i    (win_pc),
       .win_target_i(win_target),
       .instr_o     (cand_instr[c]),

@@ -60,6 +60,7 @@ module od_fetch
   output logic                line_loop_o,      // the mark of line_taken_o is a loop end
   output logic [HwIdxW-1:0]   line_last_o,
   output logic [31:0]         line_target_o,
+  output logic [FETCH_HALFWORDS-1:0] line_lpend_o,  // halfwords that are LPENDk of an active loop
   // the next line as a second fetch-queue entry after a line entered at its last halfword:
   // halfwords 0 to line_next_last_o, with its prediction (the whole line), or halfword 0 only
   output logic                line_next_valid_o,
@@ -69,6 +70,7 @@ module od_fetch
   output logic                line_next_taken_o,  // a predicted-taken branch ends at last
   output logic                line_next_loop_o,   // ... a loop end (never: such a line waits)
   output logic [31:0]         line_next_target_o,
+  output logic [FETCH_HALFWORDS-1:0] line_next_lpend_o,  // ... that are LPENDk of an active loop
   input  logic [FqCntW-1:0]   fq_count_i,
   // loop buffer in the align unit: F1 lookup and hit, F2 data, fill marking
   output logic                lb_lookup_valid_o,
@@ -257,6 +259,8 @@ module od_fetch
   logic               f2_early_q;     // the F2 line was entered early: fill only
   logic               f2_present;     // the F2 line is presented to the align unit
   logic               lp_f1_end;      // a loop end in the F1 line
+  logic [FETCH_HALFWORDS-1:0] lp_f1_lpend;  // LPENDk of an active loop in the F1 line
+  logic [FETCH_HALFWORDS-1:0] lp_f2_lpend;  // ... in the F2 line
   // prediction of the next line from the F1 lookup, while F1 fetches it (next_whole)
   logic [BtbWays-1:0] nx_way_taken;
   logic [BtbWays-1:0] nx_way_sel;
@@ -427,6 +431,7 @@ module od_fetch
     .f1_target_o     (lp_f1_target),
     .f1_end0_o       (lp_f1_end0),
     .f1_end_o        (lp_f1_end),
+    .f1_lpend_o      (lp_f1_lpend),
     .f2_valid_i      (f2_live),
     .f2_accept_i     (lp_accept),
     .f2_hit_o        (lp_f2_hit),
@@ -436,6 +441,7 @@ module od_fetch
     .f2_target_o     (lp_f2_target),
     .f2_active_o     (lp_f2_active),
     .f2_back_upper_o (lp_f2_upper),
+    .f2_lpend_o      (lp_f2_lpend),
     .f2_learn_i      (f2_live && !f2_fault && (f2_pmp_q == '0)),
     .f2_hw32_i       (f2_hw32)
   );
@@ -631,6 +637,8 @@ module od_fetch
   assign line_next_taken_o  = next_whole && nx_taken;
   assign line_next_loop_o   = 1'b0;
   assign line_next_target_o = {nx_target, 1'b0};
+  // The F1 line is the next line (from its halfword 0): its LPENDk halfwords come from F1.
+  assign line_next_lpend_o  = lp_f1_lpend;
 
   // A BTB mark that no branch or jump can end (a stale entry, for example after code was
   // rewritten without FENCE.I): the prediction stays (the back end's mispredict corrects it,
@@ -664,6 +672,7 @@ module od_fetch
   assign line_taken_o   = f2_taken || lp_take;
   assign line_loop_o    = lp_take;
   assign line_target_o  = lp_take ? {lp_f2_target, 1'b0} : {f2_target, 1'b0};
+  assign line_lpend_o   = lp_f2_lpend;
   assign line_itcm_o    = f2_valid_q && f2_fill_ok_q && itcm_rsp_i.rvalid && !itcm_rsp_i.err;
   assign line_in_loop_o = lp_f2_active;
 

@@ -15,8 +15,8 @@
 // The length of each loop's last instruction is recorded from the line data in F2 (kept over
 // a restore of the same loop): a recorded 32-bit last instruction that straddles two lines
 // ends the body at offset 0 of the next line (f2_back_upper_o), so its back edge is free.
-// f1_end0_o: a loop end at halfword 0 of the F1 line; f1_end_o: a loop end anywhere at or after
-// the first fetched halfword (fetch enters the line early only without one).
+// f1_end0_o / f1_end_o: a loop end at halfword 0 / at or after the first fetched halfword of the
+// F1 line. f1_lpend_o, f2_lpend_o: the halfwords of the line that are LPENDk of an active loop.
 // Latency: F1 combinational (one compare per loop), F2 registered.
 module od_hwloop_fetch
   import od_pkg::*;
@@ -39,6 +39,7 @@ module od_hwloop_fetch
   output logic [31:1]         f1_target_o,
   output logic                f1_end0_o,          // a loop end at halfword 0 of the line
   output logic                f1_end_o,           // a loop end of an active loop in the line
+  output logic [FETCH_HALFWORDS-1:0] f1_lpend_o,  // halfwords that are LPENDk of an active loop
   // F2: the loop step of the line in F2
   input  logic                f2_valid_i,         // F2 holds a line
   input  logic                f2_accept_i,        // the line enters the queue with its step
@@ -50,6 +51,7 @@ module od_hwloop_fetch
   output logic                f2_active_o,        // a loop was active when the line was fetched
   output logic                f2_back_upper_o,    // ... taken by the upper half of a 32-bit
                                                   // instruction begun in the previous line
+  output logic [FETCH_HALFWORDS-1:0] f2_lpend_o,  // f1_lpend_o of the line in F2
   // F2: line data for the loop-end length record
   input  logic                f2_learn_i,         // the F2 line's data is valid and allowed
   input  logic [FETCH_HALFWORDS-1:0] f2_hw32_i    // halfword starts a 32-bit instruction
@@ -73,6 +75,7 @@ module od_hwloop_fetch
   logic [NUM_HWLOOPS-1:0]       upper;      // the loop end is the upper half of a straddler
   logic [31:LineOffW]           end_line [NUM_HWLOOPS];
   logic [NUM_HWLOOPS-1:0]       has_last;   // the F1 line holds the loop's last instruction
+  logic [NUM_HWLOOPS-1:0]       lpend_in;   // ... at or after the entry, the loop active
   // loop-end length record
   logic [NUM_HWLOOPS-1:0]       rec32_q;    // the last instruction is 32-bit
   logic [NUM_HWLOOPS-1:0]       rec32_d;
@@ -88,6 +91,7 @@ module od_hwloop_fetch
   logic                         f2_back_upper_q;
   logic [NUM_HWLOOPS-1:0]       f2_has_last_q;
   logic [HwIdxW-1:0]            f2_last_off_q [NUM_HWLOOPS];
+  logic [FETCH_HALFWORDS-1:0]   f2_lpend_q;
 
   // ------------------------------------------------------------------------------------------
   // F1: loop ends of the line. The counts are those after the F2 line's own step; when the F2
@@ -119,6 +123,25 @@ module od_hwloop_fetch
 
   assign f1_end0_o = (end_in[0] && (end_off[0] == '0)) || (end_in[1] && (end_off[1] == '0));
   assign f1_end_o  = (end_in != '0);
+
+  // LPENDk itself, also where fetch takes the loop end at the next line (a recorded 32-bit last
+  // instruction in halfword 3): the align unit finds a 32-bit instruction whose second halfword
+  // it is (the set-up exception). Not a prediction: no_pred lines carry it too, and a loop that
+  // exits at this end is still active here. The counts are those after the F2 line; a loop's
+  // count changes in the line only at its own end, so each end sees the activity it has then.
+  for (genvar i = 0; i < NUM_HWLOOPS; i++) begin : gen_lpend
+    assign lpend_in[i] = has_last[i] && (eff[i].count != '0) &&
+                         (eff[i].last[LineOffW-1:1] >= f1_first_i);
+  end
+
+  always_comb begin
+    f1_lpend_o = '0;
+    for (int unsigned i = 0; i < NUM_HWLOOPS; i++) begin
+      if (lpend_in[i]) begin
+        f1_lpend_o[eff[i].last[LineOffW-1:1]] = 1'b1;
+      end
+    end
+  end
 
   // Address order; loop 0 first when both end on the same instruction.
   assign first = !(end_in[0] && (!end_in[1] || (end_off[0] <= end_off[1])));
@@ -174,6 +197,7 @@ module od_hwloop_fetch
   assign f2_target_o    = f2_target_q;
   assign f2_active_o    = f2_active_q;
   assign f2_back_upper_o = f2_back_upper_q;
+  assign f2_lpend_o      = f2_lpend_q;
 
   // Length record: learned from the data of a line holding the last instruction; a restore
   // keeps it only for an unchanged last instruction.
@@ -223,6 +247,7 @@ module od_hwloop_fetch
       f2_count_q     <= f1_count;
       f2_back_upper_q <= f1_back_upper;
       f2_has_last_q  <= has_last;
+      f2_lpend_q     <= f1_lpend_o;
       for (int unsigned i = 0; i < NUM_HWLOOPS; i++) begin
         f2_last_off_q[i] <= eff[i].last[LineOffW-1:1];
       end

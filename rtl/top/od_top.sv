@@ -99,6 +99,7 @@ module od_top
   logic               line_loop;
   logic [HwIdxW-1:0]  line_last;
   logic [31:0]        line_target;
+  logic [FETCH_HALFWORDS-1:0] line_lpend;  // halfwords that are LPENDk of an active loop
   logic [FqCntW-1:0]  fq_count;
   // the line after a fetch line entered at its last halfword (same F2 cycle): the whole line
   // with its prediction, or halfword 0
@@ -109,6 +110,7 @@ module od_top
   logic               line_next_taken;
   logic               line_next_loop;
   logic [31:0]        line_next_target;
+  logic [FETCH_HALFWORDS-1:0] line_next_lpend;
   // loop buffer (in the align unit) and hardware loops: front end to back end
   logic                       lb_lookup_valid;
   logic [31:3]                lb_lookup_line;
@@ -192,6 +194,7 @@ module od_top
     .line_loop_o    (line_loop),
     .line_last_o    (line_last),
     .line_target_o  (line_target),
+    .line_lpend_o   (line_lpend),
     .line_next_valid_o (line_next_valid),
     .line_next_data_o  (line_next_data),
     .line_next_fault_o (line_next_fault),
@@ -199,6 +202,7 @@ module od_top
     .line_next_taken_o (line_next_taken),
     .line_next_loop_o  (line_next_loop),
     .line_next_target_o(line_next_target),
+    .line_next_lpend_o (line_next_lpend),
     .fq_count_i     (fq_count),
     .lb_lookup_valid_o (lb_lookup_valid),
     .lb_lookup_line_o  (lb_lookup_line),
@@ -227,6 +231,7 @@ module od_top
     .line_loop_i   (line_loop),
     .line_last_i   (line_last),
     .line_target_i (line_target),
+    .line_lpend_i  (line_lpend),
     .line_next_valid_i (line_next_valid),
     .line_next_data_i  (line_next_data),
     .line_next_fault_i (line_next_fault),
@@ -234,6 +239,7 @@ module od_top
     .line_next_taken_i (line_next_taken),
     .line_next_loop_i  (line_next_loop),
     .line_next_target_i(line_next_target),
+    .line_next_lpend_i (line_next_lpend),
     .fq_count_o    (fq_count),
     .lb_lookup_valid_i (lb_lookup_valid),
     .lb_lookup_line_i  (lb_lookup_line),
