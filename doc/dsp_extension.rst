@@ -1354,8 +1354,15 @@ Defined behaviour (normative)
    * - straddling last instruction
      - a 32-bit last instruction that starts in the last halfword of a fetch line (address
        bits [2:1] = 3) executes correctly; once the loop unit has recorded its length, each
-       back edge costs 0 cycles, like any other (timing chapter, "Hardware loops", row "32-bit last
-       instruction straddling two fetch lines").
+       back edge costs 0 cycles, like any other (timing chapter, "Hardware loops", row
+       "32-bit last instruction straddling two fetch lines").
+   * - ``LPENDk`` inside an instruction
+     - ``LPENDk`` is the second halfword of a 32-bit instruction (n points one halfword into
+       the body's last instruction, in one fetch line or across two). That instruction,
+       reached while loop k is active, raises ``EXC_HWLOOP_SETUP`` (cause 25) at its own pc,
+       in every iteration including the last: ``mepc`` and ``mtval`` are its pc, it has no
+       effect and takes no loop step, and no later instruction retires. The loop registers
+       are unchanged; the handler ends the loop (``LPCOUNTk`` = 0) or moves ``LPENDk``.
    * - control transfer as the last instruction
      - a branch, JAL, JALR, ECALL, EBREAK, MRET, WFI, FENCE.I or LP.SETUP at ``LPENDk`` of an
        active loop executes; a taken branch or jump wins over the back edge, and the count
