@@ -26,8 +26,8 @@ class od_dbg_check_lp_inject extends od_dbg_check_base;
   localparam int unsigned CsrMtvec = 32'h305;
   localparam int unsigned CsrPmpaddr0 = 32'h3B0;
   localparam int unsigned CsrBusto = 32'h7C4;
-  localparam logic [31:0] LbctlLockNofill = 32'h0000_0005;  // LOCK [0], NOFILL [2]
-  localparam logic [31:0] LbctlRwBits = 32'h0000_0007;  // LOCK, UNLOCK_ALL (reads 0), NOFILL
+  // LOCK [0]; LOCKED [23:16] reads 0 (the program locks no line, none is filled while halted)
+  localparam logic [31:0] LbctlLock = 32'h0000_0001;
   // the program's constants (dbg_lp_inject.S)
   localparam logic [31:0] LpCount = 32'd400_000;
   localparam logic [31:0] Lp1Start = 32'h8000_0040;
@@ -89,12 +89,8 @@ class od_dbg_check_lp_inject extends od_dbg_check_base;
     write_check("LPCOUNT0 = 3", CsrLpCount0, 32'd3, 32'd3);
 
     // the other CSRs that refetch or that a debugger writes
-    csr_write("LBCTL LOCK NOFILL", CsrLbctl, LbctlLockNofill);
-    reg_read(SpCsr, CsrLbctl, v);
-    check("LBCTL LOCK NOFILL read back [2:0]", v & LbctlRwBits, LbctlLockNofill);
-    csr_write("LBCTL = 0", CsrLbctl, 32'h0);
-    reg_read(SpCsr, CsrLbctl, v);
-    check("LBCTL = 0 read back [2:0]", v & LbctlRwBits, 32'h0);
+    write_check("LBCTL.LOCK = 1", CsrLbctl, LbctlLock, LbctlLock);
+    write_check("LBCTL.LOCK = 0", CsrLbctl, 32'h0, 32'h0);
     write_check("mscratch", CsrMscratch, Mscratch, Mscratch);
     write_restore("mtvec", CsrMtvec, 32'h8000_0201);
     write_restore("pmpaddr0", CsrPmpaddr0, 32'h2000_1234);
