@@ -1139,7 +1139,15 @@ frame holds no RND); ``irq_tail_state``'s snapshot takes ``DSPSTAT.SV`` for that
 
 All four fail on the RTL before the mend as the table says (npu-control and sensor-hub, one
 run each, ``+verilator+rand+reset+2``); with the model's ``DSPSTAT`` rule, ``irq_tail_state``
-fails there too (scoreboard at the thread's first ``DSPSTAT`` read: 1, model 5).
+fails there too (scoreboard at the thread's first ``DSPSTAT`` read: 1, model 5). On the RTL
+with the mend (the external load's request held in every cycle an entry can be taken, the
+injected loop-CSR write committed, the ``mcause`` mask, RND stored) all four and
+``irq_tail_state`` pass on both configurations (one run each at the seeds of ``make test``),
+and so do ``ext_irq``, ``dbg_ext``, ``dbg_regs``, ``dbg_inject``, ``irq_shadow``,
+``irq_random`` and ``pred_frame``. ``dbg_lp_inject`` checks ``LBCTL.LOCK`` only: the
+registers chapter lists ``NOFILL`` (RW) and ``UNLOCK_ALL`` (W1) in ``LBCTL`` and ``LOCKED``
+in [23:16], the loop-buffer page says a CSR write of ``LBCTL`` sets lock-on-fill only, and
+the design and the reference model hold ``LOCK`` alone (a write of ``0x5`` reads ``0x1``).
 
 Targets
 =======
