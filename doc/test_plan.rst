@@ -1147,7 +1147,8 @@ and so do ``ext_irq``, ``dbg_ext``, ``dbg_regs``, ``dbg_inject``, ``irq_shadow``
 ``irq_random`` and ``pred_frame``. ``dbg_lp_inject`` checks ``LBCTL.LOCK`` only: the
 registers chapter lists ``NOFILL`` (RW) and ``UNLOCK_ALL`` (W1) in ``LBCTL`` and ``LOCKED``
 in [23:16], the loop-buffer page says a CSR write of ``LBCTL`` sets lock-on-fill only, and
-the design and the reference model hold ``LOCK`` alone (a write of ``0x5`` reads ``0x1``).
+the design and the reference model hold ``LOCK`` alone (an injected write of ``0x5`` reads
+back ``0x1``).
 
 Targets
 =======
