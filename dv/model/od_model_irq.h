@@ -5,10 +5,11 @@
 // except the synchronized source inputs, the bus interface unit's failed-write pulse and the
 // cycle of each entry: it holds the pending, enable, trigger, active and configuration state,
 // the handler table, the bus-error source (IC_BERR), the effective priority of every source
-// (morphing), the two-cycle resolution pipeline and the acknowledge suppression, and it
-// answers request(): the source, level and handler table entry the controller presents in the
-// current cycle for a given running level. The trap unit's decisions (acknowledge, done,
-// withdrawal) come from the reference model's own architectural state.
+// (morphing, held through an entry and kept over a withdrawn one), the two-cycle resolution
+// pipeline and the acknowledge suppression, and it answers request(): the source, level and
+// handler table entry the controller presents in the current cycle for a given running
+// level. The trap unit's decisions (acknowledge, done, withdrawal) come from the reference
+// model's own architectural state.
 //
 // Sources: 0 .. sources - 1 external, kBerrSrc the bus-error source in every configuration.
 // Levels: all 16 effective priorities are usable; the running level is 5 bits (below 16
@@ -209,17 +210,29 @@ class IrqCtrl {
     n.berr_flag = berr_ || (s_.berr_flag && !we.berr_clr);
     if (berr_ && (!s_.berr_flag || we.berr_clr)) n.berr_addr = berr_in_addr_;
     n.berr_active = ack_b || (s_.berr_active && !done_b);
-    // Morphing: the counter runs while the source waits (pending, enabled, not active).
+    // Morphing (registers chapter): the counter runs while the source waits (pending,
+    // enabled, not active). From the cycle of its acknowledge until its entry ends, the
+    // counter and the effective priority hold. They restart with PRIO on a write of
+    // SRC_CFG[i] (first), in the cycle of a done that does not withdraw the entry, and in any
+    // cycle the source neither waits nor is active. A done with repend (an entry withdrawn
+    // by a re-vector) is no service: the source keeps both and morphs on when it waits again.
     uint32_t morph_steps = 0;
     for (uint32_t i = 0; i < kIds; ++i) {
       if (!exists(i)) continue;
       const SrcCfg& c = s_.cfg[i];
       bool hit_ack = ack_ && ack_id_ == i;
-      bool counting = eligible(s_, i) && !hit_ack && !we.cfg[i] && c.men && c.period != 0;
+      bool served = done_ && done_id_ == i && !repend_;
+      bool held = hit_ack || is_active(s_, i);
       if (we.cfg[i]) {
         n.eff[i] = n.cfg[i].prio;
         n.count[i] = 0;
-      } else if (counting) {
+      } else if (served) {
+        n.eff[i] = c.prio;
+        n.count[i] = 0;
+      } else if (held) {
+        n.eff[i] = s_.eff[i];
+        n.count[i] = s_.count[i];
+      } else if (eligible(s_, i) && c.men && c.period != 0) {
         if (s_.count[i] + 1 == c.period) {
           n.eff[i] = stepped(c, s_.eff[i]);
           if (n.eff[i] != s_.eff[i]) ++morph_steps;
@@ -341,6 +354,11 @@ class IrqCtrl {
     if (i == kBerrSrc) return s.berr_flag && s.berr_ie && !s.berr_active;
     uint64_t b = 1ull << i;
     return (s.pend & s.ie & ~s.active & b) != 0;
+  }
+
+  static bool is_active(const State& s, uint32_t i) {
+    if (i == kBerrSrc) return s.berr_active;
+    return (s.active & (1ull << i)) != 0;
   }
 
   static bool suppressed(const State& s) {
