@@ -423,12 +423,19 @@ class od_irq_model;
       end
       // active
       n_active[i] = hit_ack ? 1'b1 : (done && (done_src == i)) ? 1'b0 : active[i];
-      // morphing
+      // morphing: restart with PRIO on an SRC_CFG write (first), a done that does not
+      // withdraw the entry, or a cycle neither waiting nor active; hold from the ack until
+      // the entry ends (a withdrawal keeps the counter and the level); count while waiting
       n_eff[i] = prio[i];
       n_count[i] = 0;
       if (cfg_wr[i]) begin
         n_eff[i] = 32'(wd[3:0]);
-      end else if (pend[i] && ie[i] && !active[i] && !hit_ack && men[i] && (mperiod[i] != 0)) begin
+      end else if (done && !repend && (done_src == i)) begin
+        n_eff[i] = prio[i];
+      end else if (hit_ack || active[i]) begin
+        n_eff[i] = eff[i];
+        n_count[i] = mcount[i];
+      end else if (pend[i] && ie[i] && men[i] && (mperiod[i] != 0)) begin
         if (mcount[i] + 1 == mperiod[i]) begin
           n_eff[i] = morph_step(i);
           morph_steps++;

@@ -1,10 +1,12 @@
 // od_irq_morph_check: the cycle of every morph step, checked against od_irq_model. In every
 // cycle the testbench gives the controller's effective priority of every source (its
 // registered state of the cycle) and the model's (the specification's: a step of MSTEP
-// towards MLIMIT in the cycle after the MPERIOD-th consecutive waiting cycle, PRIO again on
-// an acknowledge, an SRC_CFG write or a cycle not waiting); a difference is a failure, so a
-// step one cycle early or late, a wrong period, step or limit, or a missed restart fails,
-// whether or not that source is presented. It counts the steps it saw the model make
+// towards MLIMIT in the cycle after the MPERIOD-th counted waiting cycle, held from the
+// acknowledge until the entry ends, kept over a withdrawn entry, PRIO again on a done that
+// does not withdraw the entry, an SRC_CFG write or a cycle neither waiting nor active); a
+// difference is a failure, so a step one cycle early or late, a wrong period, step or limit,
+// a missed restart or a restart at a withdrawal fails, whether or not that source is
+// presented. It counts the steps it saw the model make
 // (changes of a source's effective priority other than a return to PRIO) and reports them;
 // a run that checks no step fails.
 class od_irq_morph_check;
