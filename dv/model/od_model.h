@@ -420,6 +420,7 @@ class Model {
   void set_acc_flags(uint32_t k, int64_t value, bool v);
   void set_x_v(uint32_t rd, bool v);
   bool loop_end_cuts(uint32_t at) const;
+  bool loop_end_inside(uint32_t at) const;
   uint32_t dspflags() const;
   void set_dspflags(uint32_t v);
   uint32_t ptr_update(int p, uint32_t esz) const;

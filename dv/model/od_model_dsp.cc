@@ -785,6 +785,18 @@ bool Model::loop_end_cuts(uint32_t at) const {
   return false;
 }
 
+// A 32-bit instruction at pc whose second halfword is LPENDk of an active loop raises the
+// hardware-loop set-up exception at its own pc (programmer's model, trap causes: cause 25
+// with mtval 0): LPENDk names the first halfword of the body's last instruction, and a loop
+// end inside an instruction is no instruction boundary. Nothing of the instruction is done
+// and no loop steps.
+bool Model::loop_end_inside(uint32_t at) const {
+  for (int k = 0; k < 2; ++k) {
+    if (lp_count[k] != 0 && lp_end[k] == at + 2) return true;
+  }
+  return false;
+}
+
 void Model::exec_custom3(uint32_t insn, Commit* c) {
   uint32_t pred = field(insn, 31, 28);
   uint32_t sub = field(insn, 27, 25);
