@@ -21,6 +21,7 @@ package od_env_pkg;
   `include "od_apb_agent.svh"
   `include "od_irq_agent.svh"
   `include "od_irq_latency_meter.svh"
+  `include "od_irq_device.svh"
   `include "od_lb_line_monitor.svh"
   `include "od_env.svh"
   `include "od_test_base.svh"

@@ -7,7 +7,8 @@
 // memory scenario (od_dbg_mem_sequence), one that defines axi_patch_table and axi_patch_at
 // its words rewritten through the AXI slave port (od_axi_patch_sequence), one that defines
 // irq_periodic_cfg (words: source, first cycle, period, count) periodic pulses from the
-// interrupt agent. Plusargs:
+// interrupt agent, one that defines irq_dev_cfg the device on two pins of od_irq_device.
+// Plusargs:
 //   +axi_mem_latency=MIN:MAX   latency of the memory behind the AXI master port (MIN,MAX is
 //                              accepted too, outside a tests.list line, which splits at commas)
 //   +axi_mem_ready=PCT         ready percentage of that memory (backpressure)
@@ -48,6 +49,13 @@ class od_test_program extends od_test_base;
     od_irq_latency_meter lat;
     od_dbg_mem_sequence dbgm;
     od_axi_patch_sequence patch;
+    od_irq_device dev;
+    dev = new(env.mon.vif, env.irq);
+    if (dev.enabled()) begin
+      fork
+        dev.run();
+      join_none
+    end
     lat = new(env.mon.vif, env.mon.pvif, env.irq, env.sb);
     if (lat.enabled()) begin
       fork

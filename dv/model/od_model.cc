@@ -1035,6 +1035,7 @@ bool Model::cycle(const CycleIn& in, std::string* err) {
       intr_cause_ = mcause;
       intr_level_ = r.level;
       ++revectors;
+      ++corner[4];
     } else {
       bool full = shadow.size() >= shadow_capacity;
       if (cyc_loop_end_ && refill_window) ++corner[0];

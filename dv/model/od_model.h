@@ -99,7 +99,8 @@ int od_model_intr_taken(unsigned int* cause, unsigned int* level);
 // instruction predicated on a dynamic flag the MAC sets (the MAC retires, the predicated one
 // replays after the return); 2 a morphing step of a pending source while a shadow-stack
 // overflow or refill exception is handled; 3 a debug single step whose one instruction is a
-// loop end.
+// loop end; 4 (not a corner of the requirements, an event a test may require) an entry
+// withdrawn by a late-arrival re-vector.
 unsigned int od_model_corner_count(unsigned int id);
 
 // Text of the last error of od_model_cycle.
@@ -295,7 +296,7 @@ class Model {
     bool bus_err = false;     // the bus interface unit's failed-write pulse
     uint32_t bus_err_addr = 0;
   };
-  static constexpr int kCorners = 4;
+  static constexpr int kCorners = 5;
   uint64_t corner[kCorners] = {};
   bool cycle(const CycleIn& in, std::string* err);
   bool intr_taken(uint32_t* cause, uint32_t* level);

@@ -775,16 +775,17 @@ module od_tb_top #(
                            od_model_bus_errors_unreported());
       end
     end
-    // Corner cases of the requirements seen by the reference model; +expect_corner=A:B:...
-    // fails the test unless each named one happened.
+    // Corner cases of the requirements seen by the reference model, and the entries it saw
+    // withdrawn by a re-vector (withdrawn_entry); +expect_corner=A:B:... fails the test unless
+    // each named one happened.
     begin
-      string names[4] = '{"irq_loop_end_refill", "mac_pred_irq", "shadow_morph",
-                          "step_loop_end"};
+      string names[5] = '{"irq_loop_end_refill", "mac_pred_irq", "shadow_morph",
+                          "step_loop_end", "withdrawn_entry"};
       string want;
       string line;
       line = "corners";
       if (!$value$plusargs("expect_corner=%s", want)) want = "";
-      for (int k = 0; k < 4; k++) begin
+      for (int k = 0; k < 5; k++) begin
         line = {line, $sformatf(" %s=%0d", names[k], od_model_corner_count(k))};
         if (pass && corner_named(want, names[k]) && od_model_corner_count(k) == 0) begin
           pass = 1'b0;
