@@ -16,7 +16,17 @@
 // decoded overflow markers); fails on a register error, a stuck port or a missing file (an
 // overrun circular buffer shows in the decoded trace). Parameter CfgSel: 0
 // npu-control, 1 sensor-hub.
+// +flow=N instead of +log: a self-checking run on a random flow of N retirements
+// (od_trace_flow, seed +seed), one or two a cycle or none, with EN and STOP_BP; then 8 idle
+// cycles, the end of qualification (+end=stop, default: a stop_i pulse; +end=disable: EN
+// cleared), 8 idle cycles, +after=M (default 40) unqualified retirements and +idle=K (default
+// 4000) idle cycles with the port ready, the unit still enabled after a stop. The port's bytes,
+// or with +sink=buf the circular buffer read the way a debugger reads it (TRACE_STATUS, then
+// the words from TBUF_RPTR to TBUF_WPTR), must hold the whole trace of the N qualified
+// instructions, ended by the ended_rep support packet; prints PASS or FAIL (+flow_debug: each
+// decoded packet).
 `timescale 1ns / 1ps
+`include "od_trace_flow.svh"
 module od_trace_tb
   import od_pkg::*;
   import od_trace_pkg::*;
@@ -204,9 +214,13 @@ module od_trace_tb
   // ------------------------------------------------------------------------------------------
   // Trace port sink
   // ------------------------------------------------------------------------------------------
+  byte unsigned stream[$];  // the bytes taken, in a +flow run
   always @(posedge clk) begin
     if (rst_n && trace_valid && trace_ready && sink == "port") begin
-      for (int b = 0; b < int'(trace_bytes); b++) $fwrite(out_fd, "%c", trace_data[8*b+:8]);
+      for (int b = 0; b < int'(trace_bytes); b++) begin
+        if (out_fd != 0) $fwrite(out_fd, "%c", trace_data[8*b+:8]);
+        stream.push_back(trace_data[8*b+:8]);
+      end
       words++;
     end
   end
@@ -254,15 +268,111 @@ module od_trace_tb
   end
 
   // ------------------------------------------------------------------------------------------
+  // Self-checking run on a random flow (+flow=N)
+  // ------------------------------------------------------------------------------------------
+  od_trace_flow flow;
+
+  // Retirements first .. last - 1 of the flow, zero to two a cycle.
+  task automatic drive_flow(int unsigned first, int unsigned last);
+    int unsigned k;
+    k = first;
+    while (k < last) begin
+      int unsigned n;
+      @(negedge clk);
+      rvfi[0] = '0;
+      rvfi[1] = '0;
+      n = $urandom_range(9);
+      n = (n < 2) ? 0 : (n < 5) ? 1 : 2;
+      for (int unsigned sl = 0; sl < n && k < last; sl++) begin
+        rvfi[sl].valid = 1'b1;
+        rvfi[sl].pc_rdata = flow.q[k].pc;
+        rvfi[sl].insn = flow.q[k].insn;
+        rvfi[sl].pc_wdata = flow.q[k].npc;
+        rvfi[sl].mode = 2'b11;
+        k++;
+      end
+    end
+    @(negedge clk);
+    rvfi[0] = '0;
+    rvfi[1] = '0;
+  endtask
+
+  task automatic run_flow(int unsigned n);
+    int unsigned after;
+    int unsigned idle_cycles;
+    int unsigned seed;
+    string       end_how;
+    logic [31:0] ctrl;
+    logic [31:0] st;
+    logic [31:0] w;
+    logic [31:0] r;
+    logic [31:0] lost;
+    if (!$value$plusargs("after=%d", after)) after = 40;
+    if (!$value$plusargs("idle=%d", idle_cycles)) idle_cycles = 4000;
+    if (!$value$plusargs("end=%s", end_how)) end_how = "stop";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (end_how != "stop" && end_how != "disable")
+      $fatal(1, "od_trace_tb: FAIL: +end=stop|disable");
+    void'($urandom(seed));
+    flow = new();
+    flow.generate_flow(n + after);
+    ready_pct = 100;
+    ctrl = 32'h1;
+    ctrl[1] = (sink == "buf");
+    ctrl[5] = (end_how == "stop");
+    reg_write(TR_REG_CTRL, ctrl);
+    drive_flow(0, n);
+    repeat (8) @(negedge clk);
+    if (end_how == "stop") begin
+      stop = 1'b1;
+      @(negedge clk);
+      stop = 1'b0;
+    end else begin
+      ctrl[0] = 1'b0;
+      reg_write(TR_REG_CTRL, ctrl);
+    end
+    repeat (8) @(negedge clk);
+    drive_flow(n, n + after);
+    repeat (idle_cycles) @(negedge clk);
+    if (sink == "buf") begin
+      // a debugger after the stop trigger: status, pointers, then the unread words
+      reg_read(TR_REG_STATUS, st);
+      reg_read(TR_REG_WPTR, w);
+      reg_read(TR_REG_RPTR, r);
+      if (st[2]) $fatal(1, "od_trace_tb: FAIL: the buffer wrapped (flow too long for it)");
+      for (logic [31:0] k = r; k != w; k = (k + 1) & (Entries - 1)) begin
+        logic [31:0] lo;
+        logic [31:0] hi;
+        reg_read(TR_REG_DATA_LO, lo);
+        reg_read(TR_REG_DATA_HI, hi);
+        for (int b = 0; b < 4; b++) stream.push_back(lo[8*b+:8]);
+        for (int b = 0; b < 4; b++) stream.push_back(hi[8*b+:8]);
+        words++;
+      end
+    end
+    reg_read(TR_REG_LOST, lost);
+    reg_read(TR_REG_STATUS, st);
+    $display("od_trace_tb: flow of %0d qualified and %0d unqualified retirements, end %s, sink %s:",
+             n, after, end_how, sink);
+    $display("od_trace_tb: %0d words, %0d bytes taken, TRACE_LOST %0d, TRACE_STATUS %h", words,
+             stream.size(), lost, st);
+    if (lost != 0) begin
+      $display("FAIL: TRACE_LOST %0d with the sink always ready", lost);
+      $fatal(1, "od_trace_tb failed");
+    end
+    if (!flow.check(stream, n)) begin
+      $display("FAIL: %s", flow.msg);
+      $fatal(1, "od_trace_tb failed");
+    end
+    $display("PASS");
+    $finish;
+  endtask
+
+  // ------------------------------------------------------------------------------------------
   // Test
   // ------------------------------------------------------------------------------------------
   initial begin
-    logic [31:0] lost;
-    logic [31:0] ctrl;
-    int idle;
     int n;
-    bit wrapped;
-    bit full;
     reg_lock = new(1);
     rvfi[0] = '0;
     rvfi[1] = '0;
@@ -274,9 +384,30 @@ module od_trace_tb
     reg_wdata = '0;
     words = 0;
     replay_done = 0;
+    out_fd = 0;
+    if (!$value$plusargs("sink=%s", sink)) sink = "port";
+    if ($value$plusargs("flow=%d", n)) begin
+      if (sink != "port" && sink != "buf") $fatal(1, "od_trace_tb: FAIL: +sink=port|buf");
+      rst_n = 1'b0;
+      repeat (5) @(negedge clk);
+      rst_n = 1'b1;
+      repeat (2) @(negedge clk);
+      run_flow(n);
+    end else begin
+      log_mode();
+    end
+  end
+
+  // The log replay (+log, +out): the trace is checked outside, by the decoder.
+  task automatic log_mode();
+    logic [31:0] lost;
+    logic [31:0] ctrl;
+    int idle;
+    int n;
+    bit wrapped;
+    bit full;
     if (!$value$plusargs("log=%s", log_path)) $fatal(1, "od_trace_tb: FAIL: missing +log=FILE");
     if (!$value$plusargs("out=%s", out_path)) $fatal(1, "od_trace_tb: FAIL: missing +out=FILE");
-    if (!$value$plusargs("sink=%s", sink)) sink = "port";
     if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 100;
     if (!$value$plusargs("bufmode=%d", bufmode)) bufmode = 0;
     if (!$value$plusargs("drain=%d", drain)) drain = 0;
@@ -360,5 +491,5 @@ module od_trace_tb
     $fclose(out_fd);
     $display("od_trace_tb: lost=%0d words=%0d", lost, words);
     $finish;
-  end
+  endtask
 endmodule
