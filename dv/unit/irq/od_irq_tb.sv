@@ -5,10 +5,13 @@
 //
 // Phases: reset from random state; directed latency measurement (level and edge sources,
 // synchronizer output to irq_valid_o and pin to irq_valid_o); directed morph step times
-// (raise and lower, against the cycle numbers of the specification); random traffic
-// (sources toggling, register writes and reads, errors, acks, handler completions, running
-// level changes) with a reset under traffic half-way. Plusargs: +seed=n (default 1),
-// +CYCLES=n random cycles (default 200000). Parameter CfgSel: 0 npu-control, 1 sensor-hub.
+// (raise and lower, against the cycle numbers of the specification); the levels, IC_SWI,
+// the handler table and the bus-error source; an entry withdrawn by a re-vector (the
+// withdrawn source keeps its counter and level and is presented in the cycle the rule
+// gives); random traffic (sources toggling, register writes and reads, errors, acks, handler
+// completions, running level changes) with a reset under traffic half-way. Plusargs:
+// +seed=n (default 1), +CYCLES=n random cycles (default 200000). Parameter CfgSel: 0
+// npu-control, 1 sensor-hub.
 // Inputs change at the falling edge of clk; outputs are sampled 1 ns after it.
 module od_irq_tb
   import od_pkg::*;
@@ -91,6 +94,7 @@ module od_irq_tb
   int unsigned berr_pct;      // chance of a bus-error pulse per cycle, in tenths of percent
   int unsigned berr_pulses;
   int unsigned ack_pct;       // chance of an ack of a valid request, in percent
+  bit          ack_now;       // ack the request of the next cycle, if one is presented
   longint      cycle;
   int unsigned errors;
   int unsigned acks;
@@ -142,7 +146,7 @@ module od_irq_tb
     ack = 1'b0;
     ack_id = '0;
     #1;
-    if (irq_valid && ($urandom_range(99) < ack_pct)) begin
+    if (irq_valid && (ack_now || ($urandom_range(99) < ack_pct))) begin
       ack = 1'b1;
       ack_id = irq_id;
     end
@@ -237,6 +241,7 @@ module od_irq_tb
     end
     cycle++;
     next_req = '0;
+    ack_now = 0;
     next_done = 0;
     next_repend = 0;
     next_berr = ($urandom_range(999) < berr_pct);
@@ -614,6 +619,124 @@ module od_irq_tb
   endtask
 
   // ------------------------------------------------------------------------------------------
+  // Directed: an entry withdrawn by a re-vector is no service. Source a (edge, PRIO 3, raise by
+  // 5 to MLIMIT 13 every 37 cycles) waits behind source b (level, PRIO 12), which is entered;
+  // at b's done (b's input low) a is acknowledged at level 8, then b's input rises again and b
+  // re-vectors the entry (ack of b, done of a with repend). Registers chapter, morphing: a
+  // holds its counter and level from its ack to the withdrawal and counts on from them, so it
+  // is presented at 13 over b's handler in cycle c0 + 3 + 2 x 37 + the held cycles (c0: a's
+  // synchronized input, the latency rule of check_morph); od_irq_morph_check compares the
+  // level of every cycle with the model. The ack and done timing is the trap unit's.
+  // ------------------------------------------------------------------------------------------
+  task automatic wait_request(int unsigned id, int unsigned limit, string what);
+    int unsigned k;
+    k = 0;
+    while (!(irq_valid && (32'(irq_id) == id)) && (k < limit)) begin
+      run_cycle();
+      k++;
+    end
+    if (k == limit) fail($sformatf("%s: source %0d not presented in %0d cycles", what, id, limit));
+  endtask
+
+  // The handler of id returns (a done that does not withdraw), to running level level.
+  task automatic handler_done(int unsigned id, int unsigned level);
+    next_done = 1;
+    next_done_id = 7'(id);
+    next_level = level;
+    run_cycle();
+  endtask
+
+  task automatic check_withdraw();
+    int unsigned a;
+    int unsigned b;
+    longint      t_sync;
+    longint      t_ack_a;
+    longint      t_withdraw;
+    longint      t_expect;
+    longint      t_seen;
+    int unsigned seen_level;
+    a = (NumSrc > 26) ? 26 : 10;
+    b = (NumSrc > 57) ? 57 : 9;
+    reg_write('h1000 + 4 * a, cfg_word(3, 13, 5, 0, 1, 37));
+    reg_write('h1000 + 4 * b, cfg_word(12, 0, 0, 0, 0, 0));
+    for (int unsigned w = 0; w < 2; w++) begin
+      reg_write('h0120 + 4 * w, two_bits(w, a, 1, b, 0));
+      reg_write('h0100 + 4 * w, two_bits(w, a, 1, b, 1));
+    end
+    reg_write('h0004, 32'h1);
+    next_level = 0;
+    idle(3);
+    // both inputs rise in one cycle; b is entered at its first presentation
+    raw[a] = 1;
+    raw[b] = 1;
+    t_sync = -1;
+    while (!irq_valid) begin
+      run_cycle();
+      if ((t_sync < 0) && u_dut.irq_sync[a]) t_sync = cycle - 1;
+    end
+    if (32'(irq_id) != b) fail($sformatf("withdrawal: source %0d presented first", irq_id));
+    ack_now = 1;
+    run_cycle();
+    next_level = 16 + 12;
+    raw[a] = 0;
+    // b's handler: 40 cycles, its input falls 8 cycles before the done
+    idle(32);
+    raw[b] = 0;
+    idle(8);
+    handler_done(b, 0);
+    // a is presented (morphed to 8) and acknowledged
+    wait_request(a, 10, "withdrawal, tail-chain of a");
+    ack_now = 1;
+    t_ack_a = cycle;
+    run_cycle();
+    next_level = 16 + 8;
+    // b's input rises in a's entry window; b beats level 8 and re-vectors the entry
+    raw[b] = 1;
+    wait_request(b, 10, "withdrawal, re-vector by b");
+    ack_now = 1;
+    next_done = 1;
+    next_done_id = 7'(a);
+    next_repend = 1;
+    t_withdraw = cycle;
+    run_cycle();
+    next_level = 16 + 12;
+    // a, waiting again, is presented over b's handler once it reaches 13
+    t_expect = t_sync + longint'(SpecLatency) + 2 * 37 + (t_withdraw - t_ack_a + 1);
+    t_seen = -1;
+    seen_level = 0;
+    for (int k = 0; k < 200 && t_seen < 0; k++) begin
+      run_cycle();
+      if (irq_valid) begin
+        t_seen = cycle - 1;
+        seen_level = 32'(irq_level);
+      end
+    end
+    $display("withdrawal: a = %0d synchronized at %0d, acknowledged at %0d, withdrawn at %0d;", a,
+             t_sync, t_ack_a, t_withdraw);
+    $display("  presented over b's handler at %0d with level %0d (specified: %0d, level 13)",
+             t_seen, seen_level, t_expect);
+    if ((t_seen != t_expect) || (32'(irq_id) != a) || (seen_level != 13)) begin
+      fail($sformatf(
+           "withdrawn source %0d presented at cycle %0d level %0d, specified cycle %0d level 13",
+           irq_id,
+           t_seen,
+           seen_level,
+           t_expect
+           ));
+    end
+    ack_now = 1;
+    run_cycle();
+    next_level = 16 + 13;
+    idle(4);
+    handler_done(a, 16 + 12);
+    idle(4);
+    raw[b] = 0;
+    idle(4);
+    handler_done(b, 0);
+    clear_two(a, b);
+  endtask
+
+  // ------------------------------------------------------------------------------------------
   // Random traffic
   // ------------------------------------------------------------------------------------------
   function automatic bit [31:0] random_cfg();
@@ -854,6 +977,7 @@ module od_irq_tb
     next_done = 0;
     next_done_id = 0;
     next_repend = 0;
+    ack_now = 0;
     next_berr = 0;
     next_berr_addr = 0;
     berr_pct = 0;
@@ -902,6 +1026,7 @@ module od_irq_tb
     check_swi();
     check_handler();
     check_berr();
+    check_withdraw();
 
     // random traffic with a reset half-way
     configure_all();
