@@ -172,9 +172,9 @@ Feature list
        (exist, both configurations; the rewrite through ``od_axi_patch_sequence``);
        ``fe_straddle`` (a taken 32-bit branch and a 32-bit hardware-loop end straddling two
        lines, timed against the same bodies without the straddle), ``fe_lpend_mid`` (LPEND0
-       inside a 32-bit instruction: the loop-end mark cuts the next 32-bit instruction, which
-       raises EXC_HWLOOP_SETUP with mtval its pc, or falls inside the instruction, which then
-       runs with no back edge), ``fe_lb_while_irq`` (a
+       on the second halfword of a 32-bit instruction, whose upper half reads as a 32-bit or
+       a 16-bit start: that instruction raises EXC_HWLOOP_SETUP at its own pc with mtval 0
+       before it does anything), ``fe_lb_while_irq`` (a
        while-loop under LB.LOCK with interrupts inside it whose handlers run other loops: no
        ITCM read of its lines after its first iteration),
        ``fe_axi_code`` (a loop linked into the AXI memory and into the ITCM, results equal,
@@ -616,6 +616,39 @@ were made on sensor-hub unless named otherwise.
      - morph period of one cycle (``period_done`` always 1), built without the RTL's
        assertions: fails, first at cycle 138 (source 1 at 5, the model at 3) in the directed
        morph phase; the directed morph-time checks alone were not run against it
+   * - an entry withdrawn by a re-vector is no service (registers chapter, morphing)
+     - ``irq_withdrawn_morph`` (``od_irq_device``: source 26, sensor-hub 10, edge, SRC_CFG
+       0x0025_25D3, behind source 57, sensor-hub 9, level, PRIO 12, whose pin the device
+       raises again 5 cycles after each clear by its handler; both pins rise in one cycle;
+       ``+expect_corner=withdrawn_entry``): raised, the withdrawn source keeps its counter
+       and level, preempts 57's handler at 13 and reads mcycle within 106 cycles of the go
+       store (the bound the program derives from MPERIOD and the entry bound), reads 13 in
+       57's masked handler after two periods and in its own handler; lowered (PRIO 13,
+       MLIMIT 3), it stays at 3 over six withdrawals and is entered only after 57's last
+       return. ``dv/unit/irq`` ``check_withdraw``: ack at level 8, re-vector (done with
+       repend), the source presented at 13 over the running handler exactly at c0 + 3 + 2 x
+       37 + the held cycles, and the level of every source compared with the model in every
+       cycle (also over the random dones that withdraw an entry)
+     - this release's RTL (morphing restarts at the acknowledge and does not count while
+       active): ``irq_withdrawn_morph`` fails on both configurations at the first withdrawal
+       (the model has source 26, sensor-hub 10, takeable at level 13 at cycle 230, sensor-hub
+       227, and the design does not enter it within the entry bound). ``od_irq_tb`` (seed 1, both
+       configurations): the level of source 26 (sensor-hub 10) is 3 from the cycle after its
+       acknowledge, where the model holds 8 (first error at cycle 626), and the withdrawn
+       source is presented at 13 at cycle 709, the rule's cycle being 664 (the counter
+       restarted at the withdrawal); the random phase fails as well at its withdrawals
+   * - a loop end on the second halfword of a 32-bit instruction
+     - ``fe_lpend_inside``: ``li x5, 3``, ``LP.SETUP k, x5, n = 7`` at A, three 32-bit ADDIs
+       at A + 4, A + 8, A + 12, so LPENDk = A + 14; loops 0 and 1, A + 12 at byte 0, 2, 4 and
+       6 of its fetch line (at 6 it straddles two lines): EXC_HWLOOP_SETUP at A + 12 with
+       mtval 0, x13 = 2 and LPCOUNTk = 3 in the handler, nothing after it retired;
+       ``fe_lpend_mid`` as above
+     - this release's RTL (a loop-end mark on the second halfword makes the instruction an
+       ordinary predicted last one): the instruction at A + 12 retires with no trap (the
+       scoreboard: "trap 0, model 1" at pc 0x8000_0140, both configurations);
+       ``fe_lpend_mid`` the same at its first ADDI (pc 0x8000_0114). With this release's
+       reference model the programs' own checks fail too (``fe_lpend_inside`` check 10: no
+       trap; ``fe_lpend_mid`` check 3: the trap at the next instruction with mtval its pc)
    * - debugger access in user mode; single steps across loops
      - ``dbg_hpm_user`` (``od_dbg_check_hpm_user``): injected writes and reads of
        ``mcountinhibit`` and every ``mhpmeventK``, ``mhpmcounterK`` and ``mhpmcounterKh``
@@ -878,6 +911,22 @@ not in the list (60 and 19 packets never fill the FIFO), nor the ``filt``, ``cir
 ``window`` runs of ``hwloop_basic``. Not run: the other random streams, interrupt, loop and
 debug programs of ``tests.list``; the privilege filter; a wrapped circular buffer; register
 errors. ``make trace-test`` is not part of ``make test``.
+
+The unit testbench also checks itself on a random flow (``+flow=N``, ``od_trace_flow``, in
+``make test`` through the unit list): N retirements of 32-bit ADDI, C.ADDI and taken and not
+taken BEQ, one or two a cycle or none, traced with EN and STOP_BP; then the end of
+qualification (a ``stop_i`` pulse with the unit still enabled, or EN cleared), 40 unqualified
+retirements and 4,000 idle cycles with ``trace_ready_i`` high. The bench's own decoder of the
+trace page's formats (start, support, format 1 and 2 with differential addresses) requires
+the byte stream taken from the port, or the circular buffer read the way a debugger reads it
+after a stop trigger (``TRACE_STATUS``, then the words from ``TBUF_RPTR`` to ``TBUF_WPTR``),
+to hold every qualified branch outcome in order, the address of the last qualified
+instruction and then the ``ended_rep`` support packet, with no packet cut short and
+``TRACE_LOST`` 0. Runs: N = 3,000, stop with both sinks and disable on each configuration.
+On this release's RTL (a partial word drains only when the unit is disabled) the stop runs
+fail ("the stream ends inside a packet", the last word still in the packer; seeds 1 to 5 of
+npu-control, both sinks); the disable runs pass, which checks the bench's decoder against the
+same stream. Seed 6 passes also with stop, its stream ending on a word boundary.
 
 Instruction cache (unit testbench)
 ==================================
