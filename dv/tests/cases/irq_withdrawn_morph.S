@@ -6,7 +6,9 @@
  * Sources (od_irq_device, irq_dev_cfg): E = 26 (sensor-hub: 10), edge; L = 57 (sensor-hub: 9),
  * level, PRIO 12, whose pin the device raises again DELAY cycles after each clear by L's
  * handler (RERAISE times, then it stays low). A store to irq_dev_go raises both pins in one
- * cycle. L's handler (about 35 cycles) clears the device and returns about 10 cycles later, so
+ * cycle. L's handler (about 50 cycles: with 35, E's step to 13 would come within a few
+ * cycles of L's second return, which would make part 1 depend on a cycle race) clears the
+ * device and returns about 14 cycles later, so
  * at its MRET L's pin is low and E is tail-chained; L's pin then rises in E's entry window and
  * re-vectors the entry (E acknowledged and withdrawn; the model's withdrawn_entry count).
  *
@@ -116,9 +118,15 @@ h_e:
   sw s4, 0(s3)
   mret
 
-/* L's handler body (a0..a5 only): about 35 cycles of work, an EFFPRIO read of E and mcycle
- * logged for the first 8 runs, the device clear, about 10 cycles, MRET. */
-.macro l_body
+/* L's handlers (a0..a5 only). Open: its run counted, a delay loop, an EFFPRIO read of E and
+ * mcycle logged (first 8 runs), the device clear, about 14 cycles, MRET: about 50 cycles.
+ * Masked (mstatus.MIE cleared by its first instruction): its run counted, a longer delay
+ * loop, the EFFPRIO read and mcycle, the device clear, the log stores (about 14 cycles, so
+ * the MRET comes as long after the clear as in the open one), MRET: the first read comes
+ * when E has counted about 45 cycles and the first return when it has counted about 65, so
+ * E is tail-chained at 8 and withdrawn there (at 74 it would be entered at 13). */
+  .balign 4
+h_l_open:
   la a0, l_count
   lw a1, 0(a0)
   addi a2, a1, 1
@@ -151,15 +159,44 @@ h_e:
   addi a3, a3, -1
   bnez a3, 3b
   mret
-.endm
 
-  .balign 4
-h_l_open:
-  l_body
   .balign 4
 h_l_masked:
   csrci mstatus, OD_MSTATUS_MIE
-  l_body
+  la a0, l_count
+  lw a1, 0(a0)
+  addi a2, a1, 1
+  sw a2, 0(a0)
+  li a3, 6
+1:
+  addi a3, a3, -1
+  bnez a3, 1b
+  la a0, e_eff_addr
+  lw a3, 0(a0)
+  lw a3, 0(a3)
+  lw a4, 4(a0)
+  srl a3, a3, a4
+  andi a3, a3, 0xf
+  csrr a5, mcycle
+  la a0, irq_dev_clr
+  sw zero, 0(a0)
+  li a4, 8
+  bgeu a1, a4, 2f
+  slli a1, a1, 2
+  la a0, l_eff
+  add a0, a0, a1
+  sw a3, 0(a0)
+  la a0, l_cyc
+  add a0, a0, a1
+  sw a5, 0(a0)
+  j 3f
+2:
+  li a3, 3
+4:
+  addi a3, a3, -1
+  bnez a3, 4b
+3:
+  mret
 
 /* SRC_VEC[src] = handler | HWV; src in a register; uses t0, t1. */
 .macro set_vec src, handler
