@@ -173,8 +173,8 @@ Feature list
        ``fe_straddle`` (a taken 32-bit branch and a 32-bit hardware-loop end straddling two
        lines, timed against the same bodies without the straddle), ``fe_lpend_mid`` (LPEND0
        on the second halfword of a 32-bit instruction, whose upper half reads as a 32-bit or
-       a 16-bit start: that instruction raises EXC_HWLOOP_SETUP at its own pc with mtval 0
-       before it does anything), ``fe_lb_while_irq`` (a
+       a 16-bit start: that instruction raises EXC_HWLOOP_SETUP at its own pc, mepc and mtval
+       its pc, before it does anything), ``fe_lb_while_irq`` (a
        while-loop under LB.LOCK with interrupts inside it whose handlers run other loops: no
        ITCM read of its lines after its first iteration),
        ``fe_axi_code`` (a loop linked into the AXI memory and into the ITCM, results equal,
@@ -641,7 +641,7 @@ were made on sensor-hub unless named otherwise.
      - ``fe_lpend_inside``: ``li x5, 3``, ``LP.SETUP k, x5, n = 7`` at A, three 32-bit ADDIs
        at A + 4, A + 8, A + 12, so LPENDk = A + 14; loops 0 and 1, A + 12 at byte 0, 2, 4 and
        6 of its fetch line (at 6 it straddles two lines): EXC_HWLOOP_SETUP at A + 12 with
-       mtval 0, x13 = 2 and LPCOUNTk = 3 in the handler, nothing after it retired;
+       mepc and mtval A + 12, x13 = 2 and LPCOUNTk = 3 in the handler, nothing after it retired;
        ``fe_lpend_mid`` as above
      - this release's RTL (a loop-end mark on the second halfword makes the instruction an
        ordinary predicted last one): the instruction at A + 12 retires with no trap (the
