@@ -1177,7 +1177,7 @@ Commit Model::step() {
       uint32_t hi = fetch16(pc + 2, &ok);
       if (!ok) throw TrapException{kExcInstrAccess, pc + 2};
       c.insn = lo | (hi << 16);
-      if (loop_end_inside(pc)) throw TrapException{kExcHwloopSetup, 0};
+      if (loop_end_inside(pc)) throw TrapException{kExcHwloopSetup, pc};
       next_pc = pc + 4;
       execute32(c.insn, &c, &next_pc);
     }

@@ -786,10 +786,9 @@ bool Model::loop_end_cuts(uint32_t at) const {
 }
 
 // A 32-bit instruction at pc whose second halfword is LPENDk of an active loop raises the
-// hardware-loop set-up exception at its own pc (programmer's model, trap causes: cause 25
-// with mtval 0): LPENDk names the first halfword of the body's last instruction, and a loop
-// end inside an instruction is no instruction boundary. Nothing of the instruction is done
-// and no loop steps.
+// hardware-loop set-up exception at its own pc, with mtval its pc (programmer's model, trap
+// causes, cause 25; DSP-extension chapter, "LPENDk inside an instruction"), in every
+// iteration including the last: nothing of the instruction is done and no loop steps.
 bool Model::loop_end_inside(uint32_t at) const {
   for (int k = 0; k < 2; ++k) {
     if (lp_count[k] != 0 && lp_end[k] == at + 2) return true;
