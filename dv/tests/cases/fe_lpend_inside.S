@@ -1,5 +1,6 @@
 /* A hardware-loop end on the second halfword of a 32-bit instruction (programmer's model,
- * trap causes: EXC_HWLOOP_SETUP, cause 25, mtval 0; README, front end: a loop-end mark inside
+ * trap causes: EXC_HWLOOP_SETUP, cause 25, mtval the instruction's pc; DSP-extension chapter,
+ * "LPENDk inside an instruction"; README, front end: a loop-end mark inside
  * a 32-bit instruction is the loop set-up exception). LPENDk names the first halfword of the
  * body's last instruction; when it is the second halfword of a 32-bit instruction of an active
  * loop, that instruction takes the exception at its own pc: nothing of it is done, no loop
@@ -8,7 +9,7 @@
  * Each case: li x5, 3; at pc A LP.SETUP k, x5, n = 7 (LPENDk = A + 14, LPSTARTk = A + 4);
  * the body is three 32-bit `addi x13, x13, 1` at A + 4, A + 8 and A + 12, so LPENDk is the
  * second halfword of the instruction at A + 12. Expected: the first two ADDIs retire
- * (x13 = 2), the one at A + 12 traps with mcause 25, mepc = A + 12, mtval = 0; the loop is
+ * (x13 = 2), the one at A + 12 traps with mcause 25, mepc = mtval = A + 12; the loop is
  * still active in the handler (LPCOUNTk = 3: no step was taken). The handler ends the loop
  * (LPCOUNTk = 0) and returns to A + 12, which then runs: x13 = 3 after the body.
  * The case is run for k = 0 and k = 1 (loop 0 inactive) with A + 12 at each halfword offset
@@ -67,7 +68,7 @@ handler:
   check s9, 25, \base + 1
   la t0, .Lend\@
   check_eq s10, t0, \base + 2
-  check s11, 0, \base + 3
+  check_eq s11, t0, \base + 3
   check s7, 2, \base + 4
   check s6, 3, \base + 5
   check x13, 3, \base + 6

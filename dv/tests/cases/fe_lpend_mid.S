@@ -1,8 +1,8 @@
 /* A hardware-loop end inside a 32-bit instruction. LPENDk is the address of the first halfword
  * of the body's last instruction (DSP-extension chapter, LP.SETUP encoding); a 32-bit
  * instruction of an active loop whose second halfword is LPENDk raises EXC_HWLOOP_SETUP
- * (cause 25) at its own pc with mtval 0 (programmer's model, trap causes), whatever its upper
- * half reads as:
+ * (cause 25) at its own pc with mtval its pc (programmer's model, trap causes; DSP-extension
+ * chapter, "LPENDk inside an instruction"), whatever its upper half reads as:
  *   upper half reading as a 32-bit start: LPEND0 is the upper half of a 32-bit ADDI whose
  *     bits [17:16] read 11 (rs1 = x14), so a front end that took the last instruction's
  *     length from the halfword at LPEND0 would put the loop end on the next instruction;
@@ -43,8 +43,8 @@ TEST_BEGIN
   addi a1, a1, 4
   check s8, 1, 1
   check s9, 25, 2
-  check s10, 0, 3
   la t0, 1b
+  check_eq s10, t0, 3
   check_eq s11, t0, 4
   check a1, 6, 5
   csrr t1, 0x806
@@ -65,8 +65,8 @@ TEST_BEGIN
   csrr t1, 0x806
   check t1, 0, 9
   check s9, 25, 11
-  check s10, 0, 12
   la t0, 2b
+  check_eq s10, t0, 12
   check_eq s11, t0, 13
   check s7, 3, 14
   .option pop
