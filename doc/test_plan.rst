@@ -619,7 +619,8 @@ were made on sensor-hub unless named otherwise.
    * - an entry withdrawn by a re-vector is no service (registers chapter, morphing)
      - ``irq_withdrawn_morph`` (``od_irq_device``: source 26, sensor-hub 10, edge, SRC_CFG
        0x0025_25D3, behind source 57, sensor-hub 9, level, PRIO 12, whose pin the device
-       raises again 5 cycles after each clear by its handler; both pins rise in one cycle;
+       raises again 5 cycles after each clear by its handler, which takes about 50 cycles;
+       both pins rise in one cycle;
        ``+expect_corner=withdrawn_entry``): raised, the withdrawn source keeps its counter
        and level, preempts 57's handler at 13 and reads mcycle within 106 cycles of the go
        store (the bound the program derives from MPERIOD and the entry bound), reads 13 in
@@ -632,11 +633,13 @@ were made on sensor-hub unless named otherwise.
      - this release's RTL (morphing restarts at the acknowledge and does not count while
        active): ``irq_withdrawn_morph`` fails on both configurations at the first withdrawal
        (the model has source 26, sensor-hub 10, takeable at level 13 at cycle 230, sensor-hub
-       227, and the design does not enter it within the entry bound). ``od_irq_tb`` (seed 1, both
-       configurations): the level of source 26 (sensor-hub 10) is 3 from the cycle after its
-       acknowledge, where the model holds 8 (first error at cycle 626), and the withdrawn
+       227, and the design does not enter it within the entry bound). ``od_irq_tb`` (seed 1,
+       both configurations): the level of source 26 (sensor-hub 10) is 3 from the cycle after
+       its acknowledge, where the model holds 8 (first error at cycle 626), and the withdrawn
        source is presented at 13 at cycle 709, the rule's cycle being 664 (the counter
-       restarted at the withdrawal); the random phase fails as well at its withdrawals
+       restarted at the withdrawal); the random phase fails as well at its withdrawals. With
+       the controller's morphing change merged both pass (the program with 8 withdrawn
+       entries; the bench at cycle 664, seeds 1 and 2 on npu-control, 1 on sensor-hub)
    * - a loop end on the second halfword of a 32-bit instruction
      - ``fe_lpend_inside``: ``li x5, 3``, ``LP.SETUP k, x5, n = 7`` at A, three 32-bit ADDIs
        at A + 4, A + 8, A + 12, so LPENDk = A + 14; loops 0 and 1, A + 12 at byte 0, 2, 4 and
@@ -648,7 +651,8 @@ were made on sensor-hub unless named otherwise.
        scoreboard: "trap 0, model 1" at pc 0x8000_0140, both configurations);
        ``fe_lpend_mid`` the same at its first ADDI (pc 0x8000_0114). With this release's
        reference model the programs' own checks fail too (``fe_lpend_inside`` check 10: no
-       trap; ``fe_lpend_mid`` check 3: the trap at the next instruction with mtval its pc)
+       trap; ``fe_lpend_mid`` check 3: the trap at the next instruction). With the front end's
+       cut merged both pass on both configurations
    * - debugger access in user mode; single steps across loops
      - ``dbg_hpm_user`` (``od_dbg_check_hpm_user``): injected writes and reads of
        ``mcountinhibit`` and every ``mhpmeventK``, ``mhpmcounterK`` and ``mhpmcounterKh``
@@ -926,7 +930,9 @@ instruction and then the ``ended_rep`` support packet, with no packet cut short 
 On this release's RTL (a partial word drains only when the unit is disabled) the stop runs
 fail ("the stream ends inside a packet", the last word still in the packer; seeds 1 to 5 of
 npu-control, both sinks); the disable runs pass, which checks the bench's decoder against the
-same stream. Seed 6 passes also with stop, its stream ending on a word boundary.
+same stream. Seed 6 passes also with stop, its stream ending on a word boundary. With the
+drain at the end of qualification merged every run passes (the six of the unit list, and
+seeds 1 to 6 of npu-control with stop and both sinks).
 
 Instruction cache (unit testbench)
 ==================================
