@@ -1041,6 +1041,7 @@ bool Model::cycle(const CycleIn& in, std::string* err) {
       intr_cause_ = mcause;
       intr_level_ = r.level;
       ++revectors;
+      ++corner[4];
     } else {
       bool full = shadow.size() >= shadow_capacity;
       if (cyc_loop_end_ && refill_window) ++corner[0];
@@ -1182,6 +1183,7 @@ Commit Model::step() {
       uint32_t hi = fetch16(pc + 2, &ok);
       if (!ok) throw TrapException{kExcInstrAccess, pc + 2};
       c.insn = lo | (hi << 16);
+      if (loop_end_inside(pc)) throw TrapException{kExcHwloopSetup, pc};
       next_pc = pc + 4;
       execute32(c.insn, &c, &next_pc);
     }
