@@ -494,9 +494,10 @@ are the outputs of ``od_top``'s two reset synchronizers, and ``core_halted_o`` i
        ``no_pred`` (the BTB entry is dropped, the instruction is fetched again without
        prediction); a ``CUT_LOOP`` instruction raises the hardware-loop set-up exception at
        W, which traps as in a program. From the cut instruction's issue to that redirect
-       (``cut_wait_q`` of ``od_dbg_ctrl``) the front end continues at the mark's target: the
-       instructions D presents are on a wrong path, they do not update the tracked pc, one
-       that issues in the redirect's cycle is killed by it, a breakpoint or EBREAK halt on one
+       (``cut_wait_q`` of ``od_dbg_ctrl``) the front end continues on the path it predicted
+       (for ``CUT_PRED`` the mark's target): the instructions D presents are on a wrong path,
+       they do not update the tracked pc, one that issues in the redirect's cycle is killed by
+       it, a breakpoint or EBREAK halt on one
        of them is cancelled by the redirect, and the pipeline is not idle, so the core does not
        halt before the redirect. A halt requested in that window halts at the redirect's
        target, with every instruction older than the cut one retired: for ``CUT_PRED`` the cut

@@ -86,8 +86,9 @@ Hazards
 In-order issue: if the older instruction cannot issue, neither does. Issue count is 0 while
 E1 stalls or D is squashed (the cycle after a redirect); both come from flops (pipeline
 control page). An E1 redirect in the same cycle does not reach the issue count: it clears
-the E1 valid bits of what D issues. An instruction whose first halfword carries a cutting
-prediction (``cut`` of ``od_fetch_instr_t``, the align unit page) is not decoded: with
+the E1 valid bits of what D issues. An instruction that the align unit cuts (``cut`` of
+``od_fetch_instr_t``: a cutting prediction on its first halfword, or ``LPENDk`` of an active
+loop on the second halfword of a 32-bit instruction; align unit page) is not decoded: with
 ``CUT_PRED`` it issues alone from slot 0 and, in its issue cycle, D redirects to its own pc
 with prediction suppressed (it does not enter E1; pipeline-control page); with ``CUT_LOOP``
 it takes the hardware-loop set-up exception (mtval its pc).
