@@ -244,8 +244,8 @@ Feature list
      - every CSR read and written
    * - traps and privilege
      - ``traps``, ``user_mode`` (exist); ``cov_traps`` (exists: a trap from every instruction
-       class that has one, a LUI, a JAL and a BEQ cut by a loop end included, each checked
-       by cause, mepc and count)
+       class that has one, a LUI, a JAL and a BEQ cut by a loop end on their second halfword
+       included, each checked by cause, mepc and count)
      - ``cg_trap`` class (MUL and DIV, which raise no exception, are ignore bins)
    * - programs
      - ``sort``, ``crc``, ``matmul``, ``fir`` (exist; QEMU)

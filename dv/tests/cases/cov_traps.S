@@ -6,10 +6,10 @@
  * custom-1 funct3 110 sub 7 (SIMD), custom-2 funct3 010 sub 6 (branch file) and custom-3
  * funct3 101 sub 6 (pointer unit), and an AMOADD.W (opcode AMO, not in RV32IMFC: class
  * OTHER), each an illegal instruction (cause 2) unless stated; and a LUI, a JAL and a BEQ
- * cut by a hardware-loop end (the loop end on the upper half of a 32-bit ADDI whose bits
- * [1:0] read 11, as in fe_lpend_mid), each raising EXC_HWLOOP_SETUP (cause 25) with mepc its
- * pc (decode and issue page, "Hazards"); the handler ends the loop and returns to it, and
- * it then runs. Every other trap returns past the trapping instruction. Each trap is checked
+ * cut by a hardware-loop end (LPEND0 on the second halfword of the 32-bit instruction, the
+ * last of an active loop's body: DSP-extension chapter, "LPENDk inside an instruction"), each
+ * raising EXC_HWLOOP_SETUP (cause 25) with mepc its pc; the handler ends the loop and returns
+ * to it, and it then runs. Every other trap returns past the trapping instruction. Each trap is checked
  * by its cause and mepc and by the trap count; the reference model checks every retired
  * instruction, the trapped ones included. */
 #include "od_dsp_asm.h"
@@ -43,17 +43,15 @@ handler:
   check_eq s10, t5, (\code + 2)
 .endm
 
-/* A loop whose end mark falls on the first halfword of the instruction after it, which is cut
- * (the layout of fe_lpend_mid: rs1 = x14 puts 11 in bits [17:16] of the ADDI). */
-.macro cut_setup
+/* A loop whose end, LPEND0, is the second halfword of the 32-bit instruction at lbl, the
+ * last of its body, which is cut. */
+.macro cut_setup lbl
   li a0, 3
   li a1, 0
   .balign 8
   nop
-  lp_setup 0, 10, .Lend\@ + 2
+  lp_setup 0, 10, \lbl + 2
   addi a1, a1, 1
-.Lend\@:
-  addi a1, a4, 2
 .endm
 
 TEST_BEGIN
@@ -105,18 +103,18 @@ t_other:
   expect_trap t_other, 2, 11, 110
 
   li t0, 0
-  cut_setup
+  cut_setup t_lui
 t_lui:
   lui t0, 0x12345
   expect_trap t_lui, 25, 12, 120
   check t0, 0x12345000, 124
-  cut_setup
+  cut_setup t_jal
 t_jal:
   jal zero, 2f
   fail 125
 2:
   expect_trap t_jal, 25, 13, 130
-  cut_setup
+  cut_setup t_beq
 t_beq:
   beq s0, s0, 2f
   fail 135
