@@ -433,7 +433,8 @@ $(foreach u,$(PNR_CORE),$(eval pnr_mod_$(u) := od_$(u))$(eval pnr_f_$(u) := $(PN
 pnr_mod_fp_regfile := od_regfile
 pnr_par_regfile    := NumRead 5 NumWrite 4
 pnr_par_fp_regfile := NumRead 6 NumWrite 2 ZeroReg 0
-pnr_par_dbg_ctrl   := NumBp od_pkg::OD_CFG_SENSOR_HUB.dbg_breakpoints
+pnr_par_dbg_ctrl   := NumBp od_pkg::OD_CFG_SENSOR_HUB.dbg_breakpoints \
+                      NumWp od_pkg::OD_CFG_SENSOR_HUB.dbg_watchpoints
 # Units with many ports for their cells: a lower utilisation gives the die the perimeter
 # their pins need (the flow places pins at a minimum distance on M4/M5).
 pnr_util_issue     := 25
