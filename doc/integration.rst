@@ -240,7 +240,10 @@ Both resets are active low, asserted asynchronously and deasserted synchronously
 edge after ``rst_ni`` rises, the debug domain on the second ``dbg_clk_i`` edge after
 ``dbg_rst_ni`` rises. Every control register resets; datapath registers and RAM contents do
 not (the TCMs keep their contents through a reset). The outputs' values in reset are in the
-port table. The two domains may be reset independently; the debug unit answers APB accesses
+port table. The two domains may be reset independently: each reset acts asynchronously on its
+own domain only and reaches the other through the debug unit's crossing clear, as a
+synchronous clear at that domain's clock edges (debug-unit chapter, "Clock-domain crossing and
+resets"); the debug unit answers APB accesses
 with PSLVERR while the core domain is in reset. After ``rst_ni`` rises, the core waits for
 ``fetch_enable_i``; the AXI slave port takes its first handshake on the third ``clk_i`` edge
 (AXI slave port, reset rule). A reset of the core domain loses every AXI transaction in
@@ -267,9 +270,12 @@ Clock-domain crossings
      - ``od_handshake_cdc``
      - the response crossing above, also sent whenever the status changes; halt, resume
        and step are commands on the request crossing
-   * - debug crossing reset
-     - ``od_reset_sync``, one per domain
-     - the AND of the two synchronized resets, released in each domain
+   * - debug crossing clear
+     - ``od_reset_cdc`` (an ``od_reset_clear_sync`` per domain)
+     - each domain's reset brought into the other as a synchronous clear; both sides of the
+       debug handshakes cleared after either reset until each has seen the other cleared: APB
+       accesses answer PSLVERR from the second or third debug cycle after ``rst_ni`` falls
+       until at most 7 debug cycles after the later reset rises
    * - ``irq_i`` into ``clk_i``
      - ``od_sync`` per source
      - level; an edge-configured source must stay high for at least two ``clk_i`` cycles
@@ -278,10 +284,12 @@ Clock-domain crossings
      - asynchronous assertion, synchronous deassertion
 
 The multi-bit data of a handshake crossing has no synchronizer. The SDC constrains each
-crossing on its own (``syn/od_cdc.tcl``, sourced by both SDC files): each data word, request
-toggle and acknowledge toggle, and the ``HALT_ON_RESET`` level, to one destination period on
+crossing on its own (``syn/od_cdc.tcl``, sourced by both SDC files): each data word and its
+tag, request toggle and acknowledge toggle, the ``HALT_ON_RESET`` level and the levels of the
+crossing clear, to one destination period on
 the data path (``set_max_delay -ignore_clock_latency``, no hold check), the inputs of the
-reset synchronizers as false paths; any other path between the clocks is timed as a path of
+reset synchronizers (also each reset's path into the capture stage that brings it into the
+other clock) as false paths; any other path between the clocks is timed as a path of
 one clock and shows as a violation. An integrator's SDC must keep these constraints (or the
 equivalent of the SoC's tools). Interrupt latency figures start at the synchronized request
 (after ``od_sync``).

@@ -54,12 +54,14 @@ proc od_crossing {from to period} {
 
 # dbg: path of od_debug's instance with its trailing / ("" when od_debug is the design).
 proc od_debug_crossings {dbg core_period dbg_period} {
-  # Debug commands, APB to core (od_handshake_cdc u_cmd_cdc): the command word is held from
-  # the source handshake until the acknowledge returns, so it only has to settle within one
-  # core period before the synchronized request lets the core sample it; the request toggle
-  # into its synchronizer within one core period, the acknowledge toggle back within one
-  # debug period.
+  # Debug commands, APB to core (od_handshake_cdc u_cmd_cdc): the command word and its tag
+  # (the request toggle value that presents it, compared with the synchronized request) are
+  # held from the source handshake until the acknowledge returns, so they only have to settle
+  # within one core period before the synchronized request lets the core sample them; the
+  # request toggle into its synchronizer within one core period, the acknowledge toggle back
+  # within one debug period.
   od_crossing [od_cdc_data ${dbg}u_cmd_cdc] [get_clocks core_clk] $core_period
+  od_crossing [od_cells ${dbg}u_cmd_cdc/src_tag_q*] [get_clocks core_clk] $core_period
   od_crossing [od_cells ${dbg}u_cmd_cdc/src_req_q*] \
     [od_cells ${dbg}u_cmd_cdc/u_sync_req/meta_q*] $core_period
   od_crossing [od_cells ${dbg}u_cmd_cdc/dst_ack_q*] \
@@ -67,6 +69,7 @@ proc od_debug_crossings {dbg core_period dbg_period} {
   # Debug responses and status, core to APB (od_handshake_cdc u_rsp_cdc): the same protocol
   # the other way, the word within one debug period.
   od_crossing [od_cdc_data ${dbg}u_rsp_cdc] [get_clocks dbg_clk] $dbg_period
+  od_crossing [od_cells ${dbg}u_rsp_cdc/src_tag_q*] [get_clocks dbg_clk] $dbg_period
   od_crossing [od_cells ${dbg}u_rsp_cdc/src_req_q*] \
     [od_cells ${dbg}u_rsp_cdc/u_sync_req/meta_q*] $dbg_period
   od_crossing [od_cells ${dbg}u_rsp_cdc/dst_ack_q*] \
@@ -74,4 +77,11 @@ proc od_debug_crossings {dbg core_period dbg_period} {
   # HALT_ON_RESET, a level written by the APB side and synchronized into the core clock
   # (od_sync u_hor_sync): into the first synchronizer flop within one core period.
   od_crossing [od_cells ${dbg}ctrl_hor_q*] [od_cells ${dbg}u_hor_sync/meta_q*] $core_period
+  # Crossing clear (od_reset_cdc u_xclr): the held and seen levels of each side, each held
+  # until the other side's synchronized answer: into the first synchronizer flop within one
+  # destination period (a: core side, b: APB side).
+  od_crossing [concat [od_cells ${dbg}u_xclr/a_held_q*] [od_cells ${dbg}u_xclr/a_seen_q*]] \
+    [od_cells ${dbg}u_xclr/u_b_sync/meta_q*] $dbg_period
+  od_crossing [concat [od_cells ${dbg}u_xclr/b_held_q*] [od_cells ${dbg}u_xclr/b_seen_q*]] \
+    [od_cells ${dbg}u_xclr/u_a_sync/meta_q*] $core_period
 }

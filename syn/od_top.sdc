@@ -42,10 +42,10 @@ source $::env(OD_ROOT)/syn/od_cdc.tcl
 set od_debug [od_debug_path {u_debug/ u_top/u_debug/}]
 od_debug_crossings $od_debug $core_period $dbg_period
 
-# Reset synchronizer inputs. The crossing reset of the debug unit (the AND of the two
-# synchronized resets) is asserted asynchronously into od_debug's two od_reset_sync cells and
-# released by them in each clock: the paths from the top level's reset synchronizers into
-# them are false (like the raw resets into those, above).
+# Reset synchronizer inputs. Each synchronized reset reaches the other clock domain only as
+# the asynchronous clear of the capture stage of an od_reset_clear_sync in od_debug's
+# od_reset_cdc (u_xclr), whose output is used only through an od_sync: the paths from the top
+# level's reset synchronizers into them are false (like the raw resets into those, above).
 set od_top_path [string range $od_debug 0 end-[string length u_debug/]]
 set_false_path -from [od_cells ${od_top_path}u_rst_sync_*/chain_q*] \
-  -to [od_cells ${od_debug}u_xrst_sync_*/chain_q*]
+  -to [od_cells ${od_debug}u_xclr/u_*_peer_rst/u_capture/chain_q*]

@@ -61,10 +61,11 @@ if {[llength $async_inputs] > 0} {
 }
 
 # Clock-domain crossings (od_debug): one constraint per crossing with its reason
-# (syn/od_cdc.tcl). The crossing reset of the debug unit (the AND of rst_ni and dbg_rst_ni) is
-# asserted asynchronously into its two od_reset_sync cells and released by them in each
-# clock: the paths from the two reset ports into them are false. Every other use of the two
-# resets is timed as recovery and removal (above).
+# (syn/od_cdc.tcl). Each reset reaches the other clock domain only as the asynchronous clear
+# of the capture stage of an od_reset_clear_sync in od_debug's od_reset_cdc (u_xclr), whose
+# output is used only through an od_sync: the paths from the two reset ports into them are
+# false. Every other use of the two resets is in their own clock domain and timed as recovery
+# and removal (above).
 # The whole sensor-hub top (make gates) is synthesized with this file too: od_debug is then
 # found inside it.
 if {$has_dbg} {
@@ -72,5 +73,5 @@ if {$has_dbg} {
   set od_debug [od_debug_path {"" u_top/u_debug/ u_debug/}]
   od_debug_crossings $od_debug $core_period $dbg_period
   set_false_path -from [get_ports {rst_ni dbg_rst_ni}] \
-    -to [od_cells ${od_debug}u_xrst_sync_*/chain_q*]
+    -to [od_cells ${od_debug}u_xclr/u_*_peer_rst/u_capture/chain_q*]
 }

@@ -41,7 +41,7 @@ Structure
      - register offsets, access spaces, halt causes, the command and response words
    * - ``od_debug`` (``dbg_clk_i``)
      - APB decode, the registers of the map below, the copies of the core-side settings,
-       command sequencing (one command at a time), the crossing cells and the crossing reset
+       command sequencing (one command at a time), the crossing cells and the crossing clear
    * - ``od_debug_core`` (``clk_i``)
      - executes one command: run control, breakpoint and watchpoint registers, register,
        memory and loop-buffer accesses; reports the core's status (halted, cause, index, halt
@@ -54,8 +54,10 @@ Structure
    * - crossings
      - one ``od_handshake_cdc`` for commands (debug to core: operation, write, space, address,
        data) and one for responses (core to debug: response flag, error, three data words and
-       the status); one ``od_sync`` for the level ``DBG_CTRL.HALT_ON_RESET``; two
-       ``od_reset_sync`` for the crossing reset. No other signal joins the two domains
+       the status); one ``od_sync`` for the level ``DBG_CTRL.HALT_ON_RESET``; one
+       ``od_reset_cdc`` that brings each domain's reset into the other (``od_reset_clear_sync``)
+       and clears both sides of the handshakes after either reset. No other signal joins the
+       two domains
 
 Every response and every status update carries the whole status, and a status update is sent
 whenever the registered status differs from the last one sent. The debug domain therefore
@@ -134,8 +136,9 @@ unmapped. Reset values are 0 except ``DBG_ID``.
    * - ``0x01C``
      - ``DBG_COUNT``
      - RO
-     - [15:0] halt entries, [31:16] halts with cause step, counted since the crossing left
-       reset (a core already halted then is not counted); both wrap
+     - [15:0] halt entries, [31:16] halts with cause step, counted since the last reset of
+       the core domain or of the debug domain (a core already halted then is not counted);
+       both wrap
    * - ``0x020`` + 8k
      - ``BP_ADDR[k]``
      - RW
@@ -190,8 +193,8 @@ to a read-only register, a protection fault (below), the ``DBG_CTRL``, ``DBG_ACM
 ``LB_INDEX`` cases above, a command the core side rejects (register, memory, ``DBG_DPC``,
 resume or step while the core is not halted; a register the core refuses; an injected
 instruction that raised an exception, which also sets ``DBG_STATUS.INJ_EXC`` and
-``INJ_CODE``; a memory fault or a memory timeout), and any access while the core or the debug
-domain of the crossing is in reset. A failed write changes nothing but ``DBG_STATUS`` (ERR,
+``INJ_CODE``; a memory fault or a memory timeout), and any access while the crossing is cleared
+(after a reset of either domain, "Clock-domain crossing and resets"). A failed write changes nothing but ``DBG_STATUS`` (ERR,
 and INJ_EXC and INJ_CODE for an injected exception) and, for a command the core side rejects,
 ``DBG_ACMD`` (the last command started); an injected instruction that raised an exception
 took no trap and changed no state (below).
@@ -355,7 +358,9 @@ the grant:
 
 A command adds the core's time beyond that: the register acknowledge, the memory grant and
 response (for AXI, the read data or, for a write, every B; at most the memory timeout), the
-fall of ``halted_i``. A halt request completes at once; the debugger polls
+fall of ``halted_i``. After a reset of either domain, accesses answer PSLVERR until the
+crossing has restarted, at most 7 debug cycles after the later reset rises ("Clock-domain
+crossing and resets"). A halt request completes at once; the debugger polls
 ``DBG_STATUS`` for the halt. The loop-buffer read takes 2 ``clk_i`` cycles in the core domain.
 
 Core-side times, in ``clk_i`` cycles, from the cycle the core side presents the request (or,
@@ -515,8 +520,8 @@ are the outputs of ``od_top``'s two reset synchronizers, and ``core_halted_o`` i
        whatever the front end has fetched meanwhile; no instruction has retired (``minstret``
        0) and the trap unit takes no interrupt entry before the first instruction retires
        after the resume. Low: the core runs from cycle 3. The halt counts in ``DBG_COUNT``
-       (halt entries) when the debug domain is out of reset: the crossing's reset follows the
-       core reset and is released in cycle 2, and halt entries count from cycle 3. The bit
+       (halt entries) when the debug domain is out of reset: ``od_debug_core`` leaves reset
+       with the core in cycle 0, and halt entries count from cycle 1. The bit
        is held in the debug domain (reset by ``dbg_rst_ni`` only), so every core reset while
        it is set halts the core; while ``dbg_rst_ni`` is asserted it is 0 and the core runs
    * - resume
@@ -633,21 +638,71 @@ Clock-domain crossing and resets
 
 The two handshake crossings carry one word at a time; their data registers are stable while
 the other side samples them, so the data paths need one destination period and no
-synchronizer. The SDC (``syn/od_cdc.tcl``, sourced by ``syn/od_top.sdc`` and ``syn/pnr.sdc``)
-constrains each crossing on its own: each data word, request toggle and acknowledge toggle of
-the two handshakes and the ``HALT_ON_RESET`` level to one destination period
+synchronizer. Each word carries a tag, the request toggle value that presents it: the
+destination takes a word only when its synchronized request differs from its acknowledge and
+equals the tag, so a request toggle that a reset of the source returned to 0 is never taken
+for a word (the source's reset and its toggle reach the destination through two synchronizers,
+which may resolve one cycle apart). The SDC (``syn/od_cdc.tcl``, sourced by
+``syn/od_top.sdc`` and ``syn/pnr.sdc``) constrains each crossing on its own: each data word and
+its tag, request toggle and acknowledge toggle of the two handshakes, the ``HALT_ON_RESET``
+level and the four levels of the crossing clear to one destination period
 (``set_max_delay -ignore_clock_latency`` from its source flops to its destination, no hold
-check), and the paths into the two crossing-reset synchronizers as false; any other path
-between the clocks is timed as a path of one clock, so a crossing outside the common cells
-shows as a violation. ``rst_ni`` and ``dbg_rst_ni`` are the
-synchronized resets of the two domains. Either one resets both sides of both crossings and all
-core-side state (their AND, asserted at once and released through ``od_reset_sync`` in each
-domain): ``halt_req_o``, the breakpoints, watchpoints and EBREAK setting drop, a halted core
-stays halted, the counts restart. A transfer waiting for the core ends with PSLVERR when the
-crossing resets. ``DBG_ACMD``, ``DBG_AADDR``, ``DBG_ADATA``, ``DBG_PROGBUF``,
-``DBG_CTRL.HALT_ON_RESET``, ``DBG_STATUS.ERR`` and the APB transfer state reset with
-``dbg_rst_ni`` only. ``DBG_CTRL.HALT_ON_RESET`` reaches the core domain as a level through one
-``od_sync`` (two flops reset by ``rst_ni``), the only crossing besides the two handshakes; it
+check), and the path of each reset into the capture stage that brings it into the other clock
+as false; any other path between the clocks is timed as a path of one clock, so a crossing
+outside the common cells shows as a violation.
+
+``rst_ni`` and ``dbg_rst_ni`` are the synchronized resets of the two domains. Each resets its
+own domain's flops asynchronously and reaches the other domain only through synchronizers, as
+a synchronous clear at that domain's clock edges:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - Reset
+     - core side (``clk_i``)
+     - APB side (``dbg_clk_i``)
+   * - ``rst_ni``
+     - resets ``od_debug_core`` and the core's halves of the handshakes with the core:
+       ``halt_req_o``, the resume and step pulses, the register, memory and loop-buffer
+       requests, the breakpoints, watchpoints and EBREAK setting drop; the counts restart (halt
+       entries count from the first cycle after the reset). The crossing stays cleared (no
+       command taken, no response or status sent) until the APB side has cleared too
+     - from the second or third ``dbg_clk_i`` edge after ``rst_ni`` falls, the crossing clear:
+       a transfer waiting for the core ends with PSLVERR, every access answers PSLVERR in its
+       first access cycle, and the copies of core-side state (``DBG_CTRL`` STEP and
+       EBREAK_HALT, ``BP_*``, ``WP_*``, ``WP_MASK``, ``LB_*``, ``DBG_STATUS`` HALTED, CAUSE and
+       INDEX, ``DBG_COUNT``) read 0. PREADY and PSLVERR come from flops: they change only at
+       ``dbg_clk_i`` edges
+   * - ``dbg_rst_ni``
+     - from the second or third ``clk_i`` edge after ``dbg_rst_ni`` falls to the fourth or
+       fifth after it rises, ``od_debug_core`` is cleared at ``clk_i`` edges as by ``rst_ni``,
+       so ``halt_req_o`` and the breakpoint, watchpoint and EBREAK outputs change only at an
+       edge, no response is sent and a halted core stays halted; two exceptions keep its
+       ports' protocols: a register access already presented (``reg_req_o``) stays presented
+       with unchanged fields until its acknowledge (a GPR write or an injected instruction is
+       done whole or not at all; its response is dropped), and a memory request not yet
+       granted is withdrawn as at the memory timeout (one granted in that cycle is performed,
+       its response dropped). The crossing stays cleared until the APB side has restarted
+     - resets the APB side: its state (the bus abandons a transfer), every register of the
+       map and the copies; ``DBG_ACMD``, ``DBG_AADDR``, ``DBG_ADATA``, ``DBG_PROGBUF``,
+       ``DBG_CTRL.HALT_ON_RESET`` and ``DBG_STATUS`` ERR, INJ_EXC and INJ_CODE reset with
+       ``dbg_rst_ni`` only. After its release, accesses answer PSLVERR until the crossing has
+       restarted
+
+The crossing clear (``od_reset_cdc``): after a reset of either domain, the other domain clears
+its side of both handshakes (from the second or third edge of its clock, whatever the reset's
+length), and the domain that was reset keeps its side cleared until the other has
+acknowledged and then ended its clear, so both restart with equal toggles and neither takes a
+word from before the reset. A command in flight when either domain resets is performed by the
+core side at most once; its transfer ends with PSLVERR, unless the core side had sent the
+response before the reset (that response, taken before the clear reaches the APB side,
+completes the transfer as sent); under ``dbg_rst_ni`` the bus abandons it. After the later of
+the two synchronized resets rises, the APB side answers accesses again after at most 7 debug
+cycles at 400/100 and 400/70 MHz (measured on ``od_reset_cdc`` alone, in a testbench outside
+``make test``, under 4,000 random resets of either domain or both, from shorter than a clock
+period to 200 ns long, some before the previous clear had ended). ``DBG_CTRL.HALT_ON_RESET``
+reaches the core domain as a level through one ``od_sync`` (two flops reset by ``rst_ni``); it
 changes only by an APB write, and the core samples it only in cycle 2 after its reset (the
 synchronizer's output is valid from then on).
 
@@ -682,7 +737,9 @@ scoreboard that predicts the PSLVERR and read data of every transfer from a mode
 checks ``DBG_STATUS`` and ``DBG_COUNT`` against the core model's status log (and never older
 than a completed resume or step), the exact number of resume and step pulses per accepted
 command, and the core-side settings after each accepted write; resets of either domain at random
-times under traffic. Each run alternates phases at 400/100 MHz and 400/70 MHz, ends with exact
+times under traffic (a transfer that overlaps a reset is not predicted; resets at swept phases
+of a GPR write, a TCM write and an armed breakpoint, against the rules of "Clock-domain
+crossing and resets", are not yet tested). Each run alternates phases at 400/100 MHz and 400/70 MHz, ends with exact
 ``DBG_STATUS`` and ``DBG_COUNT`` checks on a halted core, requires a halt of every cause and an
 injected exception, and prints ``debug: N checks, M mismatches`` (about 80,000 checks per run),
 and fails unless PPROT refusals of both kinds and timeouts of both kinds occurred.

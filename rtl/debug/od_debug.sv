@@ -6,18 +6,18 @@
 // (CTRL write, DPC, ACMD write, BP/WP write, LB_INDEX write) send one command through
 // od_handshake_cdc and hold pready low until the response has crossed back: 5 to 8 cycles at
 // 400/100 and 400/70 MHz with a core answering within 4 clk_i cycles, plus any longer core
-// time (up to DBG_MEM_TIMEOUT for memory). pslverr: unmapped address (beyond the map,
-// paddr[1:0] != 0, a breakpoint or watchpoint not configured), write strobe other than 4'hF,
-// write to a read-only register, a non-secure or unprivileged access to any register but ID,
-// STATUS and COUNT, invalid ACMD space or number, memory address not word aligned, LB_INDEX
-// beyond the loop buffer, CTRL with both HALT_REQ and RESUME_REQ, a command the core side
-// rejects, or any access while the crossing is in reset; every pslverr sets STATUS.ERR, an
-// injected instruction's exception also STATUS.INJ_EXC and INJ_CODE (a write of ERR = 1 clears
-// the three). Resets: rst_ni (clk_i), dbg_rst_ni (dbg_clk_i), each synchronized; either resets
-// both sides of every crossing (their AND through od_reset_sync). ACMD, AADDR, ADATA, PROGBUF,
-// CTRL.HALT_ON_RESET, STATUS.ERR/INJ_EXC/INJ_CODE and the APB state reset with dbg_rst_ni
-// only; all else with the crossing. HALT_ON_RESET reaches clk_i through od_sync
-// (halt_on_reset_o); no other path joins the two domains.
+// time (up to DBG_MEM_TIMEOUT for memory). pslverr: unmapped address, paddr[1:0] != 0, an
+// absent breakpoint or watchpoint, strobe other than 4'hF, a read-only register written, a
+// non-secure or unprivileged access to any register but ID, STATUS and COUNT, invalid ACMD
+// space or number or unaligned memory address, LB_INDEX beyond the loop buffer, CTRL with
+// HALT_REQ and RESUME_REQ, a command the core side rejects, any access while the crossing is
+// cleared; each sets STATUS.ERR, an injected exception also INJ_EXC and INJ_CODE (a write of
+// ERR = 1 clears the three). Resets: rst_ni (clk_i) and dbg_rst_ni (dbg_clk_i), synchronized,
+// reset their own domain's flops; either one clears both sides of the crossings synchronously
+// in each clock (od_reset_cdc: a waiting transfer ends with pslverr), dbg_rst_ni also
+// od_debug_core (od_reset_clear_sync). ACMD, AADDR, ADATA, PROGBUF, CTRL.HALT_ON_RESET, STATUS
+// ERR/INJ_EXC/INJ_CODE and the APB state reset with dbg_rst_ni only. HALT_ON_RESET reaches
+// clk_i through od_sync (halt_on_reset_o).
 module od_debug
   import od_pkg::*;
   import od_debug_pkg::*;
@@ -101,9 +101,10 @@ module od_debug
   // ------------------------------------------------------------------------------------------
   // Declarations
   // ------------------------------------------------------------------------------------------
-  logic               xrst_n;
-  logic               xrst_core_n;
-  logic               xrst_dbg_n;
+  logic               xclr_core;     // crossing clear, core side (clk_i)
+  logic               xclr_dbg;      // crossing clear, APB side (dbg_clk_i)
+  logic               dbg_clr_core;  // the debug domain's reset, synchronous to clk_i
+  logic               unused_core_rst_dbg;  // the core's reset in dbg_clk_i (in xclr_dbg)
   state_e             state_q;
   state_e             state_d;
   logic               cmd_valid;
@@ -179,20 +180,22 @@ module od_debug
   logic               cmd_ok;
 
   // ------------------------------------------------------------------------------------------
-  // Crossing reset: either domain's reset, asserted at once, released in each domain's clock
+  // Resets: each domain's own reset acts asynchronously on its own flops only; the other
+  // domain's reset reaches a domain as a synchronous clear
   // ------------------------------------------------------------------------------------------
-  assign xrst_n = rst_ni && dbg_rst_ni;
-
-  od_reset_sync u_xrst_sync_core (
-    .clk_i  (clk_i),
-    .rst_ni (xrst_n),
-    .rst_no (xrst_core_n)
-  );
-
-  od_reset_sync u_xrst_sync_dbg (
-    .clk_i  (dbg_clk_i),
-    .rst_ni (xrst_n),
-    .rst_no (xrst_dbg_n)
+  // Either reset clears both sides of both handshakes and holds them until both are clear
+  // (xclr_core, xclr_dbg); the debug domain's reset also clears od_debug_core (dbg_clr_core),
+  // from the second or third clk_i edge after dbg_rst_ni falls to the fourth or fifth after it
+  // rises.
+  od_reset_cdc u_xclr (
+    .a_clk_i      (clk_i),
+    .a_rst_ni     (rst_ni),
+    .a_clr_o      (xclr_core),
+    .a_peer_rst_o (dbg_clr_core),
+    .b_clk_i      (dbg_clk_i),
+    .b_rst_ni     (dbg_rst_ni),
+    .b_clr_o      (xclr_dbg),
+    .b_peer_rst_o (unused_core_rst_dbg)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -327,7 +330,7 @@ module od_debug
   assign unused_pprot = apb_req_i.pprot[2];
 
   assign bad_strobe = apb_req_i.pwrite && (apb_req_i.pstrb != '1);
-  assign local_err = !xrst_dbg_n || !in_window || !mapped || bad_strobe ||
+  assign local_err = xclr_dbg || !in_window || !mapped || bad_strobe ||
                      (run_ctrl && prot_bad) || (apb_req_i.pwrite && (read_only || bad_field));
 
   // ------------------------------------------------------------------------------------------
@@ -373,12 +376,14 @@ module od_debug
     .dtype(od_dbg_cmd_t)
   ) u_cmd_cdc (
     .src_clk_i   (dbg_clk_i),
-    .src_rst_ni  (xrst_dbg_n),
+    .src_rst_ni  (dbg_rst_ni),
+    .src_clr_i   (xclr_dbg),
     .src_valid_i (cmd_valid),
     .src_ready_o (cmd_ready),
     .src_data_i  (cmd),
     .dst_clk_i   (clk_i),
-    .dst_rst_ni  (xrst_core_n),
+    .dst_rst_ni  (rst_ni),
+    .dst_clr_i   (xclr_core),
     .dst_valid_o (core_cmd_valid),
     .dst_ready_i (core_cmd_ready),
     .dst_data_o  (core_cmd)
@@ -388,12 +393,14 @@ module od_debug
     .dtype(od_dbg_rsp_t)
   ) u_rsp_cdc (
     .src_clk_i   (clk_i),
-    .src_rst_ni  (xrst_core_n),
+    .src_rst_ni  (rst_ni),
+    .src_clr_i   (xclr_core),
     .src_valid_i (core_rsp_valid),
     .src_ready_o (core_rsp_ready),
     .src_data_i  (core_rsp),
     .dst_clk_i   (dbg_clk_i),
-    .dst_rst_ni  (xrst_dbg_n),
+    .dst_rst_ni  (dbg_rst_ni),
+    .dst_clr_i   (xclr_dbg),
     .dst_valid_o (rsp_valid),
     .dst_ready_i (1'b1),
     .dst_data_o  (rsp)
@@ -402,18 +409,20 @@ module od_debug
   // ------------------------------------------------------------------------------------------
   // Completion
   // ------------------------------------------------------------------------------------------
-  // The response of the pending command ends the transfer; a crossing reset ends it with an
-  // error (the command is lost with the reset of both sides).
+  // The response of the pending command ends the transfer; the crossing clear (either domain's
+  // reset) ends it with an error: the command's response is lost, whether or not the core side
+  // had performed it. Both terms come from flops (the clear's and the response crossing's), so
+  // pready and pslverr change only at dbg_clk_i edges.
   assign rsp_done = (state_q == ST_WAIT) && rsp_valid && rsp.is_rsp;
-  assign done = local_done || (state_q == ST_WAIT && (rsp_done || !xrst_dbg_n));
-  assign done_err = local_done ? local_err : (!xrst_dbg_n || rsp.err);
-  assign cmd_ok = rsp_done && !rsp.err && xrst_dbg_n;
+  assign done = local_done || (state_q == ST_WAIT && (rsp_done || xclr_dbg));
+  assign done_err = local_done ? local_err : (xclr_dbg || rsp.err);
+  assign cmd_ok = rsp_done && !rsp.err;
 
   always_comb begin
     state_d = state_q;
     if (start) begin
       state_d = ST_WAIT;
-    end else if (state_q == ST_WAIT && (rsp_done || !xrst_dbg_n)) begin
+    end else if (state_q == ST_WAIT && (rsp_done || xclr_dbg)) begin
       state_d = ST_IDLE;
     end
   end
@@ -434,7 +443,7 @@ module od_debug
   // access, not a memory access, of DBG_ACMD).
   assign err_clear = local_done && !local_err && apb_req_i.pwrite && (off == REG_STATUS) &&
                      apb_req_i.pwdata[STATUS_ERR];
-  assign inj_exc_set = rsp_done && xrst_dbg_n && rsp.err && (pend_off_q == REG_ACMD) &&
+  assign inj_exc_set = rsp_done && rsp.err && (pend_off_q == REG_ACMD) &&
                        (pend_wdata_q[19:16] != SPACE_MEM) && rsp.data0[REG_RSP_EXC];
 
   // ------------------------------------------------------------------------------------------
@@ -496,10 +505,18 @@ module od_debug
     end
   end
 
-  // Copies of core-side state, reset with the crossing and written when the core side has
-  // acknowledged the change.
-  always_ff @(posedge dbg_clk_i or negedge xrst_dbg_n) begin
-    if (!xrst_dbg_n) begin
+  // Copies of core-side state, reset with either domain (the crossing clear) and written when
+  // the core side has acknowledged the change.
+  always_ff @(posedge dbg_clk_i or negedge dbg_rst_ni) begin
+    if (!dbg_rst_ni) begin
+      ctrl_step_q <= 1'b0;
+      ctrl_ebreak_q <= 1'b0;
+      status_q <= '0;
+      lb_index_q <= '0;
+      lb_tag_q <= '0;
+      lb_data0_q <= '0;
+      lb_data1_q <= '0;
+    end else if (xclr_dbg) begin
       ctrl_step_q <= 1'b0;
       ctrl_ebreak_q <= 1'b0;
       status_q <= '0;
@@ -527,8 +544,11 @@ module od_debug
   for (genvar k = 0; k < NumBp; k++) begin : gen_bp
     logic sel;
     assign sel = cmd_ok && (pend_off_q[7:5] == REG_BP_BASE[7:5]) && (pend_off_q[4:3] == 2'(k));
-    always_ff @(posedge dbg_clk_i or negedge xrst_dbg_n) begin
-      if (!xrst_dbg_n) begin
+    always_ff @(posedge dbg_clk_i or negedge dbg_rst_ni) begin
+      if (!dbg_rst_ni) begin
+        bp_addr_q[k] <= '0;
+        bp_en_q[k] <= 1'b0;
+      end else if (xclr_dbg) begin
         bp_addr_q[k] <= '0;
         bp_en_q[k] <= 1'b0;
       end else if (sel) begin
@@ -544,8 +564,11 @@ module od_debug
   for (genvar k = 0; k < NumWp; k++) begin : gen_wp
     logic sel;
     assign sel = cmd_ok && (pend_off_q[7:5] == REG_WP_BASE[7:5]) && (pend_off_q[4:3] == 2'(k));
-    always_ff @(posedge dbg_clk_i or negedge xrst_dbg_n) begin
-      if (!xrst_dbg_n) begin
+    always_ff @(posedge dbg_clk_i or negedge dbg_rst_ni) begin
+      if (!dbg_rst_ni) begin
+        wp_addr_q[k] <= '0;
+        wp_ctrl_q[k] <= '0;
+      end else if (xclr_dbg) begin
         wp_addr_q[k] <= '0;
         wp_ctrl_q[k] <= '0;
       end else if (sel) begin
@@ -561,8 +584,10 @@ module od_debug
   for (genvar k = 0; k < NumWp; k++) begin : gen_wpm
     logic sel;
     assign sel = cmd_ok && (pend_off_q[7:4] == REG_WP_MASK_BASE[7:4]) && (pend_off_q[3:2] == 2'(k));
-    always_ff @(posedge dbg_clk_i or negedge xrst_dbg_n) begin
-      if (!xrst_dbg_n) begin
+    always_ff @(posedge dbg_clk_i or negedge dbg_rst_ni) begin
+      if (!dbg_rst_ni) begin
+        wp_mask_q[k] <= '0;
+      end else if (xclr_dbg) begin
         wp_mask_q[k] <= '0;
       end else if (sel) begin
         wp_mask_q[k] <= pend_wdata_q;
@@ -613,7 +638,8 @@ module od_debug
     .mem_rsp_t (mem_rsp_t)
   ) u_core (
     .clk_i          (clk_i),
-    .rst_ni         (xrst_core_n),
+    .rst_ni         (rst_ni),
+    .clr_i          (dbg_clr_core),
     .cmd_valid_i    (core_cmd_valid),
     .cmd_ready_o    (core_cmd_ready),
     .cmd_i          (core_cmd),
@@ -702,7 +728,7 @@ module od_debug
   // One command at a time: a response arrives only for the pending command, a command is
   // offered only from the idle state.
   a_rsp_only_when_waiting :
-  assert property (@(posedge dbg_clk_i) disable iff (!xrst_dbg_n)
+  assert property (@(posedge dbg_clk_i) disable iff (!dbg_rst_ni)
     (!(rsp_valid && rsp.is_rsp) || (state_q == ST_WAIT)));
   a_cmd_only_when_idle :
   assert property (@(posedge dbg_clk_i) disable iff (!dbg_rst_ni)

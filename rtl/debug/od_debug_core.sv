@@ -5,19 +5,19 @@
 // pulses resume_req_o or step_req_o for one cycle and answers once halted_i has fallen. CFG writes
 // a breakpoint or watchpoint register (one cycle). REG (rejected unless halted_i) holds reg_req_o
 // with stable fields (reg_instr_o: the program buffer) until reg_ack_i (same cycle allowed);
-// reg_err_i with the acknowledge rejects it. MEM (rejected unless halted_i): one 32-bit access on
-// the 64-bit TCM-style port, req held until gnt; a read or write ends with rvalid (one or more
-// cycles after gnt), failing with err; DBG_MEM_TIMEOUT cycles after the command without it, the
-// request is withdrawn and the command fails (a late rvalid is ignored). PC_RD returns halted_pc_i.
-// LB registers the entry (set, way) and samples the loop buffer's combinational debug outputs in
-// the next cycle (lb_dbg_req_o high), answering in 2 cycles. rsp_*_o (source of od_handshake_cdc):
-// a response, or a status update whenever the registered status differs from the last one sent;
-// every word carries the status (halted, cause, index, halt and step counts), so the debug domain
-// never sees a response older than its status. halt_req_o is a level, high from a halt command
-// until halted_i. The core halts only at an instruction boundary; halted_i, halted_pc_i,
-// halt_cause_i and halt_index_i are valid while halted_i; resume and step pulses come only while
-// halted_i. rst_ni is the crossing reset: it resets every register here, so halt_req_o and the
-// breakpoints drop; a halted core stays.
+// reg_err_i with the acknowledge rejects it. MEM (rejected unless halted_i): one 32-bit access,
+// req held until gnt, ending with rvalid (err: failed); DBG_MEM_TIMEOUT cycles after the command
+// without it, the request is withdrawn and the command fails (a late rvalid is ignored). PC_RD
+// returns halted_pc_i. LB registers the entry and samples the loop buffer's debug outputs in the
+// next cycle (lb_dbg_req_o), answering in 2 cycles. rsp_*_o (source of od_handshake_cdc): a
+// response, or the status (halted, cause, index, halt and step counts) whenever it differs from
+// the last sent; every word carries it, so the debug domain never sees a response older than its
+// status. halt_req_o: a level from a halt command until halted_i. The core halts only at an
+// instruction boundary; halted_* are valid while halted_i. rst_ni: the core's reset. clr_i: the
+// debug domain's reset, synchronous to clk_i: it clears every register at a clk_i edge as rst_ni
+// does (halt_req_o, pulses, breakpoints, watchpoints, EBREAK setting drop, counts restart, no
+// response is sent; a halted core stays); a register access already presented is held until its
+// acknowledge, a memory request withdrawn as at the timeout.
 module od_debug_core
   import od_pkg::*;
   import od_debug_pkg::*;
@@ -33,6 +33,7 @@ module od_debug_core
 ) (
   input  logic                 clk_i,
   input  logic                 rst_ni,
+  input  logic                 clr_i,   // synchronous clear: the debug domain's reset
   // command from the debug domain
   input  logic                 cmd_valid_i,
   output logic                 cmd_ready_o,
@@ -163,7 +164,7 @@ module od_debug_core
   // ------------------------------------------------------------------------------------------
   // Command sequencing
   // ------------------------------------------------------------------------------------------
-  assign cmd_ready_o = (state_q == ST_IDLE) && !rsp_pending_q;
+  assign cmd_ready_o = !clr_i && (state_q == ST_IDLE) && !rsp_pending_q;
   assign accept = cmd_valid_i && cmd_ready_o;
 
   assign ctrl_halt = cmd_i.wdata[CTRL_HALT];
@@ -269,6 +270,14 @@ module od_debug_core
         state_d = ST_IDLE;
       end
     endcase
+    // The clear ends every command without a response; a register access stays presented
+    // until the core acknowledges it (the register port has no withdrawal).
+    if (clr_i) begin
+      rsp_set = 1'b0;
+      if ((state_q != ST_REG) || reg_ack_i) begin
+        state_d = ST_IDLE;
+      end
+    end
   end
 
   // Memory timeout: counts the cycles from the command's acceptance; the count is a register,
@@ -278,7 +287,7 @@ module od_debug_core
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tmo_q <= '0;
-    end else if ((state_q == ST_MEM_REQ) || (state_q == ST_MEM_RSP)) begin
+    end else if (!clr_i && ((state_q == ST_MEM_REQ) || (state_q == ST_MEM_RSP))) begin
       tmo_q <= tmo_q + 1'b1;
     end else begin
       tmo_q <= '0;
@@ -310,6 +319,11 @@ module od_debug_core
       resume_q <= 1'b0;
       step_q <= 1'b0;
       ebreak_halt_q <= 1'b0;
+    end else if (clr_i) begin
+      halt_req_q <= 1'b0;
+      resume_q <= 1'b0;
+      step_q <= 1'b0;
+      ebreak_halt_q <= 1'b0;
     end else begin
       halt_req_q <= halt_req_d;
       resume_q <= accept && (cmd_i.op == CMD_CTRL) && ctrl_ok && ctrl_resume && !ctrl_step;
@@ -323,6 +337,9 @@ module od_debug_core
   for (genvar k = 0; k < NumBp; k++) begin : gen_bp
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        bp_addr_q[k] <= '0;
+        bp_en_q[k] <= 1'b0;
+      end else if (clr_i) begin
         bp_addr_q[k] <= '0;
         bp_en_q[k] <= 1'b0;
       end else if (accept && (cmd_i.op == CMD_CFG) && cfg_we && cfg_is_bp &&
@@ -342,6 +359,10 @@ module od_debug_core
         wp_addr_q[k] <= '0;
         wp_en_q[k] <= 1'b0;
         wp_kind_q[k] <= '0;
+      end else if (clr_i) begin
+        wp_addr_q[k] <= '0;
+        wp_en_q[k] <= 1'b0;
+        wp_kind_q[k] <= '0;
       end else if (accept && (cmd_i.op == CMD_CFG) && cfg_we && cfg_is_wp &&
                    (cfg_idx == 2'(k))) begin
         if (cfg_is_ctrl) begin
@@ -357,6 +378,8 @@ module od_debug_core
   for (genvar k = 0; k < NumWp; k++) begin : gen_wpm
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        wp_mask_q[k] <= '0;
+      end else if (clr_i) begin
         wp_mask_q[k] <= '0;
       end else if (accept && (cmd_i.op == CMD_CFG) && cfg_we && cfg_is_wpm &&
                    (cmd_i.addr[3:2] == 2'(k))) begin
@@ -384,7 +407,7 @@ module od_debug_core
   // ------------------------------------------------------------------------------------------
   // Response and status word to the debug domain
   // ------------------------------------------------------------------------------------------
-  assign rsp_valid_o = rsp_pending_q || !sent_valid_q || (status_q != sent_q);
+  assign rsp_valid_o = !clr_i && (rsp_pending_q || !sent_valid_q || (status_q != sent_q));
   assign rsp_fire = rsp_valid_o && rsp_ready_i;
 
   always_comb begin
@@ -402,6 +425,14 @@ module od_debug_core
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= ST_IDLE;
+      rsp_pending_q <= 1'b0;
+      primed_q <= 1'b0;
+      halted_q <= 1'b0;
+      status_q <= '0;
+      sent_q <= '0;
+      sent_valid_q <= 1'b0;
+    end else if (clr_i) begin
+      state_q <= state_d;
       rsp_pending_q <= 1'b0;
       primed_q <= 1'b0;
       halted_q <= 1'b0;
@@ -494,7 +525,7 @@ module od_debug_core
       mem_hold_q <= 1'b0;
     end else begin
       reg_hold_q <= reg_req_o && !reg_ack_i;
-      mem_hold_q <= mem_req_o.req && !mem_rsp_i.gnt && !tmo_hit;
+      mem_hold_q <= mem_req_o.req && !mem_rsp_i.gnt && !tmo_hit && !clr_i;
     end
   end
 
@@ -504,7 +535,7 @@ module od_debug_core
   end
 
   // A register or memory request is held, unchanged, until it is acknowledged or granted (a
-  // memory request also until its timeout withdraws it).
+  // memory request also until its timeout or the clear withdraws it).
   a_reg_req_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!reg_hold_q || reg_req_o));
   a_reg_req_stable :
