@@ -118,6 +118,7 @@ module od_debug_core
   logic [31:0]          cmd_wdata_q;
   logic                 accept;
   logic                 rsp_pending_q;
+  logic                 drain_q;    // a register access from before the clear: no response
   logic                 rsp_set;
   logic                 rsp_err_q;
   logic                 rsp_err_d;
@@ -271,12 +272,13 @@ module od_debug_core
       end
     endcase
     // The clear ends every command without a response; a register access stays presented
-    // until the core acknowledges it (the register port has no withdrawal).
-    if (clr_i) begin
+    // until the core acknowledges it (the register port has no withdrawal), also after the
+    // clear has ended, and is answered to no one.
+    if (clr_i || drain_q) begin
       rsp_set = 1'b0;
-      if ((state_q != ST_REG) || reg_ack_i) begin
-        state_d = ST_IDLE;
-      end
+    end
+    if (clr_i && ((state_q != ST_REG) || reg_ack_i)) begin
+      state_d = ST_IDLE;
     end
   end
 
@@ -426,6 +428,7 @@ module od_debug_core
     if (!rst_ni) begin
       state_q <= ST_IDLE;
       rsp_pending_q <= 1'b0;
+      drain_q <= 1'b0;
       primed_q <= 1'b0;
       halted_q <= 1'b0;
       status_q <= '0;
@@ -434,6 +437,7 @@ module od_debug_core
     end else if (clr_i) begin
       state_q <= state_d;
       rsp_pending_q <= 1'b0;
+      drain_q <= (state_d == ST_REG);
       primed_q <= 1'b0;
       halted_q <= 1'b0;
       status_q <= '0;
@@ -441,6 +445,7 @@ module od_debug_core
       sent_valid_q <= 1'b0;
     end else begin
       state_q <= state_d;
+      drain_q <= drain_q && (state_d == ST_REG);
       if (rsp_set) begin
         rsp_pending_q <= 1'b1;
       end else if (rsp_fire) begin
@@ -561,6 +566,9 @@ module od_debug_core
   a_run_pulse_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (!(resume_req_o || step_req_o) || (state_q == ST_RUN_WAIT)));
+  // A register access is drained only while it is presented.
+  a_drain_in_reg :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!drain_q || (state_q == ST_REG)));
   // A command is taken only when no response is waiting to be sent.
   a_cmd_no_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!accept || !rsp_pending_q));
