@@ -407,7 +407,11 @@ selects between the two slots' next pcs and the step's end); with the same scrip
 version 2 block had 1678 cells, 166.4 um2 and 124 ps from ``idle_regs_i`` to ``reg_rdata_o``.
 ``od_debug`` 5599 cells, 792.0 um2: core-domain flop to flop slack 462 ps; APB side at
 100 MHz with 3000 ps port delays, slack 2845 ps (``apb_req_i`` to ``apb_resp_o``, the read
-multiplexer). ``od_debug_watch`` 411 cells, 40.3 um2, slack 801 ps (its inputs are E2
+multiplexer). ``syn/unit_timing.sh`` (``clk_i`` only: the script does not clock ``dbg_clk_i``;
+0 ps port delays) on ``od_debug`` with the resets of "Clock-domain crossing and resets": 5,573
+cells, 805.1 um2, worst setup slack 1,819 ps (before them 5,546 cells, 793.3 um2, 1,804 ps); the
+same netlists with both clocks as asynchronous groups give 9,423 ps on ``dbg_clk_i`` (before:
+9,431 ps). ``od_debug_watch`` 411 cells, 40.3 um2, slack 801 ps (its inputs are E2
 registers; not rerun). Not yet measured: the D-stage path through the injection multiplexer
 of ``od_stage_d``. ``od_commit`` (with ``od_csr``, ``od_hpm``, ``od_trap``) gives no usable
 figure under plain ABC mapping (unbuffered fan-out of its shadow-stack selects: tens of ns);
