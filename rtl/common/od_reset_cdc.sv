@@ -13,7 +13,7 @@
 // its answer: a_seen_q restarts with a's reset, and b_peer_rst holds b_held_q while b's copy
 // of a_seen_q may be stale. busy_q holds a clear one cycle past its causes, whose
 // synchronizers may resolve one cycle apart. Both clears end after four synchronizer
-// crossings at most (at 400/100 MHz about 6 debug cycles after the later reset rises).
+// crossings (at 400/100 and 400/70 MHz at most 7 debug cycles after the later reset rises).
 module od_reset_cdc (
   // domain a
   input  logic a_clk_i,
