@@ -557,7 +557,11 @@ a unit-to-unit path that the other unit and the top-level wiring take, the same 
 less the budget): each unit's outputs change no earlier than 25 ps after the edge and each
 unit's inputs are timed with that arrival, so the two halves of a path between two units
 laid out separately, such as the core's E1 address into the TCM macros, compose into its hold
-check, with the top-level wiring adding delay only. Ports are driven by a ``BUFx2`` cell and loaded with 3 fF;
+check, with the top-level wiring adding delay only. Port delays refer to the clock edge at the
+unit's registers (the top-level clock tree balances the registers of all units): they are
+given against virtual clocks whose latency ``syn/pnr_io_latency.tcl`` sets, after the unit's
+clock tree is built, to the mean of the smallest and largest register clock latency; the
+step's setup and hold repair runs after that. Ports are driven by a ``BUFx2`` cell and loaded with 3 fF;
 the clocks carry 50 ps of uncertainty. The resets of a unit come from ``od_reset_sync`` and are
 timed (recovery and removal), except the paths into the debug unit's crossing-reset
 synchronizers, which are false; the interrupt sources go to ``od_sync`` first and their paths

@@ -52,6 +52,11 @@ export PLACE_DENSITY          = 0.55
 # a 20 ps margin made the repair buffer most registers of od_axi_slave, up to the flow's buffer
 # limit.
 export HOLD_SLACK_MARGIN      = 12
+# After the clock tree: the port delays move to the clock edge at the unit's registers (the
+# virtual clocks of syn/pnr.sdc take the unit's register clock latency), then the step's setup
+# and hold repair runs (syn/pnr_io_latency.tcl), in place of the flow's own repair before it.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(OD_ROOT)/syn/pnr_io_latency.tcl
 # After the final report: worst slack per corner and unrouted nets, for syn/pnr_report.py.
 export POST_FINAL_REPORT_TCL  = $(OD_ROOT)/syn/pnr_corners.tcl
 # Units with macros: a fixed grid with the platform's halo (syn/pnr_macros.tcl).

@@ -12,13 +12,19 @@ set dbg_period 10000
 set io_share 0.3
 
 # Hold budget of a port between units: a unit's output changes no earlier than hold_budget
-# after the clock edge at the fast corner, and its neighbour's input is timed for hold with that
-# arrival. The two checks compose into the hold check of the whole path (with the clock
-# uncertainty counted once, on the receiving side), so a path between two units laid out
-# separately is timed for hold by the pair: outputs get a minimum output delay of
+# after the clock edge at its registers, at the fast corner, and its neighbour's input is timed
+# for hold with that arrival. The two checks compose into the hold check of the whole path
+# (with the clock uncertainty counted once, on the receiving side), so a path between two units
+# laid out separately is timed for hold by the pair: outputs get a minimum output delay of
 # clk_uncertainty - hold_budget (the hold check then asks for an arrival of at least
 # hold_budget), inputs a minimum input delay of hold_budget.
 set hold_budget 25
+
+# Port delays are given against the clock edge at the unit's registers, as od_top's clock tree
+# delivers the edge to the registers of every unit at the same time: they refer to the virtual
+# clocks core_io and dbg_io, whose latency the flow sets after clock-tree synthesis to the
+# unit's register clock latency (syn/pnr_io_latency.tcl); before that every clock is ideal and
+# the latency is 0.
 
 # Clock tree and jitter margin, and the drive and load of a port: a unit's inputs are driven
 # and its outputs loaded by ordinary cells of the neighbouring unit.
@@ -27,10 +33,12 @@ set port_driver BUFx2_ASAP7_75t_R
 set port_load 3.0
 
 create_clock -name core_clk -period $core_period [get_ports clk_i]
+create_clock -name core_io -period $core_period
 set dbg_clk_port [get_ports -quiet dbg_clk_i]
 set has_dbg [expr {[llength $dbg_clk_port] > 0}]
 if {$has_dbg} {
   create_clock -name dbg_clk -period $dbg_period $dbg_clk_port
+  create_clock -name dbg_io -period $dbg_period
 }
 set_clock_uncertainty $clk_uncertainty [all_clocks]
 
@@ -53,15 +61,15 @@ if {[llength $dbg_outputs] > 0} {
 
 # The resets rst_ni and dbg_rst_ni of a unit come from the od_reset_sync flops of od_top and are
 # released synchronously: they are timed like data (recovery and removal).
-set_input_delay -max [expr {$core_period * $io_share}] -clock core_clk $core_inputs
-set_output_delay -max [expr {$core_period * $io_share}] -clock core_clk $core_outputs
-set_input_delay -min $hold_budget -clock core_clk $core_inputs
-set_output_delay -min [expr {$clk_uncertainty - $hold_budget}] -clock core_clk $core_outputs
+set_input_delay -max [expr {$core_period * $io_share}] -clock core_io $core_inputs
+set_output_delay -max [expr {$core_period * $io_share}] -clock core_io $core_outputs
+set_input_delay -min $hold_budget -clock core_io $core_inputs
+set_output_delay -min [expr {$clk_uncertainty - $hold_budget}] -clock core_io $core_outputs
 if {$has_dbg} {
-  set_input_delay -max [expr {$dbg_period * $io_share}] -clock dbg_clk $dbg_inputs
-  set_output_delay -max [expr {$dbg_period * $io_share}] -clock dbg_clk $dbg_outputs
-  set_input_delay -min $hold_budget -clock dbg_clk $dbg_inputs
-  set_output_delay -min [expr {$clk_uncertainty - $hold_budget}] -clock dbg_clk $dbg_outputs
+  set_input_delay -max [expr {$dbg_period * $io_share}] -clock dbg_io $dbg_inputs
+  set_output_delay -max [expr {$dbg_period * $io_share}] -clock dbg_io $dbg_outputs
+  set_input_delay -min $hold_budget -clock dbg_io $dbg_inputs
+  set_output_delay -min [expr {$clk_uncertainty - $hold_budget}] -clock dbg_io $dbg_outputs
 }
 set_driving_cell -lib_cell $port_driver -pin Y [all_inputs -no_clocks]
 set_load $port_load [all_outputs]
@@ -69,8 +77,8 @@ set_load $port_load [all_outputs]
 # The interrupt sources have no phase relation to clk_i; their path to the first synchronizer
 # flop is false. The input delay is given for the flow's port checks.
 if {[llength $async_inputs] > 0} {
-  set_input_delay -max [expr {$core_period * $io_share}] -clock core_clk $async_inputs
-  set_input_delay -min $hold_budget -clock core_clk $async_inputs
+  set_input_delay -max [expr {$core_period * $io_share}] -clock core_io $async_inputs
+  set_input_delay -min $hold_budget -clock core_io $async_inputs
   set_false_path -from $async_inputs
 }
 
