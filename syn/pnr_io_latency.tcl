@@ -18,6 +18,9 @@ proc od_io_latency { clk } {
   error "pnr_io_latency: no latency line in the report of clock $clk:\n$rpt"
 }
 
+# The latencies are those of the built tree: the real clocks are propagated from here on (the
+# later steps of the flow propagate them too).
+set_propagated_clock [get_clocks -quiet {core_clk dbg_clk}]
 foreach {clk io} {core_clk core_io dbg_clk dbg_io} {
   if {[llength [get_clocks -quiet $io]] == 0} {
     continue
