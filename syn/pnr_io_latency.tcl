@@ -8,7 +8,9 @@
 # time the ports the same way. A clock whose latency report cannot be read stops the run.
 
 proc od_io_latency { clk } {
-  with_output_to_variable rpt { report_clock_latency -clock [get_clocks $clk] }
+  sta::redirect_string_begin
+  report_clock_latency -clock [get_clocks $clk]
+  set rpt [sta::redirect_string_end]
   # The first "latency" total line of the report is rise to rise: "MIN MAX latency".
   foreach line [split $rpt "\n"] {
     if {[regexp {^\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency\s*$} $line -> lmin lmax]} {
