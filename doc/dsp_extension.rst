@@ -1425,7 +1425,12 @@ Loop-buffer lock and unlock
    * - LB.UNLOCK
      - clears ``LBCTL.LOCK`` and the lock bit of every line; contents stay valid.
    * - ``LBCTL`` write
-     - same bits by CSR (``LOCK``, ``UNLOCK_ALL``, ``NOFILL``)
+     - same bits by CSR (``LOCK``, ``UNLOCK_ALL``, ``NOFILL``): ``UNLOCK_ALL`` = 1 clears the
+       lock bit of every line, then ``LOCK`` takes bit 0 of the write (``0x3`` unlocks every
+       line and turns lock-on-fill on); ``NOFILL`` = 1 stops misses from filling lines until
+       a write clears it, hits are still served and executed lines still lock, and an
+       interrupt entry and return leave it as it is; ``LOCKED`` ([23:16], read-only) counts
+       the locked lines (registers chapter)
    * - all ways of a set locked
      - a miss in that set is served from the ITCM and not filled; no cycle is lost
    * - AXI slave write to the ITCM

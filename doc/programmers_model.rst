@@ -552,7 +552,8 @@ Trap entry and return
        ``MIE`` keeps its value on an entry from M mode and is set on an entry from U mode,
        so a higher-priority source can preempt; ``MPP`` = mode;
        mode = M; level = the source's effective priority; both hardware loops are made
-       inactive and ``LBCTL`` reads 0; pc = the source's ``SRC_VEC.HANDLER`` when its
+       inactive and ``LBCTL.LOCK`` reads 0 (``LBCTL.NOFILL`` and the lines' lock bits are
+       kept); pc = the source's ``SRC_VEC.HANDLER`` when its
        ``HWV`` bit is set, else ``mtvec.BASE`` (direct) or ``{mtvec.BASE[31:9], code[6:0],
        2'b00}`` (vectored: the table is 512-byte aligned). A CSR, FENCE, FENCE.I or
        loop-unit instruction in W does not delay the entry: it is taken before

@@ -163,7 +163,8 @@ CSRs: base core
 A write to ``mcycle``, ``minstret`` or an event counter takes effect at W; the counter then
 continues from the written value (a write to either half of an event counter replaces that
 cycle's count). ``mcycle``, ``minstret``, the event counters and their user views are the only
-values a reference model cannot predict; the scoreboard copies them from the design. The
+values of this section that a reference model cannot predict; the scoreboard copies them from
+the design (``LBCTL.LOCKED``, below, cannot be predicted either). The
 event counters, their selects and ``mcountinhibit`` are held by ``od_hpm`` (programmer's
 model, "Event counters"); U mode reaches none of the machine CSRs of that range, and a write
 to a user view is illegal.
@@ -215,9 +216,22 @@ CSRs: DSP extension
    * - ``LBCTL`` ``0x80C``
      - 0
      - RW / W1 / RO
-     - [0] LOCK RW: lock-on-fill; [1] UNLOCK_ALL W1: clears every line's lock bit; [2]
-       NOFILL RW: misses do not allocate (hits are still served); [23:16] LOCKED RO: number of
-       lines with the lock bit set
+     - [0] LOCK RW: lock-on-fill; [1] UNLOCK_ALL W1: clears every line's lock bit; [2] NOFILL RW:
+       misses do not allocate (hits are still served); [23:16] LOCKED RO: number of lines with the
+       lock bit set. Other bits read 0. A write takes effect at W and refetches the next
+       instruction. UNLOCK_ALL reads 0; a write with it set clears every lock bit in its W cycle, as
+       LB.UNLOCK does, and LOCK then takes the write's bit 0 (``0x3``: every line unlocked,
+       lock-on-fill on; ``0x2``: as LB.UNLOCK). NOFILL: an ITCM line that misses is not filled (no
+       line written, no victim chosen); hits are served and executed lines held in the buffer still
+       lock. NOFILL changes only by a CSR write: LB.LOCK, LB.UNLOCK, an interrupt entry and its
+       return leave it as it is (the frame holds LOCK only; the entry clears LOCK for the handler,
+       the return restores it). LOCKED counts the valid lines whose lock bit is set (the entries
+       whose ``LB_TAG`` reads VALID and LOCKED), one cycle behind the lock bits: a line locked by
+       its executed mark in cycle m (the cycle after an instruction of it issues) is counted from
+       cycle m + 2, an unlock in cycle u from u + 2; a read at W counts the lines locked by every
+       instruction issued up to and including the reading one (and a younger one's only when the
+       read waited in E1 or E2). LOCKED follows the buffer's contents, which the architectural state
+       does not determine: a reference model cannot predict it
    * - ``SHSTAT`` ``0x7C0`` (M)
      - see fields
      - RO / W

@@ -21,3 +21,9 @@ lint_off -rule MULTIDRIVEN -file "*rtl/common/od_ram_1p.sv" -match "*od_tb_top.*
 // reset (force and release before the resets fall), so that the debug unit's crossing reset,
 // their AND, falls with an edge whatever the random initial state.
 lint_off -rule MULTIDRIVEN -file "*rtl/common/od_reset_sync.sv" -match "*chain_q*"
+
+// Unit testbenches only: the loop-buffer and align-unit benches leave the locked-line count
+// (LBCTL.LOCKED) unconnected; their models do not follow it, and the loop buffer's assertion
+// checks it in their runs.
+lint_off -rule PINMISSING -file "*/od_loop_buffer_tb.sv" -match "*'lock_count_o'*"
+lint_off -rule PINMISSING -file "*/od_align_tb.sv" -match "*'lb_locked_o'*"

@@ -81,10 +81,15 @@ Pipeline placement
        instruction the debugger injects (``w_inject_i``) takes no loop step (none in E1, no
        decrement and no step at W): its CSR write of a loop register or ``LBCTL`` commits as
        it retires, unstepped. CSR reads and writes of 0x804..0x80A and 0x80C; LB.LOCK and
-       LB.UNLOCK. A CSR write of a loop register or ``LBCTL``, LB.LOCK and LB.UNLOCK refetch
-       the next instruction (injected: the flush reloads the E1 and front-end copies with
-       the written state, and the resume restarts fetch at the halted pc). Interrupt entry
-       and return: see "Shadow stack" below
+       LB.UNLOCK. ``LBCTL`` (registers chapter): ``LOCK`` and ``NOFILL`` are flops here,
+       given to the loop buffer as levels; a write with ``UNLOCK_ALL`` set drives the loop
+       buffer's unlock-all pulse in its W cycle, as LB.UNLOCK does, and ``LOCK`` takes the
+       write's bit 0 at the end of the cycle; ``UNLOCK_ALL`` reads 0 and ``LOCKED`` reads the
+       loop buffer's registered count of locked lines (loop-buffer page). A CSR write of a
+       loop register or ``LBCTL``, LB.LOCK and LB.UNLOCK refetch the next instruction
+       (injected: the flush reloads the E1 and front-end copies with the written state, and
+       the resume restarts fetch at the halted pc). Interrupt entry and return: see "Shadow
+       stack" below
 
 State and restore
 =================
@@ -96,7 +101,7 @@ State and restore
    * - Register
      - Content
    * - architectural ``LPSTARTk``, ``LPENDk``, ``LPCOUNTk``, ``LBCTL``
-     - CSRs, updated at W; counts and ``LBCTL`` reset to 0
+     - CSRs, updated at W; counts and ``LBCTL.LOCK`` and ``LBCTL.NOFILL`` reset to 0
    * - E1 copy
      - exact in program order: the state after every instruction that has left E1; on a
        flush from W it is reloaded with the architectural state after that cycle's commit
@@ -121,8 +126,10 @@ costs cycles but never changes results.
 Shadow stack
 ============
 
-The shadow stack (shadow-stack page, frame words 3..8) saves and restores the loop registers;
-``LBCTL`` and the loop buffer's contents are not part of the frame.
+The shadow stack (shadow-stack page, frame words 3..8) saves and restores the loop registers,
+and ``LBCTL.LOCK`` (frame word 9): an entry clears ``LOCK`` at the end of t + 1, after the
+capture, and the return restores it. ``LBCTL.NOFILL`` and the loop buffer's contents are not
+part of the frame: an entry, a tail-chain and a return leave them as they are.
 
 .. list-table::
    :header-rows: 1
@@ -240,6 +247,10 @@ the ASAP7 RVT slow-corner libraries, OpenSTA at 2.5 ns before placement, ideal c
 input delays of 200 ps, 1.5 ns on the late ``redirect_i`` and ``issue_count_i``, output delays
 of 500 ps; indicative only): area 488 um2 (552 um2 when W stepped every committed instruction),
 worst path +298 ps slack, from the E1 pc through the LP.SETUP adders to ``restore_o``.
+With ``syn/unit_timing.sh`` (inputs and outputs at 0 ps), before and after ``LBCTL.NOFILL``,
+``UNLOCK_ALL`` and ``LOCKED``: worst register path +1,018 ps and +1,068 ps slack; the CSR read
+(``csr_addr_i`` to ``csr_rdata_o``) 365 ps and 348 ps, ``lb_locked_i`` to ``csr_rdata_o``
+92 ps, ``csr_we_i`` to ``lb_unlock_all_o`` 341 ps.
 
 Configuration
 =============

@@ -311,10 +311,11 @@ unchanged on an entry from M mode and set to 1 on an entry from U mode (a handle
 interrupts enabled, so only a higher level preempts it; in U mode the request is taken
 whatever ``MIE`` holds, so the U-mode value, kept in ``MPIE`` for the return, says nothing
 about the handler), ``MPP`` = mode, mode = M, ``mtval`` = 0; the shadow stack pushes a frame (loop registers and
-``LBCTL`` included) and both hardware loops become inactive (``lp_clear``: the E1 and
-front-end copies with the entry's redirect, the architectural registers and ``LBCTL`` one
-cycle later, after the frame's DSP part is captured; every loop register and ``LBCTL`` read 0
-in the handler); the running level becomes ``{1, irq_level}`` and the running source the
+``LBCTL.LOCK`` included) and both hardware loops become inactive (``lp_clear``: the E1 and
+front-end copies with the entry's redirect, the architectural registers and ``LBCTL.LOCK`` one
+cycle later, after the frame's DSP part is captured; every loop register and ``LBCTL.LOCK``
+read 0 in the handler, ``LBCTL.NOFILL`` is kept); the running level becomes
+``{1, irq_level}`` and the running source the
 source; the controller is acknowledged (``irq_ack``, the source becomes active and, for an
 edge source, not pending); fetch is redirected to the handler:
 

@@ -4,8 +4,8 @@ Loop buffer
 
 Status: implemented (``rtl/align/od_loop_buffer.sv``, instanced in the align unit); unit
 testbench ``dv/unit/loop_buffer`` and top-level programs run by ``make test``. The debug
-unit, the user of the debug read port, is not in this release: the port is tied off at the
-top level.
+unit reads the buffer through the debug read port (debug-unit page, loop-buffer
+inspection).
 
 Function
 ========
@@ -110,10 +110,10 @@ Organization
      - an ITCM line fetched while a hardware loop is active (the front end's speculative
        count of either loop is non-zero when the line is fetched) or while lock-on-fill is on,
        that missed the buffer and has no PMP-denied half at or after its fetch pc (decided in
-       F1 and registered, so no ITCM data reaches the F1 lookup through the fill);
-       straight-line code outside loops does not displace buffered loop bodies. A filled line
-       starts unlocked and not executed, unless it is marked by address in its fill cycle
-       (above)
+       F1 and registered, so no ITCM data reaches the F1 lookup through the fill), while
+       ``LBCTL.NOFILL`` is 0 in its F2 cycle; straight-line code outside loops does not
+       displace buffered loop bodies. A filled line starts unlocked and not executed, unless
+       it is marked by address in its fill cycle (above)
    * - replacement
      - only unlocked ways that are not held, in the set of the line: the lowest invalid way;
        else the lowest valid way that was never executed (a line fetched on a path that was
@@ -130,11 +130,35 @@ Organization
      - a line is locked when it gets its executed mark (in the cycle after an instruction
        of it issues) and lock-on-fill was on in the issue cycle, so only executed lines are
        locked and a wrong-path line never
-       takes a locked way. LB.LOCK turns lock-on-fill on (``LBCTL`` bit 0 = 1); LB.UNLOCK
-       turns it off and clears every lock bit (also one set in its cycle); a CSR write of
-       ``LBCTL`` sets lock-on-fill only. LB.LOCK and LB.UNLOCK
-       commit at W and refetch the next instruction, so every line fetched after them follows
-       the new setting
+       takes a locked way. LB.LOCK turns lock-on-fill on (``LBCTL.LOCK``, bit 0 = 1);
+       LB.UNLOCK turns it off and clears every lock bit (the unlock-all pulse of its W cycle:
+       also one set in its cycle). A CSR write of ``LBCTL`` sets lock-on-fill to its bit 0;
+       with bit 1 (``UNLOCK_ALL``, reads 0) set it also gives the unlock-all pulse in its W
+       cycle, so ``0x3`` unlocks every line and leaves lock-on-fill on for the lines executed
+       after the write, and ``0x2`` is LB.UNLOCK. LB.LOCK, LB.UNLOCK and a CSR write of
+       ``LBCTL`` commit at W and refetch the next instruction, so every line fetched after
+       them follows the new setting
+   * - no fill (``LBCTL.NOFILL``)
+     - a flop of the hardware-loop unit, set and cleared only by a CSR write of ``LBCTL``
+       (bit 2); while it is 1 no new fill is chosen (``fill_done_o`` stays 0 for a line
+       that needs a victim): no line, tag or valid bit is written and no replacement pointer
+       moves. Hits are served, the F2 line that is being written already (a line fetched
+       twice in a row) still takes that write's way, the write of a fill chosen before the
+       bit was set completes, and executed marks set the executed and lock bits as usual. An
+       interrupt entry, its handler's LB.LOCK or LB.UNLOCK and the return leave it as it is
+       (the shadow frame holds ``LBCTL.LOCK`` only). Like the buffer as a whole, it changes
+       ITCM activity only, never a cycle count
+   * - locked-line count (``LBCTL.LOCKED``)
+     - ``lock_count_o``: the number of valid lines whose lock bit is set, counted per set
+       and summed over the sets from the valid and lock flops and registered, so the CSR
+       read at W takes a flop; it is one cycle behind the lock bits. A lock set by an
+       executed mark in cycle m (the cycle after the issue) is counted from m + 2; an
+       unlock-all, a FENCE.I clear or an invalidation in cycle u is reflected from u + 2. A
+       CSR read of ``LBCTL`` at W in cycle c reads the count of the lock bits of cycle c - 1
+       (every mark up to cycle c - 2). It is in W three cycles after its issue at the
+       earliest, so it counts the lines locked by every instruction issued up to and
+       including itself (its own line too, when lock-on-fill locks it), and those of a
+       younger instruction only when it waited in E1 or E2
    * - interrupts
      - an interrupt entry, its handler and its return leave the lock bits as they are: the
        entry's and the return's redirects are not FENCE.I and clear no valid or lock bit, and
@@ -166,7 +190,8 @@ Line address, lookup valid, the next-line lookup and F1 advance from fetch; both
 each queue entry that holds one) from the align unit's queue; F2 data and the next line's data to
 fetch, which presents it to the fetch queue as it presents an ITCM line; ITCM-line and
 hardware-loop-active marks from fetch for the fill rule; lock control from W (lock-on-fill
-level and unlock-all pulse from the hardware-loop unit); invalidation from the AXI slave's ITCM
+and no-fill levels and the unlock-all pulse from the hardware-loop unit) and the locked-line
+count back to it; invalidation from the AXI slave's ITCM
 write port; debug read port to the debug unit. All ports are on ``od_align``.
 
 Hazards
@@ -183,7 +208,9 @@ cycle the line is written invalid. A way whose line is marked in the cycle a fil
 (by way, or by address) is held too, so no mark locks a line that the write then replaces.
 Lines filled on a wrong path keep executed = 0, are never locked and are replaced first once
 no queue entry holds them. Assertions check the lock guarantee: a locked line is an executed
-one, no fill replaces a locked line, and no fill replaces a held way.
+one, no fill replaces a locked line, and no fill replaces a held way; and the no-fill rule
+and the count: no new fill is chosen while ``nofill_i`` is 1 and no write is made in the
+cycle after, and the count equals the number of valid locked lines of the cycle before.
 The forwarding compare takes two registered line addresses (the line being written and the F1
 address, a select of the pc and redirect registers). Assertions check the protocol: a lookup
 of the line being written hits in its way, a way being written hits only as the written line,
@@ -202,6 +229,8 @@ read every cycle, and checks the hit, the F2 data, the allocation and every debu
 a model written from this page; a reset under traffic; and a phase of debug reads only,
 bracketed by full debug-port dumps, that shows the debug port changes no state (the replacement
 decisions after it still match the model). It prints ``loop_buffer: N checks, M mismatches``.
+It leaves ``nofill_i`` at 0 and does not check ``lock_count_o``; there the count is checked by
+its assertion only, and no program of this release sets ``LBCTL.NOFILL``.
 One run::
 
   make BUILD_DIR=build build/unit/loop_buffer/npu-control/Vod_loop_buffer_tb
@@ -249,6 +278,12 @@ changes (held ways, the registered fill write, the second entries' ways):
    * - worst register-to-register path (slack)
      - +1,613 ps
      - +1,649 ps
+
+``od_align`` with the loop buffer, timed by ``syn/unit_timing.sh`` at npu-control (inputs and
+outputs at 0 ps; indicative only), before and after ``LBCTL.NOFILL`` and the locked-line
+count: worst path +1,343 ps and +1,278 ps slack, both from the align unit's halfword count
+(``tot_q``) to the bundle register; the count's path (lock and valid flops to ``lock_cnt_q``)
++1,521 ps; ``nofill_i`` to a flop 239 ps after the clock.
 
 Configuration
 =============

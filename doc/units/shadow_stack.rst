@@ -84,9 +84,10 @@ Operation
        ``LBCTL``, the branch file and the accumulators; DEPTH + 1. Both hardware loops are
        inactive in the handler: the front-end and E1 copies of the loop registers are loaded
        with 0 by the entry's redirect, the architectural registers and ``LBCTL.LOCK`` at the
-       end of t + 1, after the capture; every loop register and ``LBCTL`` then read 0 until
-       the handler sets a loop up (a handler's loops are not locked into the loop buffer
-       unless it sets ``LBCTL.LOCK`` itself)
+       end of t + 1, after the capture; every loop register and ``LBCTL.LOCK`` then read 0
+       until the handler sets a loop up (a handler's loops are not locked into the loop buffer
+       unless it sets ``LBCTL.LOCK`` itself). ``LBCTL.NOFILL`` is not in the frame: an entry
+       and a return leave it as it is
    * - pop (interrupt return)
      - in the MRET's W cycle the newest frame restores ``mepc``, ``mcause``, ``MPIE``,
        ``MPP`` (after the MRET's own update), the running level and source, the loop

@@ -15,9 +15,9 @@
 // when its last valid halfword is consumed. redirect_i is registered: in the next cycle nothing
 // is valid, its line is dropped and the queue emptied at its end. Loop buffer (od_loop_buffer):
 // F1 lookup (lb_hit_o; the next line's with lb_next_lookup_i), F2 read; ITCM lines fetched in a
-// hardware loop or with lock-on-fill filled at the end of F2; executed marks of issued lines
-// applied in the next cycle. Lock control from W; invalidation by ITCM writes; FENCE.I empties
-// it; a debug port, no side effects.
+// hardware loop or with lock-on-fill filled at the end of F2 unless LBCTL.NOFILL; executed
+// marks applied in the next cycle. Lock control from W, the locked-line count (registered) to
+// it; invalidation by ITCM writes; FENCE.I empties it; a debug port, no side effects.
 module od_align
   import od_pkg::*;
 #(
@@ -27,7 +27,8 @@ module od_align
   localparam int unsigned FqCntW = od_clog2(Cfg.fq_lines + 1),
   localparam int unsigned LbWayW = od_clog2(Cfg.lb_ways),
   localparam int unsigned LbSetW = od_clog2(Cfg.lb_lines / Cfg.lb_ways),
-  localparam int unsigned LbTagW = 32 - LineOffW - LbSetW
+  localparam int unsigned LbTagW = 32 - LineOffW - LbSetW,
+  localparam int unsigned LbCntW = od_clog2(Cfg.lb_lines + 1)
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,
@@ -69,9 +70,12 @@ module od_align
   // loop-buffer invalidation: a write into the ITCM by the AXI slave
   input  logic                lb_inv_valid_i,
   input  logic [31:LineOffW]  lb_inv_line_i,
-  // loop-buffer lock control from the back end (W)
+  // loop-buffer control from the back end (W): LBCTL.LOCK and LBCTL.NOFILL (flops), the
+  // unlock-all pulse (W cycle); the count of locked lines back to it (a flop)
   input  logic                lb_lock_on_fill_i,
   input  logic                lb_unlock_all_i,
+  input  logic                lb_nofill_i = 1'b0,
+  output logic [LbCntW-1:0]   lb_locked_o,
   // loop-buffer debug read port (debug unit): one entry, no side effects
   input  logic [LbSetW-1:0]   dbg_lb_set_i,
   input  logic [LbWayW-1:0]   dbg_lb_way_i,
@@ -613,6 +617,7 @@ module od_align
     .fill_data_i    (line_data_i),
     .fill_done_o    (lb_fill_done),
     .fill_way_o     (lb_fill_way),
+    .nofill_i       (lb_nofill_i),
     .held_valid_i   (lb_held_valid),
     .held_line_i    (lb_held_line),
     .held_way_i     (lb_held_way),
@@ -625,6 +630,7 @@ module od_align
     .inv_line_i     (lb_inv_line_i),
     .lock_on_fill_i (mark_lock_q),
     .unlock_all_i   (lb_unlock_all_i),
+    .lock_count_o   (lb_locked_o),
     .clear_i        (flush_q && fence_q),
     .dbg_set_i      (dbg_lb_set_i),
     .dbg_way_i      (dbg_lb_way_i),

@@ -12,10 +12,11 @@
 // one after the set's round-robin pointer; else none. Written in the next cycle. exec_valid_i
 // marks the line at (set of exec_line_i, exec_way_i) if its tag matches, exec_any_valid_i the
 // line exec_any_line_i in its way or as it is filled; a mark locks while lock_on_fill_i is on.
-// unlock_all_i clears every lock bit, also one set in its cycle. inv_valid_i (an AXI-slave
-// ITCM write) invalidates the line inv_line_i, locked or not, and drops its fill of the same
-// cycle. clear_i (FENCE.I) clears every valid and lock bit, drops a fill and gives no hit.
-// Debug port: dbg_*_o, one entry, no side effects.
+// unlock_all_i clears every lock bit, also one set in its cycle. nofill_i (LBCTL.NOFILL, a
+// flop) refuses every new fill: no write, no victim change. inv_valid_i (an AXI-slave ITCM
+// write) invalidates the line inv_line_i, locked or not, and drops its fill of the same cycle.
+// clear_i (FENCE.I) clears every valid and lock bit, drops a fill and gives no hit.
+// lock_count_o: the valid locked lines of the previous cycle, registered. Debug port: dbg_*_o.
 module od_loop_buffer
   import od_pkg::*;
 #(
@@ -31,7 +32,8 @@ module od_loop_buffer
   localparam int unsigned WayW = od_clog2(Ways),
   localparam int unsigned SetW = od_clog2(Sets),
   localparam int unsigned LineOffW = $clog2(FETCH_BYTES),
-  localparam int unsigned TagW = 32 - LineOffW - SetW
+  localparam int unsigned TagW = 32 - LineOffW - SetW,
+  localparam int unsigned CntW = od_clog2(Cfg.lb_lines + 1)
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,
@@ -56,6 +58,7 @@ module od_loop_buffer
   input  logic [FETCH_W-1:0]  fill_data_i,
   output logic                fill_done_o,
   output logic [WayW-1:0]     fill_way_o,
+  input  logic                nofill_i = 1'b0,  // no new fill (LBCTL.NOFILL, from a flop)
   // ways held by queued lines (fetch-queue entries, also in their mark cycle): never victims
   input  logic                held_valid_i [NumHeld] = '{default: 1'b0},
   input  logic [31:LineOffW]  held_line_i  [NumHeld] = '{default: '0},
@@ -73,6 +76,7 @@ module od_loop_buffer
   // lock control from the back end (W)
   input  logic                lock_on_fill_i,
   input  logic                unlock_all_i,
+  output logic [CntW-1:0]     lock_count_o,  // valid locked lines, one cycle behind
   // FENCE.I: empty the buffer, locked lines included
   input  logic                clear_i,
   // debug read port: no side effects
@@ -130,6 +134,10 @@ module od_loop_buffer
   logic [Ways-1:0]     fl_marking;   // ways whose line is marked in this cycle
   logic                fl_same;      // the F2 line is the one being written
   logic                fl_new;       // a new write is chosen
+  // locked-line count
+  logic [CntW-1:0]     lock_cnt_set [Sets];  // valid locked lines of each set
+  logic [CntW-1:0]     lock_cnt_d;
+  logic [CntW-1:0]     lock_cnt_q;
   // the write in progress (the fill chosen in the previous cycle)
   logic                wr_q;
   logic [31:LineOffW]  wr_line_q;
@@ -245,9 +253,10 @@ module od_loop_buffer
     end
   end
   // The F2 line that is being written already (a line fetched twice in a row) takes the way
-  // of that write and starts no new one.
+  // of that write and starts no new one; it allocates nothing, so NOFILL lets it join the
+  // write (as a hit). NOFILL refuses every new write.
   assign fl_same     = wr_q && (wr_line_q == fill_line_i);
-  assign fill_done_o = fill_valid_i && (fl_same || fl_any) && !clear_i &&
+  assign fill_done_o = fill_valid_i && (fl_same || (fl_any && !nofill_i)) && !clear_i &&
                        !(inv_valid_i && (inv_line_i == fill_line_i));
   assign fill_way_o  = fl_same ? wr_way_q : fl_way;
   assign fl_new      = fill_done_o && !fl_same;
@@ -450,6 +459,34 @@ module od_loop_buffer
   end
 
   // ------------------------------------------------------------------------------------------
+  // Locked-line count (LBCTL.LOCKED): the valid locked lines of lock_q, counted per set and
+  // summed over the sets, registered, so the CSR read at W takes a flop. It is one cycle behind
+  // lock_q: a lock set in cycle m is counted from m + 2.
+  // ------------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned s = 0; s < Sets; s++) begin
+      lock_cnt_set[s] = '0;
+      for (int unsigned w = 0; w < Ways; w++) begin
+        lock_cnt_set[s] = lock_cnt_set[s] + CntW'(valid_q[s][w] && lock_q[s][w]);
+      end
+    end
+    lock_cnt_d = '0;
+    for (int unsigned s = 0; s < Sets; s++) begin
+      lock_cnt_d = lock_cnt_d + lock_cnt_set[s];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_cnt_q <= '0;
+    end else begin
+      lock_cnt_q <= lock_cnt_d;
+    end
+  end
+
+  assign lock_count_o = lock_cnt_q;
+
+  // ------------------------------------------------------------------------------------------
   // Debug read port
   // ------------------------------------------------------------------------------------------
   assign dbg_valid_o = valid_q[dbg_set_i][dbg_way_i];
@@ -509,6 +546,38 @@ module od_loop_buffer
   a_fill_unlocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (!fl_new || !valid_q[fl_set][fl_way] || !lock_q[fl_set][fl_way]));
+  // NOFILL: no new write is chosen while it is set, so none is made in the next cycle (no
+  // line, tag, valid bit or replacement pointer changes by a fill).
+  logic nofill_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      nofill_q <= 1'b0;
+    end else begin
+      nofill_q <= nofill_i;
+    end
+  end
+  a_nofill_no_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!nofill_i || !fl_new));
+  a_nofill_no_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!nofill_q || !wr_q));
+  // The locked-line count is the number of valid lines with the lock bit set in the previous
+  // cycle.
+  logic [Sets*Ways-1:0] locked_lines;
+  logic [Sets*Ways-1:0] locked_lines_q;
+  for (genvar ls = 0; ls < Sets; ls++) begin : gen_locked_lines
+    assign locked_lines[ls*Ways+:Ways] = valid_q[ls] & lock_q[ls];
+  end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      locked_lines_q <= '0;
+    end else begin
+      locked_lines_q <= locked_lines;
+    end
+  end
+  a_lock_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (32'(lock_count_o) == $countones(
+      locked_lines_q
+  )));
   // ... nor a held one (a queued line, or the line in F2).
   a_fill_not_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -21,7 +21,8 @@ module od_core
 #(
   parameter od_cfg_t Cfg = OD_CFG_NPU_CONTROL,
   parameter type tcm_req_t = od_tcm_req_t,
-  parameter type tcm_rsp_t = od_tcm_rsp_t
+  parameter type tcm_rsp_t = od_tcm_rsp_t,
+  localparam int unsigned LbCntW = od_clog2(Cfg.lb_lines + 1)
 ) (
   input  logic            clk_i,
   input  logic            rst_ni,
@@ -44,10 +45,12 @@ module od_core
   output logic [Cfg.tcm_banks-1:0] ydtcm_claim_o,
   input  logic [Cfg.tcm_banks-1:0] ydtcm_refuse_i,
   // hardware loops and loop buffer: loop state loaded by the front end with every redirect,
-  // loop-buffer lock control
+  // loop-buffer control (LBCTL) and the loop buffer's count of locked lines
   output od_hwloop_pkg::od_lp_set_t lp_restore_o,
   output logic            lb_lock_on_fill_o,
   output logic            lb_unlock_all_o,
+  output logic            lb_nofill_o,
+  input  logic [LbCntW-1:0] lb_locked_i,
   // core-local peripheral registers (interrupt controller)
   output tcm_req_t        periph_req_o,
   input  tcm_rsp_t        periph_rsp_i,
@@ -705,7 +708,9 @@ module od_core
     assign lp_w_dec[p] = w[p].lp_dec;
   end
 
-  od_hwloop u_hwloop (
+  od_hwloop #(
+    .LockCntW(LbCntW)
+  ) u_hwloop (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     // E1
@@ -752,7 +757,9 @@ module od_core
     // front end and loop buffer
     .restore_o          (lp_restore_o),
     .lb_lock_on_fill_o  (lb_lock_on_fill_o),
-    .lb_unlock_all_o    (lb_unlock_all_o)
+    .lb_unlock_all_o    (lb_unlock_all_o),
+    .lb_nofill_o        (lb_nofill_o),
+    .lb_locked_i        (lb_locked_i)
   );
 
   // ------------------------------------------------------------------------------------------

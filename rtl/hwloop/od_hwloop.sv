@@ -4,24 +4,27 @@
 // carried to W as w_dec_i); only an instruction that changes the loop registers at W before
 // its own step (a loop CSR write, an interrupt return) is stepped again at W, unless injected
 // by the debugger (w_inject_i: its write commits with no step). CSR writes of 0x804..0x80A and
-// 0x80C, reads (csr_rdata_o), LB.LOCK and LB.UNLOCK are performed here.
+// 0x80C, reads (csr_rdata_o), LB.LOCK and LB.UNLOCK are performed here (LBCTL: LOCK and NOFILL
+// flops, UNLOCK_ALL a W-cycle pulse, LOCKED the loop buffer's registered count).
 // E1 (speculative, exact in program order): a copy of the loop registers that every
 // instruction leaving E1 steps. From it the E1 instructions learn whether a back edge follows
-// them (e1_back_o, e1_target_o: the core resolves it like a branch), an LP.SETUP is checked
-// (e1_setup_bad_o: the trap is taken at W) and applied, and the front end is given the loop
-// state to restore on every redirect (restore_o): after a flush from W the architectural state
-// of this cycle's commit, after an E1 redirect the E1 copy after the instructions that stay.
-// Shadow stack: arch_o is the architectural state; an interrupt entry or tail-chain
-// (irq_clear_i, with the flush of its W cycle t) reloads the E1 and front-end copies with both
-// loops inactive (all registers 0) in t, and the architectural registers at the end of t + 1,
-// after the shadow stack has captured them and LBCTL.LOCK with the commits of t. A return
-// (irq_restore_i, MRET at W) loads the frame's loops before the MRET's step, and LBCTL.LOCK.
+// them (e1_back_o, e1_target_o), an LP.SETUP is checked (e1_setup_bad_o: trapped at W) and
+// applied, and the front end is given the loop state to restore on every redirect (restore_o):
+// after a flush from W the architectural state of this cycle's commit, after an E1 redirect
+// the E1 copy after the instructions that stay. Shadow stack: arch_o is the architectural
+// state; an entry or tail-chain (irq_clear_i, with the flush of its W cycle t) reloads the E1
+// and front-end copies with both loops inactive in t, and the architectural registers and
+// LBCTL.LOCK at the end of t + 1, after the shadow stack captured them. A return (irq_restore_i,
+// MRET at W) loads the frame's loops before the MRET's step, and LBCTL.LOCK; NOFILL is kept.
 // Timing: registered count flags (0, 1, 2) in both copies, one subtract per loop and cycle;
 // LP.SETUP reaches the front end with its E1 redirect, the W copy at its W's end.
 module od_hwloop
   import od_pkg::*;
   import od_hwloop_pkg::*;
-(
+#(
+  // width of the loop buffer's locked-line count (od_clog2(Cfg.lb_lines + 1))
+  parameter int unsigned LockCntW = od_clog2(OD_CFG_NPU_CONTROL.lb_lines + 1)
+) (
   input  logic                 clk_i,
   input  logic                 rst_ni,
   // E1: the instructions of pipes 0 and 1; e1_older_i is the pipe of the older one
@@ -66,11 +69,21 @@ module od_hwloop
   input  logic                 irq_restore_i,      // interrupt return: load the frame's loops
   input  od_lp_set_t           irq_restore_data_i,
   input  logic                 irq_restore_lbctl_i, // the frame's LBCTL.LOCK
-  // front end: loop state to restore with every redirect, loop-buffer lock control
+  // front end: loop state to restore with every redirect, loop-buffer control (LBCTL.LOCK and
+  // LBCTL.NOFILL from flops, the unlock-all pulse) and its count of locked lines (a flop)
   output od_lp_set_t           restore_o,
   output logic                 lb_lock_on_fill_o,
-  output logic                 lb_unlock_all_o
+  output logic                 lb_unlock_all_o,
+  output logic                 lb_nofill_o,
+  input  logic [LockCntW-1:0]  lb_locked_i
 );
+
+  // LBCTL fields (registers chapter)
+  localparam int unsigned LbctlLock = 0;
+  localparam int unsigned LbctlUnlockAll = 1;
+  localparam int unsigned LbctlNofill = 2;
+  localparam int unsigned LbctlLockedLsb = 16;
+  localparam int unsigned LbctlLockedW = 8;
 
   // ------------------------------------------------------------------------------------------
   // Declarations
@@ -83,8 +96,12 @@ module od_hwloop
   od_lp_set_t      e1_d;
   od_lp_flagset_t  e1_f_q;        // count flags of e1_q
   od_lp_flagset_t  e1_f_d;
-  logic            lbctl_q;
-  logic            lbctl_d;
+  logic            lbctl_lock_q;    // LBCTL.LOCK: lock-on-fill
+  logic            lbctl_lock_d;
+  logic            lbctl_nofill_q;  // LBCTL.NOFILL: misses do not allocate
+  logic            lbctl_nofill_d;
+  logic            lbctl_we;        // committed CSR write of LBCTL
+  logic [31:0]     lbctl_rdata;
   // E1, in program order, on run records. Pipe 1 is stepped once as the older instruction
   // (from e1_q) and once as the younger (after pipe 0), so that no signal depends on itself
   // through the order mux.
@@ -216,7 +233,7 @@ module od_hwloop
       CSR_LPSTART1: csr_rdata_o = {arch_q[1].start, 1'b0};
       CSR_LPEND1:   csr_rdata_o = {arch_q[1].last, 1'b0};
       CSR_LPCOUNT1: csr_rdata_o = arch_q[1].count;
-      CSR_LBCTL:    csr_rdata_o = {31'h0, lbctl_q};
+      CSR_LBCTL:    csr_rdata_o = lbctl_rdata;
       default:      csr_hit_o = 1'b0;
     endcase
   end
@@ -304,20 +321,35 @@ module od_hwloop
   assign w_back_o   = w_rewrite && w_step[0] && w_p0_step.back;
   assign w_target_o = {w_p0_step.target, 1'b0};
 
-  // The handler of an entry runs with LBCTL.LOCK clear from t + 1, after the frame captured it.
+  // LBCTL. The handler of an entry runs with LOCK clear from t + 1, after the frame captured
+  // it; a return restores LOCK from the frame. NOFILL changes only by a CSR write. UNLOCK_ALL
+  // reads 0: a write with it set clears every line's lock bit in its W cycle (as LB.UNLOCK), and
+  // LOCK takes the write's bit 0 at the end of that cycle, so the lines executed after the
+  // write's refetch lock by the new LOCK.
+  assign lbctl_we = csr_we_i && (csr_addr_i == CSR_LBCTL);
+
   always_comb begin
-    lbctl_d = lbctl_q;
+    lbctl_lock_d = lbctl_lock_q;
     if (clear_q) begin
-      lbctl_d = 1'b0;
+      lbctl_lock_d = 1'b0;
     end else if (irq_restore_i && !irq_clear_i) begin
-      lbctl_d = irq_restore_lbctl_i;
+      lbctl_lock_d = irq_restore_lbctl_i;
     end else if (w_lb_lock_i) begin
-      lbctl_d = 1'b1;
+      lbctl_lock_d = 1'b1;
     end else if (w_lb_unlock_i) begin
-      lbctl_d = 1'b0;
-    end else if (csr_we_i && (csr_addr_i == CSR_LBCTL)) begin
-      lbctl_d = csr_wdata_i[0];
+      lbctl_lock_d = 1'b0;
+    end else if (lbctl_we) begin
+      lbctl_lock_d = csr_wdata_i[LbctlLock];
     end
+  end
+
+  assign lbctl_nofill_d = lbctl_we ? csr_wdata_i[LbctlNofill] : lbctl_nofill_q;
+
+  always_comb begin
+    lbctl_rdata = '0;
+    lbctl_rdata[LbctlLock] = lbctl_lock_q;
+    lbctl_rdata[LbctlNofill] = lbctl_nofill_q;
+    lbctl_rdata[LbctlLockedLsb+:LbctlLockedW] = LbctlLockedW'(lb_locked_i);
   end
 
   // The handler of an entry or tail-chain is fetched and executed with both loops inactive,
@@ -326,11 +358,12 @@ module od_hwloop
   assign flush_flags       = irq_clear_i ? od_lp_set_flags('0) : arch_f_d;
   assign restore_o         = flush_i ? flush_state : e1_d;
   assign arch_o            = arch_q;
-  assign lb_lock_on_fill_o = lbctl_q;
-  assign lb_unlock_all_o   = w_lb_unlock_i;
+  assign lb_lock_on_fill_o = lbctl_lock_q;
+  assign lb_unlock_all_o   = w_lb_unlock_i || (lbctl_we && csr_wdata_i[LbctlUnlockAll]);
+  assign lb_nofill_o       = lbctl_nofill_q;
 
   // ------------------------------------------------------------------------------------------
-  // Registers: counts and the lock bit are control state; start and end are datapath, written
+  // Registers: counts and the LBCTL bits are control state; start and end are datapath, written
   // with the counts and meaningful only while the count is non-zero.
   // ------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -339,14 +372,16 @@ module od_hwloop
       arch_f_q <= od_lp_set_flags('0);
       e1_q     <= '0;
       e1_f_q   <= od_lp_set_flags('0);
-      lbctl_q  <= 1'b0;
+      lbctl_lock_q   <= 1'b0;
+      lbctl_nofill_q <= 1'b0;
       clear_q  <= 1'b0;
     end else begin
       arch_q   <= arch_d;
       arch_f_q <= arch_f_d;
       e1_q     <= e1_d;
       e1_f_q   <= e1_f_d;
-      lbctl_q <= lbctl_d;
+      lbctl_lock_q   <= lbctl_lock_d;
+      lbctl_nofill_q <= lbctl_nofill_d;
       clear_q <= irq_clear_i;
     end
   end
@@ -361,8 +396,12 @@ module od_hwloop
                           w_p0_step.hit, w_pc_i[1], w_older_i};
 
   // ------------------------------------------------------------------------------------------
-  // Assertions
+  // Parameter checks and assertions
   // ------------------------------------------------------------------------------------------
+  if ((LockCntW < 1) || (LockCntW > LbctlLockedW)) begin : gen_cfg_check
+    $fatal(1, "od_hwloop: the locked-line count must fit LBCTL.LOCKED (1 to 8 bits)");
+  end
+
 `ifdef OD_ASSERT_ON
   // Only pipe 0 retires loop-control and CSR instructions, and at most one kind per cycle.
   a_w_ctrl_onehot :
@@ -382,6 +421,11 @@ module od_hwloop
   // An injected instruction is alone in the pipeline (in either pipe): nothing retires with it.
   a_w_inject_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!w_inject_i || (w_retire_i != '1)));
+  // LBCTL: NOFILL changes only by a committed CSR write of LBCTL; an entry's clear and a return
+  // leave it as it is.
+  a_nofill_by_csr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((lbctl_nofill_d == lbctl_nofill_q) || lbctl_we));
   a_e1_setup_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!e1_setup_i || e1_valid_i[0]));
   // Entry, tail-chain and return come with the flush from W; the cycle after an entry or a

@@ -127,6 +127,9 @@ module od_top
   logic [31:3]                lb_inv_line;
   logic                       lb_lock_on_fill;
   logic                       lb_unlock_all;
+  logic                       lb_nofill;
+  localparam int unsigned LbCntW = od_clog2(Cfg.lb_lines + 1);
+  logic [LbCntW-1:0]          lb_locked;    // valid locked lines (LBCTL.LOCKED)
   od_hwloop_pkg::od_lp_set_t  lp_restore;
   // loop-buffer debug read port (debug unit)
   localparam int unsigned LbSetW = od_clog2(Cfg.lb_lines / Cfg.lb_ways);
@@ -256,6 +259,8 @@ module od_top
     .lb_inv_line_i     (lb_inv_line),
     .lb_lock_on_fill_i (lb_lock_on_fill),
     .lb_unlock_all_i   (lb_unlock_all),
+    .lb_nofill_i       (lb_nofill),
+    .lb_locked_o       (lb_locked),
     .dbg_lb_set_i      (dbg_lb_set),
     .dbg_lb_way_i      (dbg_lb_way),
     .dbg_lb_valid_o    (dbg_lb_valid),
@@ -350,6 +355,8 @@ module od_top
     .lp_restore_o      (lp_restore),
     .lb_lock_on_fill_o (lb_lock_on_fill),
     .lb_unlock_all_o   (lb_unlock_all),
+    .lb_nofill_o       (lb_nofill),
+    .lb_locked_i       (lb_locked),
     .xdtcm_req_o   (xdtcm_req),
     .xdtcm_rsp_i   (xdtcm_rsp),
     .xdtcm_next_req_o (xdtcm_next_req),
