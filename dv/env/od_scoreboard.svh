@@ -6,11 +6,14 @@
 // and trap. A read of mcycle, minstret, cycle, instret or an event counter (or their high
 // halves) is not deterministic for the model: the design's value is copied into the model's
 // destination register before the compare (the registers chapter names them the only such
-// values). Interrupts are predicted: once per cycle (cycle()), after that cycle's
-// instructions, the model's interrupt controller advances and judges the design's entry of
-// that cycle, if any: it must be one the model allows (source, level, enables, threshold,
-// running level, W-stage rule), and the model takes it itself; a request the model allows that
-// is not entered within the specification's bound fails. The first instruction of the handler
+// values). A read of LBCTL takes the design's LOCKED field [23:16], the number of locked lines
+// of the loop buffer, whose contents the transaction-level model does not hold; every other
+// bit of it is compared, and the programs check LOCKED against the specification. Interrupts
+// are predicted: once per cycle (cycle()), after that cycle's instructions, the model's
+// interrupt controller advances and judges the design's entry of that cycle, if any: it must
+// be one the model allows (source, level, enables, threshold, running level, W-stage rule),
+// and the model takes it itself; a request the model allows that is not entered within the
+// specification's bound fails. The first instruction of the handler
 // must then report the cause and level the model chose. Loads of the controller's registers
 // are predicted too. A misaligned load (one that runs past its word, or a halfword inside
 // the middle of one) is also compared in its read data: mem_rdata and mem_rdata_hi in the
@@ -75,6 +78,10 @@ class od_scoreboard;
       $display("[scoreboard] MISMATCH: %s", msg);
     end
   endfunction
+
+  // LBCTL and its LOCKED field [23:16] (registers chapter).
+  localparam int CsrLbctl = 'h80C;
+  localparam logic [31:0] LbctlLockedMask = 32'h00FF_0000;
 
   // True for a read of a counter whose value the model cannot know.
   static function bit is_counter_csr(int csr);
@@ -218,6 +225,12 @@ class od_scoreboard;
         ) && r.rd_addr != 0 && m_rd_addr == 32'(r.rd_addr)) begin
       od_model_set_reg(32'(r.rd_addr), r.rd_wdata);
       m_rd_wdata = r.rd_wdata;
+    end
+    // LBCTL read: LOCKED from the design, the other bits the model's.
+    if (!r.trap && m_trap == 0 && t.csr_addr() == CsrLbctl && r.rd_addr != 0 &&
+        m_rd_addr == 32'(r.rd_addr)) begin
+      m_rd_wdata = (m_rd_wdata & ~LbctlLockedMask) | (r.rd_wdata & LbctlLockedMask);
+      od_model_set_reg(32'(r.rd_addr), m_rd_wdata);
     end
 
     if (r.pc_rdata != m_pc) begin

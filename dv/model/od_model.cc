@@ -587,7 +587,7 @@ Model::Frame Model::make_frame() const {
     fr.w[4 + 3 * i] = lp_end[i];
     fr.w[5 + 3 * i] = lp_count[i];
   }
-  fr.w[9] = dspflags() | ((dspstat & kDspstatSv) << 20) | ((lbctl & 1u) << 21);
+  fr.w[9] = dspflags() | ((dspstat & kDspstatSv) << 20) | ((lbctl & kLbctlLock) << 21);
   fr.w[18] = xv;
   for (int i = 0; i < 4; ++i) {
     uint64_t a = (uint64_t)acc[i];
@@ -614,7 +614,8 @@ void Model::restore_frame(const Frame& fr) {
   // the frame holds SV only; RND keeps the handler's value
   dspstat = (dspstat & ~kDspstatSv) | ((fr.w[9] >> 20) & kDspstatSv);
   xv = fr.w[18] & ~1u;
-  lbctl = (lbctl & ~1u) | ((fr.w[9] >> 21) & 1u);
+  // the frame holds LBCTL.LOCK only; NOFILL keeps the handler's value
+  lbctl = (lbctl & ~kLbctlLock) | ((fr.w[9] >> 21) & kLbctlLock);
   for (int i = 0; i < 4; ++i) {
     uint64_t a = (uint64_t)fr.w[10 + 2 * i] | ((uint64_t)(fr.w[11 + 2 * i] & 0xffu) << 32);
     acc[i] = (int64_t)(a << 24) >> 24;
@@ -676,14 +677,15 @@ void Model::raise_irq(uint32_t cause) {
   }
   shadow.push_back(make_frame());
   // The handler runs with both hardware loops inactive: every loop register reads 0 until the
-  // handler sets a loop up; the return restores the interrupted loops from the frame. With
-  // LBCTL.LOCK in the frame, LBCTL reads 0 in the handler too.
+  // handler sets a loop up; the return restores the interrupted loops from the frame. The
+  // entry clears LBCTL.LOCK, which the frame holds (shadow-stack page, push); NOFILL is not in
+  // the frame and is left as it is by the entry and the return.
   for (int i = 0; i < 2; ++i) {
     lp_start[i] = 0;
     lp_end[i] = 0;
     lp_count[i] = 0;
   }
-  lbctl = 0;
+  lbctl &= ~kLbctlLock;
   // MIE unchanged, so a higher level preempts the handler; an entry from U mode (taken
   // whatever MIE holds) sets it.
   uint32_t mie_bit = ((mstatus & kMstatusMie) || priv == kPrivU) ? kMstatusMie : 0u;
@@ -759,7 +761,7 @@ bool Model::csr_read(uint32_t addr, uint32_t* value) {
     case 0x808: v = lp_start[1]; break;
     case 0x809: v = lp_end[1]; break;
     case 0x80A: v = lp_count[1]; break;
-    case 0x80C: v = lbctl; break;
+    case 0x80C: v = lbctl; break;  // LOCKED [23:16] reads 0: the design's value replaces it
     case 0xC00:
     case 0xB00: v = (uint32_t)mcycle; break;
     case 0xC80:
@@ -831,7 +833,7 @@ bool Model::csr_write(uint32_t addr, uint32_t v) {
     case 0x808: lp_start[1] = v & ~1u; break;
     case 0x809: lp_end[1] = v & ~1u; break;
     case 0x80A: lp_count[1] = v; break;
-    case 0x80C: lbctl = v & 1u; break;
+    case 0x80C: lbctl = v & kLbctlStored; break;  // UNLOCK_ALL acts on the lines only
     case 0xB00:
       mcycle = (mcycle & 0xffffffff00000000ull) | v;
       mcycle_written_ = true;

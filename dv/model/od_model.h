@@ -235,6 +235,12 @@ constexpr uint32_t kAxiLateLatency = 2000u;
 // BUSTO (registers chapter): reset value Cfg.bus_timeout, a write below kBustoMin sets it.
 constexpr uint32_t kBustoReset = 1024u;
 constexpr uint32_t kBustoMin = 16u;
+// LBCTL fields (registers chapter): LOCK [0] RW lock-on-fill, UNLOCK_ALL [1] W1 (reads 0),
+// NOFILL [2] RW, LOCKED [23:16] RO. LOCKED counts the loop buffer's locked lines, which this
+// model does not hold: it reads 0 here and the scoreboard takes the design's field.
+constexpr uint32_t kLbctlLock = 0x1u;
+constexpr uint32_t kLbctlNofill = 0x4u;
+constexpr uint32_t kLbctlStored = kLbctlLock | kLbctlNofill;
 // pmpcfg byte fields and address modes.
 constexpr uint8_t kPmpR = 1, kPmpW = 2, kPmpX = 4, kPmpL = 0x80;
 constexpr uint32_t kPmpOff = 0, kPmpTor = 1, kPmpNa4 = 2, kPmpNapot = 3;
@@ -349,7 +355,7 @@ class Model {
   uint32_t lp_start[2];
   uint32_t lp_end[2];
   uint32_t lp_count[2];
-  uint32_t lbctl;  // lock-on-fill [0]
+  uint32_t lbctl;  // LBCTL.LOCK [0] and NOFILL [2]; LOCKED [23:16] reads 0
   // Shadow stack and running level
   struct Frame {
     uint32_t w[kFrameWords];

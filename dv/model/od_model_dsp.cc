@@ -891,7 +891,10 @@ void Model::exec_custom3(uint32_t insn, Commit* c) {
     case 7: {  // LB.LOCK, LB.UNLOCK
       if (sub >= 2 || rd != 0 || rs1 != 0 || rs2 != 0) illegal(insn);
       if (!pred_true(pred, 0)) return;
-      lbctl = (sub == 0) ? 1u : 0u;
+      // LB.LOCK sets LBCTL.LOCK, LB.UNLOCK clears it (and every line's lock bit, which the
+      // model does not hold); NOFILL is left as it is.
+      if (sub == 0) lbctl |= kLbctlLock;
+      else lbctl &= ~kLbctlLock;
       return;
     }
   }
