@@ -22,6 +22,7 @@ package od_env_pkg;
   `include "od_irq_agent.svh"
   `include "od_irq_latency_meter.svh"
   `include "od_lb_line_monitor.svh"
+  `include "od_lb_pass_monitor.svh"
   `include "od_env.svh"
   `include "od_test_base.svh"
   `include "od_dbg_sequence.svh"

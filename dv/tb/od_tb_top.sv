@@ -432,21 +432,32 @@ module od_tb_top #(
   end
 
   // ITCM reads of the lines of a locked loop, per iteration, on both core read ports, when the
-  // program defines the table lb_lines (od_lb_line_monitor).
+  // program defines the table lb_lines (od_lb_line_monitor); ITCM reads of a loop's lines in
+  // given passes, when it defines the table lb_passes (od_lb_pass_monitor).
   od_lb_line_monitor lb_line_mon;
+  od_lb_pass_monitor lb_pass_mon;
 
+  // Granted ITCM reads of the cycle on the line port and on the next-line port, to both
+  // monitors. The pass monitor takes the cycle's retirements before its reads, so that a
+  // window counts the reads of the cycle in which its start instruction retires (a refetch
+  // after it can read in that cycle); the line monitor takes them after.
   always @(posedge clk) begin
-    if (rst_n === 1'b1 && lb_line_mon != null) begin
+    if (rst_n === 1'b1) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (lb_pass_mon != null && rvfi[s].valid === 1'b1) lb_pass_mon.retire(rvfi[s]);
+      end
       if (u_top.u_itcm.core_req_i.req === 1'b1 && u_top.u_itcm.core_req_i.we === 1'b0 &&
           u_top.u_itcm.core_rsp_o.gnt === 1'b1) begin
-        lb_line_mon.read(u_top.u_itcm.core_req_i.addr);
+        if (lb_line_mon != null) lb_line_mon.read(u_top.u_itcm.core_req_i.addr);
+        if (lb_pass_mon != null) lb_pass_mon.read(u_top.u_itcm.core_req_i.addr);
       end
       if (u_top.u_itcm.core_next_req_i.req === 1'b1 &&
           u_top.u_itcm.core_next_rsp_o.gnt === 1'b1) begin
-        lb_line_mon.read(u_top.u_itcm.core_next_req_i.addr);
+        if (lb_line_mon != null) lb_line_mon.read(u_top.u_itcm.core_next_req_i.addr);
+        if (lb_pass_mon != null) lb_pass_mon.read(u_top.u_itcm.core_next_req_i.addr);
       end
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (rvfi[s].valid === 1'b1) lb_line_mon.retire(rvfi[s]);
+        if (lb_line_mon != null && rvfi[s].valid === 1'b1) lb_line_mon.retire(rvfi[s]);
       end
     end
   end
@@ -754,6 +765,7 @@ module od_tb_top #(
       end
     end
     if (lb_line_mon != null) lb_line_mon.check(pass, reason);
+    if (lb_pass_mon != null) lb_pass_mon.check(pass, reason);
     $display("itcm_reads=%0d window_reads=%0d", itcm_reads, itcm_win_reads);
     if (pass && lb_win_hi != 32'h0 && (!lb_win_armed || itcm_win_reads != 0)) begin
       pass = 1'b0;
@@ -860,6 +872,8 @@ module od_tb_top #(
     if (tohost_addr == 32'h0) $fatal(1, "%s has no tohost symbol", elf_path);
     lb_line_mon = new();
     if (!lb_line_mon.load()) lb_line_mon = null;
+    lb_pass_mon = new();
+    if (!lb_pass_mon.load()) lb_pass_mon = null;
     win_start_pc = od_tb_elf_symbol("bench_window_start");
     win_end_pc = od_tb_elf_symbol("bench_window_end");
     wrap_addr = od_tb_elf_symbol("wrap_ybuf_last");
