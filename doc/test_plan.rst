@@ -339,7 +339,8 @@ Feature list
    * - loop buffer
      - ``lb_itcm_reads`` (no ITCM read of a fitting loop body after its first iteration, the
        same cycle count on hits and misses), ``lb_locked_while`` (a branch while-loop under
-       LB.LOCK: no ITCM read of its lines after the first back branch, LBCTL) (exist);
+       LB.LOCK: no ITCM read of its lines after the first back branch, LBCTL), ``lbctl_bits``
+       (the ``LBCTL`` fields, ``LOCKED``, ``UNLOCK_ALL`` and ``NOFILL``; below) (exist);
        ``cov_lb_inval`` (exists: AXI slave writes of a line's own word, with random valid
        delays, while a loop of 47 lines, more than the buffer holds, refills every line in
        each iteration, so invalidations meet fills of that line; the loop's sums exact);
@@ -1154,6 +1155,41 @@ registers chapter lists ``NOFILL`` (RW) and ``UNLOCK_ALL`` (W1) in ``LBCTL`` and
 in [23:16], the loop-buffer page says a CSR write of ``LBCTL`` sets lock-on-fill only, and
 the design and the reference model hold ``LOCK`` alone (an injected write of ``0x5`` reads
 back ``0x1``).
+
+Loop-buffer control register LBCTL
+==================================
+
+``lbctl_bits`` (both configurations) is written from the registers chapter (``LBCTL``: [0]
+LOCK RW, [1] UNLOCK_ALL W1, [2] NOFILL RW, [23:16] LOCKED RO) and the DSP-extension chapter
+("Loop-buffer lock and unlock"). The reference model stores LOCK and NOFILL, reads UNLOCK_ALL
+as 0, and takes the design's LOCKED field of an ``LBCTL`` read (the model does not hold the
+buffer's contents) while comparing every other bit, so the program's own checks judge
+LOCKED. The testbench's ``od_lb_pass_monitor`` (table ``lb_passes``) counts the ITCM reads of
+given lines between two retirements, on both ITCM core read ports, since hits and misses
+take the same cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Program
+     - What it checks
+     - Fault it caught on the RTL before the mend
+   * - ``lbctl_bits``
+     - with the buffer empty: NOFILL and LOCK read back after CSRRW, CSRRS and CSRRC; LB.LOCK
+       and LB.UNLOCK change LOCK only; a write of all ones reads ``0x5`` (UNLOCK_ALL and the
+       unlisted bits 0, LOCKED not written), a write of its complement 0. A hardware loop of
+       four iterations over four 8-byte lines, run with LOCK from a write right before its
+       LP.SETUP (its last iteration clears LOCK by a CSR write with eight body instructions
+       after it): LOCKED = 4 in the last iteration and after it. An ``LBCTL`` write of
+       UNLOCK_ALL, and LB.UNLOCK on a second copy: LBCTL reads 0, and a pass without LOCK
+       reads none of the loop's lines from the ITCM. A third copy locked (LOCKED = 4), then
+       with NOFILL a fourth copy, run with LOCK: LOCKED stays 4 and each of its lines is read
+       from the ITCM in every iteration, in two passes; the third copy still reads none
+     - the design holding LOCK alone: the read after the write of NOFILL reads 0 (scoreboard,
+       model 4, before check 2; npu-control and sensor-hub); with the read-back part left
+       out (a scratch copy of the program), check 11: the locked pass's LBCTL read in its last
+       iteration is ``0x1`` for ``0x0004_0001`` (LOCKED reads 0), both configurations
 
 Targets
 =======
