@@ -1191,6 +1191,18 @@ take the same cycles.
        out (a scratch copy of the program), check 11: the locked pass's LBCTL read in its last
        iteration is ``0x1`` for ``0x0004_0001`` (LOCKED reads 0), both configurations
 
+On the RTL with ``NOFILL``, ``LOCKED`` and ``UNLOCK_ALL`` (npu-control and sensor-hub, one run
+each at the seeds of ``make test``) ``lbctl_bits`` passes: the locked passes read each line
+once, the passes after UNLOCK_ALL and LB.UNLOCK and the locked loop under NOFILL read none,
+and the loop under NOFILL reads each of its four lines 8 or 9 times per pass of four
+iterations. On that RTL ``dbg_lp_inject``, ``lb_itcm_reads``, ``lb_itcm_refill``,
+``lb_lock_pressure`` (all five rows), ``fe_lb_while_irq``, ``cov_lb_inval`` and
+``irq_levels`` pass; ``lb_locked_while`` (check 2), ``dsp_hwloop`` (check 3) and
+``hwloop_csr`` (check 10) fail: each reads ``LBCTL`` right after turning LOCK on and expects
+``0x1``, and reads ``0x0001_0001``, the line of the reading instruction counted as locked,
+which the registers chapter now gives (a read at W counts the lines locked by every
+instruction issued up to and including it); their expected values predate ``LOCKED``.
+
 Targets
 =======
 

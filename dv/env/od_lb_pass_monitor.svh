@@ -3,7 +3,7 @@
 // first line address, end address (exclusive), minimum and maximum reads per line). An entry's
 // window opens in the cycle of the k-th retirement of the instruction at the start pc (the
 // testbench gives the retirements of a cycle before its reads, so the reads of that cycle
-// count) and closes at the k-th retirement of the instruction at the end pc; while it is open,
+// count) and closes at the next retirement of the instruction at the end pc; while it is open,
 // every granted read of either ITCM core port (the line port and the next-line port) of a line
 // in [first, end) counts for that line. At the end every line of every entry must have been
 // read at least the minimum and at most the maximum number of times, and every window must
@@ -25,7 +25,6 @@ class od_lb_pass_monitor;
     int unsigned min_reads;
     int unsigned max_reads;
     int unsigned starts_seen;
-    int unsigned ends_seen;
     bit open;
     bit closed;
     int unsigned reads[MaxLines];
@@ -59,7 +58,6 @@ class od_lb_pass_monitor;
       p.min_reads = w[5];
       p.max_reads = w[6];
       p.starts_seen = 0;
-      p.ends_seen = 0;
       p.open = 0;
       p.closed = 0;
       foreach (p.reads[l]) p.reads[l] = 0;
@@ -90,11 +88,8 @@ class od_lb_pass_monitor;
         if (passes[i].starts_seen == passes[i].occurrence) passes[i].open = 1;
       end
       if (r.pc_rdata == passes[i].end_pc && passes[i].open) begin
-        passes[i].ends_seen++;
-        if (passes[i].ends_seen == passes[i].occurrence) begin
-          passes[i].open = 0;
-          passes[i].closed = 1;
-        end
+        passes[i].open = 0;
+        passes[i].closed = 1;
       end
     end
   endfunction
