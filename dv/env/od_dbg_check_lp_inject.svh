@@ -26,8 +26,9 @@ class od_dbg_check_lp_inject extends od_dbg_check_base;
   localparam int unsigned CsrMtvec = 32'h305;
   localparam int unsigned CsrPmpaddr0 = 32'h3B0;
   localparam int unsigned CsrBusto = 32'h7C4;
-  // LOCK [0]; LOCKED [23:16] reads 0 (the program locks no line, none is filled while halted)
-  localparam logic [31:0] LbctlLock = 32'h0000_0001;
+  // LOCK [0], NOFILL [2]; LOCKED [23:16] reads 0 (the program locks no line, none is filled
+  // while halted)
+  localparam logic [31:0] LbctlLockNofill = 32'h0000_0005;
   // the program's constants (dbg_lp_inject.S)
   localparam logic [31:0] LpCount = 32'd400_000;
   localparam logic [31:0] Lp1Start = 32'h8000_0040;
@@ -89,8 +90,8 @@ class od_dbg_check_lp_inject extends od_dbg_check_base;
     write_check("LPCOUNT0 = 3", CsrLpCount0, 32'd3, 32'd3);
 
     // the other CSRs that refetch or that a debugger writes
-    write_check("LBCTL.LOCK = 1", CsrLbctl, LbctlLock, LbctlLock);
-    write_check("LBCTL.LOCK = 0", CsrLbctl, 32'h0, 32'h0);
+    write_check("LBCTL LOCK NOFILL", CsrLbctl, LbctlLockNofill, LbctlLockNofill);
+    write_check("LBCTL = 0", CsrLbctl, 32'h0, 32'h0);
     write_check("mscratch", CsrMscratch, Mscratch, Mscratch);
     write_restore("mtvec", CsrMtvec, 32'h8000_0201);
     write_restore("pmpaddr0", CsrPmpaddr0, 32'h2000_1234);

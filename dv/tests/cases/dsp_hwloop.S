@@ -19,13 +19,13 @@ TEST_BEGIN
   li t0, 1
   csrw OD_CSR_LBCTL, t0
   csrr a2, OD_CSR_LBCTL
-  check a2, 1, 3
+  check a2, 0x00010001, 3    /* LOCK, and LOCKED = 1: the reading instruction's line */
   od_xr 0x7B, 7, 1, 0, 0, 0  /* LB.UNLOCK */
   csrr a2, OD_CSR_LBCTL
   check a2, 0, 4
   od_xr 0x7B, 7, 0, 0, 0, 0  /* LB.LOCK */
   csrr a2, OD_CSR_LBCTL
-  check a2, 1, 5
+  check a2, 0x00010001, 5
   od_xr 0x7B, 7, 1, 0, 0, 0
   .option pop
   pass

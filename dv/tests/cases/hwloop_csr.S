@@ -3,7 +3,8 @@
  * and LPEND0 the set-up addresses; reads of loop 1 inside a nested body likewise. A write of 0
  * to LPCOUNT0 inside the body ends the loop after that iteration; writes of LPSTART0, LPEND0
  * and LPCOUNT0 set up a loop without LP.SETUP (as software restores a saved loop); LBCTL reads
- * back bit 0. */
+ * back LOCK, with LOCKED = 1 for the reading instruction's own line (registers chapter);
+ * clearing LOCK leaves the lines locked (LOCKED non-zero) and UNLOCK_ALL unlocks them. */
 #include "od_hwloop_asm.h"
 
   .data
@@ -85,8 +86,22 @@ lp_last0:
   li t0, 1
   csrw 0x80C, t0
   csrr t1, 0x80C
-  check t1, 1, 10
+  check t1, 0x00010001, 10
+  /* LOCK off keeps the locked lines locked: LOCKED stays non-zero, every other bit reads 0 */
   csrw 0x80C, zero
   csrr t1, 0x80C
-  check t1, 0, 11
+  li t2, 0xFF00FFFF
+  and t2, t1, t2
+  check t2, 0, 11
+  srli t1, t1, 16
+  andi t1, t1, 0xFF
+  beqz t1, 6f
+  /* UNLOCK_ALL unlocks every line: LBCTL reads 0 */
+  li t0, 2
+  csrw 0x80C, t0
+  csrr t1, 0x80C
+  check t1, 0, 12
   pass
+6:
+  li a0, 13
+  j od_exit

@@ -3,8 +3,9 @@
  * loop, not a hardware loop, so its lines enter the buffer only because of lock-on-fill; the
  * lock is taken right before the loop so that only the loop's lines are locked. The
  * testbench counts ITCM reads of the lines between lb_window_start and lb_window_end after the
- * first taken back branch and fails the test unless there are none. LBCTL reads 1 while the
- * lock is on and 0 after LB.UNLOCK. */
+ * first taken back branch and fails the test unless there are none. LBCTL reads LOCK = 1 and
+ * LOCKED = 1 right after LB.LOCK (the reading instruction's own line, the only one executed
+ * since: registers chapter, LBCTL) and 0 after LB.UNLOCK. */
 #include "od_hwloop_asm.h"
 
 TEST_BEGIN
@@ -16,7 +17,7 @@ TEST_BEGIN
   li s3, 0
   li a0, 40
   call while_fn
-  check s4, 1, 2
+  check s4, 0x00010001, 2
   csrr t0, 0x80C
   check t0, 0, 3
   check s2, 40, 4
