@@ -2,10 +2,10 @@
 // +dbg_check=NAME and run beside the program under test (od_test_base): watch (dbg_watch.S),
 // ebreak (dbg_ebreak.S), regs (dbg_regs.S), inject (dbg_inject.S), reset (dbg_reset.S), cut
 // (dbg_cut.S), pprot (dbg_pprot.S), tcm (dbg_tcm.S), hpm_user (dbg_hpm_user.S), step_loops
-// (dbg_step_loops.S), ext (dbg_ext.S), lp_inject (dbg_lp_inject.S). Each scenario is a class
-// derived from od_dbg_check_base; its checks come from the debug-unit chapter (ext: also the
-// timing chapter) and the program's constants, never from the design. An unknown name fails
-// the test.
+// (dbg_step_loops.S), ext (dbg_ext.S), lp_inject (dbg_lp_inject.S), xreset (dbg_xreset.S).
+// Each scenario is a class derived from od_dbg_check_base; its checks come from the debug-unit
+// chapter (ext: also the timing chapter; xreset: also the integration chapter) and the
+// program's constants, never from the design. An unknown name fails the test.
 class od_dbg_check_sequence;
   od_env env;
   int config_sel;
@@ -83,6 +83,11 @@ class od_dbg_check_sequence;
         od_dbg_check_lp_inject l;
         l = new(env);
         s = l;
+      end
+      "xreset": begin
+        od_dbg_check_xreset r;
+        r = new(env);
+        s = r;
       end
       default: begin
         env.sb.fail($sformatf("+dbg_check=%s: no such debug check", kind));

@@ -43,6 +43,7 @@ package od_env_pkg;
   `include "od_dbg_check_step_loops.svh"
   `include "od_dbg_check_ext.svh"
   `include "od_dbg_check_lp_inject.svh"
+  `include "od_dbg_check_xreset.svh"
   `include "od_dbg_check_sequence.svh"
   `include "od_test_program.svh"
 endpackage

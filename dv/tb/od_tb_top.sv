@@ -34,8 +34,9 @@ module od_tb_top #(
   // +expect_reorder (with +axi_mem_ooo): fail unless the AXI memory agent answered at least once
   // out of order. At the end of a passing test bus_error_o must be high exactly when the reference
   // model saw a store answered with an error; +expect_berr_each: and every store the model saw fail
-  // must have had its bus-error pulse with its address. CfgSel selects the configuration: 0
-  // npu-control, 1 sensor-hub.
+  // must have had its bus-error pulse with its address. A test asks for a reset of one domain
+  // (od_env: core_reset_req, dbg_reset_req), at a time in ps it chooses (reset_time_ps). CfgSel
+  // selects the configuration: 0 npu-control, 1 sensor-hub.
   import od_pkg::*;
   import od_env_pkg::*;
 
@@ -45,6 +46,7 @@ module od_tb_top #(
   localparam int unsigned CoreHalfPeriodPs = 1250;
   localparam int unsigned DebugHalfPeriodPs = 5000;
   localparam int unsigned ResetCycles = 10;
+  localparam int unsigned DbgResetCycles = 4;
   localparam longint unsigned WatchdogDefault = 2_000_000;
   localparam logic [31:0] BootAddr = 32'h8000_0000;
   // Memory behind the AXI master port (the reference model's AXI memory).
@@ -191,6 +193,30 @@ module od_tb_top #(
     .rst_ni (dbg_rst_n),
     .req_i  (u_apb_if.req),
     .resp_i (u_apb_if.resp)
+  );
+
+  // Change times of the debug unit's crossing outputs against the receiving domain's clock
+  // edges (od_dbg_edge_if), for the checks of resets of one domain.
+  od_dbg_edge_if u_dbg_edge_if (
+    .clk_i       (clk),
+    .rst_core_ni (u_top.rst_core_n),
+    .dbg_clk_i   (dbg_clk),
+    .rst_dbg_ni  (u_top.rst_dbg_n),
+    .ctrl_i      ({
+      u_top.dbg_lb_req,
+      u_top.dbg_ebreak_halt,
+      4'(u_top.dbg_wp_en),
+      4'(u_top.dbg_bp_en),
+      u_top.dbg_mem_req.we,
+      u_top.dbg_mem_req.req,
+      u_top.dbg_reg_we,
+      u_top.dbg_reg_req,
+      u_top.dbg_step_req,
+      u_top.dbg_resume_req,
+      u_top.dbg_halt_req
+    }),
+    .apb_req_i   (u_apb_if.req),
+    .apb_resp_i  ({u_apb_if.resp.pready, u_apb_if.resp.pslverr})
   );
 
   // Cycles of design events for the scoreboard's interrupt prediction (od_core_probe_if).
@@ -688,7 +714,9 @@ module od_tb_top #(
   // reference model restarted, as for a reset under traffic; fetch_enable_i low after it with
   // env.core_reset_fetch_off.
   task automatic core_reset_only();
-    $display("[tb] core reset at cycle %0d (the debug reset stays released)", cycles);
+    wait_reset_time();
+    $display("[tb] core reset at cycle %0d, %0t ps (the debug reset stays released)", cycles,
+             $time);
     rst_n = 1'b0;
     fetch_enable = 1'b0;
     repeat (2) @(posedge clk);
@@ -701,6 +729,29 @@ module od_tb_top #(
     rst_n = 1'b1;
     fetch_enable = !env.core_reset_fetch_off;
     env.core_reset_req = 1'b0;
+  endtask
+
+  // A test's reset at a given time: waits until env.reset_time_ps when that is ahead (the time
+  // is then taken as used), and records the time of the assertion.
+  task automatic wait_reset_time();
+    // constant delays only (a computed delay is a zero-delay hazard for Verilator's scheduler)
+    while ($time + 1000 <= env.reset_time_ps) #1000;
+    while ($time < env.reset_time_ps) #1;
+    env.reset_time_ps = 0;
+    env.reset_asserted_ps = $time;
+  endtask
+
+  // A reset of the debug domain alone, asked for by a test (env.dbg_reset_req): dbg_rst_n low
+  // for DbgResetCycles debug cycles while rst_n stays high; the core and the program go on.
+  task automatic dbg_reset_only();
+    wait_reset_time();
+    $display("[tb] debug reset at cycle %0d, %0t ps (the core reset stays released)", cycles,
+             $time);
+    dbg_rst_n = 1'b0;
+    repeat (DbgResetCycles) @(posedge dbg_clk);
+    #1;
+    dbg_rst_n = 1'b1;
+    env.dbg_reset_req = 1'b0;
   endtask
 
   // True when name is one of the colon-separated names of list.
@@ -891,6 +942,7 @@ module od_tb_top #(
              tohost_addr, watchdog);
 
     env = new(u_rvfi_if, u_axi_mst_if, u_axi_slv_if, u_apb_if, u_irq_if, u_probe_if);
+    env.edge_vif = u_dbg_edge_if;
     test = new(env, elf_path, CfgSel);
     env.mon.tohost_addr = tohost_addr;
     if ($value$plusargs("trace=%s", trace_path)) env.mon.open_trace(trace_path);
@@ -935,6 +987,7 @@ module od_tb_top #(
         reset_under_traffic();
       end
       if (env.core_reset_req) core_reset_only();
+      if (env.dbg_reset_req) dbg_reset_only();
       if (env.sb.failed) begin
         finish_test(1'b0, "scoreboard mismatch");
       end else if (tohost_hit) begin
