@@ -167,6 +167,32 @@ $(foreach t,$(UNIT_TBS),$(foreach c,$(CONFIGS),$(eval $(call UNIT_RULE,$(firstwo
 UNIT_BINS := $(foreach t,$(UNIT_TBS),$(foreach c,$(CONFIGS),$(call unit_bin,$(firstword \
   $(subst :, ,$(t))),$(lastword $(subst :, ,$(t))),$(c))))
 
+# C++-driven models (dv/unit/cmodel): od_top and od_top_sensor_hub built as an integrator's
+# Verilator model (no --timing, assertions on) and stepped by od_top_cmodel.cc, which loads a
+# program through VPI and ends at its tohost store; run from dv/unit/units.list like a unit
+# testbench (binary BUILD/unit/cmodel/CONFIG/VTOP), with the program built for each
+# configuration.
+CMODEL_VFLAGS := --cc --exe --build --assert -DOD_ASSERT_ON --vpi -j $(VERILATOR_JOBS) \
+                 --x-initial unique --x-assign unique lint/verilator.vlt \
+                 dv/unit/cmodel/od_top_cmodel.vlt -CFLAGS "-O1 -std=c++17"
+CMODEL_CC     := dv/unit/cmodel/od_top_cmodel.cc dv/tb/od_tb_elf.cc
+cmodel_bin     = $(call unit_bin,cmodel,$(top_$(1)),$(1))
+# od_top's instance path in the model (VPI names)
+cmodel_inst_npu-control := od_top
+cmodel_inst_sensor-hub  := od_top_sensor_hub.u_top
+
+define CMODEL_RULE
+$(call cmodel_bin,$(1)): $(RTL_DEPS) $(wildcard dv/unit/cmodel/*) $(CMODEL_CC) lint/verilator.vlt
+	@mkdir -p $$(@D)
+	$(VERILATOR) $(CMODEL_VFLAGS) \
+	  -CFLAGS "-DOD_CMODEL_TOP=V$(top_$(1)) -DOD_CMODEL_INST=$(cmodel_inst_$(1))" \
+	  $(RTL_INC) -f $(RTL_F) --top-module $(top_$(1)) $(abspath $(CMODEL_CC)) --Mdir $$(@D) \
+	  -o V$(top_$(1)) > $$(@D)/build.log 2>&1 || (tail -40 $$(@D)/build.log; false)
+endef
+$(foreach c,$(CONFIGS),$(eval $(call CMODEL_RULE,$(c))))
+CMODEL_BINS := $(foreach c,$(CONFIGS),$(call cmodel_bin,$(c)))
+CMODEL_ELFS := $(foreach c,$(CONFIGS),$(BUILD_DIR)/sw/$(c)/cmodel_loop.elf)
+
 # FPU unit-test vectors, with expected values from Berkeley SoftFloat (PyPI package softfloatpy,
 # in a virtual environment of the build folder): one file per seed, written by one run.
 VENV          := $(BUILD_DIR)/venv
@@ -192,7 +218,7 @@ sim: $(call sim_bin,$(CONFIG)) $(PROG)
 	$(call sim_bin,$(CONFIG)) $(SIM_ARGS) +elf=$(PROG) $(SIM_PLUSARGS)
 
 test: $(foreach c,$(SIM_VARIANTS),$(call sim_bin,$(c))) $(TEST_ELFS) $(RANDOM_ELFS) $(UNIT_BINS) \
-    $(FPU_VECTORS)
+    $(CMODEL_BINS) $(CMODEL_ELFS) $(FPU_VECTORS)
 	$(PYTHON) dv/scripts/run_tests.py --build-dir $(BUILD_DIR) --list $(TESTS_LIST) \
 	  --units $(UNIT_LIST) --random "$(RANDOM_STREAMS)" --qemu-kinds "$(RANDOM_KINDS_QEMU)" \
 	  --min-compared $(MIN_COMPARED)
