@@ -769,6 +769,42 @@ late window's beat is dropped by the bus interface unit and later reads are serv
        per store at slave latency 4, goal one cycle per store); printed, not asserted
      - not applied
 
+Resets of one domain and assertions in a C++-driven model: faults caught
+=========================================================================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 46 34
+
+   * - Feature
+     - Test and what it checks
+     - Fault and result
+   * - the debug crossing under a reset of one domain (integration chapter, "Resets"; debug
+       unit chapter, "Clock-domain crossing and resets"; every reset crossing through the
+       common cells)
+     - ``dbg_xreset`` (``+dbg_check=xreset``, ``od_dbg_check_xreset``, both configurations,
+       one row per domain): ``dbg_rst_ni`` alone or ``rst_ni`` alone asserted 0 to 100 ns
+       after the setup edge of a swept transfer, in steps of 797 ps (126 runs, every phase
+       against both clocks): a ``DBG_ACMD`` GPR write or memory write into the Y DTCM on a
+       halted core, or a ``BP_ADDR`` write of an armed breakpoint on a running core, with two
+       breakpoints armed on code that runs after the reset. The word reads its old or its new
+       value (new = old inverted), the new one when the transfer ended without PSLVERR; a
+       transfer under way at a core reset ends with PSLVERR unless its write took effect; the
+       breakpoint registers read 0 and no breakpoint halts afterwards; after a debug reset a
+       halted core stays halted (nothing retires, ``DBG_COUNT`` 0) and a running core runs on;
+       after a core reset the core halts out of reset (``HALT_ON_RESET``) at the boot address.
+       ``od_dbg_edge_if``: no request or enable output of ``od_debug`` toward the core changes
+       but at a ``clk_i`` edge or in a core reset, and PREADY and PSLVERR only at a
+       ``dbg_clk_i`` edge, with the APB request or in a debug reset
+     - this release's RTL (the crossing reset asserted at once into both domains): the words,
+       PSLVERR, breakpoints and run state are as specified at every phase (a zero-delay
+       simulation shows no partial write: an asynchronous clear between two edges acts as a
+       clear at the earlier edge for every flop of the same clock), and the edge check fails:
+       debug reset, 126 of 126 runs on both configurations (the armed breakpoints' enables
+       fall at the reset, off the ``clk_i`` edge); core reset, 59 of 126 runs on both
+       configurations (every run whose reset falls in the transfer's access phase: PREADY and
+       PSLVERR rise together at the reset, off the ``dbg_clk_i`` edge)
+
 Mandatory corner cases
 ======================
 
