@@ -1,16 +1,17 @@
 // od_top_cmodel.cc: the core complex as an integrator drives it from C++: a Verilator model
 // built without --timing, with --assert and -DOD_ASSERT_ON, of od_top (npu-control) or
-// od_top_sensor_hub (OD_CMODEL_TOP names the model class, OD_CMODEL_INST its instance in VPI
-// names), stepped as clock set, model evaluated, then the inputs driven after the edge and
-// the model evaluated again. Both reset synchronizers of od_top start out of reset (their
-// flops written through VPI before the resets fall, as the top-level testbench forces them),
-// so that the resets fall with an edge from the random initial state. It loads an ELF program (+elf=PATH) into the ITCM and X DTCM RAM
-// models through VPI (od_top_cmodel.vlt makes the arrays and the synchronizers public) while both resets are
-// held, releases them, enables fetch and runs until the program stores to tohost, counting
-// retirements on rvfi_o. AXI, APB and interrupt inputs stay idle. Exit code 0 only when
-// tohost is 1 (a pass), at least +min_retired=N instructions retired (default 1), the first
-// retired instruction is at the boot address, and no assertion fired (Verilator stops the
-// model at a failed assertion). +max_cycles=N bounds the run (default 100000 core cycles).
+// od_top_sensor_hub (OD_CMODEL_TOP names the model class, OD_CMODEL_INST od_top's instance
+// path in VPI names), stepped as clock set, model evaluated, then the inputs driven after the
+// edge and the model evaluated again. Both reset synchronizers of od_top start out of reset
+// (their flops written through VPI before the resets fall, as the top-level testbench forces
+// them), so that the resets fall with an edge from the random initial state. The program
+// (+elf=PATH) is loaded into the ITCM and X DTCM RAM models through VPI (od_top_cmodel.vlt
+// makes the arrays and the synchronizers public) while both resets are held; then the resets
+// are released, fetch is enabled and the model runs until the program stores to tohost,
+// counting retirements on rvfi_o. AXI, APB and interrupt inputs stay idle. Exit code 0 only
+// when tohost is 1 (a pass), at least +min_retired=N instructions retired (default 1), the
+// first retired instruction is at the boot address, and no assertion fired (Verilator stops
+// the model at a failed assertion). +max_cycles=N bounds the run (default 100000 core cycles).
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
