@@ -796,14 +796,35 @@ Resets of one domain and assertions in a C++-driven model: faults caught
        ``od_dbg_edge_if``: no request or enable output of ``od_debug`` toward the core changes
        but at a ``clk_i`` edge or in a core reset, and PREADY and PSLVERR only at a
        ``dbg_clk_i`` edge, with the APB request or in a debug reset
-     - this release's RTL (the crossing reset asserted at once into both domains): the words,
+     - the RTL before the synchronous crossing clears (the crossing reset asserted at once
+       into both domains): the words,
        PSLVERR, breakpoints and run state are as specified at every phase (a zero-delay
        simulation shows no partial write: an asynchronous clear between two edges acts as a
        clear at the earlier edge for every flop of the same clock), and the edge check fails:
        debug reset, 126 of 126 runs on both configurations (the armed breakpoints' enables
        fall at the reset, off the ``clk_i`` edge); core reset, 59 of 126 runs on both
        configurations (every run whose reset falls in the transfer's access phase: PREADY and
-       PSLVERR rise together at the reset, off the ``dbg_clk_i`` edge)
+       PSLVERR rise together at the reset, off the ``dbg_clk_i`` edge). With each domain's
+       reset reaching the other as a synchronous clear: all four runs pass
+   * - assertions in an integrator's C++-driven model (the checks of combinational blocks
+       judged at the clock, not on unsettled values of a time step)
+     - ``dv/unit/cmodel/od_top_cmodel.cc`` (``units.list``, ``cmodel``; both configurations): the
+       top built by Verilator without ``--timing``, with ``--assert`` and ``-DOD_ASSERT_ON``,
+       stepped from C++ (clock set, model evaluated, inputs driven after the edge, evaluated
+       again), the program loaded into the ITCM and X DTCM RAM models through VPI while the
+       resets are held; ``cmodel_loop``: ``li x10, 5; l: addi x10, x10, -1; nop; bne x10, x0,
+       l`` with ``l`` 8-byte aligned, in compressed and in 32-bit forms, then mixed ALU,
+       multiply, divide, load, store, call, branch and FP instructions, each result checked.
+       Passes only at the program's tohost pass with no assertion fired, the first retirement
+       at the boot address and at least 150 instructions retired (counted on ``rvfi_o``)
+     - the RTL before the concurrent form of those checks: not caught. The model passed on
+       both configurations with seeds 1 to 6 of the random initial state, also built with
+       ``-O0`` (which gives the UNOPTFLAT loop through the issue count) and with four other
+       orders of clock edges, input drives and evaluations; the failing evaluation of
+       ``a_count_le_valid`` was not reproduced. It passes with the concurrent form. The model
+       does stop at a failing assertion (``a_src_ready_low_after_push`` of the handshake
+       crossing at the first clock edge, from a random initial state, before the harness
+       started the reset synchronizers out of reset)
 
 Mandatory corner cases
 ======================
