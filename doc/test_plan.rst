@@ -1258,11 +1258,8 @@ with the mend (the external load's request held in every cycle an entry can be t
 injected loop-CSR write committed, the ``mcause`` mask, RND stored) all four and
 ``irq_tail_state`` pass on both configurations (one run each at the seeds of ``make test``),
 and so do ``ext_irq``, ``dbg_ext``, ``dbg_regs``, ``dbg_inject``, ``irq_shadow``,
-``irq_random`` and ``pred_frame``. ``dbg_lp_inject`` checks ``LBCTL.LOCK`` only: the
-registers chapter lists ``NOFILL`` (RW) and ``UNLOCK_ALL`` (W1) in ``LBCTL`` and ``LOCKED``
-in [23:16], the loop-buffer page says a CSR write of ``LBCTL`` sets lock-on-fill only, and
-the design and the reference model hold ``LOCK`` alone (an injected write of ``0x5`` reads
-back ``0x1``).
+``irq_random`` and ``pred_frame``. ``dbg_lp_inject`` writes ``LBCTL`` with LOCK and NOFILL
+(``0x5``) by injection and reads it back, then 0.
 
 Loop-buffer control register LBCTL
 ==================================
@@ -1305,11 +1302,11 @@ once, the passes after UNLOCK_ALL and LB.UNLOCK and the locked loop under NOFILL
 and the loop under NOFILL reads each of its four lines 8 or 9 times per pass of four
 iterations. On that RTL ``dbg_lp_inject``, ``lb_itcm_reads``, ``lb_itcm_refill``,
 ``lb_lock_pressure`` (all five rows), ``fe_lb_while_irq``, ``cov_lb_inval`` and
-``irq_levels`` pass; ``lb_locked_while`` (check 2), ``dsp_hwloop`` (check 3) and
-``hwloop_csr`` (check 10) fail: each reads ``LBCTL`` right after turning LOCK on and expects
-``0x1``, and reads ``0x0001_0001``, the line of the reading instruction counted as locked,
-which the registers chapter now gives (a read at W counts the lines locked by every
-instruction issued up to and including it); their expected values predate ``LOCKED``.
+``irq_levels`` pass. ``lb_locked_while``, ``dsp_hwloop`` and ``hwloop_csr`` read ``LBCTL``
+right after turning LOCK on and expect ``0x0001_0001``: LOCK and the reading instruction's
+own line, the only one executed since (a read at W counts the lines locked by every
+instruction issued up to and including it); ``hwloop_csr`` then checks that clearing LOCK
+leaves ``LOCKED`` non-zero and every other bit 0, and that a write of UNLOCK_ALL reads 0.
 
 Targets
 =======
