@@ -69,7 +69,9 @@ make test                       # the regression: every unit and top-level test 
   entries), ordered against later loads by memory attribute; a device load is never
   speculative and never repeated; interrupt entry and debug halt are taken before an
   access that has not left, abandon an issued load from memory and wait only for an issued
-  device load; an AXI load without a response ends in a precise load access fault after
+  device load; a load's request is held in every cycle in which an entry or a halt can be
+  taken before it (both decided from flops), so a grant and an abandon never share a cycle;
+  an AXI load without a response ends in a precise load access fault after
   `BUSTO` cycles (CSR 0x7C4, reset 1024).
 - A load partly covered by the store buffer takes its bytes per byte in E2, with the cycles of
   any DTCM load (no replay).
@@ -95,11 +97,16 @@ make test                       # the regression: every unit and top-level test 
   formed in the cycle before for each issue count (0, 1, 2) in parallel, so the late issue
   count only selects at the register inputs; the loop buffer's executed and lock marks are
   applied from registered state. A cut instruction (a stale BTB mark on the first half of a
-  32-bit instruction) is refetched from D in its issue cycle, at the 3 cycles of a mispredict.
+  32-bit instruction) is refetched from D in its issue cycle, at the 3 cycles of a mispredict;
+  a 32-bit instruction whose second halfword is the end of an active loop takes the
+  hardware-loop set-up exception at its own pc (fetch marks every halfword that is a loop end,
+  from flops).
 - Loop buffer (32 lines, 4-way; sensor-hub 8 lines, 2-way) with lock and executed bits, looked
   up beside the ITCM read: a hit suppresses the ITCM read, a miss costs no cycle; a locked line
   is never replaced, and a line held by the fetch queue, the F2 hit or its mark cycle is never a
-  fill's victim, so lock-on-fill keeps a while-loop's lines from its first iteration on. Two nested hardware loops with end-of-body detection in fetch (free back
+  fill's victim, so lock-on-fill keeps a while-loop's lines from its first iteration on;
+  `LBCTL` holds LOCK and NOFILL (misses do not allocate), takes UNLOCK_ALL and reads LOCKED,
+  the count of locked lines. Two nested hardware loops with end-of-body detection in fetch (free back
   edge, also for a last instruction that straddles two lines) and the count decremented at
   commit.
 - The DSP extension (doc/dsp_extension.rst): a two-stage MAC unit with 2x16 SIMD
@@ -124,7 +131,8 @@ make test                       # the regression: every unit and top-level test 
   its replay with the same operands takes the held result, so no interrupt entry waits for a
   divide (timing chapter, "Divide cancel and replay").
 - Interrupt controller: 64 level or edge sources (16 in sensor-hub), 16 usable priority
-  levels, priority morphing, vectored entry, preemption and tail-chaining, a software-interrupt
+  levels, priority morphing (held while a source is active and kept over an entry that a
+  re-vector withdraws, so a morphing source is not starved by late arrivals), vectored entry, preemption and tail-chaining, a software-interrupt
   register, a per-source handler table (hardware vectoring to the handler itself), the store
   bus error of the bus interface unit as source 64 with its status and address registers, late
   arrival (a higher request re-vectors an entry under way in the same frame); a shadow stack
@@ -169,11 +177,15 @@ make test                       # the regression: every unit and top-level test 
   exception but reports its code in `DBG_STATUS`, and checks a CSR access at machine
   privilege), memory access to the TCMs and through the bus interface unit with a timeout that
   blocks no later access, PPROT checks and loop-buffer inspection, every crossing through the
-  common cells.
+  common cells; either domain may be reset alone: its reset reaches the other domain only as
+  a synchronous clear (od_reset_cdc), so no output toward the core changes off a clk_i edge
+  and an APB transfer under way ends with PREADY and PSLVERR from flops (PSLVERR = 1 unless
+  its response had already crossed before the reset).
 
 Built for the next release as units with their own testbenches, not yet in `od_top`: SECDED
 ECC of the TCMs (rtl/tcm, `Cfg.tcm_ecc`), an instruction trace encoder in the Efficient Trace
-for RISC-V formats with an on-chip buffer (rtl/trace), a 16 KB 2-way instruction cache with way
+for RISC-V formats with an on-chip buffer that drains its last word at the end of
+qualification (rtl/trace), a 16 KB 2-way instruction cache with way
 locking (rtl/icache). In the MAC unit, the exact-rule forms (saturation on the exact 41-bit
 sum, V on a guard-bit overflow, Q31 x Q31 floor and rounded from the full product) and the
 ETSI Q15 forms (DSP extension chapter, extended custom-0 operations).
@@ -255,8 +267,8 @@ equals the timing table (doc/timing.rst).
 
 | what | figure | make target |
 |---|---|---|
-| regression | 909 passed, 0 failed, 19 known failures (listed below): every program of the test list on its configurations (both shipped configurations and the `-asap7` RAM-mapping variants), the random streams, the unit testbenches and the QEMU comparisons, with the AXI and APB protocol checkers on; `.ci/run` (lint, elab, formal, test) on a clean clone with an empty HOME: exit 0 in 18 minutes on 8 cores | `make test`, `.ci/run` |
-| instructions compared with the reference model | every retired instruction of every program: 18,749,447 in one run, most of them in 364 random streams of 20,000 to 50,000 retired instructions (14 seeds of 13 kinds, both configurations) | `make test` |
+| regression | 935 passed, 0 failed, 19 known failures (listed below, each failing with its expected failure only): every program of the test list on its configurations (both shipped configurations and the `-asap7` RAM-mapping variants), the random streams, the unit testbenches, the C++-driven models of both tops and the QEMU comparisons, with the AXI and APB protocol checkers on; `.ci/run` (lint, elab, formal, test) on a clean clone with an empty HOME: exit 0 in 31 minutes on 8 cores shared with layout and synthesis runs | `make test`, `.ci/run` |
+| instructions compared with the reference model | every retired instruction of every program: 19,034,421 in one run, most of them in 364 random streams of 20,000 to 50,000 retired instructions (14 seeds of 13 kinds, both configurations) | `make test` |
 | interrupt entries | every entry, tail-chain and overflow judged by the model's interrupt controller, none outside the entry bound | `make test` |
 | QEMU commit-log comparison | base-ISA and F programs and the first seed of 7 random-stream kinds, both configurations, 0 mismatches | `make test` |
 | E1 stall from registered state | the stall's input cone, up to the flip-flops, holds no adder, compare or multiplier and no top-level input, on both configurations | `make elab` |
@@ -436,6 +448,35 @@ a run counts as a known failure only if it fails with that failure and nothing e
 Weaknesses:
 - A younger MAC or FPU instruction paired behind an external access (its W stage cannot
   wait) is refetched when the access retires (the timing chapter states it).
+- The E2 issue condition of an external load in U mode with `mstatus.MIE` = 0 (where an
+  entry is taken) is checked only by the assertion `a_e2_ext_no_flush`, by no program.
+- A jump to LPENDk + 2 of an active loop whose halfword at LPENDk reads as the start of a
+  32-bit instruction finds the fetch's loop-end mark on the first halfword of its target,
+  which is then cut (the set-up exception at the target). The align unit's testbench does not
+  drive the per-halfword loop-end flag; only top-level programs exercise it.
+- Trace (next release): when the last qualified instruction traps, the trace ends with the
+  previous instruction's address and no ended support packet; when nothing retires after a
+  stop (the core halts), the last packet and the drain wait for the next retirement or the
+  disable.
+- Debug resets: after a reset of either domain, accesses answer PSLVERR for up to 7 debug
+  cycles after the later reset rises; a response that crossed before a core reset may still
+  complete its transfer without PSLVERR; the word tags of `od_handshake_cdc` guard against a
+  one-cycle skew of two synchronizers that zero-delay simulation cannot show, and the
+  debug core's drop of a register response acknowledged after a debug-domain clear is reached
+  by no test; `od_pulse_cdc` (unused) still needs both domains reset together. A model built
+  from random initial state whose reset synchronizers are not started in reset can fire
+  `od_handshake_cdc`'s `a_src_ready_low_after_push` at its first edge (seen with the
+  C++-driven model; `od_tb_top` and that model start them in reset).
+- The concurrent forms of the combinational modules' assertions were not run against a
+  planted fault, and the C++-driven model (`dv/unit/cmodel`) did not reproduce the unsettled
+  evaluation of `a_count_le_valid` on the RTL before that change, so it is not shown to
+  catch that fault. The units `make pnr` lays out on their own among them (`od_decoder`,
+  `od_issue`, `od_alu`, `od_branch_unit`) carry `clk_i`/`rst_ni` ports used only by their
+  assertions.
+- `LBCTL.NOFILL` across an interrupt entry and return is exercised by no program and has no
+  cover point; `LBCTL.LOCKED` is taken from the design by the reference model (the program
+  checks it); the CSR unlock pulse from W to the loop buffer is timed only inside single
+  units.
 - A silent AXI slave holds back every later AXI read of the core (one ID, responses in
   order): each later read ends on its own timeout.
 - A handler that divides on the same unit drops a squashed divide, which is recomputed at its
