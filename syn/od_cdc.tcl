@@ -47,6 +47,13 @@ proc od_cdc_data {cdc} {
   return [od_cells ${cdc}/dst_data_o*]
 }
 
+# The clocks of a domain (core or dbg): its clock and, where the SDC refers port delays to one
+# (syn/pnr.sdc), its virtual port clock, so a crossing word that reaches an output port of the
+# destination domain combinationally has the crossing's constraint too.
+proc od_domain {name} {
+  return [get_clocks -quiet [list ${name}_clk ${name}_io]]
+}
+
 proc od_crossing {from to period} {
   set_max_delay $period -ignore_clock_latency -from $from -to $to
   set_false_path -hold -from $from -to $to
@@ -60,16 +67,16 @@ proc od_debug_crossings {dbg core_period dbg_period} {
   # within one core period before the synchronized request lets the core sample them; the
   # request toggle into its synchronizer within one core period, the acknowledge toggle back
   # within one debug period.
-  od_crossing [od_cdc_data ${dbg}u_cmd_cdc] [get_clocks core_clk] $core_period
-  od_crossing [od_cells ${dbg}u_cmd_cdc/src_tag_q*] [get_clocks core_clk] $core_period
+  od_crossing [od_cdc_data ${dbg}u_cmd_cdc] [od_domain core] $core_period
+  od_crossing [od_cells ${dbg}u_cmd_cdc/src_tag_q*] [od_domain core] $core_period
   od_crossing [od_cells ${dbg}u_cmd_cdc/src_req_q*] \
     [od_cells ${dbg}u_cmd_cdc/u_sync_req/meta_q*] $core_period
   od_crossing [od_cells ${dbg}u_cmd_cdc/dst_ack_q*] \
     [od_cells ${dbg}u_cmd_cdc/u_sync_ack/meta_q*] $dbg_period
   # Debug responses and status, core to APB (od_handshake_cdc u_rsp_cdc): the same protocol
   # the other way, the word within one debug period.
-  od_crossing [od_cdc_data ${dbg}u_rsp_cdc] [get_clocks dbg_clk] $dbg_period
-  od_crossing [od_cells ${dbg}u_rsp_cdc/src_tag_q*] [get_clocks dbg_clk] $dbg_period
+  od_crossing [od_cdc_data ${dbg}u_rsp_cdc] [od_domain dbg] $dbg_period
+  od_crossing [od_cells ${dbg}u_rsp_cdc/src_tag_q*] [od_domain dbg] $dbg_period
   od_crossing [od_cells ${dbg}u_rsp_cdc/src_req_q*] \
     [od_cells ${dbg}u_rsp_cdc/u_sync_req/meta_q*] $dbg_period
   od_crossing [od_cells ${dbg}u_rsp_cdc/dst_ack_q*] \

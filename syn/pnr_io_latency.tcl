@@ -1,15 +1,20 @@
 # Hook of the flow's clock-tree step (POST_CTS_TCL in syn/pnr.mk, which also sets
 # SKIP_CTS_REPAIR_TIMING so that the flow's own repair does not run before it). After the clock
 # tree is built, the port delays of syn/pnr.sdc are moved to the clock edge at the unit's
-# registers: the latency of the virtual clocks core_io and dbg_io is set to the mean of the
-# smallest and largest propagated clock latency at the unit's sinks of core_clk and dbg_clk
-# (rise to rise). Then setup and hold are repaired as the flow's step would, and the cells
-# placed again. The latency is written into the step's SDC, so routing and the final report
-# time the ports the same way. A clock whose latency report cannot be read stops the run.
+# registers: in each corner the unit's register clock latency is the mean of the smallest and
+# largest propagated latency at the sinks of core_clk (dbg_clk), rise to rise, and the virtual
+# clock core_io (dbg_io) takes the largest of these over the corners for setup (-max) and the
+# smallest for hold (-min), so the fast corner's hold checks of the ports use the fast corner's
+# tree; at the slow corner that hold figure is pessimistic by the difference of the two trees,
+# which the repair pays in buffers on the input paths (a buffer allowance of 50% of the cells,
+# the flow's default being 20%). Then setup and hold are repaired as the flow's step would, and
+# the cells placed again.
+# The latencies are written into the step's SDC, so routing and the final report time the
+# ports the same way. A latency report that cannot be read stops the run.
 
-proc od_io_latency { clk } {
+proc od_io_latency {clk scene} {
   sta::redirect_string_begin
-  report_clock_latency -clock [get_clocks $clk]
+  report_clock_latency -clocks [get_clocks $clk] -scenes $scene
   set rpt [sta::redirect_string_end]
   # The first "latency" total line of the report is rise to rise: "MIN MAX latency".
   foreach line [split $rpt "\n"] {
@@ -17,7 +22,7 @@ proc od_io_latency { clk } {
       return [expr {($lmin + $lmax) / 2.0}]
     }
   }
-  error "pnr_io_latency: no latency line in the report of clock $clk:\n$rpt"
+  error "pnr_io_latency: no latency line in the report of clock $clk, corner $scene:\n$rpt"
 }
 
 # The latencies are those of the built tree: the real clocks are propagated from here on (the
@@ -27,12 +32,18 @@ foreach {clk io} {core_clk core_io dbg_clk dbg_io} {
   if {[llength [get_clocks -quiet $io]] == 0} {
     continue
   }
-  set lat [od_io_latency $clk]
-  puts "pnr_io_latency: $io latency [format %.1f $lat] ps (register clock latency of $clk)"
-  set_clock_latency $lat [get_clocks $io]
+  set lats {}
+  foreach scene [sta::scenes] {
+    set lat [od_io_latency $clk $scene]
+    puts "pnr_io_latency: $clk register clock latency [format %.1f $lat] ps in corner $scene"
+    lappend lats $lat
+  }
+  set lats [lsort -real $lats]
+  set_clock_latency -max [lindex $lats end] [get_clocks $io]
+  set_clock_latency -min [lindex $lats 0] [get_clocks $io]
 }
 
 estimate_parasitics -placement
-repair_timing_helper
+repair_timing_helper -max_buffer_percent 50
 detailed_placement
 check_placement -verbose
