@@ -316,9 +316,9 @@ equals the timing table (doc/timing.rst).
 | instruction trace unit (next release, not in `od_top`): every top-level program's retirement log through `od_trace`, decoded by the `riscv-etrace` crate with the trace page's loop model | 115 runs on both configurations decode to their logs (overflow runs resynchronize); 0.421 trace bits per instruction on control code (goal 0.5), 0.098 on the FIR (goal 0.05: not met) | `make trace-test` (not in CI) |
 | formal proofs: FIFO, spill register, both arbiters, TCM arbitration with the registered refusal, BIU credit counters, AXI line prefetch credits and line-buffer room with the BIU behind it (both configurations) | 8 of 8 PASS | `make formal` |
 | mutation testing: 30 one-line RTL faults drawn once across the 16 units (15 control, 15 datapath), each on a copy of the RTL against its test on sensor-hub | 28 killed (3 by directed programs written for them), 1 proved equivalent by eqy, 1 waived (unreachable behind the decoder), 0 survived, 0 errors, in 1915 s; run on an earlier RTL, before this release's align, fetch, load-store and debug changes (the table's rows follow the lines of their old text in the current RTL; M08, M11, M17 and M30 mutate their statements in their current form; not rerun) | `make mutants` |
-| synthesis of npu-control, ASAP7, before placement | worst setup slack -891.4 ps at a 2500 ps clock (slow corner, 50 ps clock uncertainty, input drive and output load), total -1,762 ns; worst path: D's E1 registers through the AGU's next-pointer recurrence into the E2 registers; the access-at-W class of the previous release (-924 ps) is gone (known issues); hold +20.3 ps; 376,795 cells, 126,895 um2; run on this release's RTL before its last three changes (known issues) | `make synth` |
+| synthesis of npu-control, ASAP7, before placement | worst setup slack -578.9 ps at a 2500 ps clock (slow corner, 50 ps clock uncertainty, input drive and output load); worst path: the LSU's E2 address through the PMP check, the external load's request and the bus interface unit's arbitration into the AXI fetch unit and the align unit's bundle register (known issues); worst hold -39.7 ps with ideal clocks and the ports' 25 ps hold budget (hold is repaired in placement); 381,699 cells, 127,316 um2 | `make synth` |
 | layout of sensor-hub, unit by unit (table below) | on this release's RTL: the ITCM, the DTCM, the FPU, the decoder, the issue unit and the interrupt controller: every net routed, 0 router DRC violations, setup met at both corners, hold met but for the TCMs at the fast corner (ITCM -1.1 ps, DTCM -4.7 ps); the other units not laid out on this RTL (known issues) | `make pnr` |
-| gate-level test of the sensor-hub netlist (this release's RTL before the next-row sum of the AGU and the LSU moved into one package function; the flow's synthesis with the hierarchy kept; TCM data on fakeram7_256x32, check bits on fakeram_512x8) | `alu_reg` passes from X in Icarus, every control output known in each of its 187 cycles after reset | `make gates` |
+| gate-level test of the sensor-hub netlist (this release's RTL; the flow's synthesis with the hierarchy kept; TCM data on fakeram7_256x32, check bits on fakeram_512x8) | `alu_reg` passes from X in Icarus, every control output known in each of its 188 cycles after reset | `make gates` |
 | line and branch coverage of rtl/ (an earlier RTL: this release's SIMD split, before its align, fetch, load-store and debug changes) | lines 97.1 % (1288 of 1326 lines), branches 98.1 % (1597 of 1628 arms) (both configurations, 618 runs of make test's top-level programs and random streams: 613 passed, 0 failed, 5 known failures; 14,180,793 instructions compared; exclusions, each with its reason, in dv/tb/coverage_exclusions.txt) | `make coverage` |
 | cover points (the same RTL) | covergroup bins 355 of 355 (100.0 %; the combinations the specification rules out are ignore bins, not counted, none hit); cover properties of the RTL 72 of 73 (98.6 %) | `make coverage` |
 
@@ -345,23 +345,20 @@ reason each. A release needs all of them closed except the missed targets. This 
 empty, so this is not release 1.0.
 
 Missed targets:
-- 400 MHz is not met: `make synth` (npu-control, slow corner, before placement) reports
-  a worst setup slack of -891.4 ps at 2500 ps (total -1,762 ns; 376,795 cells, 126,895 um2),
-  with the SDC's 50 ps clock uncertainty, input drive and output load (new in this release's
-  `make synth`; -924 ps before, without them), run on this release's RTL before the
-  store-buffer merge, the MAC unit's exact forms and the W stage's stale-partner change.
-  Worst path: D's E1 registers through the AGU's next-pointer recurrence into the E2
-  registers (-891 ps), then the LSU's store-buffer forwarding registers (-783 ps). The class
-  of the access at W is gone: the worst path through od_ext_access or od_biu is -655 ps and
-  ends at the align unit's bundle valid (the E1 stall and the AXI fetch response into D's
-  issue count and the align window), the worst through od_commit -371 ps (what-if queries on
-  the same netlist with `report_checks -through`). Earlier attempts: the pipeline-control redesign (-3864 to -1698 ps), the
-  memory pipe's requests from flops (-1215 ps), the ITCM data grant from the ITCM's refusal
-  flop (-1317 ps), the bundle of D from a register (-924 ps: the access at W and its
-  combinational bus grant into the flush). This release removes that class: external
-  accesses are issued from E2 or W and wait at W from flops, with no flush. The MAC unit
-  synthesized alone without buffering misses 2.5 ns in its E2 sum (-150 ps before this
-  release's exact forms, -463 ps with them; not timed in `make synth`).
+- 400 MHz is not met: `make synth` (npu-control, slow corner, before placement, on this
+  release's RTL) reports a worst setup slack of -578.9 ps at 2500 ps (381,699 cells,
+  127,316 um2), with the SDC's 50 ps clock uncertainty, input drive and output load. Worst
+  path: the LSU's registered E2 address through the PMP check into an external load's
+  request (`od_ext_access`), the debugger-memory router and the bus interface unit's
+  arbitration, into the AXI fetch unit and the align unit's bundle register: a compare result
+  that reaches another unit's request and grant in its cycle (the README's weakness of the
+  PMP result gating the ITCM request, now the worst path). Earlier attempts: the
+  pipeline-control redesign (-3864 to -1698 ps), the memory pipe's requests from flops
+  (-1215 ps), the ITCM data grant from the ITCM's refusal flop (-1317 ps), the bundle of D
+  from a register (-924 ps: the access at W and its combinational bus grant into the
+  flush), external accesses issued from E2 or W (-891.4 ps: the AGU's next-pointer
+  recurrence). The MAC unit synthesized alone without buffering misses 2.5 ns in its E2 sum
+  (-463 ps with the exact forms; not the worst path in `make synth`).
 - Polling loop `lw; andi; bnez` on a peripheral register: 6.00 cycles per iteration
   (`make bench`, `bench_poll`; goal 3 or fewer). The timing chapter's own rows put the floor
   at about 5: the load's consumer is in E1 4 cycles after the load (a DTCM load's consumer:
