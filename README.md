@@ -510,7 +510,8 @@ Weaknesses:
   od_top (637), od_icache (616), od_align (608); the ECC logic of od_tcm should move into a
   module of its own. od_decoder_dsp has no assertion section.
 - Written twice: the squashed-divide tag and replay logic of od_div and od_fpu_divsqrt (one
-  protocol, two units), and the per-slot classification of od_trace_encoder.
+  protocol, two units), the per-slot classification of od_trace_encoder, and the two sides of
+  od_reset_cdc (one cell per side would serve both).
 - Tests never run against a fault on a copy of the RTL: `fe_target_exact`, `lb_itcm_refill`,
   `dbg_step_loops`, `irq_div_period10`, `timing_sb_merge`, `timing_q31x`; the new assertion
   sections of od_axi_burst, od_axi_burst_check and od_secded_enc were not shown to fire.
