@@ -317,26 +317,24 @@ equals the timing table (doc/timing.rst).
 | formal proofs: FIFO, spill register, both arbiters, TCM arbitration with the registered refusal, BIU credit counters, AXI line prefetch credits and line-buffer room with the BIU behind it (both configurations) | 8 of 8 PASS | `make formal` |
 | mutation testing: 30 one-line RTL faults drawn once across the 16 units (15 control, 15 datapath), each on a copy of the RTL against its test on sensor-hub | 28 killed (3 by directed programs written for them), 1 proved equivalent by eqy, 1 waived (unreachable behind the decoder), 0 survived, 0 errors, in 1915 s; run on an earlier RTL, before this release's align, fetch, load-store and debug changes (the table's rows follow the lines of their old text in the current RTL; M08, M11, M17 and M30 mutate their statements in their current form; not rerun) | `make mutants` |
 | synthesis of npu-control, ASAP7, before placement | worst setup slack -578.9 ps at a 2500 ps clock (slow corner, 50 ps clock uncertainty, input drive and output load); worst path: the LSU's E2 address through the PMP check, the external load's request and the bus interface unit's arbitration into the AXI fetch unit and the align unit's bundle register (known issues); worst hold -39.7 ps with ideal clocks and the ports' 25 ps hold budget (hold is repaired in placement); 381,699 cells, 127,316 um2 | `make synth` |
-| layout of sensor-hub, unit by unit (table below) | on this release's RTL: the ITCM, the DTCM, the FPU, the decoder, the issue unit and the interrupt controller: every net routed, 0 router DRC violations, setup met at both corners, hold met but for the TCMs at the fast corner (ITCM -1.1 ps, DTCM -4.7 ps); the other units not laid out on this RTL (known issues) | `make pnr` |
+| layout of sensor-hub, unit by unit (table below) | on this release's RTL and constraints (the 25 ps port hold budget): the debug unit and the ITCM: every net routed, 0 router DRC violations, setup met at both corners, hold met at the slow corner and missed at the fast one (debug -3.7 ps, ITCM -52.4 ps; known issues); the other units not laid out on this RTL (known issues) | `make pnr` |
 | gate-level test of the sensor-hub netlist (this release's RTL; the flow's synthesis with the hierarchy kept; TCM data on fakeram7_256x32, check bits on fakeram_512x8) | `alu_reg` passes from X in Icarus, every control output known in each of its 188 cycles after reset | `make gates` |
 | line and branch coverage of rtl/ (an earlier RTL: this release's SIMD split, before its align, fetch, load-store and debug changes) | lines 97.1 % (1288 of 1326 lines), branches 98.1 % (1597 of 1628 arms) (both configurations, 618 runs of make test's top-level programs and random streams: 613 passed, 0 failed, 5 known failures; 14,180,793 instructions compared; exclusions, each with its reason, in dv/tb/coverage_exclusions.txt) | `make coverage` |
 | cover points (the same RTL) | covergroup bins 355 of 355 (100.0 %; the combinations the specification rules out are ignore bins, not counted, none hit); cover properties of the RTL 72 of 73 (98.6 %) | `make coverage` |
 
 Layout of sensor-hub by `make pnr` (the stock OpenROAD flow on ASAP7, one flow configuration
-syn/pnr.mk and one SDC syn/pnr.sdc, 2500 ps core clock, port delays of 30 % of the period;
-slack in ps after detailed routing and extraction, WC slow and BC fast corner; cells are the
-flow's standard-cell count after the final step, tap cells and repair buffers included; hold
-repaired with the 12 ps margin of syn/pnr.mk). Only the units below have been laid out on the
-RTL of this release (the others: known issues):
+syn/pnr.mk and one SDC syn/pnr.sdc, 2500 ps core clock; port delays of 30 % of the period for
+setup and the 25 ps hold budget for hold, both against the clock edge at the unit's registers
+(syn/pnr_io_latency.tcl); slack in ps after detailed routing and extraction, WC slow and BC fast
+corner, from syn/pnr_report.py; cells are the flow's standard-cell count after the final step,
+tap cells and repair buffers included; hold repaired with the 12 ps margin of syn/pnr.mk).
+Only the units below have been laid out on the RTL and constraints of this release (the
+others: known issues):
 
 | unit | cells | macros | area um2 | util % | setup WC | hold WC | setup BC | hold BC | DRC | unrouted |
 |---|---|---|---|---|---|---|---|---|---|---|
-| itcm (od_tcm, 8 KB ITCM) | 12,167 | 12 | 4,140.8 | 7.6 | 394.5 | 81.0 | 708.0 | -1.1 | 0 | 0 |
-| dtcm (od_tcm, 4 KB, once for the X and Y DTCMs) | 8,949 | 8 | 2,621.0 | 7.7 | 429.8 | 78.1 | 718.0 | -4.7 | 0 | 0 |
-| fpu (od_fpu) | 11,522 | 0 | 1,345.0 | 40.9 | 70.5 | 73.9 | 770.8 | 9.9 | 0 | 0 |
-| decoder (od_decoder) | 1,359 | 0 | 121.2 | 41.2 | 27.3 | 1459.7 | 528.9 | 1454.6 | 0 | 0 |
-| irq_ctrl (od_irq_ctrl) | 16,182 | 0 | 1,958.9 | 45.1 | 470.4 | 74.3 | 818.7 | 6.8 | 0 | 0 |
-| issue (od_issue) | 2,833 | 0 | 254.0 | 28.6 | 99.5 | 1536.5 | 561.3 | 1491.2 | 0 | 0 |
+| debug (od_debug) | 8,579 | 0 | 1,023.0 | 51.4 | 1072.9 | 16.4 | 1329.2 | -3.7 | 0 | 0 |
+| itcm (od_tcm, 8 KB ITCM) | 13,178 | 12 | 4,209.0 | 7.7 | 238.3 | 81.0 | 578.8 | -52.4 | 0 | 0 |
 
 ## Known issues
 
@@ -423,12 +421,19 @@ Features not yet built:
   doc/registers.rst (no SystemRDL source); `make coverage` and `make mutants` are not in CI and
   were not run on this release's RTL (their last runs were on an earlier RTL); `make pnr` is
   incomplete (below).
-- `make pnr` is not complete: of the sensor-hub units, the ITCM, the DTCM, the FPU, the
-  decoder, the issue unit and the interrupt controller were laid out on an earlier RTL (setup
-  met at both corners, hold met but for the TCMs at the fast corner: ITCM -1.1 ps, DTCM
-  -4.7 ps after two attempts: read-merge-write registers into the fakeram7_256x32 data
-  inputs); the other units were not laid out, so `make pnr` fails on their missing reports.
-  Nothing was laid out on this release's RTL.
+- `make pnr` is not complete: on this release's RTL and constraints only the debug unit and
+  the ITCM were laid out (table above; the interrupt controller's run had not finished when
+  this list was written), so `make pnr` fails on the other units' missing reports. Both miss
+  hold at the fast corner, after two attempts at the port constraints: the virtual port clocks
+  carry one latency per early/late path, not per corner (OpenSTA's `set_clock_latency`), so a
+  port's hold check at the fast corner takes the slow corner's register clock latency for its
+  capture edge, pessimistic by the difference of the two trees (debug: an output register
+  through its hold buffers, -3.7 ps; ITCM: a read-data output, -52.4 ps, and its
+  read-merge-write registers into the fakeram7_256x32 data inputs, -2.6 ps, the internal
+  path of the earlier layouts; the first attempt, with the slow corner's latency for both
+  edges, left the debug unit at -4.8 ps). The earlier layouts of the ITCM, DTCM, FPU,
+  decoder, issue unit and interrupt controller were of an earlier RTL under an SDC whose port
+  hold checks could not fail.
 
 Known failures kept in make test (listed in the test lists, each with its expected failure;
 a run counts as a known failure only if it fails with that failure and nothing else):
