@@ -560,8 +560,11 @@ laid out separately, such as the core's E1 address into the TCM macros, compose 
 check, with the top-level wiring adding delay only. Port delays refer to the clock edge at the
 unit's registers (the top-level clock tree balances the registers of all units): they are
 given against virtual clocks whose latency ``syn/pnr_io_latency.tcl`` sets, after the unit's
-clock tree is built, to the mean of the smallest and largest register clock latency; the
-step's setup and hold repair runs after that. Ports are driven by a ``BUFx2`` cell and loaded with 3 fF;
+clock tree is built, to the mean of the smallest and largest register clock latency (the
+slow corner's for the late edge, the fast corner's for the early one); the step's setup and
+hold repair runs after that. A port's hold check at the fast corner therefore takes the slow
+corner's latency for its capture edge, which makes the output hold checks pessimistic by the
+difference of the two trees. Ports are driven by a ``BUFx2`` cell and loaded with 3 fF;
 the clocks carry 50 ps of uncertainty. The resets of a unit come from ``od_reset_sync`` and are
 timed (recovery and removal), except the paths into the debug unit's crossing-reset
 synchronizers, which are false; the interrupt sources go to ``od_sync`` first and their paths
