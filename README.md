@@ -317,7 +317,7 @@ equals the timing table (doc/timing.rst).
 | formal proofs: FIFO, spill register, both arbiters, TCM arbitration with the registered refusal, BIU credit counters, AXI line prefetch credits and line-buffer room with the BIU behind it (both configurations) | 8 of 8 PASS | `make formal` |
 | mutation testing: 30 one-line RTL faults drawn once across the 16 units (15 control, 15 datapath), each on a copy of the RTL against its test on sensor-hub | 28 killed (3 by directed programs written for them), 1 proved equivalent by eqy, 1 waived (unreachable behind the decoder), 0 survived, 0 errors, in 1915 s; run on an earlier RTL, before this release's align, fetch, load-store and debug changes (the table's rows follow the lines of their old text in the current RTL; M08, M11, M17 and M30 mutate their statements in their current form; not rerun) | `make mutants` |
 | synthesis of npu-control, ASAP7, before placement | worst setup slack -578.9 ps at a 2500 ps clock (slow corner, 50 ps clock uncertainty, input drive and output load); worst path: the LSU's E2 address through the PMP check, the external load's request and the bus interface unit's arbitration into the AXI fetch unit and the align unit's bundle register (known issues); worst hold -39.7 ps with ideal clocks and the ports' 25 ps hold budget (hold is repaired in placement); 381,699 cells, 127,316 um2 | `make synth` |
-| layout of sensor-hub, unit by unit (table below) | on this release's RTL and constraints (the 25 ps port hold budget): the debug unit and the ITCM: every net routed, 0 router DRC violations, setup met at both corners, hold met at the slow corner and missed at the fast one (debug -3.7 ps, ITCM -52.4 ps; known issues); the other units not laid out on this RTL (known issues) | `make pnr` |
+| layout of sensor-hub, unit by unit (table below) | on this release's RTL and constraints (the 25 ps port hold budget): the debug unit, the ITCM and the interrupt controller: every net routed, 0 router DRC violations, setup met at both corners, hold met at the slow corner and missed at the fast one (debug -3.7 ps, ITCM -52.4 ps, interrupt controller -13.0 ps; known issues); the other units not laid out on this RTL (known issues) | `make pnr` |
 | gate-level test of the sensor-hub netlist (this release's RTL; the flow's synthesis with the hierarchy kept; TCM data on fakeram7_256x32, check bits on fakeram_512x8) | `alu_reg` passes from X in Icarus, every control output known in each of its 188 cycles after reset | `make gates` |
 | line and branch coverage of rtl/ (an earlier RTL: this release's SIMD split, before its align, fetch, load-store and debug changes) | lines 97.1 % (1288 of 1326 lines), branches 98.1 % (1597 of 1628 arms) (both configurations, 618 runs of make test's top-level programs and random streams: 613 passed, 0 failed, 5 known failures; 14,180,793 instructions compared; exclusions, each with its reason, in dv/tb/coverage_exclusions.txt) | `make coverage` |
 | cover points (the same RTL) | covergroup bins 355 of 355 (100.0 %; the combinations the specification rules out are ignore bins, not counted, none hit); cover properties of the RTL 72 of 73 (98.6 %) | `make coverage` |
@@ -335,6 +335,7 @@ others: known issues):
 |---|---|---|---|---|---|---|---|---|---|---|
 | debug (od_debug) | 8,579 | 0 | 1,023.0 | 51.4 | 1072.9 | 16.4 | 1329.2 | -3.7 | 0 | 0 |
 | itcm (od_tcm, 8 KB ITCM) | 13,178 | 12 | 4,209.0 | 7.7 | 238.3 | 81.0 | 578.8 | -52.4 | 0 | 0 |
+| irq_ctrl (od_irq_ctrl, 16 sources) | 17,429 | 0 | 2,057.3 | 46.2 | 498.3 | 36.1 | 705.9 | -13.0 | 0 | 0 |
 
 ## Known issues
 
@@ -421,14 +422,15 @@ Features not yet built:
   doc/registers.rst (no SystemRDL source); `make coverage` and `make mutants` are not in CI and
   were not run on this release's RTL (their last runs were on an earlier RTL); `make pnr` is
   incomplete (below).
-- `make pnr` is not complete: on this release's RTL and constraints only the debug unit and
-  the ITCM were laid out (table above; the interrupt controller's run had not finished when
-  this list was written), so `make pnr` fails on the other units' missing reports. Both miss
+- `make pnr` is not complete: on this release's RTL and constraints only the debug unit, the
+  ITCM and the interrupt controller were laid out (table above), so `make pnr` fails on the
+  other units' missing reports. All three miss
   hold at the fast corner, after two attempts at the port constraints: the virtual port clocks
   carry one latency per early/late path, not per corner (OpenSTA's `set_clock_latency`), so a
   port's hold check at the fast corner takes the slow corner's register clock latency for its
   capture edge, pessimistic by the difference of the two trees (debug: an output register
-  through its hold buffers, -3.7 ps; ITCM: a read-data output, -52.4 ps, and its
+  through its hold buffers, -3.7 ps; interrupt controller: an output, -13.0 ps; ITCM: a
+  read-data output, -52.4 ps, and its
   read-merge-write registers into the fakeram7_256x32 data inputs, -2.6 ps, the internal
   path of the earlier layouts; the first attempt, with the slow corner's latency for both
   edges, left the debug unit at -4.8 ps). The earlier layouts of the ITCM, DTCM, FPU,
