@@ -108,7 +108,20 @@ module od_handshake_cdc #(
   logic dst_withdrawn_q;
   dtype dst_data_prev_q;
 
-  // Previous-cycle state of the destination for the checks below.
+  logic src_push_q;
+  logic src_ack_prev_q;
+
+  // Previous-cycle state of each side for the checks below.
+  always_ff @(posedge src_clk_i or negedge src_rst_ni) begin
+    if (!src_rst_ni) begin
+      src_push_q <= 1'b0;
+      src_ack_prev_q <= 1'b0;
+    end else begin
+      src_push_q <= src_valid_i && src_ready_o;
+      src_ack_prev_q <= src_ack;
+    end
+  end
+
   always_ff @(posedge dst_clk_i or negedge dst_rst_ni) begin
     if (!dst_rst_ni) begin
       dst_hold_q <= 1'b0;
@@ -136,6 +149,12 @@ module od_handshake_cdc #(
   a_dst_data_stable :
   assert property (@(posedge dst_clk_i) disable iff (!dst_rst_ni)
     (!dst_hold_q || (dst_data_o == dst_data_prev_q)));
+  // The source offers no new word while the previous one is in flight: a push flips the
+  // request, so src_ready_o is low in the next cycle unless the acknowledge changed in it,
+  // which only a destination clear can do then (the destination cannot have taken the word).
+  a_src_ready_low_after_push :
+  assert property (@(posedge src_clk_i) disable iff (!src_rst_ni)
+    (!src_push_q || !src_ready_o || (src_ack != src_ack_prev_q)));
   // A word is taken once: the cycle after a destination handshake presents no word (the
   // source cannot have seen the acknowledge yet, and a toggle its reset returned is no word).
   a_dst_take_once :
