@@ -1226,7 +1226,9 @@ frame holds no RND); ``irq_tail_state``'s snapshot takes ``DSPSTAT.SV`` for that
        at ``0xA000_0000``, ``0xA000_00A0``, ``0xA000_0140``, ``0xA000_01E0`` (B delay 1 at
        each NOP count) read twice (``+axi_counts``); memory case at B delay 1, no NOP: the
        handler's ``lw x5, 0x3F0(x21)`` retires ``0x3C00_0000``, the abandoned load's word,
-       for its own ``0x2E46_8926`` (scoreboard)
+       for its own ``0x2E46_8926`` (scoreboard). On the mended RTL with its fault applied
+       once to a copy (the W request's interrupt hold removed, npu-control): the run stops at
+       ``od_ext_access``'s ``a_no_gnt_abandon`` (a grant in an abandon cycle)
    * - ``dbg_lp_inject`` (``+dbg_check=lp_inject``, ``od_dbg_check_lp_inject``)
      - halt inside a running loop (count 400,000, nine-instruction body); ``LPSTART0``,
        ``LPEND0`` and ``LPCOUNT0`` read at the halt (the labels, the model's count); each of

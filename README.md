@@ -513,9 +513,10 @@ Weaknesses:
   compare result reaches the ITCM macro's request and the port's address select in its cycle
   (met in `make synth`: no failing path through od_ext_access but into the align unit); the
   divider and the FP divide and square-root unit start on the E1 kill of their cycle.
-- Modules past about 600 lines of logic: od_tcm (806 with ECC), od_core (753), od_fetch (658),
-  od_top (637), od_icache (616), od_align (608); the ECC logic of od_tcm should move into a
-  module of its own. od_decoder_dsp has no assertion section.
+- Modules past about 600 lines of logic (non-blank lines without comments): od_tcm (810 with
+  ECC), od_core (758), od_fetch (666), od_top (650), od_align (627), od_debug (622), od_icache
+  (616), od_irq_ctrl (613); the ECC logic of od_tcm should move into a module of its own, the
+  APB register file of od_debug into one of its own. od_decoder_dsp has no assertion section.
 - Written twice: the squashed-divide tag and replay logic of od_div and od_fpu_divsqrt (one
   protocol, two units), the per-slot classification of od_trace_encoder, and the two sides of
   od_reset_cdc (one cell per side would serve both).
