@@ -267,7 +267,7 @@ equals the timing table (doc/timing.rst).
 
 | what | figure | make target |
 |---|---|---|
-| regression | 935 passed, 0 failed, 19 known failures (listed below, each failing with its expected failure only): every program of the test list on its configurations (both shipped configurations and the `-asap7` RAM-mapping variants), the random streams, the unit testbenches, the C++-driven models of both tops and the QEMU comparisons, with the AXI and APB protocol checkers on; `.ci/run` (lint, elab, formal, test) on a clean clone with an empty HOME: exit 0 in 31 minutes on 8 cores shared with layout and synthesis runs | `make test`, `.ci/run` |
+| regression | 935 passed, 0 failed, 19 known failures (listed below, each failing with its expected failure only): every program of the test list on its configurations (both shipped configurations and the `-asap7` RAM-mapping variants), the random streams, the unit testbenches, the C++-driven models of both tops and the QEMU comparisons, with the AXI and APB protocol checkers on; `.ci/run` (lint, elab, formal, test) on a clean clone with an empty HOME: exit 0 in 21 minutes on 8 cores | `make test`, `.ci/run` |
 | instructions compared with the reference model | every retired instruction of every program: 19,034,421 in one run, most of them in 364 random streams of 20,000 to 50,000 retired instructions (14 seeds of 13 kinds, both configurations) | `make test` |
 | interrupt entries | every entry, tail-chain and overflow judged by the model's interrupt controller, none outside the entry bound | `make test` |
 | QEMU commit-log comparison | base-ISA and F programs and the first seed of 7 random-stream kinds, both configurations, 0 mismatches | `make test` |
